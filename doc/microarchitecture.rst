@@ -1,0 +1,188 @@
+Microarchitecture
+=================
+
+The block has one tuner (mcd_ddc) per channel running at the input rate, an
+elastic buffer per channel and an oldest-first arbiter per lane (mcd_sched), and
+per lane a chain of units that runs every channel assigned to the lane:
+
+.. code-block:: text
+
+   mcd_in -> mcd_ddc x N -> mcd_sched -> mcd_ddc_gain -> mcd_chflt -> mcd_tim
+          -> mcd_mf -> mcd_eq <-> mcd_car -> mcd_demap -> mcd_out
+   mcd_ctl: registers, admission, tokens, gates, statistics
+
+Lane rules
+----------
+
+A lane unit takes at most one item per cycle and has a valid and no ready. It
+has a fixed latency, and for each input item it forwards one item, absorbs it
+(decimation) or, in mcd_tim, emits at most one item. Per-channel order is kept
+and the spacing between two items of one channel never shrinks along the lane.
+There is no FIFO and no stall between the arbiter and mcd_out.
+
+Every unit keeps per-channel state in context RAMs (mcd_ram_1r1w, one read and
+one write port, depth NUM_CHANNELS) and closes every read-modify-write of one
+channel within 2 cycles, because the arbiter never grants a channel in two
+consecutive cycles. Each stage that reads and writes context has its own RAM.
+A read that meets a write to the same word returns X in simulation, so units
+bypass the write data instead.
+
+Lane item
+---------
+
+An item is a header and one complex sample of MCD_SW = 18 bits per part, two's
+complement. Units pass them on separate ports (``x_vld``, ``x_hdr``, ``x_i``,
+``x_q``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Header bits
+     - Field
+     - Meaning
+   * - [0]
+     - tok
+     - commit token: the stage switches to the committed set at this item
+   * - [1]
+     - flush
+     - the channel's contexts are cleared before this item is processed
+   * - [2]
+     - restart
+     - the item starts a restart; the first symbol after it is marked
+   * - [3]
+     - ontime
+     - set by mcd_tim on the item that carries a symbol's centre sample
+   * - [7:4]
+     - epoch
+     - configuration epoch of the item
+   * - [12:8]
+     - channel
+     - channel number
+
+A commit token is tok = 1 with flush = 1 (flushing) or flush = 0 (hitless). An
+overflow restart without a commit is flush = 1, restart = 1 and tok = 0. A
+commit merged into a restart has all three set. Only tok = 1 switches
+parameters, advances an epoch or flips a matched-filter bank.
+
+A stage that absorbs an item carrying tok, flush or restart keeps the flags and
+places them on its next output item of that channel. On a flushing item a
+decimating stage resets its decimation phase so that the item itself produces
+an output, and no flag ever waits. Every unit asserts that the epoch of each
+item it takes equals the active epoch of that channel on the stage side it
+enters, or that the item carries tok.
+
+Committed configuration
+-----------------------
+
+mcd_ctl drives the committed set of every channel as flat vectors, channel n at
+bits [n W +: W]. A committed set changes only when a commit is accepted, and a
+commit is refused while the channel's previous token is in flight. So when a
+token item enters a stage, the committed set is the set of that token's commit,
+and each stage latches the fields it needs into its own per-channel active
+registers there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Vector
+     - Width per channel
+     - Content
+     - Used by
+   * - ctl_freq
+     - 32
+     - FREQ
+     - mcd_ddc
+   * - ctl_cic_r
+     - 7
+     - R
+     - mcd_ddc, mcd_ddc_gain
+   * - ctl_hb
+     - 3
+     - halfband count
+     - mcd_chflt
+   * - ctl_sps
+     - 20
+     - samples per symbol at the mcd_tim input, Q4.16
+     - mcd_chflt, mcd_tim
+   * - ctl_mod
+     - 2
+     - modulation
+     - mcd_car, mcd_demap
+   * - ctl_lane
+     - 1
+     - lane
+     - mcd_sched
+   * - ctl_hold_w
+     - 3
+     - w of holdoff rule 2, saturated at 7
+     - mcd_sched
+   * - ctl_loop, ctl_eq, ctl_agc, ctl_sync
+     - 32
+     - the registers as written
+     - mcd_tim, mcd_car, mcd_eq
+   * - ctl_sync_en
+     - 1
+     - MODE.SYNC_EN
+     - mcd_car
+   * - ctl_car_fstep
+     - 32
+     - hitless step dFREQ x R x 2^hb x sps / 2^16, signed, in 2^-32 cycles per symbol
+     - mcd_car
+   * - ctl_car_gdelay
+     - 8
+     - symbols from the token at mcd_car to the step
+     - mcd_car
+
+Tokens at the tuner
+-------------------
+
+mcd_in delivers each accepted sample MCD_IN_LATENCY = 3 cycles after its
+acceptance (``in_vld``, ``in_i``, ``in_q``, ``in_idx``). mcd_ctl raises
+``ctl_tok_stb[n]`` with ``ctl_tok_flush``, ``ctl_tok_restart`` and
+``ctl_tok_epoch`` in the cycle of ``in_vld`` for the commit or restart point,
+and records ``in_idx`` of that cycle. The tuner takes its new FREQ and R from
+the committed set on that sample. ``ctl_gate[n]`` high makes the tuner ignore
+input samples, except the one with ``ctl_tok_stb``, which is always taken. A
+disabled channel is gated.
+
+Matched-filter banks
+--------------------
+
+Each mcd_mf holds two coefficient banks per channel and a bank select per
+channel that is outside the flushed context and flips on every item with tok.
+For every accepted commit mcd_ctl issues one load (``ctl_mf_load_vld`` with
+channel, roll-off and lane), at most one per cycle and finished before the token
+is placed. The mcd_mf of that lane writes the idle bank of the channel with the
+design for that roll-off.
+
+Feedback from mcd_car to mcd_eq
+-------------------------------
+
+mcd_car returns for each symbol k of a channel the decision error and the
+acquire or track mode (``car_fb_*``), tagged with k modulo 256, where symbols
+are counted from 0 at the last flush. mcd_eq applies them in the tap update it
+makes at the on-time item of symbol k + MCD_FB_DELAY, with MCD_FB_DELAY = 4,
+and asserts that the tag matches. Because consecutive symbols of one channel
+are at least 8 cycles apart, the feedback has 32 cycles to arrive.
+
+Status from the lanes
+---------------------
+
+mcd_ctl watches the demapper outputs. An item with tok that leaves mcd_demap
+completes a commit (STATUS epoch, busy). The lock, tracking and slip flags on
+every demapper output item update STATUS and ERRS of the channel, and
+``demap_mer_vld`` writes the channel's MER register.
+
+Unit latencies
+--------------
+
+Each unit section states its latency in cycles from input item to output item
+and its group delay. The sections are:
+
+* ``doc/units/mcd_in.rst``, ``doc/units/mcd_ddc.rst`` (with mcd_ddc_gain)
+* ``doc/units/mcd_sched.rst``
+* ``doc/units/mcd_chflt.rst``, ``doc/units/mcd_mf.rst``
+* ``doc/units/mcd_tim.rst``
+* ``doc/units/mcd_eq.rst``
+* ``doc/units/mcd_car.rst``, ``doc/units/mcd_demap.rst``
+* ``doc/units/mcd_ctl.rst``, ``doc/units/mcd_out.rst``
