@@ -11,7 +11,7 @@ PARAMS_large := $(LARGE_PARAMS)
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth pnr formal coverage mutants format clean
+.PHONY: all lint test elab synth pnr formal coverage mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -52,6 +52,9 @@ formal:
 
 mutants:
 	python3 scripts/mutants.py run
+
+mutants-ci:
+	python3 scripts/mutants.py run --ci
 
 format:
 	verible-verilog-format --inplace rtl/*.v rtl/sva/*.sv

@@ -24,8 +24,11 @@ Every unit keeps per-channel state in context RAMs (mcd_ram_1r1w, one read and
 one write port, depth NUM_CHANNELS) and closes every read-modify-write of one
 channel within 2 cycles, because the arbiter never grants a channel in two
 consecutive cycles. Each stage that reads and writes context has its own RAM.
-A read that meets a write to the same word returns X in simulation, so units
-bypass the write data instead.
+Read data is defined only in the cycle after a read, and a read that meets a
+write to the same word returns X in simulation, so units register the read data
+and bypass the write data instead. Above 4,096 bits the wrapper is tiled from
+the ASAP7 1R1W register file macro (fakeregfile_32x46), whose simulation model
+is in ``syn/models``.
 
 Lane item
 ---------

@@ -32,7 +32,7 @@ module mcd_top #(
     output wire        irq
 );
 
-`include "mcd_defs.vh"
+  `include "mcd_defs.vh"
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

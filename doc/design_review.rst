@@ -1,0 +1,151 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan, and who reported only faults they could show with a
+failing case. A second reading of the plan against the requirements added the
+cases R1 to R6. Each fault below changed the plan as stated, and the last column
+names the test or run that covers it. Tests are named as ``make test
+TEST=<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1
+     - A pipelined max tree of 2 or 3 cycles still names a period-2 channel two
+       cycles after its grant, so it is masked and the lane idles. An admitted
+       R = 2 channel is served at 133 MS/s against 200 MS/s arriving and its
+       elastic buffer overflows.
+     - high
+     - The tree ranks entries, each channel's head and the entries behind it,
+       and a final select replaces granted entries by the next one before it
+       applies the holdoff. The arbiter is work-conserving.
+     - sched_r2_alone, sched formal proof (dv/formal/sched)
+   * - 2
+     - A hitless step added to the carrier loop at the token is about 12
+       symbols early on the bring-up channel, because the symbols behind the
+       token are still made of older samples. 8PSK turns about 40 degrees and
+       slips.
+     - high
+     - mcd_car adds the converted step G symbols after the token, G being the
+       group delay from the mixer to the derotator, computed at commit.
+     - no test yet (hitless commits at the top level)
+   * - 3
+     - Nothing band-limits the signal before the interpolator's change to
+       2 sps. An equal-power neighbour 10 MHz above the bring-up channel folds
+       into band at 5 to 18 dB signal-to-interference.
+     - high
+     - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
+       coefficient set picked at commit from the samples per symbol.
+     - chflt anti-alias response test; band-edge top-level test not yet written
+   * - 4
+     - The timing loop as first budgeted applies the error of symbol k before
+       strobe k+2, two symbols where one is allowed, and a Horner Farrow with
+       Gardner and PI in series is about 12 stages.
+     - high
+     - The error of symbol k corrects strobe k+1 within 8 cycles, with the mu
+       products in parallel and the Gardner difference folded into the
+       interpolator adder tree.
+     - mcd_tim loop assertion in every test; tim ppm tests
+   * - 5
+     - An eighth-power estimator at 1 sps aliases from 6.25% of Rs, so 8PSK at
+       +8% locks on a residual that maps the constellation onto itself.
+     - high
+     - The estimator runs on the 2-sps matched-filter stream. LOCK also needs
+       agreement with a modulation-independent estimate and the sync word.
+     - not built yet (frequency estimator and lock rule)
+   * - 6
+     - A shadow write while a token is in flight leaks into the new epoch,
+       because stages would load from the shadow as the token passes.
+     - high
+     - A committed set is latched at acceptance and the token delivers it.
+     - ctl_shadow_in_flight
+   * - 7
+     - Realigning the token to the next on-time strobe inside mcd_tim mixes
+       epochs on about 3 commits in 4.
+     - high
+     - A flushing token restarts the interpolator at the token item. A hitless
+       token switches the input side at the token and the output side at the
+       next on-time strobe.
+     - epoch assertions in every unit; tim token-phase tests
+   * - 8
+     - A flush returns the matched-filter bank select to its reset value, which
+       may name a bank never written. A lane move reads never-written RAM.
+     - high
+     - The bank select is kept outside the flushed context and flips on every
+       token. Every accepted commit loads the idle bank of the target lane
+       before the token is placed.
+     - mf bank sequence test (roll-off change, decimation-only commit, lane move)
+   * - 9
+     - A token meets the drop-and-reacquire gate and is lost, so STATUS never
+       advances and every later commit is refused as busy.
+     - high
+     - A commit that meets the gate, or a token the gate swallows, is merged
+       into the restart, which carries the committed set and epoch.
+     - ctl restart test with a merged commit; top-level test not yet written
+   * - 10
+     - The small build is about twice its first cell budget.
+     - high
+     - The budget is restated at 120,000 to 130,000 cells. Widths come from the
+       MER budget, complex products use three multipliers and filters fold.
+     - make synth (not yet run on the whole design)
+   * - 11
+     - Samples per symbol between 2(1+d) and 2/(1-d) give w = 1, and an
+       admitted mix then falls one entry behind every 18 cycles forever.
+     - medium
+     - Admission requires sps of at least 2/(1-d), so w is 2 or more. The lag
+       bound is proved.
+     - sched_fault11_mix, sched formal proof, ctl admission test
+   * - 12
+     - The stages of mcd_chflt can all be busy in one cycle, so one context RAM
+       would need four reads and four writes per cycle.
+     - medium
+     - One 1R1W context bank per stage.
+     - make lint and make elab; chflt back-to-back R = 2 test at four halfbands
+   * - R1
+     - The matched filter runs before any carrier frequency correction. 8PSK at
+       roll-off 0.05 and 5% offset loses about 2 dB at BER 1e-3.
+     - high
+     - Open. The proposed fix is a per-lane derotator between mcd_tim and
+       mcd_mf loaded with the coarse estimate, which needs its own review.
+     - not built yet
+   * - R2
+     - The eighth-power lines of 8PSK at 2 sps differ by under 1 dB, so the
+       estimate is ambiguous by Rs/8 in about 30% of attempts.
+     - high
+     - The estimate is a set of candidates Rs/8 apart, chosen by an unbiased
+       coarse estimate before the PLL starts.
+     - not built yet (rule in the mcd_car section)
+   * - R3
+     - The lag-one autocorrelation after the matched filter reads half the true
+       offset, so a false 8PSK lock at 7.5% passes the check.
+     - high
+     - The estimate is doubled and corrected for noise bias before it is
+       compared with the loop frequency.
+     - not built yet (rule in the mcd_car section)
+   * - R4
+     - The Gardner error scales with carrier power, and the AGC comes after
+       mcd_tim, so two carriers 26 dB apart see loop gains 400 times apart.
+     - high
+     - mcd_tim normalizes the error with a per-channel power estimate held in
+       its context.
+     - tim two-level test
+   * - R5
+     - A second hitless commit can arrive while the first step is still
+       pending in mcd_car and overwrite it.
+     - high
+     - The channel stays busy until the pending step has been added.
+     - not yet tested at the top level (busy rule in the mcd_ctl section)
+   * - R6
+     - Output after an overflow restart depends on when the gate closed, which
+       is not recorded, so the model cannot be bit-exact.
+     - high
+     - Every flush resets the NCO phase, CIC state and decimation phase at the
+       recorded point, whether R changed or not.
+     - ddc flush test; top-level restart test not yet written

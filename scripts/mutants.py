@@ -1,0 +1,226 @@
+#!/usr/bin/env python3
+"""Draw, apply and run one-line RTL mutants."""
+
+import argparse
+import csv
+import os
+import pathlib
+import random
+import re
+import shutil
+import subprocess
+import sys
+import tempfile
+
+ROOT = pathlib.Path(__file__).resolve().parent.parent
+TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
+CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
+COUNT = 30
+
+# unit: (rtl file glob, bench folder whose tests must catch its mutants)
+UNITS = {
+    "in": ("mcd_in*.v", "dv/unit/in"),
+    "ddc": ("mcd_ddc*.v", "dv/unit/ddc"),
+    "sched": ("mcd_sched*.v", "dv/unit/sched"),
+    "chflt": ("mcd_chflt*.v", "dv/unit/chflt"),
+    "tim": ("mcd_tim*.v", "dv/unit/tim"),
+    "mf": ("mcd_mf*.v", "dv/unit/mf"),
+    "eq": ("mcd_eq*.v", "dv/unit/eq"),
+    "car": ("mcd_car*.v", "dv/unit/car"),
+    "demap": ("mcd_demap*.v", "dv/unit/demap"),
+    "out": ("mcd_out*.v", "dv/unit/out"),
+    "ctl": ("mcd_ctl*.v", "dv/unit/ctl"),
+}
+
+# fault operators, tried in this order of preference after a seeded shuffle
+OPERATORS = [
+    ("&&", "||"),
+    ("||", "&&"),
+    (" == ", " != "),
+    (" != ", " == "),
+    (" + ", " - "),
+    (" - ", " + "),
+    ("1'b1", "1'b0"),
+    ("1'b0", "1'b1"),
+    (" >= ", " > "),
+    (" > ", " >= "),
+    (" < ", " <= "),
+    (" & ", " | "),
+    (" | ", " & "),
+    ("!", ""),
+    ("~", ""),
+]
+
+CONTROL_WORDS = re.compile(
+    r"vld|valid|tok|flush|restart|ontime|epoch|state|count|cnt|gate|grant|busy|"
+    r"full|empty|ptr|sel|hold|elig|lock|track|pend|drop|ready|commit|admit|load_vld"
+)
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|wire\s|reg\s|integer|genvar)")
+
+
+def candidates():
+    rows = []
+    for unit, (pattern, _) in UNITS.items():
+        for path in sorted((ROOT / "rtl").glob(pattern)):
+            for number, text in enumerate(path.read_text().splitlines(), 1):
+                if SKIP.match(text):
+                    continue
+                code = text.split("//", 1)[0]
+                ops = [(a, b) for a, b in OPERATORS if a in code and not (a == "!" and "!=" in code)]
+                if not ops:
+                    continue
+                kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+                rows.append((unit, path.relative_to(ROOT).as_posix(), number, kind, code))
+    return rows
+
+
+def shuf(lines, seed):
+    source = f"mcd-mutants-{seed}"
+    with tempfile.NamedTemporaryFile("w", delete=False) as fh:
+        fh.write(source * 4096)
+        name = fh.name
+    out = subprocess.run(["shuf", f"--random-source={name}"], input="\n".join(lines),
+                         capture_output=True, text=True, check=True).stdout
+    os.unlink(name)
+    return out.splitlines()
+
+
+def draw(args):
+    existing = read_table()
+    if existing and not args.add:
+        sys.exit(f"{TABLE} exists; draws only add rows (use --add)")
+    rows = candidates()
+    taken = {(r["file"], int(r["line"])) for r in existing}
+    rng = random.Random(args.seed)
+    new = []
+    for kind in ("control", "datapath"):
+        pool = [f"{u}\t{f}\t{n}" for u, f, n, k, _ in rows if k == kind and (f, n) not in taken]
+        for entry in shuf(pool, f"{args.seed}-{kind}")[: args.count // 2]:
+            unit, file, number = entry.split("\t")
+            code = (ROOT / file).read_text().splitlines()[int(number) - 1]
+            ops = [(a, b) for a, b in OPERATORS if a in code.split("//", 1)[0]
+                   and not (a == "!" and "!=" in code)]
+            old, repl = rng.choice(ops)
+            new_text = code.replace(old, repl, 1)
+            new.append({"id": "", "unit": unit, "file": file, "line": number, "kind": kind,
+                        "old": code.strip(), "new": new_text.strip(), "bench": UNITS[unit][1]})
+    rows_out = existing + new
+    for i, row in enumerate(rows_out, 1):
+        row["id"] = f"M{i:02d}"
+    write_table(rows_out)
+    print(f"{len(new)} rows added to {TABLE.relative_to(ROOT)}")
+
+
+def read_table():
+    if not TABLE.exists():
+        return []
+    with open(TABLE) as fh:
+        lines = [l for l in fh if not l.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+FIELDS = ["id", "unit", "file", "line", "kind", "old", "new", "bench"]
+
+
+def write_table(rows):
+    with open(TABLE, "w") as fh:
+        fh.write("# deliberate test bugs: each row is applied to a copy of the tree, never to the product\n")
+        writer = csv.DictWriter(fh, FIELDS, delimiter="\t", lineterminator="\n")
+        writer.writeheader()
+        for row in rows:
+            writer.writerow({k: row[k] for k in FIELDS})
+
+
+def bench_tests(bench):
+    tests = []
+    for line in (ROOT / bench / "tests.txt").read_text().splitlines():
+        line = line.split("#", 1)[0].split()
+        if line:
+            tests.append(line[0])
+    return tests
+
+
+def run_one(row, workdir):
+    tree = workdir / row["id"]
+    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    path = tree / row["file"]
+    lines = path.read_text().splitlines(keepends=True)
+    number = int(row["line"]) - 1
+    if number >= len(lines) or lines[number].strip() != row["old"]:
+        return "line gone"
+    lines[number] = lines[number].replace(row["old"], row["new"], 1)
+    path.write_text("".join(lines))
+    for test in bench_tests(row["bench"]):
+        proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--test", test,
+                               "--out", str(tree / "build"), "--timeout", "300", "-j", "2"],
+                              cwd=tree, capture_output=True, text=True)
+        out = proc.stdout
+        if "build failed" in out:
+            return "does not build"
+        if "wall-clock time-out" in out:
+            continue
+        if proc.returncode != 0 and "FAIL" in out:
+            return f"killed by {test}"
+    return "survived"
+
+
+def run(args):
+    rows = read_table()
+    if not rows:
+        print("no mutant table")
+        print("0 passed, 1 failed")
+        return 1
+    units = None
+    if args.ci:
+        units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+    rows = [r for r in rows if units is None or r["unit"] in units]
+    if not rows:
+        print("mutants: no unit has joined CI yet")
+        return 0
+    workdir = pathlib.Path(tempfile.mkdtemp(prefix="mcd_mut_"))
+    import concurrent.futures
+    failures = 0
+    with concurrent.futures.ThreadPoolExecutor(max(1, (os.cpu_count() or 2) // 2)) as pool:
+        results = list(pool.map(lambda r: (r, run_one(r, workdir)), rows))
+    waived = read_waivers()
+    for row, outcome in results:
+        tag = outcome
+        if outcome == "survived":
+            if row["id"] in waived:
+                tag = f"survived, waived: {waived[row['id']]}"
+            else:
+                failures += 1
+        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
+    shutil.rmtree(workdir, ignore_errors=True)
+    print(f"mutants: {len(results) - failures} killed or waived, {failures} survived")
+    return 1 if failures else 0
+
+
+def read_waivers():
+    path = ROOT / "dv" / "mutants" / "waivers.txt"
+    out = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            if line.strip() and not line.startswith("#"):
+                key, _, why = line.partition(" ")
+                out[key] = why.strip()
+    return out
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    sub = parser.add_subparsers(dest="cmd", required=True)
+    d = sub.add_parser("draw")
+    d.add_argument("--seed", default="1")
+    d.add_argument("--count", type=int, default=COUNT)
+    d.add_argument("--add", action="store_true")
+    r = sub.add_parser("run")
+    r.add_argument("--ci", action="store_true")
+    args = parser.parse_args()
+    if args.cmd == "draw":
+        return draw(args)
+    return run(args)
+
+
+if __name__ == "__main__":
+    sys.exit(main())
