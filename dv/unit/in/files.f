@@ -1,0 +1,4 @@
+rtl/mcd_in.v
+rtl/sva/mcd_in_chk.sv
+dv/unit/in/in_ref.c
+dv/unit/in/tb.sv

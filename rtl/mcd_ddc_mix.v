@@ -1,0 +1,57 @@
+module mcd_ddc_mix (
+    input wire clk,
+
+    input wire [15:0] mix_in_i,
+    input wire [15:0] mix_in_q,
+    input wire [17:0] mix_cos,
+    input wire [17:0] mix_sin,
+
+    output reg [17:0] mix_out_i,
+    output reg [17:0] mix_out_q
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_ddc_defs.vh"
+
+  localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 36'sd1 <<< (MCD_DDC_MIX_SHIFT - 1);
+
+  // stage 1, pre-adds of the three-multiplier product
+  reg signed [MCD_IN_W-1:0] mix_i_s1;
+  reg signed [MCD_IN_W-1:0] mix_q_s1;
+  reg signed [MCD_DDC_NCO_W-1:0] mix_cos_s1;
+  reg signed [MCD_IN_W:0] mix_iq_s1;
+  reg signed [MCD_DDC_NCO_W:0] mix_spc_s1;
+  reg signed [MCD_DDC_NCO_W:0] mix_cms_s1;
+
+  always @(posedge clk) begin
+    mix_i_s1   <= mix_in_i;
+    mix_q_s1   <= mix_in_q;
+    mix_cos_s1 <= mix_cos;
+    mix_iq_s1  <= $signed(mix_in_i) + $signed(mix_in_q);
+    mix_spc_s1 <= $signed(mix_sin) + $signed(mix_cos);
+    mix_cms_s1 <= $signed(mix_cos) - $signed(mix_sin);
+  end
+
+  // stage 2, products
+  reg signed [MCD_DDC_PROD_W-1:0] mix_k1_s2;
+  reg signed [MCD_DDC_PROD_W-1:0] mix_k2_s2;
+  reg signed [MCD_DDC_PROD_W-1:0] mix_k3_s2;
+
+  always @(posedge clk) begin
+    mix_k1_s2 <= mix_cos_s1 * mix_iq_s1;
+    mix_k2_s2 <= mix_i_s1 * mix_spc_s1;
+    mix_k3_s2 <= mix_q_s1 * mix_cms_s1;
+  end
+
+  // stage 3, I c + Q s and Q c - I s, rounded
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [MCD_DDC_PROD_W-1:0] mix_re_s2 = mix_k1_s2 - mix_k3_s2 + ROUND_HALF;
+  wire signed [MCD_DDC_PROD_W-1:0] mix_im_s2 = mix_k1_s2 - mix_k2_s2 + ROUND_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  always @(posedge clk) begin
+    mix_out_i <= mix_re_s2[MCD_DDC_MIX_SHIFT+:MCD_SW];
+    mix_out_q <= mix_im_s2[MCD_DDC_MIX_SHIFT+:MCD_SW];
+  end
+
+endmodule
