@@ -1,0 +1,503 @@
+mcd_tim
+=======
+
+mcd_tim recovers symbol timing for every channel of a lane. It takes the
+channel-filtered stream at 2 to 5 samples per symbol and resamples it to exactly
+2 samples per symbol with a cubic Farrow interpolator. A position NCO tracks
+where the next output lies, a Gardner detector measures the timing error on the
+interpolated stream, and a PI loop steers the NCO step. The loop of every
+channel closes in 8 cycles, so the error of symbol k corrects the on-time strobe
+of symbol k + 1.
+
+Every value below is an integer. ``>>>`` is an arithmetic shift right (floor),
+``>>`` a logical shift right of an unsigned value, and ``sat_n(v)`` clamps v to
+the range of an n-bit two's complement number.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - chflt_vld, chflt_hdr, chflt_i, chflt_q
+     - in
+     - 1, 13, 18, 18
+     - lane item from mcd_chflt
+   * - ctl_sps
+     - in
+     - 20 per channel
+     - committed samples per symbol, Q4.16
+   * - ctl_loop
+     - in
+     - 32 per channel
+     - committed LOOP register, bits [15:8] used here
+   * - tim_vld, tim_hdr, tim_i, tim_q
+     - out
+     - 1, 13, 18, 18
+     - lane item at 2 samples per symbol
+
+The unit has one parameter, NUM_CHANNELS. An input item produces at most one
+output item, exactly 6 cycles after it (``tim_vld`` in cycle t + 6 for
+``chflt_vld`` in cycle t). Items of one channel must be at least 2 cycles apart,
+and an input that hosts an on-time strobe must come at least 8 cycles after the
+input that hosted the previous one. Holdoff rules 1 and 2 of mcd_sched
+guarantee both.
+
+Active parameters
+-----------------
+
+Every item with tok latches the channel's active set from the committed vectors:
+S = ctl_sps (Q4.16), the acquisition code A = LOOP[11:8] and the tracking code
+T = LOOP[15:12]. The item itself already uses the new set. From S the unit
+derives the nominal step, in input samples per output, and its clamp:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Quantity
+     - Q2.30 (loop)
+     - Q2.24 (position)
+   * - nominal step, S / 2
+     - N30 = S << 13
+     - N24 = S << 7
+   * - lower bound
+     - L30 = N30 - (N30 >> 5)
+     - L24 = L30 >> 6
+   * - upper bound
+     - H30 = N30 + (N30 >> 5)
+     - H24 = H30 >> 6
+
+The bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5. Admission keeps S at or above
+64/31, so L24 is at least 2^24 (one input sample) and one input never owes two
+outputs.
+
+Position NCO
+------------
+
+Each channel keeps the position P of its next strobe, a signed Q3.24 number
+(28 bits), measured in input samples from the channel's base sample. The base
+sample of an input item x[n] is x[n - 2]. When an item arrives, the base moves on
+by one sample, so the unit forms P_rel = P - 2^24. The item hosts the strobe when
+0 <= P_rel < 2^24, and then mu = P_rel[23:12] (unsigned Q0.12) and the strobe
+instant is tau = n - 2 + P_rel / 2^24. After a strobe the step to the next one is
+added.
+
+Strobes alternate between on-time strobes, which carry a symbol centre, and
+mid strobes halfway between. With s_k the step produced by the loop after the
+error of symbol k (Q2.24), the intervals are:
+
+* from on-time strobe k to mid strobe k + 1/2, the step s_(k-1),
+* from mid strobe k + 1/2 to on-time strobe k + 1, the step s_k.
+
+The mid strobe therefore never depends on the error of the symbol just before
+it, and the error of symbol k acts on the position of on-time strobe k + 1.
+
+Because the loop result s_k lands 8 cycles after the input that hosted on-time
+strobe k, a mid strobe can be emitted before s_k is known. The position context
+then holds the fractional position of the mid strobe alone and marks the step as
+owed. The first item of the channel that sees s_k adds it before the strobe test,
+so every item tests the same position as if s_k had been known at once. An item
+that arrives while the step is still owed emits nothing, which is exact as long
+as that item cannot host on-time strobe k + 1 for any step in [L24, H24]. The
+holdoff rules make this true, and an assertion checks it on every such item
+(P_rel + L24 >= 2^24).
+
+A 2-bit sequence tag tells a new step from the one already used. Each channel
+has a step tag and a position tag, both registers cleared by reset. Each on-time
+strobe writes its step with the position tag plus one as the step tag, a step
+counts as new while the step tag is the position tag plus one, and consuming it
+copies the step tag into the position tag. A flush sets the position tag to the
+step tag plus two, so a step still in flight from before the flush is never
+taken as new. The tags are registers rather than context words so that the
+first flush of a channel never derives its tag from a word that was never
+written.
+
+Farrow interpolator
+-------------------
+
+The interpolator is the Catmull-Rom cubic (Keys kernel with a = -1/2), whose
+coefficients are sums of shifted samples. With the delay line x0 = x[n - 3],
+x1 = x[n - 2], x2 = x[n - 1] and x3 = x[n] (each 18 bits, I and Q alike):
+
+.. code-block:: text
+
+   C1 = x2 - x0
+   C2 = 2 x0 - 5 x1 + 4 x2 - x3
+   C3 = 3 (x1 - x2) + x3 - x0
+   mu2 = (mu * mu) >> 12
+   mu3 = (mu2 * mu) >> 12
+   t1 = C1 * mu,  t2 = C2 * mu2,  t3 = C3 * mu3
+   yu = (x1 * 2^13 + 2^12 + t1 + t2 + t3) >>> 13
+   y  = sat_18(yu)
+
+This is the cubic y(mu) = x1 + (C1 mu + C2 mu^2 + C3 mu^3) / 2 rounded to the
+input scale. Its DC gain is one, so the output has the scale of the input and no
+other scaling is applied. mu squared and mu cubed are formed in parallel with
+the first products, so three multiplier stages lie in series with the additions
+folded between them, where a Horner form would put three multiplications and
+three additions in series.
+
+Gardner detector
+----------------
+
+On an on-time strobe the Gardner difference is folded into the same adder tree.
+With yp the stored output y of the previous on-time strobe:
+
+.. code-block:: text
+
+   d = ((yp - x1) * 2^13 + 4095 - t1 - t2 - t3) >>> 13
+
+which equals yp - yu exactly (20 bits). The error of symbol k is
+Re{m conj(d)} = m_I d_I + m_Q d_Q, where m is the stored output y of mid strobe
+k - 1/2. A positive error means the strobes are early.
+
+Error normalization
+-------------------
+
+The unit sits before the AGC, and carriers in one band can differ by 26 dB in
+power, so the error is divided by a per-channel power estimate before the loop
+filter. The estimate W (28 bits, unsigned) is updated on every on-time strobe:
+
+.. code-block:: text
+
+   q  = (y_I^2 + y_Q^2) >> 8
+   W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 5
+
+The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
+the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
+1/W is about R[j] 2^-(15 + E), with R[j] = round(2^20 / (33 + 2j)):
+
+.. list-table::
+   :header-rows: 1
+
+   * - j
+     - R[j]
+     - j
+     - R[j]
+   * - 0
+     - 31775
+     - 8
+     - 21400
+   * - 1
+     - 29959
+     - 9
+     - 20560
+   * - 2
+     - 28340
+     - 10
+     - 19784
+   * - 3
+     - 26887
+     - 11
+     - 19065
+   * - 4
+     - 25575
+     - 12
+     - 18396
+   * - 5
+     - 24385
+     - 13
+     - 17772
+   * - 6
+     - 23302
+     - 14
+     - 17190
+   * - 7
+     - 22310
+     - 15
+     - 16644
+
+The scale is applied to the stored mid sample together with the proportional
+gain, so that only one multiplier per part sits between d and the loop filter.
+With c the loop code in use (see below):
+
+.. code-block:: text
+
+   ms = sat_20((m * R[j]) >>> (E - 10 + c))        for I and Q
+   ep = sat_31(ms_I * d_I + ms_Q * d_Q)
+   ei = ep >>> c
+
+ep is the proportional term and ei the integral term, both in Q2.30 input
+samples. In real terms the proportional gain is 2^(3 - c) input samples per unit
+of normalized error Re{m conj(d)} / (2^8 W), and the integral gain is
+2^(3 - 2c). W is taken at its value before this strobe's update.
+
+PI loop
+-------
+
+The integrator I (Q2.30, 32 bits, unsigned) holds the step that the loop has
+settled on. On on-time strobe k:
+
+.. code-block:: text
+
+   I' = min(max(I + ei, L30), H30)
+   u  = min(max(I + ep + ei, L30), H30)
+   s_k = u >> 6
+
+s_k (Q2.24) is written back to the position NCO. Both sums see I before the
+update.
+
+Loop codes and gear shift
+-------------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Name
+     - Use
+   * - LOOP[11:8]
+     - TIM_ACQ
+     - code c for the first 512 on-time strobes after a flush
+   * - LOOP[15:12]
+     - TIM_TRK
+     - code c from on-time strobe 512 on
+
+Each step of the code halves the proportional gain and quarters the integral
+gain, which roughly halves the loop bandwidth. The loop gain per symbol also
+falls as the samples per symbol rise, because the step is in input samples. At
+the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 750 symbols
+in every test and follows +-500 ppm (see Verification).
+
+A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
+flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
+the K value before its own increment. While K < 16 the loop is frozen (ep = 0,
+ei = 0) so that the power estimate can settle, and the estimate uses h = 2. From
+K = 512 on the tracking code applies. A hitless commit keeps K, W and I.
+
+Contexts and schedule
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Context
+     - Content
+     - Read
+     - Write
+   * - position
+     - P, owed flag, next-is-on-time flag
+     - every item, cycle 0
+     - cycle 1
+   * - delay line
+     - x0, x1, x2 (I and Q)
+     - every item, cycle 0
+     - cycle 1
+   * - step
+     - s_k
+     - every item, cycle 0
+     - on-time, cycle 8
+   * - power
+     - W, K
+     - on-time, cycle 2
+     - on-time, cycle 8
+   * - on-time sample
+     - yp
+     - on-time, cycle 3
+     - on-time, cycle 5
+   * - mid sample
+     - m
+     - on-time, cycle 3
+     - mid, cycle 5
+   * - integrator
+     - I
+     - on-time, cycle 7
+     - on-time, cycle 8
+
+The position NCO, the per-item contexts and the epochs are in mcd_tim. Each
+rail (I and Q) has its own interpolator and Gardner difference
+(mcd_tim_farrow), and mcd_tim_loop holds the normalization, the PI filter and
+the contexts touched only by on-time strobes.
+
+Every context is a mcd_ram_1r1w of depth NUM_CHANNELS. The position and
+delay-line contexts are read and written by every item and close within 2
+cycles. The other contexts are touched only by on-time strobes, which are at
+least 8 cycles apart per channel. A step or mid sample written in the cycle it
+is read is forwarded from the write.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - 0
+     - item on the input, context reads
+   * - 1
+     - position update, strobe test, mu, first coefficient sums
+   * - 2
+     - mu2, C2 and C3, power read
+   * - 3
+     - mu3, t1, t2, leading-one and table of W, sample reads
+   * - 4
+     - t3, partial sums of yu and d, m times R[j]
+   * - 5
+     - yu and d, shift of ms, sample writes
+   * - 6
+     - output item, ms times d, squares for W
+   * - 7
+     - ep and ei, integrator read
+   * - 8
+     - I', s_k and W' written
+
+An item that hosts on-time strobe k in cycle t writes s_k in cycle t + 8, and an
+item entering in cycle t + 8 or later uses it.
+
+Output
+------
+
+Each strobe produces one output item carrying y, the channel, and the on-time
+flag, which is set on on-time strobes, so every other item of a channel. The
+output epoch is the channel's active output-side epoch.
+
+An output strobe at instant tau is emitted with the input that carries x[n],
+n = floor(tau) + 2. The interpolator itself has no group delay, so the unit
+delays the signal by n - tau = 2 - P_rel / 2^24, which is more than 1 and at
+most 2 input samples (1.5 on average, exactly 2 for the strobe of a flushing
+item), plus the 6 cycles of latency.
+
+Tokens, flushes and epochs
+--------------------------
+
+The unit keeps two active epochs per channel. The input side is checked on every
+input item and the output side on every output item.
+
+A flushing item (flush = 1, with or without tok) clears the channel's contexts
+and restarts the interpolator at that item. The delay line is cleared before
+the item's sample enters it, P_rel = 0, and the item hosts the first on-time
+strobe of the new epoch (mu = 0, its output is made from the cleared line). The
+next strobe is a mid strobe at N24. The loop starts with I = N30, s = N24, W = 0,
+K = 0 and no error for this strobe. Whatever old strobe was still pending is
+dropped. The output item carries the item's tok, flush and restart flags, the
+item's epoch, and both sides switch to that epoch.
+
+A hitless token (tok = 1, flush = 0) switches the input side at the token and
+the output side at the next on-time strobe, which may be hosted by the token
+item itself. The tok flag travels to that output item, and mid strobes emitted
+in between carry the old epoch. A flush arriving before that strobe takes the
+pending tok flag onto its own output item. So every output symbol belongs to
+exactly one epoch.
+
+Assertions
+----------
+
+The checker ``mcd_tim_chk`` is bound to every instance and checks:
+
+* that the first item of a channel after reset is a flushing token,
+* the epoch of each input item against the input side, or tok set,
+* the epoch of each output item against the output side, or tok set,
+* that items of one channel are never in consecutive cycles,
+* that an item that arrives while a step is owed cannot host the on-time strobe
+  for any step in range, and that no strobe is ever passed over (P_rel >= 0),
+* that every on-time strobe finds the step of the previous one consumed,
+* that every step is written exactly 8 cycles after its on-time strobe,
+* that output items of a channel alternate between on-time and mid, a flush
+  starting again with on-time, and that tok leaves only on an on-time item.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/tim``) feeds mcd_tim as mcd_chflt would. Each
+channel carries RRC-shaped random QPSK (roll-off 0.25, no noise) generated in C
+at its samples per symbol with a symbol-clock offset, and the channels are
+interleaved under holdoff rules 1 and 2 of mcd_sched, either at random or in
+fixed patterns at the holdoff limit. A C model written from this section
+predicts every output item, and the testbench compares each one in the cycle it
+is due. The epoch and token rules above are checked a second time on the
+outputs, apart from the model.
+
+For the timing measurements, the error of every on-time strobe is its distance
+to the nearest true symbol centre, in symbols. A channel counts as locked at the
+first 250-symbol window whose RMS error is below 0.03 symbols. The residual is
+taken from symbol 1500 on. A lock test passes when lock comes within 1500
+symbols and the residual has an RMS below 0.03, a mean below 0.01 and a peak
+below 0.1 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Checks
+   * - tim_lock_sps2p1, tim_lock_sps2p5, tim_lock_sps4, tim_lock_sps5
+     - two channels at +500 and -500 ppm with two others
+     - bit-exact, lock and residual
+   * - tim_lock_40msym
+     - two channels at 5 samples per symbol, each fed every other cycle
+     - bit-exact, lock and residual, items that meet an owed step
+   * - tim_lock_spsmin
+     - two channels at 64/31 samples per symbol at the holdoff limit
+     - bit-exact, lock and residual, on-time strobes exactly 8 cycles apart
+   * - tim_lock_rolloff
+     - roll-off 0.05 and 0.35 at 2.1 and 5 samples per symbol, +-500 ppm
+     - bit-exact, lock and residual
+   * - tim_power
+     - identical symbols on two channels 26 dB apart
+     - residual RMS within 0.005 symbols, integrator within 2e-4 samples, lock
+       within 250 symbols of each other
+   * - tim_flush_phases, tim_hitless_phases
+     - tokens stepped through every phase of the strobe pattern
+     - bit-exact, epochs and tokens, all six token phases hit
+   * - tim_random
+     - all channels, random rates, offsets, powers, loop codes and tokens
+     - bit-exact, epochs and tokens
+   * - tim_reset
+     - as tim_random with three resets in mid-traffic
+     - no output in reset, an item in the first cycle after it, bit-exact
+
+The six token phases are: next strobe mid and hosted by the token item, next
+strobe mid and not hosted, next strobe on-time and hosted, next strobe on-time
+and not hosted, step owed, and step landing at the token item.
+
+Measured with seed 1 at the reset loop codes (TIM_ACQ = 6, TIM_TRK = 8):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Samples per symbol
+     - Offset (ppm)
+     - Locked by symbol
+     - Residual RMS (symbols)
+     - Residual peak (symbols)
+   * - 64/31
+     - +500, -500
+     - 750, 750
+     - 0.0111, 0.0115
+     - 0.038, 0.040
+   * - 2.1
+     - +500, -500
+     - 750, 750
+     - 0.0106, 0.0111
+     - 0.037, 0.037
+   * - 2.5
+     - +500, -500
+     - 750, 750
+     - 0.0085, 0.0090
+     - 0.033, 0.030
+   * - 4
+     - +500, -500
+     - 500, 500
+     - 0.0054, 0.0060
+     - 0.022, 0.021
+   * - 5
+     - +500, -500
+     - 500, 500
+     - 0.0043, 0.0045
+     - 0.018, 0.018
+   * - 4, 26 dB apart
+     - +500
+     - 500, 500
+     - 0.0055, 0.0056
+     - 0.019, 0.019
+
+The roll-off test (tim_lock_rolloff) does not pass at roll-off 0.05 and 2.1
+samples per symbol. That channel locks by symbol 1500, but its residual has a
+mean of 0.0135 symbols (limit 0.01) and an RMS of 0.024. With little excess
+bandwidth the Gardner error has a small slope, and the passband error of the
+cubic interpolator, whose signal then reaches a quarter of the input rate,
+leaves this bias. At 5 samples per symbol the same roll-off gives a mean of 0.008
+and an RMS of 0.012, and at roll-off 0.35 both rates stay below 0.001 and 0.009.
+

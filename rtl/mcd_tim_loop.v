@@ -1,0 +1,402 @@
+module mcd_tim_loop #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // on-time strobe, cycle 2
+    input wire ontime_s2,
+    input wire flush_s2,
+    input wire [AW-1:0] ch_s2,
+    input wire [19:0] sps_s2,
+    input wire [3:0] acq_s2,
+    input wire [3:0] trk_s2,
+    input wire [1:0] tag_s2,
+
+    // mid strobe output, cycle 5
+    input wire mid_we_s5,
+    input wire [AW-1:0] mid_ch_s5,
+    input wire [35:0] mid_s5,
+
+    // on-time output and gardner difference, cycle 6
+    input wire [17:0] y_i_s6,
+    input wire [17:0] y_q_s6,
+    input wire [19:0] d_i_s6,
+    input wire [19:0] d_q_s6,
+
+    // step to the position nco, cycle 8
+    output wire step_we_s8,
+    output wire [AW-1:0] step_ch_s8,
+    output wire [25:0] step_s8,
+    output wire [1:0] step_tag_s8
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_tim_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer TW = MCD_TIM_TAG_W;
+  localparam integer IW = MCD_TIM_INT_W;
+  localparam integer WW = MCD_TIM_PW_W;
+  localparam integer KW = MCD_TIM_CNT_W;
+  localparam integer CW = MCD_TIM_CODE_W;
+  localparam integer XW = MCD_SW;
+  localparam integer POW_DW = WW + KW;
+  localparam integer SAMPLE_DW = 2 * XW;
+  localparam integer MR_W = XW + MCD_TIM_RECIP_W + 1;
+  localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
+  localparam integer SQ_W = 2 * XW;
+  localparam integer EP_W = MCD_TIM_EP_W;
+
+  localparam [WW-1:0] PW_FLOOR = 1 << MCD_TIM_PW_FLOOR_EXP;
+  localparam [KW-1:0] CNT_MAX = {KW{1'b1}};
+  localparam signed [MR_W-1:0] MS_MAX = (1 <<< (MCD_TIM_MS_W - 1)) - 1;
+  localparam signed [MR_W-1:0] MS_MIN = -(1 <<< (MCD_TIM_MS_W - 1));
+  localparam signed [P_W:0] EP_MAX = (1 <<< (EP_W - 1)) - 1;
+  localparam signed [P_W:0] EP_MIN = -(1 <<< (EP_W - 1));
+
+  integer b;
+
+  wire [POW_DW-1:0] tim_pow_rdata;
+  wire [SAMPLE_DW-1:0] tim_mid_rdata;
+  wire [IW-1:0] tim_int_rdata;
+
+  // cycle 3, power normalization and gear
+  reg tim_ontime_s3;
+  reg tim_flush_s3;
+  reg [AW-1:0] tim_ch_s3;
+  reg [TW-1:0] tim_tag_s3;
+  reg [MCD_SPS_W-1:0] tim_sps_s3;
+  reg [CW-1:0] tim_acq_s3;
+  reg [CW-1:0] tim_trk_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s3 <= 1'b0;
+      tim_flush_s3  <= 1'b0;
+    end else begin
+      tim_ontime_s3 <= ontime_s2;
+      tim_flush_s3  <= flush_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s3  <= ch_s2;
+    tim_tag_s3 <= tag_s2;
+    tim_sps_s3 <= sps_s2;
+    tim_acq_s3 <= acq_s2;
+    tim_trk_s3 <= trk_s2;
+  end
+
+  wire [WW-1:0] tim_pw_s3 = tim_flush_s3 ? {WW{1'b0}} : tim_pow_rdata[WW-1:0];
+  wire [KW-1:0] tim_cnt_s3 = tim_flush_s3 ? {KW{1'b0}} : tim_pow_rdata[WW+:KW];
+  wire [WW-1:0] tim_pw_floor_s3 = (tim_pw_s3 < PW_FLOOR) ? PW_FLOOR : tim_pw_s3;
+
+  reg [MCD_TIM_EXP_W-1:0] tim_exp_s3;
+
+  always @(*) begin
+    tim_exp_s3 = MCD_TIM_PW_FLOOR_EXP[MCD_TIM_EXP_W-1:0];
+    for (b = MCD_TIM_PW_FLOOR_EXP; b < WW; b = b + 1) begin
+      if (tim_pw_floor_s3[b]) begin
+        tim_exp_s3 = b[MCD_TIM_EXP_W-1:0];
+      end
+    end
+  end
+
+  // four bits below the leading one index the table
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WW-1:0] tim_pw_top_s3 = tim_pw_floor_s3 >> (tim_exp_s3 - 5'd4);
+  // verilator lint_on UNUSEDSIGNAL
+  wire [3:0] tim_recip_idx_s3 = tim_pw_top_s3[3:0];
+  wire [MCD_TIM_RECIP_W-1:0] tim_recip_s3 =
+      MCD_TIM_RECIP_TABLE[tim_recip_idx_s3*MCD_TIM_RECIP_W+:MCD_TIM_RECIP_W];
+  wire tim_track_s3 = (tim_cnt_s3 >= MCD_TIM_ACQ_SYMBOLS[KW-1:0]);
+  wire [CW-1:0] tim_gear_s3 = tim_track_s3 ? tim_trk_s3 : tim_acq_s3;
+
+  reg tim_ontime_s4;
+  reg tim_flush_s4;
+  reg [AW-1:0] tim_ch_s4;
+  reg [TW-1:0] tim_tag_s4;
+  reg [MCD_SPS_W-1:0] tim_sps_s4;
+  reg [CW-1:0] tim_gear_s4;
+  reg tim_freeze_s4;
+  reg [MCD_TIM_EXP_W-1:0] tim_exp_s4;
+  reg [MCD_TIM_RECIP_W-1:0] tim_recip_s4;
+  reg [WW-1:0] tim_pw_s4;
+  reg [KW-1:0] tim_cnt_s4;
+  reg tim_mid_byp_s4;
+  reg [SAMPLE_DW-1:0] tim_mid_bypd_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s4  <= 1'b0;
+      tim_flush_s4   <= 1'b0;
+      tim_mid_byp_s4 <= 1'b0;
+    end else begin
+      tim_ontime_s4  <= tim_ontime_s3;
+      tim_flush_s4   <= tim_flush_s3;
+      tim_mid_byp_s4 <= mid_we_s5 && (mid_ch_s5 == tim_ch_s3);
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s4 <= tim_ch_s3;
+    tim_tag_s4 <= tim_tag_s3;
+    tim_sps_s4 <= tim_sps_s3;
+    tim_gear_s4 <= tim_gear_s3;
+    tim_freeze_s4 <= (tim_cnt_s3 < MCD_TIM_SETTLE[KW-1:0]);
+    tim_exp_s4 <= tim_exp_s3;
+    tim_recip_s4 <= tim_recip_s3;
+    tim_pw_s4 <= tim_pw_s3;
+    tim_cnt_s4 <= tim_cnt_s3;
+    tim_mid_bypd_s4 <= mid_s5;
+  end
+
+  // cycle 4, mid sample times the reciprocal
+  wire [SAMPLE_DW-1:0] tim_mid_s4 = tim_mid_byp_s4 ? tim_mid_bypd_s4 : tim_mid_rdata;
+  wire signed [XW-1:0] tim_mid_i_s4 = tim_mid_s4[0+:XW];
+  wire signed [XW-1:0] tim_mid_q_s4 = tim_mid_s4[XW+:XW];
+  wire signed [MCD_TIM_RECIP_W:0] tim_recip_sx_s4 = {1'b0, tim_recip_s4};
+
+  reg tim_ontime_s5;
+  reg tim_flush_s5;
+  reg [AW-1:0] tim_ch_s5;
+  reg [TW-1:0] tim_tag_s5;
+  reg [MCD_SPS_W-1:0] tim_sps_s5;
+  reg [CW-1:0] tim_gear_s5;
+  reg tim_freeze_s5;
+  reg [5:0] tim_shamt_s5;
+  reg signed [MR_W-1:0] tim_mr_i_s5;
+  reg signed [MR_W-1:0] tim_mr_q_s5;
+  reg [WW-1:0] tim_pw_s5;
+  reg [KW-1:0] tim_cnt_s5;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s5 <= 1'b0;
+      tim_flush_s5  <= 1'b0;
+    end else begin
+      tim_ontime_s5 <= tim_ontime_s4;
+      tim_flush_s5  <= tim_flush_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s5 <= tim_ch_s4;
+    tim_tag_s5 <= tim_tag_s4;
+    tim_sps_s5 <= tim_sps_s4;
+    tim_gear_s5 <= tim_gear_s4;
+    tim_freeze_s5 <= tim_freeze_s4;
+    tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_PW_FLOOR_EXP[5:0] + {2'b00, tim_gear_s4};
+    tim_mr_i_s5 <= tim_mid_i_s4 * tim_recip_sx_s4;
+    tim_mr_q_s5 <= tim_mid_q_s4 * tim_recip_sx_s4;
+    tim_pw_s5 <= tim_pw_s4;
+    tim_cnt_s5 <= tim_cnt_s4;
+  end
+
+  // cycle 5, scaled mid sample
+  wire signed [MR_W-1:0] tim_mr_i_sh_s5 = tim_mr_i_s5 >>> tim_shamt_s5;
+  wire signed [MR_W-1:0] tim_mr_q_sh_s5 = tim_mr_q_s5 >>> tim_shamt_s5;
+  wire [MCD_TIM_MS_W-1:0] tim_ms_i_n = (tim_mr_i_sh_s5 > MS_MAX) ? MS_MAX[MCD_TIM_MS_W-1:0] :
+      (tim_mr_i_sh_s5 < MS_MIN) ? MS_MIN[MCD_TIM_MS_W-1:0] : tim_mr_i_sh_s5[MCD_TIM_MS_W-1:0];
+  wire [MCD_TIM_MS_W-1:0] tim_ms_q_n = (tim_mr_q_sh_s5 > MS_MAX) ? MS_MAX[MCD_TIM_MS_W-1:0] :
+      (tim_mr_q_sh_s5 < MS_MIN) ? MS_MIN[MCD_TIM_MS_W-1:0] : tim_mr_q_sh_s5[MCD_TIM_MS_W-1:0];
+
+  reg tim_ontime_s6;
+  reg tim_flush_s6;
+  reg [AW-1:0] tim_ch_s6;
+  reg [TW-1:0] tim_tag_s6;
+  reg [MCD_SPS_W-1:0] tim_sps_s6;
+  reg [CW-1:0] tim_gear_s6;
+  reg tim_freeze_s6;
+  reg signed [MCD_TIM_MS_W-1:0] tim_ms_i_s6;
+  reg signed [MCD_TIM_MS_W-1:0] tim_ms_q_s6;
+  reg [WW-1:0] tim_pw_s6;
+  reg [KW-1:0] tim_cnt_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s6 <= 1'b0;
+      tim_flush_s6  <= 1'b0;
+    end else begin
+      tim_ontime_s6 <= tim_ontime_s5;
+      tim_flush_s6  <= tim_flush_s5;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s6 <= tim_ch_s5;
+    tim_tag_s6 <= tim_tag_s5;
+    tim_sps_s6 <= tim_sps_s5;
+    tim_gear_s6 <= tim_gear_s5;
+    tim_freeze_s6 <= tim_freeze_s5;
+    tim_ms_i_s6 <= tim_ms_i_n;
+    tim_ms_q_s6 <= tim_ms_q_n;
+    tim_pw_s6 <= tim_pw_s5;
+    tim_cnt_s6 <= tim_cnt_s5;
+  end
+
+  // cycle 6, gardner products and output power
+  reg tim_ontime_s7;
+  reg tim_flush_s7;
+  reg [AW-1:0] tim_ch_s7;
+  reg [TW-1:0] tim_tag_s7;
+  reg [MCD_SPS_W-1:0] tim_sps_s7;
+  reg [CW-1:0] tim_gear_s7;
+  reg tim_freeze_s7;
+  reg signed [P_W-1:0] tim_prod_i_s7;
+  reg signed [P_W-1:0] tim_prod_q_s7;
+  reg [SQ_W-1:0] tim_sq_i_s7;
+  reg [SQ_W-1:0] tim_sq_q_s7;
+  reg [WW-1:0] tim_pw_s7;
+  reg [KW-1:0] tim_cnt_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s7 <= 1'b0;
+      tim_flush_s7  <= 1'b0;
+    end else begin
+      tim_ontime_s7 <= tim_ontime_s6;
+      tim_flush_s7  <= tim_flush_s6;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s7 <= tim_ch_s6;
+    tim_tag_s7 <= tim_tag_s6;
+    tim_sps_s7 <= tim_sps_s6;
+    tim_gear_s7 <= tim_gear_s6;
+    tim_freeze_s7 <= tim_freeze_s6;
+    tim_prod_i_s7 <= tim_ms_i_s6 * $signed(d_i_s6);
+    tim_prod_q_s7 <= tim_ms_q_s6 * $signed(d_q_s6);
+    tim_sq_i_s7 <= $signed(y_i_s6) * $signed(y_i_s6);
+    tim_sq_q_s7 <= $signed(y_q_s6) * $signed(y_q_s6);
+    tim_pw_s7 <= tim_pw_s6;
+    tim_cnt_s7 <= tim_cnt_s6;
+  end
+
+  // cycle 7, normalized error terms
+  wire signed [P_W:0] tim_err_s7 = tim_prod_i_s7 + tim_prod_q_s7;
+  wire signed [EP_W-1:0] tim_ep_n = tim_freeze_s7 ? {EP_W{1'b0}} :
+      (tim_err_s7 > EP_MAX) ? EP_MAX[EP_W-1:0] :
+      (tim_err_s7 < EP_MIN) ? EP_MIN[EP_W-1:0] : tim_err_s7[EP_W-1:0];
+  wire signed [EP_W-1:0] tim_ei_n = tim_ep_n >>> tim_gear_s7;
+  // power of an 18-bit sample stays below 2^35
+  // verilator lint_off UNUSEDSIGNAL
+  wire [SQ_W:0] tim_sq_sum_s7 = tim_sq_i_s7 + tim_sq_q_s7;
+  // verilator lint_on UNUSEDSIGNAL
+
+  reg tim_ontime_s8;
+  reg tim_flush_s8;
+  reg [AW-1:0] tim_ch_s8;
+  reg [TW-1:0] tim_tag_s8;
+  reg [MCD_SPS_W-1:0] tim_sps_s8;
+  reg signed [EP_W-1:0] tim_ep_s8;
+  reg signed [EP_W-1:0] tim_ei_s8;
+  reg [WW-1:0] tim_q_s8;
+  reg [WW-1:0] tim_pw_s8;
+  reg [KW-1:0] tim_cnt_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_ontime_s8 <= 1'b0;
+      tim_flush_s8  <= 1'b0;
+    end else begin
+      tim_ontime_s8 <= tim_ontime_s7;
+      tim_flush_s8  <= tim_flush_s7;
+    end
+  end
+
+  always @(posedge clk) begin
+    tim_ch_s8  <= tim_ch_s7;
+    tim_tag_s8 <= tim_tag_s7;
+    tim_sps_s8 <= tim_sps_s7;
+    tim_ep_s8  <= tim_ep_n;
+    tim_ei_s8  <= tim_ei_n;
+    tim_q_s8   <= tim_sq_sum_s7[MCD_TIM_PW_DROP+:WW];
+    tim_pw_s8  <= tim_pw_s7;
+    tim_cnt_s8 <= tim_cnt_s7;
+  end
+
+  // cycle 8, pi filter, clamp and loop writes
+  // sps stays below 2^19, so the top bit is zero
+  // verilator lint_off UNUSEDSIGNAL
+  wire [IW:0] tim_nom30_full_s8 = {tim_sps_s8, {MCD_TIM_NOM30_SHIFT{1'b0}}};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [IW-1:0] tim_nom30_s8 = tim_nom30_full_s8[IW-1:0];
+  wire [IW-1:0] tim_lo30_s8 = tim_nom30_s8 - (tim_nom30_s8 >> MCD_TIM_CLAMP_SHIFT);
+  wire [IW-1:0] tim_hi30_s8 = tim_nom30_s8 + (tim_nom30_s8 >> MCD_TIM_CLAMP_SHIFT);
+  wire [IW-1:0] tim_int_s8 = tim_flush_s8 ? tim_nom30_s8 : tim_int_rdata;
+
+  wire signed [IW+1:0] tim_int_sx_s8 = {2'b00, tim_int_s8};
+  wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
+  wire signed [IW+1:0] tim_hi_sx_s8 = {2'b00, tim_hi30_s8};
+  wire signed [IW+1:0] tim_ep_sx_s8 = {{(IW + 2 - EP_W) {tim_ep_s8[EP_W-1]}}, tim_ep_s8};
+  wire signed [IW+1:0] tim_ei_sx_s8 = {{(IW + 2 - EP_W) {tim_ei_s8[EP_W-1]}}, tim_ei_s8};
+  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_ep_sx_s8 + tim_ei_sx_s8;
+  wire signed [IW+1:0] tim_i_raw_s8 = tim_int_sx_s8 + tim_ei_sx_s8;
+  // clamped to the step range, so the top bits are zero
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [IW+1:0] tim_u_s8 = (tim_u_raw_s8 < tim_lo_sx_s8) ? tim_lo_sx_s8 :
+      (tim_u_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_u_raw_s8;
+  wire signed [IW+1:0] tim_i_new_s8 = (tim_i_raw_s8 < tim_lo_sx_s8) ? tim_lo_sx_s8 :
+      (tim_i_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_i_raw_s8;
+  // verilator lint_on UNUSEDSIGNAL
+
+  wire signed [WW:0] tim_pw_diff_s8 = $signed({1'b0, tim_q_s8}) - $signed({1'b0, tim_pw_s8});
+  wire signed [WW:0] tim_pw_step_s8 = (tim_cnt_s8 < MCD_TIM_SETTLE[KW-1:0]) ?
+      (tim_pw_diff_s8 >>> MCD_TIM_PW_SHIFT_FAST) : (tim_pw_diff_s8 >>> MCD_TIM_PW_SHIFT_SLOW);
+  // the average never leaves the range of its input
+  // verilator lint_off UNUSEDSIGNAL
+  wire [WW:0] tim_pw_new_s8 = {1'b0, tim_pw_s8} + tim_pw_step_s8;
+  // verilator lint_on UNUSEDSIGNAL
+  wire [KW-1:0] tim_cnt_new_s8 = (tim_cnt_s8 == CNT_MAX) ? CNT_MAX : tim_cnt_s8 + 1'b1;
+
+  // six fraction bits of the step are dropped for the nco
+  assign step_we_s8 = tim_ontime_s8;
+  assign step_ch_s8 = tim_ch_s8;
+  assign step_s8 = tim_u_s8[IW-1:MCD_TIM_LOOP_SHIFT];
+  assign step_tag_s8 = tim_tag_s8;
+
+  // loop contexts, touched by on-time strobes only
+  mcd_ram_1r1w #(
+      .DW(POW_DW),
+      .DEPTH(N)
+  ) u_pow_ram (
+      .clk(clk),
+      .we(tim_ontime_s8),
+      .waddr(tim_ch_s8),
+      .wdata({tim_cnt_new_s8, tim_pw_new_s8[WW-1:0]}),
+      .re(ontime_s2),
+      .raddr(ch_s2),
+      .rdata(tim_pow_rdata)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(SAMPLE_DW),
+      .DEPTH(N)
+  ) u_mid_ram (
+      .clk(clk),
+      .we(mid_we_s5),
+      .waddr(mid_ch_s5),
+      .wdata(mid_s5),
+      .re(tim_ontime_s3),
+      .raddr(tim_ch_s3),
+      .rdata(tim_mid_rdata)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(IW),
+      .DEPTH(N)
+  ) u_int_ram (
+      .clk(clk),
+      .we(tim_ontime_s8),
+      .waddr(tim_ch_s8),
+      .wdata(tim_i_new_s8[IW-1:0]),
+      .re(tim_ontime_s7),
+      .raddr(tim_ch_s7),
+      .rdata(tim_int_rdata)
+  );
+
+endmodule

@@ -1,0 +1,202 @@
+module mcd_tim_chk #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic chflt_vld,
+    input logic [12:0] chflt_hdr,
+    input logic tim_vld,
+    input logic [12:0] tim_hdr,
+    input logic tim_vld_s1,
+    input logic [AW-1:0] tim_ch_s1,
+    input logic tim_flush_s1,
+    input logic tim_emit_s1,
+    input logic tim_ontime_s1,
+    input logic tim_hold_s1,
+    input logic tim_apply_s1,
+    input logic signed [27:0] tim_rel_s1,
+    input logic [19:0] tim_sps_s1,
+    input logic [1:0] tim_ltag_s1,
+    input logic [1:0] tim_tag_s1,
+    input logic tim_step_we,
+    input logic [AW-1:0] tim_step_waddr
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_tim_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam logic signed [MCD_TIM_POS_W-1:0] ONE = 1 <<< MCD_TIM_POS_FRAC;
+  localparam integer LOOP_LAST = MCD_TIM_LOOP_CYCLES - 1;
+
+  // input side
+  wire [AW-1:0] in_ch = chflt_hdr[MCD_HDR_CH_LSB+:AW];
+  wire [3:0] in_epoch = chflt_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+  wire in_tok = chflt_hdr[MCD_HDR_TOK];
+  wire [AW-1:0] s1_ch = tim_ch_s1;
+
+  logic [3:0] epoch_in[N];
+  logic [N-1:0] seen_in;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_in <= '0;
+    end else if (chflt_vld && in_tok) begin
+      seen_in[in_ch]  <= 1'b1;
+      epoch_in[in_ch] <= in_epoch;
+    end
+  end
+
+  a_in_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chflt_vld && seen_in[in_ch] && !in_tok |-> in_epoch == epoch_in[in_ch])
+  else
+    $error(
+        "mcd_tim: input epoch %0d of channel %0d is not the active %0d",
+        in_epoch,
+        in_ch,
+        epoch_in[in_ch]
+    );
+
+  a_in_first_tok :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chflt_vld && !seen_in[in_ch] |-> in_tok && chflt_hdr[MCD_HDR_FLUSH])
+  else $error("mcd_tim: first item of channel %0d is not a flushing token", in_ch);
+
+  a_in_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n) chflt_vld && $past(
+      chflt_vld
+  ) |-> in_ch != $past(
+      in_ch
+  ))
+  else $error("mcd_tim: channel %0d items in consecutive cycles", in_ch);
+
+  // output side
+  wire [AW-1:0] out_ch = tim_hdr[MCD_HDR_CH_LSB+:AW];
+  wire [3:0] out_epoch = tim_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+  wire out_tok = tim_hdr[MCD_HDR_TOK];
+  wire out_flush = tim_hdr[MCD_HDR_FLUSH];
+  wire out_ontime = tim_hdr[MCD_HDR_ONTIME];
+
+  logic [3:0] epoch_out[N];
+  logic [N-1:0] seen_out;
+  logic [N-1:0] last_ontime;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      seen_out <= '0;
+    end else if (tim_vld) begin
+      last_ontime[out_ch] <= out_ontime;
+      if (out_tok || out_flush) begin
+        seen_out[out_ch]  <= 1'b1;
+        epoch_out[out_ch] <= out_epoch;
+      end
+    end
+  end
+
+  a_out_epoch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_vld && seen_out[out_ch] && !out_tok |-> out_epoch == epoch_out[out_ch])
+  else
+    $error(
+        "mcd_tim: output epoch %0d of channel %0d is not the active %0d",
+        out_epoch,
+        out_ch,
+        epoch_out[out_ch]
+    );
+
+  a_out_tok_ontime :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_vld && (out_tok || out_flush) |-> out_ontime)
+  else $error("mcd_tim: token or flush of channel %0d leaves on a mid item", out_ch);
+
+  a_out_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_vld && seen_out[out_ch] && !out_flush |-> out_ontime != last_ontime[out_ch])
+  else $error("mcd_tim: channel %0d output does not alternate on-time and mid", out_ch);
+
+  // position nco
+  wire [MCD_TIM_INT_W-1:0] nom30 = MCD_TIM_INT_W'(tim_sps_s1) << MCD_TIM_NOM30_SHIFT;
+  wire [MCD_TIM_INT_W-1:0] lo30 = nom30 - (nom30 >> MCD_TIM_CLAMP_SHIFT);
+  wire signed [MCD_TIM_POS_W-1:0] lo24 = MCD_TIM_POS_W'(lo30 >> MCD_TIM_LOOP_SHIFT);
+
+  a_owed_cannot_host :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_vld_s1 && !tim_flush_s1 && tim_hold_s1 |-> tim_rel_s1 + lo24 >= ONE)
+  else
+    $error("mcd_tim: channel %0d step not landed before an input that can host its strobe", s1_ch);
+
+  a_no_skip :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_vld_s1 && !tim_flush_s1 && !tim_hold_s1 |-> tim_rel_s1 >= 0)
+  else $error("mcd_tim: channel %0d passed over a strobe", s1_ch);
+
+  a_ontime_step_landed :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_emit_s1 && tim_ontime_s1 && !tim_flush_s1 |-> tim_apply_s1 || tim_ltag_s1 == tim_tag_s1)
+  else $error("mcd_tim: channel %0d on-time strobe before the previous step landed", s1_ch);
+
+  // loop closes a fixed 8 cycles after the input of the on-time strobe
+  a_loop_latency :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_emit_s1 && tim_ontime_s1 |-> ##LOOP_LAST tim_step_we && tim_step_waddr == $past(
+      s1_ch, LOOP_LAST
+  ))
+  else $error("mcd_tim: step write not 8 cycles after its on-time strobe");
+
+  a_loop_only_ontime :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_step_we |-> $past(
+      tim_emit_s1 && tim_ontime_s1, LOOP_LAST
+  ))
+  else $error("mcd_tim: step write without an on-time strobe");
+
+  // on-time strobes of one channel at least 8 cycles apart
+  logic [ 31:0] cycle;
+  logic [ 31:0] last_strobe [N];
+  logic [N-1:0] strobe_seen;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cycle <= 0;
+      strobe_seen <= '0;
+    end else begin
+      cycle <= cycle + 1;
+      if (tim_emit_s1 && tim_ontime_s1) begin
+        strobe_seen[s1_ch] <= 1'b1;
+        last_strobe[s1_ch] <= cycle;
+      end
+    end
+  end
+
+  a_strobe_spacing :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      tim_emit_s1 && tim_ontime_s1 && !tim_flush_s1 && strobe_seen[s1_ch] |->
+      cycle - last_strobe[s1_ch] >= 8)
+  else $error("mcd_tim: channel %0d on-time strobes closer than 8 cycles", s1_ch);
+
+endmodule
+
+bind mcd_tim mcd_tim_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_tim_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .chflt_vld(chflt_vld),
+    .chflt_hdr(chflt_hdr),
+    .tim_vld(tim_vld),
+    .tim_hdr(tim_hdr),
+    .tim_vld_s1(tim_vld_s1),
+    .tim_ch_s1(tim_ch_s1),
+    .tim_flush_s1(tim_flush_s1),
+    .tim_emit_s1(tim_emit_s1),
+    .tim_ontime_s1(tim_ontime_s1),
+    .tim_hold_s1(tim_hold_s1),
+    .tim_apply_s1(tim_apply_s1),
+    .tim_rel_s1(tim_rel_s1),
+    .tim_sps_s1(tim_sps_s1),
+    .tim_ltag_s1(tim_ltag_s1),
+    .tim_tag_s1(tim_tag_s1),
+    .tim_step_we(tim_step_we),
+    .tim_step_waddr(tim_step_waddr)
+);
