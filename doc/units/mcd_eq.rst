@@ -1,0 +1,386 @@
+mcd_eq
+======
+
+mcd_eq levels each channel with an automatic gain control (AGC) and removes
+intersymbol interference with an 11-tap fractionally spaced equalizer (FSE).
+Both run on the 2-sps matched-filter stream from mcd_mf. The taps adapt by the
+constant modulus algorithm (CMA) while the channel acquires, and by
+decision-directed delayed LMS once mcd_car reports that it tracks. mcd_car
+computes the decision error and returns it on the ``car_fb_*`` port, tagged with
+the symbol index, and mcd_eq applies it at a fixed symbol offset. Every item is
+forwarded, so the unit has one output item per input item and a fixed latency.
+
+.. code-block:: text
+
+   mf_i, mf_q -> AGC gain -> x --+--> delay line (18) --> 11-tap FSE --> eq_i, eq_q
+                   ^             |          |                 ^   |
+                   |             +-> eq_mf  +-> regressor --> tap update
+                   +-- detector on on-time x                  ^   |
+                                                              |   +-> CMA error -> slots
+   car_fb_* (decision error, mode, symbol tag) -> slots ------+
+
+All arithmetic below is on two's complement integers. floor() rounds towards
+minus infinity, so floor(v / 2^s) is an arithmetic right shift.
+sat_w(v) clamps v to the range of a w-bit signed number. Complex values are
+handled part by part unless a complex product is written.
+
+Ports
+-----
+
+The unit has the parameter NUM_CHANNELS. ``ctl_eq`` and ``ctl_agc`` carry the
+committed EQ and AGC registers of every channel, channel n at bits
+[32 n +: 32].
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - mf_vld, mf_hdr, mf_i, mf_q
+     - in
+     - 1, 13, 18, 18
+     - 2-sps item from mcd_mf
+   * - ctl_eq
+     - in
+     - 32 x NUM_CHANNELS
+     - committed EQ registers
+   * - ctl_agc
+     - in
+     - 32 x NUM_CHANNELS
+     - committed AGC registers
+   * - car_fb_vld
+     - in
+     - 1
+     - feedback of one symbol is present
+   * - car_fb_ch
+     - in
+     - 5
+     - channel of the feedback
+   * - car_fb_sym
+     - in
+     - 8
+     - symbol index of the feedback, modulo 256
+   * - car_fb_err_i, car_fb_err_q
+     - in
+     - 18, 18
+     - decision error of the symbol
+   * - car_fb_track
+     - in
+     - 1
+     - the symbol was made in tracking mode
+   * - eq_vld, eq_hdr
+     - out
+     - 1, 13
+     - output item, header unchanged
+   * - eq_i, eq_q
+     - out
+     - 18, 18
+     - equalizer output
+   * - eq_mf_i, eq_mf_q
+     - out
+     - 18, 18
+     - matched-filter sample of the item after the AGC
+
+Items and symbols
+-----------------
+
+The items of one channel are numbered n in arrival order. mcd_tim delivers
+exactly two items per symbol, the on-time item (header ``ontime`` set) followed
+by the item half a symbol later. The on-time items are numbered k from 0 at the
+last flush, so the flushing item, which mcd_tim always makes an on-time item, is
+symbol 0. The symbol index k is kept modulo 256 in the context and is the tag of
+the feedback.
+
+AGC
+---
+
+The AGC output x_n is the input sample scaled by a per-channel gain that is held
+in the log domain. The gain word G is 19 bits, unsigned, with an exponent
+E = G[18:15] and a mantissa M = 2^15 + G[14:0]:
+
+   x_n = sat_16(floor((mf_n x M x 2^E + 2^18) / 2^19))
+
+The gain is (M / 2^15) x 2^(E - 4), which covers 2^-4 to just below 2^12 in steps
+of at most 2^-15. The mantissa is a linear approximation of the
+exponential, which changes the loop gain by less than 1.5 times within an octave.
+After a flush G = 0x20000, which is a gain of exactly one.
+
+The detector works on the AGC output of on-time items only:
+
+   d_k = max(abs(x_i), abs(x_q)) + floor(min(abs(x_i), abs(x_q)) / 2)
+
+and the loop error is a_k = TARGET - d_k, an 18-bit signed number. The gain
+changes once per symbol, at the on-time item, by the error of the previous
+symbol:
+
+   G_k = min(max(G_(k-1) + floor(a_(k-1) / 2^RATE), 0), 2^19 - 1)   for k >= 1
+
+G_0 is the gain word present when symbol 0 arrives, which after a flush is
+0x20000. Both items of symbol k are scaled with G_k, so an item that follows an
+on-time item uses the gain that was just computed. The one-symbol delay is what
+lets the detector and the update sit in separate pipeline stages.
+
+.. list-table::
+   :header-rows: 1
+
+   * - AGC field
+     - Bits
+     - Reset
+     - Meaning
+   * - TARGET
+     - [15:0]
+     - 0x2000
+     - mean detector output that the loop settles to, in LSBs of x
+   * - RATE
+     - [19:16]
+     - 6
+     - the loop error is divided by 2^RATE before it is added to G
+
+For a PSK signal at the right timing the detector mean is about 1.087 times the
+symbol amplitude when the carrier phase is uniformly distributed. The reset
+TARGET of 8192 therefore puts the symbols at about 7,500 LSBs in the 16-bit x,
+which leaves 12 dB of headroom for the peaks of a roll-off of 0.05 and for
+multipath, and makes the equalizer gain close to one at the modulus used by the
+adaptation (2^13). Near the settling point the loop has a gain per symbol of
+about TARGET x ln 2 x 2^(-15 - RATE), which is a time constant of about 370
+symbols at the reset values and 92 symbols at RATE = 4. Far from it the gain
+rises by at most TARGET / 2^RATE LSBs of G per symbol (3.9 octaves per 1,000
+symbols at the reset values), while a signal that is too strong is attenuated
+much faster.
+
+Equalizer
+---------
+
+The equalizer is a transversal filter with 11 complex taps spaced half a symbol
+apart. Its window at item n is u_n[m] = x_(n-m) for m = 0 to 10, where a sample
+before the last flush counts as zero. The taps W[m] are 24-bit signed values with
+22 fractional bits, and the filter uses their upper 16 bits, w[m] = floor(W[m] /
+2^8), with 14 fractional bits:
+
+   Y_n = sum over m of w[m] u_n[m]    (complex product, exact)
+
+   y_n = sat_18(floor((Y_n + 2^13) / 2^14))
+
+A flush sets W[4] = 2^22 (one) and every other tap to zero, so that the first
+output is x_(n-4). Tap 4 is the reference tap. It leaves four taps for precursors
+and six for postcursors.
+
+Item n is filtered with the taps as they were after every update made at an
+earlier item. The on-time item of symbol k is filtered before its own update, so
+y of that item uses W_k, and the item after it uses W_(k+1).
+
+Adaptation
+----------
+
+At the on-time item of every symbol k >= 4, the taps are updated with the error
+and mode of symbol k - 4 (MCD_FB_DELAY = 4) and with the window that produced
+symbol k - 4, which is u_(n-8) when n is the on-time item of symbol k:
+
+   G_m = e x conj(u_(n-8)[m])    (complex product, exact)
+
+   W_(k+1)[m] = sat_24(W_k[m] + floor((G_m + 2^(s-1)) / 2^s))
+
+The mode of symbol k - 4 is ``car_fb_track`` of that symbol. In acquisition mode
+(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 4. In tracking mode
+e = sat_16(``car_fb_err``) of symbol k - 4 and s = LMS + 4. No update is made
+while FREEZE is set, none before symbol H = 2^min(RATE + 2, 10) after a flush,
+and none when the feedback slot holds the wrong tag (see `Feedback`_). The hold H
+is about 0.7 of the AGC time constant at the reset TARGET. It keeps the CMA from
+shaping the taps while the AGC output is still far from its target, which can
+otherwise leave the taps in a poor local minimum when a strong signal clips at
+the start.
+
+The CMA error of symbol k is computed from y of its on-time item. Its modulus is
+2^13, which is also the amplitude of the constellation points that mcd_car
+decides on:
+
+   c_k = sat_16(2^13 - floor((y_i^2 + y_q^2) / 2^13))
+
+   e_k = sat_16(floor((y_k x c_k + 2^12) / 2^13))
+
+mcd_car computes the tracking error as the decision error in the frame of y, in
+LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
+derotate symbol k and D the decided point at amplitude 2^13. With that sign the
+update adds mu e conj(u), and a step of s corresponds to a normalized step size
+mu of 2^-(s-4) at the modulus.
+
+.. list-table::
+   :header-rows: 1
+
+   * - EQ field
+     - Bits
+     - Reset
+     - Meaning
+   * - CMA
+     - [3:0]
+     - 10
+     - step exponent in acquisition mode, s = CMA + 4
+   * - LMS
+     - [7:4]
+     - 10
+     - step exponent in tracking mode, s = LMS + 4
+   * - FREEZE
+     - [8]
+     - 0
+     - hold the taps
+
+Step codes below 4 can make the delayed loop of 11 taps unstable and are not
+meant for operation. The reset codes adapt with time constants of about
+1,000 symbols. Larger codes adapt more slowly with less tap noise.
+
+Feedback
+--------
+
+mcd_car returns, for every on-time item it receives, one feedback with the
+symbol index k modulo 256, the error and the mode. mcd_eq keeps the last four
+feedbacks of every channel in slots indexed by k modulo 4, and its own CMA
+errors likewise, and reads slot k modulo 4 at the on-time item of symbol k for
+the update, which then holds the data of symbol k - 4. The feedback of symbol k
+must arrive with ``car_fb_vld`` at most 20 cycles after the cycle in which the
+on-time item of symbol k leaves mcd_eq with ``eq_vld``. Because the on-time
+items of a channel are at least 8 cycles apart, that is early enough for the
+on-time item of symbol k + 4. When the slot does not hold the tag k - 4 modulo
+256 at that item, because the feedback was late, lost or out of order, the
+update is skipped (the AGC and the output are not affected) and the checker
+reports the fault.
+
+A flush does not clear the slots. A feedback of a symbol made before the flush
+that arrives after it is written into its slot and overwritten by the feedback
+of the new symbol with the same slot before that slot is read, because
+feedbacks arrive in symbol order.
+
+Outputs
+-------
+
+Every input item leaves mcd_eq MCD_EQ_LATENCY = 13 cycles after it arrives, with
+its header unchanged. On the on-time item of symbol k, ``eq_i`` and ``eq_q``
+carry y of that item, the equalized symbol. On the other items they carry y of
+those items, which is the equalizer output half a symbol later and is not a
+symbol. ``eq_mf_i`` and ``eq_mf_q`` carry x of the same item, which is the
+matched-filter sample after the AGC and before the equalizer, sign-extended to
+18 bits.
+
+The group delay from x to y is MCD_EQ_GROUP_DELAY = 4 items (two symbols) with
+the reference tap. The on-time item of symbol k therefore carries the symbol
+that arrived at the on-time item of symbol k - 2, and the first two symbols
+after a flush are formed from the cleared delay line. ``eq_mf`` is not delayed.
+The adaptation can move the effective delay by a fraction of a symbol, but the
+item that carries a symbol does not change.
+
+Commits and flush
+-----------------
+
+Every channel has its own active TARGET, RATE, CMA, LMS and FREEZE. They are
+loaded from ``ctl_agc`` and ``ctl_eq`` when an item with tok enters the unit and
+are used for that item and every later item of the channel. An item with flush
+clears the channel's context before it is processed: G returns to 0x20000, the
+symbol count to 0, the delay line to zero and the taps to their initial values.
+The feedback and CMA slots are not cleared, as described above. A hitless token
+loads the active fields and keeps every state.
+
+Pipeline
+--------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - item in, select the active fields, read gain context and AGC error
+   * - 1
+     - gain update, write gain context
+   * - 2
+     - gain multiply
+   * - 3
+     - gain shift and saturation, read delay line and error slots
+   * - 4
+     - write delay line, detector magnitudes, select e
+   * - 5
+     - gradient products, detector output, write AGC error
+   * - 6
+     - gradient sums, read taps
+   * - 7
+     - tap update, write taps
+   * - 8
+     - filter products
+   * - 9 to 11
+     - filter sums
+   * - 12
+     - rounding and saturation, output register
+   * - 13 to 16
+     - CMA error of on-time items
+   * - 17
+     - write CMA slot
+
+The gain context (G, k and the count of symbols since the flush, saturating at
+1,024), the delay line and the taps each have their own mcd_ram_1r1w bank of
+depth NUM_CHANNELS, and each is read and written back within 2 cycles. The taps are written only at
+on-time items. The AGC error bank is written at stage 5 of an on-time item and
+read at the next on-time item of the channel, at least 8 cycles later. The
+feedback and CMA slots are banks of depth 4 x NUM_CHANNELS. Complex products use
+three multipliers, so a lane holds 33 multipliers in the filter, 33 in the tap
+update, 2 in the AGC and 4 for the CMA error.
+
+Assertions
+----------
+
+The checker mcd_eq_chk is bound to every mcd_eq. It asserts:
+
+* the epoch of every item equals the channel's active epoch, or the item carries
+  tok, and the first item of a channel after reset carries tok;
+* no channel has items in consecutive cycles, and on-time items of one channel
+  are at least 8 cycles apart;
+* a flushing item is an on-time item;
+* every item leaves after 13 cycles with its header, and no output is unknown;
+* at every tap update the feedback slot holds the tag k - 4 modulo 256 and no
+  unknown bit;
+* the channel of a feedback is below NUM_CHANNELS;
+* no bank is read and written at the same word in one cycle.
+
+Verification
+------------
+
+The unit testbench (``dv/unit/eq``) drives interleaved channels that keep both
+holdoff rules and plays mcd_car with a decision-directed phase tracker that
+returns every feedback within the 20-cycle bound. A C model written from this
+section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
+``eq_mf_i`` and ``eq_mf_q`` of every item bit for bit, with the checker bound.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Stimulus
+     - Pass criterion
+   * - eq_bitexact
+     - six channels, random modulation, level, multipath, noise, steps and mode
+       switch, a flushing and a hitless token, a restart, one channel repeating
+       another's input under a different schedule
+     - bit-exact, the repeated channel identical
+   * - eq_cma_converge
+     - QPSK and 8PSK through three-tap T/2 multipath at 30 dB, CMA only
+     - dispersion falls below 0.3 of its start value, MER above 18 dB
+   * - eq_lms_track
+     - as above with BPSK, tracking from symbol 1,500
+     - MER above 25 dB, and on BPSK 10 dB above the CMA result
+   * - eq_agc_levels
+     - levels 26 dB apart, steps of +26 dB and -26 dB at symbol 1,500
+     - detector mean within 3% of TARGET within 1,000 symbols of each start
+   * - eq_flush_midrun
+     - flushing token with new settings and a restart in mid-run
+     - bit-exact, and equal to a second model started at the flush
+   * - eq_fb_tag
+     - one feedback with a wrong tag and one lost
+     - exactly two checker reports, the two updates skipped
+   * - eq_corners
+     - clipped, tiny and unstable settings
+     - bit-exact, every saturation and gain limit reached
+   * - eq_full_load
+     - every channel of the build, an item in every cycle
+     - bit-exact
+   * - eq_reset_midrun
+     - reset in mid-traffic, commits in the first cycle after it
+     - no output during reset, bit-exact after it

@@ -1,0 +1,612 @@
+module mcd_eq #(
+    parameter integer NUM_CHANNELS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire        mf_vld,
+    input wire [12:0] mf_hdr,
+    input wire [17:0] mf_i,
+    input wire [17:0] mf_q,
+
+    input wire [NUM_CHANNELS*32-1:0] ctl_eq,
+    input wire [NUM_CHANNELS*32-1:0] ctl_agc,
+
+    input wire        car_fb_vld,
+    // channel bits above the build's channel count are never set
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 4:0] car_fb_ch,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [ 7:0] car_fb_sym,
+    input wire [17:0] car_fb_err_i,
+    input wire [17:0] car_fb_err_q,
+    input wire        car_fb_track,
+
+    output wire        eq_vld,
+    output wire [12:0] eq_hdr,
+    output wire [17:0] eq_i,
+    output wire [17:0] eq_q,
+    output wire [17:0] eq_mf_i,
+    output wire [17:0] eq_mf_q
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_regs.vh"
+  `include "mcd_eq_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;
+  localparam integer SLOT_AW = CH_AW + MCD_EQ_SLOT_W;
+  localparam integer XW = MCD_EQ_XW;
+  localparam integer CX_W = 2 * XW;
+  localparam integer LINE_W = MCD_EQ_LINE * CX_W;
+  localparam integer WIN_W = MCD_EQ_TAPS * CX_W;
+  localparam integer TAP_CX_W = 2 * MCD_EQ_TAP_W;
+  localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
+  localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
+  localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
+  localparam integer TSUM_W = MCD_EQ_GRAD_W + 1;
+  localparam integer PRE_W = XW + 1;
+  localparam integer MULT_IN_W = 3 * XW + 3 * PRE_W;
+  localparam integer CMA_CX_W = 2 * MCD_EQ_ERR_W;
+  localparam integer OUT_STAGES = MCD_EQ_LATENCY;
+  localparam signed [PROD_W-1:0] PROD_ONE = 1;
+  localparam [MCD_EQ_AGE_W-1:0] AGE_MAX = 1 << MCD_EQ_HOLD_MAX_LOG2;
+  localparam [MCD_EQ_CFG_W-1:0] RST_CFG = {
+    MCD_RST_EQ[MCD_EQ_FREEZE],
+    MCD_RST_EQ[MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
+    MCD_RST_EQ[MCD_EQ_CMA_MU_LSB+:MCD_EQ_STEP_W],
+    MCD_RST_AGC[MCD_AGC_RATE_LSB+:4],
+    MCD_RST_AGC[MCD_AGC_TARGET_LSB+:16]
+  };
+
+  // header fields
+  wire [CH_AW-1:0] eq_idx_s0 = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
+  wire eq_tok_s0 = mf_hdr[MCD_HDR_TOK];
+  wire eq_ontime_s0 = mf_hdr[MCD_HDR_ONTIME];
+
+  // active configuration, loaded on tok items
+  reg [N*MCD_EQ_CFG_W-1:0] eq_act_cfg;
+  wire [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s0 = {
+    ctl_eq[eq_idx_s0*32+MCD_EQ_FREEZE],
+    ctl_eq[eq_idx_s0*32+MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
+    ctl_eq[eq_idx_s0*32+MCD_EQ_CMA_MU_LSB+:MCD_EQ_STEP_W],
+    ctl_agc[eq_idx_s0*32+MCD_AGC_RATE_LSB+:4],
+    ctl_agc[eq_idx_s0*32+MCD_AGC_TARGET_LSB+:16]
+  };
+  wire [MCD_EQ_CFG_W-1:0] eq_cfg_s0 =
+      eq_tok_s0 ? eq_ctl_cfg_s0 : eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_act_cfg <= {N{RST_CFG}};
+    end else if (mf_vld && eq_tok_s0) begin
+      eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W] <= eq_ctl_cfg_s0;
+    end
+  end
+
+  // valid and header pipe to the output
+  reg [OUT_STAGES:1] eq_vld_pipe;
+  reg [OUT_STAGES*MCD_HDR_W-1:0] eq_hdr_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_vld_pipe <= {OUT_STAGES{1'b0}};
+    end else begin
+      eq_vld_pipe <= {eq_vld_pipe[OUT_STAGES-1:1], mf_vld};
+    end
+  end
+
+  always @(posedge clk) begin
+    eq_hdr_pipe <= {eq_hdr_pipe[(OUT_STAGES-1)*MCD_HDR_W-1:0], mf_hdr};
+  end
+
+  wire eq_vld_s1 = eq_vld_pipe[1];
+  wire eq_vld_s3 = eq_vld_pipe[3];
+  wire eq_vld_s4 = eq_vld_pipe[4];
+  wire eq_vld_s5 = eq_vld_pipe[5];
+  wire [MCD_HDR_W-1:0] eq_hdr_s1 = eq_hdr_pipe[0*MCD_HDR_W+:MCD_HDR_W];
+  wire [MCD_HDR_W-1:0] eq_hdr_s3 = eq_hdr_pipe[2*MCD_HDR_W+:MCD_HDR_W];
+  wire [MCD_HDR_W-1:0] eq_hdr_s4 = eq_hdr_pipe[3*MCD_HDR_W+:MCD_HDR_W];
+  wire [MCD_HDR_W-1:0] eq_hdr_s5 = eq_hdr_pipe[4*MCD_HDR_W+:MCD_HDR_W];
+  wire [CH_AW-1:0] eq_idx_s1 = eq_hdr_s1[MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s3 = eq_hdr_s3[MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s4 = eq_hdr_s4[MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s5 = eq_hdr_s5[MCD_HDR_CH_LSB+:CH_AW];
+  wire eq_ontime_s1 = eq_hdr_s1[MCD_HDR_ONTIME];
+  wire eq_flush_s1 = eq_hdr_s1[MCD_HDR_FLUSH];
+  wire eq_ontime_s3 = eq_hdr_s3[MCD_HDR_ONTIME];
+  wire eq_ontime_s4 = eq_hdr_s4[MCD_HDR_ONTIME];
+  wire eq_flush_s4 = eq_hdr_s4[MCD_HDR_FLUSH];
+  wire eq_ontime_s5 = eq_hdr_s5[MCD_HDR_ONTIME];
+
+  // gain context and agc error banks
+  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_rdata_s1;
+  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_wdata_s1;
+  wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_rdata_s1;
+  wire eq_agc_err_re_s0 = mf_vld & eq_ontime_s0;
+  wire eq_agc_err_we_s5;
+  wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_wdata_s5;
+
+  mcd_ram_1r1w #(
+      .DW(MCD_EQ_GCTX_W),
+      .DEPTH(N)
+  ) u_gctx_ram (
+      .clk(clk),
+      .we(eq_vld_s1),
+      .waddr(eq_idx_s1),
+      .wdata(eq_gctx_wdata_s1),
+      .re(mf_vld),
+      .raddr(eq_idx_s0),
+      .rdata(eq_gctx_rdata_s1)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(MCD_EQ_AGC_ERR_W),
+      .DEPTH(N)
+  ) u_agc_err_ram (
+      .clk(clk),
+      .we(eq_agc_err_we_s5),
+      .waddr(eq_idx_s5),
+      .wdata(eq_agc_err_wdata_s5),
+      .re(eq_agc_err_re_s0),
+      .raddr(eq_idx_s0),
+      .rdata(eq_agc_err_rdata_s1)
+  );
+
+  // stage 1: gain update
+  reg [MCD_SW-1:0] eq_mf_i_s1;
+  reg [MCD_SW-1:0] eq_mf_q_s1;
+  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s1;
+
+  always @(posedge clk) begin
+    eq_mf_i_s1 <= mf_i;
+    eq_mf_q_s1 <= mf_q;
+    eq_cfg_s1  <= eq_cfg_s0;
+  end
+
+  wire [MCD_EQ_GAIN_W-1:0] eq_gain_old_s1 =
+      eq_flush_s1 ? MCD_EQ_GAIN_INIT : eq_gctx_rdata_s1[MCD_EQ_GAIN_W-1:0];
+  wire [MCD_FB_SYM_W-1:0] eq_sym_s1 =
+      eq_flush_s1 ? {MCD_FB_SYM_W{1'b0}} : eq_gctx_rdata_s1[MCD_EQ_GAIN_W+:MCD_FB_SYM_W];
+  wire [MCD_EQ_AGE_W-1:0] eq_age_s1 =
+      eq_flush_s1 ? {MCD_EQ_AGE_W{1'b0}} :
+      eq_gctx_rdata_s1[MCD_EQ_GAIN_W+MCD_FB_SYM_W+:MCD_EQ_AGE_W];
+  wire [3:0] eq_rate_s1 = eq_cfg_s1[MCD_EQ_CFG_RATE_LSB+:4];
+  wire signed [MCD_EQ_AGC_ERR_W-1:0] eq_agc_step_s1 = $signed(eq_agc_err_rdata_s1) >>> eq_rate_s1;
+  wire signed [GSUM_W-1:0] eq_gain_sum_s1 = $signed(
+      {2'b00, eq_gain_old_s1}
+  ) + {{(GSUM_W - MCD_EQ_AGC_ERR_W) {eq_agc_step_s1[MCD_EQ_AGC_ERR_W-1]}}, eq_agc_step_s1};
+  wire eq_gain_low_s1 = eq_gain_sum_s1[GSUM_W-1];
+  wire eq_gain_high_s1 = ~eq_gain_sum_s1[GSUM_W-1] & eq_gain_sum_s1[MCD_EQ_GAIN_W];
+  wire [MCD_EQ_GAIN_W-1:0] eq_gain_clamp_s1 =
+      eq_gain_low_s1 ? {MCD_EQ_GAIN_W{1'b0}} :
+      eq_gain_high_s1 ? MCD_EQ_GAIN_MAX : eq_gain_sum_s1[MCD_EQ_GAIN_W-1:0];
+  wire eq_agc_upd_s1 = eq_ontime_s1 && (eq_age_s1 != {MCD_EQ_AGE_W{1'b0}});
+  wire [MCD_EQ_GAIN_W-1:0] eq_gain_s1 = eq_agc_upd_s1 ? eq_gain_clamp_s1 : eq_gain_old_s1;
+  wire [MCD_FB_SYM_W-1:0] eq_sym_next_s1 = eq_ontime_s1 ? eq_sym_s1 + 1'b1 : eq_sym_s1;
+  wire [MCD_EQ_AGE_W-1:0] eq_age_next_s1 =
+      (eq_ontime_s1 && (eq_age_s1 != AGE_MAX)) ? eq_age_s1 + 1'b1 : eq_age_s1;
+
+  // adaptation waits about one agc time constant after a flush
+  wire [4:0] eq_hold_log2_s1 = {1'b0, eq_rate_s1} + MCD_EQ_HOLD_RATE_OFFSET[4:0];
+  wire [MCD_EQ_AGE_W-1:0] eq_hold_len_s1 =
+      (eq_hold_log2_s1 > MCD_EQ_HOLD_MAX_LOG2[4:0]) ? AGE_MAX : {{(MCD_EQ_AGE_W-1){1'b0}}, 1'b1} << eq_hold_log2_s1;
+  wire eq_due_s1 = eq_age_s1 >= MCD_FB_DELAY[MCD_EQ_AGE_W-1:0];
+  wire eq_hold_done_s1 = eq_age_s1 >= eq_hold_len_s1;
+
+  assign eq_gctx_wdata_s1 = {eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
+
+  // stage 2: gain multiply
+  reg [MCD_SW-1:0] eq_mf_i_s2;
+  reg [MCD_SW-1:0] eq_mf_q_s2;
+  reg [MCD_EQ_GAIN_W-1:0] eq_gain_s2;
+  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s2;
+  reg [MCD_FB_SYM_W-1:0] eq_sym_s2;
+  reg eq_due_s2;
+  reg eq_hold_done_s2;
+
+  always @(posedge clk) begin
+    eq_mf_i_s2 <= eq_mf_i_s1;
+    eq_mf_q_s2 <= eq_mf_q_s1;
+    eq_gain_s2 <= eq_gain_s1;
+    eq_cfg_s2 <= eq_cfg_s1;
+    eq_sym_s2 <= eq_sym_s1;
+    eq_due_s2 <= eq_due_s1;
+    eq_hold_done_s2 <= eq_hold_done_s1;
+  end
+
+  wire signed [MCD_EQ_GAIN_FRAC+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_GAIN_FRAC-1:0]};
+  wire signed [PROD_W-1:0] eq_prod_i_s2 = $signed(eq_mf_i_s2) * eq_mant_s2;
+  wire signed [PROD_W-1:0] eq_prod_q_s2 = $signed(eq_mf_q_s2) * eq_mant_s2;
+
+  // stage 3: exponent shift, rounding and saturation
+  reg signed [PROD_W-1:0] eq_prod_i_s3;
+  reg signed [PROD_W-1:0] eq_prod_q_s3;
+  reg [MCD_EQ_GAIN_EXP_W-1:0] eq_exp_s3;
+  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s3;
+  reg [MCD_FB_SYM_W-1:0] eq_sym_s3;
+  reg eq_due_s3;
+  reg eq_hold_done_s3;
+
+  always @(posedge clk) begin
+    eq_prod_i_s3 <= eq_prod_i_s2;
+    eq_prod_q_s3 <= eq_prod_q_s2;
+    eq_exp_s3 <= eq_gain_s2[MCD_EQ_GAIN_FRAC+:MCD_EQ_GAIN_EXP_W];
+    eq_cfg_s3 <= eq_cfg_s2;
+    eq_sym_s3 <= eq_sym_s2;
+    eq_due_s3 <= eq_due_s2;
+    eq_hold_done_s3 <= eq_hold_done_s2;
+  end
+
+  // shifting by one less than the full amount and then halving the incremented
+  // value rounds half up without a wide adder after the shifter
+  localparam integer AGC_SHIFT_M1 = MCD_EQ_AGC_SHIFT - 1;
+  wire [4:0] eq_shift_s3 = AGC_SHIFT_M1[4:0] - {1'b0, eq_exp_s3};
+  wire signed [PROD_W-1:0] eq_half_i_s3 = (eq_prod_i_s3 >>> eq_shift_s3) + PROD_ONE;
+  wire signed [PROD_W-1:0] eq_half_q_s3 = (eq_prod_q_s3 >>> eq_shift_s3) + PROD_ONE;
+  wire signed [PROD_W-1:0] eq_rnd_i_s3 = eq_half_i_s3 >>> 1;
+  wire signed [PROD_W-1:0] eq_rnd_q_s3 = eq_half_q_s3 >>> 1;
+  wire [XW-1:0] eq_x_i_s3;
+  wire [XW-1:0] eq_x_q_s3;
+
+  mcd_eq_sat #(
+      .IW(PROD_W),
+      .OW(XW)
+  ) u_sat_x_i (
+      .sat_in (eq_rnd_i_s3),
+      .sat_out(eq_x_i_s3)
+  );
+
+  mcd_eq_sat #(
+      .IW(PROD_W),
+      .OW(XW)
+  ) u_sat_x_q (
+      .sat_in (eq_rnd_q_s3),
+      .sat_out(eq_x_q_s3)
+  );
+
+  // delay line and slot banks
+  wire [LINE_W-1:0] eq_line_rdata_s4;
+  wire [LINE_W-1:0] eq_line_wdata_s4;
+  wire [MCD_EQ_FB_W-1:0] eq_fb_rdata_s4;
+  wire [CMA_CX_W-1:0] eq_cma_rdata_s4;
+  wire eq_slot_re_s3 = eq_vld_s3 & eq_ontime_s3;
+  wire [SLOT_AW-1:0] eq_slot_raddr_s3 = {eq_idx_s3, eq_sym_s3[MCD_EQ_SLOT_W-1:0]};
+
+  reg eq_fb_vld_r;
+  reg [CH_AW-1:0] eq_fb_ch_r;
+  reg [MCD_FB_SYM_W-1:0] eq_fb_sym_r;
+  reg [MCD_SW-1:0] eq_fb_err_i_r;
+  reg [MCD_SW-1:0] eq_fb_err_q_r;
+  reg eq_fb_track_r;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_fb_vld_r <= 1'b0;
+    end else begin
+      eq_fb_vld_r <= car_fb_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    eq_fb_ch_r <= car_fb_ch[CH_AW-1:0];
+    eq_fb_sym_r <= car_fb_sym;
+    eq_fb_err_i_r <= car_fb_err_i;
+    eq_fb_err_q_r <= car_fb_err_q;
+    eq_fb_track_r <= car_fb_track;
+  end
+
+  wire [SLOT_AW-1:0] eq_fb_waddr = {eq_fb_ch_r, eq_fb_sym_r[MCD_EQ_SLOT_W-1:0]};
+  wire [MCD_EQ_FB_W-1:0] eq_fb_wdata = {eq_fb_sym_r, eq_fb_track_r, eq_fb_err_i_r, eq_fb_err_q_r};
+  wire eq_cma_we;
+  wire [SLOT_AW-1:0] eq_cma_waddr;
+  wire [CMA_CX_W-1:0] eq_cma_wdata;
+
+  mcd_ram_1r1w #(
+      .DW(LINE_W),
+      .DEPTH(N)
+  ) u_line_ram (
+      .clk(clk),
+      .we(eq_vld_s4),
+      .waddr(eq_idx_s4),
+      .wdata(eq_line_wdata_s4),
+      .re(eq_vld_s3),
+      .raddr(eq_idx_s3),
+      .rdata(eq_line_rdata_s4)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(MCD_EQ_FB_W),
+      .DEPTH(MCD_EQ_SLOTS * N)
+  ) u_fb_ram (
+      .clk(clk),
+      .we(eq_fb_vld_r),
+      .waddr(eq_fb_waddr),
+      .wdata(eq_fb_wdata),
+      .re(eq_slot_re_s3),
+      .raddr(eq_slot_raddr_s3),
+      .rdata(eq_fb_rdata_s4)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(CMA_CX_W),
+      .DEPTH(MCD_EQ_SLOTS * N)
+  ) u_cma_ram (
+      .clk(clk),
+      .we(eq_cma_we),
+      .waddr(eq_cma_waddr),
+      .wdata(eq_cma_wdata),
+      .re(eq_slot_re_s3),
+      .raddr(eq_slot_raddr_s3),
+      .rdata(eq_cma_rdata_s4)
+  );
+
+  // stage 4: delay line, detector and error select
+  reg [XW-1:0] eq_x_i_s4;
+  reg [XW-1:0] eq_x_q_s4;
+  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s4;
+  reg [MCD_FB_SYM_W-1:0] eq_sym_s4;
+  reg eq_due_s4;
+  reg eq_hold_done_s4;
+
+  always @(posedge clk) begin
+    eq_x_i_s4 <= eq_x_i_s3;
+    eq_x_q_s4 <= eq_x_q_s3;
+    eq_cfg_s4 <= eq_cfg_s3;
+    eq_sym_s4 <= eq_sym_s3;
+    eq_due_s4 <= eq_due_s3;
+    eq_hold_done_s4 <= eq_hold_done_s3;
+  end
+
+  wire [LINE_W-1:0] eq_line_old_s4 = eq_flush_s4 ? {LINE_W{1'b0}} : eq_line_rdata_s4;
+  wire [  CX_W-1:0] eq_x_s4 = {eq_x_q_s4, eq_x_i_s4};
+  wire [ WIN_W-1:0] eq_win_s4 = {eq_line_old_s4[(MCD_EQ_TAPS-1)*CX_W-1:0], eq_x_s4};
+  wire [ WIN_W-1:0] eq_reg_s4 = eq_line_old_s4[MCD_EQ_REG_OFFSET*CX_W-CX_W+:WIN_W];
+
+  assign eq_line_wdata_s4 = {eq_line_old_s4[(MCD_EQ_LINE-1)*CX_W-1:0], eq_x_s4};
+
+  wire [XW:0] eq_abs_i_s4 = eq_x_i_s4[XW-1] ? -{eq_x_i_s4[XW-1], eq_x_i_s4} : {1'b0, eq_x_i_s4};
+  wire [XW:0] eq_abs_q_s4 = eq_x_q_s4[XW-1] ? -{eq_x_q_s4[XW-1], eq_x_q_s4} : {1'b0, eq_x_q_s4};
+  wire eq_i_larger_s4 = eq_abs_i_s4 > eq_abs_q_s4;
+  wire [XW:0] eq_abs_max_s4 = eq_i_larger_s4 ? eq_abs_i_s4 : eq_abs_q_s4;
+  wire [XW:0] eq_abs_min_s4 = eq_i_larger_s4 ? eq_abs_q_s4 : eq_abs_i_s4;
+
+  // stage 5: detector output and agc error
+  reg [XW:0] eq_abs_max_s5;
+  reg [XW:0] eq_abs_min_s5;
+  reg [15:0] eq_target_s5;
+
+  always @(posedge clk) begin
+    eq_abs_max_s5 <= eq_abs_max_s4;
+    eq_abs_min_s5 <= eq_abs_min_s4;
+    eq_target_s5  <= eq_cfg_s4[MCD_EQ_CFG_TARGET_LSB+:16];
+  end
+
+  wire [MCD_EQ_DET_W-1:0] eq_det_s5 = eq_abs_max_s5 + (eq_abs_min_s5 >> 1);
+
+  assign eq_agc_err_we_s5 = eq_vld_s5 & eq_ontime_s5;
+  assign eq_agc_err_wdata_s5 = {2'b00, eq_target_s5} - {1'b0, eq_det_s5};
+
+  wire eq_track_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TRACK];
+  wire eq_fb_due_s4 = eq_vld_s4 & eq_ontime_s4 & ~eq_flush_s4 & eq_due_s4;
+  wire [MCD_FB_SYM_W-1:0] eq_fb_tag_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TAG_LSB+:MCD_FB_SYM_W];
+  wire [MCD_FB_SYM_W-1:0] eq_fb_want_s4 = eq_sym_s4 - MCD_FB_DELAY[MCD_FB_SYM_W-1:0];
+  wire eq_fb_tag_ok_s4 = eq_fb_tag_s4 == eq_fb_want_s4;
+
+  // a slot without the expected tag is never applied, and the checker reports it
+  wire eq_upd_s4 = eq_fb_due_s4 & eq_fb_tag_ok_s4 & eq_hold_done_s4 & ~eq_cfg_s4[MCD_EQ_CFG_FREEZE];
+  wire [MCD_EQ_ERR_W-1:0] eq_fb_err_i_s4;
+  wire [MCD_EQ_ERR_W-1:0] eq_fb_err_q_s4;
+
+  mcd_eq_sat #(
+      .IW(MCD_SW),
+      .OW(MCD_EQ_ERR_W)
+  ) u_sat_fb_i (
+      .sat_in (eq_fb_rdata_s4[MCD_SW+:MCD_SW]),
+      .sat_out(eq_fb_err_i_s4)
+  );
+
+  mcd_eq_sat #(
+      .IW(MCD_SW),
+      .OW(MCD_EQ_ERR_W)
+  ) u_sat_fb_q (
+      .sat_in (eq_fb_rdata_s4[0+:MCD_SW]),
+      .sat_out(eq_fb_err_q_s4)
+  );
+
+  wire [CMA_CX_W-1:0] eq_err_sel_s4 =
+      eq_track_s4 ? {eq_fb_err_q_s4, eq_fb_err_i_s4} : eq_cma_rdata_s4;
+  wire [CMA_CX_W-1:0] eq_err_s4 = eq_upd_s4 ? eq_err_sel_s4 : {CMA_CX_W{1'b0}};
+  wire [MCD_EQ_STEP_W-1:0] eq_step_s4 =
+      eq_track_s4 ? eq_cfg_s4[MCD_EQ_CFG_LMS_LSB+:MCD_EQ_STEP_W] :
+      eq_cfg_s4[MCD_EQ_CFG_CMA_LSB+:MCD_EQ_STEP_W];
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = {1'b0, eq_step_s4} + MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
+
+  // gradient
+  wire [MCD_EQ_TAPS*MCD_EQ_GRAD_W-1:0] eq_grad_i_s7;
+  wire [MCD_EQ_TAPS*MCD_EQ_GRAD_W-1:0] eq_grad_q_s7;
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s7;
+
+  mcd_eq_grad u_grad (
+      .clk(clk),
+      .grad_err_s4(eq_err_s4),
+      .grad_shift_s4(eq_shift_s4),
+      .grad_reg_s4(eq_reg_s4),
+      .grad_i_s7(eq_grad_i_s7),
+      .grad_q_s7(eq_grad_q_s7),
+      .grad_shift_s7(eq_shift_s7)
+  );
+
+  // control and window to the tap stage
+  reg [2:0] eq_upd_pipe;
+  reg [WIN_W-1:0] eq_win_s5;
+  reg [WIN_W-1:0] eq_win_s6;
+  reg [WIN_W-1:0] eq_win_s7;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_upd_pipe <= 3'b000;
+    end else begin
+      eq_upd_pipe <= {eq_upd_pipe[1:0], eq_upd_s4};
+    end
+  end
+
+  always @(posedge clk) begin
+    eq_win_s5 <= eq_win_s4;
+    eq_win_s6 <= eq_win_s5;
+    eq_win_s7 <= eq_win_s6;
+  end
+
+  wire eq_vld_s6 = eq_vld_pipe[6];
+  wire eq_vld_s7 = eq_vld_pipe[7];
+  wire [MCD_HDR_W-1:0] eq_hdr_s7 = eq_hdr_pipe[6*MCD_HDR_W+:MCD_HDR_W];
+  wire [CH_AW-1:0] eq_idx_s6 = eq_hdr_pipe[5*MCD_HDR_W+MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s7 = eq_hdr_s7[MCD_HDR_CH_LSB+:CH_AW];
+  wire eq_flush_s7 = eq_hdr_s7[MCD_HDR_FLUSH];
+  wire eq_upd_s7 = eq_upd_pipe[2];
+
+  // stage 7: tap update, taps read at stage 6
+  wire [TAPS_W-1:0] eq_taps_rdata_s7;
+  wire [TAPS_W-1:0] eq_taps_init;
+  wire [TAPS_W-1:0] eq_taps_old_s7 = eq_flush_s7 ? eq_taps_init : eq_taps_rdata_s7;
+  wire [TAPS_W-1:0] eq_taps_new_s7;
+  wire eq_taps_we_s7 = eq_vld_s7 & (eq_upd_s7 | eq_flush_s7);
+  wire [MCD_EQ_TAPS*MULT_IN_W-1:0] eq_mult_in_s7;
+
+  mcd_ram_1r1w #(
+      .DW(TAPS_W),
+      .DEPTH(N)
+  ) u_taps_ram (
+      .clk(clk),
+      .we(eq_taps_we_s7),
+      .waddr(eq_idx_s7),
+      .wdata(eq_taps_new_s7),
+      .re(eq_vld_s6),
+      .raddr(eq_idx_s6),
+      .rdata(eq_taps_rdata_s7)
+  );
+
+  genvar tp;
+  generate
+    for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
+      wire [MCD_EQ_TAP_W-1:0] eq_tap_old_i = eq_taps_old_s7[tp*TAP_CX_W+:MCD_EQ_TAP_W];
+      wire [MCD_EQ_TAP_W-1:0] eq_tap_old_q = eq_taps_old_s7[tp*TAP_CX_W+MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
+      wire signed [MCD_EQ_GRAD_W-1:0] eq_tap_step_i = $signed(
+          eq_grad_i_s7[tp*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W]
+      ) >>> eq_shift_s7;
+      wire signed [MCD_EQ_GRAD_W-1:0] eq_tap_step_q = $signed(
+          eq_grad_q_s7[tp*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W]
+      ) >>> eq_shift_s7;
+      wire signed [TSUM_W-1:0] eq_tap_sum_i = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_tap_old_i[MCD_EQ_TAP_W-1]}}, eq_tap_old_i}
+      ) + eq_tap_step_i;
+      wire signed [TSUM_W-1:0] eq_tap_sum_q = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_tap_old_q[MCD_EQ_TAP_W-1]}}, eq_tap_old_q}
+      ) + eq_tap_step_q;
+      wire [MCD_EQ_TAP_W-1:0] eq_tap_sat_i;
+      wire [MCD_EQ_TAP_W-1:0] eq_tap_sat_q;
+
+      mcd_eq_sat #(
+          .IW(TSUM_W),
+          .OW(MCD_EQ_TAP_W)
+      ) u_sat_tap_i (
+          .sat_in (eq_tap_sum_i),
+          .sat_out(eq_tap_sat_i)
+      );
+
+      mcd_eq_sat #(
+          .IW(TSUM_W),
+          .OW(MCD_EQ_TAP_W)
+      ) u_sat_tap_q (
+          .sat_in (eq_tap_sum_q),
+          .sat_out(eq_tap_sat_q)
+      );
+
+      // slot data is unknown until written, so a tap without update is never summed
+      assign eq_taps_new_s7[tp*TAP_CX_W+:TAP_CX_W] =
+          eq_upd_s7 ? {eq_tap_sat_q, eq_tap_sat_i} : {eq_tap_old_q, eq_tap_old_i};
+
+      if (tp == MCD_EQ_REF_TAP) begin : g_ref
+        assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {{MCD_EQ_TAP_W{1'b0}}, MCD_EQ_TAP_ONE};
+      end else begin : g_zero
+        assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {TAP_CX_W{1'b0}};
+      end
+
+      // filter operands, the taps before this item's update
+      wire [XW-1:0] eq_tap_w_i = eq_tap_old_i[MCD_EQ_TAP_W-1-:XW];
+      wire [XW-1:0] eq_tap_w_q = eq_tap_old_q[MCD_EQ_TAP_W-1-:XW];
+      wire [XW-1:0] eq_tap_x_i = eq_win_s7[tp*CX_W+:XW];
+      wire [XW-1:0] eq_tap_x_q = eq_win_s7[tp*CX_W+XW+:XW];
+      wire [PRE_W-1:0] eq_tap_w_sum = $signed(eq_tap_w_i) + $signed(eq_tap_w_q);
+      wire [PRE_W-1:0] eq_tap_x_diff = $signed(eq_tap_x_q) - $signed(eq_tap_x_i);
+      wire [PRE_W-1:0] eq_tap_x_sum = $signed(eq_tap_x_i) + $signed(eq_tap_x_q);
+
+      assign eq_mult_in_s7[tp*MULT_IN_W+:MULT_IN_W] = {
+        eq_tap_x_sum, eq_tap_x_diff, eq_tap_w_sum, eq_tap_x_i, eq_tap_w_q, eq_tap_w_i
+      };
+    end
+  endgenerate
+
+  reg [MCD_EQ_TAPS*MULT_IN_W-1:0] eq_mult_in_s8;
+
+  always @(posedge clk) begin
+    eq_mult_in_s8 <= eq_mult_in_s7;
+  end
+
+  // filter
+  wire [MCD_SW-1:0] eq_y_i_s13;
+  wire [MCD_SW-1:0] eq_y_q_s13;
+
+  mcd_eq_fir u_fir (
+      .clk(clk),
+      .fir_in_s8(eq_mult_in_s8),
+      .fir_i_s13(eq_y_i_s13),
+      .fir_q_s13(eq_y_q_s13)
+  );
+
+  // matched-filter sample to the output
+  localparam integer X_STAGES = OUT_STAGES - 4;
+  reg [X_STAGES*CX_W-1:0] eq_x_pipe;
+
+  always @(posedge clk) begin
+    eq_x_pipe <= {eq_x_pipe[(X_STAGES-1)*CX_W-1:0], eq_x_s4};
+  end
+
+  wire [CX_W-1:0] eq_x_s13 = eq_x_pipe[(X_STAGES-1)*CX_W+:CX_W];
+
+  // symbol index to the cma error
+  reg [X_STAGES*MCD_EQ_SLOT_W-1:0] eq_slot_pipe;
+
+  always @(posedge clk) begin
+    eq_slot_pipe <= {eq_slot_pipe[(X_STAGES-1)*MCD_EQ_SLOT_W-1:0], eq_sym_s4[MCD_EQ_SLOT_W-1:0]};
+  end
+
+  wire [MCD_EQ_SLOT_W-1:0] eq_slot_s13 = eq_slot_pipe[(X_STAGES-1)*MCD_EQ_SLOT_W+:MCD_EQ_SLOT_W];
+
+  wire [MCD_HDR_W-1:0] eq_hdr_s13 = eq_hdr_pipe[(OUT_STAGES-1)*MCD_HDR_W+:MCD_HDR_W];
+  wire eq_vld_s13 = eq_vld_pipe[OUT_STAGES];
+
+  assign eq_vld = eq_vld_s13;
+  assign eq_hdr = eq_hdr_s13;
+  assign eq_i = eq_y_i_s13;
+  assign eq_q = eq_y_q_s13;
+  assign eq_mf_i = {{(MCD_SW - XW) {eq_x_s13[XW-1]}}, eq_x_s13[0+:XW]};
+  assign eq_mf_q = {{(MCD_SW - XW) {eq_x_s13[CX_W-1]}}, eq_x_s13[XW+:XW]};
+
+  // cma error of on-time items
+  mcd_eq_cma #(
+      .SLOT_AW(SLOT_AW)
+  ) u_cma (
+      .clk(clk),
+      .rst_n(rst_n),
+      .cma_vld_s13(eq_vld_s13 & eq_hdr_s13[MCD_HDR_ONTIME]),
+      .cma_slot_s13({eq_hdr_s13[MCD_HDR_CH_LSB+:CH_AW], eq_slot_s13}),
+      .cma_y_i_s13(eq_y_i_s13),
+      .cma_y_q_s13(eq_y_q_s13),
+      .cma_we_s17(eq_cma_we),
+      .cma_waddr_s17(eq_cma_waddr),
+      .cma_wdata_s17(eq_cma_wdata)
+  );
+
+endmodule

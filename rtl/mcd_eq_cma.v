@@ -1,0 +1,117 @@
+module mcd_eq_cma #(
+    parameter integer SLOT_AW = 5
+) (
+    input wire clk,
+    input wire rst_n,
+
+    input wire               cma_vld_s13,
+    input wire [SLOT_AW-1:0] cma_slot_s13,
+    input wire [       17:0] cma_y_i_s13,
+    input wire [       17:0] cma_y_q_s13,
+
+    output reg               cma_we_s17,
+    output reg [SLOT_AW-1:0] cma_waddr_s17,
+    output reg [       31:0] cma_wdata_s17
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_eq_defs.vh"
+
+  localparam integer SQ_W = 2 * MCD_SW;
+  localparam integer PWR_W = SQ_W + 1;
+  localparam integer EW = MCD_EQ_ERR_W;
+  localparam integer MOD_PROD_W = MCD_SW + EW;
+  localparam signed [PWR_W-1:0] MODULUS = 1 <<< MCD_EQ_REF_LOG2;
+  localparam signed [MOD_PROD_W-1:0] ROUND_HALF = 1 <<< (MCD_EQ_REF_LOG2 - 1);
+
+  // control pipe
+  reg [2:0] cma_vld_pipe;
+  reg [3*SLOT_AW-1:0] cma_slot_pipe;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cma_vld_pipe <= 3'b000;
+      cma_we_s17   <= 1'b0;
+    end else begin
+      cma_vld_pipe <= {cma_vld_pipe[1:0], cma_vld_s13};
+      cma_we_s17   <= cma_vld_pipe[2];
+    end
+  end
+
+  always @(posedge clk) begin
+    cma_slot_pipe <= {cma_slot_pipe[2*SLOT_AW-1:0], cma_slot_s13};
+    cma_waddr_s17 <= cma_slot_pipe[2*SLOT_AW+:SLOT_AW];
+  end
+
+  // stage 13: squares
+  reg signed [SQ_W-1:0] cma_sq_i_s14;
+  reg signed [SQ_W-1:0] cma_sq_q_s14;
+  reg [MCD_SW-1:0] cma_y_i_s14;
+  reg [MCD_SW-1:0] cma_y_q_s14;
+
+  always @(posedge clk) begin
+    cma_sq_i_s14 <= $signed(cma_y_i_s13) * $signed(cma_y_i_s13);
+    cma_sq_q_s14 <= $signed(cma_y_q_s13) * $signed(cma_y_q_s13);
+    cma_y_i_s14  <= cma_y_i_s13;
+    cma_y_q_s14  <= cma_y_q_s13;
+  end
+
+  // stage 14: modulus error
+  wire signed [PWR_W-1:0] cma_pwr_s14 = cma_sq_i_s14 + cma_sq_q_s14;
+  wire signed [PWR_W-1:0] cma_dev_s14 = MODULUS - (cma_pwr_s14 >>> MCD_EQ_REF_LOG2);
+  wire [EW-1:0] cma_dev_sat_s14;
+
+  mcd_eq_sat #(
+      .IW(PWR_W),
+      .OW(EW)
+  ) u_sat_dev (
+      .sat_in (cma_dev_s14),
+      .sat_out(cma_dev_sat_s14)
+  );
+
+  reg [EW-1:0] cma_dev_s15;
+  reg [MCD_SW-1:0] cma_y_i_s15;
+  reg [MCD_SW-1:0] cma_y_q_s15;
+
+  always @(posedge clk) begin
+    cma_dev_s15 <= cma_dev_sat_s14;
+    cma_y_i_s15 <= cma_y_i_s14;
+    cma_y_q_s15 <= cma_y_q_s14;
+  end
+
+  // stage 15: y times the modulus error
+  reg signed [MOD_PROD_W-1:0] cma_prod_i_s16;
+  reg signed [MOD_PROD_W-1:0] cma_prod_q_s16;
+
+  always @(posedge clk) begin
+    cma_prod_i_s16 <= $signed(cma_y_i_s15) * $signed(cma_dev_s15);
+    cma_prod_q_s16 <= $signed(cma_y_q_s15) * $signed(cma_dev_s15);
+  end
+
+  // stage 16: scale and saturate
+  wire signed [MOD_PROD_W-1:0] cma_err_i_s16 = (cma_prod_i_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
+  wire signed [MOD_PROD_W-1:0] cma_err_q_s16 = (cma_prod_q_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
+  wire [EW-1:0] cma_err_i_sat_s16;
+  wire [EW-1:0] cma_err_q_sat_s16;
+
+  mcd_eq_sat #(
+      .IW(MOD_PROD_W),
+      .OW(EW)
+  ) u_sat_err_i (
+      .sat_in (cma_err_i_s16),
+      .sat_out(cma_err_i_sat_s16)
+  );
+
+  mcd_eq_sat #(
+      .IW(MOD_PROD_W),
+      .OW(EW)
+  ) u_sat_err_q (
+      .sat_in (cma_err_q_s16),
+      .sat_out(cma_err_q_sat_s16)
+  );
+
+  always @(posedge clk) begin
+    cma_wdata_s17 <= {cma_err_q_sat_s16, cma_err_i_sat_s16};
+  end
+
+endmodule
