@@ -1,0 +1,9 @@
+rtl/mcd_ram_1r1w.v
+rtl/mcd_car_sin_rom.v
+rtl/mcd_car_rot.v
+rtl/mcd_car_pd.v
+rtl/mcd_car.v
+rtl/sva/mcd_car_chk.sv
+dv/unit/car/tb.sv
+dv/unit/car/car_model.c
+dv/unit/car/car_gen.c

@@ -1,0 +1,69 @@
+module mcd_car_rot #(
+    parameter integer IN_W = 18
+) (
+    input wire clk,
+
+    // operand, a + b precomputed
+    input wire [  IN_W:0] rot_sum,
+    input wire [IN_W-1:0] rot_a,
+    input wire [IN_W-1:0] rot_b,
+
+    // coefficients c, s - c and c + s
+    input wire [17:0] rot_cos,
+    input wire [17:0] rot_smc,
+    input wire [17:0] rot_cps,
+
+    // rotated value two cycles later
+    output reg [17:0] rot_i,
+    output reg [17:0] rot_q
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_car_defs.vh"
+
+  localparam integer PROD_W = IN_W + 1 + CAR_COEF_W;
+  localparam integer SUM_W = PROD_W + 1;
+  localparam integer WIDE_W = 40;
+
+  function [MCD_SW-1:0] sat_sample;
+    input signed [WIDE_W-1:0] value;
+    begin
+      if (value > $signed(40'sd131071)) begin
+        sat_sample = 18'h1FFFF;
+      end else if (value < $signed(-40'sd131072)) begin
+        sat_sample = 18'h20000;
+      end else begin
+        sat_sample = value[MCD_SW-1:0];
+      end
+    end
+  endfunction
+
+  // three products
+  reg signed [PROD_W-1:0] car_rot_k1_s1;
+  reg signed [PROD_W-1:0] car_rot_ka_s1;
+  reg signed [PROD_W-1:0] car_rot_kb_s1;
+
+  always @(posedge clk) begin
+    car_rot_k1_s1 <= $signed(rot_cos) * $signed(rot_sum);
+    car_rot_ka_s1 <= $signed(rot_a) * $signed(rot_smc);
+    car_rot_kb_s1 <= $signed(rot_b) * $signed(rot_cps);
+  end
+
+  // post-adds, floor shift and saturation
+  wire signed [SUM_W-1:0] car_rot_i_full_s1 = car_rot_k1_s1 - car_rot_kb_s1;
+  wire signed [SUM_W-1:0] car_rot_q_full_s1 = car_rot_k1_s1 + car_rot_ka_s1;
+  wire signed [WIDE_W-1:0] car_rot_i_shift_s1 = $signed(
+      {{(WIDE_W - SUM_W) {car_rot_i_full_s1[SUM_W-1]}}, car_rot_i_full_s1}
+  ) >>> CAR_ROT_SHIFT;
+  wire signed [WIDE_W-1:0] car_rot_q_shift_s1 = $signed(
+      {{(WIDE_W - SUM_W) {car_rot_q_full_s1[SUM_W-1]}}, car_rot_q_full_s1}
+  ) >>> CAR_ROT_SHIFT;
+  wire [MCD_SW-1:0] car_rot_i_sat_s1 = sat_sample(car_rot_i_shift_s1);
+  wire [MCD_SW-1:0] car_rot_q_sat_s1 = sat_sample(car_rot_q_shift_s1);
+
+  always @(posedge clk) begin
+    rot_i <= car_rot_i_sat_s1;
+    rot_q <= car_rot_q_sat_s1;
+  end
+
+endmodule

@@ -1,0 +1,176 @@
+module mcd_car_chk #(
+    parameter integer NUM_CHANNELS = 8
+) (
+    input wire clk,
+    input wire rst_n,
+    input wire eq_vld,
+    input wire [12:0] eq_hdr,
+    input wire [NUM_CHANNELS*4-1:0] car_act_epoch_q,
+    input wire car_ontime_s0,
+    input wire car_loop_we_s7,
+    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
+    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_loop_waddr_s7,
+    input wire car_st_we_s9,
+    input wire [15:0] car_st_metric_s9,
+    input wire car_vld,
+    input wire [12:0] car_hdr,
+    input wire [17:0] car_i,
+    input wire [17:0] car_q,
+    input wire car_lock,
+    input wire car_track,
+    input wire car_slip,
+    input wire car_fb_vld,
+    input wire [4:0] car_fb_ch,
+    input wire [7:0] car_fb_sym,
+    input wire [17:0] car_fb_err_i,
+    input wire [17:0] car_fb_err_q,
+    input wire car_fb_track
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_car_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer CHK_AW = (N > 1) ? $clog2(N) : 1;
+
+  wire [MCD_CH_W-1:0] chk_ch = eq_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
+  wire [MCD_EPOCH_W-1:0] chk_epoch = eq_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+
+  // cycles since reset, so that deep $past terms see only reset-clean history
+  reg [3:0] chk_age;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_age <= 4'd0;
+    end else if (chk_age != 4'd15) begin
+      chk_age <= chk_age + 4'd1;
+    end
+  end
+  wire chk_warm = chk_age > CAR_FB_LATENCY[3:0];
+
+  // cycles since the last on-time item per channel, saturating
+  reg [3:0] chk_gap[0:N-1];
+  integer n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (n = 0; n < N; n = n + 1) begin
+        chk_gap[n] <= 4'd15;
+      end
+    end else begin
+      for (n = 0; n < N; n = n + 1) begin
+        if (car_ontime_s0 && (32'(chk_ch) == n)) begin
+          chk_gap[n] <= 4'd1;
+        end else if (chk_gap[n] != 4'd15) begin
+          chk_gap[n] <= chk_gap[n] + 4'd1;
+        end
+      end
+    end
+  end
+
+  // lane item rules
+  assert property (@(posedge clk) disable iff (!rst_n) eq_vld |-> 32'(chk_ch) < N)
+  else $error("mcd_car: channel out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      eq_vld && !eq_hdr[MCD_HDR_TOK] |-> chk_epoch == car_act_epoch_q[chk_ch*MCD_EPOCH_W+:MCD_EPOCH_W])
+  else $error("mcd_car: item epoch differs from the active epoch of its channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n) eq_vld && $past(
+      eq_vld
+  ) |-> chk_ch != $past(
+      chk_ch
+  ))
+  else $error("mcd_car: one channel in consecutive cycles");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_ontime_s0 |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
+  else $error("mcd_car: on-time items of one channel closer than the loop");
+
+  // the loop closes in 8 cycles because the update is written 7 cycles after the
+  // read and the next read of the channel comes at least 8 cycles after the last
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm |-> car_loop_we_s7 == $past(
+      car_ontime_s0, CAR_LOOP_WRITE_CYCLE
+  ))
+  else $error("mcd_car: loop update not written in cycle 7");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_loop_we_s7 |-> car_loop_waddr_s7 == $past(
+      car_idx_s0, CAR_LOOP_WRITE_CYCLE
+  ))
+  else $error("mcd_car: loop update written to the wrong channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n) CAR_LOOP_WRITE_CYCLE + 1 <= MCD_MIN_SPACING)
+  else $error("mcd_car: loop longer than the symbol spacing");
+
+  // fixed latencies
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm |-> car_vld == $past(
+      car_ontime_s0, CAR_LATENCY
+  ))
+  else $error("mcd_car: output latency");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm |-> car_fb_vld == $past(
+      car_ontime_s0, CAR_FB_LATENCY
+  ))
+  else $error("mcd_car: feedback latency");
+
+  // lock metric range
+  assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> ($signed(
+      car_st_metric_s9
+  ) <= 16384) && ($signed(
+      car_st_metric_s9
+  ) >= -16384))
+  else $error("mcd_car: lock metric out of range");
+
+  // known outputs
+  assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> !$isunknown(
+      {car_hdr, car_i, car_q, car_lock, car_track, car_slip}
+  ))
+  else $error("mcd_car: unknown output");
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_fb_vld |-> !$isunknown(
+      {car_fb_ch, car_fb_sym, car_fb_err_i, car_fb_err_q, car_fb_track}
+  ))
+  else $error("mcd_car: unknown feedback");
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> car_hdr[MCD_HDR_ONTIME])
+  else $error("mcd_car: output item without ontime");
+
+  // minimum spacing and absorbed tokens reached
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_ontime_s0 && chk_gap[chk_ch[CHK_AW-1:0]] == 4'd8);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eq_vld && eq_hdr[MCD_HDR_TOK] && !eq_hdr[MCD_HDR_ONTIME]);
+
+  cover property (@(posedge clk) disable iff (!rst_n)
+      eq_vld && eq_hdr[MCD_HDR_FLUSH] && !eq_hdr[MCD_HDR_ONTIME]);
+
+endmodule
+
+bind mcd_car mcd_car_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS)
+) u_car_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .eq_vld(eq_vld),
+    .eq_hdr(eq_hdr),
+    .car_act_epoch_q(car_act_epoch_q),
+    .car_ontime_s0(car_ontime_s0),
+    .car_loop_we_s7(car_loop_we_s7),
+    .car_idx_s0(car_idx_s0),
+    .car_loop_waddr_s7(car_loop_waddr_s7),
+    .car_st_we_s9(car_st_we_s9),
+    .car_st_metric_s9(car_st_wdata_s9[15:0]),
+    .car_vld(car_vld),
+    .car_hdr(car_hdr),
+    .car_i(car_i),
+    .car_q(car_q),
+    .car_lock(car_lock),
+    .car_track(car_track),
+    .car_slip(car_slip),
+    .car_fb_vld(car_fb_vld),
+    .car_fb_ch(car_fb_ch),
+    .car_fb_sym(car_fb_sym),
+    .car_fb_err_i(car_fb_err_i),
+    .car_fb_err_q(car_fb_err_q),
+    .car_fb_track(car_fb_track)
+);
