@@ -434,6 +434,8 @@ Commits
 Writing 1 to bit n of COMMIT starts a commit of channel n. Let t be the cycle in
 which the access phase of that write completes. The commit is evaluated by
 admission, and its outcome is visible in STATUS and EVENT from cycle t + 40 on.
+A COMMIT write that arrives while the bits of an earlier write are still being
+evaluated waits for them, which can delay its outcome by up to 32 cycles.
 Bits set in one write are evaluated in ascending channel order, each against
 the lane loads left by the accepted ones before it, so two commits that race for
 the last capacity of a lane resolve in favour of the lower channel.
@@ -450,14 +452,18 @@ Admission refuses a commit, in this order of precedence, when:
 4. load: the lane load with this channel would exceed 3686/4096 of fs (360 MS/s at
    400 MHz), where each enabled channel adds ceil(4096/R) to its lane.
 
-A commit that sets MODE.OFF is refused only when busy. A refused commit changes
+With these range limits every commit with R x w below 8 is already refused as
+out of range, so reason 2 is not reported. The spacing check is kept because it
+is the rule the scheduler relies on. A commit that sets MODE.OFF is refused only
+when busy. A refused commit changes
 neither the committed set nor the epoch, writes the reason into STATUS and sets
 EVENT.REFUSED. An accepted commit clears the reason, latches the shadow set as
 the committed set, increments the channel's epoch modulo 16, sets STATUS.BUSY and
 places the token. Shadow writes made after t affect only the next commit.
 
 The commit point is the first sample accepted on ``s_axis`` in cycle t + 64 or
-later. It is recorded in CMT_IDX. The token rides that sample, and every stage
+later, or, for a write that waited behind an earlier one and was decided after
+t + 47, the first sample accepted after the cycle in which it was decided. It is recorded in CMT_IDX. The token rides that sample, and every stage
 switches to the committed set as the token passes it. When the token leaves the
 demapper, STATUS.EPOCH shows the new epoch, STATUS.BUSY clears and EVENT.EPOCH is
 set. Output symbols made from samples before the token carry the old epoch and

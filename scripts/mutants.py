@@ -150,17 +150,15 @@ def run_one(row, workdir):
         return "line gone"
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
-    for test in bench_tests(row["bench"]):
-        proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--test", test,
-                               "--out", str(tree / "build"), "--timeout", "300", "-j", "2"],
-                              cwd=tree, capture_output=True, text=True)
-        out = proc.stdout
-        if "build failed" in out:
-            return "does not build"
-        if "wall-clock time-out" in out:
-            continue
-        if proc.returncode != 0 and "FAIL" in out:
-            return f"killed by {test}"
+    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--bench", row["bench"],
+                           "--build", "small", "--out", str(tree / "build"), "--timeout", "300",
+                           "-j", "4"], cwd=tree, capture_output=True, text=True)
+    out = proc.stdout
+    if "build failed" in out:
+        return "does not build"
+    killers = [l.split(":")[0] for l in out.splitlines() if ": FAIL" in l and "time-out" not in l]
+    if killers:
+        return "killed by " + killers[0].split("/")[-1].split()[0]
     return "survived"
 
 

@@ -85,6 +85,7 @@ def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="")
     parser.add_argument("--test", default="")
+    parser.add_argument("--bench", default="")
     parser.add_argument("--seed", type=int, default=1)
     parser.add_argument("--out", default=str(ROOT / "build" / "sim"))
     parser.add_argument("--timeout", type=int, default=900)
@@ -94,6 +95,8 @@ def main():
     known = read_known()
     jobs = []
     for bench, tests in find_benches():
+        if args.bench and bench != (ROOT / args.bench).resolve():
+            continue
         for name, builds in tests:
             if args.test and name != args.test:
                 continue
@@ -102,7 +105,7 @@ def main():
                     continue
                 jobs.append((bench, name, b))
     if not jobs:
-        print(f"no test matches TEST={args.test} BUILD={args.build}")
+        print(f"no test matches TEST={args.test} BUILD={args.build} {args.bench}")
         print("0 passed, 1 failed")
         return 1
 

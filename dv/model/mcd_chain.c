@@ -1,0 +1,961 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mcd_chain.h"
+
+static int32_t sin_table[256];
+static int sin_table_ready;
+
+static const int cic_prune[10] = {1, 7, 13, 17, 22, 24, 25, 26, 27, 27};
+
+static void sin_table_init(void) {
+  if (sin_table_ready) return;
+  for (int k = 0; k < 256; k++) {
+    sin_table[k] = (int32_t)floor(131071.0 * sin(M_PI * (2.0 * k + 1.0) / 1024.0) + 0.5);
+  }
+  sin_table_ready = 1;
+}
+
+static int64_t wrap48(int64_t v) { return (int64_t)((uint64_t)v << 16) >> 16; }
+
+static int64_t prune(int64_t v, int j) { return v & ~(((int64_t)1 << cic_prune[j]) - 1); }
+
+static int cic_gshift(int r) {
+  double p = pow((double)r, 5.0);
+  int g = 0;
+  while (ldexp(1.0, g) < p) g++;
+  return g;
+}
+
+static int64_t cic_residual(int r) {
+  int64_t r5 = (int64_t)r * r * r * r * r;
+  int g = cic_gshift(r);
+  /* floor(2^17 2^G / R^5 + 1/2) in integers */
+  __int128 num = ((__int128)1 << (17 + g + 1)) + r5;
+  return (int64_t)(num / (2 * (__int128)r5));
+}
+
+static int32_t sat18(int64_t v) { return v > 131071 ? 131071 : v < -131072 ? -131072 : (int32_t)v; }
+
+static void nco_fixed(uint32_t theta, int64_t *c, int64_t *s) {
+  int q = theta >> 30;
+  int a = (theta >> 22) & 0xFF;
+  int f = (theta >> 10) & 0xFFF;
+  int64_t u = 2 * (int64_t)f + 1 - 4096;
+  int64_t g = (u * 3217) >> 8;
+  int64_t sa = sin_table[a];
+  int64_t sb = sin_table[255 - a];
+  int64_t xs = sa + ((g * (sb >> 6) + (1 << 17)) >> 18);
+  int64_t xc = sb - ((g * (sa >> 6) + (1 << 17)) >> 18);
+  switch (q) {
+    case 0: *c = xc; *s = xs; break;
+    case 1: *c = -xs; *s = xc; break;
+    case 2: *c = -xc; *s = -xs; break;
+    default: *c = xs; *s = -xc; break;
+  }
+}
+
+mcd_chain_t *mcd_chain_new(int kind) {
+  sin_table_init();
+  mcd_chain_t *c = (mcd_chain_t *)calloc(1, sizeof(*c));
+  c->kind = kind;
+  c->gated = 1;
+  c->gain_r = 2;
+  return c;
+}
+
+void mcd_chain_free(mcd_chain_t *c) { free(c); }
+
+void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_cfg_t *cfg, int epoch) {
+  c->tok_valid = 1;
+  c->tok_flush = flush;
+  c->tok_restart = restart;
+  c->tok_tok = tok;
+  c->tok_epoch = epoch;
+  if (!tok) return;
+  static const int gd_chflt2[5] = {27, 72, 154, 314, 634};
+  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
+  c->ctl_fstep = 0;
+  if (!flush) {
+    int32_t df = (int32_t)(cfg->freq - c->committed.freq);
+    c->ctl_fstep = (int64_t)df * p / 65536;
+  }
+  int hb = cfg->hb > 4 ? 4 : cfg->hb;
+  int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd_chflt2[hb];
+  int64_t q = p ? ((d2 << 16) + p) / (2 * p) : 0;
+  c->ctl_gdelay = 10 + (int)(q > 31 ? 31 : q);
+  c->committed = *cfg;
+}
+
+void mcd_chain_gate(mcd_chain_t *c, int gated) { c->gated = gated; }
+
+/* tuner */
+
+static int ddc_take(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_item_t *out) {
+  ddc_state_t *d = &c->ddc;
+  int tok = 0, flush = 0, restart = 0;
+  if (c->tok_valid) {
+    c->tok_valid = 0;
+    flush = c->tok_flush || c->tok_restart;
+    restart = c->tok_restart;
+    tok = c->tok_tok;
+    if (tok) {
+      d->step = c->committed.freq;
+      d->cic_r = c->committed.cic_r;
+      d->epoch = c->tok_epoch;
+    }
+  } else if (c->gated) {
+    return 0;
+  }
+
+  uint32_t theta = flush ? 0u : d->acc;
+  d->acc = theta + d->step;
+
+  if (flush) {
+    memset(d->integ_i, 0, sizeof(d->integ_i));
+    memset(d->integ_q, 0, sizeof(d->integ_q));
+    memset(d->comb_i, 0, sizeof(d->comb_i));
+    memset(d->comb_q, 0, sizeof(d->comb_q));
+    memset(d->hist_re, 0, sizeof(d->hist_re));
+    memset(d->hist_im, 0, sizeof(d->hist_im));
+    d->phase = 0;
+    d->pend_tok = 0;
+  } else {
+    d->phase = (d->phase + 1) % d->cic_r;
+  }
+  d->pend_tok |= tok;
+
+  int r = d->cic_r;
+  int emit = d->phase == 0;
+  double out_re = 0.0, out_im = 0.0;
+
+  if (c->kind == MCD_M_KIND_FIXED) {
+    int64_t cs, sn;
+    nco_fixed(theta, &cs, &sn);
+    int64_t re = (int64_t)in_i * cs + (int64_t)in_q * sn;
+    int64_t im = (int64_t)in_q * cs - (int64_t)in_i * sn;
+    int64_t mi = (re + (1 << 15)) >> 16;
+    int64_t mq = (im + (1 << 15)) >> 16;
+    int shift = 30 - cic_gshift(r);
+    int64_t vi = wrap48(mi * ((int64_t)1 << shift));
+    int64_t vq = wrap48(mq * ((int64_t)1 << shift));
+    for (int j = 0; j < 5; j++) {
+      int64_t ti = prune(vi, j), tq = prune(vq, j);
+      d->integ_i[j] = wrap48(flush ? ti : d->integ_i[j] + ti);
+      d->integ_q[j] = wrap48(flush ? tq : d->integ_q[j] + tq);
+      vi = d->integ_i[j];
+      vq = d->integ_q[j];
+    }
+    if (emit) {
+      for (int j = 0; j < 5; j++) {
+        int64_t ti = prune(vi, 5 + j), tq = prune(vq, 5 + j);
+        vi = wrap48(ti - d->comb_i[j]);
+        vq = wrap48(tq - d->comb_q[j]);
+        d->comb_i[j] = ti;
+        d->comb_q[j] = tq;
+      }
+      out_re = (double)((vi + ((int64_t)1 << 29)) >> 30);
+      out_im = (double)((vq + ((int64_t)1 << 29)) >> 30);
+    }
+  } else {
+    double ph = 2.0 * M_PI * (double)theta / 4294967296.0;
+    double cr = cos(ph), sr = sin(ph);
+    d->hist_pos = (d->hist_pos + 1) % DDC_HIST;
+    d->hist_re[d->hist_pos] = 2.0 * (in_i * cr + in_q * sr);
+    d->hist_im[d->hist_pos] = 2.0 * (in_q * cr - in_i * sr);
+    if (emit) {
+      /* boxcar of length R convolved five times, as the direct filter */
+      int len = 5 * (r - 1) + 1;
+      static double h[DDC_HIST];
+      static int h_r = 0;
+      if (h_r != r) {
+        double a[DDC_HIST], b[DDC_HIST];
+        memset(a, 0, sizeof(a));
+        a[0] = 1.0;
+        int la = 1;
+        for (int s = 0; s < 5; s++) {
+          memset(b, 0, sizeof(b));
+          for (int i = 0; i < la; i++)
+            for (int k = 0; k < r; k++) b[i + k] += a[i];
+          la += r - 1;
+          memcpy(a, b, sizeof(a));
+        }
+        double norm = pow((double)r, 5.0);
+        for (int i = 0; i < len; i++) h[i] = a[i] / norm;
+        h_r = r;
+      }
+      double sr2 = 0.0, si2 = 0.0;
+      for (int k = 0; k < len; k++) {
+        int p = (d->hist_pos - k + DDC_HIST) % DDC_HIST;
+        sr2 += h[k] * d->hist_re[p];
+        si2 += h[k] * d->hist_im[p];
+      }
+      out_re = sr2;
+      out_im = si2;
+    }
+  }
+
+  if (!emit) return 0;
+  out->tok = d->pend_tok;
+  out->flush = flush;
+  out->restart = restart;
+  out->ontime = 0;
+  out->epoch = d->epoch;
+  out->re = out_re;
+  out->im = out_im;
+  d->pend_tok = 0;
+  return 1;
+}
+
+static void gain_stage(mcd_chain_t *c, mcd_item_t *it) {
+  if (it->tok) c->gain_r = c->committed.cic_r;
+  if (c->kind != MCD_M_KIND_FIXED) return;
+  int64_t k = cic_residual(c->gain_r);
+  it->re = sat18(((int64_t)it->re * k + (1 << 16)) >> 17);
+  it->im = sat18(((int64_t)it->im * k + (1 << 16)) >> 17);
+}
+
+
+/* arithmetic shared by both chains: a fixed chain rounds and saturates, a double chain does not */
+
+#define FX(c) ((c)->kind == MCD_M_KIND_FIXED)
+
+static double shr(const mcd_chain_t *c, double v, int s) {
+  return FX(c) ? floor(ldexp(v, -s)) : ldexp(v, -s);
+}
+
+static double rnd(const mcd_chain_t *c, double v, int s) {
+  return FX(c) ? floor(ldexp(v + ldexp(1.0, s - 1), -s)) : ldexp(v, -s);
+}
+
+static double sat(const mcd_chain_t *c, double v, int bits) {
+  if (!FX(c)) return v;
+  double hi = ldexp(1.0, bits - 1) - 1.0, lo = -ldexp(1.0, bits - 1);
+  return v > hi ? hi : v < lo ? lo : v;
+}
+
+static double clampd(double v, double lo, double hi) { return v < lo ? lo : v > hi ? hi : v; }
+
+/* channel filter */
+
+static const int hb_taps[4] = {7, 7, 11, 19};
+static const int hb_half[4][10] = {
+    {-8295, 0, 73830, 131072},
+    {-8612, 0, 74134, 131072},
+    {2150, 0, -14399, 0, 77799, 131072},
+    {891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072},
+};
+
+/* centre tap first */
+static const int aa_half[8][12] = {
+    {65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17},
+    {42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6},
+    {38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82},
+    {34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77},
+    {31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85},
+    {28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122},
+    {26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188},
+};
+
+static const uint32_t aa_threshold[7] = {173670, 190054, 208404, 228065, 249692, 273285, 299500};
+
+static double hb_coef(int stage, int k) {
+  int taps = hb_taps[stage];
+  int j = k < taps - 1 - k ? k : taps - 1 - k;
+  return hb_half[stage][j];
+}
+
+static double aa_coef(int set, int k) {
+  int j = k <= 11 ? k : 22 - k;
+  return aa_half[set][11 - j];
+}
+
+static void line_push(double *re, double *im, int len, double vr, double vi) {
+  memmove(re + 1, re, (size_t)(len - 1) * sizeof(double));
+  memmove(im + 1, im, (size_t)(len - 1) * sizeof(double));
+  re[0] = vr;
+  im[0] = vi;
+}
+
+static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
+  chflt_state_t *f = &c->chflt;
+  if (it->tok) {
+    f->hb = c->committed.hb > 4 ? 4 : c->committed.hb;
+    f->aa_set = 0;
+    for (int s = 0; s < 7; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
+  }
+  for (int s = 4 - f->hb; s < 4; s++) {
+    if (it->flush) {
+      memset(f->line_re[s], 0, sizeof(f->line_re[s]));
+      memset(f->line_im[s], 0, sizeof(f->line_im[s]));
+      f->count[s] = 0;
+      f->pend_tok[s] = f->pend_flush[s] = f->pend_restart[s] = 0;
+    }
+    line_push(f->line_re[s], f->line_im[s], hb_taps[s], it->re, it->im);
+    if (f->count[s]++ & 1) {
+      f->pend_tok[s] |= it->tok;
+      f->pend_flush[s] |= it->flush;
+      f->pend_restart[s] |= it->restart;
+      return 0;
+    }
+    double ar = 0.0, ai = 0.0;
+    for (int k = 0; k < hb_taps[s]; k++) {
+      ar += hb_coef(s, k) * f->line_re[s][k];
+      ai += hb_coef(s, k) * f->line_im[s][k];
+    }
+    it->re = sat(c, rnd(c, ar, 18), 18);
+    it->im = sat(c, rnd(c, ai, 18), 18);
+    it->tok |= f->pend_tok[s];
+    it->flush |= f->pend_flush[s];
+    it->restart |= f->pend_restart[s];
+    f->pend_tok[s] = f->pend_flush[s] = f->pend_restart[s] = 0;
+  }
+  if (it->flush) {
+    memset(f->aa_re, 0, sizeof(f->aa_re));
+    memset(f->aa_im, 0, sizeof(f->aa_im));
+  }
+  line_push(f->aa_re, f->aa_im, AA_TAPS, it->re, it->im);
+  double ar = 0.0, ai = 0.0;
+  for (int k = 0; k < AA_TAPS; k++) {
+    ar += aa_coef(f->aa_set, k) * f->aa_re[k];
+    ai += aa_coef(f->aa_set, k) * f->aa_im[k];
+  }
+  it->re = sat(c, rnd(c, ar, 16), 18);
+  it->im = sat(c, rnd(c, ai, 16), 18);
+  return 1;
+}
+
+/* timing recovery */
+
+static const int tim_recip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
+                                  21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+
+#define TIM_ONE 16777216.0
+
+static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
+  tim_state_t *t = &c->tim;
+  int fx = FX(c);
+  if (it->tok) {
+    t->sps = c->committed.sps_q16;
+    t->code_acq = c->committed.tim_acq;
+    t->code_trk = c->committed.tim_trk;
+    t->n30 = ldexp((double)t->sps, 13);
+    t->l30 = t->n30 - floor(t->n30 / 32.0);
+    t->h30 = t->n30 + floor(t->n30 / 32.0);
+    t->n24 = ldexp((double)t->sps, 7);
+  }
+  if (it->tok && !it->flush) t->pend_tok = 1;
+
+  double pos_rel;
+  if (it->flush) {
+    memset(t->x_re, 0, sizeof(t->x_re));
+    memset(t->x_im, 0, sizeof(t->x_im));
+    pos_rel = 0.0;
+    t->next_ontime = 1;
+    t->integ = t->n30;
+    t->step = t->n24;
+    t->power = 0.0;
+    t->count = 0;
+    t->yp_re = t->yp_im = t->m_re = t->m_im = 0.0;
+  } else {
+    pos_rel = t->pos - TIM_ONE;
+  }
+  double x0r = t->x_re[0], x1r = t->x_re[1], x2r = t->x_re[2], x3r = it->re;
+  double x0i = t->x_im[0], x1i = t->x_im[1], x2i = t->x_im[2], x3i = it->im;
+  t->x_re[0] = x1r;
+  t->x_re[1] = x2r;
+  t->x_re[2] = x3r;
+  t->x_im[0] = x1i;
+  t->x_im[1] = x2i;
+  t->x_im[2] = x3i;
+
+  if (!(pos_rel >= 0.0 && pos_rel < TIM_ONE)) {
+    t->pos = pos_rel;
+    return 0;
+  }
+
+  double mu = fx ? floor(pos_rel / 4096.0) : pos_rel / 4096.0;
+  double mu2 = shr(c, mu * mu, 12);
+  double mu3 = shr(c, mu2 * mu, 12);
+  double c1r = x2r - x0r, c1i = x2i - x0i;
+  double c2r = 2 * x0r - 5 * x1r + 4 * x2r - x3r, c2i = 2 * x0i - 5 * x1i + 4 * x2i - x3i;
+  double c3r = 3 * (x1r - x2r) + x3r - x0r, c3i = 3 * (x1i - x2i) + x3i - x0i;
+  double tr = c1r * mu + c2r * mu2 + c3r * mu3;
+  double ti = c1i * mu + c2i * mu2 + c3i * mu3;
+  double yur = shr(c, x1r * 8192.0 + (fx ? 4096.0 : 0.0) + tr, 13);
+  double yui = shr(c, x1i * 8192.0 + (fx ? 4096.0 : 0.0) + ti, 13);
+  double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
+
+  int ontime = t->next_ontime;
+  t->next_ontime = !ontime;
+  if (ontime) {
+    int k = t->count;
+    int code = k < 512 ? t->code_acq : t->code_trk;
+    double ep = 0.0, ei = 0.0;
+    if (k >= 16) {
+      double dr = fx ? floor(((t->yp_re - x1r) * 8192.0 + 4095.0 - tr) / 8192.0) : t->yp_re - yur;
+      double di = fx ? floor(((t->yp_im - x1i) * 8192.0 + 4095.0 - ti) / 8192.0) : t->yp_im - yui;
+      double wc = t->power < 1024.0 ? 1024.0 : t->power;
+      if (fx) {
+        int e = 63 - __builtin_clzll((uint64_t)wc);
+        int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
+        double msr = sat(c, floor(ldexp(t->m_re * tim_recip[j], -(e - 10 + code))), 20);
+        double msi = sat(c, floor(ldexp(t->m_im * tim_recip[j], -(e - 10 + code))), 20);
+        ep = sat(c, msr * dr + msi * di, 31);
+        ei = floor(ldexp(ep, -code));
+      } else {
+        ep = ldexp(t->m_re * dr + t->m_im * di, 25 - code) / wc;
+        ei = ldexp(ep, -code);
+      }
+    }
+    double integ = clampd(t->integ + ei, t->l30, t->h30);
+    double u = clampd(t->integ + ep + ei, t->l30, t->h30);
+    double q = shr(c, yr * yr + yi * yi, 8);
+    t->power += shr(c, q - t->power, k < 16 ? 2 : 5);
+    t->count = k < 1023 ? k + 1 : 1023;
+    t->integ = integ;
+    t->yp_re = yr;
+    t->yp_im = yi;
+    t->pos = pos_rel + t->step;
+    t->step = shr(c, u, 6);
+  } else {
+    t->m_re = yr;
+    t->m_im = yi;
+    t->pos = pos_rel + t->step;
+  }
+
+  it->re = yr;
+  it->im = yi;
+  it->ontime = ontime;
+  if (it->flush) {
+    it->tok |= t->pend_tok;
+    t->pend_tok = 0;
+    t->epoch_out = it->epoch;
+  } else if (ontime && t->pend_tok) {
+    it->tok = 1;
+    t->pend_tok = 0;
+    t->epoch_out = it->epoch;
+  } else {
+    it->tok = 0;
+  }
+  it->epoch = t->epoch_out;
+  return 1;
+}
+
+/* matched filter */
+
+static double rrc_pulse(double t, double beta) {
+  if (t == 0.0) return 1.0 - beta + 4.0 * beta / M_PI;
+  if (fabs(fabs(t) - 1.0 / (4.0 * beta)) < 1e-12) {
+    return beta / M_SQRT2 *
+           ((1.0 + 2.0 / M_PI) * sin(M_PI / (4.0 * beta)) + (1.0 - 2.0 / M_PI) * cos(M_PI / (4.0 * beta)));
+  }
+  return (sin(M_PI * t * (1.0 - beta)) + 4.0 * beta * t * cos(M_PI * t * (1.0 + beta))) /
+         (M_PI * t * (1.0 - 16.0 * beta * beta * t * t));
+}
+
+static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
+  if (rolloff < 5 || rolloff > 35) {
+    memset(h, 0, 33 * sizeof(double));
+    return;
+  }
+  double beta = rolloff / 100.0, g[33], sum = 0.0;
+  for (int k = 0; k < 33; k++) {
+    g[k] = rrc_pulse((k - 16) / 2.0, beta);
+    sum += g[k];
+  }
+  double rest = 0.0;
+  for (int k = 0; k < 33; k++) {
+    if (k == 16) continue;
+    h[k] = FX(c) ? floor(131072.0 * g[k] / sum + 0.5) : 131072.0 * g[k] / sum;
+    rest += h[k];
+  }
+  h[16] = 131072.0 - rest;
+}
+
+static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
+  mf_state_t *f = &c->mf;
+  if (it->tok) mf_design(c, c->committed.rolloff, f->coef);
+  if (it->flush) {
+    memset(f->line_re, 0, sizeof(f->line_re));
+    memset(f->line_im, 0, sizeof(f->line_im));
+  }
+  line_push(f->line_re, f->line_im, 33, it->re, it->im);
+  double ar = 0.0, ai = 0.0;
+  for (int k = 0; k < 33; k++) {
+    ar += f->coef[k] * f->line_re[k];
+    ai += f->coef[k] * f->line_im[k];
+  }
+  it->re = sat(c, rnd(c, ar, 17), 18);
+  it->im = sat(c, rnd(c, ai, 17), 18);
+}
+
+/* agc and equalizer */
+
+#define EQ_LINE (EQ_TAPS + EQ_WIN)
+
+static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
+  eq_state_t *e = &c->eq;
+  int fx = FX(c);
+  if (it->tok) {
+    e->target = c->committed.agc_target;
+    e->rate = c->committed.agc_rate;
+    e->cma = c->committed.cma_mu;
+    e->lms = c->committed.lms_mu;
+    e->freeze = c->committed.freeze;
+  }
+  if (it->flush) {
+    e->gain = 131072.0;
+    e->agc_err = 0.0;
+    e->sym = 0;
+    memset(e->line_re, 0, sizeof(e->line_re));
+    memset(e->line_im, 0, sizeof(e->line_im));
+    memset(e->w_re, 0, sizeof(e->w_re));
+    memset(e->w_im, 0, sizeof(e->w_im));
+    e->w_re[4] = 4194304.0;
+  }
+  int64_t k = e->sym;
+  if (it->ontime && k >= 1) {
+    e->gain = clampd(e->gain + shr(c, e->agc_err, e->rate), 0.0, 524287.0);
+  }
+  double ex = floor(e->gain / 32768.0);
+  double mant = 32768.0 + (e->gain - ex * 32768.0);
+  double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
+  double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
+  line_push(e->line_re, e->line_im, EQ_LINE, xr, xi);
+  if (it->ontime) {
+    double ax = fabs(xr), ay = fabs(xi);
+    double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
+    e->agc_err = e->target - det;
+  }
+
+  double yr = 0.0, yi = 0.0;
+  for (int m = 0; m < EQ_TAPS; m++) {
+    double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+    yr += wr * e->line_re[m] - wi * e->line_im[m];
+    yi += wr * e->line_im[m] + wi * e->line_re[m];
+  }
+  yr = sat(c, rnd(c, yr, 14), 18);
+  yi = sat(c, rnd(c, yi, 14), 18);
+
+  if (it->ontime) {
+    if (k >= 4 && !e->freeze) {
+      int slot = (int)(k % 4);
+      int track = e->fb_track[slot];
+      double er, ei;
+      if (track) {
+        er = sat(c, e->fb_re[slot], 16);
+        ei = sat(c, e->fb_im[slot], 16);
+      } else {
+        er = e->cma_re[slot];
+        ei = e->cma_im[slot];
+      }
+      int s = (track ? e->lms : e->cma) + 4;
+      for (int m = 0; m < EQ_TAPS; m++) {
+        double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
+        double gr = er * ur + ei * ui;
+        double gi = ei * ur - er * ui;
+        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 24);
+        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 24);
+      }
+    }
+    double cm = sat(c, 8192.0 - shr(c, yr * yr + yi * yi, 13), 16);
+    int slot = (int)(k % 4);
+    e->cma_re[slot] = sat(c, rnd(c, yr * cm, 13), 16);
+    e->cma_im[slot] = sat(c, rnd(c, yi * cm, 13), 16);
+    e->sym = k + 1;
+    (void)fx;
+  }
+  it->mf_re = xr;
+  it->mf_im = xi;
+  it->re = yr;
+  it->im = yi;
+}
+
+/* carrier recovery */
+
+static int32_t car_table[256];
+static int car_table_ready;
+
+static void car_table_init(void) {
+  if (car_table_ready) return;
+  for (int i = 0; i < 256; i++) car_table[i] = (int32_t)lround(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 1024.0));
+  car_table_ready = 1;
+}
+
+static double sgn(double v) { return v >= 0.0 ? 1.0 : -1.0; }
+
+/* decision at radius 8192 and phase error, as the carrier loop and the demapper make it */
+static void car_decide(int fx, int mod, double yr, double yi, double *pr, double *pi, double *err, int *sector) {
+  double ax = fabs(yr), ay = fabs(yi);
+  double v = sgn(yr) * yi - sgn(yi) * yr;
+  double tan_num = fx ? 53.0 : 128.0 * tan(M_PI / 8.0);
+  double diag = fx ? 5793.0 : 8192.0 * M_SQRT1_2;
+  double qerr = fx ? floor(45.0 * v / 64.0) : v * M_SQRT1_2;
+  if (mod == MCD_M_MOD_BPSK || (mod == MCD_M_MOD_8PSK && 128.0 * ay <= tan_num * ax)) {
+    *pr = 8192.0 * sgn(yr);
+    *pi = 0.0;
+    *err = sgn(yr) * yi;
+    *sector = 0;
+  } else if (mod == MCD_M_MOD_8PSK && 128.0 * ax <= tan_num * ay) {
+    *pr = 0.0;
+    *pi = 8192.0 * sgn(yi);
+    *err = -sgn(yi) * yr;
+    *sector = 1;
+  } else {
+    *pr = diag * sgn(yr);
+    *pi = diag * sgn(yi);
+    *err = qerr;
+    *sector = 2;
+  }
+}
+
+static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
+  car_state_t *p = &c->car;
+  int fx = FX(c);
+  if (it->tok) {
+    p->mod = c->committed.mod;
+    p->loop = (uint32_t)c->committed.car_acq | ((uint32_t)c->committed.car_trk << 4) |
+              ((uint32_t)c->committed.gear << 16);
+    p->fstep = c->ctl_fstep;
+    p->gdelay = c->ctl_gdelay;
+  }
+  if (!it->ontime) {
+    p->pend_tok |= it->tok;
+    p->pend_flush |= it->flush;
+    p->pend_restart |= it->restart;
+    return 0;
+  }
+  it->tok |= p->pend_tok;
+  it->flush |= p->pend_flush;
+  it->restart |= p->pend_restart;
+  p->pend_tok = p->pend_flush = p->pend_restart = 0;
+  if (it->flush) {
+    p->phase = 0;
+    p->freq = 0;
+    p->dphase = p->dfreq = 0.0;
+    p->metric = 0;
+    p->track = 0;
+    p->sym = 0;
+    p->armed = 0;
+    p->count = 0;
+  }
+  if (it->tok && !it->flush) {
+    p->armed = 1;
+    p->count = p->gdelay;
+  }
+  double step = 0.0;
+  if (p->armed) {
+    if (p->count == 0) {
+      step = (double)p->fstep;
+      p->armed = 0;
+    } else {
+      p->count--;
+    }
+  }
+
+  double cs, sn;
+  if (fx) {
+    car_table_init();
+    int q = p->phase >> 30, i = (p->phase >> 22) & 0xFF;
+    double ti = car_table[i], tj = car_table[255 - i];
+    switch (q) {
+      case 0: sn = ti; cs = tj; break;
+      case 1: sn = tj; cs = -ti; break;
+      case 2: sn = -ti; cs = -tj; break;
+      default: sn = -tj; cs = ti; break;
+    }
+  } else {
+    double a = 2.0 * M_PI * p->dphase / 4294967296.0;
+    cs = 32768.0 * cos(a);
+    sn = 32768.0 * sin(a);
+  }
+  double a = it->re, b = it->im;
+  double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
+  double yr = sat(c, shr(c, k1 - k3, 15), 18);
+  double yi = sat(c, shr(c, k1 + k2, 15), 18);
+
+  double pr, pi, e;
+  int sector;
+  car_decide(fx, p->mod, yr, yi, &pr, &pi, &e, &sector);
+
+  int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
+  int n = p->track ? trk : acq;
+  if (fx) {
+    int64_t ei = (int64_t)e;
+    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n)));
+    int64_t f = p->freq + ((int64_t)step << 16) - ei * ((int64_t)1 << (30 - 2 * n));
+    p->freq = wrap48(f);
+  } else {
+    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n), 4294967296.0);
+    p->dfreq = p->dfreq + step * 65536.0 - e * ldexp(1.0, 30 - 2 * n);
+  }
+
+  double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
+  int hit = fabs(e) < hit_th;
+  int m = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
+  p->metric = m;
+  p->track = p->track ? (m >= 32 * gear) : (m >= 64 * gear);
+
+  /* error back into the equalizer frame */
+  double er = pr - yr, eim = pi - yi;
+  double fr = sat(c, shr(c, cs * (er + eim) + eim * (sn - cs), 15), 18);
+  double fi = sat(c, shr(c, cs * (er + eim) - er * (cs + sn), 15), 18);
+  eq_state_t *eq = &c->eq;
+  int slot = (int)(p->sym % 4);
+  eq->fb_re[slot] = fr;
+  eq->fb_im[slot] = fi;
+  eq->fb_track[slot] = p->track;
+  p->sym++;
+
+  it->re = yr;
+  it->im = yi;
+  *lock = p->track;
+  *track = p->track;
+  return 1;
+}
+
+/* demapper */
+
+static int lzc(uint64_t x, int width) {
+  int z = 0;
+  for (int b = width - 1; b >= 0 && !((x >> b) & 1); b--) z++;
+  return z;
+}
+
+static int64_t demap_log(uint64_t x) {
+  int z = lzc(x, 46);
+  uint64_t n = x << z;
+  int f = (int)((n >> 39) & 63);
+  int64_t lt = (int64_t)floor(1024.0 * log2(1.0 + (f + 0.5) / 64.0) + 0.5);
+  return 1024 * (45 - z) + lt;
+}
+
+static int64_t asr_round(int64_t w, int se) { return se == 0 ? w : (w + ((int64_t)1 << (se - 1))) >> se; }
+
+static int llr_clamp(double v) { return v > 31 ? 31 : v < -31 ? -31 : (int)v; }
+
+static void demap_llr_fixed(const demap_state_t *d, double yr, double yi, int *llr) {
+  int64_t y_i = (int64_t)yr, y_q = (int64_t)yi;
+  int64_t dq[3] = {0, 0, 0};
+  int bits = mcd_bits_per_symbol(d->mod);
+  if (d->mod == MCD_M_MOD_BPSK) {
+    dq[0] = 32768 * y_i;
+  } else if (d->mod == MCD_M_MOD_QPSK) {
+    dq[0] = 23170 * y_i;
+    dq[1] = 23170 * y_q;
+  } else {
+    int64_t ui = (15137 * y_i - 6270 * y_q + 8192) >> 14;
+    int64_t uq = (6270 * y_i + 15137 * y_q + 8192) >> 14;
+    int64_t ai = ui < 0 ? -ui : ui, aq = uq < 0 ? -uq : uq;
+    int64_t si = ui >= 0 ? 1 : -1, sq = uq >= 0 ? 1 : -1;
+    dq[0] = 8867 * (ai - aq);
+    dq[1] = aq >= ai ? 12540 * ui : 21407 * ui - si * 8867 * aq;
+    dq[2] = ai >= aq ? 12540 * uq : 21407 * uq - sq * 8867 * ai;
+  }
+  for (int b = 0; b < 3; b++) {
+    if (b >= bits) {
+      llr[b] = 0;
+      continue;
+    }
+    int64_t dd = (dq[b] + 8192) >> 14;
+    int64_t w = dd * d->sm;
+    llr[b] = llr_clamp((double)asr_round(w, d->se));
+  }
+}
+
+static void demap_llr_double(const demap_state_t *d, double yr, double yi, int *llr) {
+  double dq[3] = {0, 0, 0};
+  int bits = mcd_bits_per_symbol(d->mod);
+  if (d->mod == MCD_M_MOD_BPSK) {
+    dq[0] = 2.0 * yr;
+  } else if (d->mod == MCD_M_MOD_QPSK) {
+    dq[0] = M_SQRT2 * yr;
+    dq[1] = M_SQRT2 * yi;
+  } else {
+    double cp = cos(M_PI / 8.0), sp = sin(M_PI / 8.0);
+    double ui = cp * yr - sp * yi, uq = sp * yr + cp * yi;
+    double ai = fabs(ui), aq = fabs(uq);
+    dq[0] = 2.0 * sp * (ai - aq);
+    dq[1] = aq >= ai ? M_SQRT2 * ui : (cp + sp) * ui - sgn(ui) * 2.0 * sp * aq;
+    dq[2] = ai >= aq ? M_SQRT2 * uq : (cp + sp) * uq - sgn(uq) * 2.0 * sp * ai;
+    (void)0;
+  }
+  for (int b = 0; b < 3; b++) llr[b] = b < bits ? llr_clamp(floor(dq[b] * d->dscale + 0.5)) : 0;
+}
+
+static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
+  demap_state_t *d = &c->demap;
+  int fx = FX(c);
+  if (it->tok) d->mod = c->committed.mod;
+  if (it->flush) {
+    d->sr = d->sp = 0;
+    d->dsr = d->dsp = 0.0;
+    d->count = 0;
+    d->sm = 512;
+    d->se = 18;
+    d->dscale = ldexp(1.0, -9);
+  }
+  double pr, pi, e;
+  int sector;
+  car_decide(fx, d->mod, it->re, it->im, &pr, &pi, &e, &sector);
+  double ax = fabs(it->re), ay = fabs(it->im);
+  double r;
+  if (sector == 0) r = ax;
+  else if (sector == 1) r = ay;
+  else r = fx ? floor(((ax + ay) * 11585.0 + 8192.0) / 16384.0) : (ax + ay) * M_SQRT1_2;
+
+  if (fx) demap_llr_fixed(d, it->re, it->im, llr);
+  else demap_llr_double(d, it->re, it->im, llr);
+
+  if (fx) {
+    d->sr += (int64_t)r;
+    d->sp += (int64_t)(it->re * it->re + it->im * it->im);
+  } else {
+    d->dsr += r;
+    d->dsp += it->re * it->re + it->im * it->im;
+  }
+  if (++d->count < 1024) return;
+  d->count = 0;
+  if (fx) {
+    uint64_t sr = (uint64_t)d->sr & ((1ull << 28) - 1);
+    uint64_t sp = (uint64_t)d->sp & ((1ull << 46) - 1);
+    uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
+    int64_t perr = (int64_t)sp - (int64_t)psig;
+    if (perr < 1) perr = 1;
+    if (psig == 0) {
+      d->mer_reg = 0;
+    } else {
+      int64_t delta = demap_log(psig) - demap_log((uint64_t)perr);
+      int64_t mer = (delta * 3083 + 2048) >> 12;
+      d->mer_reg = (int)(mer < 0 ? 0 : mer > 65535 ? 65535 : mer);
+    }
+    d->mer_db = d->mer_reg / 256.0;
+    if (sr == 0) {
+      d->sm = 0;
+      d->se = 0;
+    } else {
+      int zr = lzc(sr, 28);
+      uint64_t q = ((sr << zr) >> 18) & 1023;
+      int ze = lzc((uint64_t)perr, 46);
+      int fe = (int)((((uint64_t)perr << ze) >> 39) & 63);
+      uint64_t rt = (uint64_t)floor(65536.0 / (64.0 + fe + 0.5) + 0.5);
+      uint64_t p = q * rt;
+      int sm, se;
+      if ((p >> 19) & 1) {
+        sm = (int)((p >> 10) & 1023);
+        se = 26 - ze + zr;
+      } else {
+        sm = (int)((p >> 9) & 1023);
+        se = 27 - ze + zr;
+      }
+      if (se < 0) {
+        sm = 1023;
+        se = 0;
+      } else if (se > 63) {
+        se = 63;
+      }
+      d->sm = sm;
+      d->se = se;
+    }
+    d->sr = d->sp = 0;
+  } else {
+    double psig = d->dsr * d->dsr / 1024.0;
+    double perr = fmax(d->dsp - psig, 1e-9);
+    d->mer_db = psig > 0.0 ? 10.0 * log10(psig / perr) : 0.0;
+    d->mer_reg = (int)clampd(floor(d->mer_db * 256.0 + 0.5), 0.0, 65535.0);
+    d->dscale = 2.0 * d->dsr / perr;
+    d->dsr = d->dsp = 0.0;
+  }
+  d->mer_valid = 1;
+}
+
+/* one input sample of the channel, at most one symbol out */
+
+static FILE *trace_file;
+
+void mcd_chain_trace(FILE *fd) { trace_file = fd; }
+
+static void trace(const mcd_chain_t *c, const char *stage, const mcd_item_t *it) {
+  if (!trace_file || !FX(c)) return;
+  int hdr = it->tok | (it->flush << 1) | (it->restart << 2) | (it->ontime << 3) | (it->epoch << 4);
+  fprintf(trace_file, "%s %d %.0f %.0f\n", stage, hdr, it->re, it->im);
+}
+
+int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out, int max_out) {
+  mcd_item_t it;
+  if (max_out < 1) return 0;
+  if (!ddc_take(c, in_i, in_q, &it)) return 0;
+  gain_stage(c, &it);
+  trace(c, "gain", &it);
+  if (!chflt_stage(c, &it)) return 0;
+  trace(c, "chflt", &it);
+  if (!tim_stage(c, &it)) return 0;
+  trace(c, "tim", &it);
+  mf_stage(c, &it);
+  trace(c, "mf", &it);
+  eq_stage(c, &it);
+  trace(c, "eq", &it);
+  int lock, track;
+  if (!car_stage(c, &it, &lock, &track)) return 0;
+  trace(c, "car", &it);
+  mcd_sym_t *s = &out[0];
+  memset(s, 0, sizeof(*s));
+  demap_stage(c, &it, s->llr);
+  s->epoch = it.epoch;
+  s->lock = lock;
+  s->track = track;
+  s->restart = it.restart;
+  s->yi = it.re;
+  s->yq = it.im;
+  s->tdata = 0;
+  for (int b = 0; b < 3; b++) s->tdata |= ((uint32_t)s->llr[b] & 0xFFu) << (8 * b);
+  s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5);
+  return 1;
+}
+
+double mcd_chain_mer_db(const mcd_chain_t *c) { return c->demap.mer_db; }
+
+int mcd_chain_mer_reg(const mcd_chain_t *c) { return c->demap.mer_valid ? c->demap.mer_reg : -1; }
+
+/* one stage alone, fed with items taken from the block, for locating a departure */
+int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, int *out_hdr, double *out_re,
+                    double *out_im) {
+  mcd_item_t it;
+  memset(&it, 0, sizeof(it));
+  it.tok = hdr & 1;
+  it.flush = (hdr >> 1) & 1;
+  it.restart = (hdr >> 2) & 1;
+  it.ontime = (hdr >> 3) & 1;
+  it.epoch = (hdr >> 4) & 15;
+  it.re = re;
+  it.im = im;
+  int lock, track, emit = 1;
+  switch (stage) {
+    case MCD_M_STAGE_CHFLT: emit = chflt_stage(c, &it); break;
+    case MCD_M_STAGE_TIM: emit = tim_stage(c, &it); break;
+    case MCD_M_STAGE_MF: mf_stage(c, &it); break;
+    case MCD_M_STAGE_EQ:
+    case MCD_M_STAGE_AGC: {
+      eq_stage(c, &it);
+      mcd_item_t fb = it;
+      car_stage(c, &fb, &lock, &track);
+      if (stage == MCD_M_STAGE_AGC) {
+        it.re = it.mf_re;
+        it.im = it.mf_im;
+      }
+      break;
+    }
+    default:
+      emit = car_stage(c, &it, &lock, &track);
+      break;
+  }
+  if (!emit) return 0;
+  *out_hdr = it.tok | (it.flush << 1) | (it.restart << 2) | (it.ontime << 3) | (it.epoch << 4);
+  *out_re = it.re;
+  *out_im = it.im;
+  return 1;
+}

@@ -1,0 +1,149 @@
+#ifndef MCD_CHAIN_H
+#define MCD_CHAIN_H
+
+#include <stdint.h>
+
+#include "mcd_model.h"
+
+/* lane item; a fixed-point chain keeps exact integers in re and im */
+typedef struct {
+  int tok;
+  int flush;
+  int restart;
+  int ontime;
+  int epoch;
+  double re;
+  double im;
+  double mf_re;
+  double mf_im;
+} mcd_item_t;
+
+#define DDC_HIST 320
+
+typedef struct {
+  uint32_t acc;
+  uint32_t step;
+  int cic_r;
+  int phase;
+  int epoch;
+  int pend_tok;
+  int64_t integ_i[5];
+  int64_t integ_q[5];
+  int64_t comb_i[5];
+  int64_t comb_q[5];
+  double hist_re[DDC_HIST];
+  double hist_im[DDC_HIST];
+  int hist_pos;
+} ddc_state_t;
+
+#define HB_LINE 19
+#define AA_TAPS 23
+
+typedef struct {
+  int hb;
+  int aa_set;
+  double line_re[4][HB_LINE];
+  double line_im[4][HB_LINE];
+  double aa_re[AA_TAPS];
+  double aa_im[AA_TAPS];
+  int64_t count[4];
+  int pend_tok[4];
+  int pend_flush[4];
+  int pend_restart[4];
+} chflt_state_t;
+
+typedef struct {
+  uint32_t sps;
+  int code_acq;
+  int code_trk;
+  double n30, l30, h30, n24;
+  double pos;
+  double x_re[3];
+  double x_im[3];
+  int next_ontime;
+  double step;
+  double integ;
+  double power;
+  int count;
+  double yp_re, yp_im;
+  double m_re, m_im;
+  int epoch_out;
+  int pend_tok;
+} tim_state_t;
+
+typedef struct {
+  double coef[33];
+  double line_re[33];
+  double line_im[33];
+} mf_state_t;
+
+#define EQ_TAPS 11
+#define EQ_WIN 9
+
+typedef struct {
+  int target;
+  int rate;
+  int cma;
+  int lms;
+  int freeze;
+  double gain;
+  double agc_err;
+  int64_t sym;
+  double line_re[EQ_TAPS + EQ_WIN];
+  double line_im[EQ_TAPS + EQ_WIN];
+  double w_re[EQ_TAPS];
+  double w_im[EQ_TAPS];
+  double cma_re[4], cma_im[4];
+  double fb_re[4], fb_im[4];
+  int fb_track[4];
+} eq_state_t;
+
+typedef struct {
+  int mod;
+  uint32_t loop;
+  int64_t fstep;
+  int gdelay;
+  int pend_tok, pend_flush, pend_restart;
+  uint32_t phase;
+  int64_t freq;
+  double dphase;
+  double dfreq;
+  int metric;
+  int track;
+  int64_t sym;
+  int armed;
+  int count;
+} car_state_t;
+
+typedef struct {
+  int mod;
+  int64_t sr;
+  int64_t sp;
+  double dsr, dsp;
+  int count;
+  int sm, se;
+  double dscale;
+  int mer_valid;
+  int mer_reg;
+  double mer_db;
+} demap_state_t;
+
+struct mcd_chain {
+  int kind;
+  int gated;
+  int epoch;
+  mcd_cfg_t committed;
+  int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
+  int64_t ctl_fstep;
+  int ctl_gdelay;
+  ddc_state_t ddc;
+  int gain_r;
+  chflt_state_t chflt;
+  tim_state_t tim;
+  mf_state_t mf;
+  eq_state_t eq;
+  car_state_t car;
+  demap_state_t demap;
+};
+
+#endif

@@ -1,0 +1,965 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mcd_model.h"
+#include "../../sw/mcd_regs.h"
+#include "mcd_rng.h"
+
+/* bench operations, run in order by the apb sequencer */
+#define OP_WRITE 0
+#define OP_WAIT 1
+#define OP_READ_CMT 2
+#define OP_CHECK 3
+#define OP_RESET 4
+#define OP_RUN 5
+#define OP_DRAIN 6
+#define OP_READ_MER 7
+#define OP_READ_ZERO 8
+#define OP_RUN_TO 9
+#define OP_WRITE_STRB 10
+#define OP_READ_ERR 11
+#define OP_WRITE_ERR 12
+#define OP_REPORT 13
+#define OP_READ_OVR 14
+#define OP_CHECK_ADM 15
+#define OP_CHECK_LOAD 16
+#define OP_STALL 17
+#define OP_READ_IC 18
+#define OP_CHECK_IRQ 19
+
+#define MAX_OPS 1024
+#define MAX_EVENTS 16
+#define MAX_SESSIONS 4
+#define BUSY_WINDOW 1000
+
+typedef struct {
+  int kind;
+  uint32_t addr;
+  uint32_t data;
+  uint32_t mask;
+} op_t;
+
+typedef struct {
+  int64_t idx;
+  int commit_kind;
+  int epoch;
+  mcd_cfg_t cfg;
+} event_t;
+
+typedef struct {
+  int num_events;
+  event_t ev[MAX_EVENTS];
+  int commits_pending;
+  int64_t commit_cycle[MAX_EVENTS];
+  int epoch;
+  int enabled;
+  int kind_pending[MAX_EVENTS];
+  mcd_cfg_t cfg_pending[MAX_EVENTS];
+  int epoch_pending[MAX_EVENTS];
+  int npend;
+  int nread;
+  uint32_t *beat_data;
+  uint32_t *beat_user;
+  int64_t *beat_cycle;
+  int nbeats, cap;
+  int mer_reg;
+  int expect_symbols;
+  int64_t rst_idx;
+  int64_t last_accept_cycle;
+  int any_accept;
+  int reason;
+  int refused_event;
+} chan_t;
+
+typedef struct {
+  int16_t *si;
+  int16_t *sq;
+  int64_t *cycle;
+  int64_t n, cap;
+  chan_t ch[MCD_M_MAX_CH];
+  mcd_adm_t adm;
+  mcd_regs_t shadow[MCD_M_MAX_CH];
+  mcd_ic_t ic;
+  int final;
+  uint32_t ovr;
+  uint32_t ic_dc, ic_iq;
+  int ic_pending;
+  int64_t ic_cycle;
+  int64_t ic_idx;
+  mcd_ic_t ic_new;
+} session_t;
+
+static struct {
+  char test[64];
+  uint64_t seed;
+  int num_channels;
+  int num_lanes;
+  op_t ops[MAX_OPS];
+  int num_ops;
+  mcd_gen_t *gen;
+  mcd_rng_t rng;
+  int64_t input_limit;
+  int64_t generated;
+  double gap;
+  double ready;
+  int mer_test;
+  double esn0;
+  int expect_restart;
+  session_t sess[MAX_SESSIONS];
+  int cur;
+  char fail[512];
+} tb;
+
+static void op(int kind, uint32_t addr, uint32_t data, uint32_t mask) {
+  if (tb.num_ops >= MAX_OPS) return;
+  op_t *o = &tb.ops[tb.num_ops++];
+  o->kind = kind;
+  o->addr = addr;
+  o->data = data;
+  o->mask = mask;
+}
+
+static void session_init(session_t *s) {
+  memset(s, 0, sizeof(*s));
+  mcd_adm_init(&s->adm, tb.num_channels, tb.num_lanes);
+  for (int c = 0; c < MCD_M_MAX_CH; c++) mcd_regs_reset(&s->shadow[c]);
+  s->ic.dc_i = 0;
+  s->ic.dc_q = 0;
+  s->ic.gain = 0x4000;
+  s->ic.phase = 0;
+  s->ic_dc = 0;
+  s->ic_iq = 0x4000;
+  s->ic_idx = -1;
+}
+
+static void set_fail(const char *msg) {
+  printf("check failed: %s\n", msg);
+  if (!tb.fail[0]) snprintf(tb.fail, sizeof(tb.fail), "%s", msg);
+}
+
+/* channel plan */
+typedef struct {
+  int ch;
+  int mod;
+  int cic_r;
+  int hb;
+  uint32_t sps_q16;
+  int rolloff;
+  int lane;
+  int sync_en;
+  uint32_t freq;
+  double power_db;
+  double esn0;
+} plan_t;
+
+static void add_signal(const plan_t *p);
+
+static void add_channel(const plan_t *p) {
+  add_signal(p);
+  op(OP_WRITE, MCD_CH_FREQ(p->ch), p->freq, 0);
+  op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, p->sps_q16), 0);
+  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, p->rolloff, p->lane, p->sync_en, 0), 0);
+  op(OP_WRITE, MCD_CH_LOOP(p->ch), MCD_RST_LOOP, 0);
+}
+
+static void add_signal(const plan_t *p) {
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = p->mod;
+  g.symrate = MCD_M_FS / (p->cic_r * (double)(1 << p->hb) * (p->sps_q16 / 65536.0));
+  g.rolloff = p->rolloff / 100.0;
+  g.fc = p->freq / 4294967296.0 * MCD_M_FS;
+  if (g.fc >= MCD_M_FS / 2) g.fc -= MCD_M_FS;
+  g.cfo = (mcd_rng_uniform(&tb.rng) - 0.5) * 0.002 * g.symrate;
+  g.ppm = (mcd_rng_uniform(&tb.rng) - 0.5) * 100.0;
+  g.phase0 = mcd_rng_uniform(&tb.rng) * 2.0 * M_PI;
+  g.delay = mcd_rng_uniform(&tb.rng) * 100.0;
+  g.power_db = p->power_db;
+  g.esn0_db = p->esn0;
+  g.sync_en = p->sync_en;
+  g.sync = MCD_RST_SYNC;
+  g.frame = 256;
+  g.seed = tb.seed * 1000003u + (uint64_t)p->ch * 7777u + 11u;
+  mcd_gen_add(tb.gen, &g);
+  printf("carrier of channel %d: %.6g Msym/s at %.6g MHz, offset %.1f Hz, clock %.1f ppm, %.1f dBFS, Es/N0 %.1f dB\n",
+         p->ch, g.symrate * 1e-6, g.fc * 1e-6, g.cfo, g.ppm, g.power_db, g.esn0_db);
+}
+
+static void check_reg(uint32_t addr, uint32_t value) { op(OP_CHECK, addr, value, 0xFFFFFFFFu); }
+
+static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
+  uint32_t mask = 0;
+  for (int k = 0; k < n; k++) {
+    add_channel(&plans[k]);
+    mask |= 1u << plans[k].ch;
+    tb.sess[tb.cur].ch[plans[k].ch].expect_symbols = 1;
+  }
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  op(OP_WAIT, 0, 120, 0);
+  for (int k = 0; k < n; k++) {
+    op(OP_READ_CMT, (uint32_t)plans[k].ch, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(plans[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
+  }
+  op(OP_RUN_TO, 0, (uint32_t)run_samples, 0);
+}
+
+static int plan_mod(const char *name) {
+  if (strstr(name, "bpsk")) return MCD_M_MOD_BPSK;
+  if (strstr(name, "qpsk")) return MCD_M_MOD_QPSK;
+  return MCD_M_MOD_8PSK;
+}
+
+static int build_test(const char *name) {
+  plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
+  if (!strcmp(name, "bringup_8psk_lane1") || !strcmp(name, "bringup_8psk_lane0")) {
+    bring.lane = strstr(name, "lane1") ? 1 : 0;
+    /* 4,000 symbols, the lock bound of the requirements */
+    bringup_ops(&bring, 1, 256000);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_CHECK, MCD_CH_STATUS(5), 1u | MCD_STATUS_LOCK | MCD_STATUS_ENABLED | ((uint32_t)bring.lane << 12),
+       0xDFu | (7u << 8) | (1u << 12));
+    op(OP_READ_ZERO, MCD_CH_DROPS(5), 0, 0);
+    return 1;
+  }
+  if (!strncmp(name, "rates_", 6)) {
+    int mod = plan_mod(name);
+    if (strstr(name, "_mix")) {
+      /* 0.1, 6.25 and two 40 Msym/s decimations on one lane, 300,000 samples:
+         75, 4,700, 30,000 and 30,000 symbols */
+      plan_t p[4] = {
+          {0, mod, 2, 0, 0x50000, 20, 0, 0, 0x0C000000u, -16.0, 300.0},
+          {1, mod, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
+          {2, mod, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+          {3, mod, 64, 4, 256000, 5, 0, 0, 0x9F000000u, -16.0, 300.0},
+      };
+      bringup_ops(p, 4, 300000);
+    } else {
+      /* R = 2 with one halfband at 2.5 sps, 20,000 symbols */
+      plan_t p = {6, mod, 2, 1, 0x28000, 25, 0, 0, 0xE0000000u, -12.0, 300.0};
+      bringup_ops(&p, 1, 200000);
+    }
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "mer_8psk_20db")) {
+    /* eight 1,024-symbol blocks at 64 samples per symbol, the last one measured */
+    bring.lane = 0;
+    bring.esn0 = 20.0;
+    tb.mer_test = 1;
+    tb.esn0 = 20.0;
+    bringup_ops(&bring, 1, 8 * 1024 * 64 + 4000);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_READ_MER, 5, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "reset_mid_traffic")) {
+    bring.lane = 0;
+    bringup_ops(&bring, 1, 40000);
+    op(OP_RESET, 0, 7, 0);
+    op(OP_CHECK, MCD_CH_STATUS(5), 0, 0xFFFFFFFFu);
+    bringup_ops(&bring, 1, 40000);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "backpressure")) {
+    /* tready high 60% of cycles, tvalid gaps 10%, 150,000 samples */
+    tb.ready = 0.6;
+    tb.gap = 0.1;
+    plan_t p[3] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+        {4, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0},
+    };
+    bringup_ops(p, 3, 150000);
+    op(OP_DRAIN, 0, 6000, 0);
+    for (int k = 0; k < 3; k++) op(OP_READ_ZERO, MCD_CH_DROPS(p[k].ch), 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "regs_access")) {
+    int n = tb.num_channels;
+    plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
+    add_signal(&loud);
+    int chans[2] = {0, n - 1};
+    for (int k = 0; k < 2; k++) {
+      int ch = chans[k];
+      check_reg(MCD_CH_FREQ(ch), 0);
+      check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
+      check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
+      check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
+      check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
+      check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
+      check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
+      for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+    }
+    uint32_t glob[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
+                       MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
+    for (size_t k = 0; k < sizeof(glob) / sizeof(glob[0]); k++) check_reg(glob[k], 0);
+    check_reg(MCD_IC_IQ, 0x4000);
+    if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+    else op(OP_READ_ERR, MCD_LANE1_LOAD, 0, 0);
+    op(OP_READ_ERR, 0x02C, 0, 0);
+    op(OP_READ_ERR, 0x048, 0, 0);
+    op(OP_READ_ERR, 0x0FC, 0, 0);
+    if (n < MCD_M_MAX_CH) {
+      op(OP_READ_ERR, MCD_CH_FREQ(n), 0, 0);
+      op(OP_WRITE_ERR, MCD_CH_FREQ(n), 0x12345678u, 0);
+    }
+    op(OP_WRITE_ERR, 0x048, 0xFFFFFFFFu, 0);
+    op(OP_WRITE, MCD_ID, 0, 0);
+    check_reg(MCD_ID, MCD_ID_VALUE);
+    op(OP_WRITE_STRB, MCD_CH_FREQ(0), 0xAABBCCDDu, 0x5);
+    check_reg(MCD_CH_FREQ(0), 0x00BB00DDu);
+    op(OP_WRITE_STRB, MCD_CH_FREQ(0), 0x11223344u, 0xA);
+    check_reg(MCD_CH_FREQ(0), 0x11BB33DDu);
+    op(OP_WRITE, MCD_CH_SYNC(n - 1), 0xCAFEF00Du, 0);
+    check_reg(MCD_CH_SYNC(n - 1), 0xCAFEF00Du);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 0xFFFFFFFFu, 0);
+    op(OP_CHECK, MCD_IRQ_ENABLE, n == 32 ? 0xFFFFFFFFu : (1u << n) - 1u, 0xFFFFFFFFu);
+    op(OP_WRITE, MCD_COMMIT, 0, 0);
+    check_reg(MCD_COMMIT, 0);
+    /* a loud carrier clips at the input, 20,000 samples */
+    op(OP_RUN_TO, 0, 20000, 0);
+    op(OP_DRAIN, 0, 64, 0);
+    op(OP_READ_OVR, 0, 0, 0);
+    op(OP_WRITE, MCD_OVR_COUNT, 0, 0);
+    check_reg(MCD_OVR_COUNT, 0);
+    return 1;
+  }
+  if (!strcmp(name, "admission")) {
+    plan_t ok5 = {5, MCD_M_MOD_QPSK, 2, 0, 0x50000, 25, 0, 0, 0x20000000u, -14.0, 300.0};
+    plan_t ok6 = {6, MCD_M_MOD_8PSK, 2, 0, 0x50000, 25, 0, 0, 0x60000000u, -14.0, 300.0};
+    add_signal(&ok5);
+    add_signal(&ok6);
+    /* field out of range, one channel each */
+    op(OP_WRITE, MCD_CH_DECIM(0), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_WRITE, MCD_CH_DECIM(1), MCD_DECIM_VAL(8, 5, 0x40000), 0);
+    op(OP_WRITE, MCD_CH_DECIM(2), MCD_DECIM_VAL(8, 1, 0x58000), 0);
+    op(OP_WRITE, MCD_CH_MODE(3), MCD_MODE_VAL(1, 40, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_MODE(4), MCD_MODE_VAL(3, 20, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_DECIM(7), MCD_DECIM_VAL(64, 4, 0x50000), 0);
+    if (tb.num_lanes == 1) op(OP_WRITE, MCD_CH_MODE(7), MCD_MODE_VAL(1, 20, 1, 0, 0), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x9F, 0);
+    /* two channels racing for the last capacity of lane 0 */
+    op(OP_WRITE, MCD_CH_FREQ(5), ok5.freq, 0);
+    op(OP_WRITE, MCD_CH_DECIM(5), MCD_DECIM_VAL(ok5.cic_r, ok5.hb, ok5.sps_q16), 0);
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_MODE_VAL(ok5.mod, ok5.rolloff, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_FREQ(6), ok6.freq, 0);
+    op(OP_WRITE, MCD_CH_DECIM(6), MCD_DECIM_VAL(ok6.cic_r, ok6.hb, ok6.sps_q16), 0);
+    op(OP_WRITE, MCD_CH_MODE(6), MCD_MODE_VAL(ok6.mod, ok6.rolloff, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x60, 0);
+    /* busy: the same channel again at once */
+    op(OP_WRITE, MCD_COMMIT, 0x20, 0);
+    op(OP_WAIT, 0, 3000, 0);
+    op(OP_READ_CMT, 5, 0, 0);
+    for (int ch = 0; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    /* channel 6 fits at R = 4 */
+    op(OP_WRITE, MCD_CH_DECIM(6), MCD_DECIM_VAL(4, 0, 0x28000), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x40, 0);
+    op(OP_WAIT, 0, 3000, 0);
+    op(OP_READ_CMT, 6, 0, 0);
+    op(OP_CHECK_ADM, 6, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    tb.sess[tb.cur].ch[5].expect_symbols = 1;
+    op(OP_RUN_TO, 0, 60000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "drop_restart")) {
+    /* tready held low for 3,000 cycles after 30,000 samples, every FIFO fills, 120,000 samples */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+    };
+    tb.expect_restart = 1;
+    bringup_ops(p, 2, 30000);
+    op(OP_STALL, 0, 3000, 0);
+    op(OP_RUN_TO, 0, 120000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "input_correction")) {
+    /* a new dc and iq set after 30,000 samples, 90,000 samples */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0};
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_GLB_ENABLE, 1, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(120, -75), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x4180, -0x0400), 0);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_CHECK_IRQ, 0, 1, 0);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    check_reg(MCD_GLB_EVENT, 0);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    check_reg(MCD_IC_DC, MCD_IC_DC_VAL(120, -75));
+    op(OP_RUN_TO, 0, 90000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "retune_flush")) {
+    plan_t p[2] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0},
+        {3, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, 0x30000000u, -14.0, 300.0},
+    };
+    /* new mode on channel 2 after 40,000 samples, its neighbour untouched, 100,000 samples */
+    bringup_ops(p, 2, 40000);
+    op(OP_WRITE, MCD_CH_MODE(2), MCD_MODE_VAL(MCD_M_MOD_8PSK, 30, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2000, 4), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x4, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_RUN_TO, 0, 100000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "hitless_step")) {
+    bring.lane = 0;
+    /* +0.5% of the symbol rate after 40,000 samples, 2,000 symbols in all */
+    bringup_ops(&bring, 1, 40000);
+    op(OP_WRITE, MCD_CH_FREQ(5), bring.freq + 335544u, 0);
+    op(OP_WRITE, MCD_COMMIT, 0x20, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 5, 0, 0);
+    op(OP_RUN_TO, 0, 128000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_CHECK_ADM, 5, 0, 0);
+    return 1;
+  }
+  return 0;
+}
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+/* end of run: status and counters of every channel that was brought up */
+static void report_ops(void) {
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if (tb.sess[tb.cur].ch[ch].expect_symbols) op(OP_REPORT, (uint32_t)ch, 0, 0);
+}
+
+int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
+  memset(&tb, 0, sizeof(tb));
+  snprintf(tb.test, sizeof(tb.test), "%s", test);
+  tb.seed = (uint64_t)(uint32_t)seed;
+  tb.num_channels = num_channels;
+  tb.num_lanes = num_lanes;
+  tb.ready = 1.0;
+  mcd_rng_seed(&tb.rng, tb.seed * 0x2545F4914F6CDD1Dull + 1);
+  tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
+  tb.cur = 0;
+  session_init(&tb.sess[0]);
+  op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
+  op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
+  if (!build_test(test)) return 0;
+  report_ops();
+  for (int k = 0; k < tb.num_ops; k++)
+    if (tb.ops[k].kind == OP_RUN_TO && tb.ops[k].data > tb.input_limit) tb.input_limit = tb.ops[k].data;
+  return 1;
+}
+
+int mcd_dpi_num_ops(void) { return tb.num_ops; }
+
+void mcd_dpi_op(int k, int *kind, int *addr, int *data, int *mask) {
+  *kind = tb.ops[k].kind;
+  *addr = (int)tb.ops[k].addr;
+  *data = (int)tb.ops[k].data;
+  *mask = (int)tb.ops[k].mask;
+}
+
+int mcd_dpi_rand_valid(void) { return tb.gap <= 0.0 || mcd_rng_uniform(&tb.rng) >= tb.gap; }
+
+int mcd_dpi_rand_ready(void) { return tb.ready >= 1.0 || mcd_rng_uniform(&tb.rng) < tb.ready; }
+
+/* next generator sample, tdata and overrange */
+void mcd_dpi_next_sample(int *tdata, int *tuser) {
+  int16_t i, q;
+  int ovr;
+  mcd_gen_next(tb.gen, &i, &q, &ovr);
+  tb.generated++;
+  *tdata = (int)(((uint32_t)(uint16_t)q << 16) | (uint16_t)i);
+  *tuser = ovr;
+}
+
+long long mcd_dpi_accepted(void) { return tb.sess[tb.cur].n; }
+
+void mcd_dpi_accept(long long cycle, int tdata, int tuser) {
+  session_t *s = &tb.sess[tb.cur];
+  if (s->n == s->cap) {
+    s->cap = s->cap ? 2 * s->cap : 65536;
+    s->si = (int16_t *)realloc(s->si, (size_t)s->cap * sizeof(int16_t));
+    s->sq = (int16_t *)realloc(s->sq, (size_t)s->cap * sizeof(int16_t));
+    s->cycle = (int64_t *)realloc(s->cycle, (size_t)s->cap * sizeof(int64_t));
+  }
+  s->si[s->n] = (int16_t)(tdata & 0xFFFF);
+  s->sq[s->n] = (int16_t)((uint32_t)tdata >> 16);
+  s->cycle[s->n] = cycle;
+  s->n++;
+  if ((tuser & 1) && s->ovr != 0xFFFFFFFFu) s->ovr++;
+}
+
+/* apb write seen at the port, cycle of the access phase */
+void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
+  session_t *s = &tb.sess[tb.cur];
+  uint32_t a = (uint32_t)addr & 0xFFCu, d = (uint32_t)data;
+  uint32_t bytes = 0;
+  for (int b = 0; b < 4; b++)
+    if ((strb >> b) & 1) bytes |= 0xFFu << (8 * b);
+  if (a >= 0x100u) {
+    int ch = (int)((a - 0x100u) >> 6);
+    if (ch >= tb.num_channels) return;
+    uint32_t off = (a - 0x100u) & 0x3Fu;
+    mcd_regs_t *r = &s->shadow[ch];
+    uint32_t *reg = NULL;
+    switch (off) {
+      case 0x00: reg = &r->freq; break;
+      case 0x04: reg = &r->decim; break;
+      case 0x08: reg = &r->mode; break;
+      case 0x0C: reg = &r->loop; break;
+      case 0x10: reg = &r->sync; break;
+      case 0x14: reg = &r->eq; break;
+      case 0x18: reg = &r->agc; break;
+      default: break;
+    }
+    if (reg) *reg = (*reg & ~bytes) | (d & bytes);
+    return;
+  }
+  if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
+  if (a == MCD_IC_IQ) s->ic_iq = (s->ic_iq & ~bytes) | (d & bytes);
+  if (a == MCD_IC_COMMIT && (d & bytes & 1u)) {
+    s->ic_pending = 1;
+    s->ic_cycle = cycle;
+    s->ic_new.dc_i = (int16_t)(s->ic_dc & 0xFFFF);
+    s->ic_new.dc_q = (int16_t)(s->ic_dc >> 16);
+    s->ic_new.gain = (int16_t)(s->ic_iq & 0xFFFF);
+    s->ic_new.phase = (int16_t)(s->ic_iq >> 16);
+  }
+  if (a != MCD_COMMIT) return;
+  d &= bytes;
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((d >> ch) & 1)) continue;
+    chan_t *c = &s->ch[ch];
+    int reason;
+    /* tests place a repeated commit either within a few cycles of the first or long after its token */
+    int busy = c->any_accept && cycle - c->last_accept_cycle < BUSY_WINDOW;
+    int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
+    c->reason = reason;
+    if (kind == MCD_M_COMMIT_REFUSED) {
+      c->refused_event = 1;
+      continue;
+    }
+    c->any_accept = 1;
+    c->last_accept_cycle = cycle;
+    c->epoch = (c->epoch + 1) & 15;
+    if (c->npend < MAX_EVENTS) {
+      mcd_cfg_decode(&s->shadow[ch], &c->cfg_pending[c->npend]);
+      c->kind_pending[c->npend] = kind;
+      c->epoch_pending[c->npend] = c->epoch;
+      c->commit_cycle[c->npend] = cycle;
+      c->npend++;
+    }
+  }
+}
+
+/* recorded input-correction point, checked against the t + 64 rule */
+void mcd_dpi_ic_idx(long long idx) {
+  session_t *s = &tb.sess[tb.cur];
+  char msg[256];
+  if (!s->ic_pending) {
+    set_fail("IC_IDX read with no input-correction commit");
+    return;
+  }
+  int64_t expect = -1;
+  for (int64_t n = 0; n < s->n; n++) {
+    if (s->cycle[n] >= s->ic_cycle + 64) {
+      expect = n;
+      break;
+    }
+  }
+  if (expect != idx) {
+    snprintf(msg, sizeof(msg), "IC_IDX %lld, expected %lld (first sample from cycle t + 64)", idx, (long long)expect);
+    set_fail(msg);
+  }
+  s->ic_idx = idx;
+  s->ic_pending = 0;
+}
+
+/* recorded commit point of the oldest unread commit, checked against the t + 64 rule */
+void mcd_dpi_cmt_idx(int ch, long long idx) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  if (c->nread >= c->npend) {
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX read with no accepted commit", ch);
+    set_fail(msg);
+    return;
+  }
+  int k = c->nread++;
+  int64_t expect = -1;
+  for (int64_t n = 0; n < s->n; n++) {
+    if (s->cycle[n] >= c->commit_cycle[k] + 64) {
+      expect = n;
+      break;
+    }
+  }
+  if (expect != idx) {
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle t + 64)",
+             ch, idx, (long long)expect);
+    set_fail(msg);
+  }
+  if (c->num_events < MAX_EVENTS) {
+    event_t *e = &c->ev[c->num_events++];
+    e->idx = idx;
+    e->commit_kind = c->kind_pending[k];
+    e->epoch = c->epoch_pending[k];
+    e->cfg = c->cfg_pending[k];
+  }
+}
+
+void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
+  session_t *s = &tb.sess[tb.cur];
+  char msg[256];
+  if (tdest < 0 || tdest >= tb.num_channels) {
+    snprintf(msg, sizeof(msg), "beat with TDEST %d outside the build", tdest);
+    set_fail(msg);
+    return;
+  }
+  chan_t *c = &s->ch[tdest];
+  if (c->nbeats == c->cap) {
+    c->cap = c->cap ? 2 * c->cap : 4096;
+    c->beat_data = (uint32_t *)realloc(c->beat_data, (size_t)c->cap * sizeof(uint32_t));
+    c->beat_user = (uint32_t *)realloc(c->beat_user, (size_t)c->cap * sizeof(uint32_t));
+    c->beat_cycle = (int64_t *)realloc(c->beat_cycle, (size_t)c->cap * sizeof(int64_t));
+  }
+  c->beat_data[c->nbeats] = (uint32_t)tdata & 0xFFFFFFu;
+  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x3Fu;
+  c->beat_cycle[c->nbeats] = cycle;
+  c->nbeats++;
+}
+
+void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long long rst_idx) {
+  char msg[256];
+  printf("channel %d: STATUS 0x%08x ERRS 0x%08x DROPS %d EVENT 0x%02x RST_IDX %lld\n", ch, (unsigned)status,
+         (unsigned)errs, drops, (unsigned)event, rst_idx);
+  tb.sess[tb.cur].ch[ch].rst_idx = rst_idx;
+  if (tb.expect_restart) {
+    if (drops == 0 || rst_idx == 0) {
+      snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
+               drops, rst_idx);
+      set_fail(msg);
+    }
+    if ((errs >> 16) != 0) {
+      snprintf(msg, sizeof(msg), "channel %d: elastic buffer overflow (ERRS 0x%08x)", ch, (unsigned)errs);
+      set_fail(msg);
+    }
+  } else if (errs != 0 || drops != 0 || rst_idx != 0) {
+    snprintf(msg, sizeof(msg),
+             "channel %d restarted or lost symbols under an admitted load: ERRS 0x%08x DROPS %d RST_IDX %lld", ch,
+             (unsigned)errs, drops, rst_idx);
+    set_fail(msg);
+  }
+}
+
+void mcd_dpi_ovr(int value) {
+  char msg[128];
+  if ((uint32_t)value != tb.sess[tb.cur].ovr) {
+    snprintf(msg, sizeof(msg), "OVR_COUNT %u, bench sent %u overrange samples", (unsigned)value,
+             tb.sess[tb.cur].ovr);
+    set_fail(msg);
+  }
+  printf("overrange samples: %u\n", tb.sess[tb.cur].ovr);
+}
+
+/* status and event of a channel after its commits have settled */
+void mcd_dpi_adm(int ch, int status, int event) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  uint32_t st = (uint32_t)status;
+  uint32_t expect = (uint32_t)c->epoch | ((uint32_t)s->adm.enabled[ch] << 7) | ((uint32_t)c->reason << 8);
+  if (s->adm.enabled[ch]) expect |= (uint32_t)s->adm.lane[ch] << 12;
+  uint32_t mask = 0xFu | (1u << 6) | (1u << 7) | (7u << 8) | (s->adm.enabled[ch] ? 1u << 12 : 0u);
+  if ((st & mask) != expect) {
+    snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x, expected 0x%08x under mask 0x%08x", ch, st, expect, mask);
+    set_fail(msg);
+  }
+  if (((uint32_t)event & 1u) != (uint32_t)c->refused_event) {
+    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u,
+             c->refused_event);
+    set_fail(msg);
+  }
+}
+
+void mcd_dpi_load(int lane, int value) {
+  char msg[128];
+  uint32_t expect = mcd_adm_load(&tb.sess[tb.cur].adm, lane);
+  if ((uint32_t)value != expect) {
+    snprintf(msg, sizeof(msg), "LANE%d_LOAD %u, expected %u", lane, (unsigned)value, (unsigned)expect);
+    set_fail(msg);
+  }
+}
+
+void mcd_dpi_mer_read(int ch, int value) { tb.sess[tb.cur].ch[ch].mer_reg = value & 0xFFFF; }
+
+/* reset ends the session: what the block delivered so far must be a prefix of the model */
+void mcd_dpi_reset(void) {
+  if (tb.cur + 1 >= MAX_SESSIONS) return;
+  tb.cur++;
+  session_init(&tb.sess[tb.cur]);
+  for (int ch = 0; ch < MCD_M_MAX_CH; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 0;
+}
+
+void mcd_dpi_expect_symbols(int ch) { tb.sess[tb.cur].ch[ch].expect_symbols = 1; }
+
+int mcd_dpi_input_limit(void) { return (int)tb.input_limit; }
+
+/* replay every traced stage of the block alone through the model and report its first departure */
+static void replay_stages(const chan_t *c) {
+  static const char *const in_name[6] = {"gain", "chflt", "tim", "mf", "eq", "mf"};
+  static const char *const out_name[6] = {"chflt", "tim", "mf", "eq", "car", "agc"};
+  for (int stage = 0; stage < 6; stage++) {
+    FILE *fd = fopen("trace_dut.txt", "r");
+    if (!fd) return;
+    mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+    int nin = 0, nout = 0, cap = 1 << 16, bad = 0;
+    int *ohdr = (int *)malloc(sizeof(int) * (size_t)cap);
+    double *ore = (double *)malloc(sizeof(double) * (size_t)cap), *oim = (double *)malloc(sizeof(double) * (size_t)cap);
+    char name[16];
+    int hdr;
+    double re, im;
+    long long cyc;
+    int got = 0;
+    while (fscanf(fd, "%15s %d %lf %lf %lld", name, &hdr, &re, &im, &cyc) == 5) {
+      if (!strcmp(name, in_name[stage])) {
+        if ((hdr & 1) && nin < 1000000) {
+          for (int e = 0; e < c->num_events; e++)
+            if (c->ev[e].epoch == ((hdr >> 4) & 15))
+              mcd_chain_token(m, (hdr >> 1) & 1, 0, 1, &c->ev[e].cfg, c->ev[e].epoch);
+        }
+        int h;
+        double r, i;
+        if (mcd_chain_stage(m, stage, hdr, re, im, &h, &r, &i) && nout < cap) {
+          ohdr[nout] = h;
+          ore[nout] = r;
+          oim[nout] = i;
+          nout++;
+        }
+        nin++;
+      } else if (!strcmp(name, out_name[stage]) && !bad) {
+        if (got < nout && (ohdr[got] != hdr || ore[got] != re || oim[got] != im)) {
+          printf("replay %s: item %d differs, model hdr 0x%02x %.0f %.0f, block hdr 0x%02x %.0f %.0f (cycle %lld)\n",
+                 out_name[stage], got, ohdr[got], ore[got], oim[got], hdr, re, im, cyc);
+          bad = 1;
+        }
+        got++;
+      }
+    }
+    if (!bad) printf("replay %s: %d items agree\n", out_name[stage], got);
+    fclose(fd);
+    free(ohdr);
+    free(ore);
+    free(oim);
+    mcd_chain_free(m);
+  }
+}
+
+/* a channel that dropped and restarted: the symbols before the restart mark are a prefix of the
+   uninterrupted run, and the symbols from the mark on equal a run restarted at RST_IDX */
+static int check_restart(int si, int ch) {
+  session_t *s = &tb.sess[si];
+  chan_t *c = &s->ch[ch];
+  char msg[512];
+  int mark = -1, marks = 0;
+  for (int k = 0; k < c->nbeats; k++) {
+    if ((c->beat_user[k] >> 5) & 1) {
+      if (mark < 0) mark = k;
+      marks++;
+    }
+  }
+  if (marks != 1) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected one", ch, marks);
+    set_fail(msg);
+    return 0;
+  }
+  int ok = 1;
+  for (int pass = 0; pass < 2 && ok; pass++) {
+    mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+    int next_ev = 0, k = pass ? mark : 0, started = !pass;
+    int64_t produced = 0;
+    for (int64_t n = 0; n < s->n && ok; n++) {
+      while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
+        event_t *e = &c->ev[next_ev++];
+        mcd_chain_gate(m, 0);
+        mcd_chain_token(m, e->commit_kind != MCD_M_COMMIT_HITLESS, 0, 1, &e->cfg, e->epoch);
+      }
+      if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, 0, NULL, c->epoch);
+      int32_t ci, cq;
+      mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+      mcd_sym_t sym;
+      if (!mcd_chain_sample(m, ci, cq, &sym, 1)) continue;
+      if (pass && !started) {
+        if (!sym.restart) continue;
+        started = 1;
+      }
+      produced++;
+      int limit = pass ? c->nbeats : mark;
+      if (k < limit) {
+        if (sym.tdata != c->beat_data[k] || sym.tuser != c->beat_user[k]) {
+          snprintf(msg, sizeof(msg),
+                   "seed %llu test %s channel %d symbol %d (%s the restart): expected tdata 0x%06x tuser 0x%02x, "
+                   "got tdata 0x%06x tuser 0x%02x (cycle %lld)",
+                   (unsigned long long)tb.seed, tb.test, ch, k, pass ? "after" : "before", sym.tdata, sym.tuser,
+                   c->beat_data[k], c->beat_user[k], (long long)c->beat_cycle[k]);
+          set_fail(msg);
+          ok = 0;
+        }
+        k++;
+      }
+    }
+    if (ok && pass && produced != c->nbeats - mark) {
+      snprintf(msg, sizeof(msg), "channel %d: %lld symbols expected after the restart, %d received", ch,
+               (long long)produced, c->nbeats - mark);
+      set_fail(msg);
+      ok = 0;
+    }
+    mcd_chain_free(m);
+  }
+  printf("channel %d: restart at sample %lld, %d symbols before it and %d after, %s\n", ch, (long long)c->rst_idx,
+         mark, c->nbeats - mark, ok ? "bit-exact" : "mismatch");
+  return ok;
+}
+
+static int check_channel(int si, int ch, int final) {
+  session_t *s = &tb.sess[si];
+  chan_t *c = &s->ch[ch];
+  char msg[512];
+  if (c->num_events == 0) {
+    if (c->nbeats) {
+      snprintf(msg, sizeof(msg), "channel %d: %d symbols from a channel never committed", ch, c->nbeats);
+      set_fail(msg);
+      return 0;
+    }
+    return 1;
+  }
+  if (tb.expect_restart && c->rst_idx > 0) return check_restart(si, ch);
+  mcd_chain_t *fixed = mcd_chain_new(MCD_M_KIND_FIXED);
+  const char *trace_ch = getenv("MCD_MODEL_TRACE");
+  FILE *trace_fd = NULL;
+  if (trace_ch && atoi(trace_ch) == ch && final) trace_fd = fopen("trace_model.txt", "w");
+  mcd_chain_trace(trace_fd);
+  mcd_chain_t *ideal = tb.mer_test ? mcd_chain_new(MCD_M_KIND_DOUBLE) : NULL;
+  int next_ev = 0, k = 0, ok = 1, nd = 0;
+  int64_t expected = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
+      event_t *e = &c->ev[next_ev++];
+      int off = e->commit_kind == MCD_M_COMMIT_OFF;
+      int flush = e->commit_kind != MCD_M_COMMIT_HITLESS;
+      mcd_chain_gate(fixed, off);
+      if (!off) mcd_chain_token(fixed, flush, 0, 1, &e->cfg, e->epoch);
+      if (ideal) {
+        mcd_chain_gate(ideal, off);
+        if (!off) mcd_chain_token(ideal, flush, 0, 1, &e->cfg, e->epoch);
+      }
+    }
+    int32_t ci, cq;
+    mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_sym_t sym;
+    if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
+      expected++;
+      if (ok && k < c->nbeats) {
+        if (sym.tdata != c->beat_data[k] || sym.tuser != c->beat_user[k]) {
+          snprintf(msg, sizeof(msg),
+                   "seed %llu test %s channel %d symbol %d: expected tdata 0x%06x tuser 0x%02x, got tdata "
+                   "0x%06x tuser 0x%02x (cycle %lld)",
+                   (unsigned long long)tb.seed, tb.test, ch, k, sym.tdata, sym.tuser, c->beat_data[k],
+                   c->beat_user[k], (long long)c->beat_cycle[k]);
+          set_fail(msg);
+          ok = 0;
+        }
+        k++;
+      }
+    }
+    if (ideal) {
+      mcd_sym_t dsym;
+      nd += mcd_chain_sample(ideal, ci, cq, &dsym, 1);
+    }
+  }
+  printf("channel %d: %lld symbols expected, %d received, %s\n", ch, (long long)expected, c->nbeats,
+         ok ? "every received symbol bit-exact" : "mismatch");
+  if (ok && final && expected != c->nbeats) {
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: %lld symbols expected after the drain, %d received",
+             (unsigned long long)tb.seed, tb.test, ch, (long long)expected, c->nbeats);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (ok && !final && c->nbeats > expected) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols before the reset, model has only %lld", ch, c->nbeats,
+             (long long)expected);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (ok && final && c->expect_symbols && c->nbeats == 0) {
+    snprintf(msg, sizeof(msg), "channel %d produced no symbols", ch);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (ideal) {
+    double mer_f = mcd_chain_mer_db(fixed), mer_d = mcd_chain_mer_db(ideal);
+    int reg_f = mcd_chain_mer_reg(fixed);
+    double mer_dut = c->mer_reg / 256.0;
+    printf("mer channel %d: block register %.2f dB, fixed-point model %.2f dB (0x%04x), double model %.2f dB, "
+           "es/n0 %.1f dB\n",
+           ch, mer_dut, mer_f, reg_f & 0xFFFF, mer_d, tb.esn0);
+    if (reg_f < 0 || c->mer_reg != reg_f) {
+      snprintf(msg, sizeof(msg), "channel %d: MER register 0x%04x, fixed-point model 0x%04x", ch, c->mer_reg,
+               reg_f & 0xFFFF);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (fabs(mer_dut - mer_d) > 0.3) {
+      snprintf(msg, sizeof(msg), "channel %d: MER %.2f dB, double model %.2f dB, more than 0.3 dB apart", ch,
+               mer_dut, mer_d);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (mer_d < tb.esn0 - 1.0) {
+      snprintf(msg, sizeof(msg), "channel %d: double model MER %.2f dB at Es/N0 %.1f dB, the algorithm loses "
+               "more than 1 dB", ch, mer_d, tb.esn0);
+      set_fail(msg);
+      ok = 0;
+    }
+    mcd_chain_free(ideal);
+  }
+  mcd_chain_free(fixed);
+  mcd_chain_trace(NULL);
+  if (trace_fd) {
+    fclose(trace_fd);
+    replay_stages(c);
+  }
+  return ok;
+}
+
+/* compare every session, returns 1 on pass, the first failure in msg */
+int mcd_dpi_check(const char **msg) {
+  int ok = !tb.fail[0];
+  for (int si = 0; si <= tb.cur; si++)
+    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur);
+  static char out[512];
+  snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
+  *msg = out;
+  return ok && !tb.fail[0];
+}
+
+void mcd_dpi_fail(const char *why) { set_fail(why); }
+
+#ifdef __cplusplus
+}
+#endif

@@ -1,0 +1,213 @@
+#include <math.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mcd_model.h"
+#include "mcd_rng.h"
+
+#define GEN_SPAN 10
+#define GEN_OVERSAMPLE 512
+#define GEN_TABLE (2 * GEN_SPAN * GEN_OVERSAMPLE + 2)
+#define GEN_RING 64
+
+typedef struct {
+  mcd_gen_ch_t par;
+  mcd_rng_t rng;
+  double table[GEN_TABLE];
+  double samples_per_symbol;
+  double amplitude;
+  double noise_std;
+  double phase;
+  double freq;
+  int next_step;
+  int64_t next_symbol;
+  double ring_re[GEN_RING];
+  double ring_im[GEN_RING];
+  uint8_t *labels;
+  int64_t labels_cap;
+} gen_ch_t;
+
+struct mcd_gen {
+  double fs;
+  double floor_std;
+  mcd_rng_t rng;
+  int num_ch;
+  gen_ch_t *ch[MCD_M_MAX_CH];
+  int64_t n;
+  int clips;
+};
+
+static const int psk8_k_of_label[8] = {0, 1, 3, 2, 7, 6, 4, 5};
+
+void mcd_label_point(int mod, int label, double *re, double *im) {
+  if (mod == MCD_M_MOD_BPSK) {
+    *re = (label & 1) ? -1.0 : 1.0;
+    *im = 0.0;
+  } else if (mod == MCD_M_MOD_QPSK) {
+    *re = ((label & 1) ? -1.0 : 1.0) * M_SQRT1_2;
+    *im = ((label & 2) ? -1.0 : 1.0) * M_SQRT1_2;
+  } else {
+    double a = psk8_k_of_label[label & 7] * M_PI / 4.0;
+    *re = cos(a);
+    *im = sin(a);
+  }
+}
+
+static double rrc(double t, double alpha) {
+  if (fabs(t) < 1e-9) return 1.0 - alpha + 4.0 * alpha / M_PI;
+  if (fabs(fabs(t) - 1.0 / (4.0 * alpha)) < 1e-9) {
+    return alpha / M_SQRT2 *
+           ((1.0 + 2.0 / M_PI) * sin(M_PI / (4.0 * alpha)) +
+            (1.0 - 2.0 / M_PI) * cos(M_PI / (4.0 * alpha)));
+  }
+  double num = sin(M_PI * t * (1.0 - alpha)) + 4.0 * alpha * t * cos(M_PI * t * (1.0 + alpha));
+  double den = M_PI * t * (1.0 - 16.0 * alpha * alpha * t * t);
+  return num / den;
+}
+
+mcd_gen_t *mcd_gen_new(double fs, double floor_db, uint64_t seed) {
+  mcd_gen_t *gen = (mcd_gen_t *)calloc(1, sizeof(*gen));
+  gen->fs = fs;
+  gen->floor_std = (floor_db < 0.0 && floor_db > -250.0) ? 32767.0 * pow(10.0, floor_db / 20.0) / M_SQRT2 : 0.0;
+  mcd_rng_seed(&gen->rng, seed ^ 0x6D63645F67656E00ull);
+  return gen;
+}
+
+void mcd_gen_free(mcd_gen_t *gen) {
+  if (!gen) return;
+  for (int c = 0; c < gen->num_ch; c++) {
+    free(gen->ch[c]->labels);
+    free(gen->ch[c]);
+  }
+  free(gen);
+}
+
+int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *par) {
+  if (gen->num_ch >= MCD_M_MAX_CH) return -1;
+  gen_ch_t *c = (gen_ch_t *)calloc(1, sizeof(*c));
+  c->par = *par;
+  mcd_rng_seed(&c->rng, par->seed);
+  for (int i = 0; i < GEN_TABLE; i++) {
+    c->table[i] = rrc((double)(i - GEN_SPAN * GEN_OVERSAMPLE) / GEN_OVERSAMPLE, par->rolloff);
+  }
+  c->samples_per_symbol = gen->fs / par->symrate;
+  c->amplitude = 32767.0 * pow(10.0, par->power_db / 20.0);
+  c->noise_std = par->esn0_db < 200.0 ? sqrt(0.5 * pow(10.0, -par->esn0_db / 10.0)) : 0.0;
+  c->phase = par->phase0;
+  c->freq = par->fc + par->cfo;
+  c->next_symbol = 0;
+  c->labels_cap = 4096;
+  c->labels = (uint8_t *)calloc((size_t)c->labels_cap, 1);
+  gen->ch[gen->num_ch] = c;
+  return gen->num_ch++;
+}
+
+static int gen_draw_label(gen_ch_t *c, int64_t k) {
+  int bits = mcd_bits_per_symbol(c->par.mod);
+  if (c->par.sync_en && c->par.frame > 32) {
+    int64_t pos = k % c->par.frame;
+    if (pos < 32) {
+      int bit = (c->par.sync >> (31 - pos)) & 1;
+      if (!bit) return 0;
+      return c->par.mod == MCD_M_MOD_BPSK ? 1 : c->par.mod == MCD_M_MOD_QPSK ? 3 : 6;
+    }
+  }
+  return (int)mcd_rng_below(&c->rng, 1u << bits);
+}
+
+/* draw symbols up to index k; noise rides each symbol before shaping, so it is white
+   inside the channel band and leaves the neighbours untouched */
+static void gen_fill(gen_ch_t *c, int64_t k) {
+  while (c->next_symbol <= k) {
+    int64_t s = c->next_symbol++;
+    int label = gen_draw_label(c, s);
+    if (s >= c->labels_cap) {
+      c->labels_cap *= 2;
+      c->labels = (uint8_t *)realloc(c->labels, (size_t)c->labels_cap);
+    }
+    c->labels[s] = (uint8_t)label;
+    double re, im;
+    mcd_label_point(c->par.mod, label, &re, &im);
+    if (c->noise_std > 0.0) {
+      re += c->noise_std * mcd_rng_gauss(&c->rng);
+      im += c->noise_std * mcd_rng_gauss(&c->rng);
+    }
+    c->ring_re[s % GEN_RING] = re;
+    c->ring_im[s % GEN_RING] = im;
+  }
+}
+
+static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, double *out_im) {
+  double u = ((double)n - c->par.delay) * (1.0 + c->par.ppm * 1e-6) / c->samples_per_symbol;
+  int64_t k_hi = (int64_t)floor(u + GEN_SPAN);
+  int64_t k_lo = (int64_t)ceil(u - GEN_SPAN);
+  if (k_hi < 0) {
+    *out_re = *out_im = 0.0;
+    return;
+  }
+  if (k_lo < 0) k_lo = 0;
+  gen_fill(c, k_hi);
+  double sr = 0.0, si = 0.0;
+  for (int64_t k = k_lo; k <= k_hi; k++) {
+    double x = (u - (double)k + GEN_SPAN) * GEN_OVERSAMPLE;
+    int idx = (int)floor(x);
+    if (idx < 0 || idx >= GEN_TABLE - 1) continue;
+    double f = x - idx;
+    double h = c->table[idx] + f * (c->table[idx + 1] - c->table[idx]);
+    sr += h * c->ring_re[k % GEN_RING];
+    si += h * c->ring_im[k % GEN_RING];
+  }
+
+  while (c->next_step < c->par.num_steps && c->par.step_idx[c->next_step] <= n) {
+    c->freq += c->par.step_hz[c->next_step];
+    c->next_step++;
+  }
+  double cr = cos(c->phase), ci = sin(c->phase);
+  *out_re = c->amplitude * (sr * cr - si * ci);
+  *out_im = c->amplitude * (sr * ci + si * cr);
+  c->phase += 2.0 * M_PI * c->freq / fs;
+  if (c->par.pn_std > 0.0) c->phase += c->par.pn_std * mcd_rng_gauss(&c->rng);
+  c->phase = fmod(c->phase, 2.0 * M_PI);
+}
+
+static int16_t gen_quantize(double x, int *clip) {
+  double r = floor(x + 0.5);
+  if (r > 32767.0) {
+    *clip = 1;
+    return 32767;
+  }
+  if (r < -32768.0) {
+    *clip = 1;
+    return -32768;
+  }
+  return (int16_t)r;
+}
+
+void mcd_gen_next(mcd_gen_t *gen, int16_t *i, int16_t *q, int *ovr) {
+  double re = 0.0, im = 0.0;
+  for (int c = 0; c < gen->num_ch; c++) {
+    double cr, ci;
+    gen_channel(gen->ch[c], gen->n, gen->fs, &cr, &ci);
+    re += cr;
+    im += ci;
+  }
+  if (gen->floor_std > 0.0) {
+    re += gen->floor_std * mcd_rng_gauss(&gen->rng);
+    im += gen->floor_std * mcd_rng_gauss(&gen->rng);
+  }
+  int clip = 0;
+  *i = gen_quantize(re, &clip);
+  *q = gen_quantize(im, &clip);
+  *ovr = clip;
+  gen->clips += clip;
+  gen->n++;
+}
+
+int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k) {
+  if (ch < 0 || ch >= gen->num_ch || k < 0) return -1;
+  gen_ch_t *c = gen->ch[ch];
+  if (k >= c->next_symbol) return -1;
+  return c->labels[k];
+}
+
+int mcd_gen_clip_count(mcd_gen_t *gen) { return gen->clips; }

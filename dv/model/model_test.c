@@ -1,0 +1,155 @@
+#include <math.h>
+#include <stdio.h>
+#include <stdlib.h>
+#include <string.h>
+
+#include "mcd_model.h"
+#include "../../sw/mcd_regs.h"
+
+typedef struct {
+  const char *name;
+  int mod;
+  int cic_r;
+  int hb;
+  double sps;
+  int rolloff;
+  uint32_t freq;
+  double cfo;
+  double ppm;
+  double esn0;
+  int64_t samples;
+  double min_mer;
+  int freeze;
+} case_t;
+
+static int hard_label(int mod, double yr, double yi) {
+  int best = 0;
+  double bd = 1e300;
+  for (int l = 0; l < (1 << mcd_bits_per_symbol(mod)); l++) {
+    double pr, pi;
+    mcd_label_point(mod, l, &pr, &pi);
+    double d = (yr / 8192.0 - pr) * (yr / 8192.0 - pr) + (yi / 8192.0 - pi) * (yi / 8192.0 - pi);
+    if (d < bd) {
+      bd = d;
+      best = l;
+    }
+  }
+  return best;
+}
+
+/* symbol errors after the best lag and constellation rotation over the tracked tail */
+static int count_errors(mcd_gen_t *gen, int mod, const mcd_sym_t *out, int n, int first, int *lag_out) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  int best_err = 1 << 30, best_lag = -1;
+  for (int lag = 0; lag < 64; lag++) {
+    for (int rot = 0; rot < order; rot++) {
+      double a = 2.0 * M_PI * rot / order;
+      int err = 0, tested = 0;
+      for (int j = first; j < n; j++) {
+        int64_t k = j - lag;
+        int tx = mcd_gen_label(gen, 0, k);
+        if (tx < 0) continue;
+        double yr = out[j].yi * cos(a) - out[j].yq * sin(a);
+        double yi = out[j].yi * sin(a) + out[j].yq * cos(a);
+        err += hard_label(mod, yr, yi) != tx;
+        tested++;
+      }
+      if (tested > 0 && err < best_err) {
+        best_err = err;
+        best_lag = lag;
+      }
+    }
+  }
+  *lag_out = best_lag;
+  return best_err;
+}
+
+static int run_case(const case_t *tc, uint64_t seed) {
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.freq = tc->freq;
+  regs.decim = MCD_DECIM_VAL(tc->cic_r, tc->hb, MCD_SPS_Q16(tc->sps));
+  regs.mode = MCD_MODE_VAL(tc->mod, tc->rolloff, 0, 0, 0);
+  if (tc->freeze) regs.eq = MCD_EQ_VAL(10, 10, 1);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+
+  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
+  mcd_gen_ch_t ch;
+  memset(&ch, 0, sizeof(ch));
+  ch.mod = tc->mod;
+  ch.symrate = mcd_cfg_symrate(&cfg, MCD_M_FS);
+  ch.rolloff = tc->rolloff / 100.0;
+  ch.fc = tc->freq / 4294967296.0 * MCD_M_FS;
+  if (ch.fc >= MCD_M_FS / 2) ch.fc -= MCD_M_FS;
+  ch.cfo = tc->cfo;
+  ch.ppm = tc->ppm;
+  ch.power_db = -12.0;
+  ch.esn0_db = tc->esn0;
+  ch.delay = 37.3;
+  ch.phase0 = 0.7;
+  ch.seed = seed * 7919 + 1;
+  mcd_gen_add(gen, &ch);
+
+  mcd_chain_t *fixed = mcd_chain_new(MCD_M_KIND_FIXED);
+  mcd_chain_t *ideal = mcd_chain_new(MCD_M_KIND_DOUBLE);
+  mcd_chain_token(fixed, 1, 0, 1, &cfg, 1);
+  mcd_chain_token(ideal, 1, 0, 1, &cfg, 1);
+  mcd_chain_gate(fixed, 0);
+  mcd_chain_gate(ideal, 0);
+
+  int cap = (int)(tc->samples / (cfg.cic_r * (1 << cfg.hb) * mcd_cfg_sps(&cfg) * 0.9)) + 16;
+  mcd_sym_t *out_f = (mcd_sym_t *)calloc((size_t)cap, sizeof(mcd_sym_t));
+  mcd_sym_t *out_d = (mcd_sym_t *)calloc((size_t)cap, sizeof(mcd_sym_t));
+  int nf = 0, nd = 0, first_lock = -1;
+  mcd_ic_t ic = {0, 0, 0x4000, 0};
+  for (int64_t n = 0; n < tc->samples; n++) {
+    int16_t i, q;
+    int ovr;
+    mcd_gen_next(gen, &i, &q, &ovr);
+    int32_t ci, cq;
+    mcd_ic_apply(&ic, i, q, &ci, &cq);
+    if (nf < cap) nf += mcd_chain_sample(fixed, ci, cq, &out_f[nf], 1);
+    if (nd < cap) nd += mcd_chain_sample(ideal, ci, cq, &out_d[nd], 1);
+    if (first_lock < 0 && nf > 0 && out_f[nf - 1].lock) first_lock = nf - 1;
+  }
+  int lag_f = -1, lag_d = -1;
+  int first = nd / 2;
+  int err_f = count_errors(gen, tc->mod, out_f, nf, first, &lag_f);
+  int err_d = count_errors(gen, tc->mod, out_d, nd, first, &lag_d);
+  double mer_f = mcd_chain_mer_db(fixed), mer_d = mcd_chain_mer_db(ideal);
+  int ok = nf == nd && err_d == 0 && err_f == 0 && out_d[nd - 1].lock && out_f[nf - 1].lock;
+  if (tc->esn0 < 100.0) ok = ok && fabs(mer_f - mer_d) <= 0.3 && mer_d >= tc->min_mer;
+  printf("%-22s seed=%llu symbols=%d/%d lock_at=%d errors fixed=%d double=%d lag=%d/%d "
+         "mer fixed=%.2f double=%.2f dB clips=%d %s\n",
+         tc->name, (unsigned long long)seed, nf, nd, first_lock, err_f, err_d, lag_f, lag_d, mer_f,
+         mer_d, mcd_gen_clip_count(gen), ok ? "ok" : "FAIL");
+  free(out_f);
+  free(out_d);
+  mcd_chain_free(fixed);
+  mcd_chain_free(ideal);
+  mcd_gen_free(gen);
+  return ok;
+}
+
+int main(int argc, char **argv) {
+  uint64_t seed = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
+  static const case_t cases[] = {
+      {"bringup_8psk_clean", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, 0.0, 0.0, 300.0, 400000, 25.0, 0},
+      {"qpsk_40m_r2_hb1", MCD_MOD_QPSK, 2, 1, 2.5, 20, 0xF0000000u, 0.0, 0.0, 300.0, 200000, 25.0, 0},
+      {"bpsk_40m_r4", MCD_MOD_BPSK, 4, 0, 2.5, 35, 0x10000000u, 0.0, 0.0, 300.0, 200000, 25.0, 0},
+      {"8psk_40m_r2_sps5", MCD_MOD_8PSK, 2, 0, 5.0, 20, 0x20000000u, 0.0, 0.0, 300.0, 200000, 25.0, 0},
+      {"8psk_6m25_20db", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, 0.0, 0.0, 20.0, 1200000, 19.0, 0},
+      {"8psk_6m25_20db_cfo", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, 5000.0, 0.0, 20.0, 1200000, 19.0, 0},
+      {"8psk_6m25_20db_offsets", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, -5187.4, 40.9, 20.0, 8 * 1024 * 64 + 4000, 19.0, 0},
+      {"8psk_6m25_20db_ppm", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, 0.0, 40.0, 20.0, 1200000, 19.0, 0},
+      {"8psk_6m25_20db_frozen", MCD_MOD_8PSK, 8, 1, 4.0, 20, 0x0F000000u, 0.0, 0.0, 20.0, 1200000, 19.0, 1},
+      {"qpsk_40m_r2_frozen", MCD_MOD_QPSK, 2, 1, 2.5, 20, 0xF0000000u, 0.0, 0.0, 300.0, 200000, 25.0, 1},
+      {"qpsk_6m25_offsets_frozen", MCD_MOD_QPSK, 8, 1, 4.0, 35, 0x9F000000u, 3000.0, 80.0, 300.0, 800000, 25.0, 1},
+      {"bpsk_0m1_frozen", MCD_MOD_BPSK, 64, 4, 3.90625, 20, 0x10000000u, 0.0, 0.0, 300.0, 1600000, 25.0, 1},
+  };
+  int fails = 0;
+  for (size_t k = 0; k < sizeof(cases) / sizeof(cases[0]); k++) fails += !run_case(&cases[k], seed);
+  printf(fails ? "MODEL TEST FAILED: %d case(s)\n" : "MODEL TEST PASSED\n", fails);
+  return fails ? 1 : 0;
+}
