@@ -289,7 +289,8 @@ Global registers
      - SAMPLE_IDX_LO
      - RO
      - 0
-     - index of the next sample to be accepted, [31:0]; a read latches [47:32]
+     - index of the next sample to be delivered to the tuners, which lags the input
+       port by 3 cycles, [31:0]; a read latches [47:32]
    * - 0x03C
      - SAMPLE_IDX_HI
      - RO
@@ -390,7 +391,8 @@ copies the shadow set into the committed set that the datapath will use.
      - DROPS
      - RC
      - 0
-     - symbols dropped at a full output FIFO, saturating, cleared by any write
+     - [15:0] symbols dropped by the output, at a full FIFO or while the channel
+       waits for its restart, saturating, cleared by any write
    * - 0x38
      - ERRS
      - RC
@@ -435,7 +437,8 @@ Writing 1 to bit n of COMMIT starts a commit of channel n. Let t be the cycle in
 which the access phase of that write completes. The commit is evaluated by
 admission, and its outcome is visible in STATUS and EVENT from cycle t + 40 on.
 A COMMIT write that arrives while the bits of an earlier write are still being
-evaluated waits for them, which can delay its outcome by up to 32 cycles.
+evaluated waits for them, which can delay its outcome by up to NUM_CHANNELS
+cycles.
 Bits set in one write are evaluated in ascending channel order, each against
 the lane loads left by the accepted ones before it, so two commits that race for
 the last capacity of a lane resolve in favour of the lower channel.
@@ -530,7 +533,8 @@ The input correction computes I' = I - DC_I and
 Q' = round((Q - DC_Q) x GAIN / 2^14 + I' x PHASE / 2^15), each saturated to 16
 bits. Writing 1 to IC_COMMIT makes the shadow IC_DC and IC_IQ active from the
 first sample accepted in cycle t + 64 or later, records that sample in IC_IDX and
-sets GLB_EVENT[0].
+sets GLB_EVENT[0]. A second IC_COMMIT written before t + 64 replaces the pending
+set and restarts the delay.
 
 Requests that meet
 ------------------

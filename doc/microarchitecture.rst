@@ -153,10 +153,10 @@ Matched-filter banks
 
 Each mcd_mf holds two coefficient banks per channel and a bank select per
 channel that is outside the flushed context and flips on every item with tok.
-For every accepted commit mcd_ctl issues one load (``ctl_mf_load_vld`` with
+For every accepted commit that does not set MODE.OFF mcd_ctl issues one load (``ctl_mf_load_vld`` with
 channel, roll-off and lane), at most one per cycle and finished before the token
 is placed. The mcd_mf of that lane writes the idle bank of the channel with the
-design for that roll-off.
+design for that roll-off. The write completes within 3 cycles of the request.
 
 Feedback from mcd_car to mcd_eq
 -------------------------------
@@ -165,7 +165,9 @@ mcd_car returns for each symbol k of a channel the decision error and the
 acquire or track mode (``car_fb_*``), tagged with k modulo 256, where symbols
 are counted from 0 at the last flush. mcd_eq applies them in the tap update it
 makes at the on-time item of symbol k + MCD_FB_DELAY, with MCD_FB_DELAY = 4,
-and asserts that the tag matches. Because consecutive symbols of one channel
+and asserts that the tag matches. The error is the decided point at radius 2^13 turned
+back into the frame of the mcd_eq output, minus that output, and it leaves
+mcd_car 10 cycles after the on-time item of symbol k enters it. Because consecutive symbols of one channel
 are at least 8 cycles apart, the feedback has 32 cycles to arrive.
 
 Status from the lanes

@@ -1,0 +1,368 @@
+mcd_ctl
+=======
+
+mcd_ctl holds the APB4 register file, the shadow and committed parameter sets
+of every channel, the admission check, the token and gate control of every
+channel, and the statistics. It is split into five modules:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Content
+   * - mcd_ctl_regs
+     - APB4 slave, shadow sets, global registers, read multiplexer, ``pslverr``
+   * - mcd_ctl_adm
+     - request capture, ascending-order admission, committed sets,
+       matched-filter bank loads
+   * - mcd_ctl_cls
+     - hitless classification, step and group delay of each accepted commit
+   * - mcd_ctl_tok
+     - commit and restart points, tokens, gates, lane moves, busy, epochs
+   * - mcd_ctl_stat
+     - STATUS, EVENT, MER, counters, interrupt, input-correction commit
+
+mcd_ctl has the parameters NUM_CHANNELS and NUM_LANES and the ports listed in
+``mcd_top``. All per-channel state is held in flip-flops. In this section t is
+the cycle in which the access phase of the COMMIT (or IC_COMMIT) write
+completes, and "visible from cycle c" means that a read whose access phase is
+in cycle c returns the new value.
+
+Register access
+---------------
+
+``pready`` is the synchronized reset, so it is low in reset and high from the
+first cycle after it. Every access completes in its access phase with no wait
+state. ``prdata`` and ``pslverr`` are decoded from ``paddr`` in the access phase
+and are zero in every other cycle. A write takes effect at the end of its access
+phase, so a read in the next access phase returns the new value.
+
+An address is mapped when it is one of the global registers of the interface
+specification (LANE1_LOAD only with two lanes) or an offset of a channel window
+below NUM_CHANNELS. Every other address completes with ``pslverr`` high, reads
+zero and changes nothing. ``pprot`` is ignored.
+
+A write to a RW register honours ``pstrb`` per byte. W1 and W1C bits in a byte
+lane whose strobe is low are written as zero. An RC counter is cleared by any
+write access, whatever ``pstrb`` is, and a clear wins over an increment in the
+same cycle. A write to a RO register is ignored without an error.
+
+SAMPLE_IDX_LO returns the index of the next sample that mcd_in will deliver,
+which is ``in_idx`` + 1 of the last ``in_vld``. Because mcd_in delivers a sample
+MCD_IN_LATENCY cycles after acceptance, this value lags the input port by up to
+3 accepted samples.
+
+Commit requests
+---------------
+
+A COMMIT write requests a commit for every bit n that is set, has its strobe
+high and is below NUM_CHANNELS. In cycle t every requested channel is checked
+for busy. A channel is busy from its request until its commit completes (see
+`Busy`_), so a request of a channel that already has a request under evaluation
+or a commit in flight is refused as busy. The outcome of a busy refusal is
+visible from cycle t + 2.
+
+For every channel that is not busy the shadow set is copied into a request
+register at the end of cycle t. The commit is evaluated and committed from this
+copy, so a shadow write made after t never reaches it. The channel's bit is
+placed in the evaluation batch.
+
+Admission
+---------
+
+Admission evaluates one channel per cycle, taking the set bits of the current
+batch in ascending channel order. The bits of a COMMIT write that arrives while
+a batch is being evaluated form the next batch, which starts when the current
+one is finished. So bits are evaluated in write order and, within one write,
+in ascending order.
+
+The evaluation runs in four stages after the selection. The k-th channel of a
+batch that starts in cycle s (s = t + 1 for an idle admission) is decided in
+cycle s + 4 + k, and its outcome is visible from cycle s + 5 + k. A full batch
+of 32 channels is thus visible from t + 37. A write that finds an earlier batch
+still under evaluation waits for it, so in the worst case (a full batch ahead of
+a full batch) its outcome can come up to 32 cycles later.
+
+For a channel with request set S and committed set C, the checks are made in
+this order and the first one that fails gives the reason:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Reason
+     - Refused when
+   * - busy (4)
+     - see `Commit requests`_
+   * - range (3)
+     - R < 2 or R > 64, hb > 4, sps < 135301 or sps > 327680 (Q4.16),
+       roll-off < 5 or > 35, modulation code 3, lane >= NUM_LANES,
+       P < 10 x 2^16 or P > 4000 x 2^16
+   * - spacing (2)
+     - R x w < 8
+   * - load (1)
+     - L[S.lane] - old + ceil(4096 / S.R) > 3686
+
+Here P = R x 2^hb x sps with sps in Q4.16, w = 2^hb x floor(sps x 31/32),
+L[x] is the current load of lane x, and old is ceil(4096 / C.R) when C enables
+the channel on S.lane, else 0. A request with MODE.OFF set skips the range,
+spacing and load checks. ceil(4096 / R) comes from a constant table over R.
+
+Note that the spacing check cannot fail for a set that passes the range check.
+R x 2^hb x sps >= 10 together with sps >= 64/31 already gives R x w >= 8 (the
+tightest case is R = 2, hb = 0, sps = 5.0 with w = 4). The check is kept
+because the interface specification lists it.
+
+An accepted commit copies S into the committed set, increments the committed
+epoch modulo 16, subtracts ceil(4096 / C.R) from L[C.lane] when C enabled the
+channel, and adds ceil(4096 / S.R) to L[S.lane] unless S sets MODE.OFF. The
+next channel of the batch is checked against these new loads. LANEx_LOAD shows
+L[x]. A refusal changes neither the committed set, the epoch nor the loads.
+
+Committed fields
+----------------
+
+The committed vectors of the microarchitecture section are driven from the
+committed set, with these derived fields:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - ctl_lane
+     - the active lane, which changes in the cycle after the token strobe of a
+       commit that enables the channel or moves it
+   * - ctl_hold_w
+     - min(w, 7), see below for when it changes
+   * - ctl_car_fstep
+     - (dFREQ x P) / 2^16 rounded toward zero, signed, for a hitless commit,
+       else 0
+   * - ctl_car_gdelay
+     - G, the group delay in symbols from the mixer to the derotator
+
+ctl_hold_w takes min(old, new) when the commit is classified, 10 cycles after
+its decision, and the new value when the commit completes. Items of the old set are still in the elastic buffer after the
+acceptance, and a smaller w is the stricter holdoff. The reset value is 2.
+
+dFREQ is S.FREQ - C.FREQ as a 32-bit two's complement number. The commit is
+hitless when C and S both enable the channel, the lane is unchanged, no
+register of the set except FREQ differs between S and C, and
+abs(dFREQ) x P <= 2814749767106, which is floor(0.01 x 2^48) because P carries
+16 fraction bits. The product is formed in a pipelined multiplier after the
+decision, with P split into two 14-bit halves and abs(dFREQ) limited to 23
+bits (a larger step is never hitless because P >= 10 x 2^16). Up to 32 commits
+of one write must be classified before t + 67, which a serial shift-and-add
+cannot do, so the product takes two multipliers that every commit shares. A commit of a channel that is
+gated for a drop or an overflow always flushes, because it is merged into the
+restart.
+
+The group delay is
+
+.. code-block:: text
+
+   2D = 5 (R - 1) + R x GD_CHFLT2[hb]                 input samples x 2
+   G  = GD_POST + floor((2D x 2^16 + P) / (2 P))      limited to 31 + GD_POST
+
+so G is GD_POST plus D / (R x 2^hb x sps) rounded to the nearest symbol.
+5 (R - 1) / 2 is the CIC group delay of the mcd_ddc section. GD_CHFLT2[hb] is
+the group delay of mcd_chflt and mcd_tim for hb halfbands, in halves of a CIC
+output sample, and GD_POST is the group delay of mcd_mf and mcd_eq in symbols.
+The quotient is formed by a five-stage shift-and-subtract and is at most 12 for
+any admitted set. The constants are placed in ``mcd_ctl_defs.vh``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Constant
+     - Value
+     - Source
+   * - GD_CHFLT2[0..4]
+     - 27, 72, 154, 314, 634
+     - twice the mcd_chflt group delay at its input (11, 31, 67, 137, 277
+       samples) plus 5 x 2^hb for the 2.5 samples of mcd_tim at its input
+   * - GD_POST
+     - 10
+     - mcd_mf (8 symbols) and mcd_eq (2 symbols)
+
+Commit point and token
+----------------------
+
+A request of channel n loads a delay counter of the channel in cycle t, and the
+channel is armed from cycle t + 67 on. Its token strobe is
+raised, combinationally with ``in_vld``, in the first cycle from t + 67 with
+``in_vld`` high, which is the ``in_vld`` of the first sample accepted in cycle
+t + 64 or later. The strobe requires the commit to be accepted and classified,
+which is the case by t + 47 unless the write waited for an earlier batch. In
+that case the commit point moves to the first sample after the classification.
+
+In the strobe cycle ``ctl_tok_flush``, ``ctl_tok_restart`` and
+``ctl_tok_epoch`` are valid, and ``in_idx`` is recorded in CMT_IDX. What happens
+at the commit point depends on the commit and on the state of the channel:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - At the commit point
+   * - enables a disabled channel
+     - flushing token, gate released, ctl_lane set
+   * - hitless
+     - token with ``ctl_tok_flush`` low
+   * - other change, same lane
+     - flushing token
+   * - moves a running channel to the other lane
+     - gate for 256 samples (the commit point and the 255 after it), then a
+       flushing token on the next sample, which is recorded in CMT_IDX
+   * - sets MODE.OFF
+     - no token, gate set, STATUS.EPOCH and STATUS.ENABLED change, commit
+       complete
+   * - any, channel gated for a drop or an overflow
+     - merged into the restart, see `Overflow and restart`_
+
+``ctl_tok_epoch`` is always the committed epoch, which for a restart without a
+commit is the epoch the tuner already holds. ``ctl_gate[n]`` is high while the
+channel is disabled, in a lane move, or gated for a drop or an overflow. A
+strobe issued while mcd_out is dropping the channel's symbols always carries
+``ctl_tok_restart``, so that the drop ends.
+
+Matched-filter bank loads
+-------------------------
+
+Every accepted commit that does not set MODE.OFF issues one load in the cycle
+after its decision (``ctl_mf_load_vld`` with the channel, the committed roll-off
+and the committed lane). Decisions come at most one per cycle, so loads never
+collide, and the load precedes the strobe by at least 10 cycles. A commit that
+sets MODE.OFF has no token and loads nothing.
+
+Busy
+----
+
+A channel is busy from its request until its commit completes. A commit
+completes:
+
+* at the commit point, for a commit that sets MODE.OFF;
+* when the first demapper item of the channel with the committed epoch leaves
+  mcd_demap (``demap_vld``, ``demap_hdr``), for a flushing commit, including one
+  merged into a restart;
+* ctl_car_gdelay demapper items of the channel after that item, for a hitless
+  commit, so that a second step cannot overtake a pending one in mcd_car.
+
+The first item with the committed epoch is the token item, or the restart item
+when the token was lost behind a gate. At completion STATUS.EPOCH takes the
+committed epoch and EVENT.EPOCH is set. A refused request does not change busy
+for a commit already in flight.
+
+Overflow and restart
+--------------------
+
+Each channel is in one of five states:
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Gate
+     - Left when
+   * - OFF
+     - high
+     - the commit point of a commit that enables the channel
+   * - RUN
+     - low
+     - an OFF or lane-move commit point, ``out_drop``, ``sched_ovf``
+   * - MOVE
+     - high
+     - 256 samples after entry, with a flushing token
+   * - DROP
+     - high
+     - ``out_half[n]`` high, the restart decision
+   * - WAIT
+     - high
+     - the restart point
+
+``out_drop[n]`` in RUN moves the channel to DROP. ``out_drop[n]`` between a
+restart strobe and the restart item leaving mcd_demap is counted but starts no
+new drop, because mcd_out keeps dropping until that item. ``sched_ovf[n]`` in
+RUN is the restart decision and moves the channel to WAIT directly, and
+``ctl_out_drop[n]`` is pulsed in the next cycle so that mcd_out drops the
+channel's symbols until the restart item.
+
+The restart point is the ``in_vld`` of the first sample accepted at least 64
+cycles after the restart decision, which is the first ``in_vld`` from cycle
+d + 67 for a decision in cycle d. A commit that is accepted but not yet placed
+then, or whose token has not yet completed, is merged: the strobe carries
+``ctl_tok_restart``, ``ctl_tok_flush`` and the committed epoch, the point is
+also recorded in CMT_IDX, and the strobe of a merged commit also waits for
+t + 67. Without a merged commit the strobe carries ``ctl_tok_restart`` and
+``ctl_tok_flush`` with the current epoch, which the tuner does not count as a
+token. A merged commit that sets MODE.OFF ends in OFF at that point with no
+strobe, and a merged lane move passes through MOVE first. The restart point is
+recorded in RST_IDX.
+
+A merged token can reach the lanes twice when the original token was still
+inside them. The tuner raises tok only when ``ctl_tok_epoch`` differs from its
+active epoch, so a second tok with the same epoch cannot be created there.
+
+Status and statistics
+---------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Source
+   * - STATUS.EPOCH
+     - epoch of the last completed commit
+   * - STATUS.LOCK, TRACK
+     - ``demap_lock``, ``demap_track`` of the channel's latest demapper item,
+       cleared when the channel is disabled
+   * - STATUS.BUSY
+     - from the request until completion, or until the outcome of a refusal
+   * - STATUS.ENABLED
+     - set at the commit point of an enabling commit, cleared at an OFF point
+   * - STATUS.REFUSE
+     - reason of the latest refusal, cleared by an accepted commit
+   * - STATUS.GATED
+     - state MOVE, DROP or WAIT
+   * - STATUS.LANE
+     - ctl_lane
+   * - MER
+     - ``demap_mer`` of the latest ``demap_mer_vld`` of the channel
+   * - DROPS
+     - 16-bit count of ``out_drop[n]`` pulses in [15:0]
+   * - ERRS
+     - 16-bit counts of ``demap_slip`` items and of ``sched_ovf[n]`` pulses
+   * - OVR_COUNT
+     - 32-bit count of ``in_ovr``
+
+Counters saturate at their maximum. Demapper items of a disabled channel are
+ignored. EVENT bits are set by: a refusal (REFUSED), a completion (EPOCH),
+``out_drop`` (DROP), ``sched_ovf`` (OVERFLOW), a change of the lock bit (LOCK)
+and ``demap_slip`` (SLIP). When both lanes report one channel in one cycle, the
+higher lane is taken. ``irq`` is combinational from the event and enable
+registers.
+
+Input correction
+----------------
+
+IC_DC and IC_IQ are shadow registers. An IC_COMMIT write copies them to
+``ctl_ic_*`` at the end of cycle t and raises ``ctl_ic_commit`` for one cycle
+in cycle t + 64. A second IC_COMMIT before that cycle replaces the set and
+restarts the delay. ``in_ic_done`` records ``in_idx`` in IC_IDX and sets
+GLB_EVENT[0].
+
+Reset
+-----
+
+Reset returns every register to the value of the interface specification,
+every channel to OFF with epoch 0, both lane loads to zero and every committed
+set to the register reset values with MODE.OFF set.
+
+Assertions
+----------
+
+``mcd_ctl_chk`` asserts that ``pready`` follows the synchronized reset, that
+``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is low in
+reset, that a token strobe comes only with ``in_vld``, that a restart strobe
+also flushes, that the lane loads never exceed 3686, that ``ctl_mf_load_vld``
+names a channel below NUM_CHANNELS, that ``in_ic_done`` implies ``in_vld``, and
+that ``ctl_ic_commit`` is one cycle long.

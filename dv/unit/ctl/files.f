@@ -1,0 +1,10 @@
+rtl/mcd_rst_sync.v
+rtl/mcd_ctl.v
+rtl/mcd_ctl_regs.v
+rtl/mcd_ctl_adm.v
+rtl/mcd_ctl_cls.v
+rtl/mcd_ctl_tok.v
+rtl/mcd_ctl_stat.v
+rtl/sva/mcd_ctl_chk.sv
+-Idv/unit/ctl
+dv/unit/ctl/tb.sv

@@ -1,0 +1,521 @@
+  // commit, admission and restart tests
+
+  set_t cmt_model[N];
+  int cmt_en[N];
+  int epoch_model[N];
+  int load_model[2];
+
+  task automatic model_reset();
+    for (int i = 0; i < N; i++) begin
+      cmt_model[i] = bring_up(0);
+      cmt_en[i] = 0;
+      epoch_model[i] = 0;
+    end
+    load_model[0] = 0;
+    load_model[1] = 0;
+  endtask
+
+  function automatic logic [31:0] status_reason(input logic [31:0] s);
+    return (s >> 8) & 7;
+  endfunction
+
+  // commit a set of channels, each with its set already written, and check the outcome
+  task automatic commit_check(input logic [N-1:0] mask, input set_t sets[N], input int busy[N],
+                              output longint t, output int reason[N]);
+    logic err;
+    logic [31:0] v;
+    int lds[2];
+    lds = load_model;
+    for (int ch = 0; ch < N; ch++) begin
+      reason[ch] = -1;
+      if (mask[ch]) begin
+        if (busy[ch]) reason[ch] = 4;
+        else begin
+          reason[ch] = admit(sets[ch], cmt_model[ch], cmt_en[ch], lds);
+          if (reason[ch] == 0) begin
+            apply_load(sets[ch], cmt_model[ch], cmt_en[ch], lds);
+          end
+        end
+      end
+    end
+    apb_write(R_COMMIT, mask, 4'hF, t, err);
+    check(!err, "pslverr on COMMIT");
+    for (int ch = 0; ch < N; ch++) begin
+      if (mask[ch]) begin
+        if (cyc < t + 38) read_at(ch_addr(ch, C_STATUS), t + 40, v);
+        else rd(ch_addr(ch, C_STATUS), v);
+        check(status_reason(v) == (reason[ch] < 0 ? 0 : reason[ch]),
+              $sformatf("channel %0d refusal reason %0d, expected %0d", ch, status_reason(v),
+                        reason[ch]));
+        rd(ch_addr(ch, C_EVENT), v);
+        check(v[0] == (reason[ch] != 0), $sformatf("channel %0d EVENT.REFUSED %0d", ch, v[0]));
+        if (reason[ch] != 0) wr(ch_addr(ch, C_EVENT), 32'h1);
+        if (reason[ch] == 0) begin
+          cmt_model[ch] = sets[ch];
+          cmt_en[ch] = !sets[ch].off;
+          epoch_model[ch] = (epoch_model[ch] + 1) % 16;
+        end
+      end
+    end
+    load_model = lds;
+    expect_rd(R_LANE0_LOAD, lds[0], "LANE0_LOAD");
+    if (L > 1) expect_rd(R_LANE1_LOAD, lds[1], "LANE1_LOAD");
+  endtask
+
+  // single-channel commit with a check of the commit point
+  task automatic commit_one(input int ch, input set_t s, output stb_t e, output longint t);
+    set_t sets[N];
+    int busy[N];
+    int reason[N];
+    longint exp_idx, exp_cyc;
+    for (int i = 0; i < N; i++) busy[i] = 0;
+    sets[ch] = s;
+    write_set(ch, s);
+    stb_log.delete();
+    commit_check(1 << ch, sets, busy, t, reason);
+    check(reason[ch] == 0, "commit_one refused");
+    wait_stb(ch, 400, e);
+    exp_idx = first_idx_from(t + 64);
+    check(e.idx == exp_idx, $sformatf("commit point %0d, expected %0d", e.idx, exp_idx));
+    exp_cyc = acc_cycle[exp_idx] + 3;
+    check(e.cyc == exp_cyc, $sformatf("strobe in cycle %0d, expected %0d", e.cyc, exp_cyc));
+    check(e.epoch == epoch_model[ch], $sformatf("token epoch %0d expected %0d", e.epoch,
+                                                 epoch_model[ch]));
+  endtask
+
+  task automatic complete(input int ch, input stb_t e);
+    logic [31:0] v;
+    bit tok;
+    tok = tuner_tok(e);
+    idle($urandom_range(60, 5));
+    send_item(ch, tok, e.restart, e.epoch);
+    idle(3);
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[6] == 0, "busy after the token left the demapper");
+    check(v[3:0] == e.epoch, "STATUS.EPOCH after completion");
+    rd(ch_addr(ch, C_EVENT), v);
+    check(v[1] == 1, "EVENT.EPOCH after completion");
+    wr(ch_addr(ch, C_EVENT), 32'h3F);
+  endtask
+
+  task automatic check_loads_before(input int ch, input longint before_cyc, input set_t s);
+    int found;
+    found = 0;
+    foreach (load_log[i]) begin
+      if (load_log[i].ch == ch) begin
+        found++;
+        check(load_log[i].cyc < before_cyc, "matched-filter load after the token");
+        check(load_log[i].rolloff == s.rolloff && load_log[i].lane == s.lane,
+              "matched-filter load content");
+      end
+    end
+    check(found == 1, $sformatf("%0d matched-filter loads for one commit", found));
+    load_log.delete();
+  endtask
+
+  function automatic set_t fast_set(input int r, input int lane);
+    set_t s;
+    s = bring_up(lane);
+    s.r = r; s.hb = 0; s.sps = (r == 2) ? 5 * 65536 : 4 * 65536;
+    return s;
+  endfunction
+
+  task automatic test_admit();
+    set_t sets[N];
+    set_t s;
+    int busy[N];
+    int reason[N];
+    longint t;
+    stb_t e;
+    logic [31:0] v;
+    model_reset();
+    for (int i = 0; i < N; i++) busy[i] = 0;
+    gap_pct = 10;
+
+    // range refusals on channel 0
+    for (int k = 0; k < 12; k++) begin
+      s = bring_up(0);
+      case (k)
+        0: s.r = 1;
+        1: s.r = 65;
+        2: s.hb = 5;
+        3: s.sps = 135300;
+        4: s.sps = 327681;
+        5: s.rolloff = 4;
+        6: s.rolloff = 36;
+        7: s.md = 3;
+        8: s.lane = (L == 1) ? 1 : 0;
+        9: begin s.r = 2; s.hb = 0; s.sps = 321126; end  // just above fs / 10
+        10: begin s.r = 64; s.hb = 4; s.sps = 4 * 65536 + 1; end  // below fs / 4000
+        default: s.r = 0;
+      endcase
+      if (k == 8 && L > 1) continue;
+      sets[0] = s;
+      write_set(0, s);
+      commit_check(1, sets, busy, t, reason);
+      check(reason[0] == 3, $sformatf("range case %0d not refused by the model", k));
+    end
+
+    // the spacing rule is implied by the symbol rate range, so its border is accepted
+    s = fast_set(2, 0);
+    check(admit(s, cmt_model[0], 0, load_model) == 0, "spacing border model");
+    sets[0] = s;
+    write_set(0, s);
+    load_log.delete();
+    commit_check(1, sets, busy, t, reason);
+    check(reason[0] == 0, "spacing border refused");
+
+    // busy while the token is in flight, also for MODE.OFF
+    busy[0] = 1;
+    commit_check(1, sets, busy, t, reason);
+    s.off = 1;
+    sets[0] = s;
+    write_set(0, s);
+    commit_check(1, sets, busy, t, reason);
+    wait_stb(0, 400, e);
+    check_loads_before(0, e.cyc, fast_set(2, 0));
+    complete(0, e);
+    busy[0] = 0;
+
+    // lane load: R = 2 holds 2048, a second one does not fit
+    s = fast_set(2, 0);
+    sets[1] = s;
+    write_set(1, s);
+    commit_check(2, sets, busy, t, reason);
+    check(reason[1] == 1, "second R = 2 channel not refused for load");
+
+    // disable channel 0, then two commits race for the capacity left
+    s = fast_set(2, 0);
+    s.off = 1;
+    sets[0] = s;
+    write_set(0, s);
+    commit_check(1, sets, busy, t, reason);
+    idle(80);
+    rd(ch_addr(0, C_STATUS), v);
+    check(v[7] == 0 && v[6] == 0, "channel 0 enabled or busy after MODE.OFF");
+    for (int ch = 1; ch < N && ch < 8; ch++) begin
+      sets[ch] = fast_set((ch < 4) ? 4 : 8, 0);
+      write_set(ch, sets[ch]);
+    end
+    // 3 x 1024 fits, the fourth 1024 does not, the 512 ones do before_cyc the limit
+    commit_check((N >= 8) ? 8'hFE : 8'h0E, sets, busy, t, reason);
+    check(reason[1] == 0 && reason[2] == 0 && reason[3] == 0, "race lost by a lower channel");
+    idle(100);
+
+    // a commit that sets MODE.OFF skips the range checks
+    s = fast_set(2, 0);
+    s.r = 1;
+    s.off = 1;
+    s.md = 3;
+    sets[5] = s;
+    write_set(5, s);
+    check(admit(s, cmt_model[5], cmt_en[5], load_model) == 0, "off model");
+    check(!cmt_en[5], "channel 5 expected disabled");
+    commit_check(1 << 5, sets, busy, t, reason);
+    check(reason[5] == 0, "MODE.OFF refused");
+  endtask
+
+  task automatic test_commit_timing();
+    stb_t e;
+    longint t;
+    set_t s;
+    logic [31:0] v;
+    model_reset();
+    for (int k = 0; k < 6; k++) begin
+      int ch;
+      ch = $urandom_range(N - 1);
+      gap_pct = (k == 0) ? 0 : $urandom_range(90);
+      s = bring_up(0);
+      s.rolloff = 5 + $urandom_range(30);
+      s.r = 8 + $urandom_range(20);
+      if (cmt_en[ch]) s.freq = s.freq ^ 32'h0100_0000;
+      check(ctl_gate[ch] == !cmt_en[ch], "gate of a disabled channel");
+      load_log.delete();
+      commit_one(ch, s, e, t);
+      check(e.flush && !e.restart, "flags of a flushing commit");
+      check_loads_before(ch, e.cyc, s);
+      @(negedge clk);
+      check(!ctl_gate[ch], "gate after the commit point");
+      check(ctl_cic_r[ch*7+:7] == s.r && ctl_freq[ch*32+:32] == s.freq, "committed set");
+      rd(ch_addr(ch, C_STATUS), v);
+      check(v[6] && v[7], "busy and enabled before the token left");
+      rd(ch_addr(ch, C_CMT_LO), v);
+      check(v == e.idx[31:0], "CMT_IDX");
+      complete(ch, e);
+      check(ctl_hold_w[ch*3+:3] == holdw(s), $sformatf("hold_w %0d, expected %0d",
+                                                       ctl_hold_w[ch*3+:3], holdw(s)));
+    end
+
+    // a long gap in tvalid around t + 64
+    begin
+      int ch;
+      ch = 0;
+      s = bring_up(0);
+      s.r = 40;
+      gap_pct = 0;
+      write_set(ch, s);
+      fork
+        commit_one(ch, s, e, t);
+        begin
+          idle(50);
+          gap_pct = 100;
+          idle(40);
+          gap_pct = 0;
+        end
+      join
+      complete(ch, e);
+    end
+  endtask
+
+  task automatic test_hitless();
+    stb_t e;
+    longint t;
+    set_t s, base;
+    logic [31:0] v;
+    int g;
+    model_reset();
+    gap_pct = 20;
+    base = bring_up(0);
+    commit_one(2, base, e, t);
+    complete(2, e);
+
+    for (int k = 0; k < 6; k++) begin
+      logic [31:0] old;
+      longint df;
+      bit exp_hit;
+      old = cmt_model[2].freq;
+      s = cmt_model[2];
+      case (k)
+        0: df = 600000;
+        1: df = 671088;
+        2: df = -671088;
+        3: df = -671089;
+        4: df = 671089;
+        default: df = -12345;
+      endcase
+      s.freq = old + 32'(df);
+      if (k == 5) begin
+        wr(ch_addr(2, C_LOOP), 32'h0040_8687);
+      end
+      exp_hit = hitless_ok(s, old) && k != 5;
+      commit_one(2, s, e, t);
+      check(e.flush == !exp_hit, $sformatf("case %0d flush %0d, expected hitless %0d", k,
+                                           e.flush, exp_hit));
+      g = gdelay(s);
+      check(ctl_car_gdelay[2*8+:8] == g, $sformatf("gdelay %0d, expected %0d",
+                                                  ctl_car_gdelay[2*8+:8], g));
+      if (exp_hit) begin
+        check(ctl_car_fstep[2*32+:32] == fstep(s, old), $sformatf(
+              "fstep %0d, expected %0d", $signed(ctl_car_fstep[2*32+:32]), $signed(fstep(s, old))));
+        // busy before_cyc gdelay symbols after the token item
+        idle(5);
+        send_item(2, 1, 0, e.epoch);
+        for (int i = 0; i < g; i++) begin
+          rd(ch_addr(2, C_STATUS), v);
+          check(v[6] == 1, "busy cleared before gdelay symbols");
+          check(v[3:0] == e.epoch, "epoch not shown at the hitless token");
+          send_item(2, 0, 0, e.epoch);
+        end
+        idle(2);
+        rd(ch_addr(2, C_STATUS), v);
+        check(v[6] == 0, "busy after gdelay symbols");
+        wr(ch_addr(2, C_EVENT), 32'h3F);
+        void'(tuner_tok(e));
+      end else begin
+        complete(2, e);
+      end
+      if (k == 5) cmt_model[2] = s;
+    end
+
+    // group delay over the admitted range
+    for (int k = 0; k < 10; k++) begin
+      s = bring_up(0);
+      s.r = $urandom_range(4, 64);
+      s.hb = $urandom_range(0, 4);
+      s.sps = $urandom_range(135301, 327680);
+      if (p_q16(s) > 4000 * 65536) continue;
+      commit_one(3, s, e, t);
+      check(ctl_car_gdelay[3*8+:8] == gdelay(s), $sformatf(
+            "gdelay %0d, expected %0d", ctl_car_gdelay[3*8+:8], gdelay(s)));
+      complete(3, e);
+      check(ctl_hold_w[3*3+:3] == holdw(s), $sformatf("hold_w %0d, expected %0d",
+                                                      ctl_hold_w[3*3+:3], holdw(s)));
+    end
+  endtask
+
+  task automatic test_shadow();
+    stb_t e;
+    longint t;
+    set_t a, b;
+    logic [31:0] loop_a, loop_b, sync_a, sync_b, eq_a, eq_b, agc_a, agc_b;
+    logic err;
+    model_reset();
+    gap_pct = 30;
+    a = bring_up(0);
+    b = bring_up(0);
+    b.freq = 32'h1234_5678; b.r = 16; b.hb = 2; b.sps = 3 * 65536; b.md = 1; b.rolloff = 35;
+    loop_a = 32'h0011_2233; loop_b = 32'h0044_5566;
+    sync_a = 32'hA5A5_0F0F; sync_b = 32'h5A5A_F0F0;
+    eq_a = 32'h0000_0155; eq_b = 32'h0000_00AA;
+    agc_a = 32'h000A_1234; agc_b = 32'h0005_4321;
+    write_set(4, a);
+    wr(ch_addr(4, C_LOOP), loop_a);
+    wr(ch_addr(4, C_SYNC), sync_a);
+    wr(ch_addr(4, C_EQ), eq_a);
+    wr(ch_addr(4, C_AGC), agc_a);
+    stb_log.delete();
+
+    // shadow writes from the access right after the commit on
+    apb_write(R_COMMIT, 1 << 4, 4'hF, t, err);
+    write_set(4, b);
+    wr(ch_addr(4, C_LOOP), loop_b);
+    wr(ch_addr(4, C_SYNC), sync_b);
+    wr(ch_addr(4, C_EQ), eq_b);
+    wr(ch_addr(4, C_AGC), agc_b);
+    wait_stb(4, 400, e);
+    check(e.idx == first_idx_from(t + 64), "commit point");
+    repeat (3) begin
+      check(ctl_freq[4*32+:32] == a.freq && ctl_cic_r[4*7+:7] == a.r && ctl_hb[4*3+:3] == a.hb &&
+            ctl_sps[4*20+:20] == a.sps && ctl_mod[4*2+:2] == a.md && ctl_loop[4*32+:32] == loop_a &&
+            ctl_sync[4*32+:32] == sync_a && ctl_eq[4*32+:32] == eq_a &&
+            ctl_agc[4*32+:32] == agc_a && ctl_sync_en[4] == a.sync_en,
+            "committed set changed by a shadow write");
+      // more writes while the token is in flight
+      wr(ch_addr(4, C_FREQ), $urandom);
+      wr(ch_addr(4, C_FREQ), b.freq);
+    end
+    expect_rd(ch_addr(4, C_FREQ), b.freq, "shadow FREQ");
+    expect_rd(ch_addr(4, C_LOOP), loop_b, "shadow LOOP");
+    void'(tuner_tok(e));
+    send_item(4, 1, 0, e.epoch);
+    idle(4);
+
+    // the next commit carries the new set
+    apb_write(R_COMMIT, 1 << 4, 4'hF, t, err);
+    wait_stb(4, 400, e);
+    check(ctl_freq[4*32+:32] == b.freq && ctl_cic_r[4*7+:7] == b.r && ctl_hb[4*3+:3] == b.hb &&
+          ctl_sps[4*20+:20] == b.sps && ctl_mod[4*2+:2] == b.md && ctl_loop[4*32+:32] == loop_b &&
+          ctl_sync[4*32+:32] == sync_b && ctl_eq[4*32+:32] == eq_b && ctl_agc[4*32+:32] == agc_b,
+          "next commit does not carry the shadow set");
+    check(e.epoch == 2, "epoch of the second commit");
+  endtask
+
+  task automatic test_restart();
+    stb_t e, r;
+    longint t, d;
+    set_t s;
+    logic [31:0] v;
+    int ch;
+    model_reset();
+    gap_pct = 25;
+    ch = N - 1;
+    s = bring_up(0);
+    commit_one(ch, s, e, t);
+    complete(ch, e);
+
+    // output drop: gate before_cyc half, a commit merged into the restart
+    out_half[ch] = 0;
+    pulse_drop(ch, 0);
+    @(negedge clk);
+    check(ctl_gate[ch], "gate after out_drop");
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[11], "STATUS.GATED");
+    s.rolloff = 30;
+    write_set(ch, s);
+    stb_log.delete();
+    apb_write(R_COMMIT, 1 << ch, 4'hF, t, v[0]);
+    epoch_model[ch]++;
+    idle(150);
+    check(stb_log.size() == 0, "token placed while gated");
+    @(posedge clk);
+    #0.1;
+    out_half[ch] = 1;
+    d = cyc;
+    wait_stb(ch, 400, r);
+    check(r.idx == first_idx_from(d + 64), $sformatf("restart point %0d, expected %0d", r.idx,
+                                                     first_idx_from(d + 64)));
+    check(r.restart && r.flush && r.epoch == 2, "restart flags of a merged commit");
+    rd(ch_addr(ch, C_RST_LO), v);
+    check(v == r.idx[31:0], "RST_IDX");
+    rd(ch_addr(ch, C_CMT_LO), v);
+    check(v == r.idx[31:0], "CMT_IDX of a merged commit");
+    @(negedge clk);
+    check(!ctl_gate[ch], "gate after the restart");
+
+    // drops of symbols still in flight start no second drop
+    pulse_drop(ch, 0);
+    @(negedge clk);
+    check(!ctl_gate[ch], "gate from a drop before the restart item");
+    complete(ch, r);
+
+    // elastic overflow: restart without a commit keeps the epoch
+    ovf_pulse_log.delete();
+    @(posedge clk);
+    #0.1;
+    sched_ovf[ch] = 1;
+    d = cyc;
+    @(posedge clk);
+    #0.1;
+    sched_ovf[ch] = 0;
+    @(negedge clk);
+    @(negedge clk);
+    check(ovf_pulse_log.size() == 1 && ctl_gate[ch], "ctl_out_drop and gate after sched_ovf");
+    wait_stb(ch, 400, r);
+    check(r.idx == first_idx_from(d + 64), "restart point after an overflow");
+    check(r.restart && r.flush && r.epoch == 2, "restart flags without a commit");
+    check(!tuner_tok(r), "restart without a commit would make a token");
+    send_item(ch, 0, 1, r.epoch);
+    rd(ch_addr(ch, C_ERRS), v);
+    check(v == 32'h0001_0000, "ERRS overflow count");
+
+    // a token swallowed by the gate completes with the restart item
+    s.rolloff = 12;
+    commit_one(ch, s, e, t);
+    check(e.epoch == 3, "epoch 3");
+    void'(tuner_tok(e));
+    pulse_drop(ch, 0);
+    idle(30);
+    wait_stb(ch, 400, r);
+    check(r.restart && r.epoch == 3, "restart after a swallowed token");
+    check(!tuner_tok(r), "second token for one epoch");
+    idle(5);
+    send_item(ch, 0, 1, 3);
+    idle(3);
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[6] == 0 && v[3:0] == 3, "busy after the restart item of a swallowed token");
+
+    // disable at the commit point
+    s.off = 1;
+    write_set(ch, s);
+    stb_log.delete();
+    apb_write(R_COMMIT, 1 << ch, 4'hF, t, v[0]);
+    idle(120);
+    check(stb_log.size() == 0, "token for MODE.OFF");
+    check(ctl_gate[ch], "gate after MODE.OFF");
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[7] == 0 && v[6] == 0 && v[3:0] == 4, "STATUS after MODE.OFF");
+    rd(ch_addr(ch, C_CMT_LO), v);
+    check(v == first_idx_from(t + 64), "CMT_IDX of MODE.OFF");
+    expect_rd(R_LANE0_LOAD, 0, "load after MODE.OFF");
+    cmt_en[ch] = 0;
+    load_model[0] = 0;
+
+    // lane move
+    if (L > 1) begin
+      longint k0;
+      s = bring_up(0);
+      commit_one(0, s, e, t);
+      complete(0, e);
+      s.lane = 1;
+      write_set(0, s);
+      stb_log.delete();
+      apb_write(R_COMMIT, 1, 4'hF, t, v[0]);
+      wait_stb(0, 2000, r);
+      k0 = first_idx_from(t + 64);
+      check(r.idx == k0 + 256, $sformatf("lane move token at %0d, commit point %0d", r.idx, k0));
+      check(r.flush, "lane move flags");
+      @(negedge clk);
+      check(ctl_lane[0] == 1'b1 && !ctl_gate[0], "lane after the move");
+      expect_rd(R_LANE1_LOAD, 512, "LANE1_LOAD after the move");
+    end
+  endtask

@@ -1,0 +1,73 @@
+// control unit constants
+
+// parameter set, one 32-bit word per shadow register
+localparam integer MCD_CTL_SET_REGS = 7;
+localparam integer MCD_CTL_SET_W = 7 * 32;
+localparam integer MCD_CTL_S_FREQ = 0;
+localparam integer MCD_CTL_S_DECIM = 1;
+localparam integer MCD_CTL_S_MODE = 2;
+localparam integer MCD_CTL_S_LOOP = 3;
+localparam integer MCD_CTL_S_SYNC = 4;
+localparam integer MCD_CTL_S_EQ = 5;
+localparam integer MCD_CTL_S_AGC = 6;
+
+// writable bits of each register
+localparam [31:0] MCD_CTL_MASK_FREQ = 32'hFFFF_FFFF;
+localparam [31:0] MCD_CTL_MASK_DECIM = 32'hFFFF_F77F;
+localparam [31:0] MCD_CTL_MASK_MODE = 32'h8003_3F03;
+localparam [31:0] MCD_CTL_MASK_LOOP = 32'h00FF_FFFF;
+localparam [31:0] MCD_CTL_MASK_SYNC = 32'hFFFF_FFFF;
+localparam [31:0] MCD_CTL_MASK_EQ = 32'h0000_01FF;
+localparam [31:0] MCD_CTL_MASK_AGC = 32'h000F_FFFF;
+localparam [31:0] MCD_CTL_MASK_IRQ_ENABLE = 32'hFFFF_FFFF;
+localparam [5:0] MCD_CTL_EVENT_MASK = 6'h3F;
+
+// channel states
+localparam integer MCD_CTL_ST_W = 3;
+localparam [2:0] MCD_CTL_ST_OFF = 3'd0;
+localparam [2:0] MCD_CTL_ST_RUN = 3'd1;
+localparam [2:0] MCD_CTL_ST_MOVE = 3'd2;
+localparam [2:0] MCD_CTL_ST_DROP = 3'd3;
+localparam [2:0] MCD_CTL_ST_WAIT = 3'd4;
+
+// commit and restart timing
+localparam integer MCD_CTL_DLY_W = 7;
+localparam integer MCD_CTL_ARM_DELAY = MCD_COMMIT_DELAY + MCD_IN_LATENCY - 1;
+localparam integer MCD_CTL_IC_DELAY = MCD_COMMIT_DELAY - 1;
+localparam integer MCD_CTL_MOVE_SAMPLES = 256;
+localparam integer MCD_CTL_CNT_W = 9;
+
+// admission arithmetic
+localparam integer MCD_CTL_LOAD_UNIT = 4096;
+localparam integer MCD_CTL_CONTRIB_W = 12;
+localparam integer MCD_CTL_THR_W = 14;
+localparam integer MCD_CTL_P_W = 28;
+localparam integer MCD_CTL_P0_W = 27;
+localparam [MCD_CTL_P_W-1:0] MCD_CTL_P_MIN = 28'd655360;
+localparam [MCD_CTL_P_W-1:0] MCD_CTL_P_MAX = 28'd262144000;
+localparam integer MCD_CTL_HOLD_RESET = 2;
+localparam integer MCD_CTL_HOLD_MAX = 7;
+
+// hitless classification, abs(dfreq) x p <= floor(0.01 x 2^48)
+localparam integer MCD_CTL_DF_W = 23;
+localparam integer MCD_CTL_PHALF_W = 14;
+localparam integer MCD_CTL_PROD_W = 51;
+localparam [MCD_CTL_PROD_W-1:0] MCD_CTL_HITLESS_LIMIT = 51'd2814749767106;
+
+// group delay from mixer to derotator
+localparam integer MCD_CTL_GD_W = 8;
+localparam integer MCD_CTL_GD_POST = 10;
+localparam integer MCD_CTL_GD_CHFLT2_0 = 27;
+localparam integer MCD_CTL_GD_CHFLT2_1 = 72;
+localparam integer MCD_CTL_GD_CHFLT2_2 = 154;
+localparam integer MCD_CTL_GD_CHFLT2_3 = 314;
+localparam integer MCD_CTL_GD_CHFLT2_4 = 634;
+localparam integer MCD_CTL_GD_TAB_W = 10;
+localparam integer MCD_CTL_GD_NUM_W = 34;
+localparam integer MCD_CTL_GD_Q_W = 5;
+
+// counters
+localparam integer MCD_CTL_DROPS_W = 16;
+localparam integer MCD_CTL_SLIP_W = 16;
+localparam integer MCD_CTL_OVF_W = 16;
+localparam integer MCD_CTL_OVR_W = 32;

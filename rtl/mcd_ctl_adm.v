@@ -1,0 +1,484 @@
+module mcd_ctl_adm #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer NUM_LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // requests
+    input  wire [NUM_CHANNELS*7*32-1:0] reg_shadow,
+    input  wire [     NUM_CHANNELS-1:0] reg_commit_mask,
+    input  wire [     NUM_CHANNELS-1:0] tok_busy,
+    output wire [     NUM_CHANNELS-1:0] adm_start,
+    output wire [     NUM_CHANNELS-1:0] adm_inflight,
+
+    // outcome
+    output wire [  NUM_CHANNELS-1:0] adm_refuse_evt,
+    output wire [NUM_CHANNELS*3-1:0] adm_reason,
+
+    // classified commit, one per cycle at most
+    output reg       adm_cls_vld,
+    output reg [4:0] adm_cls_ch,
+    output reg       adm_cls_off,
+    output reg       adm_cls_lane,
+    output reg       adm_cls_hitless,
+    output reg [2:0] adm_cls_hold,
+
+    // committed sets
+    output wire [NUM_CHANNELS*32-1:0] ctl_freq,
+    output wire [NUM_CHANNELS*7-1:0] ctl_cic_r,
+    output wire [NUM_CHANNELS*3-1:0] ctl_hb,
+    output wire [NUM_CHANNELS*20-1:0] ctl_sps,
+    output wire [NUM_CHANNELS*2-1:0] ctl_mod,
+    output wire [NUM_CHANNELS-1:0] ctl_sync_en,
+    output wire [NUM_CHANNELS*32-1:0] ctl_sync,
+    output wire [NUM_CHANNELS*32-1:0] ctl_loop,
+    output wire [NUM_CHANNELS*32-1:0] ctl_eq,
+    output wire [NUM_CHANNELS*32-1:0] ctl_agc,
+    output wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
+    output wire [NUM_CHANNELS*8-1:0] ctl_car_gdelay,
+
+    // matched filter bank loads
+    output reg       ctl_mf_load_vld,
+    output reg [4:0] ctl_mf_load_ch,
+    output reg [5:0] ctl_mf_load_rolloff,
+    output reg [0:0] ctl_mf_load_lane,
+
+    // lane loads
+    output wire [NUM_LANES*16-1:0] adm_lane_load
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_regs.vh"
+  `include "mcd_ctl_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer L = NUM_LANES;
+  localparam integer SW = MCD_CTL_SET_W;
+  localparam integer CW = MCD_CTL_CONTRIB_W;
+  localparam integer TW = MCD_CTL_THR_W;
+  localparam integer PW = MCD_CTL_P_W;
+  localparam integer CH_IDX_W = (N > 1) ? $clog2(N) : 1;
+  localparam integer LANE_IDX_W = (L > 1) ? $clog2(L) : 1;
+  localparam [MCD_CIC_R_W-1:0] R_MIN = MCD_CIC_R_MIN[MCD_CIC_R_W-1:0];
+  localparam [MCD_CIC_R_W-1:0] R_MAX = MCD_CIC_R_MAX[MCD_CIC_R_W-1:0];
+  localparam [MCD_HB_W-1:0] HB_MAX = MCD_HB_MAX[MCD_HB_W-1:0];
+  localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MIN = MCD_ROLLOFF_MIN[MCD_ROLLOFF_W-1:0];
+  localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MAX = MCD_ROLLOFF_MAX[MCD_ROLLOFF_W-1:0];
+  localparam [TW-1:0] LOAD_LIMIT = MCD_LOAD_LIMIT[TW-1:0];
+  localparam [17:0] MIN_SPACING = MCD_MIN_SPACING[17:0];
+  localparam [10:0] HOLD_MAX = MCD_CTL_HOLD_MAX[10:0];
+  localparam [SW-1:0] CMT_RESET = {
+    MCD_RST_AGC,
+    MCD_RST_EQ,
+    MCD_RST_SYNC,
+    MCD_RST_LOOP,
+    MCD_RST_MODE | 32'h8000_0000,
+    MCD_RST_DECIM,
+    MCD_RST_FREQ
+  };
+
+  function [MCD_CH_W-1:0] lowest_index;
+    input [N-1:0] mask;
+    integer i;
+    begin
+      lowest_index = {MCD_CH_W{1'b0}};
+      for (i = N - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) begin
+          lowest_index = i[MCD_CH_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // load contribution ceil(4096 / R)
+  wire [CW-1:0] contrib_tab[0:127];
+  genvar r;
+  generate
+    for (r = 0; r < 128; r = r + 1) begin : g_contrib
+      localparam integer VALUE = (r < MCD_CIC_R_MIN || r > MCD_CIC_R_MAX) ? 0 :
+          (MCD_CTL_LOAD_UNIT + r - 1) / r;
+      assign contrib_tab[r] = VALUE[CW-1:0];
+    end
+  endgenerate
+
+
+  // request capture
+  wire [N-1:0] req_busy = tok_busy | adm_inflight;
+  assign adm_start = reg_commit_mask & ~req_busy;
+
+  wire [N*SW-1:0] stg_flat;
+  wire [N*SW-1:0] cmt_flat;
+  wire [N-1:0] diff_flat;
+  reg [N-1:0] bref_q;
+
+  // batches in write order
+  reg [N-1:0] cur_q;
+  reg [N-1:0] nxt_q;
+  wire s0_vld = |cur_q;
+  wire [MCD_CH_W-1:0] s0_ch = lowest_index(cur_q);
+  wire [N-1:0] cur_left = cur_q & ~({{(N - 1) {1'b0}}, s0_vld} << s0_ch);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cur_q  <= {N{1'b0}};
+      nxt_q  <= {N{1'b0}};
+      bref_q <= {N{1'b0}};
+    end else begin
+      bref_q <= reg_commit_mask & req_busy;
+      if (cur_left != {N{1'b0}}) begin
+        cur_q <= cur_left;
+        nxt_q <= nxt_q | adm_start;
+      end else if (nxt_q != {N{1'b0}}) begin
+        cur_q <= nxt_q;
+        nxt_q <= adm_start;
+      end else begin
+        cur_q <= adm_start;
+        nxt_q <= {N{1'b0}};
+      end
+    end
+  end
+
+  // s1: channel selected
+  reg s1_vld;
+  reg [MCD_CH_W-1:0] s1_ch;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s1_vld <= 1'b0;
+      s1_ch  <= {MCD_CH_W{1'b0}};
+    end else begin
+      s1_vld <= s0_vld;
+      s1_ch  <= s0_ch;
+    end
+  end
+
+  wire [SW-1:0] s1_stg = stg_flat[s1_ch*SW+:SW];
+  wire [SW-1:0] s1_cmt = cmt_flat[s1_ch*SW+:SW];
+
+  // s2: fields of the request and the committed set
+  reg s2_vld;
+  reg [MCD_CH_W-1:0] s2_ch;
+  reg [MCD_FREQ_W-1:0] s2_freq;
+  reg [MCD_CIC_R_W-1:0] s2_r;
+  reg [MCD_HB_W-1:0] s2_hb;
+  reg [MCD_SPS_W-1:0] s2_sps;
+  reg [MCD_MOD_W-1:0] s2_mod;
+  reg [MCD_ROLLOFF_W-1:0] s2_rolloff;
+  reg s2_lane;
+  reg s2_off;
+  reg [MCD_FREQ_W-1:0] s2_c_freq;
+  reg [MCD_CIC_R_W-1:0] s2_c_r;
+  reg s2_c_lane;
+  reg s2_c_en;
+  reg s2_diff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s2_vld <= 1'b0;
+    end else begin
+      s2_vld <= s1_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    s2_ch <= s1_ch;
+    s2_freq <= s1_stg[MCD_CTL_S_FREQ*32+:32];
+    s2_r <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+    s2_hb <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
+    s2_sps <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
+    s2_mod <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
+    s2_rolloff <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
+    s2_lane <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
+    s2_off <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
+    s2_c_freq <= s1_cmt[MCD_CTL_S_FREQ*32+:32];
+    s2_c_r <= s1_cmt[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+    s2_c_lane <= s1_cmt[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
+    s2_c_en <= ~s1_cmt[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
+    s2_diff <= diff_flat[s1_ch[CH_IDX_W-1:0]];
+  end
+
+  // s3: field ranges, contributions, r x sps
+  // sps x 31/32 exactly, only the integer part is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:0] s2_sps_clamp =
+      {s2_sps, {MCD_TIM_CLAMP_SHIFT{1'b0}}} - {{MCD_TIM_CLAMP_SHIFT{1'b0}}, s2_sps};
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire s2_lane_ok = (L > 1) || !s2_lane;
+  wire s2_range = (s2_r >= R_MIN) && (s2_r <= R_MAX) && (s2_hb <= HB_MAX) &&
+      (s2_sps >= MCD_SPS_MIN) && (s2_sps <= MCD_SPS_MAX) && (s2_rolloff >= ROLLOFF_MIN) &&
+      (s2_rolloff <= ROLLOFF_MAX) && (s2_mod != 2'd3) && s2_lane_ok;
+
+  reg s3_vld;
+  reg [MCD_CH_W-1:0] s3_ch;
+  reg s3_range;
+  reg [MCD_CTL_P0_W-1:0] s3_p0;
+  reg [MCD_HB_W-1:0] s3_hb;
+  reg [MCD_CIC_R_W-1:0] s3_r;
+  reg [3:0] s3_wbase;
+  reg [CW-1:0] s3_c_new;
+  reg [CW-1:0] s3_c_old;
+  reg s3_lane;
+  reg s3_off;
+  reg s3_c_lane;
+  reg s3_c_en;
+  reg s3_hit_pre;
+  reg [MCD_FREQ_W-1:0] s3_dfreq;
+  reg [MCD_ROLLOFF_W-1:0] s3_rolloff;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s3_vld <= 1'b0;
+    end else begin
+      s3_vld <= s2_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    s3_ch <= s2_ch;
+    s3_range <= s2_range;
+    s3_p0 <= s2_r * s2_sps;
+    s3_hb <= s2_hb;
+    s3_r <= s2_r;
+    s3_wbase <= s2_sps_clamp[MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:MCD_SPS_FRAC+MCD_TIM_CLAMP_SHIFT];
+    s3_c_new <= contrib_tab[s2_r];
+    s3_c_old <= s2_c_en ? contrib_tab[s2_c_r] : {CW{1'b0}};
+    s3_lane <= s2_lane;
+    s3_off <= s2_off;
+    s3_c_lane <= s2_c_lane;
+    s3_c_en <= s2_c_en;
+    s3_hit_pre <= s2_c_en & ~s2_off & (s2_lane == s2_c_lane) & ~s2_diff;
+    s3_dfreq <= s2_freq - s2_c_freq;
+    s3_rolloff <= s2_rolloff;
+  end
+
+  // s4: symbol rate range, spacing, load threshold
+  wire [MCD_CTL_P0_W+4-1:0] s3_p = {4'd0, s3_p0} << (s3_hb & 3'd7);
+  wire [10:0] s3_w = {7'd0, s3_wbase} << s3_hb;
+  wire [17:0] s3_rw = s3_r * s3_w;
+  wire [TW-1:0] s3_old_same = (s3_c_en && s3_c_lane == s3_lane) ?
+      {{(TW - CW) {1'b0}}, s3_c_old} : {TW{1'b0}};
+  wire [TW-1:0] s3_thr = LOAD_LIMIT + s3_old_same - {{(TW - CW) {1'b0}}, s3_c_new};
+
+  reg s4_vld;
+  reg [MCD_CH_W-1:0] s4_ch;
+  reg s4_range;
+  reg s4_spacing;
+  reg [TW-1:0] s4_thr;
+  reg [PW-1:0] s4_p;
+  reg [MCD_HB_W-1:0] s4_hb;
+  reg [MCD_CIC_R_W-1:0] s4_r;
+  reg [CW-1:0] s4_c_new;
+  reg [CW-1:0] s4_c_old;
+  reg s4_lane;
+  reg s4_off;
+  reg s4_c_lane;
+  reg s4_hit_pre;
+  reg [MCD_FREQ_W-1:0] s4_dfreq;
+  reg [MCD_ROLLOFF_W-1:0] s4_rolloff;
+  reg [MCD_HOLD_W-1:0] s4_hold;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      s4_vld <= 1'b0;
+    end else begin
+      s4_vld <= s3_vld;
+    end
+  end
+
+  always @(posedge clk) begin
+    s4_ch <= s3_ch;
+    s4_range <= s3_range && (s3_p >= {3'd0, MCD_CTL_P_MIN}) && (s3_p <= {3'd0, MCD_CTL_P_MAX});
+    s4_spacing <= (s3_rw >= MIN_SPACING);
+    s4_thr <= s3_thr;
+    s4_p <= s3_p[PW-1:0];
+    s4_hb <= s3_hb;
+    s4_r <= s3_r;
+    s4_c_new <= s3_c_new;
+    s4_c_old <= s3_c_old;
+    s4_lane <= s3_lane;
+    s4_off <= s3_off;
+    s4_c_lane <= s3_c_lane;
+    s4_hit_pre <= s3_hit_pre;
+    s4_dfreq <= s3_dfreq;
+    s4_rolloff <= s3_rolloff;
+    s4_hold <= (s3_w > HOLD_MAX) ? HOLD_MAX[MCD_HOLD_W-1:0] : s3_w[MCD_HOLD_W-1:0];
+  end
+
+  // decision against the loads left by the previous channel
+  wire [L*MCD_LOAD_W-1:0] load_flat;
+  wire [LANE_IDX_W-1:0] s4_lane_idx = s4_lane;
+  wire [MCD_LOAD_W-1:0] s4_load = load_flat[s4_lane_idx*MCD_LOAD_W+:MCD_LOAD_W];
+  wire s4_load_ok = ({{(TW - MCD_LOAD_W + 2) {1'b0}}, s4_load} <= {2'b00, s4_thr});
+  wire s4_accept = s4_vld & (s4_off | (s4_range & s4_spacing & s4_load_ok));
+  wire s4_refuse = s4_vld & ~s4_accept;
+  wire [2:0] s4_reason = !s4_range ? MCD_REFUSE_RANGE :
+      !s4_spacing ? MCD_REFUSE_SPACING : MCD_REFUSE_LOAD;
+
+  genvar ln;
+  generate
+    for (ln = 0; ln < L; ln = ln + 1) begin : g_load
+      wire [MCD_LOAD_W-1:0] sub = (s4_accept && s4_c_old != 0 && s4_c_lane == ln) ?
+          {{(MCD_LOAD_W - CW) {1'b0}}, s4_c_old} : {MCD_LOAD_W{1'b0}};
+      wire [MCD_LOAD_W-1:0] add = (s4_accept && !s4_off && s4_lane == ln) ?
+          {{(MCD_LOAD_W - CW) {1'b0}}, s4_c_new} : {MCD_LOAD_W{1'b0}};
+      reg [MCD_LOAD_W-1:0] load_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          load_q <= {MCD_LOAD_W{1'b0}};
+        end else begin
+          load_q <= load_q - sub + add;
+        end
+      end
+      assign load_flat[ln*MCD_LOAD_W+:MCD_LOAD_W] = load_q;
+      assign adm_lane_load[ln*16+:16] = load_q;
+    end
+  endgenerate
+
+  // matched filter load in the cycle after the decision
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ctl_mf_load_vld <= 1'b0;
+      ctl_mf_load_ch <= {MCD_CH_W{1'b0}};
+      ctl_mf_load_rolloff <= {MCD_ROLLOFF_W{1'b0}};
+      ctl_mf_load_lane <= {MCD_LANE_W{1'b0}};
+    end else begin
+      ctl_mf_load_vld <= s4_accept & ~s4_off;
+      if (s4_accept && !s4_off) begin
+        ctl_mf_load_ch <= s4_ch;
+        ctl_mf_load_rolloff <= s4_rolloff;
+        ctl_mf_load_lane <= s4_lane;
+      end
+    end
+  end
+
+  // hitless classification, step and group delay
+  wire cls_vld;
+  wire [MCD_CH_W-1:0] cls_ch;
+  wire cls_off;
+  wire cls_lane;
+  wire cls_hitless;
+  wire [MCD_HOLD_W-1:0] cls_hold;
+  wire [31:0] cls_fstep;
+  wire [MCD_CTL_GD_W-1:0] cls_gdelay;
+
+  mcd_ctl_cls u_cls (
+      .clk(clk),
+      .rst_n(rst_n),
+      .acc_vld(s4_accept),
+      .acc_ch(s4_ch),
+      .acc_off(s4_off),
+      .acc_lane(s4_lane),
+      .acc_hit_pre(s4_hit_pre),
+      .acc_dfreq(s4_dfreq),
+      .acc_p(s4_p),
+      .acc_r(s4_r),
+      .acc_hb(s4_hb),
+      .acc_hold(s4_hold),
+      .cls_vld(cls_vld),
+      .cls_ch(cls_ch),
+      .cls_off(cls_off),
+      .cls_lane(cls_lane),
+      .cls_hitless(cls_hitless),
+      .cls_hold(cls_hold),
+      .cls_fstep(cls_fstep),
+      .cls_gdelay(cls_gdelay)
+  );
+
+  // classified commit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      adm_cls_vld <= 1'b0;
+      adm_cls_ch <= {MCD_CH_W{1'b0}};
+      adm_cls_off <= 1'b0;
+      adm_cls_lane <= 1'b0;
+      adm_cls_hitless <= 1'b0;
+      adm_cls_hold <= {MCD_HOLD_W{1'b0}};
+    end else begin
+      adm_cls_vld <= cls_vld;
+      adm_cls_ch <= cls_ch;
+      adm_cls_off <= cls_off;
+      adm_cls_lane <= cls_lane;
+      adm_cls_hitless <= cls_hitless;
+      adm_cls_hold <= cls_hold;
+    end
+  end
+
+  // per-channel request, committed set and outcome
+  genvar ch;
+  generate
+    for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
+      wire s4_hit = s4_vld && (s4_ch == ch);
+      wire cls_hit = cls_vld && (cls_ch == ch);
+      reg [SW-1:0] stg_q;
+      reg [SW-1:0] cmt_q;
+      reg diff_q;
+      reg [2:0] reason_q;
+      reg refuse_q;
+      reg inflight_q;
+      reg [31:0] fstep_q;
+      reg [MCD_CTL_GD_W-1:0] gdelay_q;
+
+      always @(posedge clk) begin
+        if (adm_start[ch]) begin
+          stg_q <= reg_shadow[ch*SW+:SW];
+        end
+        diff_q <= (stg_q[SW-1:32] != cmt_q[SW-1:32]);
+      end
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cmt_q <= CMT_RESET;
+          fstep_q <= 32'd0;
+          gdelay_q <= MCD_CTL_GD_POST[MCD_CTL_GD_W-1:0];
+          reason_q <= MCD_REFUSE_NONE;
+          refuse_q <= 1'b0;
+          inflight_q <= 1'b0;
+        end else begin
+          if (s4_hit && s4_accept) begin
+            cmt_q <= stg_q;
+          end
+          if (cls_hit) begin
+            fstep_q  <= cls_fstep;
+            gdelay_q <= cls_gdelay;
+          end
+
+          if (bref_q[ch]) begin
+            reason_q <= MCD_REFUSE_BUSY;
+          end else if (s4_hit) begin
+            reason_q <= s4_accept ? MCD_REFUSE_NONE : s4_reason;
+          end
+          refuse_q <= bref_q[ch] | (s4_hit & s4_refuse);
+
+          if (adm_start[ch]) begin
+            inflight_q <= 1'b1;
+          end else if ((s4_hit && s4_refuse) || cls_hit) begin
+            inflight_q <= 1'b0;
+          end
+        end
+      end
+
+      assign stg_flat[ch*SW+:SW] = stg_q;
+      assign cmt_flat[ch*SW+:SW] = cmt_q;
+      assign diff_flat[ch] = diff_q;
+      assign adm_reason[ch*3+:3] = reason_q;
+      assign adm_refuse_evt[ch] = refuse_q;
+      assign adm_inflight[ch] = inflight_q;
+      assign ctl_freq[ch*MCD_FREQ_W+:MCD_FREQ_W] = cmt_q[MCD_CTL_S_FREQ*32+:32];
+      assign ctl_cic_r[ch*MCD_CIC_R_W+:MCD_CIC_R_W] =
+          cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+      assign ctl_hb[ch*MCD_HB_W+:MCD_HB_W] = cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
+      assign ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W] =
+          cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
+      assign ctl_mod[ch*MCD_MOD_W+:MCD_MOD_W] =
+          cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
+      assign ctl_sync_en[ch] = cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_EN];
+      assign ctl_sync[ch*32+:32] = cmt_q[MCD_CTL_S_SYNC*32+:32];
+      assign ctl_loop[ch*32+:32] = cmt_q[MCD_CTL_S_LOOP*32+:32];
+      assign ctl_eq[ch*32+:32] = cmt_q[MCD_CTL_S_EQ*32+:32];
+      assign ctl_agc[ch*32+:32] = cmt_q[MCD_CTL_S_AGC*32+:32];
+      assign ctl_car_fstep[ch*32+:32] = fstep_q;
+      assign ctl_car_gdelay[ch*8+:8] = gdelay_q;
+    end
+  endgenerate
+
+endmodule

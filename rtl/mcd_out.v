@@ -1,0 +1,225 @@
+module mcd_out #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer NUM_LANES = 1
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // demapper items
+    input wire [    NUM_LANES-1:0] demap_vld,
+    input wire [ NUM_LANES*13-1:0] demap_hdr,
+    input wire [NUM_LANES*3*6-1:0] demap_llr,
+    input wire [    NUM_LANES-1:0] demap_lock,
+    input wire [ NUM_CHANNELS-1:0] ctl_out_drop,
+
+    // output stream
+    output wire        m_axis_tvalid,
+    input  wire        m_axis_tready,
+    output wire [23:0] m_axis_tdata,
+    output wire [ 4:0] m_axis_tdest,
+    output wire [ 5:0] m_axis_tuser,
+
+    // flow control
+    output wire [NUM_CHANNELS-1:0] out_drop,
+    output wire [NUM_CHANNELS-1:0] out_half
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_out_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer L = NUM_LANES;
+  localparam integer EW = MCD_OUT_ENTRY_W;
+  localparam integer PW = MCD_OUT_PTR_W;
+  localparam [PW-1:0] FULL_COUNT = MCD_OUT_DEPTH[PW-1:0];
+  localparam [PW-1:0] HALF_COUNT = MCD_OUT_HALF[PW-1:0];
+  localparam [MCD_OUT_QPTR_W:0] QUEUE_SIZE = MCD_OUT_QUEUE[MCD_OUT_QPTR_W:0];
+  localparam [MCD_OUT_QPTR_W-1:0] QUEUE_LAST = QUEUE_SIZE[MCD_OUT_QPTR_W-1:0] - 1'b1;
+
+  function [MCD_CH_W-1:0] lowest_index;
+    input [N-1:0] mask;
+    integer i;
+    begin
+      lowest_index = {MCD_CH_W{1'b0}};
+      for (i = N - 1; i >= 0; i = i - 1) begin
+        if (mask[i]) begin
+          lowest_index = i[MCD_CH_W-1:0];
+        end
+      end
+    end
+  endfunction
+
+  // output queue and reads in flight
+  reg [MCD_CH_W+EW-1:0] queue_q[0:MCD_OUT_QUEUE-1];
+  reg [MCD_OUT_QPTR_W-1:0] queue_head_q;
+  reg [MCD_OUT_QPTR_W-1:0] queue_tail_q;
+  reg [MCD_OUT_QPTR_W-1:0] queue_count_q;
+  reg rd_vld_q;
+  reg [MCD_CH_W-1:0] rd_ch_q;
+
+  // round robin over non-empty fifos
+  wire [N-1:0] nonempty;
+  reg [MCD_CH_W-1:0] last_q;
+  wire [N-1:0] after_last = ~(({{(N - 1) {1'b0}}, 1'b1} << last_q) |
+      (({{(N - 1) {1'b0}}, 1'b1} << last_q) - 1'b1));
+  wire [N-1:0] upper = nonempty & after_last;
+  wire grant_vld = (|nonempty) &&
+      ({1'b0, queue_count_q} + {{MCD_OUT_QPTR_W{1'b0}}, rd_vld_q} < QUEUE_SIZE);
+  wire [MCD_CH_W-1:0] grant_ch = (|upper) ? lowest_index(upper) : lowest_index(nonempty);
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_q   <= {MCD_CH_W{1'b0}};
+      rd_vld_q <= 1'b0;
+      rd_ch_q  <= {MCD_CH_W{1'b0}};
+    end else begin
+      rd_vld_q <= grant_vld;
+      if (grant_vld) begin
+        last_q  <= grant_ch;
+        rd_ch_q <= grant_ch;
+      end
+    end
+  end
+
+  // per-channel fifos
+  wire [N*EW-1:0] rd_data;
+
+  // observed by the bound checker only
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [N*PW-1:0] fifo_count;
+  wire [N-1:0] fifo_write;
+  wire [N-1:0] fifo_read;
+  wire [N-1:0] fifo_drop_mode;
+  wire [N-1:0] fifo_restart;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
+
+      // lane 0 first, a second lane for the same channel is dropped
+      reg item_vld;
+      reg item_extra;
+      reg [EW-1:0] item_entry;
+      integer ln;
+      always @(*) begin
+        item_vld   = 1'b0;
+        item_extra = 1'b0;
+        item_entry = {EW{1'b0}};
+        for (ln = L - 1; ln >= 0; ln = ln - 1) begin
+          if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
+            item_extra = item_vld;
+            item_vld = 1'b1;
+            item_entry = {
+              demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART],
+              demap_lock[ln],
+              demap_hdr[ln*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W],
+              demap_llr[ln*MCD_OUT_LLR_W+:MCD_OUT_LLR_W]
+            };
+          end
+        end
+      end
+
+      reg [PW-1:0] wr_ptr_q;
+      reg [PW-1:0] rd_ptr_q;
+      reg drop_mode_q;
+      reg drop_q;
+      wire [PW-1:0] count = wr_ptr_q - rd_ptr_q;
+      wire full = (count == FULL_COUNT);
+      wire restart = item_entry[MCD_OUT_RESTART];
+      wire write = item_vld & ~full & (~drop_mode_q | restart) & ~ctl_out_drop[ch];
+      wire drop = (item_vld & ~write) | item_extra;
+      wire read = grant_vld && (grant_ch == ch);
+
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          wr_ptr_q <= {PW{1'b0}};
+          rd_ptr_q <= {PW{1'b0}};
+          drop_mode_q <= 1'b0;
+          drop_q <= 1'b0;
+        end else begin
+          if (write) begin
+            wr_ptr_q <= wr_ptr_q + 1'b1;
+          end
+          if (read) begin
+            rd_ptr_q <= rd_ptr_q + 1'b1;
+          end
+          if (ctl_out_drop[ch] || (item_vld && full)) begin
+            drop_mode_q <= 1'b1;
+          end else if (write && restart) begin
+            drop_mode_q <= 1'b0;
+          end
+          drop_q <= drop;
+        end
+      end
+
+      // read address meets write address only when empty or full, neither of which reads and writes
+      mcd_ram_1r1w #(
+          .DW(EW),
+          .DEPTH(MCD_OUT_DEPTH)
+      ) u_fifo (
+          .clk(clk),
+          .we(write),
+          .waddr(wr_ptr_q[MCD_OUT_AW-1:0]),
+          .wdata(item_entry),
+          .re(read),
+          .raddr(rd_ptr_q[MCD_OUT_AW-1:0]),
+          .rdata(rd_data[ch*EW+:EW])
+      );
+
+      assign nonempty[ch] = (count != {PW{1'b0}});
+      assign fifo_count[ch*PW+:PW] = count;
+      assign fifo_write[ch] = write;
+      assign fifo_read[ch] = read;
+      assign fifo_drop_mode[ch] = drop_mode_q;
+      assign fifo_restart[ch] = restart;
+      assign out_drop[ch] = drop_q;
+      assign out_half[ch] = (count <= HALF_COUNT);
+    end
+  endgenerate
+
+  // output queue
+  wire pop = m_axis_tvalid & m_axis_tready;
+  wire [MCD_CH_W+EW-1:0] queue_in = {rd_ch_q, rd_data[rd_ch_q*EW+:EW]};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      queue_head_q  <= {MCD_OUT_QPTR_W{1'b0}};
+      queue_tail_q  <= {MCD_OUT_QPTR_W{1'b0}};
+      queue_count_q <= {MCD_OUT_QPTR_W{1'b0}};
+    end else begin
+      if (rd_vld_q) begin
+        queue_tail_q <= (queue_tail_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} : queue_tail_q + 1'b1;
+      end
+      if (pop) begin
+        queue_head_q <= (queue_head_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} : queue_head_q + 1'b1;
+      end
+      queue_count_q <= queue_count_q + {1'b0, rd_vld_q} - {1'b0, pop};
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rd_vld_q) begin
+      queue_q[queue_tail_q] <= queue_in;
+    end
+  end
+
+  // beat fields
+  wire [  MCD_CH_W+EW-1:0] head = queue_q[queue_head_q];
+  wire [MCD_OUT_LLR_W-1:0] head_llr = head[MCD_OUT_LLR_W-1:0];
+
+  assign m_axis_tvalid = (queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
+  assign m_axis_tdest = head[EW+:MCD_CH_W];
+  assign m_axis_tuser = {
+    head[MCD_OUT_RESTART], head[MCD_OUT_LOCK], head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
+  };
+  assign m_axis_tdata = {
+    {2{head_llr[17]}},
+    head_llr[17:12],
+    {2{head_llr[11]}},
+    head_llr[11:6],
+    {2{head_llr[5]}},
+    head_llr[5:0]
+  };
+
+endmodule

@@ -1,0 +1,105 @@
+module mcd_ctl_chk #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer NUM_LANES = 1
+) (
+    input logic clk,
+    input logic rst_n,
+    input logic psel,
+    input logic penable,
+    input logic pwrite,
+    input logic [31:0] prdata,
+    input logic pready,
+    input logic pslverr,
+    input logic irq,
+    input logic in_vld,
+    input logic in_ic_done,
+    input logic ctl_ic_commit,
+    input logic [NUM_CHANNELS-1:0] ctl_tok_stb,
+    input logic [NUM_CHANNELS-1:0] ctl_tok_flush,
+    input logic [NUM_CHANNELS-1:0] ctl_tok_restart,
+    input logic [NUM_CHANNELS-1:0] ctl_gate,
+    input logic ctl_mf_load_vld,
+    input logic [4:0] ctl_mf_load_ch,
+    input logic [NUM_LANES*16-1:0] adm_lane_load,
+    input logic adm_cls_vld,
+    input logic [4:0] adm_cls_ch
+);
+
+  wire access = psel && penable;
+
+  a_pready :
+  assert property (@(posedge clk) pready == rst_n);
+
+  a_prdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == 32'd0);
+
+  a_pslverr_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
+
+  // sampled mid-cycle, because a reset that is low from time zero acts at the first edge
+  always @(negedge clk) begin
+    if (!rst_n) begin
+      a_reset_irq : assert (!irq && !pslverr);
+    end
+  end
+
+  a_ic_done :
+  assert property (@(posedge clk) disable iff (!rst_n) in_ic_done |-> in_vld);
+
+  a_ic_pulse :
+  assert property (@(posedge clk) disable iff (!rst_n) ctl_ic_commit |=> !ctl_ic_commit);
+
+  a_mf_load_ch :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctl_mf_load_vld |-> ctl_mf_load_ch < NUM_CHANNELS);
+
+  a_cls_ch :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_cls_vld |-> adm_cls_ch < NUM_CHANNELS);
+
+  genvar ch;
+  generate
+    for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_ch
+      a_stb_vld :
+      assert property (@(posedge clk) disable iff (!rst_n) ctl_tok_stb[ch] |-> in_vld);
+      a_restart_flush :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          ctl_tok_stb[ch] && ctl_tok_restart[ch] |-> ctl_tok_flush[ch]);
+    end
+  endgenerate
+
+  genvar ln;
+  generate
+    for (ln = 0; ln < NUM_LANES; ln = ln + 1) begin : g_lane
+      a_load_limit :
+      assert property (@(posedge clk) disable iff (!rst_n) adm_lane_load[ln*16+:16] <= 16'd3686);
+    end
+  endgenerate
+
+endmodule
+
+bind mcd_ctl mcd_ctl_chk #(
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .NUM_LANES(NUM_LANES)
+) u_mcd_ctl_chk (
+    .clk(clk),
+    .rst_n(rst_n),
+    .psel(psel),
+    .penable(penable),
+    .pwrite(pwrite),
+    .prdata(prdata),
+    .pready(pready),
+    .pslverr(pslverr),
+    .irq(irq),
+    .in_vld(in_vld),
+    .in_ic_done(in_ic_done),
+    .ctl_ic_commit(ctl_ic_commit),
+    .ctl_tok_stb(ctl_tok_stb),
+    .ctl_tok_flush(ctl_tok_flush),
+    .ctl_tok_restart(ctl_tok_restart),
+    .ctl_gate(ctl_gate),
+    .ctl_mf_load_vld(ctl_mf_load_vld),
+    .ctl_mf_load_ch(ctl_mf_load_ch),
+    .adm_lane_load(adm_lane_load),
+    .adm_cls_vld(adm_cls_vld),
+    .adm_cls_ch(adm_cls_ch)
+);
