@@ -542,8 +542,10 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   yi = sat(c, rnd(c, yi, 14), 18);
 
   if (it->ontime) {
-    if (k >= 4 && !e->freeze) {
-      int slot = (int)(k % 4);
+    int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
+    int slot = (int)(k % 4);
+    int tag_ok = e->fb_tag[slot] == (int)((k - 4) & 255);
+    if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er, ei;
       if (track) {
@@ -563,7 +565,6 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
       }
     }
     double cm = sat(c, 8192.0 - shr(c, yr * yr + yi * yi, 13), 16);
-    int slot = (int)(k % 4);
     e->cma_re[slot] = sat(c, rnd(c, yr * cm, 13), 16);
     e->cma_im[slot] = sat(c, rnd(c, yi * cm, 13), 16);
     e->sym = k + 1;
@@ -700,15 +701,32 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
   p->metric = m;
   p->track = p->track ? (m >= 32 * gear) : (m >= 64 * gear);
 
-  /* error back into the equalizer frame */
-  double er = pr - yr, eim = pi - yi;
-  double fr = sat(c, shr(c, cs * (er + eim) + eim * (sn - cs), 15), 18);
-  double fi = sat(c, shr(c, cs * (er + eim) - er * (cs + sn), 15), 18);
+  /* decided point turned back, minus the input */
+  double tc = shr(c, cs, 2), ts = shr(c, sn, 2);
+  double tp = fx ? shr(c, 5793.0 * (cs + sn), 15) : M_SQRT1_2 * (cs + sn) / 4.0;
+  double tm = fx ? shr(c, 5793.0 * (sn - cs), 15) : M_SQRT1_2 * (sn - cs) / 4.0;
+  double qr, qi;
+  if (sector == 0) {
+    qr = sgn(yr) * tc;
+    qi = -sgn(yr) * ts;
+  } else if (sector == 1) {
+    qr = sgn(yi) * ts;
+    qi = sgn(yi) * tc;
+  } else if (yr >= 0.0) {
+    qr = yi >= 0.0 ? tp : -tm;
+    qi = yi >= 0.0 ? -tm : -tp;
+  } else {
+    qr = yi >= 0.0 ? tm : -tp;
+    qi = yi >= 0.0 ? tp : tm;
+  }
+  double fr = sat(c, qr - a, 18);
+  double fi = sat(c, qi - b, 18);
   eq_state_t *eq = &c->eq;
   int slot = (int)(p->sym % 4);
   eq->fb_re[slot] = fr;
   eq->fb_im[slot] = fi;
   eq->fb_track[slot] = p->track;
+  eq->fb_tag[slot] = (int)(p->sym & 255);
   p->sym++;
 
   it->re = yr;

@@ -96,6 +96,7 @@ typedef struct {
   double cma_re[4], cma_im[4];
   double fb_re[4], fb_im[4];
   int fb_track[4];
+  int fb_tag[4];
 } eq_state_t;
 
 typedef struct {
