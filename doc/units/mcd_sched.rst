@@ -1,0 +1,354 @@
+mcd_sched
+=========
+
+mcd_sched places the decimated items of every channel into an elastic buffer
+of that channel and hands them to the lanes. Each lane has its own arbiter,
+which grants in every cycle the eligible channel whose head entry is oldest,
+among the channels whose head entry is assigned to that lane. The granted
+entry leaves the scheduler two cycles later, with its header and sample
+unchanged.
+
+The arbiter follows the scheme of the reference document "Packet-switching
+algorithm with parallel-pipeline dispatch" (in Russian, the section with
+Figure 2.4). The weight of a waiting entry is cleared when it enters the
+buffer and grows by one in every cycle in which it is not served, and the
+maximum weight is found by pyramidal comparison. Here the weight is the age of the entry, which is represented by
+its arrival time, so a weight never has to be updated while a comparison is
+in flight.
+
+.. code-block:: text
+
+   ddc_* (N channels) -> elastic buffer per channel -+-> arrival time, lane, tok (registers)
+                                                     |        |
+                                                     |   rank of 4 -> merge -> final select -> grant
+                                                     |                                        |
+                                                     +-> payload (mcd_ram_1r1w) <- read ------+
+                                                                   |
+                                                                   +-> lane mux -> sched_* (per lane)
+
+Ports
+-----
+
+The parameters are NUM_CHANNELS (N) and NUM_LANES (L).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk, rst_n
+     - in
+     - 1
+     - clock and synchronized active-low reset
+   * - ddc_vld
+     - in
+     - N
+     - item of channel n is offered in this cycle
+   * - ddc_hdr
+     - in
+     - 13 N
+     - lane item header of channel n at [13 n +: 13]
+   * - ddc_i, ddc_q
+     - in
+     - 18 N
+     - sample of channel n at [18 n +: 18]
+   * - ctl_lane
+     - in
+     - N
+     - committed lane of channel n
+   * - ctl_hold_w
+     - in
+     - 3 N
+     - committed w of holdoff rule 2, saturated at 7
+   * - sched_vld
+     - out
+     - L
+     - item valid on lane l
+   * - sched_hdr
+     - out
+     - 13 L
+     - header of the item on lane l
+   * - sched_i, sched_q
+     - out
+     - 18 L
+     - sample of the item on lane l
+   * - sched_ovf
+     - out
+     - N
+     - one-cycle pulse, an item of channel n was dropped at a full buffer
+
+Elastic buffers
+---------------
+
+Every channel has a buffer of MCD_SCHED_DEPTH entries, written in the cycle of
+``ddc_vld`` and visible to the arbiter from the next cycle. An entry holds the
+item and three fields kept in registers: its arrival time, its lane and its
+tok flag. The payload (header bits [7:0] and the sample, 44 bits) is kept in
+one mcd_ram_1r1w per channel, because it is read only at a grant, at an address
+known in the grant cycle. The channel field is not stored. It is placed on the
+output from the buffer number, and the checker asserts that every item arrives
+with the channel field of its buffer. The fields the arbiter reads in every
+cycle for every channel stay in registers.
+
+The lane of an entry is the channel's latched lane. The latch loads
+``ctl_lane`` when an item with tok enters the buffer, and that item takes the
+new lane. Entries already in the buffer keep the lane they entered with, so an
+entry is always served by the lane it was assigned to.
+
+The arrival time is the value of a free-running MCD_SCHED_TS_W = 8 bit cycle
+counter in the cycle the entry is written. Entry a is older than entry b when
+(ts_a - ts_b) modulo 256, read as a signed 8-bit number, is negative. Equal
+times are a tie. The comparison is exact while the two entries arrived less
+than 128 cycles apart. Every head compared in one decision has waited at most
+the lag bound below, so this holds under admitted load.
+Above admitted load an old head can be ranked wrongly, which changes only the
+choice among eligible channels and never the order within a channel, the
+holdoff or the work conservation.
+
+An item offered to a full buffer is dropped, and ``sched_ovf[n]`` is high for
+one cycle, in the cycle after the offer. The full test uses the occupancy at
+the start of the cycle, so a grant in the same cycle does not make room. This
+keeps the RAM write and read addresses of one channel apart in every cycle,
+and no bypass is needed.
+
+Buffer depth
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - NUM_CHANNELS
+     - MCD_SCHED_DEPTH
+     - largest occupancy found under admitted load
+   * - up to 4
+     - 8
+     - 4
+   * - 5 to 8
+     - 16
+     - 11
+   * - 9 to 32
+     - 32
+     - 25
+
+Only channels without slack against the holdoff build up a lag. These are
+R = 2 (served at most every second cycle by rule 1) and R = 4 with w = 2
+(at most twice in 8 cycles by rule 2). Such a channel falls one entry behind
+every time it loses an arbitration while eligible, and with ``s_axis_tvalid``
+always high it never catches up. It loses only to an entry that is older than
+its head, or equally old on a lower channel. The worst case is a burst of
+items of equal arrival time on lower channels, which happens when slow
+channels share the phase of their decimators. One R = 2 channel on the
+highest channel number with 25 channels of R = 64 on the same lane (the most
+that admission allows beside it) reaches 25 entries and waits of 50 cycles.
+The depth is the next power of two above the largest occupancy found with a
+cycle model of the arbiter, over the phase alignments of the worst-case mixes
+and over random admitted mixes, with and without gaps in ``s_axis_tvalid``. A
+gap in the input gives every channel one cycle of slack. An R = 2 channel
+waits at most two cycles per entry ahead of it, so the lag bound is
+2 MCD_SCHED_DEPTH cycles (64 at N = 32) for every item under admitted load.
+
+Arbiter
+-------
+
+Eligibility
+~~~~~~~~~~~
+
+Each channel keeps a history of its grants in the last 7 cycles (both lanes
+together). A channel is eligible in cycle t when all of the following hold:
+
+1. its buffer is not empty and its head entry is assigned to this lane;
+2. it was not granted in cycle t - 1 (holdoff rule 1);
+3. it was granted fewer than w times in cycles t - 7 to t - 1 (holdoff rule 2).
+
+Condition 3 is the same as requiring that the w-th most recent grant is at
+least 8 cycles old. The w used is the one latched when the channel's last item
+with tok was granted, so the item with tok is itself held off with the w of
+the items before it. A value of 0 or 1 acts as w = 1. Admission keeps w at 2
+or more, and for w of 4 or more holdoff rule 2 never holds back a grant that
+rule 1 allows.
+
+Among the eligible channels the arbiter grants the one with the oldest head,
+and a tie goes to the lower channel number. It never leaves the lane idle
+while a channel is eligible.
+
+Pipeline
+~~~~~~~~
+
+The ranking takes two cycles, and the final select decides in the third.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Step
+   * - s
+     - The channels are split into groups of four. Each group ranks its heads
+       by all six pairwise comparisons and keeps its three oldest. A head takes
+       part when it is assigned to the lane and the channel's history up to
+       s - 1 does not already make it ineligible in cycle s + 2.
+   * - s + 1
+     - The channel granted in cycle s is removed from every group list, each
+       list is cut to two, and a binary tree of two-entry merges finds the two
+       oldest heads of the lane.
+   * - s + 2 = t
+     - Final select, below. The grant is made in this cycle.
+
+The heads seen by the ranking can be stale by the grants of cycles t - 2 and
+t - 1, which name two different channels. A channel can be granted at most
+once within the tree latency, so two entries of each channel matter: the head
+seen by the ranking and the entry behind it. The final select replaces each
+entry granted in flight by the next one of its channel.
+
+* The channel granted in t - 1 is ineligible by rule 1 and is removed from
+  the pair. The oldest remaining entry of the pair is the candidate B. Its
+  head has not changed since cycle s and it is eligible.
+* The channel granted in t - 2 is the candidate C with its current head,
+  read from the buffer registers, when it is eligible.
+* Channels whose head was not visible to the ranking in cycle s (the buffer
+  was empty, or the head belonged to the other lane) and that are eligible
+  now are the candidates F. Their heads arrived in cycle s or s + 1, later
+  than every head the ranking saw. The lowest eligible channel whose head
+  arrived in s and, failing that, the lowest one whose head arrived in s + 1
+  are taken. A head that moved to this lane can be older only if the buffer
+  held entries of both lanes, which the 256-sample gate of a lane move
+  prevents.
+
+The older of B (or F when there is no B) and C is granted, ties to the lower
+channel. The result is the oldest eligible head of the lane, exactly as a
+one-cycle comparison of all channels would find it, and the lane is idle only
+when no channel is eligible. The ranking compares arrival times, which do not
+change while they are in the pipeline, and the final select only removes
+candidates and adds C and F, whose keys it reads in the grant cycle.
+
+Output
+------
+
+The RAM of the granted channel is read in the grant cycle t, the lane selects
+the read data in t + 1, and the item is on ``sched_vld``, ``sched_hdr``,
+``sched_i`` and ``sched_q`` in t + 2. An item offered on ``ddc_vld`` in cycle
+a can be granted from cycle a + 1, so the shortest path from input to output
+is 3 cycles. The output latency from the grant is exactly 2 cycles, so the
+spacing of the grants of a channel is the spacing of its items on the lane,
+and the holdoff rules hold at the lane input.
+
+Reset
+-----
+
+Reset empties every buffer, clears the grant histories, the lane latches (lane
+0) and the output valids, and sets the latched w of every channel to 7. The
+RAMs are not reset. A word is read only after it was written.
+
+Verification
+------------
+
+The checker ``mcd_sched_chk`` is bound to every instance. It recomputes the
+eligibility of every channel and the oldest eligible head of every lane in one
+cycle, from its own grant history, and asserts that the arbiter grants exactly
+that channel. The bench in ``dv/unit/sched`` drives tuner-like streams (one
+item every R input samples, chosen phases, ``s_axis_tvalid`` always high or
+with gaps) and compares every lane output with a cycle model of this section.
+It also checks the order, the holdoff and the wait of every item from the
+outputs alone. The SymbiYosys harness in ``dv/formal/sched`` runs the
+scheduler at 4 channels and 1 lane with tuner-like streams of any admitted mix,
+any phases and any input gaps, and checks its properties from the ports.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+     - Bench
+     - Formal
+   * - per-channel order, nothing lost or duplicated
+     - occupancy count
+     - every item
+     - yes
+   * - holdoff rules 1 and 2
+     - yes
+     - yes
+     - yes
+   * - no idle lane cycle while a channel is eligible
+     - yes
+     - yes
+     - yes
+   * - oldest eligible head granted, ties to the lower channel
+     - yes
+     - yes
+     - no
+   * - wait of an item at most 2 MCD_SCHED_DEPTH cycles, no overflow under admitted load
+     - no
+     - yes
+     - occupancy at most 4 plus the items in flight, wait at most 12 cycles
+   * - every drop reported on ``sched_ovf``
+     - yes
+     - yes
+     - no
+   * - item epoch equals the channel's active epoch, or the item carries tok
+     - yes
+     - no
+     - no
+
+The bench gives these results with seed 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Test
+     - Build
+     - Mix
+     - Largest occupancy
+     - Longest wait (cycles)
+   * - sched_random
+     - small, large
+     - random admitted mixes, with and without input gaps
+     - 2
+     - 7
+   * - sched_r2_alone
+     - small, large
+     - one R = 2 channel for 10,000 cycles
+     - 1
+     - 1
+   * - sched_fault11
+     - small
+     - R = 2 (w = 4), 4 (w = 2), 8 (w = 2), every alignment, lowest and highest channels
+     - 2
+     - 4
+   * - sched_worst_align
+     - small
+     - R = 2 and R = 4 (w = 2) on the highest channels, R = 64 on the rest
+     - 11
+     - 22
+   * - sched_worst_align
+     - large
+     - the same on 32 channels, as many R = 64 channels as admission allows
+     - 18
+     - 36
+   * - sched_fast_slow
+     - large
+     - one 40 Msym/s channel (R = 2) on channel 16 with sixteen 0.1 Msym/s channels
+     - 16
+     - 32
+   * - sched_lane_move
+     - large
+     - random mix on two lanes, channels moved to the other lane behind a 300-cycle input gap
+     - 3
+     - 7
+   * - sched_reset_mid
+     - small
+     - reset in mid-traffic, then random mixes
+     - 1
+     - 4
+   * - sched_overflow
+     - small
+     - five R = 4 channels on one lane, above admission
+     - 16 (full, every drop reported)
+     - 79
+
+The formal runs are bounded. The ``bmc`` task covers every admitted mix of
+four channels to a depth of 17 cycles, and the ``mix11`` task covers the mix
+R = 64, 8, 4, 2 (w = 2, 2, 2, 4, the no-slack channels on the highest numbers)
+at every phase alignment to a depth of 21 cycles. The ``prove`` task (abc pdr)
+has not converged, so the lag bound at 4 channels rests on the bounded runs and
+on the bench.
