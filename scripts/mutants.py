@@ -55,7 +55,8 @@ CONTROL_WORDS = re.compile(
     r"vld|valid|tok|flush|restart|ontime|epoch|state|count|cnt|gate|grant|busy|"
     r"full|empty|ptr|sel|hold|elig|lock|track|pend|drop|ready|commit|admit|load_vld"
 )
-SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|wire\s|reg\s|integer|genvar)")
+SKIP = re.compile(r"^\s*(//|`|localparam|parameter|input|output|module|endmodule|wire\s|reg\s|integer|genvar|for\s*\()")
+BRANCH = re.compile(r"^\s*(if|else if|end else if|case|assign\s+\w*(vld|valid|ready))\b|rst_n")
 
 
 def candidates():
@@ -69,7 +70,7 @@ def candidates():
                 ops = [(a, b) for a, b in OPERATORS if a in code and not (a == "!" and "!=" in code)]
                 if not ops:
                     continue
-                kind = "control" if CONTROL_WORDS.search(code) else "datapath"
+                kind = "control" if (CONTROL_WORDS.search(code) or BRANCH.search(code)) else "datapath"
                 rows.append((unit, path.relative_to(ROOT).as_posix(), number, kind, code))
     return rows
 
@@ -147,7 +148,10 @@ def run_one(row, workdir):
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return "line gone"
+        same = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(same) != 1:
+            return "line gone"
+        number = same[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
     proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--bench", row["bench"],

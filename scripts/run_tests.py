@@ -52,7 +52,7 @@ def build(bench, build_name, outdir):
     channels, lanes = BUILDS[build_name]
     mdir = outdir / build_name / bench.relative_to(ROOT).as_posix().replace("/", "_")
     mdir.mkdir(parents=True, exist_ok=True)
-    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-j", "4",
+    cmd = ["verilator", *VERILATOR_FLAGS, "--Mdir", str(mdir), "-j", "2",
            f"-DMCD_NUM_CHANNELS={channels}", f"-DMCD_NUM_LANES={lanes}",
            "-f", str(bench / "files.f")]
     log = mdir / "build.log"
@@ -112,7 +112,7 @@ def main():
     outdir = pathlib.Path(args.out)
     need = sorted({(bench, b) for bench, _, b in jobs})
     built = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.j // 4)) as pool:
+    with concurrent.futures.ThreadPoolExecutor(max(1, args.j // 2)) as pool:
         futs = {pool.submit(build, bench, b, outdir): (bench, b) for bench, b in need}
         for fut in concurrent.futures.as_completed(futs):
             built[futs[fut]] = fut.result()
