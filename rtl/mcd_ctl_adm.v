@@ -413,6 +413,8 @@ module mcd_ctl_adm #(
       reg [SW-1:0] cmt_q;
       reg diff_q;
       reg [2:0] reason_q;
+      reg busy_late_q;
+      reg undecided_q;
       reg refuse_q;
       reg inflight_q;
       reg [31:0] fstep_q;
@@ -431,6 +433,8 @@ module mcd_ctl_adm #(
           fstep_q <= 32'd0;
           gdelay_q <= MCD_CTL_GD_POST[MCD_CTL_GD_W-1:0];
           reason_q <= MCD_REFUSE_NONE;
+          busy_late_q <= 1'b0;
+          undecided_q <= 1'b0;
           refuse_q <= 1'b0;
           inflight_q <= 1'b0;
         end else begin
@@ -442,12 +446,22 @@ module mcd_ctl_adm #(
             gdelay_q <= cls_gdelay;
           end
 
+          // a busy refusal that overtakes the decision of an earlier request is
+          // shown after that decision, so STATUS follows the write order
           if (bref_q[ch]) begin
             reason_q <= MCD_REFUSE_BUSY;
+            busy_late_q <= undecided_q && !s4_hit;
           end else if (s4_hit) begin
-            reason_q <= s4_accept ? MCD_REFUSE_NONE : s4_reason;
+            reason_q <= busy_late_q ? MCD_REFUSE_BUSY : s4_accept ? MCD_REFUSE_NONE : s4_reason;
+            busy_late_q <= 1'b0;
           end
           refuse_q <= bref_q[ch] | (s4_hit & s4_refuse);
+
+          if (adm_start[ch]) begin
+            undecided_q <= 1'b1;
+          end else if (s4_hit) begin
+            undecided_q <= 1'b0;
+          end
 
           if (adm_start[ch]) begin
             inflight_q <= 1'b1;

@@ -84,7 +84,6 @@ module mcd_ctl_tok #(
       reg pend_off_q;
       reg pend_lane_q;
       reg pend_hitless_q;
-      reg [MCD_HOLD_W-1:0] hold_new_q;
       reg [MCD_HOLD_W-1:0] hold_q;
       reg [MCD_CTL_DLY_W-1:0] dly_q;
       reg [MCD_CTL_CNT_W-1:0] cnt_q;
@@ -151,7 +150,6 @@ module mcd_ctl_tok #(
           pend_off_q <= 1'b0;
           pend_lane_q <= 1'b0;
           pend_hitless_q <= 1'b0;
-          hold_new_q <= MCD_CTL_HOLD_RESET[MCD_HOLD_W-1:0];
           hold_q <= MCD_CTL_HOLD_RESET[MCD_HOLD_W-1:0];
           dly_q <= {MCD_CTL_DLY_W{1'b0}};
           cnt_q <= {MCD_CTL_CNT_W{1'b0}};
@@ -183,10 +181,7 @@ module mcd_ctl_tok #(
             pend_off_q <= adm_cls_off;
             pend_lane_q <= adm_cls_lane;
             pend_hitless_q <= adm_cls_hitless;
-            hold_new_q <= adm_cls_hold;
-            if (adm_cls_hold < hold_q) begin
-              hold_q <= adm_cls_hold;
-            end
+            hold_q <= adm_cls_hold;
             cmt_epoch_q <= cmt_epoch_q + 1'b1;
           end
 
@@ -199,7 +194,6 @@ module mcd_ctl_tok #(
             pend_q <= 1'b0;
             sts_epoch_q <= cmt_epoch_q;
             epoch_evt_q <= 1'b1;
-            hold_q <= hold_new_q;
             cmt_idx_q <= in_idx;
           end else if (to_move) begin
             st_q  <= MCD_CTL_ST_MOVE;
@@ -260,9 +254,6 @@ module mcd_ctl_tok #(
             gd_run_q <= 1'b0;
           end else if (gd_step) begin
             gd_cnt_q <= gd_cnt_q - 1'b1;
-          end
-          if ((done_tok && !gd_start) || gd_done || (gd_run_q && stb && stb_restart)) begin
-            hold_q <= hold_new_q;
           end
           if (rst_fly_q && item_vld && item_restart) begin
             rst_fly_q <= 1'b0;

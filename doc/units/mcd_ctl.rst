@@ -60,7 +60,9 @@ high and is below NUM_CHANNELS. In cycle t every requested channel is checked
 for busy. A channel is busy from its request until its commit completes (see
 `Busy`_), so a request of a channel that already has a request under evaluation
 or a commit in flight is refused as busy. The outcome of a busy refusal is
-visible from cycle t + 2.
+visible from cycle t + 2. When the refused write overtakes the decision of the
+channel's earlier request, the busy reason is written again when that decision
+is made, so STATUS shows the outcomes in write order.
 
 For every channel that is not busy the shadow set is copied into a request
 register at the end of cycle t. The commit is evaluated and committed from this
@@ -140,9 +142,11 @@ committed set, with these derived fields:
    * - ctl_car_gdelay
      - G, the group delay in symbols from the mixer to the derotator
 
-ctl_hold_w takes min(old, new) when the commit is classified, 10 cycles after
-its decision, and the new value when the commit completes. Items of the old set are still in the elastic buffer after the
-acceptance, and a smaller w is the stricter holdoff. The reset value is 2.
+ctl_hold_w takes the new value when the commit is classified, 10 cycles after
+its decision and before the token strobe, and keeps it until the next commit.
+mcd_sched latches it when the token item is granted, and the items of the old
+set still in its elastic buffer keep the w of the previous token. The reset
+value is 2.
 
 dFREQ is S.FREQ - C.FREQ as a 32-bit two's complement number. The commit is
 hitless when C and S both enable the channel, the lane is unchanged, no

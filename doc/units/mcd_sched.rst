@@ -163,11 +163,14 @@ together). A channel is eligible in cycle t when all of the following hold:
 3. it was granted fewer than w times in cycles t - 7 to t - 1 (holdoff rule 2).
 
 Condition 3 is the same as requiring that the w-th most recent grant is at
-least 8 cycles old. The w used is the one latched when the channel's last item
-with tok was granted, so the item with tok is itself held off with the w of
-the items before it. A value of 0 or 1 acts as w = 1. Admission keeps w at 2
-or more, and for w of 4 or more holdoff rule 2 never holds back a grant that
-rule 1 allows.
+least 8 cycles old. The w used is the one latched from ``ctl_hold_w`` when the
+channel's last item with tok was granted, so the item with tok is itself held
+off with the w of the items before it. ``ctl_hold_w`` must carry the w of that
+token's commit in the grant cycle, and its value at any other time is ignored.
+An item with flush or restart but no tok leaves the latched w unchanged, so a
+channel keeps the w of its last commit across a restart. A value of 0 or 1
+acts as w = 1. Admission keeps w at 2 or more, and for w of 4 or more holdoff
+rule 2 never holds back a grant that rule 1 allows.
 
 Among the eligible channels the arbiter grants the one with the oldest head,
 and a tie goes to the lower channel number. It never leaves the lane idle
@@ -250,9 +253,10 @@ that channel. The bench in ``dv/unit/sched`` drives tuner-like streams (one
 item every R input samples, chosen phases, ``s_axis_tvalid`` always high or
 with gaps) and compares every lane output with a cycle model of this section.
 It also checks the order, the holdoff and the wait of every item from the
-outputs alone. The SymbiYosys harness in ``dv/formal/sched`` runs the
-scheduler at 4 channels and 1 lane with tuner-like streams of any admitted mix,
-any phases and any input gaps, and checks its properties from the ports.
+outputs alone, each item against the w of its own commit. The SymbiYosys
+harness in ``dv/formal/sched`` runs the scheduler at 4 channels and 1 lane with
+tuner-like streams of any admitted mix, any phases and any input gaps, and
+checks its properties from the ports.
 
 .. list-table::
    :header-rows: 1
@@ -310,6 +314,14 @@ The bench gives these results with seed 1.
      - one R = 2 channel for 10,000 cycles
      - 1
      - 1
+   * - sched_commit_w
+     - small, large
+     - an R = 2 channel enabled while ``ctl_hold_w`` holds the reset value 2 until
+       the commit is classified, a restart, then four commits between R = 2
+       (w = 4) and R = 4 (w = 2) with ``ctl_hold_w`` changed 50 cycles before the
+       token, beside an R = 8 channel
+     - 3
+     - 6 (small), 5 (large)
    * - sched_fault11
      - small
      - R = 2 (w = 4), 4 (w = 2), 8 (w = 2), every alignment, lowest and highest channels

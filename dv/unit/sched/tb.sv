@@ -1,6 +1,7 @@
 module tb;
 
   `include "mcd_defs.vh"
+  `include "mcd_ctl_defs.vh"
 
   localparam integer NUM_CHANNELS = `MCD_NUM_CHANNELS;
   localparam integer NUM_LANES = `MCD_NUM_LANES;
@@ -102,6 +103,10 @@ module tb;
 
   mix_t mix = new;
 
+  // ctl_hold_w as the controller drives it, -1 follows the mix
+  int hold_drive[N];
+  bit restart_next[N];
+
   real gap_prob;
   bit allow_ovf;
   bit check_flat;
@@ -113,6 +118,8 @@ module tb;
     int arrival;
     int seq;
     bit tok;
+    bit restart;
+    int w;
     bit [MCD_SW-1:0] q;
     bit [3:0] epoch;
   } item_t;
@@ -219,7 +226,9 @@ module tb;
       if (hdr[MCD_HDR_TOK] != exp_item[2][ln].tok)
         fail($sformatf("channel %0d header corrupted", ch));
       if (hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] != exp_item[2][ln].epoch) fail("epoch corrupted");
-      if (hdr[MCD_HDR_FLUSH] != exp_item[2][ln].tok) fail("flush flag corrupted");
+      if (hdr[MCD_HDR_FLUSH] != (exp_item[2][ln].tok || exp_item[2][ln].restart))
+        fail("flush flag corrupted");
+      if (hdr[MCD_HDR_RESTART] != exp_item[2][ln].restart) fail("restart flag corrupted");
       if (!allow_ovf && cyc - 2 - exp_item[2][ln].arrival > WAIT_BOUND)
         fail($sformatf(
              "channel %0d waited %0d cycles, bound %0d",
@@ -235,11 +244,13 @@ module tb;
           fail($sformatf("channel %0d granted in consecutive cycles", ch));
         if (out_grants[ch][k] >= grant_cyc - 7) cnt++;
       end
-      if (exp_item[2][ln].seq > 1 && cnt >= weff(mix.w[ch]) && !exp_item[2][ln].tok)
-        fail(
-            $sformatf(
-            "channel %0d holdoff rule 2 violated, %0d grants in 7 cycles, w %0d", ch, cnt, mix.w[ch]
-            ));
+      if (exp_item[2][ln].seq > 1 && cnt >= weff(exp_item[2][ln].w) && !exp_item[2][ln].tok)
+        fail($sformatf(
+             "channel %0d holdoff rule 2 violated, %0d grants in 7 cycles, w %0d",
+             ch,
+             cnt,
+             exp_item[2][ln].w
+             ));
       out_grants[ch].push_back(grant_cyc);
       if (out_grants[ch].size() > 8) void'(out_grants[ch].pop_front());
       n_out++;
@@ -261,13 +272,19 @@ module tb;
       if (!first_done[c]) begin
         hdr[MCD_HDR_TOK]   = 1'b1;
         hdr[MCD_HDR_FLUSH] = 1'b1;
+      end else if (restart_next[c]) begin
+        hdr[MCD_HDR_FLUSH]   = 1'b1;
+        hdr[MCD_HDR_RESTART] = 1'b1;
       end
-      if (v) first_done[c] = 1;
+      if (v) begin
+        first_done[c]   = 1;
+        restart_next[c] = 0;
+      end
       ddc_hdr[c*MCD_HDR_W+:MCD_HDR_W] <= hdr;
       ddc_i[c*MCD_SW+:MCD_SW] <= MCD_SW'(next_seq[c]);
       ddc_q[c*MCD_SW+:MCD_SW] <= MCD_SW'($urandom);
       ctl_lane[c] <= mix.lane[c][0];
-      ctl_hold_w[c*MCD_HOLD_W+:MCD_HOLD_W] <= 3'(mix.w[c]);
+      ctl_hold_w[c*MCD_HOLD_W+:MCD_HOLD_W] <= 3'((hold_drive[c] < 0) ? mix.w[c] : hold_drive[c]);
       if (v) next_seq[c]++;
     end
     if (tv) samp++;
@@ -292,6 +309,8 @@ module tb;
       it.arrival = cyc;
       it.seq = int'(ddc_i[c*MCD_SW+:MCD_SW]);
       it.tok = hdr[MCD_HDR_TOK];
+      it.restart = hdr[MCD_HDR_RESTART];
+      it.w = mix.w[c];
       it.q = ddc_q[c*MCD_SW+:MCD_SW];
       it.epoch = hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
       model_q[c].push_back(it);
@@ -358,6 +377,10 @@ module tb;
 
   task automatic clear_cfg();
     mix.clear();
+    for (int c = 0; c < N; c++) begin
+      hold_drive[c]   = -1;
+      restart_next[c] = 0;
+    end
     gap_prob   = 0.0;
     allow_ovf  = 0;
     check_flat = 0;
@@ -454,6 +477,44 @@ module tb;
         check_flat = 1;
         reset_all();
         run_traffic(10000);
+      end
+      "sched_commit_w": begin
+        // ctl_hold_w follows the controller: its reset value until the enabling commit is
+        // classified, the committed w from then on, and no token at a restart
+        clear_cfg();
+        add_ch(0, 8, 2, 0, 3);
+        add_ch(N - 1, 2, 4, L - 1, 1);
+        mix.on[N-1] = 0;
+        hold_drive[N-1] = MCD_CTL_HOLD_RESET;
+        reset_all();
+        cycles(200, 1);
+        hold_drive[N-1] = -1;
+        cycles(50, 1);
+        mix.on[N-1] = 1;
+        cycles(3000, 1);
+
+        // restart behind a gate, the committed w stays
+        mix.on[N-1] = 0;
+        cycles(120, 1);
+        restart_next[N-1] = 1;
+        mix.on[N-1] = 1;
+        cycles(3000, 1);
+
+        // new w from classification while items of the old set still wait
+        for (int k = 0; k < 4; k++) begin
+          int r_new;
+          int w_new;
+          r_new = (mix.r[N-1] == 2) ? 4 : 2;
+          w_new = (r_new == 2) ? 4 : 2;
+          hold_drive[N-1] = w_new;
+          cycles(50, 1);
+          mix.r[N-1] = r_new;
+          mix.w[N-1] = w_new;
+          first_done[N-1] = 0;
+          hold_drive[N-1] = -1;
+          cycles(1000, 1);
+        end
+        run_traffic(100);
       end
       "sched_fault11": begin
         // every phase of the R = 4 and R = 8 channels against the R = 2 one
