@@ -26,7 +26,8 @@ TEST=<name>``.
      - The tree ranks entries, each channel's head and the entries behind it,
        and a final select replaces granted entries by the next one before it
        applies the holdoff. The arbiter is work-conserving.
-     - sched_r2_alone, sched formal proof (dv/formal/sched)
+     - sched_r2_alone (both builds); rates_*_40m_r2hb1 at the top level; sched
+       formal, bounded to depth 17 (an unbounded proof is undecided)
    * - 2
      - A hitless step added to the carrier loop at the token is about 12
        symbols early on the bring-up channel, because the symbols behind the
@@ -35,7 +36,8 @@ TEST=<name>``.
      - high
      - mcd_car adds the converted step G symbols after the token, G being the
        group delay from the mixer to the derotator, computed at commit.
-     - no test yet (hitless commits at the top level)
+     - car_hitless; hitless_step (0.5% step, bit-exact). The +1% and -1%
+       steps on locked 8PSK at 20 dB are not yet written
    * - 3
      - Nothing band-limits the signal before the interpolator's change to
        2 sps. An equal-power neighbour 10 MHz above the bring-up channel folds
@@ -43,7 +45,8 @@ TEST=<name>``.
      - high
      - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
        coefficient set picked at commit from the samples per symbol.
-     - chflt anti-alias response test; band-edge top-level test not yet written
+     - chflt_aa_response; the band-edge strong-neighbour test at the top level
+       is not yet written
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
@@ -52,7 +55,8 @@ TEST=<name>``.
      - The error of symbol k corrects strobe k+1 within 8 cycles, with the mu
        products in parallel and the Gardner difference folded into the
        interpolator adder tree.
-     - mcd_tim loop assertion in every test; tim ppm tests
+     - mcd_tim checker in every test; tim_lock_sps2p1, tim_lock_sps2p5,
+       tim_lock_sps4, tim_lock_sps5, tim_lock_40msym at +500 and -500 ppm
    * - 5
      - An eighth-power estimator at 1 sps aliases from 6.25% of Rs, so 8PSK at
        +8% locks on a residual that maps the constellation onto itself.
@@ -65,7 +69,7 @@ TEST=<name>``.
        because stages would load from the shadow as the token passes.
      - high
      - A committed set is latched at acceptance and the token delivers it.
-     - ctl_shadow_in_flight
+     - ctl_shadow
    * - 7
      - Realigning the token to the next on-time strobe inside mcd_tim mixes
        epochs on about 3 commits in 4.
@@ -73,7 +77,8 @@ TEST=<name>``.
      - A flushing token restarts the interpolator at the token item. A hitless
        token switches the input side at the token and the output side at the
        next on-time strobe.
-     - epoch assertions in every unit; tim token-phase tests
+     - epoch assertions in every unit checker; tim_flush_phases,
+       tim_hitless_phases
    * - 8
      - A flush returns the matched-filter bank select to its reset value, which
        may name a bank never written. A lane move reads never-written RAM.
@@ -81,14 +86,14 @@ TEST=<name>``.
      - The bank select is kept outside the flushed context and flips on every
        token. Every accepted commit loads the idle bank of the target lane
        before the token is placed.
-     - mf bank sequence test (roll-off change, decimation-only commit, lane move)
+     - mf_bank_sequence (roll-off change, commit without change, lane move)
    * - 9
      - A token meets the drop-and-reacquire gate and is lost, so STATUS never
        advances and every later commit is refused as busy.
      - high
      - A commit that meets the gate, or a token the gate swallows, is merged
        into the restart, which carries the committed set and epoch.
-     - ctl restart test with a merged commit; top-level test not yet written
+     - ctl_restart; drop_restart at the top level
    * - 10
      - The small build is about twice its first cell budget.
      - high
@@ -101,13 +106,13 @@ TEST=<name>``.
      - medium
      - Admission requires sps of at least 2/(1-d), so w is 2 or more. The lag
        bound is proved.
-     - sched_fault11_mix, sched formal proof, ctl admission test
+     - sched_fault11; sched formal task mix11, bounded to depth 21; ctl_admit
    * - 12
      - The stages of mcd_chflt can all be busy in one cycle, so one context RAM
        would need four reads and four writes per cycle.
      - medium
      - One 1R1W context bank per stage.
-     - make lint and make elab; chflt back-to-back R = 2 test at four halfbands
+     - make lint, make elab; chflt_hb4_b2b
    * - R1
      - The matched filter runs before any carrier frequency correction. 8PSK at
        roll-off 0.05 and 5% offset loses about 2 dB at BER 1e-3.
@@ -135,17 +140,17 @@ TEST=<name>``.
      - high
      - mcd_tim normalizes the error with a per-channel power estimate held in
        its context.
-     - tim two-level test
+     - tim_power
    * - R5
      - A second hitless commit can arrive while the first step is still
        pending in mcd_car and overwrite it.
      - high
      - The channel stays busy until the pending step has been added.
-     - not yet tested at the top level (busy rule in the mcd_ctl section)
+     - ctl_hitless (busy until the step); not yet tested at the top level
    * - R6
      - Output after an overflow restart depends on when the gate closed, which
        is not recorded, so the model cannot be bit-exact.
      - high
      - Every flush resets the NCO phase, CIC state and decimation phase at the
        recorded point, whether R changed or not.
-     - ddc flush test; top-level restart test not yet written
+     - ddc_cic_r2, ddc_cic_r8, ddc_cic_r64, ddc_cic_rand; drop_restart

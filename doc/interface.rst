@@ -445,8 +445,9 @@ the last capacity of a lane resolve in favour of the lower channel.
 
 Admission refuses a commit, in this order of precedence, when:
 
-1. busy: the channel's previous token has not yet left the demapper, or a hitless
-   frequency step of the channel is still pending in the carrier loop;
+1. busy: an earlier commit of the channel is still being evaluated, its token has
+   not yet left the demapper, or its hitless frequency step is still pending in
+   the carrier loop;
 2. range: a field of the shadow set is out of range (R outside 2 to 64, more than
    four halfbands, samples per symbol outside 64/31 to 5.0, roll-off outside 5 to
    35, modulation code 3, a lane at or above NUM_LANES, or a symbol rate outside

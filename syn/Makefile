@@ -1,0 +1,66 @@
+BUILD ?= small
+NUM_CORES ?= $(shell nproc)
+
+MCD_ROOT := $(abspath ..)
+WORK ?= $(MCD_ROOT)/build/orfs/$(BUILD)
+REPORTS := $(WORK)/reports/asap7/mcd_$(BUILD)/base
+RESULTS := $(WORK)/results/asap7/mcd_$(BUILD)/base
+
+include builds.mk
+
+SOURCES := $(WORK)/mcd_sources.txt
+
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) \
+  WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+
+export TMPDIR := /tmp
+
+.SHELLFLAGS := -e -o pipefail -c
+SHELL := /bin/bash
+
+.PHONY: synth synth-netlist synth-timing pnr check-flow sources
+
+check-flow:
+	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
+	@command -v openroad >/dev/null && command -v yosys >/dev/null || { echo "openroad or yosys not on PATH"; exit 1; }
+
+# The file list is what slang reaches from mcd_top, searching rtl/ for modules
+# that rtl/mcd.f does not name yet. The macro model only stands in for the
+# Liberty view and is dropped from the list.
+sources: check-flow
+	@mkdir -p $(WORK) $(REPORTS)
+	cd $(MCD_ROOT) && slang -q --std 1800-2017 -Irtl/include -D SYNTHESIS -DMCD_ASAP7_MACROS \
+	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top mcd_top \
+	  -y rtl -f rtl/mcd.f syn/models/fakeregfile_32x46.v \
+	  --Mmodule $(SOURCES).deps --depfile-trim
+	tr ' ' '\n' < $(SOURCES).deps | grep '^rtl/' > $(SOURCES)
+	@grep -v '^ *$$' $(MCD_ROOT)/rtl/mcd.f | sort > $(SOURCES).listed
+	@sort $(SOURCES) | comm -23 - $(SOURCES).listed > $(REPORTS)/synth_sources_missing.txt
+	@sort $(SOURCES) | comm -13 - $(SOURCES).listed > $(REPORTS)/synth_sources_unused.txt
+	@echo "$$(wc -l < $(SOURCES)) source files reached from mcd_top"
+	@if [ -s $(REPORTS)/synth_sources_missing.txt ]; then \
+	  echo "missing from rtl/mcd.f:"; sed 's/^/  /' $(REPORTS)/synth_sources_missing.txt; fi
+	@if [ -s $(REPORTS)/synth_sources_unused.txt ]; then \
+	  echo "in rtl/mcd.f but not reached:"; sed 's/^/  /' $(REPORTS)/synth_sources_unused.txt; fi
+
+synth-netlist: check-flow sources
+	$(ORFS) synth
+	@test -s $(RESULTS)/1_2_yosys.v || { echo "netlist missing"; exit 1; }
+	@test -s $(REPORTS)/synth_stat.txt || { echo "synth_stat.txt missing"; exit 1; }
+
+# Every section must be present, so a report cut short by an error fails.
+synth-timing: synth-netlist
+	rm -f $(REPORTS)/synth_timing_wc.rpt
+	$(ORFS) run RUN_SCRIPT=$(MCD_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_timing_wc
+	@for s in "cells" "macros" "latches" "units" "setup wns" "setup tns" "hold wns" "failing endpoints" "worst paths" "setup checks" "end of report"; do \
+	  grep -q "^$$s" $(REPORTS)/synth_timing_wc.rpt || { echo "synth_timing_wc.rpt has no '$$s' section"; exit 1; }; \
+	done
+
+synth: synth-timing
+	@sed -n '/^cells/,/^worst paths/p' $(REPORTS)/synth_timing_wc.rpt
+	@sed -n '/^worst paths/,/^$$/p' $(REPORTS)/synth_timing_wc.rpt | tail -n +2
+
+pnr: check-flow sources
+	$(ORFS) finish
+	@test -s $(REPORTS)/6_finish.rpt || { echo "6_finish.rpt missing"; exit 1; }
+	@grep -i "slack\|tns\|wns" $(REPORTS)/6_finish.rpt | head -20
