@@ -42,7 +42,7 @@ def read_known():
     path = ROOT / "dv" / "known_issues.txt"
     if path.exists():
         for line in path.read_text().splitlines():
-            if line.strip() and not line.startswith("#"):
+            if line.strip() and not line.startswith(("#", "-")):
                 parts = line.split(None, 2)
                 known[(parts[0], parts[1])] = parts[2] if len(parts) > 2 else ""
     return known
