@@ -342,6 +342,11 @@ included, with a C model written from this section.
      - chflt_random with a reset in mid-traffic, items again from the first
        cycle after reset
      - no output during reset, bit-exact after it
+   * - chflt_aa_edges
+     - channels committed with a flushing token at exactly the threshold of
+       each anti-alias set from 1 to 7 and at one LSB below it, with halfband
+       counts 0 to 4
+     - bit-exact
 
 Every test keeps at least 8 cycles between symbols of a channel (R x w of at
 least 8 with the item spacing as R) and never sends one channel in two

@@ -401,7 +401,7 @@ static int build_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
-  if (!strcmp(name, "retune_flush")) {
+  if (!strcmp(name, "retune_under_load")) {
     plan_t p[2] = {
         {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0},
         {3, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, 0x30000000u, -14.0, 300.0},

@@ -111,6 +111,14 @@ module tb;
   int resp_index;
   int resp_taps[23];
 
+  // lowest ctl_sps of anti-alias sets 0 to 7, then the top of set 7
+  int aa_sps_lo[9] = '{135301, 173670, 190054, 208404, 228065, 249692, 273285, 299500, 327681};
+
+  // set boundary test
+  localparam integer NUM_EDGES = 14;
+  localparam integer EDGE_ROUND_CYCLES = 2000;
+  int edges;
+
   initial begin
     clk = 1'b0;
     forever #5 clk = !clk;
@@ -121,8 +129,7 @@ module tb;
   endfunction
 
   function automatic int sps_in_set(int set);
-    int lo_q16[9] = '{135301, 173670, 190054, 208404, 228065, 249692, 273285, 299500, 327681};
-    return random_range(lo_q16[set], lo_q16[set+1] - 1);
+    return random_range(aa_sps_lo[set], aa_sps_lo[set+1] - 1);
   endfunction
 
   function automatic int random_sample(int kind_of);
@@ -160,6 +167,20 @@ module tb;
     cfg_sps[ch] = sps;
     ctl_hb[ch*MCD_HB_W+:MCD_HB_W] = hb[MCD_HB_W-1:0];
     ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W] = sps[MCD_SPS_W-1:0];
+  endtask
+
+  // even k at the lowest ctl_sps of set k / 2 + 1, odd k one lsb below it
+  task automatic commit_edge(int ch, int k);
+    int set;
+    int sps;
+    set = k / 2 + 1 - k % 2;
+    sps = aa_sps_lo[k/2+1] - k % 2;
+    if (chflt_model_set_of(sps) != set) begin
+      fail($sformatf("model puts ctl_sps %0d in set %0d, not %0d", sps, chflt_model_set_of(sps),
+                     set));
+    end
+    commit_config(ch, k % 5, sps);
+    edges++;
   endtask
 
   task automatic schedule(int ch, int what);
@@ -355,6 +376,7 @@ module tb;
     resp_index = 0;
     capture_set = 0;
     capture_index = 0;
+    edges = 0;
     active = N;
     run_cycles = 40000;
     commit_per_mille = 4;
@@ -388,6 +410,11 @@ module tb;
         commit_per_mille = 0;
       end
       "chflt_reset": begin
+      end
+      "chflt_aa_edges": begin
+        for (int c = 0; c < N && c < NUM_EDGES; c++) commit_edge(c, c);
+        commit_per_mille = 0;
+        run_cycles = EDGE_ROUND_CYCLES * ((NUM_EDGES + N - 1) / N);
       end
       "chflt_aa_response": begin
         active = 1;
@@ -437,11 +464,24 @@ module tb;
       end
     end
 
+    // one round of edges per N channels, each later round with a flushing token
+    if (test == "chflt_aa_edges") begin
+      for (int k = N; k < NUM_EDGES; k++) begin
+        if (k % N == 0) begin
+          wait (cycle >= EDGE_ROUND_CYCLES * (k / N));
+          @(negedge clk);
+        end
+        schedule(k % N, KIND_FLUSH);
+        commit_edge(k % N, k);
+      end
+    end
+
     wait (cycle >= run_cycles + LATENCY + 10);
     if (expected.size() != 0) fail($sformatf("%0d outputs never came", expected.size()));
     if (checked == 0) fail("no output checked");
     if (test == "chflt_random" && chflt_model_saturations() == 0) fail("no output saturated");
     if (test == "chflt_aa_response" && capture_set != 8) fail("not every anti-alias set measured");
+    if (test == "chflt_aa_edges" && edges != NUM_EDGES) fail("not every set boundary committed");
     if (test != "chflt_aa_response" && absorbed == 0) fail("no item was absorbed");
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("%0d saturated, checked %0d outputs, %0d items absorbed, %0d tokens out",
