@@ -26,8 +26,9 @@ TEST=<name>``.
      - The tree ranks entries, each channel's head and the entries behind it,
        and a final select replaces granted entries by the next one before it
        applies the holdoff. The arbiter is work-conserving.
-     - sched_r2_alone (both builds); rates_*_40m_r2hb1 at the top level; sched
-       formal, bounded to depth 17 (an unbounded proof is undecided)
+     - sched_r2_alone (both builds), sched_commit_w; rates_*_40m_r2hb1 and
+       rates_*_mix at the top level; sched formal, bounded to depth 17 (an
+       unbounded proof is undecided)
    * - 2
      - A hitless step added to the carrier loop at the token is about 12
        symbols early on the bring-up channel, because the symbols behind the
