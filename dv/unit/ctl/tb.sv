@@ -244,6 +244,35 @@ module tb;
     pstrb = 0;
   endtask
 
+  // write transfers with no idle cycle between them, psel stays high
+  task automatic apb_write_seq(input logic [11:0] addr[$], input logic [31:0] data[$],
+                               output longint t[$]);
+    t.delete();
+    @(posedge clk);
+    #0.1;
+    psel = 1;
+    pwrite = 1;
+    pstrb = 4'hF;
+    foreach (addr[i]) begin
+      penable = 0;
+      paddr = addr[i];
+      pwdata = data[i];
+      @(posedge clk);
+      #0.1;
+      penable = 1;
+      t.push_back(cyc);
+      @(negedge clk);
+      check(pready === 1'b1, "pready low in access");
+      check(!pslverr, $sformatf("pslverr on write to %03h", addr[i]));
+      @(posedge clk);
+      #0.1;
+    end
+    psel = 0;
+    penable = 0;
+    pwrite = 0;
+    pstrb = 0;
+  endtask
+
   task automatic wr(input [11:0] addr, input [31:0] data, input [3:0] strb = 4'hF);
     longint t;
     logic   err;
@@ -531,6 +560,7 @@ module tb;
       "ctl_reset": test_reset();
       "ctl_admit": test_admit();
       "ctl_commit_timing": test_commit_timing();
+      "ctl_commit_queue": test_commit_queue();
       "ctl_hitless": test_hitless();
       "ctl_shadow": test_shadow();
       "ctl_restart": test_restart();

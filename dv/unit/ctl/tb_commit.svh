@@ -267,6 +267,98 @@
     end
   endtask
 
+  task automatic test_commit_queue();
+    logic [N-1:0] masks[3];
+    logic [11:0] addr[$];
+    logic [31:0] data[$];
+    longint t[$];
+    set_t sets[N];
+    int reason[N];
+    int lds[2];
+    stb_t e[N];
+    longint exp_idx;
+    logic [31:0] v;
+    model_reset();
+    gap_pct = 20;
+
+    // a six-channel batch, then two writes that arrive while it is evaluated
+    masks[0] = 'hDB;
+    masks[1] = 'h04;
+    masks[2] = 'h20;
+    for (int ch = 0; ch < 8; ch++) begin
+      sets[ch] = bring_up(0);
+      sets[ch].r = 16 + 2 * ch;
+      sets[ch].rolloff = 5 + 3 * ch;
+      write_set(ch, sets[ch]);
+    end
+
+    // expected outcomes in write order, ascending within a write
+    lds = load_model;
+    for (int w = 0; w < 3; w++) begin
+      for (int ch = 0; ch < N; ch++) begin
+        if (masks[w][ch]) begin
+          reason[ch] = admit(sets[ch], cmt_model[ch], cmt_en[ch], lds);
+          check(reason[ch] == 0, $sformatf("channel %0d refused by the model", ch));
+          apply_load(sets[ch], cmt_model[ch], cmt_en[ch], lds);
+        end
+      end
+    end
+
+    for (int w = 0; w < 3; w++) begin
+      addr.push_back(R_COMMIT);
+      data.push_back(32'(masks[w]));
+    end
+    stb_log.delete();
+    apb_write_seq(addr, data, t);
+
+    // outcomes, allowing the wait behind the earlier batch
+    idle(int'(t[2] + 40 + N - cyc));
+    for (int w = 0; w < 3; w++) begin
+      for (int ch = 0; ch < N; ch++) begin
+        if (masks[w][ch]) begin
+          rd(ch_addr(ch, C_STATUS), v);
+          check(status_reason(v) == reason[ch], $sformatf(
+                "channel %0d of write %0d refusal reason %0d", ch, w, status_reason(v)));
+          check(v[6] == 1 && v[3:0] == 0, $sformatf(
+                "channel %0d of write %0d STATUS %08h before its token", ch, w, v));
+          rd(ch_addr(ch, C_EVENT), v);
+          check(v[0] == 0, $sformatf("channel %0d of write %0d EVENT.REFUSED", ch, w));
+          cmt_model[ch] = sets[ch];
+          cmt_en[ch] = 1;
+          epoch_model[ch] = (epoch_model[ch] + 1) % 16;
+        end
+      end
+    end
+    load_model = lds;
+    expect_rd(R_LANE0_LOAD, lds[0], "LANE0_LOAD");
+
+    // every batch here is decided well before t + 47, so each write keeps its own
+    // commit point at t + 64
+    for (int w = 0; w < 3; w++) begin
+      exp_idx = first_idx_from(t[w] + 64);
+      for (int ch = 0; ch < N; ch++) begin
+        if (masks[w][ch]) begin
+          wait_stb(ch, 400, e[ch]);
+          check(e[ch].idx == exp_idx, $sformatf(
+                "channel %0d of write %0d commit point %0d, expected %0d", ch, w, e[ch].idx,
+                exp_idx));
+          check(e[ch].cyc == acc_cycle[exp_idx] + 3, $sformatf(
+                "channel %0d strobe in cycle %0d, expected %0d", ch, e[ch].cyc,
+                acc_cycle[exp_idx] + 3));
+          check(e[ch].epoch == epoch_model[ch], $sformatf("channel %0d token epoch %0d", ch,
+                                                          e[ch].epoch));
+          check(e[ch].flush && !e[ch].restart, $sformatf("channel %0d token flags", ch));
+          rd(ch_addr(ch, C_STATUS), v);
+          check(v[6] && v[7], $sformatf("channel %0d busy and enabled before the token left", ch));
+          rd(ch_addr(ch, C_CMT_LO), v);
+          check(v == e[ch].idx[31:0], $sformatf("channel %0d CMT_IDX", ch));
+        end
+      end
+    end
+
+    for (int ch = 0; ch < 8; ch++) complete(ch, e[ch]);
+  endtask
+
   task automatic test_hitless();
     stb_t e;
     longint t;
