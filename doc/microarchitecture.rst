@@ -158,17 +158,45 @@ channel, roll-off and lane), at most one per cycle and finished before the token
 is placed. The mcd_mf of that lane writes the idle bank of the channel with the
 design for that roll-off. The write completes within 3 cycles of the request.
 
-Feedback from mcd_car to mcd_eq
--------------------------------
+Feedback up the lane
+--------------------
 
-mcd_car returns for each symbol k of a channel the decision error and the
-acquire or track mode (``car_fb_*``), tagged with k modulo 256, where symbols
-are counted from 0 at the last flush. mcd_eq applies them in the tap update it
-makes at the on-time item of symbol k + MCD_FB_DELAY, with MCD_FB_DELAY = 4,
-and asserts that the tag matches. The error is the decided point at radius 2^13 turned
-back into the frame of the mcd_eq output, minus that output, and it leaves
-mcd_car 10 cycles after the on-time item of symbol k enters it. Because consecutive symbols of one channel
-are at least 8 cycles apart, the feedback has 32 cycles to arrive.
+Two kinds of update flow from mcd_car back to an earlier unit of the same lane:
+the decision error and mode of every symbol to mcd_eq (``car_fb_*``), and the
+coarse frequency estimate of an acquisition to mcd_mf (``car_est_*``). Each is
+tagged with the symbol index k modulo 256, where symbols (on-time items) are
+counted from 0 at the channel's last flush, and with the sender's epoch and
+restart count for that symbol.
+
+Every lane unit from mcd_mf on keeps per channel a restart count of
+MCD_RCNT_W = 2 bits, which advances on every item with flush as it enters the
+unit. An item with tok sets the unit's active epoch. A receiver compares the
+tag with its own active epoch and restart count at the item where it applies
+the update. A mismatch means that a commit or restart passed the receiver after
+the update's symbol, so the update is dropped, and the checker of the
+receiving unit counts the drop in simulation. A flush also discards any load
+already accepted but not yet applied.
+
+mcd_eq applies the error of symbol k in the tap update it makes at the on-time
+item of symbol k + MCD_FB_DELAY, with MCD_FB_DELAY = 4. The error is the
+decided point at radius 2^13 turned back into the frame of the mcd_eq output,
+minus that output, and it leaves mcd_car 10 cycles after the on-time item of
+symbol k enters it. Because consecutive symbols of one channel are at least 8
+cycles apart, the feedback has 32 cycles to arrive.
+
+The estimate ``car_est_freq`` is a signed word in units of 2^-32 cycles per
+2-sps item, the same units as the coarse derotator's frequency word. mcd_mf
+adds it to the word at the on-time item of symbol k + MCD_EST_DELAY, with
+MCD_EST_DELAY = 8, and the new word first advances the derotator phase after
+that item. The phase is never reset by a load, so the derotated signal stays
+continuous.
+
+Hitless steps reach mcd_mf from mcd_ctl as ``ctl_mf_fstep``, the frequency
+change dFREQ x R x 2^hb x sps / 2 in the same units, and ``ctl_mf_gdelay``, the
+group delay G in 2-sps items from the mixer to mcd_mf. mcd_mf adds the step to
+the coarse word G items after the hitless token enters it. mcd_car keeps its own
+copy of the coarse word (estimates sent and loaded, plus the steps) for the
+range check of the lock detector.
 
 Status from the lanes
 ---------------------

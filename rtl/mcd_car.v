@@ -35,7 +35,17 @@ module mcd_car #(
     output reg [ 7:0] car_fb_sym,
     output reg [17:0] car_fb_err_i,
     output reg [17:0] car_fb_err_q,
-    output reg        car_fb_track
+    output reg        car_fb_track,
+    output wire [ 3:0] car_fb_epoch,
+    output wire [ 1:0] car_fb_rcnt,
+
+    // coarse frequency estimate to the matched filter
+    output wire        car_est_vld,
+    output wire [ 4:0] car_est_ch,
+    output wire [ 3:0] car_est_epoch,
+    output wire [ 1:0] car_est_rcnt,
+    output wire [ 7:0] car_est_sym,
+    output wire [31:0] car_est_freq
 );
 
   `include "mcd_defs.vh"
@@ -782,6 +792,14 @@ module mcd_car #(
   end
 
   assign car_slip = 1'b0;
+  assign car_fb_epoch = 4'd0;
+  assign car_fb_rcnt = 2'd0;
+  assign car_est_vld = 1'b0;
+  assign car_est_ch = 5'd0;
+  assign car_est_epoch = 4'd0;
+  assign car_est_rcnt = 2'd0;
+  assign car_est_sym = 8'd0;
+  assign car_est_freq = 32'd0;
 
   // estimator inputs and sync word join with the later parts of the lock detector
   wire car_unused = ^{eq_mf_i, eq_mf_q, ctl_sync, ctl_sync_en, car_ch_s0};

@@ -53,6 +53,8 @@ module mcd_ctl #(
     output wire [ NUM_CHANNELS*3-1:0] ctl_hold_w,
     output wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
     output wire [ NUM_CHANNELS*8-1:0] ctl_car_gdelay,
+    output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
+    output wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
 
     // matched filter bank loads
     output wire       ctl_mf_load_vld,
@@ -299,5 +301,8 @@ module mcd_ctl #(
       .rd_sample_idx(rd_sample_idx),
       .irq(irq)
   );
+
+  assign ctl_mf_fstep = {N * 32{1'b0}};
+  assign ctl_mf_gdelay = {N * 8{1'b0}};
 
 endmodule

@@ -21,6 +21,11 @@ module mcd_eq #(
     input wire [17:0] car_fb_err_i,
     input wire [17:0] car_fb_err_q,
     input wire        car_fb_track,
+    // tags are checked once the sender fills them
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [ 3:0] car_fb_epoch,
+    input wire [ 1:0] car_fb_rcnt,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire        eq_vld,
     output wire [12:0] eq_hdr,

@@ -18,6 +18,18 @@ module mcd_mf #(
     input wire [5:0] ctl_mf_load_rolloff,
     input wire [0:0] ctl_mf_load_lane,
 
+    // coarse derotator updates, not used until the derotator is built
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
+    input wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
+    input wire                       car_est_vld,
+    input wire [                4:0] car_est_ch,
+    input wire [                3:0] car_est_epoch,
+    input wire [                1:0] car_est_rcnt,
+    input wire [                7:0] car_est_sym,
+    input wire [               31:0] car_est_freq,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     output reg mf_vld,
     output reg [12:0] mf_hdr,
     output reg [17:0] mf_i,

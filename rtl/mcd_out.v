@@ -10,6 +10,10 @@ module mcd_out #(
     input wire [ NUM_LANES*13-1:0] demap_hdr,
     input wire [NUM_LANES*3*6-1:0] demap_llr,
     input wire [    NUM_LANES-1:0] demap_lock,
+    // slip joins the fifo entry with the slip counter
+    /* verilator lint_off UNUSEDSIGNAL */
+    input wire [    NUM_LANES-1:0] demap_slip,
+    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ NUM_CHANNELS-1:0] ctl_out_drop,
 
     // output stream
@@ -17,7 +21,7 @@ module mcd_out #(
     input  wire        m_axis_tready,
     output wire [23:0] m_axis_tdata,
     output wire [ 4:0] m_axis_tdest,
-    output wire [ 5:0] m_axis_tuser,
+    output wire [ 6:0] m_axis_tuser,
 
     // flow control
     output wire [NUM_CHANNELS-1:0] out_drop,
@@ -211,7 +215,7 @@ module mcd_out #(
   assign m_axis_tvalid = (queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
   assign m_axis_tdest = head[EW+:MCD_CH_W];
   assign m_axis_tuser = {
-    head[MCD_OUT_RESTART], head[MCD_OUT_LOCK], head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
+    1'b0, head[MCD_OUT_RESTART], head[MCD_OUT_LOCK], head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
   };
   assign m_axis_tdata = {
     {2{head_llr[17]}},

@@ -16,7 +16,7 @@ module mcd_top #(
     input  wire        m_axis_tready,
     output wire [23:0] m_axis_tdata,
     output wire [ 4:0] m_axis_tdest,
-    output wire [ 5:0] m_axis_tuser,
+    output wire [ 6:0] m_axis_tuser,
 
     // register access
     input  wire        psel,
@@ -74,6 +74,8 @@ module mcd_top #(
   wire [N*MCD_HOLD_W-1:0] ctl_hold_w;
   wire [N*32-1:0] ctl_car_fstep;
   wire [N*8-1:0] ctl_car_gdelay;
+  wire [N*32-1:0] ctl_mf_fstep;
+  wire [N*8-1:0] ctl_mf_gdelay;
 
   // matched filter bank loads
   wire ctl_mf_load_vld;
@@ -219,6 +221,14 @@ module mcd_top #(
       wire [MCD_SW-1:0] car_fb_err_i;
       wire [MCD_SW-1:0] car_fb_err_q;
       wire car_fb_track;
+      wire [MCD_EPOCH_W-1:0] car_fb_epoch;
+      wire [MCD_RCNT_W-1:0] car_fb_rcnt;
+      wire car_est_vld;
+      wire [MCD_CH_W-1:0] car_est_ch;
+      wire [MCD_EPOCH_W-1:0] car_est_epoch;
+      wire [MCD_RCNT_W-1:0] car_est_rcnt;
+      wire [MCD_FB_SYM_W-1:0] car_est_sym;
+      wire [MCD_CFREQ_W-1:0] car_est_freq;
 
       mcd_ddc_gain #(
           .NUM_CHANNELS(N)
@@ -284,6 +294,14 @@ module mcd_top #(
           .ctl_mf_load_ch(ctl_mf_load_ch),
           .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
           .ctl_mf_load_lane(ctl_mf_load_lane),
+          .ctl_mf_fstep(ctl_mf_fstep),
+          .ctl_mf_gdelay(ctl_mf_gdelay),
+          .car_est_vld(car_est_vld),
+          .car_est_ch(car_est_ch),
+          .car_est_epoch(car_est_epoch),
+          .car_est_rcnt(car_est_rcnt),
+          .car_est_sym(car_est_sym),
+          .car_est_freq(car_est_freq),
           .mf_vld(mf_vld),
           .mf_hdr(mf_hdr),
           .mf_i(mf_i),
@@ -307,6 +325,8 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
+          .car_fb_epoch(car_fb_epoch),
+          .car_fb_rcnt(car_fb_rcnt),
           .eq_vld(eq_vld),
           .eq_hdr(eq_hdr),
           .eq_i(eq_i),
@@ -344,7 +364,15 @@ module mcd_top #(
           .car_fb_sym(car_fb_sym),
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
-          .car_fb_track(car_fb_track)
+          .car_fb_track(car_fb_track),
+          .car_fb_epoch(car_fb_epoch),
+          .car_fb_rcnt(car_fb_rcnt),
+          .car_est_vld(car_est_vld),
+          .car_est_ch(car_est_ch),
+          .car_est_epoch(car_est_epoch),
+          .car_est_rcnt(car_est_rcnt),
+          .car_est_sym(car_est_sym),
+          .car_est_freq(car_est_freq)
       );
 
       mcd_demap #(
@@ -383,6 +411,7 @@ module mcd_top #(
       .demap_hdr(demap_hdr),
       .demap_llr(demap_llr),
       .demap_lock(demap_lock),
+      .demap_slip(demap_slip),
       .ctl_out_drop(ctl_out_drop),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -438,6 +467,8 @@ module mcd_top #(
       .ctl_hold_w(ctl_hold_w),
       .ctl_car_fstep(ctl_car_fstep),
       .ctl_car_gdelay(ctl_car_gdelay),
+      .ctl_mf_fstep(ctl_mf_fstep),
+      .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),
       .ctl_mf_load_ch(ctl_mf_load_ch),
       .ctl_mf_load_rolloff(ctl_mf_load_rolloff),

@@ -114,7 +114,7 @@ module tb;
   logic        m_axis_tready = 1'b0;
   logic [23:0] m_axis_tdata;
   logic [ 4:0] m_axis_tdest;
-  logic [ 5:0] m_axis_tuser;
+  logic [ 6:0] m_axis_tuser;
 
   logic        psel = 1'b0;
   logic        penable = 1'b0;

@@ -58,11 +58,20 @@ localparam integer MCD_IN_LATENCY = 3;
 localparam integer MCD_FB_SYM_W = 8;
 localparam integer MCD_FB_DELAY = 4;
 
+// tags of updates sent back up the lane
+localparam integer MCD_RCNT_W = 2;
+
+// coarse frequency estimate and hitless step, 2^-32 cycles per 2-sps item
+localparam integer MCD_CFREQ_W = 32;
+localparam integer MCD_EST_DELAY = 8;
+localparam integer MCD_GDELAY_W = 8;
+
 // output
 localparam integer MCD_LLR_W = 6;
 localparam integer MCD_TDATA_W = 24;
-localparam integer MCD_TUSER_W = 6;
+localparam integer MCD_TUSER_W = 7;
 localparam integer MCD_TUSER_EPOCH_LSB = 0;
 localparam integer MCD_TUSER_LOCK = 4;
 localparam integer MCD_TUSER_RESTART = 5;
+localparam integer MCD_TUSER_SLIP = 6;
 localparam integer MCD_MER_W = 16;

@@ -22,7 +22,7 @@ module tb;
   wire m_axis_tvalid;
   wire [23:0] m_axis_tdata;
   wire [4:0] m_axis_tdest;
-  wire [5:0] m_axis_tuser;
+  wire [6:0] m_axis_tuser;
   wire [N-1:0] out_drop, out_half;
 
   mcd_out #(
