@@ -80,7 +80,6 @@ localparam integer MCD_STATUS_ENABLED = 7;
 localparam integer MCD_STATUS_REFUSE_LSB = 8;
 localparam integer MCD_STATUS_GATED = 11;
 localparam integer MCD_STATUS_LANE = 12;
-localparam integer MCD_STATUS_SYNC = 13;
 
 // refusal reasons
 localparam [2:0] MCD_REFUSE_NONE = 3'd0;
