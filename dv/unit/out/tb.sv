@@ -65,7 +65,7 @@ module tb;
   // expected beat of an item, from the interface output format
   typedef struct {
     logic [23:0] data;
-    logic [5:0] user;
+    logic [6:0] user;
     longint id;
   } beat_t;
 
@@ -123,7 +123,7 @@ module tb;
         demap_llr[ln*18+:18] = llr;
         demap_lock[ln] = lock;
         b.data = {sx(llr[17:12]), sx(llr[11:6]), sx(llr[5:0])};
-        b.user = {restart, lock, epoch};
+        b.user = {1'b0, restart, lock, epoch};
         b.id = next_id++;
         sent[ch].push_back(b);
       end
@@ -133,7 +133,7 @@ module tb;
   // monitor in mid-cycle
   logic prev_tvalid = 0;
   logic prev_tready = 0;
-  logic [34:0] prev_beat;
+  logic [35:0] prev_beat;
   longint beats = 0;
   longint restarts = 0;
   int last_dest = -1;
