@@ -1,24 +1,28 @@
 mcd_mf
 ======
 
-mcd_mf is the root-raised-cosine matched filter of a lane. It filters the
-2-sps stream of every channel from mcd_tim with a 33-tap design for the
-channel's roll-off, from 0.05 to 0.35 in steps of 0.01, and produces one output
-for every input item.
+mcd_mf removes the coarse carrier offset of every channel on its lane and then
+filters it with the root-raised-cosine matched filter. It takes the 2-sps items
+from mcd_tim and produces one output item for every input item, with no stall.
 
 .. code-block:: text
 
-   tim_* -> bank select -> delay line RAM -> fold -> 17 multiplies -> adder tree -> round -> mf_*
-                 |                                       ^
-                 +------------> coefficient RAM ---------+
-   ctl_mf_load_* -> design ROM ---------^ (idle bank)
+   tim_* -> coarse derotator -> delay line -> fold -> 17 multiplies -> adder tree -> mf_*
+                 ^    ^                                   ^
+     car_est_* --+    +-- ctl_mf_fstep, ctl_mf_gdelay     +-- coefficient banks <- ctl_mf_load_*
 
-Each channel has two coefficient banks in the lane's coefficient RAM and a bank
-select that chooses the active one. The bank select is not part of the flushed
-context. It flips on every item with tok, and only then. Before each token
-mcd_ctl loads the idle bank with the design of the committed roll-off, so the
-item with tok and every later item of the new epoch use the new design, while
-the items ahead of it finish with the old one.
+The coarse derotator turns each item by a per-channel phase that advances by a
+per-channel frequency word. The word starts at zero after a flush, takes the
+estimate of mcd_car once per acquisition and follows every hitless frequency
+step of the tuner, so the matched filter stays centred on the carrier. It is
+distinct from the carrier derotator of mcd_car, which tracks the residual.
+
+The filter has 33 taps for the channel's roll-off, from 0.05 to 0.35 in steps
+of 0.01. Each channel has two coefficient banks and a bank select that chooses
+the active one. The bank select is not part of the flushed context. It flips on
+every item with tok, and only then. Before each token mcd_ctl loads the idle
+bank with the design of the committed roll-off, so the item with tok and every
+later item of the new epoch use the new design.
 
 Ports
 -----
@@ -43,7 +47,7 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
    * - ctl_mf_load_vld
      - in
      - 1
-     - load request
+     - coefficient load request
    * - ctl_mf_load_ch
      - in
      - 5
@@ -56,10 +60,182 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
      - in
      - 1
      - lane of the request; other lanes ignore it
+   * - ctl_mf_fstep
+     - in
+     - 32 per channel
+     - hitless step, signed, in 2^-32 cycles per item
+   * - ctl_mf_gdelay
+     - in
+     - 8 per channel
+     - G, the group delay in items from the mixer to mcd_mf, unsigned
+   * - car_est_vld, car_est_ch
+     - in
+     - 1, 5
+     - coarse frequency estimate and its channel
+   * - car_est_epoch, car_est_rcnt, car_est_sym
+     - in
+     - 4, 2, 8
+     - tag of the estimate: epoch, restart count and symbol index k modulo 256
+   * - car_est_freq
+     - in
+     - 32
+     - estimate, signed, in 2^-32 cycles per item
    * - mf_vld, mf_hdr, mf_i, mf_q
      - out
      - 1, 13, 18, 18
      - output item to mcd_eq
+
+Items of one channel must be at least 2 cycles apart. ctl_mf_fstep and
+ctl_mf_gdelay must hold their values from before a hitless token enters until
+the cycle after it.
+
+Coarse derotator
+----------------
+
+Per channel the derotator keeps the state below. P and W are in the context
+RAM, the rest in registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - State
+     - Width
+     - Meaning
+   * - P
+     - 32
+     - phase, unsigned, in 2^-32 cycles
+   * - W
+     - 32
+     - frequency word, two's complement, in 2^-32 cycles per item
+   * - S
+     - 8
+     - symbol count, the number of on-time items since the last flush, modulo 256
+   * - E, R
+     - 4, 2
+     - active epoch and restart count
+   * - step armed, step count, step value
+     - 1, 8, 32
+     - pending hitless step
+   * - load pending, load symbol, load tag, load value
+     - 1, 8, 6, 32
+     - pending estimate
+
+Every item of channel c that enters mcd_mf is processed in order as follows.
+All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
+
+.. code-block:: text
+
+   if flush:  P = 0; W = 0; S = 0; R = R + 1;
+              step armed = 0; load pending = 0
+   if tok:    E = epoch of the item
+   theta = P                                     phase of this item
+   D = 0
+   if tok and not flush:
+       step armed = 1; step count = ctl_mf_gdelay[c]; step value = ctl_mf_fstep[c]
+   if step armed:
+       if step count == 0:  D = D + step value; step armed = 0
+       else:                step count = step count - 1
+   if ontime:
+       if load pending and load symbol == S:
+           if load tag == {E, R}:  D = D + load value
+           load pending = 0
+       S = S + 1
+   W = W + D
+   P = P + W
+
+The item is rotated with theta, so an update changes W at its item, and the new
+word first advances the phase after that item. The phase is never reset except
+by a flush.
+
+The sine table holds one quarter wave at half-step offsets:
+
+.. code-block:: text
+
+   T[i] = floor(32767 sin(pi (2i + 1) / 512) + 0.5),   i = 0 to 127
+
+With q = theta[31:30], i = theta[29:23], A = T[i] and B = T[127 - i]:
+
+.. list-table::
+   :header-rows: 1
+
+   * - q
+     - c
+     - s
+   * - 0
+     - B
+     - A
+   * - 1
+     - -A
+     - B
+   * - 2
+     - -B
+     - -A
+   * - 3
+     - A
+     - -B
+
+For the input x = a + jb (tim_i, tim_q) the rotation y = x (c + js) / 2^15 is
+formed with three multipliers:
+
+.. code-block:: text
+
+   k1 = c (a + b),   k2 = a (s - c),   k3 = b (c + s)
+   y_i = sat18((k1 - k3 + 2^14) >> 15)
+   y_q = sat18((k1 + k2 + 2^14) >> 15)
+
+where ``>>`` is an arithmetic shift and sat18 saturates to -131072 to 131071.
+The rotation is by +theta, so W settles at minus the carrier offset of the
+channel in cycles per item, and a tuner step that moves the carrier down by
+ctl_mf_fstep per item is followed by adding the step. The derotator has no
+group delay.
+
+The table resolves the phase to 2^-9 cycles, which puts its phase error within
+plus or minus 0.35 degrees (about -49 dBc), and the amplitude error is below
+-90 dBc. Together with the filter below, the unit loses less than 0.01 dB of
+MER against a double-precision derotator and filter at Es/N0 20 dB, and the
+test mf_crot_mer measures it.
+
+Estimate loads
+--------------
+
+An estimate is presented in a cycle with ``car_est_vld`` high. It is taken into
+the pending load of channel ``car_est_ch`` with
+
+.. code-block:: text
+
+   load symbol = car_est_sym + MCD_EST_DELAY     (MCD_EST_DELAY = 8)
+   load tag    = {car_est_epoch, car_est_rcnt}
+   load value  = car_est_freq
+
+and load pending set, replacing any estimate still pending for the channel. In
+every cycle the estimate presented in that cycle is taken before the item that
+enters in the same cycle is processed. So an estimate is seen by the item that
+enters in its own cycle and by later items, and a flush item that enters in the
+same cycle or later discards it.
+
+The tag is compared at the load item, the on-time item whose symbol count
+equals the load symbol, after that item's own tok has set E. A mismatch means
+that a commit or restart passed mcd_mf after symbol k, and the estimate is
+dropped. The pending load is cleared at the load item whether it is applied or
+dropped, and the checker counts every drop.
+
+mcd_car must present the estimate of symbol k no later than the cycle in which
+the on-time item of symbol k + 8 enters mcd_mf. With symbols of a channel at
+least 8 cycles apart this allows 64 cycles from the entry of symbol k into
+mcd_mf, of which mcd_mf takes 12. The checker flags an estimate whose load
+symbol has already passed.
+
+Hitless steps
+-------------
+
+A token with flush clear arms a step. ``ctl_mf_fstep`` and ``ctl_mf_gdelay`` of
+its channel are sampled in the cycle after the token enters. Counting the token
+item as item 0 of the channel, the step is added to W at item G, so G = 0 adds
+it at the token item. A second hitless token that meets an armed step replaces
+it, and the first step is never added. mcd_ctl keeps a channel busy until its
+step has passed, so this happens only when that rule is broken. A flush
+discards an armed step. A load and a step that fall on the same item are both
+added.
 
 Coefficient loads
 -----------------
@@ -80,22 +256,22 @@ A bank that has never been loaded reads as X in simulation.
 Filter
 ------
 
-Let x[n] be the n-th sample of a channel since its last flush (n = 0 at the
-flushing item), with x[n] = 0 for n < 0, and h the design of the bank that the
-item uses. Each part (I and Q) is computed as
+Let x[n] be the n-th derotated sample (y above) of a channel since its last
+flush (n = 0 at the flushing item), with x[n] = 0 for n < 0, and h the design
+of the bank that the item uses. Each part (I and Q) is computed as
 
 .. code-block:: text
 
-   acc = sum over k of h[k] x[n - k],   k = 0 to 32
-   y   = sat18((acc + 2^16) >> 17)
+   acc = 2^11 + sum over k of h[k] x[n - k],   k = 0 to 32
+   y   = sat18(acc >> 12)
 
-where ``>>`` is an arithmetic shift and sat18 saturates to -131072 to 131071.
-The filter folds the symmetric taps (h[32 - k] = h[k]) and uses 17 multipliers
-per part. Its adder tree and rounding are the mcd_chflt ones (mcd_chflt_tree
-and mcd_chflt_round).
+The taps are 13-bit two's complement in units of 2^-12. The filter folds the
+symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
+folded samples times 13-bit taps. The sum never exceeds 31 bits and is kept in
+32, with the rounding constant entered as an 18th term of the adder tree.
 
-The design for roll-off p percent (beta = p / 100) samples the root-raised-cosine
-pulse at t = (k - 16)/2 symbols:
+The design for roll-off p percent (beta = p / 100) samples the
+root-raised-cosine pulse at t = (k - 16)/2 symbols:
 
 .. code-block:: text
 
@@ -103,34 +279,46 @@ pulse at t = (k - 16)/2 symbols:
    g(+-1/(4 beta))     = beta/sqrt(2) ((1 + 2/pi) sin(pi/(4 beta)) + (1 - 2/pi) cos(pi/(4 beta)))
    g(t)                = (sin(pi t (1 - beta)) + 4 beta t cos(pi t (1 + beta)))
                          / (pi t (1 - (4 beta t)^2))
-   h[k] = floor(2^17 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
-   h[16] = 2^17 - sum of h[k] for k != 16
+   h[k] = floor(2^12 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
+   h[16] = 2^12 - sum of h[k] for k != 16
 
-so each design has unity gain at DC and its taps sum to exactly 2^17. The
-coefficients are 18-bit two's complement in units of 2^-17. The 31 designs are
-generated into ``rtl/mcd_mf_coef_rom.v`` by ``scripts/gen_rrc_table.py``.
+so each design has unity gain at DC and its taps sum to exactly 2^12. The 31
+designs are generated into ``rtl/mcd_mf_coef_rom.v`` and the sine table into
+``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design ROM
+is written as one case table per tap, each 64 words of 13 bits, because
+synthesis refuses an inferred memory above 4,096 bits.
 
 Flags and flushes
 -----------------
 
-An item with flush clears the channel's delay line before it is processed. An
-item with tok flips the channel's bank select before it reads the coefficients.
-A restart without tok (flush and restart set, tok clear) clears the delay line
-and keeps the bank select. Every item leaves with its own header unchanged,
-ontime included.
+An item with flush clears the channel's delay line and its derotator state
+(P, W, S, the armed step and the pending load) and advances R before it is
+processed. An item with tok flips the channel's bank select before it reads the
+coefficients and sets E. A restart without tok (flush and restart set, tok
+clear) clears the same state and keeps the bank select. Every item leaves with
+its own header unchanged, ontime included.
 
 Reset
 -----
 
-Reset clears every bank select to 0. The coefficient and delay-line RAMs are
-not reset, so after a reset every channel needs a load and a flushing token
-before its first item, as after enabling.
+Reset clears every bank select, S, E, R, the armed steps and the pending loads.
+The coefficient, delay-line and derotator RAMs are not reset, so after a reset
+every channel needs a load and a flushing token before its first item, as after
+enabling.
 
 Latency and group delay
 -----------------------
 
-The unit has a fixed latency of 8 cycles from an item on ``tim_*`` to its
-output on ``mf_*``. The group delay is 16 samples, which is 8 symbols.
+The unit has a fixed latency of 12 cycles from an item on ``tim_*`` to its
+output on ``mf_*`` (MF_LATENCY). The group delay is 16 items, which is 8
+symbols, all of it in the filter.
+
+For an estimate of symbol k the load item is the on-time item of symbol
+k + 8. With on-time items on every second item, the output on-time item of
+symbol k + 17 is the first whose centre tap was rotated with the new word, and
+that of symbol k + 25 the first whose 33 taps all were. A hitless step added at
+item m likewise reaches the centre tap of output item m + 17 and every tap of
+output item m + 33.
 
 Verification
 ------------
@@ -138,16 +326,19 @@ Verification
 ``rtl/sva/mcd_mf_chk.sv`` is bound to every instance. It checks that the epoch
 of each input and output item equals the active epoch of its channel or that
 the item carries tok, that no channel enters twice in consecutive cycles, that
-every item leaves after 8 cycles with its header, that a load request of the
+every item leaves after 12 cycles with its header, that a load request of the
 lane is written two cycles later and a request of the other lane never, that
 no RAM read meets a write of the same word, that every coefficient read and
-every delay-line read without flush hits a word written since reset, and that
-no load lands on the bank in use.
+every delay-line or derotator read without flush hits a word written since
+reset, and that no load lands on the bank in use. For the derotator it checks
+that every estimate arrives before its load symbol has passed, that a hitless
+token never meets an armed step, and it counts the estimates dropped for their
+tag (``drops``).
 
 The testbench in ``dv/unit/mf`` runs one instance per lane on a shared load
 port and compares every output, header and cycle included, with a C model
-written from this section. The model computes the designs from the formula
-above, not from the generated table.
+written from this document. The model computes the designs and the sine table
+from the formulas above, not from the generated tables.
 
 .. list-table::
    :header-rows: 1
@@ -157,8 +348,9 @@ above, not from the generated table.
      - Pass criterion
    * - mf_random
      - every channel with random roll-off, flushing commits with and without a
-       roll-off change, hitless commits, lane moves and restarts, tokens 3 to
-       80 cycles after their load, full-scale samples
+       roll-off change, hitless commits with random steps and delays, lane
+       moves and restarts, random estimates with right and wrong tags, tokens
+       3 to 80 cycles after their load, full-scale samples
      - bit-exact, at least one saturated output
    * - mf_bank_sequence
      - channel 0: roll-off change, a commit without a roll-off change, a lane
@@ -172,6 +364,31 @@ above, not from the generated table.
      - mf_random with a reset in mid-traffic, loads and tokens again from the
        first cycle after reset
      - no output during reset, bit-exact after it
+   * - mf_crot_mer
+     - QPSK at Es/N0 20 dB through a root-raised-cosine transmit filter with a
+       carrier offset of 5% of the symbol rate, roll-off 0.05 and 0.35, the
+       estimate set to the exact offset
+     - bit-exact, MER within 0.05 dB of a double-precision derotator and filter
+   * - mf_est_load
+     - estimates on several channels presented in the cycle of their load
+       item, one cycle before and well before, and a second estimate
+       replacing a pending one
+     - bit-exact, every word change at the stated item
+   * - mf_est_tag
+     - estimates with a wrong epoch, a wrong restart count, and a hitless token
+       between symbol k and the load item
+     - bit-exact, drop count equal to the model's
+   * - mf_est_flush
+     - a flushing commit and a restart each entering between the estimate and
+       its load item, and in the cycle of the estimate
+     - bit-exact, no load applied
+   * - mf_step
+     - hitless steps with G of 0, 1 and up to 255, a second token and a flush
+       meeting an armed step, a step and a load on one item
+     - bit-exact, every step at the stated item
+   * - mf_b2b
+     - items of one channel every 2 cycles, with loads, steps and flushes
+     - bit-exact
 
-Every test sends a channel at most every 4 cycles with ontime on every second
-item, so its symbols are at least 8 cycles apart.
+Every test except mf_b2b sends a channel at most every 4 cycles with ontime on
+every second item, so its symbols are at least 8 cycles apart.
