@@ -34,6 +34,9 @@ rtl/mcd_eq_sat.v
 rtl/mcd_in.v
 rtl/mcd_mf.v
 rtl/mcd_mf_coef_rom.v
+rtl/mcd_mf_crot.v
+rtl/mcd_mf_sin_rom.v
+rtl/mcd_mf_tree.v
 rtl/mcd_out.v
 rtl/mcd_ram_1r1w.v
 rtl/mcd_rst_sync.v

@@ -18,8 +18,6 @@ module mcd_mf #(
     input wire [5:0] ctl_mf_load_rolloff,
     input wire [0:0] ctl_mf_load_lane,
 
-    // coarse derotator updates, not used until the derotator is built
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
     input wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
     input wire                       car_est_vld,
@@ -28,7 +26,6 @@ module mcd_mf #(
     input wire [                1:0] car_est_rcnt,
     input wire [                7:0] car_est_sym,
     input wire [               31:0] car_est_freq,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output reg mf_vld,
     output reg [12:0] mf_hdr,
@@ -44,39 +41,51 @@ module mcd_mf #(
   localparam integer SW = MCD_SW;
   localparam integer PW = SW + 1;
   localparam integer CW = MF_COEF_W;
-  localparam integer MW = PW + CW;
   localparam integer W = MF_ACC_W;
   localparam integer TAPS = MF_TAPS;
   localparam integer PAIRS = MF_PAIRS;
+  localparam integer TERMS = PAIRS + 1;
   localparam integer LINE_W = (TAPS - 1) * 2 * SW;
   localparam integer COEF_W = PAIRS * CW;
+  localparam integer QW = W - MF_FRAC;
   localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
+  localparam [W-1:0] HALF = 1 << (MF_FRAC - 1);
 
-  // input register
-  reg mf_vld_s0;
-  reg [MCD_HDR_W-1:0] mf_hdr_s0;
-  reg [2*SW-1:0] mf_sample_s0;
+  // coarse derotator
+  wire mf_vld_s5;
+  wire [MCD_HDR_W-1:0] mf_hdr_s5;
+  wire [SW-1:0] mf_crot_i_s6;
+  wire [SW-1:0] mf_crot_q_s6;
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mf_vld_s0 <= 1'b0;
-      mf_hdr_s0 <= {MCD_HDR_W{1'b0}};
-    end else begin
-      mf_vld_s0 <= tim_vld;
-      mf_hdr_s0 <= tim_hdr;
-    end
-  end
-
-  always @(posedge clk) begin
-    mf_sample_s0 <= {tim_q, tim_i};
-  end
+  mcd_mf_crot #(
+      .NUM_CHANNELS(N)
+  ) u_crot (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_vld(tim_vld),
+      .in_hdr(tim_hdr),
+      .in_i(tim_i),
+      .in_q(tim_q),
+      .ctl_mf_fstep(ctl_mf_fstep),
+      .ctl_mf_gdelay(ctl_mf_gdelay),
+      .car_est_vld(car_est_vld),
+      .car_est_ch(car_est_ch),
+      .car_est_epoch(car_est_epoch),
+      .car_est_rcnt(car_est_rcnt),
+      .car_est_sym(car_est_sym),
+      .car_est_freq(car_est_freq),
+      .out_vld_s5(mf_vld_s5),
+      .out_hdr_s5(mf_hdr_s5),
+      .out_i_s6(mf_crot_i_s6),
+      .out_q_s6(mf_crot_q_s6)
+  );
 
   // bank select, flipped by tok and kept through flushes
   reg [N-1:0] mf_bank_q;
 
-  wire [AW-1:0] mf_ch_s0 = mf_hdr_s0[MCD_HDR_CH_LSB+:AW];
-  wire mf_tok_s0 = mf_hdr_s0[MCD_HDR_TOK];
-  wire mf_bank_s0 = mf_bank_q[mf_ch_s0] ^ mf_tok_s0;
+  wire [AW-1:0] mf_ch_s5 = mf_hdr_s5[MCD_HDR_CH_LSB+:AW];
+  wire mf_tok_s5 = mf_hdr_s5[MCD_HDR_TOK];
+  wire mf_bank_s5 = mf_bank_q[mf_ch_s5] ^ mf_tok_s5;
 
   // coefficient loads
   reg mf_load_vld_l1;
@@ -98,8 +107,8 @@ module mcd_mf #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_bank_q <= {N{1'b0}};
-    end else if (mf_vld_s0 && mf_tok_s0) begin
-      mf_bank_q[mf_ch_s0] <= !mf_bank_q[mf_ch_s0];
+    end else if (mf_vld_s5 && mf_tok_s5) begin
+      mf_bank_q[mf_ch_s5] <= !mf_bank_q[mf_ch_s5];
     end
   end
 
@@ -128,8 +137,45 @@ module mcd_mf #(
     mf_load_coef_l2 <= mf_load_coef_l1;
   end
 
-  // coefficient banks
-  wire [COEF_W-1:0] mf_coef_s1;
+  // delay line context
+  reg mf_vld_s6;
+  reg [MCD_HDR_W-1:0] mf_hdr_s6;
+  reg mf_bank_s6;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_vld_s6  <= 1'b0;
+      mf_hdr_s6  <= {MCD_HDR_W{1'b0}};
+      mf_bank_s6 <= 1'b0;
+    end else begin
+      mf_vld_s6  <= mf_vld_s5;
+      mf_hdr_s6  <= mf_hdr_s5;
+      mf_bank_s6 <= mf_bank_s5;
+    end
+  end
+
+  wire [AW-1:0] mf_ch_s6 = mf_hdr_s6[MCD_HDR_CH_LSB+:AW];
+  wire mf_flush_s6 = mf_hdr_s6[MCD_HDR_FLUSH];
+  wire [LINE_W-1:0] mf_line_s6;
+  wire [TAPS*2*SW-1:0] mf_taps_s6 = {
+    (mf_flush_s6 ? {LINE_W{1'b0}} : mf_line_s6), mf_crot_q_s6, mf_crot_i_s6
+  };
+
+  mcd_ram_1r1w #(
+      .DW(LINE_W),
+      .DEPTH(N)
+  ) u_line (
+      .clk(clk),
+      .we(mf_vld_s6),
+      .waddr(mf_ch_s6),
+      .wdata(mf_taps_s6[LINE_W-1:0]),
+      .re(mf_vld_s5),
+      .raddr(mf_ch_s5),
+      .rdata(mf_line_s6)
+  );
+
+  // coefficient banks, read beside the fold
+  wire [COEF_W-1:0] mf_coef_s7;
 
   mcd_ram_1r1w #(
       .DW(COEF_W),
@@ -139,66 +185,24 @@ module mcd_mf #(
       .we(mf_load_vld_l2),
       .waddr(mf_load_addr_l2),
       .wdata(mf_load_coef_l2),
-      .re(mf_vld_s0),
-      .raddr({mf_bank_s0, mf_ch_s0}),
-      .rdata(mf_coef_s1)
+      .re(mf_vld_s6),
+      .raddr({mf_bank_s6, mf_ch_s6}),
+      .rdata(mf_coef_s7)
   );
-
-  // delay line context
-  reg mf_vld_s1;
-  reg [MCD_HDR_W-1:0] mf_hdr_s1;
-  reg [2*SW-1:0] mf_sample_s1;
-
-  wire [AW-1:0] mf_ch_s1 = mf_hdr_s1[MCD_HDR_CH_LSB+:AW];
-  wire mf_flush_s1 = mf_hdr_s1[MCD_HDR_FLUSH];
-  wire [LINE_W-1:0] mf_line_s1;
-  wire [TAPS*2*SW-1:0] mf_taps_s1 = {(mf_flush_s1 ? {LINE_W{1'b0}} : mf_line_s1), mf_sample_s1};
-
-  mcd_ram_1r1w #(
-      .DW(LINE_W),
-      .DEPTH(N)
-  ) u_line (
-      .clk(clk),
-      .we(mf_vld_s1),
-      .waddr(mf_ch_s1),
-      .wdata(mf_taps_s1[LINE_W-1:0]),
-      .re(mf_vld_s0),
-      .raddr(mf_ch_s0),
-      .rdata(mf_line_s1)
-  );
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      mf_vld_s1 <= 1'b0;
-      mf_hdr_s1 <= {MCD_HDR_W{1'b0}};
-    end else begin
-      mf_vld_s1 <= mf_vld_s0;
-      mf_hdr_s1 <= mf_hdr_s0;
-    end
-  end
-
-  always @(posedge clk) begin
-    mf_sample_s1 <= mf_sample_s0;
-  end
 
   // fold
-  reg mf_vld_s2;
-  reg [MCD_HDR_W-1:0] mf_hdr_s2;
-  reg [COEF_W-1:0] mf_coef_s2;
-  reg [PAIRS*2*PW-1:0] mf_pre_s2;
+  reg mf_vld_s7;
+  reg [MCD_HDR_W-1:0] mf_hdr_s7;
+  reg [PAIRS*2*PW-1:0] mf_pre_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_vld_s2 <= 1'b0;
-      mf_hdr_s2 <= {MCD_HDR_W{1'b0}};
+      mf_vld_s7 <= 1'b0;
+      mf_hdr_s7 <= {MCD_HDR_W{1'b0}};
     end else begin
-      mf_vld_s2 <= mf_vld_s1;
-      mf_hdr_s2 <= mf_hdr_s1;
+      mf_vld_s7 <= mf_vld_s6;
+      mf_hdr_s7 <= mf_hdr_s6;
     end
-  end
-
-  always @(posedge clk) begin
-    mf_coef_s2 <= mf_coef_s1;
   end
 
   genvar pair;
@@ -207,127 +211,118 @@ module mcd_mf #(
     for (part = 0; part < 2; part = part + 1) begin : g_fold_part
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_fold
         if (pair == PAIRS - 1) begin : g_centre
-          wire [SW-1:0] centre = mf_taps_s1[(pair*2+part)*SW+:SW];
+          wire [SW-1:0] centre = mf_taps_s6[(pair*2+part)*SW+:SW];
 
           always @(posedge clk) begin
-            mf_pre_s2[(pair*2+part)*PW+:PW] <= {centre[SW-1], centre};
+            mf_pre_s7[(pair*2+part)*PW+:PW] <= {centre[SW-1], centre};
           end
         end else begin : g_pair
-          wire [SW-1:0] outer = mf_taps_s1[(pair*2+part)*SW+:SW];
-          wire [SW-1:0] inner = mf_taps_s1[((TAPS-1-pair)*2+part)*SW+:SW];
+          wire [SW-1:0] outer = mf_taps_s6[(pair*2+part)*SW+:SW];
+          wire [SW-1:0] inner = mf_taps_s6[((TAPS-1-pair)*2+part)*SW+:SW];
 
           always @(posedge clk) begin
-            mf_pre_s2[(pair*2+part)*PW+:PW] <= {outer[SW-1], outer} + {inner[SW-1], inner};
+            mf_pre_s7[(pair*2+part)*PW+:PW] <= {outer[SW-1], outer} + {inner[SW-1], inner};
           end
         end
       end
     end
   endgenerate
 
-  // multiply
-  reg mf_vld_s3;
-  reg [MCD_HDR_W-1:0] mf_hdr_s3;
-  reg [PAIRS*W-1:0] mf_prod_i_s3;
-  reg [PAIRS*W-1:0] mf_prod_q_s3;
+  // multiply, with the rounding constant as one more term
+  reg mf_vld_s8;
+  reg [MCD_HDR_W-1:0] mf_hdr_s8;
+  reg [PAIRS*W-1:0] mf_prod_i_s8;
+  reg [PAIRS*W-1:0] mf_prod_q_s8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_vld_s3 <= 1'b0;
-      mf_hdr_s3 <= {MCD_HDR_W{1'b0}};
+      mf_vld_s8 <= 1'b0;
+      mf_hdr_s8 <= {MCD_HDR_W{1'b0}};
     end else begin
-      mf_vld_s3 <= mf_vld_s2;
-      mf_hdr_s3 <= mf_hdr_s2;
+      mf_vld_s8 <= mf_vld_s7;
+      mf_hdr_s8 <= mf_hdr_s7;
     end
   end
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
-      wire signed [CW-1:0] coef = mf_coef_s2[pair*CW+:CW];
-      wire signed [PW-1:0] pre_i = mf_pre_s2[(pair*2)*PW+:PW];
-      wire signed [PW-1:0] pre_q = mf_pre_s2[(pair*2+1)*PW+:PW];
-      wire signed [MW-1:0] prod_i = pre_i * coef;
-      wire signed [MW-1:0] prod_q = pre_q * coef;
+      wire signed [CW-1:0] coef = mf_coef_s7[pair*CW+:CW];
+      wire signed [PW-1:0] pre_i = mf_pre_s7[(pair*2)*PW+:PW];
+      wire signed [PW-1:0] pre_q = mf_pre_s7[(pair*2+1)*PW+:PW];
+      wire signed [ W-1:0] prod_i = pre_i * coef;
+      wire signed [ W-1:0] prod_q = pre_q * coef;
 
       always @(posedge clk) begin
-        mf_prod_i_s3[pair*W+:W] <= {{(W - MW) {prod_i[MW-1]}}, prod_i};
-        mf_prod_q_s3[pair*W+:W] <= {{(W - MW) {prod_q[MW-1]}}, prod_q};
+        mf_prod_i_s8[pair*W+:W] <= prod_i;
+        mf_prod_q_s8[pair*W+:W] <= prod_q;
       end
     end
   endgenerate
 
-  // adder trees
-  wire mf_vld_s6;
-  wire [MCD_HDR_W-1:0] mf_hdr_s6;
-  wire [W-1:0] mf_sum_i_s6;
-  wire [W-1:0] mf_sum_q_s6;
-  wire mf_unused_vld_s6;
-  wire [0:0] mf_unused_tag_s6;
+  // adder trees, registered after levels 2 and 4
+  reg mf_vld_s9;
+  reg [MCD_HDR_W-1:0] mf_hdr_s9;
+  reg mf_vld_s10;
+  reg [MCD_HDR_W-1:0] mf_hdr_s10;
+  // the fraction bits below the rounding point are dropped
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [W-1:0] mf_sum_i_s10;
+  wire [W-1:0] mf_sum_q_s10;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  mcd_chflt_tree #(
-      .NUM  (PAIRS),
-      .W    (W),
-      .TAG_W(MCD_HDR_W)
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_vld_s9  <= 1'b0;
+      mf_hdr_s9  <= {MCD_HDR_W{1'b0}};
+      mf_vld_s10 <= 1'b0;
+      mf_hdr_s10 <= {MCD_HDR_W{1'b0}};
+    end else begin
+      mf_vld_s9  <= mf_vld_s8;
+      mf_hdr_s9  <= mf_hdr_s8;
+      mf_vld_s10 <= mf_vld_s9;
+      mf_hdr_s10 <= mf_hdr_s9;
+    end
+  end
+
+  mcd_mf_tree #(
+      .NUM(TERMS),
+      .W  (W)
   ) u_tree_i (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_vld(mf_vld_s3),
-      .in_tag(mf_hdr_s3),
-      .in_terms(mf_prod_i_s3),
-      .out_vld(mf_vld_s6),
-      .out_tag(mf_hdr_s6),
-      .out_sum(mf_sum_i_s6)
+      .in_terms({HALF, mf_prod_i_s8}),
+      .out_sum(mf_sum_i_s10)
   );
 
-  mcd_chflt_tree #(
-      .NUM  (PAIRS),
-      .W    (W),
-      .TAG_W(1)
+  mcd_mf_tree #(
+      .NUM(TERMS),
+      .W  (W)
   ) u_tree_q (
       .clk(clk),
-      .rst_n(rst_n),
-      .in_vld(1'b0),
-      .in_tag(1'b0),
-      .in_terms(mf_prod_q_s3),
-      .out_vld(mf_unused_vld_s6),
-      .out_tag(mf_unused_tag_s6),
-      .out_sum(mf_sum_q_s6)
+      .in_terms({HALF, mf_prod_q_s8}),
+      .out_sum(mf_sum_q_s10)
   );
 
-  // round and saturate
-  wire [SW-1:0] mf_y_i_s6;
-  wire [SW-1:0] mf_y_q_s6;
-
-  mcd_chflt_round #(
-      .W(W),
-      .FRAC(MF_FRAC),
-      .OUT_W(SW)
-  ) u_round_i (
-      .sum(mf_sum_i_s6),
-      .y  (mf_y_i_s6)
-  );
-
-  mcd_chflt_round #(
-      .W(W),
-      .FRAC(MF_FRAC),
-      .OUT_W(SW)
-  ) u_round_q (
-      .sum(mf_sum_q_s6),
-      .y  (mf_y_q_s6)
-  );
+  // shift and saturate
+  wire [QW-1:0] mf_shift_i_s10 = mf_sum_i_s10[W-1:MF_FRAC];
+  wire [QW-1:0] mf_shift_q_s10 = mf_sum_q_s10[W-1:MF_FRAC];
+  wire mf_fits_i_s10 = (mf_shift_i_s10[QW-1:SW-1] == {(QW - SW + 1) {mf_shift_i_s10[QW-1]}});
+  wire mf_fits_q_s10 = (mf_shift_q_s10[QW-1:SW-1] == {(QW - SW + 1) {mf_shift_q_s10[QW-1]}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_vld <= 1'b0;
       mf_hdr <= {MCD_HDR_W{1'b0}};
     end else begin
-      mf_vld <= mf_vld_s6;
-      mf_hdr <= mf_hdr_s6;
+      mf_vld <= mf_vld_s10;
+      mf_hdr <= mf_hdr_s10;
     end
   end
 
   always @(posedge clk) begin
-    mf_i <= mf_y_i_s6;
-    mf_q <= mf_y_q_s6;
+    mf_i <= mf_fits_i_s10 ? mf_shift_i_s10[SW-1:0] :
+        {mf_shift_i_s10[QW-1], {(SW - 1) {!mf_shift_i_s10[QW-1]}}};
+    mf_q <= mf_fits_q_s10 ? mf_shift_q_s10[SW-1:0] :
+        {mf_shift_q_s10[QW-1], {(SW - 1) {!mf_shift_q_s10[QW-1]}}};
   end
 
 endmodule

@@ -12,6 +12,11 @@ module mcd_mf_chk #(
     input logic load_vld,
     input logic [4:0] load_ch,
     input logic [0:0] load_lane,
+    input logic est_vld,
+    input logic [4:0] est_ch,
+    input logic [3:0] est_epoch,
+    input logic [1:0] est_rcnt,
+    input logic [7:0] est_sym,
     input logic [NUM_CHANNELS-1:0] bank,
     input logic coef_we,
     input logic [AW:0] coef_waddr,
@@ -21,9 +26,23 @@ module mcd_mf_chk #(
     input logic [AW-1:0] line_waddr,
     input logic line_re,
     input logic [AW-1:0] line_raddr,
-    input logic line_flush
+    input logic line_flush,
+    input logic ctx_we,
+    input logic [AW-1:0] ctx_waddr,
+    input logic ctx_re,
+    input logic [AW-1:0] ctx_raddr,
+    input logic ctx_flush,
+    input logic est_we,
+    input logic [AW-1:0] est_waddr,
+    input logic est_re,
+    input logic [AW-1:0] est_raddr,
+    input logic crot_vld,
+    input logic crot_drop,
+    input logic crot_arm,
+    input logic crot_armed
 );
 
+  `include "mcd_defs.vh"
   `include "mcd_mf_defs.vh"
 
   localparam integer N = NUM_CHANNELS;
@@ -32,25 +51,49 @@ module mcd_mf_chk #(
   logic [4:0] out_ch;
   logic [3:0] in_epoch[N];
   logic [3:0] out_epoch[N];
+  logic [1:0] in_rcnt[N];
+  logic [7:0] in_sym[N];
   logic [(2<<AW)-1:0] coef_written;
   logic [N-1:0] line_written;
+  logic [N-1:0] ctx_written;
+  logic [N-1:0] est_written;
+  logic [7:0] est_ahead;
 
-  assign in_ch  = tim_hdr[12:8];
+  // estimates dropped for their tag, and armed steps replaced by a token
+  int unsigned drops;
+  int unsigned replaced;
+
+  assign in_ch = tim_hdr[12:8];
   assign out_ch = mf_hdr[12:8];
+  assign est_ahead = est_sym + 8'(MCD_EST_DELAY) - in_sym[est_ch[AW-1:0]];
 
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       for (int c = 0; c < N; c++) begin
-        in_epoch[c]  <= '0;
+        in_epoch[c] <= '0;
         out_epoch[c] <= '0;
+        in_rcnt[c] <= '0;
+        in_sym[c] <= '0;
       end
       coef_written <= '0;
       line_written <= '0;
+      ctx_written <= '0;
+      est_written <= '0;
+      drops <= 0;
+      replaced <= 0;
     end else begin
       if (tim_vld && tim_hdr[0]) in_epoch[in_ch] <= tim_hdr[7:4];
+      if (tim_vld) begin
+        in_rcnt[in_ch] <= in_rcnt[in_ch] + 2'(tim_hdr[1]);
+        in_sym[in_ch]  <= (tim_hdr[1] ? 8'd0 : in_sym[in_ch]) + 8'(tim_hdr[3]);
+      end
       if (mf_vld && mf_hdr[0]) out_epoch[out_ch] <= mf_hdr[7:4];
       if (coef_we) coef_written[coef_waddr] <= 1'b1;
       if (line_we) line_written[line_waddr] <= 1'b1;
+      if (ctx_we) ctx_written[ctx_waddr] <= 1'b1;
+      if (est_we) est_written[est_waddr] <= 1'b1;
+      if (crot_vld && crot_drop) drops <= drops + 1;
+      if (crot_vld && crot_arm && crot_armed) replaced <= replaced + 1;
     end
   end
 
@@ -74,11 +117,20 @@ module mcd_mf_chk #(
   // every item leaves after a fixed latency with its header
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) tim_vld |-> ##MF_LATENCY mf_vld && mf_hdr == $past(
-      tim_hdr, 8
+      tim_hdr, MF_LATENCY
   ));
 
   a_no_item_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !tim_vld |-> ##MF_LATENCY !mf_vld);
+
+  // an estimate of the current tag comes before its load symbol has passed
+  a_est_channel :
+  assert property (@(posedge clk) disable iff (!rst_n) est_vld |-> est_ch < N);
+
+  a_est_in_time :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      est_vld && est_epoch == in_epoch[est_ch[AW-1:0]] && est_rcnt == in_rcnt[est_ch[AW-1:0]]
+      |-> est_ahead < 8'd128);
 
   // ram collisions and reads of words never written
   a_coef_collision :
@@ -89,12 +141,25 @@ module mcd_mf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       line_we && line_re |-> line_waddr != line_raddr);
 
+  a_ctx_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) ctx_we && ctx_re |-> ctx_waddr != ctx_raddr);
+
+  a_est_collision :
+  assert property (@(posedge clk) disable iff (!rst_n) est_we && est_re |-> est_waddr != est_raddr);
+
   a_coef_written :
   assert property (@(posedge clk) disable iff (!rst_n) coef_re |-> coef_written[coef_raddr]);
 
   a_line_written :
   assert property (@(posedge clk) disable iff (!rst_n)
       line_re && !line_flush |-> line_written[line_raddr]);
+
+  a_ctx_written :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      ctx_re && !ctx_flush |-> ctx_written[ctx_raddr]);
+
+  a_est_written :
+  assert property (@(posedge clk) disable iff (!rst_n) est_re |-> est_written[est_raddr]);
 
   // a load of this lane is written two cycles later, others never
   a_load_write :
@@ -112,6 +177,12 @@ module mcd_mf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       coef_we |-> coef_waddr[AW] != bank[coef_waddr[AW-1:0]]);
 
+  c_drop :
+  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_drop);
+
+  c_replaced :
+  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_arm && crot_armed);
+
 endmodule
 
 bind mcd_mf mcd_mf_chk #(
@@ -128,6 +199,11 @@ bind mcd_mf mcd_mf_chk #(
     .load_vld(ctl_mf_load_vld),
     .load_ch(ctl_mf_load_ch),
     .load_lane(ctl_mf_load_lane),
+    .est_vld(car_est_vld),
+    .est_ch(car_est_ch),
+    .est_epoch(car_est_epoch),
+    .est_rcnt(car_est_rcnt),
+    .est_sym(car_est_sym),
     .bank(mf_bank_q),
     .coef_we(u_coef.we),
     .coef_waddr(u_coef.waddr),
@@ -137,5 +213,18 @@ bind mcd_mf mcd_mf_chk #(
     .line_waddr(u_line.waddr),
     .line_re(u_line.re),
     .line_raddr(u_line.raddr),
-    .line_flush(mf_hdr_s0[1])
+    .line_flush(mf_hdr_s5[1]),
+    .ctx_we(u_crot.u_ctx.we),
+    .ctx_waddr(u_crot.u_ctx.waddr),
+    .ctx_re(u_crot.u_ctx.re),
+    .ctx_raddr(u_crot.u_ctx.raddr),
+    .ctx_flush(u_crot.crot_flush_s0),
+    .est_we(u_crot.u_est.we),
+    .est_waddr(u_crot.u_est.waddr),
+    .est_re(u_crot.u_est.re),
+    .est_raddr(u_crot.u_est.raddr),
+    .crot_vld(u_crot.crot_vld_s0),
+    .crot_drop(u_crot.crot_drop_s0),
+    .crot_arm(u_crot.crot_arm_s0),
+    .crot_armed(u_crot.crot_armed_q[u_crot.crot_ch_s0])
 );

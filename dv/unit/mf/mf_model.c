@@ -9,21 +9,51 @@ extern "C" {
 #define MAX_CH 32
 #define MAX_LANES 2
 #define TAPS 33
-#define FRAC 17
+#define FRAC 12
+#define EST_DELAY 8
+#define SIN_SIZE 128
 
 typedef struct {
   int written;
   int rolloff;
   int64_t h[TAPS];
+  double g[TAPS];
 } bank_t;
+
+typedef struct {
+  uint32_t phase;
+  uint32_t word;
+  int sym;
+  int epoch;
+  int rcnt;
+  int armed;
+  int count;
+  uint32_t step;
+  int pending;
+  int load_sym;
+  int load_tag;
+  uint32_t load_value;
+} crot_t;
 
 typedef struct {
   bank_t bank[2];
   int sel;
   int64_t line[2][TAPS];
+  double dline[2][TAPS];
+  crot_t rot;
 } lane_chan_t;
 
 static lane_chan_t state[MAX_LANES][MAX_CH];
+static int sine[SIN_SIZE];
+static int saturations;
+static int loads_applied[MAX_LANES];
+static int drops[MAX_LANES];
+static int discards[MAX_LANES];
+static int steps_applied[MAX_LANES];
+static int steps_replaced[MAX_LANES];
+static int steps_flushed[MAX_LANES];
+static int both[MAX_LANES];
+static double last_double[2];
 
 /* root-raised-cosine pulse, t in symbols */
 static double rrc(double t, double beta) {
@@ -37,25 +67,25 @@ static double rrc(double t, double beta) {
   return num / (M_PI * t * (1.0 - (4.0 * beta * t) * (4.0 * beta * t)));
 }
 
-static void design(int rolloff, int64_t *h) {
+static void design(int rolloff, int64_t *h, double *g) {
   if (rolloff < 5 || rolloff > 35) {
     memset(h, 0, sizeof(int64_t) * TAPS);
+    memset(g, 0, sizeof(double) * TAPS);
     return;
   }
-  double beta = rolloff / 100.0, g[TAPS], total = 0.0;
+  double beta = rolloff / 100.0, total = 0.0;
   for (int k = 0; k < TAPS; k++) {
     g[k] = rrc((k - TAPS / 2) / 2.0, beta);
     total += g[k];
   }
   int64_t others = 0;
   for (int k = 0; k < TAPS; k++) {
-    h[k] = (int64_t)floor(g[k] / total * (double)(1 << FRAC) + 0.5);
+    g[k] /= total;
+    h[k] = (int64_t)floor(g[k] * (double)(1 << FRAC) + 0.5);
     if (k != TAPS / 2) others += h[k];
   }
   h[TAPS / 2] = (1 << FRAC) - others;
 }
-
-static int saturations;
 
 static int64_t sat18(int64_t v) {
   if (v > 131071 || v < -131072) saturations++;
@@ -64,12 +94,37 @@ static int64_t sat18(int64_t v) {
   return v;
 }
 
+/* arithmetic shift right, whatever the compiler does with signed shifts */
+static int64_t asr(int64_t v, int n) { return v >= 0 ? v >> n : -((-v - 1) >> n) - 1; }
+
 void mf_model_reset(void) {
   memset(state, 0, sizeof(state));
+  memset(loads_applied, 0, sizeof(loads_applied));
+  memset(drops, 0, sizeof(drops));
+  memset(discards, 0, sizeof(discards));
+  memset(steps_applied, 0, sizeof(steps_applied));
+  memset(steps_replaced, 0, sizeof(steps_replaced));
+  memset(steps_flushed, 0, sizeof(steps_flushed));
+  memset(both, 0, sizeof(both));
   saturations = 0;
+  for (int i = 0; i < SIN_SIZE; i++) {
+    sine[i] = (int)floor(32767.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
+  }
 }
 
 int mf_model_saturations(void) { return saturations; }
+int mf_model_loads(int lane) { return loads_applied[lane]; }
+int mf_model_drops(int lane) { return drops[lane]; }
+int mf_model_discards(int lane) { return discards[lane]; }
+int mf_model_steps(int lane) { return steps_applied[lane]; }
+int mf_model_replaced(int lane) { return steps_replaced[lane]; }
+int mf_model_step_flushes(int lane) { return steps_flushed[lane]; }
+int mf_model_both(int lane) { return both[lane]; }
+int mf_model_armed(int lane, int ch) { return state[lane][ch].rot.armed; }
+int mf_model_symbol(int lane, int ch) { return state[lane][ch].rot.sym; }
+int mf_model_word(int lane, int ch) { return (int)state[lane][ch].rot.word; }
+double mf_model_double_i(void) { return last_double[0]; }
+double mf_model_double_q(void) { return last_double[1]; }
 
 /* load request for the idle bank of ch on lane */
 void mf_model_load(int lane, int ch, int rolloff) {
@@ -77,30 +132,123 @@ void mf_model_load(int lane, int ch, int rolloff) {
   bank_t *b = &s->bank[!s->sel];
   b->written = 1;
   b->rolloff = rolloff;
-  design(rolloff, b->h);
+  design(rolloff, b->h, b->g);
+}
+
+/* estimate presented in this cycle, taken before the item of the cycle */
+void mf_model_est(int lane, int ch, int epoch, int rcnt, int sym, int freq) {
+  crot_t *r = &state[lane][ch].rot;
+  r->pending = 1;
+  r->load_sym = (sym + EST_DELAY) & 255;
+  r->load_tag = (epoch << 2) | rcnt;
+  r->load_value = (uint32_t)freq;
+}
+
+static void rotate(uint32_t theta, int64_t a, int64_t b, int64_t *yi, int64_t *yq) {
+  int q = theta >> 30;
+  int i = (theta >> 23) & (SIN_SIZE - 1);
+  int64_t ta = sine[i], tb = sine[SIN_SIZE - 1 - i], c, s;
+  switch (q) {
+    case 0: c = tb; s = ta; break;
+    case 1: c = -ta; s = tb; break;
+    case 2: c = -tb; s = -ta; break;
+    default: c = ta; s = -tb; break;
+  }
+  int64_t k1 = c * (a + b), k2 = a * (s - c), k3 = b * (c + s);
+  *yi = sat18(asr(k1 - k3 + (1 << 14), 15));
+  *yq = sat18(asr(k1 + k2 + (1 << 14), 15));
 }
 
 /* one item on lane; returns -1 when it would read a bank never loaded */
-int mf_model_item(int lane, int hdr, int in_i, int in_q, int *out_i, int *out_q) {
+int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, int *out_i,
+                  int *out_q) {
   int ch = (hdr >> 8) & 31;
+  int tok = hdr & 1, flush = (hdr >> 1) & 1, ontime = (hdr >> 3) & 1;
   lane_chan_t *s = &state[lane][ch];
-  if (hdr & 1) s->sel = !s->sel;
-  if (hdr & 2) memset(s->line, 0, sizeof(s->line));
+  crot_t *r = &s->rot;
+
+  /* coarse derotator */
+  if (flush) {
+    if (r->pending) discards[lane]++;
+    if (r->armed) steps_flushed[lane]++;
+    r->phase = 0;
+    r->word = 0;
+    r->sym = 0;
+    r->rcnt = (r->rcnt + 1) & 3;
+    r->armed = 0;
+    r->pending = 0;
+  }
+  if (tok) r->epoch = (hdr >> 4) & 15;
+  uint32_t theta = r->phase, delta = 0;
+  int stepped = 0;
+  if (tok && !flush) {
+    if (r->armed) steps_replaced[lane]++;
+    r->armed = 1;
+    r->count = gdelay & 255;
+    r->step = (uint32_t)fstep;
+  }
+  if (r->armed) {
+    if (r->count == 0) {
+      delta += r->step;
+      stepped = 1;
+      r->armed = 0;
+      steps_applied[lane]++;
+    } else {
+      r->count--;
+    }
+  }
+  if (ontime) {
+    if (r->pending && r->load_sym == r->sym) {
+      if (r->load_tag == ((r->epoch << 2) | r->rcnt)) {
+        delta += r->load_value;
+        loads_applied[lane]++;
+        if (stepped) both[lane]++;
+      } else {
+        drops[lane]++;
+      }
+      r->pending = 0;
+    }
+    r->sym = (r->sym + 1) & 255;
+  }
+  r->word += delta;
+  r->phase += r->word;
+
+  int64_t yi, yq;
+  rotate(theta, in_i, in_q, &yi, &yq);
+
+  /* matched filter */
+  if (tok) s->sel = !s->sel;
+  if (flush) {
+    memset(s->line, 0, sizeof(s->line));
+    memset(s->dline, 0, sizeof(s->dline));
+  }
   for (int k = TAPS - 1; k > 0; k--) {
     s->line[0][k] = s->line[0][k - 1];
     s->line[1][k] = s->line[1][k - 1];
+    s->dline[0][k] = s->dline[0][k - 1];
+    s->dline[1][k] = s->dline[1][k - 1];
   }
-  s->line[0][0] = in_i;
-  s->line[1][0] = in_q;
+  s->line[0][0] = yi;
+  s->line[1][0] = yq;
+
+  /* double-precision derotator and filter on the same input and phase */
+  double angle = 2.0 * M_PI * (double)theta / 4294967296.0;
+  s->dline[0][0] = in_i * cos(angle) - in_q * sin(angle);
+  s->dline[1][0] = in_i * sin(angle) + in_q * cos(angle);
+
   bank_t *b = &s->bank[s->sel];
   if (!b->written) return -1;
-  int64_t acc_i = 0, acc_q = 0;
+  int64_t acc_i = 1 << (FRAC - 1), acc_q = 1 << (FRAC - 1);
+  last_double[0] = 0.0;
+  last_double[1] = 0.0;
   for (int k = 0; k < TAPS; k++) {
     acc_i += b->h[k] * s->line[0][k];
     acc_q += b->h[k] * s->line[1][k];
+    last_double[0] += b->g[k] * s->dline[0][k];
+    last_double[1] += b->g[k] * s->dline[1][k];
   }
-  *out_i = (int)sat18((acc_i + (1 << (FRAC - 1))) >> FRAC);
-  *out_q = (int)sat18((acc_q + (1 << (FRAC - 1))) >> FRAC);
+  *out_i = (int)sat18(asr(acc_i, FRAC));
+  *out_q = (int)sat18(asr(acc_q, FRAC));
   return b->rolloff;
 }
 

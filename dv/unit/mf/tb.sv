@@ -4,7 +4,7 @@ module tb;
 
   localparam integer N = `MCD_NUM_CHANNELS;
   localparam integer LANES = 2;
-  localparam integer LATENCY = 8;
+  localparam integer LATENCY = 12;
   localparam integer LOAD_CYCLES = 3;
 
   // commit kinds
@@ -21,14 +21,57 @@ module tb;
     input int ch,
     input int rolloff
   );
+  import "DPI-C" function void mf_model_est(
+    input int lane,
+    input int ch,
+    input int epoch,
+    input int rcnt,
+    input int sym,
+    input int freq
+  );
   import "DPI-C" function int mf_model_item(
     input  int lane,
     input  int hdr,
     input  int in_i,
     input  int in_q,
+    input  int fstep,
+    input  int gdelay,
     output int out_i,
     output int out_q
   );
+  import "DPI-C" function int mf_model_loads(input int lane);
+  import "DPI-C" function int mf_model_drops(input int lane);
+  import "DPI-C" function int mf_model_discards(input int lane);
+  import "DPI-C" function int mf_model_steps(input int lane);
+  import "DPI-C" function int mf_model_replaced(input int lane);
+  import "DPI-C" function int mf_model_step_flushes(input int lane);
+  import "DPI-C" function int mf_model_both(input int lane);
+  import "DPI-C" function real mf_model_double_i();
+  import "DPI-C" function real mf_model_double_q();
+  import "DPI-C" function void mf_gen_init(
+    input int  id,
+    input int  seed,
+    input int  rolloff,
+    input real esn0_db,
+    input real offset,
+    input real rms
+  );
+  import "DPI-C" function void mf_gen_next(
+    input  int id,
+    output int out_i,
+    output int out_q
+  );
+  import "DPI-C" function void mf_gen_output(
+    input int  id,
+    input int  n,
+    input int  fixed_i,
+    input int  fixed_q,
+    input real dbl_i,
+    input real dbl_q
+  );
+  import "DPI-C" function real mf_gen_mer_fixed(input int id);
+  import "DPI-C" function real mf_gen_mer_double(input int id);
+  import "DPI-C" function int mf_gen_count(input int id);
 
   reg clk;
   reg rst_n;
@@ -40,6 +83,14 @@ module tb;
   reg [MCD_CH_W-1:0] ctl_mf_load_ch;
   reg [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
   reg [MCD_LANE_W-1:0] ctl_mf_load_lane;
+  reg [N*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  reg [N*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+  reg [LANES-1:0] car_est_vld;
+  reg [LANES*MCD_CH_W-1:0] car_est_ch;
+  reg [LANES*MCD_EPOCH_W-1:0] car_est_epoch;
+  reg [LANES*MCD_RCNT_W-1:0] car_est_rcnt;
+  reg [LANES*MCD_FB_SYM_W-1:0] car_est_sym;
+  reg [LANES*MCD_CFREQ_W-1:0] car_est_freq;
   wire [LANES-1:0] mf_vld;
   wire [LANES*MCD_HDR_W-1:0] mf_hdr;
   wire [LANES*MCD_SW-1:0] mf_i;
@@ -62,6 +113,14 @@ module tb;
           .ctl_mf_load_ch(ctl_mf_load_ch),
           .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
           .ctl_mf_load_lane(ctl_mf_load_lane),
+          .ctl_mf_fstep(ctl_mf_fstep),
+          .ctl_mf_gdelay(ctl_mf_gdelay),
+          .car_est_vld(car_est_vld[ln]),
+          .car_est_ch(car_est_ch[ln*MCD_CH_W+:MCD_CH_W]),
+          .car_est_epoch(car_est_epoch[ln*MCD_EPOCH_W+:MCD_EPOCH_W]),
+          .car_est_rcnt(car_est_rcnt[ln*MCD_RCNT_W+:MCD_RCNT_W]),
+          .car_est_sym(car_est_sym[ln*MCD_FB_SYM_W+:MCD_FB_SYM_W]),
+          .car_est_freq(car_est_freq[ln*MCD_CFREQ_W+:MCD_CFREQ_W]),
           .mf_vld(mf_vld[ln]),
           .mf_hdr(mf_hdr[ln*MCD_HDR_W+:MCD_HDR_W]),
           .mf_i(mf_i[ln*MCD_SW+:MCD_SW]),
@@ -75,6 +134,10 @@ module tb;
     int hdr;
     int i;
     int q;
+    int gen;
+    int n;
+    real dbl_i;
+    real dbl_q;
   } expect_t;
 
   typedef struct {
@@ -100,11 +163,25 @@ module tb;
   bit running;
   int prev_ch[LANES];
 
+  // estimate and step stimulus
+  int est_per_mille;
+  int same_cycle_per_mille;
+  int flush_est_per_mille;
+  int wrong_tag_per_mille;
+  int hitless_share;
+  int long_delay_share;
+  int estimates;
+  int same_cycle_estimates;
+
   int lane[N];
   int epoch[N];
+  int rcnt[N];
+  int symbols[N];
+  int items[N];
   int rolloff[N];
   int gap[N];
   longint last[N];
+  longint last_tok[N];
   int kind[N];
   int target_lane[N];
   int target_rolloff[N];
@@ -112,6 +189,13 @@ module tb;
   longint tok_ready[N];
   bit ontime_next[N];
   bit suspended[N];
+  bit active[N];
+  int gen_id[N];
+  int fstep[N];
+  int gdelay[N];
+  bit plan_vld[N];
+  int plan_sym[N];
+  int plan_freq[N];
 
   // channel 0 outputs per commit of the directed sequence
   int sequence_step;
@@ -124,6 +208,12 @@ module tb;
 
   function automatic int random_range(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  function automatic int random_freq();
+    // mostly within the 10% pull-in, sometimes any word
+    if ($urandom % 8 == 0) return int'($urandom);
+    return random_range(-214748365, 214748365);
   endfunction
 
   task automatic fail(string why);
@@ -139,6 +229,20 @@ module tb;
     load_done[ch] = 1'b0;
     tok_ready[ch] = cycle + 1000000;
     if (what == KIND_MOVE) suspended[ch] = 1'b1;
+    if (what == KIND_HITLESS) begin
+      // held from here until the next commit, which comes at least 4 cycles after the token
+      fstep[ch] = random_range(-21474836, 21474836);
+      case ($urandom % 8)
+        0: gdelay[ch] = 0;
+        1: gdelay[ch] = 1;
+        2: gdelay[ch] = 16;
+        3: gdelay[ch] = 255;
+        default: gdelay[ch] = ($urandom % 100 < long_delay_share) ? random_range(100, 255) :
+            random_range(0, 60);
+      endcase
+      ctl_mf_fstep[ch*MCD_CFREQ_W+:MCD_CFREQ_W] <= fstep[ch];
+      ctl_mf_gdelay[ch*MCD_GDELAY_W+:MCD_GDELAY_W] <= gdelay[ch][MCD_GDELAY_W-1:0];
+    end
     if (what == KIND_RESTART) begin
       tok_ready[ch] = cycle;
       load_done[ch] = 1'b1;
@@ -148,11 +252,14 @@ module tb;
   endtask
 
   task automatic random_commit(int ch);
-    case ($urandom % 6)
+    if ($urandom % 100 < hitless_share) begin
+      start_commit(ch, KIND_HITLESS, rolloff[ch], lane[ch]);
+      return;
+    end
+    case ($urandom % 5)
       0: start_commit(ch, KIND_FLUSH, random_range(5, 35), lane[ch]);
       1: start_commit(ch, KIND_FLUSH, rolloff[ch], lane[ch]);
-      2: start_commit(ch, KIND_HITLESS, rolloff[ch], lane[ch]);
-      3: start_commit(ch, KIND_MOVE, random_range(5, 35), 1 - lane[ch]);
+      2: start_commit(ch, KIND_MOVE, random_range(5, 35), 1 - lane[ch]);
       default: start_commit(ch, KIND_RESTART, rolloff[ch], lane[ch]);
     endcase
   endtask
@@ -181,6 +288,69 @@ module tb;
     end
   endtask
 
+  // at most one estimate per lane and cycle, presented ahead of the item of the cycle;
+  // ch and flags are those of the lane's item in this cycle, ch < 0 for none
+  task automatic drive_est(int l, int ch, int flags);
+    int cand[$];
+    int c;
+    int k;
+    int e;
+    int r;
+    int freq;
+    bit go;
+    go = 1'b0;
+    c = 0;
+    k = 0;
+    freq = random_freq();
+    for (int x = 0; x < N; x++) begin
+      if (plan_vld[x] && lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x]) cand.push_back(x);
+    end
+    if (cand.size() != 0) begin
+      c = cand[0];
+      k = plan_sym[c];
+      freq = plan_freq[c];
+      plan_vld[c] = 1'b0;
+      go = 1'b1;
+    end else if (ch >= 0 && (flags & 8) != 0 && (flags & 2) == 0 && symbols[ch] >= 8 &&
+                 int'($urandom % 1000) < same_cycle_per_mille) begin
+      // the estimate arrives in the cycle of its own load item
+      c = ch;
+      k = symbols[ch] - 8;
+      go = 1'b1;
+      same_cycle_estimates++;
+    end else if (ch >= 0 && (flags & 2) != 0 && symbols[ch] >= 1 &&
+                 int'($urandom % 1000) < flush_est_per_mille) begin
+      c = ch;
+      k = symbols[ch] - 1;
+      go = 1'b1;
+    end else if (int'($urandom % 1000) < est_per_mille) begin
+      for (int x = 0; x < N; x++) begin
+        if (active[x] && lane[x] == l && !suspended[x] && symbols[x] >= 1) cand.push_back(x);
+      end
+      if (cand.size() != 0) begin
+        c = cand[$urandom%cand.size()];
+        k = symbols[c] - 1 - random_range(0, (symbols[c] - 1 < 7) ? symbols[c] - 1 : 7);
+        go = 1'b1;
+      end
+    end
+    e = epoch[c];
+    r = rcnt[c];
+    if (go && int'($urandom % 1000) < wrong_tag_per_mille) begin
+      if ($urandom % 2) e = (e + random_range(1, 15)) % 16;
+      else r = (r + random_range(1, 3)) % 4;
+    end
+    car_est_vld[l] <= go;
+    car_est_ch[l*MCD_CH_W+:MCD_CH_W] <= go ? c[MCD_CH_W-1:0] : MCD_CH_W'($urandom);
+    car_est_epoch[l*MCD_EPOCH_W+:MCD_EPOCH_W] <= e[MCD_EPOCH_W-1:0];
+    car_est_rcnt[l*MCD_RCNT_W+:MCD_RCNT_W] <= r[MCD_RCNT_W-1:0];
+    car_est_sym[l*MCD_FB_SYM_W+:MCD_FB_SYM_W] <= k[MCD_FB_SYM_W-1:0];
+    car_est_freq[l*MCD_CFREQ_W+:MCD_CFREQ_W] <= freq;
+    if (go) begin
+      mf_model_est(l, c, e, r, k % 256, freq);
+      estimates++;
+    end
+  endtask
+
   task automatic drive_lane(int l);
     int cand[$];
     int ch;
@@ -191,7 +361,7 @@ module tb;
     int out_i;
     int out_q;
     for (int c = 0; c < N; c++) begin
-      if (c == prev_ch[l] || cycle - last[c] < gap[c]) continue;
+      if (!active[c] || c == prev_ch[l] || cycle - last[c] < gap[c]) continue;
       if (suspended[c]) begin
         if (kind[c] != KIND_NONE && load_done[c] && cycle >= tok_ready[c] && target_lane[c] == l)
           cand.push_back(c);
@@ -205,6 +375,7 @@ module tb;
       tim_i[l*MCD_SW+:MCD_SW] <= $urandom;
       tim_q[l*MCD_SW+:MCD_SW] <= $urandom;
       prev_ch[l] = -1;
+      drive_est(l, -1, 0);
       return;
     end
     ch = cand[$urandom%cand.size()];
@@ -222,31 +393,55 @@ module tb;
       lane[ch] = target_lane[ch];
       suspended[ch] = 1'b0;
       kind[ch] = KIND_NONE;
+      last_tok[ch] = cycle;
       if (ch == 0) sequence_step++;
     end
     if (ontime_next[ch]) flags = flags | 8;
     ontime_next[ch] = !ontime_next[ch];
     hdr = (ch << MCD_HDR_CH_LSB) | (epoch[ch] << MCD_HDR_EPOCH_LSB) | flags;
-    case ($urandom % 4)
-      0: begin
-        sample_i = ($urandom % 2) ? 131071 : -131072;
-        sample_q = ($urandom % 2) ? 131071 : -131072;
-      end
-      default: begin
-        sample_i = random_range(-131072, 131071);
-        sample_q = random_range(-131072, 131071);
-      end
-    endcase
+
+    // a hitless token on time with G = 16 gets an estimate that loads on the step item
+    if (flags == 9 && gdelay[ch] == 16) begin
+      plan_vld[ch]  = 1'b1;
+      plan_sym[ch]  = symbols[ch];
+      plan_freq[ch] = random_freq();
+    end
+
+    drive_est(l, ch, flags);
+    if (flags & 2) begin
+      rcnt[ch] = (rcnt[ch] + 1) % 4;
+      symbols[ch] = 0;
+      items[ch] = 0;
+      plan_vld[ch] = 1'b0;
+    end
+    if (flags & 8) symbols[ch]++;
+
+    if (gen_id[ch] >= 0) begin
+      mf_gen_next(gen_id[ch], sample_i, sample_q);
+    end else begin
+      case ($urandom % 4)
+        0: begin
+          sample_i = ($urandom % 2) ? 131071 : -131072;
+          sample_q = ($urandom % 2) ? 131071 : -131072;
+        end
+        default: begin
+          sample_i = random_range(-131072, 131071);
+          sample_q = random_range(-131072, 131071);
+        end
+      endcase
+    end
     tim_vld[l] <= 1'b1;
     tim_hdr[l*MCD_HDR_W+:MCD_HDR_W] <= hdr[MCD_HDR_W-1:0];
     tim_i[l*MCD_SW+:MCD_SW] <= sample_i[MCD_SW-1:0];
     tim_q[l*MCD_SW+:MCD_SW] <= sample_q[MCD_SW-1:0];
     last[ch]   = cycle;
     prev_ch[l] = ch;
-    if (mf_model_item(l, hdr, sample_i, sample_q, out_i, out_q) < 0) begin
+    if (mf_model_item(l, hdr, sample_i, sample_q, fstep[ch], gdelay[ch], out_i, out_q) < 0) begin
       fail($sformatf("stimulus error, channel %0d reads a bank never loaded", ch));
     end
-    expected[l].push_back('{cycle + LATENCY + 1, hdr, out_i, out_q});
+    expected[l].push_back('{cycle + LATENCY + 1, hdr, out_i, out_q, gen_id[ch], items[ch],
+                            mf_model_double_i(), mf_model_double_q()});
+    items[ch]++;
   endtask
 
   task automatic check_lane(int l);
@@ -266,6 +461,10 @@ module tb;
                  $signed(mf_q[l*MCD_SW+:MCD_SW]), head.hdr[MCD_HDR_W-1:0], head.i, head.q);
         if (errors > 10) fail("too many mismatches");
       end
+      if (head.gen >= 0) begin
+        mf_gen_output(head.gen, head.n, int'($signed(mf_i[l*MCD_SW+:MCD_SW])),
+                      int'($signed(mf_q[l*MCD_SW+:MCD_SW])), head.dbl_i, head.dbl_q);
+      end
       checked++;
       if (head.hdr & 1) tokens_out++;
       if (((head.hdr >> MCD_HDR_CH_LSB) & 31) == 0) sequence_outputs[sequence_step]++;
@@ -281,12 +480,37 @@ module tb;
       for (int l = 0; l < LANES; l++) drive_lane(l);
       if (cycle < run_cycles - 2000 && int'($urandom % 1000) < commit_per_mille) begin
         automatic int ch = random_range(test == "mf_bank_sequence" ? 1 : 0, N - 1);
-        if (kind[ch] == KIND_NONE && ch < N) random_commit(ch);
+        if (active[ch] && kind[ch] == KIND_NONE && cycle - last_tok[ch] > 4) random_commit(ch);
       end
       cycle++;
       if (cycle > watchdog) fail("watchdog");
     end
   end
+
+  function automatic int total(int which);
+    int sum = 0;
+    for (int l = 0; l < LANES; l++) begin
+      case (which)
+        0: sum += mf_model_loads(l);
+        1: sum += mf_model_drops(l);
+        2: sum += mf_model_discards(l);
+        3: sum += mf_model_steps(l);
+        4: sum += mf_model_replaced(l);
+        5: sum += mf_model_step_flushes(l);
+        default: sum += mf_model_both(l);
+      endcase
+    end
+    return sum;
+  endfunction
+
+  task automatic clear_ports();
+    tim_vld = '0;
+    tim_hdr = '0;
+    tim_i = '0;
+    tim_q = '0;
+    ctl_mf_load_vld = 1'b0;
+    car_est_vld = '0;
+  endtask
 
   initial begin
     if (!$value$plusargs("test=%s", test)) test = "mf_random";
@@ -294,37 +518,57 @@ module tb;
     void'($urandom(seed));
     mf_model_reset();
 
-    tim_vld = '0;
-    tim_hdr = '0;
-    tim_i = '0;
-    tim_q = '0;
-    ctl_mf_load_vld = 1'b0;
+    clear_ports();
     ctl_mf_load_ch = '0;
     ctl_mf_load_rolloff = '0;
     ctl_mf_load_lane = '0;
+    ctl_mf_fstep = '0;
+    ctl_mf_gdelay = '0;
+    car_est_ch = '0;
+    car_est_epoch = '0;
+    car_est_rcnt = '0;
+    car_est_sym = '0;
+    car_est_freq = '0;
     rst_n = 1'b0;
     running = 1'b0;
     cycle = 0;
     errors = 0;
     checked = 0;
     tokens_out = 0;
+    estimates = 0;
+    same_cycle_estimates = 0;
     run_cycles = 30000;
     commit_per_mille = 20;
     min_load_gap = LOAD_CYCLES;
     max_load_gap = 80;
+    est_per_mille = 20;
+    same_cycle_per_mille = 20;
+    flush_est_per_mille = 100;
+    wrong_tag_per_mille = 100;
+    hitless_share = 30;
+    long_delay_share = 20;
     sequence_step = 0;
     for (int k = 0; k < 8; k++) sequence_outputs[k] = 0;
     for (int l = 0; l < LANES; l++) prev_ch[l] = -1;
 
     for (int c = 0; c < N; c++) begin
       epoch[c] = int'($urandom % 16);
+      rcnt[c] = 0;
+      symbols[c] = 0;
+      items[c] = 0;
       lane[c] = int'($urandom % LANES);
       rolloff[c] = random_range(5, 35);
       gap[c] = random_range(4, 16);
       last[c] = -100;
+      last_tok[c] = -100;
       ontime_next[c] = $urandom % 2;
       suspended[c] = 1'b0;
+      active[c] = 1'b1;
       kind[c] = KIND_NONE;
+      gen_id[c] = -1;
+      fstep[c] = 0;
+      gdelay[c] = 0;
+      plan_vld[c] = 1'b0;
     end
 
     case (test)
@@ -345,12 +589,71 @@ module tb;
         commit_per_mille = 0;
         for (int c = 0; c < N; c++) gap[c] = 4;
       end
+      "mf_crot_mer": begin
+        // channel 0 at roll-off 0.05 on lane 0, channel 1 at 0.35 on lane 1
+        run_cycles = 100000;
+        commit_per_mille = 0;
+        est_per_mille = 0;
+        same_cycle_per_mille = 0;
+        flush_est_per_mille = 0;
+        for (int c = 0; c < N; c++) active[c] = (c < 2);
+        for (int c = 0; c < 2; c++) begin
+          lane[c] = c;
+          rolloff[c] = (c == 0) ? 5 : 35;
+          gap[c] = 4;
+          ontime_next[c] = 1'b1;
+          gen_id[c] = c;
+          mf_gen_init(c, seed, rolloff[c], 20.0, 0.025, 16384.0);
+          plan_vld[c] = 1'b1;
+          plan_sym[c] = 0;
+          plan_freq[c] = -107374182;
+        end
+      end
+      "mf_est_load": begin
+        run_cycles = 40000;
+        commit_per_mille = 4;
+        hitless_share = 0;
+        est_per_mille = 40;
+        same_cycle_per_mille = 100;
+        wrong_tag_per_mille = 0;
+        flush_est_per_mille = 0;
+      end
+      "mf_est_tag": begin
+        run_cycles = 40000;
+        commit_per_mille = 30;
+        hitless_share = 60;
+        est_per_mille = 60;
+        wrong_tag_per_mille = 300;
+      end
+      "mf_est_flush": begin
+        run_cycles = 40000;
+        commit_per_mille = 40;
+        hitless_share = 0;
+        est_per_mille = 80;
+        flush_est_per_mille = 500;
+        wrong_tag_per_mille = 0;
+      end
+      "mf_step": begin
+        run_cycles = 60000;
+        commit_per_mille = 40;
+        hitless_share = 80;
+        long_delay_share = 50;
+        est_per_mille = 10;
+        wrong_tag_per_mille = 0;
+      end
+      "mf_b2b": begin
+        run_cycles = 30000;
+        est_per_mille = 40;
+        hitless_share = 50;
+        for (int c = 0; c < N; c++) gap[c] = 2;
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
     watchdog = run_cycles + 1000;
 
     // every channel starts with a flushing token on its lane
     for (int c = 0; c < N; c++) begin
+      if (!active[c]) continue;
       start_commit(c, KIND_FLUSH, rolloff[c], lane[c]);
       suspended[c] = 1'b1;
     end
@@ -366,8 +669,7 @@ module tb;
       @(negedge clk);
       running = 1'b0;
       rst_n = 1'b0;
-      tim_vld = '0;
-      ctl_mf_load_vld = 1'b0;
+      clear_ports();
       for (int l = 0; l < LANES; l++) begin
         expected[l].delete();
         prev_ch[l] = -1;
@@ -376,6 +678,10 @@ module tb;
       mf_model_reset();
       for (int c = 0; c < N; c++) begin
         last[c] = -100;
+        rcnt[c] = 0;
+        symbols[c] = 0;
+        items[c] = 0;
+        plan_vld[c] = 1'b0;
         start_commit(c, KIND_FLUSH, rolloff[c], lane[c]);
         suspended[c] = 1'b1;
       end
@@ -421,14 +727,57 @@ module tb;
       if (expected[l].size() != 0) fail($sformatf("lane %0d: outputs never came", l));
     end
     if (checked == 0) fail("no output checked");
-    if (test == "mf_random" && mf_model_saturations() == 0) fail("no output saturated");
-    if (test == "mf_bank_sequence") begin
-      if (sequence_step != 7) fail($sformatf("sequence reached step %0d of 7", sequence_step));
-      for (int k = 1; k < 8; k++) begin
-        $display("channel 0 step %0d: %0d outputs", k, sequence_outputs[k]);
-        if (sequence_outputs[k] < 100) fail($sformatf("too few outputs in step %0d", k));
-      end
+    $display("%0d estimates (%0d in the cycle of their load item), %0d loads, %0d dropped, %0d discarded by a flush",
+             estimates, same_cycle_estimates, total(0), total(1), total(2));
+    $display("%0d steps, %0d replaced by a token, %0d discarded by a flush, %0d on a load item",
+             total(3), total(4), total(5), total(6));
+    if (g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops != total(1)) begin
+      fail($sformatf("checker counted %0d drops, model %0d",
+                     g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops, total(1)));
     end
+    if (g_lane[0].dut.u_mf_chk.replaced + g_lane[1].dut.u_mf_chk.replaced != total(4)) begin
+      fail("checker and model disagree on replaced steps");
+    end
+    case (test)
+      "mf_random": begin
+        if (mf_model_saturations() == 0) fail("no output saturated");
+        if (total(0) == 0 || total(1) == 0 || total(3) == 0) fail("no load, drop or step");
+      end
+      "mf_bank_sequence": begin
+        if (sequence_step != 7) fail($sformatf("sequence reached step %0d of 7", sequence_step));
+        for (int k = 1; k < 8; k++) begin
+          $display("channel 0 step %0d: %0d outputs", k, sequence_outputs[k]);
+          if (sequence_outputs[k] < 100) fail($sformatf("too few outputs in step %0d", k));
+        end
+      end
+      "mf_crot_mer": begin
+        for (int c = 0; c < 2; c++) begin
+          automatic real fixed = mf_gen_mer_fixed(c);
+          automatic real dbl = mf_gen_mer_double(c);
+          $display("roll-off %0d: MER %.3f dB, double precision %.3f dB, loss %.4f dB over %0d symbols",
+                   rolloff[c], fixed, dbl, dbl - fixed, mf_gen_count(c));
+          if (mf_gen_count(c) < 10000) fail("too few symbols measured");
+          if (dbl - fixed > 0.05) fail("MER loss above 0.05 dB");
+          if (dbl < 19.0) fail("double-precision MER below 19 dB, stimulus or load wrong");
+        end
+        if (total(0) != 2) fail("estimate not loaded");
+      end
+      "mf_est_load": begin
+        if (total(0) < 50 || same_cycle_estimates == 0) fail("too few loads");
+      end
+      "mf_est_tag": begin
+        if (total(1) < 20) fail("too few drops");
+      end
+      "mf_est_flush": begin
+        if (total(2) < 20) fail("too few estimates discarded by a flush");
+      end
+      "mf_step": begin
+        if (total(3) < 50 || total(4) == 0 || total(5) == 0 || total(6) == 0)
+          fail("step cases not all reached");
+      end
+      default: begin
+      end
+    endcase
     if (errors != 0) fail($sformatf("%0d errors", errors));
     $display("%0d saturated, checked %0d outputs, %0d tokens out", mf_model_saturations(), checked,
              tokens_out);
