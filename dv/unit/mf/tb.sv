@@ -175,7 +175,7 @@ module tb;
 
   int lane[N];
   int epoch[N];
-  int rcnt[N];
+  int rcnt[LANES][N];
   int symbols[N];
   int items[N];
   int rolloff[N];
@@ -334,7 +334,7 @@ module tb;
       end
     end
     e = epoch[c];
-    r = rcnt[c];
+    r = rcnt[l][c];
     if (go && int'($urandom % 1000) < wrong_tag_per_mille) begin
       if ($urandom % 2) e = (e + random_range(1, 15)) % 16;
       else r = (r + random_range(1, 3)) % 4;
@@ -409,10 +409,16 @@ module tb;
 
     drive_est(l, ch, flags);
     if (flags & 2) begin
-      rcnt[ch] = (rcnt[ch] + 1) % 4;
+      rcnt[l][ch] = (rcnt[l][ch] + 1) % 4;
       symbols[ch] = 0;
       items[ch] = 0;
       plan_vld[ch] = 1'b0;
+      // the generated channels load their offset from symbol 0 of every flush
+      if (gen_id[ch] >= 0) begin
+        plan_vld[ch]  = 1'b1;
+        plan_sym[ch]  = 0;
+        plan_freq[ch] = -107374182;
+      end
     end
     if (flags & 8) symbols[ch]++;
 
@@ -553,7 +559,7 @@ module tb;
 
     for (int c = 0; c < N; c++) begin
       epoch[c] = int'($urandom % 16);
-      rcnt[c] = 0;
+      for (int l = 0; l < LANES; l++) rcnt[l][c] = 0;
       symbols[c] = 0;
       items[c] = 0;
       lane[c] = int'($urandom % LANES);
@@ -596,6 +602,7 @@ module tb;
         est_per_mille = 0;
         same_cycle_per_mille = 0;
         flush_est_per_mille = 0;
+        wrong_tag_per_mille = 0;
         for (int c = 0; c < N; c++) active[c] = (c < 2);
         for (int c = 0; c < 2; c++) begin
           lane[c] = c;
@@ -604,9 +611,6 @@ module tb;
           ontime_next[c] = 1'b1;
           gen_id[c] = c;
           mf_gen_init(c, seed, rolloff[c], 20.0, 0.025, 16384.0);
-          plan_vld[c] = 1'b1;
-          plan_sym[c] = 0;
-          plan_freq[c] = -107374182;
         end
       end
       "mf_est_load": begin
@@ -678,7 +682,7 @@ module tb;
       mf_model_reset();
       for (int c = 0; c < N; c++) begin
         last[c] = -100;
-        rcnt[c] = 0;
+        for (int l = 0; l < LANES; l++) rcnt[l][c] = 0;
         symbols[c] = 0;
         items[c] = 0;
         plan_vld[c] = 1'b0;
@@ -764,6 +768,7 @@ module tb;
       end
       "mf_est_load": begin
         if (total(0) < 50 || same_cycle_estimates == 0) fail("too few loads");
+        if (total(1) != 0) fail("an estimate with its own tag was dropped");
       end
       "mf_est_tag": begin
         if (total(1) < 20) fail("too few drops");
