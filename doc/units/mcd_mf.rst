@@ -92,8 +92,9 @@ the cycle after it.
 Coarse derotator
 ----------------
 
-Per channel the derotator keeps the state below. P and W are in the context
-RAM, the rest in registers.
+Per channel the derotator keeps the state below. P, W and the step value are
+held in a context RAM, the load value in a second RAM and the rest in
+registers.
 
 .. list-table::
    :header-rows: 1
@@ -191,9 +192,10 @@ group delay.
 
 The table resolves the phase to 2^-9 cycles, which puts its phase error within
 plus or minus 0.35 degrees (about -49 dBc), and the amplitude error is below
--90 dBc. Together with the filter below, the unit loses less than 0.01 dB of
-MER against a double-precision derotator and filter at Es/N0 20 dB, and the
-test mf_crot_mer measures it.
+-90 dBc. Together with the 13-bit taps of the filter below, the unit loses
+0.002 dB of MER against a double-precision derotator and filter at Es/N0
+20 dB, at roll-off 0.05 and 0.35 (``make test TEST=mf_crot_mer``, seed 1). The
+unit's share of the 0.3 dB budget is set at 0.05 dB, the limit of that test.
 
 Estimate loads
 --------------
@@ -284,9 +286,11 @@ root-raised-cosine pulse at t = (k - 16)/2 symbols:
 
 so each design has unity gain at DC and its taps sum to exactly 2^12. The 31
 designs are generated into ``rtl/mcd_mf_coef_rom.v`` and the sine table into
-``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design ROM
-is written as one case table per tap, each 64 words of 13 bits, because
-synthesis refuses an inferred memory above 4,096 bits.
+``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design
+table is a one-hot decode of the roll-off with one OR term per output bit,
+because synthesis turns a case table of this size into a memory, and it
+refuses a memory above 4,096 bits. The sine table is a case table of 1,920
+bits.
 
 Flags and flushes
 -----------------
@@ -331,9 +335,10 @@ lane is written two cycles later and a request of the other lane never, that
 no RAM read meets a write of the same word, that every coefficient read and
 every delay-line or derotator read without flush hits a word written since
 reset, and that no load lands on the bank in use. For the derotator it checks
-that every estimate arrives before its load symbol has passed, that a hitless
-token never meets an armed step, and it counts the estimates dropped for their
-tag (``drops``).
+that every estimate with the current tag of its channel arrives before its
+load symbol has passed. It counts the estimates dropped for their tag
+(``drops``) and the armed steps replaced by a second token (``replaced``),
+which mcd_ctl never causes.
 
 The testbench in ``dv/unit/mf`` runs one instance per lane on a shared load
 port and compares every output, header and cycle included, with a C model
@@ -373,19 +378,20 @@ from the formulas above, not from the generated tables.
      - estimates on several channels presented in the cycle of their load
        item, one cycle before and well before, and a second estimate
        replacing a pending one
-     - bit-exact, every word change at the stated item
+     - bit-exact, no estimate with its own tag dropped
    * - mf_est_tag
      - estimates with a wrong epoch, a wrong restart count, and a hitless token
        between symbol k and the load item
-     - bit-exact, drop count equal to the model's
+     - bit-exact, drop count of the checker equal to the model's
    * - mf_est_flush
      - a flushing commit and a restart each entering between the estimate and
        its load item, and in the cycle of the estimate
-     - bit-exact, no load applied
+     - bit-exact, at least 20 estimates discarded
    * - mf_step
      - hitless steps with G of 0, 1 and up to 255, a second token and a flush
        meeting an armed step, a step and a load on one item
-     - bit-exact, every step at the stated item
+     - bit-exact, every case reached, replaced count of the checker equal to
+       the model's
    * - mf_b2b
      - items of one channel every 2 cycles, with loads, steps and flushes
      - bit-exact
