@@ -87,9 +87,8 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
 
 An item enters mcd_mf in the cycle in which it is on ``tim_*`` with
 ``tim_vld`` high. Items of one channel must be at least 2 cycles apart.
-ctl_mf_fstep and
-ctl_mf_gdelay must hold their values from before a hitless token enters until
-the cycle after it.
+ctl_mf_fstep and ctl_mf_gdelay must hold their values from before a hitless
+token enters until the cycle after it.
 
 Coarse derotator
 ----------------
@@ -213,9 +212,8 @@ the pending load of channel ``car_est_ch`` with
 
 and load pending set, replacing any estimate still pending for the channel.
 Because the value is added to W, mcd_car sends minus the offset it measured,
-in 2^-32 cycles per item. In
-every cycle the estimate presented in that cycle is taken before the item that
-enters in the same cycle is processed. So an estimate is seen by the item that
+in 2^-32 cycles per item. In every cycle the estimate presented in that cycle
+is taken before the item that enters in the same cycle is processed. So an estimate is seen by the item that
 enters in its own cycle and by later items, and a flush item that enters in the
 same cycle or later discards it.
 
