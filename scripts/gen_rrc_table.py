@@ -2,9 +2,9 @@
 """Write the constant tables of mcd_mf.
 
 rtl/mcd_mf_coef_rom.v holds the 31 root-raised-cosine designs, 33 taps at
-2 samples per symbol, scaled to unity DC gain and rounded half up to 13-bit
-Q1.12. The rounding residue goes to the centre tap, so every design sums to
-exactly 2^12. The table is a one-hot decode with one OR term per output bit,
+2 samples per symbol, scaled to unity DC gain and rounded half up to 11-bit
+Q1.10. The rounding residue goes to the centre tap, so every design sums to
+exactly 2^10. The table is a one-hot decode with one OR term per output bit,
 because synthesis turns a case table of this size into a memory above its
 4,096-bit limit.
 
@@ -20,8 +20,8 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TAPS = 33
 HALF = TAPS // 2 + 1
-FRAC = 12
-COEF_W = 13
+FRAC = 10
+COEF_W = 11
 ROLLOFF_MIN = 5
 ROLLOFF_MAX = 35
 SIN_ADDR_W = 7
@@ -60,8 +60,8 @@ def coef_rom():
     for index, percent in enumerate(designs):
         q = design(percent)
         assert all(-(1 << (COEF_W - 1)) <= v < (1 << (COEF_W - 1)) for v in q)
-        # the accumulator of mcd_mf is 32 bits
-        assert (1 << 18) * sum(abs(v) for v in q) + (1 << (FRAC - 1)) < (1 << 31)
+        # the accumulator of mcd_mf is 30 bits
+        assert (1 << 18) * sum(abs(v) for v in q) + (1 << (FRAC - 1)) < (1 << 29)
         for tap in range(HALF):
             fields.setdefault(tap, []).append(q[tap] & ((1 << COEF_W) - 1))
     count = len(designs)

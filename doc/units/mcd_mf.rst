@@ -193,10 +193,11 @@ group delay.
 
 The table resolves the phase to 2^-9 cycles, which puts its phase error within
 plus or minus 0.35 degrees (about -49 dBc), and the amplitude error is below
--90 dBc. Together with the 13-bit taps of the filter below, the unit loses
-0.002 dB of MER against a double-precision derotator and filter at Es/N0
-20 dB, at roll-off 0.05 and 0.35 (``make test TEST=mf_crot_mer``, seed 1). The
-unit's share of the 0.3 dB budget is set at 0.05 dB, the limit of that test.
+-90 dBc. Together with the 11-bit taps of the filter below, the unit loses
+0.005 dB of MER at roll-off 0.05 and 0.002 dB at roll-off 0.35 against a
+double-precision derotator and filter at Es/N0 20 dB (``make test
+TEST=mf_crot_mer``, seed 1). The unit's share of the 0.3 dB budget is set at
+0.05 dB, the limit of that test.
 
 Estimate loads
 --------------
@@ -266,13 +267,13 @@ of the bank that the item uses. Each part (I and Q) is computed as
 
 .. code-block:: text
 
-   acc = 2^11 + sum over k of h[k] x[n - k],   k = 0 to 32
-   y   = sat18(acc >> 12)
+   acc = 2^9 + sum over k of h[k] x[n - k],   k = 0 to 32
+   y   = sat18(acc >> 10)
 
-The taps are 13-bit two's complement in units of 2^-12. The filter folds the
+The taps are 11-bit two's complement in units of 2^-10. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
-folded samples times 13-bit taps. The sum never exceeds 31 bits and is kept in
-32, with the rounding constant entered as an 18th term of the adder tree.
+folded samples times 11-bit taps. The sum never exceeds 29 bits and is kept in
+30, with the rounding constant entered as an 18th term of the adder tree.
 
 The design for roll-off p percent (beta = p / 100) samples the
 root-raised-cosine pulse at t = (k - 16)/2 symbols:
@@ -283,10 +284,10 @@ root-raised-cosine pulse at t = (k - 16)/2 symbols:
    g(+-1/(4 beta))     = beta/sqrt(2) ((1 + 2/pi) sin(pi/(4 beta)) + (1 - 2/pi) cos(pi/(4 beta)))
    g(t)                = (sin(pi t (1 - beta)) + 4 beta t cos(pi t (1 + beta)))
                          / (pi t (1 - (4 beta t)^2))
-   h[k] = floor(2^12 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
-   h[16] = 2^12 - sum of h[k] for k != 16
+   h[k] = floor(2^10 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
+   h[16] = 2^10 - sum of h[k] for k != 16
 
-so each design has unity gain at DC and its taps sum to exactly 2^12. The 31
+so each design has unity gain at DC and its taps sum to exactly 2^10. The 31
 designs are generated into ``rtl/mcd_mf_coef_rom.v`` and the sine table into
 ``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design
 table is a one-hot decode of the roll-off with one OR term per output bit,

@@ -3,9 +3,9 @@
 // matched filter
 localparam integer MF_TAPS = 33;
 localparam integer MF_PAIRS = 17;
-localparam integer MF_COEF_W = 13;
-localparam integer MF_FRAC = 12;
-localparam integer MF_ACC_W = 32;
+localparam integer MF_COEF_W = 11;
+localparam integer MF_FRAC = 10;
+localparam integer MF_ACC_W = 30;
 
 // coarse derotator, quarter-wave table and product
 localparam integer MF_PHASE_W = 32;

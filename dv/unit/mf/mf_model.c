@@ -9,7 +9,7 @@ extern "C" {
 #define MAX_CH 32
 #define MAX_LANES 2
 #define TAPS 33
-#define FRAC 12
+#define FRAC 10
 #define EST_DELAY 8
 #define SIN_SIZE 128
 
