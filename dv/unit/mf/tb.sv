@@ -172,6 +172,7 @@ module tb;
   int long_delay_share;
   int estimates;
   int same_cycle_estimates;
+  int back_to_back;
 
   int lane[N];
   int epoch[N];
@@ -237,7 +238,8 @@ module tb;
         1: gdelay[ch] = 1;
         2: gdelay[ch] = 16;
         3: gdelay[ch] = 255;
-        default: gdelay[ch] = ($urandom % 100 < long_delay_share) ? random_range(100, 255) :
+        default:
+        gdelay[ch] = ($urandom % 100 < long_delay_share) ? random_range(100, 255) :
             random_range(0, 60);
       endcase
       ctl_mf_fstep[ch*MCD_CFREQ_W+:MCD_CFREQ_W] <= fstep[ch];
@@ -291,7 +293,7 @@ module tb;
   // at most one estimate per lane and cycle, presented ahead of the item of the cycle;
   // ch and flags are those of the lane's item in this cycle, ch < 0 for none
   task automatic drive_est(int l, int ch, int flags);
-    int cand[$];
+    int cand [$];
     int c;
     int k;
     int e;
@@ -303,7 +305,8 @@ module tb;
     k = 0;
     freq = random_freq();
     for (int x = 0; x < N; x++) begin
-      if (plan_vld[x] && lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x]) cand.push_back(x);
+      if (plan_vld[x] && lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x])
+        cand.push_back(x);
     end
     if (cand.size() != 0) begin
       c = cand[0];
@@ -314,22 +317,22 @@ module tb;
     end else if (ch >= 0 && (flags & 8) != 0 && (flags & 2) == 0 && symbols[ch] >= 8 &&
                  int'($urandom % 1000) < same_cycle_per_mille) begin
       // the estimate arrives in the cycle of its own load item
-      c = ch;
-      k = symbols[ch] - 8;
+      c  = ch;
+      k  = symbols[ch] - 8;
       go = 1'b1;
       same_cycle_estimates++;
     end else if (ch >= 0 && (flags & 2) != 0 && symbols[ch] >= 1 &&
                  int'($urandom % 1000) < flush_est_per_mille) begin
-      c = ch;
-      k = symbols[ch] - 1;
+      c  = ch;
+      k  = symbols[ch] - 1;
       go = 1'b1;
     end else if (int'($urandom % 1000) < est_per_mille) begin
       for (int x = 0; x < N; x++) begin
         if (active[x] && lane[x] == l && !suspended[x] && symbols[x] >= 1) cand.push_back(x);
       end
       if (cand.size() != 0) begin
-        c = cand[$urandom%cand.size()];
-        k = symbols[c] - 1 - random_range(0, (symbols[c] - 1 < 7) ? symbols[c] - 1 : 7);
+        c  = cand[$urandom%cand.size()];
+        k  = symbols[c] - 1 - random_range(0, (symbols[c] - 1 < 7) ? symbols[c] - 1 : 7);
         go = 1'b1;
       end
     end
@@ -436,6 +439,7 @@ module tb;
         end
       endcase
     end
+    if (cycle - last[ch] == 2) back_to_back++;
     tim_vld[l] <= 1'b1;
     tim_hdr[l*MCD_HDR_W+:MCD_HDR_W] <= hdr[MCD_HDR_W-1:0];
     tim_i[l*MCD_SW+:MCD_SW] <= sample_i[MCD_SW-1:0];
@@ -446,7 +450,7 @@ module tb;
       fail($sformatf("stimulus error, channel %0d reads a bank never loaded", ch));
     end
     expected[l].push_back('{cycle + LATENCY + 1, hdr, out_i, out_q, gen_id[ch], items[ch],
-                            mf_model_double_i(), mf_model_double_q()});
+                          mf_model_double_i(), mf_model_double_q()});
     items[ch]++;
   endtask
 
@@ -468,8 +472,8 @@ module tb;
         if (errors > 10) fail("too many mismatches");
       end
       if (head.gen >= 0) begin
-        mf_gen_output(head.gen, head.n, int'($signed(mf_i[l*MCD_SW+:MCD_SW])),
-                      int'($signed(mf_q[l*MCD_SW+:MCD_SW])), head.dbl_i, head.dbl_q);
+        mf_gen_output(head.gen, head.n, int'($signed(mf_i[l*MCD_SW+:MCD_SW])), int'($signed(
+                      mf_q[l*MCD_SW+:MCD_SW])), head.dbl_i, head.dbl_q);
       end
       checked++;
       if (head.hdr & 1) tokens_out++;
@@ -543,6 +547,7 @@ module tb;
     tokens_out = 0;
     estimates = 0;
     same_cycle_estimates = 0;
+    back_to_back = 0;
     run_cycles = 30000;
     commit_per_mille = 20;
     min_load_gap = LOAD_CYCLES;
@@ -672,7 +677,7 @@ module tb;
       wait (cycle >= run_cycles / 2);
       @(negedge clk);
       running = 1'b0;
-      rst_n = 1'b0;
+      rst_n   = 1'b0;
       clear_ports();
       for (int l = 0; l < LANES; l++) begin
         expected[l].delete();
@@ -731,13 +736,19 @@ module tb;
       if (expected[l].size() != 0) fail($sformatf("lane %0d: outputs never came", l));
     end
     if (checked == 0) fail("no output checked");
-    $display("%0d estimates (%0d in the cycle of their load item), %0d loads, %0d dropped, %0d discarded by a flush",
-             estimates, same_cycle_estimates, total(0), total(1), total(2));
+    $display(
+        "%0d estimates (%0d in the cycle of their load item), %0d loads, %0d dropped, %0d discarded by a flush",
+        estimates, same_cycle_estimates, total(0), total(1), total(2));
     $display("%0d steps, %0d replaced by a token, %0d discarded by a flush, %0d on a load item",
              total(3), total(4), total(5), total(6));
     if (g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops != total(1)) begin
-      fail($sformatf("checker counted %0d drops, model %0d",
-                     g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops, total(1)));
+      fail($sformatf(
+           "checker counted %0d drops, model %0d",
+           g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops,
+           total(
+               1
+           )
+           ));
     end
     if (g_lane[0].dut.u_mf_chk.replaced + g_lane[1].dut.u_mf_chk.replaced != total(4)) begin
       fail("checker and model disagree on replaced steps");
@@ -758,8 +769,9 @@ module tb;
         for (int c = 0; c < 2; c++) begin
           automatic real fixed = mf_gen_mer_fixed(c);
           automatic real dbl = mf_gen_mer_double(c);
-          $display("roll-off %0d: MER %.3f dB, double precision %.3f dB, loss %.4f dB over %0d symbols",
-                   rolloff[c], fixed, dbl, dbl - fixed, mf_gen_count(c));
+          $display(
+              "roll-off %0d: MER %.3f dB, double precision %.3f dB, loss %.4f dB over %0d symbols",
+              rolloff[c], fixed, dbl, dbl - fixed, mf_gen_count(c));
           if (mf_gen_count(c) < 10000) fail("too few symbols measured");
           if (dbl - fixed > 0.05) fail("MER loss above 0.05 dB");
           if (dbl < 19.0) fail("double-precision MER below 19 dB, stimulus or load wrong");
@@ -779,6 +791,11 @@ module tb;
       "mf_step": begin
         if (total(3) < 50 || total(4) == 0 || total(5) == 0 || total(6) == 0)
           fail("step cases not all reached");
+      end
+      "mf_b2b": begin
+        $display("%0d items 2 cycles after the previous item of their channel", back_to_back);
+        if (back_to_back < 1000 || total(0) == 0 || total(3) == 0)
+          fail("too few back-to-back items");
       end
       default: begin
       end
