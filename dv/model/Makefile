@@ -1,13 +1,13 @@
 OUT ?= ../../build/dv/model
 CFLAGS ?= -std=gnu11 -O2 -Wall
 
-SRC := mcd_cfg.c mcd_gen.c mcd_chain.c model_test.c
+SRC := mcd_cfg.c mcd_gen.c mcd_chain.c mcd_dpi.c model_test.c
 
 .PHONY: test
 
-$(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h
+$(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h ../../sw/mcd_regs.h
 	mkdir -p $(OUT)
 	$(CC) $(CFLAGS) $(SRC) -lm -o $@
 
 test: $(OUT)/model_test
-	$(OUT)/model_test 1
+	cd ../.. && $(abspath $(OUT))/model_test 1

@@ -68,6 +68,22 @@ mcd_chain_t *mcd_chain_new(int kind) {
 
 void mcd_chain_free(mcd_chain_t *c) { free(c); }
 
+/* hitless step of the coarse derotator and its delay G, as mcd_ctl derives them */
+static void mf_token_step(mcd_chain_t *c, const mcd_cfg_t *cfg, int flush) {
+  static const int gd2[5] = {25, 68, 146, 298, 602};
+  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
+  int hb = cfg->hb > 4 ? 4 : cfg->hb;
+  int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd2[hb];
+  c->ctl_mf_gdelay = p ? (int)(((d2 << 17) + p) / (2 * p)) : 0;
+  c->ctl_mf_fstep = 0;
+  if (!flush) {
+    int64_t df = (int32_t)(cfg->freq - c->committed.freq);
+    int64_t mag = (df < 0 ? -df : df) * p;
+    int64_t step = (mag + (1 << 16)) >> 17;
+    c->ctl_mf_fstep = df < 0 ? -step : step;
+  }
+}
+
 void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_cfg_t *cfg, int epoch) {
   c->tok_valid = 1;
   c->tok_flush = flush;
@@ -86,6 +102,7 @@ void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_
   int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd_chflt2[hb];
   int64_t q = p ? ((d2 << 16) + p) / (2 * p) : 0;
   c->ctl_gdelay = 10 + (int)(q > 31 ? 31 : q);
+  mf_token_step(c, cfg, flush);
   c->committed = *cfg;
 }
 
@@ -470,32 +487,126 @@ static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
   double rest = 0.0;
   for (int k = 0; k < 33; k++) {
     if (k == 16) continue;
-    h[k] = FX(c) ? floor(131072.0 * g[k] / sum + 0.5) : 131072.0 * g[k] / sum;
+    h[k] = FX(c) ? floor(4096.0 * g[k] / sum + 0.5) : 4096.0 * g[k] / sum;
     rest += h[k];
   }
-  h[16] = 131072.0 - rest;
+  h[16] = 4096.0 - rest;
+}
+
+static int32_t mf_table[128];
+static int mf_table_ready;
+
+static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re, double *im) {
+  double a = *re, b = *im, cs, sn;
+  if (!FX(c)) {
+    double ph = 2.0 * M_PI * dtheta / 4294967296.0;
+    *re = a * cos(ph) - b * sin(ph);
+    *im = a * sin(ph) + b * cos(ph);
+    return;
+  }
+  if (!mf_table_ready) {
+    for (int i = 0; i < 128; i++) mf_table[i] = (int32_t)floor(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 512.0) + 0.5);
+    mf_table_ready = 1;
+  }
+  int q = theta >> 30, i = (theta >> 23) & 127;
+  double ta = mf_table[i], tb = mf_table[127 - i];
+  switch (q) {
+    case 0: cs = tb; sn = ta; break;
+    case 1: cs = -ta; sn = tb; break;
+    case 2: cs = -tb; sn = -ta; break;
+    default: cs = ta; sn = -tb; break;
+  }
+  double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
+  *re = sat(c, floor((k1 - k3 + 16384.0) / 32768.0), 18);
+  *im = sat(c, floor((k1 + k2 + 16384.0) / 32768.0), 18);
+}
+
+/* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
+static void mf_estimate(mcd_chain_t *c, int sym, int epoch, int rcnt, double value) {
+  mf_state_t *f = &c->mf;
+  f->load_pending = 1;
+  f->load_sym = (sym + 8) & 255;
+  f->load_epoch = epoch;
+  f->load_rcnt = rcnt;
+  f->load_value = value;
 }
 
 static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   mf_state_t *f = &c->mf;
+  int fx = FX(c);
   if (it->tok) mf_design(c, c->committed.rolloff, f->coef);
   if (it->flush) {
     memset(f->line_re, 0, sizeof(f->line_re));
     memset(f->line_im, 0, sizeof(f->line_im));
+    f->phase = f->word = 0;
+    f->dphase = f->dword = 0.0;
+    f->sym = 0;
+    f->rcnt = (f->rcnt + 1) & 3;
+    f->step_armed = 0;
+    f->discarded += f->load_pending;
+    f->load_pending = 0;
   }
+  if (it->tok) f->epoch = it->epoch;
+
+  /* coarse derotator */
+  uint32_t theta = f->phase;
+  double dtheta = f->dphase, step = 0.0;
+  if (it->tok && !it->flush) {
+    f->step_armed = 1;
+    f->step_count = c->ctl_mf_gdelay;
+    f->step_value = (double)c->ctl_mf_fstep;
+  }
+  if (f->step_armed) {
+    if (f->step_count == 0) {
+      step += f->step_value;
+      f->step_armed = 0;
+    } else {
+      f->step_count--;
+    }
+  }
+  if (it->ontime) {
+    if (f->load_pending && f->load_sym == f->sym) {
+      if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
+        step += f->load_value;
+        f->loaded++;
+      } else {
+        f->dropped++;
+      }
+      f->load_pending = 0;
+    }
+    f->sym = (f->sym + 1) & 255;
+  }
+  if (fx) {
+    f->word += (uint32_t)(int64_t)step;
+    f->phase += f->word;
+  } else {
+    f->dword += step;
+    f->dphase = fmod(f->dphase + f->dword, 4294967296.0);
+  }
+  mf_rotate(c, theta, dtheta, &it->re, &it->im);
+
+  /* matched filter */
   line_push(f->line_re, f->line_im, 33, it->re, it->im);
   double ar = 0.0, ai = 0.0;
   for (int k = 0; k < 33; k++) {
     ar += f->coef[k] * f->line_re[k];
     ai += f->coef[k] * f->line_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 17), 18);
-  it->im = sat(c, rnd(c, ai, 17), 18);
+  it->re = sat(c, rnd(c, ar, 12), 18);
+  it->im = sat(c, rnd(c, ai, 12), 18);
 }
 
 /* agc and equalizer */
 
 #define EQ_LINE (EQ_TAPS + EQ_WIN)
+
+/* a feedback word made before a commit or restart passed mcd_eq is dropped */
+static int eq_fb_current(mcd_chain_t *c, const mcd_item_t *it, int slot) {
+  eq_state_t *e = &c->eq;
+  if (e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt) return 1;
+  e->fb_dropped++;
+  return 0;
+}
 
 static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   eq_state_t *e = &c->eq;
@@ -507,6 +618,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->lms = c->committed.lms_mu;
     e->freeze = c->committed.freeze;
   }
+  if (it->flush) e->rcnt = (e->rcnt + 1) & 3;
   if (it->flush) {
     e->gain = 131072.0;
     e->agc_err = 0.0;
@@ -544,7 +656,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int tag_ok = e->fb_tag[slot] == (int)((k - 4) & 255);
+    int tag_ok = k >= 4 && eq_fb_current(c, it, slot) && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er, ei;
@@ -976,4 +1088,17 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
   *out_re = it.re;
   *out_im = it.im;
   return 1;
+}
+
+void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
+  memset(a, 0, sizeof(*a));
+  a->est_loaded = c->mf.loaded;
+  a->est_dropped = c->mf.dropped;
+  a->est_discarded = c->mf.discarded;
+  a->est_sym = -1;
+}
+
+int mcd_chain_est_symbol(const mcd_cfg_t *cfg) {
+  (void)cfg;
+  return 1000;
 }

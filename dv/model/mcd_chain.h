@@ -75,6 +75,24 @@ typedef struct {
   double coef[33];
   double line_re[33];
   double line_im[33];
+  uint32_t phase;
+  uint32_t word;
+  double dphase;
+  double dword;
+  int sym;
+  int epoch;
+  int rcnt;
+  int step_armed;
+  int step_count;
+  double step_value;
+  int load_pending;
+  int load_sym;
+  int load_epoch;
+  int load_rcnt;
+  double load_value;
+  int loaded;
+  int dropped;
+  int discarded;
 } mf_state_t;
 
 #define EQ_TAPS 11
@@ -97,6 +115,10 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
+  int fb_epoch[4];
+  int fb_rcnt[4];
+  int rcnt;
+  int fb_dropped;
 } eq_state_t;
 
 typedef struct {
@@ -137,6 +159,9 @@ struct mcd_chain {
   int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
   int64_t ctl_fstep;
   int ctl_gdelay;
+  int64_t ctl_mf_fstep;
+  int ctl_mf_gdelay;
+  int64_t samples;
   ddc_state_t ddc;
   int gain_r;
   chflt_state_t chflt;

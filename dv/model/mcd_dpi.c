@@ -211,6 +211,704 @@ static int plan_mod(const char *name) {
   return MCD_M_MOD_8PSK;
 }
 
+/* carrier recovery tests */
+
+#define CAR_BER_TARGET 1e-3
+#define CAR_BER_MARGIN_DB 0.5
+#define CAR_LOCK_SYMBOLS 4000
+#define CAR_MAX_SEG 16
+#define CAR_PULLIN_8PSK 0.05
+
+typedef struct {
+  int used;
+  int gen;
+  int mod;
+  int sync_en;
+  double symrate;
+  double sps_in;
+  double delay;
+  double ppm;
+  int lock_limit;
+  int never_lock;
+  int hold_lock;
+  int slips;
+  int ber_from;
+  int wrong_candidate;
+  int est_events;
+  double cfo;
+  int64_t jump_sample;
+  int drop_window;
+} car_ch_t;
+
+static struct {
+  int active;
+  car_ch_t ch[MCD_M_MAX_CH];
+  double ber_esn0;
+  double pullin_8psk;
+} car;
+
+typedef struct {
+  int ch;
+  int mod;
+  int cic_r;
+  int hb;
+  double sps;
+  int rolloff;
+  int sync_en;
+  double freq_hz;
+  double cfo;
+  double ppm;
+  double phase0;
+  double esn0;
+  double power_db;
+} car_plan_t;
+
+static uint32_t car_freq_word(double hz) {
+  double w = floor(hz / MCD_M_FS * 4294967296.0 + 0.5);
+  return (uint32_t)(int64_t)w;
+}
+
+static double car_symrate(const car_plan_t *p) { return MCD_M_FS / (p->cic_r * (double)(1 << p->hb) * p->sps); }
+
+/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate */
+static void car_signal(const car_plan_t *p, int num_jumps, const int64_t *jump_idx, const double *jump_rad) {
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = p->mod;
+  g.symrate = car_symrate(p);
+  g.rolloff = p->rolloff / 100.0;
+  g.fc = (int32_t)car_freq_word(p->freq_hz) / 4294967296.0 * MCD_M_FS;
+  g.cfo = p->cfo * g.symrate;
+  g.ppm = p->ppm;
+  g.phase0 = p->phase0;
+  g.delay = 20.0 + mcd_rng_uniform(&tb.rng) * 60.0;
+  g.power_db = p->power_db;
+  g.esn0_db = p->esn0;
+  g.sync_en = p->sync_en;
+  g.sync = MCD_RST_SYNC;
+  g.frame = 256;
+  g.seed = tb.seed * 1000003u + (uint64_t)p->ch * 7777u + 29u;
+  g.num_jumps = num_jumps;
+  for (int k = 0; k < num_jumps; k++) {
+    g.jump_idx[k] = jump_idx[k];
+    g.jump_rad[k] = jump_rad[k];
+  }
+  car_ch_t *c = &car.ch[p->ch];
+  memset(c, 0, sizeof(*c));
+  c->used = 1;
+  c->gen = mcd_gen_add(tb.gen, &g);
+  c->mod = p->mod;
+  c->sync_en = p->sync_en;
+  c->symrate = g.symrate;
+  c->sps_in = MCD_M_FS / g.symrate;
+  c->delay = g.delay;
+  c->ppm = g.ppm;
+  c->slips = 0;
+  c->cfo = p->cfo;
+  printf("carrier of channel %d: %.6g Msym/s at %.6g MHz, offset %.2f%% of Rs, clock %.0f ppm, roll-off %.2f, "
+         "%.1f dBFS, Es/N0 %.2f dB, sync word %s\n",
+         p->ch, g.symrate * 1e-6, g.fc * 1e-6, 100.0 * p->cfo, g.ppm, g.rolloff, g.power_db, g.esn0_db,
+         p->sync_en ? "on" : "off");
+}
+
+/* a carrier in the band that no channel is tuned to */
+static void car_neighbour(double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = MCD_M_MOD_QPSK;
+  g.symrate = symrate;
+  g.rolloff = rolloff;
+  g.fc = fc;
+  g.power_db = power_db;
+  g.esn0_db = 300.0;
+  g.delay = 11.0;
+  g.seed = tb.seed * 31u + seed;
+  mcd_gen_add(tb.gen, &g);
+  printf("neighbour: %.6g Msym/s at %.6g MHz, %.1f dBFS\n", symrate * 1e-6, fc * 1e-6, power_db);
+}
+
+static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
+  op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
+  op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
+  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
+}
+
+static void car_commit(uint32_t mask, const int *chans, int n) {
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  op(OP_WAIT, 0, 120, 0);
+  for (int k = 0; k < n; k++) op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
+}
+
+static void car_bringup(const car_plan_t *p, int n) {
+  uint32_t mask = 0;
+  int chans[MCD_M_MAX_CH];
+  for (int k = 0; k < n; k++) {
+    car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+    mask |= 1u << p[k].ch;
+    chans[k] = p[k].ch;
+    tb.sess[tb.cur].ch[p[k].ch].expect_symbols = 1;
+  }
+  car_commit(mask, chans, n);
+}
+
+/* es/n0 in dB at which the theory reaches the target ber, from scipy */
+static double car_theory_esn0(int order, double ber) {
+  char cmd[256], line[64];
+  snprintf(cmd, sizeof(cmd), "python3 dv/model/ber_theory.py %d %.6g", order, ber);
+  FILE *fd = popen(cmd, "r");
+  double v = NAN;
+  if (fd) {
+    if (fgets(line, sizeof(line), fd)) v = strtod(line, NULL);
+    if (pclose(fd) != 0) v = NAN;
+  }
+  if (!isfinite(v)) {
+    char msg[320];
+    snprintf(msg, sizeof(msg), "theoretical BER not available (%s failed; scipy is needed)", cmd);
+    set_fail(msg);
+  }
+  return v;
+}
+
+static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
+  car_plan_t p = {ch, mod, 4, 0, 2.5, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0};
+  return p;
+}
+
+static int car_run(int64_t samples) {
+  op(OP_RUN_TO, 0, (uint32_t)samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  return 1;
+}
+
+/* input sample at which the model delivers symbol j of an acquisition started at sample 0 */
+static int64_t car_symbol_time(const car_plan_t *p, int j) {
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.freq = car_freq_word(p->freq_hz);
+  regs.decim = MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps));
+  regs.mode = MCD_MODE_VAL(p->mod, p->rolloff, 0, p->sync_en, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, -300.0, 1);
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = p->mod;
+  g.symrate = car_symrate(p);
+  g.rolloff = p->rolloff / 100.0;
+  g.fc = (int32_t)regs.freq / 4294967296.0 * MCD_M_FS;
+  g.cfo = p->cfo * g.symrate;
+  g.power_db = p->power_db;
+  g.esn0_db = 300.0;
+  g.seed = 5;
+  mcd_gen_add(gen, &g);
+  mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+  mcd_chain_token(m, 1, 0, 1, &cfg, 1);
+  mcd_chain_gate(m, 0);
+  int64_t n = 0, got = 0, limit = (int64_t)((j + 100) * 2.0 * MCD_M_FS / g.symrate);
+  for (; n < limit && got <= j; n++) {
+    int16_t si, sq;
+    int ovr;
+    mcd_gen_next(gen, &si, &sq, &ovr);
+    mcd_sym_t s;
+    got += mcd_chain_sample(m, si, sq, &s, 1);
+  }
+  mcd_chain_free(m);
+  mcd_gen_free(gen);
+  return n - 1;
+}
+
+/* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
+static int build_commit_acq(void) {
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0};
+  const int sps = 32;
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.decim = MCD_DECIM_VAL(p.cic_r, p.hb, MCD_SPS_Q16(p.sps));
+  regs.mode = MCD_MODE_VAL(p.mod, p.rolloff, 0, p.sync_en, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+  int ksend = mcd_chain_est_symbol(&cfg);
+  car_signal(&p, 0, NULL, NULL);
+  car_ch_t *c = &car.ch[0];
+  c->lock_limit = CAR_LOCK_SYMBOLS;
+  c->est_events = 1;
+  c->drop_window = ksend;
+  tb.expect_restart = 1;
+  car_bringup(&p, 1);
+  int chans[1] = {0};
+  uint32_t f = car_freq_word(p.freq_hz);
+  uint32_t half = (uint32_t)floor(0.005 * 4294967296.0 / sps);
+  uint32_t two = (uint32_t)floor(0.02 * 4294967296.0 / sps);
+
+  /* hitless step of 0.5% while acquiring */
+  uint32_t w = 300 * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f += half;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(1, chans, 1);
+
+  /* flushing retune by 2% after lock, and a second one 100 symbols later */
+  w += 4400 * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f += two;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(1, chans, 1);
+  w += 100 * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f -= two;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(1, chans, 1);
+
+  /* a flush that reaches mcd_mf between the estimate's send and its load */
+  w += (uint32_t)(ksend + 4) * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p.mod, 25, 0, p.sync_en, 0), 0);
+  car_commit(1, chans, 1);
+
+  /* an output stall whose first drop falls two symbols after the estimate's send */
+  int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
+  op(OP_RUN_TO, 0, (uint32_t)stall, 0);
+  op(OP_STALL, 0, 1500, 0);
+  return car_run(stall + 4600 * sps);
+}
+
+static int build_car_test(const char *name) {
+  memset(&car, 0, sizeof(car));
+  car.active = 1;
+  car.pullin_8psk = CAR_PULLIN_8PSK;
+  /* 40 Msym/s at R 4 and 2.5 samples per symbol, a symbol every 10 cycles */
+  double rs40 = 40e6;
+  if (!strcmp(name, "lock_qpsk_6db")) {
+    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20% */
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
+      p[k].sync_en = k == 2;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS;
+    }
+    car_bringup(p, 3);
+    op(OP_RUN_TO, 0, 55000, 0);
+    for (int k = 0; k < 3; k++) {
+      double flip = p[k].cfo > 0 ? 0.2 : -0.2;
+      op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs40), 0);
+    }
+    int chans[3] = {0, 1, 2};
+    car_commit(0x7, chans, 3);
+    return car_run(110000);
+  }
+  if (!strcmp(name, "ber_8psk")) {
+    /* 8PSK at 0.5 dB above the theoretical Es/N0 for BER 1e-3, 5% offset, 200 ppm, roll-off 0.20 and 0.05 */
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 90e6 : -90e6, k ? -0.05 : 0.05, isfinite(esn0) ? car.ber_esn0 : 20.0);
+      p[k].rolloff = k ? 5 : 20;
+      p[k].ppm = k ? -200.0 : 200.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].ber_from = 8000;
+      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS;
+    }
+    car_bringup(p, 2);
+    /* 30,000 symbols, 22,000 of them counted */
+    return car_run(300000);
+  }
+  if (!strcmp(name, "lock_bpsk") || !strcmp(name, "lock_8psk")) {
+    int mod = plan_mod(name);
+    int order = mod == MCD_M_MOD_BPSK ? 2 : 8;
+    double edge = mod == MCD_M_MOD_BPSK ? 0.098 : car.pullin_8psk;
+    /* channel 0 at the tuned frequency, one acquisition per rotation after a phase jump;
+       channels 1 and 2 at the edges of the pull-in range, swapped by FREQ at every acquisition */
+    int acq = 8;
+    int64_t span = 50000;
+    int64_t jumps[8];
+    double rad[8];
+    for (int a = 1; a < acq; a++) {
+      jumps[a - 1] = a * span;
+      rad[a - 1] = 2.0 * M_PI / order;
+    }
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, mod, k == 0 ? 0.0 : k == 1 ? -110e6 : 110e6, k == 0 ? 0.0 : k == 1 ? edge : -edge, 14.0);
+      p[k].sync_en = k != 1;
+      car_signal(&p[k], k == 0 ? acq - 1 : 0, jumps, rad);
+      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS;
+    }
+    car_bringup(p, 3);
+    int chans[3] = {0, 1, 2};
+    for (int a = 1; a < acq; a++) {
+      op(OP_RUN_TO, 0, (uint32_t)(a * span + 100), 0);
+      op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(mod, (a & 1) ? 21 : 20, 0, 1, 0), 0);
+      for (int k = 1; k < 3; k++) {
+        double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * rs40 : 0.0);
+        op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(f), 0);
+      }
+      car_commit(0x7, chans, 3);
+    }
+    return car_run(acq * span);
+  }
+  if (!strcmp(name, "no_false_lock_8psk")) {
+    /* 15% and 20% of Rs with the sync word off and on at 20 Msym/s, and a low Es/N0 carrier whose
+       8PSK candidate comes out wrong, 8,000 symbols */
+    static const double cfo[5] = {0.15, -0.15, 0.20, -0.20, 0.04};
+    car_plan_t p[5];
+    for (int k = 0; k < 5; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, -150e6 + 70e6 * k, cfo[k], k == 4 ? 3.0 : 20.0);
+      p[k].cic_r = k == 4 ? 4 : 8;
+      p[k].sync_en = k == 1 || k == 2;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].never_lock = 1;
+      car.ch[k].wrong_candidate = k == 4;
+    }
+    car_bringup(p, 5);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "commit_while_acquiring")) {
+    return build_commit_acq();
+  }
+  if (!strcmp(name, "hitless_steps")) {
+    /* locked 8PSK at 20 dB: +1% then -1% at roll-off 0.20, five +1% steps at roll-off 0.05 */
+    uint32_t step = (uint32_t)floor(0.01 * 4294967296.0 / 10.0);
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 80e6 : -80e6, k ? 0.025 : 0.03, 20.0);
+      p[k].rolloff = k ? 5 : 20;
+      p[k].sync_en = !k;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS;
+      car.ch[k].hold_lock = 1;
+    }
+    car_bringup(p, 2);
+    uint32_t f0 = car_freq_word(p[0].freq_hz), f1 = car_freq_word(p[1].freq_hz);
+    for (int s = 0; s < 5; s++) {
+      op(OP_RUN_TO, 0, (uint32_t)(50000 + 20000 * s), 0);
+      uint32_t mask = 2;
+      f1 += step;
+      op(OP_WRITE, MCD_CH_FREQ(1), f1, 0);
+      if (s < 2) {
+        f0 = s == 0 ? f0 + step : f0 - step;
+        op(OP_WRITE, MCD_CH_FREQ(0), f0, 0);
+        mask |= 1;
+      }
+      int chans[2] = {0, 1};
+      car_commit(mask, mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
+    }
+    return car_run(160000);
+  }
+  if (!strcmp(name, "slips")) {
+    /* a phase jump just past one rotation after lock, sync word on */
+    static const double jump[3] = {170.0, -80.0, 40.0};
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, k, -110e6 + 110e6 * k, 0.02, 20.0);
+      p[k].sync_en = 1;
+      int64_t at = 60000 + 1000 * k;
+      double rad = jump[k] * M_PI / 180.0;
+      car_signal(&p[k], 1, &at, &rad);
+      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS;
+      car.ch[k].slips = 1;
+      car.ch[k].jump_sample = at;
+    }
+    car_bringup(p, 3);
+    return car_run(100000);
+  }
+  if (!strcmp(name, "band_edge_offset")) {
+    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the tuned frequency,
+       at 2.5 and 5 samples per symbol, 8 MER blocks of the slower channel */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 60e6 : -100e6, 0.10, 20.0);
+      p[k].rolloff = 35;
+      p[k].cic_r = k ? 8 : 4;
+      p[k].sps = k ? 5.0 : 2.5;
+      p[k].power_db = -16.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], 0, NULL, NULL);
+      double rs = car_symrate(&p[k]);
+      double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
+      car_neighbour(fc + 1.4 * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
+    }
+    tb.mer_test = 1;
+    tb.esn0 = 20.0;
+    car_bringup(p, 2);
+    op(OP_RUN_TO, 0, 8 * 1024 * 40 + 6000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_READ_MER, 0, 0, 0);
+    op(OP_READ_MER, 1, 0, 0);
+    return 1;
+  }
+  car.active = 0;
+  return 0;
+}
+
+/* figures of the carrier tests, measured on the delivered symbols */
+
+static const int car_k_of_label[3][8] = {{0, 1}, {0, 1, 3, 2}, {0, 1, 3, 2, 7, 6, 4, 5}};
+
+static int car_rotate(int mod, int label, int r) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  int k = (car_k_of_label[mod][label] + r) % order;
+  for (int l = 0; l < order; l++)
+    if (car_k_of_label[mod][l] == k) return l;
+  return 0;
+}
+
+static int car_decided(uint32_t tdata, int mod) {
+  int label = 0;
+  for (int b = 0; b < mcd_bits_per_symbol(mod); b++)
+    if ((int8_t)((tdata >> (8 * b)) & 0xFF) < 0) label |= 1 << b;
+  return label;
+}
+
+/* best lag and rotation of the delivered symbols from..to against the sent labels */
+static int car_fit(const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag_lo, int64_t lag_hi,
+                   int64_t *lag, int *rot, double *ser) {
+  int order = 1 << mcd_bits_per_symbol(cc->mod);
+  int best = -1, tested_best = 0;
+  for (int64_t l = lag_lo; l <= lag_hi; l++) {
+    for (int r = 0; r < order; r++) {
+      int err = 0, tested = 0;
+      for (int j = from; j < to && (best < 0 || err < best); j++) {
+        int tx = mcd_gen_label(tb.gen, cc->gen, j + l);
+        if (tx < 0) continue;
+        err += car_decided(c->beat_data[j], cc->mod) != car_rotate(cc->mod, tx, r);
+        tested++;
+      }
+      if (tested > 0 && (best < 0 || err < best)) {
+        best = err;
+        tested_best = tested;
+        *lag = l;
+        *rot = r;
+      }
+    }
+  }
+  *ser = tested_best ? (double)best / tested_best : 1.0;
+  return best >= 0;
+}
+
+static int car_bit_errors(const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag, int rot,
+                          int64_t *bits) {
+  int err = 0;
+  *bits = 0;
+  for (int j = from; j < to; j++) {
+    int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
+    if (tx < 0) continue;
+    err += __builtin_popcount((unsigned)(car_decided(c->beat_data[j], cc->mod) ^ car_rotate(cc->mod, tx, rot)));
+    *bits += mcd_bits_per_symbol(cc->mod);
+  }
+  return err;
+}
+
+static int car_check_channel(int ch) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  car_ch_t *cc = &car.ch[ch];
+  char msg[512];
+  int ok = 1;
+
+  /* model record of the same run */
+  mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+  int next_ev = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
+      event_t *e = &c->ev[next_ev++];
+      mcd_chain_gate(m, 0);
+      mcd_chain_token(m, e->commit_kind != MCD_M_COMMIT_HITLESS, 0, 1, &e->cfg, e->epoch);
+    }
+    if (c->rst_idx > 0 && n == c->rst_idx) mcd_chain_token(m, 1, 1, 0, NULL, c->epoch);
+    int32_t ci, cq;
+    mcd_ic_apply(&s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_sym_t sym;
+    mcd_chain_sample(m, ci, cq, &sym, 1);
+  }
+  mcd_acq_t acq;
+  mcd_chain_acq(m, &acq);
+  mcd_chain_free(m);
+
+  /* acquisitions: the first symbol, every flushing epoch and the restart mark */
+  int seg_start[CAR_MAX_SEG + 1], nseg = 0;
+  int64_t seg_sample[CAR_MAX_SEG];
+  int prev_epoch = -1;
+  for (int j = 0; j < c->nbeats && nseg < CAR_MAX_SEG; j++) {
+    int epoch = (int)(c->beat_user[j] & 15);
+    int start = j == 0 || ((c->beat_user[j] >> 5) & 1);
+    int64_t at = (c->beat_user[j] >> 5) & 1 ? c->rst_idx : -1;
+    if (epoch != prev_epoch) {
+      for (int e = 0; e < c->num_events; e++) {
+        if (c->ev[e].epoch == epoch && c->ev[e].commit_kind != MCD_M_COMMIT_HITLESS) {
+          start = 1;
+          if (at < 0) at = c->ev[e].idx;
+        }
+      }
+    }
+    prev_epoch = epoch;
+    if (!start) continue;
+    seg_start[nseg] = j;
+    seg_sample[nseg] = at < 0 ? 0 : at;
+    nseg++;
+  }
+  seg_start[nseg] = c->nbeats;
+
+  int slips = 0;
+  for (int j = 0; j < c->nbeats; j++) slips += (c->beat_user[j] >> 6) & 1;
+  int order = 1 << mcd_bits_per_symbol(cc->mod);
+
+  for (int g = 0; g < nseg; g++) {
+    int from = seg_start[g], to = seg_start[g + 1];
+    int lock_at = -1, drops = 0;
+    for (int j = from; j < to; j++) {
+      int lock = (c->beat_user[j] >> 4) & 1;
+      if (lock && lock_at < 0) lock_at = j - from;
+      if (!lock && lock_at >= 0) drops++;
+    }
+    /* sent symbol of delivered symbol 0 lies a few group delays after the commit point */
+    double u = ((double)seg_sample[g] - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
+    int64_t lag_lo = (int64_t)floor(u) - from - 4, lag_hi = lag_lo + 64;
+    int64_t lag = 0;
+    int rot = 0;
+    double ser = 1.0;
+    int fit_from = lock_at >= 0 ? from + lock_at + 200 : to - 1000;
+    if (fit_from < from) fit_from = from;
+    int fit_to = fit_from + 800 < to ? fit_from + 800 : to;
+    int fitted = fit_to > fit_from && car_fit(c, cc, fit_from, fit_to, lag_lo, lag_hi, &lag, &rot, &ser);
+    printf("channel %d acquisition %d: %d symbols, LOCK at symbol %d, %d unlocked symbols after it, "
+           "rotation %d of %d, symbol error rate %.4f\n",
+           ch, g, to - from, lock_at, drops, rot, order, ser);
+    if (cc->never_lock && lock_at >= 0) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK set at symbol %d of acquisition %d, which must never lock", ch,
+               lock_at, g);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (cc->lock_limit && (lock_at < 0 || lock_at >= cc->lock_limit)) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: LOCK at symbol %d, the target is within %d", ch, g,
+               lock_at, cc->lock_limit);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (cc->hold_lock && drops) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK dropped on %d symbols after it was set", ch, drops);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (lock_at >= 0 && fitted && ser > 0.5) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: locked with a symbol error rate of %.3f", ch, g, ser);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (lock_at >= 0 && cc->sync_en && fitted && rot != 0) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: rotation %d of %d with the sync word on", ch, g,
+               rot, order);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (cc->slips > 0 && cc->sync_en && lock_at >= 0 && to - from > 2000) {
+      int64_t l2 = lag;
+      int r2 = 0;
+      double s2 = 1.0;
+      car_fit(c, cc, to - 800, to, lag, lag, &l2, &r2, &s2);
+      printf("channel %d: rotation %d at the end, symbol error rate %.4f\n", ch, r2, s2);
+      if (r2 != 0) {
+        snprintf(msg, sizeof(msg), "channel %d: rotation %d after the slip, the sync word did not restore it", ch,
+                 r2);
+        set_fail(msg);
+        ok = 0;
+      }
+    }
+    if (cc->ber_from && g == nseg - 1) {
+      int64_t bits;
+      int err = car_bit_errors(c, cc, from + cc->ber_from, to, lag, rot, &bits);
+      double ber = bits ? (double)err / bits : 1.0;
+      printf("ber channel %d: %d errors in %lld bits over %d symbols, BER %.3g at Es/N0 %.2f dB, target %.0e "
+             "(0.5 dB above the theoretical %.2f dB)\n",
+             ch, err, (long long)bits, to - from - cc->ber_from, ber, car.ber_esn0, CAR_BER_TARGET,
+             car.ber_esn0 - CAR_BER_MARGIN_DB);
+      if (to - from - cc->ber_from < 20000 || ber > CAR_BER_TARGET) {
+        snprintf(msg, sizeof(msg), "channel %d: BER %.3g over %d symbols, target %.0e over at least 20,000", ch,
+                 ber, to - from - cc->ber_from, CAR_BER_TARGET);
+        set_fail(msg);
+        ok = 0;
+      } else if (err > 0) {
+        double at = car_theory_esn0(8, ber);
+        printf("ber channel %d: implementation loss %.2f dB at BER %.3g\n", ch, car.ber_esn0 - at, ber);
+      }
+    }
+  }
+
+  if (slips != (cc->slips > 0 ? cc->slips : 0)) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the slip flag, expected %d", ch, slips,
+             cc->slips > 0 ? cc->slips : 0);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (acq.slips != slips) {
+    snprintf(msg, sizeof(msg), "channel %d: model counted %d slips, the block flagged %d", ch, acq.slips, slips);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
+    snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (cc->drop_window && c->rst_idx > 0) {
+    int first_drop = -1;
+    for (int j = 0; j < c->nbeats; j++) {
+      if ((c->beat_user[j] >> 5) & 1) {
+        for (int g = nseg - 1; g >= 0; g--)
+          if (seg_start[g] < j) {
+            first_drop = j - seg_start[g];
+            break;
+          }
+        break;
+      }
+    }
+    printf("channel %d: first symbol dropped at the stall is symbol %d, estimate sent at symbol %d\n", ch,
+           first_drop, cc->drop_window);
+    if (first_drop < cc->drop_window || first_drop > cc->drop_window + 5) {
+      snprintf(msg, sizeof(msg), "channel %d: the restart did not fall between the estimate's send and load", ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  if (cc->wrong_candidate) {
+    double miss = fmod(fabs(acq.freq - cc->cfo), 1.0);
+    printf("channel %d: model frequency estimate %.4f of Rs, carrier at %.4f\n", ch, acq.freq, cc->cfo);
+    if (miss < 1.0 / 16.0 || miss > 15.0 / 16.0) {
+      snprintf(msg, sizeof(msg), "channel %d: the model picked the right 8PSK candidate, the case is not covered",
+               ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+static int car_figures(void) {
+  if (!car.active) return 1;
+  int ok = 1;
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if (car.ch[ch].used) ok &= car_check_channel(ch);
+  return ok;
+}
+
+/* slip counts of the carrier tests are checked against the flags, every other error count must be zero */
+static uint32_t car_errs_mask(int ch) { return car.active && car.ch[ch].slips > 0 ? 0xFFFF0000u : 0xFFFFFFFFu; }
+
+static int car_report(int ch, uint32_t errs) {
+  char msg[256];
+  if (!car.active || car.ch[ch].slips <= 0) return 1;
+  if ((errs & 0xFFFFu) != (uint32_t)car.ch[ch].slips) {
+    snprintf(msg, sizeof(msg), "channel %d: ERRS counts %u slips, expected %d", ch, (unsigned)(errs & 0xFFFFu),
+             car.ch[ch].slips);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
+}
+
 static int build_test(const char *name) {
   plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
   if (!strcmp(name, "bringup_8psk_lane1") || !strcmp(name, "bringup_8psk_lane0")) {
@@ -432,7 +1130,7 @@ static int build_test(const char *name) {
     op(OP_CHECK_ADM, 5, 0, 0);
     return 1;
   }
-  return 0;
+  return build_car_test(name);
 }
 
 #ifdef __cplusplus
@@ -639,7 +1337,7 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
     c->beat_cycle = (int64_t *)realloc(c->beat_cycle, (size_t)c->cap * sizeof(int64_t));
   }
   c->beat_data[c->nbeats] = (uint32_t)tdata & 0xFFFFFFu;
-  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x3Fu;
+  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
 }
@@ -649,6 +1347,8 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   printf("channel %d: STATUS 0x%08x ERRS 0x%08x DROPS %d EVENT 0x%02x RST_IDX %lld\n", ch, (unsigned)status,
          (unsigned)errs, drops, (unsigned)event, rst_idx);
   tb.sess[tb.cur].ch[ch].rst_idx = rst_idx;
+  car_report(ch, (uint32_t)errs);
+  errs = (int)((uint32_t)errs & car_errs_mask(ch));
   if (tb.expect_restart) {
     if (drops == 0 || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
@@ -952,6 +1652,7 @@ int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
     for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur);
+  ok &= car_figures();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
   *msg = out;
@@ -959,6 +1660,19 @@ int mcd_dpi_check(const char **msg) {
 }
 
 void mcd_dpi_fail(const char *why) { set_fail(why); }
+
+/* commit events of a channel, for running the model without the block */
+int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  if (k >= c->num_events) return 0;
+  *idx = c->ev[k].idx;
+  *kind = c->ev[k].commit_kind;
+  *epoch = c->ev[k].epoch;
+  *cfg = c->ev[k].cfg;
+  return 1;
+}
+
+int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
 
 #ifdef __cplusplus
 }

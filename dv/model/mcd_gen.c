@@ -20,6 +20,7 @@ typedef struct {
   double phase;
   double freq;
   int next_step;
+  int next_jump;
   int64_t next_symbol;
   double ring_re[GEN_RING];
   double ring_im[GEN_RING];
@@ -161,6 +162,10 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
   while (c->next_step < c->par.num_steps && c->par.step_idx[c->next_step] <= n) {
     c->freq += c->par.step_hz[c->next_step];
     c->next_step++;
+  }
+  while (c->next_jump < c->par.num_jumps && c->par.jump_idx[c->next_jump] <= n) {
+    c->phase += c->par.jump_rad[c->next_jump];
+    c->next_jump++;
   }
   double cr = cos(c->phase), ci = sin(c->phase);
   *out_re = c->amplitude * (sr * cr - si * ci);

@@ -104,6 +104,9 @@ typedef struct {
   uint32_t sync;
   int frame;
   uint64_t seed;
+  int num_jumps;
+  int64_t jump_idx[MCD_M_MAX_STEPS];
+  double jump_rad[MCD_M_MAX_STEPS];
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
@@ -144,6 +147,22 @@ int mcd_chain_sample(mcd_chain_t *chain, int32_t i, int32_t q, mcd_sym_t *out, i
 double mcd_chain_mer_db(const mcd_chain_t *chain);
 int mcd_chain_mer_reg(const mcd_chain_t *chain);
 void mcd_chain_trace(FILE *fd);
+
+/* acquisition record of a chain since its creation */
+typedef struct {
+  int est_sent;
+  int est_loaded;
+  int est_dropped;
+  int est_discarded;
+  int64_t est_sym;
+  int64_t est_sample;
+  int64_t samples;
+  double freq;
+  int slips;
+} mcd_acq_t;
+
+void mcd_chain_acq(const mcd_chain_t *chain, mcd_acq_t *acq);
+int mcd_chain_est_symbol(const mcd_cfg_t *cfg);
 
 #define MCD_M_STAGE_CHFLT 0
 #define MCD_M_STAGE_TIM 1

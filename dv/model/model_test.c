@@ -132,6 +132,190 @@ static int run_case(const case_t *tc, uint64_t seed) {
   return ok;
 }
 
+
+/* the top-level plans run against the model alone: the model stands in for the block */
+
+int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes);
+int mcd_dpi_num_ops(void);
+void mcd_dpi_op(int k, int *kind, int *addr, int *data, int *mask);
+void mcd_dpi_next_sample(int *tdata, int *tuser);
+void mcd_dpi_accept(long long cycle, int tdata, int tuser);
+void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb);
+void mcd_dpi_cmt_idx(int ch, long long idx);
+void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser);
+void mcd_dpi_mer_read(int ch, int value);
+void mcd_dpi_report(int ch, int status, int errs, int drops, int event_bits, long long rst_idx);
+int mcd_dpi_check(const char **msg);
+int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg);
+int mcd_dpi_restart_epoch(int ch);
+
+#define BENCH_CH 8
+#define FIFO_DEPTH 16
+#define MAX_STALLS 4
+#define MAX_CMT 32
+
+static struct {
+  int16_t *si, *sq;
+  long long *cycle;
+  long long n, cap;
+  long long now;
+  long long stall_from[MAX_STALLS], stall_to[MAX_STALLS];
+  int stalls;
+  long long cmt_cycle[BENCH_CH][MAX_CMT];
+  int cmt_w[BENCH_CH], cmt_r[BENCH_CH];
+} bench;
+
+static void bench_cycles(long long k, int input) {
+  for (long long j = 0; j < k; j++) {
+    if (input) {
+      int tdata, tuser;
+      mcd_dpi_next_sample(&tdata, &tuser);
+      mcd_dpi_accept(bench.now, tdata, tuser);
+      if (bench.n == bench.cap) {
+        bench.cap = bench.cap ? 2 * bench.cap : 1 << 16;
+        bench.si = realloc(bench.si, (size_t)bench.cap * sizeof(int16_t));
+        bench.sq = realloc(bench.sq, (size_t)bench.cap * sizeof(int16_t));
+        bench.cycle = realloc(bench.cycle, (size_t)bench.cap * sizeof(long long));
+      }
+      bench.si[bench.n] = (int16_t)(tdata & 0xFFFF);
+      bench.sq[bench.n] = (int16_t)((uint32_t)tdata >> 16);
+      bench.cycle[bench.n] = bench.now;
+      bench.n++;
+    }
+    bench.now++;
+  }
+}
+
+static int stalled(long long cycle) {
+  for (int k = 0; k < bench.stalls; k++)
+    if (cycle >= bench.stall_from[k] && cycle < bench.stall_to[k]) return 1;
+  return 0;
+}
+
+/* one channel through the model with an output fifo of the stated depth and the restart rule */
+static void bench_channel(int ch, int *mer, int *slips, int *drops, long long *rst_idx) {
+  mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+  int ev = 0, fill = 0, gated = 0, waiting = 0;
+  long long idx, last = -1, restart_at = -1;
+  int kind, epoch;
+  mcd_cfg_t cfg;
+  *slips = *drops = 0;
+  *rst_idx = 0;
+  for (long long n = 0; n < bench.n; n++) {
+    long long cyc = bench.cycle[n];
+    for (long long t = last + 1; t <= cyc; t++)
+      if (fill > 0 && !stalled(t)) fill--;
+    last = cyc;
+    while (mcd_dpi_event(ch, ev, &idx, &kind, &epoch, &cfg) && idx == n) {
+      mcd_chain_gate(m, kind == MCD_M_COMMIT_OFF);
+      if (kind != MCD_M_COMMIT_OFF) mcd_chain_token(m, kind != MCD_M_COMMIT_HITLESS, 0, 1, &cfg, epoch);
+      ev++;
+    }
+    if (waiting && fill <= FIFO_DEPTH / 2 && restart_at < 0) restart_at = cyc + 64;
+    if (restart_at >= 0 && cyc >= restart_at) {
+      mcd_chain_gate(m, 0);
+      mcd_chain_token(m, 1, 1, 0, NULL, mcd_dpi_restart_epoch(ch));
+      *rst_idx = n;
+      gated = waiting = 0;
+      restart_at = -1;
+    }
+    int32_t ci, cq;
+    mcd_ic_t ic = {0, 0, 0x4000, 0};
+    mcd_ic_apply(&ic, bench.si[n], bench.sq[n], &ci, &cq);
+    mcd_sym_t sym;
+    if (!mcd_chain_sample(m, ci, cq, &sym, 1)) continue;
+    if (gated) continue;
+    if (fill == FIFO_DEPTH) {
+      (*drops)++;
+      gated = waiting = 1;
+      mcd_chain_gate(m, 1);
+      continue;
+    }
+    fill++;
+    *slips += (sym.tuser >> 6) & 1;
+    mcd_dpi_beat(cyc, ch, (int)sym.tdata, (int)sym.tuser);
+  }
+  *mer = mcd_chain_mer_reg(m);
+  mcd_chain_free(m);
+}
+
+static int run_plan(const char *test, uint64_t seed) {
+  memset(&bench, 0, sizeof(bench));
+  if (!mcd_dpi_setup(test, (int)seed, BENCH_CH, 1)) {
+    printf("%s: no such plan\n", test);
+    return 0;
+  }
+  int mer_ch[BENCH_CH], report_ch[BENCH_CH], nmer = 0, nreport = 0;
+  int input = 1;
+  for (int k = 0; k < mcd_dpi_num_ops(); k++) {
+    int kind, addr, data, mask;
+    mcd_dpi_op(k, &kind, &addr, &data, &mask);
+    switch (kind) {
+      case 0: /* write */
+        bench_cycles(2, input);
+        mcd_dpi_apb_write(bench.now, addr, data, 0xF);
+        if ((uint32_t)addr == MCD_COMMIT)
+          for (int ch = 0; ch < BENCH_CH; ch++)
+            if (((uint32_t)data >> ch) & 1) bench.cmt_cycle[ch][bench.cmt_w[ch]++ % MAX_CMT] = bench.now;
+        bench_cycles(1, input);
+        break;
+      case 1: /* wait */
+      case 5:
+        bench_cycles(data, input);
+        break;
+      case 2: { /* commit point, the first sample from cycle t + 64 */
+        bench_cycles(6, input);
+        long long t = bench.cmt_cycle[addr][bench.cmt_r[addr]++ % MAX_CMT], idx = -1;
+        for (long long n = 0; n < bench.n; n++)
+          if (bench.cycle[n] >= t + 64) {
+            idx = n;
+            break;
+          }
+        mcd_dpi_cmt_idx(addr, idx);
+        break;
+      }
+      case 6: /* drain */
+        input = 0;
+        bench_cycles(data, 0);
+        break;
+      case 7:
+        mer_ch[nmer++] = addr;
+        break;
+      case 9:
+        while (bench.n < data) bench_cycles(1, input);
+        break;
+      case 13:
+        report_ch[nreport++] = addr;
+        break;
+      case 17:
+        if (bench.stalls < MAX_STALLS) {
+          bench.stall_from[bench.stalls] = bench.now;
+          bench.stall_to[bench.stalls++] = bench.now + data;
+        }
+        bench_cycles(data, input);
+        break;
+      default:
+        bench_cycles(3, input);
+        break;
+    }
+  }
+  int mer[BENCH_CH], slips[BENCH_CH], drops[BENCH_CH];
+  long long rst[BENCH_CH];
+  for (int ch = 0; ch < BENCH_CH; ch++) bench_channel(ch, &mer[ch], &slips[ch], &drops[ch], &rst[ch]);
+  for (int k = 0; k < nmer; k++) mcd_dpi_mer_read(mer_ch[k], mer[mer_ch[k]]);
+  for (int k = 0; k < nreport; k++) {
+    int ch = report_ch[k];
+    mcd_dpi_report(ch, 0, slips[ch], drops[ch], 0, rst[ch]);
+  }
+  const char *msg;
+  int ok = mcd_dpi_check(&msg);
+  printf("plan %s seed=%llu on the model: %s%s\n", test, (unsigned long long)seed, ok ? "ok" : "FAIL: ", ok ? "" : msg);
+  free(bench.si);
+  free(bench.sq);
+  free(bench.cycle);
+  return ok;
+}
+
 int main(int argc, char **argv) {
   uint64_t seed = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
   static const case_t cases[] = {
@@ -148,8 +332,15 @@ int main(int argc, char **argv) {
       {"qpsk_6m25_offsets_frozen", MCD_MOD_QPSK, 8, 1, 4.0, 35, 0x9F000000u, 3000.0, 80.0, 300.0, 800000, 25.0, 1},
       {"bpsk_0m1_frozen", MCD_MOD_BPSK, 64, 4, 3.90625, 20, 0x10000000u, 0.0, 0.0, 300.0, 1600000, 25.0, 1},
   };
+  static const char *const plans[] = {"lock_qpsk_6db", "ber_8psk", "lock_bpsk", "lock_8psk", "no_false_lock_8psk",
+                                      "commit_while_acquiring", "hitless_steps", "slips", "band_edge_offset",
+                                      "mer_8psk_20db"};
   int fails = 0;
-  for (size_t k = 0; k < sizeof(cases) / sizeof(cases[0]); k++) fails += !run_case(&cases[k], seed);
+  const char *only = argc > 2 ? argv[2] : NULL;
+  for (size_t k = 0; k < sizeof(cases) / sizeof(cases[0]); k++)
+    if (!only || !strcmp(only, cases[k].name)) fails += !run_case(&cases[k], seed);
+  for (size_t k = 0; k < sizeof(plans) / sizeof(plans[0]); k++)
+    if (!only || !strcmp(only, plans[k])) fails += !run_plan(plans[k], seed);
   printf(fails ? "MODEL TEST FAILED: %d case(s)\n" : "MODEL TEST PASSED\n", fails);
   return fails ? 1 : 0;
 }
