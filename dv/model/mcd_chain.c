@@ -726,16 +726,99 @@ static void car_decide(int fx, int mod, double yr, double yi, double *pr, double
   }
 }
 
-static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
+static double car_wrap(const mcd_chain_t *c, double v, int bits) {
+  if (!FX(c)) return v;
+  double span = ldexp(1.0, bits);
+  return v - span * floor((v + span / 2.0) / span);
+}
+
+static double car_wrap_u32(const mcd_chain_t *c, double v) {
+  double span = 4294967296.0;
+  (void)c;
+  return v - span * floor(v / span);
+}
+
+static const int car_cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
+
+/* angle in 2^-12 cycles, from -2048 to 2047 */
+static double car_angle(const mcd_chain_t *c, double x, double y, int width) {
+  if (!FX(c)) {
+    if (x == 0.0 && y == 0.0) return 0.0;
+    return atan2(y, x) / (2.0 * M_PI) * 4096.0;
+  }
+  int64_t xi = (int64_t)x, yi = (int64_t)y;
+  int s = 0;
+  while (s < width - 12 && ((xi >> s) < -2048 || (xi >> s) > 2047 || (yi >> s) < -2048 || (yi >> s) > 2047)) s++;
+  int64_t u = xi >> s, v = yi >> s, z = 0;
+  if (u < 0) {
+    u = -u;
+    v = -v;
+    z = 2048;
+  }
+  for (int i = 0; i < 10; i++) {
+    int64_t nu = v >= 0 ? u + (v >> i) : u - (v >> i);
+    int64_t nv = v >= 0 ? v - (u >> i) : v + (u >> i);
+    z += v >= 0 ? car_cordic_step[i] : -car_cordic_step[i];
+    u = nu;
+    v = nv;
+  }
+  z &= 4095;
+  return (double)(z >= 2048 ? z - 4096 : z);
+}
+
+static int32_t car_unit[64];
+static int car_unit_ready;
+
+/* unit phasor of an angle in 2^-12 cycles, 511 at full scale in the fixed chain */
+static void car_phasor(const mcd_chain_t *c, double t, double *re, double *im) {
+  if (!FX(c)) {
+    *re = cos(2.0 * M_PI * t / 4096.0);
+    *im = sin(2.0 * M_PI * t / 4096.0);
+    return;
+  }
+  if (!car_unit_ready) {
+    for (int i = 0; i < 64; i++) car_unit[i] = (int32_t)floor(511.0 * sin(M_PI * (2.0 * i + 1.0) / 256.0) + 0.5);
+    car_unit_ready = 1;
+  }
+  int ti = (int)((int64_t)t & 4095), q = ti >> 10, i = (ti >> 4) & 63;
+  double ua = car_unit[i], ub = car_unit[63 - i];
+  switch (q) {
+    case 0: *im = ua; *re = ub; break;
+    case 1: *im = ub; *re = -ua; break;
+    case 2: *im = -ua; *re = -ub; break;
+    default: *im = -ub; *re = ua; break;
+  }
+}
+
+static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int *slip) {
   car_state_t *p = &c->car;
   int fx = FX(c);
   if (it->tok) {
     p->mod = c->committed.mod;
     p->loop = (uint32_t)c->committed.car_acq | ((uint32_t)c->committed.car_trk << 4) |
               ((uint32_t)c->committed.gear << 16);
-    p->fstep = c->ctl_fstep;
-    p->gdelay = c->ctl_gdelay;
+    p->sync_en = c->committed.sync_en;
+    p->sync = c->committed.sync;
+    p->fstep = (double)c->ctl_mf_fstep;
+    p->epoch = it->epoch;
   }
+  if (it->flush) p->rcnt = (p->rcnt + 1) & 3;
+
+  /* estimator, every item with its own flags */
+  if (it->flush) {
+    p->last_angle = 0.0;
+    memset(p->ontime_angle, 0, sizeof(p->ontime_angle));
+    p->lag_re = p->lag_im = 0.0;
+    memset(p->pow_re, 0, sizeof(p->pow_re));
+    memset(p->pow_im, 0, sizeof(p->pow_im));
+  }
+  double phi = car_angle(c, it->mf_re, it->mf_im, 18);
+  double lr, li;
+  car_phasor(c, phi - p->last_angle, &lr, &li);
+  p->lag_re = car_wrap(c, p->lag_re + lr, 22);
+  p->lag_im = car_wrap(c, p->lag_im + li, 22);
+  p->last_angle = phi;
+
   if (!it->ontime) {
     p->pend_tok |= it->tok;
     p->pend_flush |= it->flush;
@@ -753,23 +836,73 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
     p->metric = 0;
     p->track = 0;
     p->sym = 0;
-    p->armed = 0;
-    p->count = 0;
+    p->count = p->run = p->lock = p->agree = p->miss = 0;
+    p->copy = p->est = 0.0;
+    p->found = p->fill = 0;
+    memset(p->hist, 0, sizeof(p->hist));
+    p->ref_phase = p->ref_freq = 0.0;
+    p->angle_lag = 0.0;
+    memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
-  if (it->tok && !it->flush) {
-    p->armed = 1;
-    p->count = p->gdelay;
+
+  /* acquisition count; a hitless token between the estimate and its load restarts the estimate */
+  int m = p->mod == MCD_M_MOD_BPSK ? 1 : p->mod == MCD_M_MOD_QPSK ? 2 : 3;
+  int order = 1 << m;
+  int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
+  int hitless = it->tok && !it->flush;
+  int a = p->count, run = p->run;
+  if (!run && hitless && a >= est_end + 8 && a <= est_end + 15) a = 0;
+
+  /* power sums of the on-time items and the events on the sums */
+  static const int lags[3] = {1, 4, 16};
+  if (!run && a >= est_end - 1024 && a <= est_end - 1) {
+    for (int d = 0; d < 3; d++) {
+      double pr, pi;
+      car_phasor(c, order * (phi - p->ontime_angle[lags[d] - 1]), &pr, &pi);
+      p->pow_re[d] = car_wrap(c, p->pow_re[d] + pr, 22);
+      p->pow_im[d] = car_wrap(c, p->pow_im[d] + pi, 22);
+    }
   }
-  double step = 0.0;
-  if (p->armed) {
-    if (p->count == 0) {
-      step = (double)p->fstep;
-      p->armed = 0;
-    } else {
-      p->count--;
+  memmove(p->ontime_angle + 1, p->ontime_angle, 15 * sizeof(double));
+  p->ontime_angle[0] = phi;
+  if (!run && a == 0) {
+    p->lag_re = p->lag_im = 0.0;
+  } else if ((!run && a == est_end) || (run && a % block == 0)) {
+    p->angle_lag = car_angle(c, p->lag_re, p->lag_im, 22);
+    p->lag_re = p->lag_im = 0.0;
+  }
+  if (!run && a == est_end - 1025) {
+    memset(p->pow_re, 0, sizeof(p->pow_re));
+    memset(p->pow_im, 0, sizeof(p->pow_im));
+  }
+  for (int d = 0; d < 3; d++) {
+    if (!run && a == est_end - 1 + d) {
+      p->angle_pow[d] = car_angle(c, p->pow_re[d], p->pow_im[d], 22);
+      p->pow_re[d] = p->pow_im[d] = 0.0;
     }
   }
 
+  /* estimate: the lag-one angle, then the nearest candidate of lags 1, 4 and 16 */
+  if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
+  for (int d = 0; d < 3; d++) {
+    if (!run && a == est_end + 5 + d) {
+      int s = 4 - 2 * d;
+      double k = floor((shr(c, p->est, s) - p->angle_pow[d] + 2048.0) / 4096.0);
+      p->est = car_wrap(c, (p->angle_pow[d] + k * 4096.0) * ldexp(1.0, s), 22);
+    }
+  }
+  double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
+  if (!run && a == est_end + 7) {
+    mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
+    if (!p->est_sent) p->first_word = word;
+    p->est_sent++;
+    p->est_sym = p->sym;
+    p->est_sample = c->samples;
+  }
+  if (hitless) p->copy = car_wrap(c, p->copy + p->fstep, 32);
+  if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
+
+  /* carrier derotator */
   double cs, sn;
   if (fx) {
     car_table_init();
@@ -782,36 +915,126 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
       default: sn = -tj; cs = ti; break;
     }
   } else {
-    double a = 2.0 * M_PI * p->dphase / 4294967296.0;
-    cs = 32768.0 * cos(a);
-    sn = 32768.0 * sin(a);
+    double ang = 2.0 * M_PI * p->dphase / 4294967296.0;
+    cs = 32768.0 * cos(ang);
+    sn = 32768.0 * sin(ang);
   }
-  double a = it->re, b = it->im;
-  double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
+  double xa = it->re, xb = it->im;
+  double k1 = cs * (xa + xb), k2 = xa * (sn - cs), k3 = xb * (cs + sn);
   double yr = sat(c, shr(c, k1 - k3, 15), 18);
   double yi = sat(c, shr(c, k1 + k2, 15), 18);
 
   double pr, pi, e;
   int sector;
   car_decide(fx, p->mod, yr, yi, &pr, &pi, &e, &sector);
+  int quad = yr >= 0.0 ? (yi >= 0.0 ? 0 : 3) : (yi >= 0.0 ? 1 : 2);
+  int dec = m == 1 ? (yr >= 0.0 ? 0 : 1) : m == 2 ? quad
+            : sector == 0 ? (yr >= 0.0 ? 0 : 4) : sector == 1 ? (yi >= 0.0 ? 2 : 6) : 2 * quad + 1;
 
-  int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
-  int n = p->track ? trk : acq;
-  if (fx) {
-    int64_t ei = (int64_t)e;
-    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n)));
-    int64_t f = p->freq + ((int64_t)step << 16) - ei * ((int64_t)1 << (30 - 2 * n));
-    p->freq = wrap48(f);
+  /* sync-word correlator */
+  double rot = 0.0;
+  int slip_sync = 0, found = p->found;
+  if (run && p->sync_en) {
+    memmove(p->hist + 1, p->hist, 31 * sizeof(int));
+    p->hist[0] = dec;
+    int r_found = -1;
+    if (p->fill == 31) {
+      for (int r = 0; r < order && r_found < 0; r++) {
+        int match = 1;
+        for (int j = 0; j < 32 && match; j++) match = p->hist[j] == (r + (int)((p->sync >> j) & 1) * order / 2) % order;
+        if (match) r_found = r;
+      }
+    }
+    if (r_found >= 0) {
+      rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
+      slip_sync = r_found != 0 && p->found;
+      found = 1;
+      p->fill = 0;
+    } else if (p->fill < 31) {
+      p->fill++;
+    }
   } else {
-    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n), 4294967296.0);
-    p->dfreq = p->dfreq + step * 65536.0 - e * ldexp(1.0, 30 - 2 * n);
+    p->fill = 0;
   }
 
-  double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
-  int hit = fabs(e) < hit_th;
-  int m = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
-  p->metric = m;
-  p->track = p->track ? (m >= 32 * gear) : (m >= 64 * gear);
+  /* agree and range terms, with the integrator before this symbol's update */
+  double f32 = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
+  int check = run && a % block == 4;
+  if (check) {
+    double resid = car_wrap(c, f32 + p->angle_lag * ldexp(1.0, 22), 34);
+    p->agree = fabs(resid) < ldexp(1.0, m == 3 ? 28 : 29);
+  }
+  double total = car_wrap(c, 2.0 * p->copy + f32, 34);
+  int in_range = fabs(total) <= (m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25));
+
+  /* loop update */
+  int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
+  int n = p->track ? trk : acq;
+  double phase_new;
+  if (!run) {
+    p->phase = 0;
+    p->freq = 0;
+    p->dphase = p->dfreq = 0.0;
+    phase_new = 0.0;
+  } else if (fx) {
+    int64_t ei = (int64_t)e;
+    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n))) + (uint32_t)(int64_t)rot;
+    p->freq = wrap48(p->freq - ei * ((int64_t)1 << (30 - 2 * n)));
+    phase_new = p->phase;
+  } else {
+    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n) + rot, 4294967296.0);
+    if (p->dphase < 0.0) p->dphase += 4294967296.0;
+    p->dfreq = p->dfreq - e * ldexp(1.0, 30 - 2 * n);
+    phase_new = p->dphase;
+  }
+
+  /* lock metric and gear shift */
+  if (run) {
+    double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
+    int hit = fabs(e) < hit_th;
+    p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
+    p->track = p->track ? (p->metric >= 32 * gear) : (p->metric >= 64 * gear);
+  } else {
+    p->metric = 0;
+    p->track = 0;
+  }
+
+  /* lock detector */
+  int lock_before = p->lock;
+  int lock_new = run && p->track && p->agree && in_range && (!p->sync_en || found);
+
+  /* slip reference */
+  int slip_ref = 0;
+  double freq_new = fx ? (double)p->freq : p->dfreq;
+  if (lock_before && run) {
+    double ref = car_wrap_u32(c, p->ref_phase + shr(c, p->ref_freq, 8) + rot);
+    double dlt = car_wrap(c, phase_new - ref, 32);
+    if (!fx) dlt -= 4294967296.0 * floor((dlt + 2147483648.0) / 4294967296.0);
+    double half = ldexp(1.0, 31 - m);
+    int up = dlt >= half, down = dlt < -half;
+    double jump = up ? 2.0 * half : down ? -2.0 * half : 0.0;
+    double r = dlt - jump;
+    p->ref_phase = car_wrap_u32(c, ref + jump + shr(c, r, 11));
+    p->ref_freq = car_wrap(c, p->ref_freq + shr(c, r, 16), 40);
+    slip_ref = up || down;
+  } else {
+    p->ref_phase = phase_new;
+    p->ref_freq = shr(c, freq_new, 8);
+  }
+
+  /* restart after a lost lock or a second failed lock check */
+  int restart = (lock_before && !lock_new) || (check && !lock_new && p->miss);
+  if (restart) {
+    p->count = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = 0;
+  } else {
+    if (check && !lock_new) p->miss = 1;
+    p->count = (a + 1) & 4095;
+    p->run = run || a == est_end + 36;
+    p->lock = lock_new;
+    p->found = found;
+  }
+  p->slips += slip_ref || slip_sync;
 
   /* decided point turned back, minus the input */
   double tc = shr(c, cs, 2), ts = shr(c, sn, 2);
@@ -831,20 +1054,21 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
     qr = yi >= 0.0 ? tm : -tp;
     qi = yi >= 0.0 ? tp : tm;
   }
-  double fr = sat(c, qr - a, 18);
-  double fi = sat(c, qi - b, 18);
   eq_state_t *eq = &c->eq;
   int slot = (int)(p->sym % 4);
-  eq->fb_re[slot] = fr;
-  eq->fb_im[slot] = fi;
+  eq->fb_re[slot] = sat(c, qr - xa, 18);
+  eq->fb_im[slot] = sat(c, qi - xb, 18);
   eq->fb_track[slot] = p->track;
   eq->fb_tag[slot] = (int)(p->sym & 255);
+  eq->fb_epoch[slot] = p->epoch;
+  eq->fb_rcnt[slot] = p->rcnt;
   p->sym++;
 
   it->re = yr;
   it->im = yi;
-  *lock = p->track;
+  *lock = lock_new;
   *track = p->track;
+  *slip = slip_ref || slip_sync;
   return 1;
 }
 
@@ -1018,6 +1242,7 @@ static void trace(const mcd_chain_t *c, const char *stage, const mcd_item_t *it)
 int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out, int max_out) {
   mcd_item_t it;
   if (max_out < 1) return 0;
+  c->samples++;
   if (!ddc_take(c, in_i, in_q, &it)) return 0;
   gain_stage(c, &it);
   trace(c, "gain", &it);
@@ -1029,8 +1254,8 @@ int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out,
   trace(c, "mf", &it);
   eq_stage(c, &it);
   trace(c, "eq", &it);
-  int lock, track;
-  if (!car_stage(c, &it, &lock, &track)) return 0;
+  int lock, track, slip;
+  if (!car_stage(c, &it, &lock, &track, &slip)) return 0;
   trace(c, "car", &it);
   mcd_sym_t *s = &out[0];
   memset(s, 0, sizeof(*s));
@@ -1043,7 +1268,8 @@ int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out,
   s->yq = it.im;
   s->tdata = 0;
   for (int b = 0; b < 3; b++) s->tdata |= ((uint32_t)s->llr[b] & 0xFFu) << (8 * b);
-  s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5);
+  s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5) |
+             ((uint32_t)slip << 6);
   return 1;
 }
 
@@ -1063,7 +1289,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
   it.epoch = (hdr >> 4) & 15;
   it.re = re;
   it.im = im;
-  int lock, track, emit = 1;
+  int lock, track, slip, emit = 1;
   switch (stage) {
     case MCD_M_STAGE_CHFLT: emit = chflt_stage(c, &it); break;
     case MCD_M_STAGE_TIM: emit = tim_stage(c, &it); break;
@@ -1072,7 +1298,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
     case MCD_M_STAGE_AGC: {
       eq_stage(c, &it);
       mcd_item_t fb = it;
-      car_stage(c, &fb, &lock, &track);
+      car_stage(c, &fb, &lock, &track, &slip);
       if (stage == MCD_M_STAGE_AGC) {
         it.re = it.mf_re;
         it.im = it.mf_im;
@@ -1080,7 +1306,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
       break;
     }
     default:
-      emit = car_stage(c, &it, &lock, &track);
+      emit = car_stage(c, &it, &lock, &track, &slip);
       break;
   }
   if (!emit) return 0;
@@ -1091,14 +1317,19 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
 }
 
 void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
+  const car_state_t *p = &c->car;
   memset(a, 0, sizeof(*a));
+  a->est_sent = p->est_sent;
   a->est_loaded = c->mf.loaded;
   a->est_dropped = c->mf.dropped;
   a->est_discarded = c->mf.discarded;
-  a->est_sym = -1;
+  a->est_sym = p->est_sent ? p->est_sym : -1;
+  a->est_sample = p->est_sent ? p->est_sample : -1;
+  a->samples = c->samples;
+  a->slips = p->slips;
+  double f32 = FX(c) ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
+  a->freq = -(2.0 * p->copy + f32) / 4294967296.0;
+  a->first_freq = -2.0 * p->first_word / 4294967296.0;
 }
 
-int mcd_chain_est_symbol(const mcd_cfg_t *cfg) {
-  (void)cfg;
-  return 1000;
-}
+int mcd_chain_est_symbol(const mcd_cfg_t *cfg) { return (cfg->mod == MCD_M_MOD_8PSK ? 2048 : 1536) + 7; }

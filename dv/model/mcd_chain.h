@@ -124,9 +124,14 @@ typedef struct {
 typedef struct {
   int mod;
   uint32_t loop;
-  int64_t fstep;
-  int gdelay;
+  int sync_en;
+  uint32_t sync;
+  double fstep;
   int pend_tok, pend_flush, pend_restart;
+  int epoch;
+  int rcnt;
+
+  /* loop */
   uint32_t phase;
   int64_t freq;
   double dphase;
@@ -134,8 +139,37 @@ typedef struct {
   int metric;
   int track;
   int64_t sym;
-  int armed;
+
+  /* acquisition, lock, estimate */
   int count;
+  int run;
+  int lock;
+  int agree;
+  int miss;
+  double copy;
+  double est;
+
+  /* correlator and slip reference */
+  int found;
+  int fill;
+  int hist[32];
+  double ref_phase;
+  double ref_freq;
+
+  /* estimator */
+  double last_angle;
+  double ontime_angle[16];
+  double lag_re, lag_im;
+  double pow_re[3], pow_im[3];
+  double angle_lag;
+  double angle_pow[3];
+
+  /* record */
+  int est_sent;
+  double first_word;
+  int64_t est_sym;
+  int64_t est_sample;
+  int slips;
 } car_state_t;
 
 typedef struct {

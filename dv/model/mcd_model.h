@@ -158,6 +158,7 @@ typedef struct {
   int64_t est_sample;
   int64_t samples;
   double freq;
+  double first_freq;
   int slips;
 } mcd_acq_t;
 

@@ -118,7 +118,9 @@ static int run_case(const case_t *tc, uint64_t seed) {
   int err_f = count_errors(gen, tc->mod, out_f, nf, first, &lag_f);
   int err_d = count_errors(gen, tc->mod, out_d, nd, first, &lag_d);
   double mer_f = mcd_chain_mer_db(fixed), mer_d = mcd_chain_mer_db(ideal);
-  int ok = nf == nd && err_d == 0 && err_f == 0 && out_d[nd - 1].lock && out_f[nf - 1].lock;
+  /* the first lock check of the acquisition sequence falls at symbol 2052, or 4100 for 8PSK */
+  int lock_due = nf > (tc->mod == MCD_MOD_8PSK ? 4200 : 2200);
+  int ok = nf == nd && err_d == 0 && err_f == 0 && (!lock_due || (out_d[nd - 1].lock && out_f[nf - 1].lock));
   if (tc->esn0 < 100.0) ok = ok && fabs(mer_f - mer_d) <= 0.3 && mer_d >= tc->min_mer;
   printf("%-22s seed=%llu symbols=%d/%d lock_at=%d errors fixed=%d double=%d lag=%d/%d "
          "mer fixed=%.2f double=%.2f dB clips=%d %s\n",
