@@ -487,10 +487,10 @@ static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
   double rest = 0.0;
   for (int k = 0; k < 33; k++) {
     if (k == 16) continue;
-    h[k] = FX(c) ? floor(4096.0 * g[k] / sum + 0.5) : 4096.0 * g[k] / sum;
+    h[k] = FX(c) ? floor(1024.0 * g[k] / sum + 0.5) : 1024.0 * g[k] / sum;
     rest += h[k];
   }
-  h[16] = 4096.0 - rest;
+  h[16] = 1024.0 - rest;
 }
 
 static int32_t mf_table[128];
@@ -592,8 +592,8 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     ar += f->coef[k] * f->line_re[k];
     ai += f->coef[k] * f->line_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 12), 18);
-  it->im = sat(c, rnd(c, ai, 12), 18);
+  it->re = sat(c, rnd(c, ar, 10), 18);
+  it->im = sat(c, rnd(c, ai, 10), 18);
 }
 
 /* agc and equalizer */
@@ -836,7 +836,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->metric = 0;
     p->track = 0;
     p->sym = 0;
-    p->count = p->run = p->lock = p->agree = p->miss = 0;
+    p->count = p->run = p->lock = p->agree = p->miss = p->armed = 0;
     p->copy = p->est = 0.0;
     p->found = p->fill = 0;
     memset(p->hist, 0, sizeof(p->hist));
@@ -1006,7 +1006,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   /* slip reference */
   int slip_ref = 0;
   double freq_new = fx ? (double)p->freq : p->dfreq;
-  if (lock_before && run) {
+  if (p->armed == 2 && lock_before && run) {
     double ref = car_wrap_u32(c, p->ref_phase + shr(c, p->ref_freq, 8) + rot);
     double dlt = car_wrap(c, phase_new - ref, 32);
     if (!fx) dlt -= 4294967296.0 * floor((dlt + 2147483648.0) / 4294967296.0);
@@ -1014,8 +1014,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     int up = dlt >= half, down = dlt < -half;
     double jump = up ? 2.0 * half : down ? -2.0 * half : 0.0;
     double r = dlt - jump;
-    p->ref_phase = car_wrap_u32(c, ref + jump + shr(c, r, 11));
-    p->ref_freq = car_wrap(c, p->ref_freq + shr(c, r, 16), 40);
+    p->ref_phase = car_wrap_u32(c, ref + jump + shr(c, r, 12));
+    p->ref_freq = car_wrap(c, p->ref_freq + shr(c, r, 18), 40);
     slip_ref = up || down;
   } else {
     p->ref_phase = phase_new;
@@ -1026,9 +1026,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   int restart = (lock_before && !lock_new) || (check && !lock_new && p->miss);
   if (restart) {
     p->count = 0;
-    p->run = p->lock = p->agree = p->miss = p->found = p->fill = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = 0;
   } else {
     if (check && !lock_new) p->miss = 1;
+    if (check && lock_before && lock_new && p->armed < 2) p->armed++;
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + 36;
     p->lock = lock_new;

@@ -152,6 +152,7 @@ typedef struct {
   /* correlator and slip reference */
   int found;
   int fill;
+  int armed;
   int hist[32];
   double ref_phase;
   double ref_freq;
