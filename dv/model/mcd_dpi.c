@@ -558,7 +558,7 @@ static int build_car_test(const char *name) {
     car_plan_t p[5];
     for (int k = 0; k < 5; k++) {
       p[k] = car_plan(k, MCD_M_MOD_8PSK, -150e6 + 70e6 * k, cfo[k], k == 4 ? 5.0 : 20.0);
-      p[k].salt = k == 4;
+      p[k].salt = k == 4 ? 9 : 0;
       p[k].cic_r = k == 4 ? 4 : 8;
       p[k].sync_en = k == 1 || k == 2;
       car_signal(&p[k], 0, NULL, NULL);
