@@ -91,17 +91,6 @@ void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_
   c->tok_tok = tok;
   c->tok_epoch = epoch;
   if (!tok) return;
-  static const int gd_chflt2[5] = {27, 72, 154, 314, 634};
-  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
-  c->ctl_fstep = 0;
-  if (!flush) {
-    int32_t df = (int32_t)(cfg->freq - c->committed.freq);
-    c->ctl_fstep = (int64_t)df * p / 65536;
-  }
-  int hb = cfg->hb > 4 ? 4 : cfg->hb;
-  int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd_chflt2[hb];
-  int64_t q = p ? ((d2 << 16) + p) / (2 * p) : 0;
-  c->ctl_gdelay = 10 + (int)(q > 31 ? 31 : q);
   mf_token_step(c, cfg, flush);
   c->committed = *cfg;
 }

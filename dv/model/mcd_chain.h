@@ -192,8 +192,6 @@ struct mcd_chain {
   int epoch;
   mcd_cfg_t committed;
   int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
-  int64_t ctl_fstep;
-  int ctl_gdelay;
   int64_t ctl_mf_fstep;
   int ctl_mf_gdelay;
   int64_t samples;
