@@ -825,7 +825,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->metric = 0;
     p->track = 0;
     p->sym = 0;
-    p->count = p->run = p->lock = p->agree = p->miss = p->armed = 0;
+    p->count = p->run = p->lock = p->agree = p->miss = p->armed = p->settled = 0;
     p->copy = p->est = 0.0;
     p->found = p->fill = 0;
     memset(p->hist, 0, sizeof(p->hist));
@@ -982,7 +982,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
     int hit = fabs(e) < hit_th;
     p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
-    p->track = p->track ? (p->metric >= 32 * gear) : (p->metric >= 64 * gear);
+    p->track = p->track ? (p->metric >= 32 * gear) : (p->settled && p->metric >= 64 * gear);
   } else {
     p->metric = 0;
     p->track = 0;
@@ -1015,8 +1015,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   int restart = (lock_before && !lock_new) || (check && !lock_new && p->miss);
   if (restart) {
     p->count = 0;
-    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = 0;
   } else {
+    if (run && a == est_end + 484) p->settled = 1;
     if (check && !lock_new) p->miss = 1;
     if (check && lock_before && lock_new && p->armed < 2) p->armed++;
     p->count = (a + 1) & 4095;

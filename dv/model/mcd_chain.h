@@ -146,6 +146,7 @@ typedef struct {
   int lock;
   int agree;
   int miss;
+  int settled;
   double copy;
   double est;
 
