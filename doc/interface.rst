@@ -141,7 +141,8 @@ passes a two-stage synchronizer, so the logic leaves reset on the second rising
 edge of ``clk`` after ``rst_n`` rises. From the assertion of ``rst_n`` until
 that edge, ``s_axis_tready``, ``pready``, ``m_axis_tvalid``, ``pslverr`` and
 ``irq`` are low, and no transfer is accepted on any port. In the first cycle
-after that edge every port accepts transfers.
+after that edge every other port accepts transfers, and ``s_axis_tready`` rises
+one cycle later.
 
 Reset returns every register to its reset value, clears the sample index, every
 epoch, every counter and every FIFO, and leaves every channel disabled. The

@@ -5,9 +5,11 @@ mcd_in is the sample input of the block. It accepts one complex sample per
 cycle on ``s_axis``, numbers every accepted sample, removes the DC offset and
 the IQ imbalance of the input, and delivers each sample to the tuners exactly
 MCD_IN_LATENCY = 3 cycles after the cycle in which it was accepted. It has no
-backpressure. ``s_axis_tready`` is the output of the reset synchronizer, so it
-is low from the assertion of ``rst_n`` until the logic leaves reset and high in
-every cycle after that, including the first one.
+backpressure. ``s_axis_tready`` comes from a register of its own that is
+cleared by ``rst_n`` and set on the first clock edge after the logic leaves
+reset. It is therefore low from the assertion of ``rst_n`` until one cycle
+after the logic leaves reset and high in every cycle after that. The
+synchronized reset drives only asynchronous reset pins.
 
 Ports
 -----
@@ -34,7 +36,7 @@ Ports
    * - s_axis_tready
      - out
      - 1
-     - equal to ``rst_n``
+     - low in reset and in the first cycle after it
    * - s_axis_tdata
      - in
      - 32
@@ -157,8 +159,9 @@ same exact result.
 Reset
 -----
 
-Reset clears ``in_vld``, the index counter, the pending ``in_ic_done`` and
-returns the coefficient set to the identity. The data registers are not reset.
+Reset clears ``in_vld``, ``s_axis_tready``, the index counter, the pending
+``in_ic_done`` and returns the coefficient set to the identity. The data
+registers are not reset.
 
 Assertions
 ----------
@@ -166,4 +169,4 @@ Assertions
 The checker ``mcd_in_chk`` asserts that ``in_vld`` follows acceptance by exactly
 3 cycles, that ``in_ovr`` and ``in_ic_done`` imply ``in_vld``, that ``in_idx``
 advances by one between consecutive valid samples and starts at 0 after reset,
-and that ``s_axis_tready`` is low in reset.
+and that ``s_axis_tready`` is low in reset and in the first cycle after it.
