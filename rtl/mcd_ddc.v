@@ -91,7 +91,7 @@ module mcd_ddc #(
   reg ddc_dec_s1;
   reg [MCD_DDC_SHIFT_W-1:0] ddc_shift_s1;
   reg [FLAGS_W-1:0] ddc_flags_s1;
-  reg [MCD_DDC_PHASE_W-1:0] ddc_theta_s1;
+  reg [MCD_DDC_USED_W-1:0] ddc_theta_s1;
   reg [MCD_IN_W-1:0] ddc_i_s1;
   reg [MCD_IN_W-1:0] ddc_q_s1;
 
@@ -110,7 +110,7 @@ module mcd_ddc #(
     ddc_flags_s1 <= {
       ddc_epoch_new, ddc_stb & ctl_tok_restart, ddc_flush, ddc_dec & (ddc_tok | ddc_pend_q)
     };
-    ddc_theta_s1 <= ddc_theta;
+    ddc_theta_s1 <= ddc_theta[MCD_DDC_PHASE_W-1-:MCD_DDC_USED_W];
     ddc_i_s1 <= in_i;
     ddc_q_s1 <= in_q;
   end
@@ -136,8 +136,8 @@ module mcd_ddc #(
   end
 
   // mixer
-  wire [MCD_SW-1:0] ddc_mix_i_s7;
-  wire [MCD_SW-1:0] ddc_mix_q_s7;
+  wire [MCD_DDC_MIX_W-1:0] ddc_mix_i_s7;
+  wire [MCD_DDC_MIX_W-1:0] ddc_mix_q_s7;
 
   mcd_ddc_mix u_mix (
       .clk(clk),

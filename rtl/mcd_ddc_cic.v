@@ -6,8 +6,8 @@ module mcd_ddc_cic (
     input wire        cic_flush,
     input wire        cic_dec,
     input wire [ 4:0] cic_shift,
-    input wire [17:0] cic_in_i,
-    input wire [17:0] cic_in_q,
+    input wire [16:0] cic_in_i,
+    input wire [16:0] cic_in_q,
 
     output reg        cic_out_vld,
     output reg [17:0] cic_out_i,
@@ -17,16 +17,16 @@ module mcd_ddc_cic (
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
 
-  localparam integer STAGES = 10;
   localparam integer INTEGRATORS = 5;
+  localparam integer PIPE = MCD_DDC_CIC_LATENCY;
   localparam integer W = MCD_DDC_CIC_W;
+  localparam integer PARTS = 2;
 
-  // lsb position kept by each stage, stage 0 being the pre-shift register
+  // lsb kept at the input of each of the ten stages
   function integer prune;
     input integer stage;
     begin
       case (stage)
-        0: prune = MCD_DDC_PRUNE_1;
         1: prune = MCD_DDC_PRUNE_1;
         2: prune = MCD_DDC_PRUNE_2;
         3: prune = MCD_DDC_PRUNE_3;
@@ -41,43 +41,40 @@ module mcd_ddc_cic (
     end
   endfunction
 
-  localparam integer PARTS = 2;
-  localparam integer LSB0 = prune(0);
-  localparam integer LSB10 = prune(STAGES);
-  localparam integer OUT_W = W - LSB10;
-  localparam integer ROUND_BIT = MCD_DDC_CIC_OUT_LSB - 1 - LSB10;
+  localparam integer L6 = prune(6);
+  localparam integer L7 = prune(7);
+  localparam integer L8 = prune(8);
+  localparam integer L9 = prune(9);
+  localparam integer L10 = prune(10);
+  localparam integer ROUND_BIT = MCD_DDC_CIC_OUT_LSB - 1 - L10;
 
-  reg [  STAGES:0] cic_vld_q;
-  reg [STAGES-1:0] cic_flush_q;
-  reg [  STAGES:0] cic_dec_q;
+  // pipeline controls, index k feeds register stage k + 1
+  reg  [PIPE-1:1] cic_vld_q;
+  reg  [PIPE-1:1] cic_flush_q;
+  reg  [PIPE-1:1] cic_dec_q;
+  wire [PIPE-1:0] cic_vld_at = {cic_vld_q, cic_vld};
+  wire [PIPE-1:0] cic_flush_at = {cic_flush_q, cic_flush};
+  wire [PIPE-1:0] cic_dec_at = {cic_dec_q, cic_dec};
 
-  // stage controls, the combs see decimation samples only
+  // past the integrators only decimation samples travel on
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cic_vld_q <= {(STAGES + 1) {1'b0}};
+      cic_vld_q   <= {(PIPE - 1) {1'b0}};
+      cic_out_vld <= 1'b0;
     end else begin
       cic_vld_q <= {
-        cic_vld_q[STAGES-1:INTEGRATORS] & cic_dec_q[STAGES-1:INTEGRATORS],
-        cic_vld_q[INTEGRATORS-1:0],
-        cic_vld
+        cic_vld_at[PIPE-2:INTEGRATORS] & cic_dec_at[PIPE-2:INTEGRATORS], cic_vld_at[INTEGRATORS-1:0]
       };
+      cic_out_vld <= cic_vld_at[PIPE-1] & cic_dec_at[PIPE-1];
     end
   end
 
   always @(posedge clk) begin
-    cic_flush_q <= {cic_flush_q[STAGES-2:0], cic_flush};
-    cic_dec_q   <= {cic_dec_q[STAGES-1:0], cic_dec};
+    cic_flush_q <= cic_flush_at[PIPE-2:0];
+    cic_dec_q   <= cic_dec_at[PIPE-2:0];
   end
 
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      cic_out_vld <= 1'b0;
-    end else begin
-      cic_out_vld <= cic_vld_q[STAGES] & cic_dec_q[STAGES];
-    end
-  end
-
-  wire [PARTS*MCD_SW-1:0] cic_in = {cic_in_q, cic_in_i};
+  wire [PARTS*MCD_DDC_MIX_W-1:0] cic_in = {cic_in_q, cic_in_i};
   wire [PARTS*MCD_SW-1:0] cic_out;
 
   always @(posedge clk) begin
@@ -89,61 +86,100 @@ module mcd_ddc_cic (
   genvar p;
   generate
     for (p = 0; p < PARTS; p = p + 1) begin : g_part
-      // stage outputs as 48-bit values with the pruned bits zero, which
-      // leaves the pruned and rounded-off bits unread
+      // integrator outputs as 47-bit values with the pruned bits zero, which
+      // leaves the pruned bits unread
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [(STAGES+1)*W-1:0] cic_value;
+      wire [(INTEGRATORS+1)*W-1:0] cic_value;
 
-      // pre-shift
-      wire [MCD_SW-1:0] cic_part = cic_in[p*MCD_SW+:MCD_SW];
-      wire signed [W-1:0] cic_wide = {{(W - MCD_SW) {cic_part[MCD_SW-1]}}, cic_part};
-      wire [W-1:0] cic_shifted = cic_wide <<< cic_shift;
+      // gain normalization shift ahead of the first integrator
+      wire [MCD_DDC_MIX_W-1:0] cic_part = cic_in[p*MCD_DDC_MIX_W+:MCD_DDC_MIX_W];
+      wire signed [W-1:0] cic_wide = {{(W - MCD_DDC_MIX_W) {cic_part[MCD_DDC_MIX_W-1]}}, cic_part};
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [W-1:LSB0] cic_pre_q;
+      assign cic_value[0+:W] = cic_wide <<< cic_shift;
 
-      always @(posedge clk) begin
-        cic_pre_q <= cic_shifted[W-1:LSB0];
-      end
-
-      assign cic_value[0+:W] = {cic_pre_q, {LSB0{1'b0}}};
-
-      for (j = 1; j <= STAGES; j = j + 1) begin : g_stage
+      for (j = 1; j <= INTEGRATORS; j = j + 1) begin : g_int
         localparam integer LSB = prune(j);
-        wire [W-1:LSB] cic_stage_in = cic_value[(j-1)*W+LSB+:W-LSB];
-        wire cic_stage_en = cic_vld_q[j-1] & ((j <= INTEGRATORS) | cic_dec_q[j-1]);
-        reg [W-1:LSB] cic_stage_q;
+        wire [W-1:LSB] cic_int_in = cic_value[(j-1)*W+LSB+:W-LSB];
+        reg  [W-1:LSB] cic_int_q;
 
-        if (j <= INTEGRATORS) begin : g_int
-          // a flushing sample starts the sum from zero
-          wire [W-1:LSB] cic_acc_prev = cic_flush_q[j-1] ? {(W - LSB) {1'b0}} : cic_stage_q;
+        // a flushing sample starts the sum from zero
+        wire [W-1:LSB] cic_int_prev = cic_flush_at[j-1] ? {(W - LSB) {1'b0}} : cic_int_q;
 
-          always @(posedge clk) begin
-            if (cic_stage_en) begin
-              cic_stage_q <= cic_acc_prev + cic_stage_in;
-            end
-          end
-        end else begin : g_comb
-          reg  [W-1:LSB] cic_delay_q;
-          wire [W-1:LSB] cic_delay_prev = cic_flush_q[j-1] ? {(W - LSB) {1'b0}} : cic_delay_q;
-
-          always @(posedge clk) begin
-            if (cic_stage_en) begin
-              cic_stage_q <= cic_stage_in - cic_delay_prev;
-              cic_delay_q <= cic_stage_in;
-            end
+        always @(posedge clk) begin
+          if (cic_vld_at[j-1]) begin
+            cic_int_q <= cic_int_prev + cic_int_in;
           end
         end
 
-        assign cic_value[j*W+:W] = {cic_stage_q, {LSB{1'b0}}};
+        if (LSB > 0) begin : g_low
+          assign cic_value[j*W+:W] = {cic_int_q, {LSB{1'b0}}};
+        end else begin : g_full
+          assign cic_value[j*W+:W] = cic_int_q;
+        end
       end
 
-      // output rounding
-      wire [OUT_W-1:0] cic_last = cic_value[STAGES*W+LSB10+:OUT_W];
+      // combs 6 and 7
+      reg  [W-1:L6] cic_d6_q;
+      reg  [W-1:L7] cic_d7_q;
+      reg  [W-1:L8] cic_w7_q;
+      wire          cic_en6 = cic_vld_at[5] & cic_dec_at[5];
+      wire [W-1:L6] cic_in6 = cic_value[INTEGRATORS*W+L6+:W-L6];
+      wire [W-1:L6] cic_d6 = cic_flush_at[5] ? {(W - L6) {1'b0}} : cic_d6_q;
+      wire [W-1:L7] cic_d7 = cic_flush_at[5] ? {(W - L7) {1'b0}} : cic_d7_q;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [OUT_W-1:0] cic_rounded = cic_last + ({{(OUT_W - 1) {1'b0}}, 1'b1} << ROUND_BIT);
+      wire [W-1:L6] cic_w6 = cic_in6 - cic_d6;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [W-1:L7] cic_in7 = cic_w6[W-1:L7];
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [W-1:L7] cic_w7 = cic_in7 - cic_d7;
       /* verilator lint_on UNUSEDSIGNAL */
 
-      assign cic_out[p*MCD_SW+:MCD_SW] = cic_rounded[MCD_DDC_CIC_OUT_LSB-LSB10+:MCD_SW];
+      always @(posedge clk) begin
+        if (cic_en6) begin
+          cic_d6_q <= cic_in6;
+          cic_d7_q <= cic_in7;
+          cic_w7_q <= cic_w7[W-1:L8];
+        end
+      end
+
+      // combs 8 and 9
+      reg  [W-1:L8] cic_d8_q;
+      reg  [W-1:L9] cic_d9_q;
+      reg  [W-1:L9] cic_w9_q;
+      wire          cic_en8 = cic_vld_at[6] & cic_dec_at[6];
+      wire [W-1:L8] cic_in8 = cic_w7_q;
+      wire [W-1:L8] cic_d8 = cic_flush_at[6] ? {(W - L8) {1'b0}} : cic_d8_q;
+      wire [W-1:L9] cic_d9 = cic_flush_at[6] ? {(W - L9) {1'b0}} : cic_d9_q;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [W-1:L8] cic_w8 = cic_in8 - cic_d8;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [W-1:L9] cic_in9 = cic_w8[W-1:L9];
+
+      always @(posedge clk) begin
+        if (cic_en8) begin
+          cic_d8_q <= cic_in8;
+          cic_d9_q <= cic_in9;
+          cic_w9_q <= cic_in9 - cic_d9;
+        end
+      end
+
+      // comb 10 and output rounding
+      reg  [  W-1:L10] cic_d10_q;
+      wire             cic_en10 = cic_vld_at[7] & cic_dec_at[7];
+      wire [  W-1:L10] cic_in10 = cic_w9_q[W-1:L10];
+      wire [  W-1:L10] cic_d10 = cic_flush_at[7] ? {(W - L10) {1'b0}} : cic_d10_q;
+      wire [W-1-L10:0] cic_half = {{(W - L10 - 1) {1'b0}}, 1'b1} << ROUND_BIT;
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [  W-1:L10] cic_w10 = cic_in10 - cic_d10 + cic_half;
+      /* verilator lint_on UNUSEDSIGNAL */
+
+      always @(posedge clk) begin
+        if (cic_en10) begin
+          cic_d10_q <= cic_in10;
+        end
+      end
+
+      assign cic_out[p*MCD_SW+:MCD_SW] = cic_w10[MCD_DDC_CIC_OUT_LSB+:MCD_SW];
     end
   endgenerate
 

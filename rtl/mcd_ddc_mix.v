@@ -3,17 +3,17 @@ module mcd_ddc_mix (
 
     input wire [15:0] mix_in_i,
     input wire [15:0] mix_in_q,
-    input wire [17:0] mix_cos,
-    input wire [17:0] mix_sin,
+    input wire [16:0] mix_cos,
+    input wire [16:0] mix_sin,
 
-    output reg [17:0] mix_out_i,
-    output reg [17:0] mix_out_q
+    output reg [16:0] mix_out_i,
+    output reg [16:0] mix_out_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
 
-  localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 36'sd1 <<< (MCD_DDC_MIX_SHIFT - 1);
+  localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 34'sd1 <<< (MCD_DDC_MIX_SHIFT - 1);
 
   // stage 1, pre-adds of the three-multiplier product
   reg signed [MCD_IN_W-1:0] mix_i_s1;
@@ -50,8 +50,8 @@ module mcd_ddc_mix (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    mix_out_i <= mix_re_s2[MCD_DDC_MIX_SHIFT+:MCD_SW];
-    mix_out_q <= mix_im_s2[MCD_DDC_MIX_SHIFT+:MCD_SW];
+    mix_out_i <= mix_re_s2[MCD_DDC_MIX_SHIFT+:MCD_DDC_MIX_W];
+    mix_out_q <= mix_im_s2[MCD_DDC_MIX_SHIFT+:MCD_DDC_MIX_W];
   end
 
 endmodule

@@ -1,41 +1,35 @@
 module mcd_ddc_nco (
     input wire clk,
 
-    // the ten lowest phase bits are below the resolution of the table
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [31:0] nco_phase,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input wire [16:0] nco_phase,
 
-    output reg [17:0] nco_cos,
-    output reg [17:0] nco_sin
+    output reg [16:0] nco_cos,
+    output reg [16:0] nco_sin
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
 
-  localparam integer AMSB = MCD_DDC_PHASE_W - 3;
-  localparam integer ALSB = MCD_DDC_PHASE_W - 2 - MCD_DDC_ROM_AW;
-  localparam integer GPROD_W = MCD_DDC_OFFSET_W + 13;
+  localparam integer GPROD_W = MCD_DDC_OFFSET_W + MCD_DDC_TAYLOR_K_W;
   localparam signed [GPROD_W-1:0] TAYLOR_K = MCD_DDC_TAYLOR_K[GPROD_W-1:0];
 
-  // stage 1, table reads and phase offset from the interval centre
-  wire [1:0] nco_quad_s1 = nco_phase[MCD_DDC_PHASE_W-1-:2];
-  wire [MCD_DDC_ROM_AW-1:0] nco_addr_s1 = nco_phase[AMSB:ALSB];
-  wire [MCD_DDC_FRAC_W-1:0] nco_frac_s1 = nco_phase[MCD_DDC_FRAC_LSB+:MCD_DDC_FRAC_W];
-  wire [MCD_DDC_ROM_DW-1:0] nco_sa_s1;
-  wire [MCD_DDC_ROM_DW-1:0] nco_sb_s1;
+  // stage 1, table read and phase offset from the interval centre
+  wire [1:0] nco_quad_s1 = nco_phase[MCD_DDC_USED_W-1-:2];
+  wire [MCD_DDC_ADDR_W-1:0] nco_addr_s1 = nco_phase[MCD_DDC_FRAC_W+:MCD_DDC_ADDR_W];
+  wire [MCD_DDC_FRAC_W-1:0] nco_frac_s1 = nco_phase[MCD_DDC_FRAC_W-1:0];
+  wire nco_upper_s1 = nco_addr_s1[MCD_DDC_ADDR_W-1];
+  wire [MCD_DDC_ROM_AW-1:0] nco_word_s1 =
+      nco_upper_s1 ? ~nco_addr_s1[MCD_DDC_ROM_AW-1:0] : nco_addr_s1[MCD_DDC_ROM_AW-1:0];
+  wire [MCD_DDC_ROM_DW-1:0] nco_low_s1;
+  wire [MCD_DDC_ROM_DW-1:0] nco_high_s1;
 
-  mcd_ddc_sin_rom u_rom_value (
-      .addr(nco_addr_s1),
-      .data(nco_sa_s1)
+  mcd_ddc_sin_rom u_rom (
+      .addr(nco_word_s1),
+      .data_low(nco_low_s1),
+      .data_high(nco_high_s1)
   );
 
-  mcd_ddc_sin_rom u_rom_slope (
-      .addr(~nco_addr_s1),
-      .data(nco_sb_s1)
-  );
-
-  // 2 f + 1 - 4096, the odd offset from the centre of the table interval
+  // 2 f + 1 - 256, the odd offset from the centre of the table interval
   wire signed [MCD_DDC_OFFSET_W-1:0] nco_offset_s1 = {
     ~nco_frac_s1[MCD_DDC_FRAC_W-1], nco_frac_s1[MCD_DDC_FRAC_W-2:0], 1'b1
   };
@@ -49,9 +43,9 @@ module mcd_ddc_nco (
   reg signed [MCD_DDC_DELTA_W-1:0] nco_delta_s2;
 
   always @(posedge clk) begin
-    nco_quad_s2 <= nco_quad_s1;
-    nco_sa_s2 <= nco_sa_s1;
-    nco_sb_s2 <= nco_sb_s1;
+    nco_quad_s2  <= nco_quad_s1;
+    nco_sa_s2    <= nco_upper_s1 ? nco_high_s1 : nco_low_s1;
+    nco_sb_s2    <= nco_upper_s1 ? nco_low_s1 : nco_high_s1;
     nco_delta_s2 <= nco_gprod_s1[MCD_DDC_TAYLOR_SHIFT+:MCD_DDC_DELTA_W];
   end
 

@@ -7,46 +7,49 @@ localparam integer MCD_IN_SUM_W = 36;
 localparam integer MCD_IN_SUM_SHIFT = 15;
 localparam [15:0] MCD_IN_GAIN_ONE = 16'h4000;
 
-// nco
+// nco, the table word holds the entries k and 127 - k
 localparam integer MCD_DDC_PHASE_W = 32;
-localparam integer MCD_DDC_ROM_AW = 8;
-localparam integer MCD_DDC_ROM_DW = 17;
-localparam integer MCD_DDC_FRAC_W = 12;
-localparam integer MCD_DDC_FRAC_LSB = 10;
-localparam integer MCD_DDC_OFFSET_W = 13;
-localparam integer MCD_DDC_TAYLOR_K = 3217;
+localparam integer MCD_DDC_USED_W = 17;
+localparam integer MCD_DDC_ADDR_W = 7;
+localparam integer MCD_DDC_ROM_AW = 6;
+localparam integer MCD_DDC_ROM_DW = 16;
+localparam integer MCD_DDC_FRAC_W = 8;
+localparam integer MCD_DDC_OFFSET_W = 9;
+localparam integer MCD_DDC_TAYLOR_K = 804;
+localparam integer MCD_DDC_TAYLOR_K_W = 10;
 localparam integer MCD_DDC_TAYLOR_SHIFT = 8;
-localparam integer MCD_DDC_DELTA_W = 17;
+localparam integer MCD_DDC_DELTA_W = 11;
 localparam integer MCD_DDC_SLOPE_LSB = 6;
-localparam integer MCD_DDC_SLOPE_W = 11;
-localparam integer MCD_DDC_CORR_W = 29;
-localparam integer MCD_DDC_CORR_SHIFT = 18;
-localparam integer MCD_DDC_NCO_W = 18;
+localparam integer MCD_DDC_SLOPE_W = 10;
+localparam integer MCD_DDC_CORR_W = 21;
+localparam integer MCD_DDC_CORR_SHIFT = 11;
+localparam integer MCD_DDC_NCO_W = 17;
 
 // mixer
-localparam integer MCD_DDC_PROD_W = 36;
+localparam integer MCD_DDC_PROD_W = 34;
 localparam integer MCD_DDC_MIX_SHIFT = 16;
+localparam integer MCD_DDC_MIX_W = 17;
 
 // cic, stage j keeps bits [MCD_DDC_CIC_W-1:MCD_DDC_PRUNE_j]
-localparam integer MCD_DDC_CIC_W = 48;
+localparam integer MCD_DDC_CIC_W = 47;
 localparam integer MCD_DDC_SHIFT_W = 5;
-localparam integer MCD_DDC_CIC_OUT_LSB = 30;
-localparam integer MCD_DDC_PRUNE_1 = 1;
-localparam integer MCD_DDC_PRUNE_2 = 7;
-localparam integer MCD_DDC_PRUNE_3 = 13;
-localparam integer MCD_DDC_PRUNE_4 = 17;
-localparam integer MCD_DDC_PRUNE_5 = 22;
-localparam integer MCD_DDC_PRUNE_6 = 24;
-localparam integer MCD_DDC_PRUNE_7 = 25;
-localparam integer MCD_DDC_PRUNE_8 = 26;
-localparam integer MCD_DDC_PRUNE_9 = 27;
-localparam integer MCD_DDC_PRUNE_10 = 27;
+localparam integer MCD_DDC_CIC_OUT_LSB = 29;
+localparam integer MCD_DDC_PRUNE_1 = 0;
+localparam integer MCD_DDC_PRUNE_2 = 6;
+localparam integer MCD_DDC_PRUNE_3 = 12;
+localparam integer MCD_DDC_PRUNE_4 = 16;
+localparam integer MCD_DDC_PRUNE_5 = 21;
+localparam integer MCD_DDC_PRUNE_6 = 23;
+localparam integer MCD_DDC_PRUNE_7 = 24;
+localparam integer MCD_DDC_PRUNE_8 = 25;
+localparam integer MCD_DDC_PRUNE_9 = 26;
+localparam integer MCD_DDC_PRUNE_10 = 26;
 
 // latencies in cycles
 localparam integer MCD_DDC_NCO_LATENCY = 3;
 localparam integer MCD_DDC_MIX_LATENCY = 3;
-localparam integer MCD_DDC_CIC_LATENCY = 12;
-localparam integer MCD_DDC_LATENCY = 19;
+localparam integer MCD_DDC_CIC_LATENCY = 8;
+localparam integer MCD_DDC_LATENCY = 15;
 
 // residual gain
 localparam integer MCD_DDC_GAIN_W = 18;

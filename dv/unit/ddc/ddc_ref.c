@@ -7,13 +7,13 @@
 extern "C" {
 #endif
 
-#define TABLE_SIZE 256
-#define AMPLITUDE 131071
+#define TABLE_SIZE 128
+#define AMPLITUDE 65532
 #define CIC_STAGES 10
 #define CIC_INTEGRATORS 5
 #define MAX_CHANNELS 32
 
-static const int prune[CIC_STAGES] = {1, 7, 13, 17, 22, 24, 25, 26, 27, 27};
+static const int prune[CIC_STAGES] = {0, 6, 12, 16, 21, 23, 24, 25, 26, 26};
 static int table[TABLE_SIZE];
 static int table_ready;
 
@@ -22,7 +22,7 @@ static int64_t asr(int64_t v, int s) { return v >> s; }
 static void build_table(void) {
   if (table_ready) return;
   for (int k = 0; k < TABLE_SIZE; k++)
-    table[k] = (int)floor(AMPLITUDE * sin(M_PI * (2 * k + 1) / 1024.0) + 0.5);
+    table[k] = (int)floor(AMPLITUDE * sin(M_PI * (2 * k + 1) / 512.0) + 0.5);
   table_ready = 1;
 }
 
@@ -32,14 +32,14 @@ void ddc_ref_nco(unsigned theta, int *c, int *s) {
   build_table();
   uint32_t t = theta;
   int q = (t >> 30) & 3;
-  int a = (t >> 22) & 255;
-  int f = (t >> 10) & 4095;
-  int64_t u = 2 * f + 1 - 4096;
-  int64_t g = asr(u * 3217, 8);
+  int a = (t >> 23) & 127;
+  int f = (t >> 15) & 255;
+  int64_t u = 2 * f + 1 - 256;
+  int64_t g = asr(u * 804, 8);
   int64_t sa = table[a];
-  int64_t sb = table[255 - a];
-  int64_t xs = sa + asr(g * (sb >> 6) + (1 << 17), 18);
-  int64_t xc = sb - asr(g * (sa >> 6) + (1 << 17), 18);
+  int64_t sb = table[127 - a];
+  int64_t xs = sa + asr(g * (sb >> 6) + (1 << 10), 11);
+  int64_t xc = sb - asr(g * (sa >> 6) + (1 << 10), 11);
   switch (q) {
     case 0: *c = (int)xc; *s = (int)xs; break;
     case 1: *c = (int)-xs; *s = (int)xc; break;
@@ -76,9 +76,9 @@ typedef struct {
 } tuner_t;
 
 static tuner_t tuner;
-static const uint64_t MASK48 = (1ull << 48) - 1;
+static const uint64_t MASK47 = (1ull << 47) - 1;
 
-static uint64_t clear_low(uint64_t v, int b) { return v & MASK48 & ~((1ull << b) - 1); }
+static uint64_t clear_low(uint64_t v, int b) { return v & MASK47 & ~((1ull << b) - 1); }
 
 void ddc_ref_reset(void) {
   memset(&tuner, 0, sizeof tuner);
@@ -87,11 +87,11 @@ void ddc_ref_reset(void) {
 
 static int cic_sample(int part, int m, int flush, int dec) {
   tuner_t *t = &tuner;
-  uint64_t v = ((uint64_t)(int64_t)m << t->shift) & MASK48;
+  uint64_t v = ((uint64_t)(int64_t)m << t->shift) & MASK47;
   for (int j = 0; j < CIC_INTEGRATORS; j++) {
     uint64_t in = clear_low(v, prune[j]);
     uint64_t prev = flush ? 0 : t->integ[part][j];
-    t->integ[part][j] = (prev + in) & MASK48;
+    t->integ[part][j] = (prev + in) & MASK47;
     v = t->integ[part][j];
   }
   if (!dec) return 0;
@@ -99,11 +99,11 @@ static int cic_sample(int part, int m, int flush, int dec) {
     int k = j - CIC_INTEGRATORS;
     uint64_t in = clear_low(v, prune[j]);
     uint64_t prev = flush ? 0 : t->delay[part][k];
-    v = (in - prev) & MASK48;
+    v = (in - prev) & MASK47;
     t->delay[part][k] = in;
   }
-  int64_t w = (int64_t)(v << 16) >> 16;
-  return (int)asr(w + (1ll << 29), 30);
+  int64_t w = (int64_t)(v << 17) >> 17;
+  return (int)asr(w + (1ll << 28), 29);
 }
 
 /* one cycle of the tuner input; returns 1 with the output item when the

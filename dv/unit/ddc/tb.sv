@@ -4,7 +4,7 @@ module tb;
 
   localparam integer N = `MCD_NUM_CHANNELS;
   localparam integer CH = 3;
-  localparam integer LATENCY = 19;
+  localparam integer LATENCY = 15;
   localparam integer GAIN_LATENCY = 4;
   localparam longint WATCHDOG = 6_000_000;
 
@@ -513,7 +513,7 @@ module tb;
 
   // every phase the table and the correction can see, against the reference
   task automatic table_test();
-    int unsigned freq = 32'd1 << 10;
+    int unsigned freq = 32'd1 << 15;
     int unsigned theta = 0;
     ctl_freq = freq;
     ctl_r = 7'd64;
@@ -521,7 +521,7 @@ module tb;
     drive_ddc(1, 0, 0, 1, 1, 0, epoch);
     gate = 1'b0;
     repeat (3) drive_ddc(1, 0, 0, 0, 0, 0, epoch);
-    for (int m = 0; m < (1 << 22); m++) begin
+    for (int m = 0; m < (1 << 17); m++) begin
       int c, s;
       drive_ddc(1, 0, 0, 0, 0, 0, epoch);
       ddc_ref_nco(theta, c, s);
@@ -542,7 +542,7 @@ module tb;
     end
     gate = 1'b1;
     idle(LATENCY + 2);
-    $display("%0d nco phases checked", 1 << 22);
+    $display("%0d nco phases checked", 1 << 17);
   endtask
 
   // overall dc gain of tuner and residual gain against double precision,
