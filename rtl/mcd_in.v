@@ -29,10 +29,21 @@ module mcd_in (
   localparam signed [MCD_IN_SUM_W-1:0] OUT_MAX = 36'sd32767;
   localparam signed [MCD_IN_SUM_W-1:0] OUT_MIN = -36'sd32768;
 
-  // the synchronizer output is a register, so tready needs no flop of its own
-  assign s_axis_tready = rst_n;
+  // ready has a flop of its own, so the synchronized reset drives only
+  // asynchronous reset pins
+  reg in_ready_q;
 
-  wire in_accept = s_axis_tvalid & rst_n;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_ready_q <= 1'b0;
+    end else begin
+      in_ready_q <= 1'b1;
+    end
+  end
+
+  assign s_axis_tready = in_ready_q;
+
+  wire in_accept = s_axis_tvalid & in_ready_q;
 
   // active coefficient set
   reg [MCD_IN_COEF_W-1:0] in_dc_i_q;

@@ -26,8 +26,10 @@ module mcd_in_chk (
 
   a_ready_low_in_reset :
   assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  a_ready_late :
+  assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !s_axis_tready);
   a_ready_high :
-  assert property (@(posedge clk) rst_n |-> s_axis_tready);
+  assert property (@(posedge clk) rst_n && $past(rst_n) |-> s_axis_tready);
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n) in_vld == accept_hist[MCD_IN_LATENCY-1]);
   a_index :

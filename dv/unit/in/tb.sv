@@ -114,8 +114,16 @@ module tb;
     return int'($signed(v));
   endfunction
 
+  // ready rises on the first edge after the release
+  bit ready_ref = 0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) ready_ref <= 1'b0;
+    else ready_ref <= 1'b1;
+  end
+
   task automatic check_outputs();
-    if (s_axis_tready !== rst_n) fail("tready differs from reset state");
+    if (s_axis_tready !== ready_ref) fail("tready differs from the reset state");
     if (!in_vld && (in_ovr || in_ic_done)) fail("flag without in_vld");
     if (expected.size() > 0 && expected[0].cyc < cycle) fail("sample missing on in_vld");
     if (in_vld) begin
@@ -178,7 +186,7 @@ module tb;
     ctl_ic_dc_q = 16'(coefficient(chance(10) ? 1 : 0));
     ctl_ic_gain = 16'(coefficient(chance(10) ? 1 : 2));
     ctl_ic_phase = 16'(coefficient(chance(10) ? 1 : 3));
-    accept = valid && rst_n;
+    accept = valid && ready_ref;
     if (commit && rst_n) begin
       ref_dc_i = sx16(ctl_ic_dc_i);
       ref_dc_q = sx16(ctl_ic_dc_q);
@@ -294,9 +302,12 @@ module tb;
     for (int p = 0; p < 20; p++) begin
       run(rnd_range(10, 400), 5);
       reset_mid_traffic(rnd_range(1, 6));
-      // first cycle after reset: a sample is accepted with index 0 and the
-      // identity correction
+      // the first cycle after the release refuses its sample, and the next one
+      // is accepted with index 0 and the identity correction
       step(1, 0);
+      if (ref_idx != 0) fail("sample accepted in the first cycle after reset");
+      step(1, 0);
+      if (ref_idx != 1) fail("sample refused in the second cycle after reset");
     end
     run(500, 5);
   endtask
