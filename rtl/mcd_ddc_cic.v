@@ -91,9 +91,14 @@ module mcd_ddc_cic (
       /* verilator lint_off UNUSEDSIGNAL */
       wire [(INTEGRATORS+1)*W-1:0] cic_value;
 
-      // gain normalization shift ahead of the first integrator
+      // gain normalization shift ahead of the first integrator. Every
+      // integrator adds zero in a cycle without a sample instead of holding
+      // through an enable, which costs one gate per bit instead of a mux.
       wire [MCD_DDC_MIX_W-1:0] cic_part = cic_in[p*MCD_DDC_MIX_W+:MCD_DDC_MIX_W];
-      wire signed [W-1:0] cic_wide = {{(W - MCD_DDC_MIX_W) {cic_part[MCD_DDC_MIX_W-1]}}, cic_part};
+      wire [MCD_DDC_MIX_W-1:0] cic_gated = cic_part & {MCD_DDC_MIX_W{cic_vld}};
+      wire signed [W-1:0] cic_wide = {
+        {(W - MCD_DDC_MIX_W) {cic_gated[MCD_DDC_MIX_W-1]}}, cic_gated
+      };
       /* verilator lint_on UNUSEDSIGNAL */
       assign cic_value[0+:W] = cic_wide <<< cic_shift;
 
@@ -101,14 +106,19 @@ module mcd_ddc_cic (
         localparam integer LSB = prune(j);
         wire [W-1:LSB] cic_int_in = cic_value[(j-1)*W+LSB+:W-LSB];
         reg  [W-1:LSB] cic_int_q;
+        wire [W-1:LSB] cic_int_add;
 
         // a flushing sample starts the sum from zero
         wire [W-1:LSB] cic_int_prev = cic_flush_at[j-1] ? {(W - LSB) {1'b0}} : cic_int_q;
 
+        if (j == 1) begin : g_first
+          assign cic_int_add = cic_int_in;
+        end else begin : g_next
+          assign cic_int_add = cic_int_in & {(W - LSB) {cic_vld_at[j-1]}};
+        end
+
         always @(posedge clk) begin
-          if (cic_vld_at[j-1]) begin
-            cic_int_q <= cic_int_prev + cic_int_in;
-          end
+          cic_int_q <= cic_int_prev + cic_int_add;
         end
 
         if (LSB > 0) begin : g_low
@@ -138,8 +148,8 @@ module mcd_ddc_cic (
         if (cic_en6) begin
           cic_d6_q <= cic_in6;
           cic_d7_q <= cic_in7;
-          cic_w7_q <= cic_w7[W-1:L8];
         end
+        cic_w7_q <= cic_w7[W-1:L8];
       end
 
       // combs 8 and 9
@@ -159,8 +169,8 @@ module mcd_ddc_cic (
         if (cic_en8) begin
           cic_d8_q <= cic_in8;
           cic_d9_q <= cic_in9;
-          cic_w9_q <= cic_in9 - cic_d9;
         end
+        cic_w9_q <= cic_in9 - cic_d9;
       end
 
       // comb 10 and output rounding

@@ -39,29 +39,62 @@ puts $out "netlist $::env(RESULTS_DIR)/1_synth.odb"
 puts $out "constraints $::env(SDC_FILE)"
 puts $out ""
 
-# cell counts
+# multipliers per unit, counted as $mul cells in the elaborated design, whose
+# module names carry the instance path
+proc unit_of_module {name} {
+  if { [regexp {\$mcd_top\.((g_\w+\[\d+\]\.)?u_\w+)} $name -> unit] } {
+    return $unit
+  }
+  return "(top)"
+}
+
+array set unit_muls {}
+set rtlil [open $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil r]
+set module ""
+while { [gets $rtlil line] >= 0 } {
+  if { [regexp {^module \\?(\S+)} $line -> name] } {
+    set module [unit_of_module $name]
+  } elseif { [regexp {^\s*cell \$mul } $line] } {
+    if { [info exists unit_muls($module)] } {
+      incr unit_muls($module)
+    } else {
+      set unit_muls($module) 1
+    }
+  }
+}
+close $rtlil
+
+# cells, flops and macros per unit
 set block [ord::get_db_block]
 set cells 0
+set flops 0
 set macros {}
 set latches 0
 array set unit_cells {}
+array set unit_flops {}
+array set unit_macros {}
 foreach inst [$block getInsts] {
   set master [$inst getMaster]
+  set unit [unit_of [$inst getName]]
   incr cells
+  if { ![info exists unit_cells($unit)] } {
+    set unit_cells($unit) 0
+    set unit_flops($unit) 0
+    set unit_macros($unit) 0
+  }
+  incr unit_cells($unit)
   if { [$master isBlock] } {
     lappend macros [$master getName]
-  }
-  if { [string match "DHL*" [$master getName]] || [string match "DLL*" [$master getName]] } {
+    incr unit_macros($unit)
+  } elseif { [string match "DHL*" [$master getName]] || [string match "DLL*" [$master getName]] } {
     incr latches
-  }
-  set unit [unit_of [$inst getName]]
-  if { [info exists unit_cells($unit)] } {
-    incr unit_cells($unit)
-  } else {
-    set unit_cells($unit) 1
+  } elseif { [$master isSequential] } {
+    incr flops
+    incr unit_flops($unit)
   }
 }
 puts $out "cells $cells"
+puts $out "flops $flops"
 puts $out "macros [llength $macros]"
 foreach name [lsort -unique $macros] {
   puts $out "  $name [llength [lsearch -all $macros $name]]"
@@ -69,9 +102,38 @@ foreach name [lsort -unique $macros] {
 puts $out "latches $latches"
 puts $out ""
 
+# worst path and failing endpoints per unit, by the unit of the endpoint
+set paths [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
+  -group_path_count 1000000 -endpoint_path_count 1]
+array set unit_fails {}
+array set unit_worst {}
+set failing 0
+foreach path $paths {
+  set slack [get_property $path slack]
+  set unit [unit_of_pin [get_full_name [get_property $path endpoint]]]
+  if { ![info exists unit_worst($unit)] } {
+    set unit_worst($unit) $path
+    set unit_fails($unit) 0
+  }
+  if { $slack < 0 } {
+    incr unit_fails($unit)
+    incr failing
+  }
+}
+
 puts $out "units"
+puts $out [format "  %-24s %8s %7s %6s %5s %10s %7s" unit cells flops macros muls "wns ps" failing]
 foreach unit [lsort -dictionary [array names unit_cells]] {
-  puts $out [format "  %-28s %8d" $unit $unit_cells($unit)]
+  set muls [expr { [info exists unit_muls($unit)] ? $unit_muls($unit) : 0 }]
+  if { [info exists unit_worst($unit)] } {
+    set wns [format "%10.1f" [get_property $unit_worst($unit) slack]]
+    set fails $unit_fails($unit)
+  } else {
+    set wns [format "%10s" "-"]
+    set fails 0
+  }
+  puts $out [format "  %-24s %8d %7d %6d %5d %s %7d" $unit $unit_cells($unit) \
+    $unit_flops($unit) $unit_macros($unit) $muls $wns $fails]
 }
 puts $out ""
 
@@ -80,35 +142,14 @@ puts $out "setup wns [ps [sta::worst_slack_scene $scene max]] ps"
 puts $out "setup tns [ps [sta::total_negative_slack_scene_cmd $scene max]] ps"
 puts $out "hold wns [ps [sta::worst_slack_scene $scene min]] ps"
 puts $out ""
-
-set paths [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
-  -group_path_count 100000 -endpoint_path_count 1 -slack_max 0]
-array set unit_fails {}
-array set unit_worst {}
-foreach path $paths {
-  set slack [get_property $path slack]
-  set unit [unit_of_pin [get_full_name [get_property $path endpoint]]]
-  if { [info exists unit_fails($unit)] } {
-    incr unit_fails($unit)
-  } else {
-    set unit_fails($unit) 1
-    set unit_worst($unit) $slack
-  }
-}
-puts $out "failing endpoints [llength $paths]"
-foreach unit [lsort -dictionary [array names unit_fails]] {
-  puts $out [format "  %-28s %8d %10.1f ps" $unit $unit_fails($unit) $unit_worst($unit)]
-}
+puts $out "failing endpoints $failing"
 puts $out ""
 
 puts $out "worst paths"
-set worst [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
-  -group_path_count 3 -endpoint_path_count 1]
-foreach path [lrange $worst 0 2] {
-  set start [get_full_name [get_property $path startpoint]]
-  set end [get_full_name [get_property $path endpoint]]
-  puts $out [format "  %10.1f ps  %-20s %s -> %s" [get_property $path slack] \
-    [unit_of_pin $end] $start $end]
+foreach unit [lsort -dictionary [array names unit_worst]] {
+  set path $unit_worst($unit)
+  puts $out [format "  %-24s %10.1f ps  %s -> %s" $unit [get_property $path slack] \
+    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
 }
 puts $out ""
 close $out

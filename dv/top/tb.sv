@@ -185,17 +185,21 @@ module tb;
     if (watchdog_limit != 0 && cycle > watchdog_limit) fail("watchdog expired");
   end
 
-  // ports in reset and in the two cycles of the synchronizer
+  // ports in reset and in the two cycles of the synchronizer, and
+  // s_axis_tready one cycle longer
   always @(negedge clk) begin
     #0.2;
-    if (!rst_n || release_edges < 2) begin
+    if (!rst_n || release_edges < 3) begin
       if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
+    end else begin
+      if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
+    end
+    if (!rst_n || release_edges < 2) begin
       if (pready !== 1'b0) fail("pready not low in reset");
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       if (pslverr !== 1'b0) fail("pslverr not low in reset");
       if (irq !== 1'b0) fail("irq not low in reset");
     end else begin
-      if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
       if (pready !== 1'b1) fail("pready low out of reset");
     end
   end
