@@ -67,12 +67,16 @@ module mcd_in (
     end
   end
 
-  // stage 1, input register
+  // stage 1, input register with the dc offset removed. A sample accepted in
+  // a commit cycle already takes the new offsets from the inputs.
+  wire [MCD_IN_COEF_W-1:0] in_dc_i_now = ctl_ic_commit ? ctl_ic_dc_i : in_dc_i_q;
+  wire [MCD_IN_COEF_W-1:0] in_dc_q_now = ctl_ic_commit ? ctl_ic_dc_q : in_dc_q_q;
+
   reg in_vld_s1;
   reg in_ovr_s1;
   reg in_done_s1;
-  reg [MCD_IN_W-1:0] in_i_s1;
-  reg [MCD_IN_W-1:0] in_q_s1;
+  reg signed [MCD_IN_DIFF_W-1:0] in_di_s1;
+  reg signed [MCD_IN_DIFF_W-1:0] in_dq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -87,8 +91,8 @@ module mcd_in (
   end
 
   always @(posedge clk) begin
-    in_i_s1 <= s_axis_tdata[15:0];
-    in_q_s1 <= s_axis_tdata[31:16];
+    in_di_s1 <= $signed(s_axis_tdata[15:0]) - $signed(in_dc_i_now);
+    in_dq_s1 <= $signed(s_axis_tdata[31:16]) - $signed(in_dc_q_now);
   end
 
   // commit waiting for its first sample
@@ -110,21 +114,13 @@ module mcd_in (
   end
 
   // stage 2, products
-  wire signed [MCD_IN_DIFF_W-1:0] in_di_s1 = $signed(in_i_s1) - $signed(in_dc_i_q);
-  wire signed [PROD_W-1:0] in_qg_s1 = $signed(in_q_s1) * $signed(in_gain_q);
-  wire signed [PROD_W-1:0] in_dcqg_s1 = $signed(in_dc_q_q) * $signed(in_gain_q);
-  wire signed [PROD_W-1:0] in_ip_s1 = $signed(in_i_s1) * $signed(in_phase_q);
-  wire signed [PROD_W-1:0] in_dcip_s1 = $signed(in_dc_i_q) * $signed(in_phase_q);
-
   reg in_vld_s2;
   reg in_ovr_s2;
   reg in_done_s2;
   reg [MCD_IDX_W-1:0] in_idx_s2;
   reg [MCD_IN_W-1:0] in_i_s2;
   reg signed [PROD_W-1:0] in_qg_s2;
-  reg signed [PROD_W-1:0] in_dcqg_s2;
   reg signed [PROD_W-1:0] in_ip_s2;
-  reg signed [PROD_W-1:0] in_dcip_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -139,11 +135,9 @@ module mcd_in (
   end
 
   always @(posedge clk) begin
-    in_idx_s2  <= in_count_q;
-    in_qg_s2   <= in_qg_s1;
-    in_dcqg_s2 <= in_dcqg_s1;
-    in_ip_s2   <= in_ip_s1;
-    in_dcip_s2 <= in_dcip_s1;
+    in_idx_s2 <= in_count_q;
+    in_qg_s2  <= in_dq_s1 * $signed(in_gain_q);
+    in_ip_s2  <= in_di_s1 * $signed(in_phase_q);
     if (in_di_s1 > $signed(OUT_MAX[MCD_IN_DIFF_W-1:0])) begin
       in_i_s2 <= OUT_MAX[MCD_IN_W-1:0];
     end else if (in_di_s1 < $signed(OUT_MIN[MCD_IN_DIFF_W-1:0])) begin
@@ -156,11 +150,8 @@ module mcd_in (
   // stage 3, sum, rounding and saturation
   localparam integer EXT_W = MCD_IN_SUM_W - PROD_W;
   wire signed [MCD_IN_SUM_W-1:0] in_qg_x_s2 = {{EXT_W{in_qg_s2[PROD_W-1]}}, in_qg_s2};
-  wire signed [MCD_IN_SUM_W-1:0] in_dcqg_x_s2 = {{EXT_W{in_dcqg_s2[PROD_W-1]}}, in_dcqg_s2};
   wire signed [MCD_IN_SUM_W-1:0] in_ip_x_s2 = {{EXT_W{in_ip_s2[PROD_W-1]}}, in_ip_s2};
-  wire signed [MCD_IN_SUM_W-1:0] in_dcip_x_s2 = {{EXT_W{in_dcip_s2[PROD_W-1]}}, in_dcip_s2};
-  wire signed [MCD_IN_SUM_W-1:0] in_sum_s2 =
-      ((in_qg_x_s2 - in_dcqg_x_s2) <<< 1) + (in_ip_x_s2 - in_dcip_x_s2) + ROUND_HALF;
+  wire signed [MCD_IN_SUM_W-1:0] in_sum_s2 = (in_qg_x_s2 <<< 1) + in_ip_x_s2 + ROUND_HALF;
   wire signed [MCD_IN_SUM_W-1:0] in_scaled_s2 = in_sum_s2 >>> MCD_IN_SUM_SHIFT;
 
   always @(posedge clk or negedge rst_n) begin

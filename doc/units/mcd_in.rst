@@ -140,7 +140,7 @@ Timing
      - Work
    * - input register
      - 0
-     - sample and flags captured, coefficient set updated on a commit
+     - ``di`` and ``dq`` and the flags captured, coefficient set updated on a commit
    * - products
      - 1
      - ``dq * GAIN``, ``di * PHASE``, ``in_i`` and the index
@@ -151,10 +151,10 @@ Timing
      - 3
      - ``in_vld`` and the sample
 
-The latency is 3 cycles and the group delay is zero. The products use
-``Q * GAIN - DC_Q * GAIN`` and ``I * PHASE - DC_I * PHASE`` with the constant
-terms multiplied in parallel, which keeps one multiply per stage and gives the
-same exact result.
+The latency is 3 cycles and the group delay is zero. The offsets are removed
+ahead of the input register, and a sample accepted in a commit cycle takes them
+from ``ctl_ic_dc_i`` and ``ctl_ic_dc_q`` directly, so two multipliers serve the
+correction.
 
 Reset
 -----
