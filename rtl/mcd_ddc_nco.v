@@ -11,7 +11,6 @@ module mcd_ddc_nco (
   `include "mcd_ddc_defs.vh"
 
   localparam integer GPROD_W = MCD_DDC_OFFSET_W + MCD_DDC_TAYLOR_K_W;
-  localparam signed [GPROD_W-1:0] TAYLOR_K = MCD_DDC_TAYLOR_K[GPROD_W-1:0];
 
   // stage 1, table read and phase offset from the interval centre
   wire [1:0] nco_quad_s1 = nco_phase[MCD_DDC_USED_W-1-:2];
@@ -33,8 +32,13 @@ module mcd_ddc_nco (
   wire signed [MCD_DDC_OFFSET_W-1:0] nco_offset_s1 = {
     ~nco_frac_s1[MCD_DDC_FRAC_W-1], nco_frac_s1[MCD_DDC_FRAC_W-2:0], 1'b1
   };
+  // offset times 804 = 512 + 256 + 32 + 4
+  wire signed [GPROD_W-1:0] nco_offset_x_s1 = {
+    {(GPROD_W - MCD_DDC_OFFSET_W) {nco_offset_s1[MCD_DDC_OFFSET_W-1]}}, nco_offset_s1
+  };
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [GPROD_W-1:0] nco_gprod_s1 = nco_offset_s1 * TAYLOR_K;
+  wire signed [GPROD_W-1:0] nco_gprod_s1 =
+      (nco_offset_x_s1 <<< 9) + (nco_offset_x_s1 <<< 8) + (nco_offset_x_s1 <<< 5) + (nco_offset_x_s1 <<< 2);
   /* verilator lint_on UNUSEDSIGNAL */
 
   reg [1:0] nco_quad_s2;

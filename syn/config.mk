@@ -25,6 +25,23 @@ export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
+# Booth recoding for every multiplier. Naming the operation arguments also
+# drops the flow's Kogge-Stone carry map, so adders take the Brent-Kung form,
+# which meets the 2.5 ns clock in far fewer cells.
+export SYNTH_OPERATIONS_ARGS = -booth
+
+# The pipelined paths leave slack at the slow corner, so cells are mapped for
+# area.
+export ABC_AREA = 1
+
+# The largest constant table is the matched-filter coefficient ROM
+# (mcd_mf_coef_rom, 64 words of 280 bits, 17,920 bits), which is built from
+# logic and has no macro form, so the memory limit is its size. Every RAM above
+# 4,096 bits is mapped to macros by mcd_ram_1r1w before this check. In the large
+# build the limit also passes the arrival-time array of mcd_sched (8,192 bits,
+# one write port per channel), which is a register array.
+export SYNTH_MEMORY_MAX_BITS = 17920
+
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
 export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib

@@ -15,7 +15,6 @@ localparam integer MCD_DDC_ROM_AW = 6;
 localparam integer MCD_DDC_ROM_DW = 16;
 localparam integer MCD_DDC_FRAC_W = 8;
 localparam integer MCD_DDC_OFFSET_W = 9;
-localparam integer MCD_DDC_TAYLOR_K = 804;
 localparam integer MCD_DDC_TAYLOR_K_W = 10;
 localparam integer MCD_DDC_TAYLOR_SHIFT = 8;
 localparam integer MCD_DDC_DELTA_W = 11;
