@@ -52,7 +52,7 @@ synth-netlist: check-flow sources
 synth-timing: synth-netlist
 	rm -f $(REPORTS)/synth_timing_wc.rpt
 	$(ORFS) run RUN_SCRIPT=$(MCD_ROOT)/syn/synth_timing.tcl RUN_LOG_NAME_STEM=1_4_timing_wc
-	@for s in "cells" "macros" "latches" "units" "setup wns" "setup tns" "hold wns" "failing endpoints" "worst paths" "setup checks" "end of report"; do \
+	@for s in "cells" "flops" "macros" "latches" "units" "setup wns" "setup tns" "hold wns" "failing endpoints" "worst paths" "setup checks" "end of report"; do \
 	  grep -q "^$$s" $(REPORTS)/synth_timing_wc.rpt || { echo "synth_timing_wc.rpt has no '$$s' section"; exit 1; }; \
 	done
 

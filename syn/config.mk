@@ -21,18 +21,23 @@ export SDC_FILE = $(MCD_ROOT)/syn/constraint.sdc
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
 
-# Booth recoding for every multiplier. Naming the operation arguments also
-# drops the flow's Kogge-Stone carry map, so adders take the Brent-Kung form,
-# which meets the 2.5 ns clock in far fewer cells.
-export SYNTH_OPERATIONS_ARGS = -booth
-
-# The pipelined paths leave slack at the slow corner, so cells are mapped for
-# area.
+# Yosys runs its generic ABC pass ahead of the cell mapping (no -noabc in
+# SYNTH_ARGS), and cells are mapped for area, because the pipelined paths leave
+# slack at the slow corner. On one tuner the generic pass took the count from
+# 20,500 to 14,000 cells.
+export SYNTH_ARGS =
 export ABC_AREA = 1
+
+# The flow adds a Kogge-Stone carry map unless operation arguments are named,
+# and Brent-Kung adders meet the clock in a fifth fewer cells, so -booth is
+# named. In the hierarchical flow the multipliers are already macc cells when
+# the Booth pass runs, so it maps none of them. Booth recoding applied earlier,
+# in the canonicalize step, made the tuner mixer larger (5,500 cells against
+# 4,850), so the macc mapping is kept.
+export SYNTH_OPERATIONS_ARGS = -booth
 
 # The largest constant table is the matched-filter coefficient ROM
 # (mcd_mf_coef_rom, 64 words of 280 bits, 17,920 bits), which is built from

@@ -107,12 +107,15 @@ set paths [find_timing_paths -path_delay max -scenes $corner -sort_by_slack \
   -group_path_count 1000000 -endpoint_path_count 1]
 array set unit_fails {}
 array set unit_worst {}
+array set unit_path {}
 set failing 0
 foreach path $paths {
   set slack [get_property $path slack]
   set unit [unit_of_pin [get_full_name [get_property $path endpoint]]]
   if { ![info exists unit_worst($unit)] } {
-    set unit_worst($unit) $path
+    set unit_worst($unit) $slack
+    set unit_path($unit) "[get_full_name [get_property $path startpoint]] ->\
+      [get_full_name [get_property $path endpoint]]"
     set unit_fails($unit) 0
   }
   if { $slack < 0 } {
@@ -126,7 +129,7 @@ puts $out [format "  %-24s %8s %7s %6s %5s %10s %7s" unit cells flops macros mul
 foreach unit [lsort -dictionary [array names unit_cells]] {
   set muls [expr { [info exists unit_muls($unit)] ? $unit_muls($unit) : 0 }]
   if { [info exists unit_worst($unit)] } {
-    set wns [format "%10.1f" [get_property $unit_worst($unit) slack]]
+    set wns [format "%10.1f" $unit_worst($unit)]
     set fails $unit_fails($unit)
   } else {
     set wns [format "%10s" "-"]
@@ -147,9 +150,7 @@ puts $out ""
 
 puts $out "worst paths"
 foreach unit [lsort -dictionary [array names unit_worst]] {
-  set path $unit_worst($unit)
-  puts $out [format "  %-24s %10.1f ps  %s -> %s" $unit [get_property $path slack] \
-    [get_full_name [get_property $path startpoint]] [get_full_name [get_property $path endpoint]]]
+  puts $out [format "  %-24s %10.1f ps  %s" $unit $unit_worst($unit) $unit_path($unit)]
 }
 puts $out ""
 close $out
