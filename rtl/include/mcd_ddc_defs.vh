@@ -16,12 +16,12 @@ localparam integer MCD_DDC_ROM_DW = 16;
 localparam integer MCD_DDC_FRAC_W = 8;
 localparam integer MCD_DDC_OFFSET_W = 9;
 localparam integer MCD_DDC_TAYLOR_K_W = 10;
-localparam integer MCD_DDC_TAYLOR_SHIFT = 8;
-localparam integer MCD_DDC_DELTA_W = 11;
-localparam integer MCD_DDC_SLOPE_LSB = 6;
-localparam integer MCD_DDC_SLOPE_W = 10;
-localparam integer MCD_DDC_CORR_W = 21;
-localparam integer MCD_DDC_CORR_SHIFT = 11;
+localparam integer MCD_DDC_TAYLOR_SHIFT = 10;
+localparam integer MCD_DDC_DELTA_W = 9;
+localparam integer MCD_DDC_SLOPE_LSB = 7;
+localparam integer MCD_DDC_SLOPE_W = 9;
+localparam integer MCD_DDC_CORR_W = 18;
+localparam integer MCD_DDC_CORR_SHIFT = 8;
 localparam integer MCD_DDC_NCO_W = 17;
 
 // mixer

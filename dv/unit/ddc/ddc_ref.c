@@ -35,11 +35,11 @@ void ddc_ref_nco(unsigned theta, int *c, int *s) {
   int a = (t >> 23) & 127;
   int f = (t >> 15) & 255;
   int64_t u = 2 * f + 1 - 256;
-  int64_t g = asr(u * 804, 8);
+  int64_t g = asr(u * 804, 10);
   int64_t sa = table[a];
   int64_t sb = table[127 - a];
-  int64_t xs = sa + asr(g * (sb >> 6) + (1 << 10), 11);
-  int64_t xc = sb - asr(g * (sa >> 6) + (1 << 10), 11);
+  int64_t xs = sa + asr(g * (sb >> 7) + (1 << 7), 8);
+  int64_t xc = sb - asr(g * (sa >> 7) + (1 << 7), 8);
   switch (q) {
     case 0: *c = (int)xc; *s = (int)xs; break;
     case 1: *c = (int)-xs; *s = (int)xc; break;
