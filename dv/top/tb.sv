@@ -304,10 +304,15 @@ module tb;
     first_valid = 1'b1;
     fork
       begin
+        // s_axis_tready rises one cycle after the logic leaves reset, so the
+        // first sample waits exactly one cycle
+        @(negedge clk);
+        #0.3;
+        if (s_axis_tready) fail("s_axis_tready high in the first cycle after reset");
         @(negedge clk);
         #0.3;
         if (!(s_axis_tvalid && s_axis_tready))
-          fail("no sample accepted in the first cycle after reset");
+          fail("no sample accepted in the second cycle after reset");
         if (mcd_dpi_accepted() != 1) fail("first sample after reset not counted");
       end
     join_none
