@@ -63,14 +63,14 @@ requirements' figures.
 
 | figure | target | measured | run |
 |---|---|---|---|
-| NCO spurs, 9 frequencies | -90 dBc or lower | -110.0 dBc worst | `make test TEST=ddc_nco_spur` |
+| NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.54 dB against 19.50 dB | `make test TEST=mer_8psk_20db` |
 | demapper MER against double precision at 20 dB | within 0.3 dB | 0.04 dB worst | `make test TEST=demap_mer` |
 | bit-exact output against the fixed-point model | every test | bring-up, MER, reset, backpressure, retune, hitless step, drop and restart, input correction, rates | `make test` (dv/top) |
 | timing loop at +500 and -500 ppm, 2.1 to 5 samples per symbol | locked | locked, 0.004 to 0.011 symbols RMS | `make test TEST=tim_lock_sps4` and the other tim_lock tests |
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
-| ASAP7 cells, small build | (plan: 120,000 to 130,000) | 838,043 with the memory limit raised by hand | `make synth BUILD=small` (see known issues) |
+| ASAP7 cells, small build | (plan: 120,000 to 130,000) | 632,681, of which 13,585 per tuner | `make synth BUILD=small` (see known issues) |
 
 The BER and lock-time targets are not measured yet, because the carrier
 frequency estimator is not built. Layout (`make pnr`) has not been run. The mutant
@@ -84,6 +84,6 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The carrier recovery lacks its frequency estimator, lock detector, cycle-slip
   counter and sync-word correlator, so LOCK follows the tracking flag.
-- The design is several times larger than planned, and synthesis stops at the
-  flow's memory size check on two constant tables.
+- The design is about five times larger than planned, and mcd_ctl fails setup
+  before placement on paths from the synchronized reset.
 - The scheduler proofs are bounded, not complete.
