@@ -39,8 +39,8 @@ puts $out "netlist $::env(RESULTS_DIR)/1_synth.odb"
 puts $out "constraints $::env(SDC_FILE)"
 puts $out ""
 
-# multipliers per unit, counted as $mul cells in the elaborated design, whose
-# module names carry the instance path
+# multipliers per unit, counted as $mul cells of two signals in the elaborated
+# design, whose module names carry the instance path
 proc unit_of_module {name} {
   if { [regexp {\$mcd_top\.((g_\w+\[\d+\]\.)?u_\w+)} $name -> unit] } {
     return $unit
@@ -51,14 +51,25 @@ proc unit_of_module {name} {
 array set unit_muls {}
 set rtlil [open $::env(RESULTS_DIR)/1_1_yosys_canonicalize.rtlil r]
 set module ""
+set in_mul 0
 while { [gets $rtlil line] >= 0 } {
   if { [regexp {^module \\?(\S+)} $line -> name] } {
     set module [unit_of_module $name]
   } elseif { [regexp {^\s*cell \$mul } $line] } {
-    if { [info exists unit_muls($module)] } {
-      incr unit_muls($module)
-    } else {
-      set unit_muls($module) 1
+    set in_mul 1
+    set signals 0
+  } elseif { $in_mul && [regexp {^\s*connect \\[AB] (.*)$} $line -> value] } {
+    if { [string first "\\" $value] >= 0 } {
+      incr signals
+    }
+  } elseif { $in_mul && [regexp {^\s*end} $line] } {
+    set in_mul 0
+    if { $signals == 2 } {
+      if { [info exists unit_muls($module)] } {
+        incr unit_muls($module)
+      } else {
+        set unit_muls($module) 1
+      }
     }
   }
 }
