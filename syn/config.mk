@@ -21,9 +21,31 @@ export SDC_FILE = $(MCD_ROOT)/syn/constraint.sdc
 
 # synthesis
 export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 1
 export ADDER_MAP_FILE :=
+
+# Yosys runs its generic ABC pass ahead of the cell mapping (no -noabc in
+# SYNTH_ARGS), and cells are mapped for area, because the pipelined paths leave
+# slack at the slow corner. On one tuner the generic pass took the count from
+# 20,500 to 14,000 cells.
+export SYNTH_ARGS =
+export ABC_AREA = 1
+
+# The flow adds a Kogge-Stone carry map unless operation arguments are named,
+# and Brent-Kung adders meet the clock in a fifth fewer cells, so -booth is
+# named. In the hierarchical flow the multipliers are already macc cells when
+# the Booth pass runs, so it maps none of them. Booth recoding applied earlier,
+# in the canonicalize step, made the tuner mixer larger (5,500 cells against
+# 4,850), so the macc mapping is kept.
+export SYNTH_OPERATIONS_ARGS = -booth
+
+# The largest constant table is the matched-filter coefficient ROM
+# (mcd_mf_coef_rom, 64 words of 280 bits, 17,920 bits), which is built from
+# logic and has no macro form, so the memory limit is its size. Every RAM above
+# 4,096 bits is mapped to macros by mcd_ram_1r1w before this check. In the large
+# build the limit also passes the arrival-time array of mcd_sched (8,192 bits,
+# one write port per channel), which is a register array.
+export SYNTH_MEMORY_MAX_BITS = 17920
 
 # macros
 export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
