@@ -28,11 +28,14 @@
 #define OP_STALL 17
 #define OP_READ_IC 18
 #define OP_CHECK_IRQ 19
+#define OP_POLL_BUSY 20
+#define OP_COMMIT_BURST 21
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
 #define MAX_SESSIONS 4
-#define BUSY_WINDOW 1000
+#define POLL_LIMIT 200000
+#define LANE_MOVE_GATE 256
 
 typedef struct {
   int kind;
@@ -43,6 +46,7 @@ typedef struct {
 
 typedef struct {
   int64_t idx;
+  int64_t gate_idx;
   int commit_kind;
   int epoch;
   mcd_cfg_t cfg;
@@ -67,8 +71,11 @@ typedef struct {
   int mer_reg;
   int expect_symbols;
   int64_t rst_idx;
-  int64_t last_accept_cycle;
-  int any_accept;
+  int in_flight;
+  int64_t busy_until;
+  int64_t *emit;
+  int *emit_epoch;
+  int nemit, emit_cap;
   int reason;
   int refused_event;
 } chan_t;
@@ -80,6 +87,7 @@ typedef struct {
   int64_t n, cap;
   chan_t ch[MCD_M_MAX_CH];
   mcd_adm_t adm;
+  int64_t adm_start;
   mcd_regs_t shadow[MCD_M_MAX_CH];
   mcd_ic_t ic;
   int final;
@@ -107,6 +115,13 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  int latency_test;
+  double latency_max;
+  int mer_neighbour;
+  int sched_bound;
+  int replay;
+  int replay_ch;
+  int all_final;
   session_t sess[MAX_SESSIONS];
   int cur;
   char fail[512];
@@ -155,6 +170,7 @@ typedef struct {
 } plan_t;
 
 static void add_signal(const plan_t *p);
+static int build_commit_test(const char *name);
 
 static void add_channel(const plan_t *p) {
   add_signal(p);
@@ -200,6 +216,7 @@ static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
   op(OP_WAIT, 0, 120, 0);
   for (int k = 0; k < n; k++) {
     op(OP_READ_CMT, (uint32_t)plans[k].ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)plans[k].ch, POLL_LIMIT, 0);
     op(OP_CHECK, MCD_CH_STATUS(plans[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
   }
   op(OP_RUN_TO, 0, (uint32_t)run_samples, 0);
@@ -351,15 +368,17 @@ static int build_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x60, 0);
     /* busy: the same channel again at once */
     op(OP_WRITE, MCD_COMMIT, 0x20, 0);
-    op(OP_WAIT, 0, 3000, 0);
+    op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 5, 0, 0);
+    op(OP_POLL_BUSY, 5, POLL_LIMIT, 0);
     for (int ch = 0; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
     op(OP_CHECK_LOAD, 0, 0, 0);
     /* channel 6 fits at R = 4 */
     op(OP_WRITE, MCD_CH_DECIM(6), MCD_DECIM_VAL(4, 0, 0x28000), 0);
     op(OP_WRITE, MCD_COMMIT, 0x40, 0);
-    op(OP_WAIT, 0, 3000, 0);
+    op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 6, 0, 0);
+    op(OP_POLL_BUSY, 6, POLL_LIMIT, 0);
     op(OP_CHECK_ADM, 6, 0, 0);
     op(OP_CHECK_LOAD, 0, 0, 0);
     tb.sess[tb.cur].ch[5].expect_symbols = 1;
@@ -430,6 +449,439 @@ static int build_test(const char *name) {
     op(OP_RUN_TO, 0, 128000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     op(OP_CHECK_ADM, 5, 0, 0);
+    return 1;
+  }
+  return build_commit_test(name);
+}
+
+
+/* commit path tests */
+
+#define KEPT_PLANS 32
+
+static plan_t kept[KEPT_PLANS];
+static int num_kept;
+
+static uint32_t freq_word(double mhz) { return (uint32_t)(int64_t)llround(mhz / 400.0 * 4294967296.0); }
+
+static double plan_ns(const plan_t *p) { return p->cic_r * (double)(1 << p->hb) * (p->sps_q16 / 65536.0); }
+
+/* frequency step of a fraction of the symbol rate, in FREQ units */
+static uint32_t plan_step(const plan_t *p, double fraction) {
+  return (uint32_t)(int64_t)llround(fraction * 4294967296.0 / plan_ns(p));
+}
+
+static void keep_plans(const plan_t *p, int n) {
+  for (int k = 0; k < n && num_kept < KEPT_PLANS; k++) kept[num_kept++] = p[k];
+}
+
+static void write_mode(const plan_t *p, int lane, int off) {
+  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, p->rolloff, lane, p->sync_en, off), 0);
+}
+
+/* commit, read the recorded point once placed and poll until the token has left the demapper */
+static void commit_and_poll(uint32_t mask, uint32_t wait) {
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  op(OP_WAIT, 0, wait, 0);
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((mask >> ch) & 1)) continue;
+    op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+  }
+}
+
+/* the same registers read by the first session, so that both sessions place their commits alike */
+static void session_preamble(void) {
+  op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
+  op(OP_CHECK, MCD_BUILD, (uint32_t)tb.num_channels | ((uint32_t)tb.num_lanes << 8), 0x33Fu);
+}
+
+/* the second session of untouched_identical sees the same band from its first sample */
+static void replay_band(void) {
+  mcd_gen_free(tb.gen);
+  mcd_rng_seed(&tb.rng, tb.seed * 0x2545F4914F6CDD1Dull + 1);
+  tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
+  for (int k = 0; k < num_kept; k++) add_signal(&kept[k]);
+}
+
+static void record_emit(chan_t *c, int64_t n, int epoch) {
+  if (c->nemit == c->emit_cap) {
+    c->emit_cap = c->emit_cap ? 2 * c->emit_cap : 4096;
+    c->emit = (int64_t *)realloc(c->emit, (size_t)c->emit_cap * sizeof(int64_t));
+    c->emit_epoch = (int *)realloc(c->emit_epoch, (size_t)c->emit_cap * sizeof(int));
+  }
+  c->emit[c->nemit] = n;
+  c->emit_epoch[c->nemit] = epoch;
+  c->nemit++;
+}
+
+static int cmp_i64(const void *a, const void *b) {
+  int64_t x = *(const int64_t *)a, y = *(const int64_t *)b;
+  return x < y ? -1 : x > y;
+}
+
+/* symbols from the commit point to the first symbol of the new epoch. The port figure takes the
+   beat of that symbol, less the channel's own latency from sample to beat (the median over the
+   next 64 symbols of the epoch), against the cycle the commit point was accepted in. */
+static int measure_latency(session_t *s, int ch) {
+  static const char *const kind_name[5] = {"refused", "flushing", "hitless", "off", "lane move"};
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  int ok = 1;
+  for (int e = 0; e < c->num_events; e++) {
+    event_t *ev = &c->ev[e];
+    if (ev->commit_kind == MCD_M_COMMIT_OFF) continue;
+    int first = -1;
+    for (int k = 0; k < c->nemit && k < c->nbeats; k++) {
+      if (c->emit_epoch[k] == ev->epoch && c->emit[k] >= ev->idx) {
+        first = k;
+        break;
+      }
+    }
+    int64_t lat[64];
+    int nlat = 0;
+    for (int k = first + 1; first >= 0 && k < c->nemit && k < c->nbeats && nlat < 64; k++) {
+      if (c->emit_epoch[k] != ev->epoch) break;
+      lat[nlat++] = c->beat_cycle[k] - s->cycle[c->emit[k]];
+    }
+    if (first < 0 || nlat < 16) {
+      snprintf(msg, sizeof(msg), "channel %d epoch %d: too few symbols of the new epoch to measure the commit", ch,
+               ev->epoch);
+      set_fail(msg);
+      ok = 0;
+      continue;
+    }
+    qsort(lat, (size_t)nlat, sizeof(lat[0]), cmp_i64);
+    double ns = ev->cfg.cic_r * (double)(1 << ev->cfg.hb) * (ev->cfg.sps_q16 / 65536.0);
+    double model = (double)(c->emit[first] - ev->idx) / ns;
+    double port = (double)(c->beat_cycle[first] - lat[nlat / 2] - s->cycle[ev->idx]) / ns;
+    printf("commit latency channel %d epoch %d (%s): first symbol %.2f symbols after the commit point at the "
+           "port, %.2f in the model\n",
+           ch, ev->epoch, kind_name[ev->commit_kind], port, model);
+    if (port > tb.latency_max) tb.latency_max = port;
+    if (port > 2.0 || model > 2.0) {
+      snprintf(msg, sizeof(msg), "channel %d epoch %d: first symbol of the new epoch %.2f symbols after the commit "
+               "point (model %.2f), more than 2", ch, ev->epoch, port, model);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+/* every channel but the committed one leaves both sessions beat for beat alike */
+static int check_untouched(void) {
+  char msg[256];
+  int ok = 1;
+  if (tb.cur != 1) {
+    set_fail("untouched_identical: the second session did not run");
+    return 0;
+  }
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    chan_t *a = &tb.sess[0].ch[ch], *b = &tb.sess[1].ch[ch];
+    if (ch == tb.replay_ch || (a->num_events == 0 && b->num_events == 0)) continue;
+    int same = a->nbeats == b->nbeats && a->nbeats > 0 && a->num_events == b->num_events;
+    for (int e = 0; same && e < a->num_events; e++) same = a->ev[e].idx == b->ev[e].idx;
+    for (int k = 0; same && k < a->nbeats; k++)
+      same = a->beat_data[k] == b->beat_data[k] && a->beat_user[k] == b->beat_user[k];
+    printf("channel %d: %d symbols with the commit on channel %d, %d without, %s\n", ch, a->nbeats, tb.replay_ch,
+           b->nbeats, same ? "identical" : "different");
+    if (!same) {
+      snprintf(msg, sizeof(msg), "channel %d: output differs between the runs with and without the commit on "
+               "channel %d", ch, tb.replay_ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+static void events_and_irq(const plan_t *p, int n, uint32_t expect_event) {
+  uint32_t mask = 0;
+  for (int k = 0; k < n; k++) {
+    mask |= 1u << p[k].ch;
+    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), expect_event, expect_event);
+  }
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, mask, 0);
+  op(OP_CHECK, MCD_IRQ_STATUS, mask, mask);
+  op(OP_CHECK_IRQ, 0, 1, 0);
+  for (int k = 0; k < n; k++) {
+    op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
+    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), 0, 0x3Fu);
+  }
+  op(OP_CHECK, MCD_IRQ_STATUS, 0, mask);
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+}
+
+/* the winner of a race placed and complete, the loser refused with its interrupt, which is then cleared */
+static void race_outcome(int winner, int loser) {
+  op(OP_WAIT, 0, 120, 0);
+  op(OP_READ_CMT, (uint32_t)winner, 0, 0);
+  op(OP_POLL_BUSY, (uint32_t)winner, POLL_LIMIT, 0);
+  op(OP_CHECK_ADM, (uint32_t)winner, 0, 0);
+  op(OP_CHECK_ADM, (uint32_t)loser, 0, 0);
+  op(OP_CHECK_LOAD, 0, 0, 0);
+  op(OP_CHECK, MCD_IRQ_STATUS, 1u << loser, 1u << loser);
+  op(OP_CHECK_IRQ, 0, 1, 0);
+  op(OP_WRITE, MCD_CH_EVENT(loser), MCD_EVENT_REFUSED, 0);
+  op(OP_CHECK, MCD_CH_EVENT(loser), 0, 0x3Fu);
+  op(OP_CHECK_IRQ, 0, 0, 0);
+}
+
+static int build_commit_test(const char *name) {
+  if (!strcmp(name, "commit_latency")) {
+    /* 40 and 6.25 Msym/s: enable, hitless step of 0.5% of Rs, AGC change, and on the large
+       build a lane move and back, 30,000 samples apart */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-101.0), -14.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(37.5), -14.0, 300.0},
+    };
+    tb.latency_test = 1;
+    bringup_ops(p, 2, 30000);
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq + plan_step(&p[k], 0.005), 0);
+    commit_and_poll(0x6, 120);
+    op(OP_RUN_TO, 0, 60000, 0);
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x1C00, 5), 0);
+    commit_and_poll(0x6, 120);
+    int64_t end = 90000;
+    if (tb.num_lanes > 1) {
+      op(OP_RUN_TO, 0, 90000, 0);
+      for (int k = 0; k < 2; k++) write_mode(&p[k], 1, 0);
+      commit_and_poll(0x6, 400);
+      op(OP_RUN_TO, 0, 120000, 0);
+      for (int k = 0; k < 2; k++) write_mode(&p[k], 0, 0);
+      commit_and_poll(0x6, 400);
+      end = 150000;
+    }
+    op(OP_RUN_TO, 0, (uint32_t)end, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    events_and_irq(p, 2, MCD_EVENT_EPOCH | MCD_EVENT_LOCK);
+    return 1;
+  }
+  if (!strcmp(name, "untouched_identical")) {
+    /* four channels, a flushing commit on channel 3 after 30,000 samples, then the same band and
+       seed again from reset without it, 80,000 samples each */
+    plan_t p[4] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {3, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+        {5, MCD_M_MOD_BPSK, 4, 0, 0x28000, 30, 0, 0, freq_word(150.0), -16.0, 300.0},
+        {6, MCD_M_MOD_QPSK, 32, 1, 0x32000, 20, 0, 0, freq_word(-130.0), -16.0, 300.0},
+    };
+    tb.replay = 1;
+    tb.replay_ch = 3;
+    tb.all_final = 1;
+    keep_plans(p, 4);
+    bringup_ops(p, 4, 30000);
+    op(OP_WRITE, MCD_CH_MODE(3), MCD_MODE_VAL(MCD_M_MOD_QPSK, 35, 0, 0, 0), 0);
+    commit_and_poll(0x8, 120);
+    op(OP_RUN_TO, 0, 80000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 4; k++) op(OP_REPORT, (uint32_t)p[k].ch, 0, 0);
+    op(OP_RESET, 0, 7, 0);
+    session_preamble();
+    for (int k = 0; k < 4; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_DECIM(p[k].ch), MCD_DECIM_VAL(p[k].cic_r, p[k].hb, p[k].sps_q16), 0);
+      op(OP_WRITE, MCD_CH_MODE(p[k].ch), MCD_MODE_VAL(p[k].mod, p[k].rolloff, p[k].lane, p[k].sync_en, 0), 0);
+      op(OP_WRITE, MCD_CH_LOOP(p[k].ch), MCD_RST_LOOP, 0);
+    }
+    op(OP_WRITE, MCD_COMMIT, 0x6C, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < 4; k++) {
+      op(OP_READ_CMT, (uint32_t)p[k].ch, 0, 0);
+      op(OP_POLL_BUSY, (uint32_t)p[k].ch, POLL_LIMIT, 0);
+      op(OP_CHECK, MCD_CH_STATUS(p[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
+    }
+    op(OP_RUN_TO, 0, 80000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_race")) {
+    /* lane 0 holds 2048 + 1024 of 3686, so one more R = 8 channel (512) fits and a second does not */
+    plan_t base[2] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 25, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-90.0), -16.0, 300.0},
+    };
+    plan_t c2 = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-20.0), -16.0, 300.0};
+    plan_t c3 = {3, MCD_M_MOD_BPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(30.0), -16.0, 300.0};
+    plan_t c4 = {4, MCD_M_MOD_QPSK, 8, 0, 0x50000, 30, 0, 0, freq_word(90.0), -16.0, 300.0};
+    bringup_ops(base, 2, 20000);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* one write, the lower channel takes the capacity */
+    add_channel(&c2);
+    add_channel(&c3);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 3, 0);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_COMMIT, 0x0C, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    op(OP_WRITE, MCD_COMMIT, 0x04, 0);
+    race_outcome(2, 3);
+    op(OP_RUN_TO, 0, 40000, 0);
+
+    /* channel 2 off, then two writes two cycles apart: the earlier one, for channel 4, wins */
+    write_mode(&c2, 0, 1);
+    commit_and_poll(0x04, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    add_channel(&c4);
+    op(OP_COMMIT_BURST, 0x10, 0x08, 0);
+    op(OP_CHECK, MCD_CH_STATUS(4), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    race_outcome(4, 3);
+    op(OP_RUN_TO, 0, 70000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_race_queued")) {
+    /* channels 5 to 7 out of range keep admission busy while the writes for channels 4 and 3 wait
+       behind them; the earlier write, for channel 4, takes the last capacity */
+    plan_t base[2] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 25, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-90.0), -16.0, 300.0},
+    };
+    plan_t c3 = {3, MCD_M_MOD_BPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(30.0), -16.0, 300.0};
+    plan_t c4 = {4, MCD_M_MOD_QPSK, 8, 0, 0x50000, 30, 0, 0, freq_word(90.0), -16.0, 300.0};
+    bringup_ops(base, 2, 20000);
+    add_channel(&c3);
+    add_channel(&c4);
+    for (int ch = 5; ch < 8; ch++) op(OP_WRITE, MCD_CH_DECIM(ch), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_COMMIT_BURST, 0xE0, 0x10, 0x08);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 4, 0, 0);
+    op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    for (int ch = 3; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 50000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "mix_40m_16x100k")) {
+    /* sixteen 0.1 Msym/s channels on the lowest numbers with aligned decimators, one 40 Msym/s R = 2
+       channel on channel 16, all on lane 0, 200,000 samples (50 and 20,000 symbols) */
+    plan_t p[17];
+    for (int k = 0; k < 16; k++) {
+      plan_t slow = {k, k % 3, 64, 4, 256000, 20 + k % 3 * 5, 0, 0, freq_word(-190.0 + 11.5 * k), -30.0, 300.0};
+      p[k] = slow;
+    }
+    plan_t fast = {16, MCD_M_MOD_8PSK, 2, 0, 0x50000, 20, 0, 0, freq_word(100.0), -14.0, 300.0};
+    p[16] = fast;
+    tb.sched_bound = 1;
+    bringup_ops(p, 17, 200000);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_DRAIN, 0, 6000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "band_edge_neighbour")) {
+    /* 40 Msym/s carriers at both band edges at Es/N0 20 dB, 2.5 and 5 samples per symbol, each with
+       a neighbour 20 dB stronger 1.25 Rs towards the centre; eight 1,024-symbol blocks */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(175.0), -30.0, 20.0},
+        {2, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-175.0), -30.0, 20.0},
+    };
+    plan_t loud[2] = {
+        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(125.0), -10.0, 300.0},
+        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-125.0), -10.0, 300.0},
+    };
+    add_signal(&loud[0]);
+    add_signal(&loud[1]);
+    tb.mer_test = 1;
+    tb.mer_neighbour = 1;
+    tb.esn0 = 20.0;
+    bringup_ops(p, 2, 8 * 1024 * 10 + 4000);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_READ_MER, 1, 0, 0);
+    op(OP_READ_MER, 2, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "lane_move")) {
+    /* channel 3 moved from lane 0 to lane 1 and back while three neighbours run, 120,000 samples */
+    plan_t p[4] = {
+        {3, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {7, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(40.0), -16.0, 300.0},
+        {20, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 1, 0, freq_word(-140.0), -16.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 1, 0, freq_word(130.0), -16.0, 300.0},
+    };
+    bringup_ops(p, 4, 40000);
+    for (int pass = 0; pass < 2; pass++) {
+      write_mode(&p[0], 1 - pass, 0);
+      op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+      op(OP_WAIT, 0, 90, 0);
+      op(OP_CHECK, MCD_CH_STATUS(3), MCD_STATUS_GATED | MCD_STATUS_BUSY, MCD_STATUS_GATED | MCD_STATUS_BUSY);
+      op(OP_WAIT, 0, 300, 0);
+      op(OP_READ_CMT, 3, 0, 0);
+      op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, 3, 0, 0);
+      op(OP_CHECK, MCD_CH_STATUS(3), 0, MCD_STATUS_GATED);
+      op(OP_CHECK_LOAD, 0, 0, 0);
+      op(OP_CHECK_LOAD, 1, 0, 0);
+      op(OP_RUN_TO, 0, 80000 + 40000 * (uint32_t)pass, 0);
+    }
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 4; k++) op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "mode_off")) {
+    /* channel 2 off after 40,000 samples and on again after 70,000, its neighbour running, 110,000 samples */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {4, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+    };
+    bringup_ops(p, 2, 40000);
+    write_mode(&p[0], 0, 1);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_ENABLED | MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 70000, 0);
+    write_mode(&p[0], 0, 0);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 110000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_CHECK_ADM, 4, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "shadow_in_flight")) {
+    /* a flushing commit of channel 2 after 40,000 samples, every shadow register of the channel
+       rewritten from t + 2 until its token has left the demapper, and that set committed at 70,000 */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {4, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+    };
+    const uint32_t later[7][2] = {
+        {0x00, freq_word(-62.5) + plan_step(&p[0], 0.003)},
+        {0x04, MCD_DECIM_VAL(4, 2, 0x40000)},
+        {0x08, MCD_MODE_VAL(MCD_M_MOD_QPSK, 25, 0, 1, 0)},
+        {0x0C, MCD_LOOP_VAL(7, 9, 5, 9, 0x50)},
+        {0x10, 0x0F0F3C3Cu},
+        {0x14, MCD_EQ_VAL(11, 9, 0)},
+        {0x18, MCD_AGC_VAL(0x1C00, 5)},
+    };
+    bringup_ops(p, 2, 40000);
+    op(OP_WRITE, MCD_CH_MODE(2), MCD_MODE_VAL(MCD_M_MOD_QPSK, 30, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_LOOP(2), MCD_LOOP_VAL(6, 8, 6, 8, 0x40), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x4, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    /* before the commit point, around it, and with the token in the lane */
+    for (int k = 0; k < 7; k++) {
+      if (k == 3) op(OP_WAIT, 0, 50, 0);
+      if (k == 5) op(OP_WAIT, 0, 60, 0);
+      op(OP_WRITE, MCD_CH(2) + later[k][0], later[k][1] ^ (k == 0 ? 0x100u : 0u), 0);
+    }
+    op(OP_WRITE, MCD_CH_FREQ(2), later[0][1], 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    for (int k = 0; k < 7; k++) check_reg(MCD_CH(2) + later[k][0], later[k][1]);
+    op(OP_RUN_TO, 0, 70000, 0);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_RUN_TO, 0, 100000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
   return 0;
@@ -529,6 +981,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
+    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED)) s->ch[ch].refused_event = 0;
     return;
   }
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
@@ -547,22 +1000,28 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     if (!((d >> ch) & 1)) continue;
     chan_t *c = &s->ch[ch];
     int reason;
-    /* tests place a repeated commit either within a few cycles of the first or long after its token */
-    int busy = c->any_accept && cycle - c->last_accept_cycle < BUSY_WINDOW;
+    /* an accepted commit is busy until a poll of STATUS.BUSY has seen it complete, as firmware
+       knows it, and a refused request until its decision in s + 4 */
+    int busy = c->in_flight || cycle < c->busy_until;
+    int64_t start = 0;
+    if (!busy) {
+      start = cycle + 1 > s->adm_start + 2 ? cycle + 1 : s->adm_start + 2;
+      s->adm_start = start;
+    }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
     if (kind == MCD_M_COMMIT_REFUSED) {
       c->refused_event = 1;
+      if (!busy) c->busy_until = start + 5;
       continue;
     }
-    c->any_accept = 1;
-    c->last_accept_cycle = cycle;
+    c->in_flight = 1;
     c->epoch = (c->epoch + 1) & 15;
     if (c->npend < MAX_EVENTS) {
       mcd_cfg_decode(&s->shadow[ch], &c->cfg_pending[c->npend]);
       c->kind_pending[c->npend] = kind;
       c->epoch_pending[c->npend] = c->epoch;
-      c->commit_cycle[c->npend] = cycle;
+      c->commit_cycle[c->npend] = start - 1;
       c->npend++;
     }
   }
@@ -591,7 +1050,8 @@ void mcd_dpi_ic_idx(long long idx) {
   s->ic_pending = 0;
 }
 
-/* recorded commit point of the oldest unread commit, checked against the t + 64 rule */
+/* recorded commit point of the oldest unread commit: the first sample accepted in cycle s + 63 or
+   later, s being the cycle its evaluation started */
 void mcd_dpi_cmt_idx(int ch, long long idx) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -609,14 +1069,18 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
       break;
     }
   }
+  /* a lane move records the first sample after its 256-sample gate */
+  int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
+  if (move && expect >= 0) expect += LANE_MOVE_GATE;
   if (expect != idx) {
-    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle t + 64)",
-             ch, idx, (long long)expect);
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle s + 63%s)",
+             ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
   }
   if (c->num_events < MAX_EVENTS) {
     event_t *e = &c->ev[c->num_events++];
     e->idx = idx;
+    e->gate_idx = move ? idx - LANE_MOVE_GATE : -1;
     e->commit_kind = c->kind_pending[k];
     e->epoch = c->epoch_pending[k];
     e->cfg = c->cfg_pending[k];
@@ -657,6 +1121,10 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
     }
     if ((errs >> 16) != 0) {
       snprintf(msg, sizeof(msg), "channel %d: elastic buffer overflow (ERRS 0x%08x)", ch, (unsigned)errs);
+      set_fail(msg);
+    }
+    if (!(event & MCD_EVENT_DROP)) {
+      snprintf(msg, sizeof(msg), "channel %d: EVENT.DROP not set after a drop (EVENT 0x%02x)", ch, (unsigned)event);
       set_fail(msg);
     }
   } else if (errs != 0 || drops != 0 || rst_idx != 0) {
@@ -711,6 +1179,7 @@ void mcd_dpi_mer_read(int ch, int value) { tb.sess[tb.cur].ch[ch].mer_reg = valu
 /* reset ends the session: what the block delivered so far must be a prefix of the model */
 void mcd_dpi_reset(void) {
   if (tb.cur + 1 >= MAX_SESSIONS) return;
+  if (tb.replay) replay_band();
   tb.cur++;
   session_init(&tb.sess[tb.cur]);
   for (int ch = 0; ch < MCD_M_MAX_CH; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 0;
@@ -857,7 +1326,13 @@ static int check_channel(int si, int ch, int final) {
   mcd_chain_t *ideal = tb.mer_test ? mcd_chain_new(MCD_M_KIND_DOUBLE) : NULL;
   int next_ev = 0, k = 0, ok = 1, nd = 0;
   int64_t expected = 0;
+  c->nemit = 0;
   for (int64_t n = 0; n < s->n; n++) {
+    for (int g = next_ev; g < c->num_events; g++) {
+      if (c->ev[g].gate_idx != n) continue;
+      mcd_chain_gate(fixed, 1);
+      if (ideal) mcd_chain_gate(ideal, 1);
+    }
     while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
       event_t *e = &c->ev[next_ev++];
       int off = e->commit_kind == MCD_M_COMMIT_OFF;
@@ -873,6 +1348,7 @@ static int check_channel(int si, int ch, int final) {
     mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
+      record_emit(c, n, sym.epoch);
       expected++;
       if (ok && k < c->nbeats) {
         if (sym.tdata != c->beat_data[k] || sym.tuser != c->beat_user[k]) {
@@ -911,6 +1387,7 @@ static int check_channel(int si, int ch, int final) {
     set_fail(msg);
     ok = 0;
   }
+  if (ok && final && tb.latency_test) ok = measure_latency(s, ch);
   if (ideal) {
     double mer_f = mcd_chain_mer_db(fixed), mer_d = mcd_chain_mer_db(ideal);
     int reg_f = mcd_chain_mer_reg(fixed);
@@ -930,7 +1407,8 @@ static int check_channel(int si, int ch, int final) {
       set_fail(msg);
       ok = 0;
     }
-    if (mer_d < tb.esn0 - 1.0) {
+    /* a neighbour costs the algorithm itself some MER, so only the distance to the double model counts */
+    if (mer_d < tb.esn0 - 1.0 && !tb.mer_neighbour) {
       snprintf(msg, sizeof(msg), "channel %d: double model MER %.2f dB at Es/N0 %.1f dB, the algorithm loses "
                "more than 1 dB", ch, mer_d, tb.esn0);
       set_fail(msg);
@@ -951,7 +1429,8 @@ static int check_channel(int si, int ch, int final) {
 int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
-    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur);
+    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+  if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
   *msg = out;
@@ -959,6 +1438,24 @@ int mcd_dpi_check(const char **msg) {
 }
 
 void mcd_dpi_fail(const char *why) { set_fail(why); }
+
+/* a poll has seen STATUS.BUSY clear, so the channel's commits are complete */
+void mcd_dpi_not_busy(int ch, int status, int polls) {
+  tb.sess[tb.cur].ch[ch].in_flight = 0;
+  printf("channel %d: STATUS 0x%08x, BUSY clear after %d polls\n", ch, (unsigned)status, polls);
+}
+
+void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
+  char msg[256];
+  printf("scheduler: at most %d items of one channel between its offer and the lane output, longest wait %lld "
+         "cycles (depth %d, lag bound %d cycles)\n",
+         occupancy, wait_cycles, depth, 2 * depth);
+  if (tb.sched_bound && (occupancy > depth + 1 || wait_cycles > 2 * depth)) {
+    snprintf(msg, sizeof(msg), "elastic buffer beyond its bound: %d items held, wait %lld cycles, depth %d", occupancy,
+             wait_cycles, depth);
+    set_fail(msg);
+  }
+}
 
 #ifdef __cplusplus
 }

@@ -68,6 +68,16 @@ module tb;
     input int event_bits,
     input longint rst_idx
   );
+  import "DPI-C" function void mcd_dpi_not_busy(
+    input int ch,
+    input int status,
+    input int polls
+  );
+  import "DPI-C" function void mcd_dpi_sched_stats(
+    input int depth,
+    input int occupancy,
+    input longint wait_cycles
+  );
   import "DPI-C" function int mcd_dpi_input_limit();
   import "DPI-C" function int mcd_dpi_check(output string msg);
   import "DPI-C" function void mcd_dpi_fail(input string why);
@@ -96,6 +106,8 @@ module tb;
   localparam integer OP_STALL = 17;
   localparam integer OP_READ_IC = 18;
   localparam integer OP_CHECK_IRQ = 19;
+  localparam integer OP_POLL_BUSY = 20;
+  localparam integer OP_COMMIT_BURST = 21;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -409,6 +421,21 @@ module tb;
           #0.3;
           if (irq !== data[0]) mcd_dpi_fail($sformatf("irq %b, expected %0d", irq, data[0]));
         end
+        OP_POLL_BUSY: begin
+          int polls = 0;
+          do begin
+            apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
+            polls++;
+          end while (value[6] && polls * 2 < data);
+          if (value[6]) fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
+          mcd_dpi_not_busy(addr, value, polls);
+        end
+        OP_COMMIT_BURST: begin
+          // COMMIT writes with access phases two cycles apart, the closest apb allows
+          apb_write(12'h008, addr);
+          apb_write(12'h008, data);
+          if (mask != 0) apb_write(12'h008, mask);
+        end
         OP_STALL: begin
           out_stall = 1'b1;
           repeat (data) @(negedge clk);
@@ -435,6 +462,7 @@ module tb;
     if ({hi[15:0], value} != 48'(mcd_dpi_accepted()))
       fail($sformatf("SAMPLE_IDX %0d, bench accepted %0d", {hi[15:0], value}, mcd_dpi_accepted()));
 
+    mcd_dpi_sched_stats(SCHED_DEPTH, sched_max_occupancy, sched_max_wait);
     if (mcd_dpi_check(msg) == 0) fail(msg);
     $display("TEST PASSED");
     $finish;
@@ -482,6 +510,40 @@ module tb;
                    dut.g_lane[ln].car_q);
         trace_item("agc", dut.g_lane[ln].eq_vld, dut.g_lane[ln].eq_hdr, dut.g_lane[ln].eq_mf_i,
                    dut.g_lane[ln].eq_mf_q);
+      end
+    end
+  end
+
+  // items between the scheduler's input and its lane output, per channel
+  localparam integer SCHED_DEPTH = NUM_CHANNELS <= 4 ? 8 : NUM_CHANNELS <= 8 ? 16 : 32;
+  longint sched_arrival[NUM_CHANNELS][$];
+  int sched_max_occupancy = 0;
+  longint sched_max_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_CHANNELS; n++) sched_arrival[n].delete();
+    end else begin
+      for (int ln = 0; ln < NUM_LANES; ln++) begin
+        if (dut.sched_vld[ln]) begin
+          int n;
+          longint waited;
+          n = int'(dut.sched_hdr[13*ln+8+:5]);
+          if (n >= NUM_CHANNELS || sched_arrival[n].size() == 0) begin
+            mcd_dpi_fail($sformatf("lane %0d item of channel %0d with no item offered", ln, n));
+          end else begin
+            // shortest path is 3 cycles, grant 1 cycle after the offer and output 2 after it
+            waited = cycle - sched_arrival[n].pop_front() - 3;
+            if (waited > sched_max_wait) sched_max_wait = waited;
+          end
+        end
+      end
+      for (int n = 0; n < NUM_CHANNELS; n++) begin
+        if (dut.ddc_vld[n]) begin
+          sched_arrival[n].push_back(cycle);
+          if (sched_arrival[n].size() > sched_max_occupancy)
+            sched_max_occupancy = sched_arrival[n].size();
+        end
       end
     end
   end
