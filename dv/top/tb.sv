@@ -172,6 +172,7 @@ module tb;
 
   string test_name;
   int seed;
+  int apb_waits = 0;
   longint cycle = 0;
   longint watchdog_limit = 0;
   int release_edges = 0;
@@ -206,6 +207,10 @@ module tb;
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       if (pslverr !== 1'b0) fail("pslverr not low in reset");
       if (irq !== 1'b0) fail("irq not low in reset");
+    end else if (release_edges == 2) begin
+      // both ready outputs are registers set by the edge that ends reset
+      if (s_axis_tready !== 1'b0) fail("s_axis_tready high in the first cycle after reset");
+      if (pready !== 1'b0) fail("pready high in the first cycle after reset");
     end else begin
       if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
       if (pready !== 1'b1) fail("pready low out of reset");
@@ -267,7 +272,9 @@ module tb;
     @(negedge clk);
     penable <= 1'b1;
     #0.2;
+    apb_waits = 0;
     while (pready !== 1'b1) begin
+      apb_waits++;
       @(negedge clk);
       #0.2;
     end
@@ -294,7 +301,8 @@ module tb;
     if (^data === 1'bx) fail($sformatf("unknown bit in read of 0x%03x", addr));
   endtask
 
-  // reset, then an apb read and a sample in the first cycle after it
+  // reset, then an apb read and a sample in the first cycle after it; both wait one cycle for
+  // their ready
   task automatic reset_block(input int cycles, input bit first);
     logic [31:0] id;
     @(posedge clk);
@@ -306,20 +314,28 @@ module tb;
     #0.5;
     rst_n = 1'b1;
     @(posedge clk);
-    @(posedge clk);
     #0.3;
-    in_enable   = 1'b1;
-    first_valid = 1'b1;
     fork
       begin
+        @(posedge clk);
+        #0.3;
+        in_enable   = 1'b1;
+        first_valid = 1'b1;
+        @(negedge clk);
+        #0.3;
+        if (!s_axis_tvalid || s_axis_tready) fail("sample not held in the first cycle after reset");
         @(negedge clk);
         #0.3;
         if (!(s_axis_tvalid && s_axis_tready))
-          fail("no sample accepted in the first cycle after reset");
+          fail("no sample accepted in the second cycle after reset");
         if (mcd_dpi_accepted() != 1) fail("first sample after reset not counted");
       end
     join_none
+    // setup phase in the last reset cycle, access phase in the first cycle after it
     apb_read(REG_ID, id);
+    if (apb_waits != 1)
+      fail($sformatf("ID read in the first cycle after reset took %0d wait states, expected 1",
+                     apb_waits));
     if (id !== ID_VALUE) fail($sformatf("ID read 0x%08x in the first cycle after reset", id));
   endtask
 
