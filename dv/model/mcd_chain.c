@@ -5,20 +5,22 @@
 
 #include "mcd_chain.h"
 
-static int32_t sin_table[256];
+static int32_t sin_table[128];
 static int sin_table_ready;
 
-static const int cic_prune[10] = {1, 7, 13, 17, 22, 24, 25, 26, 27, 27};
+static const int cic_prune[10] = {0, 6, 12, 16, 21, 23, 24, 25, 26, 26};
 
 static void sin_table_init(void) {
   if (sin_table_ready) return;
-  for (int k = 0; k < 256; k++) {
-    sin_table[k] = (int32_t)floor(131071.0 * sin(M_PI * (2.0 * k + 1.0) / 1024.0) + 0.5);
+  for (int k = 0; k < 128; k++) {
+    sin_table[k] = (int32_t)floor(65532.0 * sin(M_PI * (2.0 * k + 1.0) / 512.0) + 0.5);
   }
   sin_table_ready = 1;
 }
 
 static int64_t wrap48(int64_t v) { return (int64_t)((uint64_t)v << 16) >> 16; }
+
+static int64_t wrap47(int64_t v) { return (int64_t)((uint64_t)v << 17) >> 17; }
 
 static int64_t prune(int64_t v, int j) { return v & ~(((int64_t)1 << cic_prune[j]) - 1); }
 
@@ -41,14 +43,14 @@ static int32_t sat18(int64_t v) { return v > 131071 ? 131071 : v < -131072 ? -13
 
 static void nco_fixed(uint32_t theta, int64_t *c, int64_t *s) {
   int q = theta >> 30;
-  int a = (theta >> 22) & 0xFF;
-  int f = (theta >> 10) & 0xFFF;
-  int64_t u = 2 * (int64_t)f + 1 - 4096;
-  int64_t g = (u * 3217) >> 8;
+  int a = (theta >> 23) & 0x7F;
+  int f = (theta >> 15) & 0xFF;
+  int64_t u = 2 * (int64_t)f + 1 - 256;
+  int64_t g = (u * 804) >> 8;
   int64_t sa = sin_table[a];
-  int64_t sb = sin_table[255 - a];
-  int64_t xs = sa + ((g * (sb >> 6) + (1 << 17)) >> 18);
-  int64_t xc = sb - ((g * (sa >> 6) + (1 << 17)) >> 18);
+  int64_t sb = sin_table[127 - a];
+  int64_t xs = sa + ((g * (sb >> 6) + (1 << 10)) >> 11);
+  int64_t xc = sb - ((g * (sa >> 6) + (1 << 10)) >> 11);
   switch (q) {
     case 0: *c = xc; *s = xs; break;
     case 1: *c = -xs; *s = xc; break;
@@ -139,25 +141,25 @@ static int ddc_take(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_item_t *out)
     int64_t mi = (re + (1 << 15)) >> 16;
     int64_t mq = (im + (1 << 15)) >> 16;
     int shift = 30 - cic_gshift(r);
-    int64_t vi = wrap48(mi * ((int64_t)1 << shift));
-    int64_t vq = wrap48(mq * ((int64_t)1 << shift));
+    int64_t vi = wrap47(mi * ((int64_t)1 << shift));
+    int64_t vq = wrap47(mq * ((int64_t)1 << shift));
     for (int j = 0; j < 5; j++) {
       int64_t ti = prune(vi, j), tq = prune(vq, j);
-      d->integ_i[j] = wrap48(flush ? ti : d->integ_i[j] + ti);
-      d->integ_q[j] = wrap48(flush ? tq : d->integ_q[j] + tq);
+      d->integ_i[j] = wrap47(flush ? ti : d->integ_i[j] + ti);
+      d->integ_q[j] = wrap47(flush ? tq : d->integ_q[j] + tq);
       vi = d->integ_i[j];
       vq = d->integ_q[j];
     }
     if (emit) {
       for (int j = 0; j < 5; j++) {
         int64_t ti = prune(vi, 5 + j), tq = prune(vq, 5 + j);
-        vi = wrap48(ti - d->comb_i[j]);
-        vq = wrap48(tq - d->comb_q[j]);
+        vi = wrap47(ti - d->comb_i[j]);
+        vq = wrap47(tq - d->comb_q[j]);
         d->comb_i[j] = ti;
         d->comb_q[j] = tq;
       }
-      out_re = (double)((vi + ((int64_t)1 << 29)) >> 30);
-      out_im = (double)((vq + ((int64_t)1 << 29)) >> 30);
+      out_re = (double)((vi + ((int64_t)1 << 28)) >> 29);
+      out_im = (double)((vq + ((int64_t)1 << 28)) >> 29);
     }
   } else {
     double ph = 2.0 * M_PI * (double)theta / 4294967296.0;
