@@ -242,27 +242,27 @@ static double clampd(double v, double lo, double hi) { return v < lo ? lo : v > 
 
 /* channel filter */
 
-static const int hb_taps[4] = {7, 7, 11, 19};
-static const int hb_half[4][10] = {
-    {-8295, 0, 73830, 131072},
-    {-8612, 0, 74134, 131072},
-    {2150, 0, -14399, 0, 77799, 131072},
-    {891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072},
+static const int hb_taps[4] = {7, 7, 11, 27};
+static const int hb_frac[4] = {9, 9, 10, 14};
+static const int hb_half[4][14] = {
+    {-16, 0, 144, 256},
+    {-17, 0, 145, 256},
+    {9, 0, -58, 0, 305, 512},
+    {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
 /* centre tap first */
-static const int aa_half[8][12] = {
-    {65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-    {46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17},
-    {42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6},
-    {38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82},
-    {34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77},
-    {31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85},
-    {28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122},
-    {26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188},
+static const int aa_half[7][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
 
-static const uint32_t aa_threshold[7] = {173670, 190054, 208404, 228065, 249692, 273285, 299500};
+static const uint32_t aa_threshold[6] = {160563, 201851, 239862, 271319, 294257, 315228};
 
 static double hb_coef(int stage, int k) {
   int taps = hb_taps[stage];
@@ -271,8 +271,8 @@ static double hb_coef(int stage, int k) {
 }
 
 static double aa_coef(int set, int k) {
-  int j = k <= 11 ? k : 22 - k;
-  return aa_half[set][11 - j];
+  int j = k <= 16 ? k : 32 - k;
+  return aa_half[set][16 - j];
 }
 
 static void line_push(double *re, double *im, int len, double vr, double vi) {
@@ -287,7 +287,7 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->tok) {
     f->hb = c->committed.hb > 4 ? 4 : c->committed.hb;
     f->aa_set = 0;
-    for (int s = 0; s < 7; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
+    for (int s = 0; s < 6; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
   }
   for (int s = 4 - f->hb; s < 4; s++) {
     if (it->flush) {
@@ -308,8 +308,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
       ar += hb_coef(s, k) * f->line_re[s][k];
       ai += hb_coef(s, k) * f->line_im[s][k];
     }
-    it->re = sat(c, rnd(c, ar, 18), 18);
-    it->im = sat(c, rnd(c, ai, 18), 18);
+    it->re = sat(c, rnd(c, ar, hb_frac[s]), 18);
+    it->im = sat(c, rnd(c, ai, hb_frac[s]), 18);
     it->tok |= f->pend_tok[s];
     it->flush |= f->pend_flush[s];
     it->restart |= f->pend_restart[s];
@@ -325,8 +325,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
     ar += aa_coef(f->aa_set, k) * f->aa_re[k];
     ai += aa_coef(f->aa_set, k) * f->aa_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 16), 18);
-  it->im = sat(c, rnd(c, ai, 16), 18);
+  it->re = sat(c, rnd(c, ar, 13), 18);
+  it->im = sat(c, rnd(c, ai, 13), 18);
   return 1;
 }
 

@@ -36,8 +36,8 @@ typedef struct {
   int hist_pos;
 } ddc_state_t;
 
-#define HB_LINE 19
-#define AA_TAPS 23
+#define HB_LINE 27
+#define AA_TAPS 33
 
 typedef struct {
   int hb;
