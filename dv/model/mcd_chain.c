@@ -499,6 +499,14 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
 
 #define EQ_LINE (EQ_TAPS + EQ_WIN)
 
+/* error part to the nearest power of two in the log domain, zero below 48, clamped from 3072 */
+static double eq_quantize(double v) {
+  double a = fabs(v);
+  int level = 0;
+  for (int t = 48; t <= 3072 && a >= t; t *= 2) level++;
+  return level ? (v < 0.0 ? -1.0 : 1.0) * ldexp(1.0, level + 5) : 0.0;
+}
+
 static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   eq_state_t *e = &c->eq;
   int fx = FX(c);
@@ -510,6 +518,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->freeze = c->committed.freeze;
   }
   if (it->flush) {
+    e->rcnt = (e->rcnt + 1) & 3;
     e->gain = 131072.0;
     e->agc_err = 0.0;
     e->sym = 0;
@@ -517,7 +526,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     memset(e->line_im, 0, sizeof(e->line_im));
     memset(e->w_re, 0, sizeof(e->w_re));
     memset(e->w_im, 0, sizeof(e->w_im));
-    e->w_re[4] = 4194304.0;
+    e->w_re[4] = 262144.0;
   }
   int64_t k = e->sym;
   if (it->ontime && k >= 1) {
@@ -527,50 +536,54 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double mant = 32768.0 + (e->gain - ex * 32768.0);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
-  line_push(e->line_re, e->line_im, EQ_LINE, xr, xi);
+  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 5), 11), sat(c, rnd(c, xi, 5), 11));
   if (it->ontime) {
     double ax = fabs(xr), ay = fabs(xi);
     double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
     e->agc_err = e->target - det;
   }
 
+  /* filter on on-time items only, with the taps before this item's own update */
   double yr = 0.0, yi = 0.0;
-  for (int m = 0; m < EQ_TAPS; m++) {
-    double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
-    yr += wr * e->line_re[m] - wi * e->line_im[m];
-    yi += wr * e->line_im[m] + wi * e->line_re[m];
+  if (it->ontime) {
+    for (int m = 0; m < EQ_TAPS; m++) {
+      double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+      yr += wr * e->line_re[m] - wi * e->line_im[m];
+      yi += wr * e->line_im[m] + wi * e->line_re[m];
+    }
+    yr = sat(c, rnd(c, yr, 5), 18);
+    yi = sat(c, rnd(c, yi, 5), 18);
   }
-  yr = sat(c, rnd(c, yr, 14), 18);
-  yi = sat(c, rnd(c, yi, 14), 18);
 
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int tag_ok = e->fb_tag[slot] == (int)((k - 4) & 255);
+    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
+    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
-      double er, ei;
-      if (track) {
-        er = sat(c, e->fb_re[slot], 16);
-        ei = sat(c, e->fb_im[slot], 16);
-      } else {
-        er = e->cma_re[slot];
-        ei = e->cma_im[slot];
+      double er = track ? e->fb_re[slot] : e->cma_re[slot];
+      double ei = track ? e->fb_im[slot] : e->cma_im[slot];
+      if (fx) {
+        er = eq_quantize(er);
+        ei = eq_quantize(ei);
       }
-      int s = (track ? e->lms : e->cma) + 4;
+      int s = (track ? e->lms : e->cma) + 3;
       for (int m = 0; m < EQ_TAPS; m++) {
         double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
         double gr = er * ur + ei * ui;
         double gi = ei * ur - er * ui;
-        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 24);
-        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 24);
+        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 20);
+        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 20);
       }
     }
     double cm = sat(c, 8192.0 - shr(c, yr * yr + yi * yi, 13), 16);
     e->cma_re[slot] = sat(c, rnd(c, yr * cm, 13), 16);
     e->cma_im[slot] = sat(c, rnd(c, yi * cm, 13), 16);
+    /* the word mcd_car returns for this symbol carries this epoch and restart count */
+    e->fb_epoch[slot] = it->epoch;
+    e->fb_rcnt[slot] = e->rcnt;
     e->sym = k + 1;
-    (void)fx;
   }
   it->mf_re = xr;
   it->mf_im = xi;

@@ -97,6 +97,9 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
+  int fb_epoch[4];
+  int fb_rcnt[4];
+  int rcnt;
 } eq_state_t;
 
 typedef struct {
