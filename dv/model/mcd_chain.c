@@ -760,11 +760,11 @@ static int lzc(uint64_t x, int width) {
 }
 
 static int64_t demap_log(uint64_t x) {
-  int z = lzc(x, 46);
+  int z = lzc(x, 38);
   uint64_t n = x << z;
-  int f = (int)((n >> 39) & 63);
+  int f = (int)((n >> 31) & 63);
   int64_t lt = (int64_t)floor(1024.0 * log2(1.0 + (f + 0.5) / 64.0) + 0.5);
-  return 1024 * (45 - z) + lt;
+  return 1024 * (37 - z) + lt;
 }
 
 static int64_t asr_round(int64_t w, int se) { return se == 0 ? w : (w + ((int64_t)1 << (se - 1))) >> se; }
@@ -829,33 +829,36 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
     d->dsr = d->dsp = 0.0;
     d->count = 0;
     d->sm = 512;
-    d->se = 18;
+    d->se = 14;
     d->dscale = ldexp(1.0, -9);
   }
+  /* the fixed chain works on the symbol rounded to 14 bits, the double chain on y itself */
+  double zi = fx ? sat(c, rnd(c, it->re, 4), 14) : it->re;
+  double zq = fx ? sat(c, rnd(c, it->im, 4), 14) : it->im;
   double pr, pi, e;
   int sector;
-  car_decide(fx, d->mod, it->re, it->im, &pr, &pi, &e, &sector);
-  double ax = fabs(it->re), ay = fabs(it->im);
+  car_decide(fx, d->mod, zi, zq, &pr, &pi, &e, &sector);
+  double ax = fabs(zi), ay = fabs(zq);
   double r;
   if (sector == 0) r = ax;
   else if (sector == 1) r = ay;
   else r = fx ? floor(((ax + ay) * 11585.0 + 8192.0) / 16384.0) : (ax + ay) * M_SQRT1_2;
 
-  if (fx) demap_llr_fixed(d, it->re, it->im, llr);
-  else demap_llr_double(d, it->re, it->im, llr);
+  if (fx) demap_llr_fixed(d, zi, zq, llr);
+  else demap_llr_double(d, zi, zq, llr);
 
   if (fx) {
     d->sr += (int64_t)r;
-    d->sp += (int64_t)(it->re * it->re + it->im * it->im);
+    d->sp += (int64_t)(zi * zi + zq * zq);
   } else {
     d->dsr += r;
-    d->dsp += it->re * it->re + it->im * it->im;
+    d->dsp += zi * zi + zq * zq;
   }
   if (++d->count < 1024) return;
   d->count = 0;
   if (fx) {
-    uint64_t sr = (uint64_t)d->sr & ((1ull << 28) - 1);
-    uint64_t sp = (uint64_t)d->sp & ((1ull << 46) - 1);
+    uint64_t sr = (uint64_t)d->sr & ((1ull << 24) - 1);
+    uint64_t sp = (uint64_t)d->sp & ((1ull << 38) - 1);
     uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr = (int64_t)sp - (int64_t)psig;
     if (perr < 1) perr = 1;
@@ -871,19 +874,19 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
       d->sm = 0;
       d->se = 0;
     } else {
-      int zr = lzc(sr, 28);
-      uint64_t q = ((sr << zr) >> 18) & 1023;
-      int ze = lzc((uint64_t)perr, 46);
-      int fe = (int)((((uint64_t)perr << ze) >> 39) & 63);
+      int zr = lzc(sr, 24);
+      uint64_t q = ((sr << zr) >> 14) & 1023;
+      int ze = lzc((uint64_t)perr, 38);
+      int fe = (int)((((uint64_t)perr << ze) >> 31) & 63);
       uint64_t rt = (uint64_t)floor(65536.0 / (64.0 + fe + 0.5) + 0.5);
       uint64_t p = q * rt;
       int sm, se;
       if ((p >> 19) & 1) {
         sm = (int)((p >> 10) & 1023);
-        se = 26 - ze + zr;
+        se = 22 - ze + zr;
       } else {
         sm = (int)((p >> 9) & 1023);
-        se = 27 - ze + zr;
+        se = 23 - ze + zr;
       }
       if (se < 0) {
         sm = 1023;
