@@ -362,6 +362,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->power = 0.0;
     t->count = 0;
     t->yp_re = t->yp_im = t->m_re = t->m_im = 0.0;
+    t->edge_re = t->edge_im = t->n_re = t->n_im = 0.0;
   } else {
     pos_rel = t->pos - TIM_ONE;
   }
@@ -385,40 +386,45 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   double c1r = x2r - x0r, c1i = x2i - x0i;
   double c2r = 2 * x0r - 5 * x1r + 4 * x2r - x3r, c2i = 2 * x0i - 5 * x1i + 4 * x2i - x3i;
   double c3r = 3 * (x1r - x2r) + x3r - x0r, c3i = 3 * (x1i - x2i) + x3i - x0i;
-  double tr = c1r * mu + c2r * mu2 + c3r * mu3;
-  double ti = c1i * mu + c2i * mu2 + c3i * mu3;
-  double yur = shr(c, x1r * 8192.0 + (fx ? 4096.0 : 0.0) + tr, 13);
-  double yui = shr(c, x1i * 8192.0 + (fx ? 4096.0 : 0.0) + ti, 13);
+  double tr = shr(c, c1r * mu, 6) + shr(c, c2r * mu2, 6) + shr(c, c3r * mu3, 6);
+  double ti = shr(c, c1i * mu, 6) + shr(c, c2i * mu2, 6) + shr(c, c3i * mu3, 6);
+  double yur = shr(c, x1r * 128.0 + (fx ? 64.0 : 0.0) + tr, 7);
+  double yui = shr(c, x1i * 128.0 + (fx ? 64.0 : 0.0) + ti, 7);
   double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
 
+  /* difference against the stored edge value on an on-time strobe, the last mid output on a mid
+     strobe, which is the prefiltered Gardner pair */
   int ontime = t->next_ontime;
   t->next_ontime = !ontime;
+  double pr = ontime ? t->edge_re : t->m_re, pi = ontime ? t->edge_im : t->m_im;
+  double dr = sat(c, pr - yur, 20), di = sat(c, pi - yui, 20);
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {
-      double dr = fx ? floor(((t->yp_re - x1r) * 8192.0 + 4095.0 - tr) / 8192.0) : t->yp_re - yur;
-      double di = fx ? floor(((t->yp_im - x1i) * 8192.0 + 4095.0 - ti) / 8192.0) : t->yp_im - yui;
       double wc = t->power < 1024.0 ? 1024.0 : t->power;
       if (fx) {
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
-        double msr = sat(c, floor(ldexp(t->m_re * tim_recip[j], -(e - 10 + code))), 20);
-        double msi = sat(c, floor(ldexp(t->m_im * tim_recip[j], -(e - 10 + code))), 20);
+        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 8 + code))), 20);
+        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 8 + code))), 20);
         ep = sat(c, msr * dr + msi * di, 31);
         ei = floor(ldexp(ep, -code));
       } else {
-        ep = ldexp(t->m_re * dr + t->m_im * di, 25 - code) / wc;
+        ep = ldexp(-(t->n_re * dr + t->n_im * di), 23 - code) / wc;
         ei = ldexp(ep, -code);
       }
     }
     double integ = clampd(t->integ + ei, t->l30, t->h30);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
-    double q = shr(c, yr * yr + yi * yi, 8);
+    double q = fx ? floor(yr / 16.0) * floor(yr / 16.0) + floor(yi / 16.0) * floor(yi / 16.0)
+                  : (yr * yr + yi * yi) / 256.0;
     t->power += shr(c, q - t->power, k < 16 ? 2 : 5);
     t->count = k < 1023 ? k + 1 : 1023;
     t->integ = integ;
+    t->edge_re = 2.0 * yr - t->yp_re;
+    t->edge_im = 2.0 * yi - t->yp_im;
     t->yp_re = yr;
     t->yp_im = yi;
     t->pos = pos_rel + t->step;
@@ -426,6 +432,8 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   } else {
     t->m_re = yr;
     t->m_im = yi;
+    t->n_re = dr;
+    t->n_im = di;
     t->pos = pos_rel + t->step;
   }
 

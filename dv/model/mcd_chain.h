@@ -66,7 +66,9 @@ typedef struct {
   double power;
   int count;
   double yp_re, yp_im;
+  double edge_re, edge_im;
   double m_re, m_im;
+  double n_re, n_im;
   int epoch_out;
   int pend_tok;
 } tim_state_t;
