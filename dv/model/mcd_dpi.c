@@ -718,6 +718,7 @@ static int build_commit_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x0C, 0);
     op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
     op(OP_WRITE, MCD_COMMIT, 0x04, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY | (MCD_REFUSE_BUSY << 8), MCD_STATUS_BUSY | (7u << 8));
     race_outcome(2, 3);
     op(OP_RUN_TO, 0, 40000, 0);
 
