@@ -334,8 +334,8 @@ module tb;
     // setup phase in the last reset cycle, access phase in the first cycle after it
     apb_read(REG_ID, id);
     if (apb_waits != 1)
-      fail($sformatf("ID read in the first cycle after reset took %0d wait states, expected 1",
-                     apb_waits));
+      fail($sformatf(
+           "ID read in the first cycle after reset took %0d wait states, expected 1", apb_waits));
     if (id !== ID_VALUE) fail($sformatf("ID read 0x%08x in the first cycle after reset", id));
   endtask
 
@@ -443,7 +443,8 @@ module tb;
             apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
             polls++;
           end while (value[6] && polls * 2 < data);
-          if (value[6]) fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
+          if (value[6])
+            fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
           mcd_dpi_not_busy(addr, value, polls);
         end
         OP_COMMIT_BURST: begin
