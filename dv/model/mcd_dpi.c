@@ -632,7 +632,7 @@ static void race_outcome(int winner, int loser) {
 
 static int build_commit_test(const char *name) {
   if (!strcmp(name, "commit_latency")) {
-    /* 40 and 6.25 Msym/s: enable, hitless step of 0.5% of Rs, AGC change, and on the large
+    /* 40 and 6.25 Msym/s: enable, hitless step of 0.5% of Rs, AGC change with FREQ back, and on the large
        build a lane move and back, 30,000 samples apart */
     plan_t p[2] = {
         {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-101.0), -14.0, 300.0},
@@ -643,7 +643,10 @@ static int build_commit_test(const char *name) {
     for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq + plan_step(&p[k], 0.005), 0);
     commit_and_poll(0x6, 120);
     op(OP_RUN_TO, 0, 60000, 0);
-    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x1C00, 5), 0);
+    for (int k = 0; k < 2; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x1C00, 5), 0);
+    }
     commit_and_poll(0x6, 120);
     int64_t end = 90000;
     if (tb.num_lanes > 1) {
@@ -843,6 +846,31 @@ static int build_commit_test(const char *name) {
     op(OP_RUN_TO, 0, 110000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     op(OP_CHECK_ADM, 4, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_acquiring")) {
+    /* two channels still acquiring: a hitless step of 0.1% of Rs 40 symbols after enable, then
+       40 symbols later a flushing AGC change that also takes FREQ back, 60,000 samples */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {5, MCD_M_MOD_QPSK, 4, 0, 0x28000, 25, 0, 0, freq_word(120.0), -16.0, 300.0},
+    };
+    tb.latency_test = 1;
+    bringup_ops(p, 2, 2560);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq - plan_step(&p[k], 0.001), 0);
+    commit_and_poll(0x24, 120);
+    op(OP_RUN_TO, 0, 5120, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    for (int k = 0; k < 2; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x2400, 5), 0);
+    }
+    commit_and_poll(0x24, 120);
+    op(OP_RUN_TO, 0, 60000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 2; k++) op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+    for (int k = 0; k < 2; k++) op(OP_CHECK, MCD_CH_STATUS(p[k].ch), MCD_STATUS_LOCK, MCD_STATUS_LOCK);
     return 1;
   }
   if (!strcmp(name, "shadow_in_flight")) {
