@@ -118,7 +118,6 @@ static struct {
   int latency_test;
   double latency_max;
   int mer_neighbour;
-  int sched_bound;
   int replay;
   int replay_ch;
   int all_final;
@@ -771,7 +770,6 @@ static int build_commit_test(const char *name) {
     }
     plan_t fast = {16, MCD_M_MOD_8PSK, 2, 0, 0x50000, 20, 0, 0, freq_word(100.0), -14.0, 300.0};
     p[16] = fast;
-    tb.sched_bound = 1;
     bringup_ops(p, 17, 200000);
     op(OP_CHECK_LOAD, 0, 0, 0);
     op(OP_DRAIN, 0, 6000, 0);
@@ -1479,7 +1477,8 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
   printf("scheduler: at most %d items of one channel between its offer and the lane output, longest wait %lld "
          "cycles (depth %d, lag bound %d cycles)\n",
          occupancy, wait_cycles, depth, 2 * depth);
-  if (tb.sched_bound && (occupancy > depth + 1 || wait_cycles > 2 * depth)) {
+  /* every test runs an admitted load, so the lag bound holds in every one */
+  if (occupancy > depth + 1 || wait_cycles > 2 * depth) {
     snprintf(msg, sizeof(msg), "elastic buffer beyond its bound: %d items held, wait %lld cycles, depth %d", occupancy,
              wait_cycles, depth);
     set_fail(msg);
