@@ -46,11 +46,11 @@ static void nco_fixed(uint32_t theta, int64_t *c, int64_t *s) {
   int a = (theta >> 23) & 0x7F;
   int f = (theta >> 15) & 0xFF;
   int64_t u = 2 * (int64_t)f + 1 - 256;
-  int64_t g = (u * 804) >> 8;
+  int64_t g = (u * 804) >> 10;
   int64_t sa = sin_table[a];
   int64_t sb = sin_table[127 - a];
-  int64_t xs = sa + ((g * (sb >> 6) + (1 << 10)) >> 11);
-  int64_t xc = sb - ((g * (sa >> 6) + (1 << 10)) >> 11);
+  int64_t xs = sa + ((g * (sb >> 7) + (1 << 7)) >> 8);
+  int64_t xc = sb - ((g * (sa >> 7) + (1 << 7)) >> 8);
   switch (q) {
     case 0: *c = xc; *s = xs; break;
     case 1: *c = -xs; *s = xc; break;
