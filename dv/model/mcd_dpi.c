@@ -1130,7 +1130,7 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
     c->beat_cycle = (int64_t *)realloc(c->beat_cycle, (size_t)c->cap * sizeof(int64_t));
   }
   c->beat_data[c->nbeats] = (uint32_t)tdata & 0xFFFFFFu;
-  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x3Fu;
+  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
 }
