@@ -332,8 +332,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
 
 /* timing recovery */
 
-static const int tim_recip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
-                                  21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+static const int tim_recip[16] = {31744, 29952, 28288, 26880, 25600, 24448, 23296, 22272,
+                                  21376, 20608, 19840, 19072, 18432, 17792, 17152, 16640};
 
 #define TIM_ONE 16777216.0
 
@@ -380,14 +380,14 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     return 0;
   }
 
-  double mu = fx ? floor(pos_rel / 4096.0) : pos_rel / 4096.0;
-  double mu2 = shr(c, mu * mu, 12);
-  double mu3 = shr(c, mu2 * mu, 12);
+  double mu = fx ? floor(pos_rel / 16384.0) : pos_rel / 16384.0;
+  double mu2 = shr(c, mu * mu, 10);
+  double mu3 = shr(c, mu2 * mu, 10);
   double c1r = x2r - x0r, c1i = x2i - x0i;
   double c2r = 2 * x0r - 5 * x1r + 4 * x2r - x3r, c2i = 2 * x0i - 5 * x1i + 4 * x2i - x3i;
   double c3r = 3 * (x1r - x2r) + x3r - x0r, c3i = 3 * (x1i - x2i) + x3i - x0i;
-  double tr = shr(c, c1r * mu, 6) + shr(c, c2r * mu2, 6) + shr(c, c3r * mu3, 6);
-  double ti = shr(c, c1i * mu, 6) + shr(c, c2i * mu2, 6) + shr(c, c3i * mu3, 6);
+  double tr = shr(c, c1r * mu, 4) + shr(c, c2r * mu2, 4) + shr(c, c3r * mu3, 4);
+  double ti = shr(c, c1i * mu, 4) + shr(c, c2i * mu2, 4) + shr(c, c3i * mu3, 4);
   double yur = shr(c, x1r * 128.0 + (fx ? 64.0 : 0.0) + tr, 7);
   double yui = shr(c, x1i * 128.0 + (fx ? 64.0 : 0.0) + ti, 7);
   double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
