@@ -5,20 +5,22 @@
 
 #include "mcd_chain.h"
 
-static int32_t sin_table[256];
+static int32_t sin_table[128];
 static int sin_table_ready;
 
-static const int cic_prune[10] = {1, 7, 13, 17, 22, 24, 25, 26, 27, 27};
+static const int cic_prune[10] = {0, 6, 12, 16, 21, 23, 24, 25, 26, 26};
 
 static void sin_table_init(void) {
   if (sin_table_ready) return;
-  for (int k = 0; k < 256; k++) {
-    sin_table[k] = (int32_t)floor(131071.0 * sin(M_PI * (2.0 * k + 1.0) / 1024.0) + 0.5);
+  for (int k = 0; k < 128; k++) {
+    sin_table[k] = (int32_t)floor(65532.0 * sin(M_PI * (2.0 * k + 1.0) / 512.0) + 0.5);
   }
   sin_table_ready = 1;
 }
 
 static int64_t wrap48(int64_t v) { return (int64_t)((uint64_t)v << 16) >> 16; }
+
+static int64_t wrap47(int64_t v) { return (int64_t)((uint64_t)v << 17) >> 17; }
 
 static int64_t prune(int64_t v, int j) { return v & ~(((int64_t)1 << cic_prune[j]) - 1); }
 
@@ -41,14 +43,14 @@ static int32_t sat18(int64_t v) { return v > 131071 ? 131071 : v < -131072 ? -13
 
 static void nco_fixed(uint32_t theta, int64_t *c, int64_t *s) {
   int q = theta >> 30;
-  int a = (theta >> 22) & 0xFF;
-  int f = (theta >> 10) & 0xFFF;
-  int64_t u = 2 * (int64_t)f + 1 - 4096;
-  int64_t g = (u * 3217) >> 8;
+  int a = (theta >> 23) & 0x7F;
+  int f = (theta >> 15) & 0xFF;
+  int64_t u = 2 * (int64_t)f + 1 - 256;
+  int64_t g = (u * 804) >> 10;
   int64_t sa = sin_table[a];
-  int64_t sb = sin_table[255 - a];
-  int64_t xs = sa + ((g * (sb >> 6) + (1 << 17)) >> 18);
-  int64_t xc = sb - ((g * (sa >> 6) + (1 << 17)) >> 18);
+  int64_t sb = sin_table[127 - a];
+  int64_t xs = sa + ((g * (sb >> 7) + (1 << 7)) >> 8);
+  int64_t xc = sb - ((g * (sa >> 7) + (1 << 7)) >> 8);
   switch (q) {
     case 0: *c = xc; *s = xs; break;
     case 1: *c = -xs; *s = xc; break;
@@ -145,25 +147,25 @@ static int ddc_take(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_item_t *out)
     int64_t mi = (re + (1 << 15)) >> 16;
     int64_t mq = (im + (1 << 15)) >> 16;
     int shift = 30 - cic_gshift(r);
-    int64_t vi = wrap48(mi * ((int64_t)1 << shift));
-    int64_t vq = wrap48(mq * ((int64_t)1 << shift));
+    int64_t vi = wrap47(mi * ((int64_t)1 << shift));
+    int64_t vq = wrap47(mq * ((int64_t)1 << shift));
     for (int j = 0; j < 5; j++) {
       int64_t ti = prune(vi, j), tq = prune(vq, j);
-      d->integ_i[j] = wrap48(flush ? ti : d->integ_i[j] + ti);
-      d->integ_q[j] = wrap48(flush ? tq : d->integ_q[j] + tq);
+      d->integ_i[j] = wrap47(flush ? ti : d->integ_i[j] + ti);
+      d->integ_q[j] = wrap47(flush ? tq : d->integ_q[j] + tq);
       vi = d->integ_i[j];
       vq = d->integ_q[j];
     }
     if (emit) {
       for (int j = 0; j < 5; j++) {
         int64_t ti = prune(vi, 5 + j), tq = prune(vq, 5 + j);
-        vi = wrap48(ti - d->comb_i[j]);
-        vq = wrap48(tq - d->comb_q[j]);
+        vi = wrap47(ti - d->comb_i[j]);
+        vq = wrap47(tq - d->comb_q[j]);
         d->comb_i[j] = ti;
         d->comb_q[j] = tq;
       }
-      out_re = (double)((vi + ((int64_t)1 << 29)) >> 30);
-      out_im = (double)((vq + ((int64_t)1 << 29)) >> 30);
+      out_re = (double)((vi + ((int64_t)1 << 28)) >> 29);
+      out_im = (double)((vq + ((int64_t)1 << 28)) >> 29);
     }
   } else {
     double ph = 2.0 * M_PI * (double)theta / 4294967296.0;
@@ -246,27 +248,27 @@ static double clampd(double v, double lo, double hi) { return v < lo ? lo : v > 
 
 /* channel filter */
 
-static const int hb_taps[4] = {7, 7, 11, 19};
-static const int hb_half[4][10] = {
-    {-8295, 0, 73830, 131072},
-    {-8612, 0, 74134, 131072},
-    {2150, 0, -14399, 0, 77799, 131072},
-    {891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072},
+static const int hb_taps[4] = {7, 7, 11, 27};
+static const int hb_frac[4] = {9, 9, 10, 14};
+static const int hb_half[4][14] = {
+    {-16, 0, 144, 256},
+    {-17, 0, 145, 256},
+    {9, 0, -58, 0, 305, 512},
+    {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
 /* centre tap first */
-static const int aa_half[8][12] = {
-    {65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-    {46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17},
-    {42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6},
-    {38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82},
-    {34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77},
-    {31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85},
-    {28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122},
-    {26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188},
+static const int aa_half[7][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
 
-static const uint32_t aa_threshold[7] = {173670, 190054, 208404, 228065, 249692, 273285, 299500};
+static const uint32_t aa_threshold[6] = {160563, 201851, 239862, 271319, 294257, 315228};
 
 static double hb_coef(int stage, int k) {
   int taps = hb_taps[stage];
@@ -275,8 +277,8 @@ static double hb_coef(int stage, int k) {
 }
 
 static double aa_coef(int set, int k) {
-  int j = k <= 11 ? k : 22 - k;
-  return aa_half[set][11 - j];
+  int j = k <= 16 ? k : 32 - k;
+  return aa_half[set][16 - j];
 }
 
 static void line_push(double *re, double *im, int len, double vr, double vi) {
@@ -291,7 +293,7 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->tok) {
     f->hb = c->committed.hb > 4 ? 4 : c->committed.hb;
     f->aa_set = 0;
-    for (int s = 0; s < 7; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
+    for (int s = 0; s < 6; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
   }
   for (int s = 4 - f->hb; s < 4; s++) {
     if (it->flush) {
@@ -312,8 +314,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
       ar += hb_coef(s, k) * f->line_re[s][k];
       ai += hb_coef(s, k) * f->line_im[s][k];
     }
-    it->re = sat(c, rnd(c, ar, 18), 18);
-    it->im = sat(c, rnd(c, ai, 18), 18);
+    it->re = sat(c, rnd(c, ar, hb_frac[s]), 18);
+    it->im = sat(c, rnd(c, ai, hb_frac[s]), 18);
     it->tok |= f->pend_tok[s];
     it->flush |= f->pend_flush[s];
     it->restart |= f->pend_restart[s];
@@ -329,15 +331,15 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
     ar += aa_coef(f->aa_set, k) * f->aa_re[k];
     ai += aa_coef(f->aa_set, k) * f->aa_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 16), 18);
-  it->im = sat(c, rnd(c, ai, 16), 18);
+  it->re = sat(c, rnd(c, ar, 13), 18);
+  it->im = sat(c, rnd(c, ai, 13), 18);
   return 1;
 }
 
 /* timing recovery */
 
-static const int tim_recip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
-                                  21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+static const int tim_recip[16] = {31744, 29952, 28288, 26880, 25600, 24448, 23296, 22272,
+                                  21376, 20608, 19840, 19072, 18432, 17792, 17152, 16640};
 
 #define TIM_ONE 16777216.0
 
@@ -366,6 +368,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->power = 0.0;
     t->count = 0;
     t->yp_re = t->yp_im = t->m_re = t->m_im = 0.0;
+    t->edge_re = t->edge_im = t->n_re = t->n_im = 0.0;
   } else {
     pos_rel = t->pos - TIM_ONE;
   }
@@ -383,46 +386,51 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     return 0;
   }
 
-  double mu = fx ? floor(pos_rel / 4096.0) : pos_rel / 4096.0;
-  double mu2 = shr(c, mu * mu, 12);
-  double mu3 = shr(c, mu2 * mu, 12);
+  double mu = fx ? floor(pos_rel / 16384.0) : pos_rel / 16384.0;
+  double mu2 = shr(c, mu * mu, 10);
+  double mu3 = shr(c, mu2 * mu, 10);
   double c1r = x2r - x0r, c1i = x2i - x0i;
   double c2r = 2 * x0r - 5 * x1r + 4 * x2r - x3r, c2i = 2 * x0i - 5 * x1i + 4 * x2i - x3i;
   double c3r = 3 * (x1r - x2r) + x3r - x0r, c3i = 3 * (x1i - x2i) + x3i - x0i;
-  double tr = c1r * mu + c2r * mu2 + c3r * mu3;
-  double ti = c1i * mu + c2i * mu2 + c3i * mu3;
-  double yur = shr(c, x1r * 8192.0 + (fx ? 4096.0 : 0.0) + tr, 13);
-  double yui = shr(c, x1i * 8192.0 + (fx ? 4096.0 : 0.0) + ti, 13);
+  double tr = shr(c, c1r * mu, 4) + shr(c, c2r * mu2, 4) + shr(c, c3r * mu3, 4);
+  double ti = shr(c, c1i * mu, 4) + shr(c, c2i * mu2, 4) + shr(c, c3i * mu3, 4);
+  double yur = shr(c, x1r * 128.0 + (fx ? 64.0 : 0.0) + tr, 7);
+  double yui = shr(c, x1i * 128.0 + (fx ? 64.0 : 0.0) + ti, 7);
   double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
 
+  /* difference against the stored edge value on an on-time strobe, the last mid output on a mid
+     strobe, which is the prefiltered Gardner pair */
   int ontime = t->next_ontime;
   t->next_ontime = !ontime;
+  double pr = ontime ? t->edge_re : t->m_re, pi = ontime ? t->edge_im : t->m_im;
+  double dr = sat(c, pr - yur, 20), di = sat(c, pi - yui, 20);
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {
-      double dr = fx ? floor(((t->yp_re - x1r) * 8192.0 + 4095.0 - tr) / 8192.0) : t->yp_re - yur;
-      double di = fx ? floor(((t->yp_im - x1i) * 8192.0 + 4095.0 - ti) / 8192.0) : t->yp_im - yui;
       double wc = t->power < 1024.0 ? 1024.0 : t->power;
       if (fx) {
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
-        double msr = sat(c, floor(ldexp(t->m_re * tim_recip[j], -(e - 10 + code))), 20);
-        double msi = sat(c, floor(ldexp(t->m_im * tim_recip[j], -(e - 10 + code))), 20);
+        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 8 + code))), 20);
+        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 8 + code))), 20);
         ep = sat(c, msr * dr + msi * di, 31);
         ei = floor(ldexp(ep, -code));
       } else {
-        ep = ldexp(t->m_re * dr + t->m_im * di, 25 - code) / wc;
+        ep = ldexp(-(t->n_re * dr + t->n_im * di), 23 - code) / wc;
         ei = ldexp(ep, -code);
       }
     }
     double integ = clampd(t->integ + ei, t->l30, t->h30);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
-    double q = shr(c, yr * yr + yi * yi, 8);
+    double q = fx ? floor(yr / 16.0) * floor(yr / 16.0) + floor(yi / 16.0) * floor(yi / 16.0)
+                  : (yr * yr + yi * yi) / 256.0;
     t->power += shr(c, q - t->power, k < 16 ? 2 : 5);
     t->count = k < 1023 ? k + 1 : 1023;
     t->integ = integ;
+    t->edge_re = 2.0 * yr - t->yp_re;
+    t->edge_im = 2.0 * yi - t->yp_im;
     t->yp_re = yr;
     t->yp_im = yi;
     t->pos = pos_rel + t->step;
@@ -430,6 +438,8 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   } else {
     t->m_re = yr;
     t->m_im = yi;
+    t->n_re = dr;
+    t->n_im = di;
     t->pos = pos_rel + t->step;
   }
 
@@ -597,6 +607,14 @@ static int eq_fb_current(mcd_chain_t *c, const mcd_item_t *it, int slot) {
   return 0;
 }
 
+/* error part to the nearest power of two in the log domain, zero below 48, clamped from 3072 */
+static double eq_quantize(double v) {
+  double a = fabs(v);
+  int level = 0;
+  for (int t = 48; t <= 3072 && a >= t; t *= 2) level++;
+  return level ? (v < 0.0 ? -1.0 : 1.0) * ldexp(1.0, level + 5) : 0.0;
+}
+
 static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   eq_state_t *e = &c->eq;
   int fx = FX(c);
@@ -607,8 +625,8 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->lms = c->committed.lms_mu;
     e->freeze = c->committed.freeze;
   }
-  if (it->flush) e->rcnt = (e->rcnt + 1) & 3;
   if (it->flush) {
+    e->rcnt = (e->rcnt + 1) & 3;
     e->gain = 131072.0;
     e->agc_err = 0.0;
     e->sym = 0;
@@ -616,7 +634,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     memset(e->line_im, 0, sizeof(e->line_im));
     memset(e->w_re, 0, sizeof(e->w_re));
     memset(e->w_im, 0, sizeof(e->w_im));
-    e->w_re[4] = 4194304.0;
+    e->w_re[4] = 262144.0;
   }
   int64_t k = e->sym;
   if (it->ontime && k >= 1) {
@@ -626,21 +644,24 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double mant = 32768.0 + (e->gain - ex * 32768.0);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
-  line_push(e->line_re, e->line_im, EQ_LINE, xr, xi);
+  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 5), 11), sat(c, rnd(c, xi, 5), 11));
   if (it->ontime) {
     double ax = fabs(xr), ay = fabs(xi);
     double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
     e->agc_err = e->target - det;
   }
 
+  /* filter on on-time items only, with the taps before this item's own update */
   double yr = 0.0, yi = 0.0;
-  for (int m = 0; m < EQ_TAPS; m++) {
-    double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
-    yr += wr * e->line_re[m] - wi * e->line_im[m];
-    yi += wr * e->line_im[m] + wi * e->line_re[m];
+  if (it->ontime) {
+    for (int m = 0; m < EQ_TAPS; m++) {
+      double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+      yr += wr * e->line_re[m] - wi * e->line_im[m];
+      yi += wr * e->line_im[m] + wi * e->line_re[m];
+    }
+    yr = sat(c, rnd(c, yr, 5), 18);
+    yi = sat(c, rnd(c, yi, 5), 18);
   }
-  yr = sat(c, rnd(c, yr, 14), 18);
-  yi = sat(c, rnd(c, yi, 14), 18);
 
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
@@ -648,28 +669,29 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     int tag_ok = k >= 4 && eq_fb_current(c, it, slot) && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
-      double er, ei;
-      if (track) {
-        er = sat(c, e->fb_re[slot], 16);
-        ei = sat(c, e->fb_im[slot], 16);
-      } else {
-        er = e->cma_re[slot];
-        ei = e->cma_im[slot];
+      double er = track ? e->fb_re[slot] : e->cma_re[slot];
+      double ei = track ? e->fb_im[slot] : e->cma_im[slot];
+      if (fx) {
+        er = eq_quantize(er);
+        ei = eq_quantize(ei);
       }
-      int s = (track ? e->lms : e->cma) + 4;
+      int s = (track ? e->lms : e->cma) + 3;
       for (int m = 0; m < EQ_TAPS; m++) {
         double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
         double gr = er * ur + ei * ui;
         double gi = ei * ur - er * ui;
-        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 24);
-        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 24);
+        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 20);
+        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 20);
       }
     }
-    double cm = sat(c, 8192.0 - shr(c, yr * yr + yi * yi, 13), 16);
-    e->cma_re[slot] = sat(c, rnd(c, yr * cm, 13), 16);
-    e->cma_im[slot] = sat(c, rnd(c, yi * cm, 13), 16);
+    double tr = shr(c, yr, 5), ti = shr(c, yi, 5);
+    double cm = sat(c, 8192.0 - shr(c, tr * tr + ti * ti, 3), 16);
+    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 8), 16);
+    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 8), 16);
+    /* the word mcd_car returns for this symbol carries this epoch and restart count */
+    e->fb_epoch[slot] = it->epoch;
+    e->fb_rcnt[slot] = e->rcnt;
     e->sym = k + 1;
-    (void)fx;
   }
   it->mf_re = xr;
   it->mf_im = xi;
@@ -1072,11 +1094,11 @@ static int lzc(uint64_t x, int width) {
 }
 
 static int64_t demap_log(uint64_t x) {
-  int z = lzc(x, 46);
+  int z = lzc(x, 38);
   uint64_t n = x << z;
-  int f = (int)((n >> 39) & 63);
+  int f = (int)((n >> 31) & 63);
   int64_t lt = (int64_t)floor(1024.0 * log2(1.0 + (f + 0.5) / 64.0) + 0.5);
-  return 1024 * (45 - z) + lt;
+  return 1024 * (37 - z) + lt;
 }
 
 static int64_t asr_round(int64_t w, int se) { return se == 0 ? w : (w + ((int64_t)1 << (se - 1))) >> se; }
@@ -1141,33 +1163,36 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
     d->dsr = d->dsp = 0.0;
     d->count = 0;
     d->sm = 512;
-    d->se = 18;
+    d->se = 14;
     d->dscale = ldexp(1.0, -9);
   }
+  /* the fixed chain works on the symbol rounded to 14 bits, the double chain on y itself */
+  double zi = fx ? sat(c, rnd(c, it->re, 4), 14) : it->re;
+  double zq = fx ? sat(c, rnd(c, it->im, 4), 14) : it->im;
   double pr, pi, e;
   int sector;
-  car_decide(fx, d->mod, it->re, it->im, &pr, &pi, &e, &sector);
-  double ax = fabs(it->re), ay = fabs(it->im);
+  car_decide(fx, d->mod, zi, zq, &pr, &pi, &e, &sector);
+  double ax = fabs(zi), ay = fabs(zq);
   double r;
   if (sector == 0) r = ax;
   else if (sector == 1) r = ay;
   else r = fx ? floor(((ax + ay) * 11585.0 + 8192.0) / 16384.0) : (ax + ay) * M_SQRT1_2;
 
-  if (fx) demap_llr_fixed(d, it->re, it->im, llr);
-  else demap_llr_double(d, it->re, it->im, llr);
+  if (fx) demap_llr_fixed(d, zi, zq, llr);
+  else demap_llr_double(d, zi, zq, llr);
 
   if (fx) {
     d->sr += (int64_t)r;
-    d->sp += (int64_t)(it->re * it->re + it->im * it->im);
+    d->sp += (int64_t)(zi * zi + zq * zq);
   } else {
     d->dsr += r;
-    d->dsp += it->re * it->re + it->im * it->im;
+    d->dsp += zi * zi + zq * zq;
   }
   if (++d->count < 1024) return;
   d->count = 0;
   if (fx) {
-    uint64_t sr = (uint64_t)d->sr & ((1ull << 28) - 1);
-    uint64_t sp = (uint64_t)d->sp & ((1ull << 46) - 1);
+    uint64_t sr = (uint64_t)d->sr & ((1ull << 24) - 1);
+    uint64_t sp = (uint64_t)d->sp & ((1ull << 38) - 1);
     uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr = (int64_t)sp - (int64_t)psig;
     if (perr < 1) perr = 1;
@@ -1183,19 +1208,19 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
       d->sm = 0;
       d->se = 0;
     } else {
-      int zr = lzc(sr, 28);
-      uint64_t q = ((sr << zr) >> 18) & 1023;
-      int ze = lzc((uint64_t)perr, 46);
-      int fe = (int)((((uint64_t)perr << ze) >> 39) & 63);
+      int zr = lzc(sr, 24);
+      uint64_t q = ((sr << zr) >> 14) & 1023;
+      int ze = lzc((uint64_t)perr, 38);
+      int fe = (int)((((uint64_t)perr << ze) >> 31) & 63);
       uint64_t rt = (uint64_t)floor(65536.0 / (64.0 + fe + 0.5) + 0.5);
       uint64_t p = q * rt;
       int sm, se;
       if ((p >> 19) & 1) {
         sm = (int)((p >> 10) & 1023);
-        se = 26 - ze + zr;
+        se = 22 - ze + zr;
       } else {
         sm = (int)((p >> 9) & 1023);
-        se = 27 - ze + zr;
+        se = 23 - ze + zr;
       }
       if (se < 0) {
         sm = 1023;

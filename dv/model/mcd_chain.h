@@ -36,8 +36,8 @@ typedef struct {
   int hist_pos;
 } ddc_state_t;
 
-#define HB_LINE 19
-#define AA_TAPS 23
+#define HB_LINE 27
+#define AA_TAPS 33
 
 typedef struct {
   int hb;
@@ -66,7 +66,9 @@ typedef struct {
   double power;
   int count;
   double yp_re, yp_im;
+  double edge_re, edge_im;
   double m_re, m_im;
+  double n_re, n_im;
   int epoch_out;
   int pend_tok;
 } tim_state_t;

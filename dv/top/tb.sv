@@ -68,6 +68,16 @@ module tb;
     input int event_bits,
     input longint rst_idx
   );
+  import "DPI-C" function void mcd_dpi_not_busy(
+    input int ch,
+    input int status,
+    input int polls
+  );
+  import "DPI-C" function void mcd_dpi_sched_stats(
+    input int depth,
+    input int occupancy,
+    input longint wait_cycles
+  );
   import "DPI-C" function int mcd_dpi_input_limit();
   import "DPI-C" function int mcd_dpi_check(output string msg);
   import "DPI-C" function void mcd_dpi_fail(input string why);
@@ -96,6 +106,8 @@ module tb;
   localparam integer OP_STALL = 17;
   localparam integer OP_READ_IC = 18;
   localparam integer OP_CHECK_IRQ = 19;
+  localparam integer OP_POLL_BUSY = 20;
+  localparam integer OP_COMMIT_BURST = 21;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -160,6 +172,7 @@ module tb;
 
   string test_name;
   int seed;
+  int apb_waits = 0;
   longint cycle = 0;
   longint watchdog_limit = 0;
   int release_edges = 0;
@@ -185,21 +198,21 @@ module tb;
     if (watchdog_limit != 0 && cycle > watchdog_limit) fail("watchdog expired");
   end
 
-  // ports in reset and in the two cycles of the synchronizer, and
-  // s_axis_tready one cycle longer
+  // ports in reset and in the two cycles of the synchronizer
   always @(negedge clk) begin
     #0.2;
-    if (!rst_n || release_edges < 3) begin
-      if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
-    end else begin
-      if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
-    end
     if (!rst_n || release_edges < 2) begin
+      if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
       if (pready !== 1'b0) fail("pready not low in reset");
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       if (pslverr !== 1'b0) fail("pslverr not low in reset");
       if (irq !== 1'b0) fail("irq not low in reset");
+    end else if (release_edges == 2) begin
+      // both ready outputs are registers set by the edge that ends reset
+      if (s_axis_tready !== 1'b0) fail("s_axis_tready high in the first cycle after reset");
+      if (pready !== 1'b0) fail("pready high in the first cycle after reset");
     end else begin
+      if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
       if (pready !== 1'b1) fail("pready low out of reset");
     end
   end
@@ -259,7 +272,9 @@ module tb;
     @(negedge clk);
     penable <= 1'b1;
     #0.2;
+    apb_waits = 0;
     while (pready !== 1'b1) begin
+      apb_waits++;
       @(negedge clk);
       #0.2;
     end
@@ -286,7 +301,8 @@ module tb;
     if (^data === 1'bx) fail($sformatf("unknown bit in read of 0x%03x", addr));
   endtask
 
-  // reset, then an apb read and a sample in the first cycle after it
+  // reset, then an apb read and a sample in the first cycle after it; both wait one cycle for
+  // their ready
   task automatic reset_block(input int cycles, input bit first);
     logic [31:0] id;
     @(posedge clk);
@@ -298,17 +314,16 @@ module tb;
     #0.5;
     rst_n = 1'b1;
     @(posedge clk);
-    @(posedge clk);
     #0.3;
-    in_enable   = 1'b1;
-    first_valid = 1'b1;
     fork
       begin
-        // s_axis_tready rises one cycle after the logic leaves reset, so the
-        // first sample waits exactly one cycle
+        @(posedge clk);
+        #0.3;
+        in_enable   = 1'b1;
+        first_valid = 1'b1;
         @(negedge clk);
         #0.3;
-        if (s_axis_tready) fail("s_axis_tready high in the first cycle after reset");
+        if (!s_axis_tvalid || s_axis_tready) fail("sample not held in the first cycle after reset");
         @(negedge clk);
         #0.3;
         if (!(s_axis_tvalid && s_axis_tready))
@@ -316,7 +331,11 @@ module tb;
         if (mcd_dpi_accepted() != 1) fail("first sample after reset not counted");
       end
     join_none
+    // setup phase in the last reset cycle, access phase in the first cycle after it
     apb_read(REG_ID, id);
+    if (apb_waits != 1)
+      fail($sformatf(
+           "ID read in the first cycle after reset took %0d wait states, expected 1", apb_waits));
     if (id !== ID_VALUE) fail($sformatf("ID read 0x%08x in the first cycle after reset", id));
   endtask
 
@@ -418,6 +437,22 @@ module tb;
           #0.3;
           if (irq !== data[0]) mcd_dpi_fail($sformatf("irq %b, expected %0d", irq, data[0]));
         end
+        OP_POLL_BUSY: begin
+          int polls = 0;
+          do begin
+            apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
+            polls++;
+          end while (value[6] && polls * 2 < data);
+          if (value[6])
+            fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
+          mcd_dpi_not_busy(addr, value, polls);
+        end
+        OP_COMMIT_BURST: begin
+          // COMMIT writes with access phases two cycles apart, the closest apb allows
+          apb_write(12'h008, addr);
+          apb_write(12'h008, data);
+          if (mask != 0) apb_write(12'h008, mask);
+        end
         OP_STALL: begin
           out_stall = 1'b1;
           repeat (data) @(negedge clk);
@@ -444,6 +479,7 @@ module tb;
     if ({hi[15:0], value} != 48'(mcd_dpi_accepted()))
       fail($sformatf("SAMPLE_IDX %0d, bench accepted %0d", {hi[15:0], value}, mcd_dpi_accepted()));
 
+    mcd_dpi_sched_stats(SCHED_DEPTH, sched_max_occupancy, sched_max_wait);
     if (mcd_dpi_check(msg) == 0) fail(msg);
     $display("TEST PASSED");
     $finish;
@@ -491,6 +527,40 @@ module tb;
                    dut.g_lane[ln].car_q);
         trace_item("agc", dut.g_lane[ln].eq_vld, dut.g_lane[ln].eq_hdr, dut.g_lane[ln].eq_mf_i,
                    dut.g_lane[ln].eq_mf_q);
+      end
+    end
+  end
+
+  // items between the scheduler's input and its lane output, per channel
+  localparam integer SCHED_DEPTH = NUM_CHANNELS <= 4 ? 8 : NUM_CHANNELS <= 8 ? 16 : 32;
+  longint sched_arrival[NUM_CHANNELS][$];
+  int sched_max_occupancy = 0;
+  longint sched_max_wait = 0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      for (int n = 0; n < NUM_CHANNELS; n++) sched_arrival[n].delete();
+    end else begin
+      for (int ln = 0; ln < NUM_LANES; ln++) begin
+        if (dut.sched_vld[ln]) begin
+          int n;
+          longint waited;
+          n = int'(dut.sched_hdr[13*ln+8+:5]);
+          if (n >= NUM_CHANNELS || sched_arrival[n].size() == 0) begin
+            mcd_dpi_fail($sformatf("lane %0d item of channel %0d with no item offered", ln, n));
+          end else begin
+            // shortest path is 3 cycles, grant 1 cycle after the offer and output 2 after it
+            waited = cycle - sched_arrival[n].pop_front() - 3;
+            if (waited > sched_max_wait) sched_max_wait = waited;
+          end
+        end
+      end
+      for (int n = 0; n < NUM_CHANNELS; n++) begin
+        if (dut.ddc_vld[n]) begin
+          sched_arrival[n].push_back(cycle);
+          if (sched_arrival[n].size() > sched_max_occupancy)
+            sched_max_occupancy = sched_arrival[n].size();
+        end
       end
     end
   end
