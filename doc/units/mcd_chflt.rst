@@ -15,8 +15,8 @@ the mcd_tim input.
 
 The cascade has four physical halfband stages, HB0 to HB3, with HB3 the
 sharpest. A channel with halfband count hb uses stages 4 - hb to 3, so its last
-stage is always HB3. Every item passes all four stage slots with the same
-latency. In a slot that its channel does not use, the item is delayed and not
+stage is always HB3. Every item passes all four stage slots, each with its own
+fixed latency. In a slot that its channel does not use, the item is delayed and not
 changed. Each stage and the anti-alias filter keep the delay line of every
 channel in their own mcd_ram_1r1w, read by the item in its first cycle and
 written back in its second. Because a channel never has items in two
@@ -78,56 +78,71 @@ equal to ``ctl_sps``.
    * - Set
      - Samples per symbol
      - ctl_sps from
+     - Pass band to (cycles per sample)
      - Stop band from (cycles per sample)
+     - Measured ripple
      - Measured stop band
    * - 0
-     - below 2.65
+     - below 2.45
      - 0
+     - n/a
      - none (pass-through)
+     - 0
      - n/a
    * - 1
-     - 2.65 to 2.90
-     - 173670
-     - 0.4569
-     - -80.3 dB
+     - 2.45 to 3.08
+     - 160563
+     - 0.3163
+     - 0.3977
+     - 0.0070
+     - -51.4 dB
    * - 2
-     - 2.90 to 3.18
-     - 190054
-     - 0.4167
-     - -74.7 dB
+     - 3.08 to 3.66
+     - 201851
+     - 0.2516
+     - 0.3347
+     - 0.0087
+     - -52.0 dB
    * - 3
-     - 3.18 to 3.48
-     - 208404
-     - 0.3807
-     - -72.1 dB
+     - 3.66 to 4.14
+     - 239862
+     - 0.2117
+     - 0.2959
+     - 0.0092
+     - -51.8 dB
    * - 4
-     - 3.48 to 3.81
-     - 228065
-     - 0.3478
-     - -65.8 dB
+     - 4.14 to 4.49
+     - 271319
+     - 0.1872
+     - 0.2728
+     - 0.0082
+     - -52.2 dB
    * - 5
-     - 3.81 to 4.17
-     - 249692
-     - 0.3177
-     - -61.3 dB
+     - 4.49 to 4.81
+     - 294257
+     - 0.1726
+     - 0.2547
+     - 0.0093
+     - -51.2 dB
    * - 6
-     - 4.17 to 4.57
-     - 273285
-     - 0.2899
-     - -57.6 dB
-   * - 7
-     - 4.57 to 5.00
-     - 299500
-     - 0.2650
-     - -53.2 dB
+     - 4.81 to 5.00
+     - 315228
+     - 0.1611
+     - 0.2450
+     - 0.0085
+     - -51.9 dB
 
-Set s passes up to 0.675 / sps_low(s) cycles per sample and stops from
-1.325 / sps_high(s), where sps_low and sps_high are the bounds of its row. In
-symbol-rate terms every set passes (1 + 0.35)/2 Rs and stops from 1.325 Rs for
-every sps of its row, because mcd_tim folds everything above Rs at its output
-rate of 2 sps onto 2 Rs - f. Below 2.65 sps the band above 1.325 Rs lies beyond
-half the sample rate, so set 0 is a pure delay. The measured figures are the
-peak response of the quantized set over its stop band.
+Set s passes up to 0.775 / sps_low(s) cycles per sample and stops from
+1.225 / sps_high(s), where sps_low and sps_high are the bounds of its row. In
+symbol-rate terms every set passes 0.775 Rs and stops from 1.225 Rs for every
+sps of its row. The pass band is the widest signal, (1 + 0.35)/2 Rs at roll-off
+0.35, moved by a carrier offset of 10% of Rs, because the carrier offset is
+removed only after this unit, in mcd_mf. The stop band starts at 2 Rs - 0.775
+Rs, because mcd_tim folds a frequency f above Rs at its output rate of 2 sps
+onto 2 Rs - f. Below 2.45 sps the band above 1.225 Rs lies beyond half the
+sample rate, so set 0 is a pure delay. The measured figures are those of the
+quantized sets, computed by ``scripts/gen_chflt_tables.py`` and measured again
+by the test chflt_aa_response.
 
 Halfband stages
 ---------------
@@ -141,12 +156,12 @@ for item n is
 .. code-block:: text
 
    acc = sum over k of c[k] x[n - k],   k = 0 to taps - 1
-   y   = sat18((acc + 2^17) >> 18)
+   y   = sat18((acc + 2^(F - 1)) >> F)
 
 where x[n - k] is zero for samples before the flush, ``>>`` is an arithmetic
-shift and sat18 saturates to -131072 to 131071. The coefficients are integers
-in units of 2^-18. Each stage has unity gain at DC within its pass-band ripple.
-They are symmetric, so c[taps - 1 - k] = c[k]. The centre tap is 131072 and
+shift, F is the stage's number of fraction bits and sat18 saturates to -131072
+to 131071. The sum is exact. The coefficients are integers in units of 2^-F.
+They are symmetric, so c[taps - 1 - k] = c[k]. The centre tap is 2^(F - 1) and
 every other tap at an even distance from the centre is zero.
 
 .. list-table::
@@ -154,89 +169,148 @@ every other tap at an even distance from the centre is zero.
 
    * - Stage
      - Taps
+     - F
      - c[0] to the centre tap
-     - Pass band (of input rate)
-     - Stop band from
+     - Pass band to (of input rate)
      - Measured stop band
    * - HB0
      - 7
-     - -8295, 0, 73830, 131072
-     - 0.0205
-     - 0.4795
-     - -102.4 dB
+     - 9
+     - -16, 0, 144, 256
+     - 0.02346
+     - -81.1 dB
    * - HB1
      - 7
-     - -8612, 0, 74134, 131072
-     - 0.041
-     - 0.459
-     - -79.4 dB
+     - 9
+     - -17, 0, 145, 256
+     - 0.04692
+     - -70.2 dB
    * - HB2
      - 11
-     - 2150, 0, -14399, 0, 77799, 131072
-     - 0.082
-     - 0.418
-     - -79.4 dB
+     - 10
+     - 9, 0, -58, 0, 305, 512
+     - 0.09385
+     - -63.3 dB
    * - HB3
-     - 19
-     - 891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072
-     - 0.164
-     - 0.336
-     - -61.1 dB
+     - 27
+     - 14
+     - 30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192
+     - 0.18769
+     - -61.2 dB
 
-HB3 passes the signal up to (1 + 0.35)/2 Rs at the lowest admitted 64/31
-samples per symbol of its output, and stops what would fold onto it. The earlier
-stages need only reject what folds onto the final pass band. The coefficients
-were designed with the Parks-McClellan method on the half-length subfilter
-(``scripts/gen_chflt_tables.py``) and rounded half up. Every coefficient product
-is built from the signed powers of two of its canonical signed-digit form, so
-the stages contain no multiplier.
+Every stage stops from 0.5 less its pass-band edge, and its pass-band ripple is
+below 0.001. HB3 passes 0.775 Rs at the lowest admitted 64/31 samples per
+symbol of its output (0.775 / (2 x 64/31) of its input rate) and stops what
+would fold onto that band. Each earlier stage passes the band of the next stage
+at half the rate, so the cascade passes 0.775 Rs for every halfband count. The
+coefficients are Parks-McClellan designs on the half-length subfilter, rounded
+half up, and then each outer coefficient is moved by up to 3 units where that
+saves a canonical signed digit while the stop band stays at least 61 dB down
+(``scripts/gen_chflt_tables.py``). Every coefficient product is built from the
+signed powers of two of its canonical signed-digit form, so the stages contain
+no multiplier.
 
 Anti-alias filter
 -----------------
 
-The anti-alias filter has 23 taps and produces one output for every item.
+The anti-alias filter has 33 taps and produces one output for every item.
 
 .. code-block:: text
 
-   acc = sum over k of a[s][k] x[n - k],   k = 0 to 22
-   y   = sat18((acc + 2^15) >> 16)
+   acc = sum over k of a[s][k] x[n - k],   k = 0 to 32
+   y   = sat18((acc + 2^12) >> 13)
 
-with x[n - k] zero before the flush and s the item's anti-alias set. The
-coefficients are 18-bit signed integers in units of 2^-16, symmetric, and sum
-to exactly 65536 in every set. The table below gives a[s][11] (centre) down to
-a[s][0].
+with x[n - k] zero before the flush and s the item's anti-alias set. The sum is
+exact. The coefficients are signed integers in units of 2^-13, symmetric
+(a[s][32 - k] = a[s][k]), and sum to exactly 8192 in every set, so set 0 passes
+every sample unchanged. The table below gives a[s][16] (centre) down to a[s][0].
 
 .. list-table::
    :header-rows: 1
 
    * - Set
-     - a[11], a[10], ..., a[0]
+     - a[16], a[15], ..., a[0]
    * - 0
-     - 65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
+     - 8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0
    * - 1
-     - 46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17
+     - 5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81,
+       -40, 0, 33, -20
    * - 2
-     - 42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6
+     - 4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53,
+       21, 29, -9
    * - 3
-     - 38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82
+     - 4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5,
+       -32, -3
    * - 4
-     - 34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77
+     - 3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70,
+       -11, 37, 19, -9
    * - 5
-     - 31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85
+     - 3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57,
+       -13, 31, 16
    * - 6
-     - 28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122
-   * - 7
-     - 26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188
+     - 3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39,
+       -41, -3, 16
 
-Every set must keep its pass-band ripple (the largest deviation of the gain from
-1) at or below 0.015 and its stop band at least 50 dB down. The stop-band
-figures in the first table are those of the quantized sets.
+The sets are Parks-McClellan designs with a stop-band weight of 1.5 (set 1) or
+2 (sets 2 to 6), scaled to unity DC gain and rounded half up, with the rounding
+residue on the centre tap. The table is generated into
+``rtl/mcd_chflt_aa_coef.v`` by ``scripts/gen_chflt_tables.py``. The filter
+folds the symmetric taps and has one multiplier per tap pair and part, 34 in
+all. Each multiplier is only as wide as the largest coefficient of its pair
+over all sets (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
+centre).
 
-The sets are Parks-McClellan designs with a stop-band weight of 3, scaled to
-unity DC gain and rounded half up, with the rounding residue on the centre tap.
-The table is generated into ``rtl/mcd_chflt_aa_coef.v`` by
-``scripts/gen_chflt_tables.py``. The filter folds the symmetric taps and uses
-one multiplier per tap pair and part, 24 in all.
+Widths and budget
+-----------------
+
+The demodulator may lose 0.3 dB of MER at Es/N0 = 20 dB to its implementation,
+so all implementation noise and distortion together must stay 31.4 dB below the
+signal. The unit takes the following share of it:
+
+* A pass-band ripple of d leaves echoes of about d^2 / 2 of the signal power.
+  Every anti-alias set keeps d at or below 0.01 over its pass band, which gives
+  -46 dB, and the halfband cascade adds less than 0.003.
+* A neighbouring carrier 10 dB above the wanted one, folded through an
+  anti-alias stop band 50 dB down, lands 40 dB below the wanted carrier. The
+  halfband stages stop at least 60 dB, so a neighbour up to 20 dB above the
+  carrier lands at the same level.
+* Every stage rounds its output to the 18-bit lane format, which adds noise of
+  1/12 of an LSB squared per stage, far below the tuner's own output noise.
+
+The tests check these limits. chflt_aa_response requires, for every anti-alias
+set, a ripple of at most 0.01 over [0, 0.775 / sps_low] and a stop band at least
+50 dB down over [1.225 / sps_high, 0.5]. chflt_hb_response requires, for every
+halfband count, a cascade ripple of at most 0.003 over the pass band of HB3 and
+at least 60 dB of rejection in every band that folds onto it.
+
+The sums are exact in two's complement of the widths below. Each width holds
+the largest sum of its stage (the sum of the coefficient magnitudes times a
+full-scale input) with one bit to spare, so the saturation of the output is
+decided on the exact value.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Pre-added pair
+     - Coefficient
+     - Sum
+   * - HB0, HB1
+     - 19
+     - CSD, 2^-9
+     - 28
+   * - HB2
+     - 19
+     - CSD, 2^-10
+     - 29
+   * - HB3
+     - 19
+     - CSD, 2^-14
+     - 33
+   * - anti-alias
+     - 19
+     - 6 to 15 bits, 2^-13
+     - 32
 
 Flags and flushes
 -----------------
@@ -264,19 +338,42 @@ first item of every channel after reset is a flushing token.
 Latency and group delay
 -----------------------
 
-The unit has a fixed latency of 29 cycles from an item on ``gain_*`` to its
+The unit has a fixed latency of 26 cycles from an item on ``gain_*`` to its
 output on ``chflt_*``, whatever the channel's halfband count. An absorbed item
-leaves a cycle without ``chflt_vld`` 29 cycles later. The latency is made of 2
-entry cycles, 5 cycles in each of HB0, HB1 and HB2, 6 in HB3 and 6 in the
-anti-alias filter.
+leaves a cycle without ``chflt_vld`` 26 cycles later. The latency is made of 2
+entry cycles, 4 cycles in each of HB0 and HB1, 5 in each of HB2 and HB3 and 6
+in the anti-alias filter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Cycles
+     - Work
+   * - entry
+     - 2
+     - input register, active parameters
+   * - HB0, HB1
+     - 4
+     - context read, pair sums, two adder levels, last adder level and rounding
+   * - HB2, HB3
+     - 5
+     - context read, pair sums, two adder levels, two (HB2) or three (HB3)
+       adder levels and rounding
+   * - anti-alias
+     - 6
+     - context read, pair sums and coefficient select, products, two adder
+       levels, two adder levels, last adder level and rounding
+
+No cycle holds more than two additions of the sum width or one multiplication.
 
 The group delay is (taps - 1)/2 input samples for every stage. For a channel
 with halfband count hb it is, in samples at the unit input,
 
 .. code-block:: text
 
-   D_in = sum over used stages j of g[j] 2^(j - 4 + hb) + 11 x 2^hb
-   g = 3, 3, 5, 9 for HB0 to HB3
+   D_in = sum over used stages j of g[j] 2^(j - 4 + hb) + 16 x 2^hb
+   g = 3, 3, 5, 13 for HB0 to HB3
 
 .. list-table::
    :header-rows: 1
@@ -285,20 +382,20 @@ with halfband count hb it is, in samples at the unit input,
      - Group delay at the input (samples)
      - Group delay at the output (samples)
    * - 0
-     - 11
-     - 11
+     - 16
+     - 16
    * - 1
-     - 31
-     - 15.5
+     - 45
+     - 22.5
    * - 2
-     - 67
-     - 16.75
+     - 95
+     - 23.75
    * - 3
-     - 137
-     - 17.125
+     - 193
+     - 24.125
    * - 4
-     - 277
-     - 17.3125
+     - 389
+     - 24.3125
 
 The output samples of a channel are the input samples at indices 0, 2^hb,
 2 x 2^hb and so on, counted from the last flush, filtered as above.
@@ -337,14 +434,19 @@ included, with a C model written from this section.
      - bit-exact, tokens absorbed and carried on
    * - chflt_aa_response
      - an impulse through every anti-alias set at hb = 0
-     - bit-exact, ripple and stop band as required above
+     - bit-exact, ripple and stop band of every set as in Widths and budget
+   * - chflt_hb_response
+     - for every halfband count from 1 to 4, one impulse at each input phase of
+       the decimation through set 0, which together give the cascade's response
+       at the input rate
+     - bit-exact, cascade ripple and alias rejection as in Widths and budget
    * - chflt_reset
      - chflt_random with a reset in mid-traffic, items again from the first
        cycle after reset
      - no output during reset, bit-exact after it
    * - chflt_aa_edges
      - channels committed with a flushing token at exactly the threshold of
-       each anti-alias set from 1 to 7 and at one LSB below it, with halfband
+       each anti-alias set from 1 to 6 and at one LSB below it, with halfband
        counts 0 to 4
      - bit-exact
 
