@@ -56,8 +56,7 @@ module mcd_chflt #(
   wire [CHFLT_SET_W-1:0] chflt_new_set_s0 =
       {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS1} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS2} +
       {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS3} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS4} +
-      {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS5} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS6} +
-      {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS7};
+      {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS5} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS6};
 
   // active parameters, switched by tok
   reg [N*CHFLT_CFG_W-1:0] chflt_active_q;

@@ -23,8 +23,7 @@ module mcd_chflt_aa #(
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer SW = MCD_SW;
   localparam integer PW = SW + 1;
-  localparam integer CW = CHFLT_AA_COEF_W;
-  localparam integer MW = PW + CW;
+  localparam integer FW = CHFLT_AA_FIELD_W;
   localparam integer W = CHFLT_AA_ACC_W;
   localparam integer TAPS = CHFLT_AA_TAPS;
   localparam integer PAIRS = CHFLT_AA_PAIRS;
@@ -73,7 +72,9 @@ module mcd_chflt_aa #(
   end
 
   // coefficient set
-  wire [PAIRS*CW-1:0] aa_coef_s1;
+  // verilator lint_off UNUSEDSIGNAL
+  wire [PAIRS*FW-1:0] aa_coef_s1;
+  // verilator lint_on UNUSEDSIGNAL
 
   mcd_chflt_aa_coef u_coef (
       .set (aa_set_s1),
@@ -83,7 +84,6 @@ module mcd_chflt_aa #(
   // fold
   reg aa_vld_s2;
   reg [MCD_HDR_W-1:0] aa_hdr_s2;
-  reg [PAIRS*CW-1:0] aa_coef_s2;
   reg [PAIRS*2*PW-1:0] aa_pre_s2;
 
   always @(posedge clk or negedge rst_n) begin
@@ -94,10 +94,6 @@ module mcd_chflt_aa #(
       aa_vld_s2 <= aa_vld_s1;
       aa_hdr_s2 <= aa_hdr_s1;
     end
-  end
-
-  always @(posedge clk) begin
-    aa_coef_s2 <= aa_coef_s1;
   end
 
   genvar pair;
@@ -123,11 +119,11 @@ module mcd_chflt_aa #(
     end
   endgenerate
 
-  // multiply
+  // multiply, each pair only as wide as its largest coefficient
   reg aa_vld_s3;
   reg [MCD_HDR_W-1:0] aa_hdr_s3;
-  reg [PAIRS*W-1:0] aa_prod_i_s3;
-  reg [PAIRS*W-1:0] aa_prod_q_s3;
+  wire [PAIRS*W-1:0] aa_prod_i_s3;
+  wire [PAIRS*W-1:0] aa_prod_q_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -141,15 +137,31 @@ module mcd_chflt_aa #(
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
-      wire signed [CW-1:0] coef = aa_coef_s2[pair*CW+:CW];
+      localparam integer CB = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
+      localparam integer MW = PW + CB;
+
+      reg signed  [CB-1:0] coef_s2;
+      // verilator lint_off UNUSEDSIGNAL
+      reg signed  [MW-1:0] prod_i_s3;
+      reg signed  [MW-1:0] prod_q_s3;
+      // verilator lint_on UNUSEDSIGNAL
+
       wire signed [PW-1:0] pre_i = aa_pre_s2[(pair*2)*PW+:PW];
       wire signed [PW-1:0] pre_q = aa_pre_s2[(pair*2+1)*PW+:PW];
-      wire signed [MW-1:0] prod_i = pre_i * coef;
-      wire signed [MW-1:0] prod_q = pre_q * coef;
 
       always @(posedge clk) begin
-        aa_prod_i_s3[pair*W+:W] <= {{(W - MW) {prod_i[MW-1]}}, prod_i};
-        aa_prod_q_s3[pair*W+:W] <= {{(W - MW) {prod_q[MW-1]}}, prod_q};
+        coef_s2   <= aa_coef_s1[pair*FW+:CB];
+        prod_i_s3 <= pre_i * coef_s2;
+        prod_q_s3 <= pre_q * coef_s2;
+      end
+
+      // the centre product of a full-scale sample stays below 2^30
+      if (MW > W) begin : g_narrow
+        assign aa_prod_i_s3[pair*W+:W] = prod_i_s3[W-1:0];
+        assign aa_prod_q_s3[pair*W+:W] = prod_q_s3[W-1:0];
+      end else begin : g_extend
+        assign aa_prod_i_s3[pair*W+:W] = {{(W - MW) {prod_i_s3[MW-1]}}, prod_i_s3};
+        assign aa_prod_q_s3[pair*W+:W] = {{(W - MW) {prod_q_s3[MW-1]}}, prod_q_s3};
       end
     end
   endgenerate
@@ -163,9 +175,10 @@ module mcd_chflt_aa #(
   wire [0:0] aa_unused_tag_s4;
 
   mcd_chflt_tree #(
-      .NUM  (PAIRS),
-      .W    (W),
-      .TAG_W(MCD_HDR_W)
+      .NUM     (PAIRS),
+      .W       (W),
+      .TAG_W   (MCD_HDR_W),
+      .REG_LAST(0)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
@@ -178,9 +191,10 @@ module mcd_chflt_aa #(
   );
 
   mcd_chflt_tree #(
-      .NUM  (PAIRS),
-      .W    (W),
-      .TAG_W(1)
+      .NUM     (PAIRS),
+      .W       (W),
+      .TAG_W   (1),
+      .REG_LAST(0)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),

@@ -25,7 +25,10 @@ module mcd_chflt_hb #(
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer SW = MCD_SW;
   localparam integer PW = SW + 1;
-  localparam integer W = CHFLT_HB_ACC_W;
+  localparam integer W = (STAGE == 3) ? CHFLT_HB3_ACC_W :
+      (STAGE == 2) ? CHFLT_HB2_ACC_W : (STAGE == 1) ? CHFLT_HB1_ACC_W : CHFLT_HB0_ACC_W;
+  localparam integer FRAC = (STAGE == 3) ? CHFLT_HB3_FRAC :
+      (STAGE == 2) ? CHFLT_HB2_FRAC : (STAGE == 1) ? CHFLT_HB1_FRAC : CHFLT_HB0_FRAC;
   localparam integer TAPS = (STAGE == 3) ? CHFLT_HB3_TAPS :
       (STAGE == 2) ? CHFLT_HB2_TAPS : (STAGE == 1) ? CHFLT_HB1_TAPS : CHFLT_HB0_TAPS;
   localparam integer CENTRE = (TAPS - 1) / 2;
@@ -40,7 +43,7 @@ module mcd_chflt_hb #(
     begin
       coef = 0;
       if (pair == PAIRS) begin
-        coef = CHFLT_HB_CENTRE;
+        coef = 1 << (FRAC - 1);
       end else begin
         case (STAGE)
           0: coef = (pair == 0) ? CHFLT_HB0_C0 : CHFLT_HB0_C2;
@@ -48,7 +51,8 @@ module mcd_chflt_hb #(
           2: coef = (pair == 0) ? CHFLT_HB2_C0 : (pair == 1) ? CHFLT_HB2_C2 : CHFLT_HB2_C4;
           default:
           coef = (pair == 0) ? CHFLT_HB3_C0 : (pair == 1) ? CHFLT_HB3_C2 :
-              (pair == 2) ? CHFLT_HB3_C4 : (pair == 3) ? CHFLT_HB3_C6 : CHFLT_HB3_C8;
+              (pair == 2) ? CHFLT_HB3_C4 : (pair == 3) ? CHFLT_HB3_C6 :
+              (pair == 4) ? CHFLT_HB3_C8 : (pair == 5) ? CHFLT_HB3_C10 : CHFLT_HB3_C12;
         endcase
       end
     end
@@ -122,7 +126,8 @@ module mcd_chflt_hb #(
 
   localparam integer TERMS = term_base(PAIRS + 1);
   localparam integer NEGATIVES = negative_count(PAIRS);
-  localparam [W-1:0] NEGATIVE_BITS = {{(W - 32) {1'b0}}, NEGATIVES};
+  localparam [31:0] NEGATIVE_COUNT = NEGATIVES;
+  localparam [W-1:0] NEGATIVE_BITS = {{(W - 8) {1'b0}}, NEGATIVE_COUNT[7:0]};
 
   // lowest halfband count that uses this stage
   localparam integer FIRST_STAGE_COUNT = CHFLT_NUM_HB - STAGE;
@@ -291,9 +296,10 @@ module mcd_chflt_hb #(
   wire [0:0] hb_unused_tag_s3;
 
   mcd_chflt_tree #(
-      .NUM  (TERMS),
-      .W    (W),
-      .TAG_W(TAG_W)
+      .NUM     (TERMS),
+      .W       (W),
+      .TAG_W   (TAG_W),
+      .REG_LAST(0)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
@@ -306,9 +312,10 @@ module mcd_chflt_hb #(
   );
 
   mcd_chflt_tree #(
-      .NUM  (TERMS),
-      .W    (W),
-      .TAG_W(1)
+      .NUM     (TERMS),
+      .W       (W),
+      .TAG_W   (1),
+      .REG_LAST(0)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),
@@ -330,7 +337,7 @@ module mcd_chflt_hb #(
 
   mcd_chflt_round #(
       .W(W),
-      .FRAC(CHFLT_HB_FRAC),
+      .FRAC(FRAC),
       .OUT_W(SW)
   ) u_round_i (
       .sum(hb_sum_i_s3),
@@ -339,7 +346,7 @@ module mcd_chflt_hb #(
 
   mcd_chflt_round #(
       .W(W),
-      .FRAC(CHFLT_HB_FRAC),
+      .FRAC(FRAC),
       .OUT_W(SW)
   ) u_round_q (
       .sum(hb_sum_q_s3),

@@ -1,7 +1,8 @@
 module mcd_chflt_tree #(
     parameter integer NUM = 4,
     parameter integer W = 40,
-    parameter integer TAG_W = 1
+    parameter integer TAG_W = 1,
+    parameter integer REG_LAST = 1
 ) (
     input wire clk,
     input wire rst_n,
@@ -13,7 +14,8 @@ module mcd_chflt_tree #(
     output wire [W-1:0] out_sum
 );
 
-  // a register follows every second adder level and the last one
+  // a register follows every second adder level, and the last level when
+  // REG_LAST is set
   localparam integer LEVELS = (NUM > 1) ? $clog2(NUM) : 1;
 
   genvar level;
@@ -42,7 +44,7 @@ module mcd_chflt_tree #(
           end
         end
 
-        if ((level % 2 == 0) || (level == LEVELS)) begin : g_reg
+        if ((level % 2 == 0) || (level == LEVELS && REG_LAST != 0)) begin : g_reg
           reg [COUNT*W-1:0] sums_q;
           reg vld_q;
           reg [TAG_W-1:0] tag_q;

@@ -1,8 +1,9 @@
 #!/usr/bin/env python3
 """Design the mcd_chflt halfband and anti-alias coefficients.
 
-Prints the halfband coefficients for rtl/include/mcd_chflt_defs.vh and writes
-rtl/mcd_chflt_aa_coef.v. Needs NumPy and SciPy.
+Prints the halfband coefficients, the anti-alias thresholds and the coefficient
+widths for rtl/include/mcd_chflt_defs.vh and writes rtl/mcd_chflt_aa_coef.v.
+Needs NumPy and SciPy.
 """
 
 import argparse
@@ -15,44 +16,25 @@ from scipy import signal
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 
-# halfband stages 0 to 3: taps and passband edge in cycles per input sample
-HB_STAGES = [(7, 0.0205), (7, 0.041), (11, 0.082), (19, 0.164)]
-HB_FRAC = 18
-
-# anti-alias sets: lower sps bound of each set, set 0 is a pass-through
-AA_TAPS = 23
-AA_FRAC = 16
-AA_SPS_EDGES = [2.65, 2.90, 3.18, 3.48, 3.81, 4.17, 4.57, 5.0]
-AA_PASS = 0.675
-AA_STOP = 1.325
+# band edges in symbol rates: roll-off 0.35 plus a 10% carrier offset
+PASS_RS = (1 + 0.35) / 2 + 0.10
+STOP_RS = 2.0 - PASS_RS
+SPS_MIN = 135301 / 65536
 SPS_FRAC = 16
 
+# halfband stages 0 to 3: taps and coefficient fraction bits
+HB_STAGES = [(7, 9), (7, 9), (11, 10), (27, 14)]
+HB_STOP_DB = 60.0
+HB_DIGIT_SEARCH = 3
 
-def quantize(h, frac):
-    """Scale to unity DC gain, round half up, and put the rounding residue on the centre tap."""
-    h = h / h.sum()
-    q = np.floor(h * (1 << frac) + 0.5).astype(np.int64)
-    mid = len(q) // 2
-    q[mid] = (1 << frac) - (q.sum() - q[mid])
-    return q
-
-
-def halfband(taps, edge):
-    half = signal.remez((taps + 1) // 2, [0, 2 * edge], [1], fs=1)
-    h = np.zeros(taps)
-    h[0::2] = half / 2
-    h[taps // 2] = 0.5
-    q = np.floor(h * (1 << HB_FRAC) + 0.5).astype(np.int64)
-    q[1::2] = 0
-    q[taps // 2] = 1 << (HB_FRAC - 1)
-    return q
-
-
-def anti_alias(lo, hi):
-    fp = AA_PASS / lo
-    fs = AA_STOP / hi
-    h = signal.remez(AA_TAPS, [0, fp, fs, 0.5], [1, 0], weight=[1, 3], fs=1)
-    return quantize(h, AA_FRAC)
+# anti-alias sets: lower sps bound of sets 1 to 6 and the top of set 6
+AA_TAPS = 33
+AA_FRAC = 13
+AA_SPS_EDGES = [2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0]
+AA_WEIGHTS = [1.5, 2.0, 2.0, 2.0, 2.0, 2.0]
+AA_FIELD_W = 15
+AA_RIPPLE = 0.01
+AA_STOP_DB = 50.0
 
 
 def response(q, frac, freqs):
@@ -60,47 +42,133 @@ def response(q, frac, freqs):
     return np.abs(np.exp(-2j * np.pi * np.outer(freqs, n)) @ (q / (1 << frac)))
 
 
+def csd(value):
+    """Nonzero canonical signed digits of an integer as (position, digit)."""
+    digits = []
+    rest = int(value)
+    position = 0
+    while rest:
+        if rest & 1:
+            digit = 2 - (rest & 3)
+            digits.append((position, digit))
+            rest -= digit
+        rest >>= 1
+        position += 1
+    return digits
+
+
+def hb_stop(q, frac, edge):
+    return 20 * np.log10(response(q, frac, np.linspace(0.5 - edge, 0.5, 1000)).max())
+
+
+def halfband(taps, frac, edge):
+    """Parks-McClellan on the half-length subfilter, rounded half up, then
+    each outer coefficient moved by up to HB_DIGIT_SEARCH units where that
+    saves a signed digit and the stop band still holds."""
+    half = signal.remez((taps + 1) // 2, [0, 2 * edge], [1], fs=1)
+    h = np.zeros(taps)
+    h[0::2] = half / 2
+    h[taps // 2] = 0.5
+    q = np.floor(h * (1 << frac) + 0.5).astype(np.int64)
+    q[1::2] = 0
+    q[taps // 2] = 1 << (frac - 1)
+    improved = True
+    while improved:
+        improved = False
+        for k in range(0, taps // 2, 2):
+            best = None
+            for delta in range(-HB_DIGIT_SEARCH, HB_DIGIT_SEARCH + 1):
+                value = q[k] + delta
+                if delta == 0 or len(csd(value)) >= len(csd(q[k])):
+                    continue
+                trial = q.copy()
+                trial[k] = trial[taps - 1 - k] = value
+                stop = hb_stop(trial, frac, edge)
+                if stop < -(HB_STOP_DB + 1) and (best is None or stop < best[0]):
+                    best = (stop, value)
+            if best:
+                q[k] = q[taps - 1 - k] = best[1]
+                improved = True
+    return q
+
+
+def anti_alias(lo, hi, weight):
+    """Parks-McClellan, scaled to unity DC gain, rounded half up, with the
+    rounding residue on the centre tap."""
+    h = signal.remez(AA_TAPS, [0, PASS_RS / lo, STOP_RS / hi, 0.5], [1, 0],
+                     weight=[1, weight], fs=1)
+    h = h / h.sum()
+    q = np.floor(h * (1 << AA_FRAC) + 0.5).astype(np.int64)
+    mid = AA_TAPS // 2
+    q[mid] = (1 << AA_FRAC) - (q.sum() - q[mid])
+    return q
+
+
+def signed_bits(value):
+    value = int(value)
+    bits = 1
+    while not -(1 << (bits - 1)) <= value < (1 << (bits - 1)):
+        bits += 1
+    return bits
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--out", default=str(ROOT / "rtl" / "mcd_chflt_aa_coef.v"))
     args = parser.parse_args()
+    failed = False
 
-    for stage, (taps, edge) in enumerate(HB_STAGES):
-        q = halfband(taps, edge)
-        stop = response(q, HB_FRAC, np.linspace(0.5 - edge, 0.5, 400)).max()
-        ripple = np.abs(response(q, HB_FRAC, np.linspace(0, edge, 400)) - 1).max()
-        print(f"hb{stage} taps {taps} stop {20 * np.log10(stop):.1f} dB ripple {ripple:.5f}")
-        print("  " + ", ".join(str(v) for v in q[: taps // 2 + 1]))
+    hb_edge = PASS_RS / SPS_MIN / 2
+    for stage, (taps, frac) in enumerate(HB_STAGES):
+        edge = hb_edge / (1 << (3 - stage))
+        q = halfband(taps, frac, edge)
+        stop = hb_stop(q, frac, edge)
+        ripple = np.abs(response(q, frac, np.linspace(0, edge, 500)) - 1).max()
+        terms = sum(len(csd(v)) for v in q[: taps // 2 + 1: 2]) + 1
+        print(f"hb{stage} taps {taps} frac {frac} pass {edge:.5f} stop {stop:.1f} dB "
+              f"ripple {ripple:.5f} terms {terms}")
+        print("  " + ", ".join(str(int(v)) for v in q[: taps // 2 + 1]))
+        failed |= stop > -HB_STOP_DB
 
     sets = [np.zeros(AA_TAPS, dtype=np.int64)]
     sets[0][AA_TAPS // 2] = 1 << AA_FRAC
-    for lo, hi in zip(AA_SPS_EDGES[:-1], AA_SPS_EDGES[1:]):
-        q = anti_alias(lo, hi)
-        stop = response(q, AA_FRAC, np.linspace(AA_STOP / hi, 0.5, 400)).max()
-        ripple = np.abs(response(q, AA_FRAC, np.linspace(0, AA_PASS / lo, 400)) - 1).max()
-        print(f"aa {lo:.2f}-{hi:.2f} stop {20 * np.log10(stop):.1f} dB ripple {ripple:.5f}")
+    for lo, hi, weight in zip(AA_SPS_EDGES[:-1], AA_SPS_EDGES[1:], AA_WEIGHTS):
+        q = anti_alias(lo, hi, weight)
+        stop = 20 * np.log10(response(q, AA_FRAC, np.linspace(STOP_RS / hi, 0.5, 1000)).max())
+        ripple = np.abs(response(q, AA_FRAC, np.linspace(0, PASS_RS / lo, 500)) - 1).max()
+        print(f"aa {lo:.2f}-{hi:.2f} pass {PASS_RS / lo:.4f} stop {STOP_RS / hi:.4f} "
+              f"peak {stop:.1f} dB ripple {ripple:.5f}")
+        failed |= stop > -AA_STOP_DB or ripple > AA_RIPPLE
         sets.append(q)
     for lo in AA_SPS_EDGES[:-1]:
         print(f"  threshold {lo:.2f} = {int(round(lo * (1 << SPS_FRAC)))}")
 
     half = AA_TAPS // 2 + 1
+    widths = [max(signed_bits(q[k]) for q in sets) for k in range(half)]
+    print("  coefficient bits a[0] to the centre: " + ", ".join(str(w) for w in widths))
+    for index, q in enumerate(sets):
+        print(f"  set {index}: " + ", ".join(str(int(v)) for v in q[:half][::-1]))
+
     lines = [
         "// generated by scripts/gen_chflt_tables.py, do not edit",
         "module mcd_chflt_aa_coef (",
         "    input wire [2:0] set,",
-        f"    output reg [{half * 18 - 1}:0] coef",
+        f"    output reg [{half * AA_FIELD_W - 1}:0] coef",
         ");",
         "",
-        "  // centre tap in the top field, outermost tap in the bottom field",
+        "  // outermost tap a[0] in the bottom field, centre tap in the top field",
         "  always @(*) begin",
         "    case (set)",
     ]
-    for index, q in enumerate(sets):
+    # set 0 is the bare centre tap
+    lines.append(f"      3'd0: coef = {{{AA_FIELD_W}'sd{1 << AA_FRAC}, "
+                 f"{{{(half - 1) * AA_FIELD_W}{{1'b0}}}}}};")
+    for index, q in enumerate(sets[1:], start=1):
         fields = ", ".join(
-            f"{'-' if v < 0 else ''}18'sd{abs(int(v))}" for v in q[:half][::-1])
+            f"{'-' if v < 0 else ''}{AA_FIELD_W}'sd{abs(int(v))}" for v in q[:half][::-1])
         lines.append(f"      3'd{index}: coef = {{{fields}}};")
     lines += [
-        f"      default: coef = {{{half * 18}{{1'b0}}}};",
+        f"      default: coef = {{{half * AA_FIELD_W}{{1'b0}}}};",
         "    endcase",
         "  end",
         "",
@@ -110,6 +178,8 @@ def main():
     # the committed table is in the house format
     if shutil.which("verible-verilog-format"):
         subprocess.run(["verible-verilog-format", "--inplace", args.out], check=True)
+    if failed:
+        raise SystemExit("a stage misses its stop band or ripple")
 
 
 if __name__ == "__main__":

@@ -9,31 +9,41 @@ extern "C" {
 
 #define MAX_CH 32
 #define NUM_HB 4
-#define MAX_TAPS 23
-#define AA_TAPS 23
+#define MAX_TAPS 33
+#define AA_TAPS 33
+#define AA_CENTRE 16
+#define AA_FRAC 13
+#define NUM_SETS 7
+#define HB_RESP_LEN 640
 
-/* halfband stages, c[0] to the centre tap in 2^-18 */
-static const int hb_taps[NUM_HB] = {7, 7, 11, 19};
-static const int64_t hb_half[NUM_HB][10] = {
-    {-8295, 0, 73830, 131072},
-    {-8612, 0, 74134, 131072},
-    {2150, 0, -14399, 0, 77799, 131072},
-    {891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072},
+/* halfband stages, c[0] to the centre tap in 2^-frac */
+static const int hb_taps[NUM_HB] = {7, 7, 11, 27};
+static const int hb_frac[NUM_HB] = {9, 9, 10, 14};
+static const int64_t hb_half[NUM_HB][14] = {
+    {-16, 0, 144, 256},
+    {-17, 0, 145, 256},
+    {9, 0, -58, 0, 305, 512},
+    {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
-/* anti-alias sets, a[11] (centre) down to a[0] in 2^-16 */
-static const int64_t aa_half[8][12] = {
-    {65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-    {46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17},
-    {42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6},
-    {38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82},
-    {34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77},
-    {31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85},
-    {28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122},
-    {26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188},
+/* anti-alias sets, a[16] (centre) down to a[0] in 2^-13 */
+static const int64_t aa_half[NUM_SETS][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
-static const uint32_t aa_threshold[7] = {173670, 190054, 208404, 228065, 249692, 273285, 299500};
-static const double aa_sps_edge[9] = {0.0, 2.65, 2.90, 3.18, 3.48, 3.81, 4.17, 4.57, 5.0};
+static const uint32_t aa_threshold[NUM_SETS - 1] = {160563, 201851, 239862,
+                                                    271319, 294257, 315228};
+static const double aa_sps_edge[NUM_SETS + 1] = {0.0, 2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0};
+
+/* band edges in symbol rates and the lowest admitted sps */
+static const double pass_rs = 0.775;
+static const double stop_rs = 1.225;
+static const double sps_min = 135301.0 / 65536.0;
 
 typedef struct {
   int64_t line[2][MAX_TAPS]; /* line[part][k] = x[n - k] */
@@ -75,8 +85,8 @@ static int64_t hb_coef(int stage, int k) {
 }
 
 static int64_t aa_coef(int set, int k) {
-  int index = k <= 11 ? k : 22 - k;
-  return aa_half[set][11 - index];
+  int index = k <= AA_CENTRE ? k : AA_TAPS - 1 - k;
+  return aa_half[set][AA_CENTRE - index];
 }
 
 static void shift_in(stage_t *s, int taps, int flush, int64_t i, int64_t q) {
@@ -95,7 +105,7 @@ void chflt_model_reset(void) {
 
 int chflt_model_set_of(int sps) {
   int set = 0;
-  for (int k = 0; k < 7; k++) {
+  for (int k = 0; k < NUM_SETS - 1; k++) {
     if ((uint32_t)sps >= aa_threshold[k]) set++;
   }
   return set;
@@ -131,8 +141,8 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
       acc_i += hb_coef(stage, k) * s->line[0][k];
       acc_q += hb_coef(stage, k) * s->line[1][k];
     }
-    i = round_sat(acc_i, 18);
-    q = round_sat(acc_q, 18);
+    i = round_sat(acc_i, hb_frac[stage]);
+    q = round_sat(acc_q, hb_frac[stage]);
   }
 
   stage_t *a = &c->aa;
@@ -143,50 +153,81 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
     acc_q += aa_coef(c->set, k) * a->line[1][k];
   }
   *out_hdr = hdr;
-  *out_i = (int)round_sat(acc_i, 16);
-  *out_q = (int)round_sat(acc_q, 16);
+  *out_i = (int)round_sat(acc_i, AA_FRAC);
+  *out_q = (int)round_sat(acc_q, AA_FRAC);
   return 1;
 }
 
-/* frequency response check of a measured anti-alias impulse response */
+/* frequency response checks of measured impulse responses */
 static double measured[AA_TAPS];
+static double hb_measured[HB_RESP_LEN];
 
 void chflt_resp_tap(int k, double value) {
   if (k >= 0 && k < AA_TAPS) measured[k] = value;
 }
 
-static double response(double f) {
+void chflt_hb_resp_tap(int k, double value) {
+  if (k >= 0 && k < HB_RESP_LEN) hb_measured[k] = value;
+}
+
+static double response(const double *h, int len, double f) {
   double re = 0.0, im = 0.0;
-  for (int k = 0; k < AA_TAPS; k++) {
-    re += measured[k] * cos(2.0 * M_PI * f * k);
-    im -= measured[k] * sin(2.0 * M_PI * f * k);
+  for (int k = 0; k < len; k++) {
+    re += h[k] * cos(2.0 * M_PI * f * k);
+    im -= h[k] * sin(2.0 * M_PI * f * k);
   }
   return sqrt(re * re + im * im);
 }
 
-/* returns 0 when set meets its pass and stop bands, prints the figures */
-int chflt_resp_check(int set, double max_ripple, double min_stop_db) {
-  double lo = aa_sps_edge[set], hi = aa_sps_edge[set + 1];
-  double pass = set == 0 ? 0.5 : 0.675 / lo;
-  double stop = set == 0 ? 0.5 : 1.325 / hi;
-  double ripple = 0.0, worst = 0.0;
+static double peak_ripple(const double *h, int len, double pass) {
+  double ripple = 0.0;
   for (int n = 0; n <= 1000; n++) {
-    double f = pass * n / 1000.0;
-    double d = fabs(response(f) - 1.0);
+    double d = fabs(response(h, len, pass * n / 1000.0) - 1.0);
     if (d > ripple) ripple = d;
   }
-  if (set != 0) {
-    for (int n = 0; n <= 1000; n++) {
-      double f = stop + (0.5 - stop) * n / 1000.0;
-      double r = response(f);
-      if (r > worst) worst = r;
-    }
+  return ripple;
+}
+
+static double peak_db(const double *h, int len, double lo, double hi) {
+  double worst = 0.0;
+  for (int n = 0; n <= 1000; n++) {
+    double r = response(h, len, lo + (hi - lo) * n / 1000.0);
+    if (r > worst) worst = r;
   }
-  double stop_db = set == 0 ? -999.0 : 20.0 * log10(worst + 1e-12);
+  return 20.0 * log10(worst + 1e-12);
+}
+
+/* returns 0 when an anti-alias set meets its pass and stop bands */
+int chflt_resp_check(int set, double max_ripple, double min_stop_db) {
+  double lo = aa_sps_edge[set], hi = aa_sps_edge[set + 1];
+  double pass = set == 0 ? 0.5 : pass_rs / lo;
+  double stop = set == 0 ? 0.5 : stop_rs / hi;
+  double ripple = peak_ripple(measured, AA_TAPS, pass);
+  double stop_db = set == 0 ? -999.0 : peak_db(measured, AA_TAPS, stop, 0.5);
   printf("set %d sps %.2f-%.2f pass to %.4f ripple %.5f stop from %.4f peak %.1f dB\n", set, lo,
          hi, pass, ripple, stop, stop_db);
   if (ripple > max_ripple) return 1;
   if (set != 0 && stop_db > -min_stop_db) return 2;
+  return 0;
+}
+
+/* returns 0 when the cascade of hb halfbands, measured at its input rate,
+   meets the pass band of HB3 and rejects every band that folds onto it */
+int chflt_hb_resp_check(int hb, double max_ripple, double min_stop_db) {
+  int ratio = 1 << hb;
+  double pass = pass_rs / sps_min / ratio;
+  double ripple = peak_ripple(hb_measured, HB_RESP_LEN, pass);
+  double worst = -999.0;
+  for (int k = 1; k <= ratio / 2; k++) {
+    double lo = (double)k / ratio - pass;
+    double hi = (double)k / ratio + pass;
+    if (hi > 0.5) hi = 0.5;
+    double db = peak_db(hb_measured, HB_RESP_LEN, lo, hi);
+    if (db > worst) worst = db;
+  }
+  printf("hb %d pass to %.5f ripple %.5f alias peak %.1f dB\n", hb, pass, ripple, worst);
+  if (ripple > max_ripple) return 1;
+  if (worst > -min_stop_db) return 2;
   return 0;
 }
 

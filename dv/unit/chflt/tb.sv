@@ -3,7 +3,10 @@ module tb;
   `include "mcd_defs.vh"
 
   localparam integer N = `MCD_NUM_CHANNELS;
-  localparam integer LATENCY = 29;
+  localparam integer LATENCY = 26;
+  localparam integer AA_TAPS = 33;
+  localparam integer NUM_SETS = 7;
+  localparam integer HB_RESP_LEN = 640;
   localparam integer MAX_SKEW = 4;
 
   // commit kinds
@@ -36,6 +39,15 @@ module tb;
   );
   import "DPI-C" function int chflt_resp_check(
     input int  set,
+    input real max_ripple,
+    input real min_stop_db
+  );
+  import "DPI-C" function void chflt_hb_resp_tap(
+    input int  k,
+    input real value
+  );
+  import "DPI-C" function int chflt_hb_resp_check(
+    input int  hb,
     input real max_ripple,
     input real min_stop_db
   );
@@ -109,13 +121,16 @@ module tb;
   // response test
   int resp_set;
   int resp_index;
-  int resp_taps[23];
+  int resp_taps[AA_TAPS];
+  int resp_hb;
+  int resp_phase;
+  real hb_taps[HB_RESP_LEN];
 
-  // lowest ctl_sps of anti-alias sets 0 to 7, then the top of set 7
-  int aa_sps_lo[9] = '{135301, 173670, 190054, 208404, 228065, 249692, 273285, 299500, 327681};
+  // lowest ctl_sps of anti-alias sets 0 to 6, then the top of set 6
+  int aa_sps_lo[NUM_SETS+1] = '{135301, 160563, 201851, 239862, 271319, 294257, 315228, 327681};
 
   // set boundary test
-  localparam integer NUM_EDGES = 14;
+  localparam integer NUM_EDGES = 2 * (NUM_SETS - 1);
   localparam integer EDGE_ROUND_CYCLES = 2000;
   int edges;
 
@@ -188,7 +203,7 @@ module tb;
     skew[ch] = random_range(0, MAX_SKEW);
     if (what == KIND_FLUSH) begin
       commit_config(ch, (ch == 0 && test == "chflt_hb4_b2b") ? 4 : random_range(0, 4), sps_in_set(
-                    random_range(0, 7)));
+                    random_range(0, NUM_SETS - 1)));
     end
   endtask
 
@@ -273,27 +288,49 @@ module tb;
     send(ch, flags, random_sample(sample_kind[ch]), random_sample(sample_kind[ch]));
   endtask
 
+  // one impulse run of channel 0, opened by a flushing token, the impulse at item phase
+  task automatic send_impulse(int hb, int sps, int phase);
+    int flags;
+    int value;
+    flags = 0;
+    if (resp_index == 0) begin
+      commit_config(0, hb, sps);
+      epoch[0] = (epoch[0] + 1) % 16;
+      flags = 3;
+    end
+    value = (resp_index == phase) ? 131071 : 0;
+    send(0, flags, value, -value - (value != 0));
+    resp_index++;
+  endtask
+
   // impulse responses of every anti-alias set
   task automatic drive_response();
-    if (resp_set > 7) begin
+    if (resp_set >= NUM_SETS || cycle % 2 != 0) begin
       idle();
       return;
     end
-    if (cycle % 2 != 0) begin
-      idle();
-      return;
-    end
-    if (resp_index == 0) begin
-      commit_config(0, 0, sps_in_set(resp_set));
-      epoch[0] = (epoch[0] + 1) % 16;
-      send(0, 3, 131071, -131072);
-    end else begin
-      send(0, 0, 0, 0);
-    end
-    resp_index++;
-    if (resp_index == 23) begin
+    send_impulse(0, sps_in_set(resp_set), 0);
+    if (resp_index == AA_TAPS) begin
       resp_index = 0;
       resp_set++;
+    end
+  endtask
+
+  // impulses through every halfband count, one run per input phase of the
+  // decimation, with set 0 after the cascade
+  task automatic drive_hb_response();
+    if (resp_hb > MCD_HB_MAX || cycle % 2 != 0) begin
+      idle();
+      return;
+    end
+    send_impulse(resp_hb, aa_sps_lo[1] - 1, resp_phase);
+    if (resp_index == HB_RESP_LEN) begin
+      resp_index = 0;
+      resp_phase++;
+      if (resp_phase == (1 << resp_hb)) begin
+        resp_phase = 0;
+        resp_hb++;
+      end
     end
   endtask
 
@@ -301,17 +338,43 @@ module tb;
   int capture_set;
   int capture_index;
 
+  task automatic judge(int result, string what);
+    if (result != 0) begin
+      errors++;
+      $display("%s misses its pass band or rejection", what);
+    end
+  endtask
+
   task automatic capture(int value);
     resp_taps[capture_index] = value;
     capture_index++;
-    if (capture_index == 23) begin
-      for (int k = 0; k < 23; k++) chflt_resp_tap(k, real'(resp_taps[k]) / 131071.0);
-      if (chflt_resp_check(capture_set, 0.015, 50.0) != 0) begin
-        errors++;
-        $display("anti-alias set %0d misses its pass or stop band", capture_set);
-      end
+    if (capture_index == AA_TAPS) begin
+      for (int k = 0; k < AA_TAPS; k++) chflt_resp_tap(k, real'(resp_taps[k]) / 131071.0);
+      judge(chflt_resp_check(capture_set, 0.01, 50.0), $sformatf("anti-alias set %0d", capture_set));
       capture_index = 0;
       capture_set++;
+    end
+  endtask
+
+  // cascade response capture, output m of phase p is tap m 2^hb - p
+  int capture_hb;
+  int capture_phase;
+
+  task automatic capture_hb_response(int value);
+    int tap;
+    tap = capture_index * (1 << capture_hb) - capture_phase;
+    if (tap >= 0 && tap < HB_RESP_LEN) hb_taps[tap] = real'(value) / 131071.0;
+    capture_index++;
+    if (capture_index == HB_RESP_LEN >> capture_hb) begin
+      capture_index = 0;
+      capture_phase++;
+      if (capture_phase == (1 << capture_hb)) begin
+        for (int k = 0; k < HB_RESP_LEN; k++) chflt_hb_resp_tap(k, hb_taps[k]);
+        judge(chflt_hb_resp_check(capture_hb, 0.003, 60.0), $sformatf("halfband count %0d",
+                                                                       capture_hb));
+        capture_phase = 0;
+        capture_hb++;
+      end
     end
   endtask
 
@@ -337,6 +400,7 @@ module tb;
       checked++;
       if (chflt_hdr[MCD_HDR_TOK]) tokens_out++;
       if (test == "chflt_aa_response") capture($signed(chflt_i));
+      if (test == "chflt_hb_response") capture_hb_response($signed(chflt_i));
     end else if (chflt_vld) begin
       fail($sformatf("unexpected output in cycle %0d, hdr %h", cycle, chflt_hdr));
     end
@@ -346,6 +410,7 @@ module tb;
     if (running) begin
       check_output();
       if (test == "chflt_aa_response") drive_response();
+      else if (test == "chflt_hb_response") drive_hb_response();
       else drive_random();
       cycle++;
       if (cycle > watchdog) fail("watchdog");
@@ -376,6 +441,10 @@ module tb;
     resp_index = 0;
     capture_set = 0;
     capture_index = 0;
+    resp_hb = 1;
+    resp_phase = 0;
+    capture_hb = 1;
+    capture_phase = 0;
     edges = 0;
     active = N;
     run_cycles = 40000;
@@ -398,7 +467,7 @@ module tb;
       end
       "chflt_hb4_b2b": begin
         // channel 0 at hb 4 every second cycle, the others fill the gaps
-        commit_config(0, 4, sps_in_set(random_range(0, 7)));
+        commit_config(0, 4, sps_in_set(random_range(0, NUM_SETS - 1)));
         gap[0] = 2;
         sample_kind[0] = SAMPLE_FULL;
         for (int c = 1; c < N; c++) gap[c] = 2 * (N - 1);
@@ -406,7 +475,7 @@ module tb;
         commit_per_mille = 2;
       end
       "chflt_hitless": begin
-        for (int c = 0; c < N; c++) commit_config(c, 4 - (c % 2), sps_in_set(c % 8));
+        for (int c = 0; c < N; c++) commit_config(c, 4 - (c % 2), sps_in_set(c % NUM_SETS));
         commit_per_mille = 0;
       end
       "chflt_reset": begin
@@ -418,7 +487,11 @@ module tb;
       end
       "chflt_aa_response": begin
         active = 1;
-        run_cycles = 2 * 23 * 8 + 4;
+        run_cycles = 2 * AA_TAPS * NUM_SETS + 4;
+      end
+      "chflt_hb_response": begin
+        active = 1;
+        run_cycles = 2 * HB_RESP_LEN * 30 + 4;
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
@@ -480,7 +553,12 @@ module tb;
     if (expected.size() != 0) fail($sformatf("%0d outputs never came", expected.size()));
     if (checked == 0) fail("no output checked");
     if (test == "chflt_random" && chflt_model_saturations() == 0) fail("no output saturated");
-    if (test == "chflt_aa_response" && capture_set != 8) fail("not every anti-alias set measured");
+    if (test == "chflt_aa_response" && capture_set != NUM_SETS) begin
+      fail("not every anti-alias set measured");
+    end
+    if (test == "chflt_hb_response" && capture_hb != MCD_HB_MAX + 1) begin
+      fail("not every halfband count measured");
+    end
     if (test == "chflt_aa_edges" && edges != NUM_EDGES) fail("not every set boundary committed");
     if (test != "chflt_aa_response" && absorbed == 0) fail("no item was absorbed");
     if (errors != 0) fail($sformatf("%0d errors", errors));
