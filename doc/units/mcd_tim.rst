@@ -130,30 +130,59 @@ x1 = x[n - 2], x2 = x[n - 1] and x3 = x[n] (each 18 bits, I and Q alike):
    C3 = 3 (x1 - x2) + x3 - x0
    mu2 = (mu * mu) >> 12
    mu3 = (mu2 * mu) >> 12
-   t1 = C1 * mu,  t2 = C2 * mu2,  t3 = C3 * mu3
-   yu = (x1 * 2^13 + 2^12 + t1 + t2 + t3) >>> 13
+   t1 = (C1 * mu) >>> 6,  t2 = (C2 * mu2) >>> 6,  t3 = (C3 * mu3) >>> 6
+   t  = t1 + t2 + t3
+   yu = (x1 * 2^7 + 2^6 + t) >>> 7
    y  = sat_18(yu)
 
 This is the cubic y(mu) = x1 + (C1 mu + C2 mu^2 + C3 mu^3) / 2 rounded to the
 input scale. Its DC gain is one, so the output has the scale of the input and no
-other scaling is applied. mu squared and mu cubed are formed in parallel with
-the first products, so three multiplier stages lie in series with the additions
-folded between them, where a Horner form would put three multiplications and
-three additions in series.
+other scaling is applied. Each product drops its 6 lowest bits before the sum,
+which keeps every sum within 30 bits and leaves an error below 0.03 of an
+output LSB, far below the MER budget. mu squared and mu cubed are formed in
+parallel with the first products, so three multiplier stages lie in series
+with the additions folded between them, where a Horner form would put three
+multiplications and three additions in series.
 
 Gardner detector
 ----------------
 
-On an on-time strobe the Gardner difference is folded into the same adder tree.
-With yp the stored output y of the previous on-time strobe:
+The detector works on the interpolated stream after a band-edge prefilter
+w[i] = z[i] - z[i - 2], where z is the 2-sps sequence of strobes. The timing
+information of a band-limited signal lies in the excess band around Rs/2, and
+the prefilter removes the rest of the spectrum, which in a signal that has not
+been through the matched filter only adds pattern noise to the error. Without
+it the pattern noise, fed back through the proportional path, biases the loop
+in proportion to its gain, by about 0.013 symbols at roll-off 0.05 and
+TIM_TRK = 8.
+
+Every strobe also forms a difference in the same adder tree as yu, against a
+stored value p:
 
 .. code-block:: text
 
-   d = ((yp - x1) * 2^13 + 4095 - t1 - t2 - t3) >>> 13
+   d = sat_20(((p - x1) * 2^7 + 63 - t) >>> 7)
 
-which equals yp - yu exactly (20 bits). The error of symbol k is
-Re{m conj(d)} = m_I d_I + m_Q d_Q, where m is the stored output y of mid strobe
-k - 1/2. A positive error means the strobes are early.
+which equals sat_20(p - yu) exactly. Each channel keeps, per rail:
+
+* the output y of its last on-time strobe, yp,
+* the edge value D = 2 y - yp, formed by each on-time strobe from its own y and
+  the yp it read, 20 bits,
+* the output m of its last mid strobe,
+* the mid difference n = d formed by that mid strobe.
+
+An on-time strobe uses p = D and a mid strobe uses p = m, and each then stores
+its own values. A flush clears all four before the flushing strobe uses them.
+So for on-time strobe k, d = D(k - 1) - yu(k) = 2 y(k-1) - y(k-2) - yu(k), and
+the mid strobe k - 1/2 stored n = m(k-3/2) - yu(k-1/2). The error of symbol k
+is
+
+.. code-block:: text
+
+   e = Re{-n conj(d)} = -(n_I d_I + n_Q d_Q)
+
+which is the Gardner error of the prefiltered stream, w(k-1/2) (w(k-1) - w(k)).
+A positive error means the strobes are early.
 
 Error normalization
 -------------------
@@ -164,7 +193,7 @@ filter. The estimate W (28 bits, unsigned) is updated on every on-time strobe:
 
 .. code-block:: text
 
-   q  = (y_I^2 + y_Q^2) >> 8
+   q  = (y_I >>> 4)^2 + (y_Q >>> 4)^2
    W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 5
 
 The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
@@ -211,20 +240,22 @@ the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
      - 15
      - 16644
 
-The scale is applied to the stored mid sample together with the proportional
-gain, so that only one multiplier per part sits between d and the loop filter.
-With c the loop code in use (see below):
+The scale is applied to the stored mid difference together with the
+proportional gain, so that only one multiplier per part sits between d and the
+loop filter. With c the loop code in use (see below):
 
 .. code-block:: text
 
-   ms = sat_20((m * R[j]) >>> (E - 10 + c))        for I and Q
+   ms = sat_20((-n * R[j]) >>> (E - 8 + c))       for I and Q
    ep = sat_31(ms_I * d_I + ms_Q * d_Q)
    ei = ep >>> c
 
 ep is the proportional term and ei the integral term, both in Q2.30 input
-samples. In real terms the proportional gain is 2^(3 - c) input samples per unit
-of normalized error Re{m conj(d)} / (2^8 W), and the integral gain is
-2^(3 - 2c). W is taken at its value before this strobe's update.
+samples. In real terms the proportional gain is 2^(1 - c) input samples per unit
+of normalized error e / (2^8 W), and the integral gain is 2^(1 - 2c). The
+prefilter has a gain of 2 at the band edge, so it raises the detector gain by
+about 4, which the shift of E - 8 takes back. W is taken at its value before
+this strobe's update.
 
 PI loop
 -------
@@ -296,12 +327,12 @@ Contexts and schedule
      - on-time, cycle 2
      - on-time, cycle 8
    * - on-time sample
-     - yp
+     - yp, D
      - on-time, cycle 3
-     - on-time, cycle 5
+     - on-time, cycle 6
    * - mid sample
-     - m
-     - on-time, cycle 3
+     - m, n
+     - every strobe, cycle 3
      - mid, cycle 5
    * - integrator
      - I
@@ -316,8 +347,9 @@ the contexts touched only by on-time strobes.
 Every context is a mcd_ram_1r1w of depth NUM_CHANNELS. The position and
 delay-line contexts are read and written by every item and close within 2
 cycles. The other contexts are touched only by on-time strobes, which are at
-least 8 cycles apart per channel. A step or mid sample written in the cycle it
-is read is forwarded from the write.
+least 8 cycles apart per channel. A mid strobe reads the mid sample at least 4
+cycles after the previous mid strobe of its channel wrote it. A step or mid
+sample written in the cycle it is read is forwarded from the write.
 
 .. list-table::
    :header-rows: 1
@@ -333,13 +365,13 @@ is read is forwarded from the write.
    * - 3
      - mu3, t1, t2, leading-one and table of W, sample reads
    * - 4
-     - t3, partial sums of yu and d, m times R[j]
+     - t3, partial sum of yu, n times R[j]
    * - 5
-     - yu and d, shift of ms, sample writes
+     - yu and d, shift of ms, mid sample written
    * - 6
-     - output item, ms times d, squares for W
+     - output item, ms times d, squares for W, on-time sample written
    * - 7
-     - ep and ei, integrator read
+     - ep, ei and their sum, step bounds, integrator read
    * - 8
      - I', s_k and W' written
 

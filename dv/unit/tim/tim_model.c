@@ -34,7 +34,9 @@ typedef struct {
   int64_t power;
   int count;
   int64_t prev[2];
+  int64_t edge[2];
   int64_t mid[2];
+  int64_t mid_edge[2];
   int64_t line[3][2];
   int epoch_in;
   int epoch_out;
@@ -89,6 +91,10 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   int ontime;
   if (flush) {
     memset(c->line, 0, sizeof(c->line));
+    memset(c->prev, 0, sizeof(c->prev));
+    memset(c->edge, 0, sizeof(c->edge));
+    memset(c->mid, 0, sizeof(c->mid));
+    memset(c->mid_edge, 0, sizeof(c->mid_edge));
     rel = 0;
     ontime = 1;
     c->step = nom24;
@@ -114,10 +120,12 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
       int64_t c1 = x2 - x0;
       int64_t c2 = 2 * x0 - 5 * x1 + 4 * x2 - xn;
       int64_t c3 = 3 * (x1 - x2) + xn - x0;
-      int64_t t = c1 * mu + c2 * mu2 + c3 * mu3;
-      int64_t yu = asr(x1 * 8192 + 4096 + t, 13);
+      int64_t t = asr(c1 * mu, 6) + asr(c2 * mu2, 6) + asr(c3 * mu3, 6);
+      int64_t yu = asr(x1 * 128 + 64 + t, 7);
+      /* band-edge difference against the edge sample or the previous mid */
+      int64_t p = ontime ? c->edge[k] : c->mid[k];
       y[k] = sat(yu, 18);
-      d[k] = asr((c->prev[k] - x1) * 8192 + 4095 - t, 13);
+      d[k] = sat(asr((p - x1) * 128 + 63 - t, 7), 20);
     }
   }
   c->line[0][0] = c->line[1][0];
@@ -139,24 +147,28 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)((wc >> (e - 4)) & 15);
         int64_t ms[2];
-        for (int k = 0; k < 2; k++) ms[k] = sat(asr(c->mid[k] * recip_table[j], e - 10 + gear), 20);
+        for (int k = 0; k < 2; k++) ms[k] = sat(asr(-c->mid_edge[k] * recip_table[j], e - 8 + gear), 20);
         ep = sat(ms[0] * d[0] + ms[1] * d[1], 31);
         ei = asr(ep, gear);
       }
       int64_t u = clamp(c->integ + ep + ei, lo30, hi30);
       c->integ = clamp(c->integ + ei, lo30, hi30);
-      int64_t q = (y[0] * y[0] + y[1] * y[1]) >> 8;
+      int64_t q = asr(y[0], 4) * asr(y[0], 4) + asr(y[1], 4) * asr(y[1], 4);
       int h = c->count < 16 ? 2 : 5;
       c->power = c->power + asr(q - c->power, h);
       if (c->count < 1023) c->count++;
       c->pos = rel + c->step;
       c->step = u >> 6;
-      c->prev[0] = y[0];
-      c->prev[1] = y[1];
+      for (int k = 0; k < 2; k++) {
+        c->edge[k] = 2 * y[k] - c->prev[k];
+        c->prev[k] = y[k];
+      }
       c->tau = (double)(c->inputs - 2) + (double)rel / (double)ONE24;
     } else {
-      c->mid[0] = y[0];
-      c->mid[1] = y[1];
+      for (int k = 0; k < 2; k++) {
+        c->mid_edge[k] = d[k];
+        c->mid[k] = y[k];
+      }
       c->pos = rel + c->step;
     }
     c->ontime_next = !ontime;
