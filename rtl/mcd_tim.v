@@ -41,7 +41,9 @@ module mcd_tim #(
   localparam integer POS_NEXT_ON = PW + 1;
   localparam integer LINE_DW = 6 * XW;
   localparam integer STEP_DW = SW;
-  localparam integer SAMPLE_DW = 2 * XW;
+  localparam integer DW = MCD_TIM_D_W;
+  localparam integer EDGE_DW = 2 * XW + 2 * DW;
+  localparam integer MID_DW = 2 * XW + 2 * DW;
 
   localparam signed [PW-1:0] POS_ONE = 1 <<< MCD_TIM_POS_FRAC;
   localparam integer TRK_OFF = MCD_LOOP_TIM_TRK_LSB - MCD_LOOP_TIM_ACQ_LSB;
@@ -55,7 +57,8 @@ module mcd_tim #(
   wire [POS_DW-1:0] tim_pos_rdata;
   wire [LINE_DW-1:0] tim_line_rdata;
   wire [STEP_DW-1:0] tim_step_rdata;
-  wire [SAMPLE_DW-1:0] tim_prev_rdata;
+  wire [EDGE_DW-1:0] tim_edge_rdata;
+  wire [MID_DW-1:0] tim_mid_rdata;
 
   reg tim_pos_we;
   reg [AW-1:0] tim_pos_waddr;
@@ -274,6 +277,7 @@ module mcd_tim #(
   // cycle 3
   reg tim_emit_s3;
   reg tim_ontime_s3;
+  reg tim_flush_s3;
   reg [AW-1:0] tim_ch_s3;
   reg [HW-1:0] tim_out_hdr_s3;
   reg [MCD_TIM_MU_W-1:0] tim_mu_s3;
@@ -283,9 +287,11 @@ module mcd_tim #(
     if (!rst_n) begin
       tim_emit_s3   <= 1'b0;
       tim_ontime_s3 <= 1'b0;
+      tim_flush_s3  <= 1'b0;
     end else begin
       tim_emit_s3   <= tim_emit_s2;
       tim_ontime_s3 <= tim_ontime_s2;
+      tim_flush_s3  <= tim_flush_s2;
     end
   end
 
@@ -303,17 +309,27 @@ module mcd_tim #(
   // cycle 4
   reg tim_emit_s4;
   reg tim_ontime_s4;
+  reg tim_flush_s4;
+  reg tim_mid_byp_s4;
+  reg [MID_DW-1:0] tim_mid_bypd_s4;
+  reg [AW-1:0] tim_ch_s5;
+  wire tim_mid_we_s5;
+  wire [MID_DW-1:0] tim_mid_wdata_s5;
   reg [AW-1:0] tim_ch_s4;
   reg [HW-1:0] tim_out_hdr_s4;
   reg [MCD_TIM_MU_W-1:0] tim_mu3_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_emit_s4   <= 1'b0;
-      tim_ontime_s4 <= 1'b0;
+      tim_emit_s4    <= 1'b0;
+      tim_ontime_s4  <= 1'b0;
+      tim_flush_s4   <= 1'b0;
+      tim_mid_byp_s4 <= 1'b0;
     end else begin
-      tim_emit_s4   <= tim_emit_s3;
-      tim_ontime_s4 <= tim_ontime_s3;
+      tim_emit_s4    <= tim_emit_s3;
+      tim_ontime_s4  <= tim_ontime_s3;
+      tim_flush_s4   <= tim_flush_s3;
+      tim_mid_byp_s4 <= tim_mid_we_s5 && (tim_ch_s5 == tim_ch_s3);
     end
   end
 
@@ -321,30 +337,49 @@ module mcd_tim #(
     tim_ch_s4 <= tim_ch_s3;
     tim_out_hdr_s4 <= tim_out_hdr_s3;
     tim_mu3_s4 <= tim_mu_cube_s3[2*MCD_TIM_MU_W-1:MCD_TIM_MU_W];
+    tim_mid_bypd_s4 <= tim_mid_wdata_s5;
   end
 
-  wire [XW-1:0] tim_prev_i_s4 = tim_prev_rdata[0+:XW];
-  wire [XW-1:0] tim_prev_q_s4 = tim_prev_rdata[XW+:XW];
+  // stored values of the band-edge difference, all zero for a flushing strobe
+  wire [EDGE_DW-1:0] tim_edge_s4 = tim_flush_s4 ? {EDGE_DW{1'b0}} : tim_edge_rdata;
+  wire [MID_DW-1:0] tim_mid_s4 = tim_flush_s4 ? {MID_DW{1'b0}} :
+      tim_mid_byp_s4 ? tim_mid_bypd_s4 : tim_mid_rdata;
+
+  wire [XW-1:0] tim_yp_i_s4 = tim_edge_s4[0*XW+:XW];
+  wire [XW-1:0] tim_yp_q_s4 = tim_edge_s4[1*XW+:XW];
+  wire [DW-1:0] tim_ed_i_s4 = tim_edge_s4[2*XW+:DW];
+  wire [DW-1:0] tim_ed_q_s4 = tim_edge_s4[2*XW+DW+:DW];
+  wire [XW-1:0] tim_m_i_s4 = tim_mid_s4[0*XW+:XW];
+  wire [XW-1:0] tim_m_q_s4 = tim_mid_s4[1*XW+:XW];
+
+  wire [DW-1:0] tim_p_i_s4 = tim_ontime_s4 ? tim_ed_i_s4 :
+      {{(DW - XW) {tim_m_i_s4[XW-1]}}, tim_m_i_s4};
+  wire [DW-1:0] tim_p_q_s4 = tim_ontime_s4 ? tim_ed_q_s4 :
+      {{(DW - XW) {tim_m_q_s4[XW-1]}}, tim_m_q_s4};
 
   // cycle 5
   reg tim_emit_s5;
   reg tim_ontime_s5;
-  reg [AW-1:0] tim_ch_s5;
+  reg tim_flush_s5;
   reg [HW-1:0] tim_out_hdr_s5;
+  reg [2*XW-1:0] tim_yp_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_emit_s5   <= 1'b0;
       tim_ontime_s5 <= 1'b0;
+      tim_flush_s5  <= 1'b0;
     end else begin
       tim_emit_s5   <= tim_emit_s4;
       tim_ontime_s5 <= tim_ontime_s4;
+      tim_flush_s5  <= tim_flush_s4;
     end
   end
 
   always @(posedge clk) begin
     tim_ch_s5 <= tim_ch_s4;
     tim_out_hdr_s5 <= tim_out_hdr_s4;
+    tim_yp_s5 <= {tim_yp_q_s4, tim_yp_i_s4};
   end
 
   // interpolators
@@ -352,14 +387,17 @@ module mcd_tim #(
   wire [XW-1:0] tim_y_q_s5;
   wire [XW-1:0] tim_y_i_s6;
   wire [XW-1:0] tim_y_q_s6;
-  wire [MCD_TIM_D_W-1:0] tim_d_i_s6;
-  wire [MCD_TIM_D_W-1:0] tim_d_q_s6;
+  wire [DW-1:0] tim_d_i_s5;
+  wire [DW-1:0] tim_d_q_s5;
+  wire [DW-1:0] tim_d_i_s6;
+  wire [DW-1:0] tim_d_q_s6;
 
   mcd_tim_farrow #(
-      .SW(XW),
-      .FW(MCD_TIM_SUM_FRAC),
-      .ZW(MCD_TIM_SUM_W),
-      .DW(MCD_TIM_D_W)
+      .SW  (XW),
+      .FW  (MCD_TIM_SUM_FRAC),
+      .DROP(MCD_TIM_PROD_DROP),
+      .ZW  (MCD_TIM_SUM_W),
+      .DW  (DW)
   ) u_farrow_i (
       .clk(clk),
       .rst_n(rst_n),
@@ -370,17 +408,19 @@ module mcd_tim #(
       .mu_s3(tim_mu_s3),
       .mu2_s3(tim_mu2_s3),
       .mu3_s4(tim_mu3_s4),
-      .prev_s4(tim_prev_i_s4),
+      .p_s4(tim_p_i_s4),
       .y_s5(tim_y_i_s5),
+      .d_s5(tim_d_i_s5),
       .y_s6(tim_y_i_s6),
       .d_s6(tim_d_i_s6)
   );
 
   mcd_tim_farrow #(
-      .SW(XW),
-      .FW(MCD_TIM_SUM_FRAC),
-      .ZW(MCD_TIM_SUM_W),
-      .DW(MCD_TIM_D_W)
+      .SW  (XW),
+      .FW  (MCD_TIM_SUM_FRAC),
+      .DROP(MCD_TIM_PROD_DROP),
+      .ZW  (MCD_TIM_SUM_W),
+      .DW  (DW)
   ) u_farrow_q (
       .clk(clk),
       .rst_n(rst_n),
@@ -391,29 +431,52 @@ module mcd_tim #(
       .mu_s3(tim_mu_s3),
       .mu2_s3(tim_mu2_s3),
       .mu3_s4(tim_mu3_s4),
-      .prev_s4(tim_prev_q_s4),
+      .p_s4(tim_p_q_s4),
       .y_s5(tim_y_q_s5),
+      .d_s5(tim_d_q_s5),
       .y_s6(tim_y_q_s6),
       .d_s6(tim_d_q_s6)
   );
 
   // output item
+  reg tim_ontime_s6;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       tim_vld <= 1'b0;
       tim_hdr <= {HW{1'b0}};
+      tim_ontime_s6 <= 1'b0;
     end else begin
       tim_vld <= tim_emit_s5;
       tim_hdr <= tim_out_hdr_s5;
+      tim_ontime_s6 <= tim_ontime_s5;
     end
   end
 
   assign tim_i = tim_y_i_s6;
   assign tim_q = tim_y_q_s6;
 
-  // timing loop
-  wire tim_mid_we_s5 = tim_emit_s5 && !tim_out_hdr_s5[MCD_HDR_ONTIME];
+  // band-edge values, a flushing strobe clears the mid values of its channel
+  assign tim_mid_we_s5 = tim_emit_s5 && (!tim_ontime_s5 || tim_flush_s5);
+  assign tim_mid_wdata_s5 = tim_flush_s5 ? {MID_DW{1'b0}} :
+      {tim_d_q_s5, tim_d_i_s5, tim_y_q_s5, tim_y_i_s5};
 
+  reg [  AW-1:0] tim_ch_s6;
+  reg [2*XW-1:0] tim_yp_s6;
+
+  always @(posedge clk) begin
+    tim_ch_s6 <= tim_ch_s5;
+    tim_yp_s6 <= tim_yp_s5;
+  end
+
+  wire signed [DW-1:0] tim_y_sx_i_s6 = {{(DW - XW) {tim_y_i_s6[XW-1]}}, tim_y_i_s6};
+  wire signed [DW-1:0] tim_y_sx_q_s6 = {{(DW - XW) {tim_y_q_s6[XW-1]}}, tim_y_q_s6};
+  wire signed [DW-1:0] tim_yp_sx_i_s6 = {{(DW - XW) {tim_yp_s6[XW-1]}}, tim_yp_s6[0+:XW]};
+  wire signed [DW-1:0] tim_yp_sx_q_s6 = {{(DW - XW) {tim_yp_s6[2*XW-1]}}, tim_yp_s6[XW+:XW]};
+  wire signed [DW-1:0] tim_ed_new_i_s6 = (tim_y_sx_i_s6 <<< 1) - tim_yp_sx_i_s6;
+  wire signed [DW-1:0] tim_ed_new_q_s6 = (tim_y_sx_q_s6 <<< 1) - tim_yp_sx_q_s6;
+
+  // timing loop
   mcd_tim_loop #(
       .NUM_CHANNELS(N),
       .AW(AW)
@@ -427,9 +490,7 @@ module mcd_tim #(
       .acq_s2(tim_acq_s2),
       .trk_s2(tim_trk_s2),
       .tag_s2(tim_tag_w_s2),
-      .mid_we_s5(tim_mid_we_s5),
-      .mid_ch_s5(tim_ch_s5),
-      .mid_s5({tim_y_q_s5, tim_y_i_s5}),
+      .mid_n_s4(tim_mid_s4[2*XW+:2*DW]),
       .y_i_s6(tim_y_i_s6),
       .y_q_s6(tim_y_q_s6),
       .d_i_s6(tim_d_i_s6),
@@ -491,17 +552,32 @@ module mcd_tim #(
       .rdata(tim_step_rdata)
   );
 
+  // band-edge contexts, on-time strobes at least 8 cycles apart and mid
+  // strobes at least 4
   mcd_ram_1r1w #(
-      .DW(SAMPLE_DW),
+      .DW(EDGE_DW),
       .DEPTH(N)
-  ) u_prev_ram (
+  ) u_edge_ram (
       .clk(clk),
-      .we(tim_ontime_s5),
-      .waddr(tim_ch_s5),
-      .wdata({tim_y_q_s5, tim_y_i_s5}),
+      .we(tim_ontime_s6),
+      .waddr(tim_ch_s6),
+      .wdata({tim_ed_new_q_s6, tim_ed_new_i_s6, tim_y_q_s6, tim_y_i_s6}),
       .re(tim_ontime_s3),
       .raddr(tim_ch_s3),
-      .rdata(tim_prev_rdata)
+      .rdata(tim_edge_rdata)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(MID_DW),
+      .DEPTH(N)
+  ) u_mid_ram (
+      .clk(clk),
+      .we(tim_mid_we_s5),
+      .waddr(tim_ch_s5),
+      .wdata(tim_mid_wdata_s5),
+      .re(tim_emit_s3),
+      .raddr(tim_ch_s3),
+      .rdata(tim_mid_rdata)
   );
 
 endmodule

@@ -1,8 +1,9 @@
 module mcd_tim_farrow #(
-    parameter integer SW = 18,
-    parameter integer FW = 13,
-    parameter integer ZW = 38,
-    parameter integer DW = 20
+    parameter integer SW   = 18,
+    parameter integer FW   = 7,
+    parameter integer DROP = 6,
+    parameter integer ZW   = 30,
+    parameter integer DW   = 20
 ) (
     input wire clk,
     input wire rst_n,
@@ -18,18 +19,19 @@ module mcd_tim_farrow #(
     input wire [11:0] mu2_s3,
     input wire [11:0] mu3_s4,
 
-    // previous on-time output for the gardner difference
-    input wire [SW-1:0] prev_s4,
+    // stored value for the band-edge difference
+    input wire [DW-1:0] p_s4,
 
-    // interpolant in cycle 5 and registered in cycle 6
+    // interpolant and difference in cycle 5, registered in cycle 6
     output wire [SW-1:0] y_s5,
+    output wire [DW-1:0] d_s5,
     output reg  [SW-1:0] y_s6,
     output reg  [DW-1:0] d_s6
 );
 
   localparam integer CW = SW + 4;
   localparam [FW-1:0] ROUND_HALF = 1 << (FW - 1);
-  localparam [FW-1:0] ROUND_DIFF = (1 << (FW - 1)) - 1;
+  localparam [FW-1:0] ROUND_ALL = (1 << FW) - 1;
 
   wire signed [CW-1:0] x0 = {{(CW - SW) {x0_s1[SW-1]}}, x0_s1};
   wire signed [CW-1:0] x1 = {{(CW - SW) {x1_s1[SW-1]}}, x1_s1};
@@ -74,51 +76,67 @@ module mcd_tim_farrow #(
     x1_s3 <= x1_s2;
   end
 
-  // first products
-  wire signed [  12:0] mu_sx = {1'b0, mu_s3};
-  wire signed [  12:0] mu2_sx = {1'b0, mu2_s3};
-  wire signed [  12:0] mu3_sx = {1'b0, mu3_s4};
+  // first products, each without its lowest DROP bits
+  wire signed [12:0] mu_sx = {1'b0, mu_s3};
+  wire signed [12:0] mu2_sx = {1'b0, mu2_s3};
+  wire signed [12:0] mu3_sx = {1'b0, mu3_s4};
 
-  reg signed  [ZW-1:0] t1_s4;
-  reg signed  [ZW-1:0] t2_s4;
-  reg signed  [CW-1:0] c3_s4;
-  reg signed  [SW-1:0] x1_s4;
+  localparam integer PROD_W = CW + 13;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [PROD_W-1:0] p1_n = c1_s3 * mu_sx;
+  wire signed [PROD_W-1:0] p2_n = c2_s3 * mu2_sx;
+  // verilator lint_on UNUSEDSIGNAL
+
+
+  reg signed  [    ZW-1:0] t1_s4;
+  reg signed  [    ZW-1:0] t2_s4;
+  reg signed  [    CW-1:0] c3_s4;
+  reg signed  [    SW-1:0] x1_s4;
+
+  // verilator lint_off UNUSEDSIGNAL
+  wire signed [PROD_W-1:0] p3_n = c3_s4 * mu3_sx;
+  // verilator lint_on UNUSEDSIGNAL
 
   always @(posedge clk) begin
-    t1_s4 <= c1_s3 * mu_sx;
-    t2_s4 <= c2_s3 * mu2_sx;
+    t1_s4 <= {{(ZW - PROD_W + DROP) {p1_n[PROD_W-1]}}, p1_n[PROD_W-1:DROP]};
+    t2_s4 <= {{(ZW - PROD_W + DROP) {p2_n[PROD_W-1]}}, p2_n[PROD_W-1:DROP]};
     c3_s4 <= c3_s3;
     x1_s4 <= x1_s3;
   end
 
-  // cubic product and folded partial sums
-  wire signed [  SW:0] prev_diff = $signed(prev_s4) - x1_s4;
+  // cubic product and the partial sum of yu
   wire signed [ZW-1:0] base_y = {{(ZW - SW - FW) {x1_s4[SW-1]}}, x1_s4, ROUND_HALF};
-  wire signed [ZW-1:0] base_d = {{(ZW - SW - 1 - FW) {prev_diff[SW]}}, prev_diff, ROUND_DIFF};
 
   reg signed  [ZW-1:0] t3_s5;
   reg signed  [ZW-1:0] sum_y_s5;
-  reg signed  [ZW-1:0] sum_d_s5;
+  reg signed  [DW-1:0] p_s5;
 
   always @(posedge clk) begin
-    t3_s5 <= c3_s4 * mu3_sx;
+    t3_s5 <= {{(ZW - PROD_W + DROP) {p3_n[PROD_W-1]}}, p3_n[PROD_W-1:DROP]};
     sum_y_s5 <= base_y + t1_s4 + t2_s4;
-    sum_d_s5 <= base_d - t1_s4 - t2_s4;
+    p_s5 <= p_s4;
   end
 
   // final sums, rounding and saturation
-  // fraction bits are rounded off, and d fits 20 bits
+  // p - yu = ((p - x1) 2^FW + 2^FW - 1 - 2^(FW-1) - t) >>> FW reuses the partial
+  // sum of yu, so the difference needs no adder ahead of it
+  wire signed [ZW-1:0] base_d = {{(ZW - DW - FW) {p_s5[DW-1]}}, p_s5, ROUND_ALL};
+  // fraction bits are rounded off
   // verilator lint_off UNUSEDSIGNAL
   wire signed [ZW-1:0] yu_full = sum_y_s5 + t3_s5;
-  wire signed [ZW-1:0] d_full = sum_d_s5 - t3_s5;
+  wire signed [ZW-1:0] d_full = base_d - sum_y_s5 - t3_s5;
+  // verilator lint_on UNUSEDSIGNAL
   wire signed [ZW-FW-1:0] yu = yu_full[ZW-1:FW];
   wire signed [ZW-FW-1:0] d_n = d_full[ZW-1:FW];
-  // verilator lint_on UNUSEDSIGNAL
 
   localparam signed [ZW-FW-1:0] Y_MAX = (1 <<< (SW - 1)) - 1;
   localparam signed [ZW-FW-1:0] Y_MIN = -(1 <<< (SW - 1));
+  localparam signed [ZW-FW-1:0] D_MAX = (1 <<< (DW - 1)) - 1;
+  localparam signed [ZW-FW-1:0] D_MIN = -(1 <<< (DW - 1));
 
   assign y_s5 = (yu > Y_MAX) ? Y_MAX[SW-1:0] : (yu < Y_MIN) ? Y_MIN[SW-1:0] : yu[SW-1:0];
+  assign d_s5 = (d_n > D_MAX) ? D_MAX[DW-1:0] : (d_n < D_MIN) ? D_MIN[DW-1:0] : d_n[DW-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -126,7 +144,7 @@ module mcd_tim_farrow #(
       d_s6 <= {DW{1'b0}};
     end else begin
       y_s6 <= y_s5;
-      d_s6 <= d_n[DW-1:0];
+      d_s6 <= d_s5;
     end
   end
 

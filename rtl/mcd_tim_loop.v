@@ -14,14 +14,15 @@ module mcd_tim_loop #(
     input wire [3:0] trk_s2,
     input wire [1:0] tag_s2,
 
-    // mid strobe output, cycle 5
-    input wire mid_we_s5,
-    input wire [AW-1:0] mid_ch_s5,
-    input wire [35:0] mid_s5,
+    // mid difference n of the last mid strobe, cycle 4
+    input wire [39:0] mid_n_s4,
 
-    // on-time output and gardner difference, cycle 6
+    // on-time output and gardner difference, cycle 6, the low bits of y only
+    // below the power estimate
+    // verilator lint_off UNUSEDSIGNAL
     input wire [17:0] y_i_s6,
     input wire [17:0] y_q_s6,
+    // verilator lint_on UNUSEDSIGNAL
     input wire [19:0] d_i_s6,
     input wire [19:0] d_q_s6,
 
@@ -43,10 +44,12 @@ module mcd_tim_loop #(
   localparam integer CW = MCD_TIM_CODE_W;
   localparam integer XW = MCD_SW;
   localparam integer POW_DW = WW + KW;
-  localparam integer SAMPLE_DW = 2 * XW;
-  localparam integer MR_W = XW + MCD_TIM_RECIP_W + 1;
+  localparam integer DW = MCD_TIM_D_W;
+  localparam integer RW = MCD_TIM_RECIP_W + 2;
+  localparam integer MR_W = DW + RW;
+  localparam integer YW = XW - MCD_TIM_SQ_DROP;
   localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
-  localparam integer SQ_W = 2 * XW;
+  localparam integer SQ_W = 2 * YW;
   localparam integer EP_W = MCD_TIM_EP_W;
 
   localparam [WW-1:0] PW_FLOOR = 1 << MCD_TIM_PW_FLOOR_EXP;
@@ -59,7 +62,6 @@ module mcd_tim_loop #(
   integer b;
 
   wire [POW_DW-1:0] tim_pow_rdata;
-  wire [SAMPLE_DW-1:0] tim_mid_rdata;
   wire [IW-1:0] tim_int_rdata;
 
   // cycle 3, power normalization and gear
@@ -125,18 +127,14 @@ module mcd_tim_loop #(
   reg [MCD_TIM_RECIP_W-1:0] tim_recip_s4;
   reg [WW-1:0] tim_pw_s4;
   reg [KW-1:0] tim_cnt_s4;
-  reg tim_mid_byp_s4;
-  reg [SAMPLE_DW-1:0] tim_mid_bypd_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      tim_ontime_s4  <= 1'b0;
-      tim_flush_s4   <= 1'b0;
-      tim_mid_byp_s4 <= 1'b0;
+      tim_ontime_s4 <= 1'b0;
+      tim_flush_s4  <= 1'b0;
     end else begin
-      tim_ontime_s4  <= tim_ontime_s3;
-      tim_flush_s4   <= tim_flush_s3;
-      tim_mid_byp_s4 <= mid_we_s5 && (mid_ch_s5 == tim_ch_s3);
+      tim_ontime_s4 <= tim_ontime_s3;
+      tim_flush_s4  <= tim_flush_s3;
     end
   end
 
@@ -150,14 +148,12 @@ module mcd_tim_loop #(
     tim_recip_s4 <= tim_recip_s3;
     tim_pw_s4 <= tim_pw_s3;
     tim_cnt_s4 <= tim_cnt_s3;
-    tim_mid_bypd_s4 <= mid_s5;
   end
 
-  // cycle 4, mid sample times the reciprocal
-  wire [SAMPLE_DW-1:0] tim_mid_s4 = tim_mid_byp_s4 ? tim_mid_bypd_s4 : tim_mid_rdata;
-  wire signed [XW-1:0] tim_mid_i_s4 = tim_mid_s4[0+:XW];
-  wire signed [XW-1:0] tim_mid_q_s4 = tim_mid_s4[XW+:XW];
-  wire signed [MCD_TIM_RECIP_W:0] tim_recip_sx_s4 = {1'b0, tim_recip_s4};
+  // cycle 4, mid difference times the negated reciprocal
+  wire signed [DW-1:0] tim_mid_i_s4 = mid_n_s4[0+:DW];
+  wire signed [DW-1:0] tim_mid_q_s4 = mid_n_s4[DW+:DW];
+  wire signed [RW-1:0] tim_recip_neg_s4 = -$signed({2'b00, tim_recip_s4});
 
   reg tim_ontime_s5;
   reg tim_flush_s5;
@@ -188,9 +184,9 @@ module mcd_tim_loop #(
     tim_sps_s5 <= tim_sps_s4;
     tim_gear_s5 <= tim_gear_s4;
     tim_freeze_s5 <= tim_freeze_s4;
-    tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_PW_FLOOR_EXP[5:0] + {2'b00, tim_gear_s4};
-    tim_mr_i_s5 <= tim_mid_i_s4 * tim_recip_sx_s4;
-    tim_mr_q_s5 <= tim_mid_q_s4 * tim_recip_sx_s4;
+    tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_MS_SHIFT_BASE[5:0] + {2'b00, tim_gear_s4};
+    tim_mr_i_s5 <= tim_mid_i_s4 * tim_recip_neg_s4;
+    tim_mr_q_s5 <= tim_mid_q_s4 * tim_recip_neg_s4;
     tim_pw_s5 <= tim_pw_s4;
     tim_cnt_s5 <= tim_cnt_s4;
   end
@@ -237,7 +233,10 @@ module mcd_tim_loop #(
     tim_cnt_s6 <= tim_cnt_s5;
   end
 
-  // cycle 6, gardner products and output power
+  // cycle 6, gardner products and output power from the top bits of y
+  wire signed [YW-1:0] tim_y_i_top_s6 = y_i_s6[XW-1:MCD_TIM_SQ_DROP];
+  wire signed [YW-1:0] tim_y_q_top_s6 = y_q_s6[XW-1:MCD_TIM_SQ_DROP];
+
   reg tim_ontime_s7;
   reg tim_flush_s7;
   reg [AW-1:0] tim_ch_s7;
@@ -270,8 +269,8 @@ module mcd_tim_loop #(
     tim_freeze_s7 <= tim_freeze_s6;
     tim_prod_i_s7 <= tim_ms_i_s6 * $signed(d_i_s6);
     tim_prod_q_s7 <= tim_ms_q_s6 * $signed(d_q_s6);
-    tim_sq_i_s7 <= $signed(y_i_s6) * $signed(y_i_s6);
-    tim_sq_q_s7 <= $signed(y_q_s6) * $signed(y_q_s6);
+    tim_sq_i_s7 <= tim_y_i_top_s6 * tim_y_i_top_s6;
+    tim_sq_q_s7 <= tim_y_q_top_s6 * tim_y_q_top_s6;
     tim_pw_s7 <= tim_pw_s6;
     tim_cnt_s7 <= tim_cnt_s6;
   end
@@ -282,17 +281,27 @@ module mcd_tim_loop #(
       (tim_err_s7 > EP_MAX) ? EP_MAX[EP_W-1:0] :
       (tim_err_s7 < EP_MIN) ? EP_MIN[EP_W-1:0] : tim_err_s7[EP_W-1:0];
   wire signed [EP_W-1:0] tim_ei_n = tim_ep_n >>> tim_gear_s7;
-  // power of an 18-bit sample stays below 2^35
+  wire signed [EP_W:0] tim_pe_n = tim_ep_n + tim_ei_n;
+  // the power of the top 14 bits stays below 2^27
   // verilator lint_off UNUSEDSIGNAL
   wire [SQ_W:0] tim_sq_sum_s7 = tim_sq_i_s7 + tim_sq_q_s7;
   // verilator lint_on UNUSEDSIGNAL
+
+  // step bounds
+  // sps stays below 2^19, so the top bit is zero
+  // verilator lint_off UNUSEDSIGNAL
+  wire [IW:0] tim_nom30_full_s7 = {tim_sps_s7, {MCD_TIM_NOM30_SHIFT{1'b0}}};
+  // verilator lint_on UNUSEDSIGNAL
+  wire [IW-1:0] tim_nom30_s7 = tim_nom30_full_s7[IW-1:0];
 
   reg tim_ontime_s8;
   reg tim_flush_s8;
   reg [AW-1:0] tim_ch_s8;
   reg [TW-1:0] tim_tag_s8;
-  reg [MCD_SPS_W-1:0] tim_sps_s8;
-  reg signed [EP_W-1:0] tim_ep_s8;
+  reg [IW-1:0] tim_nom30_s8;
+  reg [IW-1:0] tim_lo30_s8;
+  reg [IW-1:0] tim_hi30_s8;
+  reg signed [EP_W:0] tim_pe_s8;
   reg signed [EP_W-1:0] tim_ei_s8;
   reg [WW-1:0] tim_q_s8;
   reg [WW-1:0] tim_pw_s8;
@@ -309,32 +318,27 @@ module mcd_tim_loop #(
   end
 
   always @(posedge clk) begin
-    tim_ch_s8  <= tim_ch_s7;
+    tim_ch_s8 <= tim_ch_s7;
     tim_tag_s8 <= tim_tag_s7;
-    tim_sps_s8 <= tim_sps_s7;
-    tim_ep_s8  <= tim_ep_n;
-    tim_ei_s8  <= tim_ei_n;
-    tim_q_s8   <= tim_sq_sum_s7[MCD_TIM_PW_DROP+:WW];
-    tim_pw_s8  <= tim_pw_s7;
+    tim_nom30_s8 <= tim_nom30_s7;
+    tim_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
+    tim_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
+    tim_pe_s8 <= tim_pe_n;
+    tim_ei_s8 <= tim_ei_n;
+    tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
+    tim_pw_s8 <= tim_pw_s7;
     tim_cnt_s8 <= tim_cnt_s7;
   end
 
   // cycle 8, pi filter, clamp and loop writes
-  // sps stays below 2^19, so the top bit is zero
-  // verilator lint_off UNUSEDSIGNAL
-  wire [IW:0] tim_nom30_full_s8 = {tim_sps_s8, {MCD_TIM_NOM30_SHIFT{1'b0}}};
-  // verilator lint_on UNUSEDSIGNAL
-  wire [IW-1:0] tim_nom30_s8 = tim_nom30_full_s8[IW-1:0];
-  wire [IW-1:0] tim_lo30_s8 = tim_nom30_s8 - (tim_nom30_s8 >> MCD_TIM_CLAMP_SHIFT);
-  wire [IW-1:0] tim_hi30_s8 = tim_nom30_s8 + (tim_nom30_s8 >> MCD_TIM_CLAMP_SHIFT);
   wire [IW-1:0] tim_int_s8 = tim_flush_s8 ? tim_nom30_s8 : tim_int_rdata;
 
   wire signed [IW+1:0] tim_int_sx_s8 = {2'b00, tim_int_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
   wire signed [IW+1:0] tim_hi_sx_s8 = {2'b00, tim_hi30_s8};
-  wire signed [IW+1:0] tim_ep_sx_s8 = {{(IW + 2 - EP_W) {tim_ep_s8[EP_W-1]}}, tim_ep_s8};
+  wire signed [IW+1:0] tim_pe_sx_s8 = {{(IW + 1 - EP_W) {tim_pe_s8[EP_W]}}, tim_pe_s8};
   wire signed [IW+1:0] tim_ei_sx_s8 = {{(IW + 2 - EP_W) {tim_ei_s8[EP_W-1]}}, tim_ei_s8};
-  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_ep_sx_s8 + tim_ei_sx_s8;
+  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_pe_sx_s8;
   wire signed [IW+1:0] tim_i_raw_s8 = tim_int_sx_s8 + tim_ei_sx_s8;
   // clamped to the step range, so the top bits are zero
   // verilator lint_off UNUSEDSIGNAL
@@ -371,19 +375,6 @@ module mcd_tim_loop #(
       .re(ontime_s2),
       .raddr(ch_s2),
       .rdata(tim_pow_rdata)
-  );
-
-  mcd_ram_1r1w #(
-      .DW(SAMPLE_DW),
-      .DEPTH(N)
-  ) u_mid_ram (
-      .clk(clk),
-      .we(mid_we_s5),
-      .waddr(mid_ch_s5),
-      .wdata(mid_s5),
-      .re(tim_ontime_s3),
-      .raddr(tim_ch_s3),
-      .rdata(tim_mid_rdata)
   );
 
   mcd_ram_1r1w #(

@@ -291,8 +291,9 @@ Loop codes and gear shift
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
 falls as the samples per symbol rise, because the step is in input samples. At
-the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 750 symbols
-in every test and follows +-500 ppm (see Verification).
+the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 1000 symbols
+at roll-off 0.25 and 0.35 and within 1500 at roll-off 0.05, and follows +-500
+ppm (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
 flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
@@ -484,7 +485,8 @@ The six token phases are: next strobe mid and hosted by the token item, next
 strobe mid and not hosted, next strobe on-time and hosted, next strobe on-time
 and not hosted, step owed, and step landing at the token item.
 
-Measured with seed 1 at the reset loop codes (TIM_ACQ = 6, TIM_TRK = 8):
+Measured by ``make test BUILD=small TEST=<test> SEED=1`` at the reset loop
+codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
 
 .. list-table::
    :header-rows: 1
@@ -492,44 +494,72 @@ Measured with seed 1 at the reset loop codes (TIM_ACQ = 6, TIM_TRK = 8):
    * - Samples per symbol
      - Offset (ppm)
      - Locked by symbol
+     - Residual mean (symbols)
      - Residual RMS (symbols)
      - Residual peak (symbols)
    * - 64/31
      - +500, -500
      - 750, 750
-     - 0.0111, 0.0115
-     - 0.038, 0.040
+     - -0.0004, 0.0001
+     - 0.0124, 0.0131
+     - 0.043, 0.047
    * - 2.1
      - +500, -500
-     - 750, 750
-     - 0.0106, 0.0111
-     - 0.037, 0.037
+     - 1000, 750
+     - -0.0001, 0.0004
+     - 0.0121, 0.0127
+     - 0.044, 0.045
    * - 2.5
      - +500, -500
      - 750, 750
-     - 0.0085, 0.0090
-     - 0.033, 0.030
+     - -0.0002, 0.0001
+     - 0.0097, 0.0103
+     - 0.039, 0.036
    * - 4
      - +500, -500
      - 500, 500
-     - 0.0054, 0.0060
-     - 0.022, 0.021
+     - -0.0003, 0.0002
+     - 0.0061, 0.0068
+     - 0.025, 0.026
    * - 5
      - +500, -500
      - 500, 500
-     - 0.0043, 0.0045
-     - 0.018, 0.018
+     - -0.0004, -0.0003
+     - 0.0049, 0.0051
+     - 0.021, 0.021
    * - 4, 26 dB apart
      - +500
      - 500, 500
-     - 0.0055, 0.0056
-     - 0.019, 0.019
+     - -0.0004, -0.0003
+     - 0.0062, 0.0062
+     - 0.023, 0.023
+   * - 2.1, roll-off 0.05
+     - +500
+     - 1500
+     - 0.0007
+     - 0.0190
+     - 0.077
+   * - 2.1, roll-off 0.35
+     - -500
+     - 750
+     - -0.0003
+     - 0.0104
+     - 0.040
+   * - 5, roll-off 0.05
+     - -500
+     - 1500
+     - 0.0011
+     - 0.0091
+     - 0.031
+   * - 5, roll-off 0.35
+     - +500
+     - 500
+     - -0.0002
+     - 0.0039
+     - 0.015
 
-The roll-off test (tim_lock_rolloff) does not pass at roll-off 0.05 and 2.1
-samples per symbol. That channel locks by symbol 1500, but its residual has a
-mean of 0.0135 symbols (limit 0.01) and an RMS of 0.024. With little excess
-bandwidth the Gardner error has a small slope, and the passband error of the
-cubic interpolator, whose signal then reaches a quarter of the input rate,
-leaves this bias. At 5 samples per symbol the same roll-off gives a mean of 0.008
-and an RMS of 0.012, and at roll-off 0.35 both rates stay below 0.001 and 0.009.
-
+Roll-off 0.05 is the hardest case. Its detector gain is several times lower
+than at 0.35 and its pattern noise higher, so it locks last, at the limit of
+1500 symbols with seed 1. Over other seeds of the same stimulus it sometimes
+locks later than 1500 symbols or slips a symbol during acquisition (see the
+known issues).

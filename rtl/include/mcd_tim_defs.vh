@@ -13,19 +13,21 @@ localparam integer MCD_TIM_LOOP_SHIFT = 6;
 localparam integer MCD_TIM_NOM24_SHIFT = 7;
 localparam integer MCD_TIM_NOM30_SHIFT = 13;
 
-// farrow arithmetic
-localparam integer MCD_TIM_SUM_FRAC = 13;
-localparam integer MCD_TIM_SUM_W = 38;
+// farrow arithmetic, products drop their low bits before the sums
+localparam integer MCD_TIM_SUM_FRAC = 7;
+localparam integer MCD_TIM_PROD_DROP = 6;
+localparam integer MCD_TIM_SUM_W = 30;
 localparam integer MCD_TIM_D_W = 20;
 
 // error normalization and loop filter
 localparam integer MCD_TIM_PW_W = 28;
-localparam integer MCD_TIM_PW_DROP = 8;
+localparam integer MCD_TIM_SQ_DROP = 4;
 localparam integer MCD_TIM_PW_FLOOR_EXP = 10;
 localparam integer MCD_TIM_PW_SHIFT_FAST = 2;
 localparam integer MCD_TIM_PW_SHIFT_SLOW = 5;
 localparam integer MCD_TIM_EXP_W = 5;
 localparam integer MCD_TIM_RECIP_W = 15;
+localparam integer MCD_TIM_MS_SHIFT_BASE = 8;
 localparam integer MCD_TIM_MS_W = 20;
 localparam integer MCD_TIM_EP_W = 31;
 localparam integer MCD_TIM_CNT_W = 10;
