@@ -142,7 +142,12 @@ module mcd_tim #(
   wire tim_apply_s1 = tim_owed_s1 && tim_avail_s1;
   wire tim_hold_s1 = tim_owed_s1 && !tim_avail_s1;
   wire signed [PW-1:0] tim_step_sx_s1 = {{(PW - SW) {1'b0}}, tim_step_s1};
-  wire signed [PW-1:0] tim_rel_s1 = tim_pos_s1 - POS_ONE + (tim_apply_s1 ? tim_step_sx_s1 : 0);
+  // the three possible positions are formed in parallel, so the cycle holds
+  // one addition ahead of the strobe test
+  wire signed [PW-1:0] tim_base_s1 = tim_pos_s1 - POS_ONE;
+  wire signed [PW-1:0] tim_base_one_s1 = tim_base_s1 + tim_step_sx_s1;
+  wire signed [PW-1:0] tim_base_two_s1 = tim_base_s1 + (tim_step_sx_s1 <<< 1);
+  wire signed [PW-1:0] tim_rel_s1 = tim_apply_s1 ? tim_base_one_s1 : tim_base_s1;
   wire tim_in_unit_s1 = (tim_rel_s1[PW-1:MCD_TIM_POS_FRAC] == 0);
 
   wire tim_emit_s1 = tim_vld_s1 && (tim_flush_s1 || (!tim_hold_s1 && tim_in_unit_s1));
@@ -165,7 +170,8 @@ module mcd_tim #(
       tim_owed_new_s1 = 1'b0;
       tim_next_on_new_s1 = 1'b0;
     end else begin
-      tim_pos_new_s1 = tim_rel_s1 + (tim_add_step_s1 ? tim_step_sx_s1 : 0);
+      tim_pos_new_s1 = !tim_add_step_s1 ? tim_rel_s1 :
+          tim_apply_s1 ? tim_base_two_s1 : tim_base_one_s1;
       tim_tag_new_s1 = tim_consume_s1 ? tim_ltag_s1 : tim_tag_s1;
       tim_owed_new_s1 = tim_emit_s1 ? (!tim_ontime_s1 && !tim_avail_s1) : tim_hold_s1;
       tim_next_on_new_s1 = tim_emit_s1 ? !tim_ontime_s1 : tim_next_on_s1;

@@ -355,7 +355,8 @@ in the anti-alias filter.
      - input register, active parameters
    * - HB0, HB1
      - 4
-     - context read, pair sums, two adder levels, last adder level and rounding
+     - context read, pair sums, two adder levels, the third adder level of HB1
+       and rounding
    * - HB2, HB3
      - 5
      - context read, pair sums, two adder levels, two (HB2) or three (HB3)

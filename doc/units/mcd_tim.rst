@@ -427,6 +427,8 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
   for any step in range, and that no strobe is ever passed over (P_rel >= 0),
 * that every on-time strobe finds the step of the previous one consumed,
 * that every step is written exactly 8 cycles after its on-time strobe,
+* that no mid-context write of a channel falls in the cycle after a read of
+  that channel, where it would not be forwarded,
 * that output items of a channel alternate between on-time and mid, a flush
   starting again with on-time, and that tok leaves only on an on-time item.
 

@@ -20,7 +20,11 @@ module mcd_tim_chk #(
     input logic [1:0] tim_ltag_s1,
     input logic [1:0] tim_tag_s1,
     input logic tim_step_we,
-    input logic [AW-1:0] tim_step_waddr
+    input logic [AW-1:0] tim_step_waddr,
+    input logic tim_emit_s3,
+    input logic [AW-1:0] tim_ch_s3,
+    input logic tim_mid_we_s5,
+    input logic [AW-1:0] tim_ch_s5
 );
 
   `include "mcd_defs.vh"
@@ -175,6 +179,16 @@ module mcd_tim_chk #(
       cycle - last_strobe[s1_ch] >= 8)
   else $error("mcd_tim: channel %0d on-time strobes closer than 8 cycles", s1_ch);
 
+  // a mid-context write in the cycle of the read is forwarded, one a cycle
+  // later would be missed
+  a_mid_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_mid_we_s5 |-> !($past(
+      tim_emit_s3
+  ) && $past(
+      tim_ch_s3
+  ) == tim_ch_s5))
+  else $error("mcd_tim: channel %0d mid context written a cycle after its read", tim_ch_s5);
+
 endmodule
 
 bind mcd_tim mcd_tim_chk #(
@@ -198,5 +212,9 @@ bind mcd_tim mcd_tim_chk #(
     .tim_ltag_s1(tim_ltag_s1),
     .tim_tag_s1(tim_tag_s1),
     .tim_step_we(tim_step_we),
-    .tim_step_waddr(tim_step_waddr)
+    .tim_step_waddr(tim_step_waddr),
+    .tim_emit_s3(tim_emit_s3),
+    .tim_ch_s3(tim_ch_s3),
+    .tim_mid_we_s5(tim_mid_we_s5),
+    .tim_ch_s5(tim_ch_s5)
 );
