@@ -269,7 +269,7 @@ signal. The unit takes the following share of it:
 
 * A pass-band ripple of d leaves echoes of about d^2 / 2 of the signal power.
   Every anti-alias set keeps d at or below 0.01 over its pass band, which gives
-  -46 dB, and the halfband cascade adds less than 0.003.
+  -46 dB, and the ripple of the halfband cascade stays below 0.003.
 * A neighbouring carrier 10 dB above the wanted one, folded through an
   anti-alias stop band 50 dB down, lands 40 dB below the wanted carrier. The
   halfband stages stop at least 60 dB, so a neighbour up to 20 dB above the
@@ -285,8 +285,8 @@ at least 60 dB of rejection in every band that folds onto it.
 
 The sums are exact in two's complement of the widths below. Each width holds
 the largest sum of its stage (the sum of the coefficient magnitudes times a
-full-scale input) with one bit to spare, so the saturation of the output is
-decided on the exact value.
+full-scale input) together with the rounding constant, so the saturation of the
+output is decided on the exact value.
 
 .. list-table::
    :header-rows: 1
