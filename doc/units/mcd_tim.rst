@@ -196,6 +196,10 @@ filter. The estimate W (28 bits, unsigned) is updated on every on-time strobe:
    q  = (y_I >>> 4)^2 + (y_Q >>> 4)^2
    W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 5
 
+W only sets the loop gain, so the squares use the top 14 bits of each sample.
+That changes the loop gain by under 2% for samples above 2^11 and by under 10%
+for the weakest samples above the floor of W.
+
 The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
 the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
 1/W is about R[j] 2^-(15 + E), with R[j] = round(2^20 / (33 + 2j)):
