@@ -1,7 +1,8 @@
 module mcd_tim_farrow #(
     parameter integer SW   = 18,
+    parameter integer MU_W = 10,
     parameter integer FW   = 7,
-    parameter integer DROP = 6,
+    parameter integer DROP = 4,
     parameter integer ZW   = 30,
     parameter integer DW   = 20
 ) (
@@ -15,9 +16,9 @@ module mcd_tim_farrow #(
     input wire [SW-1:0] x3_s1,
 
     // fractional interval and its powers
-    input wire [11:0] mu_s3,
-    input wire [11:0] mu2_s3,
-    input wire [11:0] mu3_s4,
+    input wire [MU_W-1:0] mu_s3,
+    input wire [MU_W-1:0] mu2_s3,
+    input wire [MU_W-1:0] mu3_s4,
 
     // stored value for the band-edge difference
     input wire [DW-1:0] p_s4,
@@ -77,11 +78,11 @@ module mcd_tim_farrow #(
   end
 
   // first products, each without its lowest DROP bits
-  wire signed [12:0] mu_sx = {1'b0, mu_s3};
-  wire signed [12:0] mu2_sx = {1'b0, mu2_s3};
-  wire signed [12:0] mu3_sx = {1'b0, mu3_s4};
+  wire signed [MU_W:0] mu_sx = {1'b0, mu_s3};
+  wire signed [MU_W:0] mu2_sx = {1'b0, mu2_s3};
+  wire signed [MU_W:0] mu3_sx = {1'b0, mu3_s4};
 
-  localparam integer PROD_W = CW + 13;
+  localparam integer PROD_W = CW + MU_W + 1;
 
   // verilator lint_off UNUSEDSIGNAL
   wire signed [PROD_W-1:0] p1_n = c1_s3 * mu_sx;

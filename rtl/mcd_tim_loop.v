@@ -46,7 +46,8 @@ module mcd_tim_loop #(
   localparam integer POW_DW = WW + KW;
   localparam integer DW = MCD_TIM_D_W;
   localparam integer RW = MCD_TIM_RECIP_W + 2;
-  localparam integer MR_W = DW + RW;
+  localparam integer MP_W = DW + RW;
+  localparam integer MR_W = MP_W + MCD_TIM_RECIP_SCALE;
   localparam integer YW = XW - MCD_TIM_SQ_DROP;
   localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
   localparam integer SQ_W = 2 * YW;
@@ -163,8 +164,8 @@ module mcd_tim_loop #(
   reg [CW-1:0] tim_gear_s5;
   reg tim_freeze_s5;
   reg [5:0] tim_shamt_s5;
-  reg signed [MR_W-1:0] tim_mr_i_s5;
-  reg signed [MR_W-1:0] tim_mr_q_s5;
+  reg signed [MP_W-1:0] tim_mp_i_s5;
+  reg signed [MP_W-1:0] tim_mp_q_s5;
   reg [WW-1:0] tim_pw_s5;
   reg [KW-1:0] tim_cnt_s5;
 
@@ -185,13 +186,16 @@ module mcd_tim_loop #(
     tim_gear_s5 <= tim_gear_s4;
     tim_freeze_s5 <= tim_freeze_s4;
     tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_MS_SHIFT_BASE[5:0] + {2'b00, tim_gear_s4};
-    tim_mr_i_s5 <= tim_mid_i_s4 * tim_recip_neg_s4;
-    tim_mr_q_s5 <= tim_mid_q_s4 * tim_recip_neg_s4;
+    tim_mp_i_s5 <= tim_mid_i_s4 * tim_recip_neg_s4;
+    tim_mp_q_s5 <= tim_mid_q_s4 * tim_recip_neg_s4;
     tim_pw_s5 <= tim_pw_s4;
     tim_cnt_s5 <= tim_cnt_s4;
   end
 
   // cycle 5, scaled mid sample
+  // the table holds the reciprocal over 2^7
+  wire signed [MR_W-1:0] tim_mr_i_s5 = {tim_mp_i_s5, {MCD_TIM_RECIP_SCALE{1'b0}}};
+  wire signed [MR_W-1:0] tim_mr_q_s5 = {tim_mp_q_s5, {MCD_TIM_RECIP_SCALE{1'b0}}};
   wire signed [MR_W-1:0] tim_mr_i_sh_s5 = tim_mr_i_s5 >>> tim_shamt_s5;
   wire signed [MR_W-1:0] tim_mr_q_sh_s5 = tim_mr_q_s5 >>> tim_shamt_s5;
   wire [MCD_TIM_MS_W-1:0] tim_ms_i_n = (tim_mr_i_sh_s5 > MS_MAX) ? MS_MAX[MCD_TIM_MS_W-1:0] :

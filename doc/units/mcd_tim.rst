@@ -82,7 +82,7 @@ Each channel keeps the position P of its next strobe, a signed Q3.24 number
 (28 bits), measured in input samples from the channel's base sample. The base
 sample of an input item x[n] is x[n - 2]. When an item arrives, the base moves on
 by one sample, so the unit forms P_rel = P - 2^24. The item hosts the strobe when
-0 <= P_rel < 2^24, and then mu = P_rel[23:12] (unsigned Q0.12) and the strobe
+0 <= P_rel < 2^24, and then mu = P_rel[23:14] (unsigned Q0.10) and the strobe
 instant is tau = n - 2 + P_rel / 2^24. After a strobe the step to the next one is
 added.
 
@@ -128,18 +128,21 @@ x1 = x[n - 2], x2 = x[n - 1] and x3 = x[n] (each 18 bits, I and Q alike):
    C1 = x2 - x0
    C2 = 2 x0 - 5 x1 + 4 x2 - x3
    C3 = 3 (x1 - x2) + x3 - x0
-   mu2 = (mu * mu) >> 12
-   mu3 = (mu2 * mu) >> 12
-   t1 = (C1 * mu) >>> 6,  t2 = (C2 * mu2) >>> 6,  t3 = (C3 * mu3) >>> 6
+   mu2 = (mu * mu) >> 10
+   mu3 = (mu2 * mu) >> 10
+   t1 = (C1 * mu) >>> 4,  t2 = (C2 * mu2) >>> 4,  t3 = (C3 * mu3) >>> 4
    t  = t1 + t2 + t3
    yu = (x1 * 2^7 + 2^6 + t) >>> 7
    y  = sat_18(yu)
 
 This is the cubic y(mu) = x1 + (C1 mu + C2 mu^2 + C3 mu^3) / 2 rounded to the
 input scale. Its DC gain is one, so the output has the scale of the input and no
-other scaling is applied. Each product drops its 6 lowest bits before the sum,
+other scaling is applied. Each product drops its 4 lowest bits before the sum,
 which keeps every sum within 30 bits and leaves an error below 0.03 of an
-output LSB, far below the MER budget. mu squared and mu cubed are formed in
+output LSB. The 10 bits of mu place a strobe less than 2^-10 of an input
+sample early, which at the highest signal frequency of 0.38 cycles per sample
+leaves an error more than 50 dB below the signal. Both are far below the MER
+budget. mu squared and mu cubed are formed in
 parallel with the first products, so three multiplier stages lie in series
 with the additions folded between them, where a Horner form would put three
 multiplications and three additions in series.
@@ -202,7 +205,8 @@ for the weakest samples above the floor of W.
 
 The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
 the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
-1/W is about R[j] 2^-(15 + E), with R[j] = round(2^20 / (33 + 2j)):
+1/W is about R[j] 2^-(15 + E), with R[j] = 2^7 round(2^13 / (33 + 2j)). The
+reciprocal only sets the loop gain, so 8 significant bits are enough:
 
 .. list-table::
    :header-rows: 1
@@ -212,37 +216,37 @@ the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
      - j
      - R[j]
    * - 0
-     - 31775
+     - 31744
      - 8
-     - 21400
+     - 21376
    * - 1
-     - 29959
+     - 29952
      - 9
-     - 20560
+     - 20608
    * - 2
-     - 28340
+     - 28288
      - 10
-     - 19784
+     - 19840
    * - 3
-     - 26887
+     - 26880
      - 11
-     - 19065
+     - 19072
    * - 4
-     - 25575
+     - 25600
      - 12
-     - 18396
+     - 18432
    * - 5
-     - 24385
+     - 24448
      - 13
-     - 17772
+     - 17792
    * - 6
-     - 23302
+     - 23296
      - 14
-     - 17190
+     - 17152
    * - 7
-     - 22310
+     - 22272
      - 15
-     - 16644
+     - 16640
 
 The scale is applied to the stored mid difference together with the
 proportional gain, so that only one multiplier per part sits between d and the
@@ -506,66 +510,66 @@ codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 64/31
      - +500, -500
      - 750, 750
-     - -0.0004, 0.0001
-     - 0.0124, 0.0131
+     - -0.0002, 0.0002
+     - 0.0124, 0.0132
      - 0.043, 0.047
    * - 2.1
      - +500, -500
      - 1000, 750
-     - -0.0001, 0.0004
+     - 0.0000, 0.0006
      - 0.0121, 0.0127
      - 0.044, 0.045
    * - 2.5
      - +500, -500
      - 750, 750
-     - -0.0002, 0.0001
-     - 0.0097, 0.0103
-     - 0.039, 0.036
+     - 0.0000, 0.0002
+     - 0.0097, 0.0104
+     - 0.038, 0.036
    * - 4
      - +500, -500
      - 500, 500
-     - -0.0003, 0.0002
+     - -0.0002, 0.0003
      - 0.0061, 0.0068
      - 0.025, 0.026
    * - 5
      - +500, -500
      - 500, 500
-     - -0.0004, -0.0003
+     - -0.0003, -0.0002
      - 0.0049, 0.0051
      - 0.021, 0.021
    * - 4, 26 dB apart
      - +500
      - 500, 500
-     - -0.0004, -0.0003
+     - -0.0003, -0.0002
      - 0.0062, 0.0062
      - 0.023, 0.023
    * - 2.1, roll-off 0.05
      - +500
      - 1500
-     - 0.0007
+     - 0.0008
      - 0.0190
-     - 0.077
+     - 0.076
    * - 2.1, roll-off 0.35
      - -500
      - 750
-     - -0.0003
+     - -0.0002
      - 0.0104
      - 0.040
    * - 5, roll-off 0.05
      - -500
      - 1500
-     - 0.0011
+     - 0.0012
      - 0.0091
      - 0.031
    * - 5, roll-off 0.35
      - +500
      - 500
-     - -0.0002
-     - 0.0039
+     - -0.0001
+     - 0.0038
      - 0.015
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last, at the limit of
-1500 symbols with seed 1. Over other seeds of the same stimulus it sometimes
-locks later than 1500 symbols or slips a symbol during acquisition (see the
-known issues).
+1500 symbols with seed 1. Of seeds 2 to 8 of the same test, seeds 5 and 6
+miss the lock time at 2.1 samples per symbol (lock by symbol 2750 after one
+slip, and by symbol 1750), and the others pass.

@@ -19,9 +19,9 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
-static const int64_t recip_table[16] = {31775, 29959, 28340, 26887, 25575, 24385,
-                                        23302, 22310, 21400, 20560, 19784, 19065,
-                                        18396, 17772, 17190, 16644};
+static const int64_t recip_table[16] = {31744, 29952, 28288, 26880, 25600, 24448,
+                                        23296, 22272, 21376, 20608, 19840, 19072,
+                                        18432, 17792, 17152, 16640};
 
 typedef struct {
   int64_t sps;
@@ -112,15 +112,15 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   int64_t y[2] = {0, 0};
   int64_t d[2] = {0, 0};
   if (emit) {
-    int64_t mu = (rel >> 12) & 4095;
-    int64_t mu2 = (mu * mu) >> 12;
-    int64_t mu3 = (mu2 * mu) >> 12;
+    int64_t mu = (rel >> 14) & 1023;
+    int64_t mu2 = (mu * mu) >> 10;
+    int64_t mu3 = (mu2 * mu) >> 10;
     for (int k = 0; k < 2; k++) {
       int64_t x0 = c->line[0][k], x1 = c->line[1][k], x2 = c->line[2][k], xn = x3[k];
       int64_t c1 = x2 - x0;
       int64_t c2 = 2 * x0 - 5 * x1 + 4 * x2 - xn;
       int64_t c3 = 3 * (x1 - x2) + xn - x0;
-      int64_t t = asr(c1 * mu, 6) + asr(c2 * mu2, 6) + asr(c3 * mu3, 6);
+      int64_t t = asr(c1 * mu, 4) + asr(c2 * mu2, 4) + asr(c3 * mu3, 4);
       int64_t yu = asr(x1 * 128 + 64 + t, 7);
       /* band-edge difference against the edge sample or the previous mid */
       int64_t p = ontime ? c->edge[k] : c->mid[k];
