@@ -153,10 +153,10 @@ Gardner detector
 The detector works on the interpolated stream after a band-edge prefilter
 w[i] = z[i] - z[i - 2], where z is the 2-sps sequence of strobes. The timing
 information of a band-limited signal lies in the excess band around Rs/2, and
-the prefilter attenuates the rest of the spectrum, which in a signal that has not
-been through the matched filter only adds pattern noise to the error. Without
-it the pattern noise, fed back through the proportional path, biases the loop
-in proportion to its gain, by about 0.013 symbols at roll-off 0.05 and
+the prefilter attenuates the rest of the spectrum, which in a signal that has
+not been through the matched filter only adds pattern noise to the error.
+Without it the pattern noise, fed back through the proportional path, biases
+the loop in proportion to its gain, by about 0.013 symbols at roll-off 0.05 and
 TIM_TRK = 8.
 
 Every strobe also forms a difference in the same adder tree as yu, against a
