@@ -82,7 +82,7 @@ Each channel keeps the position P of its next strobe, a signed Q3.24 number
 (28 bits), measured in input samples from the channel's base sample. The base
 sample of an input item x[n] is x[n - 2]. When an item arrives, the base moves on
 by one sample, so the unit forms P_rel = P - 2^24. The item hosts the strobe when
-0 <= P_rel < 2^24, and then mu = P_rel[23:12] (unsigned Q0.12) and the strobe
+0 <= P_rel < 2^24, and then mu = P_rel[23:14] (unsigned Q0.10) and the strobe
 instant is tau = n - 2 + P_rel / 2^24. After a strobe the step to the next one is
 added.
 
@@ -128,32 +128,64 @@ x1 = x[n - 2], x2 = x[n - 1] and x3 = x[n] (each 18 bits, I and Q alike):
    C1 = x2 - x0
    C2 = 2 x0 - 5 x1 + 4 x2 - x3
    C3 = 3 (x1 - x2) + x3 - x0
-   mu2 = (mu * mu) >> 12
-   mu3 = (mu2 * mu) >> 12
-   t1 = C1 * mu,  t2 = C2 * mu2,  t3 = C3 * mu3
-   yu = (x1 * 2^13 + 2^12 + t1 + t2 + t3) >>> 13
+   mu2 = (mu * mu) >> 10
+   mu3 = (mu2 * mu) >> 10
+   t1 = (C1 * mu) >>> 4,  t2 = (C2 * mu2) >>> 4,  t3 = (C3 * mu3) >>> 4
+   t  = t1 + t2 + t3
+   yu = (x1 * 2^7 + 2^6 + t) >>> 7
    y  = sat_18(yu)
 
 This is the cubic y(mu) = x1 + (C1 mu + C2 mu^2 + C3 mu^3) / 2 rounded to the
 input scale. Its DC gain is one, so the output has the scale of the input and no
-other scaling is applied. mu squared and mu cubed are formed in parallel with
-the first products, so three multiplier stages lie in series with the additions
-folded between them, where a Horner form would put three multiplications and
-three additions in series.
+other scaling is applied. Each product drops its 4 lowest bits before the sum,
+which keeps every sum within 30 bits and leaves an error below 0.03 of an
+output LSB. The 10 bits of mu place a strobe less than 2^-10 of an input
+sample early, which at the highest signal frequency of 0.38 cycles per sample
+leaves an error more than 50 dB below the signal. Both are far below the MER
+budget. mu squared and mu cubed are formed in
+parallel with the first products, so three multiplier stages lie in series
+with the additions folded between them, where a Horner form would put three
+multiplications and three additions in series.
 
 Gardner detector
 ----------------
 
-On an on-time strobe the Gardner difference is folded into the same adder tree.
-With yp the stored output y of the previous on-time strobe:
+The detector works on the interpolated stream after a band-edge prefilter
+w[i] = z[i] - z[i - 2], where z is the 2-sps sequence of strobes. The timing
+information of a band-limited signal lies in the excess band around Rs/2, and
+the prefilter attenuates the rest of the spectrum, which in a signal that has
+not been through the matched filter only adds pattern noise to the error.
+Without it the pattern noise, fed back through the proportional path, biases
+the loop in proportion to its gain, by about 0.013 symbols at roll-off 0.05 and
+TIM_TRK = 8.
+
+Every strobe also forms a difference in the same adder tree as yu, against a
+stored value p:
 
 .. code-block:: text
 
-   d = ((yp - x1) * 2^13 + 4095 - t1 - t2 - t3) >>> 13
+   d = sat_20(((p - x1) * 2^7 + 63 - t) >>> 7)
 
-which equals yp - yu exactly (20 bits). The error of symbol k is
-Re{m conj(d)} = m_I d_I + m_Q d_Q, where m is the stored output y of mid strobe
-k - 1/2. A positive error means the strobes are early.
+which equals sat_20(p - yu) exactly. Each channel keeps, per rail:
+
+* the output y of its last on-time strobe, yp,
+* the edge value D = 2 y - yp, formed by each on-time strobe from its own y and
+  the yp it read, 20 bits,
+* the output m of its last mid strobe,
+* the mid difference n = d formed by that mid strobe.
+
+An on-time strobe uses p = D and a mid strobe uses p = m, and each then stores
+its own values. A flush clears all four before the flushing strobe uses them.
+So for on-time strobe k, d = D(k - 1) - yu(k) = 2 y(k-1) - y(k-2) - yu(k), and
+the mid strobe k - 1/2 stored n = m(k-3/2) - yu(k-1/2). The error of symbol k
+is
+
+.. code-block:: text
+
+   e = Re{-n conj(d)} = -(n_I d_I + n_Q d_Q)
+
+which is the Gardner error of the prefiltered stream, w(k-1/2) (w(k-1) - w(k)).
+A positive error means the strobes are early.
 
 Error normalization
 -------------------
@@ -164,12 +196,17 @@ filter. The estimate W (28 bits, unsigned) is updated on every on-time strobe:
 
 .. code-block:: text
 
-   q  = (y_I^2 + y_Q^2) >> 8
+   q  = (y_I >>> 4)^2 + (y_Q >>> 4)^2
    W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 5
+
+W only sets the loop gain, so the squares use the top 14 bits of each sample.
+That changes the loop gain by under 2% for samples above 2^11 and by under 10%
+for the weakest samples above the floor of W.
 
 The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
 the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
-1/W is about R[j] 2^-(15 + E), with R[j] = round(2^20 / (33 + 2j)):
+1/W is about R[j] 2^-(15 + E), with R[j] = 2^7 round(2^13 / (33 + 2j)). The
+reciprocal only sets the loop gain, so 8 significant bits are enough:
 
 .. list-table::
    :header-rows: 1
@@ -179,52 +216,54 @@ the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
      - j
      - R[j]
    * - 0
-     - 31775
+     - 31744
      - 8
-     - 21400
+     - 21376
    * - 1
-     - 29959
+     - 29952
      - 9
-     - 20560
+     - 20608
    * - 2
-     - 28340
+     - 28288
      - 10
-     - 19784
+     - 19840
    * - 3
-     - 26887
+     - 26880
      - 11
-     - 19065
+     - 19072
    * - 4
-     - 25575
+     - 25600
      - 12
-     - 18396
+     - 18432
    * - 5
-     - 24385
+     - 24448
      - 13
-     - 17772
+     - 17792
    * - 6
-     - 23302
+     - 23296
      - 14
-     - 17190
+     - 17152
    * - 7
-     - 22310
+     - 22272
      - 15
-     - 16644
+     - 16640
 
-The scale is applied to the stored mid sample together with the proportional
-gain, so that only one multiplier per part sits between d and the loop filter.
-With c the loop code in use (see below):
+The scale is applied to the stored mid difference together with the
+proportional gain, so that only one multiplier per part sits between d and the
+loop filter. With c the loop code in use (see below):
 
 .. code-block:: text
 
-   ms = sat_20((m * R[j]) >>> (E - 10 + c))        for I and Q
+   ms = sat_20((-n * R[j]) >>> (E - 8 + c))       for I and Q
    ep = sat_31(ms_I * d_I + ms_Q * d_Q)
    ei = ep >>> c
 
 ep is the proportional term and ei the integral term, both in Q2.30 input
-samples. In real terms the proportional gain is 2^(3 - c) input samples per unit
-of normalized error Re{m conj(d)} / (2^8 W), and the integral gain is
-2^(3 - 2c). W is taken at its value before this strobe's update.
+samples. In real terms the proportional gain is 2^(1 - c) input samples per unit
+of normalized error e / (2^8 W), and the integral gain is 2^(1 - 2c). The
+prefilter has a gain of 2 at the band edge, so it raises the detector gain by
+about 4, which the shift of E - 8 takes back. W is taken at its value before
+this strobe's update.
 
 PI loop
 -------
@@ -260,8 +299,9 @@ Loop codes and gear shift
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
 falls as the samples per symbol rise, because the step is in input samples. At
-the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 750 symbols
-in every test and follows +-500 ppm (see Verification).
+the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 1000 symbols
+at roll-off 0.25 and 0.35 and within 1500 at roll-off 0.05, and follows +-500
+ppm (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
 flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
@@ -296,12 +336,12 @@ Contexts and schedule
      - on-time, cycle 2
      - on-time, cycle 8
    * - on-time sample
-     - yp
+     - yp, D
      - on-time, cycle 3
-     - on-time, cycle 5
+     - on-time, cycle 6
    * - mid sample
-     - m
-     - on-time, cycle 3
+     - m, n
+     - every strobe, cycle 3
      - mid, cycle 5
    * - integrator
      - I
@@ -316,8 +356,9 @@ the contexts touched only by on-time strobes.
 Every context is a mcd_ram_1r1w of depth NUM_CHANNELS. The position and
 delay-line contexts are read and written by every item and close within 2
 cycles. The other contexts are touched only by on-time strobes, which are at
-least 8 cycles apart per channel. A step or mid sample written in the cycle it
-is read is forwarded from the write.
+least 8 cycles apart per channel. A mid strobe reads the mid sample at least 4
+cycles after the previous mid strobe of its channel wrote it. A step or mid
+sample written in the cycle it is read is forwarded from the write.
 
 .. list-table::
    :header-rows: 1
@@ -333,13 +374,13 @@ is read is forwarded from the write.
    * - 3
      - mu3, t1, t2, leading-one and table of W, sample reads
    * - 4
-     - t3, partial sums of yu and d, m times R[j]
+     - t3, partial sum of yu, n times R[j]
    * - 5
-     - yu and d, shift of ms, sample writes
+     - yu and d, shift of ms, mid sample written
    * - 6
-     - output item, ms times d, squares for W
+     - output item, ms times d, squares for W, on-time sample written
    * - 7
-     - ep and ei, integrator read
+     - ep, ei and their sum, step bounds, integrator read
    * - 8
      - I', s_k and W' written
 
@@ -394,6 +435,8 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
   for any step in range, and that no strobe is ever passed over (P_rel >= 0),
 * that every on-time strobe finds the step of the previous one consumed,
 * that every step is written exactly 8 cycles after its on-time strobe,
+* that no mid-context write of a channel falls in the cycle after a read of
+  that channel, where it would not be forwarded,
 * that output items of a channel alternate between on-time and mid, a flush
   starting again with on-time, and that tok leaves only on an on-time item.
 
@@ -452,7 +495,8 @@ The six token phases are: next strobe mid and hosted by the token item, next
 strobe mid and not hosted, next strobe on-time and hosted, next strobe on-time
 and not hosted, step owed, and step landing at the token item.
 
-Measured with seed 1 at the reset loop codes (TIM_ACQ = 6, TIM_TRK = 8):
+Measured by ``make test BUILD=small TEST=<test> SEED=1`` at the reset loop
+codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
 
 .. list-table::
    :header-rows: 1
@@ -460,44 +504,72 @@ Measured with seed 1 at the reset loop codes (TIM_ACQ = 6, TIM_TRK = 8):
    * - Samples per symbol
      - Offset (ppm)
      - Locked by symbol
+     - Residual mean (symbols)
      - Residual RMS (symbols)
      - Residual peak (symbols)
    * - 64/31
      - +500, -500
      - 750, 750
-     - 0.0111, 0.0115
-     - 0.038, 0.040
+     - -0.0002, 0.0002
+     - 0.0124, 0.0132
+     - 0.043, 0.047
    * - 2.1
      - +500, -500
-     - 750, 750
-     - 0.0106, 0.0111
-     - 0.037, 0.037
+     - 1000, 750
+     - 0.0000, 0.0006
+     - 0.0121, 0.0127
+     - 0.044, 0.045
    * - 2.5
      - +500, -500
      - 750, 750
-     - 0.0085, 0.0090
-     - 0.033, 0.030
+     - 0.0000, 0.0002
+     - 0.0097, 0.0104
+     - 0.038, 0.036
    * - 4
      - +500, -500
      - 500, 500
-     - 0.0054, 0.0060
-     - 0.022, 0.021
+     - -0.0002, 0.0003
+     - 0.0061, 0.0068
+     - 0.025, 0.026
    * - 5
      - +500, -500
      - 500, 500
-     - 0.0043, 0.0045
-     - 0.018, 0.018
+     - -0.0003, -0.0002
+     - 0.0049, 0.0051
+     - 0.021, 0.021
    * - 4, 26 dB apart
      - +500
      - 500, 500
-     - 0.0055, 0.0056
-     - 0.019, 0.019
+     - -0.0003, -0.0002
+     - 0.0062, 0.0062
+     - 0.023, 0.023
+   * - 2.1, roll-off 0.05
+     - +500
+     - 1500
+     - 0.0008
+     - 0.0190
+     - 0.076
+   * - 2.1, roll-off 0.35
+     - -500
+     - 750
+     - -0.0002
+     - 0.0104
+     - 0.040
+   * - 5, roll-off 0.05
+     - -500
+     - 1500
+     - 0.0012
+     - 0.0091
+     - 0.031
+   * - 5, roll-off 0.35
+     - +500
+     - 500
+     - -0.0001
+     - 0.0038
+     - 0.015
 
-The roll-off test (tim_lock_rolloff) does not pass at roll-off 0.05 and 2.1
-samples per symbol. That channel locks by symbol 1500, but its residual has a
-mean of 0.0135 symbols (limit 0.01) and an RMS of 0.024. With little excess
-bandwidth the Gardner error has a small slope, and the passband error of the
-cubic interpolator, whose signal then reaches a quarter of the input rate,
-leaves this bias. At 5 samples per symbol the same roll-off gives a mean of 0.008
-and an RMS of 0.012, and at roll-off 0.35 both rates stay below 0.001 and 0.009.
-
+Roll-off 0.05 is the hardest case. Its detector gain is several times lower
+than at 0.35 and its pattern noise higher, so it locks last, at the limit of
+1500 symbols with seed 1. Of seeds 2 to 8 of the same test, seeds 5 and 6
+miss the lock time at 2.1 samples per symbol (lock by symbol 2750 after one
+slip, and by symbol 1750), and the others pass.
