@@ -51,10 +51,23 @@ Items carry the active epoch of their channel or tok, as in mcd_car. An item
 with tok latches the channel's modulation and epoch and is processed with
 them. An item with flush clears the channel's contexts first.
 
+Symbol width
+------------
+
+The unit works on the symbol rounded to 14 bits,
+
+   z = sat_14(floor((y + 2^3) / 2^4))    (each part)
+
+where sat_14 clamps to the range of a 14-bit signed number. At the radius of
+8192 used by mcd_car the points lie at 512 in z, so the rounding noise is about
+62 dB below the symbol power, far under the 35 dB that the MER estimate has to
+resolve. Every formula below uses z in place of y, and all its sums, distances
+and scales are in units of z.
+
 Block estimate
 --------------
 
-A block is 1024 symbols, counted from the flush. For each symbol y the
+A block is 1024 symbols, counted from the flush. For each symbol z the
 decision d is the nearest point of the modulation, chosen as in mcd_car
 (sgn(0) = +1, 8PSK sectors by the tangent 53/128), and the projection on it is
 
@@ -64,13 +77,13 @@ decision d is the nearest point of the modulation, chosen as in mcd_car
    * - Decision
      - Projection r
    * - BPSK, or 8PSK on the I axis
-     - abs(y_i)
+     - abs(z_i)
    * - 8PSK on the Q axis
-     - abs(y_q)
+     - abs(z_q)
    * - QPSK, or 8PSK on a diagonal
-     - ((abs(y_i) + abs(y_q)) 11585 + 8192) >> 14
+     - ((abs(z_i) + abs(z_q)) 11585 + 8192) >> 14
 
-The block sums SR = sum of r (28 bits) and SP = sum of y_i^2 + y_q^2 (46 bits)
+The block sums SR = sum of r (24 bits) and SP = sum of z_i^2 + z_q^2 (38 bits)
 run over the block. At the last symbol of the block, sums including it:
 
    Psig = floor(SR^2 / 1024), Perr = max(SP - Psig, 1)
@@ -82,15 +95,15 @@ then restart from zero.
 Logarithm and reciprocal
 ------------------------
 
-A positive value x of W bits is normalized by its leading zero count z, with
-n = x << z. Two 64-entry tables are indexed by the six bits below the leading
-one of a 46-bit value, f = n[44:39]:
+A positive value x of W bits is normalized by its leading zero count lz, with
+n = x << lz. Two 64-entry tables are indexed by the six bits below the leading
+one of a 38-bit value, f = n[36:31]:
 
    LT[f] = round(1024 log2(1 + (f + 0.5)/64))
 
    RT[f] = round(65536 / (64 + f + 0.5))
 
-With L(x) = 1024 (45 - z) + LT[f] for x of 46 bits, the MER is
+With L(x) = 1024 (37 - lz) + LT[f] for x of 38 bits, the MER is
 
    delta = L(Psig) - L(Perr)
 
@@ -99,8 +112,8 @@ With L(x) = 1024 (45 - z) + LT[f] for x of 46 bits, the MER is
 in Q8.8 dB, and 0 when Psig is 0. The constant 3083/4096 converts 1/1024 of an
 octave to 1/256 dB.
 
-For the scale, SR is normalized in 28 bits with mantissa q = n[27:18] and zero
-count zr, and Perr in 46 bits with index fe and zero count ze. With
+For the scale, SR is normalized in 24 bits with mantissa q = n[23:14] and zero
+count zr, and Perr in 38 bits with index fe and zero count ze. With
 p = q RT[fe], which lies in [2^18, 2^20):
 
 .. list-table::
@@ -111,22 +124,22 @@ p = q RT[fe], which lies in [2^18, 2^20):
      - Shift se
    * - p[19] = 1
      - p[19:10]
-     - 26 - ze + zr
+     - 22 - ze + zr
    * - p[19] = 0
      - p[18:9]
-     - 27 - ze + zr
+     - 23 - ze + zr
 
 so that 2 SR / Perr = sm 2^-se. A shift below 0 is replaced by sm = 1023,
 se = 0, and one above 63 by 63. SR = 0 gives sm = 0, se = 0. After a flush,
-and until the channel's first block ends, the scale is sm = 512, se = 18
-(2^-9, which is 10 dB Es/N0 at the radius 8192). A block's scale applies from
-the first symbol of the next block.
+and until the channel's first block ends, the scale is sm = 512, se = 14
+(2^-5, which is 10 dB Es/N0 at the radius 512 of z). A block's scale applies
+from the first symbol of the next block.
 
 LLRs
 ----
 
-Every LLR is computed as Dq, a distance difference in units of 2^-14 sample
-LSB, then D = (Dq + 8192) >>> 14, w = D sm, rounded by the shift
+Every LLR is computed as Dq, a distance difference in units of 2^-14 LSB of z,
+then D = (Dq + 8192) >>> 14, w = D sm, rounded by the shift
 
    LLR = clamp(se = 0 ? w : (w + 2^(se-1)) >>> se, -31, 31)
 
@@ -140,20 +153,20 @@ A positive LLR favours a 0 bit. For QPSK and BPSK:
      - Dq
    * - BPSK
      - 0
-     - 32768 y_i
+     - 32768 z_i
    * - QPSK
      - 0
-     - 23170 y_i
+     - 23170 z_i
    * - QPSK
      - 1
-     - 23170 y_q
+     - 23170 z_q
 
 For 8PSK the symbol is first turned by pi/8, which puts the three label
 boundaries of the Gray map on the axes and the diagonals:
 
-   u_i = (15137 y_i - 6270 y_q + 8192) >>> 14
+   u_i = (15137 z_i - 6270 z_q + 8192) >>> 14
 
-   u_q = (6270 y_i + 15137 y_q + 8192) >>> 14
+   u_q = (6270 z_i + 15137 z_q + 8192) >>> 14
 
 and the max-log distance differences are
 
@@ -171,7 +184,7 @@ and the max-log distance differences are
 
 The constants are 2^14 times 2, sqrt(2), cos(pi/8), sin(pi/8),
 2 sin(pi/8), cos(pi/8) + sin(pi/8) and cos(pi/8) - sin(pi/8), rounded. With
-D in sample units, D sm 2^-se is 2 A D / sigma^2, the max-log LLR in nats.
+D in units of z, D sm 2^-se is 2 A D / sigma^2, the max-log LLR in nats.
 
 Schedule
 --------
@@ -184,11 +197,11 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - Cycle
      - Work
    * - 0
-     - read the block sums, latch the modulation on tok
+     - read the block sums, latch the modulation on tok, rounding to z
    * - 1
-     - flush zeroing, abs(y), squares, products of the pi/8 turn
+     - flush zeroing, abs(z), squares, products of the pi/8 turn
    * - 2
-     - y_i^2 + y_q^2, u, 53 abs(y), abs(y_i) + abs(y_q)
+     - z_i^2 + z_q^2, u, 53 abs(z), abs(z_i) + abs(z_q)
    * - 3
      - sector, diagonal projection, abs(u), BPSK and QPSK Dq
    * - 4
@@ -227,8 +240,8 @@ Contexts
      - Fields
      - Read, write
    * - sums
-     - 85
-     - SP [45:0], SR [73:46], count [83:74], scale valid [84]
+     - 73
+     - SP [37:0], SR [61:38], count [71:62], scale valid [72]
      - cycle 0, cycle 4
    * - scale
      - 16

@@ -7,21 +7,23 @@ Both run on the 2-sps matched-filter stream from mcd_mf. The taps adapt by the
 constant modulus algorithm (CMA) while the channel acquires, and by
 decision-directed delayed LMS once mcd_car reports that it tracks. mcd_car
 computes the decision error and returns it on the ``car_fb_*`` port, tagged with
-the symbol index, and mcd_eq applies it at a fixed symbol offset. Every item is
-forwarded, so the unit has one output item per input item and a fixed latency.
+the symbol index, the epoch and the restart count, and mcd_eq applies it at a
+fixed symbol offset. Every item is forwarded, so the unit has one output item per
+input item and a fixed latency. Only the on-time items carry an equalized
+symbol, because mcd_car uses no other.
 
 .. code-block:: text
 
-   mf_i, mf_q -> AGC gain -> x --+--> delay line (18) --> 11-tap FSE --> eq_i, eq_q
-                   ^             |          |                 ^   |
-                   |             +-> eq_mf  +-> regressor --> tap update
-                   +-- detector on on-time x                  ^   |
-                                                              |   +-> CMA error -> slots
-   car_fb_* (decision error, mode, symbol tag) -> slots ------+
+   mf_i, mf_q -> AGC gain -> x --+-> v --> delay line (18) --> 11-tap FSE --> eq_i, eq_q
+                   ^             |              |                 ^   |
+                   |             +-> eq_mf      +-> regressor --> tap update
+                   +-- detector on on-time x                      ^   |
+                                                                  |   +-> CMA error -> slots
+   car_fb_* (decision error, mode, symbol, epoch, restart) -> slots+
 
 All arithmetic below is on two's complement integers. floor() rounds towards
-minus infinity, so floor(v / 2^s) is an arithmetic right shift.
-sat_w(v) clamps v to the range of a w-bit signed number. Complex values are
+minus infinity, so floor(a / 2^s) is an arithmetic right shift.
+sat_w(a) clamps a to the range of a w-bit signed number. Complex values are
 handled part by part unless a complex product is written.
 
 Ports
@@ -70,6 +72,14 @@ committed EQ and AGC registers of every channel, channel n at bits
      - in
      - 1
      - the symbol was made in tracking mode
+   * - car_fb_epoch
+     - in
+     - 4
+     - epoch of the symbol in mcd_car
+   * - car_fb_rcnt
+     - in
+     - 2
+     - restart count of the symbol in mcd_car
    * - eq_vld, eq_hdr
      - out
      - 1, 13
@@ -77,7 +87,7 @@ committed EQ and AGC registers of every channel, channel n at bits
    * - eq_i, eq_q
      - out
      - 18, 18
-     - equalizer output
+     - equalized symbol on on-time items, zero on other items
    * - eq_mf_i, eq_mf_q
      - out
      - 18, 18
@@ -154,43 +164,58 @@ Equalizer
 ---------
 
 The equalizer is a transversal filter with 11 complex taps spaced half a symbol
-apart. Its window at item n is u_n[m] = x_(n-m) for m = 0 to 10, where a sample
-before the last flush counts as zero. The taps W[m] are 24-bit signed values with
-22 fractional bits, and the filter uses their upper 16 bits, w[m] = floor(W[m] /
-2^8), with 14 fractional bits:
+apart. It works on the AGC output rounded to 11 bits,
+
+   v_n = sat_11(floor((x_n + 2^4) / 2^5))
+
+which keeps the quantization noise about 55 dB below the symbol power at the
+reset TARGET. The window at item n is u_n[m] = v_(n-m) for m = 0 to 10, where a
+sample before the last flush counts as zero. The taps W[m] are 20-bit signed
+values with 18 fractional bits, and the filter uses their upper 12 bits,
+w[m] = floor(W[m] / 2^8), with 10 fractional bits. The filter is evaluated at
+on-time items only:
 
    Y_n = sum over m of w[m] u_n[m]    (complex product, exact)
 
-   y_n = sat_18(floor((Y_n + 2^13) / 2^14))
+   y_n = sat_18(floor((Y_n + 2^4) / 2^5))
 
-A flush sets W[4] = 2^22 (one) and every other tap to zero, so that the first
-output is x_(n-4). Tap 4 is the reference tap. It leaves four taps for precursors
-and six for postcursors.
+so y is in LSBs of x. A flush sets W[4] = 2^18 (one) and every other tap to
+zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
+reference tap. It leaves four taps for precursors and six for postcursors.
 
-Item n is filtered with the taps as they were after every update made at an
-earlier item. The on-time item of symbol k is filtered before its own update, so
-y of that item uses W_k, and the item after it uses W_(k+1).
+The on-time item n of symbol k is filtered with the taps W_k, which are the taps
+after every update made at an earlier item. Its own update, made at the same
+item, first affects symbol k + 1.
 
 Adaptation
 ----------
 
 At the on-time item of every symbol k >= 4, the taps are updated with the error
 and mode of symbol k - 4 (MCD_FB_DELAY = 4) and with the window that produced
-symbol k - 4, which is u_(n-8) when n is the on-time item of symbol k:
+symbol k - 4, which is u_(n-8) when n is the on-time item of symbol k. The error
+e enters the update only through its quantized value Q(e), so the gradient is
+made of shifts and adds:
 
-   G_m = e x conj(u_(n-8)[m])    (complex product, exact)
+   G_m = Q(e) x conj(u_(n-8)[m])    (complex product, exact)
 
-   W_(k+1)[m] = sat_24(W_k[m] + floor((G_m + 2^(s-1)) / 2^s))
+   W_(k+1)[m] = sat_20(W_k[m] + floor((G_m + 2^(s-1)) / 2^s))
+
+Q works on each part of e separately. With a = abs(e_part), the level L is the
+number of thresholds in the list 48, 96, 192, 384, 768, 1536, 3072 that are at
+most a. Q(e_part) is 0 when L = 0, and sgn(e_part) x 2^(L + 5) otherwise, so
+every nonzero part is a power of two from 2^6 to 2^12. The thresholds lie at
+0.75 of each power, which makes Q a rounding to the nearest power of two in the
+log domain, with a dead zone below 48 and a clamp from 3072 up.
 
 The mode of symbol k - 4 is ``car_fb_track`` of that symbol. In acquisition mode
-(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 4. In tracking mode
-e = sat_16(``car_fb_err``) of symbol k - 4 and s = LMS + 4. No update is made
-while FREEZE is set, none before symbol H = 2^min(RATE + 2, 10) after a flush,
-and none when the feedback slot holds the wrong tag (see `Feedback`_). The hold H
-is about 0.7 of the AGC time constant at the reset TARGET. It keeps the CMA from
-shaping the taps while the AGC output is still far from its target, which can
-otherwise leave the taps in a poor local minimum when a strong signal clips at
-the start.
+(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 3. In tracking mode
+e = ``car_fb_err`` of symbol k - 4 (18 bits, quantized directly) and
+s = LMS + 3. No update is made while FREEZE is set, none before symbol
+H = 2^min(RATE + 2, 10) after a flush, and none when the feedback word is
+dropped or holds the wrong symbol (see `Feedback`_). The hold H is about 0.7 of
+the AGC time constant at the reset TARGET. It keeps the CMA from shaping the
+taps while the AGC output is still far from its target, which can otherwise
+leave the taps in a poor local minimum when a strong signal clips at the start.
 
 The CMA error of symbol k is computed from y of its on-time item. Its modulus is
 2^13, which is also the amplitude of the constellation points that mcd_car
@@ -203,8 +228,9 @@ decides on:
 mcd_car computes the tracking error as the decision error in the frame of y, in
 LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
 derotate symbol k and D the decided point at amplitude 2^13. With that sign the
-update adds mu e conj(u), and a step of s corresponds to a normalized step size
-mu of 2^-(s-4) at the modulus.
+update adds mu e conj(u), and a code c in the CMA or LMS field corresponds to a
+normalized step size mu of 2^-c at the modulus (v is x / 2^5 and the taps have
+18 fractional bits, hence s = c + 3).
 
 .. list-table::
    :header-rows: 1
@@ -216,11 +242,11 @@ mu of 2^-(s-4) at the modulus.
    * - CMA
      - [3:0]
      - 10
-     - step exponent in acquisition mode, s = CMA + 4
+     - step exponent in acquisition mode, s = CMA + 3
    * - LMS
      - [7:4]
      - 10
-     - step exponent in tracking mode, s = LMS + 4
+     - step exponent in tracking mode, s = LMS + 3
    * - FREEZE
      - [8]
      - 0
@@ -228,39 +254,53 @@ mu of 2^-(s-4) at the modulus.
 
 Step codes below 4 can make the delayed loop of 11 taps unstable and are not
 meant for operation. The reset codes adapt with time constants of about
-1,000 symbols. Larger codes adapt more slowly with less tap noise.
+1,000 symbols. Larger codes adapt more slowly with less tap noise. Above 12 the
+tap steps of a converged equalizer come close to one LSB of W, and the rounding
+of the steps limits the accuracy of the adaptation.
 
 Feedback
 --------
 
-mcd_car returns, for every on-time item it receives, one feedback with the
-symbol index k modulo 256, the error and the mode. mcd_eq keeps the last four
-feedbacks of every channel in slots indexed by k modulo 4, and its own CMA
-errors likewise, and reads slot k modulo 4 at the on-time item of symbol k for
-the update, which then holds the data of symbol k - 4. The feedback of symbol k
-must arrive with ``car_fb_vld`` at most 20 cycles after the cycle in which the
-on-time item of symbol k leaves mcd_eq with ``eq_vld``. Because the on-time
-items of a channel are at least 8 cycles apart, that is early enough for the
-on-time item of symbol k + 4. When the slot does not hold the tag k - 4 modulo
-256 at that item, because the feedback was late, lost or out of order, the
-update is skipped (the AGC and the output are not affected) and the checker
-reports the fault.
+mcd_car returns, for every on-time item it receives, one feedback word with the
+symbol index k modulo 256, the error, the mode, and the epoch and restart count
+of that symbol in mcd_car. mcd_eq keeps the last four words of every channel in
+slots indexed by k modulo 4, and its own CMA errors likewise, and reads slot k
+modulo 4 at the on-time item of symbol k for the update, which then holds the
+word of symbol k - 4. The feedback of symbol k must arrive with ``car_fb_vld``
+at most 20 cycles after the cycle in which the on-time item of symbol k leaves
+mcd_eq with ``eq_vld``. Because the on-time items of a channel are at least 8
+cycles apart, that is early enough for the on-time item of symbol k + 4.
 
-A flush does not clear the slots. A feedback of a symbol made before the flush
-that arrives after it is written into its slot and overwritten by the feedback
-of the new symbol with the same slot before that slot is read, because
-feedbacks arrive in symbol order.
+mcd_eq keeps a restart count R of 2 bits per channel. It is 0 after reset and
+advances by one, modulo 4, on every item with flush as the item enters the
+unit, before the item is processed. The active epoch is the epoch of the last
+item with tok. At the on-time item of symbol k >= 4 of a channel, the word in
+slot k modulo 4 is judged against the epoch field of that item's header and the
+count R after that item has entered:
+
+1. When the word's epoch or restart count differs, the word is dropped. A
+   commit or a restart passed mcd_eq after the word's symbol, so the word
+   belongs to a channel state that no longer exists. The update is skipped and
+   the checker counts the drop.
+2. Otherwise, when the word's symbol index is not k - 4 modulo 256, because the
+   word was late, lost or out of order, the update is skipped and the checker
+   reports a fault.
+3. Otherwise the word is applied, subject to FREEZE and the hold.
+
+After a hitless commit the four words sent before the token reached mcd_car are
+dropped by rule 1, so the taps miss four updates. After a flush no word is read
+before symbol 4, by which time the slots hold the words of the new symbols 0 to
+3. A flush does not clear the slots. The AGC and the output are never affected
+by a drop or a fault.
 
 Outputs
 -------
 
 Every input item leaves mcd_eq MCD_EQ_LATENCY = 13 cycles after it arrives, with
 its header unchanged. On the on-time item of symbol k, ``eq_i`` and ``eq_q``
-carry y of that item, the equalized symbol. On the other items they carry y of
-those items, which is the equalizer output half a symbol later and is not a
-symbol. ``eq_mf_i`` and ``eq_mf_q`` carry x of the same item, which is the
-matched-filter sample after the AGC and before the equalizer, sign-extended to
-18 bits.
+carry y of that item, the equalized symbol. On the other items they are zero.
+``eq_mf_i`` and ``eq_mf_q`` carry x of every item, which is the matched-filter
+sample after the AGC and before the equalizer, sign-extended to 18 bits.
 
 The group delay from x to y is MCD_EQ_GROUP_DELAY = 4 items (two symbols) with
 the reference tap. The on-time item of symbol k therefore carries the symbol
@@ -276,12 +316,28 @@ Every channel has its own active TARGET, RATE, CMA, LMS and FREEZE. They are
 loaded from ``ctl_agc`` and ``ctl_eq`` when an item with tok enters the unit and
 are used for that item and every later item of the channel. An item with flush
 clears the channel's context before it is processed: G returns to 0x20000, the
-symbol count to 0, the delay line to zero and the taps to their initial values.
-The feedback and CMA slots are not cleared, as described above. A hitless token
-loads the active fields and keeps every state.
+symbol count to 0, the delay line to zero and the taps to their initial values,
+and advances the restart count. The feedback and CMA slots are not cleared, as
+described above. A hitless token loads the active fields and the epoch and keeps
+every state.
 
 Pipeline
 --------
+
+A symbol has exactly two items, so the filter and the tap update each do half
+of their work at each item and need only six complex lanes. At the item that
+precedes an on-time item, the lanes form the partial sum of taps 6 to 10 over
+that item's window positions 5 to 9, which are the samples that the next on-time
+item sees at positions 6 to 10, and keep it per channel. At the on-time item the
+lanes form taps 0 to 5 and add the kept sum. The half item updates none of taps
+6 to 10, so the result equals the filter written above. In the same way the
+on-time item of symbol k updates taps 5 to 10, and the item after it updates
+taps 0 to 4 with the same error and shift and the same samples, which it finds
+one position further down the delay line. No output observes the taps between
+the two halves, so the update equals the one written above. This relies on
+the items of a channel alternating between on-time and other items, which
+mcd_tim guarantees and the checker asserts. A flush clears the kept sum and
+the pending half update.
 
 .. list-table::
    :header-rows: 1
@@ -289,25 +345,31 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - item in, select the active fields, read gain context and AGC error
+     - item in, select the active fields, advance the restart count, read gain
+       context and AGC error
    * - 1
      - gain update, write gain context
    * - 2
      - gain multiply
    * - 3
-     - gain shift and saturation, read delay line and error slots
+     - gain shift and saturation, read delay line, error slots and pending update
    * - 4
-     - write delay line, detector magnitudes, select e
+     - rounding to v, write delay line, detector magnitudes, judge the feedback
+       word, quantize e, write pending update
    * - 5
-     - gradient products, detector output, write AGC error
+     - gradient shifts and sums, detector output, write AGC error
    * - 6
-     - gradient sums, read taps
+     - gradient rounding, read taps
    * - 7
-     - tap update, write taps
+     - tap update, write taps, filter operands
    * - 8
      - filter products
-   * - 9 to 11
-     - filter sums
+   * - 9
+     - complex terms
+   * - 10
+     - two sums of three terms, read the kept sum
+   * - 11
+     - total, write the kept sum
    * - 12
      - rounding and saturation, output register
    * - 13 to 16
@@ -317,12 +379,18 @@ Pipeline
 
 The gain context (G, k and the count of symbols since the flush, saturating at
 1,024), the delay line and the taps each have their own mcd_ram_1r1w bank of
-depth NUM_CHANNELS, and each is read and written back within 2 cycles. The taps are written only at
-on-time items. The AGC error bank is written at stage 5 of an on-time item and
-read at the next on-time item of the channel, at least 8 cycles later. The
-feedback and CMA slots are banks of depth 4 x NUM_CHANNELS. Complex products use
-three multipliers, so a lane holds 33 multipliers in the filter, 33 in the tap
-update, 2 in the AGC and 4 for the CMA error.
+depth NUM_CHANNELS, and each is read and written back within 2 cycles. The
+pending update bank (the quantized error, the shift and a valid flag) is written
+at stage 4 of an on-time item and read at stage 3 of the next item of the
+channel, and the kept-sum bank is written at stage 11 of an item that is not on
+time and read at stage 10 of the next one. Both reads come at least one cycle
+after the write, because items of a channel are at least 2 cycles apart. The
+AGC error bank is written at stage 5 of an on-time item and read at the next
+on-time item of the channel, at least 8 cycles later. The feedback and CMA
+slots are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The
+restart counts are registers, reset by rst_n. Complex products use three
+multipliers, so a lane holds 18 multipliers in the filter (12 by 13 bits at
+most), none in the tap update, 2 in the AGC and 4 for the CMA error.
 
 Assertions
 ----------
@@ -333,12 +401,16 @@ The checker mcd_eq_chk is bound to every mcd_eq. It asserts:
   tok, and the first item of a channel after reset carries tok;
 * no channel has items in consecutive cycles, and on-time items of one channel
   are at least 8 cycles apart;
-* a flushing item is an on-time item;
+* a flushing item is an on-time item, and otherwise the items of a channel
+  alternate between on-time items and other items;
 * every item leaves after 13 cycles with its header, and no output is unknown;
-* at every tap update the feedback slot holds the tag k - 4 modulo 256 and no
-  unknown bit;
+* every feedback word that is judged has no unknown bit, and one whose epoch and
+  restart count match holds the symbol index k - 4 modulo 256;
 * the channel of a feedback is below NUM_CHANNELS;
 * no bank is read and written at the same word in one cycle.
+
+It counts the words dropped by rule 1 of `Feedback`_ in ``fb_drops`` and the
+symbol-index faults in ``fb_tag_errors``.
 
 Verification
 ------------
@@ -359,7 +431,8 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
      - six channels, random modulation, level, multipath, noise, steps and mode
        switch, a flushing and a hitless token, a restart, one channel repeating
        another's input under a different schedule
-     - bit-exact, the repeated channel identical
+     - bit-exact, the repeated channel identical, the checker's drops equal to
+       the model's
    * - eq_cma_converge
      - QPSK and 8PSK through three-tap T/2 multipath at 30 dB, CMA only
      - dispersion falls below 0.3 of its start value, MER above 18 dB
@@ -373,8 +446,10 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
      - flushing token with new settings and a restart in mid-run
      - bit-exact, and equal to a second model started at the flush
    * - eq_fb_tag
-     - one feedback with a wrong tag and one lost
-     - exactly two checker reports, the two updates skipped
+     - one feedback with a wrong symbol index, one lost, one with a stale epoch
+       and one with a stale restart count
+     - exactly two faults and the model's count of drops in the checker, the
+       four updates skipped
    * - eq_corners
      - clipped, tiny and unstable settings
      - bit-exact, every saturation and gain limit reached
