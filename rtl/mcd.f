@@ -30,6 +30,7 @@ rtl/mcd_eq.v
 rtl/mcd_eq_cma.v
 rtl/mcd_eq_fir.v
 rtl/mcd_eq_grad.v
+rtl/mcd_eq_quant.v
 rtl/mcd_eq_sat.v
 rtl/mcd_in.v
 rtl/mcd_mf.v

@@ -21,11 +21,8 @@ module mcd_eq #(
     input wire [17:0] car_fb_err_i,
     input wire [17:0] car_fb_err_q,
     input wire        car_fb_track,
-    // tags are checked once the sender fills them
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [ 3:0] car_fb_epoch,
     input wire [ 1:0] car_fb_rcnt,
-    /* verilator lint_on UNUSEDSIGNAL */
 
     output wire        eq_vld,
     output wire [12:0] eq_hdr,
@@ -43,19 +40,21 @@ module mcd_eq #(
   localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;
   localparam integer SLOT_AW = CH_AW + MCD_EQ_SLOT_W;
   localparam integer XW = MCD_EQ_XW;
-  localparam integer CX_W = 2 * XW;
+  localparam integer VW = MCD_EQ_VW;
+  localparam integer CX_W = 2 * VW;
   localparam integer LINE_W = MCD_EQ_LINE * CX_W;
-  localparam integer WIN_W = MCD_EQ_TAPS * CX_W;
+  localparam integer LANE_CX_W = MCD_EQ_LANES * CX_W;
   localparam integer TAP_CX_W = 2 * MCD_EQ_TAP_W;
   localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
+  localparam integer WU = MCD_EQ_TAP_USE_W;
   localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
   localparam integer TSUM_W = MCD_EQ_GRAD_W + 1;
-  localparam integer PRE_W = XW + 1;
-  localparam integer MULT_IN_W = 3 * XW + 3 * PRE_W;
-  localparam integer CMA_CX_W = 2 * MCD_EQ_ERR_W;
+  localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
+  localparam integer KEPT_W = 2 * MCD_EQ_SUM_W;
   localparam integer OUT_STAGES = MCD_EQ_LATENCY;
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
+  localparam signed [XW:0] V_HALF = 1 <<< (MCD_EQ_V_SHIFT - 1);
   localparam [MCD_EQ_AGE_W-1:0] AGE_MAX = 1 << MCD_EQ_HOLD_MAX_LOG2;
   localparam [MCD_EQ_CFG_W-1:0] RST_CFG = {
     MCD_RST_EQ[MCD_EQ_FREEZE],
@@ -89,6 +88,28 @@ module mcd_eq #(
       eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W] <= eq_ctl_cfg_s0;
     end
   end
+
+  // restart counts advance as a flushing item enters
+  reg [N*MCD_RCNT_W-1:0] eq_rcnt;
+  wire eq_flush_s0 = mf_hdr[MCD_HDR_FLUSH];
+  wire [MCD_RCNT_W-1:0] eq_rcnt_s0 =
+      eq_rcnt[eq_idx_s0*MCD_RCNT_W+:MCD_RCNT_W] + {{(MCD_RCNT_W - 1) {1'b0}}, eq_flush_s0};
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_rcnt <= {N * MCD_RCNT_W{1'b0}};
+    end else if (mf_vld && eq_flush_s0) begin
+      eq_rcnt[eq_idx_s0*MCD_RCNT_W+:MCD_RCNT_W] <= eq_rcnt_s0;
+    end
+  end
+
+  reg [4*MCD_RCNT_W-1:0] eq_rcnt_pipe;
+
+  always @(posedge clk) begin
+    eq_rcnt_pipe <= {eq_rcnt_pipe[3*MCD_RCNT_W-1:0], eq_rcnt_s0};
+  end
+
+  wire [MCD_RCNT_W-1:0] eq_rcnt_s4 = eq_rcnt_pipe[3*MCD_RCNT_W+:MCD_RCNT_W];
 
   // valid and header pipe to the output
   reg [OUT_STAGES:1] eq_vld_pipe;
@@ -271,12 +292,16 @@ module mcd_eq #(
       .sat_out(eq_x_q_s3)
   );
 
-  // delay line and slot banks
+  // delay line, slot and pending banks
   wire [LINE_W-1:0] eq_line_rdata_s4;
   wire [LINE_W-1:0] eq_line_wdata_s4;
   wire [MCD_EQ_FB_W-1:0] eq_fb_rdata_s4;
-  wire [CMA_CX_W-1:0] eq_cma_rdata_s4;
+  wire [MCD_EQ_ECODE_W-1:0] eq_cma_rdata_s4;
+  wire [MCD_EQ_PEND_W-1:0] eq_pend_rdata_s4;
+  wire [MCD_EQ_PEND_W-1:0] eq_pend_wdata_s4;
   wire eq_slot_re_s3 = eq_vld_s3 & eq_ontime_s3;
+  wire eq_pend_re_s3 = eq_vld_s3 & ~eq_ontime_s3;
+  wire eq_pend_we_s4 = eq_vld_s4 & eq_ontime_s4;
   wire [SLOT_AW-1:0] eq_slot_raddr_s3 = {eq_idx_s3, eq_sym_s3[MCD_EQ_SLOT_W-1:0]};
 
   reg eq_fb_vld_r;
@@ -285,6 +310,8 @@ module mcd_eq #(
   reg [MCD_SW-1:0] eq_fb_err_i_r;
   reg [MCD_SW-1:0] eq_fb_err_q_r;
   reg eq_fb_track_r;
+  reg [MCD_EPOCH_W-1:0] eq_fb_epoch_r;
+  reg [MCD_RCNT_W-1:0] eq_fb_rcnt_r;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -300,13 +327,35 @@ module mcd_eq #(
     eq_fb_err_i_r <= car_fb_err_i;
     eq_fb_err_q_r <= car_fb_err_q;
     eq_fb_track_r <= car_fb_track;
+    eq_fb_epoch_r <= car_fb_epoch;
+    eq_fb_rcnt_r <= car_fb_rcnt;
   end
 
+  // the slots keep only the quantized error
+  wire [MCD_EQ_QW-1:0] eq_fb_code_i;
+  wire [MCD_EQ_QW-1:0] eq_fb_code_q;
+
+  mcd_eq_quant #(
+      .IW(MCD_SW)
+  ) u_quant_fb_i (
+      .quant_in  (eq_fb_err_i_r),
+      .quant_code(eq_fb_code_i)
+  );
+
+  mcd_eq_quant #(
+      .IW(MCD_SW)
+  ) u_quant_fb_q (
+      .quant_in  (eq_fb_err_q_r),
+      .quant_code(eq_fb_code_q)
+  );
+
   wire [SLOT_AW-1:0] eq_fb_waddr = {eq_fb_ch_r, eq_fb_sym_r[MCD_EQ_SLOT_W-1:0]};
-  wire [MCD_EQ_FB_W-1:0] eq_fb_wdata = {eq_fb_sym_r, eq_fb_track_r, eq_fb_err_i_r, eq_fb_err_q_r};
+  wire [MCD_EQ_FB_W-1:0] eq_fb_wdata = {
+    eq_fb_sym_r, eq_fb_epoch_r, eq_fb_rcnt_r, eq_fb_track_r, eq_fb_code_q, eq_fb_code_i
+  };
   wire eq_cma_we;
   wire [SLOT_AW-1:0] eq_cma_waddr;
-  wire [CMA_CX_W-1:0] eq_cma_wdata;
+  wire [MCD_EQ_ECODE_W-1:0] eq_cma_wdata;
 
   mcd_ram_1r1w #(
       .DW(LINE_W),
@@ -335,7 +384,7 @@ module mcd_eq #(
   );
 
   mcd_ram_1r1w #(
-      .DW(CMA_CX_W),
+      .DW(MCD_EQ_ECODE_W),
       .DEPTH(MCD_EQ_SLOTS * N)
   ) u_cma_ram (
       .clk(clk),
@@ -347,7 +396,20 @@ module mcd_eq #(
       .rdata(eq_cma_rdata_s4)
   );
 
-  // stage 4: delay line, detector and error select
+  mcd_ram_1r1w #(
+      .DW(MCD_EQ_PEND_W),
+      .DEPTH(N)
+  ) u_pend_ram (
+      .clk(clk),
+      .we(eq_pend_we_s4),
+      .waddr(eq_idx_s4),
+      .wdata(eq_pend_wdata_s4),
+      .re(eq_pend_re_s3),
+      .raddr(eq_idx_s3),
+      .rdata(eq_pend_rdata_s4)
+  );
+
+  // stage 4: rounding to v, delay line, detector and the feedback word
   reg [XW-1:0] eq_x_i_s4;
   reg [XW-1:0] eq_x_q_s4;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s4;
@@ -364,12 +426,47 @@ module mcd_eq #(
     eq_hold_done_s4 <= eq_hold_done_s3;
   end
 
-  wire [LINE_W-1:0] eq_line_old_s4 = eq_flush_s4 ? {LINE_W{1'b0}} : eq_line_rdata_s4;
-  wire [  CX_W-1:0] eq_x_s4 = {eq_x_q_s4, eq_x_i_s4};
-  wire [ WIN_W-1:0] eq_win_s4 = {eq_line_old_s4[(MCD_EQ_TAPS-1)*CX_W-1:0], eq_x_s4};
-  wire [ WIN_W-1:0] eq_reg_s4 = eq_line_old_s4[MCD_EQ_REG_OFFSET*CX_W-CX_W+:WIN_W];
+  wire signed [XW:0] eq_v_sum_i_s4 = $signed({eq_x_i_s4[XW-1], eq_x_i_s4}) + V_HALF;
+  wire signed [XW:0] eq_v_sum_q_s4 = $signed({eq_x_q_s4[XW-1], eq_x_q_s4}) + V_HALF;
+  wire signed [XW:0] eq_v_shift_i_s4 = eq_v_sum_i_s4 >>> MCD_EQ_V_SHIFT;
+  wire signed [XW:0] eq_v_shift_q_s4 = eq_v_sum_q_s4 >>> MCD_EQ_V_SHIFT;
+  wire [VW-1:0] eq_v_i_s4;
+  wire [VW-1:0] eq_v_q_s4;
 
-  assign eq_line_wdata_s4 = {eq_line_old_s4[(MCD_EQ_LINE-1)*CX_W-1:0], eq_x_s4};
+  mcd_eq_sat #(
+      .IW(XW + 1),
+      .OW(VW)
+  ) u_sat_v_i (
+      .sat_in (eq_v_shift_i_s4),
+      .sat_out(eq_v_i_s4)
+  );
+
+  mcd_eq_sat #(
+      .IW(XW + 1),
+      .OW(VW)
+  ) u_sat_v_q (
+      .sat_in (eq_v_shift_q_s4),
+      .sat_out(eq_v_q_s4)
+  );
+
+  wire [LINE_W-1:0] eq_line_old_s4 = eq_flush_s4 ? {LINE_W{1'b0}} : eq_line_rdata_s4;
+  wire [  CX_W-1:0] eq_v_s4 = {eq_v_q_s4, eq_v_i_s4};
+
+  assign eq_line_wdata_s4 = {eq_line_old_s4[(MCD_EQ_LINE-1)*CX_W-1:0], eq_v_s4};
+
+  // filter window of the lanes: positions 0 to 5 on time, 5 to 9 otherwise
+  wire [LANE_CX_W-1:0] eq_win_ontime_s4 = {eq_line_old_s4[0+:(MCD_EQ_LANES-1)*CX_W], eq_v_s4};
+  wire [LANE_CX_W-1:0] eq_win_half_s4 = {
+    {CX_W{1'b0}}, eq_line_old_s4[(MCD_EQ_FIR_HALF_POS-1)*CX_W+:(MCD_EQ_LANES-1)*CX_W]
+  };
+  wire [LANE_CX_W-1:0] eq_win_s4 = eq_ontime_s4 ? eq_win_ontime_s4 : eq_win_half_s4;
+
+  // regressor of symbol k - 4, one position further down for the second half
+  wire [LANE_CX_W-1:0] eq_reg_ontime_s4 = eq_line_old_s4[MCD_EQ_UPD_ONTIME_POS*CX_W+:LANE_CX_W];
+  wire [LANE_CX_W-1:0] eq_reg_half_s4 = {
+    {CX_W{1'b0}}, eq_line_old_s4[MCD_EQ_UPD_HALF_POS*CX_W+:(MCD_EQ_LANES-1)*CX_W]
+  };
+  wire [LANE_CX_W-1:0] eq_reg_s4 = eq_ontime_s4 ? eq_reg_ontime_s4 : eq_reg_half_s4;
 
   wire [XW:0] eq_abs_i_s4 = eq_x_i_s4[XW-1] ? -{eq_x_i_s4[XW-1], eq_x_i_s4} : {1'b0, eq_x_i_s4};
   wire [XW:0] eq_abs_q_s4 = eq_x_q_s4[XW-1] ? -{eq_x_q_s4[XW-1], eq_x_q_s4} : {1'b0, eq_x_q_s4};
@@ -393,61 +490,61 @@ module mcd_eq #(
   assign eq_agc_err_we_s5 = eq_vld_s5 & eq_ontime_s5;
   assign eq_agc_err_wdata_s5 = {2'b00, eq_target_s5} - {1'b0, eq_det_s5};
 
+  // judge the feedback word of symbol k - 4
+  wire [MCD_EQ_ECODE_W-1:0] eq_fb_code_s4 = eq_fb_rdata_s4[0+:MCD_EQ_ECODE_W];
   wire eq_track_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TRACK];
-  wire eq_fb_due_s4 = eq_vld_s4 & eq_ontime_s4 & ~eq_flush_s4 & eq_due_s4;
+  wire [MCD_RCNT_W-1:0] eq_fb_rcnt_s4 = eq_fb_rdata_s4[MCD_EQ_FB_RCNT_LSB+:MCD_RCNT_W];
+  wire [MCD_EPOCH_W-1:0] eq_fb_epoch_s4 = eq_fb_rdata_s4[MCD_EQ_FB_EPOCH_LSB+:MCD_EPOCH_W];
   wire [MCD_FB_SYM_W-1:0] eq_fb_tag_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TAG_LSB+:MCD_FB_SYM_W];
+  wire eq_fb_due_s4 = eq_vld_s4 & eq_ontime_s4 & ~eq_flush_s4 & eq_due_s4;
+  wire eq_fb_match_s4 = (eq_fb_epoch_s4 == eq_hdr_s4[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]) &&
+      (eq_fb_rcnt_s4 == eq_rcnt_s4);
   wire [MCD_FB_SYM_W-1:0] eq_fb_want_s4 = eq_sym_s4 - MCD_FB_DELAY[MCD_FB_SYM_W-1:0];
   wire eq_fb_tag_ok_s4 = eq_fb_tag_s4 == eq_fb_want_s4;
 
-  // a slot without the expected tag is never applied, and the checker reports it
-  wire eq_upd_s4 = eq_fb_due_s4 & eq_fb_tag_ok_s4 & eq_hold_done_s4 & ~eq_cfg_s4[MCD_EQ_CFG_FREEZE];
-  wire [MCD_EQ_ERR_W-1:0] eq_fb_err_i_s4;
-  wire [MCD_EQ_ERR_W-1:0] eq_fb_err_q_s4;
-
-  mcd_eq_sat #(
-      .IW(MCD_SW),
-      .OW(MCD_EQ_ERR_W)
-  ) u_sat_fb_i (
-      .sat_in (eq_fb_rdata_s4[MCD_SW+:MCD_SW]),
-      .sat_out(eq_fb_err_i_s4)
-  );
-
-  mcd_eq_sat #(
-      .IW(MCD_SW),
-      .OW(MCD_EQ_ERR_W)
-  ) u_sat_fb_q (
-      .sat_in (eq_fb_rdata_s4[0+:MCD_SW]),
-      .sat_out(eq_fb_err_q_s4)
-  );
-
-  wire [CMA_CX_W-1:0] eq_err_sel_s4 =
-      eq_track_s4 ? {eq_fb_err_q_s4, eq_fb_err_i_s4} : eq_cma_rdata_s4;
-  wire [CMA_CX_W-1:0] eq_err_s4 = eq_upd_s4 ? eq_err_sel_s4 : {CMA_CX_W{1'b0}};
+  // a word of another epoch or restart is dropped, one with the wrong symbol is
+  // skipped and reported by the checker
+  wire eq_upd_ontime_s4 = eq_fb_due_s4 & eq_fb_match_s4 & eq_fb_tag_ok_s4 & eq_hold_done_s4 &
+      ~eq_cfg_s4[MCD_EQ_CFG_FREEZE];
+  wire [MCD_EQ_ECODE_W-1:0] eq_code_ontime_s4 = eq_track_s4 ? eq_fb_code_s4 : eq_cma_rdata_s4;
   wire [MCD_EQ_STEP_W-1:0] eq_step_s4 =
       eq_track_s4 ? eq_cfg_s4[MCD_EQ_CFG_LMS_LSB+:MCD_EQ_STEP_W] :
       eq_cfg_s4[MCD_EQ_CFG_CMA_LSB+:MCD_EQ_STEP_W];
-  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = {1'b0, eq_step_s4} + MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_ontime_s4 =
+      {1'b0, eq_step_s4} + MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
+
+  // slot data is unknown until written, so an update that is not made carries zero
+  assign eq_pend_wdata_s4 = {
+    eq_upd_ontime_s4,
+    eq_shift_ontime_s4,
+    eq_upd_ontime_s4 ? eq_code_ontime_s4 : {MCD_EQ_ECODE_W{1'b0}}
+  };
+
+  // the item after an on-time item makes the second half of its update
+  wire eq_upd_s4 = eq_ontime_s4 ? eq_upd_ontime_s4 : eq_vld_s4 & eq_pend_rdata_s4[MCD_EQ_PEND_VALID];
+  wire [MCD_EQ_ECODE_W-1:0] eq_code_s4 = eq_ontime_s4 ? eq_pend_wdata_s4[0+:MCD_EQ_ECODE_W] :
+      (eq_upd_s4 ? eq_pend_rdata_s4[0+:MCD_EQ_ECODE_W] : {MCD_EQ_ECODE_W{1'b0}});
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = eq_ontime_s4 ? eq_shift_ontime_s4 :
+      eq_pend_rdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W];
 
   // gradient
-  wire [MCD_EQ_TAPS*MCD_EQ_GRAD_W-1:0] eq_grad_i_s7;
-  wire [MCD_EQ_TAPS*MCD_EQ_GRAD_W-1:0] eq_grad_q_s7;
-  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s7;
+  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s7;
+  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s7;
 
   mcd_eq_grad u_grad (
       .clk(clk),
-      .grad_err_s4(eq_err_s4),
+      .grad_err_s4(eq_code_s4),
       .grad_shift_s4(eq_shift_s4),
       .grad_reg_s4(eq_reg_s4),
-      .grad_i_s7(eq_grad_i_s7),
-      .grad_q_s7(eq_grad_q_s7),
-      .grad_shift_s7(eq_shift_s7)
+      .grad_delta_i_s7(eq_delta_i_s7),
+      .grad_delta_q_s7(eq_delta_q_s7)
   );
 
   // control and window to the tap stage
   reg [2:0] eq_upd_pipe;
-  reg [WIN_W-1:0] eq_win_s5;
-  reg [WIN_W-1:0] eq_win_s6;
-  reg [WIN_W-1:0] eq_win_s7;
+  reg [LANE_CX_W-1:0] eq_win_s5;
+  reg [LANE_CX_W-1:0] eq_win_s6;
+  reg [LANE_CX_W-1:0] eq_win_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -469,6 +566,7 @@ module mcd_eq #(
   wire [CH_AW-1:0] eq_idx_s6 = eq_hdr_pipe[5*MCD_HDR_W+MCD_HDR_CH_LSB+:CH_AW];
   wire [CH_AW-1:0] eq_idx_s7 = eq_hdr_s7[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_flush_s7 = eq_hdr_s7[MCD_HDR_FLUSH];
+  wire eq_ontime_s7 = eq_hdr_s7[MCD_HDR_ONTIME];
   wire eq_upd_s7 = eq_upd_pipe[2];
 
   // stage 7: tap update, taps read at stage 6
@@ -477,7 +575,7 @@ module mcd_eq #(
   wire [TAPS_W-1:0] eq_taps_old_s7 = eq_flush_s7 ? eq_taps_init : eq_taps_rdata_s7;
   wire [TAPS_W-1:0] eq_taps_new_s7;
   wire eq_taps_we_s7 = eq_vld_s7 & (eq_upd_s7 | eq_flush_s7);
-  wire [MCD_EQ_TAPS*MULT_IN_W-1:0] eq_mult_in_s7;
+  wire [MCD_EQ_LANES*MULT_IN_W-1:0] eq_mult_in_s7;
 
   mcd_ram_1r1w #(
       .DW(TAPS_W),
@@ -492,72 +590,134 @@ module mcd_eq #(
       .rdata(eq_taps_rdata_s7)
   );
 
-  genvar tp;
+  // update lanes: taps 5 to 10 on time, taps 0 to 4 otherwise
+  wire [MCD_EQ_LANES*TAP_CX_W-1:0] eq_lane_new_s7;
+
+  genvar ln;
   generate
-    for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
-      wire [MCD_EQ_TAP_W-1:0] eq_tap_old_i = eq_taps_old_s7[tp*TAP_CX_W+:MCD_EQ_TAP_W];
-      wire [MCD_EQ_TAP_W-1:0] eq_tap_old_q = eq_taps_old_s7[tp*TAP_CX_W+MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
-      wire signed [MCD_EQ_GRAD_W-1:0] eq_tap_step_i = $signed(
-          eq_grad_i_s7[tp*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W]
-      ) >>> eq_shift_s7;
-      wire signed [MCD_EQ_GRAD_W-1:0] eq_tap_step_q = $signed(
-          eq_grad_q_s7[tp*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W]
-      ) >>> eq_shift_s7;
-      wire signed [TSUM_W-1:0] eq_tap_sum_i = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_tap_old_i[MCD_EQ_TAP_W-1]}}, eq_tap_old_i}
-      ) + eq_tap_step_i;
-      wire signed [TSUM_W-1:0] eq_tap_sum_q = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_tap_old_q[MCD_EQ_TAP_W-1]}}, eq_tap_old_q}
-      ) + eq_tap_step_q;
-      wire [MCD_EQ_TAP_W-1:0] eq_tap_sat_i;
-      wire [MCD_EQ_TAP_W-1:0] eq_tap_sat_q;
+    for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_upd
+      localparam integer TAP_ON = MCD_EQ_UPD_ONTIME_TAP + ln;
+      localparam integer TAP_HALF = (ln < MCD_EQ_UPD_ONTIME_TAP) ? ln : 0;
+      wire [TAP_CX_W-1:0] eq_lane_old = eq_ontime_s7 ? eq_taps_old_s7[TAP_ON*TAP_CX_W+:TAP_CX_W] :
+          eq_taps_old_s7[TAP_HALF*TAP_CX_W+:TAP_CX_W];
+      wire [MCD_EQ_TAP_W-1:0] eq_lane_old_i = eq_lane_old[0+:MCD_EQ_TAP_W];
+      wire [MCD_EQ_TAP_W-1:0] eq_lane_old_q = eq_lane_old[MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
+      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_i = eq_delta_i_s7[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
+      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_q = eq_delta_q_s7[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
+      wire signed [TSUM_W-1:0] eq_lane_sum_i = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i}
+      ) + $signed(
+          {eq_lane_delta_i[MCD_EQ_GRAD_W-1], eq_lane_delta_i}
+      );
+      wire signed [TSUM_W-1:0] eq_lane_sum_q = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_q[MCD_EQ_TAP_W-1]}}, eq_lane_old_q}
+      ) + $signed(
+          {eq_lane_delta_q[MCD_EQ_GRAD_W-1], eq_lane_delta_q}
+      );
+      wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_i;
+      wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_q;
 
       mcd_eq_sat #(
           .IW(TSUM_W),
           .OW(MCD_EQ_TAP_W)
       ) u_sat_tap_i (
-          .sat_in (eq_tap_sum_i),
-          .sat_out(eq_tap_sat_i)
+          .sat_in (eq_lane_sum_i),
+          .sat_out(eq_lane_sat_i)
       );
 
       mcd_eq_sat #(
           .IW(TSUM_W),
           .OW(MCD_EQ_TAP_W)
       ) u_sat_tap_q (
-          .sat_in (eq_tap_sum_q),
-          .sat_out(eq_tap_sat_q)
+          .sat_in (eq_lane_sum_q),
+          .sat_out(eq_lane_sat_q)
       );
 
-      // slot data is unknown until written, so a tap without update is never summed
+      assign eq_lane_new_s7[ln*TAP_CX_W+:TAP_CX_W] = {eq_lane_sat_q, eq_lane_sat_i};
+    end
+  endgenerate
+
+  genvar tp;
+  generate
+    for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
+      localparam integer LANE_ON = (tp >= MCD_EQ_UPD_ONTIME_TAP) ? tp - MCD_EQ_UPD_ONTIME_TAP : 0;
+      localparam integer LANE_HALF = (tp < MCD_EQ_UPD_ONTIME_TAP) ? tp : 0;
+      wire eq_tap_upd = eq_upd_s7 &&
+          (eq_ontime_s7 ? (tp >= MCD_EQ_UPD_ONTIME_TAP) : (tp < MCD_EQ_UPD_ONTIME_TAP));
+      wire [TAP_CX_W-1:0] eq_tap_lane = eq_ontime_s7 ? eq_lane_new_s7[LANE_ON*TAP_CX_W+:TAP_CX_W] :
+          eq_lane_new_s7[LANE_HALF*TAP_CX_W+:TAP_CX_W];
+
       assign eq_taps_new_s7[tp*TAP_CX_W+:TAP_CX_W] =
-          eq_upd_s7 ? {eq_tap_sat_q, eq_tap_sat_i} : {eq_tap_old_q, eq_tap_old_i};
+          eq_tap_upd ? eq_tap_lane : eq_taps_old_s7[tp*TAP_CX_W+:TAP_CX_W];
 
       if (tp == MCD_EQ_REF_TAP) begin : g_ref
         assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {{MCD_EQ_TAP_W{1'b0}}, MCD_EQ_TAP_ONE};
       end else begin : g_zero
         assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {TAP_CX_W{1'b0}};
       end
+    end
+  endgenerate
 
-      // filter operands, the taps before this item's update
-      wire [XW-1:0] eq_tap_w_i = eq_tap_old_i[MCD_EQ_TAP_W-1-:XW];
-      wire [XW-1:0] eq_tap_w_q = eq_tap_old_q[MCD_EQ_TAP_W-1-:XW];
-      wire [XW-1:0] eq_tap_x_i = eq_win_s7[tp*CX_W+:XW];
-      wire [XW-1:0] eq_tap_x_q = eq_win_s7[tp*CX_W+XW+:XW];
-      wire [PRE_W-1:0] eq_tap_w_sum = $signed(eq_tap_w_i) + $signed(eq_tap_w_q);
-      wire [PRE_W-1:0] eq_tap_x_diff = $signed(eq_tap_x_q) - $signed(eq_tap_x_i);
-      wire [PRE_W-1:0] eq_tap_x_sum = $signed(eq_tap_x_i) + $signed(eq_tap_x_q);
+  // filter operands, taps 0 to 5 on time and 6 to 10 otherwise, before this
+  // item's update
+  generate
+    for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_fir_op
+      localparam integer TAP_HALF = MCD_EQ_FIR_HALF_TAP + ((ln < MCD_EQ_LANES - 1) ? ln : 0);
+      wire eq_lane_used = eq_ontime_s7 || (ln < MCD_EQ_LANES - 1);
+      // the filter uses the upper bits of each tap
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [TAP_CX_W-1:0] eq_fir_tap = !eq_lane_used ? {TAP_CX_W{1'b0}} :
+          eq_ontime_s7 ? eq_taps_old_s7[ln*TAP_CX_W+:TAP_CX_W] :
+          eq_taps_old_s7[TAP_HALF*TAP_CX_W+:TAP_CX_W];
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [WU-1:0] eq_fir_w_i = eq_fir_tap[MCD_EQ_TAP_W-1-:WU];
+      wire [WU-1:0] eq_fir_w_q = eq_fir_tap[TAP_CX_W-1-:WU];
+      wire [VW-1:0] eq_fir_v_i = eq_win_s7[ln*CX_W+:VW];
+      wire [VW-1:0] eq_fir_v_q = eq_win_s7[ln*CX_W+VW+:VW];
+      wire [WU:0] eq_fir_w_sum = $signed(eq_fir_w_i) + $signed(eq_fir_w_q);
+      wire [VW:0] eq_fir_v_diff = $signed(eq_fir_v_q) - $signed(eq_fir_v_i);
+      wire [VW:0] eq_fir_v_sum = $signed(eq_fir_v_i) + $signed(eq_fir_v_q);
 
-      assign eq_mult_in_s7[tp*MULT_IN_W+:MULT_IN_W] = {
-        eq_tap_x_sum, eq_tap_x_diff, eq_tap_w_sum, eq_tap_x_i, eq_tap_w_q, eq_tap_w_i
+      assign eq_mult_in_s7[ln*MULT_IN_W+:MULT_IN_W] = {
+        eq_fir_v_sum, eq_fir_v_diff, eq_fir_w_sum, eq_fir_v_i, eq_fir_w_q, eq_fir_w_i
       };
     end
   endgenerate
 
-  reg [MCD_EQ_TAPS*MULT_IN_W-1:0] eq_mult_in_s8;
+  reg [MCD_EQ_LANES*MULT_IN_W-1:0] eq_mult_in_s8;
 
   always @(posedge clk) begin
     eq_mult_in_s8 <= eq_mult_in_s7;
   end
+
+  // kept half of the filter sum
+  wire eq_vld_s10 = eq_vld_pipe[10];
+  wire eq_vld_s11 = eq_vld_pipe[11];
+  wire [MCD_HDR_W-1:0] eq_hdr_s10 = eq_hdr_pipe[9*MCD_HDR_W+:MCD_HDR_W];
+  wire [MCD_HDR_W-1:0] eq_hdr_s11 = eq_hdr_pipe[10*MCD_HDR_W+:MCD_HDR_W];
+  wire [CH_AW-1:0] eq_idx_s10 = eq_hdr_s10[MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s11 = eq_hdr_s11[MCD_HDR_CH_LSB+:CH_AW];
+  wire eq_ontime_s10 = eq_hdr_s10[MCD_HDR_ONTIME];
+  wire eq_ontime_s11 = eq_hdr_s11[MCD_HDR_ONTIME];
+  wire eq_flush_s11 = eq_hdr_s11[MCD_HDR_FLUSH];
+  wire eq_kept_re_s10 = eq_vld_s10 & eq_ontime_s10;
+  wire eq_kept_we_s11 = eq_vld_s11 & ~eq_ontime_s11;
+  wire [KEPT_W-1:0] eq_kept_rdata_s11;
+  wire [KEPT_W-1:0] eq_kept_s11 = eq_flush_s11 ? {KEPT_W{1'b0}} : eq_kept_rdata_s11;
+  wire [KEPT_W-1:0] eq_total_s11;
+
+  mcd_ram_1r1w #(
+      .DW(KEPT_W),
+      .DEPTH(N)
+  ) u_kept_ram (
+      .clk(clk),
+      .we(eq_kept_we_s11),
+      .waddr(eq_idx_s11),
+      .wdata(eq_total_s11),
+      .re(eq_kept_re_s10),
+      .raddr(eq_idx_s10),
+      .rdata(eq_kept_rdata_s11)
+  );
 
   // filter
   wire [MCD_SW-1:0] eq_y_i_s13;
@@ -566,19 +726,24 @@ module mcd_eq #(
   mcd_eq_fir u_fir (
       .clk(clk),
       .fir_in_s8(eq_mult_in_s8),
+      .fir_ontime_s11(eq_ontime_s11),
+      .fir_kept_s11(eq_kept_s11),
+      .fir_total_s11(eq_total_s11),
       .fir_i_s13(eq_y_i_s13),
       .fir_q_s13(eq_y_q_s13)
   );
 
   // matched-filter sample to the output
   localparam integer X_STAGES = OUT_STAGES - 4;
-  reg [X_STAGES*CX_W-1:0] eq_x_pipe;
+  localparam integer XCX_W = 2 * XW;
+  wire [XCX_W-1:0] eq_x_s4 = {eq_x_q_s4, eq_x_i_s4};
+  reg [X_STAGES*XCX_W-1:0] eq_x_pipe;
 
   always @(posedge clk) begin
-    eq_x_pipe <= {eq_x_pipe[(X_STAGES-1)*CX_W-1:0], eq_x_s4};
+    eq_x_pipe <= {eq_x_pipe[(X_STAGES-1)*XCX_W-1:0], eq_x_s4};
   end
 
-  wire [CX_W-1:0] eq_x_s13 = eq_x_pipe[(X_STAGES-1)*CX_W+:CX_W];
+  wire [XCX_W-1:0] eq_x_s13 = eq_x_pipe[(X_STAGES-1)*XCX_W+:XCX_W];
 
   // symbol index to the cma error
   reg [X_STAGES*MCD_EQ_SLOT_W-1:0] eq_slot_pipe;
@@ -597,7 +762,7 @@ module mcd_eq #(
   assign eq_i = eq_y_i_s13;
   assign eq_q = eq_y_q_s13;
   assign eq_mf_i = {{(MCD_SW - XW) {eq_x_s13[XW-1]}}, eq_x_s13[0+:XW]};
-  assign eq_mf_q = {{(MCD_SW - XW) {eq_x_s13[CX_W-1]}}, eq_x_s13[XW+:XW]};
+  assign eq_mf_q = {{(MCD_SW - XW) {eq_x_s13[XCX_W-1]}}, eq_x_s13[XW+:XW]};
 
   // cma error of on-time items
   mcd_eq_cma #(

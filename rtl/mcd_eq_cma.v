@@ -11,7 +11,7 @@ module mcd_eq_cma #(
 
     output reg               cma_we_s17,
     output reg [SLOT_AW-1:0] cma_waddr_s17,
-    output reg [       31:0] cma_wdata_s17
+    output reg [        7:0] cma_wdata_s17
 );
 
   `include "mcd_defs.vh"
@@ -88,30 +88,32 @@ module mcd_eq_cma #(
     cma_prod_q_s16 <= $signed(cma_y_q_s15) * $signed(cma_dev_s15);
   end
 
-  // stage 16: scale and saturate
+  // stage 16: scale and quantize, the error fits in 21 bits before saturation
+  // and the quantizer clamps anyway
+  localparam integer ERR_FULL_W = MOD_PROD_W - MCD_EQ_REF_LOG2 + 1;
+  /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MOD_PROD_W-1:0] cma_err_i_s16 = (cma_prod_i_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
   wire signed [MOD_PROD_W-1:0] cma_err_q_s16 = (cma_prod_q_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
-  wire [EW-1:0] cma_err_i_sat_s16;
-  wire [EW-1:0] cma_err_q_sat_s16;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MCD_EQ_QW-1:0] cma_code_i_s16;
+  wire [MCD_EQ_QW-1:0] cma_code_q_s16;
 
-  mcd_eq_sat #(
-      .IW(MOD_PROD_W),
-      .OW(EW)
-  ) u_sat_err_i (
-      .sat_in (cma_err_i_s16),
-      .sat_out(cma_err_i_sat_s16)
+  mcd_eq_quant #(
+      .IW(ERR_FULL_W)
+  ) u_quant_i (
+      .quant_in  (cma_err_i_s16[ERR_FULL_W-1:0]),
+      .quant_code(cma_code_i_s16)
   );
 
-  mcd_eq_sat #(
-      .IW(MOD_PROD_W),
-      .OW(EW)
-  ) u_sat_err_q (
-      .sat_in (cma_err_q_s16),
-      .sat_out(cma_err_q_sat_s16)
+  mcd_eq_quant #(
+      .IW(ERR_FULL_W)
+  ) u_quant_q (
+      .quant_in  (cma_err_q_s16[ERR_FULL_W-1:0]),
+      .quant_code(cma_code_q_s16)
   );
 
   always @(posedge clk) begin
-    cma_wdata_s17 <= {cma_err_q_sat_s16, cma_err_i_sat_s16};
+    cma_wdata_s17 <= {cma_code_q_s16, cma_code_i_s16};
   end
 
 endmodule

@@ -1,45 +1,48 @@
 module mcd_eq_fir (
     input wire clk,
 
-    input wire [1088:0] fir_in_s8,
+    input wire [431:0] fir_in_s8,
+    input wire         fir_ontime_s11,
+    input wire [ 55:0] fir_kept_s11,
 
-    output reg [17:0] fir_i_s13,
-    output reg [17:0] fir_q_s13
+    output wire [55:0] fir_total_s11,
+    output reg  [17:0] fir_i_s13,
+    output reg  [17:0] fir_q_s13
 );
 
   `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
 
-  localparam integer XW = MCD_EQ_XW;
-  localparam integer PRE_W = XW + 1;
-  localparam integer MULT_IN_W = 3 * XW + 3 * PRE_W;
-  localparam integer PROD_W = XW + PRE_W;
+  localparam integer VW = MCD_EQ_VW;
+  localparam integer WU = MCD_EQ_TAP_USE_W;
+  localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
+  localparam integer PROD_W = VW + WU + 1;
   localparam integer TERM_W = PROD_W + 1;
-  localparam integer SUM_W = TERM_W + 4;
-  localparam signed [SUM_W-1:0] ROUND_HALF = 1 <<< (MCD_EQ_TAP_FRAC - 1);
+  localparam integer SW = MCD_EQ_SUM_W;
+  localparam signed [SW-1:0] ROUND_HALF = 1 <<< (MCD_EQ_Y_SHIFT - 1);
 
-  // products, w = a + jb and x = c + jd
-  wire [MCD_EQ_TAPS*TERM_W-1:0] fir_re_s10;
-  wire [MCD_EQ_TAPS*TERM_W-1:0] fir_im_s10;
+  // products, w = a + jb and v = c + jd
+  wire [MCD_EQ_LANES*TERM_W-1:0] fir_re_s10;
+  wire [MCD_EQ_LANES*TERM_W-1:0] fir_im_s10;
 
-  genvar tp;
+  genvar ln;
   generate
-    for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
-      wire [MULT_IN_W-1:0] fir_op_s8 = fir_in_s8[tp*MULT_IN_W+:MULT_IN_W];
-      wire [XW-1:0] fir_w_i_s8 = fir_op_s8[0+:XW];
-      wire [XW-1:0] fir_w_q_s8 = fir_op_s8[XW+:XW];
-      wire [XW-1:0] fir_x_i_s8 = fir_op_s8[2*XW+:XW];
-      wire [PRE_W-1:0] fir_w_sum_s8 = fir_op_s8[3*XW+:PRE_W];
-      wire [PRE_W-1:0] fir_x_diff_s8 = fir_op_s8[3*XW+PRE_W+:PRE_W];
-      wire [PRE_W-1:0] fir_x_sum_s8 = fir_op_s8[3*XW+2*PRE_W+:PRE_W];
+    for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_lane
+      wire [MULT_IN_W-1:0] fir_op_s8 = fir_in_s8[ln*MULT_IN_W+:MULT_IN_W];
+      wire [WU-1:0] fir_w_i_s8 = fir_op_s8[0+:WU];
+      wire [WU-1:0] fir_w_q_s8 = fir_op_s8[WU+:WU];
+      wire [VW-1:0] fir_v_i_s8 = fir_op_s8[2*WU+:VW];
+      wire [WU:0] fir_w_sum_s8 = fir_op_s8[2*WU+VW+:WU+1];
+      wire [VW:0] fir_v_diff_s8 = fir_op_s8[3*WU+VW+1+:VW+1];
+      wire [VW:0] fir_v_sum_s8 = fir_op_s8[3*WU+2*VW+2+:VW+1];
       reg signed [PROD_W-1:0] fir_k1_s9;
       reg signed [PROD_W-1:0] fir_k2_s9;
       reg signed [PROD_W-1:0] fir_k3_s9;
 
       always @(posedge clk) begin
-        fir_k1_s9 <= $signed(fir_x_i_s8) * $signed(fir_w_sum_s8);
-        fir_k2_s9 <= $signed(fir_w_i_s8) * $signed(fir_x_diff_s8);
-        fir_k3_s9 <= $signed(fir_w_q_s8) * $signed(fir_x_sum_s8);
+        fir_k1_s9 <= $signed(fir_v_i_s8) * $signed(fir_w_sum_s8);
+        fir_k2_s9 <= $signed(fir_w_i_s8) * $signed(fir_v_diff_s8);
+        fir_k3_s9 <= $signed(fir_w_q_s8) * $signed(fir_v_sum_s8);
       end
 
       reg signed [TERM_W-1:0] fir_re_q;
@@ -50,83 +53,62 @@ module mcd_eq_fir (
         fir_im_q <= fir_k1_s9 + fir_k2_s9;
       end
 
-      assign fir_re_s10[tp*TERM_W+:TERM_W] = fir_re_q;
-      assign fir_im_s10[tp*TERM_W+:TERM_W] = fir_im_q;
+      assign fir_re_s10[ln*TERM_W+:TERM_W] = fir_re_q;
+      assign fir_im_s10[ln*TERM_W+:TERM_W] = fir_im_q;
     end
   endgenerate
 
-  // adder tree, two levels per stage
-  reg signed [SUM_W-1:0] fir_re_s11 [0:2];
-  reg signed [SUM_W-1:0] fir_im_s11 [0:2];
-  reg signed [SUM_W-1:0] fir_re_s12;
-  reg signed [SUM_W-1:0] fir_im_s12;
-
-  function signed [SUM_W-1:0] term;
-    input [MCD_EQ_TAPS*TERM_W-1:0] terms;
+  function signed [SW-1:0] term;
+    input [MCD_EQ_LANES*TERM_W-1:0] terms;
     input integer index;
     begin
-      if (index < MCD_EQ_TAPS) begin
-        term = {{(SUM_W - TERM_W) {terms[index*TERM_W+TERM_W-1]}}, terms[index*TERM_W+:TERM_W]};
-      end else begin
-        term = {SUM_W{1'b0}};
-      end
+      term = {{(SW - TERM_W) {terms[index*TERM_W+TERM_W-1]}}, terms[index*TERM_W+:TERM_W]};
     end
   endfunction
 
-  always @(posedge clk) begin
-    fir_re_s11[0] <= term(
-        fir_re_s10, 0
-    ) + term(
-        fir_re_s10, 1
-    ) + term(
-        fir_re_s10, 2
-    ) + term(
-        fir_re_s10, 3
-    );
-    fir_re_s11[1] <= term(
-        fir_re_s10, 4
-    ) + term(
-        fir_re_s10, 5
-    ) + term(
-        fir_re_s10, 6
-    ) + term(
-        fir_re_s10, 7
-    );
-    fir_re_s11[2] <= term(fir_re_s10, 8) + term(fir_re_s10, 9) + term(fir_re_s10, 10);
-    fir_im_s11[0] <= term(
-        fir_im_s10, 0
-    ) + term(
-        fir_im_s10, 1
-    ) + term(
-        fir_im_s10, 2
-    ) + term(
-        fir_im_s10, 3
-    );
-    fir_im_s11[1] <= term(
-        fir_im_s10, 4
-    ) + term(
-        fir_im_s10, 5
-    ) + term(
-        fir_im_s10, 6
-    ) + term(
-        fir_im_s10, 7
-    );
-    fir_im_s11[2] <= term(fir_im_s10, 8) + term(fir_im_s10, 9) + term(fir_im_s10, 10);
-  end
+  // two sums of three lanes
+  reg signed [SW-1:0] fir_re_lo_s11;
+  reg signed [SW-1:0] fir_re_hi_s11;
+  reg signed [SW-1:0] fir_im_lo_s11;
+  reg signed [SW-1:0] fir_im_hi_s11;
 
   always @(posedge clk) begin
-    fir_re_s12 <= fir_re_s11[0] + fir_re_s11[1] + fir_re_s11[2] + ROUND_HALF;
-    fir_im_s12 <= fir_im_s11[0] + fir_im_s11[1] + fir_im_s11[2] + ROUND_HALF;
+    fir_re_lo_s11 <= term(fir_re_s10, 0) + term(fir_re_s10, 1) + term(fir_re_s10, 2);
+    fir_re_hi_s11 <= term(fir_re_s10, 3) + term(fir_re_s10, 4) + term(fir_re_s10, 5);
+    fir_im_lo_s11 <= term(fir_im_s10, 0) + term(fir_im_s10, 1) + term(fir_im_s10, 2);
+    fir_im_hi_s11 <= term(fir_im_s10, 3) + term(fir_im_s10, 4) + term(fir_im_s10, 5);
   end
 
-  // scale and saturate
-  wire signed [SUM_W-1:0] fir_re_shift_s12 = fir_re_s12 >>> MCD_EQ_TAP_FRAC;
-  wire signed [SUM_W-1:0] fir_im_shift_s12 = fir_im_s12 >>> MCD_EQ_TAP_FRAC;
+  // an on-time item adds the half kept by the item before it
+  wire signed [SW-1:0] fir_kept_re_s11 = fir_ontime_s11 ? $signed(
+      fir_kept_s11[0+:SW]
+  ) + ROUND_HALF : {SW{1'b0}};
+  wire signed [SW-1:0] fir_kept_im_s11 = fir_ontime_s11 ? $signed(
+      fir_kept_s11[SW+:SW]
+  ) + ROUND_HALF : {SW{1'b0}};
+  wire signed [SW-1:0] fir_re_s11 = fir_re_lo_s11 + fir_re_hi_s11 + fir_kept_re_s11;
+  wire signed [SW-1:0] fir_im_s11 = fir_im_lo_s11 + fir_im_hi_s11 + fir_kept_im_s11;
+
+  assign fir_total_s11 = {fir_im_s11, fir_re_s11};
+
+  reg signed [SW-1:0] fir_re_s12;
+  reg signed [SW-1:0] fir_im_s12;
+  reg fir_ontime_s12;
+
+  always @(posedge clk) begin
+    fir_re_s12 <= fir_re_s11;
+    fir_im_s12 <= fir_im_s11;
+    fir_ontime_s12 <= fir_ontime_s11;
+  end
+
+  // scale and saturate, other items carry zero
+  wire signed [SW-1:0] fir_re_shift_s12 = fir_re_s12 >>> MCD_EQ_Y_SHIFT;
+  wire signed [SW-1:0] fir_im_shift_s12 = fir_im_s12 >>> MCD_EQ_Y_SHIFT;
   wire [MCD_SW-1:0] fir_re_sat_s12;
   wire [MCD_SW-1:0] fir_im_sat_s12;
 
   mcd_eq_sat #(
-      .IW(SUM_W),
+      .IW(SW),
       .OW(MCD_SW)
   ) u_sat_re (
       .sat_in (fir_re_shift_s12),
@@ -134,7 +116,7 @@ module mcd_eq_fir (
   );
 
   mcd_eq_sat #(
-      .IW(SUM_W),
+      .IW(SW),
       .OW(MCD_SW)
   ) u_sat_im (
       .sat_in (fir_im_shift_s12),
@@ -142,8 +124,8 @@ module mcd_eq_fir (
   );
 
   always @(posedge clk) begin
-    fir_i_s13 <= fir_re_sat_s12;
-    fir_q_s13 <= fir_im_sat_s12;
+    fir_i_s13 <= fir_ontime_s12 ? fir_re_sat_s12 : {MCD_SW{1'b0}};
+    fir_q_s13 <= fir_ontime_s12 ? fir_im_sat_s12 : {MCD_SW{1'b0}};
   end
 
 endmodule

@@ -11,20 +11,38 @@ localparam [MCD_EQ_GAIN_W-1:0] MCD_EQ_GAIN_MAX = 19'h7FFFF;
 localparam integer MCD_EQ_DET_W = 17;
 localparam integer MCD_EQ_AGC_ERR_W = 18;
 
-// fse
+// fse on the rounded sample v
+localparam integer MCD_EQ_VW = 11;
+localparam integer MCD_EQ_V_SHIFT = 5;
 localparam integer MCD_EQ_TAPS = 11;
 localparam integer MCD_EQ_REF_TAP = 4;
 localparam integer MCD_EQ_LINE = 18;
-localparam integer MCD_EQ_REG_OFFSET = 8;
-localparam integer MCD_EQ_TAP_W = 24;
-localparam integer MCD_EQ_TAP_USE_W = 16;
-localparam integer MCD_EQ_TAP_FRAC = 14;
-localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 24'h40_0000;
+localparam integer MCD_EQ_TAP_W = 20;
+localparam integer MCD_EQ_TAP_USE_W = 12;
+localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 20'h4_0000;
+localparam integer MCD_EQ_Y_SHIFT = 5;
+localparam integer MCD_EQ_SUM_W = 28;
+
+// six lanes serve both halves of a symbol
+localparam integer MCD_EQ_LANES = 6;
+localparam integer MCD_EQ_FIR_HALF_TAP = 6;
+localparam integer MCD_EQ_FIR_HALF_POS = 5;
+localparam integer MCD_EQ_UPD_ONTIME_TAP = 5;
+localparam integer MCD_EQ_UPD_ONTIME_POS = 12;
+localparam integer MCD_EQ_UPD_HALF_POS = 8;
+
+// quantized error, {sign, level} per part, level L stands for 2^(L + 5)
+localparam integer MCD_EQ_QW = 4;
+localparam integer MCD_EQ_QLEVEL_W = 3;
+localparam integer MCD_EQ_QLEVELS = 7;
+localparam integer MCD_EQ_QTHRESH_ONE = 48;
+localparam integer MCD_EQ_QPOW_BASE = 5;
+localparam integer MCD_EQ_GRAD_W = 25;
 
 // adaptation
-localparam integer MCD_EQ_ERR_W = 16;
 localparam integer MCD_EQ_REF_LOG2 = 13;
-localparam integer MCD_EQ_STEP_BIAS = 4;
+localparam integer MCD_EQ_ERR_W = 16;
+localparam integer MCD_EQ_STEP_BIAS = 3;
 localparam integer MCD_EQ_SLOTS = 4;
 localparam integer MCD_EQ_SLOT_W = 2;
 
@@ -47,7 +65,14 @@ localparam integer MCD_EQ_SHIFT_W = 5;
 
 // context words
 localparam integer MCD_EQ_GCTX_W = 38;
-localparam integer MCD_EQ_FB_W = 45;
-localparam integer MCD_EQ_FB_TAG_LSB = 37;
-localparam integer MCD_EQ_FB_TRACK = 36;
-localparam integer MCD_EQ_GRAD_W = 35;
+localparam integer MCD_EQ_ECODE_W = 2 * MCD_EQ_QW;
+// feedback slot: {sym, epoch, rcnt, track, err q, err i}
+localparam integer MCD_EQ_FB_TRACK = MCD_EQ_ECODE_W;
+localparam integer MCD_EQ_FB_RCNT_LSB = MCD_EQ_ECODE_W + 1;
+localparam integer MCD_EQ_FB_EPOCH_LSB = MCD_EQ_FB_RCNT_LSB + 2;
+localparam integer MCD_EQ_FB_TAG_LSB = MCD_EQ_FB_EPOCH_LSB + 4;
+localparam integer MCD_EQ_FB_W = MCD_EQ_FB_TAG_LSB + 8;
+// pending half update: {valid, shift, err q, err i}
+localparam integer MCD_EQ_PEND_SHIFT_LSB = MCD_EQ_ECODE_W;
+localparam integer MCD_EQ_PEND_VALID = MCD_EQ_ECODE_W + MCD_EQ_SHIFT_W;
+localparam integer MCD_EQ_PEND_W = MCD_EQ_PEND_VALID + 1;

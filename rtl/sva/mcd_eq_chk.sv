@@ -18,7 +18,10 @@ module mcd_eq_chk #(
     input logic [ 4:0] car_fb_ch,
 
     input logic       fb_due_s4,
+    input logic       fb_match_s4,
     input logic [7:0] fb_tag_s4,
+    input logic [3:0] fb_epoch_s4,
+    input logic [1:0] fb_rcnt_s4,
 
     input logic               gctx_we,
     input logic [  CH_AW-1:0] gctx_waddr,
@@ -41,7 +44,15 @@ module mcd_eq_chk #(
     input logic               cma_we,
     input logic [SLOT_AW-1:0] cma_waddr,
     input logic               slot_re,
-    input logic [SLOT_AW-1:0] slot_raddr
+    input logic [SLOT_AW-1:0] slot_raddr,
+    input logic               pend_we,
+    input logic [  CH_AW-1:0] pend_waddr,
+    input logic               pend_re,
+    input logic [  CH_AW-1:0] pend_raddr,
+    input logic               kept_we,
+    input logic [  CH_AW-1:0] kept_waddr,
+    input logic               kept_re,
+    input logic [  CH_AW-1:0] kept_raddr
 );
 
   `include "mcd_defs.vh"
@@ -52,6 +63,7 @@ module mcd_eq_chk #(
   // cleared by a testbench that provokes a feedback fault on purpose
   bit fb_tag_fatal = 1'b1;
   int unsigned fb_tag_errors = 0;
+  int unsigned fb_drops = 0;
 
   wire [CH_AW-1:0] in_ch = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
   wire in_tok = mf_hdr[MCD_HDR_TOK];
@@ -65,6 +77,8 @@ module mcd_eq_chk #(
   logic [7:0] sym_count[N];
   longint unsigned last_ontime[N];
   logic ontime_seen[N];
+  logic item_seen[N];
+  logic last_was_ontime[N];
   longint unsigned cycle;
   logic prev_vld;
   logic [CH_AW-1:0] prev_ch;
@@ -75,17 +89,21 @@ module mcd_eq_chk #(
       prev_vld <= 1'b0;
       prev_ch <= '0;
       for (int c = 0; c < N; c++) begin
-        act_known[c]   <= 1'b0;
-        act_epoch[c]   <= '0;
+        act_known[c] <= 1'b0;
+        act_epoch[c] <= '0;
         ontime_seen[c] <= 1'b0;
+        item_seen[c] <= 1'b0;
+        last_was_ontime[c] <= 1'b0;
         last_ontime[c] <= 0;
-        sym_count[c]   <= '0;
+        sym_count[c] <= '0;
       end
     end else begin
       cycle <= cycle + 1;
       prev_vld <= mf_vld;
       prev_ch <= in_ch;
       if (mf_vld) begin
+        item_seen[in_ch] <= 1'b1;
+        last_was_ontime[in_ch] <= in_ontime;
         if (in_tok) begin
           act_known[in_ch] <= 1'b1;
           act_epoch[in_ch] <= in_epoch;
@@ -167,6 +185,12 @@ module mcd_eq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) mf_vld && in_flush |-> in_ontime)
   else $error("mcd_eq: flush on an item that is not on time");
 
+  // the halves of the filter and of the tap update rely on this order
+  a_alternate :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      mf_vld && !in_flush && item_seen[in_ch] |-> in_ontime != last_was_ontime[in_ch])
+  else $error("mcd_eq: channel %0d items do not alternate between on-time and other", in_ch);
+
   // fixed latency, header unchanged
   a_latency :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -197,16 +221,26 @@ module mcd_eq_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) fb_due_s4 == due_pipe[3])
   else $error("mcd_eq: update schedule differs from the symbol count");
 
-  a_fb_tag :
+  a_fb_known :
   assert property (@(posedge clk) disable iff (!rst_n) due_pipe[3] |-> !$isunknown(
-      fb_tag_s4
-  ) && fb_tag_s4 == want_tag_pipe[3])
+      {fb_tag_s4, fb_epoch_s4, fb_rcnt_s4}
+  ))
+  else $error("mcd_eq: feedback slot unknown at symbol %0d", want_tag_pipe[3] + 8'(MCD_FB_DELAY));
+
+  // a word of the same epoch and restart must be the one of symbol k - 4
+  a_fb_tag :
+  assert property (@(posedge clk) disable iff (!rst_n) due_pipe[3] && fb_match_s4 |->
+      fb_tag_s4 == want_tag_pipe[3])
   else begin
     fb_tag_errors++;
     if (fb_tag_fatal)
       $error(
           "mcd_eq: feedback slot holds tag %0d, symbol %0d expected", fb_tag_s4, want_tag_pipe[3]
       );
+  end
+
+  always_ff @(posedge clk) begin
+    if (rst_n && due_pipe[3] && fb_match_s4 === 1'b0) fb_drops++;
   end
 
   // context banks, a read meeting a write returns x
@@ -228,6 +262,12 @@ module mcd_eq_chk #(
   a_cma_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(cma_we && slot_re && cma_waddr == slot_raddr));
+  a_pend_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(pend_we && pend_re && pend_waddr == pend_raddr));
+  a_kept_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      !(kept_we && kept_re && kept_waddr == kept_raddr));
 
 endmodule
 
@@ -249,7 +289,10 @@ bind mcd_eq mcd_eq_chk #(
     .car_fb_vld(car_fb_vld),
     .car_fb_ch(car_fb_ch),
     .fb_due_s4(eq_fb_due_s4),
+    .fb_match_s4(eq_fb_match_s4),
     .fb_tag_s4(eq_fb_tag_s4),
+    .fb_epoch_s4(eq_fb_epoch_s4),
+    .fb_rcnt_s4(eq_fb_rcnt_s4),
     .gctx_we(eq_vld_s1),
     .gctx_waddr(eq_idx_s1),
     .gctx_re(mf_vld),
@@ -271,5 +314,13 @@ bind mcd_eq mcd_eq_chk #(
     .cma_we(eq_cma_we),
     .cma_waddr(eq_cma_waddr),
     .slot_re(eq_slot_re_s3),
-    .slot_raddr(eq_slot_raddr_s3)
+    .slot_raddr(eq_slot_raddr_s3),
+    .pend_we(eq_pend_we_s4),
+    .pend_waddr(eq_idx_s4),
+    .pend_re(eq_pend_re_s3),
+    .pend_raddr(eq_idx_s3),
+    .kept_we(eq_kept_we_s11),
+    .kept_waddr(eq_idx_s11),
+    .kept_re(eq_kept_re_s10),
+    .kept_raddr(eq_idx_s10)
 );

@@ -66,7 +66,7 @@ typedef struct {
 } eq_cfg_t;
 
 typedef struct {
-  int tag, track;
+  int tag, epoch, rcnt, track;
   int64_t err_i, err_q;
 } fb_slot_t;
 
@@ -75,6 +75,7 @@ typedef struct {
   int64_t gain;
   int sym;
   int age;
+  int rcnt;
   int64_t agc_err;
   int64_t line_i[LINE], line_q[LINE];
   int64_t w_i[TAPS], w_q[TAPS];
@@ -96,6 +97,7 @@ static int64_t sat(int64_t v, int bits) {
 static int64_t fshift(int64_t v, int s) { return v >> s; }
 
 static void eq_flush(eq_state_t *st) {
+  st->rcnt = (st->rcnt + 1) & 3;
   st->gain = 0x20000;
   st->sym = 0;
   st->age = 0;
@@ -103,8 +105,22 @@ static void eq_flush(eq_state_t *st) {
   memset(st->line_q, 0, sizeof st->line_q);
   memset(st->w_i, 0, sizeof st->w_i);
   memset(st->w_q, 0, sizeof st->w_q);
-  st->w_i[REF_TAP] = (int64_t)1 << 22;
+  st->w_i[REF_TAP] = (int64_t)1 << 18;
 }
+
+/* error part rounded to a power of two in the log domain */
+static int64_t quant(int64_t v) {
+  static const int64_t thresh[7] = {48, 96, 192, 384, 768, 1536, 3072};
+  int64_t a = v < 0 ? -v : v;
+  int level = 0;
+  for (int k = 0; k < 7; k++)
+    if (a >= thresh[k]) level = k + 1;
+  if (level == 0) return 0;
+  int64_t m = (int64_t)1 << (level + 5);
+  return v < 0 ? -m : m;
+}
+
+static long fb_drops;
 
 static void eq_cma_error(int64_t y_i, int64_t y_q, int64_t *e_i, int64_t *e_q) {
   int64_t c = sat(8192 - fshift(y_i * y_i + y_q * y_q, 13), 16);
@@ -132,11 +148,12 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
   int64_t m = 32768 + (st->gain & 0x7FFF);
   *x_i = sat(fshift(mf_i * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
   *x_q = sat(fshift(mf_q * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
+  int64_t v_i = sat(fshift(*x_i + 16, 5), 11), v_q = sat(fshift(*x_q + 16, 5), 11);
 
   /* window and regressor */
   int64_t u_i[TAPS], u_q[TAPS], r_i[TAPS], r_q[TAPS];
-  u_i[0] = *x_i;
-  u_q[0] = *x_q;
+  u_i[0] = v_i;
+  u_q[0] = v_q;
   for (int k = 1; k < TAPS; k++) {
     u_i[k] = st->line_i[k - 1];
     u_q[k] = st->line_q[k - 1];
@@ -146,15 +163,18 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     r_q[k] = st->line_q[7 + k];
   }
 
-  /* filter with the taps before this item's update */
-  int64_t acc_i = 0, acc_q = 0;
-  for (int k = 0; k < TAPS; k++) {
-    int64_t w_i = fshift(st->w_i[k], 8), w_q = fshift(st->w_q[k], 8);
-    acc_i += w_i * u_i[k] - w_q * u_q[k];
-    acc_q += w_i * u_q[k] + w_q * u_i[k];
+  /* filter on-time items with the taps before this item's update */
+  *y_i = *y_q = 0;
+  if (ontime) {
+    int64_t acc_i = 0, acc_q = 0;
+    for (int k = 0; k < TAPS; k++) {
+      int64_t w_i = fshift(st->w_i[k], 8), w_q = fshift(st->w_q[k], 8);
+      acc_i += w_i * u_i[k] - w_q * u_q[k];
+      acc_q += w_i * u_q[k] + w_q * u_i[k];
+    }
+    *y_i = sat(fshift(acc_i + 16, 5), 18);
+    *y_q = sat(fshift(acc_q + 16, 5), 18);
   }
-  *y_i = sat(fshift(acc_i + 8192, 14), 18);
-  *y_q = sat(fshift(acc_q + 8192, 14), 18);
 
   *sym = -1;
   if (ontime) {
@@ -167,26 +187,29 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     int hold = 1 << (st->act.rate + 2 < 10 ? st->act.rate + 2 : 10);
     if (st->age >= FB_DELAY) {
       fb_slot_t *fb = &st->fb[slot];
-      if (fb->tag != ((st->sym - FB_DELAY) & 255)) {
+      int epoch = (hdr >> HDR_EPOCH_LSB) & 15;
+      if (fb->epoch != epoch || fb->rcnt != st->rcnt) {
+        fb_drops++;
+      } else if (fb->tag != ((st->sym - FB_DELAY) & 255)) {
         *tag_fault = 1;
       } else if (!st->act.freeze && st->age >= hold) {
         int64_t e_i, e_q;
         int s;
         if (fb->track) {
-          e_i = sat(fb->err_i, 16);
-          e_q = sat(fb->err_q, 16);
-          s = st->act.lms + 4;
+          e_i = quant(fb->err_i);
+          e_q = quant(fb->err_q);
+          s = st->act.lms + 3;
         } else {
-          e_i = st->cma_i[slot];
-          e_q = st->cma_q[slot];
-          s = st->act.cma + 4;
+          e_i = quant(st->cma_i[slot]);
+          e_q = quant(st->cma_q[slot]);
+          s = st->act.cma + 3;
         }
         for (int k = 0; k < TAPS; k++) {
           int64_t g_i = e_i * r_i[k] + e_q * r_q[k];
           int64_t g_q = e_q * r_i[k] - e_i * r_q[k];
           int64_t half = (int64_t)1 << (s - 1);
-          st->w_i[k] = sat(st->w_i[k] + fshift(g_i + half, s), 24);
-          st->w_q[k] = sat(st->w_q[k] + fshift(g_q + half, s), 24);
+          st->w_i[k] = sat(st->w_i[k] + fshift(g_i + half, s), 20);
+          st->w_q[k] = sat(st->w_q[k] + fshift(g_q + half, s), 20);
         }
       }
     }
@@ -200,8 +223,8 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     st->line_i[k] = st->line_i[k - 1];
     st->line_q[k] = st->line_q[k - 1];
   }
-  st->line_i[0] = *x_i;
-  st->line_q[0] = *x_q;
+  st->line_i[0] = v_i;
+  st->line_q[0] = v_q;
 }
 
 /* signal generator */
@@ -293,6 +316,7 @@ typedef struct {
   double phase;
   int order;
   long track_from;
+  int rcnt;
 } car_t;
 
 static void car_decide(int order, double z_i, double z_q, double *d_i, double *d_q) {
@@ -339,7 +363,7 @@ typedef struct {
   long syms;
   long sym_total;
   /* events at symbol counts of the generator */
-  long flush_at, restart_at, hitless_at, drop_at, badtag_at;
+  long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_epoch_at, stale_rcnt_at;
   eq_cfg_t flush_cfg, hitless_cfg;
   int pending_hdr;
   /* statistics */
@@ -363,6 +387,7 @@ static int sched_gap = -1;
 static long reset_cycle = -1;
 static int test_id;
 static long tag_faults_planned;
+static long drops_planned;
 static char fail_msg[512];
 
 static void cfg_random(eq_cfg_t *c) {
@@ -400,6 +425,7 @@ static void chan_init(chan_t *c, int order, double amp, double snr, const double
   c->epoch = rng_range(0, 15);
   c->sym_total = syms;
   c->flush_at = c->restart_at = c->hitless_at = c->drop_at = c->badtag_at = -1;
+  c->stale_epoch_at = c->stale_rcnt_at = -1;
   c->twin_of = -1;
   for (int w = 0; w < WIN_MAX; w++) c->win_from[w] = c->win_to[w] = -1;
   c->settle_bad_last = -1;
@@ -415,6 +441,8 @@ int eqm_init(const char *name, int seed, int channels) {
   rng_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)(seed + 1) * 0xD1B54A32D192ED03ull);
   memset(chans, 0, sizeof chans);
   tag_faults_planned = 0;
+  drops_planned = 0;
+  fb_drops = 0;
   fail_msg[0] = 0;
   memset(sat_hits, 0, sizeof sat_hits);
   gain_low_hits = gain_high_hits = 0;
@@ -590,10 +618,14 @@ int eqm_init(const char *name, int seed, int channels) {
         chan_init(&chans[k], 4, 5000.0, 30.0, &one, &zero, 1, &cfg, 100, 800);
       }
       chans[0].badtag_at = 300;
+      chans[0].stale_epoch_at = 400;
       tag_faults_planned++;
+      drops_planned++;
       if (num_ch > 1) {
         chans[1].drop_at = 500;
+        chans[1].stale_rcnt_at = 600;
         tag_faults_planned++;
+        drops_planned++;
       }
       break;
   }
@@ -625,6 +657,8 @@ void eqm_reset(void) {
     cfg_random(&c->committed);
     c->car.phase = 0;
     c->car.track_from = c->syms + 300;
+    c->car.rcnt = 0;
+    c->st.rcnt = 0;
   }
 }
 
@@ -665,7 +699,7 @@ static void stats_symbol(chan_t *c, long k, int64_t x_i, int64_t x_q, int64_t y_
  */
 void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, int *exp_mf_i,
               int *exp_mf_q, int *fb_valid, int *fb_sym, int *fb_err_i, int *fb_err_q,
-              int *fb_track, int *fb_send) {
+              int *fb_track, int *fb_epoch, int *fb_rcnt, int *fb_send) {
   chan_t *c = &chans[ch];
   int ontime = (c->items & 1) == 0;
   int h = 0;
@@ -686,6 +720,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     if (h & HDR_TOK) c->epoch = (c->epoch + 1) & 15;
   }
   h |= (c->epoch << HDR_EPOCH_LSB) | (c->id << HDR_CH_LSB);
+  if (h & HDR_FLUSH) c->car.rcnt = (c->car.rcnt + 1) & 3;
 
   int64_t s_i, s_q;
   gen_sample(&c->gen, &s_i, &s_q);
@@ -699,12 +734,16 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
   if (test_id == T_FLUSH && (h & HDR_FLUSH) && c->items > 0) {
     memset(&c->fresh, 0x5A, sizeof c->fresh);
     c->fresh.act = c->st.act;
+    /* the restart count is the one state that a flush advances instead of clearing */
+    c->fresh.rcnt = (c->st.rcnt + 3) & 3;
     c->fresh_on = 1;
   }
   if (c->fresh_on) {
     int64_t fy_i, fy_q, fx_i, fx_q;
     int fsym, ffault;
+    long keep_drops = fb_drops;
     eq_step(&c->fresh, h, &c->committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
+    fb_drops = keep_drops;
     if (fy_i != y_i || fy_q != y_q || fx_i != x_i || fx_q != x_q) c->fresh_mismatch++;
   }
 
@@ -723,12 +762,18 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     double err2;
     car_feedback(&c->car, c->syms, y_i, y_q, &e_i, &e_q, &track, &err2);
     int tag = sym;
+    int epoch = (h >> HDR_EPOCH_LSB) & 15;
+    int rcnt = c->car.rcnt;
     int send = 1;
     if (c->syms == c->badtag_at) tag = (sym + 128) & 255;
     if (c->syms == c->drop_at) send = 0;
+    if (c->syms == c->stale_epoch_at) epoch = (epoch + 15) & 15;
+    if (c->syms == c->stale_rcnt_at) rcnt = (rcnt + 3) & 3;
     if (send) {
       fb_slot_t *f = &c->st.fb[sym & 3];
       f->tag = tag;
+      f->epoch = epoch;
+      f->rcnt = rcnt;
       f->track = track;
       f->err_i = e_i;
       f->err_q = e_q;
@@ -740,6 +785,8 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     *fb_err_i = (int)e_i;
     *fb_err_q = (int)e_q;
     *fb_track = track;
+    *fb_epoch = epoch;
+    *fb_rcnt = rcnt;
     stats_symbol(c, sym, x_i, x_q, y_i, y_q, err2);
     c->syms++;
   }
@@ -752,7 +799,7 @@ static double mer_db(chan_t *c, int w) {
 }
 
 /* pass criteria of each scenario; returns 1 on pass and fills the message */
-int eqm_final(int observed_tag_faults) {
+int eqm_final(int observed_tag_faults, int observed_drops) {
   char *m = fail_msg;
   int ok = 1;
   m[0] = 0;
@@ -814,12 +861,20 @@ int eqm_final(int observed_tag_faults) {
     return 0;
   }
   if (test_id == T_CORNER) {
-    printf("limits reached: gain low %ld high %ld, 16-bit values %ld, y %ld, taps %ld\n",
-           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[18], sat_hits[24]);
-    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[18] || !sat_hits[24]) {
+    printf("limits reached: gain low %ld high %ld, x %ld, v %ld, y %ld, taps %ld\n",
+           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[11], sat_hits[18], sat_hits[20]);
+    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[11] || !sat_hits[18] ||
+        !sat_hits[20]) {
       snprintf(m, 512, "a saturation limit was not reached");
       return 0;
     }
+  }
+  printf("feedback words dropped: model %ld, checker %d\n", fb_drops, observed_drops);
+  if (fb_drops != observed_drops || (test_id == T_FBTAG && fb_drops != drops_planned) ||
+      (drops_planned > 0 && fb_drops < drops_planned)) {
+    snprintf(m, 512, "feedback drops: planned %ld, model %ld, checker %d", drops_planned, fb_drops,
+             observed_drops);
+    return 0;
   }
   long model_faults = 0;
   for (int k = 0; k < num_ch; k++) model_faults += chans[k].tag_faults;

@@ -1,5 +1,6 @@
 rtl/mcd_ram_1r1w.v
 rtl/mcd_eq_sat.v
+rtl/mcd_eq_quant.v
 rtl/mcd_eq_grad.v
 rtl/mcd_eq_fir.v
 rtl/mcd_eq_cma.v

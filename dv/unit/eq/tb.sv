@@ -34,9 +34,14 @@ module tb;
     output int fb_err_i,
     output int fb_err_q,
     output int fb_track,
+    output int fb_epoch,
+    output int fb_rcnt,
     output int fb_send
   );
-  import "DPI-C" function int eqm_final(input int observed_tag_faults);
+  import "DPI-C" function int eqm_final(
+    input int observed_tag_faults,
+    input int observed_drops
+  );
   import "DPI-C" function int eqm_sched_busy();
   import "DPI-C" function int eqm_sched_gap();
   import "DPI-C" function int eqm_reset_cycle();
@@ -60,6 +65,8 @@ module tb;
   logic [17:0] car_fb_err_i;
   logic [17:0] car_fb_err_q;
   logic car_fb_track;
+  logic [3:0] car_fb_epoch;
+  logic [1:0] car_fb_rcnt;
   wire eq_vld;
   wire [12:0] eq_hdr;
   wire [17:0] eq_i;
@@ -84,6 +91,8 @@ module tb;
       .car_fb_err_i(car_fb_err_i),
       .car_fb_err_q(car_fb_err_q),
       .car_fb_track(car_fb_track),
+      .car_fb_epoch(car_fb_epoch),
+      .car_fb_rcnt(car_fb_rcnt),
       .eq_vld(eq_vld),
       .eq_hdr(eq_hdr),
       .eq_i(eq_i),
@@ -108,6 +117,8 @@ module tb;
     int fb_err_i;
     int fb_err_q;
     int fb_track;
+    int fb_epoch;
+    int fb_rcnt;
   } expect_t;
 
   typedef struct {
@@ -118,6 +129,8 @@ module tb;
     int err_i;
     int err_q;
     int track;
+    int epoch;
+    int rcnt;
   } fb_t;
 
   expect_t expected[$];
@@ -191,7 +204,7 @@ module tb;
     begin
       int hdr, in_i, in_q;
       eqm_item(pick, hdr, in_i, in_q, e.y_i, e.y_q, e.x_i, e.x_q, e.fb_valid, e.fb_sym, e.fb_err_i,
-               e.fb_err_q, e.fb_track, e.fb_send);
+               e.fb_err_q, e.fb_track, e.fb_epoch, e.fb_rcnt, e.fb_send);
       e.hdr   = hdr;
       e.model = pick;
       e.due   = cycle + LATENCY;
@@ -214,6 +227,8 @@ module tb;
     car_fb_err_i = 18'($urandom);
     car_fb_err_q = 18'($urandom);
     car_fb_track = 1'($urandom);
+    car_fb_epoch = 4'($urandom);
+    car_fb_rcnt = 2'($urandom);
     if (fb_queue.size() > 0 && fb_queue[0].due <= cycle) begin
       fb_t f = fb_queue.pop_front();
       if (cycle > f.deadline)
@@ -224,6 +239,8 @@ module tb;
       car_fb_err_i = 18'(f.err_i);
       car_fb_err_q = 18'(f.err_q);
       car_fb_track = 1'(f.track);
+      car_fb_epoch = 4'(f.epoch);
+      car_fb_rcnt = 2'(f.rcnt);
       fb_sent++;
     end
   endtask
@@ -276,6 +293,8 @@ module tb;
           f.err_i = e.fb_err_i;
           f.err_q = e.fb_err_q;
           f.track = e.fb_track;
+          f.epoch = e.fb_epoch;
+          f.rcnt = e.fb_rcnt;
           fb_queue.push_back(f);
         end
       end
@@ -362,6 +381,8 @@ module tb;
     car_fb_err_i = '0;
     car_fb_err_q = '0;
     car_fb_track = 1'b0;
+    car_fb_epoch = '0;
+    car_fb_rcnt = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
 
@@ -400,7 +421,10 @@ module tb;
              items_in, items_out, ontime_out, fb_sent, twin_checked, cycle);
     $display("feedback tag faults reported by the checker: %0d", u_dut.u_mcd_eq_chk.fb_tag_errors);
     if (items_out + items_flushed != items_in) fail("items lost");
-    if (eqm_final(int'(u_dut.u_mcd_eq_chk.fb_tag_errors)) == 0) fail(eqm_message());
+    if (eqm_final(
+            int'(u_dut.u_mcd_eq_chk.fb_tag_errors), int'(u_dut.u_mcd_eq_chk.fb_drops)
+        ) == 0)
+      fail(eqm_message());
     if (test_name == "eq_bitexact" && channels > 5 && twin_checked == 0)
       fail("twin channels not compared");
     if (eqm_reset_cycle() > 0 && !reset_done) fail("reset not exercised");
