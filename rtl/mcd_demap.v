@@ -36,14 +36,16 @@ module mcd_demap #(
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer FLAGS_W = 3;
-  localparam integer ROT_W = 34;
-  localparam integer DQ_W = 36;
+  localparam integer ROT_W = DEMAP_YW + 16;
+  localparam integer DQ_W = DEMAP_YW + 18;
   localparam signed [ROT_W-1:0] ROT_ROUND = {
     {(ROT_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}
   };
   localparam signed [DQ_W-1:0] DQ_ROUND = {{(DQ_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}};
   localparam signed [DQ_W-1:0] K_2SIN = {{(DQ_W - 16) {1'b0}}, DEMAP_K_2SIN[15:0]};
   localparam signed [DQ_W-1:0] K_SUM = {{(DQ_W - 16) {1'b0}}, DEMAP_K_SUM[15:0]};
+  localparam signed [16:0] K_COS = DEMAP_K_COS[16:0];
+  localparam signed [16:0] K_SIN = DEMAP_K_SIN[16:0];
   localparam signed [DQ_W-1:0] K_DIFF = {{(DQ_W - 16) {1'b0}}, DEMAP_K_DIFF[15:0]};
 
   // input item
@@ -70,6 +72,21 @@ module mcd_demap #(
           car_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
     end
   end
+
+  // symbol rounded to z
+  localparam signed [MCD_SW:0] Z_HALF = 1 <<< (DEMAP_Y_SHIFT - 1);
+  wire signed [MCD_SW:0] demap_zi_sum_s0 = $signed({car_i[MCD_SW-1], car_i}) + Z_HALF;
+  wire signed [MCD_SW:0] demap_zq_sum_s0 = $signed({car_q[MCD_SW-1], car_q}) + Z_HALF;
+  wire signed [MCD_SW:0] demap_zi_shift_s0 = demap_zi_sum_s0 >>> DEMAP_Y_SHIFT;
+  wire signed [MCD_SW:0] demap_zq_shift_s0 = demap_zq_sum_s0 >>> DEMAP_Y_SHIFT;
+  wire demap_zi_fits_s0 = (demap_zi_shift_s0[MCD_SW:DEMAP_YW-1] == {(MCD_SW - DEMAP_YW + 2) {1'b0}}) ||
+      (demap_zi_shift_s0[MCD_SW:DEMAP_YW-1] == {(MCD_SW - DEMAP_YW + 2) {1'b1}});
+  wire demap_zq_fits_s0 = (demap_zq_shift_s0[MCD_SW:DEMAP_YW-1] == {(MCD_SW - DEMAP_YW + 2) {1'b0}}) ||
+      (demap_zq_shift_s0[MCD_SW:DEMAP_YW-1] == {(MCD_SW - DEMAP_YW + 2) {1'b1}});
+  wire [DEMAP_YW-1:0] demap_zi_s0 = demap_zi_fits_s0 ? demap_zi_shift_s0[DEMAP_YW-1:0] :
+      {demap_zi_shift_s0[MCD_SW], {(DEMAP_YW - 1) {~demap_zi_shift_s0[MCD_SW]}}};
+  wire [DEMAP_YW-1:0] demap_zq_s0 = demap_zq_fits_s0 ? demap_zq_shift_s0[DEMAP_YW-1:0] :
+      {demap_zq_shift_s0[MCD_SW], {(DEMAP_YW - 1) {~demap_zq_shift_s0[MCD_SW]}}};
 
   wire [MCD_MOD_W-1:0] demap_mod_s0 = car_hdr[MCD_HDR_TOK] ?
       ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W] :
@@ -99,8 +116,8 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s1;
   reg [FLAGS_W-1:0] demap_flags_s1;
   reg [MCD_MOD_W-1:0] demap_mod_s1;
-  reg signed [MCD_SW-1:0] demap_yi_s1;
-  reg signed [MCD_SW-1:0] demap_yq_s1;
+  reg signed [DEMAP_YW-1:0] demap_yi_s1;
+  reg signed [DEMAP_YW-1:0] demap_yq_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -114,14 +131,14 @@ module mcd_demap #(
     demap_hdr_s1 <= car_hdr;
     demap_flags_s1 <= {car_slip, car_track, car_lock};
     demap_mod_s1 <= demap_mod_s0;
-    demap_yi_s1 <= car_i;
-    demap_yq_s1 <= car_q;
+    demap_yi_s1 <= demap_zi_s0;
+    demap_yq_s1 <= demap_zq_s0;
   end
 
   wire [DEMAP_SUMS_W-1:0] demap_sums_s1 = demap_hdr_s1[MCD_HDR_FLUSH] ?
       {DEMAP_SUMS_W{1'b0}} : demap_sums_rdata_s1;
-  wire [MCD_SW-1:0] demap_abs_i_s1 = demap_yi_s1[MCD_SW-1] ? ~demap_yi_s1 + 1'b1 : demap_yi_s1;
-  wire [MCD_SW-1:0] demap_abs_q_s1 = demap_yq_s1[MCD_SW-1] ? ~demap_yq_s1 + 1'b1 : demap_yq_s1;
+  wire [DEMAP_YW-1:0] demap_abs_i_s1 = demap_yi_s1[DEMAP_YW-1] ? ~demap_yi_s1 + 1'b1 : demap_yi_s1;
+  wire [DEMAP_YW-1:0] demap_abs_q_s1 = demap_yq_s1[DEMAP_YW-1] ? ~demap_yq_s1 + 1'b1 : demap_yq_s1;
 
   // stage 2
   reg demap_vld_s2;
@@ -129,12 +146,12 @@ module mcd_demap #(
   reg [FLAGS_W-1:0] demap_flags_s2;
   reg [MCD_MOD_W-1:0] demap_mod_s2;
   reg [DEMAP_SUMS_W-1:0] demap_sums_s2;
-  reg signed [MCD_SW-1:0] demap_yi_s2;
-  reg signed [MCD_SW-1:0] demap_yq_s2;
-  reg [MCD_SW-1:0] demap_abs_i_s2;
-  reg [MCD_SW-1:0] demap_abs_q_s2;
-  reg [2*MCD_SW-1:0] demap_pow_i_s2;
-  reg [2*MCD_SW-1:0] demap_pow_q_s2;
+  reg signed [DEMAP_YW-1:0] demap_yi_s2;
+  reg signed [DEMAP_YW-1:0] demap_yq_s2;
+  reg [DEMAP_YW-1:0] demap_abs_i_s2;
+  reg [DEMAP_YW-1:0] demap_abs_q_s2;
+  reg [2*DEMAP_YW-1:0] demap_pow_i_s2;
+  reg [2*DEMAP_YW-1:0] demap_pow_q_s2;
   reg signed [ROT_W-1:0] demap_ci_s2;
   reg signed [ROT_W-1:0] demap_sq_s2;
   reg signed [ROT_W-1:0] demap_si_s2;
@@ -159,10 +176,10 @@ module mcd_demap #(
     demap_abs_q_s2 <= demap_abs_q_s1;
     demap_pow_i_s2 <= demap_yi_s1 * demap_yi_s1;
     demap_pow_q_s2 <= demap_yq_s1 * demap_yq_s1;
-    demap_ci_s2 <= demap_yi_s1 * $signed(DEMAP_K_COS);
-    demap_sq_s2 <= demap_yq_s1 * $signed(DEMAP_K_SIN);
-    demap_si_s2 <= demap_yi_s1 * $signed(DEMAP_K_SIN);
-    demap_cq_s2 <= demap_yq_s1 * $signed(DEMAP_K_COS);
+    demap_ci_s2 <= demap_yi_s1 * K_COS;
+    demap_sq_s2 <= demap_yq_s1 * K_SIN;
+    demap_si_s2 <= demap_yi_s1 * K_SIN;
+    demap_cq_s2 <= demap_yq_s1 * K_COS;
   end
 
   // turn by pi/8 and sector terms
@@ -177,16 +194,16 @@ module mcd_demap #(
   reg [FLAGS_W-1:0] demap_flags_s3;
   reg [MCD_MOD_W-1:0] demap_mod_s3;
   reg [DEMAP_SUMS_W-1:0] demap_sums_s3;
-  reg signed [MCD_SW-1:0] demap_yi_s3;
-  reg signed [MCD_SW-1:0] demap_yq_s3;
-  reg [MCD_SW-1:0] demap_abs_i_s3;
-  reg [MCD_SW-1:0] demap_abs_q_s3;
-  reg [2*MCD_SW:0] demap_pow_s3;
-  reg signed [MCD_SW+1:0] demap_ui_s3;
-  reg signed [MCD_SW+1:0] demap_uq_s3;
-  reg [MCD_SW+6:0] demap_tan_i_s3;
-  reg [MCD_SW+6:0] demap_tan_q_s3;
-  reg [MCD_SW:0] demap_abs_sum_s3;
+  reg signed [DEMAP_YW-1:0] demap_yi_s3;
+  reg signed [DEMAP_YW-1:0] demap_yq_s3;
+  reg [DEMAP_YW-1:0] demap_abs_i_s3;
+  reg [DEMAP_YW-1:0] demap_abs_q_s3;
+  reg [2*DEMAP_YW:0] demap_pow_s3;
+  reg signed [DEMAP_YW+1:0] demap_ui_s3;
+  reg signed [DEMAP_YW+1:0] demap_uq_s3;
+  reg [DEMAP_YW+6:0] demap_tan_i_s3;
+  reg [DEMAP_YW+6:0] demap_tan_q_s3;
+  reg [DEMAP_YW:0] demap_abs_sum_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -206,41 +223,41 @@ module mcd_demap #(
     demap_abs_i_s3 <= demap_abs_i_s2;
     demap_abs_q_s3 <= demap_abs_q_s2;
     demap_pow_s3 <= demap_pow_i_s2 + demap_pow_q_s2;
-    demap_ui_s3 <= demap_ui_full_s2[MCD_SW+1:0];
-    demap_uq_s3 <= demap_uq_full_s2[MCD_SW+1:0];
+    demap_ui_s3 <= demap_ui_full_s2[DEMAP_YW+1:0];
+    demap_uq_s3 <= demap_uq_full_s2[DEMAP_YW+1:0];
     demap_tan_i_s3 <= demap_abs_i_s2 * DEMAP_TAN_NUM[6:0];
     demap_tan_q_s3 <= demap_abs_q_s2 * DEMAP_TAN_NUM[6:0];
     demap_abs_sum_s3 <= demap_abs_i_s2 + demap_abs_q_s2;
   end
 
   // sector, diagonal projection and bit terms
-  wire [MCD_SW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
-  wire [MCD_SW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
   wire demap_near_i_s3 = demap_abs_q_scaled_s3 <= demap_tan_i_s3;
   wire demap_near_q_s3 = demap_abs_i_scaled_s3 <= demap_tan_q_s3;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCD_SW+15:0] demap_diag_full_s3 = demap_abs_sum_s3 * DEMAP_K_INV_SQRT2[14:0] +
-      ROT_ROUND[MCD_SW+15:0];
+  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_abs_sum_s3 * DEMAP_K_INV_SQRT2[14:0] +
+      ROT_ROUND[DEMAP_YW+15:0];
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MCD_SW+1:0] demap_abs_ui_s3 = demap_ui_s3[MCD_SW+1] ? -demap_ui_s3 : demap_ui_s3;
-  wire signed [MCD_SW+1:0] demap_abs_uq_s3 = demap_uq_s3[MCD_SW+1] ? -demap_uq_s3 : demap_uq_s3;
+  wire signed [DEMAP_YW+1:0] demap_abs_ui_s3 = demap_ui_s3[DEMAP_YW+1] ? -demap_ui_s3 : demap_ui_s3;
+  wire signed [DEMAP_YW+1:0] demap_abs_uq_s3 = demap_uq_s3[DEMAP_YW+1] ? -demap_uq_s3 : demap_uq_s3;
 
   reg demap_vld_s4;
   reg [MCD_HDR_W-1:0] demap_hdr_s4;
   reg [FLAGS_W-1:0] demap_flags_s4;
   reg [MCD_MOD_W-1:0] demap_mod_s4;
   reg [DEMAP_SUMS_W-1:0] demap_sums_s4;
-  reg [2*MCD_SW:0] demap_pow_s4;
-  reg [MCD_SW-1:0] demap_abs_i_s4;
-  reg [MCD_SW-1:0] demap_abs_q_s4;
+  reg [2*DEMAP_YW:0] demap_pow_s4;
+  reg [DEMAP_YW-1:0] demap_abs_i_s4;
+  reg [DEMAP_YW-1:0] demap_abs_q_s4;
   reg demap_near_i_s4;
   reg demap_near_q_s4;
-  reg [MCD_SW+1:0] demap_diag_s4;
-  reg signed [MCD_SW+1:0] demap_ui_s4;
-  reg signed [MCD_SW+1:0] demap_uq_s4;
-  reg signed [MCD_SW+1:0] demap_abs_ui_s4;
-  reg signed [MCD_SW+1:0] demap_abs_uq_s4;
-  reg signed [MCD_SW+2:0] demap_du_s4;
+  reg [DEMAP_YW+1:0] demap_diag_s4;
+  reg signed [DEMAP_YW+1:0] demap_ui_s4;
+  reg signed [DEMAP_YW+1:0] demap_uq_s4;
+  reg signed [DEMAP_YW+1:0] demap_abs_ui_s4;
+  reg signed [DEMAP_YW+1:0] demap_abs_uq_s4;
+  reg signed [DEMAP_YW+2:0] demap_du_s4;
   reg signed [DQ_W-1:0] demap_dq_two_i_s4;
   reg signed [DQ_W-1:0] demap_dq_rt2_i_s4;
   reg signed [DQ_W-1:0] demap_dq_rt2_q_s4;
@@ -263,7 +280,7 @@ module mcd_demap #(
     demap_abs_q_s4 <= demap_abs_q_s3;
     demap_near_i_s4 <= demap_near_i_s3;
     demap_near_q_s4 <= demap_near_q_s3;
-    demap_diag_s4 <= demap_diag_full_s3[MCD_SW+15:DEMAP_Q];
+    demap_diag_s4 <= demap_diag_full_s3[DEMAP_YW+15:DEMAP_Q];
     demap_ui_s4 <= demap_ui_s3;
     demap_uq_s4 <= demap_uq_s3;
     demap_abs_ui_s4 <= demap_abs_ui_s3;
@@ -279,7 +296,7 @@ module mcd_demap #(
       ((demap_mod_s4 != MCD_MOD_BPSK) && !demap_near_i_s4 && !demap_near_q_s4);
   wire demap_q_dec_s4 = (demap_mod_s4 != MCD_MOD_BPSK) && (demap_mod_s4 != MCD_MOD_QPSK) &&
       !demap_near_i_s4 && demap_near_q_s4;
-  wire [MCD_SW+1:0] demap_r_s4 = demap_diag_dec_s4 ? demap_diag_s4 :
+  wire [DEMAP_YW+1:0] demap_r_s4 = demap_diag_dec_s4 ? demap_diag_s4 :
       (demap_q_dec_s4 ? {2'b00, demap_abs_q_s4} : {2'b00, demap_abs_i_s4});
 
   wire [DEMAP_SP_W-1:0] demap_sp_s4 = demap_sums_s4[DEMAP_SP_W-1:0];
@@ -287,8 +304,8 @@ module mcd_demap #(
   wire [DEMAP_BLOCK_LOG2-1:0] demap_count_s4 = demap_sums_s4[DEMAP_SP_W+DEMAP_SR_W+:DEMAP_BLOCK_LOG2];
   wire demap_valid_s4 = demap_sums_s4[DEMAP_SUMS_W-1];
   wire [DEMAP_SP_W-1:0] demap_sp_new_s4 = demap_sp_s4 +
-      {{(DEMAP_SP_W - 2 * MCD_SW - 1) {1'b0}}, demap_pow_s4};
-  wire [DEMAP_SR_W-1:0] demap_sr_new_s4 = demap_sr_s4 + {{(DEMAP_SR_W - MCD_SW - 2) {1'b0}}, demap_r_s4};
+      {{(DEMAP_SP_W - 2 * DEMAP_YW - 1) {1'b0}}, demap_pow_s4};
+  wire [DEMAP_SR_W-1:0] demap_sr_new_s4 = demap_sr_s4 + {{(DEMAP_SR_W - DEMAP_YW - 2) {1'b0}}, demap_r_s4};
   wire demap_end_s4 = &demap_count_s4;
 
   assign demap_sums_we_s4 = demap_vld_s4;
@@ -338,8 +355,8 @@ module mcd_demap #(
     demap_end_s5 <= demap_vld_s4 & demap_end_s4;
     demap_sp_s5 <= demap_sp_new_s4;
     demap_sr_s5 <= demap_sr_new_s4;
-    demap_pos_ui_s5 <= ~demap_ui_s4[MCD_SW+1];
-    demap_pos_uq_s5 <= ~demap_uq_s4[MCD_SW+1];
+    demap_pos_ui_s5 <= ~demap_ui_s4[DEMAP_YW+1];
+    demap_pos_uq_s5 <= ~demap_uq_s4[DEMAP_YW+1];
     demap_sel1_s5 <= demap_abs_uq_s4 >= demap_abs_ui_s4;
     demap_sel2_s5 <= demap_abs_ui_s4 >= demap_abs_uq_s4;
     demap_b2_axis_s5 <= demap_uq_s4 * K_2SIN;

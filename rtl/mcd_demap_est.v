@@ -11,14 +11,14 @@ module mcd_demap_est #(
     input wire [ 1:0] demap_mod_s6,
     input wire        demap_valid_s6,
     input wire        demap_end_s6,
-    input wire [45:0] demap_sp_s6,
-    input wire [27:0] demap_sr_s6,
-    input wire [20:0] demap_d0_s6,
-    input wire [20:0] demap_d1_s6,
-    input wire [20:0] demap_d2_s6,
-    input wire [27:0] demap_sq_hh_s6,
-    input wire [27:0] demap_sq_hl_s6,
-    input wire [27:0] demap_sq_ll_s6,
+    input wire [37:0] demap_sp_s6,
+    input wire [23:0] demap_sr_s6,
+    input wire [16:0] demap_d0_s6,
+    input wire [16:0] demap_d1_s6,
+    input wire [16:0] demap_d2_s6,
+    input wire [23:0] demap_sq_hh_s6,
+    input wire [23:0] demap_sq_hl_s6,
+    input wire [23:0] demap_sq_ll_s6,
 
     // soft decisions
     output reg        demap_vld,
@@ -40,7 +40,7 @@ module mcd_demap_est #(
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer FLAGS_W = 3;
-  localparam integer W_W = 32;
+  localparam integer W_W = DEMAP_D_W + DEMAP_SCALE_M_W + 1;
   localparam integer SQ_W = 2 * DEMAP_SR_W;
   localparam integer HALF_W = DEMAP_SR_W / 2;
   localparam integer L_W = 17;
@@ -112,7 +112,7 @@ module mcd_demap_est #(
     end
   endfunction
 
-  // stage 7, square of the amplitude sum
+  // stage 7, square of the amplitude sum, the outer partial squares do not overlap
   reg demap_vld_s7;
   reg demap_end_s7;
   reg [MCD_HDR_W-1:0] demap_hdr_s7;
@@ -146,9 +146,8 @@ module mcd_demap_est #(
     demap_valid_s7 <= demap_valid_s6;
     demap_sp_s7 <= demap_sp_s6;
     demap_sr_s7 <= demap_sr_s6;
-    demap_sq_s7 <= {demap_sq_hh_s6, {SQ_W - 2 * HALF_W{1'b0}}} +
-        ({{SQ_W - 2 * HALF_W{1'b0}}, demap_sq_hl_s6} << (HALF_W + 1)) +
-        {{SQ_W - 2 * HALF_W{1'b0}}, demap_sq_ll_s6};
+    demap_sq_s7 <= {demap_sq_hh_s6, demap_sq_ll_s6} +
+        ({{SQ_W - 2 * HALF_W{1'b0}}, demap_sq_hl_s6} << (HALF_W + 1));
     demap_d0_s7 <= demap_d0_s6;
     demap_d1_s7 <= demap_d1_s6;
     demap_d2_s7 <= demap_d2_s6;

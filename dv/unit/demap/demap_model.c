@@ -30,6 +30,12 @@ static int dm_log[64], dm_recip[64];
 
 static int64_t dm_rnd14(int64_t v) { return (v + 8192) >> 14; }
 
+/* symbol rounded to 14 bits */
+static int64_t dm_z(int64_t y) {
+  int64_t z = (y + 8) >> 4;
+  return z > 8191 ? 8191 : z < -8192 ? -8192 : z;
+}
+
 void demap_model_reset(void) {
   memset(dm_ctx, 0, sizeof(dm_ctx));
   for (int f = 0; f < 64; f++) {
@@ -68,8 +74,9 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
     c->dsp = c->dsr = 0;
     c->dcount = 0;
   }
-  int64_t yi = ((yi_in & 0x3FFFF) ^ 0x20000) - 0x20000;
-  int64_t yq = ((yq_in & 0x3FFFF) ^ 0x20000) - 0x20000;
+  int64_t y_i = ((yi_in & 0x3FFFF) ^ 0x20000) - 0x20000;
+  int64_t y_q = ((yq_in & 0x3FFFF) ^ 0x20000) - 0x20000;
+  int64_t yi = dm_z(y_i), yq = dm_z(y_q);
   int mod = c->mod;
 
   /* decision and projection */
@@ -84,7 +91,7 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
   else r = diag;
 
   /* scale of this symbol */
-  int sm = c->valid ? c->sm : 512, se = c->valid ? c->se : 18;
+  int sm = c->valid ? c->sm : 512, se = c->valid ? c->se : 14;
 
   /* distance differences */
   int64_t d0, d1 = 0, d2 = 0;
@@ -109,11 +116,11 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
   {
     int m = mod == 0 ? 2 : mod == 1 ? 4 : 8;
     double off = mod == 1 ? M_PI / 4 : 0.0;
-    double ang = atan2((double)yq, (double)yi) - off;
+    double ang = atan2((double)y_q, (double)y_i) - off;
     double k = floor(ang / (2 * M_PI / m) + 0.5);
     double pa = off + k * 2 * M_PI / m;
-    c->dsr += yi * cos(pa) + yq * sin(pa);
-    c->dsp += (double)yi * yi + (double)yq * yq;
+    c->dsr += y_i * cos(pa) + y_q * sin(pa);
+    c->dsp += (double)y_i * y_i + (double)y_q * y_q;
     c->dcount++;
   }
 
@@ -122,18 +129,18 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
   c->sp += (uint64_t)(yi * yi + yq * yq);
   c->sr += (uint64_t)r;
   if (c->count == DM_BLOCK - 1) {
-    uint64_t sr = c->sr & ((1u << 28) - 1);
-    uint64_t sp = c->sp & (((uint64_t)1 << 46) - 1);
+    uint64_t sr = c->sr & ((1u << 24) - 1);
+    uint64_t sp = c->sp & (((uint64_t)1 << 38) - 1);
     uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr_raw = (int64_t)sp - (int64_t)psig;
     uint64_t perr = perr_raw < 1 ? 1 : (uint64_t)perr_raw;
-    int ze = dm_lzc(perr, 46), zs = dm_lzc(psig, 46), zr = dm_lzc(sr, 28);
-    int fe = (int)(((perr << ze) >> 39) & 63);
-    int fs = (int)(((psig << zs) >> 39) & 63);
-    int q = (int)(((sr << zr) >> 18) & 1023);
+    int ze = dm_lzc(perr, 38), zs = dm_lzc(psig, 38), zr = dm_lzc(sr, 24);
+    int fe = (int)(((perr << ze) >> 31) & 63);
+    int fs = (int)(((psig << zs) >> 31) & 63);
+    int q = (int)(((sr << zr) >> 14) & 1023);
     /* mer */
-    int lsig = 1024 * (45 - zs) + dm_log[fs];
-    int lerr = 1024 * (45 - ze) + dm_log[fe];
+    int lsig = 1024 * (37 - zs) + dm_log[fs];
+    int lerr = 1024 * (37 - ze) + dm_log[fe];
     int64_t merv = ((int64_t)(lsig - lerr) * 3083 + 2048) >> 12;
     if (psig == 0 || merv < 0) merv = 0;
     if (merv > 65535) merv = 65535;
@@ -144,10 +151,10 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
     int nsm, nse;
     if (p >> 19) {
       nsm = (p >> 10) & 1023;
-      nse = 26 - ze + zr;
+      nse = 22 - ze + zr;
     } else {
       nsm = (p >> 9) & 1023;
-      nse = 27 - ze + zr;
+      nse = 23 - ze + zr;
     }
     if (sr == 0) {
       nsm = 0;
