@@ -459,3 +459,9 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
    * - eq_reset_midrun
      - reset in mid-traffic, commits in the first cycle after it
      - no output during reset, bit-exact after it
+   * - eq_mer_20db
+     - 8PSK, QPSK and BPSK at Es/N0 20 dB through three-tap T/2 multipath, CMA
+       then LMS from symbol 1,500, beside a double-precision equalizer of the
+       same structure with unquantized errors and its own carrier stand-in
+     - bit-exact, MER over symbols 3,000 to 6,000 at most 0.3 dB below the
+       double-precision MER

@@ -31,10 +31,10 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
-enum { T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_COUNT };
+enum { T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_MER, T_COUNT };
 static const char *test_names[T_COUNT] = {
     "eq_bitexact",   "eq_cma_converge", "eq_lms_track",  "eq_agc_levels",  "eq_flush_midrun",
-    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun"};
+    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun", "eq_mer_20db"};
 
 /* random */
 
@@ -227,6 +227,75 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
   st->line_q[0] = v_q;
 }
 
+/* double-precision equalizer with the same structure and unquantized errors */
+
+typedef struct {
+  double glog;
+  int sym, age;
+  double agc_err;
+  double line_i[LINE], line_q[LINE];
+  double w_i[TAPS], w_q[TAPS];
+  double cma_i[4], cma_q[4];
+  double fb_i[4], fb_q[4];
+  int fb_track[4];
+} deq_t;
+
+static void deq_flush(deq_t *d) {
+  memset(d, 0, sizeof *d);
+  d->glog = 4.0;
+  d->w_i[REF_TAP] = 1.0;
+}
+
+static void deq_step(deq_t *d, int hdr, const eq_cfg_t *act, double mf_i, double mf_q, double *y_i,
+                     double *y_q, int *sym) {
+  int ontime = (hdr & HDR_ONTIME) != 0;
+  if (hdr & HDR_FLUSH) deq_flush(d);
+  if (ontime && d->age >= 1) d->glog += d->agc_err / pow(2.0, act->rate + 15);
+  double g = pow(2.0, d->glog - 4.0);
+  double x_i = mf_i * g, x_q = mf_q * g;
+  double u_i[TAPS], u_q[TAPS];
+  u_i[0] = x_i;
+  u_q[0] = x_q;
+  for (int k = 1; k < TAPS; k++) {
+    u_i[k] = d->line_i[k - 1];
+    u_q[k] = d->line_q[k - 1];
+  }
+  *y_i = *y_q = 0;
+  *sym = -1;
+  if (ontime) {
+    for (int k = 0; k < TAPS; k++) {
+      *y_i += d->w_i[k] * u_i[k] - d->w_q[k] * u_q[k];
+      *y_q += d->w_i[k] * u_q[k] + d->w_q[k] * u_i[k];
+    }
+    double a_i = fabs(x_i), a_q = fabs(x_q);
+    d->agc_err = act->target - (fmax(a_i, a_q) + fmin(a_i, a_q) / 2);
+    int slot = d->sym & 3;
+    int hold = 1 << (act->rate + 2 < 10 ? act->rate + 2 : 10);
+    if (d->age >= FB_DELAY && d->age >= hold && !act->freeze) {
+      double e_i = d->fb_track[slot] ? d->fb_i[slot] : d->cma_i[slot];
+      double e_q = d->fb_track[slot] ? d->fb_q[slot] : d->cma_q[slot];
+      double mu = pow(2.0, -(d->fb_track[slot] ? act->lms : act->cma)) / (REF_AMP * REF_AMP);
+      for (int k = 0; k < TAPS; k++) {
+        double r_i = d->line_i[7 + k], r_q = d->line_q[7 + k];
+        d->w_i[k] += mu * (e_i * r_i + e_q * r_q);
+        d->w_q[k] += mu * (e_q * r_i - e_i * r_q);
+      }
+    }
+    double c = REF_AMP - (*y_i * *y_i + *y_q * *y_q) / REF_AMP;
+    d->cma_i[slot] = *y_i * c / REF_AMP;
+    d->cma_q[slot] = *y_q * c / REF_AMP;
+    *sym = d->sym;
+    d->sym = (d->sym + 1) & 255;
+    if (d->age < HOLD_MAX) d->age++;
+  }
+  for (int k = LINE - 1; k > 0; k--) {
+    d->line_i[k] = d->line_i[k - 1];
+    d->line_q[k] = d->line_q[k - 1];
+  }
+  d->line_i[0] = x_i;
+  d->line_q[0] = x_q;
+}
+
 /* signal generator */
 
 typedef struct {
@@ -378,6 +447,10 @@ typedef struct {
   long fresh_mismatch;
   long twin_of;
   int id;
+  /* double-precision reference run */
+  deq_t ref;
+  car_t ref_car;
+  double ref_num, ref_den;
 } chan_t;
 
 static chan_t chans[MAX_CH];
@@ -606,6 +679,25 @@ int eqm_init(const char *name, int seed, int channels) {
         chan_init(&chans[k], orders[k], 5000.0, 25.0, mi, mq, len, &cfg, 300, 2000);
       }
       break;
+    case T_MER:
+      num_ch = channels < 4 ? channels : 4;
+      for (int k = 0; k < num_ch; k++) {
+        static const double h_i[4][3] = {
+            {1.0, 0.0, 0.25}, {1.0, 0.2, 0.0}, {1.0, 0.0, -0.2}, {1.0, 0.15, 0.15}};
+        static const double h_q[4][3] = {
+            {0.0, 0.0, 0.2}, {0.0, -0.15, 0.1}, {0.0, 0.0, 0.25}, {0.0, 0.1, -0.1}};
+        static const int mer_orders[4] = {8, 4, 8, 2};
+        cfg.target = 8192;
+        cfg.rate = 4;
+        cfg.cma = 8;
+        cfg.lms = 9;
+        cfg.freeze = 0;
+        chan_init(&chans[k], mer_orders[k], 4000.0 * (k + 1), 20.0, h_i[k], h_q[k], 3, &cfg, 1500,
+                  6000);
+        chan_window(&chans[k], 0, 3000, 6000);
+        chans[k].ref_car = chans[k].car;
+      }
+      break;
     case T_FBTAG:
       num_ch = channels < 2 ? channels : 2;
       for (int k = 0; k < num_ch; k++) {
@@ -730,6 +822,27 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
   eq_step(&c->st, h, &c->committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
   c->tag_faults += fault;
 
+  if (test_id == T_MER) {
+    double ry_i, ry_q;
+    int rsym;
+    deq_step(&c->ref, h, &c->st.act, (double)s_i, (double)s_q, &ry_i, &ry_q, &rsym);
+    if (rsym >= 0) {
+      double rerr2;
+      int rtrack;
+      int64_t re_i, re_q;
+      /* its own carrier stand-in, whose error is rounded to one lsb of y */
+      car_feedback(&c->ref_car, c->syms, (int64_t)llround(ry_i), (int64_t)llround(ry_q), &re_i,
+                   &re_q, &rtrack, &rerr2);
+      c->ref.fb_i[rsym & 3] = (double)re_i;
+      c->ref.fb_q[rsym & 3] = (double)re_q;
+      c->ref.fb_track[rsym & 3] = rtrack;
+      if (c->syms >= c->win_from[0] && c->syms < c->win_to[0]) {
+        c->ref_num += 1.0;
+        c->ref_den += rerr2;
+      }
+    }
+  }
+
   /* a second model that starts from reset at the flush must agree with the first */
   if (test_id == T_FLUSH && (h & HDR_FLUSH) && c->items > 0) {
     memset(&c->fresh, 0x5A, sizeof c->fresh);
@@ -828,6 +941,16 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
         /* cma leaves the bpsk channel with quadrature interference that lms removes */
         if (!(m2 > 25.0) || !(m2 > m1 - 0.5) || (c->gen.order == 2 && !(m2 > m1 + 10.0))) {
           snprintf(m, 512, "channel %d: lms mer %.1f dB after %.1f dB with cma", k, m2, m1);
+          ok = 0;
+        }
+        break;
+      }
+      case T_MER: {
+        double mer = mer_db(c, 0), ref = 10.0 * log10(c->ref_num / c->ref_den);
+        printf("channel %d: order %d, mer %.2f dB, double precision %.2f dB, loss %.2f dB\n", k,
+               c->gen.order, mer, ref, ref - mer);
+        if (!(mer > ref - 0.3)) {
+          snprintf(m, 512, "channel %d: mer %.2f dB, more than 0.3 dB below %.2f dB", k, mer, ref);
           ok = 0;
         }
         break;
