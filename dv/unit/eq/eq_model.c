@@ -286,12 +286,10 @@ static void deq_step(deq_t *d, int hdr, const eq_cfg_t *act, double mf_i, double
     d->cma_q[slot] = *y_q * c / REF_AMP;
     *sym = d->sym;
     d->sym = (d->sym + 1) & 255;
-    if (d->age < HOLD_MAX) d->age++;
+    d->age += d->age < HOLD_MAX;
   }
-  for (int k = LINE - 1; k > 0; k--) {
-    d->line_i[k] = d->line_i[k - 1];
-    d->line_q[k] = d->line_q[k - 1];
-  }
+  memmove(d->line_i + 1, d->line_i, (LINE - 1) * sizeof d->line_i[0]);
+  memmove(d->line_q + 1, d->line_q, (LINE - 1) * sizeof d->line_q[0]);
   d->line_i[0] = x_i;
   d->line_q[0] = x_q;
 }
