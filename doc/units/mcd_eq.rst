@@ -192,7 +192,8 @@ Adaptation
 
 At the on-time item of every symbol k >= 4, the taps are updated with the error
 and mode of symbol k - 4 (MCD_FB_DELAY = 4) and with the window that produced
-symbol k - 4, which is u_(n-8) when n is the on-time item of symbol k. The error
+symbol k - 4, which is u_(n-8) when n is the on-time item of symbol k. Here k
+is the count of symbols since the last flush, not its value modulo 256. The error
 e enters the update only through its quantized value Q(e), so the gradient is
 made of shifts and adds:
 
