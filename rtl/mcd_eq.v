@@ -772,8 +772,8 @@ module mcd_eq #(
       .rst_n(rst_n),
       .cma_vld_s13(eq_vld_s13 & eq_hdr_s13[MCD_HDR_ONTIME]),
       .cma_slot_s13({eq_hdr_s13[MCD_HDR_CH_LSB+:CH_AW], eq_slot_s13}),
-      .cma_y_i_s13(eq_y_i_s13),
-      .cma_y_q_s13(eq_y_q_s13),
+      .cma_y_i_s13(eq_y_i_s13[MCD_SW-1-:MCD_EQ_CMA_YW]),
+      .cma_y_q_s13(eq_y_q_s13[MCD_SW-1-:MCD_EQ_CMA_YW]),
       .cma_we_s17(eq_cma_we),
       .cma_waddr_s17(eq_cma_waddr),
       .cma_wdata_s17(eq_cma_wdata)

@@ -6,8 +6,8 @@ module mcd_eq_cma #(
 
     input wire               cma_vld_s13,
     input wire [SLOT_AW-1:0] cma_slot_s13,
-    input wire [       17:0] cma_y_i_s13,
-    input wire [       17:0] cma_y_q_s13,
+    input wire [       12:0] cma_y_i_s13,
+    input wire [       12:0] cma_y_q_s13,
 
     output reg               cma_we_s17,
     output reg [SLOT_AW-1:0] cma_waddr_s17,
@@ -17,12 +17,15 @@ module mcd_eq_cma #(
   `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
 
-  localparam integer SQ_W = 2 * MCD_SW;
+  localparam integer CW = MCD_EQ_CMA_YW;
+  localparam integer SQ_W = 2 * CW;
   localparam integer PWR_W = SQ_W + 1;
   localparam integer EW = MCD_EQ_ERR_W;
-  localparam integer MOD_PROD_W = MCD_SW + EW;
+  localparam integer MOD_PROD_W = CW + EW;
+  localparam integer PWR_SHIFT = MCD_EQ_REF_LOG2 - 2 * MCD_EQ_CMA_Y_SHIFT;
+  localparam integer ERR_SHIFT = MCD_EQ_REF_LOG2 - MCD_EQ_CMA_Y_SHIFT;
   localparam signed [PWR_W-1:0] MODULUS = 1 <<< MCD_EQ_REF_LOG2;
-  localparam signed [MOD_PROD_W-1:0] ROUND_HALF = 1 <<< (MCD_EQ_REF_LOG2 - 1);
+  localparam signed [MOD_PROD_W-1:0] ROUND_HALF = 1 <<< (ERR_SHIFT - 1);
 
   // control pipe
   reg [2:0] cma_vld_pipe;
@@ -44,21 +47,23 @@ module mcd_eq_cma #(
   end
 
   // stage 13: squares
+  wire [CW-1:0] cma_yc_i_s13 = cma_y_i_s13;
+  wire [CW-1:0] cma_yc_q_s13 = cma_y_q_s13;
   reg signed [SQ_W-1:0] cma_sq_i_s14;
   reg signed [SQ_W-1:0] cma_sq_q_s14;
-  reg [MCD_SW-1:0] cma_y_i_s14;
-  reg [MCD_SW-1:0] cma_y_q_s14;
+  reg [CW-1:0] cma_y_i_s14;
+  reg [CW-1:0] cma_y_q_s14;
 
   always @(posedge clk) begin
-    cma_sq_i_s14 <= $signed(cma_y_i_s13) * $signed(cma_y_i_s13);
-    cma_sq_q_s14 <= $signed(cma_y_q_s13) * $signed(cma_y_q_s13);
-    cma_y_i_s14  <= cma_y_i_s13;
-    cma_y_q_s14  <= cma_y_q_s13;
+    cma_sq_i_s14 <= $signed(cma_yc_i_s13) * $signed(cma_yc_i_s13);
+    cma_sq_q_s14 <= $signed(cma_yc_q_s13) * $signed(cma_yc_q_s13);
+    cma_y_i_s14  <= cma_yc_i_s13;
+    cma_y_q_s14  <= cma_yc_q_s13;
   end
 
   // stage 14: modulus error
   wire signed [PWR_W-1:0] cma_pwr_s14 = cma_sq_i_s14 + cma_sq_q_s14;
-  wire signed [PWR_W-1:0] cma_dev_s14 = MODULUS - (cma_pwr_s14 >>> MCD_EQ_REF_LOG2);
+  wire signed [PWR_W-1:0] cma_dev_s14 = MODULUS - (cma_pwr_s14 >>> PWR_SHIFT);
   wire [EW-1:0] cma_dev_sat_s14;
 
   mcd_eq_sat #(
@@ -70,8 +75,8 @@ module mcd_eq_cma #(
   );
 
   reg [EW-1:0] cma_dev_s15;
-  reg [MCD_SW-1:0] cma_y_i_s15;
-  reg [MCD_SW-1:0] cma_y_q_s15;
+  reg [CW-1:0] cma_y_i_s15;
+  reg [CW-1:0] cma_y_q_s15;
 
   always @(posedge clk) begin
     cma_dev_s15 <= cma_dev_sat_s14;
@@ -88,12 +93,12 @@ module mcd_eq_cma #(
     cma_prod_q_s16 <= $signed(cma_y_q_s15) * $signed(cma_dev_s15);
   end
 
-  // stage 16: scale and quantize, the error fits in 21 bits before saturation
+  // stage 16: scale and quantize, the error fits in 20 bits before saturation
   // and the quantizer clamps anyway
-  localparam integer ERR_FULL_W = MOD_PROD_W - MCD_EQ_REF_LOG2 + 1;
+  localparam integer ERR_FULL_W = MOD_PROD_W - ERR_SHIFT + 1;
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [MOD_PROD_W-1:0] cma_err_i_s16 = (cma_prod_i_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
-  wire signed [MOD_PROD_W-1:0] cma_err_q_s16 = (cma_prod_q_s16 + ROUND_HALF) >>> MCD_EQ_REF_LOG2;
+  wire signed [MOD_PROD_W-1:0] cma_err_i_s16 = (cma_prod_i_s16 + ROUND_HALF) >>> ERR_SHIFT;
+  wire signed [MOD_PROD_W-1:0] cma_err_q_s16 = (cma_prod_q_s16 + ROUND_HALF) >>> ERR_SHIFT;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCD_EQ_QW-1:0] cma_code_i_s16;
   wire [MCD_EQ_QW-1:0] cma_code_q_s16;

@@ -218,13 +218,13 @@ the AGC time constant at the reset TARGET. It keeps the CMA from shaping the
 taps while the AGC output is still far from its target, which can otherwise
 leave the taps in a poor local minimum when a strong signal clips at the start.
 
-The CMA error of symbol k is computed from y of its on-time item. Its modulus is
-2^13, which is also the amplitude of the constellation points that mcd_car
-decides on:
+The CMA error of symbol k is computed from y of its on-time item, of which it
+needs only the upper 13 bits, t = floor(y / 2^5). Its modulus is 2^13, which is
+also the amplitude of the constellation points that mcd_car decides on:
 
-   c_k = sat_16(2^13 - floor((y_i^2 + y_q^2) / 2^13))
+   c_k = sat_16(2^13 - floor((t_i^2 + t_q^2) / 2^3))
 
-   e_k = sat_16(floor((y_k x c_k + 2^12) / 2^13))
+   e_k = sat_16(floor((t x c_k + 2^7) / 2^8))
 
 mcd_car computes the tracking error as the decision error in the frame of y, in
 LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
@@ -391,7 +391,8 @@ on-time item of the channel, at least 8 cycles later. The feedback and CMA
 slots are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The
 restart counts are registers, reset by rst_n. Complex products use three
 multipliers, so a lane holds 18 multipliers in the filter (12 by 13 bits at
-most), none in the tap update, 2 in the AGC and 4 for the CMA error.
+most), none in the tap update, 2 in the AGC and 4 of at most 13 by 16 bits for
+the CMA error.
 
 Assertions
 ----------

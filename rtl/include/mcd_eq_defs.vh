@@ -39,8 +39,10 @@ localparam integer MCD_EQ_QTHRESH_ONE = 48;
 localparam integer MCD_EQ_QPOW_BASE = 5;
 localparam integer MCD_EQ_GRAD_W = 25;
 
-// adaptation
+// adaptation, the cma error works on y / 2^5
 localparam integer MCD_EQ_REF_LOG2 = 13;
+localparam integer MCD_EQ_CMA_YW = 13;
+localparam integer MCD_EQ_CMA_Y_SHIFT = 5;
 localparam integer MCD_EQ_ERR_W = 16;
 localparam integer MCD_EQ_STEP_BIAS = 3;
 localparam integer MCD_EQ_SLOTS = 4;
