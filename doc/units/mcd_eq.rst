@@ -406,8 +406,9 @@ The checker mcd_eq_chk is bound to every mcd_eq. It asserts:
 * a flushing item is an on-time item, and otherwise the items of a channel
   alternate between on-time items and other items;
 * every item leaves after 13 cycles with its header, and no output is unknown;
-* every feedback word that is judged has no unknown bit, and one whose epoch and
-  restart count match holds the symbol index k - 4 modulo 256;
+* every feedback word that is judged has a known symbol index, epoch and
+  restart count, and one whose epoch and restart count match holds the symbol
+  index k - 4 modulo 256;
 * the channel of a feedback is below NUM_CHANNELS;
 * no bank is read and written at the same word in one cycle.
 
