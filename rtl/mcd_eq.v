@@ -516,7 +516,7 @@ module mcd_eq #(
   // slot data is unknown until written, so an update that is not made carries zero
   assign eq_pend_wdata_s4 = {
     eq_upd_ontime_s4,
-    eq_shift_ontime_s4,
+    eq_upd_ontime_s4 ? eq_shift_ontime_s4 : {MCD_EQ_SHIFT_W{1'b0}},
     eq_upd_ontime_s4 ? eq_code_ontime_s4 : {MCD_EQ_ECODE_W{1'b0}}
   };
 
@@ -524,7 +524,8 @@ module mcd_eq #(
   wire eq_upd_s4 = eq_ontime_s4 ? eq_upd_ontime_s4 : eq_vld_s4 & eq_pend_rdata_s4[MCD_EQ_PEND_VALID];
   wire [MCD_EQ_ECODE_W-1:0] eq_code_s4 = eq_ontime_s4 ? eq_pend_wdata_s4[0+:MCD_EQ_ECODE_W] :
       (eq_upd_s4 ? eq_pend_rdata_s4[0+:MCD_EQ_ECODE_W] : {MCD_EQ_ECODE_W{1'b0}});
-  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = eq_ontime_s4 ? eq_shift_ontime_s4 :
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = eq_ontime_s4 ?
+      eq_pend_wdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W] :
       eq_pend_rdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W];
 
   // gradient
