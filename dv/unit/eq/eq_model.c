@@ -31,10 +31,10 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
-enum { T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_COUNT };
+enum { T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_MER, T_COUNT };
 static const char *test_names[T_COUNT] = {
     "eq_bitexact",   "eq_cma_converge", "eq_lms_track",  "eq_agc_levels",  "eq_flush_midrun",
-    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun"};
+    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun", "eq_mer_20db"};
 
 /* random */
 
@@ -66,7 +66,7 @@ typedef struct {
 } eq_cfg_t;
 
 typedef struct {
-  int tag, track;
+  int tag, epoch, rcnt, track;
   int64_t err_i, err_q;
 } fb_slot_t;
 
@@ -75,6 +75,7 @@ typedef struct {
   int64_t gain;
   int sym;
   int age;
+  int rcnt;
   int64_t agc_err;
   int64_t line_i[LINE], line_q[LINE];
   int64_t w_i[TAPS], w_q[TAPS];
@@ -96,6 +97,7 @@ static int64_t sat(int64_t v, int bits) {
 static int64_t fshift(int64_t v, int s) { return v >> s; }
 
 static void eq_flush(eq_state_t *st) {
+  st->rcnt = (st->rcnt + 1) & 3;
   st->gain = 0x20000;
   st->sym = 0;
   st->age = 0;
@@ -103,13 +105,28 @@ static void eq_flush(eq_state_t *st) {
   memset(st->line_q, 0, sizeof st->line_q);
   memset(st->w_i, 0, sizeof st->w_i);
   memset(st->w_q, 0, sizeof st->w_q);
-  st->w_i[REF_TAP] = (int64_t)1 << 22;
+  st->w_i[REF_TAP] = (int64_t)1 << 18;
 }
 
+/* error part rounded to a power of two in the log domain */
+static int64_t quant(int64_t v) {
+  static const int64_t thresh[7] = {48, 96, 192, 384, 768, 1536, 3072};
+  int64_t a = v < 0 ? -v : v;
+  int level = 0;
+  for (int k = 0; k < 7; k++)
+    if (a >= thresh[k]) level = k + 1;
+  if (level == 0) return 0;
+  int64_t m = (int64_t)1 << (level + 5);
+  return v < 0 ? -m : m;
+}
+
+static long fb_drops;
+
 static void eq_cma_error(int64_t y_i, int64_t y_q, int64_t *e_i, int64_t *e_q) {
-  int64_t c = sat(8192 - fshift(y_i * y_i + y_q * y_q, 13), 16);
-  *e_i = sat(fshift(y_i * c + 4096, 13), 16);
-  *e_q = sat(fshift(y_q * c + 4096, 13), 16);
+  int64_t t_i = fshift(y_i, 5), t_q = fshift(y_q, 5);
+  int64_t c = sat(8192 - fshift(t_i * t_i + t_q * t_q, 3), 16);
+  *e_i = sat(fshift(t_i * c + 128, 8), 16);
+  *e_q = sat(fshift(t_q * c + 128, 8), 16);
 }
 
 /* one item; returns y and x, and the symbol index of an on-time item */
@@ -132,11 +149,12 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
   int64_t m = 32768 + (st->gain & 0x7FFF);
   *x_i = sat(fshift(mf_i * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
   *x_q = sat(fshift(mf_q * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
+  int64_t v_i = sat(fshift(*x_i + 16, 5), 11), v_q = sat(fshift(*x_q + 16, 5), 11);
 
   /* window and regressor */
   int64_t u_i[TAPS], u_q[TAPS], r_i[TAPS], r_q[TAPS];
-  u_i[0] = *x_i;
-  u_q[0] = *x_q;
+  u_i[0] = v_i;
+  u_q[0] = v_q;
   for (int k = 1; k < TAPS; k++) {
     u_i[k] = st->line_i[k - 1];
     u_q[k] = st->line_q[k - 1];
@@ -146,15 +164,18 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     r_q[k] = st->line_q[7 + k];
   }
 
-  /* filter with the taps before this item's update */
-  int64_t acc_i = 0, acc_q = 0;
-  for (int k = 0; k < TAPS; k++) {
-    int64_t w_i = fshift(st->w_i[k], 8), w_q = fshift(st->w_q[k], 8);
-    acc_i += w_i * u_i[k] - w_q * u_q[k];
-    acc_q += w_i * u_q[k] + w_q * u_i[k];
+  /* filter on-time items with the taps before this item's update */
+  *y_i = *y_q = 0;
+  if (ontime) {
+    int64_t acc_i = 0, acc_q = 0;
+    for (int k = 0; k < TAPS; k++) {
+      int64_t w_i = fshift(st->w_i[k], 8), w_q = fshift(st->w_q[k], 8);
+      acc_i += w_i * u_i[k] - w_q * u_q[k];
+      acc_q += w_i * u_q[k] + w_q * u_i[k];
+    }
+    *y_i = sat(fshift(acc_i + 16, 5), 18);
+    *y_q = sat(fshift(acc_q + 16, 5), 18);
   }
-  *y_i = sat(fshift(acc_i + 8192, 14), 18);
-  *y_q = sat(fshift(acc_q + 8192, 14), 18);
 
   *sym = -1;
   if (ontime) {
@@ -167,26 +188,29 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     int hold = 1 << (st->act.rate + 2 < 10 ? st->act.rate + 2 : 10);
     if (st->age >= FB_DELAY) {
       fb_slot_t *fb = &st->fb[slot];
-      if (fb->tag != ((st->sym - FB_DELAY) & 255)) {
+      int epoch = (hdr >> HDR_EPOCH_LSB) & 15;
+      if (fb->epoch != epoch || fb->rcnt != st->rcnt) {
+        fb_drops++;
+      } else if (fb->tag != ((st->sym - FB_DELAY) & 255)) {
         *tag_fault = 1;
       } else if (!st->act.freeze && st->age >= hold) {
         int64_t e_i, e_q;
         int s;
         if (fb->track) {
-          e_i = sat(fb->err_i, 16);
-          e_q = sat(fb->err_q, 16);
-          s = st->act.lms + 4;
+          e_i = quant(fb->err_i);
+          e_q = quant(fb->err_q);
+          s = st->act.lms + 3;
         } else {
-          e_i = st->cma_i[slot];
-          e_q = st->cma_q[slot];
-          s = st->act.cma + 4;
+          e_i = quant(st->cma_i[slot]);
+          e_q = quant(st->cma_q[slot]);
+          s = st->act.cma + 3;
         }
         for (int k = 0; k < TAPS; k++) {
           int64_t g_i = e_i * r_i[k] + e_q * r_q[k];
           int64_t g_q = e_q * r_i[k] - e_i * r_q[k];
           int64_t half = (int64_t)1 << (s - 1);
-          st->w_i[k] = sat(st->w_i[k] + fshift(g_i + half, s), 24);
-          st->w_q[k] = sat(st->w_q[k] + fshift(g_q + half, s), 24);
+          st->w_i[k] = sat(st->w_i[k] + fshift(g_i + half, s), 20);
+          st->w_q[k] = sat(st->w_q[k] + fshift(g_q + half, s), 20);
         }
       }
     }
@@ -200,8 +224,75 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     st->line_i[k] = st->line_i[k - 1];
     st->line_q[k] = st->line_q[k - 1];
   }
-  st->line_i[0] = *x_i;
-  st->line_q[0] = *x_q;
+  st->line_i[0] = v_i;
+  st->line_q[0] = v_q;
+}
+
+/* double-precision equalizer with the same structure and unquantized errors */
+
+typedef struct {
+  double glog;
+  int sym, age;
+  double agc_err;
+  double line_i[LINE], line_q[LINE];
+  double w_i[TAPS], w_q[TAPS];
+  double cma_i[4], cma_q[4];
+  double fb_i[4], fb_q[4];
+  int fb_track[4];
+} deq_t;
+
+static void deq_flush(deq_t *d) {
+  memset(d, 0, sizeof *d);
+  d->glog = 4.0;
+  d->w_i[REF_TAP] = 1.0;
+}
+
+static void deq_step(deq_t *d, int hdr, const eq_cfg_t *act, double mf_i, double mf_q, double *y_i,
+                     double *y_q, int *sym) {
+  int ontime = (hdr & HDR_ONTIME) != 0;
+  if (hdr & HDR_FLUSH) deq_flush(d);
+  if (ontime && d->age >= 1) d->glog += d->agc_err / pow(2.0, act->rate + 15);
+  double g = pow(2.0, d->glog - 4.0);
+  double x_i = mf_i * g, x_q = mf_q * g;
+  double u_i[TAPS], u_q[TAPS];
+  u_i[0] = x_i;
+  u_q[0] = x_q;
+  for (int k = 1; k < TAPS; k++) {
+    u_i[k] = d->line_i[k - 1];
+    u_q[k] = d->line_q[k - 1];
+  }
+  *y_i = *y_q = 0;
+  *sym = -1;
+  if (ontime) {
+    for (int k = 0; k < TAPS; k++) {
+      *y_i += d->w_i[k] * u_i[k] - d->w_q[k] * u_q[k];
+      *y_q += d->w_i[k] * u_q[k] + d->w_q[k] * u_i[k];
+    }
+    double a_i = fabs(x_i), a_q = fabs(x_q);
+    d->agc_err = act->target - (fmax(a_i, a_q) + fmin(a_i, a_q) / 2);
+    int slot = d->sym & 3;
+    int hold = 1 << (act->rate + 2 < 10 ? act->rate + 2 : 10);
+    if (d->age >= FB_DELAY && d->age >= hold && !act->freeze) {
+      double e_i = d->fb_track[slot] ? d->fb_i[slot] : d->cma_i[slot];
+      double e_q = d->fb_track[slot] ? d->fb_q[slot] : d->cma_q[slot];
+      double mu = pow(2.0, -(d->fb_track[slot] ? act->lms : act->cma)) / (REF_AMP * REF_AMP);
+      for (int k = 0; k < TAPS; k++) {
+        double r_i = d->line_i[7 + k], r_q = d->line_q[7 + k];
+        d->w_i[k] += mu * (e_i * r_i + e_q * r_q);
+        d->w_q[k] += mu * (e_q * r_i - e_i * r_q);
+      }
+    }
+    double c = REF_AMP - (*y_i * *y_i + *y_q * *y_q) / REF_AMP;
+    d->cma_i[slot] = *y_i * c / REF_AMP;
+    d->cma_q[slot] = *y_q * c / REF_AMP;
+    *sym = d->sym;
+    d->sym = (d->sym + 1) & 255;
+    d->age += d->age < HOLD_MAX;
+  }
+  memmove(d->line_i + 1, d->line_i, (LINE - 1) * sizeof d->line_i[0]);
+  memmove(d->line_q + 1, d->line_q, (LINE - 1) * sizeof d->line_q[0]);
+  d->line_i[0] = x_i;
+  d->line_q[0] = x_q;
 }
 
 /* signal generator */
@@ -293,6 +384,7 @@ typedef struct {
   double phase;
   int order;
   long track_from;
+  int rcnt;
 } car_t;
 
 static void car_decide(int order, double z_i, double z_q, double *d_i, double *d_q) {
@@ -339,7 +431,7 @@ typedef struct {
   long syms;
   long sym_total;
   /* events at symbol counts of the generator */
-  long flush_at, restart_at, hitless_at, drop_at, badtag_at;
+  long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_epoch_at, stale_rcnt_at;
   eq_cfg_t flush_cfg, hitless_cfg;
   int pending_hdr;
   /* statistics */
@@ -354,6 +446,10 @@ typedef struct {
   long fresh_mismatch;
   long twin_of;
   int id;
+  /* double-precision reference run */
+  deq_t ref;
+  car_t ref_car;
+  double ref_num, ref_den;
 } chan_t;
 
 static chan_t chans[MAX_CH];
@@ -363,6 +459,7 @@ static int sched_gap = -1;
 static long reset_cycle = -1;
 static int test_id;
 static long tag_faults_planned;
+static long drops_planned;
 static char fail_msg[512];
 
 static void cfg_random(eq_cfg_t *c) {
@@ -400,6 +497,7 @@ static void chan_init(chan_t *c, int order, double amp, double snr, const double
   c->epoch = rng_range(0, 15);
   c->sym_total = syms;
   c->flush_at = c->restart_at = c->hitless_at = c->drop_at = c->badtag_at = -1;
+  c->stale_epoch_at = c->stale_rcnt_at = -1;
   c->twin_of = -1;
   for (int w = 0; w < WIN_MAX; w++) c->win_from[w] = c->win_to[w] = -1;
   c->settle_bad_last = -1;
@@ -415,6 +513,8 @@ int eqm_init(const char *name, int seed, int channels) {
   rng_state = 0x9E3779B97F4A7C15ull ^ ((uint64_t)(seed + 1) * 0xD1B54A32D192ED03ull);
   memset(chans, 0, sizeof chans);
   tag_faults_planned = 0;
+  drops_planned = 0;
+  fb_drops = 0;
   fail_msg[0] = 0;
   memset(sat_hits, 0, sizeof sat_hits);
   gain_low_hits = gain_high_hits = 0;
@@ -578,6 +678,25 @@ int eqm_init(const char *name, int seed, int channels) {
         chan_init(&chans[k], orders[k], 5000.0, 25.0, mi, mq, len, &cfg, 300, 2000);
       }
       break;
+    case T_MER:
+      num_ch = channels < 4 ? channels : 4;
+      for (int k = 0; k < num_ch; k++) {
+        static const double h_i[4][3] = {
+            {1.0, 0.0, 0.25}, {1.0, 0.2, 0.0}, {1.0, 0.0, -0.2}, {1.0, 0.15, 0.15}};
+        static const double h_q[4][3] = {
+            {0.0, 0.0, 0.2}, {0.0, -0.15, 0.1}, {0.0, 0.0, 0.25}, {0.0, 0.1, -0.1}};
+        static const int mer_orders[4] = {8, 4, 8, 2};
+        cfg.target = 8192;
+        cfg.rate = 4;
+        cfg.cma = 8;
+        cfg.lms = 9;
+        cfg.freeze = 0;
+        chan_init(&chans[k], mer_orders[k], 4000.0 * (k + 1), 20.0, h_i[k], h_q[k], 3, &cfg, 1500,
+                  6000);
+        chan_window(&chans[k], 0, 3000, 6000);
+        chans[k].ref_car = chans[k].car;
+      }
+      break;
     case T_FBTAG:
       num_ch = channels < 2 ? channels : 2;
       for (int k = 0; k < num_ch; k++) {
@@ -590,10 +709,14 @@ int eqm_init(const char *name, int seed, int channels) {
         chan_init(&chans[k], 4, 5000.0, 30.0, &one, &zero, 1, &cfg, 100, 800);
       }
       chans[0].badtag_at = 300;
+      chans[0].stale_epoch_at = 400;
       tag_faults_planned++;
+      drops_planned++;
       if (num_ch > 1) {
         chans[1].drop_at = 500;
+        chans[1].stale_rcnt_at = 600;
         tag_faults_planned++;
+        drops_planned++;
       }
       break;
   }
@@ -625,6 +748,8 @@ void eqm_reset(void) {
     cfg_random(&c->committed);
     c->car.phase = 0;
     c->car.track_from = c->syms + 300;
+    c->car.rcnt = 0;
+    c->st.rcnt = 0;
   }
 }
 
@@ -665,7 +790,7 @@ static void stats_symbol(chan_t *c, long k, int64_t x_i, int64_t x_q, int64_t y_
  */
 void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, int *exp_mf_i,
               int *exp_mf_q, int *fb_valid, int *fb_sym, int *fb_err_i, int *fb_err_q,
-              int *fb_track, int *fb_send) {
+              int *fb_track, int *fb_epoch, int *fb_rcnt, int *fb_send) {
   chan_t *c = &chans[ch];
   int ontime = (c->items & 1) == 0;
   int h = 0;
@@ -686,6 +811,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     if (h & HDR_TOK) c->epoch = (c->epoch + 1) & 15;
   }
   h |= (c->epoch << HDR_EPOCH_LSB) | (c->id << HDR_CH_LSB);
+  if (h & HDR_FLUSH) c->car.rcnt = (c->car.rcnt + 1) & 3;
 
   int64_t s_i, s_q;
   gen_sample(&c->gen, &s_i, &s_q);
@@ -695,16 +821,41 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
   eq_step(&c->st, h, &c->committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
   c->tag_faults += fault;
 
+  if (test_id == T_MER) {
+    double ry_i, ry_q;
+    int rsym;
+    deq_step(&c->ref, h, &c->st.act, (double)s_i, (double)s_q, &ry_i, &ry_q, &rsym);
+    if (rsym >= 0) {
+      double rerr2;
+      int rtrack;
+      int64_t re_i, re_q;
+      /* its own carrier stand-in, whose error is rounded to one lsb of y */
+      car_feedback(&c->ref_car, c->syms, (int64_t)llround(ry_i), (int64_t)llround(ry_q), &re_i,
+                   &re_q, &rtrack, &rerr2);
+      c->ref.fb_i[rsym & 3] = (double)re_i;
+      c->ref.fb_q[rsym & 3] = (double)re_q;
+      c->ref.fb_track[rsym & 3] = rtrack;
+      if (c->syms >= c->win_from[0] && c->syms < c->win_to[0]) {
+        c->ref_num += 1.0;
+        c->ref_den += rerr2;
+      }
+    }
+  }
+
   /* a second model that starts from reset at the flush must agree with the first */
   if (test_id == T_FLUSH && (h & HDR_FLUSH) && c->items > 0) {
     memset(&c->fresh, 0x5A, sizeof c->fresh);
     c->fresh.act = c->st.act;
+    /* the restart count is the one state that a flush advances instead of clearing */
+    c->fresh.rcnt = (c->st.rcnt + 3) & 3;
     c->fresh_on = 1;
   }
   if (c->fresh_on) {
     int64_t fy_i, fy_q, fx_i, fx_q;
     int fsym, ffault;
+    long keep_drops = fb_drops;
     eq_step(&c->fresh, h, &c->committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
+    fb_drops = keep_drops;
     if (fy_i != y_i || fy_q != y_q || fx_i != x_i || fx_q != x_q) c->fresh_mismatch++;
   }
 
@@ -723,12 +874,18 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     double err2;
     car_feedback(&c->car, c->syms, y_i, y_q, &e_i, &e_q, &track, &err2);
     int tag = sym;
+    int epoch = (h >> HDR_EPOCH_LSB) & 15;
+    int rcnt = c->car.rcnt;
     int send = 1;
     if (c->syms == c->badtag_at) tag = (sym + 128) & 255;
     if (c->syms == c->drop_at) send = 0;
+    if (c->syms == c->stale_epoch_at) epoch = (epoch + 15) & 15;
+    if (c->syms == c->stale_rcnt_at) rcnt = (rcnt + 3) & 3;
     if (send) {
       fb_slot_t *f = &c->st.fb[sym & 3];
       f->tag = tag;
+      f->epoch = epoch;
+      f->rcnt = rcnt;
       f->track = track;
       f->err_i = e_i;
       f->err_q = e_q;
@@ -740,6 +897,8 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     *fb_err_i = (int)e_i;
     *fb_err_q = (int)e_q;
     *fb_track = track;
+    *fb_epoch = epoch;
+    *fb_rcnt = rcnt;
     stats_symbol(c, sym, x_i, x_q, y_i, y_q, err2);
     c->syms++;
   }
@@ -752,7 +911,7 @@ static double mer_db(chan_t *c, int w) {
 }
 
 /* pass criteria of each scenario; returns 1 on pass and fills the message */
-int eqm_final(int observed_tag_faults) {
+int eqm_final(int observed_tag_faults, int observed_drops) {
   char *m = fail_msg;
   int ok = 1;
   m[0] = 0;
@@ -781,6 +940,16 @@ int eqm_final(int observed_tag_faults) {
         /* cma leaves the bpsk channel with quadrature interference that lms removes */
         if (!(m2 > 25.0) || !(m2 > m1 - 0.5) || (c->gen.order == 2 && !(m2 > m1 + 10.0))) {
           snprintf(m, 512, "channel %d: lms mer %.1f dB after %.1f dB with cma", k, m2, m1);
+          ok = 0;
+        }
+        break;
+      }
+      case T_MER: {
+        double mer = mer_db(c, 0), ref = 10.0 * log10(c->ref_num / c->ref_den);
+        printf("channel %d: order %d, mer %.2f dB, double precision %.2f dB, loss %.2f dB\n", k,
+               c->gen.order, mer, ref, ref - mer);
+        if (!(mer > ref - 0.3)) {
+          snprintf(m, 512, "channel %d: mer %.2f dB, more than 0.3 dB below %.2f dB", k, mer, ref);
           ok = 0;
         }
         break;
@@ -814,12 +983,20 @@ int eqm_final(int observed_tag_faults) {
     return 0;
   }
   if (test_id == T_CORNER) {
-    printf("limits reached: gain low %ld high %ld, 16-bit values %ld, y %ld, taps %ld\n",
-           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[18], sat_hits[24]);
-    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[18] || !sat_hits[24]) {
+    printf("limits reached: gain low %ld high %ld, x %ld, v %ld, y %ld, taps %ld\n",
+           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[11], sat_hits[18], sat_hits[20]);
+    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[11] || !sat_hits[18] ||
+        !sat_hits[20]) {
       snprintf(m, 512, "a saturation limit was not reached");
       return 0;
     }
+  }
+  printf("feedback words dropped: model %ld, checker %d\n", fb_drops, observed_drops);
+  if (fb_drops != observed_drops || (test_id == T_FBTAG && fb_drops != drops_planned) ||
+      (drops_planned > 0 && fb_drops < drops_planned)) {
+    snprintf(m, 512, "feedback drops: planned %ld, model %ld, checker %d", drops_planned, fb_drops,
+             observed_drops);
+    return 0;
   }
   long model_faults = 0;
   for (int k = 0; k < num_ch; k++) model_faults += chans[k].tag_faults;
