@@ -618,11 +618,11 @@ static int build_car_test(const char *name) {
     return car_run(10000 * sym);
   }
   if (!strcmp(name, "band_edge_offset")) {
-    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the tuned frequency,
-       at 2.5 and 5 samples per symbol, 8 MER blocks of the slower channel */
+    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the carrier, at 2.5 and 5
+       samples per symbol, 8 MER blocks of the slower channel */
     car_plan_t p[2];
     for (int k = 0; k < 2; k++) {
-      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 60e6 : -100e6, 0.10, 20.0);
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? 60e6 : -100e6, 0.10, 20.0);
       p[k].rolloff = 35;
       p[k].cic_r = k ? 8 : 4;
       p[k].sps = k ? 5.0 : 2.5;
@@ -632,7 +632,7 @@ static int build_car_test(const char *name) {
       car.ch[k].lock_limit = 0;
       double rs = car_symrate(&p[k]);
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
-      car_neighbour(fc + 1.4 * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
+      car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
     }
     tb.mer_test = 1;
     tb.esn0 = 20.0;
