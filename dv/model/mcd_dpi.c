@@ -435,7 +435,7 @@ static int build_commit_acq(void) {
   int ksend = mcd_chain_est_symbol(&cfg);
   car_signal(&p, 0, NULL, NULL);
   car_ch_t *c = &car.ch[0];
-  c->est_events = 1;
+  c->est_events = 2;
   c->drop_window = ksend;
   tb.expect_restart = 1;
   car_bringup(&p, 1);
@@ -444,15 +444,15 @@ static int build_commit_acq(void) {
   uint32_t half = (uint32_t)floor(0.005 * 4294967296.0 / sps);
   uint32_t two = (uint32_t)floor(0.02 * 4294967296.0 / sps);
 
-  /* hitless step of 0.5% while acquiring */
-  uint32_t w = 300 * sps;
+  /* hitless step of 0.5% whose token reaches mcd_car four symbols after the estimate's send */
+  uint32_t w = 12 + (uint32_t)(ksend + 4) * sps;
   op(OP_RUN_TO, 0, w, 0);
   f += half;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
   car_commit(1, chans, 1);
 
   /* flushing retune by 2% after lock, and a second one 100 symbols later */
-  w += 4400 * sps;
+  w = 4700 * sps;
   op(OP_RUN_TO, 0, w, 0);
   f += two;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
@@ -473,7 +473,9 @@ static int build_commit_acq(void) {
   int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
   op(OP_RUN_TO, 0, (uint32_t)stall, 0);
   op(OP_STALL, 0, 1500, 0);
-  return car_run(stall + 4600 * sps);
+  car_run(stall + 4600 * sps);
+  op(OP_CHECK_ADM, 0, 0, 0);
+  return 1;
 }
 
 static int build_car_test(const char *name) {
