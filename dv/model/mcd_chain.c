@@ -557,7 +557,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     if (f->load_pending && f->load_sym == f->sym) {
       if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
         step += f->load_value;
-        f->loaded++;
       } else {
         f->dropped++;
       }
@@ -834,7 +833,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
 
-  /* acquisition count; a hitless token between the estimate and its load restarts the estimate */
+  /* a hitless token between the estimate and its load restarts the estimate */
   int m = p->mod == MCD_M_MOD_BPSK ? 1 : p->mod == MCD_M_MOD_QPSK ? 2 : 3;
   int order = 1 << m;
   int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
@@ -871,7 +870,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   }
 
-  /* estimate: the lag-one angle, then the nearest candidate of lags 1, 4 and 16 */
+  /* lag-one angle refined by the nearest candidates of lags 1, 4 and 16 */
   if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
   for (int d = 0; d < 3; d++) {
     if (!run && a == est_end + 5 + d) {
@@ -885,8 +884,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
-    p->est_sym = p->sym;
-    p->est_sample = c->samples;
   }
   if (hitless) p->copy = car_wrap(c, p->copy + p->fstep, 32);
   if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
@@ -1233,7 +1230,6 @@ static void trace(const mcd_chain_t *c, const char *stage, const mcd_item_t *it)
 int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out, int max_out) {
   mcd_item_t it;
   if (max_out < 1) return 0;
-  c->samples++;
   if (!ddc_take(c, in_i, in_q, &it)) return 0;
   gain_stage(c, &it);
   trace(c, "gain", &it);
@@ -1310,16 +1306,9 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
 void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
   const car_state_t *p = &c->car;
   memset(a, 0, sizeof(*a));
-  a->est_sent = p->est_sent;
-  a->est_loaded = c->mf.loaded;
   a->est_dropped = c->mf.dropped;
   a->est_discarded = c->mf.discarded;
-  a->est_sym = p->est_sent ? p->est_sym : -1;
-  a->est_sample = p->est_sent ? p->est_sample : -1;
-  a->samples = c->samples;
   a->slips = p->slips;
-  double f32 = FX(c) ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
-  a->freq = -(2.0 * p->copy + f32) / 4294967296.0;
   a->first_freq = -2.0 * p->first_word / 4294967296.0;
 }
 

@@ -90,7 +90,6 @@ typedef struct {
   int load_epoch;
   int load_rcnt;
   double load_value;
-  int loaded;
   int dropped;
   int discarded;
 } mf_state_t;
@@ -195,7 +194,6 @@ struct mcd_chain {
   int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
   int64_t ctl_mf_fstep;
   int ctl_mf_gdelay;
-  int64_t samples;
   ddc_state_t ddc;
   int gain_r;
   chflt_state_t chflt;

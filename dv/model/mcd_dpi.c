@@ -238,7 +238,6 @@ typedef struct {
   int est_events;
   double cfo;
   double esn0;
-  int64_t jump_sample;
   int drop_window;
 } car_ch_t;
 
@@ -524,8 +523,8 @@ static int build_car_test(const char *name) {
     int mod = plan_mod(name);
     int order = mod == MCD_M_MOD_BPSK ? 2 : 8;
     double edge = mod == MCD_M_MOD_BPSK ? 0.098 : car.pullin_8psk;
-    /* channel 0 at the tuned frequency, one acquisition per rotation after a phase jump;
-       channels 1 and 2 at the edges of the pull-in range, swapped by FREQ at every acquisition */
+    /* channel 0 at the tuned frequency with a phase jump of 2 pi / M before every acquisition, channels 1
+       and 2 at the edges of the pull-in range with the sign of the offset swapped by FREQ every time */
     int acq = 8;
     int64_t span = (mod == MCD_M_MOD_8PSK ? 7000 : 5000) * sym;
     int64_t jumps[8];
@@ -614,7 +613,6 @@ static int build_car_test(const char *name) {
       double rad = jump[k] * M_PI / 180.0;
       car_signal(&p[k], 1, &at, &rad);
       car.ch[k].slips = 1;
-      car.ch[k].jump_sample = at;
     }
     car_bringup(p, 3);
     return car_run(10000 * sym);
@@ -778,7 +776,7 @@ static int car_check_channel(int ch) {
       if (lock && lock_at < 0) lock_at = j - from;
       if (!lock && lock_at >= 0) drops++;
     }
-    /* sent symbol of delivered symbol 0 lies a few group delays after the commit point */
+    /* the first symbol delivered after a commit point was sent a few dozen symbols before it */
     double u = ((double)seg_sample[g] - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
     int64_t lag_lo = (int64_t)floor(u) - from - 48, lag_hi = lag_lo + 56;
     int64_t lag = 0;

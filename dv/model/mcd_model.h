@@ -150,14 +150,8 @@ void mcd_chain_trace(FILE *fd);
 
 /* acquisition record of a chain since its creation */
 typedef struct {
-  int est_sent;
-  int est_loaded;
   int est_dropped;
   int est_discarded;
-  int64_t est_sym;
-  int64_t est_sample;
-  int64_t samples;
-  double freq;
   double first_freq;
   int slips;
 } mcd_acq_t;
