@@ -588,14 +588,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
 
 #define EQ_LINE (EQ_TAPS + EQ_WIN)
 
-/* a feedback word made before a commit or restart passed mcd_eq is dropped */
-static int eq_fb_current(mcd_chain_t *c, const mcd_item_t *it, int slot) {
-  eq_state_t *e = &c->eq;
-  if (e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt) return 1;
-  e->fb_dropped++;
-  return 0;
-}
-
 static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   eq_state_t *e = &c->eq;
   int fx = FX(c);
@@ -606,8 +598,8 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->lms = c->committed.lms_mu;
     e->freeze = c->committed.freeze;
   }
-  if (it->flush) e->rcnt = (e->rcnt + 1) & 3;
   if (it->flush) {
+    e->rcnt = (e->rcnt + 1) & 3;
     e->gain = 131072.0;
     e->agc_err = 0.0;
     e->sym = 0;
@@ -644,7 +636,8 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int tag_ok = k >= 4 && eq_fb_current(c, it, slot) && e->fb_tag[slot] == (int)((k - 4) & 255);
+    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
+    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er, ei;

@@ -117,7 +117,6 @@ typedef struct {
   int fb_epoch[4];
   int fb_rcnt[4];
   int rcnt;
-  int fb_dropped;
 } eq_state_t;
 
 typedef struct {

@@ -924,6 +924,19 @@ static int car_report(int ch, uint32_t errs) {
   return 1;
 }
 
+/* commit events of a channel, for running the model without the block */
+int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  if (k >= c->num_events) return 0;
+  *idx = c->ev[k].idx;
+  *kind = c->ev[k].commit_kind;
+  *epoch = c->ev[k].epoch;
+  *cfg = c->ev[k].cfg;
+  return 1;
+}
+
+int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
+
 static int build_test(const char *name) {
   plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
   if (!strcmp(name, "bringup_8psk_lane1") || !strcmp(name, "bringup_8psk_lane0")) {
@@ -1145,7 +1158,7 @@ static int build_test(const char *name) {
     op(OP_CHECK_ADM, 5, 0, 0);
     return 1;
   }
-  return build_car_test(name);
+  return 0;
 }
 
 #ifdef __cplusplus
@@ -1171,7 +1184,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   session_init(&tb.sess[0]);
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if (tb.ops[k].kind == OP_RUN_TO && tb.ops[k].data > tb.input_limit) tb.input_limit = tb.ops[k].data;
@@ -1667,27 +1680,14 @@ int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
     for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur);
-  ok &= car_figures();
   static char out[512];
+  ok &= car_figures();
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
   *msg = out;
   return ok && !tb.fail[0];
 }
 
 void mcd_dpi_fail(const char *why) { set_fail(why); }
-
-/* commit events of a channel, for running the model without the block */
-int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
-  chan_t *c = &tb.sess[tb.cur].ch[ch];
-  if (k >= c->num_events) return 0;
-  *idx = c->ev[k].idx;
-  *kind = c->ev[k].commit_kind;
-  *epoch = c->ev[k].epoch;
-  *cfg = c->ev[k].cfg;
-  return 1;
-}
-
-int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
 
 #ifdef __cplusplus
 }
