@@ -216,7 +216,7 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
-#define CAR_LOCK_SYMBOLS_8PSK 4200
+#define CAR_LOCK_SYMBOLS_8PSK 6148
 #define CAR_MAX_SEG 16
 #define CAR_PULLIN_8PSK 0.078
 
@@ -337,22 +337,21 @@ static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
   op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
 }
 
-static void car_commit(uint32_t mask, const int *chans, int n) {
-  op(OP_WRITE, MCD_COMMIT, mask, 0);
+/* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64 */
+static void car_commit(const int *chans, int n) {
+  for (int k = 0; k < n; k++) op(OP_WRITE, MCD_COMMIT, 1u << chans[k], 0);
   op(OP_WAIT, 0, 120, 0);
   for (int k = 0; k < n; k++) op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
 }
 
 static void car_bringup(const car_plan_t *p, int n) {
-  uint32_t mask = 0;
   int chans[MCD_M_MAX_CH];
   for (int k = 0; k < n; k++) {
     car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
-    mask |= 1u << p[k].ch;
     chans[k] = p[k].ch;
     tb.sess[tb.cur].ch[p[k].ch].expect_symbols = 1;
   }
-  car_commit(mask, chans, n);
+  car_commit(chans, n);
 }
 
 /* es/n0 in dB at which the theory reaches the target ber, from scipy */
@@ -448,25 +447,25 @@ static int build_commit_acq(void) {
   op(OP_RUN_TO, 0, w, 0);
   f += half;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* flushing retune by 2% after lock, and a second one 100 symbols later */
   w = 4700 * sps;
   op(OP_RUN_TO, 0, w, 0);
   f += two;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
   w += 100 * sps;
   op(OP_RUN_TO, 0, w, 0);
   f -= two;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* a flush that reaches mcd_mf between the estimate's send and its load */
   w += (uint32_t)(ksend + 4) * sps;
   op(OP_RUN_TO, 0, w, 0);
   op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p.mod, 25, 0, p.sync_en, 0), 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* an output stall whose first drop falls two symbols after the estimate's send */
   int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
@@ -499,7 +498,7 @@ static int build_car_test(const char *name) {
       op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs), 0);
     }
     int chans[3] = {0, 1, 2};
-    car_commit(0x7, chans, 3);
+    car_commit(chans, 3);
     return car_run(11000 * sym);
   }
   if (!strcmp(name, "ber_8psk")) {
@@ -548,7 +547,7 @@ static int build_car_test(const char *name) {
         double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * rs : 0.0);
         op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(f), 0);
       }
-      car_commit(0x7, chans, 3);
+      car_commit(chans, 3);
     }
     return car_run(acq * span);
   }
@@ -598,7 +597,7 @@ static int build_car_test(const char *name) {
         mask |= 1;
       }
       int chans[2] = {0, 1};
-      car_commit(mask, mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
+      car_commit(mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
     }
     return car_run(15000 * sym);
   }
