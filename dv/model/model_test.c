@@ -307,7 +307,8 @@ static int run_plan(const char *test, uint64_t seed) {
   for (int k = 0; k < nmer; k++) mcd_dpi_mer_read(mer_ch[k], mer[mer_ch[k]]);
   for (int k = 0; k < nreport; k++) {
     int ch = report_ch[k];
-    mcd_dpi_report(ch, 0, slips[ch], drops[ch], 0, rst[ch]);
+    uint32_t event = (drops[ch] ? MCD_EVENT_DROP : 0u) | (slips[ch] ? MCD_EVENT_SLIP : 0u);
+    mcd_dpi_report(ch, 0, slips[ch], drops[ch], (int)event, rst[ch]);
   }
   const char *msg;
   int ok = mcd_dpi_check(&msg);
