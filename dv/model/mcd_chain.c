@@ -780,7 +780,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
               ((uint32_t)c->committed.gear << 16);
     p->sync_en = c->committed.sync_en;
     p->sync = c->committed.sync;
-    p->fstep = (double)c->ctl_mf_fstep;
     p->epoch = it->epoch;
   }
   if (it->flush) p->rcnt = (p->rcnt + 1) & 3;
@@ -878,7 +877,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }
-  if (hitless) p->copy = car_wrap(c, p->copy + p->fstep, 32);
+  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
 
   /* carrier derotator */
@@ -1001,14 +1000,14 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->ref_freq = shr(c, freq_new, 8);
   }
 
-  /* restart after a lost lock or a second failed lock check */
-  int restart = (lock_before && !lock_new) || (check && !lock_new && p->miss);
+  /* restart after two failed lock checks in a row */
+  int restart = check && !lock_new && p->miss;
   if (restart) {
     p->count = 0;
     p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = 0;
   } else {
     if (run && a == est_end + 484) p->settled = 1;
-    if (check && !lock_new) p->miss = 1;
+    if (check) p->miss = !lock_new;
     if (check && lock_before && lock_new && p->armed < 2) p->armed++;
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + 36;

@@ -124,7 +124,6 @@ typedef struct {
   uint32_t loop;
   int sync_en;
   uint32_t sync;
-  double fstep;
   int pend_tok, pend_flush, pend_restart;
   int epoch;
   int rcnt;
