@@ -263,6 +263,7 @@ typedef struct {
   double esn0;
   double power_db;
   int salt;
+  int car_acq;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -335,6 +336,7 @@ static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
   op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
   op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
   op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
+  if (p->car_acq) op(OP_WRITE, MCD_CH_LOOP(p->ch), (MCD_RST_LOOP & ~0xFu) | (uint32_t)p->car_acq, 0);
 }
 
 /* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64 */
@@ -373,7 +375,7 @@ static double car_theory_esn0(int order, double ber) {
 }
 
 static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
-  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0};
+  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0, 0};
   return p;
 }
 
@@ -422,7 +424,7 @@ static int64_t car_symbol_time(const car_plan_t *p, int j) {
 
 /* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
 static int build_commit_acq(void) {
-  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0};
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0, 0};
   const int sps = 32;
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
@@ -484,10 +486,12 @@ static int build_car_test(const char *name) {
   const double rs = 20e6;
   const int sym = 20;
   if (!strcmp(name, "lock_qpsk_6db")) {
-    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20% */
+    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20%,
+       carrier acquisition gain code 5 as for low Es/N0 */
     car_plan_t p[3];
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
+      p[k].car_acq = 5;
       p[k].sync_en = k == 2;
       car_signal(&p[k], 0, NULL, NULL);
     }
