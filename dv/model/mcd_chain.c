@@ -567,7 +567,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     if (f->load_pending && f->load_sym == f->sym) {
       if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
         step += f->load_value;
-        f->loaded++;
       } else {
         f->dropped++;
       }
@@ -598,14 +597,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
 /* agc and equalizer */
 
 #define EQ_LINE (EQ_TAPS + EQ_WIN)
-
-/* a feedback word made before a commit or restart passed mcd_eq is dropped */
-static int eq_fb_current(mcd_chain_t *c, const mcd_item_t *it, int slot) {
-  eq_state_t *e = &c->eq;
-  if (e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt) return 1;
-  e->fb_dropped++;
-  return 0;
-}
 
 /* error part to the nearest power of two in the log domain, zero below 48, clamped from 3072 */
 static double eq_quantize(double v) {
@@ -666,7 +657,8 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int tag_ok = k >= 4 && eq_fb_current(c, it, slot) && e->fb_tag[slot] == (int)((k - 4) & 255);
+    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
+    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er = track ? e->fb_re[slot] : e->cma_re[slot];
@@ -810,7 +802,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
               ((uint32_t)c->committed.gear << 16);
     p->sync_en = c->committed.sync_en;
     p->sync = c->committed.sync;
-    p->fstep = (double)c->ctl_mf_fstep;
     p->epoch = it->epoch;
   }
   if (it->flush) p->rcnt = (p->rcnt + 1) & 3;
@@ -856,7 +847,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
 
-  /* acquisition count; a hitless token between the estimate and its load restarts the estimate */
+  /* a hitless token between the estimate and its load restarts the estimate */
   int m = p->mod == MCD_M_MOD_BPSK ? 1 : p->mod == MCD_M_MOD_QPSK ? 2 : 3;
   int order = 1 << m;
   int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
@@ -893,7 +884,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   }
 
-  /* estimate: the lag-one angle, then the nearest candidate of lags 1, 4 and 16 */
+  /* lag-one angle refined by the nearest candidates of lags 1, 4 and 16 */
   if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
   for (int d = 0; d < 3; d++) {
     if (!run && a == est_end + 5 + d) {
@@ -907,10 +898,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
-    p->est_sym = p->sym;
-    p->est_sample = c->samples;
   }
-  if (hitless) p->copy = car_wrap(c, p->copy + p->fstep, 32);
+  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
 
   /* carrier derotator */
@@ -1033,14 +1022,14 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->ref_freq = shr(c, freq_new, 8);
   }
 
-  /* restart after a lost lock or a second failed lock check */
-  int restart = (lock_before && !lock_new) || (check && !lock_new && p->miss);
+  /* restart after two failed lock checks in a row */
+  int restart = check && !lock_new && p->miss;
   if (restart) {
     p->count = 0;
     p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = 0;
   } else {
     if (run && a == est_end + 484) p->settled = 1;
-    if (check && !lock_new) p->miss = 1;
+    if (check) p->miss = !lock_new;
     if (check && lock_before && lock_new && p->armed < 2) p->armed++;
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + 36;
@@ -1258,7 +1247,6 @@ static void trace(const mcd_chain_t *c, const char *stage, const mcd_item_t *it)
 int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out, int max_out) {
   mcd_item_t it;
   if (max_out < 1) return 0;
-  c->samples++;
   if (!ddc_take(c, in_i, in_q, &it)) return 0;
   gain_stage(c, &it);
   trace(c, "gain", &it);
@@ -1335,16 +1323,9 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
 void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
   const car_state_t *p = &c->car;
   memset(a, 0, sizeof(*a));
-  a->est_sent = p->est_sent;
-  a->est_loaded = c->mf.loaded;
   a->est_dropped = c->mf.dropped;
   a->est_discarded = c->mf.discarded;
-  a->est_sym = p->est_sent ? p->est_sym : -1;
-  a->est_sample = p->est_sent ? p->est_sample : -1;
-  a->samples = c->samples;
   a->slips = p->slips;
-  double f32 = FX(c) ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
-  a->freq = -(2.0 * p->copy + f32) / 4294967296.0;
   a->first_freq = -2.0 * p->first_word / 4294967296.0;
 }
 

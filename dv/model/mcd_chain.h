@@ -92,7 +92,6 @@ typedef struct {
   int load_epoch;
   int load_rcnt;
   double load_value;
-  int loaded;
   int dropped;
   int discarded;
 } mf_state_t;
@@ -120,7 +119,6 @@ typedef struct {
   int fb_epoch[4];
   int fb_rcnt[4];
   int rcnt;
-  int fb_dropped;
 } eq_state_t;
 
 typedef struct {
@@ -128,7 +126,6 @@ typedef struct {
   uint32_t loop;
   int sync_en;
   uint32_t sync;
-  double fstep;
   int pend_tok, pend_flush, pend_restart;
   int epoch;
   int rcnt;
@@ -197,7 +194,6 @@ struct mcd_chain {
   int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
   int64_t ctl_mf_fstep;
   int ctl_mf_gdelay;
-  int64_t samples;
   ddc_state_t ddc;
   int gain_r;
   chflt_state_t chflt;

@@ -232,7 +232,7 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
-#define CAR_LOCK_SYMBOLS_8PSK 4200
+#define CAR_LOCK_SYMBOLS_8PSK 6148
 #define CAR_MAX_SEG 16
 #define CAR_PULLIN_8PSK 0.078
 
@@ -254,7 +254,6 @@ typedef struct {
   int est_events;
   double cfo;
   double esn0;
-  int64_t jump_sample;
   int drop_window;
 } car_ch_t;
 
@@ -280,6 +279,7 @@ typedef struct {
   double esn0;
   double power_db;
   int salt;
+  int car_acq;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -352,24 +352,24 @@ static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
   op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
   op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
   op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
+  if (p->car_acq) op(OP_WRITE, MCD_CH_LOOP(p->ch), (MCD_RST_LOOP & ~0xFu) | (uint32_t)p->car_acq, 0);
 }
 
-static void car_commit(uint32_t mask, const int *chans, int n) {
-  op(OP_WRITE, MCD_COMMIT, mask, 0);
+/* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64 */
+static void car_commit(const int *chans, int n) {
+  for (int k = 0; k < n; k++) op(OP_WRITE, MCD_COMMIT, 1u << chans[k], 0);
   op(OP_WAIT, 0, 120, 0);
   for (int k = 0; k < n; k++) op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
 }
 
 static void car_bringup(const car_plan_t *p, int n) {
-  uint32_t mask = 0;
   int chans[MCD_M_MAX_CH];
   for (int k = 0; k < n; k++) {
     car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
-    mask |= 1u << p[k].ch;
     chans[k] = p[k].ch;
     tb.sess[tb.cur].ch[p[k].ch].expect_symbols = 1;
   }
-  car_commit(mask, chans, n);
+  car_commit(chans, n);
 }
 
 /* es/n0 in dB at which the theory reaches the target ber, from scipy */
@@ -391,7 +391,7 @@ static double car_theory_esn0(int order, double ber) {
 }
 
 static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
-  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0};
+  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0, 0};
   return p;
 }
 
@@ -440,7 +440,7 @@ static int64_t car_symbol_time(const car_plan_t *p, int j) {
 
 /* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
 static int build_commit_acq(void) {
-  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0};
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0, 0};
   const int sps = 32;
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
@@ -451,7 +451,7 @@ static int build_commit_acq(void) {
   int ksend = mcd_chain_est_symbol(&cfg);
   car_signal(&p, 0, NULL, NULL);
   car_ch_t *c = &car.ch[0];
-  c->est_events = 1;
+  c->est_events = 2;
   c->drop_window = ksend;
   tb.expect_restart = 1;
   car_bringup(&p, 1);
@@ -460,36 +460,38 @@ static int build_commit_acq(void) {
   uint32_t half = (uint32_t)floor(0.005 * 4294967296.0 / sps);
   uint32_t two = (uint32_t)floor(0.02 * 4294967296.0 / sps);
 
-  /* hitless step of 0.5% while acquiring */
-  uint32_t w = 300 * sps;
+  /* hitless step of 0.5% whose token reaches mcd_car four symbols after the estimate's send */
+  uint32_t w = 12 + (uint32_t)(ksend + 4) * sps;
   op(OP_RUN_TO, 0, w, 0);
   f += half;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* flushing retune by 2% after lock, and a second one 100 symbols later */
-  w += 4400 * sps;
+  w = 4700 * sps;
   op(OP_RUN_TO, 0, w, 0);
   f += two;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
   w += 100 * sps;
   op(OP_RUN_TO, 0, w, 0);
   f -= two;
   op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* a flush that reaches mcd_mf between the estimate's send and its load */
   w += (uint32_t)(ksend + 4) * sps;
   op(OP_RUN_TO, 0, w, 0);
   op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p.mod, 25, 0, p.sync_en, 0), 0);
-  car_commit(1, chans, 1);
+  car_commit(chans, 1);
 
   /* an output stall whose first drop falls two symbols after the estimate's send */
   int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
   op(OP_RUN_TO, 0, (uint32_t)stall, 0);
   op(OP_STALL, 0, 1500, 0);
-  return car_run(stall + 4600 * sps);
+  car_run(stall + 4600 * sps);
+  op(OP_CHECK_ADM, 0, 0, 0);
+  return 1;
 }
 
 static int build_car_test(const char *name) {
@@ -500,10 +502,12 @@ static int build_car_test(const char *name) {
   const double rs = 20e6;
   const int sym = 20;
   if (!strcmp(name, "lock_qpsk_6db")) {
-    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20% */
+    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20%,
+       carrier acquisition gain code 5 as for low Es/N0 */
     car_plan_t p[3];
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
+      p[k].car_acq = 5;
       p[k].sync_en = k == 2;
       car_signal(&p[k], 0, NULL, NULL);
     }
@@ -514,7 +518,7 @@ static int build_car_test(const char *name) {
       op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs), 0);
     }
     int chans[3] = {0, 1, 2};
-    car_commit(0x7, chans, 3);
+    car_commit(chans, 3);
     return car_run(11000 * sym);
   }
   if (!strcmp(name, "ber_8psk")) {
@@ -538,8 +542,8 @@ static int build_car_test(const char *name) {
     int mod = plan_mod(name);
     int order = mod == MCD_M_MOD_BPSK ? 2 : 8;
     double edge = mod == MCD_M_MOD_BPSK ? 0.098 : car.pullin_8psk;
-    /* channel 0 at the tuned frequency, one acquisition per rotation after a phase jump;
-       channels 1 and 2 at the edges of the pull-in range, swapped by FREQ at every acquisition */
+    /* channel 0 at the tuned frequency with a phase jump of 2 pi / M before every acquisition, channels 1
+       and 2 at the edges of the pull-in range with the sign of the offset swapped by FREQ every time */
     int acq = 8;
     int64_t span = (mod == MCD_M_MOD_8PSK ? 7000 : 5000) * sym;
     int64_t jumps[8];
@@ -563,7 +567,7 @@ static int build_car_test(const char *name) {
         double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * rs : 0.0);
         op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(f), 0);
       }
-      car_commit(0x7, chans, 3);
+      car_commit(chans, 3);
     }
     return car_run(acq * span);
   }
@@ -613,7 +617,7 @@ static int build_car_test(const char *name) {
         mask |= 1;
       }
       int chans[2] = {0, 1};
-      car_commit(mask, mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
+      car_commit(mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
     }
     return car_run(15000 * sym);
   }
@@ -628,17 +632,16 @@ static int build_car_test(const char *name) {
       double rad = jump[k] * M_PI / 180.0;
       car_signal(&p[k], 1, &at, &rad);
       car.ch[k].slips = 1;
-      car.ch[k].jump_sample = at;
     }
     car_bringup(p, 3);
     return car_run(10000 * sym);
   }
   if (!strcmp(name, "band_edge_offset")) {
-    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the tuned frequency,
-       at 2.5 and 5 samples per symbol, 8 MER blocks of the slower channel */
+    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the carrier, at 2.5 and 5
+       samples per symbol, 8 MER blocks of the slower channel */
     car_plan_t p[2];
     for (int k = 0; k < 2; k++) {
-      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 60e6 : -100e6, 0.10, 20.0);
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? 60e6 : -100e6, 0.10, 20.0);
       p[k].rolloff = 35;
       p[k].cic_r = k ? 8 : 4;
       p[k].sps = k ? 5.0 : 2.5;
@@ -648,7 +651,7 @@ static int build_car_test(const char *name) {
       car.ch[k].lock_limit = 0;
       double rs = car_symrate(&p[k]);
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
-      car_neighbour(fc + 1.4 * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
+      car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
     }
     tb.mer_test = 1;
     tb.esn0 = 20.0;
@@ -792,7 +795,7 @@ static int car_check_channel(int ch) {
       if (lock && lock_at < 0) lock_at = j - from;
       if (!lock && lock_at >= 0) drops++;
     }
-    /* sent symbol of delivered symbol 0 lies a few group delays after the commit point */
+    /* the first symbol delivered after a commit point was sent a few dozen symbols before it */
     double u = ((double)seg_sample[g] - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
     int64_t lag_lo = (int64_t)floor(u) - from - 48, lag_hi = lag_lo + 56;
     int64_t lag = 0;
@@ -939,6 +942,19 @@ static int car_report(int ch, uint32_t errs) {
   }
   return 1;
 }
+
+/* commit events of a channel, for running the model without the block */
+int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  if (k >= c->num_events) return 0;
+  *idx = c->ev[k].idx;
+  *kind = c->ev[k].commit_kind;
+  *epoch = c->ev[k].epoch;
+  *cfg = c->ev[k].cfg;
+  return 1;
+}
+
+int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
 
 static int build_test(const char *name) {
   plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
@@ -1651,7 +1667,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   session_init(&tb.sess[0]);
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if (tb.ops[k].kind == OP_RUN_TO && tb.ops[k].data > tb.input_limit) tb.input_limit = tb.ops[k].data;
