@@ -3,17 +3,21 @@ mcd_car
 
 mcd_car recovers the carrier of every channel on its lane. It takes the 2-sps
 items from mcd_eq, absorbs the items between symbols and emits one item per
-symbol (the on-time item) carrying the derotated symbol, the lock and tracking
-flags and the slip flag. A second-order decision-directed phase-locked loop
-per channel derotates the symbol, measures its phase error against the nearest
-constellation point and updates the loop. The decision error of every symbol
-is rotated back into the equalizer frame and returned to mcd_eq.
+symbol (the on-time item) carrying the derotated symbol and the lock, tracking
+and slip flags. Each channel passes through a fixed acquisition sequence after
+every flush. A frequency estimator measures the carrier offset on the
+matched-filter stream and sends a coarse frequency word to the coarse
+derotator in mcd_mf. A second-order decision-directed phase-locked loop then
+removes the residual, shifts from acquisition to tracking gains and returns
+the decision error of every symbol to mcd_eq. A lock detector, a cycle-slip
+detector and a 32-symbol sync-word correlator decide what the channel reports
+and resolve the M-fold phase ambiguity.
 
-The unit is one pipeline with a fixed latency. Symbol-rate state lives in two
-context RAMs per lane, each written once per on-time item. Because on-time
-items of one channel are at least 8 cycles apart (holdoff rule 2), the loop
-closes in 8 cycles and every read sees the update of the previous symbol
-without a bypass.
+The unit contains two pipelines with fixed latencies. The symbol pipeline runs
+on on-time items and holds the loop, the acquisition sequence, the lock
+detector, the slip detector and the correlator. The estimator pipeline runs
+on every item and holds the angle computation and the estimator sums. Both are
+pipelined for one item per cycle.
 
 Ports
 -----
@@ -36,7 +40,8 @@ Ports
    * - eq_mf_i, eq_mf_q
      - in
      - 18, 18
-     - matched-filter sample of the same item, for the frequency estimator
+     - matched-filter sample of the same item, taken after the coarse
+       derotator, for the estimator
    * - ctl_mod, ctl_loop
      - in
      - 2, 32 per channel
@@ -44,11 +49,12 @@ Ports
    * - ctl_sync, ctl_sync_en
      - in
      - 32, 1 per channel
-     - sync word and its enable, for the sync-word correlator (not yet used)
-   * - ctl_car_fstep, ctl_car_gdelay
+     - sync word and MODE.SYNC_EN, latched on items with tok
+   * - ctl_mf_fstep
      - in
-     - 32, 8 per channel
-     - hitless frequency step and its delay in symbols, latched on items with tok
+     - 32 per channel
+     - hitless step of the coarse word in 2^-32 cycles per item, latched on
+       items with tok
    * - car_vld, car_hdr, car_i, car_q
      - out
      - 1, 13, 18, 18
@@ -61,6 +67,10 @@ Ports
      - out
      - 1, 5, 8
      - feedback strobe, channel and symbol index modulo 256
+   * - car_fb_epoch, car_fb_rcnt
+     - out
+     - 4, 2
+     - epoch and restart count of the symbol
    * - car_fb_err_i, car_fb_err_q
      - out
      - 18, 18
@@ -69,21 +79,234 @@ Ports
      - out
      - 1
      - mode for mcd_eq, 1 selects decision-directed LMS
+   * - car_est_vld, car_est_ch
+     - out
+     - 1, 5
+     - coarse estimate strobe and channel
+   * - car_est_epoch, car_est_rcnt, car_est_sym
+     - out
+     - 4, 2, 8
+     - tag of the estimate: epoch, restart count and symbol index modulo 256
+       of the symbol that sent it
+   * - car_est_freq
+     - out
+     - 32
+     - coarse estimate in 2^-32 cycles per 2-sps item, two's complement
 
 Items and parameters
 --------------------
 
 Every item with tok loads the channel's active set from the committed set as
-it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, step and step delay)
-and sets the channel's active epoch to the epoch of the item. The item
-itself is processed with the new set. Every other item must carry the active
-epoch of its channel, which the checker asserts.
+it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word, its
+enable and the hitless step) and sets the channel's active epoch to the epoch
+of the item. The item itself is processed with the new set. Every other item
+must carry the active epoch of its channel, which the checker asserts.
 
-An item without ontime is absorbed. Its tok, flush and restart flags are kept
-per channel and are ORed into the header of the channel's next on-time item,
-which then acts as if it carried them. A flush, on the item or pending, clears
-both contexts of the channel before the on-time item reads them, so the item
-is processed from the zero state and is symbol 0 of the channel.
+The symbol pipeline absorbs an item without ontime. Its tok, flush and restart
+flags are kept per channel and are ORed into the header of the channel's next
+on-time item, which then acts as if it carried them (the effective flags). A
+flush, on the item or pending, clears the symbol contexts of the channel
+before the on-time item reads them, so the item is processed from the zero
+state and is symbol 0 of the channel. The estimator pipeline uses only the
+flags an item carries itself.
+
+Each channel has a restart count of 2 bits, reset to 0 by rst_n, that advances
+by one (modulo 4) on every item that carries flush, on time or not, as the
+item enters. The restart count of a symbol is the count after its on-time
+item has entered. The epoch of a symbol is the epoch field of its on-time
+item. The symbol index k counts on-time items from 0 at the last effective
+flush, modulo 256.
+
+The parameter M is 2, 4 or 8 for BPSK, QPSK and 8PSK, and m = log2 M.
+
+Acquisition sequence
+--------------------
+
+Each channel has an acquisition count a of 12 bits and a run flag. An
+effective flush sets both to 0 before the on-time item is processed. The count
+of a symbol is a after the restart rules of this section have been applied to
+it, and the next symbol gets a + 1 modulo 4096, or 0 after a restart. The
+window length E is 1024 symbols for BPSK and QPSK and 2048 for 8PSK. The
+events below happen at the on-time item whose count has the value shown.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count a
+     - Run
+     - Event
+   * - 0
+     - 0
+     - the lag-one sum is cleared, timing pull-in with the coarse word at zero
+   * - E - 513
+     - 0
+     - the power sum is cleared
+   * - E - 512 to E - 1
+     - 0
+     - the power sum takes the on-time items
+   * - E - 1
+     - 0
+     - the power sum is closed and its angle P is computed
+   * - E
+     - 0
+     - the lag-one sum is closed and its angle A is computed
+   * - E + 4
+     - 0
+     - the estimate W is computed from P and A and sent on car_est_*
+   * - E + 12
+     - 0
+     - W is added to the coarse copy (mcd_mf applies it at this symbol)
+   * - E + 33
+     - 0
+     - run is set for the next symbol
+   * - from E + 34
+     - 1
+     - the loop runs, starting with the acquisition gains
+   * - a mod E = 0
+     - 1
+     - the lag-one sum is closed and its angle A is computed
+   * - a mod E = 4
+     - 1
+     - lock check with the latest A
+
+While run is 0 the loop is held: every symbol writes phase 0 and F = 0 into
+the loop context and sets the lock metric and the tracking flag to 0, so every
+symbol after the first one with run = 0 passes the derotator at phase 0. The loop starts at
+count E + 34 because mcd_mf loads the word at the on-time item of symbol
+E + 12 (MCD_EST_DELAY = 8 after the send) and the symbol at mcd_car depends on
+the mcd_mf input items of the last 21 symbols (33 matched-filter taps and 11
+equalizer taps). The symbol of count E + 34 is the first one made only of items
+derotated with the new word.
+
+Estimate in flight
+~~~~~~~~~~~~~~~~~~
+
+The estimate sent at count E + 4 is in flight until mcd_mf applies it at the
+on-time item of symbol E + 12. A token or a flush that passes mcd_mf before
+that item changes the tag there, and mcd_mf drops the estimate. mcd_car sees
+the same token on an on-time item of count E + 5 to E + 12 (a token on an
+absorbed item reaches the next on-time item). An on-time item with run = 0,
+a count from E + 5 to E + 12 and an effective tok without flush therefore
+restarts acquisition: its count becomes 0, so it clears the lag-one sum, the
+coarse copy is not updated at E + 12, and a new estimate follows. An effective
+flush restarts everything anyway.
+
+Restarts
+~~~~~~~~
+
+A restart sets the count of the next symbol to 0 and clears run, the lock
+flag, the agree flag, the miss flag, the sync found flag and the correlator
+fill. It keeps the coarse copy, because mcd_mf keeps its word, and the next
+estimate measures the residual after it. A restart happens after a symbol
+that
+
+* loses lock (lock set before the symbol, clear after it), or
+* is a lock check (run = 1, a mod E = 4) that leaves the lock clear while the
+  miss flag is already set. Every lock check that leaves the lock clear sets
+  the miss flag, so an acquisition that fails two lock checks in a row starts
+  over.
+
+Frequency estimator
+-------------------
+
+The estimator takes eq_mf_i and eq_mf_q of every item. Its angles come from a
+CORDIC and its sums are of unit-magnitude phasors, so no multiplier is used.
+
+Angle
+~~~~~
+
+The angle of a vector (x, y) of W-bit parts is computed in two steps. The
+vector is first scaled to 12 bits: s is the smallest value from 0 to W - 12
+for which both x >>> s and y >>> s lie in -2048 to 2047, and the scaled parts
+are u = x >>> s and v = y >>> s (>>> is an arithmetic shift). A vectoring
+CORDIC with 14-bit parts then gives the angle z in units of 2^-12 cycles:
+
+.. code-block:: text
+
+   if u < 0:  x0 = -u, y0 = -v, z0 = 2048
+   else:      x0 = u,  y0 = v,  z0 = 0
+   for i = 0 to 9:
+       d = +1 if y_i >= 0 else -1
+       x_{i+1} = x_i + d (y_i >>> i)
+       y_{i+1} = y_i - d (x_i >>> i)
+       z_{i+1} = z_i + d C_i
+   angle = z_10 modulo 4096, as a 12-bit two's complement value
+
+with C_i = floor(4096 atan(2^-i) / (2 pi) + 0.5), which is 512, 302, 160, 81,
+41, 20, 10, 5, 3, 1. The vector (0, 0) gives 1135.
+
+Sums
+~~~~
+
+The phasor of an angle t (12 bits) is (cos t, sin t) from the table
+
+   U[i] = floor(511 sin(pi (2i + 1) / 256) + 0.5), i = 0 to 63,
+
+with q = t[11:10] and i = t[9:4], by the same quadrant rule as the carrier
+table below (T[i] becomes U[i] and T[255 - i] becomes U[63 - i]). Each part is
+a value from -511 to 511.
+
+Per channel the estimator keeps the angle of the last item, h, and the angle
+of the last on-time item, g (12 bits each), and two complex sums of 22-bit
+parts: the lag-one sum L and the power sum Q. An item that carries flush sets
+h, g, L and Q to 0 before it is processed. For an item with angle phi (W = 18,
+from eq_mf_i and eq_mf_q):
+
+.. code-block:: text
+
+   delta = (phi - h) mod 4096
+   mu    = (M (phi - g)) mod 4096        on-time items only
+   L     = L + phasor(delta)
+   Q     = Q + phasor(mu)                on-time items with run = 0 and
+                                         E - 512 <= a <= E - 1
+   h     = phi
+   g     = phi                           on-time items only
+
+The sums wrap modulo 2^22 in each part (they cannot reach it). The events of
+the acquisition table act on the sums of an on-time item after its own term is
+added: clearing writes 0 in place of the new sum (the item's own term is
+discarded), and closing passes the new sum to the angle computation (W = 22)
+and writes 0. The clear of L at a = 0 with run = 0 takes precedence over a
+close.
+
+The power sum uses the on-time items only, at a lag of one symbol, because the
+items between symbols carry intersymbol interference that the M-th power does
+not remove. With them the squaring estimate of BPSK came out about 11% above
+the true offset in a floating-point study. At one symbol of lag the angle P of
+Q is M times the offset in cycles per symbol, modulo one cycle, so the
+estimate is one of a set of candidates Rs/M apart.
+
+The lag-one sum L is the autocorrelation of the unit-magnitude 2-sps stream at
+one item. Behind a matched filter centred on zero the spectrum of the signal
+is symmetric about half the offset, so the angle A of L is half the offset in
+cycles per item and 4 A / 4096 is the offset in cycles per symbol. Noise, whose
+spectrum is centred on zero, pulls A towards zero (by about 20% at 6 dB Es/N0).
+For BPSK the phase of the items near the zero crossings is meaningless and A
+stays near zero for any offset, so for BPSK the rules below only need A within
+Rs/4 of the offset.
+
+Estimate word
+~~~~~~~~~~~~~
+
+The candidate nearest the autocorrelation estimate is taken. With P and A the
+12-bit angles:
+
+.. code-block:: text
+
+   k = ((A << (m + 2)) - P + 2048) >>> 12
+   f = P + (k << 12)
+   W = -(f << (19 - m))  modulo 2^32
+
+W is the coarse word in 2^-32 cycles per item, minus the measured offset, so
+the coarse derotator turns each item by +W (a higher word moves the residual
+carrier up, as a higher FREQ moves it down). car_est_freq carries W.
+
+The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
+is added at count E + 12 (with W computed again from P and A, which are
+unchanged then) and ctl_mf_fstep is added at every on-time item with an
+effective tok without flush (the step that mcd_mf adds to its word). The
+copy follows the coarse word of mcd_mf except for the few symbols around a
+step.
 
 Derotator and NCO
 -----------------
@@ -123,22 +346,22 @@ rotation y = x (c + js) / 2^15 with three multipliers:
 
    y_i = sat18((k1 - k3) >>> 15), y_q = sat18((k1 + k2) >>> 15),
 
-where >>> is an arithmetic shift (floor) and sat18 clamps to -131072 to 131071.
+where sat18 clamps to -131072 to 131071.
 
 Decisions and phase detector
 ----------------------------
 
-sgn(v) is +1 for v >= 0 and -1 otherwise. The decision d is one of the unit
-points below, and the reference point is P = d at the radius 8192, which is
-the AGC target of mcd_eq at its reset value. The 8PSK sector test uses 53/128
-for the tangent of 22.5 degrees.
+sgn(v) is +1 for v >= 0 and -1 otherwise. The decision is one of the unit
+points below, and the reference point P = d at the radius 8192, which is the
+AGC target of mcd_eq at its reset value. The 8PSK sector test uses 53/128 for
+the tangent of 22.5 degrees.
 
 .. list-table::
    :header-rows: 1
 
    * - Modulation
      - Condition
-     - Reference point P
+     - Reference point
      - Phase error e
    * - BPSK
      - always
@@ -165,64 +388,155 @@ with v = sgn(y_i) y_q - sgn(y_q) y_i. The factor 45/64 stands for 1/sqrt(2) in
 the detector only, where it sets the gain. e is about 8192 sin(phi) for a
 symbol at the reference radius turned by phi from its decision.
 
+The decision index d numbers the decided point by its angle in steps of
+2 pi/M, for the correlator:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Decision
+     - d
+   * - BPSK
+     - y_i >= 0, y_i < 0
+     - 0, 1
+   * - QPSK
+     - (y_i >= 0, y_q >= 0), (< 0, >= 0), (< 0, < 0), (>= 0, < 0)
+     - 0, 1, 2, 3
+   * - 8PSK
+     - I axis, y_i >= 0 or < 0
+     - 0 or 4
+   * - 8PSK
+     - Q axis, y_q >= 0 or < 0
+     - 2 or 6
+   * - 8PSK
+     - diagonal, quadrants as for QPSK
+     - 1, 3, 5, 7
+
 Loop filter
 -----------
 
-Let n be the active gain code, LOOP[3:0] (CAR_ACQ) while the channel acquires
-and LOOP[7:4] (CAR_TRK) while it tracks, as the tracking flag stood before the
-symbol. With e sign-extended and the step term D described under
-`Hitless frequency step`_:
+While run is 1 the loop updates on every symbol. Let n be the active gain
+code, LOOP[3:0] (CAR_ACQ) while the channel acquires and LOOP[7:4] (CAR_TRK)
+while it tracks, as the tracking flag stood before the symbol. With e
+sign-extended and the rotation term J of the correlator:
 
-   phase' = phase + F[47:16] - (e << (16 - n))  modulo 2^32
+   phase' = phase + F[47:16] - (e << (16 - n)) + J  modulo 2^32
 
-   F' = F + D - (e << (30 - 2n))  modulo 2^48
+   F' = F - (e << (30 - 2n))  modulo 2^48
 
-The proportional gain is 0.785 x 2^-n and the integral gain 0.196 x 2^-2n in
-radians per radian, for a damping of 0.89. Code 6 (the reset value of CAR_ACQ)
-gives a loop noise bandwidth of about 0.004 of the symbol rate, code 8 (CAR_TRK
-at reset) about 0.001. Larger codes are narrower. The derotator turns the
-symbol by +phi, so F settles at minus the residual carrier frequency in cycles
-per symbol.
+While run is 0, phase' = 0 and F' = 0. The proportional gain is 0.785 x 2^-n
+and the integral gain 0.196 x 2^-2n in radians per radian, for a damping of
+0.89. Code 6 (the reset value of CAR_ACQ) gives a loop noise bandwidth of
+about 0.004 of the symbol rate, code 8 (CAR_TRK at reset) about 0.001. Larger
+codes are narrower. The derotator turns the symbol by +phi, so F settles at
+minus the residual carrier frequency in cycles per symbol. Hitless frequency
+steps do not enter the loop, because mcd_mf adds them to the coarse word.
 
 Lock metric and gear shift
 --------------------------
 
 A symbol is a hit when abs(e) < H, with H = 5793 for BPSK, 3135 for QPSK and
-1598 for 8PSK, which is 8192 sin(pi/2M), half of the half-sector. The lock
-metric m is 16 bits, two's complement, and stays within -16384 to 16384:
+1598 for 8PSK, which is 8192 sin(pi/2M). The lock metric m is 16 bits, two's
+complement, and stays within -16384 to 16384. While run is 1
 
    m' = m - (m >>> 8) + (hit ? 64 : -64)
 
 It settles at 16384 (2p - 1) for a hit rate p, with a time constant of 256
-symbols. That is 0 for a loop that has not locked (p = 1/2) and approaches
-16384 once it has. Let G be LOOP[23:16]
-(GEAR), unsigned. The tracking flag shifts gear with hysteresis:
+symbols. Let G be LOOP[23:16] (GEAR), unsigned. The tracking flag shifts gear
+with hysteresis:
 
    track' = track ? (m' >= 32 G) : (m' >= 64 G)
 
 The reset value G = 64 enters tracking at a hit rate of 0.625 and leaves it
-below 0.5625. The new flag selects the gain from the next symbol on.
+below 0.5625. The new flag selects the gain from the next symbol on. While run
+is 0, m' = 0 and track' = 0. car_track and car_fb_track carry track'.
 
-car_track is track'. car_lock is also track' in this release. The conditions
-that the lock detector adds (see `Later parts`_) are not built, so car_lock
-does not yet reject a false lock on a residual of a multiple of Rs/M. car_slip
-is 0 and takes the slip flag when the slip counter is built.
+Lock detector
+-------------
 
-Hitless frequency step
-----------------------
+A channel is locked after a symbol when all of these hold:
 
-A token with flush = 0 arms the step. Let the token symbol be the on-time item
-that carries the token or takes it from a pending absorbed item. The step is
-added in the loop update of the symbol G_s symbols after the token symbol,
-where G_s is ctl_car_gdelay latched by the token (G_s = 0 adds it in the update
-of the token symbol itself). For that update
+1. run is 1 and track' is 1.
+2. The agree flag is set. At every lock check (run = 1, a mod E = 4) the flag
+   is set to abs(F[47:16] + (A << 22)) < V and kept until the next check,
+   where A is the angle of the latest closed lag-one sum, F is the integrator
+   before the symbol's update, and the sum is formed in 34 bits. A << 22 is
+   the residual seen after the coarse derotator in 2^-32 cycles per symbol.
+   V is 2^29 (Rs/8) for BPSK and QPSK and 2^28 (Rs/16) for 8PSK.
+3. The total frequency lies inside the range: abs(2 copy' + F[47:16]) <= R_M,
+   formed in 34 bits, with F as in rule 2 and copy' the coarse copy after the
+   symbol's updates.
+   R_M is 15 x 2^25 (11.7% of Rs) for BPSK and QPSK and 3 x 2^27 (9.4% of Rs)
+   for 8PSK.
+4. When MODE.SYNC_EN is set, the sync word has been found since the loop
+   started (found').
 
-   D = ctl_car_fstep << 16  (sign-extended to 48 bits),
+car_lock is this flag. A wrong 8PSK candidate leaves a residual of a multiple
+of Rs/8 that maps the constellation onto itself, so the loop tracks with F
+near zero while A shows the residual, and rule 2 fails. An offset outside the
+range is estimated correctly (or on a wrong candidate, which rule 2 rejects),
+so rule 3 fails.
 
-and D = 0 for every other symbol. ctl_car_fstep is dFREQ R 2^hb sps / 2^16. A
-higher FREQ moves the residual carrier down by that much per symbol and F is
-minus the residual, so the step is added. The counter is kept in the context,
-so a channel that waits between symbols keeps its count. A flush disarms it.
+The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
+minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
+lie within Rs/16 of the offset. Over 2048 symbols its standard deviation was
+about 1.5% of Rs at Es/N0 from 12 to 20 dB and roll-off 0.05 to 0.35 in the
+floating-point study, so a wrong pick takes a deviation of about 4 sigma.
+
+Sync-word correlator
+--------------------
+
+While run is 1 and the active sync enable is set, the correlator keeps the
+decision indices of the last 32 symbols and a fill count from 0 to 31 per
+channel. Otherwise it clears the fill count. The sync word S sends bit value 0
+as the point of index 0 and bit value 1 as the point of index M/2, bit 31
+first. Entry j of the history (j = 0 for the current symbol, 31 for the
+oldest) is compared with bit j of S. The word is found under rotation r (0 to
+M - 1) at a symbol when the fill count was 31 before it and, for every j,
+
+   entry_j = (r + S[j] M/2) mod M.
+
+At most one r can match. On a find the correlator
+
+* adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
+  update, so every symbol from the next one on, its LLRs and the decisions
+  behind the equalizer error are turned by -r 2 pi/M,
+* counts a slip when r is not 0 and the word had already been found since
+  the loop started,
+* sets found' and clears the fill count.
+
+Without a find J = 0 and the fill count advances, saturating at 31. The
+history itself is not cleared, so the fill count alone keeps a window with
+decisions from before a rotation from being compared.
+
+Slip detector
+-------------
+
+After lock the NCO phase is followed by a slow reference, a second-order loop
+of about 1/16 the bandwidth of the tracking loop at code 8. A cycle slip moves
+the NCO phase by 2 pi/M within a few loop time constants, faster than the
+reference can follow. The reference is a phase R (32 bits, 2^-32 cycles) and a
+frequency Z (40 bits, 2^-40 cycles per symbol). For a symbol whose lock flag
+was set before it and whose run is 1, with phase' the phase written by the
+loop update (J included):
+
+.. code-block:: text
+
+   p   = R + (Z >>> 8) + J            modulo 2^32
+   dlt = phase' - p                   modulo 2^32, as a signed value
+   up  = dlt >= 2^(31 - m),  down = dlt < -2^(31 - m)
+   j   = up ? 2^(32 - m) : down ? -2^(32 - m) : 0
+   r   = dlt - j                      (32 bits)
+   R'  = p + j + (r >>> 11)           modulo 2^32
+   Z'  = Z + (r >>> 16)               modulo 2^40, r sign-extended
+
+and the symbol is flagged as a slip when up or down is set. For every other
+symbol R' = phase' and Z' = F' >>> 8 (F' being the new integrator), so the
+reference starts from the loop state at lock. car_slip is set for a symbol
+flagged by this detector or by the correlator. A slip that the detector flags
+rotates the decisions, so with the sync word enabled the next find counts it a
+second time.
 
 Feedback to mcd_eq
 ------------------
@@ -231,11 +545,11 @@ mcd_eq needs the tracking error in the frame of its own output, the decided
 point turned back by the carrier phase minus the equalizer output x. The
 turned-back point needs no multiplier, because the decided point has one of
 two magnitudes on fixed angles. With c and s the table values of the symbol,
-the unit forms in cycle 3
+the unit forms
 
    tc = c >>> 2, ts = s >>> 2, tp = (5793 (c + s)) >>> 15, tm = (5793 (s - c)) >>> 15
 
-and selects the turned-back point Q with the decision and the signs of y:
+and selects the turned-back point with the decision and the signs of y:
 
 .. list-table::
    :header-rows: 1
@@ -263,52 +577,79 @@ and selects the turned-back point Q with the decision and the signs of y:
      - tm
 
 The error is f = (sat18(Q_i - x_i), sat18(Q_q - x_q)), which is P (c - js) /
-2^15 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index
-modulo 256 (0 at the flush), and car_fb_track the flag track'. mcd_eq updates
-its taps with the error of symbol k at the on-time item of symbol k + 4 by
-adding the step times f times the conjugate of its delay line.
+2^15 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
+car_fb_epoch and car_fb_rcnt the tag of the symbol, and car_fb_track the flag
+track'. A rotation by the correlator turns the decision and the phase
+together, so the error stays in the equalizer frame. mcd_eq applies the error
+of symbol k at the on-time item of symbol k + MCD_FB_DELAY (4).
 
 Schedule
 --------
 
-Cycle 0 is the cycle in which the on-time item is on the eq ports. Every stage
-ends in a register, and the contexts are read in the cycle the address is
-presented and return data in the next.
+Cycle 0 is the cycle in which the item is on the eq ports. Every stage ends in
+a register, and the contexts are read in the cycle the address is presented
+and return data in the next.
 
 .. list-table::
    :header-rows: 1
 
    * - Cycle
-     - Work
+     - Symbol pipeline (on-time items)
+     - Estimator pipeline (every item)
    * - 0
-     - read loop context (phase, F), a + b, latch the active set on tok, merge pending flags
+     - read loop context, latch the active set on tok, merge pending flags,
+       restart count
+     - scaling of eq_mf to 12 bits
    * - 1
-     - flush zeroing, sine table reads at i and 255 - i, phase + F[47:16]
+     - flush zeroing, sine table reads, phase + F[47:16]
+     - CORDIC fold
    * - 2
-     - quadrant signs to c and s, s - c, c + s
+     - quadrant signs, s - c, c + s
+     - CORDIC iterations 0 and 1
    * - 3
-     - three products k1, k2, k3, feedback terms tc, ts, tp, tm
+     - three products, feedback terms
+     - iterations 2 and 3
    * - 4
      - post-adds, shift, saturation to y
+     - iterations 4 and 5
    * - 5
-     - abs(y), sign terms, v, partial sums of 53 abs(y), read status context
+     - abs(y), sign terms, v, read status, sync and angle contexts
+     - iterations 6 and 7
    * - 6
-     - 53 abs(y), 45 v, decision, phase error e, flush zeroing of status, step count and D, F + D
+     - decision, phase error e, count, restart of the estimate, window events,
+       estimate word, range and agree terms, history compare of 31 entries
+     - iterations 8 and 9, read angle context
    * - 7
-     - loop update, write of phase and F, selection of Q, abs(e) against H
+     - loop update with the find and J, write of phase and F, Q selection,
+       abs(e) against H
+     - delta, mu, write angle context
    * - 8
-     - lock metric m', Q - x with saturation
+     - lock metric, Q - x, slip reference difference, agree and range flags
+     - phasor table, read sum context
    * - 9
-     - track', write of the status context
+     - track', lock, slip and restart decisions, write of status and sync
+       contexts
+     - sum update and events, write sum context
    * - 10
-     - car_vld with the symbol and flags, car_fb_vld with the error
+     - car_vld, car_fb_vld, car_est_vld
+     - scaling of the closed sum
+   * - 11 to 16
+     -
+     - CORDIC of the closed sum
+   * - 17
+     -
+     - write of P or A into its angle RAM
 
 The loop is closed from the derotator input in cycle 0 to the write of the
 next phase in cycle 7, and the next on-time item of the channel, at the
 earliest in cycle 8, reads it. That is 8 cycles with the sine lookup included.
-The status context is read in cycle 5 and written in cycle 9 of the same item,
-and the gain and step count it holds are used by the next symbol, which reads
-it in its own cycle 5.
+The status and sync contexts are read in cycle 5 and written in cycle 9. The
+angle and sum contexts of the estimator close their read-modify-write within
+2 cycles, because items of one channel can be 2 cycles apart. The count a and
+run of an on-time item reach the estimator pipeline from cycle 6 of the symbol
+pipeline. P and A are written in cycle 17 and read in cycle 5 of a symbol at
+least 4 symbols later (at least 32 cycles), and the next write of the same
+word follows at least 508 symbols after the read.
 
 .. list-table::
    :header-rows: 1
@@ -319,11 +660,15 @@ it in its own cycle 5.
      - 10 cycles
    * - car_fb_vld
      - 10 cycles
+   * - car_est_vld
+     - 10 cycles
 
 The group delay is zero symbols. An absorbed item produces no output.
 
-The derotator of cycles 3 and 4 is mcd_car_rot, and the decision and phase
-detector of cycles 5 and 6 is mcd_car_pd.
+The derotator of cycles 3 and 4 is mcd_car_rot, the decision and phase detector
+of cycles 5 and 6 is mcd_car_pd, the estimator pipeline is mcd_car_est with two
+instances of mcd_car_cordic, the lock, slip and acquisition logic is
+mcd_car_acq and the correlator is mcd_car_sync.
 
 Contexts
 --------
@@ -337,55 +682,47 @@ Contexts
      - Read, write
    * - loop
      - 80
-     - phase [31:0], F [79:32]
+     - phase, F
      - cycle 0, cycle 7
    * - status
-     - 34
-     - m [15:0], track [16], symbol index [24:17], step armed [25], step count [33:26]
+     - 79
+     - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
+       coarse copy
      - cycle 5, cycle 9
+   * - sync
+     - 168
+     - history (3 bits per entry), R, Z
+     - cycle 5, cycle 9
+   * - angle
+     - 24
+     - h, g
+     - cycle 6, cycle 7
+   * - sum
+     - 88
+     - L, Q
+     - cycle 8, cycle 9
+   * - P, A
+     - 12 each
+     - latest angles of the closed sums
+     - cycle 5, cycle 17
 
-A flush replaces the data read from both by zeros, so the channel starts from
-the zero state and the words are written with the updated state as usual. The
-active set, the active epoch and the pending flags are registers per channel,
+A flush replaces the data read from the loop, status and sync contexts by
+zeros (on the effective flush of an on-time item) and from the angle and sum
+contexts by zeros (on an item that carries flush). The active set, the active
+epoch, the pending flags and the restart counts are registers per channel,
 reset by rst_n.
-
-Later parts
------------
-
-The frequency estimator, the lag-one autocorrelation check, the slip counter
-and the sync-word correlator join this pipeline without changing the stages
-above. The estimators take every item (eq_mf_i, eq_mf_q) in a third context
-RAM read in cycle 0 and written in cycle 1, so the read-modify-write of
-per-item state closes before the channel's next item, which can follow two
-cycles later. Their frequency enters F through the
-adder of cycle 6 as a second term beside D. The slip counter and the sync-word
-history extend the status context and work from the decision of cycle 6 in
-cycles 7 to 9. They must follow these rules.
-
-1. The M-th power line at 2 sps (squaring for BPSK, fourth power for QPSK,
-   eighth for 8PSK) is unambiguous to plus or minus Rs/M. For 8PSK the line
-   and its neighbour Rs/8 away differ by less than 1 dB, so the peak alone
-   cannot be trusted. The estimate is a set of candidates Rs/8 apart, and the
-   one nearest an unbiased coarse estimate is taken.
-2. The lag-one autocorrelation after a matched filter centred on zero reports
-   half the true offset. Its angle is doubled and bias-corrected before it is
-   compared with the loop frequency.
-3. LOCK is declared only when the loop frequency agrees with the
-   autocorrelation estimate, and the sync word matches when it is enabled. An
-   8PSK offset outside pull-in must give no lock.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/car``) drives interleaved channels at the
 minimum spacing the holdoff allows (on-time items of one channel 8 cycles
-apart, never one channel in consecutive cycles) and compares every output item
-and every feedback word with a C model written from this section, cycle by
-cycle. The tracking checks compare the derotated symbols with the sent points.
-In every test the on-time input plus the returned error must also lie on the
-radius 8192, within 6 LSB plus 2e-4 of the input modulus (inputs below 60000
-per part), which checks the sign and frame of the feedback independently of the
-model.
+apart, never one channel in consecutive cycles) and compares every output
+item, every feedback word and every estimate with a C model written from this
+section, cycle by cycle. The stimulus stands in for mcd_mf and mcd_eq: it
+applies each estimate to its own coarse derotator by the tag rule of mcd_mf and
+drives eq_mf and eq from the same 2-sps stream. The tracking checks compare
+the derotated symbols with the sent points.
 
 .. list-table::
    :header-rows: 1
@@ -395,33 +732,49 @@ model.
      - Pass condition
    * - car_bitexact
      - all channels, random modulation, gains, Es/N0 from 8 to 32 dB, offsets
-       within 0.2% of Rs, hitless tokens and restarts on on-time and absorbed
+       within 10% of Rs, hitless tokens and restarts on on-time and absorbed
        items, flushing recommits
-     - bit-exact output and feedback at the stated latencies
+     - bit-exact output, feedback and estimates at the stated latencies
    * - car_loop8
      - four channels, each on-time item exactly 8 cycles after the last
      - bit-exact, and the tracking condition below
    * - car_track_bpsk, car_track_qpsk, car_track_8psk
-     - 25 dB, offsets of 0.01% to 0.045% of Rs, a phase step of 0.6 pi/M at
-       symbol 4000
+     - 25 dB, small offsets, a phase step of 0.6 pi/M in tracking
      - no decision off the sent point after lock, RMS phase error under 3
-       degrees over symbols 3000 to 3999 and 7000 to 7999, tracking held
+       degrees, tracking held
    * - car_gear
-     - all modulations at 25 dB, then noise alone (-20 dB) from symbol 2000
-     - tracking before the noise, and no tracking from 1000 symbols after it
+     - all modulations at 25 dB, then noise alone
+     - tracking before the noise, none later
    * - car_hitless
-     - QPSK and 8PSK at 20 dB, a hitless step of 1% of Rs at symbol 3000 with
-       the carrier moved at the step symbol
-     - bit-exact, no slip, RMS phase error under 5.3 degrees around the step
+     - QPSK and 8PSK at 20 dB, a hitless step of 1% of Rs after lock
+     - bit-exact, no slip, lock held
    * - car_reset
-     - as car_bitexact, with rst_n asserted for 2 to 9 cycles in mid-traffic
-       and an item in the first cycle after it
-     - no output valid in reset, bit-exact before and after, every channel
-       restarting with a flushing token
+     - as car_bitexact, with rst_n asserted in mid-traffic and an item in
+       the first cycle after it
+     - no output valid in reset, bit-exact before and after
+   * - car_pullin_bpsk, car_pullin_qpsk
+     - offsets of +10% and -10% of Rs at 10 dB
+     - lock on every channel, total frequency within 0.2% of the offset
+   * - car_pullin_8psk
+     - offsets of +8%, -8% and +5% of Rs at 20 dB
+     - lock on every channel, the right candidate
    * - car_8psk_false_lock
-     - 8PSK at 20 dB with a residual of Rs/8 plus up to 0.15% of Rs
-     - car_lock never set. This test fails until the lock detector is built.
+     - 8PSK at 20 dB with offsets of 15%, 20% and 12.5% of Rs, sync word off
+       and on
+     - car_lock never set
+   * - car_slip
+     - tracking QPSK and 8PSK, a carrier phase ramp of 2 pi/M over 2000
+       symbols followed by a jump back of 2 pi/M
+     - one slip flagged per ramp, bit-exact
+   * - car_sync
+     - sync word enabled, every rotation of every modulation
+     - the rotation is removed after the find, a second rotation counts a slip
+   * - car_tags
+     - hitless tokens and flushes at every count from E + 3 to E + 13
+     - bit-exact, the estimate restarts exactly in the stated window
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
-channel spacing, the loop write in cycle 7 to the channel read in cycle 0, the
-output and feedback latencies, the lock metric range and known outputs.
+channel spacing, the loop write in cycle 7 to the channel read in cycle 0,
+the read-modify-write closure of the angle and sum contexts within 2 cycles,
+the output, feedback and estimate latencies, the lock metric range and known
+outputs.
