@@ -126,8 +126,10 @@ Each channel has an acquisition count a of 12 bits and a run flag. An
 effective flush sets both to 0 before the on-time item is processed. The count
 of a symbol is a after the restart rules of this section have been applied to
 it, and the next symbol gets a + 1 modulo 4096, or 0 after a restart. The
-window length E is 1024 symbols for BPSK and QPSK and 2048 for 8PSK. The
-events below happen at the on-time item whose count has the value shown.
+estimate closes at count E, which is 1536 for BPSK and QPSK and 2048 for 8PSK,
+and the lock checks come every B symbols, with B = 1024 for BPSK and QPSK and
+2048 for 8PSK. The events below happen at the on-time item whose count has
+the value shown.
 
 .. list-table::
    :header-rows: 1
@@ -138,57 +140,65 @@ events below happen at the on-time item whose count has the value shown.
    * - 0
      - 0
      - the lag-one sum is cleared, timing pull-in with the coarse word at zero
-   * - E - 513
+   * - E - 1025
      - 0
-     - the power sum is cleared
-   * - E - 512 to E - 1
+     - the power sums are cleared
+   * - E - 1024 to E - 1
      - 0
-     - the power sum takes the on-time items
+     - the power sums take the on-time items
    * - E - 1
      - 0
-     - the power sum is closed and its angle P is computed
+     - the power sum of lag 1 is closed, its angle P1 is computed
    * - E
      - 0
-     - the lag-one sum is closed and its angle A is computed
-   * - E + 4
+     - the lag-one sum is closed, its angle A is computed
+   * - E + 1, E + 2
      - 0
-     - the estimate W is computed from P and A and sent on car_est_*
-   * - E + 12
+     - the power sums of lag 4 and lag 16 are closed, their angles P4 and P16
+       are computed
+   * - E + 4 to E + 7
+     - 0
+     - A, P1, P4 and P16 are read, one per symbol, and the estimate is refined
+       in four steps
+   * - E + 7
+     - 0
+     - the estimate W is sent on car_est_*
+   * - E + 15
      - 0
      - W is added to the coarse copy (mcd_mf applies it at this symbol)
-   * - E + 33
+   * - E + 36
      - 0
      - run is set for the next symbol
-   * - from E + 34
+   * - from E + 37
      - 1
      - the loop runs, starting with the acquisition gains
-   * - a mod E = 0
+   * - a mod B = 0
      - 1
-     - the lag-one sum is closed and its angle A is computed
-   * - a mod E = 4
+     - the lag-one sum is closed, its angle A is computed
+   * - a mod B = 4
      - 1
      - lock check with the latest A
 
 While run is 0 the loop is held: every symbol writes phase 0 and F = 0 into
 the loop context and sets the lock metric and the tracking flag to 0, so every
-symbol after the first one with run = 0 passes the derotator at phase 0. The loop starts at
-count E + 34 because mcd_mf loads the word at the on-time item of symbol
-E + 12 (MCD_EST_DELAY = 8 after the send) and the symbol at mcd_car depends on
-the mcd_mf input items of the last 21 symbols (33 matched-filter taps and 11
-equalizer taps). The symbol of count E + 34 is the first one made only of items
-derotated with the new word.
+symbol after the first one with run = 0 passes the derotator at phase 0. The
+loop starts at count E + 37 because mcd_mf loads the word at the on-time item
+of symbol E + 15 (MCD_EST_DELAY = 8 after the send) and the symbol at mcd_car
+depends on the mcd_mf input items of the last 21 symbols (33 matched-filter
+taps and 11 equalizer taps). The symbol of count E + 37 is the first one made
+only of items derotated with the new word.
 
 Estimate in flight
 ~~~~~~~~~~~~~~~~~~
 
-The estimate sent at count E + 4 is in flight until mcd_mf applies it at the
-on-time item of symbol E + 12. A token or a flush that passes mcd_mf before
+The estimate sent at count E + 7 is in flight until mcd_mf applies it at the
+on-time item of symbol E + 15. A token or a flush that passes mcd_mf before
 that item changes the tag there, and mcd_mf drops the estimate. mcd_car sees
-the same token on an on-time item of count E + 5 to E + 12 (a token on an
+the same token on an on-time item of count E + 8 to E + 15 (a token on an
 absorbed item reaches the next on-time item). An on-time item with run = 0,
-a count from E + 5 to E + 12 and an effective tok without flush therefore
+a count from E + 8 to E + 15 and an effective tok without flush therefore
 restarts acquisition: its count becomes 0, so it clears the lag-one sum, the
-coarse copy is not updated at E + 12, and a new estimate follows. An effective
+coarse copy is not updated at E + 15, and a new estimate follows. An effective
 flush restarts everything anyway.
 
 Restarts
@@ -201,7 +211,7 @@ estimate measures the residual after it. A restart happens after a symbol
 that
 
 * loses lock (lock set before the symbol, clear after it), or
-* is a lock check (run = 1, a mod E = 4) that leaves the lock clear while the
+* is a lock check (run = 1, a mod B = 4) that leaves the lock clear while the
   miss flag is already set. Every lock check that leaves the lock clear sets
   the miss flag, so an acquisition that fails two lock checks in a row starts
   over.
@@ -246,67 +256,77 @@ with q = t[11:10] and i = t[9:4], by the same quadrant rule as the carrier
 table below (T[i] becomes U[i] and T[255 - i] becomes U[63 - i]). Each part is
 a value from -511 to 511.
 
-Per channel the estimator keeps the angle of the last item, h, and the angle
-of the last on-time item, g (12 bits each), and two complex sums of 22-bit
-parts: the lag-one sum L and the power sum Q. An item that carries flush sets
-h, g, L and Q to 0 before it is processed. For an item with angle phi (W = 18,
-from eq_mf_i and eq_mf_q):
+Per channel the estimator keeps the angle of the last item, h, the angles of
+the last 16 on-time items, g1 (the latest) to g16 (12 bits each), and four
+complex sums of 22-bit parts: the lag-one sum L and the power sums Q1, Q4 and
+Q16. An item that carries flush sets all of them to 0 before it is processed.
+For an item with angle phi (W = 18, from eq_mf_i and eq_mf_q):
 
 .. code-block:: text
 
    delta = (phi - h) mod 4096
-   mu    = (M (phi - g)) mod 4096        on-time items only
    L     = L + phasor(delta)
-   Q     = Q + phasor(mu)                on-time items with run = 0 and
-                                         E - 512 <= a <= E - 1
    h     = phi
-   g     = phi                           on-time items only
+   on-time items with run = 0 and E - 1024 <= a <= E - 1, for D = 1, 4, 16:
+       QD = QD + phasor((M (phi - gD)) mod 4096)
+   on-time items:
+       g16 = g15, ..., g2 = g1, g1 = phi
 
 The sums wrap modulo 2^22 in each part (they cannot reach it). The events of
 the acquisition table act on the sums of an on-time item after its own term is
 added: clearing writes 0 in place of the new sum (the item's own term is
 discarded), and closing passes the new sum to the angle computation (W = 22)
 and writes 0. The clear of L at a = 0 with run = 0 takes precedence over a
-close.
+close. Q4 and Q16 get no term at their closing counts, which lie outside the
+window.
 
-The power sum uses the on-time items only, at a lag of one symbol, because the
-items between symbols carry intersymbol interference that the M-th power does
-not remove. With them the squaring estimate of BPSK came out about 11% above
-the true offset in a floating-point study. At one symbol of lag the angle P of
-Q is M times the offset in cycles per symbol, modulo one cycle, so the
-estimate is one of a set of candidates Rs/M apart.
+The power sums use the on-time items only, because the items between symbols
+carry intersymbol interference that the M-th power does not remove. With them
+the squaring estimate of BPSK came out about 11% above the true offset in a
+floating-point study. At a lag of D symbols the angle of QD is M D times the
+offset in cycles per symbol, modulo one cycle. Lag 1 is unambiguous to
+Rs/(2M), and lags 4 and 16 refine it, each within the range the step before
+leaves, so the spread of the estimate is about that of a lag of 16 symbols.
 
 The lag-one sum L is the autocorrelation of the unit-magnitude 2-sps stream at
 one item. Behind a matched filter centred on zero the spectrum of the signal
 is symmetric about half the offset, so the angle A of L is half the offset in
 cycles per item and 4 A / 4096 is the offset in cycles per symbol. Noise, whose
 spectrum is centred on zero, pulls A towards zero (by about 20% at 6 dB Es/N0).
-For BPSK the phase of the items near the zero crossings is meaningless and A
-stays near zero for any offset, so for BPSK the rules below only need A within
-Rs/4 of the offset.
+For BPSK the phase of the items near the zero crossings carries no
+information and A stays near zero for any offset. The first refinement step
+below only needs A within Rs/(2M) of the offset, which BPSK meets up to Rs/4.
 
 Estimate word
 ~~~~~~~~~~~~~
 
-The candidate nearest the autocorrelation estimate is taken. With P and A the
-12-bit angles:
+The estimate f is kept in the status context as 22 bits in units of
+2^-(16 + m) cycles per symbol. Each step picks the candidate of the next angle
+that is nearest the estimate so far:
 
 .. code-block:: text
 
-   k = ((A << (m + 2)) - P + 2048) >>> 12
-   f = P + (k << 12)
-   W = -(f << (19 - m))  modulo 2^32
+   count E + 4:  f = A << (m + 6)
+   count E + 5:  f = step(f, P1, 4)
+   count E + 6:  f = step(f, P4, 2)
+   count E + 7:  f = step(f, P16, 0)
 
-W is the coarse word in 2^-32 cycles per item, minus the measured offset, so
-the coarse derotator turns each item by +W (a higher word moves the residual
-carrier up, as a higher FREQ moves it down). car_est_freq carries W.
+   step(f, P, s):  k = ((f >>> s) - P + 2048) >>> 12
+                   return (P + (k << 12)) << s
+
+   W = -(f << (15 - m))  modulo 2^32
+
+The angles are 12-bit two's complement values and the arithmetic is on signed
+integers wide enough not to overflow. W is the coarse word in 2^-32 cycles per
+item, minus the measured offset, so the coarse derotator turns each item by +W
+(a higher word moves the residual carrier up, as a higher FREQ moves it down).
+car_est_freq carries W of count E + 7.
 
 The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
-is added at count E + 12 (with W computed again from P and A, which are
-unchanged then) and ctl_mf_fstep is added at every on-time item with an
-effective tok without flush (the step that mcd_mf adds to its word). The
-copy follows the coarse word of mcd_mf except for the few symbols around a
-step.
+is added at count E + 15 (from f, which is unchanged then) and ctl_mf_fstep is
+added at every on-time item with an effective tok without flush (the step that
+mcd_mf adds to its word). The copy follows the coarse word of mcd_mf except
+for the few symbols around a step.
 
 Derotator and NCO
 -----------------
@@ -458,7 +478,7 @@ Lock detector
 A channel is locked after a symbol when all of these hold:
 
 1. run is 1 and track' is 1.
-2. The agree flag is set. At every lock check (run = 1, a mod E = 4) the flag
+2. The agree flag is set. At every lock check (run = 1, a mod B = 4) the flag
    is set to abs(F[47:16] + (A << 22)) < V and kept until the next check,
    where A is the angle of the latest closed lag-one sum, F is the integrator
    before the symbol's update, and the sum is formed in 34 bits. A << 22 is
@@ -480,9 +500,12 @@ so rule 3 fails.
 
 The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
 minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
-lie within Rs/16 of the offset. Over 2048 symbols its standard deviation was
-about 1.5% of Rs at Es/N0 from 12 to 20 dB and roll-off 0.05 to 0.35 in the
-floating-point study, so a wrong pick takes a deviation of about 4 sigma.
+lie within Rs/16 of the offset for the first step to pick the right
+candidate. Over 2048 symbols its standard deviation was about 1.5% of Rs at
+Es/N0 from 12 to 20 dB and roll-off 0.05 to 0.35 in the floating-point study,
+so a wrong pick takes a deviation of about 4 sigma. In the same study the
+estimate was within 0.1% of Rs of the offset for QPSK at 6 dB and 8PSK at
+12 dB over these ranges.
 
 Sync-word correlator
 --------------------
@@ -514,7 +537,7 @@ Slip detector
 -------------
 
 After lock the NCO phase is followed by a slow reference, a second-order loop
-of about 1/16 the bandwidth of the tracking loop at code 8. A cycle slip moves
+with about a sixth of the proportional gain of the tracking loop at code 8 (a time constant of 4096 symbols). A cycle slip moves
 the NCO phase by 2 pi/M within a few loop time constants, faster than the
 reference can follow. The reference is a phase R (32 bits, 2^-32 cycles) and a
 frequency Z (40 bits, 2^-40 cycles per symbol). For a symbol whose lock flag
@@ -617,15 +640,15 @@ and return data in the next.
      - iterations 6 and 7
    * - 6
      - decision, phase error e, count, restart of the estimate, window events,
-       estimate word, range and agree terms, history compare of 31 entries
-     - iterations 8 and 9, read angle context
+       estimate step, range and agree terms, compare of 31 history entries
+     - iterations 8 and 9, read history context
    * - 7
      - loop update with the find and J, write of phase and F, Q selection,
        abs(e) against H
-     - delta, mu, write angle context
+     - angle differences, write history context
    * - 8
      - lock metric, Q - x, slip reference difference, agree and range flags
-     - phasor table, read sum context
+     - phasor tables, read sum context
    * - 9
      - track', lock, slip and restart decisions, write of status and sync
        contexts
@@ -638,7 +661,7 @@ and return data in the next.
      - CORDIC of the closed sum
    * - 17
      -
-     - write of P or A into its angle RAM
+     - write of the angle into the angle RAM
 
 The loop is closed from the derotator input in cycle 0 to the write of the
 next phase in cycle 7, and the next on-time item of the channel, at the
@@ -647,9 +670,9 @@ The status and sync contexts are read in cycle 5 and written in cycle 9. The
 angle and sum contexts of the estimator close their read-modify-write within
 2 cycles, because items of one channel can be 2 cycles apart. The count a and
 run of an on-time item reach the estimator pipeline from cycle 6 of the symbol
-pipeline. P and A are written in cycle 17 and read in cycle 5 of a symbol at
+pipeline. An angle is written in cycle 17 and read in cycle 5 of a symbol at
 least 4 symbols later (at least 32 cycles), and the next write of the same
-word follows at least 508 symbols after the read.
+word follows at least B - 4 symbols after the read.
 
 .. list-table::
    :header-rows: 1
@@ -685,29 +708,29 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 79
+     - 101
      - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
-       coarse copy
+       coarse copy, estimate f
      - cycle 5, cycle 9
    * - sync
      - 168
      - history (3 bits per entry), R, Z
      - cycle 5, cycle 9
-   * - angle
-     - 24
-     - h, g
+   * - history
+     - 204
+     - h, g1 to g16
      - cycle 6, cycle 7
    * - sum
-     - 88
-     - L, Q
+     - 176
+     - L, Q1, Q4, Q16
      - cycle 8, cycle 9
-   * - P, A
-     - 12 each
-     - latest angles of the closed sums
+   * - angle
+     - 12, four words per channel
+     - A, P1, P4, P16 of the closed sums
      - cycle 5, cycle 17
 
 A flush replaces the data read from the loop, status and sync contexts by
-zeros (on the effective flush of an on-time item) and from the angle and sum
+zeros (on the effective flush of an on-time item) and from the history and sum
 contexts by zeros (on an item that carries flush). The active set, the active
 epoch, the pending flags and the restart counts are registers per channel,
 reset by rst_n.
@@ -770,7 +793,7 @@ the derotated symbols with the sent points.
      - sync word enabled, every rotation of every modulation
      - the rotation is removed after the find, a second rotation counts a slip
    * - car_tags
-     - hitless tokens and flushes at every count from E + 3 to E + 13
+     - hitless tokens and flushes at every count from E + 6 to E + 16
      - bit-exact, the estimate restarts exactly in the stated window
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
