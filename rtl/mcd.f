@@ -1,4 +1,9 @@
 rtl/mcd_car.v
+rtl/mcd_car_est_rom.v
+rtl/mcd_car_sync.v
+rtl/mcd_car_phasor.v
+rtl/mcd_car_est.v
+rtl/mcd_car_cordic.v
 rtl/mcd_car_pd.v
 rtl/mcd_car_rot.v
 rtl/mcd_car_sin_rom.v

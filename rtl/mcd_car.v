@@ -17,17 +17,16 @@ module mcd_car #(
     input wire [NUM_CHANNELS*32-1:0] ctl_loop,
     input wire [NUM_CHANNELS*32-1:0] ctl_sync,
     input wire [NUM_CHANNELS-1:0] ctl_sync_en,
-    input wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
-    input wire [NUM_CHANNELS*8-1:0] ctl_car_gdelay,
+    input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
 
     // symbol output
-    output reg         car_vld,
-    output reg  [12:0] car_hdr,
-    output reg  [17:0] car_i,
-    output reg  [17:0] car_q,
-    output reg         car_lock,
-    output reg         car_track,
-    output wire        car_slip,
+    output reg        car_vld,
+    output reg [12:0] car_hdr,
+    output reg [17:0] car_i,
+    output reg [17:0] car_q,
+    output reg        car_lock,
+    output reg        car_track,
+    output reg        car_slip,
 
     // feedback to the equalizer
     output reg        car_fb_vld,
@@ -36,16 +35,16 @@ module mcd_car #(
     output reg [17:0] car_fb_err_i,
     output reg [17:0] car_fb_err_q,
     output reg        car_fb_track,
-    output wire [ 3:0] car_fb_epoch,
-    output wire [ 1:0] car_fb_rcnt,
+    output reg [ 3:0] car_fb_epoch,
+    output reg [ 1:0] car_fb_rcnt,
 
     // coarse frequency estimate to the matched filter
-    output wire        car_est_vld,
-    output wire [ 4:0] car_est_ch,
-    output wire [ 3:0] car_est_epoch,
-    output wire [ 1:0] car_est_rcnt,
-    output wire [ 7:0] car_est_sym,
-    output wire [31:0] car_est_freq
+    output reg        car_est_vld,
+    output reg [ 4:0] car_est_ch,
+    output reg [ 3:0] car_est_epoch,
+    output reg [ 1:0] car_est_rcnt,
+    output reg [ 7:0] car_est_sym,
+    output reg [31:0] car_est_freq
 );
 
   `include "mcd_defs.vh"
@@ -70,8 +69,10 @@ module mcd_car #(
     end
   endfunction
 
-  // input item
+  // input item, the channel bits above the build's channel count are zero
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [MCD_CH_W-1:0] car_ch_s0 = eq_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [AW-1:0] car_idx_s0 = car_ch_s0[AW-1:0];
   wire [MCD_EPOCH_W-1:0] car_epoch_s0 = eq_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
   wire car_tok_s0 = eq_vld & eq_hdr[MCD_HDR_TOK];
@@ -80,8 +81,8 @@ module mcd_car #(
   // per-channel active set, epoch and pending flags
   reg [N*MCD_MOD_W-1:0] car_act_mod_q;
   reg [N*LOOP_ACT_W-1:0] car_act_loop_q;
-  reg [N*CAR_STEP_W-1:0] car_act_fstep_q;
-  reg [N*CAR_GDELAY_W-1:0] car_act_gdelay_q;
+  reg [N*CAR_COPY_W-1:0] car_act_fstep_q;
+  reg [N*CAR_SYNC_SET_W-1:0] car_act_syncset_q;
   // the active epoch is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   reg [N*MCD_EPOCH_W-1:0] car_act_epoch_q;
@@ -94,16 +95,18 @@ module mcd_car #(
     if (!rst_n) begin
       car_act_mod_q <= {N * MCD_MOD_W{1'b0}};
       car_act_loop_q <= {N * LOOP_ACT_W{1'b0}};
-      car_act_fstep_q <= {N * CAR_STEP_W{1'b0}};
-      car_act_gdelay_q <= {N * CAR_GDELAY_W{1'b0}};
+      car_act_fstep_q <= {N * CAR_COPY_W{1'b0}};
+      car_act_syncset_q <= {N * CAR_SYNC_SET_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
     end else if (car_tok_s0) begin
       car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] <= ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
       car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_fstep_q[car_idx_s0*CAR_STEP_W+:CAR_STEP_W] <= ctl_car_fstep[car_idx_s0*32+:32];
-      car_act_gdelay_q[car_idx_s0*CAR_GDELAY_W+:CAR_GDELAY_W] <= ctl_car_gdelay[car_idx_s0*8+:8];
+      car_act_fstep_q[car_idx_s0*CAR_COPY_W+:CAR_COPY_W] <= ctl_mf_fstep[car_idx_s0*32+:32];
+      car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
+        ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]
+      };
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
     end
   end
@@ -139,10 +142,10 @@ module mcd_car #(
   wire [LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W];
-  wire [CAR_STEP_W-1:0] car_fstep_s0 = eq_hdr[MCD_HDR_TOK] ?
-      ctl_car_fstep[car_idx_s0*32+:32] : car_act_fstep_q[car_idx_s0*CAR_STEP_W+:CAR_STEP_W];
-  wire [CAR_GDELAY_W-1:0] car_gdelay_s0 = eq_hdr[MCD_HDR_TOK] ?
-      ctl_car_gdelay[car_idx_s0*8+:8] : car_act_gdelay_q[car_idx_s0*CAR_GDELAY_W+:CAR_GDELAY_W];
+  wire [CAR_COPY_W-1:0] car_fstep_s0 = eq_hdr[MCD_HDR_TOK] ?
+      ctl_mf_fstep[car_idx_s0*32+:32] : car_act_fstep_q[car_idx_s0*CAR_COPY_W+:CAR_COPY_W];
+  wire [CAR_SYNC_SET_W-1:0] car_syncset_s0 = eq_hdr[MCD_HDR_TOK] ?
+      {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
@@ -177,8 +180,8 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s1;
   reg [MCD_MOD_W-1:0] car_mod_s1;
   reg [LOOP_ACT_W-1:0] car_loop_s1;
-  reg [CAR_STEP_W-1:0] car_fstep_s1;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s1;
+  reg [CAR_COPY_W-1:0] car_fstep_s1;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -196,7 +199,7 @@ module mcd_car #(
     car_mod_s1 <= car_mod_s0;
     car_loop_s1 <= car_loop_s0;
     car_fstep_s1 <= car_fstep_s0;
-    car_gdelay_s1 <= car_gdelay_s0;
+    car_syncset_s1 <= car_syncset_s0;
   end
 
   wire car_flush_s1 = car_hdr_s1[MCD_HDR_FLUSH];
@@ -228,8 +231,8 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s2;
   reg [MCD_MOD_W-1:0] car_mod_s2;
   reg [LOOP_ACT_W-1:0] car_loop_s2;
-  reg [CAR_STEP_W-1:0] car_fstep_s2;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s2;
+  reg [CAR_COPY_W-1:0] car_fstep_s2;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s2;
   reg [CAR_TAB_W-1:0] car_tab_sin_s2;
   reg [CAR_TAB_W-1:0] car_tab_cos_s2;
   reg [1:0] car_quad_s2;
@@ -252,7 +255,7 @@ module mcd_car #(
     car_mod_s2 <= car_mod_s1;
     car_loop_s2 <= car_loop_s1;
     car_fstep_s2 <= car_fstep_s1;
-    car_gdelay_s2 <= car_gdelay_s1;
+    car_syncset_s2 <= car_syncset_s1;
     car_tab_sin_s2 <= car_tab_sin_s1;
     car_tab_cos_s2 <= car_tab_cos_s1;
     car_quad_s2 <= car_phase_s1[CAR_PHASE_W-1-:2];
@@ -295,8 +298,8 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s3;
   reg [MCD_MOD_W-1:0] car_mod_s3;
   reg [LOOP_ACT_W-1:0] car_loop_s3;
-  reg [CAR_STEP_W-1:0] car_fstep_s3;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s3;
+  reg [CAR_COPY_W-1:0] car_fstep_s3;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s3;
   reg [CAR_PHASE_W-1:0] car_phase_next_s3;
   reg [CAR_FREQ_W-1:0] car_freq_s3;
   reg signed [CAR_COEF_W-1:0] car_cos_s3;
@@ -320,7 +323,7 @@ module mcd_car #(
     car_mod_s3 <= car_mod_s2;
     car_loop_s3 <= car_loop_s2;
     car_fstep_s3 <= car_fstep_s2;
-    car_gdelay_s3 <= car_gdelay_s2;
+    car_syncset_s3 <= car_syncset_s2;
     car_phase_next_s3 <= car_phase_next_s2;
     car_freq_s3 <= car_freq_s2;
     car_cos_s3 <= car_cos_s2;
@@ -359,8 +362,8 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s4;
   reg [MCD_MOD_W-1:0] car_mod_s4;
   reg [LOOP_ACT_W-1:0] car_loop_s4;
-  reg [CAR_STEP_W-1:0] car_fstep_s4;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s4;
+  reg [CAR_COPY_W-1:0] car_fstep_s4;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s4;
   reg [CAR_PHASE_W-1:0] car_phase_next_s4;
   reg [CAR_FREQ_W-1:0] car_freq_s4;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s4;
@@ -383,7 +386,7 @@ module mcd_car #(
     car_mod_s4 <= car_mod_s3;
     car_loop_s4 <= car_loop_s3;
     car_fstep_s4 <= car_fstep_s3;
-    car_gdelay_s4 <= car_gdelay_s3;
+    car_syncset_s4 <= car_syncset_s3;
     car_phase_next_s4 <= car_phase_next_s3;
     car_freq_s4 <= car_freq_s3;
     car_fbt_c_s4 <= car_cos_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
@@ -398,8 +401,8 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s5;
   reg [MCD_MOD_W-1:0] car_mod_s5;
   reg [LOOP_ACT_W-1:0] car_loop_s5;
-  reg [CAR_STEP_W-1:0] car_fstep_s5;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s5;
+  reg [CAR_COPY_W-1:0] car_fstep_s5;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s5;
   reg [CAR_PHASE_W-1:0] car_phase_next_s5;
   reg [CAR_FREQ_W-1:0] car_freq_s5;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
@@ -422,7 +425,7 @@ module mcd_car #(
     car_mod_s5 <= car_mod_s4;
     car_loop_s5 <= car_loop_s4;
     car_fstep_s5 <= car_fstep_s4;
-    car_gdelay_s5 <= car_gdelay_s4;
+    car_syncset_s5 <= car_syncset_s4;
     car_phase_next_s5 <= car_phase_next_s4;
     car_freq_s5 <= car_freq_s4;
     car_fbt_c_s5 <= car_fbt_c_s4;
@@ -433,11 +436,13 @@ module mcd_car #(
     car_xq_s5 <= car_xq_s4;
   end
 
-  // status context
+  // status and sync contexts, read in cycle 5 and written in cycle 9
   wire [CAR_ST_CTX_W-1:0] car_st_rdata_s6;
+  wire [CAR_SY_CTX_W-1:0] car_sy_rdata_s6;
   wire car_st_we_s9;
   wire [AW-1:0] car_st_waddr_s9;
   wire [CAR_ST_CTX_W-1:0] car_st_wdata_s9;
+  wire [CAR_SY_CTX_W-1:0] car_sy_wdata_s9;
 
   mcd_ram_1r1w #(
       .DW(CAR_ST_CTX_W),
@@ -450,6 +455,19 @@ module mcd_car #(
       .re(car_vld_s5),
       .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
       .rdata(car_st_rdata_s6)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(CAR_SY_CTX_W),
+      .DEPTH(N)
+  ) u_sync_ram (
+      .clk(clk),
+      .we(car_st_we_s9),
+      .waddr(car_st_waddr_s9),
+      .wdata(car_sy_wdata_s9),
+      .re(car_vld_s5),
+      .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
+      .rdata(car_sy_rdata_s6)
   );
 
   // stages 6 and 7, decision and phase error
@@ -473,8 +491,8 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s6;
   reg [MCD_MOD_W-1:0] car_mod_s6;
   reg [LOOP_ACT_W-1:0] car_loop_s6;
-  reg [CAR_STEP_W-1:0] car_fstep_s6;
-  reg [CAR_GDELAY_W-1:0] car_gdelay_s6;
+  reg [CAR_COPY_W-1:0] car_fstep_s6;
+  reg [CAR_SYNC_SET_W-1:0] car_syncset_s6;
   reg [CAR_PHASE_W-1:0] car_phase_next_s6;
   reg [CAR_FREQ_W-1:0] car_freq_s6;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s6;
@@ -499,7 +517,7 @@ module mcd_car #(
     car_mod_s6 <= car_mod_s5;
     car_loop_s6 <= car_loop_s5;
     car_fstep_s6 <= car_fstep_s5;
-    car_gdelay_s6 <= car_gdelay_s5;
+    car_syncset_s6 <= car_syncset_s5;
     car_phase_next_s6 <= car_phase_next_s5;
     car_freq_s6 <= car_freq_s5;
     car_fbt_c_s6 <= car_fbt_c_s5;
@@ -513,33 +531,90 @@ module mcd_car #(
   end
 
   // status of the channel before this symbol
+  wire car_tok_s6 = car_hdr_s6[MCD_HDR_TOK];
   wire car_flush_s6 = car_hdr_s6[MCD_HDR_FLUSH];
   wire [CAR_ST_CTX_W-1:0] car_st_s6 = car_flush_s6 ? {CAR_ST_CTX_W{1'b0}} : car_st_rdata_s6;
+  wire [CAR_SY_CTX_W-1:0] car_sy_s6 = car_flush_s6 ? {CAR_SY_CTX_W{1'b0}} : car_sy_rdata_s6;
   wire [CAR_METRIC_W-1:0] car_metric_s6 = car_st_s6[CAR_ST_METRIC_LSB+:CAR_METRIC_W];
   wire car_track_s6 = car_st_s6[CAR_ST_TRACK];
   wire [CAR_SYM_W-1:0] car_sym_s6 = car_st_s6[CAR_ST_SYM_LSB+:CAR_SYM_W];
+  wire [CAR_COUNT_W-1:0] car_count_s6 = car_st_s6[CAR_ST_COUNT_LSB+:CAR_COUNT_W];
+  wire car_run_s6 = car_st_s6[CAR_ST_RUN];
+  wire [CAR_COPY_W-1:0] car_copy_s6 = car_st_s6[CAR_ST_COPY_LSB+:CAR_COPY_W];
+  wire [CAR_FINE_W-1:0] car_fine_s6 = car_st_s6[CAR_ST_FINE_LSB+:CAR_FINE_W];
+  wire [CAR_PHASE_W-1:0] car_ref_r_s6 = car_sy_s6[CAR_SY_REF_R_LSB+:CAR_PHASE_W];
+  wire [CAR_REF_Z_W-1:0] car_ref_z_s6 = car_sy_s6[CAR_SY_REF_Z_LSB+:CAR_REF_Z_W];
 
-  // hitless step count
-  wire car_arm_s6 = car_hdr_s6[MCD_HDR_TOK] & ~car_hdr_s6[MCD_HDR_FLUSH];
-  wire car_armed_s6 = car_arm_s6 | car_st_s6[CAR_ST_ARMED];
-  wire [CAR_GDELAY_W-1:0] car_count_s6 = car_arm_s6 ? car_gdelay_s6 :
-      car_st_s6[CAR_ST_COUNT_LSB+:CAR_GDELAY_W];
-  wire car_step_now_s6 = car_armed_s6 && (car_count_s6 == {CAR_GDELAY_W{1'b0}});
-  wire car_armed_next_s6 = car_armed_s6 && (car_count_s6 != {CAR_GDELAY_W{1'b0}});
-  wire [CAR_GDELAY_W-1:0] car_count_next_s6 = car_armed_next_s6 ?
-      car_count_s6 - 1'b1 : {CAR_GDELAY_W{1'b0}};
-  wire [CAR_FREQ_W-1:0] car_step_s6 = car_step_now_s6 ?
-      {car_fstep_s6, {CAR_FREQ_FRAC{1'b0}}} : {CAR_FREQ_W{1'b0}};
+  // acquisition count and its events
+  wire car_8psk_s6 = (car_mod_s6 != MCD_MOD_BPSK) && (car_mod_s6 != MCD_MOD_QPSK);
+  wire [CAR_COUNT_W-1:0] car_close_s6 = car_8psk_s6 ? CAR_EST_CLOSE_8PSK[CAR_COUNT_W-1:0] :
+      CAR_EST_CLOSE_BQ[CAR_COUNT_W-1:0];
+  wire [CAR_COUNT_W-1:0] car_rel_s6 = car_count_s6 - car_close_s6;
+  wire car_flight_s6 = (car_rel_s6 >= CAR_FLIGHT_FIRST[CAR_COUNT_W-1:0]) &&
+      (car_rel_s6 <= CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
+  wire car_lost_est_s6 = car_tok_s6 && !car_flush_s6 && !car_run_s6 && car_flight_s6;
+  wire [CAR_COUNT_W-1:0] car_count_eff_s6 = car_lost_est_s6 ? {CAR_COUNT_W{1'b0}} : car_count_s6;
+  wire [CAR_COUNT_W-1:0] car_rel_eff_s6 = car_count_eff_s6 - car_close_s6;
+  wire car_step_s6 = !car_run_s6 && (car_rel_eff_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
+      (car_rel_eff_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
+  wire car_block_s6 = car_8psk_s6 ? (car_count_eff_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
+      (car_count_eff_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
+  wire car_check_s6 = car_run_s6 && car_block_s6;
+
+  // angle words of the estimator
+  wire [11:0] car_angle_s7;
+
+  mcd_car_est #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_estimator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_vld(eq_vld),
+      .eq_hdr(eq_hdr),
+      .eq_mf_i(eq_mf_i),
+      .eq_mf_q(eq_mf_q),
+      .est_mod_s0(car_mod_s0),
+      .est_count_s7(car_count_s7),
+      .est_run_s7(car_run_s7),
+      .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
+      .est_ang_raddr_s6({
+        car_check_s6 ? CAR_ANG_A : car_rel_eff_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
+      }),
+      .est_ang_rdata_s7(car_angle_s7)
+  );
+
+  // hitless step into the coarse copy
+  wire [CAR_COPY_W-1:0] car_copy_step_s6 = car_copy_s6 +
+      ((car_tok_s6 && !car_flush_s6) ? car_fstep_s6 : {CAR_COPY_W{1'b0}});
 
   wire [3:0] car_code_s6 = car_track_s6 ?
       car_loop_s6[MCD_LOOP_CAR_TRK_LSB+:4] : car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:4];
+
+  // sync-word correlator
+  wire car_sync_en_s6 = car_syncset_s6[CAR_SYNC_SET_W-1];
+  wire [4:0] car_fill_s6 = car_st_s6[CAR_ST_FILL_LSB+:CAR_FILL_W];
+  wire [2:0] car_index_s7;
+  wire car_find_s7;
+  wire [2:0] car_rot_s7;
+  reg car_full_s7;
+
+  mcd_car_sync u_sync (
+      .clk(clk),
+      .sync_hist_s6(car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W]),
+      .sync_word_s6(car_syncset_s6[31:0]),
+      .sync_mod_s6(car_mod_s6),
+      .sync_index_s7(car_index_s7),
+      .sync_full_s7(car_full_s7),
+      .sync_find_s7(car_find_s7),
+      .sync_rot_s7(car_rot_s7)
+  );
 
   reg car_vld_s7;
   reg [MCD_HDR_W-1:0] car_hdr_s7;
   reg [MCD_MOD_W-1:0] car_mod_s7;
   reg [7:0] car_gear_s7;
   reg [CAR_PHASE_W-1:0] car_phase_next_s7;
-  reg [CAR_FREQ_W-1:0] car_freq_step_s7;
+  reg [CAR_FREQ_W-1:0] car_freq_s7;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s7;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s7;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s7;
@@ -552,8 +627,25 @@ module mcd_car #(
   reg [CAR_METRIC_W-1:0] car_metric_s7;
   reg car_track_s7;
   reg [CAR_SYM_W-1:0] car_sym_s7;
-  reg car_armed_s7;
-  reg [CAR_GDELAY_W-1:0] car_count_s7;
+  reg [CAR_COUNT_W-1:0] car_count_s7;
+  reg [CAR_COUNT_W-1:0] car_rel_s7;
+  reg car_run_s7;
+  reg car_step_s7;
+  reg car_check_s7;
+  reg car_lock_s7;
+  reg car_agree_s7;
+  reg car_miss_s7;
+  reg car_found_s7;
+  reg [4:0] car_fill_s7;
+  reg car_sync_en_s7;
+  reg [CAR_COPY_W-1:0] car_copy_s7;
+  reg [CAR_FINE_W-1:0] car_fine_s7;
+  // the oldest entry leaves the history
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
+  reg [CAR_PHASE_W-1:0] car_ref_p_s7;
+  reg [CAR_REF_Z_W-1:0] car_ref_z_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -568,7 +660,7 @@ module mcd_car #(
     car_mod_s7 <= car_mod_s6;
     car_gear_s7 <= car_loop_s6[LOOP_GEAR_LSB+:8];
     car_phase_next_s7 <= car_phase_next_s6;
-    car_freq_step_s7 <= car_freq_s6 + car_step_s6;
+    car_freq_s7 <= car_freq_s6;
     car_fbt_c_s7 <= car_fbt_c_s6;
     car_fbt_s_s7 <= car_fbt_s_s6;
     car_fbt_cps_s7 <= car_fbt_cps_s6;
@@ -581,11 +673,58 @@ module mcd_car #(
     car_metric_s7 <= car_metric_s6;
     car_track_s7 <= car_track_s6;
     car_sym_s7 <= car_sym_s6;
-    car_armed_s7 <= car_armed_next_s6;
-    car_count_s7 <= car_count_next_s6;
+    car_count_s7 <= car_count_eff_s6;
+    car_rel_s7 <= car_rel_eff_s6;
+    car_run_s7 <= car_run_s6;
+    car_step_s7 <= car_step_s6;
+    car_check_s7 <= car_check_s6;
+    car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
+    car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
+    car_miss_s7 <= car_st_s6[CAR_ST_MISS];
+    car_found_s7 <= car_st_s6[CAR_ST_FOUND];
+    car_fill_s7 <= car_fill_s6;
+    car_full_s7 <= car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31);
+    car_sync_en_s7 <= car_sync_en_s6;
+    car_copy_s7 <= car_copy_step_s6;
+    car_fine_s7 <= car_fine_s6;
+    car_hist_s7 <= car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W];
+    car_ref_p_s7 <= car_ref_r_s6 + car_ref_z_s6[CAR_REF_Z_W-1:CAR_REF_Z_W-CAR_PHASE_W];
+    car_ref_z_s7 <= car_ref_z_s6;
   end
 
-  // loop update
+  // decision index
+  reg [2:0] car_index_r_s7;
+
+  always @(*) begin
+    case (car_mod_s7)
+      MCD_MOD_BPSK: car_index_r_s7 = car_pos_i_s7 ? 3'd0 : 3'd1;
+      MCD_MOD_QPSK: car_index_r_s7 = {1'b0, ~car_pos_q_s7, car_pos_i_s7 ^ car_pos_q_s7};
+      default: begin
+        case (car_dec_s7)
+          CAR_DEC_AXIS_I: car_index_r_s7 = car_pos_i_s7 ? 3'd0 : 3'd4;
+          CAR_DEC_AXIS_Q: car_index_r_s7 = car_pos_q_s7 ? 3'd2 : 3'd6;
+          default: car_index_r_s7 = {~car_pos_q_s7, car_pos_i_s7 ^ car_pos_q_s7, 1'b1};
+        endcase
+      end
+    endcase
+  end
+
+  assign car_index_s7 = car_index_r_s7;
+
+  // rotation of a find, minus r sectors
+  reg [CAR_PHASE_W-1:0] car_rot_phase_s7;
+
+  always @(*) begin
+    case (car_mod_s7)
+      MCD_MOD_BPSK: car_rot_phase_s7 = {car_rot_s7[0], {(CAR_PHASE_W - 1) {1'b0}}};
+      MCD_MOD_QPSK: car_rot_phase_s7 = {car_rot_s7[1:0], {(CAR_PHASE_W - 2) {1'b0}}};
+      default: car_rot_phase_s7 = {car_rot_s7, {(CAR_PHASE_W - 3) {1'b0}}};
+    endcase
+  end
+
+  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_find_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
+
+  // loop update, held at zero until the loop runs
   wire [CAR_PHASE_W-1:0] car_e_phase_s7 = {
     {(CAR_PHASE_W - CAR_ERR_W) {car_e_s7[CAR_ERR_W-1]}}, car_e_s7
   };
@@ -594,12 +733,68 @@ module mcd_car #(
   };
   wire [4:0] car_kp_shift_s7 = CAR_KP_BASE[4:0] - {1'b0, car_code_s7};
   wire [4:0] car_ki_shift_s7 = CAR_KI_BASE[4:0] - {car_code_s7, 1'b0};
-  wire [CAR_PHASE_W-1:0] car_phase_new_s7 = car_phase_next_s7 - (car_e_phase_s7 << car_kp_shift_s7);
-  wire [CAR_FREQ_W-1:0] car_freq_new_s7 = car_freq_step_s7 - (car_e_freq_s7 << car_ki_shift_s7);
+  wire [CAR_PHASE_W-1:0] car_phase_new_s7 = car_phase_next_s7 - (car_e_phase_s7 << car_kp_shift_s7) +
+      car_turn_s7;
+  wire [CAR_FREQ_W-1:0] car_freq_new_s7 = car_freq_s7 - (car_e_freq_s7 << car_ki_shift_s7);
+  wire [CAR_PHASE_W-1:0] car_phase_w_s7 = car_run_s7 ? car_phase_new_s7 : {CAR_PHASE_W{1'b0}};
+  wire [CAR_FREQ_W-1:0] car_freq_w_s7 = car_run_s7 ? car_freq_new_s7 : {CAR_FREQ_W{1'b0}};
 
   assign car_loop_we_s7 = car_vld_s7;
   assign car_loop_waddr_s7 = car_hdr_s7[MCD_HDR_CH_LSB+:AW];
-  assign car_loop_wdata_s7 = {car_freq_new_s7, car_phase_new_s7};
+  assign car_loop_wdata_s7 = {car_freq_w_s7, car_phase_w_s7};
+
+  // estimate refinement, one angle per symbol
+  wire [1:0] car_step_kind_s7 = car_rel_s7[1:0];
+  reg [4:0] car_step_shift_s7;
+  wire [1:0] car_m_s7 = (car_mod_s7 == MCD_MOD_BPSK) ? 2'd1 : (car_mod_s7 == MCD_MOD_QPSK) ? 2'd2 :
+      2'd3;
+
+  always @(*) begin
+    case (car_step_kind_s7)
+      CAR_ANG_P1: car_step_shift_s7 = 5'd4;
+      CAR_ANG_P4: car_step_shift_s7 = 5'd2;
+      default: car_step_shift_s7 = 5'd0;
+    endcase
+  end
+
+  wire signed [CAR_FINE_W-1:0] car_angle_ext_s7 = {
+    {(CAR_FINE_W - CAR_ANGLE_W) {car_angle_s7[CAR_ANGLE_W-1]}}, car_angle_s7
+  };
+  wire signed [CAR_FINE_W-1:0] car_fine_cur_s7 = car_fine_s7;
+  wire signed [CAR_FINE_W-1:0] car_pick_s7 = ((car_fine_cur_s7 >>> car_step_shift_s7) -
+      car_angle_ext_s7 + 22'sd2048) >>> 12;
+  wire [CAR_FINE_W-1:0] car_cand_s7 = car_angle_ext_s7 + (car_pick_s7 <<< 12);
+  wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_step_kind_s7 == CAR_ANG_A) ?
+      (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
+
+  // coarse word of an estimate, minus f in 2^-32 cycles per item
+  function [CAR_COPY_W-1:0] coarse_word;
+    input [CAR_FINE_W-1:0] fine;
+    input [1:0] m;
+    reg [CAR_COPY_W-1:0] wide;
+    begin
+      wide = {{(CAR_COPY_W - CAR_FINE_W) {fine[CAR_FINE_W-1]}}, fine};
+      coarse_word = -(wide << (5'd15 -{3'd0, m}));
+    end
+  endfunction
+
+  wire car_copy_add_s7 = !car_run_s7 && (car_rel_s7 == CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
+  wire [CAR_COPY_W-1:0] car_copy_new_s7 = car_copy_s7 + (car_copy_add_s7 ? coarse_word(
+      car_fine_s7, car_m_s7
+  ) : {CAR_COPY_W{1'b0}});
+
+  // agreement of the lag-one estimate with the integrator alone
+  wire signed [33:0] car_freq_hi_s7 = {
+    {2{car_freq_s7[CAR_FREQ_W-1]}}, car_freq_s7[CAR_FREQ_W-1:CAR_FREQ_FRAC]
+  };
+  wire signed [33:0] car_agree_sum_s7 = car_freq_hi_s7 + $signed({car_angle_s7, 22'd0});
+
+  // correlator fill and history
+  wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
+  wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
+      (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
+  wire car_found_new_s7 = car_found_s7 || (car_sync_on_s7 && car_find_s7);
+  wire car_sync_slip_s7 = car_sync_on_s7 && car_find_s7 && car_found_s7 && (car_rot_s7 != 3'd0);
 
   // decided point turned back into the equalizer frame
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s7;
@@ -654,6 +849,8 @@ module mcd_car #(
 
   reg car_vld_s8;
   reg [MCD_HDR_W-1:0] car_hdr_s8;
+  reg [MCD_MOD_W-1:0] car_mod_s8;
+  reg [1:0] car_m_s8;
   reg [7:0] car_gear_s8;
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s8;
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_q_s8;
@@ -665,8 +862,26 @@ module mcd_car #(
   reg [CAR_METRIC_W-1:0] car_metric_s8;
   reg car_track_s8;
   reg [CAR_SYM_W-1:0] car_sym_s8;
-  reg car_armed_s8;
-  reg [CAR_GDELAY_W-1:0] car_count_s8;
+  reg [CAR_COUNT_W-1:0] car_count_s8;
+  reg [CAR_COUNT_W-1:0] car_rel_s8;
+  reg car_run_s8;
+  reg car_check_s8;
+  reg car_lock_s8;
+  reg car_agree_s8;
+  reg car_miss_s8;
+  reg car_found_s8;
+  reg [4:0] car_fill_s8;
+  reg car_sync_en_s8;
+  reg car_sync_slip_s8;
+  reg [CAR_COPY_W-1:0] car_copy_s8;
+  reg [CAR_FINE_W-1:0] car_fine_s8;
+  reg [CAR_SYNC_HIST_W-1:0] car_hist_s8;
+  reg signed [33:0] car_agree_sum_s8;
+  reg signed [33:0] car_freq_hi_s8;
+  reg [CAR_PHASE_W-1:0] car_ref_p_s8;
+  reg [CAR_REF_Z_W-1:0] car_ref_z_s8;
+  reg [CAR_PHASE_W-1:0] car_phase_w_s8;
+  reg [CAR_FREQ_W-1:0] car_freq_w_s8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -678,6 +893,8 @@ module mcd_car #(
 
   always @(posedge clk) begin
     car_hdr_s8 <= car_hdr_s7;
+    car_mod_s8 <= car_mod_s7;
+    car_m_s8 <= car_m_s7;
     car_gear_s8 <= car_gear_s7;
     car_fbp_i_s8 <= car_fbp_i_s7;
     car_fbp_q_s8 <= car_fbp_q_s7;
@@ -689,8 +906,26 @@ module mcd_car #(
     car_metric_s8 <= car_metric_s7;
     car_track_s8 <= car_track_s7;
     car_sym_s8 <= car_sym_s7;
-    car_armed_s8 <= car_armed_s7;
     car_count_s8 <= car_count_s7;
+    car_rel_s8 <= car_rel_s7;
+    car_run_s8 <= car_run_s7;
+    car_check_s8 <= car_check_s7;
+    car_lock_s8 <= car_lock_s7;
+    car_agree_s8 <= car_agree_s7;
+    car_miss_s8 <= car_miss_s7;
+    car_found_s8 <= car_found_new_s7;
+    car_fill_s8 <= car_fill_new_s7;
+    car_sync_en_s8 <= car_sync_en_s7;
+    car_sync_slip_s8 <= car_sync_slip_s7;
+    car_copy_s8 <= car_copy_new_s7;
+    car_fine_s8 <= car_step_s7 ? car_fine_new_s7 : car_fine_s7;
+    car_hist_s8 <= {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
+    car_agree_sum_s8 <= car_agree_sum_s7;
+    car_freq_hi_s8 <= car_freq_hi_s7;
+    car_ref_p_s8 <= car_ref_p_s7 + car_turn_s7;
+    car_ref_z_s8 <= car_ref_z_s7;
+    car_phase_w_s8 <= car_phase_w_s7;
+    car_freq_w_s8 <= car_freq_w_s7;
   end
 
   // lock metric
@@ -715,8 +950,17 @@ module mcd_car #(
   wire [MCD_SW-1:0] car_fb_sat_i_s8 = sat_sample(car_fb_full_i_s8);
   wire [MCD_SW-1:0] car_fb_sat_q_s8 = sat_sample(car_fb_full_q_s8);
 
+  // agreement, range and the reference difference
+  wire car_8psk_s8 = (car_mod_s8 != MCD_MOD_BPSK) && (car_mod_s8 != MCD_MOD_QPSK);
+  wire [33:0] car_agree_abs_s8 = car_agree_sum_s8[33] ? -car_agree_sum_s8 : car_agree_sum_s8;
+  wire car_agree_now_s8 = car_agree_abs_s8 < (car_8psk_s8 ? CAR_AGREE_8PSK : CAR_AGREE_BQ);
+  wire signed [33:0] car_total_s8 = {car_copy_s8[CAR_COPY_W-1], car_copy_s8, 1'b0} + car_freq_hi_s8;
+  wire [CAR_PHASE_W-1:0] car_ref_d_s8 = car_phase_w_s8 - car_ref_p_s8;
+
   reg car_vld_s9;
   reg [MCD_HDR_W-1:0] car_hdr_s9;
+  reg [1:0] car_m_s9;
+  reg car_8psk_s9;
   reg [7:0] car_gear_s9;
   reg [MCD_SW-1:0] car_fb_err_i_s9;
   reg [MCD_SW-1:0] car_fb_err_q_s9;
@@ -725,8 +969,29 @@ module mcd_car #(
   reg signed [CAR_METRIC_W-1:0] car_metric_s9;
   reg car_track_s9;
   reg [CAR_SYM_W-1:0] car_sym_s9;
-  reg car_armed_s9;
-  reg [CAR_GDELAY_W-1:0] car_count_s9;
+  reg [CAR_COUNT_W-1:0] car_count_s9;
+  reg [CAR_COUNT_W-1:0] car_rel_s9;
+  reg car_run_s9;
+  reg car_check_s9;
+  reg car_lock_s9;
+  reg car_agree_s9;
+  reg car_miss_s9;
+  reg car_found_s9;
+  reg [4:0] car_fill_s9;
+  reg car_sync_en_s9;
+  reg car_sync_slip_s9;
+  reg [CAR_COPY_W-1:0] car_copy_s9;
+  reg [CAR_FINE_W-1:0] car_fine_s9;
+  reg [CAR_SYNC_HIST_W-1:0] car_hist_s9;
+  reg signed [33:0] car_total_s9;
+  reg [CAR_PHASE_W-1:0] car_ref_p_s9;
+  reg [CAR_PHASE_W-1:0] car_ref_d_s9;
+  reg [CAR_REF_Z_W-1:0] car_ref_z_s9;
+  reg [CAR_PHASE_W-1:0] car_phase_w_s9;
+  // the reference frequency keeps 40 of the 48 integrator bits
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CAR_FREQ_W-1:0] car_freq_w_s9;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -738,6 +1003,8 @@ module mcd_car #(
 
   always @(posedge clk) begin
     car_hdr_s9 <= car_hdr_s8;
+    car_m_s9 <= car_m_s8;
+    car_8psk_s9 <= car_8psk_s8;
     car_gear_s9 <= car_gear_s8;
     car_fb_err_i_s9 <= car_fb_sat_i_s8;
     car_fb_err_q_s9 <= car_fb_sat_q_s8;
@@ -746,8 +1013,26 @@ module mcd_car #(
     car_metric_s9 <= car_metric_new_s8;
     car_track_s9 <= car_track_s8;
     car_sym_s9 <= car_sym_s8;
-    car_armed_s9 <= car_armed_s8;
     car_count_s9 <= car_count_s8;
+    car_rel_s9 <= car_rel_s8;
+    car_run_s9 <= car_run_s8;
+    car_check_s9 <= car_check_s8;
+    car_lock_s9 <= car_lock_s8;
+    car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
+    car_miss_s9 <= car_miss_s8;
+    car_found_s9 <= car_found_s8;
+    car_fill_s9 <= car_fill_s8;
+    car_sync_en_s9 <= car_sync_en_s8;
+    car_sync_slip_s9 <= car_sync_slip_s8;
+    car_copy_s9 <= car_copy_s8;
+    car_fine_s9 <= car_fine_s8;
+    car_hist_s9 <= car_hist_s8;
+    car_total_s9 <= car_total_s8;
+    car_ref_p_s9 <= car_ref_p_s8;
+    car_ref_d_s9 <= car_ref_d_s8;
+    car_ref_z_s9 <= car_ref_z_s8;
+    car_phase_w_s9 <= car_phase_w_s8;
+    car_freq_w_s9 <= car_freq_w_s8;
   end
 
   // gear shift with hysteresis
@@ -758,23 +1043,116 @@ module mcd_car #(
     4'b0000, car_gear_s9, {CAR_GEAR_LEAVE_SHIFT{1'b0}}
   };
   wire signed [CAR_METRIC_W:0] car_metric_ext_s9 = {car_metric_s9[CAR_METRIC_W-1], car_metric_s9};
-  wire car_track_new_s9 = car_track_s9 ? (car_metric_ext_s9 >= car_gear_leave_s9) :
-      (car_metric_ext_s9 >= car_gear_enter_s9);
+  wire car_track_new_s9 = car_run_s9 && (car_track_s9 ? (car_metric_ext_s9 >= car_gear_leave_s9) :
+      (car_metric_ext_s9 >= car_gear_enter_s9));
+  wire [CAR_METRIC_W-1:0] car_metric_w_s9 = car_run_s9 ? car_metric_s9 : {CAR_METRIC_W{1'b0}};
+
+  // lock, loss of lock and restart
+  wire [33:0] car_total_abs_s9 = car_total_s9[33] ? -car_total_s9 : car_total_s9;
+  wire car_in_range_s9 = car_total_abs_s9 <= (car_8psk_s9 ? CAR_RANGE_8PSK : CAR_RANGE_BQ);
+  wire car_lock_new_s9 = car_run_s9 && car_track_new_s9 && car_agree_s9 && car_in_range_s9 &&
+      (!car_sync_en_s9 || car_found_s9);
+  wire car_check_miss_s9 = car_check_s9 && !car_lock_new_s9;
+  wire car_restart_s9 = (car_lock_s9 && !car_lock_new_s9) || (car_check_miss_s9 && car_miss_s9);
+  wire car_run_set_s9 = !car_run_s9 && (car_rel_s9 == CAR_RUN_OFFSET[CAR_COUNT_W-1:0]);
+  wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
+      car_count_s9 + 1'b1;
+  wire car_run_next_s9 = !car_restart_s9 && (car_run_s9 || car_run_set_s9);
+
+  // slow reference of the locked phase
+  wire car_ref_on_s9 = car_lock_s9 && car_run_s9;
+  wire signed [CAR_PHASE_W-1:0] car_ref_d_signed_s9 = car_ref_d_s9;
+  reg signed [CAR_PHASE_W-1:0] car_ref_half_s9;
+  reg signed [CAR_PHASE_W-1:0] car_ref_sector_s9;
+
+  always @(*) begin
+    case (car_m_s9)
+      2'd1: begin
+        car_ref_half_s9   = 32'sh40000000;
+        car_ref_sector_s9 = 32'sh80000000;
+      end
+      2'd2: begin
+        car_ref_half_s9   = 32'sh20000000;
+        car_ref_sector_s9 = 32'sh40000000;
+      end
+      default: begin
+        car_ref_half_s9   = 32'sh10000000;
+        car_ref_sector_s9 = 32'sh20000000;
+      end
+    endcase
+  end
+
+  wire car_ref_up_s9 = car_ref_d_signed_s9 >= car_ref_half_s9;
+  wire car_ref_down_s9 = car_ref_d_signed_s9 < -car_ref_half_s9;
+  wire [CAR_PHASE_W-1:0] car_ref_jump_s9 = car_ref_up_s9 ? car_ref_sector_s9 :
+      car_ref_down_s9 ? -car_ref_sector_s9 : {CAR_PHASE_W{1'b0}};
+  wire signed [CAR_PHASE_W-1:0] car_ref_err_s9 = car_ref_d_s9 - car_ref_jump_s9;
+  wire signed [CAR_PHASE_W-1:0] car_ref_kp_s9 = car_ref_err_s9 >>> CAR_REF_KP_SHIFT;
+  wire [CAR_PHASE_W-1:0] car_ref_r_new_s9 = car_ref_on_s9 ?
+      car_ref_p_s9 + car_ref_jump_s9 + car_ref_kp_s9 : car_phase_w_s9;
+  wire signed [CAR_REF_Z_W-1:0] car_ref_err_wide_s9 = {
+    {(CAR_REF_Z_W - CAR_PHASE_W) {car_ref_err_s9[CAR_PHASE_W-1]}}, car_ref_err_s9
+  };
+  wire signed [CAR_REF_Z_W-1:0] car_ref_ki_s9 = car_ref_err_wide_s9 >>> CAR_REF_KI_SHIFT;
+  wire [CAR_REF_Z_W-1:0] car_ref_z_new_s9 = car_ref_on_s9 ?
+      car_ref_z_s9 + car_ref_ki_s9 :
+      car_freq_w_s9[CAR_FREQ_W-1:CAR_FREQ_W-CAR_REF_Z_W];
+  wire car_loop_slip_s9 = car_ref_on_s9 && (car_ref_up_s9 || car_ref_down_s9);
 
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
-    car_count_s9, car_armed_s9, car_sym_s9 + 1'b1, car_track_new_s9, car_metric_s9
+    car_fine_s9,
+    car_copy_s9,
+    car_restart_s9 ? 5'd0 : car_fill_s9,
+    !car_restart_s9 && car_found_s9,
+    !car_restart_s9 && (car_miss_s9 || car_check_miss_s9),
+    !car_restart_s9 && car_agree_s9,
+    car_lock_new_s9,
+    car_run_next_s9,
+    car_count_next_s9,
+    car_sym_s9 + 1'b1,
+    car_track_new_s9,
+    car_metric_w_s9
   };
+  assign car_sy_wdata_s9 = {car_ref_z_new_s9, car_ref_r_new_s9, car_hist_s9};
 
-  // symbol output and feedback
+  // restart count of every item with flush
+  reg [MCD_RCNT_W-1:0] car_rcnt_q[0:N-1];
+  reg [MCD_RCNT_W-1:0] car_rcnt_pipe[1:9];
+  wire [MCD_RCNT_W-1:0] car_rcnt_s0 = car_rcnt_q[car_idx_s0] + {
+    {(MCD_RCNT_W - 1) {1'b0}}, eq_hdr[MCD_HDR_FLUSH]
+  };
+  integer channel;
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < N; channel = channel + 1) begin
+        car_rcnt_q[channel] <= {MCD_RCNT_W{1'b0}};
+      end
+    end else if (eq_vld && eq_hdr[MCD_HDR_FLUSH]) begin
+      car_rcnt_q[car_idx_s0] <= car_rcnt_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_rcnt_pipe[1] <= car_rcnt_s0;
+    for (stage = 2; stage <= 9; stage = stage + 1) begin
+      car_rcnt_pipe[stage] <= car_rcnt_pipe[stage-1];
+    end
+  end
+
+  // symbol output, feedback and estimate
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       car_vld <= 1'b0;
       car_fb_vld <= 1'b0;
+      car_est_vld <= 1'b0;
     end else begin
       car_vld <= car_vld_s9;
       car_fb_vld <= car_vld_s9;
+      car_est_vld <= car_vld_s9 && !car_run_s9 && (car_rel_s9 == CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
     end
   end
 
@@ -782,26 +1160,21 @@ module mcd_car #(
     car_hdr <= car_hdr_s9;
     car_i <= car_yi_s9;
     car_q <= car_yq_s9;
-    car_lock <= car_track_new_s9;
+    car_lock <= car_lock_new_s9;
     car_track <= car_track_new_s9;
+    car_slip <= car_loop_slip_s9 || car_sync_slip_s9;
     car_fb_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
     car_fb_sym <= car_sym_s9;
     car_fb_err_i <= car_fb_err_i_s9;
     car_fb_err_q <= car_fb_err_q_s9;
     car_fb_track <= car_track_new_s9;
+    car_fb_epoch <= car_hdr_s9[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+    car_fb_rcnt <= car_rcnt_pipe[9];
+    car_est_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
+    car_est_epoch <= car_hdr_s9[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+    car_est_rcnt <= car_rcnt_pipe[9];
+    car_est_sym <= car_sym_s9;
+    car_est_freq <= coarse_word(car_fine_s9, car_m_s9);
   end
-
-  assign car_slip = 1'b0;
-  assign car_fb_epoch = 4'd0;
-  assign car_fb_rcnt = 2'd0;
-  assign car_est_vld = 1'b0;
-  assign car_est_ch = 5'd0;
-  assign car_est_epoch = 4'd0;
-  assign car_est_rcnt = 2'd0;
-  assign car_est_sym = 8'd0;
-  assign car_est_freq = 32'd0;
-
-  // estimator inputs and sync word join with the later parts of the lock detector
-  wire car_unused = ^{eq_mf_i, eq_mf_q, ctl_sync, ctl_sync_en, car_ch_s0};
 
 endmodule

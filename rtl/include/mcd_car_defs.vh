@@ -41,10 +41,48 @@ localparam integer CAR_HIT_8PSK = 1598;
 localparam integer CAR_GEAR_ENTER_SHIFT = 6;
 localparam integer CAR_GEAR_LEAVE_SHIFT = 5;
 
-// symbol index and hitless step
+// symbol index and per-channel set
 localparam integer CAR_SYM_W = 8;
-localparam integer CAR_STEP_W = 32;
-localparam integer CAR_GDELAY_W = 8;
+localparam integer CAR_SYNC_SET_W = 33;
+localparam integer CAR_COPY_W = 32;
+
+// frequency estimator
+localparam integer CAR_ANGLE_W = 12;
+localparam integer CAR_SUM_W = 22;
+localparam integer CAR_TERM_W = 10;
+localparam integer CAR_HIST_DEPTH = 16;
+localparam integer CAR_EST_WRITE_CYCLE = 17;
+localparam integer CAR_EST_CLOSE_BQ = 1536;
+localparam integer CAR_EST_CLOSE_8PSK = 2048;
+localparam [1:0] CAR_ANG_A = 2'd0;
+localparam [1:0] CAR_ANG_P1 = 2'd1;
+localparam [1:0] CAR_ANG_P4 = 2'd2;
+localparam [1:0] CAR_ANG_P16 = 2'd3;
+localparam integer CAR_FINE_W = 22;
+
+// acquisition counts after the estimate close
+localparam integer CAR_COUNT_W = 12;
+localparam integer CAR_STEP_FIRST = 4;
+localparam integer CAR_SEND_OFFSET = 7;
+localparam integer CAR_FLIGHT_FIRST = 8;
+localparam integer CAR_COPY_OFFSET = 15;
+localparam integer CAR_RUN_OFFSET = 36;
+localparam integer CAR_CHECK_OFFSET = 4;
+
+// lock tolerances in 2^-32 cycles per symbol
+localparam [33:0] CAR_AGREE_BQ = 34'h020000000;
+localparam [33:0] CAR_AGREE_8PSK = 34'h010000000;
+localparam [33:0] CAR_RANGE_BQ = 34'h01E000000;
+localparam [33:0] CAR_RANGE_8PSK = 34'h018000000;
+
+// slip reference
+localparam integer CAR_REF_Z_W = 40;
+localparam integer CAR_REF_KP_SHIFT = 11;
+localparam integer CAR_REF_KI_SHIFT = 16;
+
+// sync-word correlator
+localparam integer CAR_SYNC_HIST_W = 96;
+localparam integer CAR_FILL_W = 5;
 
 // loop context word
 localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
@@ -53,9 +91,22 @@ localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
 localparam integer CAR_ST_METRIC_LSB = 0;
 localparam integer CAR_ST_TRACK = 16;
 localparam integer CAR_ST_SYM_LSB = 17;
-localparam integer CAR_ST_ARMED = 25;
-localparam integer CAR_ST_COUNT_LSB = 26;
-localparam integer CAR_ST_CTX_W = 34;
+localparam integer CAR_ST_COUNT_LSB = 25;
+localparam integer CAR_ST_RUN = 37;
+localparam integer CAR_ST_LOCK = 38;
+localparam integer CAR_ST_AGREE = 39;
+localparam integer CAR_ST_MISS = 40;
+localparam integer CAR_ST_FOUND = 41;
+localparam integer CAR_ST_FILL_LSB = 42;
+localparam integer CAR_ST_COPY_LSB = 47;
+localparam integer CAR_ST_FINE_LSB = 79;
+localparam integer CAR_ST_CTX_W = 101;
+
+// sync context word
+localparam integer CAR_SY_HIST_LSB = 0;
+localparam integer CAR_SY_REF_R_LSB = 96;
+localparam integer CAR_SY_REF_Z_LSB = 128;
+localparam integer CAR_SY_CTX_W = 168;
 
 // latencies from the on-time input item
 localparam integer CAR_LATENCY = 10;

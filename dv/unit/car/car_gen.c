@@ -7,7 +7,9 @@ extern "C" {
 #endif
 
 #define GEN_MAX_CH 32
-#define GEN_FIFO 64
+#define GEN_TAPS 33
+#define GEN_RING 64
+#define GEN_DELAY 16
 
 typedef struct {
   int mod;
@@ -15,17 +17,26 @@ typedef struct {
   double phase;
   double freq;
   double sigma;
-  int fifo[GEN_FIFO];
-  int head, tail;
-  double last_i, last_q;
+  uint32_t sync;
+  int sync_period;
+  /* transmit filter and coarse derotator in front of the matched filter */
+  double tx_i[GEN_TAPS], tx_q[GEN_TAPS];
+  double mf_i[GEN_TAPS], mf_q[GEN_TAPS];
+  uint32_t word, acc;
+  long sent_count;
+  int sent[GEN_RING];
+  long out_count;
+  long base;
   /* physical check */
   int ambiguity_known;
   int ambiguity;
+  int absolute;
   long measured, wrong;
   double err_sq;
 } gen_ch_t;
 
 static gen_ch_t gen_ch[GEN_MAX_CH];
+static double gen_h[GEN_TAPS];
 static uint64_t gen_state = 88172645463325252ULL;
 
 static uint64_t gen_next(void) {
@@ -55,69 +66,129 @@ static int gen_clip(double v) {
   return (int)r;
 }
 
+/* root-raised-cosine pulse at 2 samples per symbol, roll-off 0.2, unit energy */
+static void gen_pulse(void) {
+  double beta = 0.2, sum = 0.0;
+  for (int k = 0; k < GEN_TAPS; k++) {
+    double t = (k - 16) / 2.0, g;
+    if (fabs(t) < 1e-9) g = 1.0 - beta + 4.0 * beta / M_PI;
+    else if (fabs(fabs(t) - 1.0 / (4.0 * beta)) < 1e-9)
+      g = beta / sqrt(2.0) * ((1 + 2 / M_PI) * sin(M_PI / (4 * beta)) + (1 - 2 / M_PI) * cos(M_PI / (4 * beta)));
+    else
+      g = (sin(M_PI * t * (1 - beta)) + 4 * beta * t * cos(M_PI * t * (1 + beta))) /
+          (M_PI * t * (1 - (4 * beta * t) * (4 * beta * t)));
+    gen_h[k] = g;
+    sum += g * g;
+  }
+  for (int k = 0; k < GEN_TAPS; k++) gen_h[k] /= sqrt(sum);
+}
+
 void gen_seed(int seed) {
   gen_state = 88172645463325252ULL ^ ((uint64_t)(unsigned)seed * 0x9E3779B97F4A7C15ULL);
   for (int i = 0; i < 10; i++) gen_next();
   memset(gen_ch, 0, sizeof(gen_ch));
+  gen_pulse();
 }
 
 int gen_rand(int bound) { return (int)(gen_next() % (uint64_t)bound); }
 
 void gen_config(int ch, int mod, double esn0_db, double phase_deg, double freq_cps) {
   gen_ch_t *g = &gen_ch[ch];
+  memset(g, 0, sizeof(*g));
   g->mod = mod;
   g->amp = 8192.0;
   g->phase = phase_deg * M_PI / 180.0;
   g->freq = freq_cps;
   g->sigma = g->amp * sqrt(0.5 * pow(10.0, -esn0_db / 10.0));
-  g->head = g->tail = 0;
-  g->ambiguity_known = 0;
-  g->measured = g->wrong = 0;
-  g->err_sq = 0;
 }
 
 void gen_set_esn0(int ch, double esn0_db) {
   gen_ch[ch].sigma = gen_ch[ch].amp * sqrt(0.5 * pow(10.0, -esn0_db / 10.0));
 }
 
+void gen_set_sync(int ch, int word, int period) {
+  gen_ch[ch].sync = (uint32_t)word;
+  gen_ch[ch].sync_period = period;
+}
+
 void gen_phase_step(int ch, double deg) { gen_ch[ch].phase += deg * M_PI / 180.0; }
 void gen_freq_step(int ch, double dcps) { gen_ch[ch].freq += dcps; }
 
-/* next item of a channel at 2 sps */
-void gen_item(int ch, int ontime, int *xi, int *xq) {
+/* matched-filter state cleared and coarse word zeroed, as a flush does in mcd_mf */
+void gen_flush(int ch) {
   gen_ch_t *g = &gen_ch[ch];
-  double i, q;
-  if (ontime) {
-    int k = gen_rand(gen_order(g->mod));
-    double ang = gen_point_angle(g->mod, k) + g->phase;
-    i = g->amp * cos(ang);
-    q = g->amp * sin(ang);
-    g->fifo[g->tail] = k;
-    g->tail = (g->tail + 1) % GEN_FIFO;
-    g->phase = fmod(g->phase + 2.0 * M_PI * g->freq, 2.0 * M_PI);
-    g->last_i = i;
-    g->last_q = q;
-  } else {
-    i = 0.5 * g->last_i;
-    q = 0.5 * g->last_q;
-  }
-  *xi = gen_clip(i + g->sigma * gen_gauss());
-  *xq = gen_clip(q + g->sigma * gen_gauss());
+  memset(g->mf_i, 0, sizeof(g->mf_i));
+  memset(g->mf_q, 0, sizeof(g->mf_q));
+  g->word = 0;
+  g->acc = 0;
+  g->out_count = 0;
+  g->base = g->sent_count;
+  g->ambiguity_known = 0;
 }
 
-/* takes the derotated output symbol of a channel and compares it with the sent point */
+void gen_add_word(int ch, int word) { gen_ch[ch].word += (uint32_t)word; }
+int gen_word(int ch) { return (int)gen_ch[ch].word; }
+
+/* next 2-sps item of a channel after the coarse derotator and the matched filter */
+void gen_item(int ch, int ontime, int *xi, int *xq) {
+  gen_ch_t *g = &gen_ch[ch];
+  double si = 0.0, sq = 0.0;
+  if (ontime) {
+    int m = gen_order(g->mod);
+    int k = gen_rand(m);
+    if (g->sync_period > 0) {
+      long pos = g->sent_count % g->sync_period;
+      if (pos < 32) k = ((g->sync >> (31 - pos)) & 1) ? m / 2 : 0;
+    }
+    g->sent[g->sent_count % GEN_RING] = k;
+    g->sent_count++;
+    si = g->amp * cos(gen_point_angle(g->mod, k));
+    sq = g->amp * sin(gen_point_angle(g->mod, k));
+  }
+  memmove(&g->tx_i[1], &g->tx_i[0], (GEN_TAPS - 1) * sizeof(double));
+  memmove(&g->tx_q[1], &g->tx_q[0], (GEN_TAPS - 1) * sizeof(double));
+  g->tx_i[0] = si;
+  g->tx_q[0] = sq;
+  double ti = 0.0, tq = 0.0;
+  for (int k = 0; k < GEN_TAPS; k++) {
+    ti += gen_h[k] * g->tx_i[k];
+    tq += gen_h[k] * g->tx_q[k];
+  }
+  /* carrier, noise, then the coarse derotator */
+  double c = cos(g->phase), s = sin(g->phase);
+  double ri = ti * c - tq * s + g->sigma * gen_gauss();
+  double rq = ti * s + tq * c + g->sigma * gen_gauss();
+  g->phase = fmod(g->phase + M_PI * g->freq, 2.0 * M_PI);
+  double d = 2.0 * M_PI * g->acc / 4294967296.0;
+  double di = ri * cos(d) - rq * sin(d), dq = ri * sin(d) + rq * cos(d);
+  g->acc += g->word;
+  memmove(&g->mf_i[1], &g->mf_i[0], (GEN_TAPS - 1) * sizeof(double));
+  memmove(&g->mf_q[1], &g->mf_q[0], (GEN_TAPS - 1) * sizeof(double));
+  g->mf_i[0] = di;
+  g->mf_q[0] = dq;
+  double yi = 0.0, yq = 0.0;
+  for (int k = 0; k < GEN_TAPS; k++) {
+    yi += gen_h[k] * g->mf_i[k];
+    yq += gen_h[k] * g->mf_q[k];
+  }
+  *xi = gen_clip(yi);
+  *xq = gen_clip(yq);
+}
+
+/* compares a derotated output symbol with the point sent GEN_DELAY symbols earlier */
 void gen_check(int ch, int yi, int yq, int measure) {
   gen_ch_t *g = &gen_ch[ch];
-  int k = g->fifo[g->head];
-  g->head = (g->head + 1) % GEN_FIFO;
-  if (!measure) {
+  long src = g->base + g->out_count - (long)GEN_DELAY;
+  g->out_count++;
+  if (!measure || src < g->base || src >= g->sent_count) {
     g->ambiguity_known = 0;
     return;
   }
+  int k = g->sent[src % GEN_RING];
   int m = gen_order(g->mod);
   double ang = atan2((double)yq, (double)yi) - gen_point_angle(g->mod, k);
   double step = 2.0 * M_PI / m;
-  int amb = (int)lround(ang / step);
+  int amb = (int)lround(remainder(ang, 2.0 * M_PI) / step);
   amb = ((amb % m) + m) % m;
   if (!g->ambiguity_known) {
     g->ambiguity_known = 1;
@@ -126,7 +197,14 @@ void gen_check(int ch, int yi, int yq, int measure) {
   double err = remainder(ang - g->ambiguity * step, 2.0 * M_PI);
   g->measured++;
   if (amb != g->ambiguity) g->wrong++;
+  g->absolute = amb;
   g->err_sq += err * err;
+}
+
+void gen_reset_measure(int ch) {
+  gen_ch[ch].measured = gen_ch[ch].wrong = 0;
+  gen_ch[ch].err_sq = 0.0;
+  gen_ch[ch].ambiguity_known = 0;
 }
 
 double gen_rms_deg(int ch) {
@@ -135,6 +213,7 @@ double gen_rms_deg(int ch) {
 }
 int gen_wrong(int ch) { return (int)gen_ch[ch].wrong; }
 int gen_measured(int ch) { return (int)gen_ch[ch].measured; }
+int gen_ambiguity(int ch) { return gen_ch[ch].ambiguity_known ? gen_ch[ch].ambiguity : -1; }
 
 #ifdef __cplusplus
 }

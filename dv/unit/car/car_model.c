@@ -1,5 +1,7 @@
 #include <math.h>
 #include <stdint.h>
+#include <stdio.h>
+#include <stdlib.h>
 #include <string.h>
 
 #ifdef __cplusplus
@@ -13,28 +15,41 @@ extern "C" {
 #define HDR_ONTIME 0x8
 
 typedef struct {
+  /* active set */
   int mod;
   uint32_t loop;
-  int32_t fstep;
-  int gdelay;
-  int epoch;
+  uint32_t sync;
+  int sync_en;
+  uint32_t fstep;
   int pend;
+  int rcnt;
+  /* loop */
   uint32_t phase;
   int64_t freq;
-  int metric;
-  int track;
-  int sym;
-  int armed;
-  int count;
+  /* status */
+  int metric, track, sym, count, run, lock, agree, miss, found, fill;
+  uint32_t copy;
+  int32_t fine;
+  /* sync and reference */
+  int hist[32];
+  uint32_t ref_r;
+  int64_t ref_z;
+  /* estimator */
+  int h, g[16];
+  int64_t sum[8];
+  int angle[4];
 } car_ctx_t;
 
 static car_ctx_t car_ctx[CAR_MAX_CH];
 static int16_t car_tab[256];
+static int est_tab[64];
+static const int cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
 
-static int64_t wrap48(int64_t v) {
-  v &= ((int64_t)1 << 48) - 1;
-  if (v & ((int64_t)1 << 47)) v -= (int64_t)1 << 48;
-  return v;
+static int64_t wrapn(int64_t v, int bits) {
+  uint64_t m = ((uint64_t)1 << bits) - 1;
+  uint64_t u = (uint64_t)v & m;
+  if (u >> (bits - 1)) return (int64_t)(u | ~m);
+  return (int64_t)u;
 }
 
 static int sat18(int64_t v) {
@@ -43,37 +58,136 @@ static int sat18(int64_t v) {
   return (int)v;
 }
 
-static int64_t asr(int64_t v, int s) { return v >> s; }
+static int sext(int v, int bits) { return (int)wrapn(v, bits); }
 
-static int sext(int v, int bits) {
-  int m = 1 << (bits - 1);
-  v &= (1 << bits) - 1;
-  return (v ^ m) - m;
+/* angle of (x, y) in 2^-12 cycles after scaling to 12 bits */
+static int car_angle(int64_t x, int64_t y, int w) {
+  int s = 0;
+  while (s < w - 12 && !((x >> s) >= -2048 && (x >> s) <= 2047 && (y >> s) >= -2048 &&
+                         (y >> s) <= 2047))
+    s++;
+  int64_t u = x >> s, v = y >> s, xx, yy, z;
+  if (u < 0) {
+    xx = -u;
+    yy = -v;
+    z = 2048;
+  } else {
+    xx = u;
+    yy = v;
+    z = 0;
+  }
+  for (int i = 0; i < 10; i++) {
+    int64_t nx, ny;
+    if (yy >= 0) {
+      nx = xx + (yy >> i);
+      ny = yy - (xx >> i);
+      z += cordic_step[i];
+    } else {
+      nx = xx - (yy >> i);
+      ny = yy + (xx >> i);
+      z -= cordic_step[i];
+    }
+    xx = wrapn(nx, 14);
+    yy = wrapn(ny, 14);
+  }
+  return (int)wrapn(z, 12);
+}
+
+static void car_phasor(int t, int *c, int *s) {
+  t &= 4095;
+  int q = t >> 10, i = (t >> 4) & 63;
+  int a = est_tab[i], b = est_tab[63 - i];
+  switch (q) {
+    case 0: *s = a; *c = b; break;
+    case 1: *s = b; *c = -a; break;
+    case 2: *s = -a; *c = -b; break;
+    default: *s = -b; *c = a; break;
+  }
+}
+
+static int car_m(int mod) { return mod == 0 ? 1 : mod == 1 ? 2 : 3; }
+static int car_close(int mod) { return (mod == 0 || mod == 1) ? 1536 : 2048; }
+static int car_block_mask(int mod) { return (mod == 0 || mod == 1) ? 1023 : 2047; }
+
+static uint32_t coarse_word(int32_t fine, int m) {
+  return (uint32_t)(-(int64_t)((uint64_t)(int64_t)fine << (15 - m)));
 }
 
 void car_model_reset(void) {
   memset(car_ctx, 0, sizeof(car_ctx));
-  for (int i = 0; i < 256; i++) {
+  for (int i = 0; i < 256; i++)
     car_tab[i] = (int16_t)floor(32767.0 * sin(M_PI * (2 * i + 1) / 1024.0) + 0.5);
+  for (int i = 0; i < 64; i++) est_tab[i] = (int)floor(511.0 * sin(M_PI * (2 * i + 1) / 256.0) + 0.5);
+}
+
+/* per-item part of the estimator; count and run are those of the on-time item */
+static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int run) {
+  int ontime = (hdr & HDR_ONTIME) != 0;
+  if (hdr & HDR_FLUSH) {
+    c->h = 0;
+    memset(c->g, 0, sizeof(c->g));
+    memset(c->sum, 0, sizeof(c->sum));
+  }
+  int phi = car_angle(sext(mfi, 18), sext(mfq, 18), 18);
+  int m = car_m(c->mod), e = car_close(c->mod);
+  int64_t next[8], term[8];
+  int delta = phi - c->h;
+  int lags[3] = {1, 4, 16};
+  int tc, ts;
+  car_phasor(delta, &tc, &ts);
+  term[0] = tc;
+  term[1] = ts;
+  for (int d = 0; d < 3; d++) {
+    car_phasor((phi - c->g[lags[d] - 1]) << m, &tc, &ts);
+    term[2 + 2 * d] = tc;
+    term[3 + 2 * d] = ts;
+  }
+  int rel = (count - e) & 4095;
+  int acq = ontime && !run;
+  int clear_l = acq && count == 0;
+  int block_zero = (count & car_block_mask(c->mod)) == 0;
+  int close_l = ontime && !clear_l && (run ? block_zero : rel == 0);
+  int add_q = acq && rel >= 3072;
+  int clear_q = acq && rel == 3071;
+  int close_p[3] = {acq && rel == 4095, acq && rel == 1, acq && rel == 2};
+  for (int p = 0; p < 8; p++) {
+    next[p] = c->sum[p];
+    if (p < 2 || add_q) next[p] = wrapn(c->sum[p] + term[p], 22);
+  }
+  if (close_l) c->angle[0] = car_angle(next[0], next[1], 22);
+  for (int d = 0; d < 3; d++)
+    if (close_p[d]) c->angle[1 + d] = car_angle(next[2 + 2 * d], next[3 + 2 * d], 22);
+  for (int p = 0; p < 8; p++) c->sum[p] = next[p];
+  if (clear_l || close_l) c->sum[0] = c->sum[1] = 0;
+  for (int d = 0; d < 3; d++)
+    if (clear_q || close_p[d]) c->sum[2 + 2 * d] = c->sum[3 + 2 * d] = 0;
+  c->h = phi & 4095;
+  if (ontime) {
+    for (int i = 15; i > 0; i--) c->g[i] = c->g[i - 1];
+    c->g[0] = phi & 4095;
   }
 }
 
 /* one lane item; returns 1 when an output symbol is produced */
-int car_model_item(int hdr, int xi_in, int xq_in, int ctl_mod, int ctl_loop, int ctl_fstep,
-                   int ctl_gdelay, int *out_hdr, int *out_i, int *out_q, int *out_lock,
-                   int *out_track, int *out_slip, int *fb_sym, int *fb_err_i, int *fb_err_q,
-                   int *fb_track) {
+int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod, int ctl_loop,
+                   int ctl_sync, int ctl_sync_en, int ctl_fstep, int *out_hdr, int *out_i,
+                   int *out_q, int *out_lock, int *out_track, int *out_slip, int *fb_sym,
+                   int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_epoch, int *fb_rcnt,
+                   int *est_vld, int *est_freq) {
   int ch = (hdr >> 8) & 31;
   car_ctx_t *c = &car_ctx[ch];
+  *est_vld = 0;
   if (hdr & HDR_TOK) {
     c->mod = ctl_mod & 3;
     c->loop = (uint32_t)ctl_loop;
-    c->fstep = ctl_fstep;
-    c->gdelay = ctl_gdelay & 255;
-    c->epoch = (hdr >> 4) & 15;
+    c->sync = (uint32_t)ctl_sync;
+    c->sync_en = ctl_sync_en & 1;
+    c->fstep = (uint32_t)ctl_fstep;
   }
+  if (hdr & HDR_FLUSH) c->rcnt = (c->rcnt + 1) & 3;
   if (!(hdr & HDR_ONTIME)) {
     c->pend |= hdr & (HDR_TOK | HDR_FLUSH | HDR_RESTART);
+    car_estimate(c, hdr, mfi, mfq, 0, 0);
     return 0;
   }
   int eff = hdr | c->pend;
@@ -83,12 +197,27 @@ int car_model_item(int hdr, int xi_in, int xq_in, int ctl_mod, int ctl_loop, int
   if (flush) {
     c->phase = 0;
     c->freq = 0;
-    c->metric = 0;
-    c->track = 0;
-    c->sym = 0;
-    c->armed = 0;
-    c->count = 0;
+    c->metric = c->track = c->sym = c->count = c->run = 0;
+    c->lock = c->agree = c->miss = c->found = c->fill = 0;
+    c->copy = 0;
+    c->fine = 0;
+    memset(c->hist, 0, sizeof(c->hist));
+    c->ref_r = 0;
+    c->ref_z = 0;
   }
+  int mod = c->mod, m = car_m(mod), big = mod >= 2;
+  int e_close = car_close(mod);
+
+  /* acquisition count */
+  int rel = (c->count - e_close) & 4095;
+  int count = c->count;
+  if (tok && !flush && !c->run && rel >= 8 && rel <= 15) count = 0;
+  rel = (count - e_close) & 4095;
+  int run = c->run;
+  int step = !run && rel >= 4 && rel <= 7;
+  int check = run && (count & car_block_mask(mod)) == 4;
+  int angle = 0;
+  if (step || check) angle = sext(c->angle[check ? 0 : (rel & 3)], 12);
 
   int64_t a = sext(xi_in, 18), b = sext(xq_in, 18);
 
@@ -105,36 +234,60 @@ int car_model_item(int hdr, int xi_in, int xq_in, int ctl_mod, int ctl_loop, int
 
   /* derotator */
   int64_t k1 = co * (a + b), k2 = a * smc, k3 = b * cps;
-  int64_t yi = sat18(asr(k1 - k3, 15)), yq = sat18(asr(k1 + k2, 15));
+  int64_t yi = sat18((k1 - k3) >> 15), yq = sat18((k1 + k2) >> 15);
 
   /* decision and phase error */
   int pi = yi >= 0, pq = yq >= 0;
   int64_t ai = pi ? yi : -yi, aq = pq ? yq : -yq;
   int64_t e_axis_i = pi ? yq : -yq, e_axis_q = pq ? -yi : yi;
   int64_t v = e_axis_i + e_axis_q;
-  int64_t e_diag = asr(45 * v, 6);
+  int64_t e_diag = (45 * v) >> 6;
   int dec; /* 0 axis i, 1 axis q, 2 diagonal */
-  if (c->mod == 0) dec = 0;
-  else if (c->mod == 1) dec = 2;
+  if (mod == 0) dec = 0;
+  else if (mod == 1) dec = 2;
   else if ((aq << 7) <= 53 * ai) dec = 0;
   else if ((ai << 7) <= 53 * aq) dec = 1;
   else dec = 2;
   int64_t e = dec == 0 ? e_axis_i : dec == 1 ? e_axis_q : e_diag;
 
-  /* hitless step */
-  int arm = tok && !flush;
-  int armed = arm || c->armed;
-  int count = arm ? c->gdelay : c->count;
-  int step_now = armed && count == 0;
-  int armed_next = armed && count != 0;
-  int count_next = armed_next ? count - 1 : 0;
-  int64_t step = step_now ? ((int64_t)c->fstep << 16) : 0;
+  /* decision index */
+  int index;
+  if (mod == 0) index = pi ? 0 : 1;
+  else if (mod == 1) index = pi && pq ? 0 : !pi && pq ? 1 : !pi && !pq ? 2 : 3;
+  else if (dec == 0) index = pi ? 0 : 4;
+  else if (dec == 1) index = pq ? 2 : 6;
+  else index = pi && pq ? 1 : !pi && pq ? 3 : !pi && !pq ? 5 : 7;
+
+  /* sync-word correlator */
+  int sync_on = run && c->sync_en;
+  int find = 0, rot = 0;
+  if (sync_on && c->fill == 31) {
+    int mm = 1 << m, half = mm / 2;
+    for (int r = 0; r < mm; r++) {
+      int ok = index == ((r + ((c->sync & 1) ? half : 0)) & (mm - 1));
+      for (int j = 1; j < 32 && ok; j++)
+        if (c->hist[j - 1] != ((r + (((c->sync >> j) & 1) ? half : 0)) & (mm - 1))) ok = 0;
+      if (ok) {
+        find = 1;
+        rot = r;
+      }
+    }
+  }
+  uint32_t turn = find ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
+  int sync_slip = find && c->found && rot != 0;
+  int found = c->found || find;
+  int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
 
   /* loop filter */
   int n = c->track ? (c->loop >> 4) & 15 : c->loop & 15;
-  uint32_t phase_next = c->phase + (uint32_t)(wrap48(c->freq) >> 16);
-  uint32_t phase_new = phase_next - (uint32_t)((uint64_t)e << (16 - n));
-  int64_t freq_new = wrap48(wrap48(c->freq + step) - (int64_t)((uint64_t)e << (30 - 2 * n)));
+  int64_t freq_hi = wrapn(c->freq, 48) >> 16;
+  uint32_t phase_w = 0;
+  int64_t freq_w = 0;
+  if (run) {
+    uint32_t phase_next = c->phase + (uint32_t)freq_hi;
+    phase_w = phase_next - (uint32_t)((uint64_t)e << (16 - n)) + turn;
+    freq_w = wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48);
+  }
 
   /* decided point turned back into the equalizer frame */
   int64_t t_c = co >> 2, t_s = s >> 2;
@@ -162,35 +315,114 @@ int car_model_item(int hdr, int xi_in, int xq_in, int ctl_mod, int ctl_loop, int
 
   /* lock metric and gear */
   int64_t ae = e < 0 ? -e : e;
-  int limit = c->mod == 0 ? 5793 : c->mod == 1 ? 3135 : 1598;
+  int limit = mod == 0 ? 5793 : mod == 1 ? 3135 : 1598;
   int hit = ae < limit;
-  int m = c->metric;
-  int m_new = m - (m >> 8) + (hit ? 64 : -64);
+  int mt = c->metric;
+  int m_new = mt - (mt >> 8) + (hit ? 64 : -64);
   int gear = (c->loop >> 16) & 255;
-  int track_new = c->track ? (m_new >= 32 * gear) : (m_new >= 64 * gear);
+  int track_new = run && (c->track ? (m_new >= 32 * gear) : (m_new >= 64 * gear));
+  if (!run) m_new = 0;
 
-  /* tracking error for the equalizer */
+  /* estimate refinement and coarse copy */
+  int32_t fine = c->fine;
+  if (step) {
+    int kind = rel & 3;
+    if (kind == 0) {
+      fine = (int32_t)wrapn((int64_t)angle << (m + 6), 22);
+    } else {
+      int sh = kind == 1 ? 4 : kind == 2 ? 2 : 0;
+      int64_t k = (((int64_t)fine >> sh) - angle + 2048) >> 12;
+      fine = (int32_t)wrapn((int64_t)((uint64_t)(angle + (k << 12)) << sh), 22);
+    }
+  }
+  uint32_t copy = c->copy;
+  if (tok && !flush) copy += c->fstep;
+  if (!run && rel == 15) copy += coarse_word(c->fine, m);
+  if (!run && rel == 7) {
+    *est_vld = 1;
+    *est_freq = (int)coarse_word(fine, m);
+  }
+
+  /* lock detector */
+  int agree = c->agree;
+  if (check) {
+    int64_t sa = freq_hi + ((int64_t)angle << 22);
+    if (sa < 0) sa = -sa;
+    agree = sa < (big ? ((int64_t)1 << 28) : ((int64_t)1 << 29));
+  }
+  int64_t total = 2 * (int64_t)(int32_t)copy + freq_hi;
+  if (total < 0) total = -total;
+  int in_range = total <= (big ? (int64_t)3 << 27 : (int64_t)15 << 25);
+  int lock_new = run && track_new && agree && in_range && (!c->sync_en || found);
+  int check_miss = check && !lock_new;
+  int restart = (c->lock && !lock_new) || (check_miss && c->miss);
+
+  /* slip reference */
+  int ref_on = c->lock && run;
+  int loop_slip = 0;
+  uint32_t ref_r;
+  int64_t ref_z;
+  if (ref_on) {
+    uint32_t p = c->ref_r + (uint32_t)(c->ref_z >> 8) + turn;
+    int32_t dlt = (int32_t)(phase_w - p);
+    int64_t hh = (int64_t)1 << (31 - m);
+    int up = dlt >= hh, down = dlt < -hh;
+    uint32_t j = up ? (uint32_t)1 << (32 - m) : down ? (uint32_t)(-(int64_t)((int64_t)1 << (32 - m))) : 0;
+    int32_t r = (int32_t)((uint32_t)dlt - j);
+    ref_r = p + j + (uint32_t)(r >> 11);
+    ref_z = wrapn(c->ref_z + ((int64_t)r >> 16), 40);
+    loop_slip = up || down;
+  } else {
+    ref_r = phase_w;
+    ref_z = freq_w >> 8;
+  }
+
+  if (getenv("CAR_DEBUG") && (loop_slip || sync_slip || find))
+    fprintf(stderr, "ch %d sym %d loop_slip %d sync_slip %d find %d rot %d found %d ref_on %d\n", ch, c->sym,
+            loop_slip, sync_slip, find, rot, c->found, ref_on);
+
+  /* outputs */
   *fb_err_i = sat18(p_i - a);
   *fb_err_q = sat18(p_q - b);
   *fb_sym = c->sym & 255;
   *fb_track = track_new;
-
+  *fb_epoch = (hdr >> 4) & 15;
+  *fb_rcnt = c->rcnt;
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
   *out_q = (int)yq;
-  *out_lock = track_new;
+  *out_lock = lock_new;
   *out_track = track_new;
-  *out_slip = 0;
+  *out_slip = loop_slip || sync_slip;
 
-  c->phase = phase_new;
-  c->freq = freq_new;
+  /* state update */
+  c->phase = phase_w;
+  c->freq = freq_w;
   c->metric = m_new;
   c->track = track_new;
   c->sym = (c->sym + 1) & 255;
-  c->armed = armed_next;
-  c->count = count_next;
+  c->count = restart ? 0 : (count + 1) & 4095;
+  c->run = !restart && (run || (!run && rel == 36));
+  c->lock = lock_new;
+  c->agree = !restart && agree;
+  c->miss = !restart && (c->miss || check_miss);
+  c->found = !restart && found;
+  c->fill = restart ? 0 : fill;
+  c->copy = copy;
+  c->fine = fine;
+  for (int j = 31; j > 0; j--) c->hist[j] = c->hist[j - 1];
+  c->hist[0] = index;
+  c->ref_r = ref_r;
+  c->ref_z = ref_z;
+
+  car_estimate(c, hdr, mfi, mfq, count, run);
   return 1;
 }
+
+/* estimator angles of a channel, for reports */
+int car_model_count(int ch) { return car_ctx[ch].count; }
+int car_model_run(int ch) { return car_ctx[ch].run; }
+int car_model_copy(int ch) { return (int)car_ctx[ch].copy; }
 
 #ifdef __cplusplus
 }

@@ -2,6 +2,11 @@ rtl/mcd_ram_1r1w.v
 rtl/mcd_car_sin_rom.v
 rtl/mcd_car_rot.v
 rtl/mcd_car_pd.v
+rtl/mcd_car_cordic.v
+rtl/mcd_car_est.v
+rtl/mcd_car_phasor.v
+rtl/mcd_car_sync.v
+rtl/mcd_car_est_rom.v
 rtl/mcd_car.v
 rtl/sva/mcd_car_chk.sv
 dv/unit/car/tb.sv

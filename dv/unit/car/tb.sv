@@ -5,21 +5,27 @@ module tb;
   localparam int N = `MCD_NUM_CHANNELS;
   localparam int LATENCY = 10;
   localparam int FB_LATENCY = 10;
+  localparam int EST_LATENCY = 10;
+  localparam int EST_DELAY = 8;
   localparam int SPACING = 8;
   localparam int HDR_TOK = 0;
   localparam int HDR_FLUSH = 1;
   localparam int HDR_RESTART = 2;
   localparam int HDR_ONTIME = 3;
+  localparam int SYNC_WORD = 32'h1ACF_FC1D;
 
   import "DPI-C" function void car_model_reset();
   import "DPI-C" function int car_model_item(
     input  int hdr,
     input  int xi,
     input  int xq,
+    input  int mfi,
+    input  int mfq,
     input  int mod,
     input  int loop,
+    input  int sync,
+    input  int sync_en,
     input  int fstep,
-    input  int gdelay,
     output int out_hdr,
     output int out_i,
     output int out_q,
@@ -29,7 +35,11 @@ module tb;
     output int fb_sym,
     output int fb_err_i,
     output int fb_err_q,
-    output int fb_track
+    output int fb_track,
+    output int fb_epoch,
+    output int fb_rcnt,
+    output int est_vld,
+    output int est_freq
   );
   import "DPI-C" function void gen_seed(input int seed);
   import "DPI-C" function int gen_rand(input int bound);
@@ -44,6 +54,11 @@ module tb;
     input int  ch,
     input real esn0_db
   );
+  import "DPI-C" function void gen_set_sync(
+    input int ch,
+    input int word,
+    input int period
+  );
   import "DPI-C" function void gen_phase_step(
     input int  ch,
     input real deg
@@ -51,6 +66,11 @@ module tb;
   import "DPI-C" function void gen_freq_step(
     input int  ch,
     input real dcps
+  );
+  import "DPI-C" function void gen_flush(input int ch);
+  import "DPI-C" function void gen_add_word(
+    input int ch,
+    input int word
   );
   import "DPI-C" function void gen_item(
     input  int ch,
@@ -64,9 +84,11 @@ module tb;
     input int yq,
     input int measure
   );
+  import "DPI-C" function void gen_reset_measure(input int ch);
   import "DPI-C" function real gen_rms_deg(input int ch);
   import "DPI-C" function int gen_wrong(input int ch);
   import "DPI-C" function int gen_measured(input int ch);
+  import "DPI-C" function int gen_ambiguity(input int ch);
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -83,8 +105,7 @@ module tb;
   reg [N*32-1:0] ctl_loop;
   reg [N*32-1:0] ctl_sync;
   reg [N-1:0] ctl_sync_en;
-  reg [N*32-1:0] ctl_car_fstep;
-  reg [N*8-1:0] ctl_car_gdelay;
+  reg [N*32-1:0] ctl_mf_fstep;
   wire car_vld;
   wire [12:0] car_hdr;
   wire [17:0] car_i;
@@ -98,6 +119,14 @@ module tb;
   wire [17:0] car_fb_err_i;
   wire [17:0] car_fb_err_q;
   wire car_fb_track;
+  wire [3:0] car_fb_epoch;
+  wire [1:0] car_fb_rcnt;
+  wire car_est_vld;
+  wire [4:0] car_est_ch;
+  wire [3:0] car_est_epoch;
+  wire [1:0] car_est_rcnt;
+  wire [7:0] car_est_sym;
+  wire [31:0] car_est_freq;
 
   mcd_car #(
       .NUM_CHANNELS(N)
@@ -114,8 +143,7 @@ module tb;
       .ctl_loop(ctl_loop),
       .ctl_sync(ctl_sync),
       .ctl_sync_en(ctl_sync_en),
-      .ctl_car_fstep(ctl_car_fstep),
-      .ctl_car_gdelay(ctl_car_gdelay),
+      .ctl_mf_fstep(ctl_mf_fstep),
       .car_vld(car_vld),
       .car_hdr(car_hdr),
       .car_i(car_i),
@@ -128,7 +156,15 @@ module tb;
       .car_fb_sym(car_fb_sym),
       .car_fb_err_i(car_fb_err_i),
       .car_fb_err_q(car_fb_err_q),
-      .car_fb_track(car_fb_track)
+      .car_fb_track(car_fb_track),
+      .car_fb_epoch(car_fb_epoch),
+      .car_fb_rcnt(car_fb_rcnt),
+      .car_est_vld(car_est_vld),
+      .car_est_ch(car_est_ch),
+      .car_est_epoch(car_est_epoch),
+      .car_est_rcnt(car_est_rcnt),
+      .car_est_sym(car_est_sym),
+      .car_est_freq(car_est_freq)
   );
 
   // expected outputs
@@ -148,11 +184,22 @@ module tb;
     int ei;
     int eq;
     int track;
+    int epoch;
+    int rcnt;
     int xi;
     int xq;
   } fb_t;
+  typedef struct {
+    longint due;
+    int ch;
+    int epoch;
+    int rcnt;
+    int sym;
+    int freq;
+  } est_t;
   out_t exp_out[$];
   fb_t exp_fb[$];
+  est_t exp_est[$];
 
   // test state
   string test;
@@ -161,12 +208,14 @@ module tb;
   longint max_cycles;
   int compared;
   int fb_compared;
+  int est_compared;
   int prev_ch;
   bit active[N];
   bit next_ontime[N];
   longint last_on[N];
   longint last_item[N];
   int epoch[N];
+  int rcnt[N];
   int sym_in[N];
   int issued[N];
   int sym_out[N];
@@ -174,10 +223,11 @@ module tb;
   bit want_restart[N];
   bit want_hitless[N];
   int hitless_at[N];
-  int step_at[N];
-  real step_cps[N];
-  int phase_step_at;
+  int phase_step_at[N];
   real phase_step_deg[N];
+  int ramp_at[N];
+  real ramp_cps[N];
+  int ramp_len;
   int measure_lo[2];
   int measure_hi[2];
   bit track_seen[N];
@@ -187,6 +237,10 @@ module tb;
   bit random_sched;
   bit random_events;
   bit expect_no_lock;
+  bit expect_lock;
+  bit expect_absolute;
+  int expect_slips;
+  int expect_estimates[N];
   longint reset_at;
   int noise_at;
   int track_at_noise[N];
@@ -194,8 +248,18 @@ module tb;
   bit force_issue;
   int lost_out;
   int lost_fb;
+  int lost_est;
   int lock_count[N];
+  int lock_tail[N];
+  int slip_count[N];
+  int est_count[N];
   int idle_pct;
+  // the matched filter in front: pending estimate per channel
+  bit pend_vld[N];
+  int pend_sym[N];
+  int pend_epoch[N];
+  int pend_rcnt[N];
+  int pend_word[N];
 
   task automatic fail(input string why);
     $display("TEST FAILED: %s", why);
@@ -204,6 +268,14 @@ module tb;
 
   function automatic int mod_order(input int mod);
     return mod == 0 ? 2 : mod == 1 ? 4 : 8;
+  endfunction
+
+  function automatic int est_close(input int mod);
+    return mod == 2 ? 2048 : 1536;
+  endfunction
+
+  function automatic logic [31:0] random_loop();
+    return {8'd0, 8'(16 + gen_rand(96)), 8'd0, 4'(7 + gen_rand(3)), 4'(4 + gen_rand(3))};
   endfunction
 
   // channel set-up per test
@@ -217,6 +289,7 @@ module tb;
       last_on[c] = -100;
       last_item[c] = -100;
       epoch[c] = 0;
+      rcnt[c] = 0;
       sym_in[c] = 0;
       issued[c] = 0;
       sym_out[c] = 0;
@@ -224,16 +297,22 @@ module tb;
       want_restart[c] = 1'b0;
       want_hitless[c] = 1'b0;
       hitless_at[c] = -1;
-      step_at[c] = -1;
-      step_cps[c] = 0.0;
+      phase_step_at[c] = -1;
       phase_step_deg[c] = 0.0;
+      ramp_at[c] = -1;
+      ramp_cps[c] = 0.0;
       track_seen[c] = 1'b0;
       track_lost[c] = 1'b0;
       lock_count[c] = 0;
+      lock_tail[c] = 0;
+      slip_count[c] = 0;
+      est_count[c] = 0;
+      expect_estimates[c] = -1;
       track_at_noise[c] = 0;
       track_late[c] = 0;
+      pend_vld[c] = 1'b0;
     end
-    phase_step_at = -1;
+    ramp_len = 0;
     limit_deg = 3.0;
     measure_lo[0] = -1;
     measure_hi[0] = -1;
@@ -242,48 +321,50 @@ module tb;
     random_sched = 1'b1;
     random_events = 1'b0;
     expect_no_lock = 1'b0;
+    expect_lock = 1'b0;
+    expect_absolute = 1'b0;
+    expect_slips = -1;
     reset_at = -1;
     noise_at = -1;
     force_issue = 1'b0;
     idle_pct = 10;
     ctl_sync = '0;
     ctl_sync_en = '0;
+    ctl_mf_fstep = '0;
 
     if (test == "car_bitexact" || test == "car_reset") begin
       if (test == "car_reset") reset_at = 15000 + gen_rand(10000);
-      run_symbols = test == "car_bitexact" ? 12000 : 3000;
+      run_symbols = test == "car_bitexact" ? 9000 : 3000;
       for (int c = 0; c < N; c++) begin
         mod = gen_rand(3);
         esn0 = 8.0 + gen_rand(25);
-        freq = (gen_rand(2001) - 1000) * 2.0e-6;
+        freq = (gen_rand(2001) - 1000) * 1.0e-4;
         active[c] = 1'b1;
         gen_config(c, mod, esn0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = mod[1:0];
-        ctl_loop[c*32+:32] = {
-          8'd0, 8'(16 + gen_rand(96)), 8'd0, 4'(5 + gen_rand(5)), 4'(3 + gen_rand(5))
-        };
-        ctl_car_fstep[c*32+:32] = 32'(gen_rand(85899346) - 42949673);
-        ctl_car_gdelay[c*8+:8] = 8'(gen_rand(20));
-        hitless_at[c] = 400 + gen_rand(2000);
+        ctl_loop[c*32+:32] = random_loop();
+        ctl_mf_fstep[c*32+:32] = 32'(gen_rand(42949673) - 21474836);
+        ctl_sync[c*32+:32] = SYNC_WORD;
+        ctl_sync_en[c] = 1'(gen_rand(2));
+        gen_set_sync(c, SYNC_WORD, 200 + gen_rand(300));
+        hitless_at[c] = 400 + gen_rand(3000);
       end
       idle_pct = 5;
       random_events = 1'b1;
     end else if (test == "car_loop8") begin
-      run_symbols  = 4000;
+      run_symbols  = 5000;
       random_sched = 1'b0;
       for (int c = 0; c < 4 && c < N; c++) begin
         mod = c % 3;
         active[c] = 1'b1;
-        gen_config(c, mod, 25.0, 40.0 * c + 10.0, 0.0002 * (c + 1) * ((c % 2) ? -1.0 : 1.0));
+        gen_config(c, mod, 25.0, 40.0 * c + 10.0, 0.02 * (c + 1) * ((c % 2) ? -1.0 : 1.0));
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_car_fstep[c*32+:32] = 0;
-        ctl_car_gdelay[c*8+:8] = 0;
       end
-      measure_lo[0] = 3000;
-      measure_hi[0] = 4000;
+      measure_lo[0] = 4000;
+      measure_hi[0] = 5000;
     end else if (test == "car_track_bpsk" || test == "car_track_qpsk" || test == "car_track_8psk") begin
-      run_symbols = 8000;
+      run_symbols = 9000;
       mod = test == "car_track_bpsk" ? 0 : test == "car_track_qpsk" ? 1 : 2;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
@@ -291,56 +372,117 @@ module tb;
         gen_config(c, mod, 25.0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_car_fstep[c*32+:32] = 0;
-        ctl_car_gdelay[c*8+:8] = 0;
         phase_step_deg[c] = 0.6 * 180.0 / mod_order(mod) * ((c % 2) ? -1.0 : 1.0);
+        phase_step_at[c] = 6000;
       end
-      phase_step_at = 4000;
-      measure_lo[0] = 3000;
-      measure_hi[0] = 4000;
-      measure_lo[1] = 7000;
-      measure_hi[1] = 8000;
+      measure_lo[0] = 5000;
+      measure_hi[0] = 6000;
+      measure_lo[1] = 8000;
+      measure_hi[1] = 9000;
+    end else if (test == "car_pullin_bpsk" || test == "car_pullin_qpsk" || test == "car_pullin_8psk") begin
+      // ends of the stated pull-in range
+      mod = test == "car_pullin_bpsk" ? 0 : test == "car_pullin_qpsk" ? 1 : 2;
+      run_symbols = mod == 2 ? 7000 : 5000;
+      expect_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        if (mod == 2) freq = (c % 4 == 3) ? 0.05 : 0.08 * ((c % 2) ? -1.0 : 1.0);
+        else freq = 0.1 * ((c % 2) ? -1.0 : 1.0) - 0.0003 * (c / 2);
+        gen_config(c, mod, mod == 2 ? 20.0 : 10.0, gen_rand(360), freq);
+        ctl_mod[c*2+:2] = mod[1:0];
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+      end
+      measure_lo[0] = run_symbols - 500;
+      measure_hi[0] = run_symbols;
+      limit_deg = mod == 2 ? 5.0 : 20.0;
     end else if (test == "car_8psk_false_lock") begin
-      // a residual of Rs/8 turns 8psk onto itself, so only the lock detector can refuse it
-      run_symbols = 4000;
+      // offsets outside the 8psk range, with and without the sync word
+      run_symbols = 9000;
       expect_no_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
-        freq = (0.125 + 0.0002 * c) * ((c % 2) ? -1.0 : 1.0);
+        freq = (c % 3 == 0) ? 0.15 : (c % 3 == 1) ? 0.2 : 0.125;
+        if (c % 2) freq = -freq;
         gen_config(c, 2, 20.0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = 2'd2;
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_car_fstep[c*32+:32] = 0;
-        ctl_car_gdelay[c*8+:8] = 0;
+        ctl_sync[c*32+:32] = SYNC_WORD;
+        ctl_sync_en[c] = 1'(c / 2 % 2);
+        gen_set_sync(c, SYNC_WORD, 256);
       end
     end else if (test == "car_gear") begin
-      // locked at 25 dB, then noise alone from symbol 2000
-      run_symbols = 5000;
-      noise_at = 2000;
+      // locked at 25 dB, then noise alone
+      run_symbols = 8000;
+      noise_at = 5000;
       for (int c = 0; c < N; c++) begin
         mod = c % 3;
         active[c] = 1'b1;
         gen_config(c, mod, 25.0, gen_rand(360), 0.0001);
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_car_fstep[c*32+:32] = 0;
-        ctl_car_gdelay[c*8+:8] = 0;
       end
     end else if (test == "car_hitless") begin
-      run_symbols = 5000;
+      run_symbols  = 7000;
+      expect_lock  = 1'b1;
+      expect_slips = 0;
       for (int c = 0; c < N; c++) begin
         mod = 1 + (c % 2);
         active[c] = 1'b1;
-        gen_config(c, mod, 20.0, gen_rand(360), 0.0001);
+        gen_config(c, mod, 20.0, gen_rand(360), 0.03);
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_car_fstep[c*32+:32] = ((c % 2) ? -32'sd42949673 : 32'sd42949673);
-        ctl_car_gdelay[c*8+:8] = 8'(gen_rand(16));
-        hitless_at[c] = 3000;
+        ctl_mf_fstep[c*32+:32] = ((c % 2) ? -32'sd21474836 : 32'sd21474836);
+        hitless_at[c] = 5000;
       end
-      measure_lo[0] = 2900;
-      measure_hi[0] = 3400;
+      measure_lo[0] = 4900;
+      measure_hi[0] = 5400;
       limit_deg = 5.3;
+    end else if (test == "car_slip") begin
+      // the carrier turns one sector ahead in a ramp the loop follows, then jumps one
+      // sector back, which the constellation hides: one slip per ramp
+      run_symbols = 9000;
+      ramp_len = 1500;
+      expect_slips = 1;
+      for (int c = 0; c < N; c++) begin
+        mod = 1 + (c % 2);
+        active[c] = 1'b1;
+        gen_config(c, mod, 25.0, gen_rand(360), 0.01);
+        ctl_mod[c*2+:2] = mod[1:0];
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+        ramp_at[c] = 5000;
+        ramp_cps[c] = ((c / 2) % 2 ? -1.0 : 1.0) / (mod_order(mod) * ramp_len);
+      end
+    end else if (test == "car_sync") begin
+      // a sector step hides from the loop, the sync word finds and removes it
+      run_symbols = 8000;
+      expect_absolute = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 3;
+        active[c] = 1'b1;
+        gen_config(c, mod, 20.0, 360.0 * (c % mod_order(mod)) / mod_order(mod) + 5.0, 0.02);
+        ctl_mod[c*2+:2] = mod[1:0];
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+        ctl_sync[c*32+:32] = SYNC_WORD;
+        ctl_sync_en[c] = 1'b1;
+        gen_set_sync(c, SYNC_WORD, 300);
+        phase_step_at[c]  = 6000;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 7000;
+      measure_hi[0] = 8000;
+      limit_deg = 5.0;
+    end else if (test == "car_tags") begin
+      // hitless tokens around the estimate in flight, one count per channel
+      run_symbols = 3600;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        gen_config(c, 1, 20.0, gen_rand(360), 0.05);
+        ctl_mod[c*2+:2] = 2'd1;
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+        hitless_at[c] = est_close(1) + 6 + c + ((c >= 6) ? 3 : 0);
+        expect_estimates[c] = (hitless_at[c] >= est_close(1) + 8 &&
+                               hitless_at[c] <= est_close(1) + 15) ? 2 : 1;
+      end
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -353,74 +495,93 @@ module tb;
     int hdr;
     int ontime;
     int got;
-    int o_hdr, o_i, o_q, o_lock, o_track, o_slip, f_sym, f_ei, f_eq, f_track;
+    int o_hdr, o_i, o_q, o_lock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_epoch, f_rcnt;
+    int e_vld, e_freq;
     int new_mod;
     logic [31:0] new_loop;
     logic [31:0] new_fstep;
-    logic [7:0] new_gdelay;
+    bit hitless;
+    bit flush;
     ontime = next_ontime[c];
     new_mod = int'(ctl_mod[c*2+:2]);
     new_loop = ctl_loop[c*32+:32];
-    new_fstep = ctl_car_fstep[c*32+:32];
-    new_gdelay = ctl_car_gdelay[c*8+:8];
+    new_fstep = ctl_mf_fstep[c*32+:32];
+    hitless = 1'b0;
+    flush = 1'b0;
     hdr = (c << 8) | (ontime << HDR_ONTIME);
-    if (ontime && random_events && sym_in[c] > 0 && gen_rand(1500) == 0) begin
+    if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
       // flushing recommit with a new modulation and loop setting
       want_flush[c] = 1'b1;
       new_mod = gen_rand(3);
-      new_loop = {8'd0, 8'(16 + gen_rand(96)), 8'd0, 4'(5 + gen_rand(5)), 4'(3 + gen_rand(5))};
+      new_loop = random_loop();
       ctl_mod[c*2+:2] <= new_mod[1:0];
       ctl_loop[c*32+:32] <= new_loop;
-    end else if (ontime && random_events && sym_in[c] > 0 && gen_rand(1500) == 0) begin
+    end else if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
       want_restart[c] = 1'b1;
     end
     if (ontime && want_flush[c]) begin
       want_flush[c] = 1'b0;
       epoch[c] = (epoch[c] + 1) % 16;
       hdr |= (1 << HDR_TOK) | (1 << HDR_FLUSH);
-      sym_in[c] = 0;
+      flush = 1'b1;
     end else if (want_restart[c] && gen_rand(2) == 0) begin
       want_restart[c] = 1'b0;
       hdr |= (1 << HDR_FLUSH) | (1 << HDR_RESTART);
-      sym_in[c] = 0;
+      flush = 1'b1;
     end else if (want_hitless[c] && (ontime || gen_rand(2) == 0)) begin
       // a hitless token on a mid item becomes active at the next on-time item
       want_hitless[c] = 1'b0;
       epoch[c] = (epoch[c] + 1) % 16;
       hdr |= (1 << HDR_TOK);
+      hitless = 1'b1;
       if (random_events) begin
-        // each hitless commit brings its own step and delay
-        new_fstep  = 32'(gen_rand(85899346) - 42949673);
-        new_gdelay = 8'(gen_rand(40));
-        ctl_car_fstep[c*32+:32] <= new_fstep;
-        ctl_car_gdelay[c*8+:8]  <= new_gdelay;
-        hitless_at[c] = sym_in[c] + 300 + gen_rand(1500);
+        new_fstep = 32'(gen_rand(42949673) - 21474836);
+        ctl_mf_fstep[c*32+:32] <= new_fstep;
+        hitless_at[c] = sym_in[c] + 300 + gen_rand(3000);
       end
-      step_at[c] = sym_in[c] + int'(new_gdelay) + 1;
     end
     hdr |= epoch[c] << 4;
-    if (ontime && sym_in[c] == step_at[c]) begin
-      gen_freq_step(c, -$itor($signed(ctl_car_fstep[c*32+:32])) / 4294967296.0);
+    if (flush) begin
+      rcnt[c] = (rcnt[c] + 1) % 4;
+      sym_in[c] = 0;
+      pend_vld[c] = 1'b0;
+      gen_flush(c);
+    end
+    if (hitless) begin
+      // the tuner moves the carrier and the matched filter's word follows at once
+      gen_freq_step(c, -2.0 * $itor($signed(new_fstep)) / 4294967296.0);
+      gen_add_word(c, int'(new_fstep));
     end
     if (ontime && sym_in[c] == noise_at) gen_set_esn0(c, -20.0);
-    if (ontime && sym_in[c] == phase_step_at) begin
-      gen_phase_step(c, phase_step_deg[c]);
+    if (ontime && sym_in[c] == phase_step_at[c]) gen_phase_step(c, phase_step_deg[c]);
+    if (ontime && sym_in[c] == ramp_at[c]) gen_freq_step(c, ramp_cps[c]);
+    if (ontime && ramp_at[c] >= 0 && sym_in[c] == ramp_at[c] + ramp_len) begin
+      gen_freq_step(c, -ramp_cps[c]);
+      gen_phase_step(c, (ramp_cps[c] > 0.0 ? -360.0 : 360.0) / mod_order(int'(ctl_mod[c*2+:2])));
+    end
+    // an estimate lands after the on-time item of its symbol plus 8 if its tag still holds
+    if (ontime && pend_vld[c] && sym_in[c] % 256 == pend_sym[c]) begin
+      pend_vld[c] = 1'b0;
+      if (pend_epoch[c] == epoch[c] && pend_rcnt[c] == rcnt[c]) gen_add_word(c, pend_word[c]);
     end
     gen_item(c, ontime, xi, xq);
     eq_vld <= 1'b1;
     eq_hdr <= 13'(hdr);
     eq_i <= 18'(xi);
     eq_q <= 18'(xq);
-    eq_mf_i <= 18'(gen_rand(262144));
-    eq_mf_q <= 18'(gen_rand(262144));
+    eq_mf_i <= 18'(xi);
+    eq_mf_q <= 18'(xq);
     got = car_model_item(
         hdr,
         xi,
         xq,
+        xi,
+        xq,
         new_mod,
         int'(new_loop),
+        int'(ctl_sync[c*32+:32]),
+        int'(ctl_sync_en[c]),
         int'(new_fstep),
-        int'(new_gdelay),
         o_hdr,
         o_i,
         o_q,
@@ -430,12 +591,24 @@ module tb;
         f_sym,
         f_ei,
         f_eq,
-        f_track
+        f_track,
+        f_epoch,
+        f_rcnt,
+        e_vld,
+        e_freq
     );
     if (got != ontime) fail("model output count differs from the on-time items");
     if (ontime) begin
       exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_track, o_slip});
-      exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, xi, xq});
+      exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_epoch, f_rcnt, xi, xq});
+      if (e_vld) begin
+        exp_est.push_back('{cyc + EST_LATENCY, c, f_epoch, f_rcnt, f_sym, e_freq});
+        pend_vld[c]   = 1'b1;
+        pend_sym[c]   = (f_sym + EST_DELAY) % 256;
+        pend_epoch[c] = f_epoch;
+        pend_rcnt[c]  = f_rcnt;
+        pend_word[c]  = e_freq;
+      end
       last_on[c] = cyc;
       sym_in[c]++;
       issued[c]++;
@@ -460,10 +633,12 @@ module tb;
       int cand [$];
       cyc <= cyc + 1;
       if (!eq_vld || last_item[prev_ch] != cyc - 1) prev_ch = -1;
-      eq_vld <= 1'b0;
-      eq_hdr <= 13'(gen_rand(8192));
-      eq_i   <= 18'(gen_rand(262144));
-      eq_q   <= 18'(gen_rand(262144));
+      eq_vld  <= 1'b0;
+      eq_hdr  <= 13'(gen_rand(8192));
+      eq_i    <= 18'(gen_rand(262144));
+      eq_q    <= 18'(gen_rand(262144));
+      eq_mf_i <= 18'(gen_rand(262144));
+      eq_mf_q <= 18'(gen_rand(262144));
       if (random_sched) begin
         cand = {};
         for (int c = 0; c < N; c++) if (eligible(c)) cand.push_back(c);
@@ -486,10 +661,11 @@ module tb;
 
   // checks
   always @(posedge clk) begin
-    if (!rst_n && (car_vld || car_fb_vld)) fail("output valid in reset");
+    if (!rst_n && (car_vld || car_fb_vld || car_est_vld)) fail("output valid in reset");
     if (rst_n) begin
       if (exp_out.size() > 0 && exp_out[0].due < cyc - 1) fail("missing output symbol");
       if (exp_fb.size() > 0 && exp_fb[0].due < cyc - 1) fail("missing feedback");
+      if (exp_est.size() > 0 && exp_est[0].due < cyc - 1) fail("missing estimate");
       if (car_vld) begin
         out_t e;
         int   c;
@@ -504,13 +680,14 @@ module tb;
             ) != e.q || int'(car_lock) != e.lock || int'(car_track) != e.track ||
                 int'(car_slip) != e.slip) begin
           $display(
-              "cycle %0d: got hdr %h i %0d q %0d lock %0d track %0d, expected hdr %h i %0d q %0d lock %0d track %0d",
-              cyc, car_hdr, $signed(car_i), $signed(car_q), car_lock, car_track, e.hdr, e.i, e.q,
-              e.lock, e.track);
+              "cycle %0d: got hdr %h i %0d q %0d lock %0d track %0d slip %0d, expected hdr %h i %0d q %0d lock %0d track %0d slip %0d",
+              cyc, car_hdr, $signed(car_i), $signed(car_q), car_lock, car_track, car_slip, e.hdr,
+              e.i, e.q, e.lock, e.track, e.slip);
           fail("output symbol differs from the reference model");
         end
         compared++;
         c = int'(car_hdr[12:8]);
+        if (car_hdr[HDR_FLUSH]) sym_out[c] = 0;
         m = 0;
         for (int w = 0; w < 2; w++) begin
           if (sym_out[c] >= measure_lo[w] && sym_out[c] < measure_hi[w]) m = 1;
@@ -518,6 +695,8 @@ module tb;
         gen_check(c, $signed(car_i), $signed(car_q), m);
         if (car_track) track_seen[c] = 1'b1;
         if (car_lock) lock_count[c]++;
+        if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
+        if (car_slip) slip_count[c]++;
         if (noise_at >= 0 && sym_out[c] == noise_at - 1) track_at_noise[c] = car_track;
         if (noise_at >= 0 && sym_out[c] >= noise_at + 1000 && car_track) track_late[c]++;
         if (m && track_seen[c] && !car_track) track_lost[c] = 1'b1;
@@ -532,15 +711,33 @@ module tb;
                 car_fb_err_i
             ) != f.ei || $signed(
                 car_fb_err_q
-            ) != f.eq || int'(car_fb_track) != f.track) begin
+            ) != f.eq || int'(car_fb_track) != f.track || int'(car_fb_epoch) != f.epoch ||
+                int'(car_fb_rcnt) != f.rcnt) begin
           $display(
-              "cycle %0d: fb got ch %0d sym %0d err %0d %0d track %0d, expected ch %0d sym %0d err %0d %0d track %0d",
+              "cycle %0d: fb got ch %0d sym %0d err %0d %0d track %0d tag %0d %0d, expected ch %0d sym %0d err %0d %0d track %0d tag %0d %0d",
               cyc, car_fb_ch, car_fb_sym, $signed(car_fb_err_i), $signed(car_fb_err_q),
-              car_fb_track, f.ch, f.sym, f.ei, f.eq, f.track);
+              car_fb_track, car_fb_epoch, car_fb_rcnt, f.ch, f.sym, f.ei, f.eq, f.track, f.epoch,
+              f.rcnt);
           fail("feedback differs from the reference model");
         end
         fb_compared++;
         check_fb_frame(f);
+      end
+      if (car_est_vld) begin
+        est_t s;
+        if (exp_est.size() == 0) fail("unexpected estimate");
+        s = exp_est.pop_front();
+        if (s.due != cyc - 1) fail("estimate latency");
+        if (int'(car_est_ch) != s.ch || int'(car_est_epoch) != s.epoch || int'(car_est_rcnt) !=
+                s.rcnt || int'(car_est_sym) != s.sym || int'(car_est_freq) != s.freq) begin
+          $display(
+              "cycle %0d: estimate got ch %0d tag %0d %0d sym %0d freq %h, expected %0d %0d %0d %0d %h",
+              cyc, car_est_ch, car_est_epoch, car_est_rcnt, car_est_sym, car_est_freq, s.ch,
+              s.epoch, s.rcnt, s.sym, s.freq);
+          fail("estimate differs from the reference model");
+        end
+        est_compared++;
+        est_count[s.ch]++;
       end
     end
   end
@@ -553,8 +750,6 @@ module tb;
     pi  = f.xi + $signed(car_fb_err_i);
     pq  = f.xq + $signed(car_fb_err_q);
     mag = $sqrt(pi * pi + pq * pq);
-    // the rotation there and back keeps |c + js|^2 within 1e-4 of one, so the
-    // bound grows with the input
     tol = 6.0 + 2.0e-4 * $sqrt(real'(f.xi) * f.xi + real'(f.xq) * f.xq);
     if (mag < 8192.0 - tol || mag > 8192.0 + tol) begin
       $display("x %0d %0d, error %0d %0d, modulus %0.1f", f.xi, f.xq, $signed(car_fb_err_i),
@@ -572,6 +767,11 @@ module tb;
       fail($sformatf("compared %0d symbols, expected %0d", compared, expected - lost_out));
     if (fb_compared + lost_fb != expected) fail("feedback count");
     if (reset_at != -1 && lost_out == 0) fail("reset did not meet traffic");
+    for (int c = 0; c < N; c++) begin
+      if (!active[c]) continue;
+      $display("channel %0d: lock on %0d symbols (%0d of the last 500), %0d slips, %0d estimates",
+               c, lock_count[c], lock_tail[c], slip_count[c], est_count[c]);
+    end
     if (noise_at >= 0) begin
       for (int c = 0; c < N; c++) begin
         $display("channel %0d: tracking before the noise %0d, late tracking symbols %0d", c,
@@ -580,23 +780,30 @@ module tb;
         if (track_late[c] != 0) fail($sformatf("channel %0d: tracking on noise", c));
       end
     end
-    if (expect_no_lock) begin
-      for (int c = 0; c < N; c++) begin
-        if (!active[c]) continue;
-        $display("channel %0d: lock on %0d of %0d symbols", c, lock_count[c], run_symbols);
-        if (lock_count[c] != 0)
-          fail($sformatf("channel %0d: lock declared on a residual of Rs/8", c));
-      end
+    for (int c = 0; c < N; c++) begin
+      if (!active[c]) continue;
+      if (expect_no_lock && lock_count[c] != 0)
+        fail($sformatf("channel %0d: lock declared outside the pull-in range", c));
+      if (expect_lock && lock_tail[c] != 500)
+        fail($sformatf("channel %0d: not locked over the last 500 symbols", c));
+      if (expect_slips >= 0 && slip_count[c] != expect_slips)
+        fail($sformatf("channel %0d: %0d slips, expected %0d", c, slip_count[c], expect_slips));
+      if (expect_estimates[c] >= 0 && est_count[c] != expect_estimates[c])
+        fail($sformatf(
+             "channel %0d: %0d estimates, expected %0d", c, est_count[c], expect_estimates[c]));
     end
     if (measure_lo[0] >= 0) begin
       for (int c = 0; c < N; c++) begin
         if (!active[c]) continue;
-        $display("channel %0d: measured %0d, wrong %0d, rms phase error %0.2f deg, tracking %0d",
-                 c, gen_measured(c), gen_wrong(c), gen_rms_deg(c), track_seen[c]);
+        $display(
+            "channel %0d: measured %0d, wrong %0d, ambiguity %0d, rms phase error %0.2f deg, tracking %0d",
+            c, gen_measured(c), gen_wrong(c), gen_ambiguity(c), gen_rms_deg(c), track_seen[c]);
         if (gen_measured(c) == 0) fail("no symbol measured");
         if (gen_wrong(c) != 0) fail($sformatf("channel %0d: decisions slipped", c));
         if (gen_rms_deg(c) > limit_deg) fail($sformatf("channel %0d: phase error too large", c));
         if (!track_seen[c] || track_lost[c]) fail($sformatf("channel %0d: tracking not held", c));
+        if (expect_absolute && gen_ambiguity(c) != 0)
+          fail($sformatf("channel %0d: rotation not removed", c));
       end
     end
   endtask
@@ -609,8 +816,10 @@ module tb;
     cyc = 0;
     compared = 0;
     fb_compared = 0;
+    est_compared = 0;
     lost_out = 0;
     lost_fb = 0;
+    lost_est = 0;
     prev_ch = -1;
     eq_vld = 1'b0;
     eq_hdr = '0;
@@ -620,8 +829,7 @@ module tb;
     eq_mf_q = '0;
     ctl_mod = '0;
     ctl_loop = '0;
-    ctl_car_fstep = '0;
-    ctl_car_gdelay = '0;
+    ctl_mf_fstep = '0;
     setup();
     #0.1 rst_n = 1'b0;
     repeat (5) @(posedge clk);
@@ -634,8 +842,10 @@ module tb;
         repeat (2 + gen_rand(8)) @(posedge clk);
         lost_out += exp_out.size();
         lost_fb += exp_fb.size();
+        lost_est += exp_est.size();
         exp_out = {};
         exp_fb  = {};
+        exp_est = {};
         car_model_reset();
         prev_ch = -1;
         for (int c = 0; c < N; c++) begin
@@ -644,6 +854,9 @@ module tb;
           want_hitless[c] = 1'b0;
           next_ontime[c] = 1'b1;
           sym_in[c] = 0;
+          rcnt[c] = 0;
+          epoch[c] = 0;
+          pend_vld[c] = 1'b0;
         end
         #0.4 rst_n = 1'b1;
         force_issue = 1'b1;
@@ -651,11 +864,12 @@ module tb;
       end
       begin
         bit done;
-        done = exp_out.size() == 0 && exp_fb.size() == 0;
+        done = exp_out.size() == 0 && exp_fb.size() == 0 && exp_est.size() == 0;
         for (int c = 0; c < N; c++) if (active[c] && issued[c] < run_symbols) done = 0;
         if (done && cyc > 20) begin
           finish_checks();
-          $display("compared %0d symbols and %0d feedback words", compared, fb_compared);
+          $display("compared %0d symbols, %0d feedback words and %0d estimates", compared,
+                   fb_compared, est_compared);
           $display("TEST PASSED");
           $finish;
           break;

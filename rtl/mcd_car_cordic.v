@@ -1,0 +1,137 @@
+module mcd_car_cordic #(
+    parameter integer IN_W = 18
+) (
+    input wire clk,
+
+    // vector in cycle 0
+    input wire [IN_W-1:0] cordic_x,
+    input wire [IN_W-1:0] cordic_y,
+
+    // angle in 2^-12 cycles from cycle 7
+    output wire [11:0] cordic_angle
+);
+
+  localparam integer NORM_W = 12;
+  localparam integer PART_W = 14;
+  localparam integer ANGLE_W = 12;
+  localparam integer SHIFT_MAX = IN_W - NORM_W;
+  localparam integer SHIFT_W = (SHIFT_MAX > 0) ? $clog2(SHIFT_MAX + 1) : 1;
+  localparam [ANGLE_W-1:0] ANGLE_HALF = 12'd2048;
+
+  function [ANGLE_W-1:0] atan_step;
+    input integer step;
+    begin
+      case (step)
+        0: atan_step = 12'd512;
+        1: atan_step = 12'd302;
+        2: atan_step = 12'd160;
+        3: atan_step = 12'd81;
+        4: atan_step = 12'd41;
+        5: atan_step = 12'd20;
+        6: atan_step = 12'd10;
+        7: atan_step = 12'd5;
+        8: atan_step = 12'd3;
+        default: atan_step = 12'd1;
+      endcase
+    end
+  endfunction
+
+  // a part fits 12 bits when its bits above bit 10 all equal the sign
+  function fits;
+    input [IN_W-1:0] value;
+    input integer shift;
+    reg [IN_W-1:0] top;
+    begin
+      top  = $signed(value) >>> (shift + NORM_W - 1);
+      fits = (top == {IN_W{1'b0}}) || (top == {IN_W{1'b1}});
+    end
+  endfunction
+
+  // scale to 12 bits
+  reg [SHIFT_W-1:0] cordic_shift_s0;
+  integer shift;
+
+  always @(*) begin
+    cordic_shift_s0 = SHIFT_MAX[SHIFT_W-1:0];
+    for (shift = SHIFT_MAX; shift >= 0; shift = shift - 1) begin
+      if (fits(cordic_x, shift) && fits(cordic_y, shift)) begin
+        cordic_shift_s0 = shift[SHIFT_W-1:0];
+      end
+    end
+  end
+
+  // the bits above the scaled part are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [IN_W-1:0] cordic_xs_s0 = $signed(cordic_x) >>> cordic_shift_s0;
+  wire [IN_W-1:0] cordic_ys_s0 = $signed(cordic_y) >>> cordic_shift_s0;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg signed [NORM_W-1:0] cordic_u_s1;
+  reg signed [NORM_W-1:0] cordic_v_s1;
+
+  always @(posedge clk) begin
+    cordic_u_s1 <= cordic_xs_s0[NORM_W-1:0];
+    cordic_v_s1 <= cordic_ys_s0[NORM_W-1:0];
+  end
+
+  // fold into the right half plane
+  wire signed [PART_W-1:0] cordic_u_ext_s1 = {
+    {(PART_W - NORM_W) {cordic_u_s1[NORM_W-1]}}, cordic_u_s1
+  };
+  wire signed [PART_W-1:0] cordic_v_ext_s1 = {
+    {(PART_W - NORM_W) {cordic_v_s1[NORM_W-1]}}, cordic_v_s1
+  };
+  wire cordic_left_s1 = cordic_u_s1[NORM_W-1];
+
+  reg signed [PART_W-1:0] cordic_px[0:5];
+  reg signed [PART_W-1:0] cordic_py[0:5];
+  reg [ANGLE_W-1:0] cordic_pz[0:5];
+
+  always @(posedge clk) begin
+    cordic_px[0] <= cordic_left_s1 ? -cordic_u_ext_s1 : cordic_u_ext_s1;
+    cordic_py[0] <= cordic_left_s1 ? -cordic_v_ext_s1 : cordic_v_ext_s1;
+    cordic_pz[0] <= cordic_left_s1 ? ANGLE_HALF : {ANGLE_W{1'b0}};
+  end
+
+  // two iterations per stage
+  genvar stage;
+  generate
+    for (stage = 0; stage < 5; stage = stage + 1) begin : g_stage
+      localparam integer FIRST = 2 * stage;
+      localparam integer SECOND = 2 * stage + 1;
+
+      wire cordic_up_a = ~cordic_py[stage][PART_W-1];
+      wire signed [PART_W-1:0] cordic_xa = cordic_up_a ?
+          cordic_px[stage] + (cordic_py[stage] >>> FIRST) :
+          cordic_px[stage] - (cordic_py[stage] >>> FIRST);
+      wire signed [PART_W-1:0] cordic_ya = cordic_up_a ?
+          cordic_py[stage] - (cordic_px[stage] >>> FIRST) :
+          cordic_py[stage] + (cordic_px[stage] >>> FIRST);
+      wire [ANGLE_W-1:0] cordic_za = cordic_up_a ? cordic_pz[stage] + atan_step(
+          FIRST
+      ) : cordic_pz[stage] - atan_step(
+          FIRST
+      );
+
+      wire cordic_up_b = ~cordic_ya[PART_W-1];
+      wire signed [PART_W-1:0] cordic_xb = cordic_up_b ? cordic_xa + (cordic_ya >>> SECOND) :
+          cordic_xa - (cordic_ya >>> SECOND);
+      wire signed [PART_W-1:0] cordic_yb = cordic_up_b ? cordic_ya - (cordic_xa >>> SECOND) :
+          cordic_ya + (cordic_xa >>> SECOND);
+      wire [ANGLE_W-1:0] cordic_zb = cordic_up_b ? cordic_za + atan_step(
+          SECOND
+      ) : cordic_za - atan_step(
+          SECOND
+      );
+
+      always @(posedge clk) begin
+        cordic_px[stage+1] <= cordic_xb;
+        cordic_py[stage+1] <= cordic_yb;
+        cordic_pz[stage+1] <= cordic_zb;
+      end
+    end
+  endgenerate
+
+  assign cordic_angle = cordic_pz[5];
+
+endmodule

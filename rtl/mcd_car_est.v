@@ -1,0 +1,344 @@
+module mcd_car_est #(
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 2
+) (
+    input wire clk,
+    input wire rst_n,
+
+    // every lane item
+    input wire        eq_vld,
+    input wire [12:0] eq_hdr,
+    input wire [17:0] eq_mf_i,
+    input wire [17:0] eq_mf_q,
+    input wire [ 1:0] est_mod_s0,
+
+    // count and run of an on-time item from the symbol pipeline
+    input wire [11:0] est_count_s7,
+    input wire        est_run_s7,
+
+    // angle words for the symbol pipeline
+    input  wire              est_ang_re_s6,
+    input  wire [ANG_AW-1:0] est_ang_raddr_s6,
+    output wire [      11:0] est_ang_rdata_s7
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_car_defs.vh"
+
+  localparam integer N = NUM_CHANNELS;
+  localparam integer AW = (N > 1) ? $clog2(N) : 1;
+  localparam integer A_W = CAR_ANGLE_W;
+  localparam integer S_W = CAR_SUM_W;
+  localparam integer HIST_W = A_W * (CAR_HIST_DEPTH + 1);
+  localparam integer SUM_CTX_W = 8 * S_W;
+  localparam integer LAST_STAGE = CAR_EST_WRITE_CYCLE;
+
+  // header pipeline from cycle 0 to the angle write
+  reg              est_vld_q  [1:LAST_STAGE];
+  reg              est_ot_q   [1:LAST_STAGE];
+  reg              est_flush_q[1:LAST_STAGE];
+  reg     [AW-1:0] est_ch_q   [1:LAST_STAGE];
+  reg     [   1:0] est_mod_q  [         1:9];
+  integer          stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 1; stage <= LAST_STAGE; stage = stage + 1) begin
+        est_vld_q[stage] <= 1'b0;
+      end
+    end else begin
+      est_vld_q[1] <= eq_vld;
+      for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
+        est_vld_q[stage] <= est_vld_q[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    est_ot_q[1] <= eq_hdr[MCD_HDR_ONTIME];
+    est_flush_q[1] <= eq_hdr[MCD_HDR_FLUSH];
+    est_ch_q[1] <= eq_hdr[MCD_HDR_CH_LSB+:AW];
+    est_mod_q[1] <= est_mod_s0;
+    for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
+      est_ot_q[stage] <= est_ot_q[stage-1];
+      est_flush_q[stage] <= est_flush_q[stage-1];
+      est_ch_q[stage] <= est_ch_q[stage-1];
+    end
+    for (stage = 2; stage <= 9; stage = stage + 1) begin
+      est_mod_q[stage] <= est_mod_q[stage-1];
+    end
+  end
+
+  // angle of the matched-filter sample, cycles 0 to 6
+  wire [A_W-1:0] est_phi_s7;
+
+  mcd_car_cordic #(
+      .IN_W(MCD_SW)
+  ) u_sample_cordic (
+      .clk(clk),
+      .cordic_x(eq_mf_i),
+      .cordic_y(eq_mf_q),
+      .cordic_angle(est_phi_s7)
+  );
+
+  // history context, read in cycle 6 and written in cycle 7
+  wire [HIST_W-1:0] est_hist_rdata_s7;
+  wire [HIST_W-1:0] est_hist_s7 = est_flush_q[7] ? {HIST_W{1'b0}} : est_hist_rdata_s7;
+  wire [A_W-1:0] est_h_s7 = est_hist_s7[A_W-1:0];
+  wire [A_W-1:0] est_g1_s7 = est_hist_s7[A_W+:A_W];
+  wire [A_W-1:0] est_g4_s7 = est_hist_s7[4*A_W+:A_W];
+  wire [A_W-1:0] est_g16_s7 = est_hist_s7[16*A_W+:A_W];
+  wire [HIST_W-1:0] est_hist_next_s7 = est_ot_q[7] ?
+      {est_hist_s7[HIST_W-A_W-1:A_W], est_phi_s7, est_phi_s7} :
+      {est_hist_s7[HIST_W-1:A_W], est_phi_s7};
+
+  mcd_ram_1r1w #(
+      .DW(HIST_W),
+      .DEPTH(N)
+  ) u_hist_ram (
+      .clk(clk),
+      .we(est_vld_q[7]),
+      .waddr(est_ch_q[7]),
+      .wdata(est_hist_next_s7),
+      .re(est_vld_q[6]),
+      .raddr(est_ch_q[6]),
+      .rdata(est_hist_rdata_s7)
+  );
+
+  // angle differences, M (phi - g) by the modulation shift
+  reg  [A_W-1:0] est_pow1_s7;
+  reg  [A_W-1:0] est_pow4_s7;
+  reg  [A_W-1:0] est_pow16_s7;
+  wire [A_W-1:0] est_diff1_s7 = est_phi_s7 - est_g1_s7;
+  wire [A_W-1:0] est_diff4_s7 = est_phi_s7 - est_g4_s7;
+  wire [A_W-1:0] est_diff16_s7 = est_phi_s7 - est_g16_s7;
+
+  always @(*) begin
+    case (est_mod_q[7])
+      MCD_MOD_BPSK: begin
+        est_pow1_s7  = est_diff1_s7 << 1;
+        est_pow4_s7  = est_diff4_s7 << 1;
+        est_pow16_s7 = est_diff16_s7 << 1;
+      end
+      MCD_MOD_QPSK: begin
+        est_pow1_s7  = est_diff1_s7 << 2;
+        est_pow4_s7  = est_diff4_s7 << 2;
+        est_pow16_s7 = est_diff16_s7 << 2;
+      end
+      default: begin
+        est_pow1_s7  = est_diff1_s7 << 3;
+        est_pow4_s7  = est_diff4_s7 << 3;
+        est_pow16_s7 = est_diff16_s7 << 3;
+      end
+    endcase
+  end
+
+  // window events of an on-time item
+  wire est_8psk_s7 = (est_mod_q[7] != MCD_MOD_BPSK) && (est_mod_q[7] != MCD_MOD_QPSK);
+  wire [11:0] est_close_s7 = est_8psk_s7 ? CAR_EST_CLOSE_8PSK[11:0] : CAR_EST_CLOSE_BQ[11:0];
+  wire est_block_zero_s7 = est_8psk_s7 ? (est_count_s7[10:0] == 11'd0) :
+      (est_count_s7[9:0] == 10'd0);
+  wire est_acq_s7 = est_ot_q[7] & ~est_run_s7;
+  wire [11:0] est_rel_s7 = est_count_s7 - est_close_s7;
+  wire est_clear_l_s7 = est_acq_s7 && (est_count_s7 == 12'd0);
+  wire est_close_l_s7 = est_ot_q[7] && !est_clear_l_s7 &&
+      (est_run_s7 ? est_block_zero_s7 : (est_rel_s7 == 12'd0));
+  wire est_add_q_s7 = est_acq_s7 && (est_rel_s7 >= 12'd3072);
+  wire est_clear_q_s7 = est_acq_s7 && (est_rel_s7 == 12'd3071);
+  wire est_close_p1_s7 = est_acq_s7 && (est_rel_s7 == 12'd4095);
+  wire est_close_p4_s7 = est_acq_s7 && (est_rel_s7 == 12'd1);
+  wire est_close_p16_s7 = est_acq_s7 && (est_rel_s7 == 12'd2);
+
+  reg [A_W-1:0] est_delta_s8;
+  reg [A_W-1:0] est_pow1_s8;
+  reg [A_W-1:0] est_pow4_s8;
+  reg [A_W-1:0] est_pow16_s8;
+  reg est_clear_l_s8;
+  reg est_close_l_s8;
+  reg est_add_q_s8;
+  reg est_clear_q_s8;
+  reg est_close_p1_s8;
+  reg est_close_p4_s8;
+  reg est_close_p16_s8;
+
+  always @(posedge clk) begin
+    est_delta_s8 <= est_phi_s7 - est_h_s7;
+    est_pow1_s8 <= est_pow1_s7;
+    est_pow4_s8 <= est_pow4_s7;
+    est_pow16_s8 <= est_pow16_s7;
+    est_clear_l_s8 <= est_clear_l_s7;
+    est_close_l_s8 <= est_close_l_s7;
+    est_add_q_s8 <= est_add_q_s7;
+    est_clear_q_s8 <= est_clear_q_s7;
+    est_close_p1_s8 <= est_close_p1_s7;
+    est_close_p4_s8 <= est_close_p4_s7;
+    est_close_p16_s8 <= est_close_p16_s7;
+  end
+
+  // phasors of the four angles
+  wire [4*2*CAR_TERM_W-1:0] est_terms_s8;
+  wire [4*A_W-1:0] est_term_angles_s8 = {est_pow16_s8, est_pow4_s8, est_pow1_s8, est_delta_s8};
+  genvar term;
+  generate
+    for (term = 0; term < 4; term = term + 1) begin : g_phasor
+      mcd_car_phasor u_phasor (
+          .phasor_angle(est_term_angles_s8[term*A_W+:A_W]),
+          .phasor_cos  (est_terms_s8[2*term*CAR_TERM_W+:CAR_TERM_W]),
+          .phasor_sin  (est_terms_s8[(2*term+1)*CAR_TERM_W+:CAR_TERM_W])
+      );
+    end
+  endgenerate
+
+  reg [4*2*CAR_TERM_W-1:0] est_terms_s9;
+  reg est_clear_l_s9;
+  reg est_close_l_s9;
+  reg est_add_q_s9;
+  reg est_clear_q_s9;
+  reg est_close_p1_s9;
+  reg est_close_p4_s9;
+  reg est_close_p16_s9;
+
+  always @(posedge clk) begin
+    est_terms_s9 <= est_terms_s8;
+    est_clear_l_s9 <= est_clear_l_s8;
+    est_close_l_s9 <= est_close_l_s8;
+    est_add_q_s9 <= est_add_q_s8;
+    est_clear_q_s9 <= est_clear_q_s8;
+    est_close_p1_s9 <= est_close_p1_s8;
+    est_close_p4_s9 <= est_close_p4_s8;
+    est_close_p16_s9 <= est_close_p16_s8;
+  end
+
+  // sum context, read in cycle 8 and written in cycle 9
+  wire [SUM_CTX_W-1:0] est_sum_rdata_s9;
+  wire [SUM_CTX_W-1:0] est_sum_s9 = est_flush_q[9] ? {SUM_CTX_W{1'b0}} : est_sum_rdata_s9;
+  reg [SUM_CTX_W-1:0] est_sum_next_s9;
+  reg [SUM_CTX_W-1:0] est_sum_write_s9;
+  integer part;
+
+  always @(*) begin
+    for (part = 0; part < 8; part = part + 1) begin
+      if ((part < 2) || est_add_q_s9) begin
+        est_sum_next_s9[part*S_W+:S_W] = est_sum_s9[part*S_W+:S_W] + {
+          {(S_W - CAR_TERM_W) {est_terms_s9[part*CAR_TERM_W+CAR_TERM_W-1]}},
+          est_terms_s9[part*CAR_TERM_W+:CAR_TERM_W]
+        };
+      end else begin
+        est_sum_next_s9[part*S_W+:S_W] = est_sum_s9[part*S_W+:S_W];
+      end
+    end
+    est_sum_write_s9 = est_sum_next_s9;
+    if (est_clear_l_s9 || est_close_l_s9) begin
+      est_sum_write_s9[0+:2*S_W] = {2 * S_W{1'b0}};
+    end
+    if (est_clear_q_s9 || est_close_p1_s9) begin
+      est_sum_write_s9[2*S_W+:2*S_W] = {2 * S_W{1'b0}};
+    end
+    if (est_clear_q_s9 || est_close_p4_s9) begin
+      est_sum_write_s9[4*S_W+:2*S_W] = {2 * S_W{1'b0}};
+    end
+    if (est_clear_q_s9 || est_close_p16_s9) begin
+      est_sum_write_s9[6*S_W+:2*S_W] = {2 * S_W{1'b0}};
+    end
+  end
+
+  mcd_ram_1r1w #(
+      .DW(SUM_CTX_W),
+      .DEPTH(N)
+  ) u_sum_ram (
+      .clk(clk),
+      .we(est_vld_q[9]),
+      .waddr(est_ch_q[9]),
+      .wdata(est_sum_write_s9),
+      .re(est_vld_q[8]),
+      .raddr(est_ch_q[8]),
+      .rdata(est_sum_rdata_s9)
+  );
+
+  // closed sum to the second angle computation
+  reg est_req_s10;
+  reg [1:0] est_kind_s10;
+  reg [2*S_W-1:0] est_req_sum_s10;
+  reg [1:0] est_kind_s9;
+  reg [2*S_W-1:0] est_req_sum_s9;
+
+  always @(*) begin
+    if (est_close_p1_s9) begin
+      est_kind_s9 = CAR_ANG_P1;
+      est_req_sum_s9 = est_sum_next_s9[2*S_W+:2*S_W];
+    end else if (est_close_p4_s9) begin
+      est_kind_s9 = CAR_ANG_P4;
+      est_req_sum_s9 = est_sum_next_s9[4*S_W+:2*S_W];
+    end else if (est_close_p16_s9) begin
+      est_kind_s9 = CAR_ANG_P16;
+      est_req_sum_s9 = est_sum_next_s9[6*S_W+:2*S_W];
+    end else begin
+      est_kind_s9 = CAR_ANG_A;
+      est_req_sum_s9 = est_sum_next_s9[0+:2*S_W];
+    end
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      est_req_s10 <= 1'b0;
+    end else begin
+      est_req_s10 <= est_vld_q[9] &
+          (est_close_l_s9 | est_close_p1_s9 | est_close_p4_s9 | est_close_p16_s9);
+    end
+  end
+
+  always @(posedge clk) begin
+    est_kind_s10 <= est_kind_s9;
+    est_req_sum_s10 <= est_req_sum_s9;
+  end
+
+  wire [A_W-1:0] est_angle_s17;
+
+  mcd_car_cordic #(
+      .IN_W(S_W)
+  ) u_sum_cordic (
+      .clk(clk),
+      .cordic_x(est_req_sum_s10[0+:S_W]),
+      .cordic_y(est_req_sum_s10[S_W+:S_W]),
+      .cordic_angle(est_angle_s17)
+  );
+
+  reg est_req_q[11:17];
+  reg [1:0] est_kind_q[11:17];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (stage = 11; stage <= 17; stage = stage + 1) begin
+        est_req_q[stage] <= 1'b0;
+      end
+    end else begin
+      est_req_q[11] <= est_req_s10;
+      for (stage = 12; stage <= 17; stage = stage + 1) begin
+        est_req_q[stage] <= est_req_q[stage-1];
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    est_kind_q[11] <= est_kind_s10;
+    for (stage = 12; stage <= 17; stage = stage + 1) begin
+      est_kind_q[stage] <= est_kind_q[stage-1];
+    end
+  end
+
+  // angle words, kind in the upper address bits
+  mcd_ram_1r1w #(
+      .DW(A_W),
+      .DEPTH(4 * N),
+      .AW(ANG_AW)
+  ) u_angle_ram (
+      .clk(clk),
+      .we(est_req_q[17]),
+      .waddr({est_kind_q[17], est_ch_q[17]}),
+      .wdata(est_angle_s17),
+      .re(est_ang_re_s6),
+      .raddr(est_ang_raddr_s6),
+      .rdata(est_ang_rdata_s7)
+  );
+
+endmodule
