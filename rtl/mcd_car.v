@@ -633,6 +633,7 @@ module mcd_car #(
   reg car_step_s7;
   reg car_check_s7;
   reg car_lock_s7;
+  reg [1:0] car_armed_s7;
   reg car_agree_s7;
   reg car_miss_s7;
   reg car_found_s7;
@@ -679,6 +680,7 @@ module mcd_car #(
     car_step_s7 <= car_step_s6;
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
+    car_armed_s7 <= car_st_s6[CAR_ST_ARMED_LSB+:2];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
     car_miss_s7 <= car_st_s6[CAR_ST_MISS];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
@@ -867,6 +869,7 @@ module mcd_car #(
   reg car_run_s8;
   reg car_check_s8;
   reg car_lock_s8;
+  reg [1:0] car_armed_s8;
   reg car_agree_s8;
   reg car_miss_s8;
   reg car_found_s8;
@@ -911,6 +914,7 @@ module mcd_car #(
     car_run_s8 <= car_run_s7;
     car_check_s8 <= car_check_s7;
     car_lock_s8 <= car_lock_s7;
+    car_armed_s8 <= car_armed_s7;
     car_agree_s8 <= car_agree_s7;
     car_miss_s8 <= car_miss_s7;
     car_found_s8 <= car_found_new_s7;
@@ -974,6 +978,7 @@ module mcd_car #(
   reg car_run_s9;
   reg car_check_s9;
   reg car_lock_s9;
+  reg [1:0] car_armed_s9;
   reg car_agree_s9;
   reg car_miss_s9;
   reg car_found_s9;
@@ -1018,6 +1023,7 @@ module mcd_car #(
     car_run_s9 <= car_run_s8;
     car_check_s9 <= car_check_s8;
     car_lock_s9 <= car_lock_s8;
+    car_armed_s9 <= car_armed_s8;
     car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
     car_miss_s9 <= car_miss_s8;
     car_found_s9 <= car_found_s8;
@@ -1060,7 +1066,11 @@ module mcd_car #(
   wire car_run_next_s9 = !car_restart_s9 && (car_run_s9 || car_run_set_s9);
 
   // slow reference of the locked phase
-  wire car_ref_on_s9 = car_lock_s9 && car_run_s9;
+  // armed at the second lock check the channel passes already locked, so that
+  // the reference starts from an integrator settled after the gear shift
+  wire car_ref_on_s9 = (car_armed_s9 == 2'd2) && car_lock_s9 && car_run_s9;
+  wire car_armed_step_s9 = car_check_s9 && car_lock_s9 && car_lock_new_s9 && (car_armed_s9 != 2'd2);
+  wire [1:0] car_armed_new_s9 = car_restart_s9 ? 2'd0 : car_armed_s9 + {1'b0, car_armed_step_s9};
   wire signed [CAR_PHASE_W-1:0] car_ref_d_signed_s9 = car_ref_d_s9;
   reg signed [CAR_PHASE_W-1:0] car_ref_half_s9;
   reg signed [CAR_PHASE_W-1:0] car_ref_sector_s9;
@@ -1102,6 +1112,7 @@ module mcd_car #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    car_armed_new_s9,
     car_fine_s9,
     car_copy_s9,
     car_restart_s9 ? 5'd0 : car_fill_s9,

@@ -77,8 +77,8 @@ localparam [33:0] CAR_RANGE_8PSK = 34'h018000000;
 
 // slip reference
 localparam integer CAR_REF_Z_W = 40;
-localparam integer CAR_REF_KP_SHIFT = 11;
-localparam integer CAR_REF_KI_SHIFT = 16;
+localparam integer CAR_REF_KP_SHIFT = 12;
+localparam integer CAR_REF_KI_SHIFT = 18;
 
 // sync-word correlator
 localparam integer CAR_SYNC_HIST_W = 96;
@@ -100,7 +100,8 @@ localparam integer CAR_ST_FOUND = 41;
 localparam integer CAR_ST_FILL_LSB = 42;
 localparam integer CAR_ST_COPY_LSB = 47;
 localparam integer CAR_ST_FINE_LSB = 79;
-localparam integer CAR_ST_CTX_W = 101;
+localparam integer CAR_ST_ARMED_LSB = 101;
+localparam integer CAR_ST_CTX_W = 103;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;

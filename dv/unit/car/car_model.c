@@ -27,7 +27,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int metric, track, sym, count, run, lock, agree, miss, found, fill;
+  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed;
   uint32_t copy;
   int32_t fine;
   /* sync and reference */
@@ -198,7 +198,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->metric = c->track = c->sym = c->count = c->run = 0;
-    c->lock = c->agree = c->miss = c->found = c->fill = 0;
+    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = 0;
     c->copy = 0;
     c->fine = 0;
     memset(c->hist, 0, sizeof(c->hist));
@@ -358,7 +358,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int restart = (c->lock && !lock_new) || (check_miss && c->miss);
 
   /* slip reference */
-  int ref_on = c->lock && run;
+  int ref_on = c->armed == 2 && c->lock && run;
   int loop_slip = 0;
   uint32_t ref_r;
   int64_t ref_z;
@@ -369,16 +369,19 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     int up = dlt >= hh, down = dlt < -hh;
     uint32_t j = up ? (uint32_t)1 << (32 - m) : down ? (uint32_t)(-(int64_t)((int64_t)1 << (32 - m))) : 0;
     int32_t r = (int32_t)((uint32_t)dlt - j);
-    ref_r = p + j + (uint32_t)(r >> 11);
-    ref_z = wrapn(c->ref_z + ((int64_t)r >> 16), 40);
+    ref_r = p + j + (uint32_t)(r >> 12);
+    ref_z = wrapn(c->ref_z + ((int64_t)r >> 18), 40);
     loop_slip = up || down;
+    if (getenv("CAR_DEBUG") && ch == 2 && (c->sym & 63) == 0)
+      fprintf(stderr, "ref ch %d count %d dlt %d z %lld f %lld\n", ch, count, dlt, (long long)c->ref_z,
+              (long long)(freq_w >> 8));
   } else {
     ref_r = phase_w;
     ref_z = freq_w >> 8;
   }
 
   if (getenv("CAR_DEBUG") && (loop_slip || sync_slip || find))
-    fprintf(stderr, "ch %d sym %d loop_slip %d sync_slip %d find %d rot %d found %d ref_on %d\n", ch, c->sym,
+    fprintf(stderr, "ch %d count %d sym %d loop_slip %d sync_slip %d find %d rot %d found %d ref_on %d\n", ch, count, c->sym,
             loop_slip, sync_slip, find, rot, c->found, ref_on);
 
   /* outputs */
@@ -403,6 +406,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->sym = (c->sym + 1) & 255;
   c->count = restart ? 0 : (count + 1) & 4095;
   c->run = !restart && (run || (!run && rel == 36));
+  c->armed = restart ? 0 : c->armed + (check && c->lock && lock_new && c->armed != 2);
   c->lock = lock_new;
   c->agree = !restart && agree;
   c->miss = !restart && (c->miss || check_miss);

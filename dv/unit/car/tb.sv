@@ -234,6 +234,7 @@ module tb;
   bit track_lost[N];
   int run_symbols;
   real limit_deg;
+  int wrong_limit;
   bit random_sched;
   bit random_events;
   bit expect_no_lock;
@@ -314,6 +315,7 @@ module tb;
     end
     ramp_len = 0;
     limit_deg = 3.0;
+    wrong_limit = 0;
     measure_lo[0] = -1;
     measure_hi[0] = -1;
     measure_lo[1] = -1;
@@ -395,6 +397,8 @@ module tb;
       measure_lo[0] = run_symbols - 500;
       measure_hi[0] = run_symbols;
       limit_deg = mod == 2 ? 5.0 : 20.0;
+      // symbol errors at 10 dB are not slips
+      wrong_limit = mod == 2 ? 0 : 5;
     end else if (test == "car_8psk_false_lock") begin
       // offsets outside the 8psk range, with and without the sync word
       run_symbols = 9000;
@@ -440,8 +444,8 @@ module tb;
     end else if (test == "car_slip") begin
       // the carrier turns one sector ahead in a ramp the loop follows, then jumps one
       // sector back, which the constellation hides: one slip per ramp
-      run_symbols = 9000;
-      ramp_len = 1500;
+      run_symbols = 11000;
+      ramp_len = 1000;
       expect_slips = 1;
       for (int c = 0; c < N; c++) begin
         mod = 1 + (c % 2);
@@ -449,7 +453,7 @@ module tb;
         gen_config(c, mod, 25.0, gen_rand(360), 0.01);
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ramp_at[c] = 5000;
+        ramp_at[c] = 9000;
         ramp_cps[c] = ((c / 2) % 2 ? -1.0 : 1.0) / (mod_order(mod) * ramp_len);
       end
     end else if (test == "car_sync") begin
@@ -799,7 +803,7 @@ module tb;
             "channel %0d: measured %0d, wrong %0d, ambiguity %0d, rms phase error %0.2f deg, tracking %0d",
             c, gen_measured(c), gen_wrong(c), gen_ambiguity(c), gen_rms_deg(c), track_seen[c]);
         if (gen_measured(c) == 0) fail("no symbol measured");
-        if (gen_wrong(c) != 0) fail($sformatf("channel %0d: decisions slipped", c));
+        if (gen_wrong(c) > wrong_limit) fail($sformatf("channel %0d: decisions slipped", c));
         if (gen_rms_deg(c) > limit_deg) fail($sformatf("channel %0d: phase error too large", c));
         if (!track_seen[c] || track_lost[c]) fail($sformatf("channel %0d: tracking not held", c));
         if (expect_absolute && gen_ambiguity(c) != 0)
