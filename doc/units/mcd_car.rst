@@ -205,10 +205,11 @@ Restarts
 ~~~~~~~~
 
 A restart sets the count of the next symbol to 0 and clears run, the lock
-flag, the agree flag, the miss flag, the sync found flag and the correlator
-fill. It keeps the coarse copy, because mcd_mf keeps its word, and the next
-estimate measures the residual after it. A restart happens after a symbol
-that
+flag, the agree flag, the miss flag, the sync found flag, the correlator fill
+and the armed count of the slip detector. It keeps the coarse copy, because
+mcd_mf keeps its word, and the next estimate measures the residual after it.
+
+A restart happens after a symbol that
 
 * loses lock (lock set before the symbol, clear after it), or
 * is a lock check (run = 1, a mod B = 4) that leaves the lock clear while the
@@ -537,12 +538,14 @@ Slip detector
 -------------
 
 After lock the NCO phase is followed by a slow reference, a second-order loop
-with about a sixth of the proportional gain of the tracking loop at code 8 (a time constant of 4096 symbols). A cycle slip moves
-the NCO phase by 2 pi/M within a few loop time constants, faster than the
-reference can follow. The reference is a phase R (32 bits, 2^-32 cycles) and a
-frequency Z (40 bits, 2^-40 cycles per symbol). For a symbol whose lock flag
-was set before it and whose run is 1, with phase' the phase written by the
-loop update (J included):
+with a time constant of about 8192 symbols, more than ten times that of the
+tracking loop at code 8. A cycle slip moves the NCO phase by 2 pi/M faster
+than the reference can follow. The reference is a phase R (32 bits, 2^-32
+cycles) and a frequency Z (40 bits, 2^-40 cycles per symbol). It is armed by a
+2-bit armed count, which advances (up to 2) at every lock check at which the
+channel is locked before and after the symbol. For a symbol with the armed
+count at 2, the lock flag set before it and run = 1, with phase' the phase
+written by the loop update (J included):
 
 .. code-block:: text
 
@@ -551,15 +554,17 @@ loop update (J included):
    up  = dlt >= 2^(31 - m),  down = dlt < -2^(31 - m)
    j   = up ? 2^(32 - m) : down ? -2^(32 - m) : 0
    r   = dlt - j                      (32 bits)
-   R'  = p + j + (r >>> 11)           modulo 2^32
-   Z'  = Z + (r >>> 16)               modulo 2^40, r sign-extended
+   R'  = p + j + (r >>> 12)           modulo 2^32
+   Z'  = Z + (r >>> 18)               modulo 2^40, r sign-extended
 
 and the symbol is flagged as a slip when up or down is set. For every other
 symbol R' = phase' and Z' = F' >>> 8 (F' being the new integrator), so the
-reference starts from the loop state at lock. car_slip is set for a symbol
-flagged by this detector or by the correlator. A slip that the detector flags
-rotates the decisions, so with the sync word enabled the next find counts it a
-second time.
+reference starts from the loop state two lock checks after lock. By then the
+integrator has settled after the gear shift, which it does too slowly for a
+reference started at lock. car_slip is set for a symbol flagged by this
+detector or by the correlator. A slip that the detector flags rotates the
+decisions, so with the sync word enabled the next find counts it a second
+time.
 
 Feedback to mcd_eq
 ------------------
@@ -636,11 +641,11 @@ and return data in the next.
      - post-adds, shift, saturation to y
      - iterations 4 and 5
    * - 5
-     - abs(y), sign terms, v, read status, sync and angle contexts
+     - abs(y), sign terms, v, read status and sync contexts
      - iterations 6 and 7
    * - 6
      - decision, phase error e, count, restart of the estimate, window events,
-       estimate step, range and agree terms, compare of 31 history entries
+       read angle RAM, copy and step, compare of 31 history entries
      - iterations 8 and 9, read history context
    * - 7
      - loop update with the find and J, write of phase and F, Q selection,
@@ -670,7 +675,7 @@ The status and sync contexts are read in cycle 5 and written in cycle 9. The
 angle and sum contexts of the estimator close their read-modify-write within
 2 cycles, because items of one channel can be 2 cycles apart. The count a and
 run of an on-time item reach the estimator pipeline from cycle 6 of the symbol
-pipeline. An angle is written in cycle 17 and read in cycle 5 of a symbol at
+pipeline. An angle is written in cycle 17 and read in cycle 6 of a symbol at
 least 4 symbols later (at least 32 cycles), and the next write of the same
 word follows at least B - 4 symbols after the read.
 
@@ -708,9 +713,9 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 101
+     - 103
      - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
-       coarse copy, estimate f
+       coarse copy, estimate f, armed count
      - cycle 5, cycle 9
    * - sync
      - 168
@@ -727,7 +732,7 @@ Contexts
    * - angle
      - 12, four words per channel
      - A, P1, P4, P16 of the closed sums
-     - cycle 5, cycle 17
+     - cycle 6, cycle 17
 
 A flush replaces the data read from the loop, status and sync contexts by
 zeros (on the effective flush of an on-time item) and from the history and sum
