@@ -564,24 +564,6 @@ module mcd_car #(
   // angle words of the estimator
   wire [11:0] car_angle_s7;
 
-  mcd_car_est #(
-      .NUM_CHANNELS(NUM_CHANNELS)
-  ) u_estimator (
-      .clk(clk),
-      .rst_n(rst_n),
-      .eq_vld(eq_vld),
-      .eq_hdr(eq_hdr),
-      .eq_mf_i(eq_mf_i),
-      .eq_mf_q(eq_mf_q),
-      .est_mod_s0(car_mod_s0),
-      .est_count_s7(car_count_s7),
-      .est_run_s7(car_run_s7),
-      .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
-      .est_ang_raddr_s6({
-        car_check_s6 ? CAR_ANG_A : car_rel_eff_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
-      }),
-      .est_ang_rdata_s7(car_angle_s7)
-  );
 
   // hitless step into the coarse copy
   wire [CAR_COPY_W-1:0] car_copy_step_s6 = car_copy_s6 +
@@ -634,6 +616,7 @@ module mcd_car #(
   reg car_check_s7;
   reg car_lock_s7;
   reg [1:0] car_armed_s7;
+  reg car_settled_s7;
   reg car_agree_s7;
   reg car_miss_s7;
   reg car_found_s7;
@@ -681,6 +664,7 @@ module mcd_car #(
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_armed_s7 <= car_st_s6[CAR_ST_ARMED_LSB+:2];
+    car_settled_s7 <= car_st_s6[CAR_ST_SETTLED];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
     car_miss_s7 <= car_st_s6[CAR_ST_MISS];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
@@ -693,6 +677,26 @@ module mcd_car #(
     car_ref_p_s7 <= car_ref_r_s6 + car_ref_z_s6[CAR_REF_Z_W-1:CAR_REF_Z_W-CAR_PHASE_W];
     car_ref_z_s7 <= car_ref_z_s6;
   end
+
+  // estimator pipeline of every item
+  mcd_car_est #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_estimator (
+      .clk(clk),
+      .rst_n(rst_n),
+      .eq_vld(eq_vld),
+      .eq_hdr(eq_hdr),
+      .eq_mf_i(eq_mf_i),
+      .eq_mf_q(eq_mf_q),
+      .est_mod_s0(car_mod_s0),
+      .est_count_s7(car_count_s7),
+      .est_run_s7(car_run_s7),
+      .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
+      .est_ang_raddr_s6({
+        car_check_s6 ? CAR_ANG_A : car_rel_eff_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
+      }),
+      .est_ang_rdata_s7(car_angle_s7)
+  );
 
   // decision index
   reg [2:0] car_index_r_s7;
@@ -870,6 +874,7 @@ module mcd_car #(
   reg car_check_s8;
   reg car_lock_s8;
   reg [1:0] car_armed_s8;
+  reg car_settled_s8;
   reg car_agree_s8;
   reg car_miss_s8;
   reg car_found_s8;
@@ -915,6 +920,7 @@ module mcd_car #(
     car_check_s8 <= car_check_s7;
     car_lock_s8 <= car_lock_s7;
     car_armed_s8 <= car_armed_s7;
+    car_settled_s8 <= car_settled_s7;
     car_agree_s8 <= car_agree_s7;
     car_miss_s8 <= car_miss_s7;
     car_found_s8 <= car_found_new_s7;
@@ -979,6 +985,7 @@ module mcd_car #(
   reg car_check_s9;
   reg car_lock_s9;
   reg [1:0] car_armed_s9;
+  reg car_settled_s9;
   reg car_agree_s9;
   reg car_miss_s9;
   reg car_found_s9;
@@ -1024,6 +1031,7 @@ module mcd_car #(
     car_check_s9 <= car_check_s8;
     car_lock_s9 <= car_lock_s8;
     car_armed_s9 <= car_armed_s8;
+    car_settled_s9 <= car_settled_s8;
     car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
     car_miss_s9 <= car_miss_s8;
     car_found_s9 <= car_found_s8;
@@ -1049,8 +1057,9 @@ module mcd_car #(
     4'b0000, car_gear_s9, {CAR_GEAR_LEAVE_SHIFT{1'b0}}
   };
   wire signed [CAR_METRIC_W:0] car_metric_ext_s9 = {car_metric_s9[CAR_METRIC_W-1], car_metric_s9};
+  // the gear shift waits until the integrator has settled from the phase pull-in
   wire car_track_new_s9 = car_run_s9 && (car_track_s9 ? (car_metric_ext_s9 >= car_gear_leave_s9) :
-      (car_metric_ext_s9 >= car_gear_enter_s9));
+      (car_settled_s9 && (car_metric_ext_s9 >= car_gear_enter_s9)));
   wire [CAR_METRIC_W-1:0] car_metric_w_s9 = car_run_s9 ? car_metric_s9 : {CAR_METRIC_W{1'b0}};
 
   // lock, loss of lock and restart
@@ -1064,6 +1073,8 @@ module mcd_car #(
   wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
       car_count_s9 + 1'b1;
   wire car_run_next_s9 = !car_restart_s9 && (car_run_s9 || car_run_set_s9);
+  wire car_settled_next_s9 = !car_restart_s9 &&
+      (car_settled_s9 || (car_run_s9 && (car_rel_s9 == CAR_SETTLE_OFFSET[CAR_COUNT_W-1:0])));
 
   // slow reference of the locked phase
   // armed at the second lock check the channel passes already locked, so that
@@ -1112,6 +1123,7 @@ module mcd_car #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    car_settled_next_s9,
     car_armed_new_s9,
     car_fine_s9,
     car_copy_s9,

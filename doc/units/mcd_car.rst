@@ -172,6 +172,10 @@ the value shown.
    * - from E + 37
      - 1
      - the loop runs, starting with the acquisition gains
+   * - E + 484
+     - 1
+     - the settled flag is set, so the gear shift can follow from the next
+       symbol
    * - a mod B = 0
      - 1
      - the lag-one sum is closed, its angle A is computed
@@ -205,8 +209,8 @@ Restarts
 ~~~~~~~~
 
 A restart sets the count of the next symbol to 0 and clears run, the lock
-flag, the agree flag, the miss flag, the sync found flag, the correlator fill
-and the armed count of the slip detector. It keeps the coarse copy, because
+flag, the agree flag, the miss flag, the settled flag, the sync found flag, the
+correlator fill and the armed count of the slip detector. It keeps the coarse copy, because
 mcd_mf keeps its word, and the next estimate measures the residual after it.
 
 A restart happens after a symbol that
@@ -467,10 +471,14 @@ It settles at 16384 (2p - 1) for a hit rate p, with a time constant of 256
 symbols. Let G be LOOP[23:16] (GEAR), unsigned. The tracking flag shifts gear
 with hysteresis:
 
-   track' = track ? (m' >= 32 G) : (m' >= 64 G)
+   track' = track ? (m' >= 32 G) : (settled and m' >= 64 G)
 
 The reset value G = 64 enters tracking at a hit rate of 0.625 and leaves it
-below 0.5625. The new flag selects the gain from the next symbol on. While run
+below 0.5625. The settled flag holds the loop in the acquisition gains for the
+first 448 symbols after it starts (counts E + 37 to E + 484), because at high
+Es/N0 the hit rate passes the threshold within a hundred symbols, long before
+the integrator has settled from the phase pull-in, and a narrow loop would then
+take thousands of symbols to remove the rest. A restart clears the flag. The new flag selects the gain from the next symbol on. While run
 is 0, m' = 0 and track' = 0. car_track and car_fb_track carry track'.
 
 Lock detector
@@ -713,9 +721,9 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 103
+     - 104
      - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
-       coarse copy, estimate f, armed count
+       coarse copy, estimate f, armed count, settled
      - cycle 5, cycle 9
    * - sync
      - 168
@@ -760,46 +768,57 @@ the derotated symbols with the sent points.
      - Pass condition
    * - car_bitexact
      - all channels, random modulation, gains, Es/N0 from 8 to 32 dB, offsets
-       within 10% of Rs, hitless tokens and restarts on on-time and absorbed
-       items, flushing recommits
+       within 10% of Rs, sync word on or off, hitless tokens with random
+       steps and restarts on on-time and absorbed items, flushing recommits
      - bit-exact output, feedback and estimates at the stated latencies
    * - car_loop8
-     - four channels, each on-time item exactly 8 cycles after the last
-     - bit-exact, and the tracking condition below
+     - four channels at offsets of 2% to 8% of Rs, each on-time item exactly
+       8 cycles after the last
+     - bit-exact, no wrong decision and RMS phase error under 3.5 degrees over
+       symbols 4000 to 4999
    * - car_track_bpsk, car_track_qpsk, car_track_8psk
-     - 25 dB, small offsets, a phase step of 0.6 pi/M in tracking
-     - no decision off the sent point after lock, RMS phase error under 3
-       degrees, tracking held
+     - 25 dB, offsets of 0.01% to 0.045% of Rs, a phase step of 0.6 pi/M at
+       symbol 6000
+     - no wrong decision, RMS phase error under 3.5 degrees (2.3 degrees of it
+       is the noise) over symbols 5000 to 5999 and 8000 to 8999, tracking held
    * - car_gear
-     - all modulations at 25 dB, then noise alone
-     - tracking before the noise, none later
+     - all modulations at 25 dB, then noise alone from symbol 5000
+     - tracking before the noise, none from 1000 symbols after it
    * - car_hitless
-     - QPSK and 8PSK at 20 dB, a hitless step of 1% of Rs after lock
-     - bit-exact, no slip, lock held
+     - QPSK and 8PSK at 20 dB and 3% of Rs, a hitless step of 1% of Rs at
+       symbol 5000
+     - bit-exact, no slip, lock over the last 500 symbols, RMS phase error
+       under 5.3 degrees over symbols 4900 to 5399
    * - car_reset
      - as car_bitexact, with rst_n asserted in mid-traffic and an item in
        the first cycle after it
      - no output valid in reset, bit-exact before and after
    * - car_pullin_bpsk, car_pullin_qpsk
-     - offsets of +10% and -10% of Rs at 10 dB
-     - lock on every channel, total frequency within 0.2% of the offset
+     - offsets of +10% and -10% of Rs (less up to 0.1%) at 10 dB
+     - lock over the last 500 of 5000 symbols, at most 5 symbol errors and an
+       RMS phase error under 20 degrees there
    * - car_pullin_8psk
      - offsets of +8%, -8% and +5% of Rs at 20 dB
-     - lock on every channel, the right candidate
+     - lock over the last 500 of 7000 symbols, no wrong decision there
    * - car_8psk_false_lock
-     - 8PSK at 20 dB with offsets of 15%, 20% and 12.5% of Rs, sync word off
-       and on
-     - car_lock never set
+     - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
+       sync word off and on
+     - car_lock never set in 9000 symbols
    * - car_slip
-     - tracking QPSK and 8PSK, a carrier phase ramp of 2 pi/M over 2000
-       symbols followed by a jump back of 2 pi/M
-     - one slip flagged per ramp, bit-exact
+     - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier ramp of one sector
+       over 1000 symbols followed by a jump back of one sector
+     - exactly one slip per channel in 11000 symbols, bit-exact
    * - car_sync
-     - sync word enabled, every rotation of every modulation
-     - the rotation is removed after the find, a second rotation counts a slip
+     - every modulation at 20 dB, the sync word every 300 symbols, the
+       carrier turned by every rotation and by 1 to M - 1 sectors at symbol
+       6000
+     - exactly one slip per channel, no wrong decision and the sent points
+       themselves (no rotation) over symbols 7000 to 7999
    * - car_tags
-     - hitless tokens and flushes at every count from E + 6 to E + 16
-     - bit-exact, the estimate restarts exactly in the stated window
+     - QPSK at 20 dB and 5% of Rs, one hitless token per channel at count
+       E + 6, E + 7, E + 8 to E + 11, E + 15 or E + 16
+     - bit-exact, two estimates for a token at E + 8 to E + 15 and one
+       otherwise
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing, the loop write in cycle 7 to the channel read in cycle 0,

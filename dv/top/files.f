@@ -1,5 +1,6 @@
 -f rtl/mcd.f
 rtl/sva/mcd_car_chk.sv
+rtl/sva/mcd_car_est_chk.sv
 rtl/sva/mcd_chflt_chk.sv
 rtl/sva/mcd_ctl_chk.sv
 rtl/sva/mcd_ddc_chk.sv

@@ -67,6 +67,7 @@ localparam integer CAR_SEND_OFFSET = 7;
 localparam integer CAR_FLIGHT_FIRST = 8;
 localparam integer CAR_COPY_OFFSET = 15;
 localparam integer CAR_RUN_OFFSET = 36;
+localparam integer CAR_SETTLE_OFFSET = 484;
 localparam integer CAR_CHECK_OFFSET = 4;
 
 // lock tolerances in 2^-32 cycles per symbol
@@ -101,7 +102,8 @@ localparam integer CAR_ST_FILL_LSB = 42;
 localparam integer CAR_ST_COPY_LSB = 47;
 localparam integer CAR_ST_FINE_LSB = 79;
 localparam integer CAR_ST_ARMED_LSB = 101;
-localparam integer CAR_ST_CTX_W = 103;
+localparam integer CAR_ST_SETTLED = 103;
+localparam integer CAR_ST_CTX_W = 104;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;

@@ -24,7 +24,9 @@ module mcd_car_chk #(
     input wire [7:0] car_fb_sym,
     input wire [17:0] car_fb_err_i,
     input wire [17:0] car_fb_err_q,
-    input wire car_fb_track
+    input wire car_fb_track,
+    input wire car_est_vld,
+    input wire [31:0] car_est_freq
 );
 
   `include "mcd_defs.vh"
@@ -112,6 +114,14 @@ module mcd_car_chk #(
   ))
   else $error("mcd_car: feedback latency");
 
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm && car_est_vld |-> $past(
+      car_ontime_s0, CAR_LATENCY
+  ))
+  else $error("mcd_car: estimate latency");
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_est_vld |-> car_vld)
+  else $error("mcd_car: estimate without its symbol");
+
   // lock metric range
   assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> ($signed(
       car_st_metric_s9
@@ -130,6 +140,9 @@ module mcd_car_chk #(
       {car_fb_ch, car_fb_sym, car_fb_err_i, car_fb_err_q, car_fb_track}
   ))
   else $error("mcd_car: unknown feedback");
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_est_vld |-> !$isunknown(car_est_freq))
+  else $error("mcd_car: unknown estimate");
 
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> car_hdr[MCD_HDR_ONTIME])
   else $error("mcd_car: output item without ontime");
@@ -172,5 +185,7 @@ bind mcd_car mcd_car_chk #(
     .car_fb_sym(car_fb_sym),
     .car_fb_err_i(car_fb_err_i),
     .car_fb_err_q(car_fb_err_q),
-    .car_fb_track(car_fb_track)
+    .car_fb_track(car_fb_track),
+    .car_est_vld(car_est_vld),
+    .car_est_freq(car_est_freq)
 );

@@ -27,7 +27,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed;
+  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed, settled;
   uint32_t copy;
   int32_t fine;
   /* sync and reference */
@@ -198,7 +198,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->metric = c->track = c->sym = c->count = c->run = 0;
-    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = 0;
+    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = c->settled = 0;
     c->copy = 0;
     c->fine = 0;
     memset(c->hist, 0, sizeof(c->hist));
@@ -289,6 +289,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     freq_w = wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48);
   }
 
+  if (getenv("CAR_DEBUG") && ch == 2 && run && count < 2100 && (count % 16) == 0)
+    fprintf(stderr, "pll ch %d count %d e %lld F %lld y %lld %lld phase %u\n", ch, count, (long long)e, (long long)freq_hi, (long long)yi, (long long)yq, c->phase);
   /* decided point turned back into the equalizer frame */
   int64_t t_c = co >> 2, t_s = s >> 2;
   int64_t t_cps = (cps * 5793) >> 15, t_smc = (smc * 5793) >> 15;
@@ -320,7 +322,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int mt = c->metric;
   int m_new = mt - (mt >> 8) + (hit ? 64 : -64);
   int gear = (c->loop >> 16) & 255;
-  int track_new = run && (c->track ? (m_new >= 32 * gear) : (m_new >= 64 * gear));
+  int track_new = run && (c->track ? (m_new >= 32 * gear) : (c->settled && m_new >= 64 * gear));
   if (!run) m_new = 0;
 
   /* estimate refinement and coarse copy */
@@ -355,6 +357,9 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int in_range = total <= (big ? (int64_t)3 << 27 : (int64_t)15 << 25);
   int lock_new = run && track_new && agree && in_range && (!c->sync_en || found);
   int check_miss = check && !lock_new;
+  if (getenv("CAR_DEBUG") && (check || (c->lock && !lock_new)))
+    fprintf(stderr, "chk ch %d count %d run %d track %d agree %d range %d lock %d prev %d A %d F %lld copy %d m %d\n", ch,
+            count, run, track_new, agree, in_range, lock_new, c->lock, angle, (long long)freq_hi, (int)copy, m_new);
   int restart = (c->lock && !lock_new) || (check_miss && c->miss);
 
   /* slip reference */
@@ -408,6 +413,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->run = !restart && (run || (!run && rel == 36));
   c->armed = restart ? 0 : c->armed + (check && c->lock && lock_new && c->armed != 2);
   c->lock = lock_new;
+  c->settled = !restart && (c->settled || (run && rel == 484));
   c->agree = !restart && agree;
   c->miss = !restart && (c->miss || check_miss);
   c->found = !restart && found;

@@ -9,6 +9,7 @@ rtl/mcd_car_sync.v
 rtl/mcd_car_est_rom.v
 rtl/mcd_car.v
 rtl/sva/mcd_car_chk.sv
+rtl/sva/mcd_car_est_chk.sv
 dv/unit/car/tb.sv
 dv/unit/car/car_model.c
 dv/unit/car/car_gen.c

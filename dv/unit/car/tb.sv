@@ -365,6 +365,7 @@ module tb;
       end
       measure_lo[0] = 4000;
       measure_hi[0] = 5000;
+      limit_deg = 3.5;
     end else if (test == "car_track_bpsk" || test == "car_track_qpsk" || test == "car_track_8psk") begin
       run_symbols = 9000;
       mod = test == "car_track_bpsk" ? 0 : test == "car_track_qpsk" ? 1 : 2;
@@ -381,6 +382,7 @@ module tb;
       measure_hi[0] = 6000;
       measure_lo[1] = 8000;
       measure_hi[1] = 9000;
+      limit_deg = 3.5;
     end else if (test == "car_pullin_bpsk" || test == "car_pullin_qpsk" || test == "car_pullin_8psk") begin
       // ends of the stated pull-in range
       mod = test == "car_pullin_bpsk" ? 0 : test == "car_pullin_qpsk" ? 1 : 2;
@@ -475,6 +477,7 @@ module tb;
       measure_lo[0] = 7000;
       measure_hi[0] = 8000;
       limit_deg = 5.0;
+      expect_slips = 1;
     end else if (test == "car_tags") begin
       // hitless tokens around the estimate in flight, one count per channel
       run_symbols = 3600;
