@@ -81,7 +81,6 @@ module mcd_car #(
   // per-channel active set, epoch and pending flags
   reg [N*MCD_MOD_W-1:0] car_act_mod_q;
   reg [N*LOOP_ACT_W-1:0] car_act_loop_q;
-  reg [N*CAR_COPY_W-1:0] car_act_fstep_q;
   reg [N*CAR_SYNC_SET_W-1:0] car_act_syncset_q;
   // the active epoch is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,7 +94,6 @@ module mcd_car #(
     if (!rst_n) begin
       car_act_mod_q <= {N * MCD_MOD_W{1'b0}};
       car_act_loop_q <= {N * LOOP_ACT_W{1'b0}};
-      car_act_fstep_q <= {N * CAR_COPY_W{1'b0}};
       car_act_syncset_q <= {N * CAR_SYNC_SET_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
     end else if (car_tok_s0) begin
@@ -103,7 +101,6 @@ module mcd_car #(
       car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_fstep_q[car_idx_s0*CAR_COPY_W+:CAR_COPY_W] <= ctl_mf_fstep[car_idx_s0*32+:32];
       car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
         ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]
       };
@@ -142,8 +139,6 @@ module mcd_car #(
   wire [LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W];
-  wire [CAR_COPY_W-1:0] car_fstep_s0 = eq_hdr[MCD_HDR_TOK] ?
-      ctl_mf_fstep[car_idx_s0*32+:32] : car_act_fstep_q[car_idx_s0*CAR_COPY_W+:CAR_COPY_W];
   wire [CAR_SYNC_SET_W-1:0] car_syncset_s0 = eq_hdr[MCD_HDR_TOK] ?
       {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
@@ -180,7 +175,6 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s1;
   reg [MCD_MOD_W-1:0] car_mod_s1;
   reg [LOOP_ACT_W-1:0] car_loop_s1;
-  reg [CAR_COPY_W-1:0] car_fstep_s1;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s1;
 
   always @(posedge clk or negedge rst_n) begin
@@ -198,7 +192,6 @@ module mcd_car #(
     car_xsum_s1 <= car_xsum_s0;
     car_mod_s1 <= car_mod_s0;
     car_loop_s1 <= car_loop_s0;
-    car_fstep_s1 <= car_fstep_s0;
     car_syncset_s1 <= car_syncset_s0;
   end
 
@@ -231,7 +224,6 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s2;
   reg [MCD_MOD_W-1:0] car_mod_s2;
   reg [LOOP_ACT_W-1:0] car_loop_s2;
-  reg [CAR_COPY_W-1:0] car_fstep_s2;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s2;
   reg [CAR_TAB_W-1:0] car_tab_sin_s2;
   reg [CAR_TAB_W-1:0] car_tab_cos_s2;
@@ -254,7 +246,6 @@ module mcd_car #(
     car_xsum_s2 <= car_xsum_s1;
     car_mod_s2 <= car_mod_s1;
     car_loop_s2 <= car_loop_s1;
-    car_fstep_s2 <= car_fstep_s1;
     car_syncset_s2 <= car_syncset_s1;
     car_tab_sin_s2 <= car_tab_sin_s1;
     car_tab_cos_s2 <= car_tab_cos_s1;
@@ -264,31 +255,19 @@ module mcd_car #(
   end
 
   // quadrant signs
-  wire signed [CAR_COEF_W-1:0] car_tab_sin_ext_s2 = $signed({2'b00, car_tab_sin_s2});
-  wire signed [CAR_COEF_W-1:0] car_tab_cos_ext_s2 = $signed({2'b00, car_tab_cos_s2});
-  reg signed  [CAR_COEF_W-1:0] car_sin_s2;
-  reg signed  [CAR_COEF_W-1:0] car_cos_s2;
+  wire signed [CAR_COEF_W-1:0] car_sin_s2;
+  wire signed [CAR_COEF_W-1:0] car_cos_s2;
 
-  always @(*) begin
-    case (car_quad_s2)
-      2'd0: begin
-        car_sin_s2 = car_tab_sin_ext_s2;
-        car_cos_s2 = car_tab_cos_ext_s2;
-      end
-      2'd1: begin
-        car_sin_s2 = car_tab_cos_ext_s2;
-        car_cos_s2 = -car_tab_sin_ext_s2;
-      end
-      2'd2: begin
-        car_sin_s2 = -car_tab_sin_ext_s2;
-        car_cos_s2 = -car_tab_cos_ext_s2;
-      end
-      default: begin
-        car_sin_s2 = -car_tab_cos_ext_s2;
-        car_cos_s2 = car_tab_sin_ext_s2;
-      end
-    endcase
-  end
+  mcd_car_quad #(
+      .TAB_W(CAR_TAB_W),
+      .OUT_W(CAR_COEF_W)
+  ) u_quad (
+      .quad_sel (car_quad_s2),
+      .quad_near(car_tab_sin_s2),
+      .quad_far (car_tab_cos_s2),
+      .quad_sin (car_sin_s2),
+      .quad_cos (car_cos_s2)
+  );
 
   // stage 3
   reg car_vld_s3;
@@ -298,7 +277,6 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s3;
   reg [MCD_MOD_W-1:0] car_mod_s3;
   reg [LOOP_ACT_W-1:0] car_loop_s3;
-  reg [CAR_COPY_W-1:0] car_fstep_s3;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s3;
   reg [CAR_PHASE_W-1:0] car_phase_next_s3;
   reg [CAR_FREQ_W-1:0] car_freq_s3;
@@ -322,7 +300,6 @@ module mcd_car #(
     car_xsum_s3 <= car_xsum_s2;
     car_mod_s3 <= car_mod_s2;
     car_loop_s3 <= car_loop_s2;
-    car_fstep_s3 <= car_fstep_s2;
     car_syncset_s3 <= car_syncset_s2;
     car_phase_next_s3 <= car_phase_next_s2;
     car_freq_s3 <= car_freq_s2;
@@ -362,7 +339,6 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s4;
   reg [MCD_MOD_W-1:0] car_mod_s4;
   reg [LOOP_ACT_W-1:0] car_loop_s4;
-  reg [CAR_COPY_W-1:0] car_fstep_s4;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s4;
   reg [CAR_PHASE_W-1:0] car_phase_next_s4;
   reg [CAR_FREQ_W-1:0] car_freq_s4;
@@ -385,7 +361,6 @@ module mcd_car #(
     car_hdr_s4 <= car_hdr_s3;
     car_mod_s4 <= car_mod_s3;
     car_loop_s4 <= car_loop_s3;
-    car_fstep_s4 <= car_fstep_s3;
     car_syncset_s4 <= car_syncset_s3;
     car_phase_next_s4 <= car_phase_next_s3;
     car_freq_s4 <= car_freq_s3;
@@ -401,7 +376,6 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s5;
   reg [MCD_MOD_W-1:0] car_mod_s5;
   reg [LOOP_ACT_W-1:0] car_loop_s5;
-  reg [CAR_COPY_W-1:0] car_fstep_s5;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s5;
   reg [CAR_PHASE_W-1:0] car_phase_next_s5;
   reg [CAR_FREQ_W-1:0] car_freq_s5;
@@ -424,7 +398,6 @@ module mcd_car #(
     car_hdr_s5 <= car_hdr_s4;
     car_mod_s5 <= car_mod_s4;
     car_loop_s5 <= car_loop_s4;
-    car_fstep_s5 <= car_fstep_s4;
     car_syncset_s5 <= car_syncset_s4;
     car_phase_next_s5 <= car_phase_next_s4;
     car_freq_s5 <= car_freq_s4;
@@ -491,7 +464,6 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s6;
   reg [MCD_MOD_W-1:0] car_mod_s6;
   reg [LOOP_ACT_W-1:0] car_loop_s6;
-  reg [CAR_COPY_W-1:0] car_fstep_s6;
   reg [CAR_SYNC_SET_W-1:0] car_syncset_s6;
   reg [CAR_PHASE_W-1:0] car_phase_next_s6;
   reg [CAR_FREQ_W-1:0] car_freq_s6;
@@ -516,7 +488,6 @@ module mcd_car #(
     car_hdr_s6 <= car_hdr_s5;
     car_mod_s6 <= car_mod_s5;
     car_loop_s6 <= car_loop_s5;
-    car_fstep_s6 <= car_fstep_s5;
     car_syncset_s6 <= car_syncset_s5;
     car_phase_next_s6 <= car_phase_next_s5;
     car_freq_s6 <= car_freq_s5;
@@ -565,7 +536,10 @@ module mcd_car #(
   wire [11:0] car_angle_s7;
 
 
-  // hitless step into the coarse copy
+  // hitless step into the coarse copy. The committed step is read here rather
+  // than latched, because mcd_ctl holds the committed set until the token has
+  // left the lane.
+  wire [CAR_COPY_W-1:0] car_fstep_s6 = ctl_mf_fstep[car_hdr_s6[MCD_HDR_CH_LSB+:AW]*32+:32];
   wire [CAR_COPY_W-1:0] car_copy_step_s6 = car_copy_s6 +
       ((car_tok_s6 && !car_flush_s6) ? car_fstep_s6 : {CAR_COPY_W{1'b0}});
 

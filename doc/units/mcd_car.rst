@@ -53,8 +53,8 @@ Ports
    * - ctl_mf_fstep
      - in
      - 32 per channel
-     - hitless step of the coarse word in 2^-32 cycles per item, latched on
-       items with tok
+     - hitless step of the coarse word in 2^-32 cycles per item, read at the
+       on-time item that takes a tok without flush
    * - car_vld, car_hdr, car_i, car_q
      - out
      - 1, 13, 18, 18
@@ -97,9 +97,8 @@ Items and parameters
 --------------------
 
 Every item with tok loads the channel's active set from the committed set as
-it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word, its
-enable and the hitless step) and sets the channel's active epoch to the epoch
-of the item. The item itself is processed with the new set. Every other item
+it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word and
+its enable) and sets the channel's active epoch to the epoch of the item. The item itself is processed with the new set. Every other item
 must carry the active epoch of its channel, which the checker asserts.
 
 The symbol pipeline absorbs an item without ontime. Its tok, flush and restart
@@ -330,8 +329,10 @@ car_est_freq carries W of count E + 7.
 The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
 is added at count E + 15 (from f, which is unchanged then) and ctl_mf_fstep is
 added at every on-time item with an effective tok without flush (the step that
-mcd_mf adds to its word). The copy follows the coarse word of mcd_mf except
-for the few symbols around a step.
+mcd_mf adds to its word). The step is read from ctl_mf_fstep at that item,
+which mcd_ctl holds at the committed value until the token has left the lane.
+The copy follows the coarse word of mcd_mf except for the few symbols around a
+step.
 
 Derotator and NCO
 -----------------
@@ -703,8 +704,8 @@ The group delay is zero symbols. An absorbed item produces no output.
 
 The derotator of cycles 3 and 4 is mcd_car_rot, the decision and phase detector
 of cycles 5 and 6 is mcd_car_pd, the estimator pipeline is mcd_car_est with two
-instances of mcd_car_cordic, the lock, slip and acquisition logic is
-mcd_car_acq and the correlator is mcd_car_sync.
+instances of mcd_car_cordic and four of mcd_car_phasor, and the correlator is
+mcd_car_sync. The quadrant rule of both sine tables is mcd_car_quad.
 
 Contexts
 --------

@@ -5,6 +5,7 @@ rtl/mcd_car_pd.v
 rtl/mcd_car_cordic.v
 rtl/mcd_car_est.v
 rtl/mcd_car_phasor.v
+rtl/mcd_car_quad.v
 rtl/mcd_car_sync.v
 rtl/mcd_car_est_rom.v
 rtl/mcd_car.v
