@@ -1042,7 +1042,9 @@ module mcd_car #(
   wire car_lock_new_s9 = car_run_s9 && car_track_new_s9 && car_agree_s9 && car_in_range_s9 &&
       (!car_sync_en_s9 || car_found_s9);
   wire car_check_miss_s9 = car_check_s9 && !car_lock_new_s9;
-  wire car_restart_s9 = (car_lock_s9 && !car_lock_new_s9) || (car_check_miss_s9 && car_miss_s9);
+  // lock may drop between checks; two failing checks in a row restart acquisition
+  wire car_restart_s9 = car_check_miss_s9 && car_miss_s9;
+  wire car_miss_next_s9 = !car_restart_s9 && (car_check_s9 ? car_check_miss_s9 : car_miss_s9);
   wire car_run_set_s9 = !car_run_s9 && (car_rel_s9 == CAR_RUN_OFFSET[CAR_COUNT_W-1:0]);
   wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
       car_count_s9 + 1'b1;
@@ -1103,7 +1105,7 @@ module mcd_car #(
     car_copy_s9,
     car_restart_s9 ? 5'd0 : car_fill_s9,
     !car_restart_s9 && car_found_s9,
-    !car_restart_s9 && (car_miss_s9 || car_check_miss_s9),
+    car_miss_next_s9,
     !car_restart_s9 && car_agree_s9,
     car_lock_new_s9,
     car_run_next_s9,

@@ -212,13 +212,12 @@ flag, the agree flag, the miss flag, the settled flag, the sync found flag, the
 correlator fill and the armed count of the slip detector. It keeps the coarse copy, because
 mcd_mf keeps its word, and the next estimate measures the residual after it.
 
-A restart happens after a symbol that
-
-* loses lock (lock set before the symbol, clear after it), or
-* is a lock check (run = 1, a mod B = 4) that leaves the lock clear while the
-  miss flag is already set. Every lock check that leaves the lock clear sets
-  the miss flag, so an acquisition that fails two lock checks in a row starts
-  over.
+A restart happens after a lock check (run = 1, a mod B = 4) that leaves the
+lock clear while the miss flag is already set. Every lock check sets the miss
+flag when it leaves the lock clear and clears it otherwise, so a channel that
+fails two lock checks in a row starts over, whether it never locked or lost
+its lock. Between checks the lock flag follows its conditions symbol by symbol
+(it drops with the tracking flag, for example) without a restart.
 
 Frequency estimator
 -------------------
@@ -801,6 +800,10 @@ the derotated symbols with the sent points.
    * - car_pullin_8psk
      - offsets of +8%, -8% and +5% of Rs at 20 dB
      - lock over the last 500 of 7000 symbols, no wrong decision there
+   * - car_lock_qpsk_6db
+     - QPSK at 6 dB, offsets of +10% and -10% of Rs
+     - lock on every channel within 4000 symbols (the lock-time target of
+       the requirements, measured at the unit)
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on

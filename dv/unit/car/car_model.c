@@ -360,7 +360,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   if (getenv("CAR_DEBUG") && (check || (c->lock && !lock_new)))
     fprintf(stderr, "chk ch %d count %d run %d track %d agree %d range %d lock %d prev %d A %d F %lld copy %d m %d\n", ch,
             count, run, track_new, agree, in_range, lock_new, c->lock, angle, (long long)freq_hi, (int)copy, m_new);
-  int restart = (c->lock && !lock_new) || (check_miss && c->miss);
+  int restart = check_miss && c->miss;
 
   /* slip reference */
   int ref_on = c->armed == 2 && c->lock && run;
@@ -415,7 +415,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->lock = lock_new;
   c->settled = !restart && (c->settled || (run && rel == 484));
   c->agree = !restart && agree;
-  c->miss = !restart && (c->miss || check_miss);
+  c->miss = !restart && (check ? check_miss : c->miss);
   c->found = !restart && found;
   c->fill = restart ? 0 : fill;
   c->copy = copy;
