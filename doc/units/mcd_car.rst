@@ -98,8 +98,9 @@ Items and parameters
 
 Every item with tok loads the channel's active set from the committed set as
 it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word and
-its enable) and sets the channel's active epoch to the epoch of the item. The item itself is processed with the new set. Every other item
-must carry the active epoch of its channel, which the checker asserts.
+its enable) and sets the channel's active epoch to the epoch of the item. The
+item itself is processed with the new set. Every other item must carry the
+active epoch of its channel, which the checker asserts.
 
 The symbol pipeline absorbs an item without ontime. Its tok, flush and restart
 flags are kept per channel and are ORed into the header of the channel's next
@@ -208,9 +209,10 @@ Restarts
 ~~~~~~~~
 
 A restart sets the count of the next symbol to 0 and clears run, the lock
-flag, the agree flag, the miss flag, the settled flag, the sync found flag, the
-correlator fill and the armed count of the slip detector. It keeps the coarse copy, because
-mcd_mf keeps its word, and the next estimate measures the residual after it.
+flag, the agree flag, the miss flag, the settled flag, the sync found flag,
+the correlator fill and the armed count of the slip detector. It keeps the
+coarse copy, because mcd_mf keeps its word, and the next estimate measures the
+residual after it.
 
 A restart happens after a lock check (run = 1, a mod B = 4) that leaves the
 lock clear while the miss flag is already set. Every lock check sets the miss
@@ -477,9 +479,10 @@ The reset value G = 64 enters tracking at a hit rate of 0.625 and leaves it
 below 0.5625. The settled flag holds the loop in the acquisition gains for the
 first 448 symbols after it starts (counts E + 37 to E + 484), because at high
 Es/N0 the hit rate passes the threshold within a hundred symbols, long before
-the integrator has settled from the phase pull-in, and a narrow loop would then
-take thousands of symbols to remove the rest. A restart clears the flag. The new flag selects the gain from the next symbol on. While run
-is 0, m' = 0 and track' = 0. car_track and car_fb_track carry track'.
+the integrator has settled from the phase pull-in, and a narrow loop would
+then take thousands of symbols to remove the rest. A restart clears the flag.
+The new flag selects the gain from the next symbol on. While run is 0, m' = 0
+and track' = 0. car_track and car_fb_track carry track'.
 
 Lock detector
 -------------
@@ -801,7 +804,7 @@ the derotated symbols with the sent points.
      - offsets of +8%, -8% and +5% of Rs at 20 dB
      - lock over the last 500 of 7000 symbols, no wrong decision there
    * - car_lock_qpsk_6db
-     - QPSK at 6 dB, offsets of +10% and -10% of Rs
+     - QPSK at 6 dB, offsets of +10% and -10% of Rs, acquisition gain code 5
      - lock on every channel within 4000 symbols (the lock-time target of
        the requirements, measured at the unit)
    * - car_8psk_false_lock

@@ -252,6 +252,8 @@ module tb;
   int lost_est;
   int lock_count[N];
   int lock_tail[N];
+  int first_lock[N];
+  int lock_by;
   int slip_count[N];
   int est_count[N];
   int idle_pct;
@@ -306,6 +308,7 @@ module tb;
       track_lost[c] = 1'b0;
       lock_count[c] = 0;
       lock_tail[c] = 0;
+      first_lock[c] = -1;
       slip_count[c] = 0;
       est_count[c] = 0;
       expect_estimates[c] = -1;
@@ -324,6 +327,7 @@ module tb;
     random_events = 1'b0;
     expect_no_lock = 1'b0;
     expect_lock = 1'b0;
+    lock_by = -1;
     expect_absolute = 1'b0;
     expect_slips = -1;
     reset_at = -1;
@@ -401,6 +405,18 @@ module tb;
       limit_deg = mod == 2 ? 5.0 : 20.0;
       // symbol errors at 10 dB are not slips
       wrong_limit = mod == 2 ? 0 : 5;
+    end else if (test == "car_lock_qpsk_6db") begin
+      // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols
+      run_symbols = 4000;
+      lock_by = 4000;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = 0.1 * ((c % 2) ? -1.0 : 1.0);
+        gen_config(c, 1, 6.0, gen_rand(360), freq);
+        ctl_mod[c*2+:2] = 2'd1;
+        // acquisition gain code 5, twice the bandwidth of the reset value
+        ctl_loop[c*32+:32] = 32'h0040_8685;
+      end
     end else if (test == "car_8psk_false_lock") begin
       // offsets outside the 8psk range, with and without the sync word
       run_symbols = 9000;
@@ -702,6 +718,7 @@ module tb;
         gen_check(c, $signed(car_i), $signed(car_q), m);
         if (car_track) track_seen[c] = 1'b1;
         if (car_lock) lock_count[c]++;
+        if (car_lock && first_lock[c] < 0) first_lock[c] = sym_out[c];
         if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
         if (car_slip) slip_count[c]++;
         if (noise_at >= 0 && sym_out[c] == noise_at - 1) track_at_noise[c] = car_track;
@@ -791,6 +808,9 @@ module tb;
       if (!active[c]) continue;
       if (expect_no_lock && lock_count[c] != 0)
         fail($sformatf("channel %0d: lock declared outside the pull-in range", c));
+      if (lock_by >= 0) $display("channel %0d: first lock at symbol %0d", c, first_lock[c]);
+      if (lock_by >= 0 && (first_lock[c] < 0 || first_lock[c] >= lock_by))
+        fail($sformatf("channel %0d: no lock within %0d symbols", c, lock_by));
       if (expect_lock && lock_tail[c] != 500)
         fail($sformatf("channel %0d: not locked over the last 500 symbols", c));
       if (expect_slips >= 0 && slip_count[c] != expect_slips)
