@@ -476,12 +476,12 @@ with hysteresis:
    track' = track ? (m' >= 32 G) : (settled and m' >= 64 G)
 
 The reset value G = 64 enters tracking at a hit rate of 0.625 and leaves it
-below 0.5625. The settled flag holds the loop in the acquisition gains for the
-first 448 symbols after it starts (counts E + 37 to E + 484), because at high
-Es/N0 the hit rate passes the threshold within a hundred symbols, long before
-the integrator has settled from the phase pull-in, and a narrow loop would
-then take thousands of symbols to remove the rest. A restart clears the flag.
-The new flag selects the gain from the next symbol on. While run is 0, m' = 0
+below 0.5625. The new flag selects the gain from the next symbol on. The
+settled flag holds the loop in the acquisition gains for the first 448 symbols
+after it starts (counts E + 37 to E + 484), because at high Es/N0 the hit rate
+passes the threshold within a hundred symbols, long before the integrator has
+settled from the phase pull-in, and a narrow loop would then take thousands of
+symbols to remove the rest. A restart clears the flag. While run is 0, m' = 0
 and track' = 0. car_track and car_fb_track carry track'.
 
 Lock detector
