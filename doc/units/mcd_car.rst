@@ -823,9 +823,11 @@ the derotated symbols with the sent points.
        themselves (no rotation) over symbols 7000 to 7999
    * - car_tags
      - QPSK at 20 dB and 5% of Rs, one hitless token per channel at count
-       E + 6, E + 7, E + 8 to E + 11, E + 15 or E + 16
-     - bit-exact, two estimates for a token at E + 8 to E + 15 and one
-       otherwise
+       E + 6, E + 7, E + 8 to E + 11 or E + 15, and on the last channel an
+       overflow restart (flush without tok) at E + 12
+     - bit-exact, two estimates for a token at E + 8 to E + 15 or the
+       restart, one otherwise, each estimate applied or dropped by the tag
+       rule of mcd_mf in the stimulus
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing, the loop write in cycle 7 to the channel read in cycle 0,

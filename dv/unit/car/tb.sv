@@ -223,6 +223,7 @@ module tb;
   bit want_restart[N];
   bit want_hitless[N];
   int hitless_at[N];
+  int restart_at[N];
   int phase_step_at[N];
   real phase_step_deg[N];
   int ramp_at[N];
@@ -300,6 +301,7 @@ module tb;
       want_restart[c] = 1'b0;
       want_hitless[c] = 1'b0;
       hitless_at[c] = -1;
+      restart_at[c] = -1;
       phase_step_at[c] = -1;
       phase_step_deg[c] = 0.0;
       ramp_at[c] = -1;
@@ -505,6 +507,12 @@ module tb;
         hitless_at[c] = est_close(1) + 6 + c + ((c >= 6) ? 3 : 0);
         expect_estimates[c] = (hitless_at[c] >= est_close(1) + 8 &&
                                hitless_at[c] <= est_close(1) + 15) ? 2 : 1;
+        if (c == N - 1) begin
+          // an overflow restart while the estimate is in flight
+          hitless_at[c] = -1;
+          restart_at[c] = est_close(1) + 12;
+          expect_estimates[c] = 2;
+        end
       end
     end else begin
       fail($sformatf("unknown test %s", test));
@@ -636,6 +644,7 @@ module tb;
       sym_in[c]++;
       issued[c]++;
       if (sym_in[c] == hitless_at[c]) want_hitless[c] = 1'b1;
+      if (sym_in[c] == restart_at[c]) want_restart[c] = 1'b1;
     end
     last_item[c] = cyc;
     next_ontime[c] = !ontime;
