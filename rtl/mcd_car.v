@@ -81,7 +81,7 @@ module mcd_car #(
   // per-channel active set, epoch and pending flags
   reg [N*MCD_MOD_W-1:0] car_act_mod_q;
   reg [N*LOOP_ACT_W-1:0] car_act_loop_q;
-  reg [N*CAR_SYNC_SET_W-1:0] car_act_syncset_q;
+  reg [N*CAR_SYNC_SET_W-1:0] car_act_sync_q;
   // the active epoch is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   reg [N*MCD_EPOCH_W-1:0] car_act_epoch_q;
@@ -92,16 +92,16 @@ module mcd_car #(
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      car_act_mod_q <= {N * MCD_MOD_W{1'b0}};
-      car_act_loop_q <= {N * LOOP_ACT_W{1'b0}};
-      car_act_syncset_q <= {N * CAR_SYNC_SET_W{1'b0}};
+      car_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
+      car_act_loop_q  <= {N * LOOP_ACT_W{1'b0}};
+      car_act_sync_q  <= {N * CAR_SYNC_SET_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
     end else if (car_tok_s0) begin
       car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] <= ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
       car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
+      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
         ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]
       };
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
@@ -139,8 +139,8 @@ module mcd_car #(
   wire [LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W];
-  wire [CAR_SYNC_SET_W-1:0] car_syncset_s0 = eq_hdr[MCD_HDR_TOK] ?
-      {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_syncset_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
+  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ?
+      {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
@@ -175,7 +175,7 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s1;
   reg [MCD_MOD_W-1:0] car_mod_s1;
   reg [LOOP_ACT_W-1:0] car_loop_s1;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s1;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -192,7 +192,7 @@ module mcd_car #(
     car_xsum_s1 <= car_xsum_s0;
     car_mod_s1 <= car_mod_s0;
     car_loop_s1 <= car_loop_s0;
-    car_syncset_s1 <= car_syncset_s0;
+    car_sync_set_s1 <= car_sync_set_s0;
   end
 
   wire car_flush_s1 = car_hdr_s1[MCD_HDR_FLUSH];
@@ -224,7 +224,7 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s2;
   reg [MCD_MOD_W-1:0] car_mod_s2;
   reg [LOOP_ACT_W-1:0] car_loop_s2;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s2;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s2;
   reg [CAR_TAB_W-1:0] car_tab_sin_s2;
   reg [CAR_TAB_W-1:0] car_tab_cos_s2;
   reg [1:0] car_quad_s2;
@@ -246,7 +246,7 @@ module mcd_car #(
     car_xsum_s2 <= car_xsum_s1;
     car_mod_s2 <= car_mod_s1;
     car_loop_s2 <= car_loop_s1;
-    car_syncset_s2 <= car_syncset_s1;
+    car_sync_set_s2 <= car_sync_set_s1;
     car_tab_sin_s2 <= car_tab_sin_s1;
     car_tab_cos_s2 <= car_tab_cos_s1;
     car_quad_s2 <= car_phase_s1[CAR_PHASE_W-1-:2];
@@ -277,7 +277,7 @@ module mcd_car #(
   reg signed [MCD_SW:0] car_xsum_s3;
   reg [MCD_MOD_W-1:0] car_mod_s3;
   reg [LOOP_ACT_W-1:0] car_loop_s3;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s3;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s3;
   reg [CAR_PHASE_W-1:0] car_phase_next_s3;
   reg [CAR_FREQ_W-1:0] car_freq_s3;
   reg signed [CAR_COEF_W-1:0] car_cos_s3;
@@ -300,7 +300,7 @@ module mcd_car #(
     car_xsum_s3 <= car_xsum_s2;
     car_mod_s3 <= car_mod_s2;
     car_loop_s3 <= car_loop_s2;
-    car_syncset_s3 <= car_syncset_s2;
+    car_sync_set_s3 <= car_sync_set_s2;
     car_phase_next_s3 <= car_phase_next_s2;
     car_freq_s3 <= car_freq_s2;
     car_cos_s3 <= car_cos_s2;
@@ -339,7 +339,7 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s4;
   reg [MCD_MOD_W-1:0] car_mod_s4;
   reg [LOOP_ACT_W-1:0] car_loop_s4;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s4;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s4;
   reg [CAR_PHASE_W-1:0] car_phase_next_s4;
   reg [CAR_FREQ_W-1:0] car_freq_s4;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s4;
@@ -361,7 +361,7 @@ module mcd_car #(
     car_hdr_s4 <= car_hdr_s3;
     car_mod_s4 <= car_mod_s3;
     car_loop_s4 <= car_loop_s3;
-    car_syncset_s4 <= car_syncset_s3;
+    car_sync_set_s4 <= car_sync_set_s3;
     car_phase_next_s4 <= car_phase_next_s3;
     car_freq_s4 <= car_freq_s3;
     car_fbt_c_s4 <= car_cos_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
@@ -376,7 +376,7 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s5;
   reg [MCD_MOD_W-1:0] car_mod_s5;
   reg [LOOP_ACT_W-1:0] car_loop_s5;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s5;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
   reg [CAR_PHASE_W-1:0] car_phase_next_s5;
   reg [CAR_FREQ_W-1:0] car_freq_s5;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
@@ -398,7 +398,7 @@ module mcd_car #(
     car_hdr_s5 <= car_hdr_s4;
     car_mod_s5 <= car_mod_s4;
     car_loop_s5 <= car_loop_s4;
-    car_syncset_s5 <= car_syncset_s4;
+    car_sync_set_s5 <= car_sync_set_s4;
     car_phase_next_s5 <= car_phase_next_s4;
     car_freq_s5 <= car_freq_s4;
     car_fbt_c_s5 <= car_fbt_c_s4;
@@ -464,7 +464,7 @@ module mcd_car #(
   reg [MCD_HDR_W-1:0] car_hdr_s6;
   reg [MCD_MOD_W-1:0] car_mod_s6;
   reg [LOOP_ACT_W-1:0] car_loop_s6;
-  reg [CAR_SYNC_SET_W-1:0] car_syncset_s6;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s6;
   reg [CAR_PHASE_W-1:0] car_phase_next_s6;
   reg [CAR_FREQ_W-1:0] car_freq_s6;
   reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s6;
@@ -488,7 +488,7 @@ module mcd_car #(
     car_hdr_s6 <= car_hdr_s5;
     car_mod_s6 <= car_mod_s5;
     car_loop_s6 <= car_loop_s5;
-    car_syncset_s6 <= car_syncset_s5;
+    car_sync_set_s6 <= car_sync_set_s5;
     car_phase_next_s6 <= car_phase_next_s5;
     car_freq_s6 <= car_freq_s5;
     car_fbt_c_s6 <= car_fbt_c_s5;
@@ -547,7 +547,7 @@ module mcd_car #(
       car_loop_s6[MCD_LOOP_CAR_TRK_LSB+:4] : car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:4];
 
   // sync-word correlator
-  wire car_sync_en_s6 = car_syncset_s6[CAR_SYNC_SET_W-1];
+  wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_SET_W-1];
   wire [4:0] car_fill_s6 = car_st_s6[CAR_ST_FILL_LSB+:CAR_FILL_W];
   wire [2:0] car_index_s7;
   wire car_find_s7;
@@ -557,7 +557,7 @@ module mcd_car #(
   mcd_car_sync u_sync (
       .clk(clk),
       .sync_hist_s6(car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W]),
-      .sync_word_s6(car_syncset_s6[31:0]),
+      .sync_word_s6(car_sync_set_s6[31:0]),
       .sync_mod_s6(car_mod_s6),
       .sync_index_s7(car_index_s7),
       .sync_full_s7(car_full_s7),
