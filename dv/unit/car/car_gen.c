@@ -30,7 +30,6 @@ typedef struct {
   /* physical check */
   int ambiguity_known;
   int ambiguity;
-  int absolute;
   long measured, wrong;
   double err_sq;
 } gen_ch_t;
@@ -127,7 +126,6 @@ void gen_flush(int ch) {
 }
 
 void gen_add_word(int ch, int word) { gen_ch[ch].word += (uint32_t)word; }
-int gen_word(int ch) { return (int)gen_ch[ch].word; }
 
 /* next 2-sps item of a channel after the coarse derotator and the matched filter */
 void gen_item(int ch, int ontime, int *xi, int *xq) {
@@ -197,14 +195,7 @@ void gen_check(int ch, int yi, int yq, int measure) {
   double err = remainder(ang - g->ambiguity * step, 2.0 * M_PI);
   g->measured++;
   if (amb != g->ambiguity) g->wrong++;
-  g->absolute = amb;
   g->err_sq += err * err;
-}
-
-void gen_reset_measure(int ch) {
-  gen_ch[ch].measured = gen_ch[ch].wrong = 0;
-  gen_ch[ch].err_sq = 0.0;
-  gen_ch[ch].ambiguity_known = 0;
 }
 
 double gen_rms_deg(int ch) {

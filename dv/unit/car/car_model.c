@@ -1,7 +1,5 @@
 #include <math.h>
 #include <stdint.h>
-#include <stdio.h>
-#include <stdlib.h>
 #include <string.h>
 
 #ifdef __cplusplus
@@ -289,8 +287,6 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     freq_w = wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48);
   }
 
-  if (getenv("CAR_DEBUG") && ch == 2 && run && count < 2100 && (count % 16) == 0)
-    fprintf(stderr, "pll ch %d count %d e %lld F %lld y %lld %lld phase %u\n", ch, count, (long long)e, (long long)freq_hi, (long long)yi, (long long)yq, c->phase);
   /* decided point turned back into the equalizer frame */
   int64_t t_c = co >> 2, t_s = s >> 2;
   int64_t t_cps = (cps * 5793) >> 15, t_smc = (smc * 5793) >> 15;
@@ -357,9 +353,6 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int in_range = total <= (big ? (int64_t)3 << 27 : (int64_t)15 << 25);
   int lock_new = run && track_new && agree && in_range && (!c->sync_en || found);
   int check_miss = check && !lock_new;
-  if (getenv("CAR_DEBUG") && (check || (c->lock && !lock_new)))
-    fprintf(stderr, "chk ch %d count %d run %d track %d agree %d range %d lock %d prev %d A %d F %lld copy %d m %d\n", ch,
-            count, run, track_new, agree, in_range, lock_new, c->lock, angle, (long long)freq_hi, (int)copy, m_new);
   int restart = check_miss && c->miss;
 
   /* slip reference */
@@ -377,17 +370,11 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     ref_r = p + j + (uint32_t)(r >> 12);
     ref_z = wrapn(c->ref_z + ((int64_t)r >> 18), 40);
     loop_slip = up || down;
-    if (getenv("CAR_DEBUG") && ch == 2 && (c->sym & 63) == 0)
-      fprintf(stderr, "ref ch %d count %d dlt %d z %lld f %lld\n", ch, count, dlt, (long long)c->ref_z,
-              (long long)(freq_w >> 8));
   } else {
     ref_r = phase_w;
     ref_z = freq_w >> 8;
   }
 
-  if (getenv("CAR_DEBUG") && (loop_slip || sync_slip || find))
-    fprintf(stderr, "ch %d count %d sym %d loop_slip %d sync_slip %d find %d rot %d found %d ref_on %d\n", ch, count, c->sym,
-            loop_slip, sync_slip, find, rot, c->found, ref_on);
 
   /* outputs */
   *fb_err_i = sat18(p_i - a);
@@ -429,10 +416,6 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   return 1;
 }
 
-/* estimator angles of a channel, for reports */
-int car_model_count(int ch) { return car_ctx[ch].count; }
-int car_model_run(int ch) { return car_ctx[ch].run; }
-int car_model_copy(int ch) { return (int)car_ctx[ch].copy; }
 
 #ifdef __cplusplus
 }

@@ -84,7 +84,6 @@ module tb;
     input int yq,
     input int measure
   );
-  import "DPI-C" function void gen_reset_measure(input int ch);
   import "DPI-C" function real gen_rms_deg(input int ch);
   import "DPI-C" function int gen_wrong(input int ch);
   import "DPI-C" function int gen_measured(input int ch);
