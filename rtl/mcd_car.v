@@ -525,7 +525,7 @@ module mcd_car #(
       (car_rel_s6 <= CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
   wire car_lost_est_s6 = car_tok_s6 && !car_flush_s6 && !car_run_s6 && car_flight_s6;
   wire [CAR_COUNT_W-1:0] car_count_eff_s6 = car_lost_est_s6 ? {CAR_COUNT_W{1'b0}} : car_count_s6;
-  wire [CAR_COUNT_W-1:0] car_rel_eff_s6 = car_count_eff_s6 - car_close_s6;
+  wire [CAR_COUNT_W-1:0] car_rel_eff_s6 = car_lost_est_s6 ? -car_close_s6 : car_rel_s6;
   wire car_step_s6 = !car_run_s6 && (car_rel_eff_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
       (car_rel_eff_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
   wire car_block_s6 = car_8psk_s6 ? (car_count_eff_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
