@@ -94,8 +94,8 @@ output delay in the constraints.
      - channel number
    * - m_axis_tuser
      - out
-     - 6
-     - [3:0] epoch, [4] lock, [5] restart mark
+     - 7
+     - [3:0] epoch, [4] lock, [5] restart mark, [6] slip
    * - psel, penable, pwrite
      - in
      - 1
@@ -123,7 +123,7 @@ output delay in the constraints.
    * - pready
      - out
      - 1
-     - high whenever the block is out of reset, so every access has no wait state
+     - high from the second cycle after reset ends, so every later access has no wait state
    * - pslverr
      - out
      - 1
@@ -141,7 +141,9 @@ passes a two-stage synchronizer, so the logic leaves reset on the second rising
 edge of ``clk`` after ``rst_n`` rises. From the assertion of ``rst_n`` until
 that edge, ``s_axis_tready``, ``pready``, ``m_axis_tvalid``, ``pslverr`` and
 ``irq`` are low, and no transfer is accepted on any port. In the first cycle
-after that edge every port accepts transfers.
+after that edge the stream ports accept transfers. ``pready`` is a register set
+by that edge and rises one cycle later, so an APB access in the first cycle
+after reset completes with one wait state.
 
 Reset returns every register to its reset value, clears the sample index, every
 epoch, every counter and every FIFO, and leaves every channel disabled. The
@@ -197,8 +199,10 @@ point opposite it (BPSK label 1, QPSK label 11, 8PSK label 110), first symbol
 from bit 31.
 
 TUSER carries the epoch the symbol was made in, the channel's lock state when
-the symbol left the carrier loop, and a restart mark on the first symbol after
-an overflow restart.
+the symbol left the carrier loop, a restart mark on the first symbol after an
+overflow restart, and the slip flag. The slip flag is set on the symbol at which
+the carrier loop counted a cycle slip, which is the same event that increments
+ERRS[15:0] and sets EVENT.SLIP.
 
 Registers
 ---------
@@ -433,21 +437,32 @@ macros. Its value macros fill every field, so the bring-up of the requirements
 Commits
 -------
 
-Writing 1 to bit n of COMMIT starts a commit of channel n. Let t be the cycle in
-which the access phase of that write completes. The commit is evaluated by
-admission, and its outcome is visible in STATUS and EVENT from cycle t + 40 on.
-A COMMIT write that arrives while the bits of an earlier write are still being
-evaluated waits for them, which can delay its outcome by up to NUM_CHANNELS
-cycles.
-Bits set in one write are evaluated in ascending channel order, each against
-the lane loads left by the accepted ones before it, so two commits that race for
-the last capacity of a lane resolve in favour of the lower channel.
+Writing 1 to bit n of COMMIT requests a commit of channel n. Let t be the cycle
+in which the access phase of that write completes. A bit whose channel is busy
+in cycle t (see `Busy`_) is refused as busy at once. Every other set bit below
+NUM_CHANNELS with its strobe high becomes a request, and the channel's shadow
+set is latched in cycle t, so shadow writes made after t affect only the next
+commit.
+
+Admission evaluates the requests one at a time in write order: the requests of
+earlier writes first, and the requests of one write in ascending channel order.
+Each request is checked against the lane loads left by every accepted request
+before it in that order. Let request k belong to a write in cycle t_k. Its
+evaluation starts in cycle
+
+.. code-block:: text
+
+   s_k = max(t_k + 1, s_(k-1) + 2)
+
+and its outcome is visible in STATUS, EVENT, IRQ_STATUS and LANEx_LOAD from
+cycle s_k + 5 on. An APB write takes at least two cycles, so back-to-back
+COMMIT writes of one bit each never wait. A request that meets an idle
+admission starts in t + 1 and is visible from t + 6, and bit 31 of a write that
+sets all 32 bits is visible from t + 68.
 
 Admission refuses a commit, in this order of precedence, when:
 
-1. busy: an earlier commit of the channel is still being evaluated, its token has
-   not yet left the demapper, or its hitless frequency step is still pending in
-   the carrier loop;
+1. busy: the channel is busy in cycle t;
 2. range: a field of the shadow set is out of range (R outside 2 to 64, more than
    four halfbands, samples per symbol outside 64/31 to 5.0, roll-off outside 5 to
    35, modulation code 3, a lane at or above NUM_LANES, or a symbol rate outside
@@ -459,29 +474,81 @@ Admission refuses a commit, in this order of precedence, when:
 With these range limits every commit with R x w below 8 is already refused as
 out of range, so reason 2 is not reported. The spacing check is kept because it
 is the rule the scheduler relies on. A commit that sets MODE.OFF is refused only
-when busy. A refused commit changes
-neither the committed set nor the epoch, writes the reason into STATUS and sets
-EVENT.REFUSED. An accepted commit clears the reason, latches the shadow set as
-the committed set, increments the channel's epoch modulo 16, sets STATUS.BUSY and
-places the token. Shadow writes made after t affect only the next commit.
+when busy. A commit that changes a channel's lane frees its load on the old lane
+when it is accepted.
 
-The commit point is the first sample accepted on ``s_axis`` in cycle t + 64 or
-later, or, for a write that waited behind an earlier one and was decided after
-t + 47, the first sample accepted after the cycle in which it was decided. It is recorded in CMT_IDX. The token rides that sample, and every stage
-switches to the committed set as the token passes it. When the token leaves the
-demapper, STATUS.EPOCH shows the new epoch, STATUS.BUSY clears and EVENT.EPOCH is
+A refused commit changes neither the committed set, the epoch nor the loads. It
+writes the reason into STATUS.REFUSE and sets EVENT.REFUSED, so irq rises when
+the channel's IRQ_ENABLE bit is set. A busy refusal is visible from t + 2. When
+it overtakes the evaluation of the channel's own earlier request, STATUS.REFUSE
+is written to 4 again when that request's outcome becomes visible, so STATUS
+shows the outcome of the later write. An accepted commit clears STATUS.REFUSE,
+latches the request as the committed set, increments the channel's epoch
+modulo 16 and adds its load to its lane.
+
+Two commits that race for the last capacity of a lane resolve as follows:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Accepted
+     - Refused
+   * - both bits in one COMMIT write
+     - the lower channel
+     - the higher channel, reason 1
+   * - bits in two COMMIT writes, in any cycles
+     - the channel of the earlier write, whatever the channel numbers
+     - the channel of the later write, reason 1
+
+The refused channel reads STATUS.REFUSE = 1, STATUS.BUSY = 0 and EVENT.REFUSED
+= 1 from cycle s_k + 5 of its own request, and the accepted channel reads
+STATUS.REFUSE = 0 and STATUS.BUSY = 1.
+
+Commit point and token
+~~~~~~~~~~~~~~~~~~~~~~
+
+The commit point of an accepted request is the first sample accepted on
+``s_axis`` in cycle s_k + 63 or later, which is t + 64 for a request that met
+an idle admission. It is recorded in CMT_IDX. The token rides that sample, and
+every stage switches to the committed set as the token passes it. When the
+token leaves the demapper, STATUS.EPOCH shows the new epoch and EVENT.EPOCH is
 set. Output symbols made from samples before the token carry the old epoch and
 those after it the new one, and no symbol is made from samples of both epochs
 unless the commit is hitless.
 
 A commit is hitless when the channel stays enabled on the same lane and only
 FREQ changes, by at most 1% of the symbol rate, which is
-abs(dFREQ) x R x 2^hb x sps <= 0.01 x 2^32. The NCO phase is continuous, every
-loop and delay line keeps its state, and the carrier loop adds the step at a
-fixed number of symbols after the token. Every other commit flushes. The token
-then clears every context of the channel as it passes, restarts acquisition, and
-resets the tuner's NCO phase, CIC state and decimation phase at the commit
-point. The first commit that enables a channel always flushes.
+abs(dFREQ) x P <= 2814749767106 = floor(0.01 x 2^48). Here dFREQ is the new
+FREQ minus the committed FREQ as a 32-bit two's complement number, and
+P = R x 2^hb x SPS, with SPS the Q4.16 field of DECIM, is the number of input
+samples per symbol in Q.16. The NCO phase is continuous, and every loop and
+delay line keeps its state. Every other commit flushes. The token then clears
+every context of the channel as it passes, restarts acquisition, and resets the
+tuner's NCO phase, CIC state and decimation phase at the commit point. The
+first commit that enables a channel always flushes.
+
+A hitless step is applied to the frequency word of the coarse derotator at the
+input of mcd_mf, in 2^-32 cycles per 2-sps item. The step and its delay are
+
+.. code-block:: text
+
+   S  = sgn(dFREQ) x floor((abs(dFREQ) x P + 2^16) / 2^17)
+   D2 = 5 (R - 1) + R x GD2[hb],  GD2 = 25, 68, 146, 298, 602 for hb = 0 to 4
+   G  = floor((D2 x 2^17 + P) / (2 P))
+
+S is dFREQ x R x 2^hb x sps / 2 rounded to the nearest integer, halves away
+from zero. A higher FREQ moves the carrier at the derotator down by S per item,
+and S is added to the word in the same way as a coarse estimate. G is the group
+delay from the mixer to mcd_mf in 2-sps items, rounded to the nearest item. D2
+is twice that delay in input samples: 5 (R - 1) / 2 for the CIC, R times the
+mcd_chflt group delay at its input (11, 31, 67, 137 and 277 samples for hb = 0
+to 4), and R x 2^hb x 1.5 for the average delay of the mcd_tim interpolator.
+Counting the token item at the mcd_mf input as item 0, S is added at item G,
+and item G + 1 is the first item that the new word turns. G is at most 18 for
+an admitted set. The bring-up set of the example above (R = 8, hb = 1,
+sps = 4.0, P = 2^22) has D2 = 579 and G = 9, and a step of dFREQ = +1000 gives
+S = +32000.
 
 A commit that sets MODE.OFF gates the channel's input from the commit point. Its
 epoch and STATUS.ENABLED change at the commit point, and the symbols already in
@@ -489,6 +556,42 @@ the lanes are delivered with the old epoch. A commit that moves a channel to
 the other lane gates its input for 256 samples from the commit point, so that
 the old lane drains, and restarts it on the new lane with a flush at the first
 sample after that. That sample is recorded as the commit point.
+
+Busy
+~~~~
+
+STATUS.BUSY of a channel is set by a request in cycle t, so it reads 1 from
+cycle t + 1 on, and a COMMIT write that finds it set is refused as busy. A busy
+refusal leaves BUSY and the channel's commit in flight unchanged. BUSY reads 0
+from the cycle after the event that completes the commit:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Commit
+     - BUSY is cleared by
+   * - refused for range, spacing or load
+     - the decision in cycle s_k + 4, so BUSY reads 0 together with the reason
+   * - flushing, including the first enable
+     - the token item leaving mcd_demap, together with STATUS.EPOCH
+   * - hitless
+     - the H-th item of the channel leaving mcd_demap after the token item, with
+       H = floor(G / 2) + 2, by which time mcd_mf has added the step
+   * - lane move
+     - the token placed after the 256 gated samples leaving the demapper of the
+       new lane
+   * - MODE.OFF
+     - the commit point, so BUSY reads 0 from cycle a + 4, where a is the cycle
+       in which the commit-point sample was accepted
+   * - merged into an overflow restart
+     - the restart item, which carries the committed epoch, leaving mcd_demap,
+       or the restart point (cycle a + 4 as above) for a merged MODE.OFF
+
+An item of the channel leaves mcd_demap no later than the cycle in which its
+symbol is presented on ``m_axis``. So STATUS.EPOCH has advanced and BUSY has
+cleared (for a flushing commit or a lane move) by the time the first symbol of
+the new epoch is presented, and BUSY of a hitless commit has cleared by the
+time the H-th symbol after it is presented, for symbols that are not dropped.
 
 Overflow and restart
 --------------------
@@ -545,10 +648,12 @@ Requests that meet
 
    * - Case
      - Outcome
-   * - two COMMIT bits in one write
-     - evaluated in ascending channel order, the lower channel takes the capacity first
-   * - COMMIT of a channel whose token is in flight
-     - refused as busy
+   * - two COMMIT bits in one write that race for the last capacity of a lane
+     - the lower channel is accepted, the higher one refused with reason 1
+   * - two COMMIT writes that race for the last capacity of a lane
+     - the earlier write is accepted, the later one refused with reason 1
+   * - COMMIT of a channel that is busy
+     - refused as busy from t + 2, the commit in flight continues
    * - shadow write while a token is in flight
      - changes the shadow only, the token carries the set latched at acceptance
    * - commit while the channel's output FIFO is full or it is gated
@@ -560,6 +665,6 @@ Requests that meet
    * - counter increment in the cycle of a clearing write
      - the counter reads zero after the write
    * - APB access in the first cycle after reset
-     - completes normally with reset values
+     - completes with one wait state and reset values
    * - read of SAMPLE_IDX_HI without a read of SAMPLE_IDX_LO
      - returns the bits latched by the last read of SAMPLE_IDX_LO
