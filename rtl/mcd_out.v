@@ -10,10 +10,7 @@ module mcd_out #(
     input wire [ NUM_LANES*13-1:0] demap_hdr,
     input wire [NUM_LANES*3*6-1:0] demap_llr,
     input wire [    NUM_LANES-1:0] demap_lock,
-    // slip joins the fifo entry with the slip counter
-    /* verilator lint_off UNUSEDSIGNAL */
     input wire [    NUM_LANES-1:0] demap_slip,
-    /* verilator lint_on UNUSEDSIGNAL */
     input wire [ NUM_CHANNELS-1:0] ctl_out_drop,
 
     // output stream
@@ -115,6 +112,7 @@ module mcd_out #(
             item_extra = item_vld;
             item_vld = 1'b1;
             item_entry = {
+              demap_slip[ln],
               demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART],
               demap_lock[ln],
               demap_hdr[ln*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W],
@@ -215,7 +213,10 @@ module mcd_out #(
   assign m_axis_tvalid = (queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
   assign m_axis_tdest = head[EW+:MCD_CH_W];
   assign m_axis_tuser = {
-    1'b0, head[MCD_OUT_RESTART], head[MCD_OUT_LOCK], head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
+    head[MCD_OUT_SLIP],
+    head[MCD_OUT_RESTART],
+    head[MCD_OUT_LOCK],
+    head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
   };
   assign m_axis_tdata = {
     {2{head_llr[17]}},

@@ -17,6 +17,7 @@ module tb;
   logic [L*13-1:0] demap_hdr = 0;
   logic [L*18-1:0] demap_llr = 0;
   logic [L-1:0] demap_lock = 0;
+  logic [L-1:0] demap_slip = 0;
   logic [N-1:0] ctl_out_drop = 0;
   logic m_axis_tready = 0;
   wire m_axis_tvalid;
@@ -35,6 +36,7 @@ module tb;
       .demap_hdr(demap_hdr),
       .demap_llr(demap_llr),
       .demap_lock(demap_lock),
+      .demap_slip(demap_slip),
       .ctl_out_drop(ctl_out_drop),
       .m_axis_tvalid(m_axis_tvalid),
       .m_axis_tready(m_axis_tready),
@@ -96,6 +98,7 @@ module tb;
   int rate_pct = 10;
   bit traffic_on = 0;
   int restart_pct = 0;
+  int slip_pct = 10;
   longint last_item[N];
 
   // drive items and tready after each edge
@@ -110,20 +113,22 @@ module tb;
       if (ch >= N) ch = ln;
       if (traffic_on && rst_n && cyc - last_item[ch] >= 8 && $urandom_range(99) < rate_pct) begin
         logic [17:0] llr;
-        logic lock, restart;
+        logic lock, restart, slip;
         logic [3:0] epoch;
         beat_t b;
         llr = $urandom;
         lock = $urandom;
         epoch = $urandom;
         restart = ($urandom_range(99) < restart_pct);
+        slip = ($urandom_range(99) < slip_pct);
         last_item[ch] = cyc;
         demap_vld[ln] = 1;
         demap_hdr[ln*13+:13] = {5'(ch), epoch, 1'b0, restart, 2'b00};
         demap_llr[ln*18+:18] = llr;
         demap_lock[ln] = lock;
+        demap_slip[ln] = slip;
         b.data = {sx(llr[17:12]), sx(llr[11:6]), sx(llr[5:0])};
-        b.user = {1'b0, restart, lock, epoch};
+        b.user = {slip, restart, lock, epoch};
         b.id = next_id++;
         sent[ch].push_back(b);
       end
@@ -135,6 +140,7 @@ module tb;
   logic prev_tready = 0;
   logic [35:0] prev_beat;
   longint beats = 0;
+  longint slip_beats = 0;
   longint restarts = 0;
   int last_dest = -1;
   int rr_errors = 0;
@@ -216,6 +222,7 @@ module tb;
               ));
         delivered[ch]++;
         beats++;
+        if (m_axis_tuser[6]) slip_beats++;
         if (rr_check && last_dest >= 0 && ch != (last_dest + 1) % N) rr_errors++;
         last_dest = ch;
       end
@@ -338,6 +345,20 @@ module tb;
     check(restarts > N, $sformatf("only %0d restarts ended a drop", restarts));
   endtask
 
+  task automatic test_slip();
+    // slip flags on every other item, through full and draining fifos
+    slip_pct   = 50;
+    rate_pct   = 20;
+    ready_pct  = 70;
+    traffic_on = 1;
+    idle(3000);
+    ready_pct = 2;
+    idle(1000);
+    drain();
+    check(slip_beats > 100 && beats - slip_beats > 100, $sformatf(
+          "slip flags on %0d of %0d beats", slip_beats, beats));
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "out_backpressure";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -347,6 +368,7 @@ module tb;
       "out_backpressure": test_backpressure();
       "out_rr": test_rr();
       "out_drop": test_drop();
+      "out_slip": test_slip();
       default: fail({"unknown test ", test_name});
     endcase
     $display("TEST PASSED");
