@@ -111,7 +111,7 @@ module mcd_ctl #(
   wire [L*16-1:0] adm_lane_load;
 
   // admission
-  wire [N-1:0] adm_start;
+  wire [N-1:0] adm_issue;
   wire [N-1:0] adm_inflight;
   wire [N-1:0] adm_refuse_evt;
   wire [N*3-1:0] adm_reason;
@@ -179,7 +179,7 @@ module mcd_ctl #(
       .reg_shadow(reg_shadow),
       .reg_commit_mask(reg_commit_mask),
       .tok_busy(tok_busy),
-      .adm_start(adm_start),
+      .adm_issue(adm_issue),
       .adm_inflight(adm_inflight),
       .adm_refuse_evt(adm_refuse_evt),
       .adm_reason(adm_reason),
@@ -201,6 +201,8 @@ module mcd_ctl #(
       .ctl_agc(ctl_agc),
       .ctl_car_fstep(ctl_car_fstep),
       .ctl_car_gdelay(ctl_car_gdelay),
+      .ctl_mf_fstep(ctl_mf_fstep),
+      .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),
       .ctl_mf_load_ch(ctl_mf_load_ch),
       .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
@@ -216,14 +218,14 @@ module mcd_ctl #(
       .rst_n(rst_n),
       .in_vld(in_vld),
       .in_idx(in_idx),
-      .adm_start(adm_start),
+      .adm_issue(adm_issue),
       .adm_cls_vld(adm_cls_vld),
       .adm_cls_ch(adm_cls_ch),
       .adm_cls_off(adm_cls_off),
       .adm_cls_lane(adm_cls_lane),
       .adm_cls_hitless(adm_cls_hitless),
       .adm_cls_hold(adm_cls_hold),
-      .ctl_car_gdelay(ctl_car_gdelay),
+      .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_tok_stb(ctl_tok_stb),
       .ctl_tok_flush(ctl_tok_flush),
       .ctl_tok_restart(ctl_tok_restart),
@@ -301,8 +303,5 @@ module mcd_ctl #(
       .rd_sample_idx(rd_sample_idx),
       .irq(irq)
   );
-
-  assign ctl_mf_fstep = {N * 32{1'b0}};
-  assign ctl_mf_gdelay = {N * 8{1'b0}};
 
 endmodule

@@ -9,7 +9,7 @@ module mcd_ctl_adm #(
     input  wire [NUM_CHANNELS*7*32-1:0] reg_shadow,
     input  wire [     NUM_CHANNELS-1:0] reg_commit_mask,
     input  wire [     NUM_CHANNELS-1:0] tok_busy,
-    output wire [     NUM_CHANNELS-1:0] adm_start,
+    output wire [     NUM_CHANNELS-1:0] adm_issue,
     output wire [     NUM_CHANNELS-1:0] adm_inflight,
 
     // outcome
@@ -37,6 +37,8 @@ module mcd_ctl_adm #(
     output wire [NUM_CHANNELS*32-1:0] ctl_agc,
     output wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
     output wire [NUM_CHANNELS*8-1:0] ctl_car_gdelay,
+    output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
+    output wire [NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
 
     // matched filter bank loads
     output reg       ctl_mf_load_vld,
@@ -91,6 +93,20 @@ module mcd_ctl_adm #(
     end
   endfunction
 
+  // twice the chflt and interpolator delay, cic output samples
+  function [MCD_CTL_GD_TAB_W-1:0] gd2;
+    input [MCD_HB_W-1:0] hb;
+    begin
+      case (hb)
+        3'd0: gd2 = MCD_CTL_GD2_0[MCD_CTL_GD_TAB_W-1:0];
+        3'd1: gd2 = MCD_CTL_GD2_1[MCD_CTL_GD_TAB_W-1:0];
+        3'd2: gd2 = MCD_CTL_GD2_2[MCD_CTL_GD_TAB_W-1:0];
+        3'd3: gd2 = MCD_CTL_GD2_3[MCD_CTL_GD_TAB_W-1:0];
+        default: gd2 = MCD_CTL_GD2_4[MCD_CTL_GD_TAB_W-1:0];
+      endcase
+    end
+  endfunction
+
   // load contribution ceil(4096 / R)
   wire [CW-1:0] contrib_tab[0:127];
   genvar r;
@@ -105,42 +121,62 @@ module mcd_ctl_adm #(
 
   // request capture
   wire [N-1:0] req_busy = tok_busy | adm_inflight;
-  assign adm_start = reg_commit_mask & ~req_busy;
+  wire [N-1:0] adm_start = reg_commit_mask & ~req_busy;
 
   wire [N*SW-1:0] stg_flat;
   wire [N*SW-1:0] cmt_flat;
   wire [N-1:0] diff_flat;
   reg [N-1:0] bref_q;
 
-  // batches in write order
-  reg [N-1:0] cur_q;
-  reg [N-1:0] nxt_q;
-  wire s0_vld = |cur_q;
-  wire [MCD_CH_W-1:0] s0_ch = lowest_index(cur_q);
-  wire [N-1:0] cur_left = cur_q & ~({{(N - 1) {1'b0}}, s0_vld} << s0_ch);
+  // requests in write order, one stamp per write, the bits of one write in
+  // ascending channel order, one request started every other cycle
+  localparam integer STW = MCD_CTL_STAMP_W;
+  reg [N-1:0] pend_q;
+  reg [STW-1:0] head_q;
+  reg [STW-1:0] tail_q;
+  wire [N-1:0] head_mask;
+  reg s1_vld;
+
+  genvar q;
+  generate
+    for (q = 0; q < N; q = q + 1) begin : g_stamp
+      reg [STW-1:0] stamp_q;
+      always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          stamp_q <= {STW{1'b0}};
+        end else if (adm_start[q]) begin
+          stamp_q <= tail_q;
+        end
+      end
+      assign head_mask[q] = pend_q[q] && (stamp_q == head_q);
+    end
+  endgenerate
+
+  wire s0_vld = !s1_vld && (head_mask != {N{1'b0}});
+  wire [MCD_CH_W-1:0] s0_ch = lowest_index(head_mask);
+  wire [N-1:0] s0_onehot = {{(N - 1) {1'b0}}, s0_vld} << s0_ch;
+  wire head_done = s0_vld && ((head_mask & ~s0_onehot) == {N{1'b0}});
+  assign adm_issue = s0_onehot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cur_q  <= {N{1'b0}};
-      nxt_q  <= {N{1'b0}};
+      pend_q <= {N{1'b0}};
+      head_q <= {STW{1'b0}};
+      tail_q <= {STW{1'b0}};
       bref_q <= {N{1'b0}};
     end else begin
       bref_q <= reg_commit_mask & req_busy;
-      if (cur_left != {N{1'b0}}) begin
-        cur_q <= cur_left;
-        nxt_q <= nxt_q | adm_start;
-      end else if (nxt_q != {N{1'b0}}) begin
-        cur_q <= nxt_q;
-        nxt_q <= adm_start;
-      end else begin
-        cur_q <= adm_start;
-        nxt_q <= {N{1'b0}};
+      pend_q <= (pend_q & ~s0_onehot) | adm_start;
+      if (adm_start != {N{1'b0}}) begin
+        tail_q <= tail_q + 1'b1;
+      end
+      if (head_done) begin
+        head_q <= head_q + 1'b1;
       end
     end
   end
 
   // s1: channel selected
-  reg s1_vld;
   reg [MCD_CH_W-1:0] s1_ch;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -197,8 +233,9 @@ module mcd_ctl_adm #(
     s2_diff <= diff_flat[s1_ch[CH_IDX_W-1:0]];
   end
 
-  // s3: field ranges, contributions, r x sps
-  // sps x 31/32 exactly, only the integer part is used
+  // s3: field ranges, r x sps, contribution of the new r
+  // s2 and s3 never hold requests together, so they share the multiplier and
+  // the contribution table
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:0] s2_sps_clamp =
       {s2_sps, {MCD_TIM_CLAMP_SHIFT{1'b0}}} - {{MCD_TIM_CLAMP_SHIFT{1'b0}}, s2_sps};
@@ -214,9 +251,9 @@ module mcd_ctl_adm #(
   reg [MCD_CTL_P0_W-1:0] s3_p0;
   reg [MCD_HB_W-1:0] s3_hb;
   reg [MCD_CIC_R_W-1:0] s3_r;
-  reg [3:0] s3_wbase;
+  reg [2:0] s3_wbase;
   reg [CW-1:0] s3_c_new;
-  reg [CW-1:0] s3_c_old;
+  reg [MCD_CIC_R_W-1:0] s3_c_r;
   reg s3_lane;
   reg s3_off;
   reg s3_c_lane;
@@ -224,6 +261,13 @@ module mcd_ctl_adm #(
   reg s3_hit_pre;
   reg [MCD_FREQ_W-1:0] s3_dfreq;
   reg [MCD_ROLLOFF_W-1:0] s3_rolloff;
+
+  wire [MCD_CIC_R_W-1:0] mul_r = s3_vld ? s3_r : s2_r;
+  wire [MCD_SPS_W-1:0] mul_b = s3_vld ? {{(MCD_SPS_W - MCD_CTL_GD_TAB_W) {1'b0}}, gd2(
+      s3_hb
+  )} : s2_sps;
+  wire [MCD_CTL_P0_W-1:0] mul_y = mul_r * mul_b;
+  wire [CW-1:0] tab_y = contrib_tab[s3_vld?s3_c_r : s2_r];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -236,12 +280,12 @@ module mcd_ctl_adm #(
   always @(posedge clk) begin
     s3_ch <= s2_ch;
     s3_range <= s2_range;
-    s3_p0 <= s2_r * s2_sps;
+    s3_p0 <= mul_y;
     s3_hb <= s2_hb;
     s3_r <= s2_r;
-    s3_wbase <= s2_sps_clamp[MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:MCD_SPS_FRAC+MCD_TIM_CLAMP_SHIFT];
-    s3_c_new <= contrib_tab[s2_r];
-    s3_c_old <= s2_c_en ? contrib_tab[s2_c_r] : {CW{1'b0}};
+    s3_wbase <= s2_sps_clamp[MCD_SPS_FRAC+MCD_TIM_CLAMP_SHIFT+:3];
+    s3_c_new <= tab_y;
+    s3_c_r <= s2_c_r;
     s3_lane <= s2_lane;
     s3_off <= s2_off;
     s3_c_lane <= s2_c_lane;
@@ -251,29 +295,31 @@ module mcd_ctl_adm #(
     s3_rolloff <= s2_rolloff;
   end
 
-  // s4: symbol rate range, spacing, load threshold
+  // s4: symbol rate range, spacing, r x gd2, contribution of the old r, step magnitude
   wire [MCD_CTL_P0_W+4-1:0] s3_p = {4'd0, s3_p0} << (s3_hb & 3'd7);
-  wire [10:0] s3_w = {7'd0, s3_wbase} << s3_hb;
-  wire [17:0] s3_rw = s3_r * s3_w;
-  wire [TW-1:0] s3_old_same = (s3_c_en && s3_c_lane == s3_lane) ?
-      {{(TW - CW) {1'b0}}, s3_c_old} : {TW{1'b0}};
-  wire [TW-1:0] s3_thr = LOAD_LIMIT + s3_old_same - {{(TW - CW) {1'b0}}, s3_c_new};
+  wire [9:0] s3_rwb = {3'd0, s3_r} * {7'd0, s3_wbase};
+  wire [17:0] s3_rw = {8'd0, s3_rwb} << s3_hb;
+  wire [10:0] s3_w = {8'd0, s3_wbase} << s3_hb;
+  wire s3_neg = s3_dfreq[MCD_FREQ_W-1];
+  wire [MCD_FREQ_W-1:0] s3_dabs = s3_neg ? (~s3_dfreq + 1'b1) : s3_dfreq;
 
   reg s4_vld;
   reg [MCD_CH_W-1:0] s4_ch;
   reg s4_range;
   reg s4_spacing;
-  reg [TW-1:0] s4_thr;
   reg [PW-1:0] s4_p;
   reg [MCD_HB_W-1:0] s4_hb;
   reg [MCD_CIC_R_W-1:0] s4_r;
+  reg [MCD_CTL_GDR_W-1:0] s4_gdr;
   reg [CW-1:0] s4_c_new;
   reg [CW-1:0] s4_c_old;
   reg s4_lane;
   reg s4_off;
   reg s4_c_lane;
+  reg s4_c_en;
   reg s4_hit_pre;
-  reg [MCD_FREQ_W-1:0] s4_dfreq;
+  reg s4_neg;
+  reg [MCD_CTL_DF_W-1:0] s4_dabs;
   reg [MCD_ROLLOFF_W-1:0] s4_rolloff;
   reg [MCD_HOLD_W-1:0] s4_hold;
 
@@ -289,20 +335,27 @@ module mcd_ctl_adm #(
     s4_ch <= s3_ch;
     s4_range <= s3_range && (s3_p >= {3'd0, MCD_CTL_P_MIN}) && (s3_p <= {3'd0, MCD_CTL_P_MAX});
     s4_spacing <= (s3_rw >= MIN_SPACING);
-    s4_thr <= s3_thr;
     s4_p <= s3_p[PW-1:0];
     s4_hb <= s3_hb;
     s4_r <= s3_r;
+    s4_gdr <= mul_y[MCD_CTL_GDR_W-1:0];
     s4_c_new <= s3_c_new;
-    s4_c_old <= s3_c_old;
+    s4_c_old <= s3_c_en ? tab_y : {CW{1'b0}};
     s4_lane <= s3_lane;
     s4_off <= s3_off;
     s4_c_lane <= s3_c_lane;
-    s4_hit_pre <= s3_hit_pre;
-    s4_dfreq <= s3_dfreq;
+    s4_c_en <= s3_c_en;
+    s4_hit_pre <= s3_hit_pre && (s3_dabs < (32'd1 << MCD_CTL_DF_W));
+    s4_neg <= s3_neg;
+    s4_dabs <= s3_dabs[MCD_CTL_DF_W-1:0];
     s4_rolloff <= s3_rolloff;
     s4_hold <= (s3_w > HOLD_MAX) ? HOLD_MAX[MCD_HOLD_W-1:0] : s3_w[MCD_HOLD_W-1:0];
   end
+
+  // load threshold against the loads left by the request before
+  wire [TW-1:0] s4_old_same = (s4_c_en && s4_c_lane == s4_lane) ?
+      {{(TW - CW) {1'b0}}, s4_c_old} : {TW{1'b0}};
+  wire [TW-1:0] s4_thr = LOAD_LIMIT + s4_old_same - {{(TW - CW) {1'b0}}, s4_c_new};
 
   // decision against the loads left by the previous channel
   wire [L*MCD_LOAD_W-1:0] load_flat;
@@ -351,15 +404,19 @@ module mcd_ctl_adm #(
     end
   end
 
-  // hitless classification, step and group delay
+  // hitless classification, steps and group delays
   wire cls_vld;
   wire [MCD_CH_W-1:0] cls_ch;
   wire cls_off;
   wire cls_lane;
   wire cls_hitless;
   wire [MCD_HOLD_W-1:0] cls_hold;
-  wire [31:0] cls_fstep;
-  wire [MCD_CTL_GD_W-1:0] cls_gdelay;
+  wire [MCD_CTL_GD_Q_W-1:0] cls_gdelay;
+  wire [MCD_CTL_CAR_GD_W-1:0] cls_car_gdelay;
+  wire step_vld;
+  wire [MCD_CH_W-1:0] step_ch;
+  wire [MCD_CTL_MF_STEP_W-1:0] step_mf;
+  wire [MCD_CTL_CAR_STEP_W-1:0] step_car;
 
   mcd_ctl_cls u_cls (
       .clk(clk),
@@ -369,19 +426,25 @@ module mcd_ctl_adm #(
       .acc_off(s4_off),
       .acc_lane(s4_lane),
       .acc_hit_pre(s4_hit_pre),
-      .acc_dfreq(s4_dfreq),
+      .acc_neg(s4_neg),
+      .acc_dabs(s4_dabs),
       .acc_p(s4_p),
       .acc_r(s4_r),
       .acc_hb(s4_hb),
+      .acc_gdr(s4_gdr),
       .acc_hold(s4_hold),
+      .step_vld(step_vld),
+      .step_ch(step_ch),
+      .step_mf(step_mf),
+      .step_car(step_car),
       .cls_vld(cls_vld),
       .cls_ch(cls_ch),
       .cls_off(cls_off),
       .cls_lane(cls_lane),
       .cls_hitless(cls_hitless),
       .cls_hold(cls_hold),
-      .cls_fstep(cls_fstep),
-      .cls_gdelay(cls_gdelay)
+      .cls_gdelay(cls_gdelay),
+      .cls_car_gdelay(cls_car_gdelay)
   );
 
   // classified commit
@@ -408,7 +471,9 @@ module mcd_ctl_adm #(
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
       wire s4_hit = s4_vld && (s4_ch == ch);
+      wire step_hit = step_vld && (step_ch == ch);
       wire cls_hit = cls_vld && (cls_ch == ch);
+      wire done_hit = adm_cls_vld && (adm_cls_ch == ch);
       reg [SW-1:0] stg_q;
       reg [SW-1:0] cmt_q;
       reg diff_q;
@@ -417,8 +482,10 @@ module mcd_ctl_adm #(
       reg undecided_q;
       reg refuse_q;
       reg inflight_q;
-      reg [31:0] fstep_q;
-      reg [MCD_CTL_GD_W-1:0] gdelay_q;
+      reg [MCD_CTL_MF_STEP_W-1:0] mf_step_q;
+      reg [MCD_CTL_CAR_STEP_W-1:0] car_step_q;
+      reg [MCD_CTL_GD_Q_W-1:0] gdelay_q;
+      reg [MCD_CTL_CAR_GD_W-1:0] car_gdelay_q;
 
       always @(posedge clk) begin
         if (adm_start[ch]) begin
@@ -430,8 +497,10 @@ module mcd_ctl_adm #(
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
           cmt_q <= CMT_RESET;
-          fstep_q <= 32'd0;
-          gdelay_q <= MCD_CTL_GD_POST[MCD_CTL_GD_W-1:0];
+          mf_step_q <= {MCD_CTL_MF_STEP_W{1'b0}};
+          car_step_q <= {MCD_CTL_CAR_STEP_W{1'b0}};
+          gdelay_q <= {MCD_CTL_GD_Q_W{1'b0}};
+          car_gdelay_q <= MCD_CTL_GD_POST[MCD_CTL_CAR_GD_W-1:0];
           reason_q <= MCD_REFUSE_NONE;
           busy_late_q <= 1'b0;
           undecided_q <= 1'b0;
@@ -441,9 +510,13 @@ module mcd_ctl_adm #(
           if (s4_hit && s4_accept) begin
             cmt_q <= stg_q;
           end
+          if (step_hit) begin
+            mf_step_q  <= step_mf;
+            car_step_q <= step_car;
+          end
           if (cls_hit) begin
-            fstep_q  <= cls_fstep;
             gdelay_q <= cls_gdelay;
+            car_gdelay_q <= cls_car_gdelay;
           end
 
           // a busy refusal that overtakes the decision of an earlier request is
@@ -463,9 +536,10 @@ module mcd_ctl_adm #(
             undecided_q <= 1'b0;
           end
 
+          // an accepted request stays in flight until the token control holds it
           if (adm_start[ch]) begin
             inflight_q <= 1'b1;
-          end else if ((s4_hit && s4_refuse) || cls_hit) begin
+          end else if ((s4_hit && s4_refuse) || done_hit) begin
             inflight_q <= 1'b0;
           end
         end
@@ -490,8 +564,14 @@ module mcd_ctl_adm #(
       assign ctl_loop[ch*32+:32] = cmt_q[MCD_CTL_S_LOOP*32+:32];
       assign ctl_eq[ch*32+:32] = cmt_q[MCD_CTL_S_EQ*32+:32];
       assign ctl_agc[ch*32+:32] = cmt_q[MCD_CTL_S_AGC*32+:32];
-      assign ctl_car_fstep[ch*32+:32] = fstep_q;
-      assign ctl_car_gdelay[ch*8+:8] = gdelay_q;
+      assign ctl_car_fstep[ch*32+:32] = {
+        {(32 - MCD_CTL_CAR_STEP_W) {car_step_q[MCD_CTL_CAR_STEP_W-1]}}, car_step_q
+      };
+      assign ctl_car_gdelay[ch*8+:8] = {{(8 - MCD_CTL_CAR_GD_W) {1'b0}}, car_gdelay_q};
+      assign ctl_mf_fstep[ch*32+:32] = {
+        {(32 - MCD_CTL_MF_STEP_W) {mf_step_q[MCD_CTL_MF_STEP_W-1]}}, mf_step_q
+      };
+      assign ctl_mf_gdelay[ch*8+:8] = {{(8 - MCD_CTL_GD_Q_W) {1'b0}}, gdelay_q};
     end
   endgenerate
 

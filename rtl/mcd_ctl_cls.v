@@ -8,55 +8,65 @@ module mcd_ctl_cls (
     input wire        acc_off,
     input wire        acc_lane,
     input wire        acc_hit_pre,
-    input wire [31:0] acc_dfreq,
+    input wire        acc_neg,
+    input wire [22:0] acc_dabs,
     input wire [27:0] acc_p,
     input wire [ 6:0] acc_r,
     input wire [ 2:0] acc_hb,
+    input wire [16:0] acc_gdr,
     input wire [ 2:0] acc_hold,
 
+    // signed steps, ahead of the classification
+    output reg        step_vld,
+    output reg [ 4:0] step_ch,
+    output reg [25:0] step_mf,
+    output reg [26:0] step_car,
+
     // classified commit
-    output wire        cls_vld,
-    output wire [ 4:0] cls_ch,
-    output wire        cls_off,
-    output wire        cls_lane,
-    output wire        cls_hitless,
-    output wire [ 2:0] cls_hold,
-    output wire [31:0] cls_fstep,
-    output wire [ 7:0] cls_gdelay
+    output wire       cls_vld,
+    output wire [4:0] cls_ch,
+    output wire       cls_off,
+    output wire       cls_lane,
+    output wire       cls_hitless,
+    output wire [2:0] cls_hold,
+    output wire [4:0] cls_gdelay,
+    output wire [5:0] cls_car_gdelay
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ctl_defs.vh"
 
   localparam integer PW = MCD_CTL_P_W;
+  localparam integer HW = MCD_CTL_PHALF_W;
+  localparam integer DW = MCD_CTL_DF_W;
   localparam integer NUMW = MCD_CTL_GD_NUM_W;
+  localparam integer QW = MCD_CTL_GD_Q_W;
+  localparam integer D2W = MCD_CTL_D2_W;
+  localparam integer MW = DW + HW;
+  localparam [MCD_CTL_PROD_W-1:0] ROUND_HALF = 51'd65536;
 
-  // chflt, interpolator group delay per halfband count, half lane samples
-  function [MCD_CTL_GD_TAB_W-1:0] gd_chflt2;
-    input [MCD_HB_W-1:0] hb;
-    begin
-      case (hb)
-        3'd0: gd_chflt2 = MCD_CTL_GD_CHFLT2_0[MCD_CTL_GD_TAB_W-1:0];
-        3'd1: gd_chflt2 = MCD_CTL_GD_CHFLT2_1[MCD_CTL_GD_TAB_W-1:0];
-        3'd2: gd_chflt2 = MCD_CTL_GD_CHFLT2_2[MCD_CTL_GD_TAB_W-1:0];
-        3'd3: gd_chflt2 = MCD_CTL_GD_CHFLT2_3[MCD_CTL_GD_TAB_W-1:0];
-        default: gd_chflt2 = MCD_CTL_GD_CHFLT2_4[MCD_CTL_GD_TAB_W-1:0];
-      endcase
-    end
-  endfunction
-
-  // c1: magnitude of the step
+  // c1: low partial product, D2 of the lane and of the carrier loop
+  // the step multiplier is shared with c1, which never holds a commit in the
+  // cycle the next one is accepted, because requests start two cycles apart
   reg c1_vld;
+  wire [DW-1:0] mul_a;
+  wire [HW-1:0] mul_b;
+  wire [MW-1:0] mul_y = mul_a * mul_b;
+
   reg [MCD_CH_W-1:0] c1_ch;
   reg c1_off;
   reg c1_lane;
   reg c1_hit_pre;
   reg c1_neg;
-  reg [MCD_FREQ_W-1:0] c1_dabs;
+  reg [DW-1:0] c1_dabs;
   reg [PW-1:0] c1_p;
-  reg [MCD_CIC_R_W-1:0] c1_r;
-  reg [MCD_HB_W-1:0] c1_hb;
   reg [MCD_HOLD_W-1:0] c1_hold;
+  reg [MW-1:0] c1_m_lo;
+  reg [D2W-1:0] c1_d2;
+  reg [D2W-1:0] c1_extra;
+
+  assign mul_a = c1_vld ? c1_dabs : acc_dabs;
+  assign mul_b = c1_vld ? c1_p[PW-1:HW] : acc_p[HW-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -71,29 +81,29 @@ module mcd_ctl_cls (
     c1_off <= acc_off;
     c1_lane <= acc_lane;
     c1_hit_pre <= acc_hit_pre;
-    c1_neg <= acc_dfreq[MCD_FREQ_W-1];
-    c1_dabs <= acc_dfreq[MCD_FREQ_W-1] ? (~acc_dfreq + 1'b1) : acc_dfreq;
+    c1_neg <= acc_neg;
+    c1_dabs <= acc_dabs;
     c1_p <= acc_p;
-    c1_r <= acc_r;
-    c1_hb <= acc_hb;
     c1_hold <= acc_hold;
+    c1_m_lo <= mul_y;
+    c1_d2 <= {1'b0, acc_gdr} + ({{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} << 2) +
+        {{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} - 18'd5;
+    c1_extra <= {{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} << (acc_hb + 3'd1);
   end
 
-  // c2: partial products of abs(dfreq) x p, group delay product
-  wire c1_small = (c1_dabs < (32'd1 << MCD_CTL_DF_W));
-
+  // c2: high partial product, numerator of G
   reg c2_vld;
   reg [MCD_CH_W-1:0] c2_ch;
   reg c2_off;
   reg c2_lane;
   reg c2_hit_pre;
   reg c2_neg;
-  reg [MCD_CTL_DF_W+MCD_CTL_PHALF_W-1:0] c2_m_hi;
-  reg [MCD_CTL_DF_W+MCD_CTL_PHALF_W-1:0] c2_m_lo;
   reg [PW-1:0] c2_p;
-  reg [16:0] c2_gd_rmul;
-  reg [9:0] c2_gd_cic;
   reg [MCD_HOLD_W-1:0] c2_hold;
+  reg [MW-1:0] c2_m_lo;
+  reg [MW-1:0] c2_m_hi;
+  reg [NUMW-1:0] c2_num;
+  reg [D2W-1:0] c2_d2_car;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -107,27 +117,28 @@ module mcd_ctl_cls (
     c2_ch <= c1_ch;
     c2_off <= c1_off;
     c2_lane <= c1_lane;
-    c2_hit_pre <= c1_hit_pre & c1_small;
+    c2_hit_pre <= c1_hit_pre;
     c2_neg <= c1_neg;
-    c2_m_hi <= c1_dabs[MCD_CTL_DF_W-1:0] * c1_p[PW-1:MCD_CTL_PHALF_W];
-    c2_m_lo <= c1_dabs[MCD_CTL_DF_W-1:0] * c1_p[MCD_CTL_PHALF_W-1:0];
     c2_p <= c1_p;
-    c2_gd_rmul <= c1_r * gd_chflt2(c1_hb);
-    c2_gd_cic <= ({3'd0, c1_r} << 2) + {3'd0, c1_r} - 10'd5;
     c2_hold <= c1_hold;
+    c2_m_lo <= c1_m_lo;
+    c2_m_hi <= mul_y;
+    c2_num <= ({{(NUMW - D2W) {1'b0}}, c1_d2} << 17) + {{(NUMW - PW) {1'b0}}, c1_p};
+    c2_d2_car <= c1_d2 + c1_extra;
   end
 
-  // c3: product and group delay numerator
+  // c3: product, numerator of the carrier loop delay
   reg c3_vld;
   reg [MCD_CH_W-1:0] c3_ch;
   reg c3_off;
   reg c3_lane;
   reg c3_hit_pre;
   reg c3_neg;
-  reg [MCD_CTL_PROD_W-1:0] c3_prod;
   reg [PW-1:0] c3_p;
-  reg [17:0] c3_d2;
   reg [MCD_HOLD_W-1:0] c3_hold;
+  reg [MCD_CTL_PROD_W-1:0] c3_prod;
+  reg [NUMW-1:0] c3_num;
+  reg [NUMW-1:0] c3_num_car;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -143,37 +154,80 @@ module mcd_ctl_cls (
     c3_lane <= c2_lane;
     c3_hit_pre <= c2_hit_pre;
     c3_neg <= c2_neg;
-    c3_prod <= ({14'd0, c2_m_hi} << MCD_CTL_PHALF_W) + {14'd0, c2_m_lo};
     c3_p <= c2_p;
-    c3_d2 <= {1'b0, c2_gd_rmul} + {8'd0, c2_gd_cic};
     c3_hold <= c2_hold;
+    c3_prod <= ({{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_hi} << HW) +
+        {{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_lo};
+    c3_num <= c2_num;
+    c3_num_car <= ({{(NUMW - D2W) {1'b0}}, c2_d2_car} << 16) + {{(NUMW - PW) {1'b0}}, c2_p};
   end
 
-  // c4: hitless decision and step, division set-up
-  // a hitless step is below 0.01 x 2^32, so the magnitude fits 32 bits
-  wire [31:0] c3_mag32 = c3_prod[47:16];
+  // c4: hitless decision, rounded step magnitudes, division set-up
+  // a hitless product is at most 0.01 x 2^48, so both magnitudes fit their fields
   wire c3_hitless = c3_hit_pre && (c3_prod <= MCD_CTL_HITLESS_LIMIT);
-
-  wire [NUMW-1:0] c3_num = ({16'd0, c3_d2} << 16) + {{(NUMW - PW) {1'b0}}, c3_p};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_CTL_PROD_W-1:0] c3_rounded = c3_prod + ROUND_HALF;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [NUMW-1:0] c3_den = {{(NUMW - PW - 1) {1'b0}}, c3_p, 1'b0};
 
-  // c4 to c9: restoring division, one quotient bit per stage after set-up
-  // the last stage keeps a remainder and divisor that nothing reads
+  reg c4_hitless;
+  reg c4_neg;
+  reg [25:0] c4_mag_mf;
+  reg [26:0] c4_mag_car;
+
+  always @(posedge clk) begin
+    c4_hitless <= c3_hitless;
+    c4_neg <= c3_neg;
+    c4_mag_mf <= c3_rounded[17+:26];
+    c4_mag_car <= c3_prod[16+:27];
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step_vld <= 1'b0;
+      step_ch  <= {MCD_CH_W{1'b0}};
+      step_mf  <= 26'd0;
+      step_car <= 27'd0;
+    end else begin
+      step_vld <= g_div[0].vld;
+      if (g_div[0].vld) begin
+        step_ch  <= g_div[0].ch;
+        step_mf  <= !c4_hitless ? 26'd0 : c4_neg ? (~c4_mag_mf + 1'b1) : c4_mag_mf;
+        step_car <= !c4_hitless ? 27'd0 : c4_neg ? (~c4_mag_car + 1'b1) : c4_mag_car;
+      end
+    end
+  end
+
+  // c4 to c9: restoring division of both delays, one quotient bit each per
+  // stage; neighbouring stages never hold commits together, so each pair of
+  // stages shares one subtractor per quotient
   /* verilator lint_off UNUSEDSIGNAL */
   genvar st;
   generate
-    for (st = 0; st <= MCD_CTL_GD_Q_W; st = st + 1) begin : g_div
+    for (st = 0; st <= QW; st = st + 1) begin : g_div
       reg vld;
       reg [MCD_CH_W-1:0] ch;
       reg off;
       reg lane;
       reg hitless;
-      reg [31:0] fstep;
       reg [MCD_HOLD_W-1:0] hold;
       reg [NUMW-1:0] rem;
+      reg [NUMW-1:0] rem_car;
       reg [NUMW-1:0] den;
-      reg [MCD_CTL_GD_Q_W-1:0] quot;
+      reg [QW-1:0] quot;
+      reg [QW-1:0] quot_car;
       reg sat;
+      reg sat_car;
+
+      // shared subtractors of the stage pair
+      wire [NUMW-1:0] sub_rem;
+      wire [NUMW-1:0] sub_rem_car;
+      wire [NUMW-1:0] sub_den;
+      wire [NUMW:0] sub_diff = {1'b0, sub_rem} - {1'b0, sub_den};
+      wire [NUMW:0] sub_diff_car = {1'b0, sub_rem_car} - {1'b0, sub_den};
+      wire sub_take = ~sub_diff[NUMW];
+      wire sub_take_car = ~sub_diff_car[NUMW];
+
       if (st == 0) begin : g_setup
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
@@ -187,17 +241,20 @@ module mcd_ctl_cls (
           off <= c3_off;
           lane <= c3_lane;
           hitless <= c3_hitless;
-          fstep <= !c3_hitless ? 32'd0 : c3_neg ? (~c3_mag32 + 1'b1) : c3_mag32;
           hold <= c3_hold;
           rem <= c3_num;
+          rem_car <= c3_num_car;
           den <= c3_den;
-          quot <= {MCD_CTL_GD_Q_W{1'b0}};
-          sat <= (c3_num >= (c3_den << MCD_CTL_GD_Q_W));
+          quot <= {QW{1'b0}};
+          quot_car <= {QW{1'b0}};
+          sat <= (c3_num >= (c3_den << QW));
+          sat_car <= (c3_num_car >= (c3_den << QW));
         end
       end else begin : g_step
-        localparam integer QB = MCD_CTL_GD_Q_W - st;
-        wire [NUMW-1:0] den_sh = g_div[st-1].den << QB;
-        wire take = (g_div[st-1].rem >= den_sh);
+        localparam integer QB = QW - st;
+        localparam integer PAIR = (st - 1) / 2;
+        wire take = g_div[2*PAIR].sub_take;
+        wire take_car = g_div[2*PAIR].sub_take_car;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             vld <= 1'b0;
@@ -210,29 +267,47 @@ module mcd_ctl_cls (
           off <= g_div[st-1].off;
           lane <= g_div[st-1].lane;
           hitless <= g_div[st-1].hitless;
-          fstep <= g_div[st-1].fstep;
           hold <= g_div[st-1].hold;
           den <= g_div[st-1].den;
           sat <= g_div[st-1].sat;
-          rem <= take ? g_div[st-1].rem - den_sh : g_div[st-1].rem;
-          quot <= g_div[st-1].quot | ({{(MCD_CTL_GD_Q_W - 1) {1'b0}}, take} << QB);
+          sat_car <= g_div[st-1].sat_car;
+          rem <= take ? g_div[2*PAIR].sub_diff[NUMW-1:0] : g_div[st-1].rem;
+          rem_car <= take_car ? g_div[2*PAIR].sub_diff_car[NUMW-1:0] : g_div[st-1].rem_car;
+          quot <= g_div[st-1].quot | ({{(QW - 1) {1'b0}}, take} << QB);
+          quot_car <= g_div[st-1].quot_car | ({{(QW - 1) {1'b0}}, take_car} << QB);
         end
+      end
+
+      // stage 2k computes bit 4 - 2k, stage 2k + 1 bit 3 - 2k
+      if (st % 2 == 0 && st < QW) begin : g_pair
+        localparam integer QB_EVEN = QW - 1 - st;
+        if (st + 1 < QW) begin : g_two
+          wire odd = g_div[st+1].vld;
+          assign sub_rem = odd ? g_div[st+1].rem : rem;
+          assign sub_rem_car = odd ? g_div[st+1].rem_car : rem_car;
+          assign sub_den = odd ? (g_div[st+1].den << (QB_EVEN - 1)) : (den << QB_EVEN);
+        end else begin : g_one
+          assign sub_rem = rem;
+          assign sub_rem_car = rem_car;
+          assign sub_den = den << QB_EVEN;
+        end
+      end else begin : g_none
+        assign sub_rem = {NUMW{1'b0}};
+        assign sub_rem_car = {NUMW{1'b0}};
+        assign sub_den = {NUMW{1'b0}};
       end
     end
   endgenerate
-
   /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cls_vld = g_div[MCD_CTL_GD_Q_W].vld;
-  assign cls_ch = g_div[MCD_CTL_GD_Q_W].ch;
-  assign cls_off = g_div[MCD_CTL_GD_Q_W].off;
-  assign cls_lane = g_div[MCD_CTL_GD_Q_W].lane;
-  assign cls_hitless = g_div[MCD_CTL_GD_Q_W].hitless;
-  assign cls_hold = g_div[MCD_CTL_GD_Q_W].hold;
-  assign cls_fstep = g_div[MCD_CTL_GD_Q_W].fstep;
-  wire [MCD_CTL_GD_Q_W-1:0] gd_quot = g_div[MCD_CTL_GD_Q_W].sat ?
-      {MCD_CTL_GD_Q_W{1'b1}} : g_div[MCD_CTL_GD_Q_W].quot;
-  assign cls_gdelay = MCD_CTL_GD_POST[MCD_CTL_GD_W-1:0] +
-      {{(MCD_CTL_GD_W - MCD_CTL_GD_Q_W) {1'b0}}, gd_quot};
+  assign cls_vld = g_div[QW].vld;
+  assign cls_ch = g_div[QW].ch;
+  assign cls_off = g_div[QW].off;
+  assign cls_lane = g_div[QW].lane;
+  assign cls_hitless = g_div[QW].hitless;
+  assign cls_hold = g_div[QW].hold;
+  assign cls_gdelay = g_div[QW].sat ? {QW{1'b1}} : g_div[QW].quot;
+  wire [QW-1:0] car_quot = g_div[QW].sat_car ? {QW{1'b1}} : g_div[QW].quot_car;
+  assign cls_car_gdelay = MCD_CTL_GD_POST[5:0] + {1'b0, car_quot};
 
 endmodule

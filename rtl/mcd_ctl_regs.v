@@ -52,8 +52,18 @@ module mcd_ctl_regs #(
   localparam integer N = NUM_CHANNELS;
   localparam integer SW = MCD_CTL_SET_W;
 
+  // ready from a register, so the reset net reaches only reset pins
+  reg ready_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
   // access decode
-  wire        apb_access = psel & penable & pready;
+  wire        apb_access = psel & penable & ready_q;
   wire        apb_wr = apb_access & pwrite;
   wire        apb_rd = apb_access & ~pwrite;
   // byte address, bits 1 and 0 are ignored
@@ -86,7 +96,7 @@ module mcd_ctl_regs #(
   wire apb_mapped = apb_glb ? glb_mapped : apb_ch_ok;
   wire glb_wr = apb_wr & apb_glb;
 
-  assign pready  = rst_n;
+  assign pready  = ready_q;
   assign pslverr = apb_access & ~apb_mapped;
 
   // write strobes

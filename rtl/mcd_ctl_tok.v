@@ -10,14 +10,14 @@ module mcd_ctl_tok #(
     input wire [47:0] in_idx,
 
     // admission
-    input wire [  NUM_CHANNELS-1:0] adm_start,
+    input wire [  NUM_CHANNELS-1:0] adm_issue,
     input wire                      adm_cls_vld,
     input wire [               4:0] adm_cls_ch,
     input wire                      adm_cls_off,
     input wire                      adm_cls_lane,
     input wire                      adm_cls_hitless,
     input wire [               2:0] adm_cls_hold,
-    input wire [NUM_CHANNELS*8-1:0] ctl_car_gdelay,
+    input wire [NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
 
     // tokens and gates
     output wire [  NUM_CHANNELS-1:0] ctl_tok_stb,
@@ -53,7 +53,7 @@ module mcd_ctl_tok #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;
-  localparam [MCD_CTL_DLY_W-1:0] ARM_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_DLY_W-1:0];
+  localparam [MCD_CTL_DLY_W-1:0] ISSUE_DELAY = MCD_CTL_ISSUE_DELAY[MCD_CTL_DLY_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] RST_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_CNT_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] MOVE_LAST = MCD_CTL_MOVE_SAMPLES[MCD_CTL_CNT_W-1:0];
 
@@ -132,7 +132,13 @@ module mcd_ctl_tok #(
 
       // completion at the demapper
       wire done_tok = fly_q & item_vld & (item_epoch == cmt_epoch_q);
-      wire gd_start = done_tok & fly_hitless_q & (ctl_car_gdelay[ch*8+:8] != 8'd0);
+      // a hitless commit stays busy until mcd_mf has added the step, G items
+      // after the token there, which is done by the item H = G / 2 + 2 after it
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [MCD_CTL_GD_W:0] gd_items2 = {1'b0, ctl_mf_gdelay[ch*8+:8]} + 9'd4;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [MCD_CTL_GD_W-1:0] gd_items = gd_items2[MCD_CTL_GD_W:1];
+      wire gd_start = done_tok & fly_hitless_q;
       wire gd_step = gd_run_q & item_vld & ~done_tok;
       wire gd_done = gd_step & (gd_cnt_q == {{(MCD_CTL_GD_W - 1) {1'b0}}, 1'b1});
       wire cls_hit = adm_cls_vld && (adm_cls_ch == ch);
@@ -168,9 +174,9 @@ module mcd_ctl_tok #(
           out_drop_q <= 1'b0;
           epoch_evt_q <= 1'b0;
         end else begin
-          // commit delay from the request
-          if (adm_start[ch]) begin
-            dly_q <= ARM_DELAY;
+          // commit delay from the start of the evaluation
+          if (adm_issue[ch]) begin
+            dly_q <= ISSUE_DELAY;
           end else if (dly_q != {MCD_CTL_DLY_W{1'b0}}) begin
             dly_q <= dly_q - 1'b1;
           end
@@ -249,7 +255,7 @@ module mcd_ctl_tok #(
           end
           if (gd_start) begin
             gd_run_q <= 1'b1;
-            gd_cnt_q <= ctl_car_gdelay[ch*8+:8];
+            gd_cnt_q <= gd_items;
           end else if (gd_done || (stb && stb_restart)) begin
             gd_run_q <= 1'b0;
           end else if (gd_step) begin

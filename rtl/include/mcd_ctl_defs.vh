@@ -33,6 +33,7 @@ localparam [2:0] MCD_CTL_ST_WAIT = 3'd4;
 // commit and restart timing
 localparam integer MCD_CTL_DLY_W = 7;
 localparam integer MCD_CTL_ARM_DELAY = MCD_COMMIT_DELAY + MCD_IN_LATENCY - 1;
+localparam integer MCD_CTL_ISSUE_DELAY = MCD_CTL_ARM_DELAY - 1;
 localparam integer MCD_CTL_IC_DELAY = MCD_COMMIT_DELAY - 1;
 localparam integer MCD_CTL_MOVE_SAMPLES = 256;
 localparam integer MCD_CTL_CNT_W = 9;
@@ -54,17 +55,30 @@ localparam integer MCD_CTL_PHALF_W = 14;
 localparam integer MCD_CTL_PROD_W = 51;
 localparam [MCD_CTL_PROD_W-1:0] MCD_CTL_HITLESS_LIMIT = 51'd2814749767106;
 
-// group delay from mixer to derotator
+// group delay from the mixer to mcd_mf, twice the chflt and interpolator delay
+// per halfband count in cic output samples
+localparam integer MCD_CTL_GD2_0 = 25;
+localparam integer MCD_CTL_GD2_1 = 68;
+localparam integer MCD_CTL_GD2_2 = 146;
+localparam integer MCD_CTL_GD2_3 = 298;
+localparam integer MCD_CTL_GD2_4 = 602;
+localparam integer MCD_CTL_GD_TAB_W = 10;
+localparam integer MCD_CTL_GDR_W = 17;
+localparam integer MCD_CTL_D2_W = 18;
+localparam integer MCD_CTL_GD_NUM_W = 35;
+localparam integer MCD_CTL_GD_Q_W = 5;
+
+// legacy carrier loop step, symbols from the token at mcd_car
 localparam integer MCD_CTL_GD_W = 8;
 localparam integer MCD_CTL_GD_POST = 10;
-localparam integer MCD_CTL_GD_CHFLT2_0 = 27;
-localparam integer MCD_CTL_GD_CHFLT2_1 = 72;
-localparam integer MCD_CTL_GD_CHFLT2_2 = 154;
-localparam integer MCD_CTL_GD_CHFLT2_3 = 314;
-localparam integer MCD_CTL_GD_CHFLT2_4 = 634;
-localparam integer MCD_CTL_GD_TAB_W = 10;
-localparam integer MCD_CTL_GD_NUM_W = 34;
-localparam integer MCD_CTL_GD_Q_W = 5;
+localparam integer MCD_CTL_CAR_GD_W = 6;
+
+// stored step widths, both steps are below 0.01 x 2^32 in magnitude
+localparam integer MCD_CTL_MF_STEP_W = 26;
+localparam integer MCD_CTL_CAR_STEP_W = 27;
+
+// request order, one stamp per write
+localparam integer MCD_CTL_STAMP_W = 5;
 
 // counters
 localparam integer MCD_CTL_DROPS_W = 16;

@@ -27,8 +27,12 @@ module mcd_ctl_chk #(
 
   wire access = psel && penable;
 
-  a_pready :
-  assert property (@(posedge clk) pready == rst_n);
+  // pready is registered and rises in the second cycle out of reset
+  a_pready_low :
+  assert property (@(posedge clk) !rst_n && !$past(rst_n) |-> !pready);
+
+  a_pready_high :
+  assert property (@(posedge clk) rst_n && $past(rst_n) && $past(rst_n, 2) |-> pready);
 
   a_prdata_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == 32'd0);

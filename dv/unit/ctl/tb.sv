@@ -82,7 +82,8 @@ module tb;
   wire [N*3-1:0] ctl_hb, ctl_hold_w;
   wire [N*20-1:0] ctl_sps;
   wire [N*2-1:0] ctl_mod;
-  wire [N*8-1:0] ctl_car_gdelay;
+  wire [N*8-1:0] ctl_car_gdelay, ctl_mf_gdelay;
+  wire [N*32-1:0] ctl_mf_fstep;
   wire ctl_mf_load_vld;
   wire [4:0] ctl_mf_load_ch;
   wire [5:0] ctl_mf_load_rolloff;
@@ -139,6 +140,8 @@ module tb;
       .ctl_hold_w(ctl_hold_w),
       .ctl_car_fstep(ctl_car_fstep),
       .ctl_car_gdelay(ctl_car_gdelay),
+      .ctl_mf_fstep(ctl_mf_fstep),
+      .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),
       .ctl_mf_load_ch(ctl_mf_load_ch),
       .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
@@ -400,6 +403,7 @@ module tb;
     return (w > 7) ? 7 : w;
   endfunction
 
+  // carrier-loop step and delay in symbols, kept for mcd_car
   localparam int GD_CHFLT2[5] = '{27, 72, 154, 314, 634};
   function automatic int gdelay(input set_t s);
     longint d2, p;
@@ -413,6 +417,22 @@ module tb;
     df = longint'($signed(s.freq - old_freq));
     prod = df * p_q16(s);
     fstep = 32'(prod / 65536);
+  endfunction
+
+  // coarse derotator step and delay in 2-sps items, from the interface section Commits
+  localparam int GD2[5] = '{25, 68, 146, 298, 602};
+  function automatic int mf_gdelay(input set_t s);
+    longint d2, p;
+    d2 = 5 * (s.r - 1) + s.r * GD2[s.hb];
+    p = p_q16(s);
+    mf_gdelay = int'(((d2 << 17) + p) / (2 * p));
+  endfunction
+
+  function automatic logic [31:0] mf_fstep(input set_t s, input logic [31:0] old_freq);
+    longint df, mag;
+    df = longint'($signed(s.freq - old_freq));
+    mag = ((df < 0 ? -df : df) * p_q16(s) + 65536) >> 17;
+    mf_fstep = 32'(df < 0 ? -mag : mag);
   endfunction
 
   function automatic bit hitless_ok(input set_t s, input logic [31:0] old_freq);

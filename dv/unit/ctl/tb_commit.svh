@@ -5,6 +5,23 @@
   int epoch_model[N];
   int load_model[2];
 
+  // admission timing: requests start two cycles apart in write order, each
+  // write's bits in ascending channel order; the outcome shows from start + 5
+  longint adm_next_start = 0;
+  longint req_start[N];
+
+  function automatic void adm_schedule(input longint t, input logic [N-1:0] req);
+    longint s;
+    s = (t + 1 > adm_next_start) ? t + 1 : adm_next_start;
+    for (int ch = 0; ch < N; ch++) begin
+      if (req[ch]) begin
+        req_start[ch] = s;
+        s = s + 2;
+        adm_next_start = s;
+      end
+    end
+  endfunction
+
   task automatic model_reset();
     for (int i = 0; i < N; i++) begin
       cmt_model[i] = bring_up(0);
@@ -13,6 +30,7 @@
     end
     load_model[0] = 0;
     load_model[1] = 0;
+    adm_next_start = 0;
   endtask
 
   function automatic logic [31:0] status_reason(input logic [31:0] s);
@@ -24,13 +42,16 @@
                               output longint t, output int reason[N]);
     logic err;
     logic [31:0] v;
+    logic [N-1:0] req;
     int lds[2];
     lds = load_model;
+    req = 0;
     for (int ch = 0; ch < N; ch++) begin
       reason[ch] = -1;
       if (mask[ch]) begin
         if (busy[ch]) reason[ch] = 4;
         else begin
+          req[ch] = 1;
           reason[ch] = admit(sets[ch], cmt_model[ch], cmt_en[ch], lds);
           if (reason[ch] == 0) begin
             apply_load(sets[ch], cmt_model[ch], cmt_en[ch], lds);
@@ -40,13 +61,20 @@
     end
     apb_write(R_COMMIT, mask, 4'hF, t, err);
     check(!err, "pslverr on COMMIT");
+    adm_schedule(t, req);
     for (int ch = 0; ch < N; ch++) begin
       if (mask[ch]) begin
-        if (cyc < t + 38) read_at(ch_addr(ch, C_STATUS), t + 40, v);
+        longint vis;
+        vis = req[ch] ? req_start[ch] + 5 : t + 2;
+        if (cyc < vis - 2) read_at(ch_addr(ch, C_STATUS), vis, v);
         else rd(ch_addr(ch, C_STATUS), v);
         check(status_reason(v) == (reason[ch] < 0 ? 0 : reason[ch]),
               $sformatf("channel %0d refusal reason %0d, expected %0d", ch, status_reason(v),
                         reason[ch]));
+        if (req[ch]) begin
+          check(v[6] == (reason[ch] == 0), $sformatf(
+                "channel %0d STATUS.BUSY %0d with reason %0d", ch, v[6], reason[ch]));
+        end
         rd(ch_addr(ch, C_EVENT), v);
         check(v[0] == (reason[ch] != 0), $sformatf("channel %0d EVENT.REFUSED %0d", ch, v[0]));
         if (reason[ch] != 0) wr(ch_addr(ch, C_EVENT), 32'h1);
@@ -75,7 +103,7 @@
     commit_check(1 << ch, sets, busy, t, reason);
     check(reason[ch] == 0, "commit_one refused");
     wait_stb(ch, 400, e);
-    exp_idx = first_idx_from(t + 64);
+    exp_idx = first_idx_from(req_start[ch] + 63);
     check(e.idx == exp_idx, $sformatf("commit point %0d, expected %0d", e.idx, exp_idx));
     exp_cyc = acc_cycle[exp_idx] + 3;
     check(e.cyc == exp_cyc, $sformatf("strobe in cycle %0d, expected %0d", e.cyc, exp_cyc));
@@ -281,7 +309,7 @@
     model_reset();
     gap_pct = 20;
 
-    // a six-channel batch, then two writes that arrive while it is evaluated
+    // a six-channel write, then two writes that arrive while it is evaluated
     masks[0] = 'hDB;
     masks[1] = 'h04;
     masks[2] = 'h20;
@@ -310,13 +338,14 @@
     end
     stb_log.delete();
     apb_write_seq(addr, data, t);
+    for (int w = 0; w < 3; w++) adm_schedule(t[w], masks[w]);
 
-    // outcomes, allowing the wait behind the earlier batch
-    idle(int'(t[2] + 40 + N - cyc));
+    // outcomes in write order, each from its own start
     for (int w = 0; w < 3; w++) begin
       for (int ch = 0; ch < N; ch++) begin
         if (masks[w][ch]) begin
-          rd(ch_addr(ch, C_STATUS), v);
+          if (cyc < req_start[ch] + 3) read_at(ch_addr(ch, C_STATUS), req_start[ch] + 5, v);
+          else rd(ch_addr(ch, C_STATUS), v);
           check(status_reason(v) == reason[ch], $sformatf(
                 "channel %0d of write %0d refusal reason %0d", ch, w, status_reason(v)));
           check(v[6] == 1 && v[3:0] == 0, $sformatf(
@@ -332,13 +361,12 @@
     load_model = lds;
     expect_rd(R_LANE0_LOAD, lds[0], "LANE0_LOAD");
 
-    // every batch here is decided well before t + 47, so each write keeps its own
-    // commit point at t + 64
+    // each request keeps its own commit point, 63 cycles after its start
     for (int w = 0; w < 3; w++) begin
-      exp_idx = first_idx_from(t[w] + 64);
       for (int ch = 0; ch < N; ch++) begin
         if (masks[w][ch]) begin
           wait_stb(ch, 400, e[ch]);
+          exp_idx = first_idx_from(req_start[ch] + 63);
           check(e[ch].idx == exp_idx, $sformatf(
                 "channel %0d of write %0d commit point %0d, expected %0d", ch, w, e[ch].idx,
                 exp_idx));
@@ -394,29 +422,68 @@
       check(e.flush == !exp_hit, $sformatf("case %0d flush %0d, expected hitless %0d", k,
                                            e.flush, exp_hit));
       g = gdelay(s);
-      check(ctl_car_gdelay[2*8+:8] == g, $sformatf("gdelay %0d, expected %0d",
+      check(ctl_car_gdelay[2*8+:8] == g, $sformatf("car gdelay %0d, expected %0d",
                                                   ctl_car_gdelay[2*8+:8], g));
+      check(ctl_mf_gdelay[2*8+:8] == mf_gdelay(s), $sformatf("G %0d, expected %0d",
+                                                            ctl_mf_gdelay[2*8+:8], mf_gdelay(s)));
+      check(ctl_mf_fstep[2*32+:32] == (exp_hit ? mf_fstep(s, old) : 0), $sformatf(
+            "coarse step %0d, expected %0d", $signed(ctl_mf_fstep[2*32+:32]), $signed(
+            exp_hit ? mf_fstep(s, old) : 0)));
       if (exp_hit) begin
+        int h;
         check(ctl_car_fstep[2*32+:32] == fstep(s, old), $sformatf(
               "fstep %0d, expected %0d", $signed(ctl_car_fstep[2*32+:32]), $signed(fstep(s, old))));
-        // busy before_cyc gdelay symbols after the token item
+        // busy until the item H = G / 2 + 2 after the token item has left the demapper
+        h = mf_gdelay(s) / 2 + 2;
         idle(5);
         send_item(2, 1, 0, e.epoch);
-        for (int i = 0; i < g; i++) begin
+        for (int i = 0; i < h; i++) begin
           rd(ch_addr(2, C_STATUS), v);
-          check(v[6] == 1, "busy cleared before gdelay symbols");
+          check(v[6] == 1, $sformatf("busy cleared after %0d of %0d items", i, h));
           check(v[3:0] == e.epoch, "epoch not shown at the hitless token");
           send_item(2, 0, 0, e.epoch);
         end
         idle(2);
         rd(ch_addr(2, C_STATUS), v);
-        check(v[6] == 0, "busy after gdelay symbols");
+        check(v[6] == 0, "busy after H items");
         wr(ch_addr(2, C_EVENT), 32'h3F);
         void'(tuner_tok(e));
       end else begin
         complete(2, e);
       end
       if (k == 5) cmt_model[2] = s;
+    end
+
+    // worked values: the bring-up set has G = 9 and a +1000 step of 32000, and a
+    // product with exactly half an lsb rounds away from zero
+    check(ctl_mf_gdelay[2*8+:8] == 9 || cmt_model[2].sps != 4 * 65536,
+          "G of the bring-up set");
+    base = bring_up(0);
+    base.sps = 4 * 65536 + 1;
+    commit_one(4, base, e, t);
+    complete(4, e);
+    for (int k = 0; k < 3; k++) begin
+      logic [31:0] exp_mf, exp_car;
+      s = cmt_model[4];
+      case (k)
+        0: begin s.freq = s.freq + 32'd4096; exp_mf = 131073; exp_car = 262145; end
+        1: begin s.freq = s.freq - 32'd4096; exp_mf = -131073; exp_car = -262145; end
+        default: begin s.freq = s.freq + 32'd4095; exp_mf = 131040; exp_car = 262080; end
+      endcase
+      commit_one(4, s, e, t);
+      check(!e.flush, "worked step not hitless");
+      check(ctl_mf_fstep[4*32+:32] == exp_mf && ctl_car_fstep[4*32+:32] == exp_car, $sformatf(
+            "worked step %0d: coarse %0d, carrier %0d", k, $signed(ctl_mf_fstep[4*32+:32]),
+            $signed(ctl_car_fstep[4*32+:32])));
+      check(ctl_mf_gdelay[4*8+:8] == 9, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
+      void'(tuner_tok(e));
+      idle(5);
+      send_item(4, 1, 0, e.epoch);
+      for (int i = 0; i < 6; i++) send_item(4, 0, 0, e.epoch);
+      idle(2);
+      rd(ch_addr(4, C_STATUS), v);
+      check(v[6] == 0, "busy after the worked step");
+      cmt_model[4] = s;
     end
 
     // group delay over the admitted range
@@ -429,6 +496,8 @@
       commit_one(3, s, e, t);
       check(ctl_car_gdelay[3*8+:8] == gdelay(s), $sformatf(
             "gdelay %0d, expected %0d", ctl_car_gdelay[3*8+:8], gdelay(s)));
+      check(ctl_mf_gdelay[3*8+:8] == mf_gdelay(s), $sformatf(
+            "G %0d, expected %0d", ctl_mf_gdelay[3*8+:8], mf_gdelay(s)));
       complete(3, e);
       check(ctl_hold_w[3*3+:3] == holdw(s), $sformatf("hold_w %0d, expected %0d",
                                                       ctl_hold_w[3*3+:3], holdw(s)));

@@ -271,7 +271,10 @@
     penable = 1;
     @(negedge clk);
     check(rst_n === 1'b1, "bench reset release timing");
-    check(pready === 1'b1, "pready low in the first cycle after reset");
+    check(pready === 1'b0, "no wait state in the first cycle after reset");
+    check(prdata === 32'd0 && pslverr === 1'b0, "read data before pready");
+    @(negedge clk);
+    check(pready === 1'b1, "pready low in the second cycle after reset");
     check(prdata === 32'h4D43_4401 && pslverr === 1'b0, "first access after reset");
     @(posedge clk);
     #0.1;
@@ -290,6 +293,11 @@
     @(posedge clk);
     #0.1;
     penable = 1;
+    @(negedge clk);
+    check(pready === 1'b0, "no wait state on a write in the first cycle after reset");
+    @(posedge clk);
+    @(negedge clk);
+    check(pready === 1'b1, "write not completed in the second cycle after reset");
     @(posedge clk);
     #0.1;
     psel = 0; penable = 0; pwrite = 0;
