@@ -2199,18 +2199,6 @@ int mcd_dpi_check(const char **msg) {
 
 void mcd_dpi_fail(const char *why) { set_fail(why); }
 
-/* commit events of a channel, for running the model without the block */
-int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
-  chan_t *c = &tb.sess[tb.cur].ch[ch];
-  if (k >= c->num_events) return 0;
-  *idx = c->ev[k].idx;
-  *kind = c->ev[k].commit_kind;
-  *epoch = c->ev[k].epoch;
-  *cfg = c->ev[k].cfg;
-  return 1;
-}
-
-int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
 
 /* a poll has seen STATUS.BUSY clear, so the channel's commits are complete */
 void mcd_dpi_not_busy(int ch, int status, int polls) {
