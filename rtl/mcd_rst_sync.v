@@ -4,16 +4,19 @@ module mcd_rst_sync (
     output wire rst_n_out
 );
 
-  reg [1:0] rst_sync_q;
+  reg rst_meta_q;
+  reg rst_sync_q;
 
   always @(posedge clk or negedge rst_n_in) begin
     if (!rst_n_in) begin
-      rst_sync_q <= 2'b00;
+      rst_meta_q <= 1'b0;
+      rst_sync_q <= 1'b0;
     end else begin
-      rst_sync_q <= {rst_sync_q[0], 1'b1};
+      rst_meta_q <= 1'b1;
+      rst_sync_q <= rst_meta_q;
     end
   end
 
-  assign rst_n_out = rst_sync_q[1];
+  assign rst_n_out = rst_sync_q;
 
 endmodule
