@@ -17,6 +17,8 @@ module mcd_rst_sync (
     end
   end
 
-  assign rst_n_out = rst_sync_q;
+  // the input gates the output so that assertion reaches every flop at once,
+  // whatever state the synchronizer powered up in
+  assign rst_n_out = rst_sync_q & rst_n_in;
 
 endmodule
