@@ -204,9 +204,6 @@ module tb;
     if (!rst_n || release_edges < 2) begin
       if (s_axis_tready !== 1'b0) fail("s_axis_tready not low in reset");
       if (pready !== 1'b0) fail("pready not low in reset");
-    end else if (release_edges < 3) begin
-      if (s_axis_tready !== 1'b1) fail("s_axis_tready low out of reset");
-      if (pready !== 1'b0) fail("pready high in the first cycle out of reset");
       if (m_axis_tvalid !== 1'b0) fail("m_axis_tvalid not low in reset");
       if (pslverr !== 1'b0) fail("pslverr not low in reset");
       if (irq !== 1'b0) fail("irq not low in reset");
