@@ -66,9 +66,10 @@ module mcd_demap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> car_hdr[MCD_HDR_ONTIME])
   else $error("mcd_demap: item without ontime");
 
-  // the block sums and the scale are written 4 cycles after they are read
+  // the block sums and the scale are written 4 cycles after they are read, and
+  // a flushing symbol replaces what it reads
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_vld |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
+      car_vld && !car_hdr[MCD_HDR_FLUSH] |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
   else $error("mcd_demap: symbols of one channel closer than the context spacing");
 
   assert property (@(posedge clk) disable iff (!rst_n) chk_warm |-> demap_sums_we_s4 == $past(

@@ -177,7 +177,8 @@ module mcd_eq_chk #(
 
   a_symbol_spacing :
   assert property (@(posedge clk) disable iff (!rst_n)
-      mf_vld && in_ontime && ontime_seen[in_ch] |-> cycle - last_ontime[in_ch] >= MCD_MIN_SPACING)
+      mf_vld && in_ontime && !in_flush && ontime_seen[in_ch] |->
+      cycle - last_ontime[in_ch] >= MCD_MIN_SPACING)
   else
     $error("mcd_eq: on-time items of channel %0d closer than %0d cycles", in_ch, MCD_MIN_SPACING);
 
@@ -243,13 +244,15 @@ module mcd_eq_chk #(
     if (rst_n && due_pipe[3] && fb_match_s4 === 1'b0) fb_drops++;
   end
 
-  // context banks, a read meeting a write returns x
+  // context banks, a read meeting a write returns x. A flushing strobe can
+  // follow the channel's last strobe within the spacing, and its reads are
+  // replaced by reset values, so it is exempt.
   a_gctx_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(gctx_we && gctx_re && gctx_waddr == gctx_raddr));
   a_agc_err_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(agc_err_we && agc_err_re && agc_err_waddr == agc_err_raddr));
+      !(agc_err_we && agc_err_re && !in_flush && agc_err_waddr == agc_err_raddr));
   a_line_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(line_we && line_re && line_waddr == line_raddr));
