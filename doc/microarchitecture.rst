@@ -30,6 +30,14 @@ and bypass the write data instead. Above 4,096 bits the wrapper is tiled from
 the ASAP7 1R1W register file macro (fakeregfile_32x46), whose simulation model
 is in ``syn/models``.
 
+A flushing token that mcd_tim turns into the first on-time item of the new
+epoch can follow the channel's previous on-time item by fewer than 8 cycles,
+because the token is placed on the input stream without regard to the strobe
+pattern. Every unit replaces each context word it reads for a flush item by its
+reset value, and the writes of the two items land in pipeline order, so the old
+symbol's late write never reaches the new epoch. The spacing and read-meets-write
+assertions of the units exempt a flush item for this reason.
+
 Lane item
 ---------
 
