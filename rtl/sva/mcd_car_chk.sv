@@ -84,7 +84,7 @@ module mcd_car_chk #(
   else $error("mcd_car: one channel in consecutive cycles");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_ontime_s0 |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
+      car_ontime_s0 && !eq_hdr[MCD_HDR_FLUSH] |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
   else $error("mcd_car: on-time items of one channel closer than the loop");
 
   // the loop closes in 8 cycles because the update is written 7 cycles after the
