@@ -186,12 +186,12 @@ def run(args):
         results = list(pool.map(lambda r: (r, run_one(r, workdir)), rows))
     waived = read_waivers()
     for row, outcome in results:
-        tag = outcome
-        if outcome == "survived":
-            if row["id"] in waived:
-                tag = f"survived, waived: {waived[row['id']]}"
-            else:
-                failures += 1
+        # a row whose line is gone or that does not build is no kill: it leaves
+        # the table, and a later draw adds its replacement
+        if outcome == "survived" and row["id"] not in waived:
+            failures += 1
+        elif outcome in ("line gone", "does not build"):
+            failures += 1
         print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
     shutil.rmtree(workdir, ignore_errors=True)
     print(f"mutants: {len(results) - failures} killed or waived, {failures} survived")
