@@ -71,28 +71,21 @@ module mcd_chflt_aa #(
     aa_sample_s1 <= {aa_in_q, aa_in_i};
   end
 
-  // coefficient set
-  // verilator lint_off UNUSEDSIGNAL
-  wire [PAIRS*FW-1:0] aa_coef_s1;
-  // verilator lint_on UNUSEDSIGNAL
-
-  mcd_chflt_aa_coef u_coef (
-      .set (aa_set_s1),
-      .coef(aa_coef_s1)
-  );
-
   // fold
   reg aa_vld_s2;
   reg [MCD_HDR_W-1:0] aa_hdr_s2;
+  reg [CHFLT_SET_W-1:0] aa_set_s2;
   reg [PAIRS*2*PW-1:0] aa_pre_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       aa_vld_s2 <= 1'b0;
       aa_hdr_s2 <= {MCD_HDR_W{1'b0}};
+      aa_set_s2 <= {CHFLT_SET_W{1'b0}};
     end else begin
       aa_vld_s2 <= aa_vld_s1;
       aa_hdr_s2 <= aa_hdr_s1;
+      aa_set_s2 <= aa_set_s1;
     end
   end
 
@@ -119,7 +112,18 @@ module mcd_chflt_aa #(
     end
   endgenerate
 
-  // multiply, each pair only as wide as its largest coefficient
+  // coefficient set, decoded beside the multipliers
+  // verilator lint_off UNUSEDSIGNAL
+  wire [PAIRS*FW-1:0] aa_coef_s2;
+  // verilator lint_on UNUSEDSIGNAL
+
+  mcd_chflt_aa_coef u_coef (
+      .set (aa_set_s2),
+      .coef(aa_coef_s2)
+  );
+
+  // multiply, each pair only as wide as its largest coefficient; the booth
+  // controls depend on the set alone and reduce to a few gates
   reg aa_vld_s3;
   reg [MCD_HDR_W-1:0] aa_hdr_s3;
   wire [PAIRS*W-1:0] aa_prod_i_s3;
@@ -138,30 +142,45 @@ module mcd_chflt_aa #(
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
       localparam integer CB = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
-      localparam integer MW = PW + CB;
+      localparam integer MW = (PW + CB > W) ? W : PW + CB;
 
-      reg signed  [CB-1:0] coef_s2;
-      // verilator lint_off UNUSEDSIGNAL
-      reg signed  [MW-1:0] prod_i_s3;
-      reg signed  [MW-1:0] prod_q_s3;
-      // verilator lint_on UNUSEDSIGNAL
+      wire [MW-1:0] prod_i_s2;
+      wire [MW-1:0] prod_q_s2;
+      reg  [MW-1:0] prod_i_s3;
+      reg  [MW-1:0] prod_q_s3;
 
-      wire signed [PW-1:0] pre_i = aa_pre_s2[(pair*2)*PW+:PW];
-      wire signed [PW-1:0] pre_q = aa_pre_s2[(pair*2+1)*PW+:PW];
+      mcd_mul_booth #(
+          .A_W  (PW),
+          .B_W  (CB),
+          .OUT_W(MW)
+      ) u_mul_i (
+          .a   (aa_pre_s2[(pair*2)*PW+:PW]),
+          .b   (aa_coef_s2[pair*FW+:CB]),
+          .prod(prod_i_s2)
+      );
+
+      mcd_mul_booth #(
+          .A_W  (PW),
+          .B_W  (CB),
+          .OUT_W(MW)
+      ) u_mul_q (
+          .a   (aa_pre_s2[(pair*2+1)*PW+:PW]),
+          .b   (aa_coef_s2[pair*FW+:CB]),
+          .prod(prod_q_s2)
+      );
 
       always @(posedge clk) begin
-        coef_s2   <= aa_coef_s1[pair*FW+:CB];
-        prod_i_s3 <= pre_i * coef_s2;
-        prod_q_s3 <= pre_q * coef_s2;
+        prod_i_s3 <= prod_i_s2;
+        prod_q_s3 <= prod_q_s2;
       end
 
       // the centre product of a full-scale sample stays below 2^30
-      if (MW > W) begin : g_narrow
-        assign aa_prod_i_s3[pair*W+:W] = prod_i_s3[W-1:0];
-        assign aa_prod_q_s3[pair*W+:W] = prod_q_s3[W-1:0];
-      end else begin : g_extend
+      if (MW < W) begin : g_extend
         assign aa_prod_i_s3[pair*W+:W] = {{(W - MW) {prod_i_s3[MW-1]}}, prod_i_s3};
         assign aa_prod_q_s3[pair*W+:W] = {{(W - MW) {prod_q_s3[MW-1]}}, prod_q_s3};
+      end else begin : g_full
+        assign aa_prod_i_s3[pair*W+:W] = prod_i_s3;
+        assign aa_prod_q_s3[pair*W+:W] = prod_q_s3;
       end
     end
   endgenerate
