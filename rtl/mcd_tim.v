@@ -277,8 +277,18 @@ module mcd_tim #(
 
   // mu2 and mu3 keep the upper half of the product
   // verilator lint_off UNUSEDSIGNAL
-  wire [2*MCD_TIM_MU_W-1:0] tim_mu_sq_s2 = tim_mu_s2 * tim_mu_s2;
+  wire [2*MCD_TIM_MU_W-1:0] tim_mu_sq_s2;
   // verilator lint_on UNUSEDSIGNAL
+
+  mcd_mul_booth #(
+      .A_W  (MCD_TIM_MU_W + 1),
+      .B_W  (MCD_TIM_MU_W + 1),
+      .OUT_W(2 * MCD_TIM_MU_W)
+  ) u_mu_sq (
+      .a   ({1'b0, tim_mu_s2}),
+      .b   ({1'b0, tim_mu_s2}),
+      .prod(tim_mu_sq_s2)
+  );
 
   // cycle 3
   reg tim_emit_s3;
@@ -309,8 +319,18 @@ module mcd_tim #(
   end
 
   // verilator lint_off UNUSEDSIGNAL
-  wire [2*MCD_TIM_MU_W-1:0] tim_mu_cube_s3 = tim_mu2_s3 * tim_mu_s3;
+  wire [2*MCD_TIM_MU_W-1:0] tim_mu_cube_s3;
   // verilator lint_on UNUSEDSIGNAL
+
+  mcd_mul_booth #(
+      .A_W  (MCD_TIM_MU_W + 1),
+      .B_W  (MCD_TIM_MU_W + 1),
+      .OUT_W(2 * MCD_TIM_MU_W)
+  ) u_mu_cube (
+      .a   ({1'b0, tim_mu2_s3}),
+      .b   ({1'b0, tim_mu_s3}),
+      .prod(tim_mu_cube_s3)
+  );
 
   // cycle 4
   reg tim_emit_s4;

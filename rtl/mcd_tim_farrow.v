@@ -85,9 +85,29 @@ module mcd_tim_farrow #(
   localparam integer PROD_W = CW + MU_W + 1;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [PROD_W-1:0] p1_n = c1_s3 * mu_sx;
-  wire signed [PROD_W-1:0] p2_n = c2_s3 * mu2_sx;
+  wire signed [PROD_W-1:0] p1_n;
+  wire signed [PROD_W-1:0] p2_n;
   // verilator lint_on UNUSEDSIGNAL
+
+  mcd_mul_booth #(
+      .A_W  (CW),
+      .B_W  (MU_W + 1),
+      .OUT_W(PROD_W)
+  ) u_mul_1 (
+      .a   (c1_s3),
+      .b   (mu_sx),
+      .prod(p1_n)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (CW),
+      .B_W  (MU_W + 1),
+      .OUT_W(PROD_W)
+  ) u_mul_2 (
+      .a   (c2_s3),
+      .b   (mu2_sx),
+      .prod(p2_n)
+  );
 
 
   reg signed  [    ZW-1:0] t1_s4;
@@ -96,8 +116,18 @@ module mcd_tim_farrow #(
   reg signed  [    SW-1:0] x1_s4;
 
   // verilator lint_off UNUSEDSIGNAL
-  wire signed [PROD_W-1:0] p3_n = c3_s4 * mu3_sx;
+  wire signed [PROD_W-1:0] p3_n;
   // verilator lint_on UNUSEDSIGNAL
+
+  mcd_mul_booth #(
+      .A_W  (CW),
+      .B_W  (MU_W + 1),
+      .OUT_W(PROD_W)
+  ) u_mul_3 (
+      .a   (c3_s4),
+      .b   (mu3_sx),
+      .prod(p3_n)
+  );
 
   always @(posedge clk) begin
     t1_s4 <= {{(ZW - PROD_W + DROP) {p1_n[PROD_W-1]}}, p1_n[PROD_W-1:DROP]};

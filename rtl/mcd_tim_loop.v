@@ -179,6 +179,29 @@ module mcd_tim_loop #(
     end
   end
 
+  wire [MP_W-1:0] tim_mp_i_s4;
+  wire [MP_W-1:0] tim_mp_q_s4;
+
+  mcd_mul_booth #(
+      .A_W  (DW),
+      .B_W  (RW),
+      .OUT_W(MP_W)
+  ) u_mp_i (
+      .a   (tim_mid_i_s4),
+      .b   (tim_recip_neg_s4),
+      .prod(tim_mp_i_s4)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (DW),
+      .B_W  (RW),
+      .OUT_W(MP_W)
+  ) u_mp_q (
+      .a   (tim_mid_q_s4),
+      .b   (tim_recip_neg_s4),
+      .prod(tim_mp_q_s4)
+  );
+
   always @(posedge clk) begin
     tim_ch_s5 <= tim_ch_s4;
     tim_tag_s5 <= tim_tag_s4;
@@ -186,8 +209,8 @@ module mcd_tim_loop #(
     tim_gear_s5 <= tim_gear_s4;
     tim_freeze_s5 <= tim_freeze_s4;
     tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_MS_SHIFT_BASE[5:0] + {2'b00, tim_gear_s4};
-    tim_mp_i_s5 <= tim_mid_i_s4 * tim_recip_neg_s4;
-    tim_mp_q_s5 <= tim_mid_q_s4 * tim_recip_neg_s4;
+    tim_mp_i_s5 <= tim_mp_i_s4;
+    tim_mp_q_s5 <= tim_mp_q_s4;
     tim_pw_s5 <= tim_pw_s4;
     tim_cnt_s5 <= tim_cnt_s4;
   end
@@ -265,16 +288,61 @@ module mcd_tim_loop #(
     end
   end
 
+  wire [ P_W-1:0] tim_prod_i_s6;
+  wire [ P_W-1:0] tim_prod_q_s6;
+  wire [SQ_W-1:0] tim_sq_i_s6;
+  wire [SQ_W-1:0] tim_sq_q_s6;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_TIM_MS_W),
+      .B_W  (DW),
+      .OUT_W(P_W)
+  ) u_prod_i (
+      .a   (tim_ms_i_s6),
+      .b   (d_i_s6),
+      .prod(tim_prod_i_s6)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_TIM_MS_W),
+      .B_W  (DW),
+      .OUT_W(P_W)
+  ) u_prod_q (
+      .a   (tim_ms_q_s6),
+      .b   (d_q_s6),
+      .prod(tim_prod_q_s6)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (YW),
+      .B_W  (YW),
+      .OUT_W(SQ_W)
+  ) u_sq_i (
+      .a   (tim_y_i_top_s6),
+      .b   (tim_y_i_top_s6),
+      .prod(tim_sq_i_s6)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (YW),
+      .B_W  (YW),
+      .OUT_W(SQ_W)
+  ) u_sq_q (
+      .a   (tim_y_q_top_s6),
+      .b   (tim_y_q_top_s6),
+      .prod(tim_sq_q_s6)
+  );
+
   always @(posedge clk) begin
     tim_ch_s7 <= tim_ch_s6;
     tim_tag_s7 <= tim_tag_s6;
     tim_sps_s7 <= tim_sps_s6;
     tim_gear_s7 <= tim_gear_s6;
     tim_freeze_s7 <= tim_freeze_s6;
-    tim_prod_i_s7 <= tim_ms_i_s6 * $signed(d_i_s6);
-    tim_prod_q_s7 <= tim_ms_q_s6 * $signed(d_q_s6);
-    tim_sq_i_s7 <= tim_y_i_top_s6 * tim_y_i_top_s6;
-    tim_sq_q_s7 <= tim_y_q_top_s6 * tim_y_q_top_s6;
+    tim_prod_i_s7 <= tim_prod_i_s6;
+    tim_prod_q_s7 <= tim_prod_q_s6;
+    tim_sq_i_s7 <= tim_sq_i_s6;
+    tim_sq_q_s7 <= tim_sq_q_s6;
     tim_pw_s7 <= tim_pw_s6;
     tim_cnt_s7 <= tim_cnt_s6;
   end

@@ -258,7 +258,10 @@ residue on the centre tap. The table is generated into
 folds the symmetric taps and has one multiplier per tap pair and part, 34 in
 all. Each multiplier is only as wide as the largest coefficient of its pair
 over all sets (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
-centre).
+centre). The multipliers recode the coefficient into radix-4 Booth digits
+(``rtl/mcd_mul_booth.v``). Only the 3-bit set is registered ahead of them,
+and the coefficients and their digits are decoded from it in the product
+cycle, so each row control is a small function of the set.
 
 Widths and budget
 -----------------
@@ -363,7 +366,7 @@ in the anti-alias filter.
        adder levels and rounding
    * - anti-alias
      - 6
-     - context read, pair sums and coefficient select, products, two adder
+     - context read, pair sums, coefficient select and products, two adder
        levels, two adder levels, last adder level and rounding
 
 No cycle holds more than two additions of the sum width or one multiplication.

@@ -145,7 +145,8 @@ leaves an error more than 50 dB below the signal. Both are far below the MER
 budget. mu squared and mu cubed are formed in
 parallel with the first products, so three multiplier stages lie in series
 with the additions folded between them, where a Horner form would put three
-multiplications and three additions in series.
+multiplications and three additions in series. Every multiplier of the unit
+recodes its narrower operand into radix-4 Booth digits (``rtl/mcd_mul_booth.v``).
 
 Gardner detector
 ----------------
