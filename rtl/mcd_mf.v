@@ -246,11 +246,28 @@ module mcd_mf #(
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
-      wire signed [CW-1:0] coef = mf_coef_s7[pair*CW+:CW];
-      wire signed [PW-1:0] pre_i = mf_pre_s7[(pair*2)*PW+:PW];
-      wire signed [PW-1:0] pre_q = mf_pre_s7[(pair*2+1)*PW+:PW];
-      wire signed [ W-1:0] prod_i = pre_i * coef;
-      wire signed [ W-1:0] prod_q = pre_q * coef;
+      wire [W-1:0] prod_i;
+      wire [W-1:0] prod_q;
+
+      mcd_mul_booth #(
+          .A_W  (PW),
+          .B_W  (CW),
+          .OUT_W(W)
+      ) u_mul_i (
+          .a   (mf_pre_s7[(pair*2)*PW+:PW]),
+          .b   (mf_coef_s7[pair*CW+:CW]),
+          .prod(prod_i)
+      );
+
+      mcd_mul_booth #(
+          .A_W  (PW),
+          .B_W  (CW),
+          .OUT_W(W)
+      ) u_mul_q (
+          .a   (mf_pre_s7[(pair*2+1)*PW+:PW]),
+          .b   (mf_coef_s7[pair*CW+:CW]),
+          .prod(prod_q)
+      );
 
       always @(posedge clk) begin
         mf_prod_i_s8[pair*W+:W] <= prod_i;

@@ -360,13 +360,43 @@ module mcd_mf_crot #(
   end
 
   // k1 = c (a + b), k2 = a (s - c), k3 = b (c + s)
-  wire signed [KW-1:0] crot_k1_s4 = crot_cos_s4 * crot_re_im_s4;
-  wire signed [KW-1:0] crot_k2_s4 = crot_re_s4 * crot_sin_cos_s4;
-  wire signed [KW-1:0] crot_k3_s4 = crot_im_s4 * crot_cos_sin_s4;
+  wire [KW-1:0] crot_k1_s4;
+  wire [KW-1:0] crot_k2_s4;
+  wire [KW-1:0] crot_k3_s4;
 
-  reg signed  [KW-1:0] crot_k1_s5;
-  reg signed  [KW-1:0] crot_k2_s5;
-  reg signed  [KW-1:0] crot_k3_s5;
+  mcd_mul_booth #(
+      .A_W  (SW + 1),
+      .B_W  (TW),
+      .OUT_W(KW)
+  ) u_k1 (
+      .a   (crot_re_im_s4),
+      .b   (crot_cos_s4),
+      .prod(crot_k1_s4)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (SW),
+      .B_W  (TW + 1),
+      .OUT_W(KW)
+  ) u_k2 (
+      .a   (crot_re_s4),
+      .b   (crot_sin_cos_s4),
+      .prod(crot_k2_s4)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (SW),
+      .B_W  (TW + 1),
+      .OUT_W(KW)
+  ) u_k3 (
+      .a   (crot_im_s4),
+      .b   (crot_cos_sin_s4),
+      .prod(crot_k3_s4)
+  );
+
+  reg signed [KW-1:0] crot_k1_s5;
+  reg signed [KW-1:0] crot_k2_s5;
+  reg signed [KW-1:0] crot_k3_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

@@ -272,7 +272,9 @@ of the bank that the item uses. Each part (I and Q) is computed as
 
 The taps are 11-bit two's complement in units of 2^-10. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
-folded samples times 11-bit taps. The sum never exceeds 29 bits and is kept in
+folded samples times 11-bit taps. These multipliers and the three of the
+derotator recode the tap or the table value into radix-4 Booth digits
+(``rtl/mcd_mul_booth.v``). The sum never exceeds 29 bits and is kept in
 30, with the rounding constant entered as an 18th term of the adder tree.
 
 The design for roll-off p percent (beta = p / 100) samples the

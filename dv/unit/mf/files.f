@@ -2,6 +2,7 @@ rtl/mcd_ram_1r1w.v
 rtl/mcd_mf_coef_rom.v
 rtl/mcd_mf_sin_rom.v
 rtl/mcd_mf_crot.v
+rtl/mcd_mul_booth.v
 rtl/mcd_mf_tree.v
 rtl/mcd_mf.v
 rtl/sva/mcd_mf_chk.sv
