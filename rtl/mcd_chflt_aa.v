@@ -29,6 +29,24 @@ module mcd_chflt_aa #(
   localparam integer PAIRS = CHFLT_AA_PAIRS;
   localparam integer LINE_W = (TAPS - 1) * 2 * SW;
 
+  // signed width of every product, for the adder tree
+  function [PAIRS*8-1:0] product_widths(input integer pairs);
+    integer index;
+    // only the low byte of the width is stored
+    // verilator lint_off UNUSEDSIGNAL
+    integer width;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      product_widths = {(PAIRS * 8) {1'b0}};
+      for (index = 0; index < pairs; index = index + 1) begin
+        width = PW + {28'd0, CHFLT_AA_COEF_BITS[index*4+:4]};
+        product_widths[index*8+:8] = width[7:0];
+      end
+    end
+  endfunction
+
+  localparam [PAIRS*8-1:0] TERM_W = product_widths(PAIRS);
+
   wire [AW-1:0] aa_in_ch = aa_in_hdr[MCD_HDR_CH_LSB+:AW];
 
   reg aa_vld_s1;
@@ -197,7 +215,8 @@ module mcd_chflt_aa #(
       .NUM     (PAIRS),
       .W       (W),
       .TAG_W   (MCD_HDR_W),
-      .REG_LAST(0)
+      .REG_LAST(0),
+      .TERM_W  (TERM_W)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
@@ -213,7 +232,8 @@ module mcd_chflt_aa #(
       .NUM     (PAIRS),
       .W       (W),
       .TAG_W   (1),
-      .REG_LAST(0)
+      .REG_LAST(0),
+      .TERM_W  (TERM_W)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),

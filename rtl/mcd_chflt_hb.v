@@ -125,6 +125,29 @@ module mcd_chflt_hb #(
   endfunction
 
   localparam integer TERMS = term_base(PAIRS + 1);
+
+  // signed width of every shift-and-add term, for the adder tree
+  function [TERMS*8-1:0] term_widths(input integer pairs);
+    integer index;
+    integer position;
+    // only the low byte of the width is stored
+    // verilator lint_off UNUSEDSIGNAL
+    integer width;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      term_widths = {(TERMS * 8) {1'b0}};
+      for (index = 0; index <= pairs; index = index + 1) begin
+        for (position = 0; position < DIGITS; position = position + 1) begin
+          if (csd_digit(coef(index), position) != 0) begin
+            width = PW + position;
+            term_widths[(term_base(index)+csd_count(coef(index), position))*8+:8] = width[7:0];
+          end
+        end
+      end
+    end
+  endfunction
+
+  localparam [TERMS*8-1:0] TERM_W = term_widths(PAIRS);
   localparam integer NEGATIVES = negative_count(PAIRS);
   localparam [31:0] NEGATIVE_COUNT = NEGATIVES;
   localparam [W-1:0] NEGATIVE_BITS = {{(W - 8) {1'b0}}, NEGATIVE_COUNT[7:0]};
@@ -299,7 +322,8 @@ module mcd_chflt_hb #(
       .NUM     (TERMS),
       .W       (W),
       .TAG_W   (TAG_W),
-      .REG_LAST(0)
+      .REG_LAST(0),
+      .TERM_W  (TERM_W)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
@@ -315,7 +339,8 @@ module mcd_chflt_hb #(
       .NUM     (TERMS),
       .W       (W),
       .TAG_W   (1),
-      .REG_LAST(0)
+      .REG_LAST(0),
+      .TERM_W  (TERM_W)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),

@@ -289,7 +289,8 @@ at least 60 dB of rejection in every band that folds onto it.
 The sums are exact in two's complement of the widths below. Each width holds
 the largest sum of its stage (the sum of the coefficient magnitudes times a
 full-scale input) together with the rounding constant, so the saturation of the
-output is decided on the exact value.
+output is decided on the exact value. Inside the adder trees each partial sum, and each
+register that holds one, is only as wide as the exact sum of its terms needs.
 
 .. list-table::
    :header-rows: 1
