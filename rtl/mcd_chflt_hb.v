@@ -33,7 +33,10 @@ module mcd_chflt_hb #(
       (STAGE == 2) ? CHFLT_HB2_TAPS : (STAGE == 1) ? CHFLT_HB1_TAPS : CHFLT_HB0_TAPS;
   localparam integer CENTRE = (TAPS - 1) / 2;
   localparam integer PAIRS = (CENTRE + 1) / 2;
-  localparam integer LINE_W = (TAPS - 1) * 2 * SW;
+  localparam integer EVEN_N = (TAPS - 1) / 2;
+  localparam integer ODD_N = (CENTRE + 1) / 2;
+  localparam integer S2 = 2 * SW;
+  localparam integer LINE_W = (EVEN_N + ODD_N) * S2;
   localparam integer DIGITS = 20;
   localparam integer FLAG_W = 3;
   localparam integer TAG_W = 1 + MCD_HDR_W + CHFLT_CFG_W + 2 * SW;
@@ -170,7 +173,32 @@ module mcd_chflt_hb #(
   wire hb_flush_s1 = hb_hdr_s1[MCD_HDR_FLUSH];
   wire hb_we_s1 = hb_vld_s1 && hb_use_s1;
   wire [LINE_W-1:0] hb_line_s1;
-  wire [TAPS*2*SW-1:0] hb_taps_s1 = {(hb_flush_s1 ? {LINE_W{1'b0}} : hb_line_s1), hb_sample_s1};
+  wire [LINE_W-1:0] hb_wdata_s1;
+  wire [LINE_W-1:0] hb_past_s1 = hb_flush_s1 ? {LINE_W{1'b0}} : hb_line_s1;
+
+  // the context keeps the even samples for the outer taps and, shifted only
+  // by absorbed items, the odd samples that are still to reach the centre
+  wire [EVEN_N*S2-1:0] hb_even_s1 = hb_past_s1[EVEN_N*S2-1:0];
+  wire [ODD_N*S2-1:0] hb_odd_s1 = hb_past_s1[LINE_W-1:EVEN_N*S2];
+  // odd taps off the centre have zero coefficients and are not read
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [TAPS*S2-1:0] hb_taps_s1;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  genvar tap;
+  generate
+    for (tap = 0; tap < TAPS; tap = tap + 1) begin : g_tap
+      if (tap == 0) begin : g_new
+        assign hb_taps_s1[tap*S2+:S2] = hb_sample_s1;
+      end else if (tap % 2 == 0) begin : g_even
+        assign hb_taps_s1[tap*S2+:S2] = hb_even_s1[(tap/2-1)*S2+:S2];
+      end else if (tap == CENTRE) begin : g_centre
+        assign hb_taps_s1[tap*S2+:S2] = hb_odd_s1[(ODD_N-1)*S2+:S2];
+      end else begin : g_zero
+        assign hb_taps_s1[tap*S2+:S2] = {S2{1'b0}};
+      end
+    end
+  endgenerate
 
   // delay line context
   mcd_ram_1r1w #(
@@ -180,7 +208,7 @@ module mcd_chflt_hb #(
       .clk(clk),
       .we(hb_we_s1),
       .waddr(hb_ch_s1),
-      .wdata(hb_taps_s1[LINE_W-1:0]),
+      .wdata(hb_wdata_s1),
       .re(hb_in_vld && hb_in_use),
       .raddr(hb_in_ch),
       .rdata(hb_line_s1)
@@ -211,6 +239,10 @@ module mcd_chflt_hb #(
   reg [N*FLAG_W-1:0] hb_pend_q;
 
   wire hb_emit_s1 = hb_flush_s1 || !hb_odd_q[hb_ch_s1];
+
+  assign hb_wdata_s1 = hb_emit_s1 ?
+      {hb_odd_s1, hb_even_s1[(EVEN_N-1)*S2-1:0], hb_sample_s1} :
+      {hb_odd_s1[(ODD_N-1)*S2-1:0], hb_sample_s1, hb_even_s1};
   wire [FLAG_W-1:0] hb_pend_s1 = hb_pend_q[hb_ch_s1*FLAG_W+:FLAG_W];
 
   always @(posedge clk or negedge rst_n) begin

@@ -147,11 +147,11 @@ by the test chflt_aa_response.
 Halfband stages
 ---------------
 
-A halfband stage keeps the last taps - 1 input samples of each channel and a
-decimation phase. For the n-th item of a channel since its last flush (n = 0 at
-the flushing item) the stage shifts the sample into the delay line, and it
-produces an output when n is even and absorbs the item when n is odd. The output
-for item n is
+A halfband stage keeps a decimation phase and a delay line for each channel.
+For the n-th item of a channel since its last flush (n = 0 at the flushing
+item) the stage shifts the sample into the delay line, and it produces an
+output when n is even and absorbs the item when n is odd. The output for item n
+is
 
 .. code-block:: text
 
@@ -163,6 +163,12 @@ shift, F is the stage's number of fraction bits and sat18 saturates to -131072
 to 131071. The sum is exact. The coefficients are integers in units of 2^-F.
 They are symmetric, so c[taps - 1 - k] = c[k]. The centre tap is 2^(F - 1) and
 every other tap at an even distance from the centre is zero.
+
+Because of these zero taps an output uses only the samples of even index and
+the one odd sample at the centre. The delay line therefore holds the last
+(taps - 1)/2 even samples, shifted by outputs, and the last (taps + 1)/4 odd
+samples, shifted by absorbed items, which are still to reach the centre. That is
+5 of the 6 past samples in HB0 and HB1, 8 of 10 in HB2 and 20 of 26 in HB3.
 
 .. list-table::
    :header-rows: 1
