@@ -47,6 +47,19 @@ module mcd_mf #(
   localparam integer TERMS = PAIRS + 1;
   localparam integer LINE_W = (TAPS - 1) * 2 * SW;
   localparam integer COEF_W = PAIRS * CW;
+
+  // the banks keep each tap in the width its designs need
+  function integer field_base(input integer pair);
+    integer index;
+    begin
+      field_base = 0;
+      for (index = 0; index < pair; index = index + 1) begin
+        field_base = field_base + {28'd0, MF_COEF_BITS[index*4+:4]};
+      end
+    end
+  endfunction
+
+  localparam integer BANK_W = field_base(PAIRS);
   localparam integer QW = W - MF_FRAC;
   localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
   localparam [W-1:0] HALF = 1 << (MF_FRAC - 1);
@@ -112,16 +125,29 @@ module mcd_mf #(
     end
   end
 
+  // the bits above each field are copies of its sign
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [COEF_W-1:0] mf_load_coef_l1;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [BANK_W-1:0] mf_load_bank_l1;
 
   mcd_mf_coef_rom u_rom (
       .rolloff(mf_load_rolloff_l1),
       .coef(mf_load_coef_l1)
   );
 
+  genvar pair;
+  generate
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pack
+      localparam integer BITS = {28'd0, MF_COEF_BITS[pair*4+:4]};
+
+      assign mf_load_bank_l1[field_base(pair)+:BITS] = mf_load_coef_l1[pair*CW+:BITS];
+    end
+  endgenerate
+
   reg mf_load_vld_l2;
   reg [AW:0] mf_load_addr_l2;
-  reg [COEF_W-1:0] mf_load_coef_l2;
+  reg [BANK_W-1:0] mf_load_coef_l2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -134,7 +160,7 @@ module mcd_mf #(
   end
 
   always @(posedge clk) begin
-    mf_load_coef_l2 <= mf_load_coef_l1;
+    mf_load_coef_l2 <= mf_load_bank_l1;
   end
 
   // delay line context
@@ -175,10 +201,10 @@ module mcd_mf #(
   );
 
   // coefficient banks, read beside the fold
-  wire [COEF_W-1:0] mf_coef_s7;
+  wire [BANK_W-1:0] mf_coef_s7;
 
   mcd_ram_1r1w #(
-      .DW(COEF_W),
+      .DW(BANK_W),
       .DEPTH(2 << AW)
   ) u_coef (
       .clk(clk),
@@ -205,7 +231,6 @@ module mcd_mf #(
     end
   end
 
-  genvar pair;
   genvar part;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_fold_part
@@ -246,26 +271,28 @@ module mcd_mf #(
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
+      localparam integer BITS = {28'd0, MF_COEF_BITS[pair*4+:4]};
+
       wire [W-1:0] prod_i;
       wire [W-1:0] prod_q;
 
       mcd_mul_booth #(
           .A_W  (PW),
-          .B_W  (CW),
+          .B_W  (BITS),
           .OUT_W(W)
       ) u_mul_i (
           .a   (mf_pre_s7[(pair*2)*PW+:PW]),
-          .b   (mf_coef_s7[pair*CW+:CW]),
+          .b   (mf_coef_s7[field_base(pair)+:BITS]),
           .prod(prod_i)
       );
 
       mcd_mul_booth #(
           .A_W  (PW),
-          .B_W  (CW),
+          .B_W  (BITS),
           .OUT_W(W)
       ) u_mul_q (
           .a   (mf_pre_s7[(pair*2+1)*PW+:PW]),
-          .b   (mf_coef_s7[pair*CW+:CW]),
+          .b   (mf_coef_s7[field_base(pair)+:BITS]),
           .prod(prod_q)
       );
 

@@ -14,6 +14,7 @@ derotator, T[i] = floor(32767 sin(pi (2i + 1) / 512) + 0.5) for i = 0 .. 127.
 
 import math
 import pathlib
+import re
 import shutil
 import subprocess
 
@@ -54,12 +55,23 @@ def sine_table():
     return [math.floor(32767 * math.sin(math.pi * (2 * i + 1) / (4 * size)) + 0.5) for i in range(size)]
 
 
+def bank_bits():
+    # stored width of each tap pair, outermost first, as mcd_mf_defs.vh gives it
+    text = (ROOT / "rtl" / "include" / "mcd_mf_defs.vh").read_text()
+    block = text[text.index("MF_COEF_BITS"):]
+    block = block[:block.index("};")]
+    return [int(v) for v in re.findall(r"4'd(\d+)", block)][::-1]
+
+
 def coef_rom():
     designs = list(range(ROLLOFF_MIN, ROLLOFF_MAX + 1))
+    bits = bank_bits()
+    assert len(bits) == HALF
     fields = {}
     for index, percent in enumerate(designs):
         q = design(percent)
         assert all(-(1 << (COEF_W - 1)) <= v < (1 << (COEF_W - 1)) for v in q)
+        assert all(-(1 << (bits[tap] - 1)) <= q[tap] < (1 << (bits[tap] - 1)) for tap in range(HALF))
         # the accumulator of mcd_mf is 30 bits
         assert (1 << 18) * sum(abs(v) for v in q) + (1 << (FRAC - 1)) < (1 << 29)
         for tap in range(HALF):

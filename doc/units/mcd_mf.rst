@@ -272,8 +272,12 @@ of the bank that the item uses. Each part (I and Q) is computed as
 
 The taps are 11-bit two's complement in units of 2^-10. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
-folded samples times 11-bit taps. These multipliers and the three of the
-derotator recode the tap or the table value into radix-4 Booth digits
+folded samples times the taps. The banks keep each tap pair only as wide as
+every design needs (MF_COEF_BITS in ``rtl/include/mcd_mf_defs.vh``, 4 bits for
+h[0] up to 11 bits for the centre, 111 bits a word in place of 187), and each
+multiplier is as wide as its field. The generator and the checker both
+verify that every design fits these widths. The multipliers, and the three of
+the derotator, recode the tap or the table value into radix-4 Booth digits
 (``rtl/mcd_mul_booth.v``). The sum never exceeds 29 bits and is kept in
 30, with the rounding constant entered as an 18th term of the adder tree.
 
@@ -339,7 +343,8 @@ every item leaves after 12 cycles with its header, that a load request of the
 lane is written two cycles later and a request of the other lane never, that
 no RAM read meets a write of the same word, that every coefficient read and
 every delay-line or derotator read without flush hits a word written since
-reset, and that no load lands on the bank in use. For the derotator it checks
+reset, that no load lands on the bank in use and that every loaded design fits
+the bank widths. For the derotator it checks
 that every estimate with the current tag of its channel arrives before its
 load symbol has passed. It counts the estimates dropped for their tag
 (``drops``) and the armed steps replaced by a second token (``replaced``),

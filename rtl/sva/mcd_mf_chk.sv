@@ -22,6 +22,8 @@ module mcd_mf_chk #(
     input logic [AW:0] coef_waddr,
     input logic coef_re,
     input logic [AW:0] coef_raddr,
+    input logic rom_vld,
+    input logic [186:0] rom_coef,
     input logic line_we,
     input logic [AW-1:0] line_waddr,
     input logic line_re,
@@ -172,6 +174,23 @@ module mcd_mf_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       !(load_vld && load_lane == LANE) |-> ##2 !coef_we);
 
+  // every tap of a design fits the width its bank field keeps
+  function automatic logic bank_fits(input logic [MF_PAIRS*MF_COEF_W-1:0] coef);
+    logic [MF_COEF_W-1:0] tap;
+    integer bits;
+    bank_fits = 1'b1;
+    for (int pair = 0; pair < MF_PAIRS; pair++) begin
+      tap  = coef[pair*MF_COEF_W+:MF_COEF_W];
+      bits = MF_COEF_BITS[pair*4+:4];
+      if ($signed(tap) != ($signed(tap << (MF_COEF_W - bits)) >>> (MF_COEF_W - bits))) begin
+        bank_fits = 1'b0;
+      end
+    end
+  endfunction
+
+  a_rom_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) rom_vld |-> bank_fits(rom_coef));
+
   // a load lands on the idle bank
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,6 +228,8 @@ bind mcd_mf mcd_mf_chk #(
     .coef_waddr(u_coef.waddr),
     .coef_re(u_coef.re),
     .coef_raddr(u_coef.raddr),
+    .rom_vld(mf_load_vld_l1),
+    .rom_coef(mf_load_coef_l1),
     .line_we(u_line.we),
     .line_waddr(u_line.waddr),
     .line_re(u_line.re),
