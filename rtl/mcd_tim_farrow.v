@@ -31,49 +31,61 @@ module mcd_tim_farrow #(
 );
 
   localparam integer CW = SW + 4;
+  localparam integer DIFF_W = SW + 1;
+  localparam integer MULT5_W = SW + 3;
+  localparam integer C3_W = SW + 3;
   localparam [FW-1:0] ROUND_HALF = 1 << (FW - 1);
   localparam [FW-1:0] ROUND_ALL = (1 << FW) - 1;
 
-  wire signed [CW-1:0] x0 = {{(CW - SW) {x0_s1[SW-1]}}, x0_s1};
-  wire signed [CW-1:0] x1 = {{(CW - SW) {x1_s1[SW-1]}}, x1_s1};
-  wire signed [CW-1:0] x2 = {{(CW - SW) {x2_s1[SW-1]}}, x2_s1};
-  wire signed [CW-1:0] x3 = {{(CW - SW) {x3_s1[SW-1]}}, x3_s1};
+  wire signed [     CW-1:0] x0 = {{(CW - SW) {x0_s1[SW-1]}}, x0_s1};
+  wire signed [     CW-1:0] x1 = {{(CW - SW) {x1_s1[SW-1]}}, x1_s1};
+  wire signed [     CW-1:0] x2 = {{(CW - SW) {x2_s1[SW-1]}}, x2_s1};
+  wire signed [     CW-1:0] x3 = {{(CW - SW) {x3_s1[SW-1]}}, x3_s1};
 
-  // first coefficient sums
-  wire signed [CW-1:0] c1_n = x2 - x0;
-  wire signed [CW-1:0] b_n = x1 - x2;
-  wire signed [CW-1:0] f_n = x3 - x0;
-  wire signed [CW-1:0] g_n = (x0 <<< 1) + (x2 <<< 2);
-  wire signed [CW-1:0] h_n = (x1 <<< 2) + x1;
+  // first coefficient sums; the bits above each register width are sign copies
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [     CW-1:0] c1_n = x2 - x0;
+  wire signed [     CW-1:0] b_n = x1 - x2;
+  wire signed [     CW-1:0] f_n = x3 - x0;
+  wire signed [     CW-1:0] g_n = (x0 <<< 1) + (x2 <<< 2);
+  wire signed [     CW-1:0] h_n = (x1 <<< 2) + x1;
+  /* verilator lint_on UNUSEDSIGNAL */
 
-  reg signed  [CW-1:0] c1_s2;
-  reg signed  [CW-1:0] b_s2;
-  reg signed  [CW-1:0] f_s2;
-  reg signed  [CW-1:0] g_s2;
-  reg signed  [CW-1:0] h_s2;
-  reg signed  [SW-1:0] x1_s2;
-  reg signed  [CW-1:0] x3_s2;
+  // each register holds only the width of its exact value
+  reg signed  [ DIFF_W-1:0] c1_s2;
+  reg signed  [ DIFF_W-1:0] b_s2;
+  reg signed  [ DIFF_W-1:0] f_s2;
+  reg signed  [MULT5_W-1:0] g_s2;
+  reg signed  [MULT5_W-1:0] h_s2;
+  reg signed  [     SW-1:0] x1_s2;
+  reg signed  [     SW-1:0] x3_s2;
 
   always @(posedge clk) begin
-    c1_s2 <= c1_n;
-    b_s2  <= b_n;
-    f_s2  <= f_n;
-    g_s2  <= g_n;
-    h_s2  <= h_n;
+    c1_s2 <= c1_n[DIFF_W-1:0];
+    b_s2  <= b_n[DIFF_W-1:0];
+    f_s2  <= f_n[DIFF_W-1:0];
+    g_s2  <= g_n[MULT5_W-1:0];
+    h_s2  <= h_n[MULT5_W-1:0];
     x1_s2 <= x1_s1;
-    x3_s2 <= x3;
+    x3_s2 <= x3_s1;
   end
 
   // coefficients c2 and c3
-  reg signed [CW-1:0] c1_s3;
+  reg signed [DIFF_W-1:0] c1_s3;
   reg signed [CW-1:0] c2_s3;
-  reg signed [CW-1:0] c3_s3;
+  reg signed [C3_W-1:0] c3_s3;
   reg signed [SW-1:0] x1_s3;
+
+  wire signed [CW-1:0] g_ext = {{(CW - MULT5_W) {g_s2[MULT5_W-1]}}, g_s2};
+  wire signed [CW-1:0] h_ext = {{(CW - MULT5_W) {h_s2[MULT5_W-1]}}, h_s2};
+  wire signed [CW-1:0] x3_ext = {{(CW - SW) {x3_s2[SW-1]}}, x3_s2};
+  wire signed [C3_W-1:0] b_ext = {{(C3_W - DIFF_W) {b_s2[DIFF_W-1]}}, b_s2};
+  wire signed [C3_W-1:0] f_ext = {{(C3_W - DIFF_W) {f_s2[DIFF_W-1]}}, f_s2};
 
   always @(posedge clk) begin
     c1_s3 <= c1_s2;
-    c2_s3 <= g_s2 - h_s2 - x3_s2;
-    c3_s3 <= (b_s2 <<< 1) + b_s2 + f_s2;
+    c2_s3 <= g_ext - h_ext - x3_ext;
+    c3_s3 <= (b_ext <<< 1) + b_ext + f_ext;
     x1_s3 <= x1_s2;
   end
 
@@ -90,7 +102,7 @@ module mcd_tim_farrow #(
   // verilator lint_on UNUSEDSIGNAL
 
   mcd_mul_booth #(
-      .A_W  (CW),
+      .A_W  (DIFF_W),
       .B_W  (MU_W + 1),
       .OUT_W(PROD_W)
   ) u_mul_1 (
@@ -112,7 +124,7 @@ module mcd_tim_farrow #(
 
   reg signed  [    ZW-1:0] t1_s4;
   reg signed  [    ZW-1:0] t2_s4;
-  reg signed  [    CW-1:0] c3_s4;
+  reg signed  [  C3_W-1:0] c3_s4;
   reg signed  [    SW-1:0] x1_s4;
 
   // verilator lint_off UNUSEDSIGNAL
@@ -120,7 +132,7 @@ module mcd_tim_farrow #(
   // verilator lint_on UNUSEDSIGNAL
 
   mcd_mul_booth #(
-      .A_W  (CW),
+      .A_W  (C3_W),
       .B_W  (MU_W + 1),
       .OUT_W(PROD_W)
   ) u_mul_3 (
