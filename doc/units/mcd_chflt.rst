@@ -147,11 +147,11 @@ by the test chflt_aa_response.
 Halfband stages
 ---------------
 
-A halfband stage keeps the last taps - 1 input samples of each channel and a
-decimation phase. For the n-th item of a channel since its last flush (n = 0 at
-the flushing item) the stage shifts the sample into the delay line, and it
-produces an output when n is even and absorbs the item when n is odd. The output
-for item n is
+A halfband stage keeps a decimation phase and a delay line for each channel.
+For the n-th item of a channel since its last flush (n = 0 at the flushing
+item) the stage shifts the sample into the delay line, and it produces an
+output when n is even and absorbs the item when n is odd. The output for item n
+is
 
 .. code-block:: text
 
@@ -163,6 +163,12 @@ shift, F is the stage's number of fraction bits and sat18 saturates to -131072
 to 131071. The sum is exact. The coefficients are integers in units of 2^-F.
 They are symmetric, so c[taps - 1 - k] = c[k]. The centre tap is 2^(F - 1) and
 every other tap at an even distance from the centre is zero.
+
+Because of these zero taps an output uses only the samples of even index and
+the one odd sample at the centre. The delay line therefore holds the last
+(taps - 1)/2 even samples, shifted by outputs, and the last (taps + 1)/4 odd
+samples, shifted by absorbed items, which are still to reach the centre. That is
+5 of the 6 past samples in HB0 and HB1, 8 of 10 in HB2 and 20 of 26 in HB3.
 
 .. list-table::
    :header-rows: 1
@@ -258,7 +264,10 @@ residue on the centre tap. The table is generated into
 folds the symmetric taps and has one multiplier per tap pair and part, 34 in
 all. Each multiplier is only as wide as the largest coefficient of its pair
 over all sets (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
-centre).
+centre). The multipliers recode the coefficient into radix-4 Booth digits
+(``rtl/mcd_mul_booth.v``). Only the 3-bit set is registered ahead of them,
+and the coefficients and their digits are decoded from it in the product
+cycle, so each row control is a small function of the set.
 
 Widths and budget
 -----------------
@@ -286,7 +295,8 @@ at least 60 dB of rejection in every band that folds onto it.
 The sums are exact in two's complement of the widths below. Each width holds
 the largest sum of its stage (the sum of the coefficient magnitudes times a
 full-scale input) together with the rounding constant, so the saturation of the
-output is decided on the exact value.
+output is decided on the exact value. Inside the adder trees each partial sum, and each
+register that holds one, is only as wide as the exact sum of its terms needs.
 
 .. list-table::
    :header-rows: 1
@@ -363,7 +373,7 @@ in the anti-alias filter.
        adder levels and rounding
    * - anti-alias
      - 6
-     - context read, pair sums and coefficient select, products, two adder
+     - context read, pair sums, coefficient select and products, two adder
        levels, two adder levels, last adder level and rounding
 
 No cycle holds more than two additions of the sum width or one multiplication.
