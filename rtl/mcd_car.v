@@ -591,6 +591,7 @@ module mcd_car #(
   reg car_lock_s7;
   reg [1:0] car_armed_s7;
   reg car_settled_s7;
+  reg car_seen_s7;
   reg car_agree_s7;
   reg car_miss_s7;
   reg car_found_s7;
@@ -639,6 +640,7 @@ module mcd_car #(
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_armed_s7 <= car_st_s6[CAR_ST_ARMED_LSB+:2];
     car_settled_s7 <= car_st_s6[CAR_ST_SETTLED];
+    car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
     car_miss_s7 <= car_st_s6[CAR_ST_MISS];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
@@ -774,7 +776,10 @@ module mcd_car #(
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
   wire car_found_new_s7 = car_found_s7 || (car_sync_on_s7 && car_find_s7);
-  wire car_sync_slip_s7 = car_sync_on_s7 && car_find_s7 && car_found_s7 && (car_rot_s7 != 3'd0);
+  wire car_sync_turn_s7 = car_sync_on_s7 && car_find_s7 && (car_rot_s7 != 3'd0);
+  // a rotation the slip detector has already counted is undone here without a second count
+  wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7;
+  wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   // decided point turned back into the equalizer frame
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s7;
@@ -849,6 +854,7 @@ module mcd_car #(
   reg car_lock_s8;
   reg [1:0] car_armed_s8;
   reg car_settled_s8;
+  reg car_seen_s8;
   reg car_agree_s8;
   reg car_miss_s8;
   reg car_found_s8;
@@ -895,6 +901,7 @@ module mcd_car #(
     car_lock_s8 <= car_lock_s7;
     car_armed_s8 <= car_armed_s7;
     car_settled_s8 <= car_settled_s7;
+    car_seen_s8 <= car_seen_kept_s7;
     car_agree_s8 <= car_agree_s7;
     car_miss_s8 <= car_miss_s7;
     car_found_s8 <= car_found_new_s7;
@@ -960,6 +967,7 @@ module mcd_car #(
   reg car_lock_s9;
   reg [1:0] car_armed_s9;
   reg car_settled_s9;
+  reg car_seen_s9;
   reg car_agree_s9;
   reg car_miss_s9;
   reg car_found_s9;
@@ -1006,6 +1014,7 @@ module mcd_car #(
     car_lock_s9 <= car_lock_s8;
     car_armed_s9 <= car_armed_s8;
     car_settled_s9 <= car_settled_s8;
+    car_seen_s9 <= car_seen_s8;
     car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
     car_miss_s9 <= car_miss_s8;
     car_found_s9 <= car_found_s8;
@@ -1099,6 +1108,7 @@ module mcd_car #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    !car_restart_s9 && (car_seen_s9 || car_loop_slip_s9),
     car_settled_next_s9,
     car_armed_new_s9,
     car_fine_s9,

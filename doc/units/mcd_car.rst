@@ -210,7 +210,8 @@ Restarts
 
 A restart sets the count of the next symbol to 0 and clears run, the lock
 flag, the agree flag, the miss flag, the settled flag, the sync found flag,
-the correlator fill and the armed count of the slip detector. It keeps the
+the correlator fill, the armed count and the seen flag of the slip detector.
+It keeps the
 coarse copy, because mcd_mf keeps its word, and the next estimate measures the
 residual after it.
 
@@ -496,6 +497,11 @@ A channel is locked after a symbol when all of these hold:
    before the symbol's update, and the sum is formed in 34 bits. A << 22 is
    the residual seen after the coarse derotator in 2^-32 cycles per symbol.
    V is 2^29 (Rs/8) for BPSK and QPSK and 2^28 (Rs/16) for 8PSK.
+   For BPSK A stays near zero at any offset (see the lag-one sum), so the
+   rule is computed as written but in effect checks abs(F[47:16]) < 2^29,
+   that the loop has not moved more than Rs/8 from the coarse word. BPSK
+   needs no more, because P1 alone is unambiguous to Rs/4 and the estimate
+   has no wrong candidate within the pull-in range.
 3. The total frequency lies inside the range: abs(2 copy' + F[47:16]) <= R_M,
    formed in 34 bits, with F as in rule 2 and copy' the coarse copy after the
    symbol's updates.
@@ -537,8 +543,8 @@ At most one r can match. On a find the correlator
 * adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
   update, so every symbol from the next one on, its LLRs and the decisions
   behind the equalizer error are turned by -r 2 pi/M,
-* counts a slip when r is not 0 and the word had already been found since
-  the loop started,
+* counts a slip when r is not 0, the word had already been found since the
+  loop started and the seen flag of the slip detector is clear,
 * sets found' and clears the fill count.
 
 Without a find J = 0 and the fill count advances, saturating at 31. The
@@ -573,9 +579,25 @@ symbol R' = phase' and Z' = F' >>> 8 (F' being the new integrator), so the
 reference starts from the loop state two lock checks after lock. By then the
 integrator has settled after the gear shift, which it does too slowly for a
 reference started at lock. car_slip is set for a symbol flagged by this
-detector or by the correlator. A slip that the detector flags rotates the
-decisions, so with the sync word enabled the next find counts it a second
-time.
+detector or by the correlator.
+
+A slip that the detector flags rotates the decisions, and the next find with
+r not 0 turns them back. That find must not count the same jump again, so
+each channel keeps a seen flag in its status context:
+
+.. code-block:: text
+
+   turn  = find and r != 0 (run = 1, sync enable set)
+   seen' = 0                             on a restart
+   seen' = slip or (seen and not turn)   otherwise
+
+where slip is the flag of the detector for the symbol. The correlator counts
+a find only while seen is clear before the symbol, so one carrier jump gives
+exactly one car_slip whether the detector, the correlator or both see it. A
+find with r = 0 leaves seen set, because the detector can flag a slow ramp
+some symbols before the rotation shows in the decisions. A detector flag
+without a rotation (a noise excursion) keeps seen set until the next find
+with r not 0, which is then not counted.
 
 Feedback to mcd_eq
 ------------------
@@ -690,6 +712,19 @@ pipeline. An angle is written in cycle 17 and read in cycle 6 of a symbol at
 least 4 symbols later (at least 32 cycles), and the next write of the same
 word follows at least B - 4 symbols after the read.
 
+An on-time item with an effective flush can follow the channel's last on-time
+item by as little as 2 cycles, because a flushing token that reaches mcd_tim
+just after an on-time strobe becomes the new epoch's first on-time strobe.
+This is harmless. The flushing item replaces every word it reads from the
+loop, status and sync contexts by zeros, and it reads no angle word (its
+count is 0). Each of these contexts is written at a fixed cycle after its
+read, so the writes of the earlier item land first and those of the flushing
+item overwrite them. The estimator contexts are not affected, because they
+close their read-modify-write within the 2 cycles between any two items. The next on-time
+item of the channel follows the flushing item by at least 8 cycles. The
+spacing rule of 8 cycles therefore binds every on-time item except one with
+an effective flush, and the checker exempts exactly those.
+
 .. list-table::
    :header-rows: 1
 
@@ -724,9 +759,9 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 104
+     - 105
      - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
-       coarse copy, estimate f, armed count, settled
+       coarse copy, estimate f, armed count, settled, seen
      - cycle 5, cycle 9
    * - sync
      - 168
@@ -815,6 +850,15 @@ the derotated symbols with the sent points.
      - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier ramp of one sector
        over 1000 symbols followed by a jump back of one sector
      - exactly one slip per channel in 11000 symbols, bit-exact
+   * - car_slip_sync
+     - as car_slip with the sync word every 300 symbols, over 13000 symbols
+     - bit-exact, exactly one slip per channel, no wrong decision, the sent
+       points themselves and RMS phase error under 5 degrees over symbols
+       12000 to 12999
+   * - car_flush_short
+     - as car_bitexact, with flushing recommits on on-time items 2 cycles
+       after the channel's last on-time item, at random counts
+     - bit-exact, at least 8 such items in the run
    * - car_sync
      - every modulation at 20 dB, the sync word every 300 symbols, the
        carrier turned by every rotation and by 1 to M - 1 sectors at symbol
@@ -830,7 +874,9 @@ the derotated symbols with the sent points.
        rule of mcd_mf in the stimulus
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
-channel spacing, the loop write in cycle 7 to the channel read in cycle 0,
+channel spacing of on-time items without an effective flush, that such an
+item reads the loop and status contexts only after the last write of its
+channel, the loop write in cycle 7 to the channel read in cycle 0,
 the read-modify-write closure of the angle and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the lock metric range and known
 outputs.

@@ -103,7 +103,8 @@ localparam integer CAR_ST_COPY_LSB = 47;
 localparam integer CAR_ST_FINE_LSB = 79;
 localparam integer CAR_ST_ARMED_LSB = 101;
 localparam integer CAR_ST_SETTLED = 103;
-localparam integer CAR_ST_CTX_W = 104;
+localparam integer CAR_ST_SEEN = 104;
+localparam integer CAR_ST_CTX_W = 105;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;

@@ -7,6 +7,11 @@ module mcd_car_chk #(
     input wire [12:0] eq_hdr,
     input wire [NUM_CHANNELS*4-1:0] car_act_epoch_q,
     input wire car_ontime_s0,
+    input wire car_eff_flush_s0,
+    input wire car_st_re_s5,
+    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_raddr_s5,
+    input wire car_flush_s5,
+    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9,
     input wire car_loop_we_s7,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_loop_waddr_s7,
@@ -83,9 +88,57 @@ module mcd_car_chk #(
   ))
   else $error("mcd_car: one channel in consecutive cycles");
 
+  // a flushing item may follow the last on-time item of its channel by 2 cycles,
+  // because it discards every context word it reads and its writes come last
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_ontime_s0 |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
+      car_ontime_s0 && !car_eff_flush_s0 |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
   else $error("mcd_car: on-time items of one channel closer than the loop");
+
+  // loop, status and sync reads meet the last write of the channel
+  reg [CAR_LOOP_WRITE_CYCLE-1:0] chk_loop_vld;
+  reg [CHK_AW-1:0] chk_loop_ch[1:CAR_LOOP_WRITE_CYCLE];
+  reg [3:0] chk_st_vld;
+  reg [CHK_AW-1:0] chk_st_ch[6:9];
+  integer k;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_loop_vld <= '0;
+    else chk_loop_vld <= {chk_loop_vld[CAR_LOOP_WRITE_CYCLE-2:0], car_ontime_s0};
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_st_vld <= '0;
+    else chk_st_vld <= {chk_st_vld[2:0], car_st_re_s5};
+  end
+  always @(posedge clk) begin
+    chk_loop_ch[1] <= chk_ch[CHK_AW-1:0];
+    for (k = 2; k <= CAR_LOOP_WRITE_CYCLE; k = k + 1) chk_loop_ch[k] <= chk_loop_ch[k-1];
+    chk_st_ch[6] <= car_st_raddr_s5;
+    for (k = 7; k <= 9; k = k + 1) chk_st_ch[k] <= chk_st_ch[k-1];
+  end
+  reg chk_loop_pending;
+  reg chk_st_pending;
+  always @(*) begin
+    chk_loop_pending = 1'b0;
+    for (k = 1; k <= CAR_LOOP_WRITE_CYCLE; k = k + 1) begin
+      if (chk_loop_vld[k-1] && chk_loop_ch[k] == chk_ch[CHK_AW-1:0]) chk_loop_pending = 1'b1;
+    end
+    chk_st_pending = 1'b0;
+    for (k = 6; k <= 9; k = k + 1) begin
+      if (chk_st_vld[k-6] && chk_st_ch[k] == car_st_raddr_s5) chk_st_pending = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_ontime_s0 && !car_eff_flush_s0 |-> !chk_loop_pending)
+  else $error("mcd_car: loop context read before the last update of the channel");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_st_re_s5 && !car_flush_s5 |-> !chk_st_pending)
+  else $error("mcd_car: status context read before the last update of the channel");
+
+  // the writes of a flushing item land after those of the item it follows
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_st_we_s9 |-> car_st_waddr_s9 == chk_st_ch[9])
+  else $error("mcd_car: status write out of order");
 
   // the loop closes in 8 cycles because the update is written 7 cycles after the
   // read and the next read of the channel comes at least 8 cycles after the last
@@ -168,6 +221,11 @@ bind mcd_car mcd_car_chk #(
     .eq_hdr(eq_hdr),
     .car_act_epoch_q(car_act_epoch_q),
     .car_ontime_s0(car_ontime_s0),
+    .car_eff_flush_s0(car_eff_flush_s0),
+    .car_st_re_s5(car_vld_s5),
+    .car_st_raddr_s5(car_hdr_s5[MCD_HDR_CH_LSB+:((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)]),
+    .car_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
+    .car_st_waddr_s9(car_st_waddr_s9),
     .car_loop_we_s7(car_loop_we_s7),
     .car_idx_s0(car_idx_s0),
     .car_loop_waddr_s7(car_loop_waddr_s7),

@@ -25,7 +25,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed, settled;
+  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed, settled, seen;
   uint32_t copy;
   int32_t fine;
   /* sync and reference */
@@ -196,7 +196,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->metric = c->track = c->sym = c->count = c->run = 0;
-    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = c->settled = 0;
+    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = c->settled = c->seen = 0;
     c->copy = 0;
     c->fine = 0;
     memset(c->hist, 0, sizeof(c->hist));
@@ -272,7 +272,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     }
   }
   uint32_t turn = find ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
-  int sync_slip = find && c->found && rot != 0;
+  int sync_turn = find && rot != 0;
+  int sync_slip = sync_turn && c->found && !c->seen;
   int found = c->found || find;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
 
@@ -404,6 +405,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->agree = !restart && agree;
   c->miss = !restart && (check ? check_miss : c->miss);
   c->found = !restart && found;
+  c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
   c->fill = restart ? 0 : fill;
   c->copy = copy;
   c->fine = fine;

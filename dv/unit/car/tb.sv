@@ -223,6 +223,9 @@ module tb;
   bit want_hitless[N];
   int hitless_at[N];
   int restart_at[N];
+  int short_at[N];
+  bit short_flush[N];
+  int short_count;
   int phase_step_at[N];
   real phase_step_deg[N];
   int ramp_at[N];
@@ -301,6 +304,8 @@ module tb;
       want_hitless[c] = 1'b0;
       hitless_at[c] = -1;
       restart_at[c] = -1;
+      short_at[c] = -1;
+      short_flush[c] = 1'b0;
       phase_step_at[c] = -1;
       phase_step_deg[c] = 0.0;
       ramp_at[c] = -1;
@@ -339,9 +344,9 @@ module tb;
     ctl_sync_en = '0;
     ctl_mf_fstep = '0;
 
-    if (test == "car_bitexact" || test == "car_reset") begin
+    if (test == "car_bitexact" || test == "car_reset" || test == "car_flush_short") begin
       if (test == "car_reset") reset_at = 15000 + gen_rand(10000);
-      run_symbols = test == "car_bitexact" ? 9000 : 3000;
+      run_symbols = test == "car_reset" ? 3000 : 9000;
       for (int c = 0; c < N; c++) begin
         mod = gen_rand(3);
         esn0 = 8.0 + gen_rand(25);
@@ -355,6 +360,7 @@ module tb;
         ctl_sync_en[c] = 1'(gen_rand(2));
         gen_set_sync(c, SYNC_WORD, 200 + gen_rand(300));
         hitless_at[c] = 400 + gen_rand(3000);
+        if (test == "car_flush_short") short_at[c] = 8 + gen_rand(4000);
       end
       idle_pct = 5;
       random_events = 1'b1;
@@ -460,10 +466,11 @@ module tb;
       measure_lo[0] = 4900;
       measure_hi[0] = 5400;
       limit_deg = 5.3;
-    end else if (test == "car_slip") begin
+    end else if (test == "car_slip" || test == "car_slip_sync") begin
       // the carrier turns one sector ahead in a ramp the loop follows, then jumps one
-      // sector back, which the constellation hides: one slip per ramp
-      run_symbols = 11000;
+      // sector back, which the constellation hides: one slip per ramp. With the sync
+      // word on, the find undoes the rotation the detector has counted.
+      run_symbols = test == "car_slip" ? 11000 : 13000;
       ramp_len = 1000;
       expect_slips = 1;
       for (int c = 0; c < N; c++) begin
@@ -474,6 +481,17 @@ module tb;
         ctl_loop[c*32+:32] = 32'h0040_8686;
         ramp_at[c] = 9000;
         ramp_cps[c] = ((c / 2) % 2 ? -1.0 : 1.0) / (mod_order(mod) * ramp_len);
+        if (test == "car_slip_sync") begin
+          ctl_sync[c*32+:32] = SYNC_WORD;
+          ctl_sync_en[c] = 1'b1;
+          gen_set_sync(c, SYNC_WORD, 300);
+        end
+      end
+      if (test == "car_slip_sync") begin
+        expect_absolute = 1'b1;
+        measure_lo[0] = 12000;
+        measure_hi[0] = 13000;
+        limit_deg = 5.0;
       end
     end else if (test == "car_sync") begin
       // a sector step hides from the loop, the sync word finds and removes it
@@ -539,8 +557,11 @@ module tb;
     hitless = 1'b0;
     flush = 1'b0;
     hdr = (c << 8) | (ontime << HDR_ONTIME);
-    if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
-      // flushing recommit with a new modulation and loop setting
+    if (ontime && (short_flush[c] || random_events && sym_in[c] > 0 && gen_rand(2500) == 0)) begin
+      // flushing recommit with a new modulation and loop setting, in car_flush_short
+      // also 2 cycles after the last on-time item
+      if (short_flush[c] && cyc - last_on[c] == 2) short_count++;
+      short_flush[c] = 1'b0;
       want_flush[c] = 1'b1;
       new_mod = gen_rand(3);
       new_loop = random_loop();
@@ -647,11 +668,17 @@ module tb;
     end
     last_item[c] = cyc;
     next_ontime[c] = !ontime;
+    if (ontime && short_at[c] >= 0 && sym_in[c] == short_at[c]) begin
+      short_flush[c] = 1'b1;
+      next_ontime[c] = 1'b1;
+      short_at[c] = 8 + gen_rand(4000);
+    end
     prev_ch = c;
   endtask
 
   function automatic bit eligible(input int c);
     if (!active[c] || c == prev_ch || issued[c] >= run_symbols && next_ontime[c]) return 1'b0;
+    if (short_flush[c]) return cyc - last_item[c] >= 2;
     if (next_ontime[c]) return (cyc - last_on[c] >= SPACING) && (cyc - last_item[c] >= 2);
     return cyc - last_item[c] >= 2;
   endfunction
@@ -673,6 +700,12 @@ module tb;
       if (random_sched) begin
         cand = {};
         for (int c = 0; c < N; c++) if (eligible(c)) cand.push_back(c);
+        for (int c = 0; c < N; c++) begin
+          if (short_flush[c] && eligible(c)) begin
+            cand = {c};
+            force_issue = 1'b1;
+          end
+        end
         if (cand.size() > 0 && (gen_rand(100) >= idle_pct || force_issue)) begin
           force_issue = 1'b0;
           pick = cand[gen_rand(cand.size())];
@@ -799,6 +832,8 @@ module tb;
       fail($sformatf("compared %0d symbols, expected %0d", compared, expected - lost_out));
     if (fb_compared + lost_fb != expected) fail("feedback count");
     if (reset_at != -1 && lost_out == 0) fail("reset did not meet traffic");
+    $display("%0d flushing items 2 cycles after an on-time item", short_count);
+    if (test == "car_flush_short" && short_count < N) fail("too few short flushes");
     for (int c = 0; c < N; c++) begin
       if (!active[c]) continue;
       $display("channel %0d: lock on %0d symbols (%0d of the last 500), %0d slips, %0d estimates",
@@ -850,6 +885,7 @@ module tb;
     car_model_reset();
     cyc = 0;
     compared = 0;
+    short_count = 0;
     fb_compared = 0;
     est_compared = 0;
     lost_out = 0;
