@@ -20,31 +20,31 @@ module mcd_car #(
     input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
 
     // symbol output
-    output reg        car_vld,
-    output reg [12:0] car_hdr,
-    output reg [17:0] car_i,
-    output reg [17:0] car_q,
-    output reg        car_lock,
-    output reg        car_track,
-    output reg        car_slip,
+    output wire        car_vld,
+    output wire [12:0] car_hdr,
+    output wire [17:0] car_i,
+    output wire [17:0] car_q,
+    output wire        car_lock,
+    output wire        car_track,
+    output wire        car_slip,
 
     // feedback to the equalizer
-    output reg        car_fb_vld,
-    output reg [ 4:0] car_fb_ch,
-    output reg [ 7:0] car_fb_sym,
-    output reg [17:0] car_fb_err_i,
-    output reg [17:0] car_fb_err_q,
-    output reg        car_fb_track,
-    output reg [ 3:0] car_fb_epoch,
-    output reg [ 1:0] car_fb_rcnt,
+    output wire        car_fb_vld,
+    output wire [ 4:0] car_fb_ch,
+    output wire [ 7:0] car_fb_sym,
+    output wire [17:0] car_fb_err_i,
+    output wire [17:0] car_fb_err_q,
+    output wire        car_fb_track,
+    output wire [ 3:0] car_fb_epoch,
+    output wire [ 1:0] car_fb_rcnt,
 
     // coarse frequency estimate to the matched filter
-    output reg        car_est_vld,
-    output reg [ 4:0] car_est_ch,
-    output reg [ 3:0] car_est_epoch,
-    output reg [ 1:0] car_est_rcnt,
-    output reg [ 7:0] car_est_sym,
-    output reg [31:0] car_est_freq
+    output wire        car_est_vld,
+    output wire [ 4:0] car_est_ch,
+    output wire [ 3:0] car_est_epoch,
+    output wire [ 1:0] car_est_rcnt,
+    output wire [ 7:0] car_est_sym,
+    output wire [31:0] car_est_freq
 );
 
   `include "mcd_defs.vh"
@@ -53,21 +53,6 @@ module mcd_car #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
-  localparam integer LOOP_ACT_W = 16;
-  localparam integer LOOP_GEAR_LSB = 8;
-
-  function [MCD_SW-1:0] sat_sample;
-    input signed [MCD_SW+1:0] value;
-    begin
-      if (value > $signed({3'b000, {(MCD_SW - 1) {1'b1}}})) begin
-        sat_sample = {1'b0, {(MCD_SW - 1) {1'b1}}};
-      end else if (value < $signed({3'b111, {(MCD_SW - 1) {1'b0}}})) begin
-        sat_sample = {1'b1, {(MCD_SW - 1) {1'b0}}};
-      end else begin
-        sat_sample = value[MCD_SW-1:0];
-      end
-    end
-  endfunction
 
   // input item, the channel bits above the build's channel count are zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -80,7 +65,7 @@ module mcd_car #(
 
   // per-channel active set, epoch and pending flags
   reg [N*MCD_MOD_W-1:0] car_act_mod_q;
-  reg [N*LOOP_ACT_W-1:0] car_act_loop_q;
+  reg [N*CAR_LOOP_ACT_W-1:0] car_act_loop_q;
   reg [N*CAR_SYNC_SET_W-1:0] car_act_sync_q;
   // the active epoch is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
@@ -93,12 +78,12 @@ module mcd_car #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       car_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
-      car_act_loop_q  <= {N * LOOP_ACT_W{1'b0}};
+      car_act_loop_q  <= {N * CAR_LOOP_ACT_W{1'b0}};
       car_act_sync_q  <= {N * CAR_SYNC_SET_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
     end else if (car_tok_s0) begin
       car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] <= ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-      car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W] <= {
+      car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
       car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
@@ -136,9 +121,9 @@ module mcd_car #(
 
   wire [MCD_MOD_W-1:0] car_mod_s0 = eq_hdr[MCD_HDR_TOK] ?
       ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] : car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-  wire [LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
+  wire [CAR_LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
-  } : car_act_loop_q[car_idx_s0*LOOP_ACT_W+:LOOP_ACT_W];
+  } : car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W];
   wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ?
       {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
@@ -147,6 +132,34 @@ module mcd_car #(
   ) + $signed(
       {eq_q[MCD_SW-1], eq_q}
   );
+
+  // restart count of every item with flush
+  reg [MCD_RCNT_W-1:0] car_rcnt_q[0:N-1];
+  reg [MCD_RCNT_W-1:0] car_rcnt_pipe[1:9];
+  wire [MCD_RCNT_W-1:0] car_rcnt_s0 = car_rcnt_q[car_idx_s0] + {
+    {(MCD_RCNT_W - 1) {1'b0}}, eq_hdr[MCD_HDR_FLUSH]
+  };
+  integer channel;
+  integer stage;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (channel = 0; channel < N; channel = channel + 1) begin
+        car_rcnt_q[channel] <= {MCD_RCNT_W{1'b0}};
+      end
+    end else if (eq_vld && eq_hdr[MCD_HDR_FLUSH]) begin
+      car_rcnt_q[car_idx_s0] <= car_rcnt_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_rcnt_pipe[1] <= car_rcnt_s0;
+    for (stage = 2; stage <= 9; stage = stage + 1) begin
+      car_rcnt_pipe[stage] <= car_rcnt_pipe[stage-1];
+    end
+  end
+
+  wire [MCD_RCNT_W-1:0] car_rcnt_s9 = car_rcnt_pipe[9];
 
   // loop context
   wire [CAR_LOOP_CTX_W-1:0] car_loop_rdata_s1;
@@ -167,247 +180,51 @@ module mcd_car #(
       .rdata(car_loop_rdata_s1)
   );
 
-  // stage 1
-  reg car_vld_s1;
-  reg [MCD_HDR_W-1:0] car_hdr_s1;
-  reg [MCD_SW-1:0] car_xi_s1;
-  reg [MCD_SW-1:0] car_xq_s1;
-  reg signed [MCD_SW:0] car_xsum_s1;
-  reg [MCD_MOD_W-1:0] car_mod_s1;
-  reg [LOOP_ACT_W-1:0] car_loop_s1;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s1;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s1 <= 1'b0;
-    end else begin
-      car_vld_s1 <= car_ontime_s0;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s1 <= car_hdr_s0;
-    car_xi_s1 <= eq_i;
-    car_xq_s1 <= eq_q;
-    car_xsum_s1 <= car_xsum_s0;
-    car_mod_s1 <= car_mod_s0;
-    car_loop_s1 <= car_loop_s0;
-    car_sync_set_s1 <= car_sync_set_s0;
-  end
-
-  wire car_flush_s1 = car_hdr_s1[MCD_HDR_FLUSH];
-  wire [CAR_PHASE_W-1:0] car_phase_s1 = car_flush_s1 ? {CAR_PHASE_W{1'b0}} :
-      car_loop_rdata_s1[CAR_PHASE_W-1:0];
-  wire [CAR_FREQ_W-1:0] car_freq_s1 = car_flush_s1 ? {CAR_FREQ_W{1'b0}} :
-      car_loop_rdata_s1[CAR_LOOP_CTX_W-1:CAR_PHASE_W];
-
-  // sine lookup at i and 255 - i
-  wire [CAR_TAB_ADDR_W-1:0] car_tab_addr_s1 = car_phase_s1[CAR_PHASE_W-3-:CAR_TAB_ADDR_W];
-  wire [CAR_TAB_W-1:0] car_tab_sin_s1;
-  wire [CAR_TAB_W-1:0] car_tab_cos_s1;
-
-  mcd_car_sin_rom u_sin_rom (
-      .addr(car_tab_addr_s1),
-      .data(car_tab_sin_s1)
-  );
-
-  mcd_car_sin_rom u_cos_rom (
-      .addr(~car_tab_addr_s1),
-      .data(car_tab_cos_s1)
-  );
-
-  // stage 2
-  reg car_vld_s2;
-  reg [MCD_HDR_W-1:0] car_hdr_s2;
-  reg [MCD_SW-1:0] car_xi_s2;
-  reg [MCD_SW-1:0] car_xq_s2;
-  reg signed [MCD_SW:0] car_xsum_s2;
-  reg [MCD_MOD_W-1:0] car_mod_s2;
-  reg [LOOP_ACT_W-1:0] car_loop_s2;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s2;
-  reg [CAR_TAB_W-1:0] car_tab_sin_s2;
-  reg [CAR_TAB_W-1:0] car_tab_cos_s2;
-  reg [1:0] car_quad_s2;
-  reg [CAR_PHASE_W-1:0] car_phase_next_s2;
-  reg [CAR_FREQ_W-1:0] car_freq_s2;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s2 <= 1'b0;
-    end else begin
-      car_vld_s2 <= car_vld_s1;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s2 <= car_hdr_s1;
-    car_xi_s2 <= car_xi_s1;
-    car_xq_s2 <= car_xq_s1;
-    car_xsum_s2 <= car_xsum_s1;
-    car_mod_s2 <= car_mod_s1;
-    car_loop_s2 <= car_loop_s1;
-    car_sync_set_s2 <= car_sync_set_s1;
-    car_tab_sin_s2 <= car_tab_sin_s1;
-    car_tab_cos_s2 <= car_tab_cos_s1;
-    car_quad_s2 <= car_phase_s1[CAR_PHASE_W-1-:2];
-    car_phase_next_s2 <= car_phase_s1 + car_freq_s1[CAR_FREQ_W-1:CAR_FREQ_FRAC];
-    car_freq_s2 <= car_freq_s1;
-  end
-
-  // quadrant signs
-  wire signed [CAR_COEF_W-1:0] car_sin_s2;
-  wire signed [CAR_COEF_W-1:0] car_cos_s2;
-
-  mcd_car_quad #(
-      .TAB_W(CAR_TAB_W),
-      .OUT_W(CAR_COEF_W)
-  ) u_quad (
-      .quad_sel (car_quad_s2),
-      .quad_near(car_tab_sin_s2),
-      .quad_far (car_tab_cos_s2),
-      .quad_sin (car_sin_s2),
-      .quad_cos (car_cos_s2)
-  );
-
-  // stage 3
-  reg car_vld_s3;
-  reg [MCD_HDR_W-1:0] car_hdr_s3;
-  reg signed [MCD_SW-1:0] car_xi_s3;
-  reg signed [MCD_SW-1:0] car_xq_s3;
-  reg signed [MCD_SW:0] car_xsum_s3;
-  reg [MCD_MOD_W-1:0] car_mod_s3;
-  reg [LOOP_ACT_W-1:0] car_loop_s3;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s3;
-  reg [CAR_PHASE_W-1:0] car_phase_next_s3;
-  reg [CAR_FREQ_W-1:0] car_freq_s3;
-  reg signed [CAR_COEF_W-1:0] car_cos_s3;
-  reg signed [CAR_COEF_W-1:0] car_smc_s3;
-  reg signed [CAR_COEF_W-1:0] car_cps_s3;
-  reg signed [CAR_COEF_W-1:0] car_sin_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s3 <= 1'b0;
-    end else begin
-      car_vld_s3 <= car_vld_s2;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s3 <= car_hdr_s2;
-    car_xi_s3 <= car_xi_s2;
-    car_xq_s3 <= car_xq_s2;
-    car_xsum_s3 <= car_xsum_s2;
-    car_mod_s3 <= car_mod_s2;
-    car_loop_s3 <= car_loop_s2;
-    car_sync_set_s3 <= car_sync_set_s2;
-    car_phase_next_s3 <= car_phase_next_s2;
-    car_freq_s3 <= car_freq_s2;
-    car_cos_s3 <= car_cos_s2;
-    car_smc_s3 <= car_sin_s2 - car_cos_s2;
-    car_cps_s3 <= car_cos_s2 + car_sin_s2;
-    car_sin_s3 <= car_sin_s2;
-  end
-
-  // stages 4 and 5, derotator
+  // stages 1 to 5, sine lookup and derotator
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s5;
+  wire [CAR_FREQ_W-1:0] car_freq_s5;
+  wire [MCD_HDR_W-1:0] car_hdr_s5;
+  wire [CAR_LOOP_ACT_W-1:0] car_loop_s5;
+  wire [MCD_MOD_W-1:0] car_mod_s5;
+  wire [CAR_PHASE_W-1:0] car_phase_next_s5;
+  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
+  wire car_vld_s5;
+  wire signed [MCD_SW-1:0] car_xi_s5;
+  wire signed [MCD_SW-1:0] car_xq_s5;
   wire [MCD_SW-1:0] car_yi_s5;
   wire [MCD_SW-1:0] car_yq_s5;
 
-  mcd_car_rot #(
-      .IN_W(MCD_SW)
-  ) u_derotator (
+  mcd_car_front u_front (
       .clk(clk),
-      .rot_sum(car_xsum_s3),
-      .rot_a(car_xi_s3),
-      .rot_b(car_xq_s3),
-      .rot_cos(car_cos_s3),
-      .rot_smc(car_smc_s3),
-      .rot_cps(car_cps_s3),
-      .rot_i(car_yi_s5),
-      .rot_q(car_yq_s5)
+      .rst_n(rst_n),
+      .car_hdr_s0(car_hdr_s0),
+      .car_loop_rdata_s1(car_loop_rdata_s1),
+      .car_loop_s0(car_loop_s0),
+      .car_mod_s0(car_mod_s0),
+      .car_ontime_s0(car_ontime_s0),
+      .car_sync_set_s0(car_sync_set_s0),
+      .car_xsum_s0(car_xsum_s0),
+      .eq_i(eq_i),
+      .eq_q(eq_q),
+      .car_fbt_c_s5(car_fbt_c_s5),
+      .car_fbt_cps_s5(car_fbt_cps_s5),
+      .car_fbt_s_s5(car_fbt_s_s5),
+      .car_fbt_smc_s5(car_fbt_smc_s5),
+      .car_freq_s5(car_freq_s5),
+      .car_hdr_s5(car_hdr_s5),
+      .car_loop_s5(car_loop_s5),
+      .car_mod_s5(car_mod_s5),
+      .car_phase_next_s5(car_phase_next_s5),
+      .car_sync_set_s5(car_sync_set_s5),
+      .car_vld_s5(car_vld_s5),
+      .car_xi_s5(car_xi_s5),
+      .car_xq_s5(car_xq_s5),
+      .car_yi_s5(car_yi_s5),
+      .car_yq_s5(car_yq_s5)
   );
-
-  // feedback terms, the decided point turned back is one of these at the radius.
-  // the bits below the feedback lsb and the sign copies above it are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_kcps_s3 = car_cps_s3 * CAR_FB_KDIAG;
-  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_ksmc_s3 = car_smc_s3 * CAR_FB_KDIAG;
-  wire signed [CAR_COEF_W-1:0] car_fb_sin_s3 = car_sin_s3;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  reg car_vld_s4;
-  reg [MCD_HDR_W-1:0] car_hdr_s4;
-  reg [MCD_MOD_W-1:0] car_mod_s4;
-  reg [LOOP_ACT_W-1:0] car_loop_s4;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s4;
-  reg [CAR_PHASE_W-1:0] car_phase_next_s4;
-  reg [CAR_FREQ_W-1:0] car_freq_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s4;
-  reg signed [MCD_SW-1:0] car_xi_s4;
-  reg signed [MCD_SW-1:0] car_xq_s4;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s4 <= 1'b0;
-    end else begin
-      car_vld_s4 <= car_vld_s3;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s4 <= car_hdr_s3;
-    car_mod_s4 <= car_mod_s3;
-    car_loop_s4 <= car_loop_s3;
-    car_sync_set_s4 <= car_sync_set_s3;
-    car_phase_next_s4 <= car_phase_next_s3;
-    car_freq_s4 <= car_freq_s3;
-    car_fbt_c_s4 <= car_cos_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
-    car_fbt_s_s4 <= car_fb_sin_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
-    car_fbt_cps_s4 <= car_fb_kcps_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
-    car_fbt_smc_s4 <= car_fb_ksmc_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
-    car_xi_s4 <= car_xi_s3;
-    car_xq_s4 <= car_xq_s3;
-  end
-
-  reg car_vld_s5;
-  reg [MCD_HDR_W-1:0] car_hdr_s5;
-  reg [MCD_MOD_W-1:0] car_mod_s5;
-  reg [LOOP_ACT_W-1:0] car_loop_s5;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
-  reg [CAR_PHASE_W-1:0] car_phase_next_s5;
-  reg [CAR_FREQ_W-1:0] car_freq_s5;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s5;
-  reg signed [MCD_SW-1:0] car_xi_s5;
-  reg signed [MCD_SW-1:0] car_xq_s5;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s5 <= 1'b0;
-    end else begin
-      car_vld_s5 <= car_vld_s4;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s5 <= car_hdr_s4;
-    car_mod_s5 <= car_mod_s4;
-    car_loop_s5 <= car_loop_s4;
-    car_sync_set_s5 <= car_sync_set_s4;
-    car_phase_next_s5 <= car_phase_next_s4;
-    car_freq_s5 <= car_freq_s4;
-    car_fbt_c_s5 <= car_fbt_c_s4;
-    car_fbt_s_s5 <= car_fbt_s_s4;
-    car_fbt_cps_s5 <= car_fbt_cps_s4;
-    car_fbt_smc_s5 <= car_fbt_smc_s4;
-    car_xi_s5 <= car_xi_s4;
-    car_xq_s5 <= car_xq_s4;
-  end
 
   // status and sync contexts, read in cycle 5 and written in cycle 9
   wire [CAR_ST_CTX_W-1:0] car_st_rdata_s6;
@@ -463,7 +280,7 @@ module mcd_car #(
   reg car_vld_s6;
   reg [MCD_HDR_W-1:0] car_hdr_s6;
   reg [MCD_MOD_W-1:0] car_mod_s6;
-  reg [LOOP_ACT_W-1:0] car_loop_s6;
+  reg [CAR_LOOP_ACT_W-1:0] car_loop_s6;
   reg [CAR_SYNC_SET_W-1:0] car_sync_set_s6;
   reg [CAR_PHASE_W-1:0] car_phase_next_s6;
   reg [CAR_FREQ_W-1:0] car_freq_s6;
@@ -617,7 +434,7 @@ module mcd_car #(
   always @(posedge clk) begin
     car_hdr_s7 <= car_hdr_s6;
     car_mod_s7 <= car_mod_s6;
-    car_gear_s7 <= car_loop_s6[LOOP_GEAR_LSB+:8];
+    car_gear_s7 <= car_loop_s6[CAR_LOOP_GEAR_LSB+:8];
     car_phase_next_s7 <= car_phase_next_s6;
     car_freq_s7 <= car_freq_s6;
     car_fbt_c_s7 <= car_fbt_c_s6;
@@ -749,21 +566,18 @@ module mcd_car #(
   wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_step_kind_s7 == CAR_ANG_A) ?
       (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
 
-  // coarse word of an estimate, minus f in 2^-32 cycles per item
-  function [CAR_COPY_W-1:0] coarse_word;
-    input [CAR_FINE_W-1:0] fine;
-    input [1:0] m;
-    reg [CAR_COPY_W-1:0] wide;
-    begin
-      wide = {{(CAR_COPY_W - CAR_FINE_W) {fine[CAR_FINE_W-1]}}, fine};
-      coarse_word = -(wide << (5'd15 -{3'd0, m}));
-    end
-  endfunction
+  // coarse word of an estimate into the copy at count E + 15
+  wire [CAR_COPY_W-1:0] car_est_word_s7;
+
+  mcd_car_word u_copy_word (
+      .word_fine(car_fine_s7),
+      .word_m(car_m_s7),
+      .word_coarse(car_est_word_s7)
+  );
 
   wire car_copy_add_s7 = !car_run_s7 && (car_rel_s7 == CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
-  wire [CAR_COPY_W-1:0] car_copy_new_s7 = car_copy_s7 + (car_copy_add_s7 ? coarse_word(
-      car_fine_s7, car_m_s7
-  ) : {CAR_COPY_W{1'b0}});
+  wire [CAR_COPY_W-1:0] car_copy_new_s7 = car_copy_s7 +
+      (car_copy_add_s7 ? car_est_word_s7 : {CAR_COPY_W{1'b0}});
 
   // agreement of the lag-one estimate with the integrator alone
   wire signed [33:0] car_freq_hi_s7 = {
@@ -781,409 +595,86 @@ module mcd_car #(
   wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
-  // decided point turned back into the equalizer frame
-  reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s7;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbp_q_s7;
+  wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
 
-  always @(*) begin
-    case (car_dec_s7)
-      CAR_DEC_AXIS_I: begin
-        car_fbp_i_s7 = car_pos_i_s7 ? car_fbt_c_s7 : -car_fbt_c_s7;
-        car_fbp_q_s7 = car_pos_i_s7 ? -car_fbt_s_s7 : car_fbt_s_s7;
-      end
-      CAR_DEC_AXIS_Q: begin
-        car_fbp_i_s7 = car_pos_q_s7 ? car_fbt_s_s7 : -car_fbt_s_s7;
-        car_fbp_q_s7 = car_pos_q_s7 ? car_fbt_c_s7 : -car_fbt_c_s7;
-      end
-      default: begin
-        case ({
-          car_pos_i_s7, car_pos_q_s7
-        })
-          2'b11: begin
-            car_fbp_i_s7 = car_fbt_cps_s7;
-            car_fbp_q_s7 = -car_fbt_smc_s7;
-          end
-          2'b10: begin
-            car_fbp_i_s7 = -car_fbt_smc_s7;
-            car_fbp_q_s7 = -car_fbt_cps_s7;
-          end
-          2'b01: begin
-            car_fbp_i_s7 = car_fbt_smc_s7;
-            car_fbp_q_s7 = car_fbt_cps_s7;
-          end
-          default: begin
-            car_fbp_i_s7 = -car_fbt_cps_s7;
-            car_fbp_q_s7 = car_fbt_smc_s7;
-          end
-        endcase
-      end
-    endcase
-  end
-
-  // hit test
-  wire [CAR_ERR_W-1:0] car_abs_e_s7 = car_e_s7[CAR_ERR_W-1] ? -car_e_s7 : car_e_s7;
-  reg  [CAR_ERR_W-1:0] car_hit_limit_s7;
-
-  always @(*) begin
-    case (car_mod_s7)
-      MCD_MOD_BPSK: car_hit_limit_s7 = CAR_HIT_BPSK[CAR_ERR_W-1:0];
-      MCD_MOD_QPSK: car_hit_limit_s7 = CAR_HIT_QPSK[CAR_ERR_W-1:0];
-      default: car_hit_limit_s7 = CAR_HIT_8PSK[CAR_ERR_W-1:0];
-    endcase
-  end
-
-  reg car_vld_s8;
-  reg [MCD_HDR_W-1:0] car_hdr_s8;
-  reg [MCD_MOD_W-1:0] car_mod_s8;
-  reg [1:0] car_m_s8;
-  reg [7:0] car_gear_s8;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s8;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbp_q_s8;
-  reg signed [MCD_SW-1:0] car_xi_s8;
-  reg signed [MCD_SW-1:0] car_xq_s8;
-  reg signed [MCD_SW-1:0] car_yi_s8;
-  reg signed [MCD_SW-1:0] car_yq_s8;
-  reg car_hit_s8;
-  reg [CAR_METRIC_W-1:0] car_metric_s8;
-  reg car_track_s8;
-  reg [CAR_SYM_W-1:0] car_sym_s8;
-  reg [CAR_COUNT_W-1:0] car_count_s8;
-  reg [CAR_COUNT_W-1:0] car_rel_s8;
-  reg car_run_s8;
-  reg car_check_s8;
-  reg car_lock_s8;
-  reg [1:0] car_armed_s8;
-  reg car_settled_s8;
-  reg car_seen_s8;
-  reg car_agree_s8;
-  reg car_miss_s8;
-  reg car_found_s8;
-  reg [4:0] car_fill_s8;
-  reg car_sync_en_s8;
-  reg car_sync_slip_s8;
-  reg [CAR_COPY_W-1:0] car_copy_s8;
-  reg [CAR_FINE_W-1:0] car_fine_s8;
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s8;
-  reg signed [33:0] car_agree_sum_s8;
-  reg signed [33:0] car_freq_hi_s8;
-  reg [CAR_PHASE_W-1:0] car_ref_p_s8;
-  reg [CAR_REF_Z_W-1:0] car_ref_z_s8;
-  reg [CAR_PHASE_W-1:0] car_phase_w_s8;
-  reg [CAR_FREQ_W-1:0] car_freq_w_s8;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s8 <= 1'b0;
-    end else begin
-      car_vld_s8 <= car_vld_s7;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s8 <= car_hdr_s7;
-    car_mod_s8 <= car_mod_s7;
-    car_m_s8 <= car_m_s7;
-    car_gear_s8 <= car_gear_s7;
-    car_fbp_i_s8 <= car_fbp_i_s7;
-    car_fbp_q_s8 <= car_fbp_q_s7;
-    car_xi_s8 <= car_xi_s7;
-    car_xq_s8 <= car_xq_s7;
-    car_yi_s8 <= car_yi_s7;
-    car_yq_s8 <= car_yq_s7;
-    car_hit_s8 <= car_abs_e_s7 < car_hit_limit_s7;
-    car_metric_s8 <= car_metric_s7;
-    car_track_s8 <= car_track_s7;
-    car_sym_s8 <= car_sym_s7;
-    car_count_s8 <= car_count_s7;
-    car_rel_s8 <= car_rel_s7;
-    car_run_s8 <= car_run_s7;
-    car_check_s8 <= car_check_s7;
-    car_lock_s8 <= car_lock_s7;
-    car_armed_s8 <= car_armed_s7;
-    car_settled_s8 <= car_settled_s7;
-    car_seen_s8 <= car_seen_kept_s7;
-    car_agree_s8 <= car_agree_s7;
-    car_miss_s8 <= car_miss_s7;
-    car_found_s8 <= car_found_new_s7;
-    car_fill_s8 <= car_fill_new_s7;
-    car_sync_en_s8 <= car_sync_en_s7;
-    car_sync_slip_s8 <= car_sync_slip_s7;
-    car_copy_s8 <= car_copy_new_s7;
-    car_fine_s8 <= car_step_s7 ? car_fine_new_s7 : car_fine_s7;
-    car_hist_s8 <= {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
-    car_agree_sum_s8 <= car_agree_sum_s7;
-    car_freq_hi_s8 <= car_freq_hi_s7;
-    car_ref_p_s8 <= car_ref_p_s7 + car_turn_s7;
-    car_ref_z_s8 <= car_ref_z_s7;
-    car_phase_w_s8 <= car_phase_w_s7;
-    car_freq_w_s8 <= car_freq_w_s7;
-  end
-
-  // lock metric
-  wire signed [CAR_METRIC_W-1:0] car_metric_signed_s8 = car_metric_s8;
-  wire signed [CAR_METRIC_W-1:0] car_metric_leak_s8 = car_metric_signed_s8 >>> CAR_METRIC_LEAK;
-  wire signed [CAR_METRIC_W-1:0] car_metric_step_s8 = car_hit_s8 ?
-      CAR_METRIC_STEP[CAR_METRIC_W-1:0] : -CAR_METRIC_STEP[CAR_METRIC_W-1:0];
-  wire signed [CAR_METRIC_W-1:0] car_metric_new_s8 = car_metric_signed_s8 - car_metric_leak_s8 +
-      car_metric_step_s8;
-
-  // tracking error, decided point minus the equalizer output
-  wire signed [MCD_SW+1:0] car_fb_full_i_s8 = $signed(
-      {{(MCD_SW + 2 - CAR_FB_TERM_W) {car_fbp_i_s8[CAR_FB_TERM_W-1]}}, car_fbp_i_s8}
-  ) - $signed(
-      {{2{car_xi_s8[MCD_SW-1]}}, car_xi_s8}
+  // stages 8 and 9, lock, slip and status update
+  mcd_car_lock #(
+      .NUM_CHANNELS(NUM_CHANNELS)
+  ) u_lock (
+      .clk(clk),
+      .rst_n(rst_n),
+      .car_agree_s7(car_agree_s7),
+      .car_dec_s7(car_dec_s7),
+      .car_e_s7(car_e_s7),
+      .car_fbt_c_s7(car_fbt_c_s7),
+      .car_fbt_cps_s7(car_fbt_cps_s7),
+      .car_fbt_s_s7(car_fbt_s_s7),
+      .car_fbt_smc_s7(car_fbt_smc_s7),
+      .car_pos_i_s7(car_pos_i_s7),
+      .car_pos_q_s7(car_pos_q_s7),
+      .car_agree_sum_s7(car_agree_sum_s7),
+      .car_armed_s7(car_armed_s7),
+      .car_check_s7(car_check_s7),
+      .car_copy_new_s7(car_copy_new_s7),
+      .car_count_s7(car_count_s7),
+      .car_fill_new_s7(car_fill_new_s7),
+      .car_fine_new_s7(car_fine_new_s7),
+      .car_fine_s7(car_fine_s7),
+      .car_found_new_s7(car_found_new_s7),
+      .car_freq_hi_s7(car_freq_hi_s7),
+      .car_freq_w_s7(car_freq_w_s7),
+      .car_gear_s7(car_gear_s7),
+      .car_hdr_s7(car_hdr_s7),
+      .car_hist_next_s7(car_hist_next_s7),
+      .car_lock_s7(car_lock_s7),
+      .car_m_s7(car_m_s7),
+      .car_metric_s7(car_metric_s7),
+      .car_miss_s7(car_miss_s7),
+      .car_mod_s7(car_mod_s7),
+      .car_phase_w_s7(car_phase_w_s7),
+      .car_rcnt_s9(car_rcnt_s9),
+      .car_ref_p_s7(car_ref_p_s7),
+      .car_ref_z_s7(car_ref_z_s7),
+      .car_rel_s7(car_rel_s7),
+      .car_run_s7(car_run_s7),
+      .car_seen_kept_s7(car_seen_kept_s7),
+      .car_settled_s7(car_settled_s7),
+      .car_step_s7(car_step_s7),
+      .car_sym_s7(car_sym_s7),
+      .car_sync_en_s7(car_sync_en_s7),
+      .car_sync_slip_s7(car_sync_slip_s7),
+      .car_track_s7(car_track_s7),
+      .car_turn_s7(car_turn_s7),
+      .car_vld_s7(car_vld_s7),
+      .car_xi_s7(car_xi_s7),
+      .car_xq_s7(car_xq_s7),
+      .car_yi_s7(car_yi_s7),
+      .car_yq_s7(car_yq_s7),
+      .car_est_ch(car_est_ch),
+      .car_est_epoch(car_est_epoch),
+      .car_est_freq(car_est_freq),
+      .car_est_rcnt(car_est_rcnt),
+      .car_est_sym(car_est_sym),
+      .car_est_vld(car_est_vld),
+      .car_fb_ch(car_fb_ch),
+      .car_fb_epoch(car_fb_epoch),
+      .car_fb_err_i(car_fb_err_i),
+      .car_fb_err_q(car_fb_err_q),
+      .car_fb_rcnt(car_fb_rcnt),
+      .car_fb_sym(car_fb_sym),
+      .car_fb_track(car_fb_track),
+      .car_fb_vld(car_fb_vld),
+      .car_hdr(car_hdr),
+      .car_i(car_i),
+      .car_lock(car_lock),
+      .car_q(car_q),
+      .car_slip(car_slip),
+      .car_st_waddr_s9(car_st_waddr_s9),
+      .car_st_wdata_s9(car_st_wdata_s9),
+      .car_st_we_s9(car_st_we_s9),
+      .car_sy_wdata_s9(car_sy_wdata_s9),
+      .car_track(car_track),
+      .car_vld(car_vld)
   );
-  wire signed [MCD_SW+1:0] car_fb_full_q_s8 = $signed(
-      {{(MCD_SW + 2 - CAR_FB_TERM_W) {car_fbp_q_s8[CAR_FB_TERM_W-1]}}, car_fbp_q_s8}
-  ) - $signed(
-      {{2{car_xq_s8[MCD_SW-1]}}, car_xq_s8}
-  );
-  wire [MCD_SW-1:0] car_fb_sat_i_s8 = sat_sample(car_fb_full_i_s8);
-  wire [MCD_SW-1:0] car_fb_sat_q_s8 = sat_sample(car_fb_full_q_s8);
-
-  // agreement, range and the reference difference
-  wire car_8psk_s8 = (car_mod_s8 != MCD_MOD_BPSK) && (car_mod_s8 != MCD_MOD_QPSK);
-  wire [33:0] car_agree_abs_s8 = car_agree_sum_s8[33] ? -car_agree_sum_s8 : car_agree_sum_s8;
-  wire car_agree_now_s8 = car_agree_abs_s8 < (car_8psk_s8 ? CAR_AGREE_8PSK : CAR_AGREE_BQ);
-  wire signed [33:0] car_total_s8 = {car_copy_s8[CAR_COPY_W-1], car_copy_s8, 1'b0} + car_freq_hi_s8;
-  wire [CAR_PHASE_W-1:0] car_ref_d_s8 = car_phase_w_s8 - car_ref_p_s8;
-
-  reg car_vld_s9;
-  reg [MCD_HDR_W-1:0] car_hdr_s9;
-  reg [1:0] car_m_s9;
-  reg car_8psk_s9;
-  reg [7:0] car_gear_s9;
-  reg [MCD_SW-1:0] car_fb_err_i_s9;
-  reg [MCD_SW-1:0] car_fb_err_q_s9;
-  reg signed [MCD_SW-1:0] car_yi_s9;
-  reg signed [MCD_SW-1:0] car_yq_s9;
-  reg signed [CAR_METRIC_W-1:0] car_metric_s9;
-  reg car_track_s9;
-  reg [CAR_SYM_W-1:0] car_sym_s9;
-  reg [CAR_COUNT_W-1:0] car_count_s9;
-  reg [CAR_COUNT_W-1:0] car_rel_s9;
-  reg car_run_s9;
-  reg car_check_s9;
-  reg car_lock_s9;
-  reg [1:0] car_armed_s9;
-  reg car_settled_s9;
-  reg car_seen_s9;
-  reg car_agree_s9;
-  reg car_miss_s9;
-  reg car_found_s9;
-  reg [4:0] car_fill_s9;
-  reg car_sync_en_s9;
-  reg car_sync_slip_s9;
-  reg [CAR_COPY_W-1:0] car_copy_s9;
-  reg [CAR_FINE_W-1:0] car_fine_s9;
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s9;
-  reg signed [33:0] car_total_s9;
-  reg [CAR_PHASE_W-1:0] car_ref_p_s9;
-  reg [CAR_PHASE_W-1:0] car_ref_d_s9;
-  reg [CAR_REF_Z_W-1:0] car_ref_z_s9;
-  reg [CAR_PHASE_W-1:0] car_phase_w_s9;
-  // the reference frequency keeps 40 of the 48 integrator bits
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CAR_FREQ_W-1:0] car_freq_w_s9;
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld_s9 <= 1'b0;
-    end else begin
-      car_vld_s9 <= car_vld_s8;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr_s9 <= car_hdr_s8;
-    car_m_s9 <= car_m_s8;
-    car_8psk_s9 <= car_8psk_s8;
-    car_gear_s9 <= car_gear_s8;
-    car_fb_err_i_s9 <= car_fb_sat_i_s8;
-    car_fb_err_q_s9 <= car_fb_sat_q_s8;
-    car_yi_s9 <= car_yi_s8;
-    car_yq_s9 <= car_yq_s8;
-    car_metric_s9 <= car_metric_new_s8;
-    car_track_s9 <= car_track_s8;
-    car_sym_s9 <= car_sym_s8;
-    car_count_s9 <= car_count_s8;
-    car_rel_s9 <= car_rel_s8;
-    car_run_s9 <= car_run_s8;
-    car_check_s9 <= car_check_s8;
-    car_lock_s9 <= car_lock_s8;
-    car_armed_s9 <= car_armed_s8;
-    car_settled_s9 <= car_settled_s8;
-    car_seen_s9 <= car_seen_s8;
-    car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
-    car_miss_s9 <= car_miss_s8;
-    car_found_s9 <= car_found_s8;
-    car_fill_s9 <= car_fill_s8;
-    car_sync_en_s9 <= car_sync_en_s8;
-    car_sync_slip_s9 <= car_sync_slip_s8;
-    car_copy_s9 <= car_copy_s8;
-    car_fine_s9 <= car_fine_s8;
-    car_hist_s9 <= car_hist_s8;
-    car_total_s9 <= car_total_s8;
-    car_ref_p_s9 <= car_ref_p_s8;
-    car_ref_d_s9 <= car_ref_d_s8;
-    car_ref_z_s9 <= car_ref_z_s8;
-    car_phase_w_s9 <= car_phase_w_s8;
-    car_freq_w_s9 <= car_freq_w_s8;
-  end
-
-  // gear shift with hysteresis
-  wire signed [CAR_METRIC_W:0] car_gear_enter_s9 = {
-    3'b000, car_gear_s9, {CAR_GEAR_ENTER_SHIFT{1'b0}}
-  };
-  wire signed [CAR_METRIC_W:0] car_gear_leave_s9 = {
-    4'b0000, car_gear_s9, {CAR_GEAR_LEAVE_SHIFT{1'b0}}
-  };
-  wire signed [CAR_METRIC_W:0] car_metric_ext_s9 = {car_metric_s9[CAR_METRIC_W-1], car_metric_s9};
-  // the gear shift waits until the integrator has settled from the phase pull-in
-  wire car_track_new_s9 = car_run_s9 && (car_track_s9 ? (car_metric_ext_s9 >= car_gear_leave_s9) :
-      (car_settled_s9 && (car_metric_ext_s9 >= car_gear_enter_s9)));
-  wire [CAR_METRIC_W-1:0] car_metric_w_s9 = car_run_s9 ? car_metric_s9 : {CAR_METRIC_W{1'b0}};
-
-  // lock, loss of lock and restart
-  wire [33:0] car_total_abs_s9 = car_total_s9[33] ? -car_total_s9 : car_total_s9;
-  wire car_in_range_s9 = car_total_abs_s9 <= (car_8psk_s9 ? CAR_RANGE_8PSK : CAR_RANGE_BQ);
-  wire car_lock_new_s9 = car_run_s9 && car_track_new_s9 && car_agree_s9 && car_in_range_s9 &&
-      (!car_sync_en_s9 || car_found_s9);
-  wire car_check_miss_s9 = car_check_s9 && !car_lock_new_s9;
-  // lock may drop between checks; two failing checks in a row restart acquisition
-  wire car_restart_s9 = car_check_miss_s9 && car_miss_s9;
-  wire car_miss_next_s9 = !car_restart_s9 && (car_check_s9 ? car_check_miss_s9 : car_miss_s9);
-  wire car_run_set_s9 = !car_run_s9 && (car_rel_s9 == CAR_RUN_OFFSET[CAR_COUNT_W-1:0]);
-  wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
-      car_count_s9 + 1'b1;
-  wire car_run_next_s9 = !car_restart_s9 && (car_run_s9 || car_run_set_s9);
-  wire car_settled_next_s9 = !car_restart_s9 &&
-      (car_settled_s9 || (car_run_s9 && (car_rel_s9 == CAR_SETTLE_OFFSET[CAR_COUNT_W-1:0])));
-
-  // slow reference of the locked phase
-  // armed at the second lock check the channel passes already locked, so that
-  // the reference starts from an integrator settled after the gear shift
-  wire car_ref_on_s9 = (car_armed_s9 == 2'd2) && car_lock_s9 && car_run_s9;
-  wire car_armed_step_s9 = car_check_s9 && car_lock_s9 && car_lock_new_s9 && (car_armed_s9 != 2'd2);
-  wire [1:0] car_armed_new_s9 = car_restart_s9 ? 2'd0 : car_armed_s9 + {1'b0, car_armed_step_s9};
-  wire signed [CAR_PHASE_W-1:0] car_ref_d_signed_s9 = car_ref_d_s9;
-  reg signed [CAR_PHASE_W-1:0] car_ref_half_s9;
-  reg signed [CAR_PHASE_W-1:0] car_ref_sector_s9;
-
-  always @(*) begin
-    case (car_m_s9)
-      2'd1: begin
-        car_ref_half_s9   = 32'sh40000000;
-        car_ref_sector_s9 = 32'sh80000000;
-      end
-      2'd2: begin
-        car_ref_half_s9   = 32'sh20000000;
-        car_ref_sector_s9 = 32'sh40000000;
-      end
-      default: begin
-        car_ref_half_s9   = 32'sh10000000;
-        car_ref_sector_s9 = 32'sh20000000;
-      end
-    endcase
-  end
-
-  wire car_ref_up_s9 = car_ref_d_signed_s9 >= car_ref_half_s9;
-  wire car_ref_down_s9 = car_ref_d_signed_s9 < -car_ref_half_s9;
-  wire [CAR_PHASE_W-1:0] car_ref_jump_s9 = car_ref_up_s9 ? car_ref_sector_s9 :
-      car_ref_down_s9 ? -car_ref_sector_s9 : {CAR_PHASE_W{1'b0}};
-  wire signed [CAR_PHASE_W-1:0] car_ref_err_s9 = car_ref_d_s9 - car_ref_jump_s9;
-  wire signed [CAR_PHASE_W-1:0] car_ref_kp_s9 = car_ref_err_s9 >>> CAR_REF_KP_SHIFT;
-  wire [CAR_PHASE_W-1:0] car_ref_r_new_s9 = car_ref_on_s9 ?
-      car_ref_p_s9 + car_ref_jump_s9 + car_ref_kp_s9 : car_phase_w_s9;
-  wire signed [CAR_REF_Z_W-1:0] car_ref_err_wide_s9 = {
-    {(CAR_REF_Z_W - CAR_PHASE_W) {car_ref_err_s9[CAR_PHASE_W-1]}}, car_ref_err_s9
-  };
-  wire signed [CAR_REF_Z_W-1:0] car_ref_ki_s9 = car_ref_err_wide_s9 >>> CAR_REF_KI_SHIFT;
-  wire [CAR_REF_Z_W-1:0] car_ref_z_new_s9 = car_ref_on_s9 ?
-      car_ref_z_s9 + car_ref_ki_s9 :
-      car_freq_w_s9[CAR_FREQ_W-1:CAR_FREQ_W-CAR_REF_Z_W];
-  wire car_loop_slip_s9 = car_ref_on_s9 && (car_ref_up_s9 || car_ref_down_s9);
-
-  assign car_st_we_s9 = car_vld_s9;
-  assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
-  assign car_st_wdata_s9 = {
-    !car_restart_s9 && (car_seen_s9 || car_loop_slip_s9),
-    car_settled_next_s9,
-    car_armed_new_s9,
-    car_fine_s9,
-    car_copy_s9,
-    car_restart_s9 ? 5'd0 : car_fill_s9,
-    !car_restart_s9 && car_found_s9,
-    car_miss_next_s9,
-    !car_restart_s9 && car_agree_s9,
-    car_lock_new_s9,
-    car_run_next_s9,
-    car_count_next_s9,
-    car_sym_s9 + 1'b1,
-    car_track_new_s9,
-    car_metric_w_s9
-  };
-  assign car_sy_wdata_s9 = {car_ref_z_new_s9, car_ref_r_new_s9, car_hist_s9};
-
-  // restart count of every item with flush
-  reg [MCD_RCNT_W-1:0] car_rcnt_q[0:N-1];
-  reg [MCD_RCNT_W-1:0] car_rcnt_pipe[1:9];
-  wire [MCD_RCNT_W-1:0] car_rcnt_s0 = car_rcnt_q[car_idx_s0] + {
-    {(MCD_RCNT_W - 1) {1'b0}}, eq_hdr[MCD_HDR_FLUSH]
-  };
-  integer channel;
-  integer stage;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      for (channel = 0; channel < N; channel = channel + 1) begin
-        car_rcnt_q[channel] <= {MCD_RCNT_W{1'b0}};
-      end
-    end else if (eq_vld && eq_hdr[MCD_HDR_FLUSH]) begin
-      car_rcnt_q[car_idx_s0] <= car_rcnt_s0;
-    end
-  end
-
-  always @(posedge clk) begin
-    car_rcnt_pipe[1] <= car_rcnt_s0;
-    for (stage = 2; stage <= 9; stage = stage + 1) begin
-      car_rcnt_pipe[stage] <= car_rcnt_pipe[stage-1];
-    end
-  end
-
-  // symbol output, feedback and estimate
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      car_vld <= 1'b0;
-      car_fb_vld <= 1'b0;
-      car_est_vld <= 1'b0;
-    end else begin
-      car_vld <= car_vld_s9;
-      car_fb_vld <= car_vld_s9;
-      car_est_vld <= car_vld_s9 && !car_run_s9 && (car_rel_s9 == CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
-    end
-  end
-
-  always @(posedge clk) begin
-    car_hdr <= car_hdr_s9;
-    car_i <= car_yi_s9;
-    car_q <= car_yq_s9;
-    car_lock <= car_lock_new_s9;
-    car_track <= car_track_new_s9;
-    car_slip <= car_loop_slip_s9 || car_sync_slip_s9;
-    car_fb_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
-    car_fb_sym <= car_sym_s9;
-    car_fb_err_i <= car_fb_err_i_s9;
-    car_fb_err_q <= car_fb_err_q_s9;
-    car_fb_track <= car_track_new_s9;
-    car_fb_epoch <= car_hdr_s9[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
-    car_fb_rcnt <= car_rcnt_pipe[9];
-    car_est_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
-    car_est_epoch <= car_hdr_s9[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
-    car_est_rcnt <= car_rcnt_pipe[9];
-    car_est_sym <= car_sym_s9;
-    car_est_freq <= coarse_word(car_fine_s9, car_m_s9);
-  end
 
 endmodule

@@ -85,6 +85,10 @@ localparam integer CAR_REF_KI_SHIFT = 18;
 localparam integer CAR_SYNC_HIST_W = 96;
 localparam integer CAR_FILL_W = 5;
 
+// active loop setting, CAR_ACQ and CAR_TRK below GEAR
+localparam integer CAR_LOOP_ACT_W = 16;
+localparam integer CAR_LOOP_GEAR_LSB = 8;
+
 // loop context word
 localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
 

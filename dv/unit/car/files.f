@@ -8,6 +8,9 @@ rtl/mcd_car_phasor.v
 rtl/mcd_car_quad.v
 rtl/mcd_car_sync.v
 rtl/mcd_car_est_rom.v
+rtl/mcd_car_word.v
+rtl/mcd_car_front.v
+rtl/mcd_car_lock.v
 rtl/mcd_car.v
 rtl/sva/mcd_car_chk.sv
 rtl/sva/mcd_car_est_chk.sv

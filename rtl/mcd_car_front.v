@@ -1,0 +1,264 @@
+module mcd_car_front (
+    input wire clk,
+    input wire rst_n,
+
+    // on-time item and loop context
+    input wire [12:0] car_hdr_s0,
+    input wire [79:0] car_loop_rdata_s1,
+    input wire [15:0] car_loop_s0,
+    input wire [1:0] car_mod_s0,
+    input wire car_ontime_s0,
+    input wire [32:0] car_sync_set_s0,
+    input wire signed [18:0] car_xsum_s0,
+    input wire [17:0] eq_i,
+    input wire [17:0] eq_q,
+
+    // derotated symbol with its set and feedback terms
+    output reg signed [15:0] car_fbt_c_s5,
+    output reg signed [15:0] car_fbt_cps_s5,
+    output reg signed [15:0] car_fbt_s_s5,
+    output reg signed [15:0] car_fbt_smc_s5,
+    output reg [47:0] car_freq_s5,
+    output reg [12:0] car_hdr_s5,
+    output reg [15:0] car_loop_s5,
+    output reg [1:0] car_mod_s5,
+    output reg [31:0] car_phase_next_s5,
+    output reg [32:0] car_sync_set_s5,
+    output reg car_vld_s5,
+    output reg signed [17:0] car_xi_s5,
+    output reg signed [17:0] car_xq_s5,
+    output wire [17:0] car_yi_s5,
+    output wire [17:0] car_yq_s5
+);
+
+  `include "mcd_defs.vh"
+  `include "mcd_car_defs.vh"
+
+  // stage 1
+  reg car_vld_s1;
+  reg [MCD_HDR_W-1:0] car_hdr_s1;
+  reg [MCD_SW-1:0] car_xi_s1;
+  reg [MCD_SW-1:0] car_xq_s1;
+  reg signed [MCD_SW:0] car_xsum_s1;
+  reg [MCD_MOD_W-1:0] car_mod_s1;
+  reg [CAR_LOOP_ACT_W-1:0] car_loop_s1;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_vld_s1 <= 1'b0;
+    end else begin
+      car_vld_s1 <= car_ontime_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_hdr_s1 <= car_hdr_s0;
+    car_xi_s1 <= eq_i;
+    car_xq_s1 <= eq_q;
+    car_xsum_s1 <= car_xsum_s0;
+    car_mod_s1 <= car_mod_s0;
+    car_loop_s1 <= car_loop_s0;
+    car_sync_set_s1 <= car_sync_set_s0;
+  end
+
+  wire car_flush_s1 = car_hdr_s1[MCD_HDR_FLUSH];
+  wire [CAR_PHASE_W-1:0] car_phase_s1 = car_flush_s1 ? {CAR_PHASE_W{1'b0}} :
+      car_loop_rdata_s1[CAR_PHASE_W-1:0];
+  wire [CAR_FREQ_W-1:0] car_freq_s1 = car_flush_s1 ? {CAR_FREQ_W{1'b0}} :
+      car_loop_rdata_s1[CAR_LOOP_CTX_W-1:CAR_PHASE_W];
+
+  // sine lookup at i and 255 - i
+  wire [CAR_TAB_ADDR_W-1:0] car_tab_addr_s1 = car_phase_s1[CAR_PHASE_W-3-:CAR_TAB_ADDR_W];
+  wire [CAR_TAB_W-1:0] car_tab_sin_s1;
+  wire [CAR_TAB_W-1:0] car_tab_cos_s1;
+
+  mcd_car_sin_rom u_sin_rom (
+      .addr(car_tab_addr_s1),
+      .data(car_tab_sin_s1)
+  );
+
+  mcd_car_sin_rom u_cos_rom (
+      .addr(~car_tab_addr_s1),
+      .data(car_tab_cos_s1)
+  );
+
+  // stage 2
+  reg car_vld_s2;
+  reg [MCD_HDR_W-1:0] car_hdr_s2;
+  reg [MCD_SW-1:0] car_xi_s2;
+  reg [MCD_SW-1:0] car_xq_s2;
+  reg signed [MCD_SW:0] car_xsum_s2;
+  reg [MCD_MOD_W-1:0] car_mod_s2;
+  reg [CAR_LOOP_ACT_W-1:0] car_loop_s2;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s2;
+  reg [CAR_TAB_W-1:0] car_tab_sin_s2;
+  reg [CAR_TAB_W-1:0] car_tab_cos_s2;
+  reg [1:0] car_quad_s2;
+  reg [CAR_PHASE_W-1:0] car_phase_next_s2;
+  reg [CAR_FREQ_W-1:0] car_freq_s2;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_vld_s2 <= 1'b0;
+    end else begin
+      car_vld_s2 <= car_vld_s1;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_hdr_s2 <= car_hdr_s1;
+    car_xi_s2 <= car_xi_s1;
+    car_xq_s2 <= car_xq_s1;
+    car_xsum_s2 <= car_xsum_s1;
+    car_mod_s2 <= car_mod_s1;
+    car_loop_s2 <= car_loop_s1;
+    car_sync_set_s2 <= car_sync_set_s1;
+    car_tab_sin_s2 <= car_tab_sin_s1;
+    car_tab_cos_s2 <= car_tab_cos_s1;
+    car_quad_s2 <= car_phase_s1[CAR_PHASE_W-1-:2];
+    car_phase_next_s2 <= car_phase_s1 + car_freq_s1[CAR_FREQ_W-1:CAR_FREQ_FRAC];
+    car_freq_s2 <= car_freq_s1;
+  end
+
+  // quadrant signs
+  wire signed [CAR_COEF_W-1:0] car_sin_s2;
+  wire signed [CAR_COEF_W-1:0] car_cos_s2;
+
+  mcd_car_quad #(
+      .TAB_W(CAR_TAB_W),
+      .OUT_W(CAR_COEF_W)
+  ) u_quad (
+      .quad_sel (car_quad_s2),
+      .quad_near(car_tab_sin_s2),
+      .quad_far (car_tab_cos_s2),
+      .quad_sin (car_sin_s2),
+      .quad_cos (car_cos_s2)
+  );
+
+  // stage 3
+  reg car_vld_s3;
+  reg [MCD_HDR_W-1:0] car_hdr_s3;
+  reg signed [MCD_SW-1:0] car_xi_s3;
+  reg signed [MCD_SW-1:0] car_xq_s3;
+  reg signed [MCD_SW:0] car_xsum_s3;
+  reg [MCD_MOD_W-1:0] car_mod_s3;
+  reg [CAR_LOOP_ACT_W-1:0] car_loop_s3;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s3;
+  reg [CAR_PHASE_W-1:0] car_phase_next_s3;
+  reg [CAR_FREQ_W-1:0] car_freq_s3;
+  reg signed [CAR_COEF_W-1:0] car_cos_s3;
+  reg signed [CAR_COEF_W-1:0] car_smc_s3;
+  reg signed [CAR_COEF_W-1:0] car_cps_s3;
+  reg signed [CAR_COEF_W-1:0] car_sin_s3;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_vld_s3 <= 1'b0;
+    end else begin
+      car_vld_s3 <= car_vld_s2;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_hdr_s3 <= car_hdr_s2;
+    car_xi_s3 <= car_xi_s2;
+    car_xq_s3 <= car_xq_s2;
+    car_xsum_s3 <= car_xsum_s2;
+    car_mod_s3 <= car_mod_s2;
+    car_loop_s3 <= car_loop_s2;
+    car_sync_set_s3 <= car_sync_set_s2;
+    car_phase_next_s3 <= car_phase_next_s2;
+    car_freq_s3 <= car_freq_s2;
+    car_cos_s3 <= car_cos_s2;
+    car_smc_s3 <= car_sin_s2 - car_cos_s2;
+    car_cps_s3 <= car_cos_s2 + car_sin_s2;
+    car_sin_s3 <= car_sin_s2;
+  end
+
+  // stages 4 and 5, derotator
+
+  mcd_car_rot #(
+      .IN_W(MCD_SW)
+  ) u_derotator (
+      .clk(clk),
+      .rot_sum(car_xsum_s3),
+      .rot_a(car_xi_s3),
+      .rot_b(car_xq_s3),
+      .rot_cos(car_cos_s3),
+      .rot_smc(car_smc_s3),
+      .rot_cps(car_cps_s3),
+      .rot_i(car_yi_s5),
+      .rot_q(car_yq_s5)
+  );
+
+  // feedback terms, the decided point turned back is one of these at the radius.
+  // the bits below the feedback lsb and the sign copies above it are dropped.
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_kcps_s3 = car_cps_s3 * CAR_FB_KDIAG;
+  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_ksmc_s3 = car_smc_s3 * CAR_FB_KDIAG;
+  wire signed [CAR_COEF_W-1:0] car_fb_sin_s3 = car_sin_s3;
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  reg car_vld_s4;
+  reg [MCD_HDR_W-1:0] car_hdr_s4;
+  reg [MCD_MOD_W-1:0] car_mod_s4;
+  reg [CAR_LOOP_ACT_W-1:0] car_loop_s4;
+  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s4;
+  reg [CAR_PHASE_W-1:0] car_phase_next_s4;
+  reg [CAR_FREQ_W-1:0] car_freq_s4;
+  reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s4;
+  reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s4;
+  reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s4;
+  reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s4;
+  reg signed [MCD_SW-1:0] car_xi_s4;
+  reg signed [MCD_SW-1:0] car_xq_s4;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_vld_s4 <= 1'b0;
+    end else begin
+      car_vld_s4 <= car_vld_s3;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_hdr_s4 <= car_hdr_s3;
+    car_mod_s4 <= car_mod_s3;
+    car_loop_s4 <= car_loop_s3;
+    car_sync_set_s4 <= car_sync_set_s3;
+    car_phase_next_s4 <= car_phase_next_s3;
+    car_freq_s4 <= car_freq_s3;
+    car_fbt_c_s4 <= car_cos_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
+    car_fbt_s_s4 <= car_fb_sin_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
+    car_fbt_cps_s4 <= car_fb_kcps_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
+    car_fbt_smc_s4 <= car_fb_ksmc_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
+    car_xi_s4 <= car_xi_s3;
+    car_xq_s4 <= car_xq_s3;
+  end
+
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_vld_s5 <= 1'b0;
+    end else begin
+      car_vld_s5 <= car_vld_s4;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_hdr_s5 <= car_hdr_s4;
+    car_mod_s5 <= car_mod_s4;
+    car_loop_s5 <= car_loop_s4;
+    car_sync_set_s5 <= car_sync_set_s4;
+    car_phase_next_s5 <= car_phase_next_s4;
+    car_freq_s5 <= car_freq_s4;
+    car_fbt_c_s5 <= car_fbt_c_s4;
+    car_fbt_s_s5 <= car_fbt_s_s4;
+    car_fbt_cps_s5 <= car_fbt_cps_s4;
+    car_fbt_smc_s5 <= car_fbt_smc_s4;
+    car_xi_s5 <= car_xi_s4;
+    car_xq_s5 <= car_xq_s4;
+  end
+
+endmodule
