@@ -211,9 +211,8 @@ Restarts
 A restart sets the count of the next symbol to 0 and clears run, the lock
 flag, the agree flag, the miss flag, the settled flag, the sync found flag,
 the correlator fill, the armed count and the seen flag of the slip detector.
-It keeps the
-coarse copy, because mcd_mf keeps its word, and the next estimate measures the
-residual after it.
+It keeps the coarse copy, because mcd_mf keeps its word, and the next estimate
+measures the residual after it.
 
 A restart happens after a lock check (run = 1, a mod B = 4) that leaves the
 lock clear while the miss flag is already set. Every lock check sets the miss
@@ -720,10 +719,10 @@ loop, status and sync contexts by zeros, and it reads no angle word (its
 count is 0). Each of these contexts is written at a fixed cycle after its
 read, so the writes of the earlier item land first and those of the flushing
 item overwrite them. The estimator contexts are not affected, because they
-close their read-modify-write within the 2 cycles between any two items. The next on-time
-item of the channel follows the flushing item by at least 8 cycles. The
-spacing rule of 8 cycles therefore binds every on-time item except one with
-an effective flush, and the checker exempts exactly those.
+close their read-modify-write within the 2 cycles between any two items. The
+next on-time item of the channel follows the flushing item by at least 8
+cycles. The spacing rule of 8 cycles therefore binds every on-time item except
+one with an effective flush, and the checker exempts exactly those.
 
 .. list-table::
    :header-rows: 1
@@ -741,10 +740,10 @@ The group delay is zero symbols. An absorbed item produces no output.
 
 Cycles 1 to 5 of the symbol pipeline are mcd_car_front, and cycles 8 and 9
 with the output registers are mcd_car_lock. The coarse word W of an estimate
-is formed by mcd_car_word. The derotator of cycles 3 and 4 is mcd_car_rot, the
-decision and phase detector of cycles 5 and 6 is mcd_car_pd, the estimator pipeline is mcd_car_est with two
-instances of mcd_car_cordic and four of mcd_car_phasor, and the correlator is
-mcd_car_sync. The quadrant rule of both sine tables is mcd_car_quad.
+is formed by mcd_car_word. The derotator of cycles 3 and 4 is mcd_car_rot,
+the decision and phase detector of cycles 5 and 6 is mcd_car_pd, the
+estimator pipeline is mcd_car_est with two instances of mcd_car_cordic and
+four of mcd_car_phasor, and the correlator is mcd_car_sync. The quadrant rule of both sine tables is mcd_car_quad.
 
 Contexts
 --------
