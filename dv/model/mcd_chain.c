@@ -840,7 +840,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->sym = 0;
     p->count = p->run = p->lock = p->agree = p->miss = p->armed = p->settled = 0;
     p->copy = p->est = 0.0;
-    p->found = p->fill = 0;
+    p->found = p->fill = p->seen = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->ref_phase = p->ref_freq = 0.0;
     p->angle_lag = 0.0;
@@ -933,7 +933,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
 
   /* sync-word correlator */
   double rot = 0.0;
-  int slip_sync = 0, found = p->found;
+  int slip_sync = 0, turn = 0, found = p->found;
   if (run && p->sync_en) {
     memmove(p->hist + 1, p->hist, 31 * sizeof(int));
     p->hist[0] = dec;
@@ -947,7 +947,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
     if (r_found >= 0) {
       rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
-      slip_sync = r_found != 0 && p->found;
+      slip_sync = r_found != 0 && p->found && !p->seen;
+      turn = r_found != 0;
       found = 1;
       p->fill = 0;
     } else if (p->fill < 31) {
@@ -1026,7 +1027,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   int restart = check && !lock_new && p->miss;
   if (restart) {
     p->count = 0;
-    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = p->seen = 0;
   } else {
     if (run && a == est_end + 484) p->settled = 1;
     if (check) p->miss = !lock_new;
@@ -1035,6 +1036,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->run = run || a == est_end + 36;
     p->lock = lock_new;
     p->found = found;
+    p->seen = slip_ref || (p->seen && !turn);
   }
   p->slips += slip_ref || slip_sync;
 

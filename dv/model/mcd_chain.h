@@ -153,6 +153,7 @@ typedef struct {
   int found;
   int fill;
   int armed;
+  int seen;
   int hist[32];
   double ref_phase;
   double ref_freq;
