@@ -85,6 +85,10 @@ localparam integer CAR_REF_KI_SHIFT = 18;
 localparam integer CAR_SYNC_HIST_W = 96;
 localparam integer CAR_FILL_W = 5;
 
+// active loop setting, CAR_ACQ and CAR_TRK below GEAR
+localparam integer CAR_LOOP_ACT_W = 16;
+localparam integer CAR_LOOP_GEAR_LSB = 8;
+
 // loop context word
 localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
 
@@ -103,7 +107,8 @@ localparam integer CAR_ST_COPY_LSB = 47;
 localparam integer CAR_ST_FINE_LSB = 79;
 localparam integer CAR_ST_ARMED_LSB = 101;
 localparam integer CAR_ST_SETTLED = 103;
-localparam integer CAR_ST_CTX_W = 104;
+localparam integer CAR_ST_SEEN = 104;
+localparam integer CAR_ST_CTX_W = 105;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;
