@@ -37,8 +37,9 @@ TEST=<name>``.
      - high
      - mcd_car adds the converted step G symbols after the token, G being the
        group delay from the mixer to the derotator, computed at commit.
-     - car_hitless; hitless_step (0.5% step, bit-exact). The +1% and -1%
-       steps on locked 8PSK at 20 dB are not yet written
+     - superseded by A3; hitless_step (0.5% step, bit-exact) and
+       hitless_steps (+1% and -1% on locked 8PSK at 20 dB, five 1% steps at
+       roll-off 0.05)
    * - 3
      - Nothing band-limits the signal before the interpolator's change to
        2 sps. An equal-power neighbour 10 MHz above the bring-up channel folds
@@ -46,8 +47,8 @@ TEST=<name>``.
      - high
      - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
        coefficient set picked at commit from the samples per symbol.
-     - chflt_aa_response; the band-edge strong-neighbour test at the top level
-       is not yet written
+     - chflt_aa_response, chflt_hb_response; band_edge_neighbour and
+       band_edge_offset at the top level
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
@@ -64,7 +65,9 @@ TEST=<name>``.
      - high
      - The estimator runs on the 2-sps matched-filter stream. LOCK also needs
        agreement with a modulation-independent estimate and the sync word.
-     - not built yet (frequency estimator and lock rule)
+     - car_pullin_8psk, car_8psk_false_lock; lock_8psk and
+       no_false_lock_8psk at the top level (a false lock at Es/N0 5 dB is a
+       listed known issue)
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.
@@ -118,23 +121,23 @@ TEST=<name>``.
      - The matched filter runs before any carrier frequency correction. 8PSK at
        roll-off 0.05 and 5% offset loses about 2 dB at BER 1e-3.
      - high
-     - Open. The proposed fix is a per-lane derotator between mcd_tim and
-       mcd_mf loaded with the coarse estimate, which needs its own review.
-     - not built yet
+     - mcd_mf starts with a coarse derotator loaded once per acquisition from
+       the estimate of mcd_car, reviewed as rows A1 to A5.
+     - mf_crot_mer, mf_est_load; ber_8psk at roll-off 0.20 and 0.05
    * - R2
      - The eighth-power lines of 8PSK at 2 sps differ by under 1 dB, so the
        estimate is ambiguous by Rs/8 in about 30% of attempts.
      - high
      - The estimate is a set of candidates Rs/8 apart, chosen by an unbiased
        coarse estimate before the PLL starts.
-     - not built yet (rule in the mcd_car section)
+     - car_pullin_8psk; lock_8psk
    * - R3
      - The lag-one autocorrelation after the matched filter reads half the true
        offset, so a false 8PSK lock at 7.5% passes the check.
      - high
      - The estimate is doubled and corrected for noise bias before it is
        compared with the loop frequency.
-     - not built yet (rule in the mcd_car section)
+     - car_8psk_false_lock; no_false_lock_8psk
    * - R4
      - The Gardner error scales with carrier power, and the AGC comes after
        mcd_tim, so two carriers 26 dB apart see loop gains 400 times apart.
@@ -147,7 +150,8 @@ TEST=<name>``.
        pending in mcd_car and overwrite it.
      - high
      - The channel stays busy until the pending step has been added.
-     - ctl_hitless (busy until the step); not yet tested at the top level
+     - ctl_hitless (busy until the step); hitless_steps and commit_race at the
+       top level
    * - R6
      - Output after an overflow restart depends on when the gate closed, which
        is not recorded, so the model cannot be bit-exact.
@@ -155,3 +159,63 @@ TEST=<name>``.
      - Every flush resets the NCO phase, CIC state and decimation phase at the
        recorded point, whether R changed or not.
      - ddc_cic_r2, ddc_cic_r8, ddc_cic_r64, ddc_cic_rand; drop_restart
+   * - R7
+     - A flushing token that reaches mcd_tim just after an on-time strobe of
+       its channel becomes the first strobe of the new epoch, so two on-time
+       items of the channel reach mcd_eq, mcd_car and mcd_demap fewer than 8
+       cycles apart.
+     - medium
+     - Every unit replaces what it reads for a flush item by reset values and
+       writes in pipeline order, so the old symbol's late write never reaches
+       the new epoch. The spacing checks exempt flush items and nothing else.
+     - car_flush_short; commit_latency, commit_acquiring
+
+The frequency-correction amendment (coarse derotator, estimate feedback and the
+lock rule) was reviewed in the same way and gave these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - A1
+     - An estimate sent before a flush lands after it. QPSK acquiring at +8%
+       is retuned by 5%, and the new epoch starts with a word 3% wrong.
+     - high
+     - Every update sent up the lane carries epoch and restart count, and the
+       receiver drops a mismatch. A flush discards a pending load.
+     - mf_est_tag, mf_est_flush, car_tags, eq_fb_tag; commit_while_acquiring
+   * - A2
+     - Comparing the coarse estimate with the total frequency passes whatever
+       8PSK candidate was picked, so a wrong candidate locks.
+     - high
+     - LOCK compares the lag-one estimate taken after the coarse derotator with
+       the PLL integrator alone, and is held low outside the stated pull-in
+       range.
+     - car_8psk_false_lock; no_false_lock_8psk (a false lock at Es/N0 5 dB is
+       a listed known issue)
+   * - A3
+     - Hitless steps bypassed the coarse derotator, so five 1% steps at
+       roll-off 0.05 leave the matched filter 5% off the carrier.
+     - high
+     - Steps go to the coarse derotator's word G items after the token reaches
+       mcd_mf.
+     - mf_step; hitless_steps
+   * - A4
+     - The anti-alias stopband stayed at 1.325 Rs while the passband grew to
+       0.775 Rs, so anything above 1.225 Rs folds onto a +10% carrier.
+     - medium
+     - Sets resized to pass 0.775 Rs and stop from 1.225 Rs, halfband stages
+       likewise.
+     - chflt_aa_response, chflt_hb_response; band_edge_offset
+   * - A5
+     - 130,000 cells is about twice what routes in 24 GB.
+     - high
+     - The whole-build route is attempted when the build fits, and otherwise
+       the blocks are routed unit by unit from one config and SDC.
+     - make synth BUILD=small and BUILD=large; make pnr UNIT=mcd_ddc (see the
+       README for what was routed)
