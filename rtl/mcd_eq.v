@@ -46,6 +46,7 @@ module mcd_eq #(
   localparam integer LANE_CX_W = MCD_EQ_LANES * CX_W;
   localparam integer TAP_CX_W = 2 * MCD_EQ_TAP_W;
   localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
+  localparam integer CTX_W = LINE_W + TAPS_W;
   localparam integer WU = MCD_EQ_TAP_USE_W;
   localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
@@ -292,9 +293,7 @@ module mcd_eq #(
       .sat_out(eq_x_q_s3)
   );
 
-  // delay line, slot and pending banks
-  wire [LINE_W-1:0] eq_line_rdata_s4;
-  wire [LINE_W-1:0] eq_line_wdata_s4;
+  // slot and pending banks
   wire [MCD_EQ_FB_W-1:0] eq_fb_rdata_s4;
   wire [MCD_EQ_ECODE_W-1:0] eq_cma_rdata_s4;
   wire [MCD_EQ_PEND_W-1:0] eq_pend_rdata_s4;
@@ -358,19 +357,6 @@ module mcd_eq #(
   wire [MCD_EQ_ECODE_W-1:0] eq_cma_wdata;
 
   mcd_ram_1r1w #(
-      .DW(LINE_W),
-      .DEPTH(N)
-  ) u_line_ram (
-      .clk(clk),
-      .we(eq_vld_s4),
-      .waddr(eq_idx_s4),
-      .wdata(eq_line_wdata_s4),
-      .re(eq_vld_s3),
-      .raddr(eq_idx_s3),
-      .rdata(eq_line_rdata_s4)
-  );
-
-  mcd_ram_1r1w #(
       .DW(MCD_EQ_FB_W),
       .DEPTH(MCD_EQ_SLOTS * N)
   ) u_fb_ram (
@@ -409,7 +395,7 @@ module mcd_eq #(
       .rdata(eq_pend_rdata_s4)
   );
 
-  // stage 4: rounding to v, delay line, detector and the feedback word
+  // stage 4: rounding to v, detector and the feedback word
   reg [XW-1:0] eq_x_i_s4;
   reg [XW-1:0] eq_x_q_s4;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s4;
@@ -449,24 +435,7 @@ module mcd_eq #(
       .sat_out(eq_v_q_s4)
   );
 
-  wire [LINE_W-1:0] eq_line_old_s4 = eq_flush_s4 ? {LINE_W{1'b0}} : eq_line_rdata_s4;
-  wire [  CX_W-1:0] eq_v_s4 = {eq_v_q_s4, eq_v_i_s4};
-
-  assign eq_line_wdata_s4 = {eq_line_old_s4[(MCD_EQ_LINE-1)*CX_W-1:0], eq_v_s4};
-
-  // filter window of the lanes: positions 0 to 5 on time, 5 to 9 otherwise
-  wire [LANE_CX_W-1:0] eq_win_ontime_s4 = {eq_line_old_s4[0+:(MCD_EQ_LANES-1)*CX_W], eq_v_s4};
-  wire [LANE_CX_W-1:0] eq_win_half_s4 = {
-    {CX_W{1'b0}}, eq_line_old_s4[(MCD_EQ_FIR_HALF_POS-1)*CX_W+:(MCD_EQ_LANES-1)*CX_W]
-  };
-  wire [LANE_CX_W-1:0] eq_win_s4 = eq_ontime_s4 ? eq_win_ontime_s4 : eq_win_half_s4;
-
-  // regressor of symbol k - 4, one position further down for the second half
-  wire [LANE_CX_W-1:0] eq_reg_ontime_s4 = eq_line_old_s4[MCD_EQ_UPD_ONTIME_POS*CX_W+:LANE_CX_W];
-  wire [LANE_CX_W-1:0] eq_reg_half_s4 = {
-    {CX_W{1'b0}}, eq_line_old_s4[MCD_EQ_UPD_HALF_POS*CX_W+:(MCD_EQ_LANES-1)*CX_W]
-  };
-  wire [LANE_CX_W-1:0] eq_reg_s4 = eq_ontime_s4 ? eq_reg_ontime_s4 : eq_reg_half_s4;
+  wire [CX_W-1:0] eq_v_s4 = {eq_v_q_s4, eq_v_i_s4};
 
   wire [XW:0] eq_abs_i_s4 = eq_x_i_s4[XW-1] ? -{eq_x_i_s4[XW-1], eq_x_i_s4} : {1'b0, eq_x_i_s4};
   wire [XW:0] eq_abs_q_s4 = eq_x_q_s4[XW-1] ? -{eq_x_q_s4[XW-1], eq_x_q_s4} : {1'b0, eq_x_q_s4};
@@ -528,83 +497,140 @@ module mcd_eq #(
       eq_pend_wdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W] :
       eq_pend_rdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W];
 
-  // gradient
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s7;
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s7;
-
-  mcd_eq_grad u_grad (
-      .clk(clk),
-      .grad_err_s4(eq_code_s4),
-      .grad_shift_s4(eq_shift_s4),
-      .grad_reg_s4(eq_reg_s4),
-      .grad_delta_i_s7(eq_delta_i_s7),
-      .grad_delta_q_s7(eq_delta_q_s7)
-  );
-
-  // control and window to the tap stage
-  reg [2:0] eq_upd_pipe;
-  reg [LANE_CX_W-1:0] eq_win_s5;
-  reg [LANE_CX_W-1:0] eq_win_s6;
-  reg [LANE_CX_W-1:0] eq_win_s7;
+  // update control to the context stage
+  reg [MCD_EQ_ECODE_W-1:0] eq_code_s5;
+  reg [MCD_EQ_ECODE_W-1:0] eq_code_s6;
+  reg [MCD_EQ_ECODE_W-1:0] eq_code_s7;
+  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s5;
+  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s6;
+  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s7;
+  reg [CX_W-1:0] eq_v_s5;
+  reg [CX_W-1:0] eq_v_s6;
+  reg [CX_W-1:0] eq_v_s7;
+  reg [CX_W-1:0] eq_v_s8;
+  reg [3:0] eq_upd_pipe;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      eq_upd_pipe <= 3'b000;
+      eq_upd_pipe <= 4'b0000;
     end else begin
-      eq_upd_pipe <= {eq_upd_pipe[1:0], eq_upd_s4};
+      eq_upd_pipe <= {eq_upd_pipe[2:0], eq_upd_s4};
     end
   end
 
   always @(posedge clk) begin
-    eq_win_s5 <= eq_win_s4;
-    eq_win_s6 <= eq_win_s5;
-    eq_win_s7 <= eq_win_s6;
+    eq_code_s5  <= eq_code_s4;
+    eq_code_s6  <= eq_code_s5;
+    eq_code_s7  <= eq_code_s6;
+    eq_shift_s5 <= eq_shift_s4;
+    eq_shift_s6 <= eq_shift_s5;
+    eq_shift_s7 <= eq_shift_s6;
+    eq_v_s5     <= eq_v_s4;
+    eq_v_s6     <= eq_v_s5;
+    eq_v_s7     <= eq_v_s6;
+    eq_v_s8     <= eq_v_s7;
   end
 
   wire eq_vld_s6 = eq_vld_pipe[6];
-  wire eq_vld_s7 = eq_vld_pipe[7];
+  wire eq_vld_s8 = eq_vld_pipe[8];
   wire [MCD_HDR_W-1:0] eq_hdr_s7 = eq_hdr_pipe[6*MCD_HDR_W+:MCD_HDR_W];
+  wire [MCD_HDR_W-1:0] eq_hdr_s8 = eq_hdr_pipe[7*MCD_HDR_W+:MCD_HDR_W];
   wire [CH_AW-1:0] eq_idx_s6 = eq_hdr_pipe[5*MCD_HDR_W+MCD_HDR_CH_LSB+:CH_AW];
-  wire [CH_AW-1:0] eq_idx_s7 = eq_hdr_s7[MCD_HDR_CH_LSB+:CH_AW];
+  wire [CH_AW-1:0] eq_idx_s8 = eq_hdr_s8[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_flush_s7 = eq_hdr_s7[MCD_HDR_FLUSH];
   wire eq_ontime_s7 = eq_hdr_s7[MCD_HDR_ONTIME];
-  wire eq_upd_s7 = eq_upd_pipe[2];
+  wire eq_ontime_s8 = eq_hdr_s8[MCD_HDR_ONTIME];
+  wire eq_upd_s8 = eq_upd_pipe[3];
 
-  // stage 7: tap update, taps read at stage 6
-  wire [TAPS_W-1:0] eq_taps_rdata_s7;
+  // channel context: delay line and taps in one bank, read at stage 6 and
+  // written at stage 8
+  wire [CTX_W-1:0] eq_ctx_rdata_s7;
+  wire [CTX_W-1:0] eq_ctx_wdata_s8;
   wire [TAPS_W-1:0] eq_taps_init;
-  wire [TAPS_W-1:0] eq_taps_old_s7 = eq_flush_s7 ? eq_taps_init : eq_taps_rdata_s7;
-  wire [TAPS_W-1:0] eq_taps_new_s7;
-  wire eq_taps_we_s7 = eq_vld_s7 & (eq_upd_s7 | eq_flush_s7);
-  wire [MCD_EQ_LANES*MULT_IN_W-1:0] eq_mult_in_s7;
+
+  // the next item of a channel can read in the cycle of the write, so that
+  // read is suppressed and the written word is forwarded
+  wire eq_ctx_hit_s6 = eq_vld_s8 && (eq_idx_s8 == eq_idx_s6);
+  wire eq_ctx_re_s6 = eq_vld_s6 & ~eq_ctx_hit_s6;
+  reg eq_ctx_hit_s7;
+  reg [CTX_W-1:0] eq_ctx_fwd_s7;
+
+  always @(posedge clk) begin
+    eq_ctx_hit_s7 <= eq_ctx_hit_s6;
+    eq_ctx_fwd_s7 <= eq_ctx_wdata_s8;
+  end
 
   mcd_ram_1r1w #(
-      .DW(TAPS_W),
+      .DW(CTX_W),
       .DEPTH(N)
-  ) u_taps_ram (
+  ) u_ctx_ram (
       .clk(clk),
-      .we(eq_taps_we_s7),
-      .waddr(eq_idx_s7),
-      .wdata(eq_taps_new_s7),
-      .re(eq_vld_s6),
+      .we(eq_vld_s8),
+      .waddr(eq_idx_s8),
+      .wdata(eq_ctx_wdata_s8),
+      .re(eq_ctx_re_s6),
       .raddr(eq_idx_s6),
-      .rdata(eq_taps_rdata_s7)
+      .rdata(eq_ctx_rdata_s7)
   );
 
+  wire [CTX_W-1:0] eq_ctx_s7 = eq_ctx_hit_s7 ? eq_ctx_fwd_s7 : eq_ctx_rdata_s7;
+  wire [LINE_W-1:0] eq_line_old_s7 = eq_flush_s7 ? {LINE_W{1'b0}} : eq_ctx_s7[0+:LINE_W];
+  wire [TAPS_W-1:0] eq_taps_old_s7 = eq_flush_s7 ? eq_taps_init : eq_ctx_s7[LINE_W+:TAPS_W];
+
+  // filter window of the lanes: positions 0 to 5 on time, 5 to 9 otherwise
+  wire [LANE_CX_W-1:0] eq_win_ontime_s7 = {eq_line_old_s7[0+:(MCD_EQ_LANES-1)*CX_W], eq_v_s7};
+  wire [LANE_CX_W-1:0] eq_win_half_s7 = {
+    {CX_W{1'b0}}, eq_line_old_s7[(MCD_EQ_FIR_HALF_POS-1)*CX_W+:(MCD_EQ_LANES-1)*CX_W]
+  };
+  wire [LANE_CX_W-1:0] eq_win_s7 = eq_ontime_s7 ? eq_win_ontime_s7 : eq_win_half_s7;
+
+  // regressor of symbol k - 4, one position further down for the second half
+  wire [LANE_CX_W-1:0] eq_reg_ontime_s7 = eq_line_old_s7[MCD_EQ_UPD_ONTIME_POS*CX_W+:LANE_CX_W];
+  wire [LANE_CX_W-1:0] eq_reg_half_s7 = {
+    {CX_W{1'b0}}, eq_line_old_s7[MCD_EQ_UPD_HALF_POS*CX_W+:(MCD_EQ_LANES-1)*CX_W]
+  };
+  wire [LANE_CX_W-1:0] eq_reg_s7 = eq_ontime_s7 ? eq_reg_ontime_s7 : eq_reg_half_s7;
+
+  // gradient
+  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s8;
+  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s8;
+
+  mcd_eq_grad u_grad (
+      .clk(clk),
+      .grad_err_s7(eq_code_s7),
+      .grad_shift_s7(eq_shift_s7),
+      .grad_reg_s7(eq_reg_s7),
+      .grad_delta_i_s8(eq_delta_i_s8),
+      .grad_delta_q_s8(eq_delta_q_s8)
+  );
+
+  // stage 8: tap update and context write
+  reg [LINE_W-CX_W-1:0] eq_line_old_s8;
+  reg [TAPS_W-1:0] eq_taps_old_s8;
+
+  always @(posedge clk) begin
+    eq_line_old_s8 <= eq_line_old_s7[0+:LINE_W-CX_W];
+    eq_taps_old_s8 <= eq_taps_old_s7;
+  end
+
+  wire [TAPS_W-1:0] eq_taps_new_s8;
+
+  assign eq_ctx_wdata_s8 = {eq_taps_new_s8, eq_line_old_s8, eq_v_s8};
+
   // update lanes: taps 5 to 10 on time, taps 0 to 4 otherwise
-  wire [MCD_EQ_LANES*TAP_CX_W-1:0] eq_lane_new_s7;
+  wire [MCD_EQ_LANES*TAP_CX_W-1:0] eq_lane_new_s8;
 
   genvar ln;
   generate
     for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_upd
       localparam integer TAP_ON = MCD_EQ_UPD_ONTIME_TAP + ln;
       localparam integer TAP_HALF = (ln < MCD_EQ_UPD_ONTIME_TAP) ? ln : 0;
-      wire [TAP_CX_W-1:0] eq_lane_old = eq_ontime_s7 ? eq_taps_old_s7[TAP_ON*TAP_CX_W+:TAP_CX_W] :
-          eq_taps_old_s7[TAP_HALF*TAP_CX_W+:TAP_CX_W];
+      wire [TAP_CX_W-1:0] eq_lane_old = eq_ontime_s8 ? eq_taps_old_s8[TAP_ON*TAP_CX_W+:TAP_CX_W] :
+          eq_taps_old_s8[TAP_HALF*TAP_CX_W+:TAP_CX_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_i = eq_lane_old[0+:MCD_EQ_TAP_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_q = eq_lane_old[MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_i = eq_delta_i_s7[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_q = eq_delta_q_s7[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
+      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_i = eq_delta_i_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
+      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_q = eq_delta_q_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
       wire signed [TSUM_W-1:0] eq_lane_sum_i = $signed(
           {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i}
       ) + $signed(
@@ -634,7 +660,7 @@ module mcd_eq #(
           .sat_out(eq_lane_sat_q)
       );
 
-      assign eq_lane_new_s7[ln*TAP_CX_W+:TAP_CX_W] = {eq_lane_sat_q, eq_lane_sat_i};
+      assign eq_lane_new_s8[ln*TAP_CX_W+:TAP_CX_W] = {eq_lane_sat_q, eq_lane_sat_i};
     end
   endgenerate
 
@@ -643,13 +669,13 @@ module mcd_eq #(
     for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
       localparam integer LANE_ON = (tp >= MCD_EQ_UPD_ONTIME_TAP) ? tp - MCD_EQ_UPD_ONTIME_TAP : 0;
       localparam integer LANE_HALF = (tp < MCD_EQ_UPD_ONTIME_TAP) ? tp : 0;
-      wire eq_tap_upd = eq_upd_s7 &&
-          (eq_ontime_s7 ? (tp >= MCD_EQ_UPD_ONTIME_TAP) : (tp < MCD_EQ_UPD_ONTIME_TAP));
-      wire [TAP_CX_W-1:0] eq_tap_lane = eq_ontime_s7 ? eq_lane_new_s7[LANE_ON*TAP_CX_W+:TAP_CX_W] :
-          eq_lane_new_s7[LANE_HALF*TAP_CX_W+:TAP_CX_W];
+      wire eq_tap_upd = eq_upd_s8 &&
+          (eq_ontime_s8 ? (tp >= MCD_EQ_UPD_ONTIME_TAP) : (tp < MCD_EQ_UPD_ONTIME_TAP));
+      wire [TAP_CX_W-1:0] eq_tap_lane = eq_ontime_s8 ? eq_lane_new_s8[LANE_ON*TAP_CX_W+:TAP_CX_W] :
+          eq_lane_new_s8[LANE_HALF*TAP_CX_W+:TAP_CX_W];
 
-      assign eq_taps_new_s7[tp*TAP_CX_W+:TAP_CX_W] =
-          eq_tap_upd ? eq_tap_lane : eq_taps_old_s7[tp*TAP_CX_W+:TAP_CX_W];
+      assign eq_taps_new_s8[tp*TAP_CX_W+:TAP_CX_W] =
+          eq_tap_upd ? eq_tap_lane : eq_taps_old_s8[tp*TAP_CX_W+:TAP_CX_W];
 
       if (tp == MCD_EQ_REF_TAP) begin : g_ref
         assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {{MCD_EQ_TAP_W{1'b0}}, MCD_EQ_TAP_ONE};
@@ -661,6 +687,8 @@ module mcd_eq #(
 
   // filter operands, taps 0 to 5 on time and 6 to 10 otherwise, before this
   // item's update
+  wire [MCD_EQ_LANES*MULT_IN_W-1:0] eq_mult_in_s7;
+
   generate
     for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_fir_op
       localparam integer TAP_HALF = MCD_EQ_FIR_HALF_TAP + ((ln < MCD_EQ_LANES - 1) ? ln : 0);

@@ -1,12 +1,12 @@
 module mcd_eq_grad (
     input wire clk,
 
-    input wire [  7:0] grad_err_s4,
-    input wire [  4:0] grad_shift_s4,
-    input wire [131:0] grad_reg_s4,
+    input wire [  7:0] grad_err_s7,
+    input wire [  4:0] grad_shift_s7,
+    input wire [131:0] grad_reg_s7,
 
-    output reg [149:0] grad_delta_i_s7,
-    output reg [149:0] grad_delta_q_s7
+    output wire [149:0] grad_delta_i_s8,
+    output wire [149:0] grad_delta_q_s8
 );
 
   `include "mcd_eq_defs.vh"
@@ -37,57 +37,47 @@ module mcd_eq_grad (
     end
   endfunction
 
-  reg [2*QW-1:0] grad_err_s5;
-  reg [MCD_EQ_SHIFT_W-1:0] grad_shift_s5;
-  reg [MCD_EQ_SHIFT_W-1:0] grad_shift_s6;
-  reg [MCD_EQ_LANES*CX_W-1:0] grad_reg_s5;
-
-  always @(posedge clk) begin
-    grad_err_s5   <= grad_err_s4;
-    grad_shift_s5 <= grad_shift_s4;
-    grad_shift_s6 <= grad_shift_s5;
-    grad_reg_s5   <= grad_reg_s4;
-  end
-
-  wire [QW-1:0] grad_code_i_s5 = grad_err_s5[0+:QW];
-  wire [QW-1:0] grad_code_q_s5 = grad_err_s5[QW+:QW];
+  wire [QW-1:0] grad_code_i_s7 = grad_err_s7[0+:QW];
+  wire [QW-1:0] grad_code_q_s7 = grad_err_s7[QW+:QW];
 
   // rounding constant of the tap step
-  wire signed [GW-1:0] grad_half_s6 = $signed({{(GW - 1) {1'b0}}, 1'b1} << (grad_shift_s6 - 1'b1));
+  wire signed [GW-1:0] grad_half_s7 = $signed({{(GW - 1) {1'b0}}, 1'b1} << (grad_shift_s7 - 1'b1));
 
-  // e conj(u) from four signed shifts per lane
+  reg [MCD_EQ_SHIFT_W-1:0] grad_shift_s8;
+
+  always @(posedge clk) begin
+    grad_shift_s8 <= grad_shift_s7;
+  end
+
+  // e conj(u) from four signed shifts per lane, summed with the rounding
+  // constant before the register and shifted after it
   genvar ln;
   generate
     for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_lane
-      wire [VW-1:0] grad_u_i_s5 = grad_reg_s5[ln*CX_W+:VW];
-      wire [VW-1:0] grad_u_q_s5 = grad_reg_s5[ln*CX_W+VW+:VW];
-      reg signed [TERM_W-1:0] grad_ii_s6;
-      reg signed [TERM_W-1:0] grad_qq_s6;
-      reg signed [TERM_W-1:0] grad_qi_s6;
-      reg signed [TERM_W-1:0] grad_iq_s6;
+      wire [VW-1:0] grad_u_i_s7 = grad_reg_s7[ln*CX_W+:VW];
+      wire [VW-1:0] grad_u_q_s7 = grad_reg_s7[ln*CX_W+VW+:VW];
+      wire signed [TERM_W-1:0] grad_ii_s7 = term(grad_code_i_s7, 1'b0, grad_u_i_s7);
+      wire signed [TERM_W-1:0] grad_qq_s7 = term(grad_code_q_s7, 1'b0, grad_u_q_s7);
+      wire signed [TERM_W-1:0] grad_qi_s7 = term(grad_code_q_s7, 1'b0, grad_u_i_s7);
+      wire signed [TERM_W-1:0] grad_iq_s7 = term(grad_code_i_s7, 1'b1, grad_u_q_s7);
+      reg signed [GW-1:0] grad_sum_i_s8;
+      reg signed [GW-1:0] grad_sum_q_s8;
 
       always @(posedge clk) begin
-        grad_ii_s6 <= term(grad_code_i_s5, 1'b0, grad_u_i_s5);
-        grad_qq_s6 <= term(grad_code_q_s5, 1'b0, grad_u_q_s5);
-        grad_qi_s6 <= term(grad_code_q_s5, 1'b0, grad_u_i_s5);
-        grad_iq_s6 <= term(grad_code_i_s5, 1'b1, grad_u_q_s5);
+        grad_sum_i_s8 <= $signed(
+            {grad_ii_s7[TERM_W-1], grad_ii_s7}
+        ) + $signed(
+            {grad_qq_s7[TERM_W-1], grad_qq_s7}
+        ) + grad_half_s7;
+        grad_sum_q_s8 <= $signed(
+            {grad_qi_s7[TERM_W-1], grad_qi_s7}
+        ) + $signed(
+            {grad_iq_s7[TERM_W-1], grad_iq_s7}
+        ) + grad_half_s7;
       end
 
-      wire signed [GW-1:0] grad_sum_i_s6 = $signed(
-          {grad_ii_s6[TERM_W-1], grad_ii_s6}
-      ) + $signed(
-          {grad_qq_s6[TERM_W-1], grad_qq_s6}
-      ) + grad_half_s6;
-      wire signed [GW-1:0] grad_sum_q_s6 = $signed(
-          {grad_qi_s6[TERM_W-1], grad_qi_s6}
-      ) + $signed(
-          {grad_iq_s6[TERM_W-1], grad_iq_s6}
-      ) + grad_half_s6;
-
-      always @(posedge clk) begin
-        grad_delta_i_s7[ln*GW+:GW] <= grad_sum_i_s6 >>> grad_shift_s6;
-        grad_delta_q_s7[ln*GW+:GW] <= grad_sum_q_s6 >>> grad_shift_s6;
-      end
+      assign grad_delta_i_s8[ln*GW+:GW] = grad_sum_i_s8 >>> grad_shift_s8;
+      assign grad_delta_q_s8[ln*GW+:GW] = grad_sum_q_s8 >>> grad_shift_s8;
     end
   endgenerate
 

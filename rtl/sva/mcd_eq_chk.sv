@@ -31,14 +31,10 @@ module mcd_eq_chk #(
     input logic [  CH_AW-1:0] agc_err_waddr,
     input logic               agc_err_re,
     input logic [  CH_AW-1:0] agc_err_raddr,
-    input logic               line_we,
-    input logic [  CH_AW-1:0] line_waddr,
-    input logic               line_re,
-    input logic [  CH_AW-1:0] line_raddr,
-    input logic               taps_we,
-    input logic [  CH_AW-1:0] taps_waddr,
-    input logic               taps_re,
-    input logic [  CH_AW-1:0] taps_raddr,
+    input logic               ctx_we,
+    input logic [  CH_AW-1:0] ctx_waddr,
+    input logic               ctx_re,
+    input logic [  CH_AW-1:0] ctx_raddr,
     input logic               fb_we,
     input logic [SLOT_AW-1:0] fb_waddr,
     input logic               cma_we,
@@ -250,12 +246,9 @@ module mcd_eq_chk #(
   a_agc_err_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(agc_err_we && agc_err_re && agc_err_waddr == agc_err_raddr));
-  a_line_bank :
+  a_ctx_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(line_we && line_re && line_waddr == line_raddr));
-  a_taps_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(taps_we && taps_re && taps_waddr == taps_raddr));
+      !(ctx_we && ctx_re && ctx_waddr == ctx_raddr));
   a_fb_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(fb_we && slot_re && fb_waddr == slot_raddr));
@@ -301,14 +294,10 @@ bind mcd_eq mcd_eq_chk #(
     .agc_err_waddr(eq_idx_s5),
     .agc_err_re(eq_agc_err_re_s0),
     .agc_err_raddr(eq_idx_s0),
-    .line_we(eq_vld_s4),
-    .line_waddr(eq_idx_s4),
-    .line_re(eq_vld_s3),
-    .line_raddr(eq_idx_s3),
-    .taps_we(eq_taps_we_s7),
-    .taps_waddr(eq_idx_s7),
-    .taps_re(eq_vld_s6),
-    .taps_raddr(eq_idx_s6),
+    .ctx_we(eq_vld_s8),
+    .ctx_waddr(eq_idx_s8),
+    .ctx_re(eq_ctx_re_s6),
+    .ctx_raddr(eq_idx_s6),
     .fb_we(eq_fb_vld_r),
     .fb_waddr(eq_fb_waddr),
     .cma_we(eq_cma_we),
