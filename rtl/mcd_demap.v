@@ -54,22 +54,15 @@ module mcd_demap #(
   wire demap_tok_s0 = car_vld & car_hdr[MCD_HDR_TOK];
   wire demap_unused = ^demap_ch_s0;
 
-  // per-channel active modulation and epoch
+  // per-channel active modulation
   reg [N*MCD_MOD_W-1:0] demap_act_mod_q;
-  // the active epoch is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [N*MCD_EPOCH_W-1:0] demap_act_epoch_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      demap_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
-      demap_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
+      demap_act_mod_q <= {N * MCD_MOD_W{1'b0}};
     end else if (demap_tok_s0) begin
       demap_act_mod_q[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W] <=
           ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-      demap_act_epoch_q[demap_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <=
-          car_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
     end
   end
 
@@ -91,25 +84,6 @@ module mcd_demap #(
   wire [MCD_MOD_W-1:0] demap_mod_s0 = car_hdr[MCD_HDR_TOK] ?
       ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W] :
       demap_act_mod_q[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-
-  // block sums context
-  wire [DEMAP_SUMS_W-1:0] demap_sums_rdata_s1;
-  wire demap_sums_we_s4;
-  wire [AW-1:0] demap_sums_waddr_s4;
-  wire [DEMAP_SUMS_W-1:0] demap_sums_wdata_s4;
-
-  mcd_ram_1r1w #(
-      .DW(DEMAP_SUMS_W),
-      .DEPTH(N)
-  ) u_sums_ram (
-      .clk(clk),
-      .we(demap_sums_we_s4),
-      .waddr(demap_sums_waddr_s4),
-      .wdata(demap_sums_wdata_s4),
-      .re(car_vld),
-      .raddr(demap_idx_s0),
-      .rdata(demap_sums_rdata_s1)
-  );
 
   // stage 1
   reg demap_vld_s1;
@@ -135,8 +109,6 @@ module mcd_demap #(
     demap_yq_s1 <= demap_zq_s0;
   end
 
-  wire [DEMAP_SUMS_W-1:0] demap_sums_s1 = demap_hdr_s1[MCD_HDR_FLUSH] ?
-      {DEMAP_SUMS_W{1'b0}} : demap_sums_rdata_s1;
   wire [DEMAP_YW-1:0] demap_abs_i_s1 = demap_yi_s1[DEMAP_YW-1] ? ~demap_yi_s1 + 1'b1 : demap_yi_s1;
   wire [DEMAP_YW-1:0] demap_abs_q_s1 = demap_yq_s1[DEMAP_YW-1] ? ~demap_yq_s1 + 1'b1 : demap_yq_s1;
 
@@ -145,7 +117,6 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s2;
   reg [FLAGS_W-1:0] demap_flags_s2;
   reg [MCD_MOD_W-1:0] demap_mod_s2;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s2;
   reg signed [DEMAP_YW-1:0] demap_yi_s2;
   reg signed [DEMAP_YW-1:0] demap_yq_s2;
   reg [DEMAP_YW-1:0] demap_abs_i_s2;
@@ -169,7 +140,6 @@ module mcd_demap #(
     demap_hdr_s2 <= demap_hdr_s1;
     demap_flags_s2 <= demap_flags_s1;
     demap_mod_s2 <= demap_mod_s1;
-    demap_sums_s2 <= demap_sums_s1;
     demap_yi_s2 <= demap_yi_s1;
     demap_yq_s2 <= demap_yq_s1;
     demap_abs_i_s2 <= demap_abs_i_s1;
@@ -193,7 +163,6 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s3;
   reg [FLAGS_W-1:0] demap_flags_s3;
   reg [MCD_MOD_W-1:0] demap_mod_s3;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s3;
   reg signed [DEMAP_YW-1:0] demap_yi_s3;
   reg signed [DEMAP_YW-1:0] demap_yq_s3;
   reg [DEMAP_YW-1:0] demap_abs_i_s3;
@@ -217,7 +186,6 @@ module mcd_demap #(
     demap_hdr_s3 <= demap_hdr_s2;
     demap_flags_s3 <= demap_flags_s2;
     demap_mod_s3 <= demap_mod_s2;
-    demap_sums_s3 <= demap_sums_s2;
     demap_yi_s3 <= demap_yi_s2;
     demap_yq_s3 <= demap_yq_s2;
     demap_abs_i_s3 <= demap_abs_i_s2;
@@ -246,7 +214,6 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s4;
   reg [FLAGS_W-1:0] demap_flags_s4;
   reg [MCD_MOD_W-1:0] demap_mod_s4;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s4;
   reg [2*DEMAP_YW:0] demap_pow_s4;
   reg [DEMAP_YW-1:0] demap_abs_i_s4;
   reg [DEMAP_YW-1:0] demap_abs_q_s4;
@@ -258,9 +225,8 @@ module mcd_demap #(
   reg signed [DEMAP_YW+1:0] demap_abs_ui_s4;
   reg signed [DEMAP_YW+1:0] demap_abs_uq_s4;
   reg signed [DEMAP_YW+2:0] demap_du_s4;
-  reg signed [DQ_W-1:0] demap_dq_two_i_s4;
-  reg signed [DQ_W-1:0] demap_dq_rt2_i_s4;
-  reg signed [DQ_W-1:0] demap_dq_rt2_q_s4;
+  reg signed [DEMAP_YW-1:0] demap_yi_s4;
+  reg signed [DEMAP_YW-1:0] demap_yq_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,7 +240,6 @@ module mcd_demap #(
     demap_hdr_s4 <= demap_hdr_s3;
     demap_flags_s4 <= demap_flags_s3;
     demap_mod_s4 <= demap_mod_s3;
-    demap_sums_s4 <= demap_sums_s3;
     demap_pow_s4 <= demap_pow_s3;
     demap_abs_i_s4 <= demap_abs_i_s3;
     demap_abs_q_s4 <= demap_abs_q_s3;
@@ -286,12 +251,31 @@ module mcd_demap #(
     demap_abs_ui_s4 <= demap_abs_ui_s3;
     demap_abs_uq_s4 <= demap_abs_uq_s3;
     demap_du_s4 <= demap_abs_ui_s3 - demap_abs_uq_s3;
-    demap_dq_two_i_s4 <= demap_yi_s3 * $signed(DEMAP_K_TWO);
-    demap_dq_rt2_i_s4 <= demap_yi_s3 * $signed(DEMAP_K_SQRT2);
-    demap_dq_rt2_q_s4 <= demap_yq_s3 * $signed(DEMAP_K_SQRT2);
+    demap_yi_s4 <= demap_yi_s3;
+    demap_yq_s4 <= demap_yq_s3;
   end
 
   // projection and block sums
+  wire [DEMAP_SUMS_W-1:0] demap_sums_rdata_s4;
+  wire demap_sums_we_s4;
+  wire [AW-1:0] demap_sums_waddr_s4;
+  wire [DEMAP_SUMS_W-1:0] demap_sums_wdata_s4;
+
+  mcd_ram_1r1w #(
+      .DW(DEMAP_SUMS_W),
+      .DEPTH(N)
+  ) u_sums_ram (
+      .clk(clk),
+      .we(demap_sums_we_s4),
+      .waddr(demap_sums_waddr_s4),
+      .wdata(demap_sums_wdata_s4),
+      .re(demap_vld_s3),
+      .raddr(demap_hdr_s3[MCD_HDR_CH_LSB+:AW]),
+      .rdata(demap_sums_rdata_s4)
+  );
+
+  wire [DEMAP_SUMS_W-1:0] demap_sums_s4 = demap_hdr_s4[MCD_HDR_FLUSH] ?
+      {DEMAP_SUMS_W{1'b0}} : demap_sums_rdata_s4;
   wire demap_diag_dec_s4 = (demap_mod_s4 == MCD_MOD_QPSK) ||
       ((demap_mod_s4 != MCD_MOD_BPSK) && !demap_near_i_s4 && !demap_near_q_s4);
   wire demap_q_dec_s4 = (demap_mod_s4 != MCD_MOD_BPSK) && (demap_mod_s4 != MCD_MOD_QPSK) &&
@@ -335,7 +319,7 @@ module mcd_demap #(
   reg signed [DQ_W-1:0] demap_b1_sum_s5;
   reg signed [DQ_W-1:0] demap_b1_diff_s5;
   reg signed [DQ_W-1:0] demap_b0_s5;
-  reg signed [DQ_W-1:0] demap_dq_two_i_s5;
+  reg signed [DEMAP_YW-1:0] demap_yi_s5;
   reg signed [DQ_W-1:0] demap_dq_rt2_i_s5;
   reg signed [DQ_W-1:0] demap_dq_rt2_q_s5;
 
@@ -366,9 +350,9 @@ module mcd_demap #(
     demap_b1_sum_s5 <= demap_ui_s4 * K_SUM;
     demap_b1_diff_s5 <= demap_abs_uq_s4 * K_DIFF;
     demap_b0_s5 <= demap_du_s4 * K_DIFF;
-    demap_dq_two_i_s5 <= demap_dq_two_i_s4;
-    demap_dq_rt2_i_s5 <= demap_dq_rt2_i_s4;
-    demap_dq_rt2_q_s5 <= demap_dq_rt2_q_s4;
+    demap_yi_s5 <= demap_yi_s4;
+    demap_dq_rt2_i_s5 <= demap_yi_s4 * $signed(DEMAP_K_SQRT2);
+    demap_dq_rt2_q_s5 <= demap_yq_s4 * $signed(DEMAP_K_SQRT2);
   end
 
   // distance differences per bit
@@ -383,7 +367,11 @@ module mcd_demap #(
   always @(*) begin
     case (demap_mod_s5)
       MCD_MOD_BPSK: begin
-        demap_dq0_s5 = demap_dq_two_i_s5;
+        demap_dq0_s5 = {
+          {(DQ_W - DEMAP_YW - DEMAP_K_TWO_LOG2) {demap_yi_s5[DEMAP_YW-1]}},
+          demap_yi_s5,
+          {DEMAP_K_TWO_LOG2{1'b0}}
+        };
         demap_dq1_s5 = {DQ_W{1'b0}};
         demap_dq2_s5 = {DQ_W{1'b0}};
       end

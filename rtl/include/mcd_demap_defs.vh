@@ -23,7 +23,7 @@ localparam integer DEMAP_SCALE_E_BASE = 22;
 
 // q14 constants
 localparam integer DEMAP_Q = 14;
-localparam integer DEMAP_K_TWO = 32768;
+localparam integer DEMAP_K_TWO_LOG2 = 15;
 localparam integer DEMAP_K_SQRT2 = 23170;
 localparam integer DEMAP_K_INV_SQRT2 = 11585;
 localparam integer DEMAP_K_COS = 15137;

@@ -5,7 +5,6 @@ module mcd_demap_chk #(
     input wire rst_n,
     input wire car_vld,
     input wire [12:0] car_hdr,
-    input wire [NUM_CHANNELS*4-1:0] demap_act_epoch_q,
     input wire demap_sums_we_s4,
     input wire demap_vld,
     input wire [12:0] demap_hdr,
@@ -59,8 +58,20 @@ module mcd_demap_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> 32'(chk_ch) < N)
   else $error("mcd_demap: channel out of range");
 
+  // active epoch per channel, latched by tok items
+  reg [MCD_EPOCH_W-1:0] chk_act_epoch[0:N-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (n = 0; n < N; n = n + 1) begin
+        chk_act_epoch[n] <= {MCD_EPOCH_W{1'b0}};
+      end
+    end else if (car_vld && car_hdr[MCD_HDR_TOK]) begin
+      chk_act_epoch[chk_ch[CHK_AW-1:0]] <= chk_epoch;
+    end
+  end
+
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_vld && !car_hdr[MCD_HDR_TOK] |-> chk_epoch == demap_act_epoch_q[chk_ch*MCD_EPOCH_W+:MCD_EPOCH_W])
+      car_vld && !car_hdr[MCD_HDR_TOK] |-> chk_epoch == chk_act_epoch[chk_ch[CHK_AW-1:0]])
   else $error("mcd_demap: item epoch differs from the active epoch of its channel");
 
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> car_hdr[MCD_HDR_ONTIME])
@@ -111,7 +122,6 @@ bind mcd_demap mcd_demap_chk #(
     .rst_n(rst_n),
     .car_vld(car_vld),
     .car_hdr(car_hdr),
-    .demap_act_epoch_q(demap_act_epoch_q),
     .demap_sums_we_s4(demap_sums_we_s4),
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
