@@ -46,7 +46,7 @@ module mcd_eq #(
   localparam integer LANE_CX_W = MCD_EQ_LANES * CX_W;
   localparam integer TAP_CX_W = 2 * MCD_EQ_TAP_W;
   localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
-  localparam integer CTX_W = LINE_W + TAPS_W;
+  localparam integer CTX_W = LINE_W + TAPS_W + MCD_EQ_PEND_W;
   localparam integer WU = MCD_EQ_TAP_USE_W;
   localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
@@ -138,7 +138,6 @@ module mcd_eq #(
   wire [MCD_HDR_W-1:0] eq_hdr_s5 = eq_hdr_pipe[4*MCD_HDR_W+:MCD_HDR_W];
   wire [CH_AW-1:0] eq_idx_s1 = eq_hdr_s1[MCD_HDR_CH_LSB+:CH_AW];
   wire [CH_AW-1:0] eq_idx_s3 = eq_hdr_s3[MCD_HDR_CH_LSB+:CH_AW];
-  wire [CH_AW-1:0] eq_idx_s4 = eq_hdr_s4[MCD_HDR_CH_LSB+:CH_AW];
   wire [CH_AW-1:0] eq_idx_s5 = eq_hdr_s5[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_ontime_s1 = eq_hdr_s1[MCD_HDR_ONTIME];
   wire eq_flush_s1 = eq_hdr_s1[MCD_HDR_FLUSH];
@@ -293,14 +292,10 @@ module mcd_eq #(
       .sat_out(eq_x_q_s3)
   );
 
-  // slot and pending banks
+  // slot banks
   wire [MCD_EQ_FB_W-1:0] eq_fb_rdata_s4;
   wire [MCD_EQ_ECODE_W-1:0] eq_cma_rdata_s4;
-  wire [MCD_EQ_PEND_W-1:0] eq_pend_rdata_s4;
-  wire [MCD_EQ_PEND_W-1:0] eq_pend_wdata_s4;
   wire eq_slot_re_s3 = eq_vld_s3 & eq_ontime_s3;
-  wire eq_pend_re_s3 = eq_vld_s3 & ~eq_ontime_s3;
-  wire eq_pend_we_s4 = eq_vld_s4 & eq_ontime_s4;
   wire [SLOT_AW-1:0] eq_slot_raddr_s3 = {eq_idx_s3, eq_sym_s3[MCD_EQ_SLOT_W-1:0]};
 
   reg eq_fb_vld_r;
@@ -380,19 +375,6 @@ module mcd_eq #(
       .re(eq_slot_re_s3),
       .raddr(eq_slot_raddr_s3),
       .rdata(eq_cma_rdata_s4)
-  );
-
-  mcd_ram_1r1w #(
-      .DW(MCD_EQ_PEND_W),
-      .DEPTH(N)
-  ) u_pend_ram (
-      .clk(clk),
-      .we(eq_pend_we_s4),
-      .waddr(eq_idx_s4),
-      .wdata(eq_pend_wdata_s4),
-      .re(eq_pend_re_s3),
-      .raddr(eq_idx_s3),
-      .rdata(eq_pend_rdata_s4)
   );
 
   // stage 4: rounding to v, detector and the feedback word
@@ -483,55 +465,35 @@ module mcd_eq #(
       {1'b0, eq_step_s4} + MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
 
   // slot data is unknown until written, so an update that is not made carries zero
-  assign eq_pend_wdata_s4 = {
+  wire [MCD_EQ_PEND_W-1:0] eq_pend_s4 = {
     eq_upd_ontime_s4,
     eq_upd_ontime_s4 ? eq_shift_ontime_s4 : {MCD_EQ_SHIFT_W{1'b0}},
     eq_upd_ontime_s4 ? eq_code_ontime_s4 : {MCD_EQ_ECODE_W{1'b0}}
   };
 
-  // the item after an on-time item makes the second half of its update
-  wire eq_upd_s4 = eq_ontime_s4 ? eq_upd_ontime_s4 : eq_vld_s4 & eq_pend_rdata_s4[MCD_EQ_PEND_VALID];
-  wire [MCD_EQ_ECODE_W-1:0] eq_code_s4 = eq_ontime_s4 ? eq_pend_wdata_s4[0+:MCD_EQ_ECODE_W] :
-      (eq_upd_s4 ? eq_pend_rdata_s4[0+:MCD_EQ_ECODE_W] : {MCD_EQ_ECODE_W{1'b0}});
-  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s4 = eq_ontime_s4 ?
-      eq_pend_wdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W] :
-      eq_pend_rdata_s4[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W];
-
-  // update control to the context stage
-  reg [MCD_EQ_ECODE_W-1:0] eq_code_s5;
-  reg [MCD_EQ_ECODE_W-1:0] eq_code_s6;
-  reg [MCD_EQ_ECODE_W-1:0] eq_code_s7;
-  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s5;
-  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s6;
-  reg [MCD_EQ_SHIFT_W-1:0] eq_shift_s7;
+  // update of the on-time item to the context stage
+  reg [MCD_EQ_PEND_W-1:0] eq_pend_s5;
+  reg [MCD_EQ_PEND_W-1:0] eq_pend_s6;
+  reg [MCD_EQ_PEND_W-1:0] eq_pend_s7;
+  reg [MCD_EQ_PEND_W-1:0] eq_pend_s8;
   reg [CX_W-1:0] eq_v_s5;
   reg [CX_W-1:0] eq_v_s6;
   reg [CX_W-1:0] eq_v_s7;
   reg [CX_W-1:0] eq_v_s8;
-  reg [3:0] eq_upd_pipe;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_upd_pipe <= 4'b0000;
-    end else begin
-      eq_upd_pipe <= {eq_upd_pipe[2:0], eq_upd_s4};
-    end
-  end
 
   always @(posedge clk) begin
-    eq_code_s5  <= eq_code_s4;
-    eq_code_s6  <= eq_code_s5;
-    eq_code_s7  <= eq_code_s6;
-    eq_shift_s5 <= eq_shift_s4;
-    eq_shift_s6 <= eq_shift_s5;
-    eq_shift_s7 <= eq_shift_s6;
-    eq_v_s5     <= eq_v_s4;
-    eq_v_s6     <= eq_v_s5;
-    eq_v_s7     <= eq_v_s6;
-    eq_v_s8     <= eq_v_s7;
+    eq_pend_s5 <= eq_pend_s4;
+    eq_pend_s6 <= eq_pend_s5;
+    eq_pend_s7 <= eq_pend_s6;
+    eq_pend_s8 <= eq_pend_s7;
+    eq_v_s5 <= eq_v_s4;
+    eq_v_s6 <= eq_v_s5;
+    eq_v_s7 <= eq_v_s6;
+    eq_v_s8 <= eq_v_s7;
   end
 
   wire eq_vld_s6 = eq_vld_pipe[6];
+  wire eq_vld_s7 = eq_vld_pipe[7];
   wire eq_vld_s8 = eq_vld_pipe[8];
   wire [MCD_HDR_W-1:0] eq_hdr_s7 = eq_hdr_pipe[6*MCD_HDR_W+:MCD_HDR_W];
   wire [MCD_HDR_W-1:0] eq_hdr_s8 = eq_hdr_pipe[7*MCD_HDR_W+:MCD_HDR_W];
@@ -540,10 +502,9 @@ module mcd_eq #(
   wire eq_flush_s7 = eq_hdr_s7[MCD_HDR_FLUSH];
   wire eq_ontime_s7 = eq_hdr_s7[MCD_HDR_ONTIME];
   wire eq_ontime_s8 = eq_hdr_s8[MCD_HDR_ONTIME];
-  wire eq_upd_s8 = eq_upd_pipe[3];
 
-  // channel context: delay line and taps in one bank, read at stage 6 and
-  // written at stage 8
+  // channel context: delay line, taps and the pending half update in one
+  // bank, read at stage 6 and written at stage 8
   wire [CTX_W-1:0] eq_ctx_rdata_s7;
   wire [CTX_W-1:0] eq_ctx_wdata_s8;
   wire [TAPS_W-1:0] eq_taps_init;
@@ -576,6 +537,25 @@ module mcd_eq #(
   wire [CTX_W-1:0] eq_ctx_s7 = eq_ctx_hit_s7 ? eq_ctx_fwd_s7 : eq_ctx_rdata_s7;
   wire [LINE_W-1:0] eq_line_old_s7 = eq_flush_s7 ? {LINE_W{1'b0}} : eq_ctx_s7[0+:LINE_W];
   wire [TAPS_W-1:0] eq_taps_old_s7 = eq_flush_s7 ? eq_taps_init : eq_ctx_s7[LINE_W+:TAPS_W];
+  wire [MCD_EQ_PEND_W-1:0] eq_pend_ctx_s7 = eq_ctx_s7[LINE_W+TAPS_W+:MCD_EQ_PEND_W];
+
+  // the item after an on-time item makes the second half of its update
+  wire eq_upd_s7 = eq_ontime_s7 ? eq_pend_s7[MCD_EQ_PEND_VALID] :
+      eq_vld_s7 & eq_pend_ctx_s7[MCD_EQ_PEND_VALID];
+  wire [MCD_EQ_ECODE_W-1:0] eq_code_s7 = eq_ontime_s7 ? eq_pend_s7[0+:MCD_EQ_ECODE_W] :
+      (eq_upd_s7 ? eq_pend_ctx_s7[0+:MCD_EQ_ECODE_W] : {MCD_EQ_ECODE_W{1'b0}});
+  wire [MCD_EQ_SHIFT_W-1:0] eq_shift_s7 = eq_ontime_s7 ?
+      eq_pend_s7[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W] :
+      eq_pend_ctx_s7[MCD_EQ_PEND_SHIFT_LSB+:MCD_EQ_SHIFT_W];
+  reg eq_upd_s8;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_upd_s8 <= 1'b0;
+    end else begin
+      eq_upd_s8 <= eq_upd_s7;
+    end
+  end
 
   // filter window of the lanes: positions 0 to 5 on time, 5 to 9 otherwise
   wire [LANE_CX_W-1:0] eq_win_ontime_s7 = {eq_line_old_s7[0+:(MCD_EQ_LANES-1)*CX_W], eq_v_s7};
@@ -615,7 +595,7 @@ module mcd_eq #(
 
   wire [TAPS_W-1:0] eq_taps_new_s8;
 
-  assign eq_ctx_wdata_s8 = {eq_taps_new_s8, eq_line_old_s8, eq_v_s8};
+  assign eq_ctx_wdata_s8 = {eq_pend_s8, eq_taps_new_s8, eq_line_old_s8, eq_v_s8};
 
   // update lanes: taps 5 to 10 on time, taps 0 to 4 otherwise
   wire [MCD_EQ_LANES*TAP_CX_W-1:0] eq_lane_new_s8;

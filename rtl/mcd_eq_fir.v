@@ -22,8 +22,8 @@ module mcd_eq_fir (
   localparam signed [SW-1:0] ROUND_HALF = 1 <<< (MCD_EQ_Y_SHIFT - 1);
 
   // products, w = a + jb and v = c + jd
-  wire [MCD_EQ_LANES*TERM_W-1:0] fir_re_s10;
-  wire [MCD_EQ_LANES*TERM_W-1:0] fir_im_s10;
+  wire [MCD_EQ_LANES*TERM_W-1:0] fir_re_s9;
+  wire [MCD_EQ_LANES*TERM_W-1:0] fir_im_s9;
 
   genvar ln;
   generate
@@ -45,16 +45,16 @@ module mcd_eq_fir (
         fir_k3_s9 <= $signed(fir_w_q_s8) * $signed(fir_v_sum_s8);
       end
 
-      reg signed [TERM_W-1:0] fir_re_q;
-      reg signed [TERM_W-1:0] fir_im_q;
-
-      always @(posedge clk) begin
-        fir_re_q <= fir_k1_s9 - fir_k3_s9;
-        fir_im_q <= fir_k1_s9 + fir_k2_s9;
-      end
-
-      assign fir_re_s10[ln*TERM_W+:TERM_W] = fir_re_q;
-      assign fir_im_s10[ln*TERM_W+:TERM_W] = fir_im_q;
+      assign fir_re_s9[ln*TERM_W+:TERM_W] = $signed(
+          {fir_k1_s9[PROD_W-1], fir_k1_s9}
+      ) - $signed(
+          {fir_k3_s9[PROD_W-1], fir_k3_s9}
+      );
+      assign fir_im_s9[ln*TERM_W+:TERM_W] = $signed(
+          {fir_k1_s9[PROD_W-1], fir_k1_s9}
+      ) + $signed(
+          {fir_k2_s9[PROD_W-1], fir_k2_s9}
+      );
     end
   endgenerate
 
@@ -66,17 +66,25 @@ module mcd_eq_fir (
     end
   endfunction
 
-  // two sums of three lanes
-  reg signed [SW-1:0] fir_re_lo_s11;
-  reg signed [SW-1:0] fir_re_hi_s11;
-  reg signed [SW-1:0] fir_im_lo_s11;
-  reg signed [SW-1:0] fir_im_hi_s11;
+  // two sums of three complex terms, then their total
+  reg signed [SW-1:0] fir_re_lo_s10;
+  reg signed [SW-1:0] fir_re_hi_s10;
+  reg signed [SW-1:0] fir_im_lo_s10;
+  reg signed [SW-1:0] fir_im_hi_s10;
 
   always @(posedge clk) begin
-    fir_re_lo_s11 <= term(fir_re_s10, 0) + term(fir_re_s10, 1) + term(fir_re_s10, 2);
-    fir_re_hi_s11 <= term(fir_re_s10, 3) + term(fir_re_s10, 4) + term(fir_re_s10, 5);
-    fir_im_lo_s11 <= term(fir_im_s10, 0) + term(fir_im_s10, 1) + term(fir_im_s10, 2);
-    fir_im_hi_s11 <= term(fir_im_s10, 3) + term(fir_im_s10, 4) + term(fir_im_s10, 5);
+    fir_re_lo_s10 <= term(fir_re_s9, 0) + term(fir_re_s9, 1) + term(fir_re_s9, 2);
+    fir_re_hi_s10 <= term(fir_re_s9, 3) + term(fir_re_s9, 4) + term(fir_re_s9, 5);
+    fir_im_lo_s10 <= term(fir_im_s9, 0) + term(fir_im_s9, 1) + term(fir_im_s9, 2);
+    fir_im_hi_s10 <= term(fir_im_s9, 3) + term(fir_im_s9, 4) + term(fir_im_s9, 5);
+  end
+
+  reg signed [SW-1:0] fir_re_sum_s11;
+  reg signed [SW-1:0] fir_im_sum_s11;
+
+  always @(posedge clk) begin
+    fir_re_sum_s11 <= fir_re_lo_s10 + fir_re_hi_s10;
+    fir_im_sum_s11 <= fir_im_lo_s10 + fir_im_hi_s10;
   end
 
   // an on-time item adds the half kept by the item before it
@@ -86,8 +94,8 @@ module mcd_eq_fir (
   wire signed [SW-1:0] fir_kept_im_s11 = fir_ontime_s11 ? $signed(
       fir_kept_s11[SW+:SW]
   ) + ROUND_HALF : {SW{1'b0}};
-  wire signed [SW-1:0] fir_re_s11 = fir_re_lo_s11 + fir_re_hi_s11 + fir_kept_re_s11;
-  wire signed [SW-1:0] fir_im_s11 = fir_im_lo_s11 + fir_im_hi_s11 + fir_kept_im_s11;
+  wire signed [SW-1:0] fir_re_s11 = fir_re_sum_s11 + fir_kept_re_s11;
+  wire signed [SW-1:0] fir_im_s11 = fir_im_sum_s11 + fir_kept_im_s11;
 
   assign fir_total_s11 = {fir_im_s11, fir_re_s11};
 

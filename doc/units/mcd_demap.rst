@@ -197,15 +197,16 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - Cycle
      - Work
    * - 0
-     - read the block sums, latch the modulation on tok, rounding to z
+     - latch the modulation on tok, rounding to z
    * - 1
-     - flush zeroing, abs(z), squares, products of the pi/8 turn
+     - abs(z), squares, products of the pi/8 turn
    * - 2
      - z_i^2 + z_q^2, u, 53 abs(z), abs(z_i) + abs(z_q)
    * - 3
-     - sector, diagonal projection, abs(u), BPSK and QPSK Dq
+     - sector, diagonal projection, abs(u), read of the block sums
    * - 4
-     - r, new sums and count, write of the block sums, 8PSK products
+     - flush zeroing of the sums, r, new sums and count, write of the block
+       sums, QPSK and 8PSK products
    * - 5
      - Dq selection and rounding to D, partial squares of SR at a block end
    * - 6 to 8
@@ -226,7 +227,7 @@ Cycle 0 is the cycle in which the item is on the car ports.
 demap_vld follows the input item by 12 cycles and demap_mer_vld follows the
 last symbol of a block by 14 cycles. The scale written in cycle 13 is read by
 the channel's next symbol no earlier than its cycle 9, which is cycle 17 of
-the block's last symbol. The block sums are read in cycle 0 and written in
+the block's last symbol. The block sums are read in cycle 3 and written in
 cycle 4, within the 8-cycle symbol spacing.
 
 Contexts
@@ -242,15 +243,16 @@ Contexts
    * - sums
      - 73
      - SP [37:0], SR [61:38], count [71:62], scale valid [72]
-     - cycle 0, cycle 4
+     - cycle 3, cycle 4
    * - scale
      - 16
      - sm [9:0], se [15:10]
      - cycle 9, cycle 13
 
 A flush replaces the sums read by zeros, so the default scale is used until the
-first block ends. The active modulation and epoch are registers per channel,
-reset by rst_n.
+first block ends. The active modulation is a register per channel, reset by
+rst_n. The unit keeps no copy of the active epoch, which only the checker
+needs, so the checker latches its own from the items with tok.
 
 Verification
 ------------

@@ -353,22 +353,22 @@ the pending half update.
    * - 2
      - gain multiply
    * - 3
-     - gain shift and saturation, read delay line, error slots and pending update
+     - gain shift and saturation, read error slots
    * - 4
-     - rounding to v, write delay line, detector magnitudes, judge the feedback
-       word, quantize e, write pending update
+     - rounding to v, detector magnitudes, judge the feedback word, quantize e
    * - 5
-     - gradient shifts and sums, detector output, write AGC error
+     - detector output, write AGC error
    * - 6
-     - gradient rounding, read taps
+     - read channel context
    * - 7
-     - tap update, write taps, filter operands
+     - forward a word written in the cycle of its read, filter operands,
+       gradient shifts and sums
    * - 8
-     - filter products
+     - gradient rounding, tap update, write channel context, filter products
    * - 9
-     - complex terms
+     - complex terms and two sums of three terms
    * - 10
-     - two sums of three terms, read the kept sum
+     - sum of the two halves, read the kept sum
    * - 11
      - total, write the kept sum
    * - 12
@@ -379,14 +379,20 @@ the pending half update.
      - write CMA slot
 
 The gain context (G, k and the count of symbols since the flush, saturating at
-1,024), the delay line and the taps each have their own mcd_ram_1r1w bank of
-depth NUM_CHANNELS, and each is read and written back within 2 cycles. The
-pending update bank (the quantized error, the shift and a valid flag) is written
-at stage 4 of an on-time item and read at stage 3 of the next item of the
-channel, and the kept-sum bank is written at stage 11 of an item that is not on
-time and read at stage 10 of the next one. Both reads come at least one cycle
-after the write, because items of a channel are at least 2 cycles apart. The
-AGC error bank is written at stage 5 of an on-time item and read at the next
+1,024) has its own mcd_ram_1r1w bank of depth NUM_CHANNELS, read at stage 0 and
+written back at stage 1. The delay line, the taps and the pending half update
+(the quantized error, the shift and a valid flag that an on-time item leaves
+for the item after it) share one channel-context bank of 850 bits per channel,
+read at stage 6 and written at stage 8. At 8 channels the bank holds 6,800 bits,
+which is above the synthesis memory limit, so in synthesis mcd_ram_1r1w maps it to
+register-file macros instead of flip-flops. The tap update needs the regressor
+from the same read, so the word is written 2 cycles after it is read. When the
+next item of the channel follows exactly 2 cycles later, its read would meet
+the write. That read is suppressed and the word being written is registered and
+used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
+item that is not on time and read at stage 10 of the next one, at least one
+cycle after the write because items of a channel are at least 2 cycles apart.
+The AGC error bank is written at stage 5 of an on-time item and read at the next
 on-time item of the channel, at least 8 cycles later. The feedback and CMA
 slots are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The
 restart counts are registers, reset by rst_n. Complex products use three

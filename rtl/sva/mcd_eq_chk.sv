@@ -41,10 +41,6 @@ module mcd_eq_chk #(
     input logic [SLOT_AW-1:0] cma_waddr,
     input logic               slot_re,
     input logic [SLOT_AW-1:0] slot_raddr,
-    input logic               pend_we,
-    input logic [  CH_AW-1:0] pend_waddr,
-    input logic               pend_re,
-    input logic [  CH_AW-1:0] pend_raddr,
     input logic               kept_we,
     input logic [  CH_AW-1:0] kept_waddr,
     input logic               kept_re,
@@ -255,9 +251,6 @@ module mcd_eq_chk #(
   a_cma_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(cma_we && slot_re && cma_waddr == slot_raddr));
-  a_pend_bank :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      !(pend_we && pend_re && pend_waddr == pend_raddr));
   a_kept_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(kept_we && kept_re && kept_waddr == kept_raddr));
@@ -304,10 +297,6 @@ bind mcd_eq mcd_eq_chk #(
     .cma_waddr(eq_cma_waddr),
     .slot_re(eq_slot_re_s3),
     .slot_raddr(eq_slot_raddr_s3),
-    .pend_we(eq_pend_we_s4),
-    .pend_waddr(eq_idx_s4),
-    .pend_re(eq_pend_re_s3),
-    .pend_raddr(eq_idx_s3),
     .kept_we(eq_kept_we_s11),
     .kept_waddr(eq_idx_s11),
     .kept_re(eq_kept_re_s10),
