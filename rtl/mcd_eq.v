@@ -52,7 +52,7 @@ module mcd_eq #(
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
   localparam integer TSUM_W = MCD_EQ_GRAD_W + 1;
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
-  localparam integer KEPT_W = 2 * MCD_EQ_SUM_W;
+  localparam integer KEPT_W = 2 * MCD_EQ_KEPT_W;
   localparam integer OUT_STAGES = MCD_EQ_LATENCY;
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [XW:0] V_HALF = 1 <<< (MCD_EQ_V_SHIFT - 1);

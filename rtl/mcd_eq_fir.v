@@ -3,9 +3,9 @@ module mcd_eq_fir (
 
     input wire [431:0] fir_in_s8,
     input wire         fir_ontime_s11,
-    input wire [ 55:0] fir_kept_s11,
+    input wire [ 51:0] fir_kept_s11,
 
-    output wire [55:0] fir_total_s11,
+    output wire [51:0] fir_total_s11,
     output reg  [17:0] fir_i_s13,
     output reg  [17:0] fir_q_s13
 );
@@ -19,6 +19,7 @@ module mcd_eq_fir (
   localparam integer PROD_W = VW + WU + 1;
   localparam integer TERM_W = PROD_W + 1;
   localparam integer SW = MCD_EQ_SUM_W;
+  localparam integer KW = MCD_EQ_KEPT_W;
   localparam signed [SW-1:0] ROUND_HALF = 1 <<< (MCD_EQ_Y_SHIFT - 1);
 
   // products, w = a + jb and v = c + jd
@@ -88,16 +89,19 @@ module mcd_eq_fir (
   end
 
   // an on-time item adds the half kept by the item before it
+  wire [KW-1:0] fir_kept_re_part_s11 = fir_kept_s11[0+:KW];
+  wire [KW-1:0] fir_kept_im_part_s11 = fir_kept_s11[KW+:KW];
   wire signed [SW-1:0] fir_kept_re_s11 = fir_ontime_s11 ? $signed(
-      fir_kept_s11[0+:SW]
+      {{(SW - KW) {fir_kept_re_part_s11[KW-1]}}, fir_kept_re_part_s11}
   ) + ROUND_HALF : {SW{1'b0}};
   wire signed [SW-1:0] fir_kept_im_s11 = fir_ontime_s11 ? $signed(
-      fir_kept_s11[SW+:SW]
+      {{(SW - KW) {fir_kept_im_part_s11[KW-1]}}, fir_kept_im_part_s11}
   ) + ROUND_HALF : {SW{1'b0}};
   wire signed [SW-1:0] fir_re_s11 = fir_re_sum_s11 + fir_kept_re_s11;
   wire signed [SW-1:0] fir_im_s11 = fir_im_sum_s11 + fir_kept_im_s11;
 
-  assign fir_total_s11 = {fir_im_s11, fir_re_s11};
+  // the half sum of five lanes stays within 26 bits, so only those are kept
+  assign fir_total_s11 = {fir_im_s11[KW-1:0], fir_re_s11[KW-1:0]};
 
   reg signed [SW-1:0] fir_re_s12;
   reg signed [SW-1:0] fir_im_s12;

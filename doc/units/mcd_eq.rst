@@ -392,6 +392,9 @@ the write. That read is suppressed and the word being written is registered and
 used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
 item that is not on time and read at stage 10 of the next one, at least one
 cycle after the write because items of a channel are at least 2 cycles apart.
+Each complex product of a 12-bit tap and an 11-bit sample stays within 2^22 in
+magnitude, so the kept sum of five lanes fits in 26 bits per part, and the bank
+keeps only those.
 The AGC error bank is written at stage 5 of an on-time item and read at the next
 on-time item of the channel, at least 8 cycles later. The feedback and CMA
 slots are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The

@@ -22,6 +22,7 @@ localparam integer MCD_EQ_TAP_USE_W = 12;
 localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 20'h4_0000;
 localparam integer MCD_EQ_Y_SHIFT = 5;
 localparam integer MCD_EQ_SUM_W = 28;
+localparam integer MCD_EQ_KEPT_W = 26;
 
 // six lanes serve both halves of a symbol
 localparam integer MCD_EQ_LANES = 6;
