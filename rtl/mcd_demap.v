@@ -170,8 +170,6 @@ module mcd_demap #(
   reg [2*DEMAP_YW:0] demap_pow_s3;
   reg signed [DEMAP_YW+1:0] demap_ui_s3;
   reg signed [DEMAP_YW+1:0] demap_uq_s3;
-  reg [DEMAP_YW+6:0] demap_tan_i_s3;
-  reg [DEMAP_YW+6:0] demap_tan_q_s3;
   reg [DEMAP_YW:0] demap_abs_sum_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -193,14 +191,14 @@ module mcd_demap #(
     demap_pow_s3 <= demap_pow_i_s2 + demap_pow_q_s2;
     demap_ui_s3 <= demap_ui_full_s2[DEMAP_YW+1:0];
     demap_uq_s3 <= demap_uq_full_s2[DEMAP_YW+1:0];
-    demap_tan_i_s3 <= demap_abs_i_s2 * DEMAP_TAN_NUM[6:0];
-    demap_tan_q_s3 <= demap_abs_q_s2 * DEMAP_TAN_NUM[6:0];
     demap_abs_sum_s3 <= demap_abs_i_s2 + demap_abs_q_s2;
   end
 
   // sector, diagonal projection and bit terms
   wire [DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
   wire [DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [DEMAP_YW+6:0] demap_tan_i_s3 = demap_abs_i_s3 * DEMAP_TAN_NUM[6:0];
+  wire [DEMAP_YW+6:0] demap_tan_q_s3 = demap_abs_q_s3 * DEMAP_TAN_NUM[6:0];
   wire demap_near_i_s3 = demap_abs_q_scaled_s3 <= demap_tan_i_s3;
   wire demap_near_q_s3 = demap_abs_i_scaled_s3 <= demap_tan_q_s3;
   /* verilator lint_off UNUSEDSIGNAL */

@@ -199,10 +199,17 @@ module mcd_demap_est #(
     demap_d2_s8 <= demap_d2_s7;
   end
 
-  // stage 9, leading zero counts
+  // stage 9, leading zero counts and normalization
   wire [DEMAP_LZ_W-1:0] demap_lz_sr_s8 = lzc_sr(demap_sr_s8);
   wire [DEMAP_LZ_W-1:0] demap_lz_sig_s8 = lzc_sp(demap_psig_s8);
   wire [DEMAP_LZ_W-1:0] demap_lz_err_s8 = lzc_sp(demap_perr_s8);
+
+  // only the bits below the leading one are used as table index and mantissa
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [DEMAP_SR_W-1:0] demap_sr_norm_s8 = demap_sr_s8 << demap_lz_sr_s8;
+  wire [DEMAP_SP_W-1:0] demap_sig_norm_s8 = demap_psig_s8 << demap_lz_sig_s8;
+  wire [DEMAP_SP_W-1:0] demap_err_norm_s8 = demap_perr_s8 << demap_lz_err_s8;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   reg demap_vld_s9;
   reg demap_end_s9;
@@ -210,9 +217,11 @@ module mcd_demap_est #(
   reg [FLAGS_W-1:0] demap_flags_s9;
   reg [MCD_MOD_W-1:0] demap_mod_s9;
   reg demap_valid_s9;
-  reg [DEMAP_SR_W-1:0] demap_sr_s9;
-  reg [DEMAP_SP_W-1:0] demap_psig_s9;
-  reg [DEMAP_SP_W-1:0] demap_perr_s9;
+  reg demap_sr_zero_s9;
+  reg demap_sig_zero_s9;
+  reg [DEMAP_SCALE_M_W-1:0] demap_sr_mant_s9;
+  reg [DEMAP_TAB_ADDR_W-1:0] demap_sig_idx_s9;
+  reg [DEMAP_TAB_ADDR_W-1:0] demap_err_idx_s9;
   reg [DEMAP_LZ_W-1:0] demap_lz_sr_s9;
   reg [DEMAP_LZ_W-1:0] demap_lz_sig_s9;
   reg [DEMAP_LZ_W-1:0] demap_lz_err_s9;
@@ -235,9 +244,11 @@ module mcd_demap_est #(
     demap_flags_s9 <= demap_flags_s8;
     demap_mod_s9 <= demap_mod_s8;
     demap_valid_s9 <= demap_valid_s8;
-    demap_sr_s9 <= demap_sr_s8;
-    demap_psig_s9 <= demap_psig_s8;
-    demap_perr_s9 <= demap_perr_s8;
+    demap_sr_zero_s9 <= demap_sr_s8 == {DEMAP_SR_W{1'b0}};
+    demap_sig_zero_s9 <= demap_psig_s8 == {DEMAP_SP_W{1'b0}};
+    demap_sr_mant_s9 <= demap_sr_norm_s8[DEMAP_SR_W-1-:DEMAP_SCALE_M_W];
+    demap_sig_idx_s9 <= demap_sig_norm_s8[DEMAP_SP_W-2-:DEMAP_TAB_ADDR_W];
+    demap_err_idx_s9 <= demap_err_norm_s8[DEMAP_SP_W-2-:DEMAP_TAB_ADDR_W];
     demap_lz_sr_s9 <= demap_lz_sr_s8;
     demap_lz_sig_s9 <= demap_lz_sig_s8;
     demap_lz_err_s9 <= demap_lz_err_s8;
@@ -265,14 +276,7 @@ module mcd_demap_est #(
       .rdata(demap_scale_rdata_s10)
   );
 
-  // stage 10, normalization
-  // only the bits below the leading one are used as table index and mantissa
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEMAP_SR_W-1:0] demap_sr_norm_s9 = demap_sr_s9 << demap_lz_sr_s9;
-  wire [DEMAP_SP_W-1:0] demap_sig_norm_s9 = demap_psig_s9 << demap_lz_sig_s9;
-  wire [DEMAP_SP_W-1:0] demap_err_norm_s9 = demap_perr_s9 << demap_lz_err_s9;
-  /* verilator lint_on UNUSEDSIGNAL */
-
+  // stage 10, scale read
   reg demap_vld_s10;
   reg demap_end_s10;
   reg [MCD_HDR_W-1:0] demap_hdr_s10;
@@ -306,11 +310,11 @@ module mcd_demap_est #(
     demap_flags_s10 <= demap_flags_s9;
     demap_mod_s10 <= demap_mod_s9;
     demap_valid_s10 <= demap_valid_s9;
-    demap_sr_zero_s10 <= demap_sr_s9 == {DEMAP_SR_W{1'b0}};
-    demap_sig_zero_s10 <= demap_psig_s9 == {DEMAP_SP_W{1'b0}};
-    demap_sr_mant_s10 <= demap_sr_norm_s9[DEMAP_SR_W-1-:DEMAP_SCALE_M_W];
-    demap_sig_idx_s10 <= demap_sig_norm_s9[DEMAP_SP_W-2-:DEMAP_TAB_ADDR_W];
-    demap_err_idx_s10 <= demap_err_norm_s9[DEMAP_SP_W-2-:DEMAP_TAB_ADDR_W];
+    demap_sr_zero_s10 <= demap_sr_zero_s9;
+    demap_sig_zero_s10 <= demap_sig_zero_s9;
+    demap_sr_mant_s10 <= demap_sr_mant_s9;
+    demap_sig_idx_s10 <= demap_sig_idx_s9;
+    demap_err_idx_s10 <= demap_err_idx_s9;
     demap_lz_sr_s10 <= demap_lz_sr_s9;
     demap_lz_sig_s10 <= demap_lz_sig_s9;
     demap_lz_err_s10 <= demap_lz_err_s9;

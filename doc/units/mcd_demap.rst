@@ -210,9 +210,9 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - 5
      - Dq selection and rounding to D, partial squares of SR at a block end
    * - 6 to 8
-     - SR^2, Psig, Perr, leading zero counts
+     - SR^2, Psig, Perr, leading zero counts and normalization
    * - 9
-     - normalization, read of the scale
+     - read of the scale
    * - 10
      - table reads, w = D sm
    * - 11
