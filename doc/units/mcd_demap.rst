@@ -201,9 +201,9 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - 1
      - abs(z), squares, products of the pi/8 turn
    * - 2
-     - z_i^2 + z_q^2, u, 53 abs(z), abs(z_i) + abs(z_q)
+     - z_i^2 + z_q^2, u, abs(z_i) + abs(z_q)
    * - 3
-     - sector, diagonal projection, abs(u), read of the block sums
+     - 53 abs(z), sector, diagonal projection, abs(u), read of the block sums
    * - 4
      - flush zeroing of the sums, r, new sums and count, write of the block
        sums, QPSK and 8PSK products

@@ -381,27 +381,26 @@ the pending half update.
 The gain context (G, k and the count of symbols since the flush, saturating at
 1,024) has its own mcd_ram_1r1w bank of depth NUM_CHANNELS, read at stage 0 and
 written back at stage 1. The delay line, the taps and the pending half update
-(the quantized error, the shift and a valid flag that an on-time item leaves
-for the item after it) share one channel-context bank of 850 bits per channel,
-read at stage 6 and written at stage 8. At 8 channels the bank holds 6,800 bits,
-which is above the synthesis memory limit, so in synthesis mcd_ram_1r1w maps it to
-register-file macros instead of flip-flops. The tap update needs the regressor
-from the same read, so the word is written 2 cycles after it is read. When the
-next item of the channel follows exactly 2 cycles later, its read would meet
-the write. That read is suppressed and the word being written is registered and
-used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
+(the quantized error, the shift and a valid flag that an on-time item leaves for
+the item after it) share one channel-context bank of 850 bits per channel, read
+at stage 6 and written at stage 8. At 8 channels the bank holds 6,800 bits, more
+than the 4,096 bits above which mcd_ram_1r1w maps an array to register-file
+macros in synthesis, so it takes no flip-flops. The tap update needs the
+regressor from the same read, so the word is written 2 cycles after it is read.
+When the next item of the channel follows exactly 2 cycles later, its read would
+meet the write. That read is suppressed and the word being written is registered
+and used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
 item that is not on time and read at stage 10 of the next one, at least one
 cycle after the write because items of a channel are at least 2 cycles apart.
 Each complex product of a 12-bit tap and an 11-bit sample stays within 2^22 in
 magnitude, so the kept sum of five lanes fits in 26 bits per part, and the bank
-keeps only those.
-The AGC error bank is written at stage 5 of an on-time item and read at the next
-on-time item of the channel, at least 8 cycles later. The feedback and CMA
-slots are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The
-restart counts are registers, reset by rst_n. Complex products use three
-multipliers, so a lane holds 18 multipliers in the filter (12 by 13 bits at
-most), none in the tap update, 2 in the AGC and 4 of at most 13 by 16 bits for
-the CMA error.
+keeps only those. The AGC error bank is written at stage 5 of an on-time item
+and read at the next on-time item of the channel, at least 8 cycles later. The
+feedback and CMA slots are banks of depth 4 x NUM_CHANNELS and hold the
+quantized errors. The restart counts are registers, reset by rst_n. Complex
+products use three multipliers, so a lane holds 18 multipliers in the filter (12
+by 13 bits at most), none in the tap update, 2 in the AGC and 4 of at most 13 by
+16 bits for the CMA error.
 
 Assertions
 ----------
