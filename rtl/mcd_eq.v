@@ -516,8 +516,15 @@ module mcd_eq #(
   reg eq_ctx_hit_s7;
   reg [CTX_W-1:0] eq_ctx_fwd_s7;
 
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_ctx_hit_s7 <= 1'b0;
+    end else begin
+      eq_ctx_hit_s7 <= eq_ctx_hit_s6;
+    end
+  end
+
   always @(posedge clk) begin
-    eq_ctx_hit_s7 <= eq_ctx_hit_s6;
     eq_ctx_fwd_s7 <= eq_ctx_wdata_s8;
   end
 
