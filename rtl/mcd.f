@@ -23,6 +23,7 @@ rtl/mcd_ddc_nco.v
 rtl/mcd_ddc_shift_rom.v
 rtl/mcd_ddc_sin_rom.v
 rtl/mcd_demap.v
+rtl/mcd_demap_cmul.v
 rtl/mcd_demap_est.v
 rtl/mcd_demap_log_rom.v
 rtl/mcd_demap_recip_rom.v

@@ -42,11 +42,6 @@ module mcd_demap #(
     {(ROT_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}
   };
   localparam signed [DQ_W-1:0] DQ_ROUND = {{(DQ_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}};
-  localparam signed [DQ_W-1:0] K_2SIN = {{(DQ_W - 16) {1'b0}}, DEMAP_K_2SIN[15:0]};
-  localparam signed [DQ_W-1:0] K_SUM = {{(DQ_W - 16) {1'b0}}, DEMAP_K_SUM[15:0]};
-  localparam signed [16:0] K_COS = DEMAP_K_COS[16:0];
-  localparam signed [16:0] K_SIN = DEMAP_K_SIN[16:0];
-  localparam signed [DQ_W-1:0] K_DIFF = {{(DQ_W - 16) {1'b0}}, DEMAP_K_DIFF[15:0]};
 
   // input item
   wire [MCD_CH_W-1:0] demap_ch_s0 = car_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
@@ -136,6 +131,29 @@ module mcd_demap #(
     end
   end
 
+  // products of the pi/8 turn: yi cos, yq sin, yi sin, yq cos
+  localparam integer ROT_TERMS = 4;
+  localparam [ROT_TERMS*32-1:0] ROT_K = {DEMAP_K_COS, DEMAP_K_SIN, DEMAP_K_SIN, DEMAP_K_COS};
+  wire [ROT_TERMS*DEMAP_YW-1:0] demap_rot_in_s1 = {
+    demap_yq_s1, demap_yi_s1, demap_yq_s1, demap_yi_s1
+  };
+  wire [ROT_TERMS*ROT_W-1:0] demap_rot_s1;
+
+  genvar tm;
+  generate
+    for (tm = 0; tm < ROT_TERMS; tm = tm + 1) begin : g_rot
+      mcd_demap_cmul #(
+          .IW(DEMAP_YW),
+          .OW(ROT_W),
+          .K(ROT_K[tm*32+:32]),
+          .SIGNED(1)
+      ) u_cmul (
+          .cmul_in (demap_rot_in_s1[tm*DEMAP_YW+:DEMAP_YW]),
+          .cmul_out(demap_rot_s1[tm*ROT_W+:ROT_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     demap_hdr_s2 <= demap_hdr_s1;
     demap_flags_s2 <= demap_flags_s1;
@@ -146,10 +164,10 @@ module mcd_demap #(
     demap_abs_q_s2 <= demap_abs_q_s1;
     demap_pow_i_s2 <= demap_yi_s1 * demap_yi_s1;
     demap_pow_q_s2 <= demap_yq_s1 * demap_yq_s1;
-    demap_ci_s2 <= demap_yi_s1 * K_COS;
-    demap_sq_s2 <= demap_yq_s1 * K_SIN;
-    demap_si_s2 <= demap_yi_s1 * K_SIN;
-    demap_cq_s2 <= demap_yq_s1 * K_COS;
+    demap_ci_s2 <= demap_rot_s1[0*ROT_W+:ROT_W];
+    demap_sq_s2 <= demap_rot_s1[1*ROT_W+:ROT_W];
+    demap_si_s2 <= demap_rot_s1[2*ROT_W+:ROT_W];
+    demap_cq_s2 <= demap_rot_s1[3*ROT_W+:ROT_W];
   end
 
   // turn by pi/8 and sector terms
@@ -195,15 +213,48 @@ module mcd_demap #(
   end
 
   // sector, diagonal projection and bit terms
-  wire [DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
-  wire [DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
-  wire [DEMAP_YW+6:0] demap_tan_i_s3 = demap_abs_i_s3 * DEMAP_TAN_NUM[6:0];
-  wire [DEMAP_YW+6:0] demap_tan_q_s3 = demap_abs_q_s3 * DEMAP_TAN_NUM[6:0];
+  wire [  DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [  DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [DEMAP_YW+7-1:0] demap_tan_i_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW),
+      .OW(DEMAP_YW + 7),
+      .K(DEMAP_TAN_NUM),
+      .SIGNED(0)
+  ) u_cmul_tan_i_s3 (
+      .cmul_in (demap_abs_i_s3),
+      .cmul_out(demap_tan_i_s3)
+  );
+
+  wire [DEMAP_YW+7-1:0] demap_tan_q_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW),
+      .OW(DEMAP_YW + 7),
+      .K(DEMAP_TAN_NUM),
+      .SIGNED(0)
+  ) u_cmul_tan_q_s3 (
+      .cmul_in (demap_abs_q_s3),
+      .cmul_out(demap_tan_q_s3)
+  );
+
   wire demap_near_i_s3 = demap_abs_q_scaled_s3 <= demap_tan_i_s3;
   wire demap_near_q_s3 = demap_abs_i_scaled_s3 <= demap_tan_q_s3;
+  wire [DEMAP_YW+16-1:0] demap_diag_prod_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW + 1),
+      .OW(DEMAP_YW + 16),
+      .K(DEMAP_K_INV_SQRT2),
+      .SIGNED(0)
+  ) u_cmul_diag_prod_s3 (
+      .cmul_in (demap_abs_sum_s3),
+      .cmul_out(demap_diag_prod_s3)
+  );
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_abs_sum_s3 * DEMAP_K_INV_SQRT2[14:0] +
-      ROT_ROUND[DEMAP_YW+15:0];
+  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_diag_prod_s3 + ROT_ROUND[DEMAP_YW+15:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DEMAP_YW+1:0] demap_abs_ui_s3 = demap_ui_s3[DEMAP_YW+1] ? -demap_ui_s3 : demap_ui_s3;
   wire signed [DEMAP_YW+1:0] demap_abs_uq_s3 = demap_uq_s3[DEMAP_YW+1] ? -demap_uq_s3 : demap_uq_s3;
@@ -329,6 +380,47 @@ module mcd_demap #(
     end
   end
 
+  // bit terms, operands sign-extended to the widest
+  localparam integer BIT_TERMS = 9;
+  localparam integer TERM_IN_W = DEMAP_YW + 3;
+  localparam [BIT_TERMS*32-1:0] TERM_K = {
+    DEMAP_K_SQRT2,
+    DEMAP_K_SQRT2,
+    DEMAP_K_DIFF,
+    DEMAP_K_DIFF,
+    DEMAP_K_SUM,
+    DEMAP_K_2SIN,
+    DEMAP_K_DIFF,
+    DEMAP_K_SUM,
+    DEMAP_K_2SIN
+  };
+  wire [BIT_TERMS*TERM_IN_W-1:0] demap_term_in_s4 = {
+    {{3{demap_yq_s4[DEMAP_YW-1]}}, demap_yq_s4},
+    {{3{demap_yi_s4[DEMAP_YW-1]}}, demap_yi_s4},
+    demap_du_s4,
+    {demap_abs_uq_s4[DEMAP_YW+1], demap_abs_uq_s4},
+    {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
+    {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
+    {demap_abs_ui_s4[DEMAP_YW+1], demap_abs_ui_s4},
+    {demap_uq_s4[DEMAP_YW+1], demap_uq_s4},
+    {demap_uq_s4[DEMAP_YW+1], demap_uq_s4}
+  };
+  wire [BIT_TERMS*DQ_W-1:0] demap_term_s4;
+
+  generate
+    for (tm = 0; tm < BIT_TERMS; tm = tm + 1) begin : g_term
+      mcd_demap_cmul #(
+          .IW(TERM_IN_W),
+          .OW(DQ_W),
+          .K(TERM_K[tm*32+:32]),
+          .SIGNED(1)
+      ) u_cmul (
+          .cmul_in (demap_term_in_s4[tm*TERM_IN_W+:TERM_IN_W]),
+          .cmul_out(demap_term_s4[tm*DQ_W+:DQ_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     demap_hdr_s5 <= demap_hdr_s4;
     demap_flags_s5 <= demap_flags_s4;
@@ -341,16 +433,16 @@ module mcd_demap #(
     demap_pos_uq_s5 <= ~demap_uq_s4[DEMAP_YW+1];
     demap_sel1_s5 <= demap_abs_uq_s4 >= demap_abs_ui_s4;
     demap_sel2_s5 <= demap_abs_ui_s4 >= demap_abs_uq_s4;
-    demap_b2_axis_s5 <= demap_uq_s4 * K_2SIN;
-    demap_b2_sum_s5 <= demap_uq_s4 * K_SUM;
-    demap_b2_diff_s5 <= demap_abs_ui_s4 * K_DIFF;
-    demap_b1_axis_s5 <= demap_ui_s4 * K_2SIN;
-    demap_b1_sum_s5 <= demap_ui_s4 * K_SUM;
-    demap_b1_diff_s5 <= demap_abs_uq_s4 * K_DIFF;
-    demap_b0_s5 <= demap_du_s4 * K_DIFF;
+    demap_b2_axis_s5 <= demap_term_s4[0*DQ_W+:DQ_W];
+    demap_b2_sum_s5 <= demap_term_s4[1*DQ_W+:DQ_W];
+    demap_b2_diff_s5 <= demap_term_s4[2*DQ_W+:DQ_W];
+    demap_b1_axis_s5 <= demap_term_s4[3*DQ_W+:DQ_W];
+    demap_b1_sum_s5 <= demap_term_s4[4*DQ_W+:DQ_W];
+    demap_b1_diff_s5 <= demap_term_s4[5*DQ_W+:DQ_W];
+    demap_b0_s5 <= demap_term_s4[6*DQ_W+:DQ_W];
     demap_yi_s5 <= demap_yi_s4;
-    demap_dq_rt2_i_s5 <= demap_yi_s4 * $signed(DEMAP_K_SQRT2);
-    demap_dq_rt2_q_s5 <= demap_yq_s4 * $signed(DEMAP_K_SQRT2);
+    demap_dq_rt2_i_s5 <= demap_term_s4[7*DQ_W+:DQ_W];
+    demap_dq_rt2_q_s5 <= demap_term_s4[8*DQ_W+:DQ_W];
   end
 
   // distance differences per bit

@@ -49,7 +49,6 @@ module mcd_demap_est #(
   localparam [5:0] SE_BASE = DEMAP_SCALE_E_BASE[5:0];
   localparam signed [W_W:0] LLR_MAX = {{(W_W - 5) {1'b0}}, DEMAP_LLR_MAX[5:0]};
   localparam signed [8:0] SCALE_E_MAX = {3'd0, DEMAP_SCALE_E_MAX[5:0]};
-  localparam signed [12:0] DB_NUM = {1'b0, DEMAP_DB_NUM[11:0]};
   localparam signed [MER_PROD_W-1:0] MER_ROUND = 1 << (DEMAP_DB_SHIFT - 1);
   localparam signed [MER_PROD_W-1:0] MER_MAX = (1 << MCD_MER_W) - 1;
 
@@ -502,12 +501,25 @@ module mcd_demap_est #(
     end
   end
 
+  // octaves to db
+  wire [MER_PROD_W-1:0] demap_mer_prod_s12;
+
+  mcd_demap_cmul #(
+      .IW(L_W + 1),
+      .OW(MER_PROD_W),
+      .K(DEMAP_DB_NUM),
+      .SIGNED(1)
+  ) u_cmul_mer_prod_s12 (
+      .cmul_in (demap_delta_s12),
+      .cmul_out(demap_mer_prod_s12)
+  );
+
   always @(posedge clk) begin
     demap_ch_s13 <= demap_ch_s12;
     demap_sig_zero_s13 <= demap_sig_zero_s12;
     demap_sm_new_s13 <= demap_sm_new_s12;
     demap_se_new_s13 <= demap_se_new_s12;
-    demap_mer_prod_s13 <= demap_delta_s12 * DB_NUM;
+    demap_mer_prod_s13 <= demap_mer_prod_s12;
   end
 
   // stage 14, mer rounding and scale write

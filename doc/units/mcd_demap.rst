@@ -230,6 +230,11 @@ the channel's next symbol no earlier than its cycle 9, which is cycle 17 of
 the block's last symbol. The block sums are read in cycle 3 and written in
 cycle 4, within the 8-cycle symbol spacing.
 
+Every product by one of the constants above is built by mcd_demap_cmul as a sum
+of shifted copies of the operand, one for each nonzero digit of the constant in
+canonical signed-digit form. A run of ones then costs one add and one subtract,
+which roughly halves the adders of an array multiplier with a constant input.
+
 Contexts
 --------
 
