@@ -27,6 +27,7 @@ rtl/mcd_demap_cmul.v
 rtl/mcd_demap_est.v
 rtl/mcd_demap_log_rom.v
 rtl/mcd_demap_recip_rom.v
+rtl/mcd_demap_sq.v
 rtl/mcd_eq.v
 rtl/mcd_eq_cma.v
 rtl/mcd_eq_fir.v

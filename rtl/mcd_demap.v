@@ -116,8 +116,6 @@ module mcd_demap #(
   reg signed [DEMAP_YW-1:0] demap_yq_s2;
   reg [DEMAP_YW-1:0] demap_abs_i_s2;
   reg [DEMAP_YW-1:0] demap_abs_q_s2;
-  reg [2*DEMAP_YW-1:0] demap_pow_i_s2;
-  reg [2*DEMAP_YW-1:0] demap_pow_q_s2;
   reg signed [ROT_W-1:0] demap_ci_s2;
   reg signed [ROT_W-1:0] demap_sq_s2;
   reg signed [ROT_W-1:0] demap_si_s2;
@@ -162,8 +160,6 @@ module mcd_demap #(
     demap_yq_s2 <= demap_yq_s1;
     demap_abs_i_s2 <= demap_abs_i_s1;
     demap_abs_q_s2 <= demap_abs_q_s1;
-    demap_pow_i_s2 <= demap_yi_s1 * demap_yi_s1;
-    demap_pow_q_s2 <= demap_yq_s1 * demap_yq_s1;
     demap_ci_s2 <= demap_rot_s1[0*ROT_W+:ROT_W];
     demap_sq_s2 <= demap_rot_s1[1*ROT_W+:ROT_W];
     demap_si_s2 <= demap_rot_s1[2*ROT_W+:ROT_W];
@@ -177,6 +173,24 @@ module mcd_demap #(
   wire signed [ROT_W-1:0] demap_uq_full_s2 = (demap_si_s2 + demap_cq_s2 + ROT_ROUND) >>> DEMAP_Q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // squares of the magnitudes
+  wire [2*DEMAP_YW-1:0] demap_pow_i_s2;
+  wire [2*DEMAP_YW-1:0] demap_pow_q_s2;
+
+  mcd_demap_sq #(
+      .W(DEMAP_YW)
+  ) u_sq_i (
+      .sq_in (demap_abs_i_s2),
+      .sq_out(demap_pow_i_s2)
+  );
+
+  mcd_demap_sq #(
+      .W(DEMAP_YW)
+  ) u_sq_q (
+      .sq_in (demap_abs_q_s2),
+      .sq_out(demap_pow_q_s2)
+  );
+
   reg demap_vld_s3;
   reg [MCD_HDR_W-1:0] demap_hdr_s3;
   reg [FLAGS_W-1:0] demap_flags_s3;
@@ -185,7 +199,8 @@ module mcd_demap #(
   reg signed [DEMAP_YW-1:0] demap_yq_s3;
   reg [DEMAP_YW-1:0] demap_abs_i_s3;
   reg [DEMAP_YW-1:0] demap_abs_q_s3;
-  reg [2*DEMAP_YW:0] demap_pow_s3;
+  reg [2*DEMAP_YW-1:0] demap_pow_i_s3;
+  reg [2*DEMAP_YW-1:0] demap_pow_q_s3;
   reg signed [DEMAP_YW+1:0] demap_ui_s3;
   reg signed [DEMAP_YW+1:0] demap_uq_s3;
   reg [DEMAP_YW:0] demap_abs_sum_s3;
@@ -206,7 +221,8 @@ module mcd_demap #(
     demap_yq_s3 <= demap_yq_s2;
     demap_abs_i_s3 <= demap_abs_i_s2;
     demap_abs_q_s3 <= demap_abs_q_s2;
-    demap_pow_s3 <= demap_pow_i_s2 + demap_pow_q_s2;
+    demap_pow_i_s3 <= demap_pow_i_s2;
+    demap_pow_q_s3 <= demap_pow_q_s2;
     demap_ui_s3 <= demap_ui_full_s2[DEMAP_YW+1:0];
     demap_uq_s3 <= demap_uq_full_s2[DEMAP_YW+1:0];
     demap_abs_sum_s3 <= demap_abs_i_s2 + demap_abs_q_s2;
@@ -289,7 +305,7 @@ module mcd_demap #(
     demap_hdr_s4 <= demap_hdr_s3;
     demap_flags_s4 <= demap_flags_s3;
     demap_mod_s4 <= demap_mod_s3;
-    demap_pow_s4 <= demap_pow_s3;
+    demap_pow_s4 <= demap_pow_i_s3 + demap_pow_q_s3;
     demap_abs_i_s4 <= demap_abs_i_s3;
     demap_abs_q_s4 <= demap_abs_q_s3;
     demap_near_i_s4 <= demap_near_i_s3;
@@ -486,8 +502,25 @@ module mcd_demap #(
 
   // squares of the amplitude sum, split in halves of 14 bits
   localparam integer HALF_W = DEMAP_SR_W / 2;
-  wire [HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
-  wire [HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
+  wire [  HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
+  wire [  HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
+
+  wire [2*HALF_W-1:0] demap_sr_hh_s5;
+  wire [2*HALF_W-1:0] demap_sr_ll_s5;
+
+  mcd_demap_sq #(
+      .W(HALF_W)
+  ) u_sq_hi (
+      .sq_in (demap_sr_hi_s5),
+      .sq_out(demap_sr_hh_s5)
+  );
+
+  mcd_demap_sq #(
+      .W(HALF_W)
+  ) u_sq_lo (
+      .sq_in (demap_sr_lo_s5),
+      .sq_out(demap_sr_ll_s5)
+  );
 
   reg demap_vld_s6;
   reg [MCD_HDR_W-1:0] demap_hdr_s6;
@@ -524,9 +557,9 @@ module mcd_demap #(
     demap_d0_s6 <= demap_d0_full_s5[DEMAP_D_W-1:0];
     demap_d1_s6 <= demap_d1_full_s5[DEMAP_D_W-1:0];
     demap_d2_s6 <= demap_d2_full_s5[DEMAP_D_W-1:0];
-    demap_sq_hh_s6 <= demap_sr_hi_s5 * demap_sr_hi_s5;
+    demap_sq_hh_s6 <= demap_sr_hh_s5;
     demap_sq_hl_s6 <= demap_sr_hi_s5 * demap_sr_lo_s5;
-    demap_sq_ll_s6 <= demap_sr_lo_s5 * demap_sr_lo_s5;
+    demap_sq_ll_s6 <= demap_sr_ll_s5;
   end
 
   // block-end estimate, scale and llr rounding

@@ -199,11 +199,12 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - 0
      - latch the modulation on tok, rounding to z
    * - 1
-     - abs(z), squares, products of the pi/8 turn
+     - abs(z), products of the pi/8 turn
    * - 2
-     - z_i^2 + z_q^2, u, abs(z_i) + abs(z_q)
+     - squares, u, abs(z_i) + abs(z_q)
    * - 3
-     - 53 abs(z), sector, diagonal projection, abs(u), read of the block sums
+     - z_i^2 + z_q^2, 53 abs(z), sector, diagonal projection, abs(u), read of
+       the block sums
    * - 4
      - flush zeroing of the sums, r, new sums and count, write of the block
        sums, QPSK and 8PSK products
@@ -234,6 +235,8 @@ Every product by one of the constants above is built by mcd_demap_cmul as a sum
 of shifted copies of the operand, one for each nonzero digit of the constant in
 canonical signed-digit form. A run of ones then costs one add and one subtract,
 which roughly halves the adders of an array multiplier with a constant input.
+The squares (abs(z_i)^2, abs(z_q)^2 and the two outer partial squares of SR) are
+built by mcd_demap_sq, which adds each cross product once at double weight.
 
 Contexts
 --------

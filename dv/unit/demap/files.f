@@ -2,6 +2,7 @@ rtl/mcd_ram_1r1w.v
 rtl/mcd_demap_log_rom.v
 rtl/mcd_demap_recip_rom.v
 rtl/mcd_demap_cmul.v
+rtl/mcd_demap_sq.v
 rtl/mcd_demap_est.v
 rtl/mcd_demap.v
 rtl/sva/mcd_demap_chk.sv
