@@ -173,22 +173,18 @@ module mcd_demap #(
   wire signed [ROT_W-1:0] demap_uq_full_s2 = (demap_si_s2 + demap_cq_s2 + ROT_ROUND) >>> DEMAP_Q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // squares of the magnitudes
-  wire [2*DEMAP_YW-1:0] demap_pow_i_s2;
-  wire [2*DEMAP_YW-1:0] demap_pow_q_s2;
+  // squares of the magnitudes, q above i
+  wire [2*DEMAP_YW-1:0] demap_abs_s2 = {demap_abs_q_s2, demap_abs_i_s2};
+  wire [4*DEMAP_YW-1:0] demap_pow_s2;
+  wire [2*DEMAP_YW-1:0] demap_pow_i_s2 = demap_pow_s2[0+:2*DEMAP_YW];
+  wire [2*DEMAP_YW-1:0] demap_pow_q_s2 = demap_pow_s2[2*DEMAP_YW+:2*DEMAP_YW];
 
   mcd_demap_sq #(
-      .W(DEMAP_YW)
-  ) u_sq_i (
-      .sq_in (demap_abs_i_s2),
-      .sq_out(demap_pow_i_s2)
-  );
-
-  mcd_demap_sq #(
-      .W(DEMAP_YW)
-  ) u_sq_q (
-      .sq_in (demap_abs_q_s2),
-      .sq_out(demap_pow_q_s2)
+      .W(DEMAP_YW),
+      .LANES(2)
+  ) u_sq_abs (
+      .sq_in (demap_abs_s2),
+      .sq_out(demap_pow_s2)
   );
 
   reg demap_vld_s3;
@@ -505,21 +501,15 @@ module mcd_demap #(
   wire [  HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
   wire [  HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
 
-  wire [2*HALF_W-1:0] demap_sr_hh_s5;
-  wire [2*HALF_W-1:0] demap_sr_ll_s5;
+  // outer partial squares, hh above ll
+  wire [4*HALF_W-1:0] demap_sr_sq_s5;
 
   mcd_demap_sq #(
-      .W(HALF_W)
-  ) u_sq_hi (
-      .sq_in (demap_sr_hi_s5),
-      .sq_out(demap_sr_hh_s5)
-  );
-
-  mcd_demap_sq #(
-      .W(HALF_W)
-  ) u_sq_lo (
-      .sq_in (demap_sr_lo_s5),
-      .sq_out(demap_sr_ll_s5)
+      .W(HALF_W),
+      .LANES(2)
+  ) u_sq_sr (
+      .sq_in (demap_sr_s5),
+      .sq_out(demap_sr_sq_s5)
   );
 
   reg demap_vld_s6;
@@ -557,9 +547,9 @@ module mcd_demap #(
     demap_d0_s6 <= demap_d0_full_s5[DEMAP_D_W-1:0];
     demap_d1_s6 <= demap_d1_full_s5[DEMAP_D_W-1:0];
     demap_d2_s6 <= demap_d2_full_s5[DEMAP_D_W-1:0];
-    demap_sq_hh_s6 <= demap_sr_hh_s5;
+    demap_sq_hh_s6 <= demap_sr_sq_s5[2*HALF_W+:2*HALF_W];
     demap_sq_hl_s6 <= demap_sr_hi_s5 * demap_sr_lo_s5;
-    demap_sq_ll_s6 <= demap_sr_ll_s5;
+    demap_sq_ll_s6 <= demap_sr_sq_s5[0+:2*HALF_W];
   end
 
   // block-end estimate, scale and llr rounding
