@@ -31,8 +31,8 @@ module mcd_eq_grad (
       if (level == {MCD_EQ_QLEVEL_W{1'b0}}) begin
         term = {TERM_W{1'b0}};
       end else begin
-        term = $signed({{(TERM_W - VW - 1) {signed_sample[VW]}}, signed_sample}) <<<
-            (level + MCD_EQ_QPOW_BASE[MCD_EQ_QLEVEL_W:0]);
+        term = ($signed({{(TERM_W - VW - 1) {signed_sample[VW]}}, signed_sample}) <<<
+                MCD_EQ_QPOW_BASE) <<< level;
       end
     end
   endfunction
@@ -44,6 +44,13 @@ module mcd_eq_grad (
   wire signed [GW-1:0] grad_half_s7 = $signed({{(GW - 1) {1'b0}}, 1'b1} << (grad_shift_s7 - 1'b1));
 
   reg [MCD_EQ_SHIFT_W-1:0] grad_shift_s8;
+
+  // an update always shifts by at least the step bias, so the constant part
+  // is taken apart and the shifter needs one level less
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_EQ_SHIFT_W-1:0] grad_step_full_s8 = grad_shift_s8 - MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MCD_EQ_STEP_W-1:0] grad_step_s8 = grad_step_full_s8[MCD_EQ_STEP_W-1:0];
 
   always @(posedge clk) begin
     grad_shift_s8 <= grad_shift_s7;
@@ -76,8 +83,8 @@ module mcd_eq_grad (
         ) + grad_half_s7;
       end
 
-      assign grad_delta_i_s8[ln*GW+:GW] = grad_sum_i_s8 >>> grad_shift_s8;
-      assign grad_delta_q_s8[ln*GW+:GW] = grad_sum_q_s8 >>> grad_shift_s8;
+      assign grad_delta_i_s8[ln*GW+:GW] = (grad_sum_i_s8 >>> MCD_EQ_STEP_BIAS) >>> grad_step_s8;
+      assign grad_delta_q_s8[ln*GW+:GW] = (grad_sum_q_s8 >>> MCD_EQ_STEP_BIAS) >>> grad_step_s8;
     end
   endgenerate
 
