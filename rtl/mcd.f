@@ -33,9 +33,11 @@ rtl/mcd_ddc_nco.v
 rtl/mcd_ddc_shift_rom.v
 rtl/mcd_ddc_sin_rom.v
 rtl/mcd_demap.v
+rtl/mcd_demap_cmul.v
 rtl/mcd_demap_est.v
 rtl/mcd_demap_log_rom.v
 rtl/mcd_demap_recip_rom.v
+rtl/mcd_demap_sq.v
 rtl/mcd_eq.v
 rtl/mcd_eq_cma.v
 rtl/mcd_eq_fir.v

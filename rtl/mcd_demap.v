@@ -42,11 +42,6 @@ module mcd_demap #(
     {(ROT_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}
   };
   localparam signed [DQ_W-1:0] DQ_ROUND = {{(DQ_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}};
-  localparam signed [DQ_W-1:0] K_2SIN = {{(DQ_W - 16) {1'b0}}, DEMAP_K_2SIN[15:0]};
-  localparam signed [DQ_W-1:0] K_SUM = {{(DQ_W - 16) {1'b0}}, DEMAP_K_SUM[15:0]};
-  localparam signed [16:0] K_COS = DEMAP_K_COS[16:0];
-  localparam signed [16:0] K_SIN = DEMAP_K_SIN[16:0];
-  localparam signed [DQ_W-1:0] K_DIFF = {{(DQ_W - 16) {1'b0}}, DEMAP_K_DIFF[15:0]};
 
   // input item
   wire [MCD_CH_W-1:0] demap_ch_s0 = car_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
@@ -54,22 +49,15 @@ module mcd_demap #(
   wire demap_tok_s0 = car_vld & car_hdr[MCD_HDR_TOK];
   wire demap_unused = ^demap_ch_s0;
 
-  // per-channel active modulation and epoch
+  // per-channel active modulation
   reg [N*MCD_MOD_W-1:0] demap_act_mod_q;
-  // the active epoch is read only by the bound checker
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [N*MCD_EPOCH_W-1:0] demap_act_epoch_q;
-  /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      demap_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
-      demap_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
+      demap_act_mod_q <= {N * MCD_MOD_W{1'b0}};
     end else if (demap_tok_s0) begin
       demap_act_mod_q[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W] <=
           ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-      demap_act_epoch_q[demap_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <=
-          car_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
     end
   end
 
@@ -91,25 +79,6 @@ module mcd_demap #(
   wire [MCD_MOD_W-1:0] demap_mod_s0 = car_hdr[MCD_HDR_TOK] ?
       ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W] :
       demap_act_mod_q[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W];
-
-  // block sums context
-  wire [DEMAP_SUMS_W-1:0] demap_sums_rdata_s1;
-  wire demap_sums_we_s4;
-  wire [AW-1:0] demap_sums_waddr_s4;
-  wire [DEMAP_SUMS_W-1:0] demap_sums_wdata_s4;
-
-  mcd_ram_1r1w #(
-      .DW(DEMAP_SUMS_W),
-      .DEPTH(N)
-  ) u_sums_ram (
-      .clk(clk),
-      .we(demap_sums_we_s4),
-      .waddr(demap_sums_waddr_s4),
-      .wdata(demap_sums_wdata_s4),
-      .re(car_vld),
-      .raddr(demap_idx_s0),
-      .rdata(demap_sums_rdata_s1)
-  );
 
   // stage 1
   reg demap_vld_s1;
@@ -135,8 +104,6 @@ module mcd_demap #(
     demap_yq_s1 <= demap_zq_s0;
   end
 
-  wire [DEMAP_SUMS_W-1:0] demap_sums_s1 = demap_hdr_s1[MCD_HDR_FLUSH] ?
-      {DEMAP_SUMS_W{1'b0}} : demap_sums_rdata_s1;
   wire [DEMAP_YW-1:0] demap_abs_i_s1 = demap_yi_s1[DEMAP_YW-1] ? ~demap_yi_s1 + 1'b1 : demap_yi_s1;
   wire [DEMAP_YW-1:0] demap_abs_q_s1 = demap_yq_s1[DEMAP_YW-1] ? ~demap_yq_s1 + 1'b1 : demap_yq_s1;
 
@@ -145,13 +112,10 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s2;
   reg [FLAGS_W-1:0] demap_flags_s2;
   reg [MCD_MOD_W-1:0] demap_mod_s2;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s2;
   reg signed [DEMAP_YW-1:0] demap_yi_s2;
   reg signed [DEMAP_YW-1:0] demap_yq_s2;
   reg [DEMAP_YW-1:0] demap_abs_i_s2;
   reg [DEMAP_YW-1:0] demap_abs_q_s2;
-  reg [2*DEMAP_YW-1:0] demap_pow_i_s2;
-  reg [2*DEMAP_YW-1:0] demap_pow_q_s2;
   reg signed [ROT_W-1:0] demap_ci_s2;
   reg signed [ROT_W-1:0] demap_sq_s2;
   reg signed [ROT_W-1:0] demap_si_s2;
@@ -165,21 +129,41 @@ module mcd_demap #(
     end
   end
 
+  // products of the pi/8 turn: yi cos, yq sin, yi sin, yq cos
+  localparam integer ROT_TERMS = 4;
+  localparam [ROT_TERMS*32-1:0] ROT_K = {DEMAP_K_COS, DEMAP_K_SIN, DEMAP_K_SIN, DEMAP_K_COS};
+  wire [ROT_TERMS*DEMAP_YW-1:0] demap_rot_in_s1 = {
+    demap_yq_s1, demap_yi_s1, demap_yq_s1, demap_yi_s1
+  };
+  wire [ROT_TERMS*ROT_W-1:0] demap_rot_s1;
+
+  genvar tm;
+  generate
+    for (tm = 0; tm < ROT_TERMS; tm = tm + 1) begin : g_rot
+      mcd_demap_cmul #(
+          .IW(DEMAP_YW),
+          .OW(ROT_W),
+          .K(ROT_K[tm*32+:32]),
+          .SIGNED(1)
+      ) u_cmul (
+          .cmul_in (demap_rot_in_s1[tm*DEMAP_YW+:DEMAP_YW]),
+          .cmul_out(demap_rot_s1[tm*ROT_W+:ROT_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
     demap_hdr_s2 <= demap_hdr_s1;
     demap_flags_s2 <= demap_flags_s1;
     demap_mod_s2 <= demap_mod_s1;
-    demap_sums_s2 <= demap_sums_s1;
     demap_yi_s2 <= demap_yi_s1;
     demap_yq_s2 <= demap_yq_s1;
     demap_abs_i_s2 <= demap_abs_i_s1;
     demap_abs_q_s2 <= demap_abs_q_s1;
-    demap_pow_i_s2 <= demap_yi_s1 * demap_yi_s1;
-    demap_pow_q_s2 <= demap_yq_s1 * demap_yq_s1;
-    demap_ci_s2 <= demap_yi_s1 * K_COS;
-    demap_sq_s2 <= demap_yq_s1 * K_SIN;
-    demap_si_s2 <= demap_yi_s1 * K_SIN;
-    demap_cq_s2 <= demap_yq_s1 * K_COS;
+    demap_ci_s2 <= demap_rot_s1[0*ROT_W+:ROT_W];
+    demap_sq_s2 <= demap_rot_s1[1*ROT_W+:ROT_W];
+    demap_si_s2 <= demap_rot_s1[2*ROT_W+:ROT_W];
+    demap_cq_s2 <= demap_rot_s1[3*ROT_W+:ROT_W];
   end
 
   // turn by pi/8 and sector terms
@@ -189,20 +173,32 @@ module mcd_demap #(
   wire signed [ROT_W-1:0] demap_uq_full_s2 = (demap_si_s2 + demap_cq_s2 + ROT_ROUND) >>> DEMAP_Q;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // squares of the magnitudes, q above i
+  wire [2*DEMAP_YW-1:0] demap_abs_s2 = {demap_abs_q_s2, demap_abs_i_s2};
+  wire [4*DEMAP_YW-1:0] demap_pow_s2;
+  wire [2*DEMAP_YW-1:0] demap_pow_i_s2 = demap_pow_s2[0+:2*DEMAP_YW];
+  wire [2*DEMAP_YW-1:0] demap_pow_q_s2 = demap_pow_s2[2*DEMAP_YW+:2*DEMAP_YW];
+
+  mcd_demap_sq #(
+      .W(DEMAP_YW),
+      .LANES(2)
+  ) u_sq_abs (
+      .sq_in (demap_abs_s2),
+      .sq_out(demap_pow_s2)
+  );
+
   reg demap_vld_s3;
   reg [MCD_HDR_W-1:0] demap_hdr_s3;
   reg [FLAGS_W-1:0] demap_flags_s3;
   reg [MCD_MOD_W-1:0] demap_mod_s3;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s3;
   reg signed [DEMAP_YW-1:0] demap_yi_s3;
   reg signed [DEMAP_YW-1:0] demap_yq_s3;
   reg [DEMAP_YW-1:0] demap_abs_i_s3;
   reg [DEMAP_YW-1:0] demap_abs_q_s3;
-  reg [2*DEMAP_YW:0] demap_pow_s3;
+  reg [2*DEMAP_YW-1:0] demap_pow_i_s3;
+  reg [2*DEMAP_YW-1:0] demap_pow_q_s3;
   reg signed [DEMAP_YW+1:0] demap_ui_s3;
   reg signed [DEMAP_YW+1:0] demap_uq_s3;
-  reg [DEMAP_YW+6:0] demap_tan_i_s3;
-  reg [DEMAP_YW+6:0] demap_tan_q_s3;
   reg [DEMAP_YW:0] demap_abs_sum_s3;
 
   always @(posedge clk or negedge rst_n) begin
@@ -217,27 +213,60 @@ module mcd_demap #(
     demap_hdr_s3 <= demap_hdr_s2;
     demap_flags_s3 <= demap_flags_s2;
     demap_mod_s3 <= demap_mod_s2;
-    demap_sums_s3 <= demap_sums_s2;
     demap_yi_s3 <= demap_yi_s2;
     demap_yq_s3 <= demap_yq_s2;
     demap_abs_i_s3 <= demap_abs_i_s2;
     demap_abs_q_s3 <= demap_abs_q_s2;
-    demap_pow_s3 <= demap_pow_i_s2 + demap_pow_q_s2;
+    demap_pow_i_s3 <= demap_pow_i_s2;
+    demap_pow_q_s3 <= demap_pow_q_s2;
     demap_ui_s3 <= demap_ui_full_s2[DEMAP_YW+1:0];
     demap_uq_s3 <= demap_uq_full_s2[DEMAP_YW+1:0];
-    demap_tan_i_s3 <= demap_abs_i_s2 * DEMAP_TAN_NUM[6:0];
-    demap_tan_q_s3 <= demap_abs_q_s2 * DEMAP_TAN_NUM[6:0];
     demap_abs_sum_s3 <= demap_abs_i_s2 + demap_abs_q_s2;
   end
 
   // sector, diagonal projection and bit terms
-  wire [DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
-  wire [DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [  DEMAP_YW+6:0] demap_abs_i_scaled_s3 = {demap_abs_i_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [  DEMAP_YW+6:0] demap_abs_q_scaled_s3 = {demap_abs_q_s3, {DEMAP_TAN_SHIFT{1'b0}}};
+  wire [DEMAP_YW+7-1:0] demap_tan_i_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW),
+      .OW(DEMAP_YW + 7),
+      .K(DEMAP_TAN_NUM),
+      .SIGNED(0)
+  ) u_cmul_tan_i_s3 (
+      .cmul_in (demap_abs_i_s3),
+      .cmul_out(demap_tan_i_s3)
+  );
+
+  wire [DEMAP_YW+7-1:0] demap_tan_q_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW),
+      .OW(DEMAP_YW + 7),
+      .K(DEMAP_TAN_NUM),
+      .SIGNED(0)
+  ) u_cmul_tan_q_s3 (
+      .cmul_in (demap_abs_q_s3),
+      .cmul_out(demap_tan_q_s3)
+  );
+
   wire demap_near_i_s3 = demap_abs_q_scaled_s3 <= demap_tan_i_s3;
   wire demap_near_q_s3 = demap_abs_i_scaled_s3 <= demap_tan_q_s3;
+  wire [DEMAP_YW+16-1:0] demap_diag_prod_s3;
+
+  mcd_demap_cmul #(
+      .IW(DEMAP_YW + 1),
+      .OW(DEMAP_YW + 16),
+      .K(DEMAP_K_INV_SQRT2),
+      .SIGNED(0)
+  ) u_cmul_diag_prod_s3 (
+      .cmul_in (demap_abs_sum_s3),
+      .cmul_out(demap_diag_prod_s3)
+  );
+
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_abs_sum_s3 * DEMAP_K_INV_SQRT2[14:0] +
-      ROT_ROUND[DEMAP_YW+15:0];
+  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_diag_prod_s3 + ROT_ROUND[DEMAP_YW+15:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DEMAP_YW+1:0] demap_abs_ui_s3 = demap_ui_s3[DEMAP_YW+1] ? -demap_ui_s3 : demap_ui_s3;
   wire signed [DEMAP_YW+1:0] demap_abs_uq_s3 = demap_uq_s3[DEMAP_YW+1] ? -demap_uq_s3 : demap_uq_s3;
@@ -246,7 +275,6 @@ module mcd_demap #(
   reg [MCD_HDR_W-1:0] demap_hdr_s4;
   reg [FLAGS_W-1:0] demap_flags_s4;
   reg [MCD_MOD_W-1:0] demap_mod_s4;
-  reg [DEMAP_SUMS_W-1:0] demap_sums_s4;
   reg [2*DEMAP_YW:0] demap_pow_s4;
   reg [DEMAP_YW-1:0] demap_abs_i_s4;
   reg [DEMAP_YW-1:0] demap_abs_q_s4;
@@ -258,9 +286,8 @@ module mcd_demap #(
   reg signed [DEMAP_YW+1:0] demap_abs_ui_s4;
   reg signed [DEMAP_YW+1:0] demap_abs_uq_s4;
   reg signed [DEMAP_YW+2:0] demap_du_s4;
-  reg signed [DQ_W-1:0] demap_dq_two_i_s4;
-  reg signed [DQ_W-1:0] demap_dq_rt2_i_s4;
-  reg signed [DQ_W-1:0] demap_dq_rt2_q_s4;
+  reg signed [DEMAP_YW-1:0] demap_yi_s4;
+  reg signed [DEMAP_YW-1:0] demap_yq_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -274,8 +301,7 @@ module mcd_demap #(
     demap_hdr_s4 <= demap_hdr_s3;
     demap_flags_s4 <= demap_flags_s3;
     demap_mod_s4 <= demap_mod_s3;
-    demap_sums_s4 <= demap_sums_s3;
-    demap_pow_s4 <= demap_pow_s3;
+    demap_pow_s4 <= demap_pow_i_s3 + demap_pow_q_s3;
     demap_abs_i_s4 <= demap_abs_i_s3;
     demap_abs_q_s4 <= demap_abs_q_s3;
     demap_near_i_s4 <= demap_near_i_s3;
@@ -286,12 +312,31 @@ module mcd_demap #(
     demap_abs_ui_s4 <= demap_abs_ui_s3;
     demap_abs_uq_s4 <= demap_abs_uq_s3;
     demap_du_s4 <= demap_abs_ui_s3 - demap_abs_uq_s3;
-    demap_dq_two_i_s4 <= demap_yi_s3 * $signed(DEMAP_K_TWO);
-    demap_dq_rt2_i_s4 <= demap_yi_s3 * $signed(DEMAP_K_SQRT2);
-    demap_dq_rt2_q_s4 <= demap_yq_s3 * $signed(DEMAP_K_SQRT2);
+    demap_yi_s4 <= demap_yi_s3;
+    demap_yq_s4 <= demap_yq_s3;
   end
 
   // projection and block sums
+  wire [DEMAP_SUMS_W-1:0] demap_sums_rdata_s4;
+  wire demap_sums_we_s4;
+  wire [AW-1:0] demap_sums_waddr_s4;
+  wire [DEMAP_SUMS_W-1:0] demap_sums_wdata_s4;
+
+  mcd_ram_1r1w #(
+      .DW(DEMAP_SUMS_W),
+      .DEPTH(N)
+  ) u_sums_ram (
+      .clk(clk),
+      .we(demap_sums_we_s4),
+      .waddr(demap_sums_waddr_s4),
+      .wdata(demap_sums_wdata_s4),
+      .re(demap_vld_s3),
+      .raddr(demap_hdr_s3[MCD_HDR_CH_LSB+:AW]),
+      .rdata(demap_sums_rdata_s4)
+  );
+
+  wire [DEMAP_SUMS_W-1:0] demap_sums_s4 = demap_hdr_s4[MCD_HDR_FLUSH] ?
+      {DEMAP_SUMS_W{1'b0}} : demap_sums_rdata_s4;
   wire demap_diag_dec_s4 = (demap_mod_s4 == MCD_MOD_QPSK) ||
       ((demap_mod_s4 != MCD_MOD_BPSK) && !demap_near_i_s4 && !demap_near_q_s4);
   wire demap_q_dec_s4 = (demap_mod_s4 != MCD_MOD_BPSK) && (demap_mod_s4 != MCD_MOD_QPSK) &&
@@ -335,7 +380,7 @@ module mcd_demap #(
   reg signed [DQ_W-1:0] demap_b1_sum_s5;
   reg signed [DQ_W-1:0] demap_b1_diff_s5;
   reg signed [DQ_W-1:0] demap_b0_s5;
-  reg signed [DQ_W-1:0] demap_dq_two_i_s5;
+  reg signed [DEMAP_YW-1:0] demap_yi_s5;
   reg signed [DQ_W-1:0] demap_dq_rt2_i_s5;
   reg signed [DQ_W-1:0] demap_dq_rt2_q_s5;
 
@@ -346,6 +391,47 @@ module mcd_demap #(
       demap_vld_s5 <= demap_vld_s4;
     end
   end
+
+  // bit terms, operands sign-extended to the widest
+  localparam integer BIT_TERMS = 9;
+  localparam integer TERM_IN_W = DEMAP_YW + 3;
+  localparam [BIT_TERMS*32-1:0] TERM_K = {
+    DEMAP_K_SQRT2,
+    DEMAP_K_SQRT2,
+    DEMAP_K_DIFF,
+    DEMAP_K_DIFF,
+    DEMAP_K_SUM,
+    DEMAP_K_2SIN,
+    DEMAP_K_DIFF,
+    DEMAP_K_SUM,
+    DEMAP_K_2SIN
+  };
+  wire [BIT_TERMS*TERM_IN_W-1:0] demap_term_in_s4 = {
+    {{3{demap_yq_s4[DEMAP_YW-1]}}, demap_yq_s4},
+    {{3{demap_yi_s4[DEMAP_YW-1]}}, demap_yi_s4},
+    demap_du_s4,
+    {demap_abs_uq_s4[DEMAP_YW+1], demap_abs_uq_s4},
+    {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
+    {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
+    {demap_abs_ui_s4[DEMAP_YW+1], demap_abs_ui_s4},
+    {demap_uq_s4[DEMAP_YW+1], demap_uq_s4},
+    {demap_uq_s4[DEMAP_YW+1], demap_uq_s4}
+  };
+  wire [BIT_TERMS*DQ_W-1:0] demap_term_s4;
+
+  generate
+    for (tm = 0; tm < BIT_TERMS; tm = tm + 1) begin : g_term
+      mcd_demap_cmul #(
+          .IW(TERM_IN_W),
+          .OW(DQ_W),
+          .K(TERM_K[tm*32+:32]),
+          .SIGNED(1)
+      ) u_cmul (
+          .cmul_in (demap_term_in_s4[tm*TERM_IN_W+:TERM_IN_W]),
+          .cmul_out(demap_term_s4[tm*DQ_W+:DQ_W])
+      );
+    end
+  endgenerate
 
   always @(posedge clk) begin
     demap_hdr_s5 <= demap_hdr_s4;
@@ -359,16 +445,16 @@ module mcd_demap #(
     demap_pos_uq_s5 <= ~demap_uq_s4[DEMAP_YW+1];
     demap_sel1_s5 <= demap_abs_uq_s4 >= demap_abs_ui_s4;
     demap_sel2_s5 <= demap_abs_ui_s4 >= demap_abs_uq_s4;
-    demap_b2_axis_s5 <= demap_uq_s4 * K_2SIN;
-    demap_b2_sum_s5 <= demap_uq_s4 * K_SUM;
-    demap_b2_diff_s5 <= demap_abs_ui_s4 * K_DIFF;
-    demap_b1_axis_s5 <= demap_ui_s4 * K_2SIN;
-    demap_b1_sum_s5 <= demap_ui_s4 * K_SUM;
-    demap_b1_diff_s5 <= demap_abs_uq_s4 * K_DIFF;
-    demap_b0_s5 <= demap_du_s4 * K_DIFF;
-    demap_dq_two_i_s5 <= demap_dq_two_i_s4;
-    demap_dq_rt2_i_s5 <= demap_dq_rt2_i_s4;
-    demap_dq_rt2_q_s5 <= demap_dq_rt2_q_s4;
+    demap_b2_axis_s5 <= demap_term_s4[0*DQ_W+:DQ_W];
+    demap_b2_sum_s5 <= demap_term_s4[1*DQ_W+:DQ_W];
+    demap_b2_diff_s5 <= demap_term_s4[2*DQ_W+:DQ_W];
+    demap_b1_axis_s5 <= demap_term_s4[3*DQ_W+:DQ_W];
+    demap_b1_sum_s5 <= demap_term_s4[4*DQ_W+:DQ_W];
+    demap_b1_diff_s5 <= demap_term_s4[5*DQ_W+:DQ_W];
+    demap_b0_s5 <= demap_term_s4[6*DQ_W+:DQ_W];
+    demap_yi_s5 <= demap_yi_s4;
+    demap_dq_rt2_i_s5 <= demap_term_s4[7*DQ_W+:DQ_W];
+    demap_dq_rt2_q_s5 <= demap_term_s4[8*DQ_W+:DQ_W];
   end
 
   // distance differences per bit
@@ -383,7 +469,11 @@ module mcd_demap #(
   always @(*) begin
     case (demap_mod_s5)
       MCD_MOD_BPSK: begin
-        demap_dq0_s5 = demap_dq_two_i_s5;
+        demap_dq0_s5 = {
+          {(DQ_W - DEMAP_YW - DEMAP_K_TWO_LOG2) {demap_yi_s5[DEMAP_YW-1]}},
+          demap_yi_s5,
+          {DEMAP_K_TWO_LOG2{1'b0}}
+        };
         demap_dq1_s5 = {DQ_W{1'b0}};
         demap_dq2_s5 = {DQ_W{1'b0}};
       end
@@ -408,8 +498,19 @@ module mcd_demap #(
 
   // squares of the amplitude sum, split in halves of 14 bits
   localparam integer HALF_W = DEMAP_SR_W / 2;
-  wire [HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
-  wire [HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
+  wire [  HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
+  wire [  HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
+
+  // outer partial squares, hh above ll
+  wire [4*HALF_W-1:0] demap_sr_sq_s5;
+
+  mcd_demap_sq #(
+      .W(HALF_W),
+      .LANES(2)
+  ) u_sq_sr (
+      .sq_in (demap_sr_s5),
+      .sq_out(demap_sr_sq_s5)
+  );
 
   reg demap_vld_s6;
   reg [MCD_HDR_W-1:0] demap_hdr_s6;
@@ -446,9 +547,9 @@ module mcd_demap #(
     demap_d0_s6 <= demap_d0_full_s5[DEMAP_D_W-1:0];
     demap_d1_s6 <= demap_d1_full_s5[DEMAP_D_W-1:0];
     demap_d2_s6 <= demap_d2_full_s5[DEMAP_D_W-1:0];
-    demap_sq_hh_s6 <= demap_sr_hi_s5 * demap_sr_hi_s5;
+    demap_sq_hh_s6 <= demap_sr_sq_s5[2*HALF_W+:2*HALF_W];
     demap_sq_hl_s6 <= demap_sr_hi_s5 * demap_sr_lo_s5;
-    demap_sq_ll_s6 <= demap_sr_lo_s5 * demap_sr_lo_s5;
+    demap_sq_ll_s6 <= demap_sr_sq_s5[0+:2*HALF_W];
   end
 
   // block-end estimate, scale and llr rounding

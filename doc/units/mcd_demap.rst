@@ -197,21 +197,23 @@ Cycle 0 is the cycle in which the item is on the car ports.
    * - Cycle
      - Work
    * - 0
-     - read the block sums, latch the modulation on tok, rounding to z
+     - latch the modulation on tok, rounding to z
    * - 1
-     - flush zeroing, abs(z), squares, products of the pi/8 turn
+     - abs(z), products of the pi/8 turn
    * - 2
-     - z_i^2 + z_q^2, u, 53 abs(z), abs(z_i) + abs(z_q)
+     - squares, u, abs(z_i) + abs(z_q)
    * - 3
-     - sector, diagonal projection, abs(u), BPSK and QPSK Dq
+     - z_i^2 + z_q^2, 53 abs(z), sector, diagonal projection, abs(u), read of
+       the block sums
    * - 4
-     - r, new sums and count, write of the block sums, 8PSK products
+     - flush zeroing of the sums, r, new sums and count, write of the block
+       sums, QPSK and 8PSK products
    * - 5
      - Dq selection and rounding to D, partial squares of SR at a block end
    * - 6 to 8
-     - SR^2, Psig, Perr, leading zero counts
+     - SR^2, Psig, Perr, leading zero counts and normalization
    * - 9
-     - normalization, read of the scale
+     - read of the scale
    * - 10
      - table reads, w = D sm
    * - 11
@@ -226,8 +228,15 @@ Cycle 0 is the cycle in which the item is on the car ports.
 demap_vld follows the input item by 12 cycles and demap_mer_vld follows the
 last symbol of a block by 14 cycles. The scale written in cycle 13 is read by
 the channel's next symbol no earlier than its cycle 9, which is cycle 17 of
-the block's last symbol. The block sums are read in cycle 0 and written in
+the block's last symbol. The block sums are read in cycle 3 and written in
 cycle 4, within the 8-cycle symbol spacing.
+
+Every product by one of the constants above is built by mcd_demap_cmul as a sum
+of shifted copies of the operand, one for each nonzero digit of the constant in
+canonical signed-digit form. A run of ones then costs one add and one subtract,
+which roughly halves the adders of an array multiplier with a constant input.
+The squares (abs(z_i)^2, abs(z_q)^2 and the two outer partial squares of SR) are
+built by mcd_demap_sq, which adds each cross product once at double weight.
 
 Contexts
 --------
@@ -242,15 +251,16 @@ Contexts
    * - sums
      - 73
      - SP [37:0], SR [61:38], count [71:62], scale valid [72]
-     - cycle 0, cycle 4
+     - cycle 3, cycle 4
    * - scale
      - 16
      - sm [9:0], se [15:10]
      - cycle 9, cycle 13
 
 A flush replaces the sums read by zeros, so the default scale is used until the
-first block ends. The active modulation and epoch are registers per channel,
-reset by rst_n.
+first block ends. The active modulation is a register per channel, reset by
+rst_n. The unit keeps no copy of the active epoch, which only the checker
+needs, so the checker latches its own from the items with tok.
 
 Verification
 ------------
