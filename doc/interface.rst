@@ -509,8 +509,10 @@ Commit point and token
 ~~~~~~~~~~~~~~~~~~~~~~
 
 The commit point of an accepted request is the first sample accepted on
-``s_axis`` in cycle s_k + 63 or later, which is t + 64 for a request that met
-an idle admission. It is recorded in CMT_IDX. The token rides that sample, and
+``s_axis`` in cycle max(t + 64, s_k + 12) or later. That is t + 64 unless the
+request starts after t + 52, which takes at least 26 requests ahead of it in
+admission (for example bits 26 to 31 of a write that sets all 32). The commit
+point is recorded in CMT_IDX. The token rides that sample, and
 every stage switches to the committed set as the token passes it. When the
 token leaves the demapper, STATUS.EPOCH shows the new epoch and EVENT.EPOCH is
 set. Output symbols made from samples before the token carry the old epoch and

@@ -111,7 +111,7 @@ module mcd_ctl #(
   wire [L*16-1:0] adm_lane_load;
 
   // admission
-  wire [N-1:0] adm_issue;
+  wire [N-1:0] adm_start;
   wire [N-1:0] adm_inflight;
   wire [N-1:0] adm_refuse_evt;
   wire [N*3-1:0] adm_reason;
@@ -179,7 +179,7 @@ module mcd_ctl #(
       .reg_shadow(reg_shadow),
       .reg_commit_mask(reg_commit_mask),
       .tok_busy(tok_busy),
-      .adm_issue(adm_issue),
+      .adm_start(adm_start),
       .adm_inflight(adm_inflight),
       .adm_refuse_evt(adm_refuse_evt),
       .adm_reason(adm_reason),
@@ -218,7 +218,7 @@ module mcd_ctl #(
       .rst_n(rst_n),
       .in_vld(in_vld),
       .in_idx(in_idx),
-      .adm_issue(adm_issue),
+      .adm_start(adm_start),
       .adm_cls_vld(adm_cls_vld),
       .adm_cls_ch(adm_cls_ch),
       .adm_cls_off(adm_cls_off),

@@ -9,7 +9,7 @@ module mcd_ctl_adm #(
     input  wire [NUM_CHANNELS*7*32-1:0] reg_shadow,
     input  wire [     NUM_CHANNELS-1:0] reg_commit_mask,
     input  wire [     NUM_CHANNELS-1:0] tok_busy,
-    output wire [     NUM_CHANNELS-1:0] adm_issue,
+    output wire [     NUM_CHANNELS-1:0] adm_start,
     output wire [     NUM_CHANNELS-1:0] adm_inflight,
 
     // outcome
@@ -121,7 +121,7 @@ module mcd_ctl_adm #(
 
   // request capture
   wire [N-1:0] req_busy = tok_busy | adm_inflight;
-  wire [N-1:0] adm_start = reg_commit_mask & ~req_busy;
+  assign adm_start = reg_commit_mask & ~req_busy;
 
   wire [N*SW-1:0] stg_flat;
   wire [N*SW-1:0] cmt_flat;
@@ -156,7 +156,6 @@ module mcd_ctl_adm #(
   wire [MCD_CH_W-1:0] s0_ch = lowest_index(head_mask);
   wire [N-1:0] s0_onehot = {{(N - 1) {1'b0}}, s0_vld} << s0_ch;
   wire head_done = s0_vld && ((head_mask & ~s0_onehot) == {N{1'b0}});
-  assign adm_issue = s0_onehot;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

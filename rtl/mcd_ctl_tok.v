@@ -10,7 +10,7 @@ module mcd_ctl_tok #(
     input wire [47:0] in_idx,
 
     // admission
-    input wire [  NUM_CHANNELS-1:0] adm_issue,
+    input wire [  NUM_CHANNELS-1:0] adm_start,
     input wire                      adm_cls_vld,
     input wire [               4:0] adm_cls_ch,
     input wire                      adm_cls_off,
@@ -53,7 +53,7 @@ module mcd_ctl_tok #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;
-  localparam [MCD_CTL_DLY_W-1:0] ISSUE_DELAY = MCD_CTL_ISSUE_DELAY[MCD_CTL_DLY_W-1:0];
+  localparam [MCD_CTL_DLY_W-1:0] ARM_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_DLY_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] RST_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_CNT_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] MOVE_LAST = MCD_CTL_MOVE_SAMPLES[MCD_CTL_CNT_W-1:0];
 
@@ -174,9 +174,9 @@ module mcd_ctl_tok #(
           out_drop_q <= 1'b0;
           epoch_evt_q <= 1'b0;
         end else begin
-          // commit delay from the start of the evaluation
-          if (adm_issue[ch]) begin
-            dly_q <= ISSUE_DELAY;
+          // commit delay from the request, the strobe also waits for the classification
+          if (adm_start[ch]) begin
+            dly_q <= ARM_DELAY;
           end else if (dly_q != {MCD_CTL_DLY_W{1'b0}}) begin
             dly_q <= dly_q - 1'b1;
           end

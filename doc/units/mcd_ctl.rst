@@ -13,10 +13,10 @@ channel, and the statistics. It is split into five modules:
    * - mcd_ctl_regs
      - APB4 slave, shadow sets, global registers, read multiplexer, ``pslverr``
    * - mcd_ctl_adm
-     - request capture, ascending-order admission, committed sets,
+     - request capture, write-order queue, admission, committed sets,
        matched-filter bank loads
    * - mcd_ctl_cls
-     - hitless classification, step and group delay of each accepted commit
+     - hitless classification, steps and group delays of each accepted commit
    * - mcd_ctl_tok
      - commit and restart points, tokens, gates, lane moves, busy, epochs
    * - mcd_ctl_stat
@@ -31,9 +31,11 @@ in cycle c returns the new value.
 Register access
 ---------------
 
-``pready`` is the synchronized reset, so it is low in reset and high from the
-first cycle after it. Every access completes in its access phase with no wait
-state. ``prdata`` and ``pslverr`` are decoded from ``paddr`` in the access phase
+``pready`` is a register that the synchronized reset clears and the first
+clock edge after reset sets, so it rises one cycle after the other ports leave
+reset and an access in that first cycle takes one wait state. The synchronized
+reset reaches only asynchronous reset pins in mcd_ctl. Every later access
+completes in its access phase with no wait state. ``prdata`` and ``pslverr`` are decoded from ``paddr`` in the access phase
 and are zero in every other cycle. A write takes effect at the end of its access
 phase, so a read in the next access phase returns the new value.
 
@@ -66,24 +68,63 @@ is made, so STATUS shows the outcomes in write order.
 
 For every channel that is not busy the shadow set is copied into a request
 register at the end of cycle t. The commit is evaluated and committed from this
-copy, so a shadow write made after t never reaches it. The channel's bit is
-placed in the evaluation batch.
+copy, so a shadow write made after t never reaches it.
+
+Write order
+-----------
+
+Every write with at least one request takes the next value of a 5-bit write
+stamp, and each of its channels stores that stamp with a pending bit. A head
+stamp names the oldest write with requests left. Admission starts the lowest
+pending channel whose stamp equals the head, and moves the head on when it
+starts the last channel of that write. A channel has at most one request at a
+time, so at most NUM_CHANNELS writes are pending and the stamps never alias.
+So requests start in write order, the bits of one write in ascending channel
+order, and a write that arrives while another is evaluated is never merged
+with it.
+
+A request starts in cycle s = max(t + 1, s_prev + 2), where s_prev is the start
+of the request before it. Back-to-back APB writes are two cycles apart, so a
+stream of one-bit COMMIT writes never queues.
 
 Admission
 ---------
 
-Admission evaluates one channel per cycle, taking the set bits of the current
-batch in ascending channel order. The bits of a COMMIT write that arrives while
-a batch is being evaluated form the next batch, which starts when the current
-one is finished. So bits are evaluated in write order and, within one write,
-in ascending order.
+Requests pass one shared datapath. Each stage holds a request for one cycle,
+and because requests start at least two cycles apart, neighbouring stages never
+hold requests in the same cycle and share their operators: one 7 x 20
+multiplier (R x sps, then R x GD2[hb]), one contribution table (the new R, then
+the committed R), one 23 x 14 multiplier (the two halves of abs(dFREQ) x P) and
+one subtractor per quotient for each pair of division stages.
 
-The evaluation runs in four stages after the selection. The k-th channel of a
-batch that starts in cycle s (s = t + 1 for an idle admission) is decided in
-cycle s + 4 + k, and its outcome is visible from cycle s + 5 + k. A full batch
-of 32 channels is thus visible from t + 37. A write that finds an earlier batch
-still under evaluation waits for it, so in the worst case (a full batch ahead of
-a full batch) its outcome can come up to 32 cycles later.
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle
+     - Work
+   * - s
+     - selection
+   * - s + 1
+     - request and committed fields of the channel, FREQ-only difference
+   * - s + 2
+     - range checks, R x sps, ceil(4096 / R), dFREQ
+   * - s + 3
+     - P, symbol-rate range, spacing, R x GD2[hb], ceil(4096 / C.R), abs(dFREQ)
+   * - s + 4
+     - load check and decision, lane loads, committed set, outcome
+   * - s + 5, s + 6
+     - step product halves, D2, numerators, matched-filter load in s + 5
+   * - s + 7
+     - step product, carrier-loop numerator
+   * - s + 8
+     - hitless decision, rounded steps, division set-up
+   * - s + 9 to s + 13
+     - quotient bits 4 to 0 of G and of the carrier-loop delay
+   * - s + 14
+     - classified commit to the token control
+
+The outcome of a request is visible from cycle s + 5. A request alone is thus
+visible from t + 6, and the last bit of a 32-bit write from t + 68.
 
 For a channel with request set S and committed set C, the checks are made in
 this order and the first one that fails gives the reason:
@@ -117,8 +158,8 @@ because the interface specification lists it.
 An accepted commit copies S into the committed set, increments the committed
 epoch modulo 16, subtracts ceil(4096 / C.R) from L[C.lane] when C enabled the
 channel, and adds ceil(4096 / S.R) to L[S.lane] unless S sets MODE.OFF. The
-next channel of the batch is checked against these new loads. LANEx_LOAD shows
-L[x]. A refusal changes neither the committed set, the epoch nor the loads.
+next request is checked against these new loads. LANEx_LOAD shows L[x]. A
+refusal changes neither the committed set, the epoch nor the loads.
 
 Committed fields
 ----------------
@@ -136,68 +177,79 @@ committed set, with these derived fields:
        commit that enables the channel or moves it
    * - ctl_hold_w
      - min(w, 7), see below for when it changes
+   * - ctl_mf_fstep
+     - S of the interface specification, signed, for a hitless commit, else 0
+   * - ctl_mf_gdelay
+     - G of the interface specification, in 2-sps items
    * - ctl_car_fstep
      - (dFREQ x P) / 2^16 rounded toward zero, signed, for a hitless commit,
        else 0
    * - ctl_car_gdelay
-     - G, the group delay in symbols from the mixer to the derotator
+     - the group delay in symbols from the mixer to mcd_car, see below
 
-ctl_hold_w takes the new value when the commit is classified, 10 cycles after
-its decision and before the token strobe, and keeps it until the next commit.
-mcd_sched latches it when the token item is granted, and the items of the old
-set still in its elastic buffer keep the w of the previous token. The reset
-value is 2.
+ctl_hold_w takes the new value when the commit is classified, in cycle s + 14,
+which is before the token strobe, and keeps it until the next commit. mcd_sched
+latches it when the token item is granted, and the items of the old set still
+in its elastic buffer keep the w of the previous token. The reset value is 2.
+ctl_mf_fstep and ctl_car_fstep change in cycle s + 9 and the two delays in
+cycle s + 13, so every field is stable before the strobe.
 
 dFREQ is S.FREQ - C.FREQ as a 32-bit two's complement number. The commit is
 hitless when C and S both enable the channel, the lane is unchanged, no
 register of the set except FREQ differs between S and C, and
 abs(dFREQ) x P <= 2814749767106, which is floor(0.01 x 2^48) because P carries
-16 fraction bits. The product is formed in a pipelined multiplier after the
-decision, with P split into two 14-bit halves and abs(dFREQ) limited to 23
-bits (a larger step is never hitless because P >= 10 x 2^16). Up to 32 commits
-of one write must be classified before t + 67, which a serial shift-and-add
-cannot do, so the product takes two multipliers that every commit shares. A commit of a channel that is
-gated for a drop or an overflow always flushes, because it is merged into the
-restart.
-
-The group delay is
+16 fraction bits. The product is formed with P split into two 14-bit halves and
+abs(dFREQ) limited to 23 bits (a larger step is never hitless because
+P >= 10 x 2^16). The coarse step is
 
 .. code-block:: text
 
-   2D = 5 (R - 1) + R x GD_CHFLT2[hb]                 input samples x 2
-   G  = GD_POST + floor((2D x 2^16 + P) / (2 P))      limited to 31 + GD_POST
+   S = sgn(dFREQ) x floor((abs(dFREQ) x P + 2^16) / 2^17)
 
-so G is GD_POST plus D / (R x 2^hb x sps) rounded to the nearest symbol.
-5 (R - 1) / 2 is the CIC group delay of the mcd_ddc section. GD_CHFLT2[hb] is
-the group delay of mcd_chflt and mcd_tim for hb halfbands, in halves of a CIC
-output sample, and GD_POST is the group delay of mcd_mf and mcd_eq in symbols.
-The quotient is formed by a five-stage shift-and-subtract and is at most 12 for
-any admitted set. The constants are placed in ``mcd_ctl_defs.vh``:
+which fits 26 bits signed for a hitless step and is sign-extended to 32. A
+commit of a channel that is gated for a drop or an overflow always flushes,
+because it is merged into the restart.
+
+The delay to mcd_mf is computed for every accepted commit:
+
+.. code-block:: text
+
+   D2 = 5 (R - 1) + R x GD2[hb]                       input samples x 2
+   G  = floor((D2 x 2^17 + P) / (2 P))                limited to 31
+
+so G is D2 / 2 input samples in 2-sps items, rounded to the nearest item.
+5 (R - 1) / 2 is the CIC group delay of the mcd_ddc section. GD2[hb] is twice
+the mcd_chflt group delay at its input (11, 31, 67, 137 and 277 samples) plus
+3 x 2^hb for the average interpolator delay of 1.5 samples at the mcd_tim input
+(mcd_tim section), in CIC output samples. The latencies in cycles do not enter,
+because the lane keeps the order of a channel's items. G is at most 18 for any
+admitted set.
+
+ctl_car_gdelay keeps the carrier-loop delay of the earlier design for mcd_car,
+GD_POST + floor((D2c x 2^16 + P) / (2 P)), with D2c = D2 + R x 2^(hb + 1) (the
+2.5-sample interpolator delay) and GD_POST = 10 symbols for mcd_mf and mcd_eq.
+Both quotients come from one five-stage restoring division. The constants are
+placed in ``mcd_ctl_defs.vh``:
 
 .. list-table::
    :header-rows: 1
 
    * - Constant
      - Value
-     - Source
-   * - GD_CHFLT2[0..4]
-     - 27, 72, 154, 314, 634
-     - twice the mcd_chflt group delay at its input (11, 31, 67, 137, 277
-       samples) plus 5 x 2^hb for the 2.5 samples of mcd_tim at its input
+   * - GD2[0..4]
+     - 25, 68, 146, 298, 602
    * - GD_POST
      - 10
-     - mcd_mf (8 symbols) and mcd_eq (2 symbols)
 
 Commit point and token
 ----------------------
 
 A request of channel n loads a delay counter of the channel in cycle t, and the
-channel is armed from cycle t + 67 on. Its token strobe is
-raised, combinationally with ``in_vld``, in the first cycle from t + 67 with
-``in_vld`` high, which is the ``in_vld`` of the first sample accepted in cycle
-t + 64 or later. The strobe requires the commit to be accepted and classified,
-which is the case by t + 47 unless the write waited for an earlier batch. In
-that case the commit point moves to the first sample after the classification.
+channel is armed from cycle t + 67 on. Its token strobe is raised,
+combinationally with ``in_vld``, in the first cycle from t + 67 with ``in_vld``
+high in which the commit is also classified. The classification reaches the
+token control in cycle s + 14, so the strobe comes with the ``in_vld`` of the
+first sample accepted in cycle max(t + 64, s + 12) or later.
 
 In the strobe cycle ``ctl_tok_flush``, ``ctl_tok_restart`` and
 ``ctl_tok_epoch`` are valid, and ``in_idx`` is recorded in CMT_IDX. What happens
@@ -248,13 +300,19 @@ completes:
 * when the first demapper item of the channel with the committed epoch leaves
   mcd_demap (``demap_vld``, ``demap_hdr``), for a flushing commit, including one
   merged into a restart;
-* ctl_car_gdelay demapper items of the channel after that item, for a hitless
-  commit, so that a second step cannot overtake a pending one in mcd_car.
+* H = floor(G / 2) + 2 demapper items of the channel after that item, for a
+  hitless commit. mcd_mf adds the step G items after the token, and a symbol
+  leaving mcd_demap is made from lane items at least 2 per symbol later than the
+  token item, so by the H-th symbol the step is in the coarse word and a second
+  step cannot overtake it.
 
-The first item with the committed epoch is the token item, or the restart item
-when the token was lost behind a gate. At completion STATUS.EPOCH takes the
-committed epoch and EVENT.EPOCH is set. A refused request does not change busy
-for a commit already in flight.
+A refused request is busy until its decision in cycle s + 4. An accepted one
+stays in flight in mcd_ctl_adm until its classification reaches the token
+control, which holds it from the next cycle on, so BUSY has no gap. The first
+item with the committed epoch is the token item, or the restart item when the
+token was lost behind a gate. STATUS.EPOCH takes the committed epoch and
+EVENT.EPOCH is set at that item, also for a hitless commit. A refused request
+does not change busy for a commit already in flight.
 
 Overflow and restart
 --------------------
@@ -296,7 +354,7 @@ d + 67 for a decision in cycle d. A commit that is accepted but not yet placed
 then, or whose token has not yet completed, is merged: the strobe carries
 ``ctl_tok_restart``, ``ctl_tok_flush`` and the committed epoch, the point is
 also recorded in CMT_IDX, and the strobe of a merged commit also waits for
-t + 67. Without a merged commit the strobe carries ``ctl_tok_restart`` and
+its own commit point. Without a merged commit the strobe carries ``ctl_tok_restart`` and
 ``ctl_tok_flush`` with the current epoch, which the tuner does not count as a
 token. A merged commit that sets MODE.OFF ends in OFF at that point with no
 strobe, and a merged lane move passes through MOVE first. The restart point is
@@ -364,7 +422,8 @@ set to the register reset values with MODE.OFF set.
 Assertions
 ----------
 
-``mcd_ctl_chk`` asserts that ``pready`` follows the synchronized reset, that
+``mcd_ctl_chk`` asserts that ``pready`` is low in reset and high from the
+second cycle after it, that
 ``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is low in
 reset, that a token strobe comes only with ``in_vld``, that a restart strobe
 also flushes, that the lane loads never exceed 3686, that ``ctl_mf_load_vld``

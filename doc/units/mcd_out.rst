@@ -23,7 +23,7 @@ Ports
      - Dir
      - Width
      - Function
-   * - demap_vld, demap_hdr, demap_llr, demap_lock
+   * - demap_vld, demap_hdr, demap_llr, demap_lock, demap_slip
      - in
      - per lane
      - demapper items, 18-bit LLR word with bit 0 in [5:0]
@@ -47,8 +47,8 @@ Ports
 FIFO
 ----
 
-Each channel has a FIFO of DEPTH = 16 entries of 24 bits (three LLRs, epoch,
-lock, restart mark), one mcd_ram_1r1w per channel with its own write port, so
+Each channel has a FIFO of DEPTH = 16 entries of 25 bits (three LLRs, epoch,
+lock, restart mark, slip), one mcd_ram_1r1w per channel with its own write port, so
 items of two lanes for two channels are written in the same cycle. A channel is
 served by at most one lane at a time, which the checker asserts. The read
 pointer advances when the arbiter issues the read, and the occupancy counts the
@@ -89,6 +89,8 @@ from ``m_axis_tready`` to the arbiter.
      - ``demap_lock`` of the item
    * - TUSER[5]
      - restart flag from the item header
+   * - TUSER[6]
+     - ``demap_slip`` of the item
 
 Drop mode
 ---------

@@ -33,7 +33,6 @@ localparam [2:0] MCD_CTL_ST_WAIT = 3'd4;
 // commit and restart timing
 localparam integer MCD_CTL_DLY_W = 7;
 localparam integer MCD_CTL_ARM_DELAY = MCD_COMMIT_DELAY + MCD_IN_LATENCY - 1;
-localparam integer MCD_CTL_ISSUE_DELAY = MCD_CTL_ARM_DELAY - 1;
 localparam integer MCD_CTL_IC_DELAY = MCD_COMMIT_DELAY - 1;
 localparam integer MCD_CTL_MOVE_SAMPLES = 256;
 localparam integer MCD_CTL_CNT_W = 9;

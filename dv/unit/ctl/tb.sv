@@ -566,6 +566,7 @@ module tb;
 
   `include "tb_regs.svh"
   `include "tb_commit.svh"
+  `include "tb_busy.svh"
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctl_regs";
@@ -582,6 +583,9 @@ module tb;
       "ctl_commit_timing": test_commit_timing();
       "ctl_commit_queue": test_commit_queue();
       "ctl_hitless": test_hitless();
+      "ctl_busy": test_busy();
+      "ctl_race": test_race();
+      "ctl_commit_wide": test_commit_wide();
       "ctl_shadow": test_shadow();
       "ctl_restart": test_restart();
       "ctl_ic": test_ic();

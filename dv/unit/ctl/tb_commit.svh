@@ -9,6 +9,12 @@
   // write's bits in ascending channel order; the outcome shows from start + 5
   longint adm_next_start = 0;
   longint req_start[N];
+  longint req_t[N];
+
+  // commit point: first sample accepted from max(t + 64, start + 12)
+  function automatic longint cp_cycle(input int ch);
+    return (req_t[ch] + 64 > req_start[ch] + 12) ? req_t[ch] + 64 : req_start[ch] + 12;
+  endfunction
 
   function automatic void adm_schedule(input longint t, input logic [N-1:0] req);
     longint s;
@@ -16,6 +22,7 @@
     for (int ch = 0; ch < N; ch++) begin
       if (req[ch]) begin
         req_start[ch] = s;
+        req_t[ch] = t;
         s = s + 2;
         adm_next_start = s;
       end
@@ -103,7 +110,7 @@
     commit_check(1 << ch, sets, busy, t, reason);
     check(reason[ch] == 0, "commit_one refused");
     wait_stb(ch, 400, e);
-    exp_idx = first_idx_from(req_start[ch] + 63);
+    exp_idx = first_idx_from(cp_cycle(ch));
     check(e.idx == exp_idx, $sformatf("commit point %0d, expected %0d", e.idx, exp_idx));
     exp_cyc = acc_cycle[exp_idx] + 3;
     check(e.cyc == exp_cyc, $sformatf("strobe in cycle %0d, expected %0d", e.cyc, exp_cyc));
@@ -361,12 +368,13 @@
     load_model = lds;
     expect_rd(R_LANE0_LOAD, lds[0], "LANE0_LOAD");
 
-    // each request keeps its own commit point, 63 cycles after its start
+    // every request here starts well before t + 52, so each write keeps its own
+    // commit point at t + 64
     for (int w = 0; w < 3; w++) begin
       for (int ch = 0; ch < N; ch++) begin
         if (masks[w][ch]) begin
           wait_stb(ch, 400, e[ch]);
-          exp_idx = first_idx_from(req_start[ch] + 63);
+          exp_idx = first_idx_from(cp_cycle(ch));
           check(e[ch].idx == exp_idx, $sformatf(
                 "channel %0d of write %0d commit point %0d, expected %0d", ch, w, e[ch].idx,
                 exp_idx));
