@@ -775,21 +775,23 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 6000, 0);
     return 1;
   }
-  if (!strcmp(name, "band_edge_neighbour")) {
+  if (!strcmp(name, "band_edge_neighbour") || !strcmp(name, "band_edge_neighbour_wide")) {
     /* 40 Msym/s carriers at both band edges at Es/N0 20 dB, 2.5 and 5 samples per symbol, each with
-       a neighbour 20 dB stronger 1.25 Rs towards the centre; eight 1,024-symbol blocks */
+       a neighbour 20 dB stronger 1.25 Rs (wide: 1.5 Rs) towards the centre; eight 1,024-symbol
+       blocks */
+    int wide = strstr(name, "wide") != NULL;
     plan_t p[2] = {
         {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(175.0), -30.0, 20.0},
         {2, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-175.0), -30.0, 20.0},
     };
     plan_t loud[2] = {
-        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(125.0), -10.0, 300.0},
-        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-125.0), -10.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(wide ? 115.0 : 125.0), -10.0, 300.0},
+        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(wide ? -115.0 : -125.0), -10.0, 300.0},
     };
     add_signal(&loud[0]);
     add_signal(&loud[1]);
     tb.mer_test = 1;
-    tb.mer_neighbour = 1;
+    tb.mer_neighbour = !wide;
     tb.esn0 = 20.0;
     bringup_ops(p, 2, 8 * 1024 * 10 + 4000);
     op(OP_DRAIN, 0, 4000, 0);
