@@ -1050,7 +1050,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       mcd_cfg_decode(&s->shadow[ch], &c->cfg_pending[c->npend]);
       c->kind_pending[c->npend] = kind;
       c->epoch_pending[c->npend] = c->epoch;
-      c->commit_cycle[c->npend] = start - 1;
+      c->commit_cycle[c->npend] = cycle + 64 > start + 12 ? cycle + 64 : start + 12;
       c->npend++;
     }
   }
@@ -1079,8 +1079,8 @@ void mcd_dpi_ic_idx(long long idx) {
   s->ic_pending = 0;
 }
 
-/* recorded commit point of the oldest unread commit: the first sample accepted in cycle s + 63 or
-   later, s being the cycle its evaluation started */
+/* recorded commit point of the oldest unread commit: the first sample accepted in cycle
+   max(t + 64, s + 12) or later, s being the cycle its evaluation started */
 void mcd_dpi_cmt_idx(int ch, long long idx) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -1093,7 +1093,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   int k = c->nread++;
   int64_t expect = -1;
   for (int64_t n = 0; n < s->n; n++) {
-    if (s->cycle[n] >= c->commit_cycle[k] + 64) {
+    if (s->cycle[n] >= c->commit_cycle[k]) {
       expect = n;
       break;
     }
@@ -1102,7 +1102,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
   if (move && expect >= 0) expect += LANE_MOVE_GATE;
   if (expect != idx) {
-    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle s + 63%s)",
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle max(t + 64, s + 12)%s)",
              ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
   }
