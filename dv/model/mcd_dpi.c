@@ -1505,21 +1505,23 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 6000, 0);
     return 1;
   }
-  if (!strcmp(name, "band_edge_neighbour")) {
+  if (!strcmp(name, "band_edge_neighbour") || !strcmp(name, "band_edge_neighbour_wide")) {
     /* 40 Msym/s carriers at both band edges at Es/N0 20 dB, 2.5 and 5 samples per symbol, each with
-       a neighbour 20 dB stronger 1.25 Rs towards the centre; eight 1,024-symbol blocks */
+       a neighbour 20 dB stronger 1.25 Rs (wide: 1.5 Rs) towards the centre; eight 1,024-symbol
+       blocks */
+    int wide = strstr(name, "wide") != NULL;
     plan_t p[2] = {
         {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(175.0), -30.0, 20.0},
         {2, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-175.0), -30.0, 20.0},
     };
     plan_t loud[2] = {
-        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(125.0), -10.0, 300.0},
-        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-125.0), -10.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(wide ? 115.0 : 125.0), -10.0, 300.0},
+        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(wide ? -115.0 : -125.0), -10.0, 300.0},
     };
     add_signal(&loud[0]);
     add_signal(&loud[1]);
     tb.mer_test = 1;
-    tb.mer_neighbour = 1;
+    tb.mer_neighbour = !wide;
     tb.esn0 = 20.0;
     bringup_ops(p, 2, 8 * 1024 * 10 + 4000);
     op(OP_DRAIN, 0, 4000, 0);
@@ -1778,7 +1780,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       mcd_cfg_decode(&s->shadow[ch], &c->cfg_pending[c->npend]);
       c->kind_pending[c->npend] = kind;
       c->epoch_pending[c->npend] = c->epoch;
-      c->commit_cycle[c->npend] = start - 1;
+      c->commit_cycle[c->npend] = cycle + 64 > start + 12 ? cycle + 64 : start + 12;
       c->npend++;
     }
   }
@@ -1807,8 +1809,8 @@ void mcd_dpi_ic_idx(long long idx) {
   s->ic_pending = 0;
 }
 
-/* recorded commit point of the oldest unread commit: the first sample accepted in cycle s + 63 or
-   later, s being the cycle its evaluation started */
+/* recorded commit point of the oldest unread commit: the first sample accepted in cycle
+   max(t + 64, s + 12) or later, s being the cycle its evaluation started */
 void mcd_dpi_cmt_idx(int ch, long long idx) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -1821,7 +1823,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   int k = c->nread++;
   int64_t expect = -1;
   for (int64_t n = 0; n < s->n; n++) {
-    if (s->cycle[n] >= c->commit_cycle[k] + 64) {
+    if (s->cycle[n] >= c->commit_cycle[k]) {
       expect = n;
       break;
     }
@@ -1830,7 +1832,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
   if (move && expect >= 0) expect += LANE_MOVE_GATE;
   if (expect != idx) {
-    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle s + 63%s)",
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle max(t + 64, s + 12)%s)",
              ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
   }
