@@ -2,15 +2,16 @@ BUILD ?= small
 NUM_CORES ?= $(shell nproc)
 
 MCD_ROOT := $(abspath ..)
-WORK ?= $(MCD_ROOT)/build/orfs/$(BUILD)
-REPORTS := $(WORK)/reports/asap7/mcd_$(BUILD)/base
-RESULTS := $(WORK)/results/asap7/mcd_$(BUILD)/base
 
 include builds.mk
 
+WORK ?= $(MCD_ROOT)/build/orfs/$(BUILD)$(if $(UNIT),/$(UNIT))
+REPORTS := $(WORK)/reports/asap7/$(MCD_NICKNAME)/base
+RESULTS := $(WORK)/results/asap7/$(MCD_NICKNAME)/base
+
 SOURCES := $(WORK)/mcd_sources.txt
 
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) \
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp
@@ -24,24 +25,27 @@ check-flow:
 	@test -n "$(FLOW_HOME)" && test -f "$(FLOW_HOME)/Makefile" || { echo "FLOW_HOME does not point at OpenROAD-flow-scripts"; exit 1; }
 	@command -v openroad >/dev/null && command -v yosys >/dev/null || { echo "openroad or yosys not on PATH"; exit 1; }
 
-# The file list is what slang reaches from mcd_top, searching rtl/ for modules
-# that rtl/mcd.f does not name yet. The macro model only stands in for the
-# Liberty view and is dropped from the list.
+# The file list is what slang reaches from the top (mcd_top or the unit),
+# searching rtl/ for modules that rtl/mcd.f does not name yet. The macro model
+# only stands in for the Liberty view and is dropped from the list. Only the
+# whole build is compared with rtl/mcd.f.
 sources: check-flow
 	@mkdir -p $(WORK) $(REPORTS)
 	cd $(MCD_ROOT) && slang -q --std 1800-2017 -Irtl/include -D SYNTHESIS -DMCD_ASAP7_MACROS \
-	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top mcd_top \
+	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top $(MCD_DESIGN) \
 	  -y rtl -f rtl/mcd.f syn/models/fakeregfile_32x46.v \
 	  --Mmodule $(SOURCES).deps --depfile-trim
 	tr ' ' '\n' < $(SOURCES).deps | grep '^rtl/' > $(SOURCES)
+	@echo "$$(wc -l < $(SOURCES)) source files reached from $(MCD_DESIGN)"
+ifeq ($(UNIT),)
 	@grep -v '^ *$$' $(MCD_ROOT)/rtl/mcd.f | sort > $(SOURCES).listed
 	@sort $(SOURCES) | comm -23 - $(SOURCES).listed > $(REPORTS)/synth_sources_missing.txt
 	@sort $(SOURCES) | comm -13 - $(SOURCES).listed > $(REPORTS)/synth_sources_unused.txt
-	@echo "$$(wc -l < $(SOURCES)) source files reached from mcd_top"
 	@if [ -s $(REPORTS)/synth_sources_missing.txt ]; then \
 	  echo "missing from rtl/mcd.f:"; sed 's/^/  /' $(REPORTS)/synth_sources_missing.txt; fi
 	@if [ -s $(REPORTS)/synth_sources_unused.txt ]; then \
 	  echo "in rtl/mcd.f but not reached:"; sed 's/^/  /' $(REPORTS)/synth_sources_unused.txt; fi
+endif
 
 synth-netlist: check-flow sources
 	$(ORFS) synth
@@ -60,7 +64,22 @@ synth: synth-timing
 	@sed -n '/^cells/,/^worst paths/p' $(REPORTS)/synth_timing_wc.rpt
 	@sed -n '/^worst paths/,/^$$/p' $(REPORTS)/synth_timing_wc.rpt | tail -n +2
 
+# The whole small build and the large build at 8 channels are far past what
+# routes in the memory of a 24 GB machine, so the blocks are laid out unit by
+# unit from this config and SDC, smallest first. UNIT names one of them.
+ifeq ($(UNIT),)
+pnr:
+	for unit in $(MCD_UNITS); do $(MAKE) pnr BUILD=$(BUILD) UNIT=$$unit; done
+else
 pnr: check-flow sources
 	$(ORFS) finish
-	@test -s $(REPORTS)/6_finish.rpt || { echo "6_finish.rpt missing"; exit 1; }
-	@grep -i "slack\|tns\|wns" $(REPORTS)/6_finish.rpt | head -20
+	rm -f $(REPORTS)/signoff.rpt
+	$(ORFS) run RUN_SCRIPT=$(MCD_ROOT)/syn/signoff.tcl RUN_LOG_NAME_STEM=6_signoff
+	@for s in "unrouted nets" "drc violations" "WC setup wns" "WC hold wns" "BC setup wns" "BC hold wns"; do \
+	  grep -Eq "^(pass|fail) $$s" $(REPORTS)/signoff.rpt || { echo "signoff.rpt has no '$$s' line"; exit 1; }; \
+	done
+	@grep -q "^end of report" $(REPORTS)/signoff.rpt || { echo "signoff.rpt is cut short"; exit 1; }
+	@$(ORFS) elapsed | tail -n +2
+	@sed '/^$$/q' $(REPORTS)/signoff.rpt
+	@! grep -q "^fail" $(REPORTS)/signoff.rpt
+endif

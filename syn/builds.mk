@@ -11,3 +11,11 @@ MCD_NUM_LANES := 1
 else
 $(error BUILD must be small, large or large8)
 endif
+
+# UNIT names one unit module to lay out alone, with the build's parameters
+# (slang ignores those that the module does not declare)
+UNIT ?=
+MCD_UNITS := mcd_in mcd_ddc_gain mcd_ddc mcd_out mcd_car mcd_demap mcd_sched mcd_tim \
+  mcd_ctl mcd_mf mcd_chflt mcd_eq
+MCD_DESIGN := $(if $(UNIT),$(UNIT),mcd_top)
+MCD_NICKNAME := $(if $(UNIT),$(UNIT)_$(BUILD),mcd_$(BUILD))

@@ -1,16 +1,16 @@
-export DESIGN_NAME = mcd_top
-export PLATFORM = asap7
-export DESIGN_NICKNAME = mcd_$(BUILD)
-
 MCD_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
 
 include $(MCD_ROOT)/syn/builds.mk
+
+export DESIGN_NAME = $(MCD_DESIGN)
+export PLATFORM = asap7
+export DESIGN_NICKNAME = $(MCD_NICKNAME)
 
 # The source list is the set of files that the top reaches, written by the
 # sources step of syn/Makefile, because rtl/mcd.f can lag behind new modules.
 MCD_SOURCES := $(WORK_HOME)/mcd_sources.txt
 ifeq ($(wildcard $(MCD_SOURCES)),)
-$(error $(MCD_SOURCES) not found, run make -C syn sources BUILD=$(BUILD))
+$(error $(MCD_SOURCES) not found, run make -C syn sources BUILD=$(BUILD) UNIT=$(UNIT))
 endif
 
 export VERILOG_FILES = $(addprefix $(MCD_ROOT)/,$(shell cat $(MCD_SOURCES)))
@@ -60,3 +60,8 @@ export GDS_ALLOW_EMPTY = fake.*
 # floorplan
 export CORE_UTILIZATION = 35
 export PLACE_DENSITY = 0.55
+
+# Hold is repaired on estimated parasitics and signed off on extracted ones,
+# which left flop-to-flop paths a few picoseconds short at the fast corner, so
+# hold repair aims 20 ps past zero.
+export HOLD_SLACK_MARGIN = 20

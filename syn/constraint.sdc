@@ -14,8 +14,13 @@ set_input_delay -min $in_min -clock clk $data_inputs
 set_output_delay -max $out_max -clock clk [all_outputs]
 set_output_delay -min $out_min -clock clk [all_outputs]
 
-# rst_n drives only the asynchronous pins of the reset synchronizer, whose
-# release is resynchronized to clk, so no path from it is timed
 set_input_delay -max $in_max -clock clk [get_ports rst_n]
 set_input_delay -min $in_min -clock clk [get_ports rst_n]
-set_false_path -from [get_ports rst_n]
+
+# In mcd_top, rst_n drives only the asynchronous pins of the reset
+# synchronizer, whose release is resynchronized to clk, so no path from it is
+# timed. A unit laid out alone gets the synchronized reset on rst_n, which is
+# timed like a data input.
+if { [current_design] == "mcd_top" } {
+  set_false_path -from [get_ports rst_n]
+}
