@@ -80,6 +80,6 @@ pnr: check-flow sources
 	done
 	@grep -q "^end of report" $(REPORTS)/signoff.rpt || { echo "signoff.rpt is cut short"; exit 1; }
 	@$(ORFS) elapsed | tail -n +2
-	@sed '/^$$/q' $(REPORTS)/signoff.rpt
+	@sed -n '/^cells/,/^$$/p' $(REPORTS)/signoff.rpt
 	@! grep -q "^fail" $(REPORTS)/signoff.rpt
 endif
