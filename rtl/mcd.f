@@ -1,4 +1,10 @@
 rtl/mcd_car.v
+rtl/mcd_car_est_rom.v
+rtl/mcd_car_sync.v
+rtl/mcd_car_phasor.v
+rtl/mcd_car_quad.v
+rtl/mcd_car_est.v
+rtl/mcd_car_cordic.v
 rtl/mcd_car_pd.v
 rtl/mcd_car_rot.v
 rtl/mcd_car_sin_rom.v
@@ -30,10 +36,14 @@ rtl/mcd_eq.v
 rtl/mcd_eq_cma.v
 rtl/mcd_eq_fir.v
 rtl/mcd_eq_grad.v
+rtl/mcd_eq_quant.v
 rtl/mcd_eq_sat.v
 rtl/mcd_in.v
 rtl/mcd_mf.v
 rtl/mcd_mf_coef_rom.v
+rtl/mcd_mf_crot.v
+rtl/mcd_mf_sin_rom.v
+rtl/mcd_mf_tree.v
 rtl/mcd_out.v
 rtl/mcd_ram_1r1w.v
 rtl/mcd_rst_sync.v

@@ -72,8 +72,11 @@ module mcd_top #(
   wire [N*32-1:0] ctl_eq;
   wire [N*32-1:0] ctl_agc;
   wire [N*MCD_HOLD_W-1:0] ctl_hold_w;
+  // mcd_car keeps its coarse copy from ctl_mf_fstep, so these two are not read
+  /* verilator lint_off UNUSEDSIGNAL */
   wire [N*32-1:0] ctl_car_fstep;
   wire [N*8-1:0] ctl_car_gdelay;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [N*32-1:0] ctl_mf_fstep;
   wire [N*8-1:0] ctl_mf_gdelay;
 
@@ -350,8 +353,7 @@ module mcd_top #(
           .ctl_loop(ctl_loop),
           .ctl_sync(ctl_sync),
           .ctl_sync_en(ctl_sync_en),
-          .ctl_car_fstep(ctl_car_fstep),
-          .ctl_car_gdelay(ctl_car_gdelay),
+          .ctl_mf_fstep(ctl_mf_fstep),
           .car_vld(car_vld),
           .car_hdr(car_hdr),
           .car_i(car_i),

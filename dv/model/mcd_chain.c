@@ -5,20 +5,22 @@
 
 #include "mcd_chain.h"
 
-static int32_t sin_table[256];
+static int32_t sin_table[128];
 static int sin_table_ready;
 
-static const int cic_prune[10] = {1, 7, 13, 17, 22, 24, 25, 26, 27, 27};
+static const int cic_prune[10] = {0, 6, 12, 16, 21, 23, 24, 25, 26, 26};
 
 static void sin_table_init(void) {
   if (sin_table_ready) return;
-  for (int k = 0; k < 256; k++) {
-    sin_table[k] = (int32_t)floor(131071.0 * sin(M_PI * (2.0 * k + 1.0) / 1024.0) + 0.5);
+  for (int k = 0; k < 128; k++) {
+    sin_table[k] = (int32_t)floor(65532.0 * sin(M_PI * (2.0 * k + 1.0) / 512.0) + 0.5);
   }
   sin_table_ready = 1;
 }
 
 static int64_t wrap48(int64_t v) { return (int64_t)((uint64_t)v << 16) >> 16; }
+
+static int64_t wrap47(int64_t v) { return (int64_t)((uint64_t)v << 17) >> 17; }
 
 static int64_t prune(int64_t v, int j) { return v & ~(((int64_t)1 << cic_prune[j]) - 1); }
 
@@ -41,14 +43,14 @@ static int32_t sat18(int64_t v) { return v > 131071 ? 131071 : v < -131072 ? -13
 
 static void nco_fixed(uint32_t theta, int64_t *c, int64_t *s) {
   int q = theta >> 30;
-  int a = (theta >> 22) & 0xFF;
-  int f = (theta >> 10) & 0xFFF;
-  int64_t u = 2 * (int64_t)f + 1 - 4096;
-  int64_t g = (u * 3217) >> 8;
+  int a = (theta >> 23) & 0x7F;
+  int f = (theta >> 15) & 0xFF;
+  int64_t u = 2 * (int64_t)f + 1 - 256;
+  int64_t g = (u * 804) >> 10;
   int64_t sa = sin_table[a];
-  int64_t sb = sin_table[255 - a];
-  int64_t xs = sa + ((g * (sb >> 6) + (1 << 17)) >> 18);
-  int64_t xc = sb - ((g * (sa >> 6) + (1 << 17)) >> 18);
+  int64_t sb = sin_table[127 - a];
+  int64_t xs = sa + ((g * (sb >> 7) + (1 << 7)) >> 8);
+  int64_t xc = sb - ((g * (sa >> 7) + (1 << 7)) >> 8);
   switch (q) {
     case 0: *c = xc; *s = xs; break;
     case 1: *c = -xs; *s = xc; break;
@@ -68,6 +70,22 @@ mcd_chain_t *mcd_chain_new(int kind) {
 
 void mcd_chain_free(mcd_chain_t *c) { free(c); }
 
+/* hitless step of the coarse derotator and its delay G, as mcd_ctl derives them */
+static void mf_token_step(mcd_chain_t *c, const mcd_cfg_t *cfg, int flush) {
+  static const int gd2[5] = {25, 68, 146, 298, 602};
+  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
+  int hb = cfg->hb > 4 ? 4 : cfg->hb;
+  int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd2[hb];
+  c->ctl_mf_gdelay = p ? (int)(((d2 << 17) + p) / (2 * p)) : 0;
+  c->ctl_mf_fstep = 0;
+  if (!flush) {
+    int64_t df = (int32_t)(cfg->freq - c->committed.freq);
+    int64_t mag = (df < 0 ? -df : df) * p;
+    int64_t step = (mag + (1 << 16)) >> 17;
+    c->ctl_mf_fstep = df < 0 ? -step : step;
+  }
+}
+
 void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_cfg_t *cfg, int epoch) {
   c->tok_valid = 1;
   c->tok_flush = flush;
@@ -75,17 +93,7 @@ void mcd_chain_token(mcd_chain_t *c, int flush, int restart, int tok, const mcd_
   c->tok_tok = tok;
   c->tok_epoch = epoch;
   if (!tok) return;
-  static const int gd_chflt2[5] = {27, 72, 154, 314, 634};
-  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
-  c->ctl_fstep = 0;
-  if (!flush) {
-    int32_t df = (int32_t)(cfg->freq - c->committed.freq);
-    c->ctl_fstep = (int64_t)df * p / 65536;
-  }
-  int hb = cfg->hb > 4 ? 4 : cfg->hb;
-  int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd_chflt2[hb];
-  int64_t q = p ? ((d2 << 16) + p) / (2 * p) : 0;
-  c->ctl_gdelay = 10 + (int)(q > 31 ? 31 : q);
+  mf_token_step(c, cfg, flush);
   c->committed = *cfg;
 }
 
@@ -139,25 +147,25 @@ static int ddc_take(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_item_t *out)
     int64_t mi = (re + (1 << 15)) >> 16;
     int64_t mq = (im + (1 << 15)) >> 16;
     int shift = 30 - cic_gshift(r);
-    int64_t vi = wrap48(mi * ((int64_t)1 << shift));
-    int64_t vq = wrap48(mq * ((int64_t)1 << shift));
+    int64_t vi = wrap47(mi * ((int64_t)1 << shift));
+    int64_t vq = wrap47(mq * ((int64_t)1 << shift));
     for (int j = 0; j < 5; j++) {
       int64_t ti = prune(vi, j), tq = prune(vq, j);
-      d->integ_i[j] = wrap48(flush ? ti : d->integ_i[j] + ti);
-      d->integ_q[j] = wrap48(flush ? tq : d->integ_q[j] + tq);
+      d->integ_i[j] = wrap47(flush ? ti : d->integ_i[j] + ti);
+      d->integ_q[j] = wrap47(flush ? tq : d->integ_q[j] + tq);
       vi = d->integ_i[j];
       vq = d->integ_q[j];
     }
     if (emit) {
       for (int j = 0; j < 5; j++) {
         int64_t ti = prune(vi, 5 + j), tq = prune(vq, 5 + j);
-        vi = wrap48(ti - d->comb_i[j]);
-        vq = wrap48(tq - d->comb_q[j]);
+        vi = wrap47(ti - d->comb_i[j]);
+        vq = wrap47(tq - d->comb_q[j]);
         d->comb_i[j] = ti;
         d->comb_q[j] = tq;
       }
-      out_re = (double)((vi + ((int64_t)1 << 29)) >> 30);
-      out_im = (double)((vq + ((int64_t)1 << 29)) >> 30);
+      out_re = (double)((vi + ((int64_t)1 << 28)) >> 29);
+      out_im = (double)((vq + ((int64_t)1 << 28)) >> 29);
     }
   } else {
     double ph = 2.0 * M_PI * (double)theta / 4294967296.0;
@@ -240,27 +248,27 @@ static double clampd(double v, double lo, double hi) { return v < lo ? lo : v > 
 
 /* channel filter */
 
-static const int hb_taps[4] = {7, 7, 11, 19};
-static const int hb_half[4][10] = {
-    {-8295, 0, 73830, 131072},
-    {-8612, 0, 74134, 131072},
-    {2150, 0, -14399, 0, 77799, 131072},
-    {891, 0, -3344, 0, 9081, 0, -22517, 0, 81538, 131072},
+static const int hb_taps[4] = {7, 7, 11, 27};
+static const int hb_frac[4] = {9, 9, 10, 14};
+static const int hb_half[4][14] = {
+    {-16, 0, 144, 256},
+    {-17, 0, 145, 256},
+    {9, 0, -58, 0, 305, 512},
+    {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
 /* centre tap first */
-static const int aa_half[8][12] = {
-    {65536, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-    {46376, 16184, -9117, 2086, 1775, -2184, 942, 118, -382, 197, -22, -17},
-    {42154, 18357, -7474, -1235, 3521, -1466, -634, 901, -225, -170, 122, -6},
-    {38442, 19725, -4978, -4016, 3354, 553, -1666, 325, 548, -282, -98, 82},
-    {34904, 20411, -1922, -5637, 1487, 2296, -947, -889, 472, 288, -166, -77},
-    {31886, 20450, 750, -5921, -618, 2648, 440, -1172, -256, 450, 139, -85},
-    {28904, 20148, 3455, -5194, -2709, 1745, 1765, -379, -908, -79, 350, 122},
-    {26754, 19812, 5561, -3899, -3915, 242, 2047, 724, -706, -648, -15, 188},
+static const int aa_half[7][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
 
-static const uint32_t aa_threshold[7] = {173670, 190054, 208404, 228065, 249692, 273285, 299500};
+static const uint32_t aa_threshold[6] = {160563, 201851, 239862, 271319, 294257, 315228};
 
 static double hb_coef(int stage, int k) {
   int taps = hb_taps[stage];
@@ -269,8 +277,8 @@ static double hb_coef(int stage, int k) {
 }
 
 static double aa_coef(int set, int k) {
-  int j = k <= 11 ? k : 22 - k;
-  return aa_half[set][11 - j];
+  int j = k <= 16 ? k : 32 - k;
+  return aa_half[set][16 - j];
 }
 
 static void line_push(double *re, double *im, int len, double vr, double vi) {
@@ -285,7 +293,7 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->tok) {
     f->hb = c->committed.hb > 4 ? 4 : c->committed.hb;
     f->aa_set = 0;
-    for (int s = 0; s < 7; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
+    for (int s = 0; s < 6; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
   }
   for (int s = 4 - f->hb; s < 4; s++) {
     if (it->flush) {
@@ -306,8 +314,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
       ar += hb_coef(s, k) * f->line_re[s][k];
       ai += hb_coef(s, k) * f->line_im[s][k];
     }
-    it->re = sat(c, rnd(c, ar, 18), 18);
-    it->im = sat(c, rnd(c, ai, 18), 18);
+    it->re = sat(c, rnd(c, ar, hb_frac[s]), 18);
+    it->im = sat(c, rnd(c, ai, hb_frac[s]), 18);
     it->tok |= f->pend_tok[s];
     it->flush |= f->pend_flush[s];
     it->restart |= f->pend_restart[s];
@@ -323,15 +331,15 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
     ar += aa_coef(f->aa_set, k) * f->aa_re[k];
     ai += aa_coef(f->aa_set, k) * f->aa_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 16), 18);
-  it->im = sat(c, rnd(c, ai, 16), 18);
+  it->re = sat(c, rnd(c, ar, 13), 18);
+  it->im = sat(c, rnd(c, ai, 13), 18);
   return 1;
 }
 
 /* timing recovery */
 
-static const int tim_recip[16] = {31775, 29959, 28340, 26887, 25575, 24385, 23302, 22310,
-                                  21400, 20560, 19784, 19065, 18396, 17772, 17190, 16644};
+static const int tim_recip[16] = {31744, 29952, 28288, 26880, 25600, 24448, 23296, 22272,
+                                  21376, 20608, 19840, 19072, 18432, 17792, 17152, 16640};
 
 #define TIM_ONE 16777216.0
 
@@ -360,6 +368,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->power = 0.0;
     t->count = 0;
     t->yp_re = t->yp_im = t->m_re = t->m_im = 0.0;
+    t->edge_re = t->edge_im = t->n_re = t->n_im = 0.0;
   } else {
     pos_rel = t->pos - TIM_ONE;
   }
@@ -377,46 +386,51 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     return 0;
   }
 
-  double mu = fx ? floor(pos_rel / 4096.0) : pos_rel / 4096.0;
-  double mu2 = shr(c, mu * mu, 12);
-  double mu3 = shr(c, mu2 * mu, 12);
+  double mu = fx ? floor(pos_rel / 16384.0) : pos_rel / 16384.0;
+  double mu2 = shr(c, mu * mu, 10);
+  double mu3 = shr(c, mu2 * mu, 10);
   double c1r = x2r - x0r, c1i = x2i - x0i;
   double c2r = 2 * x0r - 5 * x1r + 4 * x2r - x3r, c2i = 2 * x0i - 5 * x1i + 4 * x2i - x3i;
   double c3r = 3 * (x1r - x2r) + x3r - x0r, c3i = 3 * (x1i - x2i) + x3i - x0i;
-  double tr = c1r * mu + c2r * mu2 + c3r * mu3;
-  double ti = c1i * mu + c2i * mu2 + c3i * mu3;
-  double yur = shr(c, x1r * 8192.0 + (fx ? 4096.0 : 0.0) + tr, 13);
-  double yui = shr(c, x1i * 8192.0 + (fx ? 4096.0 : 0.0) + ti, 13);
+  double tr = shr(c, c1r * mu, 4) + shr(c, c2r * mu2, 4) + shr(c, c3r * mu3, 4);
+  double ti = shr(c, c1i * mu, 4) + shr(c, c2i * mu2, 4) + shr(c, c3i * mu3, 4);
+  double yur = shr(c, x1r * 128.0 + (fx ? 64.0 : 0.0) + tr, 7);
+  double yui = shr(c, x1i * 128.0 + (fx ? 64.0 : 0.0) + ti, 7);
   double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
 
+  /* difference against the stored edge value on an on-time strobe, the last mid output on a mid
+     strobe, which is the prefiltered Gardner pair */
   int ontime = t->next_ontime;
   t->next_ontime = !ontime;
+  double pr = ontime ? t->edge_re : t->m_re, pi = ontime ? t->edge_im : t->m_im;
+  double dr = sat(c, pr - yur, 20), di = sat(c, pi - yui, 20);
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {
-      double dr = fx ? floor(((t->yp_re - x1r) * 8192.0 + 4095.0 - tr) / 8192.0) : t->yp_re - yur;
-      double di = fx ? floor(((t->yp_im - x1i) * 8192.0 + 4095.0 - ti) / 8192.0) : t->yp_im - yui;
       double wc = t->power < 1024.0 ? 1024.0 : t->power;
       if (fx) {
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
-        double msr = sat(c, floor(ldexp(t->m_re * tim_recip[j], -(e - 10 + code))), 20);
-        double msi = sat(c, floor(ldexp(t->m_im * tim_recip[j], -(e - 10 + code))), 20);
+        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 8 + code))), 20);
+        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 8 + code))), 20);
         ep = sat(c, msr * dr + msi * di, 31);
         ei = floor(ldexp(ep, -code));
       } else {
-        ep = ldexp(t->m_re * dr + t->m_im * di, 25 - code) / wc;
+        ep = ldexp(-(t->n_re * dr + t->n_im * di), 23 - code) / wc;
         ei = ldexp(ep, -code);
       }
     }
     double integ = clampd(t->integ + ei, t->l30, t->h30);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
-    double q = shr(c, yr * yr + yi * yi, 8);
+    double q = fx ? floor(yr / 16.0) * floor(yr / 16.0) + floor(yi / 16.0) * floor(yi / 16.0)
+                  : (yr * yr + yi * yi) / 256.0;
     t->power += shr(c, q - t->power, k < 16 ? 2 : 5);
     t->count = k < 1023 ? k + 1 : 1023;
     t->integ = integ;
+    t->edge_re = 2.0 * yr - t->yp_re;
+    t->edge_im = 2.0 * yi - t->yp_im;
     t->yp_re = yr;
     t->yp_im = yi;
     t->pos = pos_rel + t->step;
@@ -424,6 +438,8 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   } else {
     t->m_re = yr;
     t->m_im = yi;
+    t->n_re = dr;
+    t->n_im = di;
     t->pos = pos_rel + t->step;
   }
 
@@ -470,32 +486,125 @@ static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
   double rest = 0.0;
   for (int k = 0; k < 33; k++) {
     if (k == 16) continue;
-    h[k] = FX(c) ? floor(131072.0 * g[k] / sum + 0.5) : 131072.0 * g[k] / sum;
+    h[k] = FX(c) ? floor(1024.0 * g[k] / sum + 0.5) : 1024.0 * g[k] / sum;
     rest += h[k];
   }
-  h[16] = 131072.0 - rest;
+  h[16] = 1024.0 - rest;
+}
+
+static int32_t mf_table[128];
+static int mf_table_ready;
+
+static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re, double *im) {
+  double a = *re, b = *im, cs, sn;
+  if (!FX(c)) {
+    double ph = 2.0 * M_PI * dtheta / 4294967296.0;
+    *re = a * cos(ph) - b * sin(ph);
+    *im = a * sin(ph) + b * cos(ph);
+    return;
+  }
+  if (!mf_table_ready) {
+    for (int i = 0; i < 128; i++) mf_table[i] = (int32_t)floor(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 512.0) + 0.5);
+    mf_table_ready = 1;
+  }
+  int q = theta >> 30, i = (theta >> 23) & 127;
+  double ta = mf_table[i], tb = mf_table[127 - i];
+  switch (q) {
+    case 0: cs = tb; sn = ta; break;
+    case 1: cs = -ta; sn = tb; break;
+    case 2: cs = -tb; sn = -ta; break;
+    default: cs = ta; sn = -tb; break;
+  }
+  double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
+  *re = sat(c, floor((k1 - k3 + 16384.0) / 32768.0), 18);
+  *im = sat(c, floor((k1 + k2 + 16384.0) / 32768.0), 18);
+}
+
+/* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
+static void mf_estimate(mcd_chain_t *c, int sym, int epoch, int rcnt, double value) {
+  mf_state_t *f = &c->mf;
+  f->load_pending = 1;
+  f->load_sym = (sym + 8) & 255;
+  f->load_epoch = epoch;
+  f->load_rcnt = rcnt;
+  f->load_value = value;
 }
 
 static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   mf_state_t *f = &c->mf;
+  int fx = FX(c);
   if (it->tok) mf_design(c, c->committed.rolloff, f->coef);
   if (it->flush) {
     memset(f->line_re, 0, sizeof(f->line_re));
     memset(f->line_im, 0, sizeof(f->line_im));
+    f->phase = f->word = 0;
+    f->dphase = f->dword = 0.0;
+    f->sym = 0;
+    f->rcnt = (f->rcnt + 1) & 3;
+    f->step_armed = 0;
+    f->discarded += f->load_pending;
+    f->load_pending = 0;
   }
+  if (it->tok) f->epoch = it->epoch;
+
+  /* coarse derotator */
+  uint32_t theta = f->phase;
+  double dtheta = f->dphase, step = 0.0;
+  if (it->tok && !it->flush) {
+    f->step_armed = 1;
+    f->step_count = c->ctl_mf_gdelay;
+    f->step_value = (double)c->ctl_mf_fstep;
+  }
+  if (f->step_armed) {
+    if (f->step_count == 0) {
+      step += f->step_value;
+      f->step_armed = 0;
+    } else {
+      f->step_count--;
+    }
+  }
+  if (it->ontime) {
+    if (f->load_pending && f->load_sym == f->sym) {
+      if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
+        step += f->load_value;
+      } else {
+        f->dropped++;
+      }
+      f->load_pending = 0;
+    }
+    f->sym = (f->sym + 1) & 255;
+  }
+  if (fx) {
+    f->word += (uint32_t)(int64_t)step;
+    f->phase += f->word;
+  } else {
+    f->dword += step;
+    f->dphase = fmod(f->dphase + f->dword, 4294967296.0);
+  }
+  mf_rotate(c, theta, dtheta, &it->re, &it->im);
+
+  /* matched filter */
   line_push(f->line_re, f->line_im, 33, it->re, it->im);
   double ar = 0.0, ai = 0.0;
   for (int k = 0; k < 33; k++) {
     ar += f->coef[k] * f->line_re[k];
     ai += f->coef[k] * f->line_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 17), 18);
-  it->im = sat(c, rnd(c, ai, 17), 18);
+  it->re = sat(c, rnd(c, ar, 10), 18);
+  it->im = sat(c, rnd(c, ai, 10), 18);
 }
 
 /* agc and equalizer */
 
 #define EQ_LINE (EQ_TAPS + EQ_WIN)
+
+/* error part to the nearest power of two in the log domain, zero below 48, clamped from 3072 */
+static double eq_quantize(double v) {
+  double a = fabs(v);
+  int level = 0;
+  for (int t = 48; t <= 3072 && a >= t; t *= 2) level++;
+  return level ? (v < 0.0 ? -1.0 : 1.0) * ldexp(1.0, level + 5) : 0.0;
+}
 
 static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   eq_state_t *e = &c->eq;
@@ -508,6 +617,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->freeze = c->committed.freeze;
   }
   if (it->flush) {
+    e->rcnt = (e->rcnt + 1) & 3;
     e->gain = 131072.0;
     e->agc_err = 0.0;
     e->sym = 0;
@@ -515,7 +625,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     memset(e->line_im, 0, sizeof(e->line_im));
     memset(e->w_re, 0, sizeof(e->w_re));
     memset(e->w_im, 0, sizeof(e->w_im));
-    e->w_re[4] = 4194304.0;
+    e->w_re[4] = 262144.0;
   }
   int64_t k = e->sym;
   if (it->ontime && k >= 1) {
@@ -525,50 +635,55 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double mant = 32768.0 + (e->gain - ex * 32768.0);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
-  line_push(e->line_re, e->line_im, EQ_LINE, xr, xi);
+  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 5), 11), sat(c, rnd(c, xi, 5), 11));
   if (it->ontime) {
     double ax = fabs(xr), ay = fabs(xi);
     double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
     e->agc_err = e->target - det;
   }
 
+  /* filter on on-time items only, with the taps before this item's own update */
   double yr = 0.0, yi = 0.0;
-  for (int m = 0; m < EQ_TAPS; m++) {
-    double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
-    yr += wr * e->line_re[m] - wi * e->line_im[m];
-    yi += wr * e->line_im[m] + wi * e->line_re[m];
+  if (it->ontime) {
+    for (int m = 0; m < EQ_TAPS; m++) {
+      double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+      yr += wr * e->line_re[m] - wi * e->line_im[m];
+      yi += wr * e->line_im[m] + wi * e->line_re[m];
+    }
+    yr = sat(c, rnd(c, yr, 5), 18);
+    yi = sat(c, rnd(c, yi, 5), 18);
   }
-  yr = sat(c, rnd(c, yr, 14), 18);
-  yi = sat(c, rnd(c, yi, 14), 18);
 
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int tag_ok = e->fb_tag[slot] == (int)((k - 4) & 255);
+    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
+    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
-      double er, ei;
-      if (track) {
-        er = sat(c, e->fb_re[slot], 16);
-        ei = sat(c, e->fb_im[slot], 16);
-      } else {
-        er = e->cma_re[slot];
-        ei = e->cma_im[slot];
+      double er = track ? e->fb_re[slot] : e->cma_re[slot];
+      double ei = track ? e->fb_im[slot] : e->cma_im[slot];
+      if (fx) {
+        er = eq_quantize(er);
+        ei = eq_quantize(ei);
       }
-      int s = (track ? e->lms : e->cma) + 4;
+      int s = (track ? e->lms : e->cma) + 3;
       for (int m = 0; m < EQ_TAPS; m++) {
         double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
         double gr = er * ur + ei * ui;
         double gi = ei * ur - er * ui;
-        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 24);
-        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 24);
+        e->w_re[m] = sat(c, e->w_re[m] + rnd(c, gr, s), 20);
+        e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 20);
       }
     }
-    double cm = sat(c, 8192.0 - shr(c, yr * yr + yi * yi, 13), 16);
-    e->cma_re[slot] = sat(c, rnd(c, yr * cm, 13), 16);
-    e->cma_im[slot] = sat(c, rnd(c, yi * cm, 13), 16);
+    double tr = shr(c, yr, 5), ti = shr(c, yi, 5);
+    double cm = sat(c, 8192.0 - shr(c, tr * tr + ti * ti, 3), 16);
+    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 8), 16);
+    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 8), 16);
+    /* the word mcd_car returns for this symbol carries this epoch and restart count */
+    e->fb_epoch[slot] = it->epoch;
+    e->fb_rcnt[slot] = e->rcnt;
     e->sym = k + 1;
-    (void)fx;
   }
   it->mf_re = xr;
   it->mf_im = xi;
@@ -614,16 +729,98 @@ static void car_decide(int fx, int mod, double yr, double yi, double *pr, double
   }
 }
 
-static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
+static double car_wrap(const mcd_chain_t *c, double v, int bits) {
+  if (!FX(c)) return v;
+  double span = ldexp(1.0, bits);
+  return v - span * floor((v + span / 2.0) / span);
+}
+
+static double car_wrap_u32(const mcd_chain_t *c, double v) {
+  double span = 4294967296.0;
+  (void)c;
+  return v - span * floor(v / span);
+}
+
+static const int car_cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
+
+/* angle in 2^-12 cycles, from -2048 to 2047 */
+static double car_angle(const mcd_chain_t *c, double x, double y, int width) {
+  if (!FX(c)) {
+    if (x == 0.0 && y == 0.0) return 0.0;
+    return atan2(y, x) / (2.0 * M_PI) * 4096.0;
+  }
+  int64_t xi = (int64_t)x, yi = (int64_t)y;
+  int s = 0;
+  while (s < width - 12 && ((xi >> s) < -2048 || (xi >> s) > 2047 || (yi >> s) < -2048 || (yi >> s) > 2047)) s++;
+  int64_t u = xi >> s, v = yi >> s, z = 0;
+  if (u < 0) {
+    u = -u;
+    v = -v;
+    z = 2048;
+  }
+  for (int i = 0; i < 10; i++) {
+    int64_t nu = v >= 0 ? u + (v >> i) : u - (v >> i);
+    int64_t nv = v >= 0 ? v - (u >> i) : v + (u >> i);
+    z += v >= 0 ? car_cordic_step[i] : -car_cordic_step[i];
+    u = nu;
+    v = nv;
+  }
+  z &= 4095;
+  return (double)(z >= 2048 ? z - 4096 : z);
+}
+
+static int32_t car_unit[64];
+static int car_unit_ready;
+
+/* unit phasor of an angle in 2^-12 cycles, 511 at full scale in the fixed chain */
+static void car_phasor(const mcd_chain_t *c, double t, double *re, double *im) {
+  if (!FX(c)) {
+    *re = cos(2.0 * M_PI * t / 4096.0);
+    *im = sin(2.0 * M_PI * t / 4096.0);
+    return;
+  }
+  if (!car_unit_ready) {
+    for (int i = 0; i < 64; i++) car_unit[i] = (int32_t)floor(511.0 * sin(M_PI * (2.0 * i + 1.0) / 256.0) + 0.5);
+    car_unit_ready = 1;
+  }
+  int ti = (int)((int64_t)t & 4095), q = ti >> 10, i = (ti >> 4) & 63;
+  double ua = car_unit[i], ub = car_unit[63 - i];
+  switch (q) {
+    case 0: *im = ua; *re = ub; break;
+    case 1: *im = ub; *re = -ua; break;
+    case 2: *im = -ua; *re = -ub; break;
+    default: *im = -ub; *re = ua; break;
+  }
+}
+
+static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int *slip) {
   car_state_t *p = &c->car;
   int fx = FX(c);
   if (it->tok) {
     p->mod = c->committed.mod;
     p->loop = (uint32_t)c->committed.car_acq | ((uint32_t)c->committed.car_trk << 4) |
               ((uint32_t)c->committed.gear << 16);
-    p->fstep = c->ctl_fstep;
-    p->gdelay = c->ctl_gdelay;
+    p->sync_en = c->committed.sync_en;
+    p->sync = c->committed.sync;
+    p->epoch = it->epoch;
   }
+  if (it->flush) p->rcnt = (p->rcnt + 1) & 3;
+
+  /* estimator, every item with its own flags */
+  if (it->flush) {
+    p->last_angle = 0.0;
+    memset(p->ontime_angle, 0, sizeof(p->ontime_angle));
+    p->lag_re = p->lag_im = 0.0;
+    memset(p->pow_re, 0, sizeof(p->pow_re));
+    memset(p->pow_im, 0, sizeof(p->pow_im));
+  }
+  double phi = car_angle(c, it->mf_re, it->mf_im, 18);
+  double lr, li;
+  car_phasor(c, phi - p->last_angle, &lr, &li);
+  p->lag_re = car_wrap(c, p->lag_re + lr, 22);
+  p->lag_im = car_wrap(c, p->lag_im + li, 22);
+  p->last_angle = phi;
+
   if (!it->ontime) {
     p->pend_tok |= it->tok;
     p->pend_flush |= it->flush;
@@ -641,23 +838,71 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
     p->metric = 0;
     p->track = 0;
     p->sym = 0;
-    p->armed = 0;
-    p->count = 0;
+    p->count = p->run = p->lock = p->agree = p->miss = p->armed = p->settled = 0;
+    p->copy = p->est = 0.0;
+    p->found = p->fill = 0;
+    memset(p->hist, 0, sizeof(p->hist));
+    p->ref_phase = p->ref_freq = 0.0;
+    p->angle_lag = 0.0;
+    memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
-  if (it->tok && !it->flush) {
-    p->armed = 1;
-    p->count = p->gdelay;
+
+  /* a hitless token between the estimate and its load restarts the estimate */
+  int m = p->mod == MCD_M_MOD_BPSK ? 1 : p->mod == MCD_M_MOD_QPSK ? 2 : 3;
+  int order = 1 << m;
+  int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
+  int hitless = it->tok && !it->flush;
+  int a = p->count, run = p->run;
+  if (!run && hitless && a >= est_end + 8 && a <= est_end + 15) a = 0;
+
+  /* power sums of the on-time items and the events on the sums */
+  static const int lags[3] = {1, 4, 16};
+  if (!run && a >= est_end - 1024 && a <= est_end - 1) {
+    for (int d = 0; d < 3; d++) {
+      double pr, pi;
+      car_phasor(c, order * (phi - p->ontime_angle[lags[d] - 1]), &pr, &pi);
+      p->pow_re[d] = car_wrap(c, p->pow_re[d] + pr, 22);
+      p->pow_im[d] = car_wrap(c, p->pow_im[d] + pi, 22);
+    }
   }
-  double step = 0.0;
-  if (p->armed) {
-    if (p->count == 0) {
-      step = (double)p->fstep;
-      p->armed = 0;
-    } else {
-      p->count--;
+  memmove(p->ontime_angle + 1, p->ontime_angle, 15 * sizeof(double));
+  p->ontime_angle[0] = phi;
+  if (!run && a == 0) {
+    p->lag_re = p->lag_im = 0.0;
+  } else if ((!run && a == est_end) || (run && a % block == 0)) {
+    p->angle_lag = car_angle(c, p->lag_re, p->lag_im, 22);
+    p->lag_re = p->lag_im = 0.0;
+  }
+  if (!run && a == est_end - 1025) {
+    memset(p->pow_re, 0, sizeof(p->pow_re));
+    memset(p->pow_im, 0, sizeof(p->pow_im));
+  }
+  for (int d = 0; d < 3; d++) {
+    if (!run && a == est_end - 1 + d) {
+      p->angle_pow[d] = car_angle(c, p->pow_re[d], p->pow_im[d], 22);
+      p->pow_re[d] = p->pow_im[d] = 0.0;
     }
   }
 
+  /* lag-one angle refined by the nearest candidates of lags 1, 4 and 16 */
+  if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
+  for (int d = 0; d < 3; d++) {
+    if (!run && a == est_end + 5 + d) {
+      int s = 4 - 2 * d;
+      double k = floor((shr(c, p->est, s) - p->angle_pow[d] + 2048.0) / 4096.0);
+      p->est = car_wrap(c, (p->angle_pow[d] + k * 4096.0) * ldexp(1.0, s), 22);
+    }
+  }
+  double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
+  if (!run && a == est_end + 7) {
+    mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
+    if (!p->est_sent) p->first_word = word;
+    p->est_sent++;
+  }
+  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
+  if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
+
+  /* carrier derotator */
   double cs, sn;
   if (fx) {
     car_table_init();
@@ -670,36 +915,128 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
       default: sn = -tj; cs = ti; break;
     }
   } else {
-    double a = 2.0 * M_PI * p->dphase / 4294967296.0;
-    cs = 32768.0 * cos(a);
-    sn = 32768.0 * sin(a);
+    double ang = 2.0 * M_PI * p->dphase / 4294967296.0;
+    cs = 32768.0 * cos(ang);
+    sn = 32768.0 * sin(ang);
   }
-  double a = it->re, b = it->im;
-  double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
+  double xa = it->re, xb = it->im;
+  double k1 = cs * (xa + xb), k2 = xa * (sn - cs), k3 = xb * (cs + sn);
   double yr = sat(c, shr(c, k1 - k3, 15), 18);
   double yi = sat(c, shr(c, k1 + k2, 15), 18);
 
   double pr, pi, e;
   int sector;
   car_decide(fx, p->mod, yr, yi, &pr, &pi, &e, &sector);
+  int quad = yr >= 0.0 ? (yi >= 0.0 ? 0 : 3) : (yi >= 0.0 ? 1 : 2);
+  int dec = m == 1 ? (yr >= 0.0 ? 0 : 1) : m == 2 ? quad
+            : sector == 0 ? (yr >= 0.0 ? 0 : 4) : sector == 1 ? (yi >= 0.0 ? 2 : 6) : 2 * quad + 1;
 
-  int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
-  int n = p->track ? trk : acq;
-  if (fx) {
-    int64_t ei = (int64_t)e;
-    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n)));
-    int64_t f = p->freq + ((int64_t)step << 16) - ei * ((int64_t)1 << (30 - 2 * n));
-    p->freq = wrap48(f);
+  /* sync-word correlator */
+  double rot = 0.0;
+  int slip_sync = 0, found = p->found;
+  if (run && p->sync_en) {
+    memmove(p->hist + 1, p->hist, 31 * sizeof(int));
+    p->hist[0] = dec;
+    int r_found = -1;
+    if (p->fill == 31) {
+      for (int r = 0; r < order && r_found < 0; r++) {
+        int match = 1;
+        for (int j = 0; j < 32 && match; j++) match = p->hist[j] == (r + (int)((p->sync >> j) & 1) * order / 2) % order;
+        if (match) r_found = r;
+      }
+    }
+    if (r_found >= 0) {
+      rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
+      slip_sync = r_found != 0 && p->found;
+      found = 1;
+      p->fill = 0;
+    } else if (p->fill < 31) {
+      p->fill++;
+    }
   } else {
-    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n), 4294967296.0);
-    p->dfreq = p->dfreq + step * 65536.0 - e * ldexp(1.0, 30 - 2 * n);
+    p->fill = 0;
   }
 
-  double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
-  int hit = fabs(e) < hit_th;
-  int m = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
-  p->metric = m;
-  p->track = p->track ? (m >= 32 * gear) : (m >= 64 * gear);
+  /* agree and range terms, with the integrator before this symbol's update */
+  double f32 = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
+  int check = run && a % block == 4;
+  if (check) {
+    double resid = car_wrap(c, f32 + p->angle_lag * ldexp(1.0, 22), 34);
+    p->agree = fabs(resid) < ldexp(1.0, m == 3 ? 28 : 29);
+  }
+  double total = car_wrap(c, 2.0 * p->copy + f32, 34);
+  int in_range = fabs(total) <= (m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25));
+
+  /* loop update */
+  int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
+  int n = p->track ? trk : acq;
+  double phase_new;
+  if (!run) {
+    p->phase = 0;
+    p->freq = 0;
+    p->dphase = p->dfreq = 0.0;
+    phase_new = 0.0;
+  } else if (fx) {
+    int64_t ei = (int64_t)e;
+    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n))) + (uint32_t)(int64_t)rot;
+    p->freq = wrap48(p->freq - ei * ((int64_t)1 << (30 - 2 * n)));
+    phase_new = p->phase;
+  } else {
+    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n) + rot, 4294967296.0);
+    if (p->dphase < 0.0) p->dphase += 4294967296.0;
+    p->dfreq = p->dfreq - e * ldexp(1.0, 30 - 2 * n);
+    phase_new = p->dphase;
+  }
+
+  /* lock metric and gear shift */
+  if (run) {
+    double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
+    int hit = fabs(e) < hit_th;
+    p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
+    p->track = p->track ? (p->metric >= 32 * gear) : (p->settled && p->metric >= 64 * gear);
+  } else {
+    p->metric = 0;
+    p->track = 0;
+  }
+
+  /* lock detector */
+  int lock_before = p->lock;
+  int lock_new = run && p->track && p->agree && in_range && (!p->sync_en || found);
+
+  /* slip reference */
+  int slip_ref = 0;
+  double freq_new = fx ? (double)p->freq : p->dfreq;
+  if (p->armed == 2 && lock_before && run) {
+    double ref = car_wrap_u32(c, p->ref_phase + shr(c, p->ref_freq, 8) + rot);
+    double dlt = car_wrap(c, phase_new - ref, 32);
+    if (!fx) dlt -= 4294967296.0 * floor((dlt + 2147483648.0) / 4294967296.0);
+    double half = ldexp(1.0, 31 - m);
+    int up = dlt >= half, down = dlt < -half;
+    double jump = up ? 2.0 * half : down ? -2.0 * half : 0.0;
+    double r = dlt - jump;
+    p->ref_phase = car_wrap_u32(c, ref + jump + shr(c, r, 12));
+    p->ref_freq = car_wrap(c, p->ref_freq + shr(c, r, 18), 40);
+    slip_ref = up || down;
+  } else {
+    p->ref_phase = phase_new;
+    p->ref_freq = shr(c, freq_new, 8);
+  }
+
+  /* restart after two failed lock checks in a row */
+  int restart = check && !lock_new && p->miss;
+  if (restart) {
+    p->count = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = 0;
+  } else {
+    if (run && a == est_end + 484) p->settled = 1;
+    if (check) p->miss = !lock_new;
+    if (check && lock_before && lock_new && p->armed < 2) p->armed++;
+    p->count = (a + 1) & 4095;
+    p->run = run || a == est_end + 36;
+    p->lock = lock_new;
+    p->found = found;
+  }
+  p->slips += slip_ref || slip_sync;
 
   /* decided point turned back, minus the input */
   double tc = shr(c, cs, 2), ts = shr(c, sn, 2);
@@ -719,20 +1056,21 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track) {
     qr = yi >= 0.0 ? tm : -tp;
     qi = yi >= 0.0 ? tp : tm;
   }
-  double fr = sat(c, qr - a, 18);
-  double fi = sat(c, qi - b, 18);
   eq_state_t *eq = &c->eq;
   int slot = (int)(p->sym % 4);
-  eq->fb_re[slot] = fr;
-  eq->fb_im[slot] = fi;
+  eq->fb_re[slot] = sat(c, qr - xa, 18);
+  eq->fb_im[slot] = sat(c, qi - xb, 18);
   eq->fb_track[slot] = p->track;
   eq->fb_tag[slot] = (int)(p->sym & 255);
+  eq->fb_epoch[slot] = p->epoch;
+  eq->fb_rcnt[slot] = p->rcnt;
   p->sym++;
 
   it->re = yr;
   it->im = yi;
-  *lock = p->track;
+  *lock = lock_new;
   *track = p->track;
+  *slip = slip_ref || slip_sync;
   return 1;
 }
 
@@ -745,11 +1083,11 @@ static int lzc(uint64_t x, int width) {
 }
 
 static int64_t demap_log(uint64_t x) {
-  int z = lzc(x, 46);
+  int z = lzc(x, 38);
   uint64_t n = x << z;
-  int f = (int)((n >> 39) & 63);
+  int f = (int)((n >> 31) & 63);
   int64_t lt = (int64_t)floor(1024.0 * log2(1.0 + (f + 0.5) / 64.0) + 0.5);
-  return 1024 * (45 - z) + lt;
+  return 1024 * (37 - z) + lt;
 }
 
 static int64_t asr_round(int64_t w, int se) { return se == 0 ? w : (w + ((int64_t)1 << (se - 1))) >> se; }
@@ -814,33 +1152,36 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
     d->dsr = d->dsp = 0.0;
     d->count = 0;
     d->sm = 512;
-    d->se = 18;
+    d->se = 14;
     d->dscale = ldexp(1.0, -9);
   }
+  /* the fixed chain works on the symbol rounded to 14 bits, the double chain on y itself */
+  double zi = fx ? sat(c, rnd(c, it->re, 4), 14) : it->re;
+  double zq = fx ? sat(c, rnd(c, it->im, 4), 14) : it->im;
   double pr, pi, e;
   int sector;
-  car_decide(fx, d->mod, it->re, it->im, &pr, &pi, &e, &sector);
-  double ax = fabs(it->re), ay = fabs(it->im);
+  car_decide(fx, d->mod, zi, zq, &pr, &pi, &e, &sector);
+  double ax = fabs(zi), ay = fabs(zq);
   double r;
   if (sector == 0) r = ax;
   else if (sector == 1) r = ay;
   else r = fx ? floor(((ax + ay) * 11585.0 + 8192.0) / 16384.0) : (ax + ay) * M_SQRT1_2;
 
-  if (fx) demap_llr_fixed(d, it->re, it->im, llr);
-  else demap_llr_double(d, it->re, it->im, llr);
+  if (fx) demap_llr_fixed(d, zi, zq, llr);
+  else demap_llr_double(d, zi, zq, llr);
 
   if (fx) {
     d->sr += (int64_t)r;
-    d->sp += (int64_t)(it->re * it->re + it->im * it->im);
+    d->sp += (int64_t)(zi * zi + zq * zq);
   } else {
     d->dsr += r;
-    d->dsp += it->re * it->re + it->im * it->im;
+    d->dsp += zi * zi + zq * zq;
   }
   if (++d->count < 1024) return;
   d->count = 0;
   if (fx) {
-    uint64_t sr = (uint64_t)d->sr & ((1ull << 28) - 1);
-    uint64_t sp = (uint64_t)d->sp & ((1ull << 46) - 1);
+    uint64_t sr = (uint64_t)d->sr & ((1ull << 24) - 1);
+    uint64_t sp = (uint64_t)d->sp & ((1ull << 38) - 1);
     uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr = (int64_t)sp - (int64_t)psig;
     if (perr < 1) perr = 1;
@@ -856,19 +1197,19 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
       d->sm = 0;
       d->se = 0;
     } else {
-      int zr = lzc(sr, 28);
-      uint64_t q = ((sr << zr) >> 18) & 1023;
-      int ze = lzc((uint64_t)perr, 46);
-      int fe = (int)((((uint64_t)perr << ze) >> 39) & 63);
+      int zr = lzc(sr, 24);
+      uint64_t q = ((sr << zr) >> 14) & 1023;
+      int ze = lzc((uint64_t)perr, 38);
+      int fe = (int)((((uint64_t)perr << ze) >> 31) & 63);
       uint64_t rt = (uint64_t)floor(65536.0 / (64.0 + fe + 0.5) + 0.5);
       uint64_t p = q * rt;
       int sm, se;
       if ((p >> 19) & 1) {
         sm = (int)((p >> 10) & 1023);
-        se = 26 - ze + zr;
+        se = 22 - ze + zr;
       } else {
         sm = (int)((p >> 9) & 1023);
-        se = 27 - ze + zr;
+        se = 23 - ze + zr;
       }
       if (se < 0) {
         sm = 1023;
@@ -917,8 +1258,8 @@ int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out,
   trace(c, "mf", &it);
   eq_stage(c, &it);
   trace(c, "eq", &it);
-  int lock, track;
-  if (!car_stage(c, &it, &lock, &track)) return 0;
+  int lock, track, slip;
+  if (!car_stage(c, &it, &lock, &track, &slip)) return 0;
   trace(c, "car", &it);
   mcd_sym_t *s = &out[0];
   memset(s, 0, sizeof(*s));
@@ -931,7 +1272,8 @@ int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out,
   s->yq = it.im;
   s->tdata = 0;
   for (int b = 0; b < 3; b++) s->tdata |= ((uint32_t)s->llr[b] & 0xFFu) << (8 * b);
-  s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5);
+  s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5) |
+             ((uint32_t)slip << 6);
   return 1;
 }
 
@@ -951,7 +1293,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
   it.epoch = (hdr >> 4) & 15;
   it.re = re;
   it.im = im;
-  int lock, track, emit = 1;
+  int lock, track, slip, emit = 1;
   switch (stage) {
     case MCD_M_STAGE_CHFLT: emit = chflt_stage(c, &it); break;
     case MCD_M_STAGE_TIM: emit = tim_stage(c, &it); break;
@@ -960,7 +1302,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
     case MCD_M_STAGE_AGC: {
       eq_stage(c, &it);
       mcd_item_t fb = it;
-      car_stage(c, &fb, &lock, &track);
+      car_stage(c, &fb, &lock, &track, &slip);
       if (stage == MCD_M_STAGE_AGC) {
         it.re = it.mf_re;
         it.im = it.mf_im;
@@ -968,7 +1310,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
       break;
     }
     default:
-      emit = car_stage(c, &it, &lock, &track);
+      emit = car_stage(c, &it, &lock, &track, &slip);
       break;
   }
   if (!emit) return 0;
@@ -977,3 +1319,14 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
   *out_im = it.im;
   return 1;
 }
+
+void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
+  const car_state_t *p = &c->car;
+  memset(a, 0, sizeof(*a));
+  a->est_dropped = c->mf.dropped;
+  a->est_discarded = c->mf.discarded;
+  a->slips = p->slips;
+  a->first_freq = -2.0 * p->first_word / 4294967296.0;
+}
+
+int mcd_chain_est_symbol(const mcd_cfg_t *cfg) { return (cfg->mod == MCD_M_MOD_8PSK ? 2048 : 1536) + 7; }

@@ -36,8 +36,8 @@ typedef struct {
   int hist_pos;
 } ddc_state_t;
 
-#define HB_LINE 19
-#define AA_TAPS 23
+#define HB_LINE 27
+#define AA_TAPS 33
 
 typedef struct {
   int hb;
@@ -66,7 +66,9 @@ typedef struct {
   double power;
   int count;
   double yp_re, yp_im;
+  double edge_re, edge_im;
   double m_re, m_im;
+  double n_re, n_im;
   int epoch_out;
   int pend_tok;
 } tim_state_t;
@@ -75,6 +77,23 @@ typedef struct {
   double coef[33];
   double line_re[33];
   double line_im[33];
+  uint32_t phase;
+  uint32_t word;
+  double dphase;
+  double dword;
+  int sym;
+  int epoch;
+  int rcnt;
+  int step_armed;
+  int step_count;
+  double step_value;
+  int load_pending;
+  int load_sym;
+  int load_epoch;
+  int load_rcnt;
+  double load_value;
+  int dropped;
+  int discarded;
 } mf_state_t;
 
 #define EQ_TAPS 11
@@ -97,14 +116,21 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
+  int fb_epoch[4];
+  int fb_rcnt[4];
+  int rcnt;
 } eq_state_t;
 
 typedef struct {
   int mod;
   uint32_t loop;
-  int64_t fstep;
-  int gdelay;
+  int sync_en;
+  uint32_t sync;
   int pend_tok, pend_flush, pend_restart;
+  int epoch;
+  int rcnt;
+
+  /* loop */
   uint32_t phase;
   int64_t freq;
   double dphase;
@@ -112,8 +138,39 @@ typedef struct {
   int metric;
   int track;
   int64_t sym;
-  int armed;
+
+  /* acquisition, lock, estimate */
   int count;
+  int run;
+  int lock;
+  int agree;
+  int miss;
+  int settled;
+  double copy;
+  double est;
+
+  /* correlator and slip reference */
+  int found;
+  int fill;
+  int armed;
+  int hist[32];
+  double ref_phase;
+  double ref_freq;
+
+  /* estimator */
+  double last_angle;
+  double ontime_angle[16];
+  double lag_re, lag_im;
+  double pow_re[3], pow_im[3];
+  double angle_lag;
+  double angle_pow[3];
+
+  /* record */
+  int est_sent;
+  double first_word;
+  int64_t est_sym;
+  int64_t est_sample;
+  int slips;
 } car_state_t;
 
 typedef struct {
@@ -135,8 +192,8 @@ struct mcd_chain {
   int epoch;
   mcd_cfg_t committed;
   int tok_valid, tok_flush, tok_restart, tok_tok, tok_epoch;
-  int64_t ctl_fstep;
-  int ctl_gdelay;
+  int64_t ctl_mf_fstep;
+  int ctl_mf_gdelay;
   ddc_state_t ddc;
   int gain_r;
   chflt_state_t chflt;

@@ -28,11 +28,14 @@
 #define OP_STALL 17
 #define OP_READ_IC 18
 #define OP_CHECK_IRQ 19
+#define OP_POLL_BUSY 20
+#define OP_COMMIT_BURST 21
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
 #define MAX_SESSIONS 4
-#define BUSY_WINDOW 1000
+#define POLL_LIMIT 200000
+#define LANE_MOVE_GATE 256
 
 typedef struct {
   int kind;
@@ -43,6 +46,7 @@ typedef struct {
 
 typedef struct {
   int64_t idx;
+  int64_t gate_idx;
   int commit_kind;
   int epoch;
   mcd_cfg_t cfg;
@@ -67,8 +71,11 @@ typedef struct {
   int mer_reg;
   int expect_symbols;
   int64_t rst_idx;
-  int64_t last_accept_cycle;
-  int any_accept;
+  int in_flight;
+  int64_t busy_until;
+  int64_t *emit;
+  int *emit_epoch;
+  int nemit, emit_cap;
   int reason;
   int refused_event;
 } chan_t;
@@ -80,6 +87,7 @@ typedef struct {
   int64_t n, cap;
   chan_t ch[MCD_M_MAX_CH];
   mcd_adm_t adm;
+  int64_t adm_start;
   mcd_regs_t shadow[MCD_M_MAX_CH];
   mcd_ic_t ic;
   int final;
@@ -107,6 +115,12 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  int latency_test;
+  double latency_max;
+  int mer_neighbour;
+  int replay;
+  int replay_ch;
+  int all_final;
   session_t sess[MAX_SESSIONS];
   int cur;
   char fail[512];
@@ -155,6 +169,7 @@ typedef struct {
 } plan_t;
 
 static void add_signal(const plan_t *p);
+static int build_commit_test(const char *name);
 
 static void add_channel(const plan_t *p) {
   add_signal(p);
@@ -200,6 +215,7 @@ static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
   op(OP_WAIT, 0, 120, 0);
   for (int k = 0; k < n; k++) {
     op(OP_READ_CMT, (uint32_t)plans[k].ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)plans[k].ch, POLL_LIMIT, 0);
     op(OP_CHECK, MCD_CH_STATUS(plans[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
   }
   op(OP_RUN_TO, 0, (uint32_t)run_samples, 0);
@@ -210,6 +226,735 @@ static int plan_mod(const char *name) {
   if (strstr(name, "qpsk")) return MCD_M_MOD_QPSK;
   return MCD_M_MOD_8PSK;
 }
+
+/* carrier recovery tests */
+
+#define CAR_BER_TARGET 1e-3
+#define CAR_BER_MARGIN_DB 0.5
+#define CAR_LOCK_SYMBOLS 4000
+#define CAR_LOCK_SYMBOLS_8PSK 6148
+#define CAR_MAX_SEG 16
+#define CAR_PULLIN_8PSK 0.078
+
+typedef struct {
+  int used;
+  int gen;
+  int mod;
+  int sync_en;
+  double symrate;
+  double sps_in;
+  double delay;
+  double ppm;
+  int lock_limit;
+  int never_lock;
+  int hold_lock;
+  int slips;
+  int ber_from;
+  int wrong_candidate;
+  int est_events;
+  double cfo;
+  double esn0;
+  int drop_window;
+} car_ch_t;
+
+static struct {
+  int active;
+  car_ch_t ch[MCD_M_MAX_CH];
+  double ber_esn0;
+  double pullin_8psk;
+} car;
+
+typedef struct {
+  int ch;
+  int mod;
+  int cic_r;
+  int hb;
+  double sps;
+  int rolloff;
+  int sync_en;
+  double freq_hz;
+  double cfo;
+  double ppm;
+  double phase0;
+  double esn0;
+  double power_db;
+  int salt;
+  int car_acq;
+} car_plan_t;
+
+static uint32_t car_freq_word(double hz) {
+  double w = floor(hz / MCD_M_FS * 4294967296.0 + 0.5);
+  return (uint32_t)(int64_t)w;
+}
+
+static double car_symrate(const car_plan_t *p) { return MCD_M_FS / (p->cic_r * (double)(1 << p->hb) * p->sps); }
+
+/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate */
+static void car_signal(const car_plan_t *p, int num_jumps, const int64_t *jump_idx, const double *jump_rad) {
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = p->mod;
+  g.symrate = car_symrate(p);
+  g.rolloff = p->rolloff / 100.0;
+  g.fc = (int32_t)car_freq_word(p->freq_hz) / 4294967296.0 * MCD_M_FS;
+  g.cfo = p->cfo * g.symrate;
+  g.ppm = p->ppm;
+  g.phase0 = p->phase0;
+  g.delay = 20.0 + mcd_rng_uniform(&tb.rng) * 60.0;
+  g.power_db = p->power_db;
+  g.esn0_db = p->esn0;
+  g.sync_en = p->sync_en;
+  g.sync = MCD_RST_SYNC;
+  g.frame = 256;
+  g.seed = tb.seed * 1000003u + (uint64_t)p->ch * 7777u + 29u + (uint64_t)p->salt;
+  g.num_jumps = num_jumps;
+  for (int k = 0; k < num_jumps; k++) {
+    g.jump_idx[k] = jump_idx[k];
+    g.jump_rad[k] = jump_rad[k];
+  }
+  car_ch_t *c = &car.ch[p->ch];
+  memset(c, 0, sizeof(*c));
+  c->used = 1;
+  c->gen = mcd_gen_add(tb.gen, &g);
+  c->mod = p->mod;
+  c->sync_en = p->sync_en;
+  c->symrate = g.symrate;
+  c->sps_in = MCD_M_FS / g.symrate;
+  c->delay = g.delay;
+  c->ppm = g.ppm;
+  c->slips = 0;
+  c->cfo = p->cfo;
+  c->esn0 = p->esn0;
+  c->lock_limit = p->mod == MCD_M_MOD_8PSK ? CAR_LOCK_SYMBOLS_8PSK : CAR_LOCK_SYMBOLS;
+  printf("carrier of channel %d: %.6g Msym/s at %.6g MHz, offset %.2f%% of Rs, clock %.0f ppm, roll-off %.2f, "
+         "%.1f dBFS, Es/N0 %.2f dB, sync word %s\n",
+         p->ch, g.symrate * 1e-6, g.fc * 1e-6, 100.0 * p->cfo, g.ppm, g.rolloff, g.power_db, g.esn0_db,
+         p->sync_en ? "on" : "off");
+}
+
+/* a carrier in the band that no channel is tuned to */
+static void car_neighbour(double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = MCD_M_MOD_QPSK;
+  g.symrate = symrate;
+  g.rolloff = rolloff;
+  g.fc = fc;
+  g.power_db = power_db;
+  g.esn0_db = 300.0;
+  g.delay = 11.0;
+  g.seed = tb.seed * 31u + seed;
+  mcd_gen_add(tb.gen, &g);
+  printf("neighbour: %.6g Msym/s at %.6g MHz, %.1f dBFS\n", symrate * 1e-6, fc * 1e-6, power_db);
+}
+
+static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
+  op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
+  op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
+  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
+  if (p->car_acq) op(OP_WRITE, MCD_CH_LOOP(p->ch), (MCD_RST_LOOP & ~0xFu) | (uint32_t)p->car_acq, 0);
+}
+
+/* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64 */
+static void car_commit(const int *chans, int n) {
+  for (int k = 0; k < n; k++) op(OP_WRITE, MCD_COMMIT, 1u << chans[k], 0);
+  op(OP_WAIT, 0, 120, 0);
+  for (int k = 0; k < n; k++) op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
+}
+
+static void car_bringup(const car_plan_t *p, int n) {
+  int chans[MCD_M_MAX_CH];
+  for (int k = 0; k < n; k++) {
+    car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+    chans[k] = p[k].ch;
+    tb.sess[tb.cur].ch[p[k].ch].expect_symbols = 1;
+  }
+  car_commit(chans, n);
+}
+
+/* es/n0 in dB at which the theory reaches the target ber, from scipy */
+static double car_theory_esn0(int order, double ber) {
+  char cmd[256], line[64];
+  snprintf(cmd, sizeof(cmd), "python3 dv/model/ber_theory.py %d %.6g", order, ber);
+  FILE *fd = popen(cmd, "r");
+  double v = NAN;
+  if (fd) {
+    if (fgets(line, sizeof(line), fd)) v = strtod(line, NULL);
+    if (pclose(fd) != 0) v = NAN;
+  }
+  if (!isfinite(v)) {
+    char msg[320];
+    snprintf(msg, sizeof(msg), "theoretical BER not available (%s failed; scipy is needed)", cmd);
+    set_fail(msg);
+  }
+  return v;
+}
+
+static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
+  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0, 0};
+  return p;
+}
+
+static int car_run(int64_t samples) {
+  op(OP_RUN_TO, 0, (uint32_t)samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  return 1;
+}
+
+/* input sample at which the model delivers symbol j of an acquisition started at sample 0 */
+static int64_t car_symbol_time(const car_plan_t *p, int j) {
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.freq = car_freq_word(p->freq_hz);
+  regs.decim = MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps));
+  regs.mode = MCD_MODE_VAL(p->mod, p->rolloff, 0, p->sync_en, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, -300.0, 1);
+  mcd_gen_ch_t g;
+  memset(&g, 0, sizeof(g));
+  g.mod = p->mod;
+  g.symrate = car_symrate(p);
+  g.rolloff = p->rolloff / 100.0;
+  g.fc = (int32_t)regs.freq / 4294967296.0 * MCD_M_FS;
+  g.cfo = p->cfo * g.symrate;
+  g.power_db = p->power_db;
+  g.esn0_db = 300.0;
+  g.seed = 5;
+  mcd_gen_add(gen, &g);
+  mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+  mcd_chain_token(m, 1, 0, 1, &cfg, 1);
+  mcd_chain_gate(m, 0);
+  int64_t n = 0, got = 0, limit = (int64_t)((j + 100) * 2.0 * MCD_M_FS / g.symrate);
+  for (; n < limit && got <= j; n++) {
+    int16_t si, sq;
+    int ovr;
+    mcd_gen_next(gen, &si, &sq, &ovr);
+    mcd_sym_t s;
+    got += mcd_chain_sample(m, si, sq, &s, 1);
+  }
+  mcd_chain_free(m);
+  mcd_gen_free(gen);
+  return n - 1;
+}
+
+/* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
+static int build_commit_acq(void) {
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0, 0};
+  const int sps = 32;
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.decim = MCD_DECIM_VAL(p.cic_r, p.hb, MCD_SPS_Q16(p.sps));
+  regs.mode = MCD_MODE_VAL(p.mod, p.rolloff, 0, p.sync_en, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+  int ksend = mcd_chain_est_symbol(&cfg);
+  car_signal(&p, 0, NULL, NULL);
+  car_ch_t *c = &car.ch[0];
+  c->est_events = 2;
+  c->drop_window = ksend;
+  tb.expect_restart = 1;
+  car_bringup(&p, 1);
+  int chans[1] = {0};
+  uint32_t f = car_freq_word(p.freq_hz);
+  uint32_t half = (uint32_t)floor(0.005 * 4294967296.0 / sps);
+  uint32_t two = (uint32_t)floor(0.02 * 4294967296.0 / sps);
+
+  /* hitless step of 0.5% whose token reaches mcd_car four symbols after the estimate's send */
+  uint32_t w = 12 + (uint32_t)(ksend + 4) * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f += half;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(chans, 1);
+
+  /* flushing retune by 2% after lock, and a second one 100 symbols later */
+  w = 4700 * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f += two;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(chans, 1);
+  w += 100 * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  f -= two;
+  op(OP_WRITE, MCD_CH_FREQ(0), f, 0);
+  car_commit(chans, 1);
+
+  /* a flush that reaches mcd_mf between the estimate's send and its load */
+  w += (uint32_t)(ksend + 4) * sps;
+  op(OP_RUN_TO, 0, w, 0);
+  op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p.mod, 25, 0, p.sync_en, 0), 0);
+  car_commit(chans, 1);
+
+  /* an output stall whose first drop falls two symbols after the estimate's send */
+  int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
+  op(OP_RUN_TO, 0, (uint32_t)stall, 0);
+  op(OP_STALL, 0, 1500, 0);
+  car_run(stall + 4600 * sps);
+  op(OP_CHECK_ADM, 0, 0, 0);
+  return 1;
+}
+
+static int build_car_test(const char *name) {
+  memset(&car, 0, sizeof(car));
+  car.active = 1;
+  car.pullin_8psk = CAR_PULLIN_8PSK;
+  /* 20 Msym/s at R 4 and 5 samples per symbol, a symbol every 20 cycles */
+  const double rs = 20e6;
+  const int sym = 20;
+  if (!strcmp(name, "lock_qpsk_6db")) {
+    /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20%,
+       carrier acquisition gain code 5 as for low Es/N0 */
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
+      p[k].car_acq = 5;
+      p[k].sync_en = k == 2;
+      car_signal(&p[k], 0, NULL, NULL);
+    }
+    car_bringup(p, 3);
+    op(OP_RUN_TO, 0, 5500 * sym, 0);
+    for (int k = 0; k < 3; k++) {
+      double flip = p[k].cfo > 0 ? 0.2 : -0.2;
+      op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs), 0);
+    }
+    int chans[3] = {0, 1, 2};
+    car_commit(chans, 3);
+    return car_run(11000 * sym);
+  }
+  if (!strcmp(name, "ber_8psk")) {
+    /* 8PSK at 0.5 dB above the theoretical Es/N0 for BER 1e-3, 5% offset, 200 ppm, roll-off 0.20 and 0.05 */
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 90e6 : -90e6, k ? -0.05 : 0.05, isfinite(esn0) ? car.ber_esn0 : 20.0);
+      p[k].rolloff = k ? 5 : 20;
+      p[k].ppm = k ? -200.0 : 200.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].ber_from = 8000;
+    }
+    car_bringup(p, 2);
+    /* 30,000 symbols, 22,000 of them counted */
+    return car_run(30000 * sym);
+  }
+  if (!strcmp(name, "lock_bpsk") || !strcmp(name, "lock_8psk")) {
+    int mod = plan_mod(name);
+    int order = mod == MCD_M_MOD_BPSK ? 2 : 8;
+    double edge = mod == MCD_M_MOD_BPSK ? 0.098 : car.pullin_8psk;
+    /* channel 0 at the tuned frequency with a phase jump of 2 pi / M before every acquisition, channels 1
+       and 2 at the edges of the pull-in range with the sign of the offset swapped by FREQ every time */
+    int acq = 8;
+    int64_t span = (mod == MCD_M_MOD_8PSK ? 7000 : 5000) * sym;
+    int64_t jumps[8];
+    double rad[8];
+    for (int a = 1; a < acq; a++) {
+      jumps[a - 1] = a * span;
+      rad[a - 1] = 2.0 * M_PI / order;
+    }
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, mod, k == 0 ? 0.0 : k == 1 ? -110e6 : 110e6, k == 0 ? 0.0 : k == 1 ? edge : -edge, 14.0);
+      p[k].sync_en = k != 1;
+      car_signal(&p[k], k == 0 ? acq - 1 : 0, jumps, rad);
+    }
+    car_bringup(p, 3);
+    int chans[3] = {0, 1, 2};
+    for (int a = 1; a < acq; a++) {
+      op(OP_RUN_TO, 0, (uint32_t)(a * span + 100), 0);
+      op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(mod, (a & 1) ? 21 : 20, 0, 1, 0), 0);
+      for (int k = 1; k < 3; k++) {
+        double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * rs : 0.0);
+        op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(f), 0);
+      }
+      car_commit(chans, 3);
+    }
+    return car_run(acq * span);
+  }
+  if (!strcmp(name, "no_false_lock_8psk")) {
+    /* 15% and 20% of Rs with the sync word off and on at 10 Msym/s, and a 20 Msym/s carrier at +7.5%
+       and 5 dB whose first 8PSK estimate lands on the next candidate, 10,000 symbols */
+    static const double cfo[5] = {0.15, -0.15, 0.20, -0.20, 0.075};
+    car_plan_t p[5];
+    for (int k = 0; k < 5; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, -150e6 + 70e6 * k, cfo[k], k == 4 ? 5.0 : 20.0);
+      p[k].salt = k == 4 ? 9 : 0;
+      p[k].cic_r = k == 4 ? 4 : 8;
+      p[k].sync_en = k == 1 || k == 2;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].never_lock = 1;
+      car.ch[k].slips = -1;
+      car.ch[k].lock_limit = 0;
+      car.ch[k].wrong_candidate = k == 4;
+    }
+    car_bringup(p, 5);
+    return car_run(10000 * 40);
+  }
+  if (!strcmp(name, "commit_while_acquiring")) {
+    return build_commit_acq();
+  }
+  if (!strcmp(name, "hitless_steps")) {
+    /* locked 8PSK at 20 dB: +1% then -1% at roll-off 0.20, five +1% steps at roll-off 0.05 */
+    uint32_t step = (uint32_t)floor(0.01 * 4294967296.0 / sym);
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 80e6 : -80e6, k ? 0.025 : 0.03, 20.0);
+      p[k].rolloff = k ? 5 : 20;
+      p[k].sync_en = !k;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].hold_lock = 1;
+    }
+    car_bringup(p, 2);
+    uint32_t f0 = car_freq_word(p[0].freq_hz), f1 = car_freq_word(p[1].freq_hz);
+    for (int s = 0; s < 5; s++) {
+      op(OP_RUN_TO, 0, (uint32_t)((5000 + 2000 * s) * sym), 0);
+      uint32_t mask = 2;
+      f1 += step;
+      op(OP_WRITE, MCD_CH_FREQ(1), f1, 0);
+      if (s < 2) {
+        f0 = s == 0 ? f0 + step : f0 - step;
+        op(OP_WRITE, MCD_CH_FREQ(0), f0, 0);
+        mask |= 1;
+      }
+      int chans[2] = {0, 1};
+      car_commit(mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
+    }
+    return car_run(15000 * sym);
+  }
+  if (!strcmp(name, "slips")) {
+    /* a phase jump just past one rotation after lock, sync word on */
+    static const double jump[3] = {170.0, -80.0, 40.0};
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, k, -110e6 + 110e6 * k, 0.02, 20.0);
+      p[k].sync_en = 1;
+      int64_t at = (6000 + 100 * k) * sym;
+      double rad = jump[k] * M_PI / 180.0;
+      car_signal(&p[k], 1, &at, &rad);
+      car.ch[k].slips = 1;
+    }
+    car_bringup(p, 3);
+    return car_run(10000 * sym);
+  }
+  if (!strcmp(name, "band_edge_offset")) {
+    /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the carrier, at 2.5 and 5
+       samples per symbol, 8 MER blocks of the slower channel */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? 60e6 : -100e6, 0.10, 20.0);
+      p[k].rolloff = 35;
+      p[k].cic_r = k ? 8 : 4;
+      p[k].sps = k ? 5.0 : 2.5;
+      p[k].power_db = -16.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], 0, NULL, NULL);
+      car.ch[k].lock_limit = 0;
+      double rs = car_symrate(&p[k]);
+      double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
+      car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
+    }
+    tb.mer_test = 1;
+    tb.esn0 = 20.0;
+    car_bringup(p, 2);
+    op(OP_RUN_TO, 0, 8 * 1024 * 40 + 6000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_READ_MER, 0, 0, 0);
+    op(OP_READ_MER, 1, 0, 0);
+    return 1;
+  }
+  car.active = 0;
+  return 0;
+}
+
+/* figures of the carrier tests, measured on the delivered symbols */
+
+static const int car_k_of_label[3][8] = {{0, 1}, {0, 1, 3, 2}, {0, 1, 3, 2, 7, 6, 4, 5}};
+
+static int car_rotate(int mod, int label, int r) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  int k = (car_k_of_label[mod][label] + r) % order;
+  for (int l = 0; l < order; l++)
+    if (car_k_of_label[mod][l] == k) return l;
+  return 0;
+}
+
+static int car_decided(uint32_t tdata, int mod) {
+  int label = 0;
+  for (int b = 0; b < mcd_bits_per_symbol(mod); b++)
+    if ((int8_t)((tdata >> (8 * b)) & 0xFF) < 0) label |= 1 << b;
+  return label;
+}
+
+/* best lag and rotation of the delivered symbols from..to against the sent labels */
+static int car_fit(const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag_lo, int64_t lag_hi,
+                   int64_t *lag, int *rot, double *ser) {
+  int order = 1 << mcd_bits_per_symbol(cc->mod);
+  int best = -1, tested_best = 0;
+  for (int64_t l = lag_lo; l <= lag_hi; l++) {
+    for (int r = 0; r < order; r++) {
+      int err = 0, tested = 0;
+      for (int j = from; j < to && (best < 0 || err < best); j++) {
+        int tx = mcd_gen_label(tb.gen, cc->gen, j + l);
+        if (tx < 0) continue;
+        err += car_decided(c->beat_data[j], cc->mod) != car_rotate(cc->mod, tx, r);
+        tested++;
+      }
+      if (tested > 0 && (best < 0 || err < best)) {
+        best = err;
+        tested_best = tested;
+        *lag = l;
+        *rot = r;
+      }
+    }
+  }
+  *ser = tested_best ? (double)best / tested_best : 1.0;
+  return best >= 0;
+}
+
+static int car_bit_errors(const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag, int rot,
+                          int64_t *bits) {
+  int err = 0;
+  *bits = 0;
+  for (int j = from; j < to; j++) {
+    int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
+    if (tx < 0) continue;
+    err += __builtin_popcount((unsigned)(car_decided(c->beat_data[j], cc->mod) ^ car_rotate(cc->mod, tx, rot)));
+    *bits += mcd_bits_per_symbol(cc->mod);
+  }
+  return err;
+}
+
+/* symbol error rate of M-PSK on AWGN, for judging the decisions after lock */
+static double car_ser_theory(int mod, double esn0_db) {
+  double g = pow(10.0, esn0_db / 10.0);
+  double q1 = 0.5 * erfc(sqrt(g) / M_SQRT2);
+  if (mod == MCD_M_MOD_BPSK) return 0.5 * erfc(sqrt(2.0 * g) / M_SQRT2);
+  if (mod == MCD_M_MOD_QPSK) return 2.0 * q1 - q1 * q1;
+  return erfc(sqrt(2.0 * g) * sin(M_PI / 8.0) / M_SQRT2);
+}
+
+static int car_check_channel(int ch) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  car_ch_t *cc = &car.ch[ch];
+  char msg[512];
+  int ok = 1;
+
+  /* model record of the same run */
+  mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
+  int next_ev = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
+      event_t *e = &c->ev[next_ev++];
+      mcd_chain_gate(m, 0);
+      mcd_chain_token(m, e->commit_kind != MCD_M_COMMIT_HITLESS, 0, 1, &e->cfg, e->epoch);
+    }
+    if (c->rst_idx > 0 && n == c->rst_idx) mcd_chain_token(m, 1, 1, 0, NULL, c->epoch);
+    int32_t ci, cq;
+    mcd_ic_apply(&s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_sym_t sym;
+    mcd_chain_sample(m, ci, cq, &sym, 1);
+  }
+  mcd_acq_t acq;
+  mcd_chain_acq(m, &acq);
+  mcd_chain_free(m);
+
+  /* acquisitions: the first symbol, every flushing epoch and the restart mark */
+  int seg_start[CAR_MAX_SEG + 1], nseg = 0;
+  int64_t seg_sample[CAR_MAX_SEG];
+  int prev_epoch = -1;
+  for (int j = 0; j < c->nbeats && nseg < CAR_MAX_SEG; j++) {
+    int epoch = (int)(c->beat_user[j] & 15);
+    int start = j == 0 || ((c->beat_user[j] >> 5) & 1);
+    int64_t at = (c->beat_user[j] >> 5) & 1 ? c->rst_idx : -1;
+    if (epoch != prev_epoch) {
+      for (int e = 0; e < c->num_events; e++) {
+        if (c->ev[e].epoch == epoch && c->ev[e].commit_kind != MCD_M_COMMIT_HITLESS) {
+          start = 1;
+          if (at < 0) at = c->ev[e].idx;
+        }
+      }
+    }
+    prev_epoch = epoch;
+    if (!start) continue;
+    seg_start[nseg] = j;
+    seg_sample[nseg] = at < 0 ? 0 : at;
+    nseg++;
+  }
+  seg_start[nseg] = c->nbeats;
+
+  int slips = 0;
+  for (int j = 0; j < c->nbeats; j++) slips += (c->beat_user[j] >> 6) & 1;
+  int order = 1 << mcd_bits_per_symbol(cc->mod);
+
+  for (int g = 0; g < nseg; g++) {
+    int from = seg_start[g], to = seg_start[g + 1];
+    int lock_at = -1, drops = 0;
+    for (int j = from; j < to; j++) {
+      int lock = (c->beat_user[j] >> 4) & 1;
+      if (lock && lock_at < 0) lock_at = j - from;
+      if (!lock && lock_at >= 0) drops++;
+    }
+    /* the first symbol delivered after a commit point was sent a few dozen symbols before it */
+    double u = ((double)seg_sample[g] - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
+    int64_t lag_lo = (int64_t)floor(u) - from - 48, lag_hi = lag_lo + 56;
+    int64_t lag = 0;
+    int rot = 0;
+    double ser = 1.0;
+    int fit_from = lock_at >= 0 ? from + lock_at + 200 : to - 1000;
+    if (fit_from < from) fit_from = from;
+    int fit_to = fit_from + 800 < to ? fit_from + 800 : to;
+    int fitted = fit_to > fit_from && car_fit(c, cc, fit_from, fit_to, lag_lo, lag_hi, &lag, &rot, &ser);
+    printf("channel %d acquisition %d: %d symbols, LOCK at symbol %d, %d unlocked symbols after it, "
+           "rotation %d of %d, symbol error rate %.4f at lag %lld\n",
+           ch, g, to - from, lock_at, drops, rot, order, ser, (long long)lag);
+    if (cc->never_lock && lock_at >= 0) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK set at symbol %d of acquisition %d, which must never lock", ch,
+               lock_at, g);
+      set_fail(msg);
+      ok = 0;
+    }
+    int long_enough = to - from > cc->lock_limit || g == nseg - 1;
+    if (cc->lock_limit && long_enough && (lock_at < 0 || lock_at >= cc->lock_limit)) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: LOCK at symbol %d, the target is within %d", ch, g,
+               lock_at, cc->lock_limit);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (cc->hold_lock && drops) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK dropped on %d symbols after it was set", ch, drops);
+      set_fail(msg);
+      ok = 0;
+    }
+    double ser_limit = 2.0 * car_ser_theory(cc->mod, cc->esn0) + 0.01;
+    if (lock_at >= 0 && fitted && ser > ser_limit) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: symbol error rate %.3f after LOCK, at most %.3f expected",
+               ch, g, ser, ser_limit);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (lock_at >= 0 && cc->sync_en && fitted && rot != 0) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: rotation %d of %d with the sync word on", ch, g,
+               rot, order);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (cc->slips > 0 && cc->sync_en && lock_at >= 0 && to - from > 2000) {
+      int64_t l2 = lag;
+      int r2 = 0;
+      double s2 = 1.0;
+      car_fit(c, cc, to - 800, to, lag, lag, &l2, &r2, &s2);
+      printf("channel %d: rotation %d at the end, symbol error rate %.4f\n", ch, r2, s2);
+      if (r2 != 0) {
+        snprintf(msg, sizeof(msg), "channel %d: rotation %d after the slip, the sync word did not restore it", ch,
+                 r2);
+        set_fail(msg);
+        ok = 0;
+      }
+    }
+    if (cc->ber_from && g == nseg - 1) {
+      int64_t bits;
+      int err = car_bit_errors(c, cc, from + cc->ber_from, to, lag, rot, &bits);
+      double ber = bits ? (double)err / bits : 1.0;
+      printf("ber channel %d: %d errors in %lld bits over %d symbols, BER %.3g at Es/N0 %.2f dB, target %.0e "
+             "(0.5 dB above the theoretical %.2f dB)\n",
+             ch, err, (long long)bits, to - from - cc->ber_from, ber, car.ber_esn0, CAR_BER_TARGET,
+             car.ber_esn0 - CAR_BER_MARGIN_DB);
+      if (to - from - cc->ber_from < 20000 || ber > CAR_BER_TARGET) {
+        snprintf(msg, sizeof(msg), "channel %d: BER %.3g over %d symbols, target %.0e over at least 20,000", ch,
+                 ber, to - from - cc->ber_from, CAR_BER_TARGET);
+        set_fail(msg);
+        ok = 0;
+      } else if (err > 0) {
+        double at = car_theory_esn0(8, ber);
+        printf("ber channel %d: implementation loss %.2f dB at BER %.3g\n", ch, car.ber_esn0 - at, ber);
+      }
+    }
+  }
+
+  if (cc->slips >= 0 && slips != cc->slips) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the slip flag, expected %d", ch, slips, cc->slips);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (acq.slips != slips) {
+    snprintf(msg, sizeof(msg), "channel %d: model counted %d slips, the block flagged %d", ch, acq.slips, slips);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
+    snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (cc->drop_window && c->rst_idx > 0) {
+    int first_drop = -1;
+    for (int j = 0; j < c->nbeats; j++) {
+      if ((c->beat_user[j] >> 5) & 1) {
+        for (int g = nseg - 1; g >= 0; g--)
+          if (seg_start[g] < j) {
+            first_drop = j - seg_start[g];
+            break;
+          }
+        break;
+      }
+    }
+    printf("channel %d: first symbol dropped at the stall is symbol %d, estimate sent at symbol %d\n", ch,
+           first_drop, cc->drop_window);
+    if (first_drop < cc->drop_window || first_drop > cc->drop_window + 5) {
+      snprintf(msg, sizeof(msg), "channel %d: the restart did not fall between the estimate's send and load", ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  if (cc->wrong_candidate) {
+    double miss = fabs(acq.first_freq - cc->cfo);
+    printf("channel %d: first estimate of the model %.4f of Rs, carrier at %.4f\n", ch, acq.first_freq, cc->cfo);
+    if (miss < 1.0 / 16.0) {
+      snprintf(msg, sizeof(msg), "channel %d: the model picked the right 8PSK candidate, the case is not covered",
+               ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+static int car_figures(void) {
+  if (!car.active) return 1;
+  int ok = 1;
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if (car.ch[ch].used) ok &= car_check_channel(ch);
+  return ok;
+}
+
+/* slip counts of the carrier tests are checked against the flags or not at all, overflows must be zero */
+static uint32_t car_errs_mask(int ch) { return car.active && car.ch[ch].slips != 0 ? 0xFFFF0000u : 0xFFFFFFFFu; }
+
+static int car_report(int ch, uint32_t errs) {
+  char msg[256];
+  if (!car.active || car.ch[ch].slips <= 0) return 1;
+  if ((errs & 0xFFFFu) != (uint32_t)car.ch[ch].slips) {
+    snprintf(msg, sizeof(msg), "channel %d: ERRS counts %u slips, expected %d", ch, (unsigned)(errs & 0xFFFFu),
+             car.ch[ch].slips);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
+}
+
+/* commit events of a channel, for running the model without the block */
+int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  if (k >= c->num_events) return 0;
+  *idx = c->ev[k].idx;
+  *kind = c->ev[k].commit_kind;
+  *epoch = c->ev[k].epoch;
+  *cfg = c->ev[k].cfg;
+  return 1;
+}
+
+int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
 
 static int build_test(const char *name) {
   plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
@@ -351,15 +1096,17 @@ static int build_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x60, 0);
     /* busy: the same channel again at once */
     op(OP_WRITE, MCD_COMMIT, 0x20, 0);
-    op(OP_WAIT, 0, 3000, 0);
+    op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 5, 0, 0);
+    op(OP_POLL_BUSY, 5, POLL_LIMIT, 0);
     for (int ch = 0; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
     op(OP_CHECK_LOAD, 0, 0, 0);
     /* channel 6 fits at R = 4 */
     op(OP_WRITE, MCD_CH_DECIM(6), MCD_DECIM_VAL(4, 0, 0x28000), 0);
     op(OP_WRITE, MCD_COMMIT, 0x40, 0);
-    op(OP_WAIT, 0, 3000, 0);
+    op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 6, 0, 0);
+    op(OP_POLL_BUSY, 6, POLL_LIMIT, 0);
     op(OP_CHECK_ADM, 6, 0, 0);
     op(OP_CHECK_LOAD, 0, 0, 0);
     tb.sess[tb.cur].ch[5].expect_symbols = 1;
@@ -432,6 +1179,468 @@ static int build_test(const char *name) {
     op(OP_CHECK_ADM, 5, 0, 0);
     return 1;
   }
+  if (build_car_test(name)) return 1;
+  return build_commit_test(name);
+}
+
+
+/* commit path tests */
+
+#define KEPT_PLANS 32
+
+static plan_t kept[KEPT_PLANS];
+static int num_kept;
+
+static uint32_t freq_word(double mhz) { return (uint32_t)(int64_t)llround(mhz / 400.0 * 4294967296.0); }
+
+static double plan_ns(const plan_t *p) { return p->cic_r * (double)(1 << p->hb) * (p->sps_q16 / 65536.0); }
+
+/* frequency step of a fraction of the symbol rate, in FREQ units */
+static uint32_t plan_step(const plan_t *p, double fraction) {
+  return (uint32_t)(int64_t)llround(fraction * 4294967296.0 / plan_ns(p));
+}
+
+static void keep_plans(const plan_t *p, int n) {
+  for (int k = 0; k < n && num_kept < KEPT_PLANS; k++) kept[num_kept++] = p[k];
+}
+
+static void write_mode(const plan_t *p, int lane, int off) {
+  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, p->rolloff, lane, p->sync_en, off), 0);
+}
+
+/* commit, read the recorded point once placed and poll until the token has left the demapper */
+static void commit_and_poll(uint32_t mask, uint32_t wait) {
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  op(OP_WAIT, 0, wait, 0);
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((mask >> ch) & 1)) continue;
+    op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+  }
+}
+
+/* the same registers read by the first session, so that both sessions place their commits alike */
+static void session_preamble(void) {
+  op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
+  op(OP_CHECK, MCD_BUILD, (uint32_t)tb.num_channels | ((uint32_t)tb.num_lanes << 8), 0x33Fu);
+}
+
+/* the second session of untouched_identical sees the same band from its first sample */
+static void replay_band(void) {
+  mcd_gen_free(tb.gen);
+  mcd_rng_seed(&tb.rng, tb.seed * 0x2545F4914F6CDD1Dull + 1);
+  tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
+  for (int k = 0; k < num_kept; k++) add_signal(&kept[k]);
+}
+
+static void record_emit(chan_t *c, int64_t n, int epoch) {
+  if (c->nemit == c->emit_cap) {
+    c->emit_cap = c->emit_cap ? 2 * c->emit_cap : 4096;
+    c->emit = (int64_t *)realloc(c->emit, (size_t)c->emit_cap * sizeof(int64_t));
+    c->emit_epoch = (int *)realloc(c->emit_epoch, (size_t)c->emit_cap * sizeof(int));
+  }
+  c->emit[c->nemit] = n;
+  c->emit_epoch[c->nemit] = epoch;
+  c->nemit++;
+}
+
+static int cmp_i64(const void *a, const void *b) {
+  int64_t x = *(const int64_t *)a, y = *(const int64_t *)b;
+  return x < y ? -1 : x > y;
+}
+
+/* symbols from the commit point to the first symbol of the new epoch. The port figure takes the
+   beat of that symbol, less the channel's own latency from sample to beat (the median over the
+   next 64 symbols of the epoch), against the cycle the commit point was accepted in. */
+static int measure_latency(session_t *s, int ch) {
+  static const char *const kind_name[5] = {"refused", "flushing", "hitless", "off", "lane move"};
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  int ok = 1;
+  for (int e = 0; e < c->num_events; e++) {
+    event_t *ev = &c->ev[e];
+    if (ev->commit_kind == MCD_M_COMMIT_OFF) continue;
+    int first = -1;
+    for (int k = 0; k < c->nemit && k < c->nbeats; k++) {
+      if (c->emit_epoch[k] == ev->epoch && c->emit[k] >= ev->idx) {
+        first = k;
+        break;
+      }
+    }
+    int64_t lat[64];
+    int nlat = 0;
+    for (int k = first + 1; first >= 0 && k < c->nemit && k < c->nbeats && nlat < 64; k++) {
+      if (c->emit_epoch[k] != ev->epoch) break;
+      lat[nlat++] = c->beat_cycle[k] - s->cycle[c->emit[k]];
+    }
+    if (first < 0 || nlat < 16) {
+      snprintf(msg, sizeof(msg), "channel %d epoch %d: too few symbols of the new epoch to measure the commit", ch,
+               ev->epoch);
+      set_fail(msg);
+      ok = 0;
+      continue;
+    }
+    qsort(lat, (size_t)nlat, sizeof(lat[0]), cmp_i64);
+    double ns = ev->cfg.cic_r * (double)(1 << ev->cfg.hb) * (ev->cfg.sps_q16 / 65536.0);
+    double model = (double)(c->emit[first] - ev->idx) / ns;
+    double port = (double)(c->beat_cycle[first] - lat[nlat / 2] - s->cycle[ev->idx]) / ns;
+    printf("commit latency channel %d epoch %d (%s): first symbol %.2f symbols after the commit point at the "
+           "port, %.2f in the model\n",
+           ch, ev->epoch, kind_name[ev->commit_kind], port, model);
+    if (port > tb.latency_max) tb.latency_max = port;
+    if (port > 2.0 || model > 2.0) {
+      snprintf(msg, sizeof(msg), "channel %d epoch %d: first symbol of the new epoch %.2f symbols after the commit "
+               "point (model %.2f), more than 2", ch, ev->epoch, port, model);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+/* every channel but the committed one leaves both sessions beat for beat alike */
+static int check_untouched(void) {
+  char msg[256];
+  int ok = 1;
+  if (tb.cur != 1) {
+    set_fail("untouched_identical: the second session did not run");
+    return 0;
+  }
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    chan_t *a = &tb.sess[0].ch[ch], *b = &tb.sess[1].ch[ch];
+    if (ch == tb.replay_ch || (a->num_events == 0 && b->num_events == 0)) continue;
+    int same = a->nbeats == b->nbeats && a->nbeats > 0 && a->num_events == b->num_events;
+    for (int e = 0; same && e < a->num_events; e++) same = a->ev[e].idx == b->ev[e].idx;
+    for (int k = 0; same && k < a->nbeats; k++)
+      same = a->beat_data[k] == b->beat_data[k] && a->beat_user[k] == b->beat_user[k];
+    printf("channel %d: %d symbols with the commit on channel %d, %d without, %s\n", ch, a->nbeats, tb.replay_ch,
+           b->nbeats, same ? "identical" : "different");
+    if (!same) {
+      snprintf(msg, sizeof(msg), "channel %d: output differs between the runs with and without the commit on "
+               "channel %d", ch, tb.replay_ch);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+static void events_and_irq(const plan_t *p, int n, uint32_t expect_event) {
+  uint32_t mask = 0;
+  for (int k = 0; k < n; k++) {
+    mask |= 1u << p[k].ch;
+    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), expect_event, expect_event);
+  }
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, mask, 0);
+  op(OP_CHECK, MCD_IRQ_STATUS, mask, mask);
+  op(OP_CHECK_IRQ, 0, 1, 0);
+  for (int k = 0; k < n; k++) {
+    op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
+    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), 0, 0x3Fu);
+  }
+  op(OP_CHECK, MCD_IRQ_STATUS, 0, mask);
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+}
+
+/* the winner of a race placed and complete, the loser refused with its interrupt, which is then cleared */
+static void race_outcome(int winner, int loser) {
+  op(OP_WAIT, 0, 120, 0);
+  op(OP_READ_CMT, (uint32_t)winner, 0, 0);
+  op(OP_POLL_BUSY, (uint32_t)winner, POLL_LIMIT, 0);
+  op(OP_CHECK_ADM, (uint32_t)winner, 0, 0);
+  op(OP_CHECK_ADM, (uint32_t)loser, 0, 0);
+  op(OP_CHECK_LOAD, 0, 0, 0);
+  op(OP_CHECK, MCD_IRQ_STATUS, 1u << loser, 1u << loser);
+  op(OP_CHECK_IRQ, 0, 1, 0);
+  op(OP_WRITE, MCD_CH_EVENT(loser), MCD_EVENT_REFUSED, 0);
+  op(OP_CHECK, MCD_CH_EVENT(loser), 0, 0x3Fu);
+  op(OP_CHECK_IRQ, 0, 0, 0);
+}
+
+static int build_commit_test(const char *name) {
+  if (!strcmp(name, "commit_latency")) {
+    /* 40 and 6.25 Msym/s: enable, hitless step of 0.5% of Rs, AGC change with FREQ back, and on the large
+       build a lane move and back, 30,000 samples apart */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-101.0), -14.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(37.5), -14.0, 300.0},
+    };
+    tb.latency_test = 1;
+    bringup_ops(p, 2, 30000);
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq + plan_step(&p[k], 0.005), 0);
+    commit_and_poll(0x6, 120);
+    op(OP_RUN_TO, 0, 60000, 0);
+    for (int k = 0; k < 2; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x1C00, 5), 0);
+    }
+    commit_and_poll(0x6, 120);
+    int64_t end = 90000;
+    if (tb.num_lanes > 1) {
+      op(OP_RUN_TO, 0, 90000, 0);
+      for (int k = 0; k < 2; k++) write_mode(&p[k], 1, 0);
+      commit_and_poll(0x6, 400);
+      op(OP_RUN_TO, 0, 120000, 0);
+      for (int k = 0; k < 2; k++) write_mode(&p[k], 0, 0);
+      commit_and_poll(0x6, 400);
+      end = 150000;
+    }
+    op(OP_RUN_TO, 0, (uint32_t)end, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    events_and_irq(p, 2, MCD_EVENT_EPOCH | MCD_EVENT_LOCK);
+    return 1;
+  }
+  if (!strcmp(name, "untouched_identical")) {
+    /* four channels, a flushing commit on channel 3 after 30,000 samples, then the same band and
+       seed again from reset without it, 80,000 samples each */
+    plan_t p[4] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {3, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+        {5, MCD_M_MOD_BPSK, 4, 0, 0x28000, 30, 0, 0, freq_word(150.0), -16.0, 300.0},
+        {6, MCD_M_MOD_QPSK, 32, 1, 0x32000, 20, 0, 0, freq_word(-130.0), -16.0, 300.0},
+    };
+    tb.replay = 1;
+    tb.replay_ch = 3;
+    tb.all_final = 1;
+    keep_plans(p, 4);
+    bringup_ops(p, 4, 30000);
+    op(OP_WRITE, MCD_CH_MODE(3), MCD_MODE_VAL(MCD_M_MOD_QPSK, 35, 0, 0, 0), 0);
+    commit_and_poll(0x8, 120);
+    op(OP_RUN_TO, 0, 80000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 4; k++) op(OP_REPORT, (uint32_t)p[k].ch, 0, 0);
+    op(OP_RESET, 0, 7, 0);
+    session_preamble();
+    for (int k = 0; k < 4; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_DECIM(p[k].ch), MCD_DECIM_VAL(p[k].cic_r, p[k].hb, p[k].sps_q16), 0);
+      op(OP_WRITE, MCD_CH_MODE(p[k].ch), MCD_MODE_VAL(p[k].mod, p[k].rolloff, p[k].lane, p[k].sync_en, 0), 0);
+      op(OP_WRITE, MCD_CH_LOOP(p[k].ch), MCD_RST_LOOP, 0);
+    }
+    op(OP_WRITE, MCD_COMMIT, 0x6C, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < 4; k++) {
+      op(OP_READ_CMT, (uint32_t)p[k].ch, 0, 0);
+      op(OP_POLL_BUSY, (uint32_t)p[k].ch, POLL_LIMIT, 0);
+      op(OP_CHECK, MCD_CH_STATUS(p[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
+    }
+    op(OP_RUN_TO, 0, 80000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_race")) {
+    /* lane 0 holds 2048 + 1024 of 3686, so one more R = 8 channel (512) fits and a second does not */
+    plan_t base[2] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 25, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-90.0), -16.0, 300.0},
+    };
+    plan_t c2 = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-20.0), -16.0, 300.0};
+    plan_t c3 = {3, MCD_M_MOD_BPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(30.0), -16.0, 300.0};
+    plan_t c4 = {4, MCD_M_MOD_QPSK, 8, 0, 0x50000, 30, 0, 0, freq_word(90.0), -16.0, 300.0};
+    bringup_ops(base, 2, 20000);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* one write, the lower channel takes the capacity */
+    add_channel(&c2);
+    add_channel(&c3);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 3, 0);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_COMMIT, 0x0C, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    op(OP_WRITE, MCD_COMMIT, 0x04, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY | (MCD_REFUSE_BUSY << 8), MCD_STATUS_BUSY | (7u << 8));
+    race_outcome(2, 3);
+    op(OP_RUN_TO, 0, 40000, 0);
+
+    /* channel 2 off, then two writes two cycles apart: the earlier one, for channel 4, wins */
+    write_mode(&c2, 0, 1);
+    commit_and_poll(0x04, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    add_channel(&c4);
+    op(OP_COMMIT_BURST, 0x10, 0x08, 0);
+    op(OP_CHECK, MCD_CH_STATUS(4), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    race_outcome(4, 3);
+    op(OP_RUN_TO, 0, 70000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_race_queued")) {
+    /* channels 5 to 7 out of range keep admission busy while the writes for channels 4 and 3 wait
+       behind them; the earlier write, for channel 4, takes the last capacity */
+    plan_t base[2] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 25, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(-90.0), -16.0, 300.0},
+    };
+    plan_t c3 = {3, MCD_M_MOD_BPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(30.0), -16.0, 300.0};
+    plan_t c4 = {4, MCD_M_MOD_QPSK, 8, 0, 0x50000, 30, 0, 0, freq_word(90.0), -16.0, 300.0};
+    bringup_ops(base, 2, 20000);
+    add_channel(&c3);
+    add_channel(&c4);
+    for (int ch = 5; ch < 8; ch++) op(OP_WRITE, MCD_CH_DECIM(ch), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_COMMIT_BURST, 0xE0, 0x10, 0x08);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 4, 0, 0);
+    op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    for (int ch = 3; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 50000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "mix_40m_16x100k")) {
+    /* sixteen 0.1 Msym/s channels on the lowest numbers with aligned decimators, one 40 Msym/s R = 2
+       channel on channel 16, all on lane 0, 200,000 samples (50 and 20,000 symbols) */
+    plan_t p[17];
+    for (int k = 0; k < 16; k++) {
+      plan_t slow = {k, k % 3, 64, 4, 256000, 20 + k % 3 * 5, 0, 0, freq_word(-190.0 + 11.5 * k), -30.0, 300.0};
+      p[k] = slow;
+    }
+    plan_t fast = {16, MCD_M_MOD_8PSK, 2, 0, 0x50000, 20, 0, 0, freq_word(100.0), -14.0, 300.0};
+    p[16] = fast;
+    bringup_ops(p, 17, 200000);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_DRAIN, 0, 6000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "band_edge_neighbour")) {
+    /* 40 Msym/s carriers at both band edges at Es/N0 20 dB, 2.5 and 5 samples per symbol, each with
+       a neighbour 20 dB stronger 1.25 Rs towards the centre; eight 1,024-symbol blocks */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(175.0), -30.0, 20.0},
+        {2, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-175.0), -30.0, 20.0},
+    };
+    plan_t loud[2] = {
+        {9, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(125.0), -10.0, 300.0},
+        {10, MCD_M_MOD_8PSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-125.0), -10.0, 300.0},
+    };
+    add_signal(&loud[0]);
+    add_signal(&loud[1]);
+    tb.mer_test = 1;
+    tb.mer_neighbour = 1;
+    tb.esn0 = 20.0;
+    bringup_ops(p, 2, 8 * 1024 * 10 + 4000);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_READ_MER, 1, 0, 0);
+    op(OP_READ_MER, 2, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "lane_move")) {
+    /* channel 3 moved from lane 0 to lane 1 and back while three neighbours run, 120,000 samples */
+    plan_t p[4] = {
+        {3, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {7, MCD_M_MOD_8PSK, 4, 0, 0x28000, 25, 0, 0, freq_word(40.0), -16.0, 300.0},
+        {20, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 1, 0, freq_word(-140.0), -16.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 1, 0, freq_word(130.0), -16.0, 300.0},
+    };
+    bringup_ops(p, 4, 40000);
+    for (int pass = 0; pass < 2; pass++) {
+      write_mode(&p[0], 1 - pass, 0);
+      op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+      op(OP_WAIT, 0, 90, 0);
+      op(OP_CHECK, MCD_CH_STATUS(3), MCD_STATUS_GATED | MCD_STATUS_BUSY, MCD_STATUS_GATED | MCD_STATUS_BUSY);
+      op(OP_WAIT, 0, 300, 0);
+      op(OP_READ_CMT, 3, 0, 0);
+      op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, 3, 0, 0);
+      op(OP_CHECK, MCD_CH_STATUS(3), 0, MCD_STATUS_GATED);
+      op(OP_CHECK_LOAD, 0, 0, 0);
+      op(OP_CHECK_LOAD, 1, 0, 0);
+      op(OP_RUN_TO, 0, 80000 + 40000 * (uint32_t)pass, 0);
+    }
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 4; k++) op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "mode_off")) {
+    /* channel 2 off after 40,000 samples and on again after 70,000, its neighbour running, 110,000 samples */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {4, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+    };
+    bringup_ops(p, 2, 40000);
+    write_mode(&p[0], 0, 1);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_ENABLED | MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 70000, 0);
+    write_mode(&p[0], 0, 0);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_RUN_TO, 0, 110000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_CHECK_ADM, 4, 0, 0);
+    return 1;
+  }
+  if (!strcmp(name, "commit_acquiring")) {
+    /* two channels still acquiring: a hitless step of 0.1% of Rs 40 symbols after enable, then
+       40 symbols later a flushing AGC change that also takes FREQ back, 60,000 samples */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {5, MCD_M_MOD_QPSK, 4, 0, 0x28000, 25, 0, 0, freq_word(120.0), -16.0, 300.0},
+    };
+    tb.latency_test = 1;
+    bringup_ops(p, 2, 2560);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq - plan_step(&p[k], 0.001), 0);
+    commit_and_poll(0x24, 120);
+    op(OP_RUN_TO, 0, 5120, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), 0, MCD_STATUS_LOCK | MCD_STATUS_TRACK);
+    for (int k = 0; k < 2; k++) {
+      op(OP_WRITE, MCD_CH_FREQ(p[k].ch), p[k].freq, 0);
+      op(OP_WRITE, MCD_CH_AGC(p[k].ch), MCD_AGC_VAL(0x2400, 5), 0);
+    }
+    commit_and_poll(0x24, 120);
+    op(OP_RUN_TO, 0, 60000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int k = 0; k < 2; k++) op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+    for (int k = 0; k < 2; k++) op(OP_CHECK, MCD_CH_STATUS(p[k].ch), MCD_STATUS_LOCK, MCD_STATUS_LOCK);
+    return 1;
+  }
+  if (!strcmp(name, "shadow_in_flight")) {
+    /* a flushing commit of channel 2 after 40,000 samples, every shadow register of the channel
+       rewritten from t + 2 until its token has left the demapper, and that set committed at 70,000 */
+    plan_t p[2] = {
+        {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {4, MCD_M_MOD_8PSK, 16, 0, 0x40000, 25, 0, 0, freq_word(75.0), -16.0, 300.0},
+    };
+    const uint32_t later[7][2] = {
+        {0x00, freq_word(-62.5) + plan_step(&p[0], 0.003)},
+        {0x04, MCD_DECIM_VAL(4, 2, 0x40000)},
+        {0x08, MCD_MODE_VAL(MCD_M_MOD_QPSK, 25, 0, 1, 0)},
+        {0x0C, MCD_LOOP_VAL(7, 9, 5, 9, 0x50)},
+        {0x10, 0x0F0F3C3Cu},
+        {0x14, MCD_EQ_VAL(11, 9, 0)},
+        {0x18, MCD_AGC_VAL(0x1C00, 5)},
+    };
+    bringup_ops(p, 2, 40000);
+    op(OP_WRITE, MCD_CH_MODE(2), MCD_MODE_VAL(MCD_M_MOD_QPSK, 30, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_LOOP(2), MCD_LOOP_VAL(6, 8, 6, 8, 0x40), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x4, 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    /* before the commit point, around it, and with the token in the lane */
+    for (int k = 0; k < 7; k++) {
+      if (k == 3) op(OP_WAIT, 0, 50, 0);
+      if (k == 5) op(OP_WAIT, 0, 60, 0);
+      op(OP_WRITE, MCD_CH(2) + later[k][0], later[k][1] ^ (k == 0 ? 0x100u : 0u), 0);
+    }
+    op(OP_WRITE, MCD_CH_FREQ(2), later[0][1], 0);
+    op(OP_CHECK, MCD_CH_STATUS(2), MCD_STATUS_BUSY, MCD_STATUS_BUSY);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    for (int k = 0; k < 7; k++) check_reg(MCD_CH(2) + later[k][0], later[k][1]);
+    op(OP_RUN_TO, 0, 70000, 0);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_RUN_TO, 0, 100000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
 }
 
@@ -458,7 +1667,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   session_init(&tb.sess[0]);
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if (tb.ops[k].kind == OP_RUN_TO && tb.ops[k].data > tb.input_limit) tb.input_limit = tb.ops[k].data;
@@ -529,6 +1738,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
+    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED)) s->ch[ch].refused_event = 0;
     return;
   }
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
@@ -547,22 +1757,28 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     if (!((d >> ch) & 1)) continue;
     chan_t *c = &s->ch[ch];
     int reason;
-    /* tests place a repeated commit either within a few cycles of the first or long after its token */
-    int busy = c->any_accept && cycle - c->last_accept_cycle < BUSY_WINDOW;
+    /* an accepted commit is busy until a poll of STATUS.BUSY has seen it complete, as firmware
+       knows it, and a refused request until its decision in s + 4 */
+    int busy = c->in_flight || cycle < c->busy_until;
+    int64_t start = 0;
+    if (!busy) {
+      start = cycle + 1 > s->adm_start + 2 ? cycle + 1 : s->adm_start + 2;
+      s->adm_start = start;
+    }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
     if (kind == MCD_M_COMMIT_REFUSED) {
       c->refused_event = 1;
+      if (!busy) c->busy_until = start + 5;
       continue;
     }
-    c->any_accept = 1;
-    c->last_accept_cycle = cycle;
+    c->in_flight = 1;
     c->epoch = (c->epoch + 1) & 15;
     if (c->npend < MAX_EVENTS) {
       mcd_cfg_decode(&s->shadow[ch], &c->cfg_pending[c->npend]);
       c->kind_pending[c->npend] = kind;
       c->epoch_pending[c->npend] = c->epoch;
-      c->commit_cycle[c->npend] = cycle;
+      c->commit_cycle[c->npend] = start - 1;
       c->npend++;
     }
   }
@@ -591,7 +1807,8 @@ void mcd_dpi_ic_idx(long long idx) {
   s->ic_pending = 0;
 }
 
-/* recorded commit point of the oldest unread commit, checked against the t + 64 rule */
+/* recorded commit point of the oldest unread commit: the first sample accepted in cycle s + 63 or
+   later, s being the cycle its evaluation started */
 void mcd_dpi_cmt_idx(int ch, long long idx) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -609,14 +1826,18 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
       break;
     }
   }
+  /* a lane move records the first sample after its 256-sample gate */
+  int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
+  if (move && expect >= 0) expect += LANE_MOVE_GATE;
   if (expect != idx) {
-    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle t + 64)",
-             ch, idx, (long long)expect);
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle s + 63%s)",
+             ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
   }
   if (c->num_events < MAX_EVENTS) {
     event_t *e = &c->ev[c->num_events++];
     e->idx = idx;
+    e->gate_idx = move ? idx - LANE_MOVE_GATE : -1;
     e->commit_kind = c->kind_pending[k];
     e->epoch = c->epoch_pending[k];
     e->cfg = c->cfg_pending[k];
@@ -639,7 +1860,7 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
     c->beat_cycle = (int64_t *)realloc(c->beat_cycle, (size_t)c->cap * sizeof(int64_t));
   }
   c->beat_data[c->nbeats] = (uint32_t)tdata & 0xFFFFFFu;
-  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x3Fu;
+  c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
 }
@@ -649,6 +1870,8 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   printf("channel %d: STATUS 0x%08x ERRS 0x%08x DROPS %d EVENT 0x%02x RST_IDX %lld\n", ch, (unsigned)status,
          (unsigned)errs, drops, (unsigned)event, rst_idx);
   tb.sess[tb.cur].ch[ch].rst_idx = rst_idx;
+  car_report(ch, (uint32_t)errs);
+  errs = (int)((uint32_t)errs & car_errs_mask(ch));
   if (tb.expect_restart) {
     if (drops == 0 || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
@@ -657,6 +1880,10 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
     }
     if ((errs >> 16) != 0) {
       snprintf(msg, sizeof(msg), "channel %d: elastic buffer overflow (ERRS 0x%08x)", ch, (unsigned)errs);
+      set_fail(msg);
+    }
+    if (!(event & MCD_EVENT_DROP)) {
+      snprintf(msg, sizeof(msg), "channel %d: EVENT.DROP not set after a drop (EVENT 0x%02x)", ch, (unsigned)event);
       set_fail(msg);
     }
   } else if (errs != 0 || drops != 0 || rst_idx != 0) {
@@ -711,6 +1938,7 @@ void mcd_dpi_mer_read(int ch, int value) { tb.sess[tb.cur].ch[ch].mer_reg = valu
 /* reset ends the session: what the block delivered so far must be a prefix of the model */
 void mcd_dpi_reset(void) {
   if (tb.cur + 1 >= MAX_SESSIONS) return;
+  if (tb.replay) replay_band();
   tb.cur++;
   session_init(&tb.sess[tb.cur]);
   for (int ch = 0; ch < MCD_M_MAX_CH; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 0;
@@ -857,7 +2085,13 @@ static int check_channel(int si, int ch, int final) {
   mcd_chain_t *ideal = tb.mer_test ? mcd_chain_new(MCD_M_KIND_DOUBLE) : NULL;
   int next_ev = 0, k = 0, ok = 1, nd = 0;
   int64_t expected = 0;
+  c->nemit = 0;
   for (int64_t n = 0; n < s->n; n++) {
+    for (int g = next_ev; g < c->num_events; g++) {
+      if (c->ev[g].gate_idx != n) continue;
+      mcd_chain_gate(fixed, 1);
+      if (ideal) mcd_chain_gate(ideal, 1);
+    }
     while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
       event_t *e = &c->ev[next_ev++];
       int off = e->commit_kind == MCD_M_COMMIT_OFF;
@@ -873,6 +2107,7 @@ static int check_channel(int si, int ch, int final) {
     mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
+      record_emit(c, n, sym.epoch);
       expected++;
       if (ok && k < c->nbeats) {
         if (sym.tdata != c->beat_data[k] || sym.tuser != c->beat_user[k]) {
@@ -911,6 +2146,7 @@ static int check_channel(int si, int ch, int final) {
     set_fail(msg);
     ok = 0;
   }
+  if (ok && final && tb.latency_test) ok = measure_latency(s, ch);
   if (ideal) {
     double mer_f = mcd_chain_mer_db(fixed), mer_d = mcd_chain_mer_db(ideal);
     int reg_f = mcd_chain_mer_reg(fixed);
@@ -930,7 +2166,8 @@ static int check_channel(int si, int ch, int final) {
       set_fail(msg);
       ok = 0;
     }
-    if (mer_d < tb.esn0 - 1.0) {
+    /* a neighbour costs the algorithm itself some MER, so only the distance to the double model counts */
+    if (mer_d < tb.esn0 - 1.0 && !tb.mer_neighbour) {
       snprintf(msg, sizeof(msg), "channel %d: double model MER %.2f dB at Es/N0 %.1f dB, the algorithm loses "
                "more than 1 dB", ch, mer_d, tb.esn0);
       set_fail(msg);
@@ -951,7 +2188,9 @@ static int check_channel(int si, int ch, int final) {
 int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
-    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur);
+    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+  ok &= car_figures();
+  if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
   *msg = out;
@@ -959,6 +2198,26 @@ int mcd_dpi_check(const char **msg) {
 }
 
 void mcd_dpi_fail(const char *why) { set_fail(why); }
+
+
+/* a poll has seen STATUS.BUSY clear, so the channel's commits are complete */
+void mcd_dpi_not_busy(int ch, int status, int polls) {
+  tb.sess[tb.cur].ch[ch].in_flight = 0;
+  printf("channel %d: STATUS 0x%08x, BUSY clear after %d polls\n", ch, (unsigned)status, polls);
+}
+
+void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
+  char msg[256];
+  printf("scheduler: at most %d items of one channel between its offer and the lane output, longest wait %lld "
+         "cycles (depth %d, lag bound %d cycles)\n",
+         occupancy, wait_cycles, depth, 2 * depth);
+  /* every test runs an admitted load, so the lag bound holds in every one */
+  if (occupancy > depth + 1 || wait_cycles > 2 * depth) {
+    snprintf(msg, sizeof(msg), "elastic buffer beyond its bound: %d items held, wait %lld cycles, depth %d", occupancy,
+             wait_cycles, depth);
+    set_fail(msg);
+  }
+}
 
 #ifdef __cplusplus
 }
