@@ -50,7 +50,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
-| `make pnr BUILD=small` | ASAP7 place and route |
+| `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
 
 The test command, which CI runs after `make lint` and `make elab`, is
 `make test`. It needs Verilator 5.052, slang and Yosys with `read_slang` on
@@ -70,10 +70,16 @@ requirements' figures.
 | timing loop at +500 and -500 ppm, 2.1 to 5 samples per symbol | locked | locked, 0.004 to 0.011 symbols RMS | `make test TEST=tim_lock_sps4` and the other tim_lock tests |
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
-| ASAP7 cells, small build | (plan: 120,000 to 130,000) | 632,681, of which 13,585 per tuner | `make synth BUILD=small` (see known issues) |
+| ASAP7 cells, small build | 130,000 or fewer | 632,681, of which 13,585 per tuner, setup WNS -17.1 ns before placement | `make synth BUILD=small` on cac11b3 (see known issues) |
+| layout, whole small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not attempted, 632,681 cells against about 60,000 that route in 24 GB | `make pnr BUILD=small` |
+| layout, large build at 8 channels | as above | not attempted, about 1,050,000 cells (the small build and a second lane of 416,384) | `make pnr BUILD=large8` |
+| layout, mcd_ddc alone (small build) | as above | routed, 16,181 cells, 0 DRC, setup WNS +463.2 ps (WC) and +1287.9 ps (BC), hold WNS +75.3 ps (WC) and +12.8 ps (BC), peak 5.1 GB, 20 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
+| layout, mcd_in alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_in` on 0d094ca |
 
 The BER and lock-time targets are not measured yet, because the carrier
-frequency estimator is not built. Layout (`make pnr`) has not been run. The mutant
+frequency estimator is not built. Both layout builds are past 40,000 cells and
+far past what routes in 24 GB, so `make pnr` lays them out unit by unit from one
+config and SDC, and the units not listed above were not routed. The mutant
 table is `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy of
 the tree), and `make mutants` runs it.
 
