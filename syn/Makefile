@@ -69,7 +69,7 @@ synth: synth-timing
 # unit from this config and SDC, smallest first. UNIT names one of them.
 ifeq ($(UNIT),)
 pnr:
-	for unit in $(MCD_UNITS); do $(MAKE) pnr BUILD=$(BUILD) UNIT=$$unit; done
+	status=0; for unit in $(MCD_UNITS); do $(MAKE) pnr BUILD=$(BUILD) UNIT=$$unit || status=1; done; exit $$status
 else
 pnr: check-flow sources
 	$(ORFS) finish
