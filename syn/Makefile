@@ -11,7 +11,10 @@ RESULTS := $(WORK)/results/asap7/$(MCD_NICKNAME)/base
 
 SOURCES := $(WORK)/mcd_sources.txt
 
-ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
+# Yosys overflowed the 8 MB default stack in a worker thread on the large
+# build (opt_clean after techmap), so the flow runs with a 1 GB stack limit,
+# which threads also take as their stack size.
+ORFS = ulimit -s 1048576 && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp
