@@ -102,10 +102,12 @@ counter in the cycle the entry is written. Entry a is older than entry b when
 (ts_a - ts_b) modulo 256, read as a signed 8-bit number, is negative. Equal
 times are a tie. The comparison is exact while the two entries arrived less
 than 128 cycles apart. Every head compared in one decision has waited at most
-the lag bound below, so this holds under admitted load.
-Above admitted load an old head can be ranked wrongly, which changes only the
-choice among eligible channels and never the order within a channel, the
-holdoff or the work conservation.
+the lag bound below, so this holds under admitted load. At 4 channels it holds
+for any input, because no entry can wait longer than 88 cycles (see
+Verification). Above admitted load at more channels an old head can be ranked
+wrongly. The order within a channel and the holdoff never depend on the
+ranking, but the choice among eligible channels does, and a ranking that is
+not a strict order can leave the lane idle for a cycle.
 
 An item offered to a full buffer is dropped, and ``sched_ovf[n]`` is high for
 one cycle, in the cycle after the offer. The full test uses the occupancy at
@@ -249,50 +251,173 @@ Verification
 The checker ``mcd_sched_chk`` is bound to every instance. It recomputes the
 eligibility of every channel and the oldest eligible head of every lane in one
 cycle, from its own grant history, and asserts that the arbiter grants exactly
-that channel. The bench in ``dv/unit/sched`` drives tuner-like streams (one
-item every R input samples, chosen phases, ``s_axis_tvalid`` always high or
-with gaps) and compares every lane output with a cycle model of this section.
-It also checks the order, the holdoff and the wait of every item from the
-outputs alone, each item against the w of its own commit. The SymbiYosys
-harness in ``dv/formal/sched`` runs the scheduler at 4 channels and 1 lane with
-tuner-like streams of any admitted mix, any phases and any input gaps, and
-checks its properties from the ports.
+that channel. It keeps a shadow copy of every buffer and compares every lane
+output with the next item of its channel. The bench in ``dv/unit/sched``
+drives tuner-like streams (one item every R input samples, chosen phases,
+``s_axis_tvalid`` always high or with gaps) and compares every lane output with
+a cycle model of this section. It also checks the order, the holdoff and the
+wait of every item from the outputs alone, each item against the w of its own
+commit.
+
+Proofs
+~~~~~~
+
+``make formal`` runs SymbiYosys on the scheduler RTL (mcd_sched,
+mcd_sched_arb, mcd_sched_rank4, mcd_sched_merge and the register-array model
+of mcd_ram_1r1w) at NUM_CHANNELS = 4. The harnesses are in
+``dv/formal/sched``. Each property is an immediate assertion in a harness and
+is also a concurrent assertion of ``mcd_sched_chk``, which runs in every
+simulation of the unit bench and of the top level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Task
+     - Lanes
+     - Inputs
+     - Method
+     - Result
+   * - ``sched_lane`` lane1, lane2
+     - 1, 2
+     - any
+     - k-induction, smtbmc bitwuzla, depth 6
+     - proved
+   * - ``sched_bound`` prove
+     - 1
+     - any
+     - BOUND_METHOD
+     - BOUND_RESULT
+   * - ``sched`` bmc
+     - 1
+     - every admitted mix of tuner-like streams, any phases and input gaps
+     - abc bmc3
+     - no failure to depth 14
+   * - ``sched`` mix11
+     - 1
+     - R = 64, 8, 4, 2 (w = 2, 2, 2, 4), any phases and input gaps
+     - abc bmc3
+     - no failure to depth 18
+
+"Any input" means that in every cycle ``ddc_vld``, the tok flag, the epoch of
+an item with tok, ``ctl_lane`` and ``ctl_hold_w`` (0 to 7) are free, including
+loads far above admission. The harness numbers the accepted items of every
+channel in the sample field.
+
+The ``sched_lane`` tasks prove the following at the ports.
 
 .. list-table::
    :header-rows: 1
 
    * - Property
      - Checker
-     - Bench
-     - Formal
-   * - per-channel order, nothing lost or duplicated
-     - occupancy count
-     - every item
-     - yes
-   * - holdoff rules 1 and 2
-     - yes
-     - yes
-     - yes
-   * - no idle lane cycle while a channel is eligible
-     - yes
-     - yes
-     - yes
-   * - oldest eligible head granted, ties to the lower channel
-     - yes
-     - yes
-     - no
-   * - wait of an item at most 2 MCD_SCHED_DEPTH cycles, no overflow under admitted load
-     - no
-     - yes
-     - occupancy at most 4 plus the items in flight, wait at most 12 cycles
-   * - every drop reported on ``sched_ovf``
-     - yes
-     - yes
-     - no
-   * - item epoch equals the channel's active epoch, or the item carries tok
-     - yes
-     - no
-     - no
+   * - An offer is accepted exactly when its buffer is not full, and
+       ``sched_ovf`` is high in the next cycle exactly for an offer that was
+       not accepted.
+     - ``ap_push``, ``ap_ovf``, ``ap_ovf_only``
+   * - Per channel, the lanes deliver every accepted item exactly once and in
+       the order of acceptance, and no two lanes carry one channel in a cycle.
+     - ``ap_out_once``, ``ap_out_order``, ``ap_one_lane``
+   * - An item without tok carries the epoch of the previous item of its
+       channel on the lanes, and every symbol holds items of one epoch.
+     - ``ap_out_epoch``
+   * - Every item leaves with holdoff rules 1 and 2 met, against the w of the
+       channel's last token out.
+     - ``ap_out_rule1``, ``ap_out_rule2``
+
+Each lane after the scheduler is abstracted as a pipe of fixed latency (3
+cycles) that ends in a symbol assembler. A symbol starts with an item with tok
+or with the first item after the previous symbol ended, and the end of a
+symbol is free. This is the lane contract of the architecture: every lane unit
+has a fixed latency, keeps the order of a channel and restarts its context at
+a token. That the lane units keep this contract is not proved. It is checked
+in simulation by their own checkers and by the top-level tests.
+
+The ``sched_bound`` task proves the following on the grant of the lane.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Property
+     - Checker
+   * - Every grant goes to an eligible channel.
+     - ``ap_granted_eligible``, ``ap_rule1``
+   * - The lane is never idle while a channel is eligible.
+     - ``ap_work_conserving``
+   * - The granted head is the oldest eligible one, ties to the lower channel.
+     - ``ap_oldest``
+   * - A channel that is eligible is granted within (N - 1) MCD_SCHED_DEPTH =
+       24 cycles.
+     - ``ap_elig_wait``
+
+The bound holds because an eligible channel stays eligible until it is
+granted, and in every cycle it is not granted an entry older than its head
+leaves, of which the other buffers hold at most (N - 1) MCD_SCHED_DEPTH.
+
+The proofs close with these invariants, which are assertions of the harnesses.
+The ones that do not depend on the size are also assertions of the checker.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Invariant
+     - Checker
+   * - The occupancy is at most MCD_SCHED_DEPTH, and the write pointer is the
+       read pointer plus the occupancy.
+     - ``ap_occ``, ``ap_ptr``
+   * - Every item of a channel not yet delivered (lane pipes, output register,
+       read stage and buffer words in order) carries the next number and the
+       epoch of the item before it, unless it has tok. The tok register of an
+       entry equals the stored tok bit.
+     - ``ap_out_order``, ``ap_out_epoch`` (at delivery)
+   * - The grant history of a channel equals its output history, and the
+       latched w is the w of the last token out, or of the token in flight.
+     - ``ap_hist``, ``ap_w``
+   * - With two lanes, a channel ranked by one lane is not granted by the
+       other before the ranked decision is made.
+     - none
+   * - The grant registers of the arbiter match the grant history. The slots
+       ranked one and two cycles ago name channels that were visible then and
+       not granted since, in age order, at least 2 and 3 cycles after their
+       arrival, and every visible head left out is younger than the kept
+       ones.
+     - none
+   * - Arrival times are nonzero ages that decrease from head to tail.
+     - ``ap_age``
+   * - For every entry, its age plus 8 cycles for every entry ahead of it in
+       its buffer, plus the cycles until its channel's holdoff expires, plus
+       the entries of other channels ranked ahead of it, is at most
+       1 + 8 (MCD_SCHED_DEPTH - 1) + 7 + (N - 1) MCD_SCHED_DEPTH = 88.
+     - none
+   * - The cycles a channel has been eligible without a grant, plus the
+       entries of other channels ranked ahead of its head, are at most 24.
+     - none
+
+The last two invariants give the wait bound of every entry at 4 channels for
+any input, 88 cycles, which is below the 128 cycles of exact arrival-time
+comparison. They do not carry over to larger sizes (at 32 channels the same
+sum is 1,248 cycles), where the ranking is exact only under admitted load.
+
+Lag bound and buffer depth
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The proofs above bound the wait of every entry for any input, but they do not
+bound the occupancy under admitted load, because a buffer that is full drops
+an item (reported on ``sched_ovf``) instead of waiting. The occupancy under
+admitted load, from which the depth follows, is proved only to a bounded
+depth. The ``bmc`` task asserts from the ports that no item is dropped, that
+at most 4 items of a channel are in the buffer plus 3 in flight, and that no
+item waits more than 12 cycles. The ``mix11`` task asserts the same for the
+mix of design review row 11 with the no-slack channels on the highest
+numbers. The depth table above rests on these runs at 4 channels and on the
+cycle model and the bench at 8 and 32 channels. The unbounded proof of the lag
+under admitted load (abc pdr on the same harness) was undecided after 50
+minutes and is not part of ``make formal``. In ``make formal`` the ``bmc`` task
+runs to depth 14 and ``mix11`` to depth 18, so that the whole target ends in
+about MINUTES minutes on 2 cores. Longer runs reached depth 17 (``bmc``) and
+21 (``mix11``) without a failure.
+
+Bench results
+~~~~~~~~~~~~~
 
 The bench gives these results with seed 1.
 
@@ -357,10 +482,3 @@ The bench gives these results with seed 1.
      - five R = 4 channels on one lane, above admission
      - 16 (full, every drop reported)
      - 79
-
-The formal runs are bounded. The ``bmc`` task covers every admitted mix of
-four channels to a depth of 17 cycles, and the ``mix11`` task covers the mix
-R = 64, 8, 4, 2 (w = 2, 2, 2, 4, the no-slack channels on the highest numbers)
-at every phase alignment to a depth of 21 cycles. The ``prove`` task (abc pdr)
-has not converged, so the lag bound at 4 channels rests on the bounded runs and
-on the bench.

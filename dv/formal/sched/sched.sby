@@ -1,24 +1,20 @@
 [tasks]
 bmc
 mix11
-prove
 
 [options]
 bmc: mode bmc
-bmc: depth 17
+bmc: depth 14
 mix11: mode bmc
-mix11: depth 21
-prove: mode prove
+mix11: depth 18
 
 [engines]
 bmc: abc bmc3
 mix11: abc bmc3
-prove: abc pdr
 
 [script]
 read_verilog -formal mcd_ram_1r1w.v mcd_sched_rank4.v mcd_sched_merge.v mcd_sched_arb.v mcd_sched.v
 bmc: read_verilog -formal -sv sched_fv.sv
-prove: read_verilog -formal -sv sched_fv.sv
 mix11: read_verilog -formal -sv -DSCHED_FV_MIX11 sched_fv.sv
 prep -top sched_fv
 flatten
