@@ -102,9 +102,9 @@ counter in the cycle the entry is written. Entry a is older than entry b when
 (ts_a - ts_b) modulo 256, read as a signed 8-bit number, is negative. Equal
 times are a tie. The comparison is exact while the two entries arrived less
 than 128 cycles apart. Every head compared in one decision has waited at most
-the lag bound below, so this holds under admitted load. At 4 channels it holds
-for any input, because no entry can wait longer than 88 cycles (see
-Verification). Above admitted load at more channels an old head can be ranked
+the lag bound below, so this holds under admitted load. At 4 channels the
+bounded ``sched_bound`` check asserts a wait below 88 cycles for any input
+(see Verification). Above admitted load at more channels an old head can be ranked
 wrongly. The order within a channel and the holdoff never depend on the
 ranking, but the choice among eligible channels does, and a ranking that is
 not a strict order can leave the lane idle for a cycle.
@@ -282,21 +282,21 @@ simulation of the unit bench and of the top level.
      - any
      - k-induction, smtbmc bitwuzla, depth 6
      - proved
-   * - ``sched_bound`` prove
+   * - ``sched_bound`` bmc
      - 1
      - any
-     - BOUND_METHOD
-     - BOUND_RESULT
+     - abc bmc3
+     - no failure to depth 12
    * - ``sched`` bmc
      - 1
      - every admitted mix of tuner-like streams, any phases and input gaps
      - abc bmc3
-     - no failure to depth 14
+     - no failure to depth 15
    * - ``sched`` mix11
      - 1
      - R = 64, 8, 4, 2 (w = 2, 2, 2, 4), any phases and input gaps
      - abc bmc3
-     - no failure to depth 18
+     - no failure to depth 20
 
 "Any input" means that in every cycle ``ddc_vld``, the tok flag, the epoch of
 an item with tok, ``ctl_lane`` and ``ctl_hold_w`` (0 to 7) are free, including
@@ -332,7 +332,8 @@ has a fixed latency, keeps the order of a channel and restarts its context at
 a token. That the lane units keep this contract is not proved. It is checked
 in simulation by their own checkers and by the top-level tests.
 
-The ``sched_bound`` task proves the following on the grant of the lane.
+The ``sched_bound`` task checks the following on the grant of the lane, for
+any input but only to a depth of 12 cycles.
 
 .. list-table::
    :header-rows: 1
@@ -346,15 +347,20 @@ The ``sched_bound`` task proves the following on the grant of the lane.
    * - The granted head is the oldest eligible one, ties to the lower channel.
      - ``ap_oldest``
    * - A channel that is eligible is granted within (N - 1) MCD_SCHED_DEPTH =
-       24 cycles.
+       24 cycles. The checker asserts the same formula at every size.
      - ``ap_elig_wait``
 
 The bound holds because an eligible channel stays eligible until it is
 granted, and in every cycle it is not granted an entry older than its head
 leaves, of which the other buffers hold at most (N - 1) MCD_SCHED_DEPTH.
 
-The proofs close with these invariants, which are assertions of the harnesses.
-The ones that do not depend on the size are also assertions of the checker.
+The harnesses assert the invariants below over the RTL state. The first four
+close the ``sched_lane`` proofs. The others are meant to make the
+``sched_bound`` properties inductive, and every one of them holds to the depth
+checked, but k-induction (smtbmc with bitwuzla and yices at depths 2 to 6) and
+abc pdr did not decide within 5 minutes each, so ``sched_bound`` stays a
+bounded check. The invariants that do not depend on the size are also
+assertions of the checker.
 
 .. list-table::
    :header-rows: 1
@@ -392,29 +398,27 @@ The ones that do not depend on the size are also assertions of the checker.
        entries of other channels ranked ahead of its head, are at most 24.
      - none
 
-The last two invariants give the wait bound of every entry at 4 channels for
-any input, 88 cycles, which is below the 128 cycles of exact arrival-time
+Once proved, the last two invariants give a wait bound of 88 cycles for every
+entry at 4 channels and any input, below the 128 cycles of exact arrival-time
 comparison. They do not carry over to larger sizes (at 32 channels the same
 sum is 1,248 cycles), where the ranking is exact only under admitted load.
 
 Lag bound and buffer depth
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The proofs above bound the wait of every entry for any input, but they do not
-bound the occupancy under admitted load, because a buffer that is full drops
-an item (reported on ``sched_ovf``) instead of waiting. The occupancy under
-admitted load, from which the depth follows, is proved only to a bounded
-depth. The ``bmc`` task asserts from the ports that no item is dropped, that
-at most 4 items of a channel are in the buffer plus 3 in flight, and that no
-item waits more than 12 cycles. The ``mix11`` task asserts the same for the
-mix of design review row 11 with the no-slack channels on the highest
-numbers. The depth table above rests on these runs at 4 channels and on the
-cycle model and the bench at 8 and 32 channels. The unbounded proof of the lag
-under admitted load (abc pdr on the same harness) was undecided after 50
-minutes and is not part of ``make formal``. In ``make formal`` the ``bmc`` task
-runs to depth 14 and ``mix11`` to depth 18, so that the whole target ends in
-about MINUTES minutes on 2 cores. Longer runs reached depth 17 (``bmc``) and
-21 (``mix11``) without a failure.
+No complete proof bounds the occupancy of a buffer under admitted load, from
+which the depth would follow. It is checked only to a bounded depth. The
+``bmc`` task asserts from the ports that no item is dropped, that at most 4
+items of a channel are in the buffer plus 3 in flight, and that no item waits
+more than 12 cycles. The ``mix11`` task asserts the same for the mix of design
+review row 11 with the no-slack channels on the highest numbers. The depth
+table above rests on these runs at 4 channels and on the cycle model and the
+bench at 8 and 32 channels. The unbounded proof of the lag under admitted load
+(abc pdr on the same harness) was undecided after 50 minutes and is not part
+of ``make formal``. In ``make formal`` the ``bmc`` task runs to depth 15 and
+``mix11`` to depth 20, so that the whole target ends in about 6 minutes on 2
+cores. Longer runs reached depth 17 (``bmc``) and 21 (``mix11``) without a
+failure.
 
 Bench results
 ~~~~~~~~~~~~~

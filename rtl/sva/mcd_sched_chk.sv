@@ -81,6 +81,7 @@ module mcd_sched_chk #(
   // shadow of every buffer, the lane outputs and their history per channel
   localparam integer PAY_W = 8 + 2 * MCD_SW;
   localparam integer ELIG_BOUND = (N - 1) * DEPTH;
+  localparam integer ELIG_W = $clog2(ELIG_BOUND + 2);
   reg [PAY_W-1:0] chk_pay[0:2*N*DEPTH-1];
   reg [AW:0] chk_pay_wr[0:N-1];
   reg [AW:0] chk_pay_rd[0:N-1];
@@ -95,7 +96,7 @@ module mcd_sched_chk #(
   reg [N-1:0] chk_out_tok;
   reg [N*L-1:0] chk_out_lane;
   reg [N-1:0] chk_elig_any;
-  reg [5:0] chk_elig_wait[0:N-1];
+  reg [ELIG_W-1:0] chk_elig_wait[0:N-1];
   reg [MCD_CH_W-1:0] out_ch;
 
   always @(*) begin
@@ -131,7 +132,7 @@ module mcd_sched_chk #(
         chk_out_epoch[c] <= 0;
         chk_out_hist[c] <= 7'd0;
         chk_out_w[c] <= 3'd7;
-        chk_elig_wait[c] <= 6'd0;
+        chk_elig_wait[c] <= {ELIG_W{1'b0}};
       end
       chk_out_seen  <= {N{1'b0}};
       chk_hold_w_s1 <= 0;
@@ -150,7 +151,7 @@ module mcd_sched_chk #(
         end
         if (chk_out_hit[c] && chk_out_tok[c]) chk_out_w[c] <= chk_hold_w_s2[c*3+:3];
         if (!chk_elig_any[c] || sched_pop[c]) begin
-          chk_elig_wait[c] <= 6'd0;
+          chk_elig_wait[c] <= {ELIG_W{1'b0}};
         end else begin
           chk_elig_wait[c] <= chk_elig_wait[c] + 1'b1;
         end

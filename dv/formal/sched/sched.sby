@@ -4,9 +4,9 @@ mix11
 
 [options]
 bmc: mode bmc
-bmc: depth 14
+bmc: depth 15
 mix11: mode bmc
-mix11: depth 18
+mix11: depth 20
 
 [engines]
 bmc: abc bmc3

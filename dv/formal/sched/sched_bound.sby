@@ -3,7 +3,7 @@ bmc
 
 [options]
 mode bmc
-depth 10
+depth 12
 
 [engines]
 abc bmc3

@@ -49,6 +49,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels |
+| `make formal JOBS=n` | the same with n proof tasks at a time (2 by default); fails on any failed or undecided task |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route |
 
