@@ -358,7 +358,7 @@ The harnesses assert the invariants below over the RTL state. The first four
 close the ``sched_lane`` proofs. The others are meant to make the
 ``sched_bound`` properties inductive, and every one of them holds to the depth
 checked, but k-induction (smtbmc with bitwuzla and yices at depths 2 to 6) and
-abc pdr did not decide within 5 minutes each, so ``sched_bound`` stays a
+abc pdr each stayed undecided for 5 to 15 minutes, so ``sched_bound`` stays a
 bounded check. The invariants that do not depend on the size are also
 assertions of the checker.
 
