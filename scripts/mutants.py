@@ -105,10 +105,11 @@ def draw(args):
             new_text = code.replace(old, repl, 1)
             new.append({"id": "", "unit": unit, "file": file, "line": number, "kind": kind,
                         "old": code.strip(), "new": new_text.strip(), "bench": UNITS[unit][1]})
-    rows_out = existing + new
-    for i, row in enumerate(rows_out, 1):
+    # rows keep their ids, new rows continue from the highest
+    last = max((int(r["id"][1:]) for r in existing), default=0)
+    for i, row in enumerate(new, last + 1):
         row["id"] = f"M{i:02d}"
-    write_table(rows_out)
+    write_table(existing + new)
     print(f"{len(new)} rows added to {TABLE.relative_to(ROOT)}")
 
 
