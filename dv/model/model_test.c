@@ -147,6 +147,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx);
 void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser);
 void mcd_dpi_mer_read(int ch, int value);
 void mcd_dpi_report(int ch, int status, int errs, int drops, int event_bits, long long rst_idx);
+void mcd_dpi_not_busy(int ch, int status, int polls);
 int mcd_dpi_check(const char **msg);
 int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg);
 int mcd_dpi_restart_epoch(int ch);
@@ -288,6 +289,13 @@ static int run_plan(const char *test, uint64_t seed) {
         break;
       case 13:
         report_ch[nreport++] = addr;
+        break;
+      case 22: /* lock poll, run to its limit */
+        while (bench.n < data) bench_cycles(1, input);
+        break;
+      case 20: /* busy poll, the model's commit has settled by the next symbol */
+        bench_cycles(3, input);
+        mcd_dpi_not_busy(addr, 0, 1);
         break;
       case 17:
         if (bench.stalls < MAX_STALLS) {

@@ -108,6 +108,7 @@ module tb;
   localparam integer OP_CHECK_IRQ = 19;
   localparam integer OP_POLL_BUSY = 20;
   localparam integer OP_COMMIT_BURST = 21;
+  localparam integer OP_POLL_LOCK = 22;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -179,6 +180,7 @@ module tb;
   bit in_enable = 1'b0;
   bit first_valid = 1'b0;
   bit out_held = 1'b0;
+  bit in_taken = 1'b0;
   bit out_stall = 1'b0;
   logic [34:0] out_prev;
 
@@ -222,7 +224,7 @@ module tb;
     int tdata;
     int tuser;
     if (in_enable && rst_n) begin
-      if (!(s_axis_tvalid && s_axis_tready) && s_axis_tvalid) begin
+      if (s_axis_tvalid && !in_taken) begin
         // held sample, not yet taken
       end else if (first_valid || mcd_dpi_rand_valid() != 0) begin
         mcd_dpi_next_sample(tdata, tuser);
@@ -236,9 +238,10 @@ module tb;
     end else begin
       s_axis_tvalid <= 1'b0;
     end
+    // tready is a register, so its value here is the one the next rising edge samples
     #0.2;
-    if (s_axis_tvalid && s_axis_tready && rst_n)
-      mcd_dpi_accept(cycle, s_axis_tdata, 32'(s_axis_tuser));
+    in_taken = s_axis_tvalid && s_axis_tready && rst_n;
+    if (in_taken) mcd_dpi_accept(cycle, s_axis_tdata, 32'(s_axis_tuser));
   end
 
   // output monitor with random backpressure
@@ -446,6 +449,13 @@ module tb;
           if (value[6])
             fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
           mcd_dpi_not_busy(addr, value, polls);
+        end
+        OP_POLL_LOCK: begin
+          do
+          apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
+          while (!value[4] && mcd_dpi_accepted() < longint'(data));
+          if (!value[4]) mcd_dpi_fail($sformatf("channel %0d: no LOCK by sample %0d", addr, data));
+          else $display("channel %0d: LOCK read at sample %0d", addr, mcd_dpi_accepted());
         end
         OP_COMMIT_BURST: begin
           // COMMIT writes with access phases two cycles apart, the closest apb allows
