@@ -28,10 +28,17 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
 - Elastic buffer per channel and an oldest-first arbiter per lane over a
   pipelined max tree, with holdoff rules that keep every symbol-rate loop
   closed.
-- Per lane: up to four halfband stages and an anti-alias low-pass, cubic Farrow
-  interpolator with Gardner timing loop, 33-tap RRC matched filter with
-  run-time roll-off, AGC and 11-tap fractionally spaced equalizer, carrier loop,
-  LLR demapper with MER estimate.
+- Per lane: up to four halfband stages and an anti-alias low-pass that pass a
+  10% carrier offset, cubic Farrow interpolator with Gardner timing loop, coarse
+  derotator and 33-tap RRC matched filter with run-time roll-off, AGC and 11-tap
+  fractionally spaced equalizer, carrier recovery, LLR demapper with MER
+  estimate.
+- Carrier recovery per channel: M-th power frequency estimator on the 2-sps
+  stream (pull-in of 10% of Rs for BPSK and QPSK, 8% for 8PSK) loaded into the
+  coarse derotator ahead of the matched filter, decision-directed PLL with a
+  gear shift, lock detector against a modulation-independent estimate,
+  cycle-slip counter and a 32-symbol sync-word correlator that resolves the
+  phase ambiguity.
 - Shadow and committed register sets, commit tokens that switch every stage on
   a symbol boundary, admission control on lane load and symbol spacing.
 - Per-channel output FIFOs. A full FIFO drops and restarts that channel alone.
