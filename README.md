@@ -76,6 +76,7 @@ requirements' figures.
 | layout, mcd_ddc alone (small build) | as above | routed, 16,181 cells, 0 DRC, setup WNS +463.2 ps (WC) and +1287.9 ps (BC), hold WNS +75.3 ps (WC) and +12.8 ps (BC), peak 5.1 GB, 20 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
 | layout, mcd_ddc_gain alone (small build) | as above | routed, 6,052 cells, 0 DRC, setup WNS +850.5 ps (WC) and +1591.9 ps (BC), hold WNS +83.1 ps (WC) and +14.8 ps (BC), peak 3.5 GB, 7.5 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
 | layout, mcd_in alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_in` on 0d094ca |
+| layout, mcd_out alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_out` on 5d63eed |
 
 The BER and lock-time targets are not measured yet, because the carrier
 frequency estimator is not built. Both layout builds are past 40,000 cells and
