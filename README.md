@@ -77,6 +77,8 @@ requirements' figures.
 | layout, mcd_ddc_gain alone (small build) | as above | routed, 6,052 cells, 0 DRC, setup WNS +850.5 ps (WC) and +1591.9 ps (BC), hold WNS +83.1 ps (WC) and +14.8 ps (BC), peak 3.5 GB, 7.5 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
 | layout, mcd_in alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_in` on 0d094ca |
 | layout, mcd_out alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_out` on 5d63eed |
+| layout, mcd_car alone (small build) | as above | not routed, 65,108 cells after synthesis, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_car` on 9694153 |
+| ASAP7 cells, large build | none stated | not measured, Yosys crashed (see known issues) | `make synth BUILD=large` on 0d094ca and 97a01af |
 
 The BER and lock-time targets are not measured yet, because the carrier
 frequency estimator is not built. Both layout builds are past 40,000 cells and
