@@ -11,11 +11,7 @@ RESULTS := $(WORK)/results/asap7/$(MCD_NICKNAME)/base
 
 SOURCES := $(WORK)/mcd_sources.txt
 
-# Yosys crashed (signal 11) in a worker thread of opt_clean after techmap on
-# the large build, with an 8 MB and with a 1 GB stack limit alike, so Yosys runs
-# single-threaded, on a 1 GB stack for its deep recursions.
-export YOSYS_MAX_THREADS := 1
-ORFS = ulimit -s 1048576 && $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
+ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
   WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp

@@ -78,7 +78,7 @@ requirements' figures.
 | layout, mcd_in alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_in` on 0d094ca |
 | layout, mcd_out alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_out` on 5d63eed |
 | layout, mcd_car alone (small build) | as above | not routed, 65,108 cells after synthesis, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_car` on 9694153 |
-| ASAP7 cells, large build | none stated | not measured, Yosys crashed (see known issues) | `make synth BUILD=large` on 0d094ca and 97a01af |
+| ASAP7 cells, large build | none stated | not measured, Yosys crashes in opt_clean (see known issues) | `make synth BUILD=large` on 0d094ca, 97a01af and e854a59 |
 
 The BER and lock-time targets are not measured yet, because the carrier
 frequency estimator is not built. Both layout builds are past 40,000 cells and
