@@ -180,10 +180,11 @@
       apb_write(R_COMMIT, 1, 4'hF, t, err);
       adm_schedule(t, 1);
       check(req_start[0] == t + 1, "admission not idle");
-      read_at(ch_addr(0, C_STATUS), t + 3 + k, v);
-      check(v[6] == (k < 2), $sformatf("refused commit busy %0d in t + %0d", v[6], 3 + k));
+      // reads in t + 3 and s + 4 = t + 5 see the request, s + 5 its outcome
+      read_at(ch_addr(0, C_STATUS), t + 3 + 2 * k - (k / 2), v);
+      check(v[6] == (k < 2), $sformatf("refused commit busy %0d in read %0d", v[6], k));
       check(status_reason(v) == ((k < 2) ? 0 : 3), $sformatf(
-            "refused commit reason %0d in t + %0d", status_reason(v), 3 + k));
+            "refused commit reason %0d in read %0d", status_reason(v), k));
       idle(10);
       wr(ch_addr(0, C_EVENT), 32'h3F);
       s.r = 8;
