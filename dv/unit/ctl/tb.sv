@@ -420,7 +420,7 @@ module tb;
   endfunction
 
   // coarse derotator step and delay in 2-sps items, from the interface section Commits
-  localparam int GD2[5] = '{35, 96, 202, 410, 826};
+  localparam int GD2[5] = '{25, 68, 146, 298, 602};
   function automatic int mf_gdelay(input set_t s);
     longint d2, p;
     d2 = 5 * (s.r - 1) + s.r * GD2[s.hb];

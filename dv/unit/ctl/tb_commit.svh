@@ -462,9 +462,9 @@
       if (k == 5) cmt_model[2] = s;
     end
 
-    // worked values: the bring-up set has G = 13 and a +1000 step of 32000, and a
+    // worked values: the bring-up set has G = 9 and a +1000 step of 32000, and a
     // product with exactly half an lsb rounds away from zero
-    check(ctl_mf_gdelay[2*8+:8] == 13 || cmt_model[2].sps != 4 * 65536,
+    check(ctl_mf_gdelay[2*8+:8] == 9 || cmt_model[2].sps != 4 * 65536,
           "G of the bring-up set");
     base = bring_up(0);
     base.sps = 4 * 65536 + 1;
