@@ -72,36 +72,40 @@ requirements' figures.
 | figure | target | measured | run |
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
-| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.54 dB against 19.50 dB | `make test TEST=mer_8psk_20db` |
-| demapper MER against double precision at 20 dB | within 0.3 dB | 0.04 dB worst | `make test TEST=demap_mer` |
-| bit-exact output against the fixed-point model | every test | bring-up, MER, reset, backpressure, retune, hitless step, drop and restart, input correction, rates | `make test` (dv/top) |
-| timing loop at +500 and -500 ppm, 2.1 to 5 samples per symbol | locked | locked, 0.004 to 0.011 symbols RMS | `make test TEST=tim_lock_sps4` and the other tim_lock tests |
+| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.57 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.4e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | symbol 2052 in every acquisition (model run; the block run is listed in known issues) | `make -C dv/model test`, `make test TEST=lock_qpsk_6db` |
+| 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
+| untouched channels across a commit | bit-identical | bit-identical beat for beat | `make test TEST=untouched_identical` |
+| two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
+| one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
+| bit-exact output against the fixed-point model | every test | every top-level test that reaches its end (see known issues) | `make test` (dv/top) |
+| timing loop at +500 and -500 ppm, 2.1 to 5 samples per symbol | locked | locked | `make test TEST=tim_lock_sps4` and the other tim_lock tests |
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
-| ASAP7 cells, small build | 130,000 or fewer | 632,681, of which 13,585 per tuner, setup WNS -17.1 ns before placement | `make synth BUILD=small` on cac11b3 (see known issues) |
-| layout, whole small build | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | not attempted, 632,681 cells against about 60,000 that route in 24 GB | `make pnr BUILD=small` |
-| layout, large build at 8 channels | as above | not attempted, about 1,050,000 cells (the small build and a second lane of 416,384) | `make pnr BUILD=large8` |
-| layout, mcd_ddc alone (small build) | as above | routed, 16,181 cells, 0 DRC, setup WNS +463.2 ps (WC) and +1287.9 ps (BC), hold WNS +75.3 ps (WC) and +12.8 ps (BC), peak 5.1 GB, 20 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
-| layout, mcd_ddc_gain alone (small build) | as above | routed, 6,052 cells, 0 DRC, setup WNS +850.5 ps (WC) and +1591.9 ps (BC), hold WNS +83.1 ps (WC) and +14.8 ps (BC), peak 3.5 GB, 7.5 minutes on 3 cores | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
-| layout, mcd_in alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_in` on 0d094ca |
-| layout, mcd_out alone (small build) | as above | not routed, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_out` on 5d63eed |
-| layout, mcd_car alone (small build) | as above | not routed, 65,108 cells after synthesis, hold repair stops at the buffer limit during clock tree synthesis (see known issues) | `make pnr BUILD=small UNIT=mcd_car` on 9694153 |
-| ASAP7 cells, large build | none stated | not measured, Yosys crashes in opt_clean (see known issues) | `make synth BUILD=large` on 0d094ca, 97a01af and e854a59 |
+| scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
+| ASAP7 cells, small build | 130,000 or fewer | 547,549 and 87 register-file macros | `make synth BUILD=small` on 314034a |
+| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +245.5 ps, no failing endpoint | `make synth BUILD=small` on 314034a |
+| ASAP7 cells, large build | none stated | not measured, Yosys crashes in opt_clean | `make synth BUILD=large` on 0d094ca, 97a01af and e854a59 |
+| layout, whole small build and large build at 8 channels | every net routed, no DRC violation, no negative slack at WC and BC | not attempted, far past the 60,000 cells that route in 24 GB | `make pnr BUILD=small` |
+| layout, mcd_ddc alone | as above | routed, 16,181 cells, 0 DRC, setup +463.2 ps (WC) and +1287.9 ps (BC), hold +75.3 ps (WC) and +12.8 ps (BC), 5.1 GB | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
+| layout, mcd_ddc_gain alone | as above | routed, 6,052 cells, 0 DRC, setup +850.5 ps (WC) and +1591.9 ps (BC), hold +83.1 ps (WC) and +14.8 ps (BC), 3.5 GB | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
+| layout, mcd_in, mcd_out and mcd_car alone | as above | not routed, hold repair stops at the buffer limit in clock tree synthesis | `make pnr BUILD=small UNIT=mcd_in` (and the others) |
 
-The BER and lock-time targets are not measured yet, because the carrier
-frequency estimator is not built. Both layout builds are past 40,000 cells and
-far past what routes in 24 GB, so `make pnr` lays them out unit by unit from one
-config and SDC, and the units not listed above were not routed. The mutant
-table is `dv/mutants/mutants.tsv` (deliberate test bugs, applied to a copy of
-the tree), and `make mutants` runs it.
+Both layout builds are far past what routes in 24 GB, so `make pnr` lays them
+out unit by unit from one config and SDC, and only the units listed as routed
+above were routed. The mutant table is `dv/mutants/mutants.tsv` (deliberate test
+bugs, applied to a copy of the tree), and `make mutants` runs it. CI runs
+`make lint`, `make elab`, the mutants of every unit and `make test`; `make
+formal`, `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
 Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
-- The carrier recovery lacks its frequency estimator, lock detector, cycle-slip
-  counter and sync-word correlator, so LOCK follows the tracking flag.
-- The design is about five times larger than planned, and mcd_ctl fails setup
-  before placement on paths from the synchronized reset.
-- The scheduler proofs are bounded, not complete.
+- The small build is about four times its 130,000-cell budget, the large build
+  does not synthesize (Yosys crashes), and only two units are laid out.
+- An 8PSK carrier at low Es/N0 with a wrong first candidate can report LOCK.
+- The scheduler's lag and wait bounds are proved only to a bounded depth.
+- Several carrier and commit tests were not re-run on the final tree.
