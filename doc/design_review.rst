@@ -27,8 +27,8 @@ TEST=<name>``.
        and a final select replaces granted entries by the next one before it
        applies the holdoff. The arbiter is work-conserving.
      - sched_r2_alone (both builds), sched_commit_w; rates_*_40m_r2hb1 and
-       rates_*_mix at the top level; sched formal, bounded to depth 17 (an
-       unbounded proof is undecided)
+       rates_*_mix at the top level; make formal (delivery, order and holdoff
+       proved by k-induction, the wait bound bounded to depth 12)
    * - 2
      - A hitless step added to the carrier loop at the token is about 12
        symbols early on the bring-up channel, because the symbols behind the
@@ -103,14 +103,14 @@ TEST=<name>``.
      - high
      - The budget is restated at 120,000 to 130,000 cells. Widths come from the
        MER budget, complex products use three multipliers and filters fold.
-     - make synth (not yet run on the whole design)
+     - make synth BUILD=small (547,549 cells, a listed miss)
    * - 11
      - Samples per symbol between 2(1+d) and 2/(1-d) give w = 1, and an
        admitted mix then falls one entry behind every 18 cycles forever.
      - medium
      - Admission requires sps of at least 2/(1-d), so w is 2 or more. The lag
        bound is proved.
-     - sched_fault11; sched formal task mix11, bounded to depth 21; ctl_admit
+     - sched_fault11; make formal task mix11, bounded to depth 20; ctl_admit
    * - 12
      - The stages of mcd_chflt can all be busy in one cycle, so one context RAM
        would need four reads and four writes per cycle.
