@@ -155,7 +155,10 @@ def run_one(row, workdir):
         number = same[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
-    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--bench", row["bench"],
+    # a bench may name one of its tests after a colon (dv/top:mer_8psk_20db)
+    bench, _, test = row["bench"].partition(":")
+    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--bench", bench,
+                           *(["--test", test] if test else []),
                            "--build", "small", "--out", str(tree / "build"), "--timeout", "300",
                            "-j", "4"], cwd=tree, capture_output=True, text=True)
     out = proc.stdout
