@@ -1400,7 +1400,11 @@ static int build_commit_test(const char *name) {
     }
     op(OP_RUN_TO, 0, (uint32_t)end, 0);
     op(OP_DRAIN, 0, 4000, 0);
-    events_and_irq(p, 2, MCD_EVENT_EPOCH | MCD_EVENT_LOCK);
+
+    /* the 8PSK channel cannot lock before symbol 4100 of an acquisition, past the end of this run */
+    op(OP_CHECK, MCD_CH_EVENT(p[0].ch), MCD_EVENT_LOCK, MCD_EVENT_LOCK);
+    op(OP_CHECK, MCD_CH_EVENT(p[1].ch), 0, MCD_EVENT_LOCK);
+    events_and_irq(p, 2, MCD_EVENT_EPOCH);
     return 1;
   }
   if (!strcmp(name, "untouched_identical")) {
