@@ -51,7 +51,6 @@ module mcd_in (
   reg [MCD_IN_COEF_W-1:0] in_gain_q;
   reg [MCD_IN_COEF_W-1:0] in_phase_q;
   reg in_done_pend_q;
-  reg [MCD_IDX_W-1:0] in_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,20 +103,10 @@ module mcd_in (
     end
   end
 
-  // sample index, counted one stage after acceptance to keep the port path short
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      in_count_q <= {MCD_IDX_W{1'b0}};
-    end else if (in_vld_s1) begin
-      in_count_q <= in_count_q + 1'b1;
-    end
-  end
-
   // stage 2, products
   reg in_vld_s2;
   reg in_ovr_s2;
   reg in_done_s2;
-  reg [MCD_IDX_W-1:0] in_idx_s2;
   reg [MCD_IN_W-1:0] in_i_s2;
   reg signed [PROD_W-1:0] in_qg_s2;
   reg signed [PROD_W-1:0] in_ip_s2;
@@ -134,10 +123,32 @@ module mcd_in (
     end
   end
 
+  wire [PROD_W-1:0] in_qg_s1;
+  wire [PROD_W-1:0] in_ip_s1;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_IN_DIFF_W),
+      .B_W  (MCD_IN_COEF_W),
+      .OUT_W(PROD_W)
+  ) u_mul_qg (
+      .a   (in_dq_s1),
+      .b   (in_gain_q),
+      .prod(in_qg_s1)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_IN_DIFF_W),
+      .B_W  (MCD_IN_COEF_W),
+      .OUT_W(PROD_W)
+  ) u_mul_ip (
+      .a   (in_di_s1),
+      .b   (in_phase_q),
+      .prod(in_ip_s1)
+  );
+
   always @(posedge clk) begin
-    in_idx_s2 <= in_count_q;
-    in_qg_s2  <= in_dq_s1 * $signed(in_gain_q);
-    in_ip_s2  <= in_di_s1 * $signed(in_phase_q);
+    in_qg_s2 <= in_qg_s1;
+    in_ip_s2 <= in_ip_s1;
     if (in_di_s1 > $signed(OUT_MAX[MCD_IN_DIFF_W-1:0])) begin
       in_i_s2 <= OUT_MAX[MCD_IN_W-1:0];
     end else if (in_di_s1 < $signed(OUT_MIN[MCD_IN_DIFF_W-1:0])) begin
@@ -154,21 +165,26 @@ module mcd_in (
   wire signed [MCD_IN_SUM_W-1:0] in_sum_s2 = (in_qg_x_s2 <<< 1) + in_ip_x_s2 + ROUND_HALF;
   wire signed [MCD_IN_SUM_W-1:0] in_scaled_s2 = in_sum_s2 >>> MCD_IN_SUM_SHIFT;
 
+  // the index port doubles as the sample counter. It resets to all ones, and
+  // the first sample after reset leaves with index 0.
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       in_vld <= 1'b0;
       in_ovr <= 1'b0;
       in_ic_done <= 1'b0;
+      in_idx <= {MCD_IDX_W{1'b1}};
     end else begin
       in_vld <= in_vld_s2;
       in_ovr <= in_ovr_s2;
       in_ic_done <= in_done_s2;
+      if (in_vld_s2) begin
+        in_idx <= in_idx + 1'b1;
+      end
     end
   end
 
   always @(posedge clk) begin
-    in_idx <= in_idx_s2;
-    in_i   <= in_i_s2;
+    in_i <= in_i_s2;
     if (in_scaled_s2 > OUT_MAX) begin
       in_q <= OUT_MAX[MCD_IN_W-1:0];
     end else if (in_scaled_s2 < OUT_MIN) begin

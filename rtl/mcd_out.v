@@ -36,6 +36,9 @@ module mcd_out #(
   localparam [PW-1:0] HALF_COUNT = MCD_OUT_HALF[PW-1:0];
   localparam [MCD_OUT_QPTR_W:0] QUEUE_SIZE = MCD_OUT_QUEUE[MCD_OUT_QPTR_W:0];
   localparam [MCD_OUT_QPTR_W-1:0] QUEUE_LAST = QUEUE_SIZE[MCD_OUT_QPTR_W-1:0] - 1'b1;
+  localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;
+  localparam integer RAM_AW = CH_AW + MCD_OUT_AW;
+  localparam integer LANE_W = (L > 1) ? $clog2(L) : 1;
 
   function [MCD_CH_W-1:0] lowest_index;
     input [N-1:0] mask;
@@ -57,6 +60,7 @@ module mcd_out #(
   reg [MCD_OUT_QPTR_W-1:0] queue_count_q;
   reg rd_vld_q;
   reg [MCD_CH_W-1:0] rd_ch_q;
+  wire [EW-1:0] rd_data;
 
   // round robin over non-empty fifos
   wire [N-1:0] nonempty;
@@ -82,8 +86,11 @@ module mcd_out #(
     end
   end
 
-  // per-channel fifos
-  wire [N*EW-1:0] rd_data;
+  // fifo state per channel
+  wire [N-1:0] write_vec;
+  wire [N*PW-1:0] wr_ptr_vec;
+  wire [N*PW-1:0] rd_ptr_vec;
+  wire [N*LANE_W-1:0] item_lane_vec;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
@@ -95,29 +102,27 @@ module mcd_out #(
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar ch;
+  genvar lane;
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
 
       // lane 0 first, a second lane for the same channel is dropped
       reg item_vld;
       reg item_extra;
-      reg [EW-1:0] item_entry;
+      reg item_restart;
+      reg [LANE_W-1:0] item_lane;
       integer ln;
       always @(*) begin
-        item_vld   = 1'b0;
+        item_vld = 1'b0;
         item_extra = 1'b0;
-        item_entry = {EW{1'b0}};
+        item_lane = {LANE_W{1'b0}};
+        item_restart = 1'b0;
         for (ln = L - 1; ln >= 0; ln = ln - 1) begin
           if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
             item_extra = item_vld;
             item_vld = 1'b1;
-            item_entry = {
-              demap_slip[ln],
-              demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART],
-              demap_lock[ln],
-              demap_hdr[ln*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W],
-              demap_llr[ln*MCD_OUT_LLR_W+:MCD_OUT_LLR_W]
-            };
+            item_restart = demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART];
+            item_lane = ln[LANE_W-1:0];
           end
         end
       end
@@ -128,7 +133,7 @@ module mcd_out #(
       reg drop_q;
       wire [PW-1:0] count = wr_ptr_q - rd_ptr_q;
       wire full = (count == FULL_COUNT);
-      wire restart = item_entry[MCD_OUT_RESTART];
+      wire restart = item_restart;
       wire write = item_vld & ~full & (~drop_mode_q | restart) & ~ctl_out_drop[ch];
       wire drop = (item_vld & ~write) | item_extra;
       wire read = grant_vld && (grant_ch == ch);
@@ -155,20 +160,10 @@ module mcd_out #(
         end
       end
 
-      // read address meets write address only when empty or full, neither of which reads and writes
-      mcd_ram_1r1w #(
-          .DW(EW),
-          .DEPTH(MCD_OUT_DEPTH)
-      ) u_fifo (
-          .clk(clk),
-          .we(write),
-          .waddr(wr_ptr_q[MCD_OUT_AW-1:0]),
-          .wdata(item_entry),
-          .re(read),
-          .raddr(rd_ptr_q[MCD_OUT_AW-1:0]),
-          .rdata(rd_data[ch*EW+:EW])
-      );
-
+      assign write_vec[ch] = write;
+      assign wr_ptr_vec[ch*PW+:PW] = wr_ptr_q;
+      assign rd_ptr_vec[ch*PW+:PW] = rd_ptr_q;
+      assign item_lane_vec[ch*LANE_W+:LANE_W] = item_lane;
       assign nonempty[ch] = (count != {PW{1'b0}});
       assign fifo_count[ch*PW+:PW] = count;
       assign fifo_write[ch] = write;
@@ -180,9 +175,77 @@ module mcd_out #(
     end
   endgenerate
 
+  // one ram per lane holds the fifos of every channel, at channel * DEPTH + pointer
+  wire [RAM_AW-1:0] ram_raddr = {grant_ch[CH_AW-1:0], rd_ptr_vec[grant_ch*PW+:MCD_OUT_AW]};
+  wire [  L*EW-1:0] ram_rdata;
+
+  generate
+    for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
+      wire [MCD_CH_W-1:0] lane_ch = demap_hdr[lane*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W];
+      reg lane_write;
+      reg [RAM_AW-1:0] lane_waddr;
+      integer n;
+
+      always @(*) begin
+        lane_write = 1'b0;
+        lane_waddr = {RAM_AW{1'b0}};
+        for (n = 0; n < N; n = n + 1) begin
+          if (lane_ch == n[MCD_CH_W-1:0]) begin
+            lane_write = demap_vld[lane] && write_vec[n] &&
+                (item_lane_vec[n*LANE_W+:LANE_W] == lane);
+            lane_waddr = {n[CH_AW-1:0], wr_ptr_vec[n*PW+:MCD_OUT_AW]};
+          end
+        end
+      end
+
+      wire [EW-1:0] lane_entry = {
+        demap_slip[lane],
+        demap_hdr[lane*MCD_HDR_W+MCD_HDR_RESTART],
+        demap_lock[lane],
+        demap_hdr[lane*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W],
+        demap_llr[lane*MCD_OUT_LLR_W+:MCD_OUT_LLR_W]
+      };
+
+      // read address meets write address only when the fifo is empty or full,
+      // neither of which reads and writes
+      mcd_ram_1r1w #(
+          .DW(EW),
+          .DEPTH(N * MCD_OUT_DEPTH)
+      ) u_fifo (
+          .clk(clk),
+          .we(lane_write),
+          .waddr(lane_waddr),
+          .wdata(lane_entry),
+          .re(grant_vld),
+          .raddr(ram_raddr),
+          .rdata(ram_rdata[lane*EW+:EW])
+      );
+    end
+
+    // with two lanes, the lane that wrote each entry picks the ram to read
+    if (L > 1) begin : g_loc
+      reg [LANE_W-1:0] loc_q[0:N*MCD_OUT_DEPTH-1];
+      reg [LANE_W-1:0] rd_loc_q;
+      integer n;
+
+      always @(posedge clk) begin
+        for (n = 0; n < N; n = n + 1) begin
+          if (write_vec[n]) begin
+            loc_q[{n[CH_AW-1:0], wr_ptr_vec[n*PW+:MCD_OUT_AW]}] <= item_lane_vec[n*LANE_W+:LANE_W];
+          end
+        end
+        rd_loc_q <= loc_q[ram_raddr];
+      end
+
+      assign rd_data = ram_rdata[rd_loc_q*EW+:EW];
+    end else begin : g_one
+      assign rd_data = ram_rdata;
+    end
+  endgenerate
+
   // output queue
   wire pop = m_axis_tvalid & m_axis_tready;
-  wire [MCD_CH_W+EW-1:0] queue_in = {rd_ch_q, rd_data[rd_ch_q*EW+:EW]};
+  wire [MCD_CH_W+EW-1:0] queue_in = {rd_ch_q, rd_data};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin

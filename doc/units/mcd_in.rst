@@ -95,7 +95,9 @@ high in cycle c + 3 together with that sample's ``in_i``, ``in_q``, ``in_idx``,
 
 ``in_idx`` is the number of samples accepted since reset before this one, in
 48 bits, so the first sample accepted after reset has index 0. The counter wraps
-at 2^48.
+at 2^48. The output register of ``in_idx`` is the counter. It advances with
+every sample that leaves, and it holds the index of the last sample while
+``in_vld`` is low.
 
 Input correction
 ----------------
@@ -143,25 +145,26 @@ Timing
      - ``di`` and ``dq`` and the flags captured, coefficient set updated on a commit
    * - products
      - 1
-     - ``dq * GAIN``, ``di * PHASE``, ``in_i`` and the index
+     - ``dq * GAIN``, ``di * PHASE`` and ``in_i``
    * - sum
      - 2
      - sum, rounding and saturation of ``in_q``
    * - output
      - 3
-     - ``in_vld`` and the sample
+     - ``in_vld``, the sample and the index
 
 The latency is 3 cycles and the group delay is zero. The offsets are removed
 ahead of the input register, and a sample accepted in a commit cycle takes them
 from ``ctl_ic_dc_i`` and ``ctl_ic_dc_q`` directly, so two multipliers serve the
-correction.
+correction. Both are instances of the shared radix-4 Booth multiplier
+mcd_mul_booth, which returns the exact 33-bit product.
 
 Reset
 -----
 
-Reset clears ``in_vld``, ``s_axis_tready``, the index counter, the pending
-``in_ic_done`` and returns the coefficient set to the identity. The data
-registers are not reset.
+Reset clears ``in_vld``, ``s_axis_tready`` and the pending ``in_ic_done``,
+sets ``in_idx`` to all ones (one below the first index) and returns the
+coefficient set to the identity. The data registers are not reset.
 
 Assertions
 ----------

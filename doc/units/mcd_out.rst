@@ -9,9 +9,9 @@ until mcd_ctl restarts it, while the other channels continue.
 
 .. code-block:: text
 
-   demap lane 0 --+--> FIFO ch 0 --+
-   demap lane 1 --+--> FIFO ch 1 --+--> round robin --> 3-entry output queue --> m_axis
-                  +--> ...       --+
+   demap lane 0 --> RAM lane 0 (FIFO ch 0 .. N-1) --+
+   demap lane 1 --> RAM lane 1 (FIFO ch 0 .. N-1) --+--> round robin --> 3-entry output queue --> m_axis
+   pointers per channel -----------------------------+
 
 Ports
 -----
@@ -48,11 +48,20 @@ FIFO
 ----
 
 Each channel has a FIFO of DEPTH = 16 entries of 25 bits (three LLRs, epoch,
-lock, restart mark, slip), one mcd_ram_1r1w per channel with its own write port, so
-items of two lanes for two channels are written in the same cycle. A channel is
-served by at most one lane at a time, which the checker asserts. The read
-pointer advances when the arbiter issues the read, and the occupancy counts the
-entries not yet read.
+lock, restart mark, slip). The entries of every channel are kept in one
+mcd_ram_1r1w per lane, of NUM_CHANNELS x DEPTH words, at address
+channel x DEPTH + pointer. A lane delivers at most one item per cycle, so the
+write port of its own RAM is enough, and the round robin reads one entry per
+cycle. Each channel keeps its own write and read pointers in registers. The
+read pointer advances when the arbiter issues the read, and the occupancy
+counts the entries not yet read.
+
+With two lanes, a channel can move from one lane to the other while its FIFO
+still holds entries. A register per word then records the lane that wrote it,
+both RAMs are read at the same address, and that lane selects the read data.
+A channel is served by at most one lane at a time, which the checker asserts.
+The read address equals the write address of a RAM only when the FIFO of that
+channel is empty or full, and neither case reads and writes it in one cycle.
 
 The depth covers the round-robin wait and a burst of backpressure. Symbols of
 one channel leave the demapper at least 8 cycles apart (at most one per 10

@@ -99,6 +99,7 @@ module tb;
   bit traffic_on = 0;
   int restart_pct = 0;
   int slip_pct = 10;
+  bit lane_swap = 0;
   longint last_item[N];
 
   // drive items and tready after each edge
@@ -109,7 +110,7 @@ module tb;
     for (int ln = 0; ln < L; ln++) begin
       int ch;
       ch = $urandom_range(N - 1);
-      if (L > 1) ch = (ch & ~1) | ln;
+      if (L > 1 && !lane_swap) ch = (ch & ~1) | ln;
       if (ch >= N) ch = ln;
       if (traffic_on && rst_n && cyc - last_item[ch] >= 8 && $urandom_range(99) < rate_pct) begin
         logic [17:0] llr;
@@ -359,6 +360,13 @@ module tb;
           "slip flags on %0d of %0d beats", slip_beats, beats));
   endtask
 
+  task automatic test_lane_move();
+    // every symbol of a channel may come on either lane, so one fifo holds
+    // entries written by both lanes
+    lane_swap = 1;
+    test_backpressure();
+  endtask
+
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "out_backpressure";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
@@ -369,6 +377,7 @@ module tb;
       "out_rr": test_rr();
       "out_drop": test_drop();
       "out_slip": test_slip();
+      "out_lane_move": test_lane_move();
       default: fail({"unknown test ", test_name});
     endcase
     $display("TEST PASSED");
