@@ -54,13 +54,17 @@ module mcd_sched #(
   reg [AW-1:0] sched_rd_ptr[0:N-1];
   reg [AW-1:0] sched_wr_ptr[0:N-1];
   reg [N-1:0] sched_lane_latch;
-  reg [MCD_HOLD_W-1:0] sched_w_act[0:N-1];
+  reg [MCD_HOLD_W-1:0] sched_w_q[0:N-1];
+  reg [N*MCD_HOLD_W-1:0] sched_hold_w_s1;
   reg [HIST-1:0] sched_hist[0:N-1];
+
+  // w in force, with the token granted in the previous cycle already applied
+  wire [MCD_HOLD_W-1:0] sched_w_act[0:N-1];
+  wire [N-1:0] sched_tok_s1;
 
   // entry fields the arbiter reads, in registers
   reg [TS_W-1:0] sched_ent_ts[0:N*D-1];
   reg sched_ent_lane[0:N*D-1];
-  reg sched_ent_tok[0:N*D-1];
 
   wire [N-1:0] sched_push;
   wire [N-1:0] sched_full;
@@ -74,7 +78,6 @@ module mcd_sched #(
   // head view for the arbiters
   wire [N-1:0] sched_head_vld;
   wire [N-1:0] sched_head_lane;
-  wire [N-1:0] sched_head_tok;
   wire [N*TS_W-1:0] sched_head_ts;
   wire [N-1:0] sched_hold_now;
   wire [N-1:0] sched_hold_ahead;
@@ -94,7 +97,6 @@ module mcd_sched #(
       wire [MCD_SCHED_HIST_CNT_W-1:0] grants_5;
       wire [D*TS_W-1:0] ent_ts_flat;
       wire [D-1:0] ent_lane_flat;
-      wire [D-1:0] ent_tok_flat;
       wire [L-1:0] pop_lane;
       genvar e;
 
@@ -109,13 +111,17 @@ module mcd_sched #(
       for (e = 0; e < D; e = e + 1) begin : g_ent
         assign ent_ts_flat[e*TS_W+:TS_W] = sched_ent_ts[ch*D+e];
         assign ent_lane_flat[e] = sched_ent_lane[ch*D+e];
-        assign ent_tok_flat[e] = sched_ent_tok[ch*D+e];
       end
 
       assign sched_head_vld[ch] = (sched_cnt[ch] != {CNT_W{1'b0}});
       assign sched_head_ts[ch*TS_W+:TS_W] = ent_ts_flat[sched_rd_ptr[ch]*TS_W+:TS_W];
       assign sched_head_lane[ch] = (L > 1) ? ent_lane_flat[sched_rd_ptr[ch]] : 1'b0;
-      assign sched_head_tok[ch] = ent_tok_flat[sched_rd_ptr[ch]];
+
+      // the tok flag of a granted entry is taken from the payload read, one
+      // cycle after the grant, and w is bypassed in that cycle
+      assign sched_tok_s1[ch] = hist[0] && sched_rdata[ch*PAY_W+PAY_W-MCD_SCHED_HDR_KEEP+MCD_HDR_TOK];
+      assign sched_w_act[ch] = sched_tok_s1[ch] ? sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W] :
+          sched_w_q[ch];
 
       // holdoff rule 2 now and for the decision two cycles ahead
       assign sched_last_grant[ch] = hist[0];
@@ -131,7 +137,6 @@ module mcd_sched #(
         if (sched_push[ch]) begin
           sched_ent_ts[ch*D+{{(32-AW) {1'b0}}, sched_wr_ptr[ch]}]   <= sched_ts_now;
           sched_ent_lane[ch*D+{{(32-AW) {1'b0}}, sched_wr_ptr[ch]}] <= sched_push_lane[ch];
-          sched_ent_tok[ch*D+{{(32-AW) {1'b0}}, sched_wr_ptr[ch]}]  <= tok;
         end
       end
 
@@ -141,13 +146,15 @@ module mcd_sched #(
           sched_rd_ptr[ch] <= {AW{1'b0}};
           sched_wr_ptr[ch] <= {AW{1'b0}};
           sched_lane_latch[ch] <= 1'b0;
-          sched_w_act[ch] <= W_MAX;
+          sched_w_q[ch] <= W_MAX;
+          sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W] <= W_MAX;
           sched_hist[ch] <= {HIST{1'b0}};
           sched_ovf[ch] <= 1'b0;
         end else begin
           sched_cnt[ch] <= sched_cnt[ch] + {{AW{1'b0}}, sched_push[ch]} - {{AW{1'b0}}, sched_pop[ch]};
           sched_hist[ch] <= {hist[HIST-2:0], sched_pop[ch]};
           sched_ovf[ch] <= ddc_vld[ch] && sched_full[ch];
+          sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W] <= ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W];
           if (sched_push[ch]) begin
             sched_wr_ptr[ch] <= sched_wr_ptr[ch] + 1'b1;
           end
@@ -157,8 +164,8 @@ module mcd_sched #(
           if (sched_pop[ch]) begin
             sched_rd_ptr[ch] <= sched_rd_ptr[ch] + 1'b1;
           end
-          if (sched_pop[ch] && sched_head_tok[ch]) begin
-            sched_w_act[ch] <= ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W];
+          if (sched_tok_s1[ch]) begin
+            sched_w_q[ch] <= sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W];
           end
         end
       end

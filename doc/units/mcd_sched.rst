@@ -18,7 +18,7 @@ in flight.
 
 .. code-block:: text
 
-   ddc_* (N channels) -> elastic buffer per channel -+-> arrival time, lane, tok (registers)
+   ddc_* (N channels) -> elastic buffer per channel -+-> arrival time, lane (registers)
                                                      |        |
                                                      |   rank of 4 -> merge -> final select -> grant
                                                      |                                        |
@@ -84,13 +84,15 @@ Elastic buffers
 
 Every channel has a buffer of MCD_SCHED_DEPTH entries, written in the cycle of
 ``ddc_vld`` and visible to the arbiter from the next cycle. An entry holds the
-item and three fields kept in registers: its arrival time, its lane and its
-tok flag. The payload (header bits [7:0] and the sample, 44 bits) is kept in
-one mcd_ram_1r1w per channel, because it is read only at a grant, at an address
+item and two fields kept in registers, its arrival time and its lane. The
+payload (header bits [7:0] and the sample, 44 bits) is kept in one
+mcd_ram_1r1w per channel, because it is read only at a grant, at an address
 known in the grant cycle. The channel field is not stored. It is placed on the
 output from the buffer number, and the checker asserts that every item arrives
 with the channel field of its buffer. The fields the arbiter reads in every
-cycle for every channel stay in registers.
+cycle for every channel stay in registers. The payload RAMs are not shared
+between channels, because every channel can offer an item in the same cycle
+and a mcd_ram_1r1w has one write port.
 
 The lane of an entry is the channel's latched lane. The latch loads
 ``ctl_lane`` when an item with tok enters the buffer, and that item takes the
@@ -169,6 +171,11 @@ least 8 cycles old. The w used is the one latched from ``ctl_hold_w`` when the
 channel's last item with tok was granted, so the item with tok is itself held
 off with the w of the items before it. ``ctl_hold_w`` must carry the w of that
 token's commit in the grant cycle, and its value at any other time is ignored.
+The tok flag of a granted entry is known only from its payload word, one cycle
+after the grant. ``ctl_hold_w`` is therefore registered in every cycle, and in
+the cycle after the grant of a token the registered value is used in place of
+the latched w before it is latched, so the grants of that cycle and the
+ranking for two cycles later already see the new w.
 An item with flush or restart but no tok leaves the latched w unchanged, so a
 channel keeps the w of its last commit across a restart. A value of 0 or 1
 acts as w = 1. Admission keeps w at 2 or more, and for w of 4 or more holdoff
@@ -372,8 +379,7 @@ assertions of the checker.
      - ``ap_occ``, ``ap_ptr``
    * - Every item of a channel not yet delivered (lane pipes, output register,
        read stage and buffer words in order) carries the next number and the
-       epoch of the item before it, unless it has tok. The tok register of an
-       entry equals the stored tok bit.
+       epoch of the item before it, unless it has tok.
      - ``ap_out_order``, ``ap_out_epoch`` (at delivery)
    * - The grant history of a channel equals its output history, and the
        latched w is the w of the last token out, or of the token in flight.

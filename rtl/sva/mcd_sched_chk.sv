@@ -21,7 +21,6 @@ module mcd_sched_chk #(
     input wire [NUM_CHANNELS-1:0] sched_full,
     input wire [NUM_CHANNELS-1:0] sched_head_vld,
     input wire [NUM_CHANNELS-1:0] sched_head_lane,
-    input wire [NUM_CHANNELS-1:0] sched_head_tok,
     input wire [NUM_CHANNELS*8-1:0] sched_head_ts,
     input wire [NUM_CHANNELS*NUM_LANES-1:0] sched_grant,
     input wire [NUM_LANES-1:0] sched_grant_vld,
@@ -49,6 +48,7 @@ module mcd_sched_chk #(
   reg [MCD_SCHED_AW:0] chk_occ[0:N-1];
   reg [L*5-1:0] chk_ch_s1;
   reg [L*5-1:0] chk_ch_s2;
+  reg [N-1:0] chk_head_tok;
 
   integer c;
   integer l;
@@ -67,7 +67,7 @@ module mcd_sched_chk #(
       for (c = 0; c < N; c = c + 1) begin
         chk_hist[c] <= {chk_hist[c][5:0], sched_pop[c]};
         chk_occ[c]  <= chk_occ[c] + sched_push[c] - sched_pop[c];
-        if (sched_pop[c] && sched_head_tok[c]) chk_w[c] <= ctl_hold_w[c*3+:3];
+        if (sched_pop[c] && chk_head_tok[c]) chk_w[c] <= ctl_hold_w[c*3+:3];
         if (sched_push[c] && ddc_hdr[c*13+MCD_HDR_TOK]) begin
           chk_epoch_seen[c] <= 1'b1;
           chk_epoch[c] <= ddc_hdr[c*13+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
@@ -85,6 +85,7 @@ module mcd_sched_chk #(
   reg [PAY_W-1:0] chk_pay[0:2*N*DEPTH-1];
   reg [AW:0] chk_pay_wr[0:N-1];
   reg [AW:0] chk_pay_rd[0:N-1];
+  reg [AW:0] chk_pay_pop[0:N-1];
   reg [AW+1:0] chk_pend[0:N-1];
   reg [N-1:0] chk_out_seen;
   reg [MCD_EPOCH_W-1:0] chk_out_epoch[0:N-1];
@@ -128,6 +129,7 @@ module mcd_sched_chk #(
       for (c = 0; c < N; c = c + 1) begin
         chk_pay_wr[c] <= 0;
         chk_pay_rd[c] <= 0;
+        chk_pay_pop[c] <= 0;
         chk_pend[c] <= 0;
         chk_out_epoch[c] <= 0;
         chk_out_hist[c] <= 7'd0;
@@ -143,6 +145,7 @@ module mcd_sched_chk #(
       for (c = 0; c < N; c = c + 1) begin
         chk_pay_wr[c] <= chk_pay_wr[c] + sched_push[c];
         chk_pay_rd[c] <= chk_pay_rd[c] + chk_out_hit[c];
+        chk_pay_pop[c] <= chk_pay_pop[c] + sched_pop[c];
         chk_pend[c] <= chk_pend[c] + sched_push[c] - chk_out_hit[c];
         chk_out_hist[c] <= {chk_out_hist[c][5:0], chk_out_hit[c]};
         if (chk_out_hit[c]) begin
@@ -156,6 +159,16 @@ module mcd_sched_chk #(
           chk_elig_wait[c] <= chk_elig_wait[c] + 1'b1;
         end
       end
+    end
+  end
+
+  // tok flag of every head, from the shadow
+  reg [PAY_W-1:0] head_pay;
+  integer h;
+  always @(*) begin
+    for (h = 0; h < N; h = h + 1) begin
+      head_pay = chk_pay[2*h*DEPTH+chk_pay_pop[h]];
+      chk_head_tok[h] = head_pay[PAY_W-8+MCD_HDR_TOK];
     end
   end
 
@@ -358,7 +371,6 @@ bind mcd_sched mcd_sched_chk #(
     .sched_full(sched_full),
     .sched_head_vld(sched_head_vld),
     .sched_head_lane(sched_head_lane),
-    .sched_head_tok(sched_head_tok),
     .sched_head_ts(sched_head_ts),
     .sched_grant(sched_grant),
     .sched_grant_vld(sched_grant_vld),

@@ -268,7 +268,6 @@ module sched_lane_fv (
       reg [AW-1:0] addr;
       reg chain_ok;
       reg ram_ok;
-      reg tok_ok;
       integer j;
       integer m;
 
@@ -277,7 +276,6 @@ module sched_lane_fv (
         exp_ep   = fv_ep_out[gc];
         chain_ok = 1'b1;
         ram_ok   = 1'b1;
-        tok_ok   = 1'b1;
 
         // lane pipes
         for (j = LANE_LAT - 1; j >= 0; j = j - 1) begin
@@ -329,7 +327,6 @@ module sched_lane_fv (
             ram_ok = ram_ok && (word[MCD_SW+:SEQ_W] == exp_seq) &&
                 (word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] == exp_ep || word[PAY_W-8+MCD_HDR_TOK]) &&
                 (word[PAY_W-8+1+:3] == 3'b000);
-            tok_ok = tok_ok && (dut.sched_ent_tok[gc*DEPTH+addr] == word[PAY_W-8+MCD_HDR_TOK]);
             exp_seq = exp_seq + 1'b1;
             exp_ep = word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
           end
@@ -343,7 +340,6 @@ module sched_lane_fv (
           assert (fly_s1_num <= 2'd1);
           assert (chain_ok);
           assert (ram_ok);
-          assert (tok_ok);
           assert (exp_seq == fv_seq_in[gc]);
           assert (exp_ep == fv_ep_in[gc]);
           assert (!fv_sym_open[gc] || fv_sym_ep[gc] == fv_ep_out[gc]);
