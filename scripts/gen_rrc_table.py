@@ -2,14 +2,14 @@
 """Write the constant tables of mcd_mf.
 
 rtl/mcd_mf_coef_rom.v holds the 31 root-raised-cosine designs, 33 taps at
-2 samples per symbol, scaled to unity DC gain and rounded half up to 11-bit
-Q1.10. The rounding residue goes to the centre tap, so every design sums to
-exactly 2^10. The table is a one-hot decode with one OR term per output bit,
+2 samples per symbol, scaled to unity DC gain and rounded half up to 10-bit
+Q1.9. The rounding residue goes to the centre tap, so every design sums to
+exactly 2^9. The table is a one-hot decode with one OR term per output bit,
 because synthesis turns a case table of this size into a memory above its
 4,096-bit limit.
 
 rtl/mcd_mf_sin_rom.v holds the quarter-wave sine table of the coarse
-derotator, T[i] = floor(32767 sin(pi (2i + 1) / 512) + 0.5) for i = 0 .. 127.
+derotator, T[i] = floor(1023 sin(pi (2i + 1) / 512) + 0.5) for i = 0 .. 127.
 """
 
 import math
@@ -21,12 +21,13 @@ import subprocess
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 TAPS = 33
 HALF = TAPS // 2 + 1
-FRAC = 10
-COEF_W = 11
+FRAC = 9
+COEF_W = 10
+ACC_W = 29
 ROLLOFF_MIN = 5
 ROLLOFF_MAX = 35
 SIN_ADDR_W = 7
-SIN_DATA_W = 15
+SIN_DATA_W = 10
 
 
 def rrc(t, beta):
@@ -52,7 +53,8 @@ def design(percent):
 
 def sine_table():
     size = 1 << SIN_ADDR_W
-    return [math.floor(32767 * math.sin(math.pi * (2 * i + 1) / (4 * size)) + 0.5) for i in range(size)]
+    scale = (1 << SIN_DATA_W) - 1
+    return [math.floor(scale * math.sin(math.pi * (2 * i + 1) / (4 * size)) + 0.5) for i in range(size)]
 
 
 def bank_bits():
@@ -72,8 +74,7 @@ def coef_rom():
         q = design(percent)
         assert all(-(1 << (COEF_W - 1)) <= v < (1 << (COEF_W - 1)) for v in q)
         assert all(-(1 << (bits[tap] - 1)) <= q[tap] < (1 << (bits[tap] - 1)) for tap in range(HALF))
-        # the accumulator of mcd_mf is 30 bits
-        assert (1 << 18) * sum(abs(v) for v in q) + (1 << (FRAC - 1)) < (1 << 29)
+        assert (1 << 18) * sum(abs(v) for v in q) + (1 << (FRAC - 1)) < (1 << (ACC_W - 1))
         for tap in range(HALF):
             fields.setdefault(tap, []).append(q[tap] & ((1 << COEF_W) - 1))
     count = len(designs)

@@ -153,7 +153,7 @@ The sine table holds one quarter wave at half-step offsets:
 
 .. code-block:: text
 
-   T[i] = floor(32767 sin(pi (2i + 1) / 512) + 0.5),   i = 0 to 127
+   T[i] = floor(1023 sin(pi (2i + 1) / 512) + 0.5),   i = 0 to 127
 
 With q = theta[31:30], i = theta[29:23], A = T[i] and B = T[127 - i]:
 
@@ -176,14 +176,14 @@ With q = theta[31:30], i = theta[29:23], A = T[i] and B = T[127 - i]:
      - A
      - -B
 
-For the input x = a + jb (tim_i, tim_q) the rotation y = x (c + js) / 2^15 is
+For the input x = a + jb (tim_i, tim_q) the rotation y = x (c + js) / 2^10 is
 formed with three multipliers:
 
 .. code-block:: text
 
    k1 = c (a + b),   k2 = a (s - c),   k3 = b (c + s)
-   y_i = sat18((k1 - k3 + 2^14) >> 15)
-   y_q = sat18((k1 + k2 + 2^14) >> 15)
+   y_i = sat18((k1 - k3 + 2^9) >> 10)
+   y_q = sat18((k1 + k2 + 2^9) >> 10)
 
 where ``>>`` is an arithmetic shift and sat18 saturates to -131072 to 131071.
 The rotation is by +theta, so W settles at minus the carrier offset of the
@@ -192,12 +192,15 @@ ctl_mf_fstep per item is followed by adding the step. The derotator has no
 group delay.
 
 The table resolves the phase to 2^-9 cycles, which puts its phase error within
-plus or minus 0.35 degrees (about -49 dBc), and the amplitude error is below
--90 dBc. Together with the 11-bit taps of the filter below, the unit loses
-0.005 dB of MER at roll-off 0.05 and 0.002 dB at roll-off 0.35 against a
-double-precision derotator and filter at Es/N0 20 dB (``make test
-TEST=mf_crot_mer``, seed 1). The unit's share of the 0.3 dB budget is set at
-0.05 dB, the limit of that test.
+plus or minus 0.35 degrees (about -49 dBc). The 10-bit table values add an
+amplitude error of about -71 dBc, which is far below the phase error, and they
+keep the three multipliers at 6 Booth rows each. Together with the 10-bit taps
+of the filter below, the unit loses 0.033 dB of MER at roll-off 0.05 and
+0.011 dB at roll-off 0.35 against a double-precision derotator and filter at
+Es/N0 20 dB (``make test TEST=mf_crot_mer``, seed 1). The unit's share of the
+0.3 dB budget is set at 0.05 dB, the limit of that test. Most of the loss comes
+from the tap rounding at small roll-off, so a narrower tap would exceed the
+share.
 
 Estimate loads
 --------------
@@ -267,19 +270,21 @@ of the bank that the item uses. Each part (I and Q) is computed as
 
 .. code-block:: text
 
-   acc = 2^9 + sum over k of h[k] x[n - k],   k = 0 to 32
-   y   = sat18(acc >> 10)
+   acc = 2^8 + sum over k of h[k] x[n - k],   k = 0 to 32
+   y   = sat18(acc >> 9)
 
-The taps are 11-bit two's complement in units of 2^-10. The filter folds the
+The taps are 10-bit two's complement in units of 2^-9. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
 folded samples times the taps. The banks keep each tap pair only as wide as
-every design needs (MF_COEF_BITS in ``rtl/include/mcd_mf_defs.vh``, 4 bits for
-h[0] up to 11 bits for the centre, 111 bits a word in place of 187), and each
+every design needs (MF_COEF_BITS in ``rtl/include/mcd_mf_defs.vh``, 3 to 9
+bits for the outer pairs and 10 bits for the centre, 95 bits a word in place
+of 170), and each
 multiplier is as wide as its field. The generator and the checker both
 verify that every design fits these widths. The multipliers, and the three of
 the derotator, recode the tap or the table value into radix-4 Booth digits
-(``rtl/mcd_mul_booth.v``). The sum never exceeds 29 bits and is kept in
-30, with the rounding constant entered as an 18th term of the adder tree.
+(``rtl/mcd_mul_booth.v``). The magnitude of the sum stays below 2^28, so it is
+kept in 29 bits, with the rounding constant entered as an 18th term of the
+adder tree.
 
 The design for roll-off p percent (beta = p / 100) samples the
 root-raised-cosine pulse at t = (k - 16)/2 symbols:
@@ -290,15 +295,15 @@ root-raised-cosine pulse at t = (k - 16)/2 symbols:
    g(+-1/(4 beta))     = beta/sqrt(2) ((1 + 2/pi) sin(pi/(4 beta)) + (1 - 2/pi) cos(pi/(4 beta)))
    g(t)                = (sin(pi t (1 - beta)) + 4 beta t cos(pi t (1 + beta)))
                          / (pi t (1 - (4 beta t)^2))
-   h[k] = floor(2^10 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
-   h[16] = 2^10 - sum of h[k] for k != 16
+   h[k] = floor(2^9 g(t_k) / sum of g(t_j) + 0.5)   for k != 16
+   h[16] = 2^9 - sum of h[k] for k != 16
 
-so each design has unity gain at DC and its taps sum to exactly 2^10. The 31
+so each design has unity gain at DC and its taps sum to exactly 2^9. The 31
 designs are generated into ``rtl/mcd_mf_coef_rom.v`` and the sine table into
 ``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design
 table is a one-hot decode of the roll-off with one OR term per output bit,
 because synthesis turns a case table of this size into a memory, and it
-refuses a memory above 4,096 bits. The sine table is a case table of 1,920
+refuses a memory above 4,096 bits. The sine table is a case table of 1,280
 bits.
 
 Flags and flushes

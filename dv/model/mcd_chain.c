@@ -486,10 +486,10 @@ static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
   double rest = 0.0;
   for (int k = 0; k < 33; k++) {
     if (k == 16) continue;
-    h[k] = FX(c) ? floor(1024.0 * g[k] / sum + 0.5) : 1024.0 * g[k] / sum;
+    h[k] = FX(c) ? floor(512.0 * g[k] / sum + 0.5) : 512.0 * g[k] / sum;
     rest += h[k];
   }
-  h[16] = 1024.0 - rest;
+  h[16] = 512.0 - rest;
 }
 
 static int32_t mf_table[128];
@@ -504,7 +504,7 @@ static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re,
     return;
   }
   if (!mf_table_ready) {
-    for (int i = 0; i < 128; i++) mf_table[i] = (int32_t)floor(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 512.0) + 0.5);
+    for (int i = 0; i < 128; i++) mf_table[i] = (int32_t)floor(1023.0 * sin(M_PI * (2.0 * i + 1.0) / 512.0) + 0.5);
     mf_table_ready = 1;
   }
   int q = theta >> 30, i = (theta >> 23) & 127;
@@ -516,8 +516,8 @@ static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re,
     default: cs = ta; sn = -tb; break;
   }
   double k1 = cs * (a + b), k2 = a * (sn - cs), k3 = b * (cs + sn);
-  *re = sat(c, floor((k1 - k3 + 16384.0) / 32768.0), 18);
-  *im = sat(c, floor((k1 + k2 + 16384.0) / 32768.0), 18);
+  *re = sat(c, floor((k1 - k3 + 512.0) / 1024.0), 18);
+  *im = sat(c, floor((k1 + k2 + 512.0) / 1024.0), 18);
 }
 
 /* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
@@ -590,8 +590,8 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     ar += f->coef[k] * f->line_re[k];
     ai += f->coef[k] * f->line_im[k];
   }
-  it->re = sat(c, rnd(c, ar, 10), 18);
-  it->im = sat(c, rnd(c, ai, 10), 18);
+  it->re = sat(c, rnd(c, ar, 9), 18);
+  it->im = sat(c, rnd(c, ai, 9), 18);
 }
 
 /* agc and equalizer */

@@ -3,37 +3,37 @@
 // matched filter
 localparam integer MF_TAPS = 33;
 localparam integer MF_PAIRS = 17;
-localparam integer MF_COEF_W = 11;
-localparam integer MF_FRAC = 10;
-localparam integer MF_ACC_W = 30;
+localparam integer MF_COEF_W = 10;
+localparam integer MF_FRAC = 9;
+localparam integer MF_ACC_W = 29;
 
 // stored width of each tap pair over all designs, outermost pair in the low
 // nibble; scripts/gen_rrc_table.py checks every design against it
 localparam [MF_PAIRS*4-1:0] MF_COEF_BITS = {
-  4'd11,
   4'd10,
-  4'd7,
-  4'd8,
-  4'd6,
-  4'd8,
+  4'd9,
   4'd6,
   4'd7,
   4'd5,
   4'd7,
-  4'd5,
-  4'd6,
   4'd5,
   4'd6,
   4'd4,
   4'd6,
+  4'd4,
+  4'd5,
+  4'd4,
+  4'd5,
+  4'd3,
+  4'd5,
   4'd4
 };
 
 // coarse derotator, quarter-wave table and product
 localparam integer MF_PHASE_W = 32;
 localparam integer MF_SIN_ADDR_W = 7;
-localparam integer MF_SIN_W = 15;
-localparam integer MF_ROT_FRAC = 15;
+localparam integer MF_SIN_W = 10;
+localparam integer MF_ROT_FRAC = 10;
 
 // cycles from tim_* to mf_*, and from a load request to its ram write
 localparam integer MF_LATENCY = 12;

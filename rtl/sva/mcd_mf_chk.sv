@@ -1,7 +1,8 @@
 module mcd_mf_chk #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer AW = 3,
-    parameter integer LANE = 0
+    parameter integer LANE = 0,
+    parameter integer ROM_W = 170
 ) (
     input logic clk,
     input logic rst_n,
@@ -23,7 +24,7 @@ module mcd_mf_chk #(
     input logic coef_re,
     input logic [AW:0] coef_raddr,
     input logic rom_vld,
-    input logic [186:0] rom_coef,
+    input logic [ROM_W-1:0] rom_coef,
     input logic line_we,
     input logic [AW-1:0] line_waddr,
     input logic line_re,
@@ -207,7 +208,8 @@ endmodule
 bind mcd_mf mcd_mf_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .AW(AW),
-    .LANE(LANE)
+    .LANE(LANE),
+    .ROM_W(COEF_W)
 ) u_mf_chk (
     .clk(clk),
     .rst_n(rst_n),

@@ -9,7 +9,7 @@ extern "C" {
 #define MAX_CH 32
 #define MAX_LANES 2
 #define TAPS 33
-#define FRAC 10
+#define FRAC 9
 #define EST_DELAY 8
 #define SIN_SIZE 128
 
@@ -108,7 +108,7 @@ void mf_model_reset(void) {
   memset(both, 0, sizeof(both));
   saturations = 0;
   for (int i = 0; i < SIN_SIZE; i++) {
-    sine[i] = (int)floor(32767.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
+    sine[i] = (int)floor(1023.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
   }
 }
 
@@ -155,8 +155,8 @@ static void rotate(uint32_t theta, int64_t a, int64_t b, int64_t *yi, int64_t *y
     default: c = ta; s = -tb; break;
   }
   int64_t k1 = c * (a + b), k2 = a * (s - c), k3 = b * (c + s);
-  *yi = sat18(asr(k1 - k3 + (1 << 14), 15));
-  *yq = sat18(asr(k1 + k2 + (1 << 14), 15));
+  *yi = sat18(asr(k1 - k3 + (1 << 9), 10));
+  *yq = sat18(asr(k1 + k2 + (1 << 9), 10));
 }
 
 /* one item on lane; returns -1 when it would read a bank never loaded */
