@@ -338,6 +338,39 @@ that of symbol k + 25 the first whose 33 taps all were. A hitless step added at
 item m likewise reaches the centre tap of output item m + 17 and every tap of
 output item m + 33.
 
+Area
+----
+
+The table gives the cells of the unit in the small build, synthesized for
+ASAP7 with ``make synth BUILD=small UNIT=mcd_mf`` and with the two RAMs of the
+derotator kept as modules (SYNTH_KEEP_MODULES) so that they can be counted
+apart. Setup slack at the slow corner is at least 872 ps on every path.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+   * - filter (fold, 34 multipliers, adder trees, bank select and loads)
+     - 24,278
+   * - coarse derotator without its RAMs, sine tables included
+     - 7,483
+   * - coefficient table
+     - 469
+   * - coefficient banks (mcd_ram_1r1w, flops)
+     - 9,271
+   * - derotator context and estimate values (mcd_ram_1r1w, flops)
+     - 6,212
+   * - delay lines (mcd_ram_1r1w, 26 register-file macros)
+     - 28
+   * - total
+     - 47,741
+
+Without its mcd_ram_1r1w instances the unit is 32,230 cells. The plain run
+gives 45,929 cells, because the small RAMs of the derotator are then merged
+into its logic. The multipliers of the filter are sized by the 10-bit taps and
+the 19-bit folded samples, and they take most of the area.
+
 Verification
 ------------
 
