@@ -24,6 +24,7 @@ rtl/mcd_ctl_cls.v
 rtl/mcd_ctl_regs.v
 rtl/mcd_ctl_stat.v
 rtl/mcd_ctl_tok.v
+rtl/mcd_ddc_add.v
 rtl/mcd_ddc.v
 rtl/mcd_ddc_cic.v
 rtl/mcd_ddc_gain.v

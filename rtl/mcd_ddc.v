@@ -119,7 +119,10 @@ module mcd_ddc #(
   wire [MCD_DDC_NCO_W-1:0] ddc_cos_s4;
   wire [MCD_DDC_NCO_W-1:0] ddc_sin_s4;
 
-  mcd_ddc_nco u_nco (
+  mcd_ddc_nco #(
+      .PHASE_W(MCD_DDC_USED_W),
+      .NCO_W  (MCD_DDC_NCO_W)
+  ) u_nco (
       .clk(clk),
       .nco_phase(ddc_theta_s1),
       .nco_cos(ddc_cos_s4),
@@ -139,7 +142,11 @@ module mcd_ddc #(
   wire [MCD_DDC_MIX_W-1:0] ddc_mix_i_s7;
   wire [MCD_DDC_MIX_W-1:0] ddc_mix_q_s7;
 
-  mcd_ddc_mix u_mix (
+  mcd_ddc_mix #(
+      .IN_W (MCD_IN_W),
+      .NCO_W(MCD_DDC_NCO_W),
+      .OUT_W(MCD_DDC_MIX_W)
+  ) u_mix (
       .clk(clk),
       .mix_in_i(ddc_i_dly[(MIX_DELAY-1)*MCD_IN_W+:MCD_IN_W]),
       .mix_in_q(ddc_q_dly[(MIX_DELAY-1)*MCD_IN_W+:MCD_IN_W]),

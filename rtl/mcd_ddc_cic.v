@@ -117,8 +117,19 @@ module mcd_ddc_cic (
           assign cic_int_add = cic_int_in & {(W - LSB) {cic_vld_at[j-1]}};
         end
 
+        wire [W-1:LSB] cic_int_sum;
+
+        mcd_ddc_add #(
+            .W(W - LSB)
+        ) u_int_add (
+            .add_a(cic_int_prev),
+            .add_b(cic_int_add),
+            .add_carry(1'b0),
+            .add_sum(cic_int_sum)
+        );
+
         always @(posedge clk) begin
-          cic_int_q <= cic_int_prev + cic_int_add;
+          cic_int_q <= cic_int_sum;
         end
 
         if (LSB > 0) begin : g_low
@@ -137,11 +148,28 @@ module mcd_ddc_cic (
       wire [W-1:L6] cic_d6 = cic_flush_at[5] ? {(W - L6) {1'b0}} : cic_d6_q;
       wire [W-1:L7] cic_d7 = cic_flush_at[5] ? {(W - L7) {1'b0}} : cic_d7_q;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [W-1:L6] cic_w6 = cic_in6 - cic_d6;
-      /* verilator lint_on UNUSEDSIGNAL */
+      wire [W-1:L6] cic_w6;
+
+      mcd_ddc_add #(
+          .W(W - L6)
+      ) u_comb6 (
+          .add_a(cic_in6),
+          .add_b(~cic_d6),
+          .add_carry(1'b1),
+          .add_sum(cic_w6)
+      );
       wire [W-1:L7] cic_in7 = cic_w6[W-1:L7];
-      /* verilator lint_off UNUSEDSIGNAL */
-      wire [W-1:L7] cic_w7 = cic_in7 - cic_d7;
+
+      wire [W-1:L7] cic_w7;
+
+      mcd_ddc_add #(
+          .W(W - L7)
+      ) u_comb7 (
+          .add_a(cic_in7),
+          .add_b(~cic_d7),
+          .add_carry(1'b1),
+          .add_sum(cic_w7)
+      );
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
@@ -161,16 +189,36 @@ module mcd_ddc_cic (
       wire [W-1:L8] cic_d8 = cic_flush_at[6] ? {(W - L8) {1'b0}} : cic_d8_q;
       wire [W-1:L9] cic_d9 = cic_flush_at[6] ? {(W - L9) {1'b0}} : cic_d9_q;
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [W-1:L8] cic_w8 = cic_in8 - cic_d8;
+      wire [W-1:L8] cic_w8;
+
+      mcd_ddc_add #(
+          .W(W - L8)
+      ) u_comb8 (
+          .add_a(cic_in8),
+          .add_b(~cic_d8),
+          .add_carry(1'b1),
+          .add_sum(cic_w8)
+      );
       /* verilator lint_on UNUSEDSIGNAL */
       wire [W-1:L9] cic_in9 = cic_w8[W-1:L9];
+
+      wire [W-1:L9] cic_w9;
+
+      mcd_ddc_add #(
+          .W(W - L9)
+      ) u_comb9 (
+          .add_a(cic_in9),
+          .add_b(~cic_d9),
+          .add_carry(1'b1),
+          .add_sum(cic_w9)
+      );
 
       always @(posedge clk) begin
         if (cic_en8) begin
           cic_d8_q <= cic_in8;
           cic_d9_q <= cic_in9;
         end
-        cic_w9_q <= cic_in9 - cic_d9;
+        cic_w9_q <= cic_w9;
       end
 
       // comb 10 and output rounding
@@ -179,8 +227,18 @@ module mcd_ddc_cic (
       wire [  W-1:L10] cic_in10 = cic_w9_q[W-1:L10];
       wire [  W-1:L10] cic_d10 = cic_flush_at[7] ? {(W - L10) {1'b0}} : cic_d10_q;
       wire [W-1-L10:0] cic_half = {{(W - L10 - 1) {1'b0}}, 1'b1} << ROUND_BIT;
+      wire [  W-1:L10] cic_diff10;
+
+      mcd_ddc_add #(
+          .W(W - L10)
+      ) u_diff10 (
+          .add_a(cic_in10),
+          .add_b(~cic_d10),
+          .add_carry(1'b1),
+          .add_sum(cic_diff10)
+      );
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [  W-1:L10] cic_w10 = cic_in10 - cic_d10 + cic_half;
+      wire [W-1:L10] cic_w10 = cic_diff10 + cic_half;
       /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin

@@ -1,27 +1,31 @@
-module mcd_ddc_mix (
+module mcd_ddc_mix #(
+    parameter integer IN_W  = 16,
+    parameter integer NCO_W = 16,
+    parameter integer OUT_W = 17
+) (
     input wire clk,
 
-    input wire [15:0] mix_in_i,
-    input wire [15:0] mix_in_q,
-    input wire [16:0] mix_cos,
-    input wire [16:0] mix_sin,
+    input wire [ IN_W-1:0] mix_in_i,
+    input wire [ IN_W-1:0] mix_in_q,
+    input wire [NCO_W-1:0] mix_cos,
+    input wire [NCO_W-1:0] mix_sin,
 
-    output reg [16:0] mix_out_i,
-    output reg [16:0] mix_out_q
+    output reg [OUT_W-1:0] mix_out_i,
+    output reg [OUT_W-1:0] mix_out_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
 
-  localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 34'sd1 <<< (MCD_DDC_MIX_SHIFT - 1);
+  localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 1 <<< (MCD_DDC_MIX_SHIFT - 1);
 
   // stage 1, pre-adds of the three-multiplier product
-  reg signed [MCD_IN_W-1:0] mix_i_s1;
-  reg signed [MCD_IN_W-1:0] mix_q_s1;
-  reg signed [MCD_DDC_NCO_W-1:0] mix_cos_s1;
-  reg signed [MCD_IN_W:0] mix_iq_s1;
-  reg signed [MCD_DDC_NCO_W:0] mix_spc_s1;
-  reg signed [MCD_DDC_NCO_W:0] mix_cms_s1;
+  reg signed [IN_W-1:0] mix_i_s1;
+  reg signed [IN_W-1:0] mix_q_s1;
+  reg signed [NCO_W-1:0] mix_cos_s1;
+  reg signed [IN_W:0] mix_iq_s1;
+  reg signed [NCO_W:0] mix_spc_s1;
+  reg signed [NCO_W:0] mix_cms_s1;
 
   always @(posedge clk) begin
     mix_i_s1   <= mix_in_i;
@@ -50,8 +54,8 @@ module mcd_ddc_mix (
   /* verilator lint_on UNUSEDSIGNAL */
 
   always @(posedge clk) begin
-    mix_out_i <= mix_re_s2[MCD_DDC_MIX_SHIFT+:MCD_DDC_MIX_W];
-    mix_out_q <= mix_im_s2[MCD_DDC_MIX_SHIFT+:MCD_DDC_MIX_W];
+    mix_out_i <= mix_re_s2[MCD_DDC_MIX_SHIFT+:OUT_W];
+    mix_out_q <= mix_im_s2[MCD_DDC_MIX_SHIFT+:OUT_W];
   end
 
 endmodule

@@ -1,10 +1,13 @@
-module mcd_ddc_nco (
+module mcd_ddc_nco #(
+    parameter integer PHASE_W = 17,
+    parameter integer NCO_W   = 16
+) (
     input wire clk,
 
-    input wire [16:0] nco_phase,
+    input wire [PHASE_W-1:0] nco_phase,
 
-    output reg [16:0] nco_cos,
-    output reg [16:0] nco_sin
+    output reg [NCO_W-1:0] nco_cos,
+    output reg [NCO_W-1:0] nco_sin
 );
 
   `include "mcd_defs.vh"
@@ -13,7 +16,7 @@ module mcd_ddc_nco (
   localparam integer GPROD_W = MCD_DDC_OFFSET_W + MCD_DDC_TAYLOR_K_W;
 
   // stage 1, table read and phase offset from the interval centre
-  wire [1:0] nco_quad_s1 = nco_phase[MCD_DDC_USED_W-1-:2];
+  wire [1:0] nco_quad_s1 = nco_phase[PHASE_W-1-:2];
   wire [MCD_DDC_ADDR_W-1:0] nco_addr_s1 = nco_phase[MCD_DDC_FRAC_W+:MCD_DDC_ADDR_W];
   wire [MCD_DDC_FRAC_W-1:0] nco_frac_s1 = nco_phase[MCD_DDC_FRAC_W-1:0];
   wire nco_upper_s1 = nco_addr_s1[MCD_DDC_ADDR_W-1];
@@ -88,8 +91,8 @@ module mcd_ddc_nco (
   wire [SUM_W-1:0] nco_sum_sin_s3 = {1'b0, nco_sa_s3, ROUND_HALF} + nco_psin_x_s3;
   wire [SUM_W-1:0] nco_sum_cos_s3 = {1'b0, nco_sb_s3, ROUND_HALF} + ~nco_pcos_x_s3;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [MCD_DDC_NCO_W-1:0] nco_xs_s3 = nco_sum_sin_s3[SUM_W-1-:MCD_DDC_NCO_W];
-  wire signed [MCD_DDC_NCO_W-1:0] nco_xc_s3 = nco_sum_cos_s3[SUM_W-1-:MCD_DDC_NCO_W];
+  wire signed [NCO_W-1:0] nco_xs_s3 = nco_sum_sin_s3[SUM_W-1-:NCO_W];
+  wire signed [NCO_W-1:0] nco_xc_s3 = nco_sum_cos_s3[SUM_W-1-:NCO_W];
 
   always @(posedge clk) begin
     case (nco_quad_s3)

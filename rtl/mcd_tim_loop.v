@@ -353,7 +353,6 @@ module mcd_tim_loop #(
       (tim_err_s7 > EP_MAX) ? EP_MAX[EP_W-1:0] :
       (tim_err_s7 < EP_MIN) ? EP_MIN[EP_W-1:0] : tim_err_s7[EP_W-1:0];
   wire signed [EP_W-1:0] tim_ei_n = tim_ep_n >>> tim_gear_s7;
-  wire signed [EP_W:0] tim_pe_n = tim_ep_n + tim_ei_n;
   // the power of the top 14 bits stays below 2^27
   // verilator lint_off UNUSEDSIGNAL
   wire [SQ_W:0] tim_sq_sum_s7 = tim_sq_i_s7 + tim_sq_q_s7;
@@ -373,7 +372,7 @@ module mcd_tim_loop #(
   reg [IW-1:0] tim_nom30_s8;
   reg [IW-1:0] tim_lo30_s8;
   reg [IW-1:0] tim_hi30_s8;
-  reg signed [EP_W:0] tim_pe_s8;
+  reg signed [EP_W-1:0] tim_ep_s8;
   reg signed [EP_W-1:0] tim_ei_s8;
   reg [WW-1:0] tim_q_s8;
   reg [WW-1:0] tim_pw_s8;
@@ -395,7 +394,7 @@ module mcd_tim_loop #(
     tim_nom30_s8 <= tim_nom30_s7;
     tim_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
     tim_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
-    tim_pe_s8 <= tim_pe_n;
+    tim_ep_s8 <= tim_ep_n;
     tim_ei_s8 <= tim_ei_n;
     tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
     tim_pw_s8 <= tim_pw_s7;
@@ -408,9 +407,12 @@ module mcd_tim_loop #(
   wire signed [IW+1:0] tim_int_sx_s8 = {2'b00, tim_int_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
   wire signed [IW+1:0] tim_hi_sx_s8 = {2'b00, tim_hi30_s8};
-  wire signed [IW+1:0] tim_pe_sx_s8 = {{(IW + 1 - EP_W) {tim_pe_s8[EP_W]}}, tim_pe_s8};
+  wire signed [IW+1:0] tim_ep_sx_s8 = {{(IW + 2 - EP_W) {tim_ep_s8[EP_W-1]}}, tim_ep_s8};
   wire signed [IW+1:0] tim_ei_sx_s8 = {{(IW + 2 - EP_W) {tim_ei_s8[EP_W-1]}}, tim_ei_s8};
-  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_pe_sx_s8;
+
+  // the three-input sum takes one carry-save level ahead of its adder, which
+  // keeps the error sum of cycle 7 free of a second add
+  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_ep_sx_s8 + tim_ei_sx_s8;
   wire signed [IW+1:0] tim_i_raw_s8 = tim_int_sx_s8 + tim_ei_sx_s8;
   // clamped to the step range, so the top bits are zero
   // verilator lint_off UNUSEDSIGNAL

@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write rtl/mcd_ddc_sin_rom.v, the quarter-wave sine table of the tuner NCO.
 
-Q[n] = floor(65532 * sin(pi * (2n + 1) / 512) + 0.5) for n = 0 .. 127, folded
+Q[n] = floor(32766 * sin(pi * (2n + 1) / 512) + 0.5) for n = 0 .. 127, folded
 into 64 words: word k holds Q[k] and Q[127 - k].
 """
 
@@ -10,8 +10,8 @@ import pathlib
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 ADDR_W = 6
-DATA_W = 16
-AMPLITUDE = 65532
+DATA_W = 15
+AMPLITUDE = 32766
 
 
 def table():

@@ -13,7 +13,7 @@ static const int cic_prune[10] = {0, 6, 12, 16, 21, 23, 24, 25, 26, 26};
 static void sin_table_init(void) {
   if (sin_table_ready) return;
   for (int k = 0; k < 128; k++) {
-    sin_table[k] = (int32_t)floor(65532.0 * sin(M_PI * (2.0 * k + 1.0) / 512.0) + 0.5);
+    sin_table[k] = (int32_t)floor(32766.0 * sin(M_PI * (2.0 * k + 1.0) / 512.0) + 0.5);
   }
   sin_table_ready = 1;
 }
@@ -144,8 +144,8 @@ static int ddc_take(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_item_t *out)
     nco_fixed(theta, &cs, &sn);
     int64_t re = (int64_t)in_i * cs + (int64_t)in_q * sn;
     int64_t im = (int64_t)in_q * cs - (int64_t)in_i * sn;
-    int64_t mi = (re + (1 << 15)) >> 16;
-    int64_t mq = (im + (1 << 15)) >> 16;
+    int64_t mi = (re + (1 << 14)) >> 15;
+    int64_t mq = (im + (1 << 14)) >> 15;
     int shift = 30 - cic_gshift(r);
     int64_t vi = wrap47(mi * ((int64_t)1 << shift));
     int64_t vq = wrap47(mq * ((int64_t)1 << shift));

@@ -12,21 +12,21 @@ localparam integer MCD_DDC_PHASE_W = 32;
 localparam integer MCD_DDC_USED_W = 17;
 localparam integer MCD_DDC_ADDR_W = 7;
 localparam integer MCD_DDC_ROM_AW = 6;
-localparam integer MCD_DDC_ROM_DW = 16;
+localparam integer MCD_DDC_ROM_DW = 15;
 localparam integer MCD_DDC_FRAC_W = 8;
 localparam integer MCD_DDC_OFFSET_W = 9;
 localparam integer MCD_DDC_TAYLOR_K_W = 10;
 localparam integer MCD_DDC_TAYLOR_SHIFT = 10;
 localparam integer MCD_DDC_DELTA_W = 9;
 localparam integer MCD_DDC_SLOPE_LSB = 7;
-localparam integer MCD_DDC_SLOPE_W = 9;
-localparam integer MCD_DDC_CORR_W = 18;
+localparam integer MCD_DDC_SLOPE_W = 8;
+localparam integer MCD_DDC_CORR_W = 17;
 localparam integer MCD_DDC_CORR_SHIFT = 8;
-localparam integer MCD_DDC_NCO_W = 17;
+localparam integer MCD_DDC_NCO_W = 16;
 
 // mixer
-localparam integer MCD_DDC_PROD_W = 34;
-localparam integer MCD_DDC_MIX_SHIFT = 16;
+localparam integer MCD_DDC_PROD_W = 33;
+localparam integer MCD_DDC_MIX_SHIFT = 15;
 localparam integer MCD_DDC_MIX_W = 17;
 
 // cic, stage j keeps bits [MCD_DDC_CIC_W-1:MCD_DDC_PRUNE_j]

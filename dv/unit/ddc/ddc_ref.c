@@ -8,7 +8,7 @@ extern "C" {
 #endif
 
 #define TABLE_SIZE 128
-#define AMPLITUDE 65532
+#define AMPLITUDE 32766
 #define CIC_STAGES 10
 #define CIC_INTEGRATORS 5
 #define MAX_CHANNELS 32
@@ -135,8 +135,8 @@ int ddc_ref_step(int vld, int in_i, int in_q, int stb, int flush, int restart, i
   int64_t i16 = (int16_t)in_i, q16 = (int16_t)in_q;
   int64_t re = i16 * c + q16 * s;
   int64_t im = q16 * c - i16 * s;
-  int mi = (int)asr(re + (1 << 15), 16);
-  int mq = (int)asr(im + (1 << 15), 16);
+  int mi = (int)asr(re + (1 << 14), 15);
+  int mq = (int)asr(im + (1 << 14), 15);
   int yi = cic_sample(0, mi, is_flush, dec);
   int yq = cic_sample(1, mq, is_flush, dec);
   if (!dec) return 0;
