@@ -72,6 +72,29 @@ module mcd_ddc_gain #(
   reg signed [PROD_W-1:0] gain_pi_s3;
   reg signed [PROD_W-1:0] gain_pq_s3;
 
+  wire [PROD_W-1:0] gain_pi_s2;
+  wire [PROD_W-1:0] gain_pq_s2;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_DDC_GAIN_W + 1),
+      .B_W  (MCD_SW),
+      .OUT_W(PROD_W)
+  ) u_mul_i (
+      .a   (gain_k_s2),
+      .b   (gain_i_s2),
+      .prod(gain_pi_s2)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_DDC_GAIN_W + 1),
+      .B_W  (MCD_SW),
+      .OUT_W(PROD_W)
+  ) u_mul_q (
+      .a   (gain_k_s2),
+      .b   (gain_q_s2),
+      .prod(gain_pq_s2)
+  );
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       gain_vld_s1 <= 1'b0;
@@ -98,8 +121,8 @@ module mcd_ddc_gain #(
     gain_k_s2   <= {1'b0, gain_k_s1};
 
     gain_hdr_s3 <= gain_hdr_s2;
-    gain_pi_s3  <= gain_i_s2 * gain_k_s2;
-    gain_pq_s3  <= gain_q_s2 * gain_k_s2;
+    gain_pi_s3  <= gain_pi_s2;
+    gain_pq_s3  <= gain_pq_s2;
   end
 
   // stage 4, rounding and saturation

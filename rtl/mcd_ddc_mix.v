@@ -41,10 +41,44 @@ module mcd_ddc_mix #(
   reg signed [MCD_DDC_PROD_W-1:0] mix_k2_s2;
   reg signed [MCD_DDC_PROD_W-1:0] mix_k3_s2;
 
+  wire [MCD_DDC_PROD_W-1:0] mix_k1;
+  wire [MCD_DDC_PROD_W-1:0] mix_k2;
+  wire [MCD_DDC_PROD_W-1:0] mix_k3;
+
+  mcd_mul_booth #(
+      .A_W  (IN_W + 1),
+      .B_W  (NCO_W),
+      .OUT_W(MCD_DDC_PROD_W)
+  ) u_mul_k1 (
+      .a   (mix_iq_s1),
+      .b   (mix_cos_s1),
+      .prod(mix_k1)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (NCO_W + 1),
+      .B_W  (IN_W),
+      .OUT_W(MCD_DDC_PROD_W)
+  ) u_mul_k2 (
+      .a   (mix_spc_s1),
+      .b   (mix_i_s1),
+      .prod(mix_k2)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (NCO_W + 1),
+      .B_W  (IN_W),
+      .OUT_W(MCD_DDC_PROD_W)
+  ) u_mul_k3 (
+      .a   (mix_cms_s1),
+      .b   (mix_q_s1),
+      .prod(mix_k3)
+  );
+
   always @(posedge clk) begin
-    mix_k1_s2 <= mix_cos_s1 * mix_iq_s1;
-    mix_k2_s2 <= mix_i_s1 * mix_spc_s1;
-    mix_k3_s2 <= mix_q_s1 * mix_cms_s1;
+    mix_k1_s2 <= mix_k1;
+    mix_k2_s2 <= mix_k2;
+    mix_k3_s2 <= mix_k3;
   end
 
   // stage 3, I c + Q s and Q c - I s, rounded

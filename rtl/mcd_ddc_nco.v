@@ -64,6 +64,29 @@ module mcd_ddc_nco #(
     1'b0, nco_sa_s2[MCD_DDC_SLOPE_LSB+:MCD_DDC_SLOPE_W]
   };
 
+  wire [MCD_DDC_CORR_W-1:0] nco_psin_s2;
+  wire [MCD_DDC_CORR_W-1:0] nco_pcos_s2;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_DDC_SLOPE_W + 1),
+      .B_W  (MCD_DDC_DELTA_W),
+      .OUT_W(MCD_DDC_CORR_W)
+  ) u_mul_sin (
+      .a   (nco_slope_sin_s2),
+      .b   (nco_delta_s2),
+      .prod(nco_psin_s2)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_DDC_SLOPE_W + 1),
+      .B_W  (MCD_DDC_DELTA_W),
+      .OUT_W(MCD_DDC_CORR_W)
+  ) u_mul_cos (
+      .a   (nco_slope_cos_s2),
+      .b   (nco_delta_s2),
+      .prod(nco_pcos_s2)
+  );
+
   reg [1:0] nco_quad_s3;
   reg [MCD_DDC_ROM_DW-1:0] nco_sa_s3;
   reg [MCD_DDC_ROM_DW-1:0] nco_sb_s3;
@@ -74,8 +97,8 @@ module mcd_ddc_nco #(
     nco_quad_s3 <= nco_quad_s2;
     nco_sa_s3   <= nco_sa_s2;
     nco_sb_s3   <= nco_sb_s2;
-    nco_psin_s3 <= nco_delta_s2 * nco_slope_sin_s2;
-    nco_pcos_s3 <= nco_delta_s2 * nco_slope_cos_s2;
+    nco_psin_s3 <= nco_psin_s2;
+    nco_pcos_s3 <= nco_pcos_s2;
   end
 
   // stage 3, correction and quadrant. The rounding constant sits below the

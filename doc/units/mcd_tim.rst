@@ -381,9 +381,9 @@ sample written in the cycle it is read is forwarded from the write.
    * - 6
      - output item, ms times d, squares for W, on-time sample written
    * - 7
-     - ep, ei and their sum, step bounds, integrator read
+     - ep and ei, step bounds, integrator read
    * - 8
-     - I', s_k and W' written
+     - I + ep + ei in one carry-save sum, I', s_k and W' written
 
 An item that hosts on-time strobe k in cycle t writes s_k in cycle t + 8, and an
 item entering in cycle t + 8 or later uses it.

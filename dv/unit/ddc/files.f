@@ -3,6 +3,7 @@ rtl/mcd_ddc_shift_rom.v
 rtl/mcd_ddc_gain_rom.v
 rtl/mcd_ddc_nco.v
 rtl/mcd_ddc_mix.v
+rtl/mcd_mul_booth.v
 rtl/mcd_ddc_add.v
 rtl/mcd_ddc_cic.v
 rtl/mcd_ddc.v
