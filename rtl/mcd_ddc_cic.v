@@ -149,6 +149,9 @@ module mcd_ddc_cic (
       wire [W-1:L7] cic_d7 = cic_flush_at[5] ? {(W - L7) {1'b0}} : cic_d7_q;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [W-1:L6] cic_w6;
+      wire [W-1:L7] cic_w7;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [W-1:L7] cic_in7 = cic_w6[W-1:L7];
 
       mcd_ddc_add #(
           .W(W - L6)
@@ -158,9 +161,6 @@ module mcd_ddc_cic (
           .add_carry(1'b1),
           .add_sum(cic_w6)
       );
-      wire [W-1:L7] cic_in7 = cic_w6[W-1:L7];
-
-      wire [W-1:L7] cic_w7;
 
       mcd_ddc_add #(
           .W(W - L7)
@@ -170,7 +170,6 @@ module mcd_ddc_cic (
           .add_carry(1'b1),
           .add_sum(cic_w7)
       );
-      /* verilator lint_on UNUSEDSIGNAL */
 
       always @(posedge clk) begin
         if (cic_en6) begin
@@ -190,6 +189,9 @@ module mcd_ddc_cic (
       wire [W-1:L9] cic_d9 = cic_flush_at[6] ? {(W - L9) {1'b0}} : cic_d9_q;
       /* verilator lint_off UNUSEDSIGNAL */
       wire [W-1:L8] cic_w8;
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [W-1:L9] cic_in9 = cic_w8[W-1:L9];
+      wire [W-1:L9] cic_w9;
 
       mcd_ddc_add #(
           .W(W - L8)
@@ -199,10 +201,6 @@ module mcd_ddc_cic (
           .add_carry(1'b1),
           .add_sum(cic_w8)
       );
-      /* verilator lint_on UNUSEDSIGNAL */
-      wire [W-1:L9] cic_in9 = cic_w8[W-1:L9];
-
-      wire [W-1:L9] cic_w9;
 
       mcd_ddc_add #(
           .W(W - L9)
@@ -231,12 +229,13 @@ module mcd_ddc_cic (
 
       mcd_ddc_add #(
           .W(W - L10)
-      ) u_diff10 (
+      ) u_comb10 (
           .add_a(cic_in10),
           .add_b(~cic_d10),
           .add_carry(1'b1),
           .add_sum(cic_diff10)
       );
+
       /* verilator lint_off UNUSEDSIGNAL */
       wire [W-1:L10] cic_w10 = cic_diff10 + cic_half;
       /* verilator lint_on UNUSEDSIGNAL */
