@@ -112,48 +112,49 @@ module mcd_chflt_hb #(
     end
   endfunction
 
-  function integer negative_count(input integer pairs);
-    integer index;
-    integer position;
-    begin
-      negative_count = 0;
-      for (index = 0; index <= pairs; index = index + 1) begin
-        for (position = 0; position < DIGITS; position = position + 1) begin
-          if (csd_digit(coef(index), position) < 0) begin
-            negative_count = negative_count + 1;
-          end
-        end
-      end
-    end
-  endfunction
-
   localparam integer TERMS = term_base(PAIRS + 1);
 
-  // signed width of every shift-and-add term, for the adder tree
-  function [TERMS*8-1:0] term_widths(input integer pairs);
+  // place of every shift-and-add row, and the constant that the offset rows,
+  // the negative digits and the rounding add up to
+  function [TERMS*8-1:0] term_lsbs(input integer pairs);
     integer index;
     integer position;
-    // only the low byte of the width is stored
-    // verilator lint_off UNUSEDSIGNAL
-    integer width;
-    // verilator lint_on UNUSEDSIGNAL
     begin
-      term_widths = {(TERMS * 8) {1'b0}};
+      term_lsbs = {(TERMS * 8) {1'b0}};
       for (index = 0; index <= pairs; index = index + 1) begin
         for (position = 0; position < DIGITS; position = position + 1) begin
           if (csd_digit(coef(index), position) != 0) begin
-            width = PW + position;
-            term_widths[(term_base(index)+csd_count(coef(index), position))*8+:8] = width[7:0];
+            term_lsbs[(term_base(index)+csd_count(coef(index), position))*8+:8] = position[7:0];
           end
         end
       end
     end
   endfunction
 
-  localparam [TERMS*8-1:0] TERM_W = term_widths(PAIRS);
-  localparam integer NEGATIVES = negative_count(PAIRS);
-  localparam [31:0] NEGATIVE_COUNT = NEGATIVES;
-  localparam [W-1:0] NEGATIVE_BITS = {{(W - 8) {1'b0}}, NEGATIVE_COUNT[7:0]};
+  function [W-1:0] term_constant(input integer pairs);
+    integer index;
+    integer position;
+    reg [63:0] total;
+    begin
+      total = 64'd1 << (FRAC - 1);
+      for (index = 0; index <= pairs; index = index + 1) begin
+        for (position = 0; position < DIGITS; position = position + 1) begin
+          if (csd_digit(coef(index), position) != 0) begin
+            total = total - (64'd1 << (PW - 1 + position));
+          end
+          if (csd_digit(coef(index), position) < 0) begin
+            total = total + (64'd1 << position);
+          end
+        end
+      end
+      term_constant = total[W-1:0];
+    end
+  endfunction
+
+  localparam [TERMS*8-1:0] TERM_LSB = term_lsbs(PAIRS);
+  localparam [7:0] TERM_BITS = PW[7:0];
+  localparam [TERMS*8-1:0] TERM_W = {TERMS{TERM_BITS}};
+  localparam [W-1:0] TERM_CONSTANT = term_constant(PAIRS);
 
   // lowest halfband count that uses this stage
   localparam integer FIRST_STAGE_COUNT = CHFLT_NUM_HB - STAGE;
@@ -312,8 +313,8 @@ module mcd_chflt_hb #(
     hb_sample_s2 <= hb_sample_s1;
   end
 
-  // shift-and-add terms; each negative digit adds the one's complement, and
-  // the missing ones fill the empty low bits of the centre term
+  // shift-and-add rows, each the pair sum with its sign bit inverted, or its
+  // complement for a negative digit, so that no row needs sign extension
   wire [TERMS*W-1:0] hb_terms_i_s2;
   wire [TERMS*W-1:0] hb_terms_q_s2;
 
@@ -322,17 +323,18 @@ module mcd_chflt_hb #(
     for (part = 0; part < 2; part = part + 1) begin : g_term_part
       wire [TERMS*W-1:0] terms;
       for (pair = 0; pair <= PAIRS; pair = pair + 1) begin : g_term_pair
-        wire signed [PW-1:0] pre = hb_pre_s2[(pair*2+part)*PW+:PW];
-        wire [W-1:0] wide = {{(W - PW) {pre[PW-1]}}, pre};
+        wire [PW-1:0] pre = hb_pre_s2[(pair*2+part)*PW+:PW];
+        wire [PW-1:0] offset = {!pre[PW-1], pre[PW-2:0]};
         for (position = 0; position < DIGITS; position = position + 1) begin : g_digit
           localparam integer DIGIT = csd_digit(coef(pair), position);
           localparam integer INDEX = term_base(pair) + csd_count(coef(pair), position);
-          if (DIGIT > 0 && pair == PAIRS) begin : g_centre
-            assign terms[INDEX*W+:W] = (wide << position) | NEGATIVE_BITS;
-          end else if (DIGIT > 0) begin : g_plus
-            assign terms[INDEX*W+:W] = wide << position;
-          end else if (DIGIT < 0) begin : g_minus
-            assign terms[INDEX*W+:W] = ~(wide << position);
+          if (DIGIT != 0) begin : g_row
+            wire [PW-1:0] field = (DIGIT < 0) ? ~offset : offset;
+            // verilator lint_off UNUSEDSIGNAL
+            wire [W+DIGITS-1:0] shifted = {{(W + DIGITS - PW) {1'b0}}, field} << position;
+            // verilator lint_on UNUSEDSIGNAL
+
+            assign terms[INDEX*W+:W] = shifted[W-1:0];
           end
         end
       end
@@ -342,7 +344,10 @@ module mcd_chflt_hb #(
   assign hb_terms_i_s2 = g_term_part[0].terms;
   assign hb_terms_q_s2 = g_term_part[1].terms;
 
-  // adder trees
+  // carry-save trees, with the carry-save rows registered in HB2 and HB3 to
+  // keep their five-cycle slot
+  localparam integer SAVE_REG = (STAGE >= 2) ? 1 : 0;
+
   wire hb_vld_s3;
   wire [TAG_W-1:0] hb_tag_s3;
   wire [W-1:0] hb_sum_i_s3;
@@ -354,14 +359,17 @@ module mcd_chflt_hb #(
       .NUM     (TERMS),
       .W       (W),
       .TAG_W   (TAG_W),
-      .REG_LAST(0),
-      .TERM_W  (TERM_W)
+      .ROW_LSB (TERM_LSB),
+      .ROW_W   (TERM_W),
+      .CONSTANT(TERM_CONSTANT),
+      .SPLIT   (0),
+      .SAVE_REG(SAVE_REG)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
       .in_vld(hb_vld_s2),
       .in_tag({hb_use_s2, hb_hdr_s2, hb_cfg_s2, hb_sample_s2}),
-      .in_terms(hb_terms_i_s2),
+      .in_rows(hb_terms_i_s2),
       .out_vld(hb_vld_s3),
       .out_tag(hb_tag_s3),
       .out_sum(hb_sum_i_s3)
@@ -371,14 +379,17 @@ module mcd_chflt_hb #(
       .NUM     (TERMS),
       .W       (W),
       .TAG_W   (1),
-      .REG_LAST(0),
-      .TERM_W  (TERM_W)
+      .ROW_LSB (TERM_LSB),
+      .ROW_W   (TERM_W),
+      .CONSTANT(TERM_CONSTANT),
+      .SPLIT   (0),
+      .SAVE_REG(SAVE_REG)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),
       .in_vld(1'b0),
       .in_tag(1'b0),
-      .in_terms(hb_terms_q_s2),
+      .in_rows(hb_terms_q_s2),
       .out_vld(hb_unused_vld_s3),
       .out_tag(hb_unused_tag_s3),
       .out_sum(hb_sum_q_s3)

@@ -11,12 +11,9 @@ module mcd_chflt_round #(
 
   localparam integer SHIFTED_W = W - FRAC;
 
-  // half up: add one at the last dropped bit, the bits below it only
-  // decide ties downwards and are dropped
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [SHIFTED_W:0] half_up = sum[W-1:FRAC-1] + {{SHIFTED_W{1'b0}}, 1'b1};
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire [SHIFTED_W-1:0] shifted = half_up[SHIFTED_W:1];
+  // the sum already holds the rounding constant 2^(FRAC - 1), so the floor
+  // of the shift rounds half up
+  wire [SHIFTED_W-1:0] shifted = sum[W-1:FRAC];
   wire sign = shifted[SHIFTED_W-1];
   wire fits = (shifted[SHIFTED_W-1:OUT_W-1] == {(SHIFTED_W - OUT_W + 1) {sign}});
 

@@ -1,139 +1,194 @@
 module mcd_chflt_tree #(
     parameter integer NUM = 4,
-    parameter integer W = 40,
+    parameter integer W = 32,
     parameter integer TAG_W = 1,
-    parameter integer REG_LAST = 1,
-    parameter [NUM*8-1:0] TERM_W = {NUM{8'd0}}
+    parameter [NUM*8-1:0] ROW_LSB = {NUM{8'd0}},
+    parameter [NUM*8-1:0] ROW_W = {NUM{8'd0}},
+    parameter [W-1:0] CONSTANT = {W{1'b0}},
+    parameter integer SPLIT = 0,
+    parameter integer SAVE_REG = 0
 ) (
     input wire clk,
     input wire rst_n,
     input wire in_vld,
     input wire [TAG_W-1:0] in_tag,
-    input wire [NUM*W-1:0] in_terms,
+    input wire [NUM*W-1:0] in_rows,
     output wire out_vld,
     output wire [TAG_W-1:0] out_tag,
     output wire [W-1:0] out_sum
 );
 
-  // a register follows every second adder level, and the last level when
-  // REG_LAST is set
-  localparam integer LEVELS = (NUM > 1) ? $clog2(NUM) : 1;
+  // registers follow level SPLIT (none at 0), the last level with SAVE_REG
+  // and always the add, so the latency does not depend on NUM
+  localparam integer ROWS = NUM + 1;
 
-  // signed width of each term, W where TERM_W gives 0
-  function integer term_width(input integer index);
+  function integer row_count(input integer level);
+    integer index;
     begin
-      term_width = {24'd0, TERM_W[index*8+:8]};
-      if (term_width == 0 || term_width > W) begin
-        term_width = W;
+      row_count = ROWS;
+      for (index = 0; index < level; index = index + 1) begin
+        if (row_count > 2) begin
+          row_count = row_count - row_count / 3;
+        end
       end
     end
   endfunction
 
-  // every node holds the exact sum of its terms, one bit wider than its
-  // widest child
-  function integer node_width(input integer level, input integer index);
-    integer first;
-    integer last;
-    integer term;
+  function integer level_count(input integer rows);
+    integer count;
     begin
-      first = index << level;
-      last  = ((index + 1) << level) - 1;
-      if (last > NUM - 1) begin
-        last = NUM - 1;
+      level_count = 0;
+      count = rows;
+      while (count > 2) begin
+        count = count - count / 3;
+        level_count = level_count + 1;
       end
-      node_width = 0;
-      for (term = first; term <= last; term = term + 1) begin
-        if (term_width(term) > node_width) begin
-          node_width = term_width(term);
-        end
+    end
+  endfunction
+
+  localparam integer LEVELS = level_count(ROWS);
+  localparam integer MIDDLE = (SPLIT > LEVELS) ? LEVELS : SPLIT;
+
+  // bits a row can set, all of W where ROW_W gives 0
+  function [W-1:0] row_mask(input integer row);
+    integer lsb;
+    integer width;
+    reg [2*W-1:0] ones;
+    begin
+      lsb   = {24'd0, ROW_LSB[row*8+:8]};
+      width = {24'd0, ROW_W[row*8+:8]};
+      if (width == 0) begin
+        width = W;
       end
-      node_width = node_width + $clog2(last - first + 1);
-      if (node_width > W) begin
-        node_width = W;
-      end
+      ones = {(2 * W) {1'b0}};
+      ones[W-1:0] = {W{1'b1}};
+      ones = (ones >> (W - width)) << lsb;
+      row_mask = ones[W-1:0];
     end
   endfunction
 
   genvar level;
-  genvar node;
+  genvar group;
+  genvar row;
+  genvar step;
   generate
     for (level = 0; level <= LEVELS; level = level + 1) begin : g_level
-      localparam integer COUNT = (NUM + (1 << level) - 1) >> level;
-      wire [COUNT*W-1:0] sums;
+      localparam integer COUNT = row_count(level);
+      localparam integer DEPTH = ((level == MIDDLE && level > 0) ? 1 : 0) +
+          ((level == LEVELS && SAVE_REG != 0) ? 1 : 0);
+      wire [COUNT*W-1:0] comb;
+      wire comb_vld;
+      wire [TAG_W-1:0] comb_tag;
+      wire [COUNT*W-1:0] rows;
       wire vld;
       wire [TAG_W-1:0] tag;
 
       if (level == 0) begin : g_input
-        assign sums = in_terms;
-        assign vld  = in_vld;
-        assign tag  = in_tag;
-      end else begin : g_adder
-        localparam integer PREV = (NUM + (1 << (level - 1)) - 1) >> (level - 1);
-        wire [COUNT*W-1:0] comb;
+        for (row = 0; row < NUM; row = row + 1) begin : g_row
+          assign comb[row*W+:W] = in_rows[row*W+:W] & row_mask(row);
+        end
+        assign comb[NUM*W+:W] = CONSTANT;
+        assign comb_vld = in_vld;
+        assign comb_tag = in_tag;
+      end else begin : g_compress
+        localparam integer PREV = row_count(level - 1);
+        localparam integer GROUPS = PREV / 3;
 
-        for (node = 0; node < COUNT; node = node + 1) begin : g_node
-          localparam integer NW = node_width(level, node);
+        for (group = 0; group < GROUPS; group = group + 1) begin : g_group
+          wire [W-1:0] a = g_level[level-1].rows[(3*group)*W+:W];
+          wire [W-1:0] b = g_level[level-1].rows[(3*group+1)*W+:W];
+          wire [W-1:0] c = g_level[level-1].rows[(3*group+2)*W+:W];
+          // the carry out of the top bit is dropped, the sum is modulo 2^W
           // verilator lint_off UNUSEDSIGNAL
-          wire [ W-1:0] left = g_level[level-1].sums[2*node*W+:W];
-          wire [ W-1:0] right;
+          wire [W-1:0] majority = (a & b) | (a & c) | (b & c);
           // verilator lint_on UNUSEDSIGNAL
-          wire [NW-1:0] sum;
 
-          if (2 * node + 1 < PREV) begin : g_add
-            assign right = g_level[level-1].sums[(2*node+1)*W+:W];
-            assign sum   = left[NW-1:0] + right[NW-1:0];
-          end else begin : g_pass
-            assign right = {W{1'b0}};
-            assign sum   = left[NW-1:0];
-          end
-
-          if ((level % 2 == 0) || (level == LEVELS && REG_LAST != 0)) begin : g_reg
-            reg [NW-1:0] sum_q;
-
-            always @(posedge clk) begin
-              sum_q <= sum;
-            end
-
-            if (NW < W) begin : g_extend
-              assign comb[node*W+:W] = {{(W - NW) {sum_q[NW-1]}}, sum_q};
-            end else begin : g_full
-              assign comb[node*W+:W] = sum_q;
-            end
-          end else if (NW < W) begin : g_extend
-            assign comb[node*W+:W] = {{(W - NW) {sum[NW-1]}}, sum};
-          end else begin : g_full
-            assign comb[node*W+:W] = sum;
-          end
+          assign comb[(2*group)*W+:W]   = a ^ b ^ c;
+          assign comb[(2*group+1)*W+:W] = {majority[W-2:0], 1'b0};
         end
 
-        if ((level % 2 == 0) || (level == LEVELS && REG_LAST != 0)) begin : g_reg
+        for (row = 3 * GROUPS; row < PREV; row = row + 1) begin : g_pass
+          assign comb[(row-GROUPS)*W+:W] = g_level[level-1].rows[row*W+:W];
+        end
+
+        assign comb_vld = g_level[level-1].vld;
+        assign comb_tag = g_level[level-1].tag;
+      end
+
+      if (DEPTH == 0) begin : g_comb
+        assign rows = comb;
+        assign vld  = comb_vld;
+        assign tag  = comb_tag;
+      end else begin : g_reg
+        for (step = 0; step < DEPTH; step = step + 1) begin : g_step
+          reg [COUNT*W-1:0] rows_q;
           reg vld_q;
           reg [TAG_W-1:0] tag_q;
+          wire [COUNT*W-1:0] rows_d;
+          wire vld_d;
+          wire [TAG_W-1:0] tag_d;
+
+          if (step == 0) begin : g_first
+            assign rows_d = comb;
+            assign vld_d  = comb_vld;
+            assign tag_d  = comb_tag;
+          end else begin : g_next
+            assign rows_d = g_step[step-1].rows_q;
+            assign vld_d  = g_step[step-1].vld_q;
+            assign tag_d  = g_step[step-1].tag_q;
+          end
+
+          always @(posedge clk) begin
+            rows_q <= rows_d;
+          end
 
           always @(posedge clk or negedge rst_n) begin
             if (!rst_n) begin
               vld_q <= 1'b0;
               tag_q <= {TAG_W{1'b0}};
             end else begin
-              vld_q <= g_level[level-1].vld;
-              tag_q <= g_level[level-1].tag;
+              vld_q <= vld_d;
+              tag_q <= tag_d;
             end
           end
-
-          assign sums = comb;
-          assign vld  = vld_q;
-          assign tag  = tag_q;
-        end else begin : g_comb
-          assign sums = comb;
-          assign vld  = g_level[level-1].vld;
-          assign tag  = g_level[level-1].tag;
         end
+
+        assign rows = g_step[DEPTH-1].rows_q;
+        assign vld  = g_step[DEPTH-1].vld_q;
+        assign tag  = g_step[DEPTH-1].tag_q;
       end
     end
   endgenerate
 
-  assign out_vld = g_level[LEVELS].vld;
-  assign out_tag = g_level[LEVELS].tag;
-  assign out_sum = g_level[LEVELS].sums[W-1:0];
+  // carry-propagate add
+  localparam integer LAST = row_count(LEVELS);
+
+  reg [W-1:0] sum_q;
+  reg vld_q;
+  reg [TAG_W-1:0] tag_q;
+
+  wire [W-1:0] first = g_level[LEVELS].rows[W-1:0];
+  wire [W-1:0] second;
+
+  generate
+    if (LAST > 1) begin : g_two
+      assign second = g_level[LEVELS].rows[W+:W];
+    end else begin : g_one
+      assign second = {W{1'b0}};
+    end
+  endgenerate
+
+  always @(posedge clk) begin
+    sum_q <= first + second;
+  end
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) {vld_q, tag_q} <= {(TAG_W + 1) {1'b0}};
+    else {vld_q, tag_q} <= {g_level[LEVELS].vld, g_level[LEVELS].tag};
+  end
+
+  assign out_vld = vld_q;
+  assign out_tag = tag_q;
+  assign out_sum = sum_q;
 
 endmodule

@@ -214,7 +214,12 @@ half up, and then each outer coefficient is moved by up to 3 units where that
 saves a canonical signed digit while the stop band stays at least 61 dB down
 (``scripts/gen_chflt_tables.py``). Every coefficient product is built from the
 signed powers of two of its canonical signed-digit form, so the stages contain
-no multiplier.
+no multiplier. Each digit gives one row, the pair sum shifted to the digit's
+weight. A row of a negative digit is the one's complement of the pair sum, and
+the sign bit of every row is inverted so that no row needs sign extension. The
+ones and offsets that this leaves out, together with the rounding constant
+2^(F - 1), form one constant row. The rows are reduced in 3:2 carry-save levels
+and end in one carry-propagate add.
 
 Anti-alias filter
 -----------------
@@ -260,14 +265,17 @@ every sample unchanged. The table below gives a[s][16] (centre) down to a[s][0].
 The sets are Parks-McClellan designs with a stop-band weight of 1.5 (set 1) or
 2 (sets 2 to 6), scaled to unity DC gain and rounded half up, with the rounding
 residue on the centre tap. The table is generated into
-``rtl/mcd_chflt_aa_coef.v`` by ``scripts/gen_chflt_tables.py``. The filter
-folds the symmetric taps and has one multiplier per tap pair and part, 34 in
-all. Each multiplier is only as wide as the largest coefficient of its pair
-over all sets (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
-centre). The multipliers recode the coefficient into radix-4 Booth digits
-(``rtl/mcd_mul_booth.v``). Only the 3-bit set is registered ahead of them,
-and the coefficients and their digits are decoded from it in the product
-cycle, so each row control is a small function of the set.
+``rtl/mcd_chflt_aa_coef.v`` by ``scripts/gen_chflt_tables.py``.
+
+The filter folds the symmetric taps and recodes the coefficient of each pair
+into radix-4 Booth digits, one row of the pair sum for every digit. A pair has
+as many rows as half the width of its largest coefficient over all sets,
+rounded up (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
+centre), 85 rows in all for each part. Rows are built and inverted as in the
+halfband stages. The ones of the negative digits depend on the set alone, so
+their sum is formed a cycle ahead from the registered set and enters as one
+more row. All rows of a part are reduced in one carry-save tree, with no
+carry-propagate add before the last one.
 
 Widths and budget
 -----------------
@@ -295,8 +303,8 @@ at least 60 dB of rejection in every band that folds onto it.
 The sums are exact in two's complement of the widths below. Each width holds
 the largest sum of its stage (the sum of the coefficient magnitudes times a
 full-scale input) together with the rounding constant, so the saturation of the
-output is decided on the exact value. Inside the adder trees each partial sum, and each
-register that holds one, is only as wide as the exact sum of its terms needs.
+output is decided on the exact value. The carry-save levels work modulo 2^Sum,
+which gives the same result because the exact sum fits.
 
 .. list-table::
    :header-rows: 1
@@ -365,18 +373,18 @@ in the anti-alias filter.
      - input register, active parameters
    * - HB0, HB1
      - 4
-     - context read, pair sums, two adder levels, the third adder level of HB1
-       and rounding
+     - context read, pair sums, carry-save levels and add, rounding
    * - HB2, HB3
      - 5
-     - context read, pair sums, two adder levels, two (HB2) or three (HB3)
-       adder levels and rounding
+     - context read, pair sums, carry-save levels, add, rounding
    * - anti-alias
      - 6
-     - context read, pair sums, coefficient select and products, two adder
-       levels, two adder levels, last adder level and rounding
+     - context read with the sum of the Booth ones, pair sums, Booth rows and
+       six carry-save levels, four carry-save levels, add, rounding
 
-No cycle holds more than two additions of the sum width or one multiplication.
+No cycle holds more than one carry-propagate add of the sum width. A
+carry-save level is one full adder deep, and the deepest cycle (Booth rows and
+six levels in the anti-alias filter) is shallower than one multiplication.
 
 The group delay is (taps - 1)/2 input samples for every stage. For a channel
 with halfband count hb it is, in samples at the unit input,
