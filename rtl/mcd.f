@@ -13,7 +13,6 @@ rtl/mcd_car_rot.v
 rtl/mcd_car_sin_rom.v
 rtl/mcd_chflt.v
 rtl/mcd_chflt_aa.v
-rtl/mcd_chflt_aa_coef.v
 rtl/mcd_mul_booth.v
 rtl/mcd_chflt_hb.v
 rtl/mcd_chflt_round.v

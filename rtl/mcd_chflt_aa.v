@@ -18,6 +18,7 @@ module mcd_chflt_aa #(
 
   `include "mcd_defs.vh"
   `include "mcd_chflt_defs.vh"
+  `include "mcd_chflt_aa_coef.vh"
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
@@ -56,44 +57,128 @@ module mcd_chflt_aa #(
   localparam integer ROWS = row_index(0, MAX_ROWS);
   localparam integer BW = PW + 1;
 
-  function [(ROWS+1)*8-1:0] row_lsbs(input integer pairs);
+  localparam integer DROP = CHFLT_AA_FRAC - CHFLT_GUARD;
+
+  // rows keep their bits from DROP up, the set row all of them
+  function [(ROWS+1)*16-1:0] row_places(input integer pairs);
     integer pair;
     integer row;
-    // only the low byte of the place is stored
+    // only the low byte of each is stored
     // verilator lint_off UNUSEDSIGNAL
     integer lsb;
+    integer width;
     // verilator lint_on UNUSEDSIGNAL
     begin
-      row_lsbs = {((ROWS + 1) * 8) {1'b0}};
+      row_places = {((ROWS + 1) * 16) {1'b0}};
       for (pair = 0; pair < pairs; pair = pair + 1) begin
         for (row = 0; row < booth_rows(pair); row = row + 1) begin
-          lsb = 2 * row;
-          row_lsbs[row_index(pair, row)*8+:8] = lsb[7:0];
+          lsb = (2 * row < DROP) ? DROP : 2 * row;
+          width = 2 * row + BW - lsb;
+          row_places[row_index(pair, row)*16+:16] = {width[7:0], lsb[7:0]};
         end
       end
     end
   endfunction
 
-  // each row carries 2^BW-1 extra from its inverted sign bit, taken back here
-  // together with the rounding constant
-  function [W-1:0] row_constant(input integer pairs);
-    integer pair;
-    reg [63:0] weights;
-    reg [63:0] total;
+  // booth digit of a pair's coefficient in a set, -2 to 2
+  function integer booth_digit(input integer set, input integer pair, input integer row);
+    integer coef_bits;
+    integer position;
+    integer value;
+    integer bit_index;
+    integer bits;
     begin
-      total = 64'd1 << (CHFLT_AA_FRAC - 1);
-      for (pair = 0; pair < pairs; pair = pair + 1) begin
-        weights = ((64'd1 << (2 * booth_rows(pair))) - 64'd1) / 64'd3;
-        total   = total - (weights << (BW - 1));
+      coef_bits = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
+      value = {
+        {17{CHFLT_AA_COEF[(set*PAIRS+pair)*FW+FW-1]}}, CHFLT_AA_COEF[(set*PAIRS+pair)*FW+:FW]
+      };
+      bits = 0;
+      for (position = 0; position < 3; position = position + 1) begin
+        bit_index = 2 * row - 1 + position;
+        if (bit_index >= coef_bits) begin
+          bit_index = coef_bits - 1;
+        end
+        if (bit_index >= 0 && ((value >>> bit_index) & 1) != 0) begin
+          bits = bits + (1 << position);
+        end
       end
-      row_constant = total[W-1:0];
+      booth_digit = ((bits & 1) != 0 ? 1 : 0) + ((bits & 2) != 0 ? 1 : 0) -
+          ((bits & 4) != 0 ? 2 : 0);
     end
   endfunction
 
-  localparam [7:0] ROW_BITS = BW[7:0];
-  localparam [(ROWS+1)*8-1:0] ROW_LSB = row_lsbs(PAIRS);
-  localparam [(ROWS+1)*8-1:0] ROW_W = {{8{1'b0}}, {ROWS{ROW_BITS}}};
-  localparam [W-1:0] ROW_CONSTANT = row_constant(PAIRS);
+  // the set row takes back the sign offsets of all rows, adds the one of
+  // every negative digit, the mean of the bits each active row drops below
+  // DROP and the rounding constant
+  function [W-1:0] set_row(input integer set);
+    integer pair;
+    integer row;
+    integer digit;
+    integer place;
+    reg [63:0] total;
+    begin
+      total = 64'd1 << (CHFLT_AA_FRAC - 1);
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+        for (row = 0; row < booth_rows(pair); row = row + 1) begin
+          digit = booth_digit(set, pair, row);
+          place = 2 * row;
+          total = total - (64'd1 << (BW - 1 + place));
+          if (digit < 0) begin
+            total = total + (64'd1 << place);
+          end
+          if (place < DROP && digit == 2) begin
+            total = total + (64'd1 << (DROP - 1)) - (64'd1 << place);
+          end else if (place < DROP && digit == -2) begin
+            total = total + (64'd1 << (DROP - 1));
+          end else if (place < DROP && digit != 0) begin
+            total = total + (((64'd1 << DROP) - (64'd1 << place)) >> 1);
+          end
+        end
+      end
+      set_row = total[W-1:0];
+    end
+  endfunction
+
+  function [8*W-1:0] set_rows(input integer sets);
+    integer set;
+    begin
+      set_rows = {(8 * W) {1'b0}};
+      for (set = 0; set < sets; set = set + 1) begin
+        set_rows[set*W+:W] = set_row(set);
+      end
+    end
+  endfunction
+
+  // sets in which a row has a digit of one, of two or a negative digit
+  function [7:0] digit_sets(input integer pair, input integer row, input integer kind);
+    integer set;
+    integer digit;
+    begin
+      digit_sets = 8'd0;
+      for (set = 0; set < 8; set = set + 1) begin
+        digit = booth_digit(set, pair, row);
+        if ((kind == 1 && (digit == 1 || digit == -1)) || (kind == 2 && (digit == 2 || digit == -2)) ||
+            (kind == 3 && digit < 0)) begin
+          digit_sets[set] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [(ROWS+1)*16-1:0] ROW_PLACES = row_places(PAIRS);
+  localparam [8*W-1:0] SET_ROWS = set_rows(8);
+
+  function [(ROWS+1)*8-1:0] place_field(input integer high);
+    integer row;
+    begin
+      for (row = 0; row <= ROWS; row = row + 1) begin
+        place_field[row*8+:8] = ROW_PLACES[row*16+high*8+:8];
+      end
+    end
+  endfunction
+
+  localparam [(ROWS+1)*8-1:0] ROW_LSB = place_field(0);
+  localparam [(ROWS+1)*8-1:0] ROW_W = place_field(1);
 
   wire [AW-1:0] aa_in_ch = aa_in_hdr[MCD_HDR_CH_LSB+:AW];
 
@@ -157,6 +242,7 @@ module mcd_chflt_aa #(
 
   genvar pair;
   genvar part;
+  genvar row;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_fold_part
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_fold
@@ -178,92 +264,38 @@ module mcd_chflt_aa #(
     end
   endgenerate
 
-  // the complement of every negative booth row needs a one at the row's
-  // weight, and these ones depend on the set alone, so their sum is formed
-  // a cycle early and enters the trees as one row
-  // verilator lint_off UNUSEDSIGNAL
-  wire [PAIRS*FW-1:0] aa_early_coef_s1;
-  // verilator lint_on UNUSEDSIGNAL
-  wire [PAIRS*W-1:0] aa_negative_s1;
-  reg [W-1:0] aa_negative_s2;
-
-  mcd_chflt_aa_coef u_early_coef (
-      .set (aa_set_s1),
-      .coef(aa_early_coef_s1)
-  );
-
-  genvar row;
-  generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_negative
-      localparam integer CB = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
-      wire [CB-1:0] coef = aa_early_coef_s1[pair*FW+:CB];
-      // the top sign bit is read only when CB is odd
-      // verilator lint_off UNUSEDSIGNAL
-      wire [CB+1:0] digits = {coef[CB-1], coef, 1'b0};
-      // verilator lint_on UNUSEDSIGNAL
-      wire [ W-1:0] ones;
-
-      for (row = 0; row < W / 2; row = row + 1) begin : g_row
-        if (row < booth_rows(pair)) begin : g_used
-          wire [2:0] bits = digits[2*row+:3];
-          assign ones[2*row] = bits[2] && !(bits[1] && bits[0]);
-        end else begin : g_unused
-          assign ones[2*row] = 1'b0;
-        end
-        assign ones[2*row+1] = 1'b0;
-      end
-
-      if (pair == 0) begin : g_first
-        assign aa_negative_s1[pair*W+:W] = ones;
-      end else begin : g_next
-        assign aa_negative_s1[pair*W+:W] = aa_negative_s1[(pair-1)*W+:W] + ones;
-      end
-    end
-  endgenerate
-
-  always @(posedge clk) begin
-    aa_negative_s2 <= aa_negative_s1[(PAIRS-1)*W+:W];
-  end
-
   // booth rows
-  // verilator lint_off UNUSEDSIGNAL
-  wire [PAIRS*FW-1:0] aa_coef_s2;
-  // verilator lint_on UNUSEDSIGNAL
-
-  mcd_chflt_aa_coef u_coef (
-      .set (aa_set_s2),
-      .coef(aa_coef_s2)
-  );
-
   wire [(ROWS+1)*W-1:0] aa_rows_i_s2;
   wire [(ROWS+1)*W-1:0] aa_rows_q_s2;
 
-  assign aa_rows_i_s2[ROWS*W+:W] = aa_negative_s2;
-  assign aa_rows_q_s2[ROWS*W+:W] = aa_negative_s2;
+  wire [W-1:0] aa_set_row_s2 = SET_ROWS[aa_set_s2*W+:W];
+
+  assign aa_rows_i_s2[ROWS*W+:W] = aa_set_row_s2;
+  assign aa_rows_q_s2[ROWS*W+:W] = aa_set_row_s2;
 
   generate
     for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_booth
-      localparam integer CB = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
-      wire [CB-1:0] coef = aa_coef_s2[pair*FW+:CB];
-      // verilator lint_off UNUSEDSIGNAL
-      wire [CB+1:0] digits = {coef[CB-1], coef, 1'b0};
-      // verilator lint_on UNUSEDSIGNAL
       wire [PW-1:0] pre_i = aa_pre_s2[(pair*2)*PW+:PW];
       wire [PW-1:0] pre_q = aa_pre_s2[(pair*2+1)*PW+:PW];
 
       for (row = 0; row < booth_rows(pair); row = row + 1) begin : g_row
         localparam integer INDEX = row_index(pair, row);
-        wire [2:0] bits = digits[2*row+:3];
-        wire negative = bits[2] && !(bits[1] && bits[0]);
-        wire one = bits[1] ^ bits[0];
-        wire two = (bits == 3'b100) || (bits == 3'b011);
+        localparam integer LOW = (2 * row < DROP) ? DROP - 2 * row : 0;
+        localparam [7:0] ONE_SETS = digit_sets(pair, row, 1);
+        localparam [7:0] TWO_SETS = digit_sets(pair, row, 2);
+        localparam [7:0] NEGATIVE_SETS = digit_sets(pair, row, 3);
+        wire one = ONE_SETS[aa_set_s2];
+        wire two = TWO_SETS[aa_set_s2];
+        wire negative = NEGATIVE_SETS[aa_set_s2];
         wire [BW-1:0] magnitude_i = two ? {pre_i, 1'b0} : (one ? {pre_i[PW-1], pre_i} : {BW{1'b0}});
         wire [BW-1:0] magnitude_q = two ? {pre_q, 1'b0} : (one ? {pre_q[PW-1], pre_q} : {BW{1'b0}});
         wire [BW-1:0] signed_i = negative ? ~magnitude_i : magnitude_i;
         wire [BW-1:0] signed_q = negative ? ~magnitude_q : magnitude_q;
+        wire [BW-1:0] kept_i = ({!signed_i[BW-1], signed_i[BW-2:0]} >> LOW) << LOW;
+        wire [BW-1:0] kept_q = ({!signed_q[BW-1], signed_q[BW-2:0]} >> LOW) << LOW;
         // verilator lint_off UNUSEDSIGNAL
-        wire [W+BW-1:0] field_i = {{W{1'b0}}, !signed_i[BW-1], signed_i[BW-2:0]} << (2 * row);
-        wire [W+BW-1:0] field_q = {{W{1'b0}}, !signed_q[BW-1], signed_q[BW-2:0]} << (2 * row);
+        wire [W+BW-1:0] field_i = {{W{1'b0}}, kept_i} << (2 * row);
+        wire [W+BW-1:0] field_q = {{W{1'b0}}, kept_q} << (2 * row);
         // verilator lint_on UNUSEDSIGNAL
 
         assign aa_rows_i_s2[INDEX*W+:W] = field_i[W-1:0];
@@ -287,7 +319,7 @@ module mcd_chflt_aa #(
       .TAG_W   (MCD_HDR_W),
       .ROW_LSB (ROW_LSB),
       .ROW_W   (ROW_W),
-      .CONSTANT(ROW_CONSTANT),
+      .CONSTANT({W{1'b0}}),
       .SPLIT   (6),
       .SAVE_REG(1)
   ) u_tree_i (
@@ -307,7 +339,7 @@ module mcd_chflt_aa #(
       .TAG_W   (1),
       .ROW_LSB (ROW_LSB),
       .ROW_W   (ROW_W),
-      .CONSTANT(ROW_CONSTANT),
+      .CONSTANT({W{1'b0}}),
       .SPLIT   (6),
       .SAVE_REG(1)
   ) u_tree_q (

@@ -114,17 +114,27 @@ module mcd_chflt_hb #(
 
   localparam integer TERMS = term_base(PAIRS + 1);
 
-  // place of every shift-and-add row, and the constant that the offset rows,
-  // the negative digits and the rounding add up to
-  function [TERMS*8-1:0] term_lsbs(input integer pairs);
+  localparam integer DROP = FRAC - CHFLT_GUARD;
+
+  // each row keeps its bits from DROP up, and the constant takes back the
+  // sign offsets, adds the one of every negative digit, the mean of the bits
+  // each row drops and the rounding constant
+  function [TERMS*8-1:0] term_places(input integer pairs, input integer high);
     integer index;
     integer position;
+    // only the low byte of each is stored
+    // verilator lint_off UNUSEDSIGNAL
+    integer lsb;
+    integer width;
+    // verilator lint_on UNUSEDSIGNAL
     begin
-      term_lsbs = {(TERMS * 8) {1'b0}};
+      term_places = {(TERMS * 8) {1'b0}};
       for (index = 0; index <= pairs; index = index + 1) begin
         for (position = 0; position < DIGITS; position = position + 1) begin
+          lsb   = (position < DROP) ? DROP : position;
+          width = (high != 0) ? position + PW - lsb : lsb;
           if (csd_digit(coef(index), position) != 0) begin
-            term_lsbs[(term_base(index)+csd_count(coef(index), position))*8+:8] = position[7:0];
+            term_places[(term_base(index)+csd_count(coef(index), position))*8+:8] = width[7:0];
           end
         end
       end
@@ -141,6 +151,9 @@ module mcd_chflt_hb #(
         for (position = 0; position < DIGITS; position = position + 1) begin
           if (csd_digit(coef(index), position) != 0) begin
             total = total - (64'd1 << (PW - 1 + position));
+            if (position < DROP) begin
+              total = total + (((64'd1 << DROP) - (64'd1 << position)) >> 1);
+            end
           end
           if (csd_digit(coef(index), position) < 0) begin
             total = total + (64'd1 << position);
@@ -151,9 +164,8 @@ module mcd_chflt_hb #(
     end
   endfunction
 
-  localparam [TERMS*8-1:0] TERM_LSB = term_lsbs(PAIRS);
-  localparam [7:0] TERM_BITS = PW[7:0];
-  localparam [TERMS*8-1:0] TERM_W = {TERMS{TERM_BITS}};
+  localparam [TERMS*8-1:0] TERM_LSB = term_places(PAIRS, 0);
+  localparam [TERMS*8-1:0] TERM_W = term_places(PAIRS, 1);
   localparam [W-1:0] TERM_CONSTANT = term_constant(PAIRS);
 
   // lowest halfband count that uses this stage
@@ -329,7 +341,8 @@ module mcd_chflt_hb #(
           localparam integer DIGIT = csd_digit(coef(pair), position);
           localparam integer INDEX = term_base(pair) + csd_count(coef(pair), position);
           if (DIGIT != 0) begin : g_row
-            wire [PW-1:0] field = (DIGIT < 0) ? ~offset : offset;
+            localparam integer LOW = (position < DROP) ? DROP - position : 0;
+            wire [PW-1:0] field = (((DIGIT < 0) ? ~offset : offset) >> LOW) << LOW;
             // verilator lint_off UNUSEDSIGNAL
             wire [W+DIGITS-1:0] shifted = {{(W + DIGITS - PW) {1'b0}}, field} << position;
             // verilator lint_on UNUSEDSIGNAL

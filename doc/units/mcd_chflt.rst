@@ -155,12 +155,13 @@ is
 
 .. code-block:: text
 
-   acc = sum over k of c[k] x[n - k],   k = 0 to taps - 1
+   acc = sum over k of c[k] x[n - k] + P,   k = 0 to taps - 1
    y   = sat18((acc + 2^(F - 1)) >> F)
 
 where x[n - k] is zero for samples before the flush, ``>>`` is an arithmetic
 shift, F is the stage's number of fraction bits and sat18 saturates to -131072
-to 131071. The sum is exact. The coefficients are integers in units of 2^-F.
+to 131071. P is the small correction of the pruned rows (Pruned rows below),
+and the sum is otherwise exact. The coefficients are integers in units of 2^-F.
 They are symmetric, so c[taps - 1 - k] = c[k]. The centre tap is 2^(F - 1) and
 every other tap at an even distance from the centre is zero.
 
@@ -228,11 +229,11 @@ The anti-alias filter has 33 taps and produces one output for every item.
 
 .. code-block:: text
 
-   acc = sum over k of a[s][k] x[n - k],   k = 0 to 32
+   acc = sum over k of a[s][k] x[n - k] + P,   k = 0 to 32
    y   = sat18((acc + 2^12) >> 13)
 
-with x[n - k] zero before the flush and s the item's anti-alias set. The sum is
-exact. The coefficients are signed integers in units of 2^-13, symmetric
+with x[n - k] zero before the flush, s the item's anti-alias set and P the
+correction of the pruned rows. The coefficients are signed integers in units of 2^-13, symmetric
 (a[s][32 - k] = a[s][k]), and sum to exactly 8192 in every set, so set 0 passes
 every sample unchanged. The table below gives a[s][16] (centre) down to a[s][0].
 
@@ -265,17 +266,47 @@ every sample unchanged. The table below gives a[s][16] (centre) down to a[s][0].
 The sets are Parks-McClellan designs with a stop-band weight of 1.5 (set 1) or
 2 (sets 2 to 6), scaled to unity DC gain and rounded half up, with the rounding
 residue on the centre tap. The table is generated into
-``rtl/mcd_chflt_aa_coef.v`` by ``scripts/gen_chflt_tables.py``.
+``rtl/include/mcd_chflt_aa_coef.vh`` by ``scripts/gen_chflt_tables.py``.
 
 The filter folds the symmetric taps and recodes the coefficient of each pair
-into radix-4 Booth digits, one row of the pair sum for every digit. A pair has
-as many rows as half the width of its largest coefficient over all sets,
-rounded up (6 bits for a[0] up to 13 bits for a[15] and 15 bits for the
-centre), 85 rows in all for each part. Rows are built and inverted as in the
-halfband stages. The ones of the negative digits depend on the set alone, so
-their sum is formed a cycle ahead from the registered set and enters as one
-more row. All rows of a part are reduced in one carry-save tree, with no
-carry-propagate add before the last one.
+into radix-4 Booth digits, one row of the pair sum for every digit. The
+coefficient of a pair is recoded in B bits, the width of its largest
+coefficient over all sets, which gives (B + 1)/2 rows, rounded down, and 85
+rows in all for each part.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Pair
+     - a[0]
+     - a[1] to a[3]
+     - a[4] to a[6]
+     - a[7], a[8]
+     - a[9] to a[11]
+     - a[12], a[13]
+     - a[14]
+     - a[15]
+     - a[16]
+   * - B
+     - 6
+     - 7
+     - 8
+     - 9
+     - 10
+     - 11
+     - 12
+     - 13
+     - 15
+
+Row i of a pair has the digit d = b[2i - 1] + b[2i] - 2 b[2i + 1] at weight
+4^i, where b[j] is bit j of the coefficient in B-bit two's complement, b[-1] is
+0 and b[j] is the sign bit for j of B or more. Rows are built and inverted as in the
+halfband stages, and the digit controls of every row are decoded from the
+registered set. The sign offsets, the ones of the negative digits, the means
+of the pruned bits and the rounding constant depend on the set alone, so they
+are summed into one constant per set when the RTL is elaborated, and that
+constant enters as one more row. All rows of a part are reduced in one
+carry-save tree, with no carry-propagate add before the last one.
 
 Widths and budget
 -----------------
@@ -300,11 +331,12 @@ set, a ripple of at most 0.01 over [0, 0.775 / sps_low] and a stop band at least
 halfband count, a cascade ripple of at most 0.003 over the pass band of HB3 and
 at least 60 dB of rejection in every band that folds onto it.
 
-The sums are exact in two's complement of the widths below. Each width holds
-the largest sum of its stage (the sum of the coefficient magnitudes times a
-full-scale input) together with the rounding constant, so the saturation of the
-output is decided on the exact value. The carry-save levels work modulo 2^Sum,
-which gives the same result because the exact sum fits.
+The sums are held without loss in two's complement of the widths below. Each
+width holds the largest sum of its stage (the sum of the coefficient magnitudes
+times a full-scale input) together with the rounding constant and the pruning
+correction, so the saturation of the output is decided on the full value. The
+carry-save levels work modulo 2^Sum, which gives the same result because the
+sum fits.
 
 .. list-table::
    :header-rows: 1
@@ -329,6 +361,38 @@ which gives the same result because the exact sum fits.
      - 19
      - 6 to 15 bits, 2^-13
      - 32
+
+Pruned rows
+~~~~~~~~~~~
+
+Every row of a halfband stage or of the anti-alias filter keeps only its bits
+of weight 2^T and above, with T = F - 3, so three guard bits stay below the
+output LSB. T is 6 in HB0 and HB1, 7 in HB2, 11 in HB3 and 10 in the
+anti-alias filter. Take a row of digit d at weight 2^p (p = 2i for Booth row
+i), u the pair sum of its pair (the centre sample for the centre tap) and
+m = |d| u. The row stands for r 2^p with r = m for a positive digit and
+r = -m - 1 for a negative one, the missing one of the negative digit being
+added exactly. A row with p below T and a nonzero digit drops
+L = (r 2^p) mod 2^T, and the constant of its filter adds back the mean E of
+what it drops.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Digit
+     - E
+   * - 1 or -1
+     - (2^T - 2^p)/2, rounded down
+   * - 2
+     - 2^(T - 1) - 2^p
+   * - -2
+     - 2^(T - 1)
+
+The correction is P = sum of (E - L) over these rows. The canonical signed
+digits of a halfband coefficient are its non-adjacent form, taken from the
+least significant digit up. For the anti-alias filter the rows and E depend on
+the item's set. The pruning adds noise of at most 2^-6/12 LSB^2 per row, 0.11
+LSB^2 for the 85 anti-alias rows, and no mean offset.
 
 Flags and flushes
 -----------------
@@ -379,8 +443,8 @@ in the anti-alias filter.
      - context read, pair sums, carry-save levels, add, rounding
    * - anti-alias
      - 6
-     - context read with the sum of the Booth ones, pair sums, Booth rows and
-       six carry-save levels, four carry-save levels, add, rounding
+     - context read, pair sums, Booth rows and six carry-save levels, four
+       carry-save levels, add, rounding
 
 No cycle holds more than one carry-propagate add of the sum width. A
 carry-save level is one full adder deep, and the deepest cycle (Booth rows and
@@ -418,6 +482,44 @@ with halfband count hb it is, in samples at the unit input,
 
 The output samples of a channel are the input samples at indices 0, 2^hb,
 2 x 2^hb and so on, counted from the last flush, filtered as above.
+
+Area and timing
+---------------
+
+The figures below are from ``make synth BUILD=small UNIT=mcd_chflt`` for
+ASAP7. The context RAMs of HB0 to HB2 are still built from flops there, and
+those of HB3 and the anti-alias filter are register-file macros.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Part
+     - Cells
+     - Cells without mcd_ram_1r1w
+   * - entry and active parameters
+     - 778
+     - 778
+   * - HB0
+     - 10,307
+     - 2,316
+   * - HB1
+     - 10,857
+     - 2,866
+   * - HB2
+     - 16,861
+     - 4,082
+   * - HB3
+     - 8,678
+     - 8,660
+   * - anti-alias filter
+     - 24,726
+     - 24,698
+   * - mcd_chflt
+     - 72,207
+     - 43,400
+
+The unit has 9,319 flops, and its setup WNS at the slow corner before placement
+is +1,143 ps (``synth_timing_wc.rpt``).
 
 Verification
 ------------

@@ -281,6 +281,61 @@ static double aa_coef(int set, int k) {
   return aa_half[set][16 - j];
 }
 
+/* The fixed-point rows keep their bits from weight 2^(frac - 3) up, and the
+   constant of each filter adds back the mean of what every row drops. */
+#define CHFLT_GUARD 3
+
+/* booth width of the pair of a[k], a[0] first */
+static const int aa_booth_bits[17] = {6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13, 15};
+
+/* mean dropped minus dropped, for a row of multiplier m at weight 2^place */
+static long long pruned_row(long long m, int place, int drop, long long mean) {
+  if (place >= drop) return 0;
+  return mean - ((m * (1LL << place)) & ((1LL << drop) - 1));
+}
+
+static double hb_pruned(int s, const double *x) {
+  int centre = (hb_taps[s] - 1) / 2, drop = hb_frac[s] - CHFLT_GUARD;
+  long long fix = 0;
+  for (int j = 0; j <= centre; j++) {
+    if (hb_half[s][j] == 0) continue;
+    long long pre = (long long)x[j] + (j == centre ? 0 : (long long)x[hb_taps[s] - 1 - j]);
+    long long rest = hb_half[s][j];
+    for (int place = 0; rest != 0; place++) {
+      long long digit = (rest & 1) ? 2 - (rest & 3) : 0;
+      rest = (rest - digit) / 2;
+      if (digit != 0) {
+        long long mean = ((1LL << drop) - (1LL << place)) / 2;
+        fix += pruned_row(digit > 0 ? pre : -pre - 1, place, drop, mean);
+      }
+    }
+  }
+  return (double)fix;
+}
+
+static double aa_pruned(int set, const double *x) {
+  int drop = 13 - CHFLT_GUARD;
+  long long fix = 0;
+  for (int j = 0; j <= 16; j++) {
+    long long pre = (long long)x[j] + (j == 16 ? 0 : (long long)x[32 - j]);
+    long long coef = aa_half[set][16 - j];
+    int bits = aa_booth_bits[j];
+    for (int place = 0; place < 2 * ((bits + 1) / 2); place += 2) {
+      int lo = place - 1, mid = place, hi = place + 1;
+      if (mid > bits - 1) mid = bits - 1;
+      if (hi > bits - 1) hi = bits - 1;
+      int digit = (lo < 0 ? 0 : (int)((coef >> lo) & 1)) + (int)((coef >> mid) & 1) -
+                  2 * (int)((coef >> hi) & 1);
+      long long m = (digit == 2 || digit == -2) ? 2 * pre : pre;
+      long long mean = digit == 2 ? (1LL << (drop - 1)) - (1LL << place)
+                       : digit == -2 ? (1LL << (drop - 1))
+                                     : ((1LL << drop) - (1LL << place)) / 2;
+      if (digit != 0) fix += pruned_row(digit > 0 ? m : -m - 1, place, drop, mean);
+    }
+  }
+  return (double)fix;
+}
+
 static void line_push(double *re, double *im, int len, double vr, double vi) {
   memmove(re + 1, re, (size_t)(len - 1) * sizeof(double));
   memmove(im + 1, im, (size_t)(len - 1) * sizeof(double));
@@ -314,6 +369,10 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
       ar += hb_coef(s, k) * f->line_re[s][k];
       ai += hb_coef(s, k) * f->line_im[s][k];
     }
+    if (FX(c)) {
+      ar += hb_pruned(s, f->line_re[s]);
+      ai += hb_pruned(s, f->line_im[s]);
+    }
     it->re = sat(c, rnd(c, ar, hb_frac[s]), 18);
     it->im = sat(c, rnd(c, ai, hb_frac[s]), 18);
     it->tok |= f->pend_tok[s];
@@ -330,6 +389,10 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
   for (int k = 0; k < AA_TAPS; k++) {
     ar += aa_coef(f->aa_set, k) * f->aa_re[k];
     ai += aa_coef(f->aa_set, k) * f->aa_im[k];
+  }
+  if (FX(c)) {
+    ar += aa_pruned(f->aa_set, f->aa_re);
+    ai += aa_pruned(f->aa_set, f->aa_im);
   }
   it->re = sat(c, rnd(c, ar, 13), 18);
   it->im = sat(c, rnd(c, ai, 13), 18);

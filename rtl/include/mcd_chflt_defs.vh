@@ -75,5 +75,8 @@ localparam [19:0] CHFLT_AA_SPS4 = 20'd271319;
 localparam [19:0] CHFLT_AA_SPS5 = 20'd294257;
 localparam [19:0] CHFLT_AA_SPS6 = 20'd315228;
 
+// bits kept below the output lsb in every shift-and-add row
+localparam integer CHFLT_GUARD = 3;
+
 // cycles from gain_* to chflt_*
 localparam integer CHFLT_LATENCY = 26;

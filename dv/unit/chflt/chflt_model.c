@@ -36,6 +36,12 @@ static const int64_t aa_half[NUM_SETS][17] = {
     {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
     {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
+/* booth multiplier width of each anti-alias pair, a[0] first */
+static const int aa_bits[AA_CENTRE + 1] = {6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13, 15};
+
+/* bits kept below the output lsb in every row */
+#define GUARD 3
+
 static const uint32_t aa_threshold[NUM_SETS - 1] = {160563, 201851, 239862,
                                                     271319, 294257, 315228};
 static const double aa_sps_edge[NUM_SETS + 1] = {0.0, 2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0};
@@ -87,6 +93,64 @@ static int64_t hb_coef(int stage, int k) {
 static int64_t aa_coef(int set, int k) {
   int index = k <= AA_CENTRE ? k : AA_TAPS - 1 - k;
   return aa_half[set][AA_CENTRE - index];
+}
+
+/* Rows lose their bits below drop, and a constant gives back their mean.
+   value is the row multiplier after the sign (x, or -x - 1 for a negative
+   digit) and mean the expected dropped value, both at the row's weight. */
+static int64_t row_loss(int64_t value, int place, int drop, int64_t mean) {
+  int64_t low = (value * ((int64_t)1 << place)) & (((int64_t)1 << drop) - 1);
+  return mean - low;
+}
+
+/* halfband rows: one per canonical signed digit of each pair */
+static int64_t hb_pruning(int stage, const int64_t *x) {
+  int taps = hb_taps[stage];
+  int centre = (taps - 1) / 2;
+  int drop = hb_frac[stage] - GUARD;
+  int64_t total = 0;
+  for (int pair = 0; pair <= (centre + 1) / 2; pair++) {
+    int k = pair < (centre + 1) / 2 ? 2 * pair : centre;
+    int64_t coef = hb_half[stage][k];
+    int64_t pre = k == centre ? x[k] : x[k] + x[taps - 1 - k];
+    for (int place = 0; coef != 0; place++) {
+      int digit = (coef & 1) ? 2 - (int)(coef & 3) : 0;
+      coef = (coef - digit) >> 1;
+      if (digit == 0 || place >= drop) continue;
+      int64_t mean = (((int64_t)1 << drop) - ((int64_t)1 << place)) >> 1;
+      total += row_loss(digit > 0 ? pre : -pre - 1, place, drop, mean);
+    }
+  }
+  return total;
+}
+
+/* anti-alias rows: radix-4 booth digits of each pair's coefficient */
+static int64_t aa_pruning(int set, const int64_t *x) {
+  int drop = AA_FRAC - GUARD;
+  int64_t total = 0;
+  for (int k = 0; k <= AA_CENTRE; k++) {
+    int64_t coef = aa_half[set][AA_CENTRE - k];
+    int64_t pre = k == AA_CENTRE ? x[k] : x[k] + x[AA_TAPS - 1 - k];
+    int bits = aa_bits[k];
+    for (int row = 0; row < (bits + 1) / 2; row++) {
+      int b[3];
+      for (int j = 0; j < 3; j++) {
+        int index = 2 * row - 1 + j;
+        if (index >= bits) index = bits - 1;
+        b[j] = index < 0 ? 0 : (int)((coef >> index) & 1);
+      }
+      int digit = b[0] + b[1] - 2 * b[2];
+      int place = 2 * row;
+      if (digit == 0 || place >= drop) continue;
+      int64_t magnitude = (digit == 2 || digit == -2) ? 2 * pre : pre;
+      int64_t half = (int64_t)1 << (drop - 1);
+      int64_t mean = digit == 2    ? half - ((int64_t)1 << place)
+                     : digit == -2 ? half
+                                   : (((int64_t)1 << drop) - ((int64_t)1 << place)) >> 1;
+      total += row_loss(digit > 0 ? magnitude : -magnitude - 1, place, drop, mean);
+    }
+  }
+  return total;
 }
 
 static void shift_in(stage_t *s, int taps, int flush, int64_t i, int64_t q) {
@@ -141,6 +205,8 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
       acc_i += hb_coef(stage, k) * s->line[0][k];
       acc_q += hb_coef(stage, k) * s->line[1][k];
     }
+    acc_i += hb_pruning(stage, s->line[0]);
+    acc_q += hb_pruning(stage, s->line[1]);
     i = round_sat(acc_i, hb_frac[stage]);
     q = round_sat(acc_q, hb_frac[stage]);
   }
@@ -152,6 +218,8 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
     acc_i += aa_coef(c->set, k) * a->line[0][k];
     acc_q += aa_coef(c->set, k) * a->line[1][k];
   }
+  acc_i += aa_pruning(c->set, a->line[0]);
+  acc_q += aa_pruning(c->set, a->line[1]);
   *out_hdr = hdr;
   *out_i = (int)round_sat(acc_i, AA_FRAC);
   *out_q = (int)round_sat(acc_q, AA_FRAC);

@@ -1,7 +1,6 @@
 rtl/mcd_ram_1r1w.v
 rtl/mcd_chflt_tree.v
 rtl/mcd_chflt_round.v
-rtl/mcd_chflt_aa_coef.v
 rtl/mcd_chflt_aa.v
 rtl/mcd_chflt_hb.v
 rtl/mcd_chflt.v
