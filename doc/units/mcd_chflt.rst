@@ -391,8 +391,14 @@ what it drops.
 The correction is P = sum of (E - L) over these rows. The canonical signed
 digits of a halfband coefficient are its non-adjacent form, taken from the
 least significant digit up. For the anti-alias filter the rows and E depend on
-the item's set. The pruning adds noise of at most 2^-6/12 LSB^2 per row, 0.11
-LSB^2 for the 85 anti-alias rows, and no mean offset.
+the item's set.
+
+When the low bits of the pair sums are evenly spread, the pruning adds noise of
+at most 2^-6/12 LSB^2 per row, 0.11 LSB^2 for the 85 anti-alias rows, with a
+mean of zero. A pair sum of exactly zero is the exception, because its
+positive rows drop nothing while E is still added. An all-zero delay line
+therefore leaves anti-alias set 1 as +1 LSB and set 3 as -1 LSB (P = 4173 and
+-6161 in units of 2^-13), and every other set and every halfband stage as 0.
 
 Flags and flushes
 -----------------
@@ -545,7 +551,9 @@ included, with a C model written from this section.
        flushing and hitless tokens and restarts with the committed vectors
        changed up to four items before the token, medium, full-scale and
        saturating samples
-     - bit-exact, at least one saturated output
+     - bit-exact, at least one saturated output, a pruning correction with a
+       mean below 0.1 LSB and a power below 0.2 LSB^2 in every filter (the
+       zero and saturating samples spread the low bits less than noise)
    * - chflt_hb4_b2b
      - channel 0 at hb = 4 in every second cycle and the other channels in the
        cycles between, so that all stages are busy at once

@@ -68,6 +68,35 @@ static chan_t chans[MAX_CH];
 
 static int saturations;
 
+/* pruning correction of every output, in output lsb, per filter (HB0 to HB3,
+   then the anti-alias filter), for the noise and offset check */
+static double pruned_sum[NUM_HB + 1];
+static double pruned_squares[NUM_HB + 1];
+static long pruned_count[NUM_HB + 1];
+
+static void pruned_note(int filter, int64_t correction, int frac) {
+  double lsb = ldexp((double)correction, -frac);
+  pruned_sum[filter] += lsb;
+  pruned_squares[filter] += lsb * lsb;
+  pruned_count[filter]++;
+}
+
+/* returns 0 when the pruning of every filter stays within the mean offset and
+   the noise power that the spec gives, both in output lsb */
+int chflt_model_pruning_check(double max_offset, double max_power) {
+  int result = 0;
+  for (int filter = 0; filter <= NUM_HB; filter++) {
+    if (pruned_count[filter] == 0) continue;
+    double mean = pruned_sum[filter] / pruned_count[filter];
+    double power = pruned_squares[filter] / pruned_count[filter] - mean * mean;
+    printf("%s%d pruning over %ld outputs: offset %.4f lsb, noise %.4f lsb^2\n",
+           filter < NUM_HB ? "hb" : "aa", filter < NUM_HB ? filter : 0, pruned_count[filter], mean,
+           power);
+    if (fabs(mean) > max_offset || power > max_power) result = 1;
+  }
+  return result;
+}
+
 static int64_t sat18(int64_t v) {
   if (v > 131071 || v < -131072) saturations++;
   if (v > 131071) return 131071;
@@ -165,6 +194,9 @@ static void shift_in(stage_t *s, int taps, int flush, int64_t i, int64_t q) {
 void chflt_model_reset(void) {
   memset(chans, 0, sizeof(chans));
   saturations = 0;
+  memset(pruned_sum, 0, sizeof(pruned_sum));
+  memset(pruned_squares, 0, sizeof(pruned_squares));
+  memset(pruned_count, 0, sizeof(pruned_count));
 }
 
 int chflt_model_set_of(int sps) {
@@ -205,8 +237,12 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
       acc_i += hb_coef(stage, k) * s->line[0][k];
       acc_q += hb_coef(stage, k) * s->line[1][k];
     }
-    acc_i += hb_pruning(stage, s->line[0]);
-    acc_q += hb_pruning(stage, s->line[1]);
+    int64_t pruned_i = hb_pruning(stage, s->line[0]);
+    int64_t pruned_q = hb_pruning(stage, s->line[1]);
+    pruned_note(stage, pruned_i, hb_frac[stage]);
+    pruned_note(stage, pruned_q, hb_frac[stage]);
+    acc_i += pruned_i;
+    acc_q += pruned_q;
     i = round_sat(acc_i, hb_frac[stage]);
     q = round_sat(acc_q, hb_frac[stage]);
   }
@@ -218,8 +254,12 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
     acc_i += aa_coef(c->set, k) * a->line[0][k];
     acc_q += aa_coef(c->set, k) * a->line[1][k];
   }
-  acc_i += aa_pruning(c->set, a->line[0]);
-  acc_q += aa_pruning(c->set, a->line[1]);
+  int64_t pruned_i = aa_pruning(c->set, a->line[0]);
+  int64_t pruned_q = aa_pruning(c->set, a->line[1]);
+  pruned_note(NUM_HB, pruned_i, AA_FRAC);
+  pruned_note(NUM_HB, pruned_q, AA_FRAC);
+  acc_i += pruned_i;
+  acc_q += pruned_q;
   *out_hdr = hdr;
   *out_i = (int)round_sat(acc_i, AA_FRAC);
   *out_q = (int)round_sat(acc_q, AA_FRAC);

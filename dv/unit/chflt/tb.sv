@@ -22,6 +22,10 @@ module tb;
 
   import "DPI-C" function void chflt_model_reset();
   import "DPI-C" function int chflt_model_saturations();
+  import "DPI-C" function int chflt_model_pruning_check(
+    input real max_offset,
+    input real max_power
+  );
   import "DPI-C" function int chflt_model_set_of(input int sps);
   import "DPI-C" function int chflt_model_item(
     input  int hdr,
@@ -553,6 +557,9 @@ module tb;
     if (expected.size() != 0) fail($sformatf("%0d outputs never came", expected.size()));
     if (checked == 0) fail("no output checked");
     if (test == "chflt_random" && chflt_model_saturations() == 0) fail("no output saturated");
+    if (test == "chflt_random" && chflt_model_pruning_check(0.1, 0.2) != 0) begin
+      fail("pruning offset or noise above the spec");
+    end
     if (test == "chflt_aa_response" && capture_set != NUM_SETS) begin
       fail("not every anti-alias set measured");
     end
