@@ -233,9 +233,11 @@ The anti-alias filter has 33 taps and produces one output for every item.
    y   = sat18((acc + 2^12) >> 13)
 
 with x[n - k] zero before the flush, s the item's anti-alias set and P the
-correction of the pruned rows. The coefficients are signed integers in units of 2^-13, symmetric
-(a[s][32 - k] = a[s][k]), and sum to exactly 8192 in every set, so set 0 passes
-every sample unchanged. The table below gives a[s][16] (centre) down to a[s][0].
+correction of the pruned rows. The coefficients are signed integers in units of
+2^-13, symmetric (a[s][32 - k] = a[s][k]), and sum to exactly 8192 in every set,
+so set 0 passes every sample unchanged. The table below gives a[s][16] (centre)
+down to a[s][0].
+
 
 .. list-table::
    :header-rows: 1
@@ -298,15 +300,16 @@ rows in all for each part.
      - 13
      - 15
 
-Row i of a pair has the digit d = b[2i - 1] + b[2i] - 2 b[2i + 1] at weight
-4^i, where b[j] is bit j of the coefficient in B-bit two's complement, b[-1] is
-0 and b[j] is the sign bit for j of B or more. Rows are built and inverted as in the
+Row i of a pair has the digit d = b[2i - 1] + b[2i] - 2 b[2i + 1] at weight 4^i,
+where b[j] is bit j of the coefficient in B-bit two's complement, b[-1] is 0 and
+b[j] is the sign bit for j of B or more. Rows are built and inverted as in the
 halfband stages, and the digit controls of every row are decoded from the
-registered set. The sign offsets, the ones of the negative digits, the means
-of the pruned bits and the rounding constant depend on the set alone, so they
-are summed into one constant per set when the RTL is elaborated, and that
-constant enters as one more row. All rows of a part are reduced in one
-carry-save tree, with no carry-propagate add before the last one.
+registered set. The sign offsets, the ones of the negative digits, the means of
+the pruned bits and the rounding constant depend on the set alone, so they are
+summed into one constant per set when the RTL is elaborated, and that constant
+enters as one more row. All rows of a part are reduced in one carry-save tree,
+with no carry-propagate add before the last one.
+
 
 Widths and budget
 -----------------
@@ -322,6 +325,9 @@ signal. The unit takes the following share of it:
   anti-alias stop band 50 dB down, lands 40 dB below the wanted carrier. The
   halfband stages stop at least 60 dB, so a neighbour up to 20 dB above the
   carrier lands at the same level.
+* Every shift-and-add row keeps three guard bits below the output LSB (Pruned
+  rows below), which adds about 0.11 LSB^2 in the anti-alias filter and less
+  in each halfband stage.
 * Every stage rounds its output to the 18-bit lane format, which adds noise of
   1/12 of an LSB squared per stage, far below the tuner's own output noise.
 
