@@ -18,6 +18,7 @@ module mcd_chflt_aa #(
 
   `include "mcd_defs.vh"
   `include "mcd_chflt_defs.vh"
+  `include "mcd_chflt_aa_coef.vh"
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
@@ -29,23 +30,155 @@ module mcd_chflt_aa #(
   localparam integer PAIRS = CHFLT_AA_PAIRS;
   localparam integer LINE_W = (TAPS - 1) * 2 * SW;
 
-  // signed width of every product, for the adder tree
-  function [PAIRS*8-1:0] product_widths(input integer pairs);
-    integer index;
-    // only the low byte of the width is stored
-    // verilator lint_off UNUSEDSIGNAL
-    integer width;
-    // verilator lint_on UNUSEDSIGNAL
+  // radix-4 booth rows of pair k, ordered by row index and then by pair so
+  // that rows of one weight meet in the carry-save levels
+  function integer booth_rows(input integer pair);
     begin
-      product_widths = {(PAIRS * 8) {1'b0}};
-      for (index = 0; index < pairs; index = index + 1) begin
-        width = PW + {28'd0, CHFLT_AA_COEF_BITS[index*4+:4]};
-        product_widths[index*8+:8] = width[7:0];
+      booth_rows = ({28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]} + 1) / 2;
+    end
+  endfunction
+
+  function integer row_index(input integer pair, input integer row);
+    integer index;
+    integer other;
+    begin
+      row_index = 0;
+      for (index = 0; index <= row; index = index + 1) begin
+        for (other = 0; other < PAIRS; other = other + 1) begin
+          if ((index < row || other < pair) && booth_rows(other) > index) begin
+            row_index = row_index + 1;
+          end
+        end
       end
     end
   endfunction
 
-  localparam [PAIRS*8-1:0] TERM_W = product_widths(PAIRS);
+  localparam integer MAX_ROWS = (CHFLT_AA_FIELD_W + 1) / 2;
+  localparam integer ROWS = row_index(0, MAX_ROWS);
+  localparam integer BW = PW + 1;
+
+  localparam integer DROP = CHFLT_AA_FRAC - CHFLT_GUARD;
+
+  // rows keep their bits from DROP up, the set row all of them
+  function [(ROWS+1)*16-1:0] row_places(input integer pairs);
+    integer pair;
+    integer row;
+    // only the low byte of each is stored
+    // verilator lint_off UNUSEDSIGNAL
+    integer lsb;
+    integer width;
+    // verilator lint_on UNUSEDSIGNAL
+    begin
+      row_places = {((ROWS + 1) * 16) {1'b0}};
+      for (pair = 0; pair < pairs; pair = pair + 1) begin
+        for (row = 0; row < booth_rows(pair); row = row + 1) begin
+          lsb = (2 * row < DROP) ? DROP : 2 * row;
+          width = 2 * row + BW - lsb;
+          row_places[row_index(pair, row)*16+:16] = {width[7:0], lsb[7:0]};
+        end
+      end
+    end
+  endfunction
+
+  // booth digit of a pair's coefficient in a set, -2 to 2
+  function integer booth_digit(input integer set, input integer pair, input integer row);
+    integer coef_bits;
+    integer position;
+    integer value;
+    integer bit_index;
+    integer bits;
+    begin
+      coef_bits = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
+      value = {
+        {17{CHFLT_AA_COEF[(set*PAIRS+pair)*FW+FW-1]}}, CHFLT_AA_COEF[(set*PAIRS+pair)*FW+:FW]
+      };
+      bits = 0;
+      for (position = 0; position < 3; position = position + 1) begin
+        bit_index = 2 * row - 1 + position;
+        if (bit_index >= coef_bits) begin
+          bit_index = coef_bits - 1;
+        end
+        if (bit_index >= 0 && ((value >>> bit_index) & 1) != 0) begin
+          bits = bits + (1 << position);
+        end
+      end
+      booth_digit = ((bits & 1) != 0 ? 1 : 0) + ((bits & 2) != 0 ? 1 : 0) -
+          ((bits & 4) != 0 ? 2 : 0);
+    end
+  endfunction
+
+  // the set row takes back the sign offsets of all rows, adds the one of
+  // every negative digit, the mean of the bits each active row drops below
+  // DROP and the rounding constant
+  function [W-1:0] set_row(input integer set);
+    integer pair;
+    integer row;
+    integer digit;
+    integer place;
+    reg [63:0] total;
+    begin
+      total = 64'd1 << (CHFLT_AA_FRAC - 1);
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin
+        for (row = 0; row < booth_rows(pair); row = row + 1) begin
+          digit = booth_digit(set, pair, row);
+          place = 2 * row;
+          total = total - (64'd1 << (BW - 1 + place));
+          if (digit < 0) begin
+            total = total + (64'd1 << place);
+          end
+          if (place < DROP && digit == 2) begin
+            total = total + (64'd1 << (DROP - 1)) - (64'd1 << place);
+          end else if (place < DROP && digit == -2) begin
+            total = total + (64'd1 << (DROP - 1));
+          end else if (place < DROP && digit != 0) begin
+            total = total + (((64'd1 << DROP) - (64'd1 << place)) >> 1);
+          end
+        end
+      end
+      set_row = total[W-1:0];
+    end
+  endfunction
+
+  function [8*W-1:0] set_rows(input integer sets);
+    integer set;
+    begin
+      set_rows = {(8 * W) {1'b0}};
+      for (set = 0; set < sets; set = set + 1) begin
+        set_rows[set*W+:W] = set_row(set);
+      end
+    end
+  endfunction
+
+  // sets in which a row has a digit of one, of two or a negative digit
+  function [7:0] digit_sets(input integer pair, input integer row, input integer kind);
+    integer set;
+    integer digit;
+    begin
+      digit_sets = 8'd0;
+      for (set = 0; set < 8; set = set + 1) begin
+        digit = booth_digit(set, pair, row);
+        if ((kind == 1 && (digit == 1 || digit == -1)) || (kind == 2 && (digit == 2 || digit == -2)) ||
+            (kind == 3 && digit < 0)) begin
+          digit_sets[set] = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  localparam [(ROWS+1)*16-1:0] ROW_PLACES = row_places(PAIRS);
+  localparam [8*W-1:0] SET_ROWS = set_rows(8);
+
+  function [(ROWS+1)*8-1:0] place_field(input integer high);
+    integer row;
+    begin
+      for (row = 0; row <= ROWS; row = row + 1) begin
+        place_field[row*8+:8] = ROW_PLACES[row*16+high*8+:8];
+      end
+    end
+  endfunction
+
+  localparam [(ROWS+1)*8-1:0] ROW_LSB = place_field(0);
+  localparam [(ROWS+1)*8-1:0] ROW_W = place_field(1);
 
   wire [AW-1:0] aa_in_ch = aa_in_hdr[MCD_HDR_CH_LSB+:AW];
 
@@ -109,6 +242,7 @@ module mcd_chflt_aa #(
 
   genvar pair;
   genvar part;
+  genvar row;
   generate
     for (part = 0; part < 2; part = part + 1) begin : g_fold_part
       for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_fold
@@ -130,132 +264,106 @@ module mcd_chflt_aa #(
     end
   endgenerate
 
-  // coefficient set, decoded beside the multipliers
-  // verilator lint_off UNUSEDSIGNAL
-  wire [PAIRS*FW-1:0] aa_coef_s2;
-  // verilator lint_on UNUSEDSIGNAL
+  // booth rows
+  wire [(ROWS+1)*W-1:0] aa_rows_i_s2;
+  wire [(ROWS+1)*W-1:0] aa_rows_q_s2;
 
-  mcd_chflt_aa_coef u_coef (
-      .set (aa_set_s2),
-      .coef(aa_coef_s2)
-  );
+  wire [W-1:0] aa_set_row_s2 = SET_ROWS[aa_set_s2*W+:W];
 
-  // multiply, each pair only as wide as its largest coefficient; the booth
-  // controls depend on the set alone and reduce to a few gates
-  reg aa_vld_s3;
-  reg [MCD_HDR_W-1:0] aa_hdr_s3;
-  wire [PAIRS*W-1:0] aa_prod_i_s3;
-  wire [PAIRS*W-1:0] aa_prod_q_s3;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      aa_vld_s3 <= 1'b0;
-      aa_hdr_s3 <= {MCD_HDR_W{1'b0}};
-    end else begin
-      aa_vld_s3 <= aa_vld_s2;
-      aa_hdr_s3 <= aa_hdr_s2;
-    end
-  end
+  assign aa_rows_i_s2[ROWS*W+:W] = aa_set_row_s2;
+  assign aa_rows_q_s2[ROWS*W+:W] = aa_set_row_s2;
 
   generate
-    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_mul
-      localparam integer CB = {28'd0, CHFLT_AA_COEF_BITS[pair*4+:4]};
-      localparam integer MW = (PW + CB > W) ? W : PW + CB;
+    for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_booth
+      wire [PW-1:0] pre_i = aa_pre_s2[(pair*2)*PW+:PW];
+      wire [PW-1:0] pre_q = aa_pre_s2[(pair*2+1)*PW+:PW];
 
-      wire [MW-1:0] prod_i_s2;
-      wire [MW-1:0] prod_q_s2;
-      reg  [MW-1:0] prod_i_s3;
-      reg  [MW-1:0] prod_q_s3;
+      for (row = 0; row < booth_rows(pair); row = row + 1) begin : g_row
+        localparam integer INDEX = row_index(pair, row);
+        localparam integer LOW = (2 * row < DROP) ? DROP - 2 * row : 0;
+        localparam [7:0] ONE_SETS = digit_sets(pair, row, 1);
+        localparam [7:0] TWO_SETS = digit_sets(pair, row, 2);
+        localparam [7:0] NEGATIVE_SETS = digit_sets(pair, row, 3);
+        wire one = ONE_SETS[aa_set_s2];
+        wire two = TWO_SETS[aa_set_s2];
+        wire negative = NEGATIVE_SETS[aa_set_s2];
+        wire [BW-1:0] magnitude_i = two ? {pre_i, 1'b0} : (one ? {pre_i[PW-1], pre_i} : {BW{1'b0}});
+        wire [BW-1:0] magnitude_q = two ? {pre_q, 1'b0} : (one ? {pre_q[PW-1], pre_q} : {BW{1'b0}});
+        wire [BW-1:0] signed_i = negative ? ~magnitude_i : magnitude_i;
+        wire [BW-1:0] signed_q = negative ? ~magnitude_q : magnitude_q;
+        wire [BW-1:0] kept_i = ({!signed_i[BW-1], signed_i[BW-2:0]} >> LOW) << LOW;
+        wire [BW-1:0] kept_q = ({!signed_q[BW-1], signed_q[BW-2:0]} >> LOW) << LOW;
+        // verilator lint_off UNUSEDSIGNAL
+        wire [W+BW-1:0] field_i = {{W{1'b0}}, kept_i} << (2 * row);
+        wire [W+BW-1:0] field_q = {{W{1'b0}}, kept_q} << (2 * row);
+        // verilator lint_on UNUSEDSIGNAL
 
-      mcd_mul_booth #(
-          .A_W  (PW),
-          .B_W  (CB),
-          .OUT_W(MW)
-      ) u_mul_i (
-          .a   (aa_pre_s2[(pair*2)*PW+:PW]),
-          .b   (aa_coef_s2[pair*FW+:CB]),
-          .prod(prod_i_s2)
-      );
-
-      mcd_mul_booth #(
-          .A_W  (PW),
-          .B_W  (CB),
-          .OUT_W(MW)
-      ) u_mul_q (
-          .a   (aa_pre_s2[(pair*2+1)*PW+:PW]),
-          .b   (aa_coef_s2[pair*FW+:CB]),
-          .prod(prod_q_s2)
-      );
-
-      always @(posedge clk) begin
-        prod_i_s3 <= prod_i_s2;
-        prod_q_s3 <= prod_q_s2;
-      end
-
-      // the centre product of a full-scale sample stays below 2^30
-      if (MW < W) begin : g_extend
-        assign aa_prod_i_s3[pair*W+:W] = {{(W - MW) {prod_i_s3[MW-1]}}, prod_i_s3};
-        assign aa_prod_q_s3[pair*W+:W] = {{(W - MW) {prod_q_s3[MW-1]}}, prod_q_s3};
-      end else begin : g_full
-        assign aa_prod_i_s3[pair*W+:W] = prod_i_s3;
-        assign aa_prod_q_s3[pair*W+:W] = prod_q_s3;
+        assign aa_rows_i_s2[INDEX*W+:W] = field_i[W-1:0];
+        assign aa_rows_q_s2[INDEX*W+:W] = field_q[W-1:0];
       end
     end
   endgenerate
 
-  // adder trees
-  wire aa_vld_s4;
-  wire [MCD_HDR_W-1:0] aa_hdr_s4;
-  wire [W-1:0] aa_sum_i_s4;
-  wire [W-1:0] aa_sum_q_s4;
-  wire aa_unused_vld_s4;
-  wire [0:0] aa_unused_tag_s4;
+  // carry-save trees, registered after six levels, after the last level and
+  // after the add
+  wire aa_vld_s5;
+  wire [MCD_HDR_W-1:0] aa_hdr_s5;
+  wire [W-1:0] aa_sum_i_s5;
+  wire [W-1:0] aa_sum_q_s5;
+  wire aa_unused_vld_s5;
+  wire [0:0] aa_unused_tag_s5;
 
   mcd_chflt_tree #(
-      .NUM     (PAIRS),
+      .NUM     (ROWS + 1),
       .W       (W),
       .TAG_W   (MCD_HDR_W),
-      .REG_LAST(0),
-      .TERM_W  (TERM_W)
+      .ROW_LSB (ROW_LSB),
+      .ROW_W   (ROW_W),
+      .CONSTANT({W{1'b0}}),
+      .SPLIT   (6),
+      .SAVE_REG(1)
   ) u_tree_i (
       .clk(clk),
       .rst_n(rst_n),
-      .in_vld(aa_vld_s3),
-      .in_tag(aa_hdr_s3),
-      .in_terms(aa_prod_i_s3),
-      .out_vld(aa_vld_s4),
-      .out_tag(aa_hdr_s4),
-      .out_sum(aa_sum_i_s4)
+      .in_vld(aa_vld_s2),
+      .in_tag(aa_hdr_s2),
+      .in_rows(aa_rows_i_s2),
+      .out_vld(aa_vld_s5),
+      .out_tag(aa_hdr_s5),
+      .out_sum(aa_sum_i_s5)
   );
 
   mcd_chflt_tree #(
-      .NUM     (PAIRS),
+      .NUM     (ROWS + 1),
       .W       (W),
       .TAG_W   (1),
-      .REG_LAST(0),
-      .TERM_W  (TERM_W)
+      .ROW_LSB (ROW_LSB),
+      .ROW_W   (ROW_W),
+      .CONSTANT({W{1'b0}}),
+      .SPLIT   (6),
+      .SAVE_REG(1)
   ) u_tree_q (
       .clk(clk),
       .rst_n(rst_n),
       .in_vld(1'b0),
       .in_tag(1'b0),
-      .in_terms(aa_prod_q_s3),
-      .out_vld(aa_unused_vld_s4),
-      .out_tag(aa_unused_tag_s4),
-      .out_sum(aa_sum_q_s4)
+      .in_rows(aa_rows_q_s2),
+      .out_vld(aa_unused_vld_s5),
+      .out_tag(aa_unused_tag_s5),
+      .out_sum(aa_sum_q_s5)
   );
 
   // round and saturate
-  wire [SW-1:0] aa_y_i_s4;
-  wire [SW-1:0] aa_y_q_s4;
+  wire [SW-1:0] aa_y_i_s5;
+  wire [SW-1:0] aa_y_q_s5;
 
   mcd_chflt_round #(
       .W(W),
       .FRAC(CHFLT_AA_FRAC),
       .OUT_W(SW)
   ) u_round_i (
-      .sum(aa_sum_i_s4),
-      .y  (aa_y_i_s4)
+      .sum(aa_sum_i_s5),
+      .y  (aa_y_i_s5)
   );
 
   mcd_chflt_round #(
@@ -263,8 +371,8 @@ module mcd_chflt_aa #(
       .FRAC(CHFLT_AA_FRAC),
       .OUT_W(SW)
   ) u_round_q (
-      .sum(aa_sum_q_s4),
-      .y  (aa_y_q_s4)
+      .sum(aa_sum_q_s5),
+      .y  (aa_y_q_s5)
   );
 
   always @(posedge clk or negedge rst_n) begin
@@ -272,14 +380,14 @@ module mcd_chflt_aa #(
       aa_out_vld <= 1'b0;
       aa_out_hdr <= {MCD_HDR_W{1'b0}};
     end else begin
-      aa_out_vld <= aa_vld_s4;
-      aa_out_hdr <= aa_hdr_s4;
+      aa_out_vld <= aa_vld_s5;
+      aa_out_hdr <= aa_hdr_s5;
     end
   end
 
   always @(posedge clk) begin
-    aa_out_i <= aa_y_i_s4;
-    aa_out_q <= aa_y_q_s4;
+    aa_out_i <= aa_y_i_s5;
+    aa_out_q <= aa_y_q_s5;
   end
 
 endmodule

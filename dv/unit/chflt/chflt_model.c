@@ -36,6 +36,12 @@ static const int64_t aa_half[NUM_SETS][17] = {
     {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
     {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
 };
+/* booth multiplier width of each anti-alias pair, a[0] first */
+static const int aa_bits[AA_CENTRE + 1] = {6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13, 15};
+
+/* bits kept below the output lsb in every row */
+#define GUARD 3
+
 static const uint32_t aa_threshold[NUM_SETS - 1] = {160563, 201851, 239862,
                                                     271319, 294257, 315228};
 static const double aa_sps_edge[NUM_SETS + 1] = {0.0, 2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0};
@@ -61,6 +67,35 @@ typedef struct {
 static chan_t chans[MAX_CH];
 
 static int saturations;
+
+/* pruning correction of every output, in output lsb, per filter (HB0 to HB3,
+   then the anti-alias filter), for the noise and offset check */
+static double pruned_sum[NUM_HB + 1];
+static double pruned_squares[NUM_HB + 1];
+static long pruned_count[NUM_HB + 1];
+
+static void pruned_note(int filter, int64_t correction, int frac) {
+  double lsb = ldexp((double)correction, -frac);
+  pruned_sum[filter] += lsb;
+  pruned_squares[filter] += lsb * lsb;
+  pruned_count[filter]++;
+}
+
+/* returns 0 when the pruning of every filter stays within the mean offset and
+   the noise power that the spec gives, both in output lsb */
+int chflt_model_pruning_check(double max_offset, double max_power) {
+  int result = 0;
+  for (int filter = 0; filter <= NUM_HB; filter++) {
+    if (pruned_count[filter] == 0) continue;
+    double mean = pruned_sum[filter] / pruned_count[filter];
+    double power = pruned_squares[filter] / pruned_count[filter] - mean * mean;
+    printf("%s%d pruning over %ld outputs: offset %.4f lsb, noise %.4f lsb^2\n",
+           filter < NUM_HB ? "hb" : "aa", filter < NUM_HB ? filter : 0, pruned_count[filter], mean,
+           power);
+    if (fabs(mean) > max_offset || power > max_power) result = 1;
+  }
+  return result;
+}
 
 static int64_t sat18(int64_t v) {
   if (v > 131071 || v < -131072) saturations++;
@@ -89,6 +124,64 @@ static int64_t aa_coef(int set, int k) {
   return aa_half[set][AA_CENTRE - index];
 }
 
+/* Rows lose their bits below drop, and a constant gives back their mean.
+   value is the row multiplier after the sign (x, or -x - 1 for a negative
+   digit) and mean the expected dropped value, both at the row's weight. */
+static int64_t row_loss(int64_t value, int place, int drop, int64_t mean) {
+  int64_t low = (value * ((int64_t)1 << place)) & (((int64_t)1 << drop) - 1);
+  return mean - low;
+}
+
+/* halfband rows: one per canonical signed digit of each pair */
+static int64_t hb_pruning(int stage, const int64_t *x) {
+  int taps = hb_taps[stage];
+  int centre = (taps - 1) / 2;
+  int drop = hb_frac[stage] - GUARD;
+  int64_t total = 0;
+  for (int pair = 0; pair <= (centre + 1) / 2; pair++) {
+    int k = pair < (centre + 1) / 2 ? 2 * pair : centre;
+    int64_t coef = hb_half[stage][k];
+    int64_t pre = k == centre ? x[k] : x[k] + x[taps - 1 - k];
+    for (int place = 0; coef != 0; place++) {
+      int digit = (coef & 1) ? 2 - (int)(coef & 3) : 0;
+      coef = (coef - digit) >> 1;
+      if (digit == 0 || place >= drop) continue;
+      int64_t mean = (((int64_t)1 << drop) - ((int64_t)1 << place)) >> 1;
+      total += row_loss(digit > 0 ? pre : -pre - 1, place, drop, mean);
+    }
+  }
+  return total;
+}
+
+/* anti-alias rows: radix-4 booth digits of each pair's coefficient */
+static int64_t aa_pruning(int set, const int64_t *x) {
+  int drop = AA_FRAC - GUARD;
+  int64_t total = 0;
+  for (int k = 0; k <= AA_CENTRE; k++) {
+    int64_t coef = aa_half[set][AA_CENTRE - k];
+    int64_t pre = k == AA_CENTRE ? x[k] : x[k] + x[AA_TAPS - 1 - k];
+    int bits = aa_bits[k];
+    for (int row = 0; row < (bits + 1) / 2; row++) {
+      int b[3];
+      for (int j = 0; j < 3; j++) {
+        int index = 2 * row - 1 + j;
+        if (index >= bits) index = bits - 1;
+        b[j] = index < 0 ? 0 : (int)((coef >> index) & 1);
+      }
+      int digit = b[0] + b[1] - 2 * b[2];
+      int place = 2 * row;
+      if (digit == 0 || place >= drop) continue;
+      int64_t magnitude = (digit == 2 || digit == -2) ? 2 * pre : pre;
+      int64_t half = (int64_t)1 << (drop - 1);
+      int64_t mean = digit == 2    ? half - ((int64_t)1 << place)
+                     : digit == -2 ? half
+                                   : (((int64_t)1 << drop) - ((int64_t)1 << place)) >> 1;
+      total += row_loss(digit > 0 ? magnitude : -magnitude - 1, place, drop, mean);
+    }
+  }
+  return total;
+}
+
 static void shift_in(stage_t *s, int taps, int flush, int64_t i, int64_t q) {
   if (flush) memset(s->line, 0, sizeof(s->line));
   for (int part = 0; part < 2; part++) {
@@ -101,6 +194,9 @@ static void shift_in(stage_t *s, int taps, int flush, int64_t i, int64_t q) {
 void chflt_model_reset(void) {
   memset(chans, 0, sizeof(chans));
   saturations = 0;
+  memset(pruned_sum, 0, sizeof(pruned_sum));
+  memset(pruned_squares, 0, sizeof(pruned_squares));
+  memset(pruned_count, 0, sizeof(pruned_count));
 }
 
 int chflt_model_set_of(int sps) {
@@ -141,6 +237,12 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
       acc_i += hb_coef(stage, k) * s->line[0][k];
       acc_q += hb_coef(stage, k) * s->line[1][k];
     }
+    int64_t pruned_i = hb_pruning(stage, s->line[0]);
+    int64_t pruned_q = hb_pruning(stage, s->line[1]);
+    pruned_note(stage, pruned_i, hb_frac[stage]);
+    pruned_note(stage, pruned_q, hb_frac[stage]);
+    acc_i += pruned_i;
+    acc_q += pruned_q;
     i = round_sat(acc_i, hb_frac[stage]);
     q = round_sat(acc_q, hb_frac[stage]);
   }
@@ -152,6 +254,12 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
     acc_i += aa_coef(c->set, k) * a->line[0][k];
     acc_q += aa_coef(c->set, k) * a->line[1][k];
   }
+  int64_t pruned_i = aa_pruning(c->set, a->line[0]);
+  int64_t pruned_q = aa_pruning(c->set, a->line[1]);
+  pruned_note(NUM_HB, pruned_i, AA_FRAC);
+  pruned_note(NUM_HB, pruned_q, AA_FRAC);
+  acc_i += pruned_i;
+  acc_q += pruned_q;
   *out_hdr = hdr;
   *out_i = (int)round_sat(acc_i, AA_FRAC);
   *out_q = (int)round_sat(acc_q, AA_FRAC);
