@@ -5,17 +5,26 @@ set in_min 50
 set out_max 500
 set out_min 50
 
+# The blocks on either side of a port are clocked from the same tree, and
+# their flops see about 100 ps of insertion delay at the fast corner. Input
+# delays add that latency for the launching flop, and output delays subtract it
+# for the capturing one, because with delays taken from the ideal edge hold
+# repair buffers every input by the whole tree delay.
+set clk_latency 100
+
 create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty 50 [get_clocks clk]
 
+# data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max $in_max -clock clk $data_inputs
-set_input_delay -min $in_min -clock clk $data_inputs
-set_output_delay -max $out_max -clock clk [all_outputs]
-set_output_delay -min $out_min -clock clk [all_outputs]
+set_input_delay -max [expr {$in_max + $clk_latency}] -clock clk $data_inputs
+set_input_delay -min [expr {$in_min + $clk_latency}] -clock clk $data_inputs
+set_output_delay -max [expr {$out_max - $clk_latency}] -clock clk [all_outputs]
+set_output_delay -min [expr {$out_min - $clk_latency}] -clock clk [all_outputs]
 
-set_input_delay -max $in_max -clock clk [get_ports rst_n]
-set_input_delay -min $in_min -clock clk [get_ports rst_n]
+# reset
+set_input_delay -max [expr {$in_max + $clk_latency}] -clock clk [get_ports rst_n]
+set_input_delay -min [expr {$in_min + $clk_latency}] -clock clk [get_ports rst_n]
 
 # In mcd_top, rst_n drives only the asynchronous pins of the reset
 # synchronizer, whose release is resynchronized to clk, so no path from it is
