@@ -18,16 +18,56 @@ module mcd_ram_1r1w #(
   localparam integer USE_MACRO = 0;
 `endif
 
+  // Areas are in units of 0.01 um2. A register file counts with its 2 um
+  // placement halo, and a flop array bit with its write enable and read
+  // multiplexer synthesizes to about 5 cells and 0.65 um2. An array goes to
+  // register files only when its tiles take less area than the flops, which
+  // keeps arrays below about 320 bits, and shallow arrays under about 46 bits
+  // wide, in flops.
+  localparam integer FLOP_BIT_AREA = 65;
+  localparam integer SMALL_AREA = 20966;
+  localparam integer MEDIUM_AREA = 39552;
+  localparam integer LARGE_AREA = 46474;
+
+  // tiles per shape (32x46, 64x64, 128x64)
+  localparam integer SMALL_TILES = ((DW + 45) / 46) * ((DEPTH + 31) / 32);
+  localparam integer MEDIUM_TILES = ((DW + 63) / 64) * ((DEPTH + 63) / 64);
+  localparam integer LARGE_TILES = ((DW + 63) / 64) * ((DEPTH + 127) / 128);
+
+  localparam integer FLOP_AREA = FLOP_BIT_AREA * DW * DEPTH;
+  localparam integer SMALL_TOTAL = SMALL_AREA * SMALL_TILES;
+  localparam integer MEDIUM_TOTAL = MEDIUM_AREA * MEDIUM_TILES;
+  localparam integer LARGE_TOTAL = LARGE_AREA * LARGE_TILES;
+
+  // shape with the least total area, 0 for 32x46, 1 for 64x64, 2 for 128x64
+  localparam integer SHAPE = ((SMALL_TOTAL <= MEDIUM_TOTAL) && (SMALL_TOTAL <= LARGE_TOTAL)) ? 0 :
+      (MEDIUM_TOTAL <= LARGE_TOTAL) ? 1 : 2;
+  localparam integer MACRO_TOTAL = (SHAPE == 0) ? SMALL_TOTAL :
+      (SHAPE == 1) ? MEDIUM_TOTAL : LARGE_TOTAL;
+
+  // register file tile
+  `define MCD_RAM_TILE(cell) \
+  cell u_macro ( \
+      .rdata_out(macro_rdata[row][col*MACRO_W+:MACRO_W]), \
+      .raddr_in(macro_raddr[MACRO_AW-1:0]), \
+      .ren_in(row_ren), \
+      .wdata_in(macro_wdata[col*MACRO_W+:MACRO_W]), \
+      .waddr_in(macro_waddr[MACRO_AW-1:0]), \
+      .wen_in(row_wen), \
+      .wmask_in({MACRO_W{1'b1}}), \
+      .rclk(clk), \
+      .wclk(clk) \
+  );
+
   generate
-    if ((USE_MACRO != 0) && (DW * DEPTH > 4096)) begin : g_macro
-      localparam integer MACRO_W = 46;
-      localparam integer MACRO_D = 32;
-      localparam integer MACRO_AW = 5;
+    if ((USE_MACRO != 0) && (MACRO_TOTAL < FLOP_AREA)) begin : g_macro
+      localparam integer MACRO_W = (SHAPE == 0) ? 46 : 64;
+      localparam integer MACRO_AW = (SHAPE == 0) ? 5 : (SHAPE == 1) ? 6 : 7;
+      localparam integer MACRO_D = 1 << MACRO_AW;
       localparam integer COLS = (DW + MACRO_W - 1) / MACRO_W;
       localparam integer ROWS = (DEPTH + MACRO_D - 1) / MACRO_D;
       localparam integer EXT_AW = AW + MACRO_AW;
 
-      // arrays above the synthesis memory limit are tiled from 1r1w register files
       wire [EXT_AW-1:0] macro_raddr;
       wire [EXT_AW-1:0] macro_waddr;
       wire [COLS*MACRO_W-1:0] macro_wdata;
@@ -35,23 +75,24 @@ module mcd_ram_1r1w #(
       genvar row;
       genvar col;
 
+      // zero extension keeps the row index defined when the array is
+      // shallower than a tile
       assign macro_wdata = {{(COLS * MACRO_W - DW) {1'b0}}, wdata};
       assign macro_raddr = {{MACRO_AW{1'b0}}, raddr};
       assign macro_waddr = {{MACRO_AW{1'b0}}, waddr};
 
       for (row = 0; row < ROWS; row = row + 1) begin : g_row
+        wire row_ren = re && ((macro_raddr >> MACRO_AW) == row);
+        wire row_wen = we && ((macro_waddr >> MACRO_AW) == row);
+
         for (col = 0; col < COLS; col = col + 1) begin : g_col
-          fakeregfile_32x46 u_macro (
-              .rdata_out(macro_rdata[row][col*MACRO_W+:MACRO_W]),
-              .raddr_in(macro_raddr[MACRO_AW-1:0]),
-              .ren_in(re && ((macro_raddr >> MACRO_AW) == row)),
-              .wdata_in(macro_wdata[col*MACRO_W+:MACRO_W]),
-              .waddr_in(macro_waddr[MACRO_AW-1:0]),
-              .wen_in(we && ((macro_waddr >> MACRO_AW) == row)),
-              .wmask_in({MACRO_W{1'b1}}),
-              .rclk(clk),
-              .wclk(clk)
-          );
+          if (SHAPE == 0) begin : g_small
+            `MCD_RAM_TILE(fakeregfile_32x46)
+          end else if (SHAPE == 1) begin : g_medium
+            `MCD_RAM_TILE(fakeregfile_64x64)
+          end else begin : g_large
+            `MCD_RAM_TILE(fakeregfile_128x64)
+          end
         end
       end
 
@@ -92,5 +133,7 @@ module mcd_ram_1r1w #(
       assign rdata = array_rdata_q;
     end
   endgenerate
+
+  `undef MCD_RAM_TILE
 
 endmodule

@@ -26,14 +26,14 @@ check-flow:
 	@command -v openroad >/dev/null && command -v yosys >/dev/null || { echo "openroad or yosys not on PATH"; exit 1; }
 
 # The file list is what slang reaches from the top (mcd_top or the unit),
-# searching rtl/ for modules that rtl/mcd.f does not name yet. The macro model
-# only stands in for the Liberty view and is dropped from the list. Only the
+# searching rtl/ for modules that rtl/mcd.f does not name yet. The macro models
+# only stand in for the Liberty views and are dropped from the list. Only the
 # whole build is compared with rtl/mcd.f.
 sources: check-flow
 	@mkdir -p $(WORK) $(REPORTS)
 	cd $(MCD_ROOT) && slang -q --std 1800-2017 -Irtl/include -D SYNTHESIS -DMCD_ASAP7_MACROS \
 	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top $(MCD_DESIGN) \
-	  -y rtl -f rtl/mcd.f syn/models/fakeregfile_32x46.v \
+	  -y rtl -f rtl/mcd.f syn/models/fakeregfile.v \
 	  --Mmodule $(SOURCES).deps --depfile-trim
 	tr ' ' '\n' < $(SOURCES).deps | grep '^rtl/' > $(SOURCES)
 	@echo "$$(wc -l < $(SOURCES)) source files reached from $(MCD_DESIGN)"

@@ -48,8 +48,10 @@ export SYNTH_OPERATIONS_ARGS = -booth
 export SYNTH_MEMORY_MAX_BITS = 17920
 
 # macros
-export ADDITIONAL_LEFS = $(PLATFORM_DIR)/lef/fakeregfile_32x46.lef
-export ADDITIONAL_LIBS = $(PLATFORM_DIR)/lib/NLDM/fakeregfile_32x46.lib
+# The register file shapes that mcd_ram_1r1w picks depend on the array depths,
+# which grow with the channel count, so the list is set per build in builds.mk.
+export ADDITIONAL_LEFS = $(foreach macro,$(MCD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MCD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export CORNER = WC
 export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
