@@ -60,6 +60,10 @@ module mcd_ram_1r1w #(
   );
 
   generate
+    // The register files sample the read address at the rising edge of rclk
+    // and drive read data 218 ps after that edge, which keeps the read latency
+    // of the flop array at one cycle. Their Liberty views give no result for a
+    // read of the word being written, which is undefined here too.
     if ((USE_MACRO != 0) && (MACRO_TOTAL < FLOP_AREA)) begin : g_macro
       localparam integer MACRO_W = (SHAPE == 0) ? 46 : 64;
       localparam integer MACRO_AW = (SHAPE == 0) ? 5 : (SHAPE == 1) ? 6 : 7;

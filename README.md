@@ -92,10 +92,14 @@ requirements' figures.
 | layout, mcd_ddc_gain alone | as above | routed, 6,052 cells, 0 DRC, setup +850.5 ps (WC) and +1591.9 ps (BC), hold +83.1 ps (WC) and +14.8 ps (BC), 3.5 GB | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
 | layout, mcd_in, mcd_out and mcd_car alone | as above | not routed, hold repair stops at the buffer limit in clock tree synthesis | `make pnr BUILD=small UNIT=mcd_in` (and the others) |
 
-Both layout builds are far past what routes in 24 GB, so `make pnr` lays them
-out unit by unit from one config and SDC, and only the units listed as routed
-above were routed. The mutant table is `dv/mutants/mutants.tsv` (deliberate test
-bugs, applied to a copy of the tree), and `make mutants` runs it. CI runs
+Synthesis maps each RAM to the platform's 1R1W register files wherever the
+tiles, with their placement halo, take less area than flops, and smaller RAMs
+stay in flops. Both layout builds are far past what routes in 24 GB, so `make
+pnr` lays them out unit by unit from one config and SDC, and only the units
+listed as routed above were routed. The port delays of a unit laid out alone
+include the clock tree latency of the neighbouring flops, which sit on the same
+tree. The mutant table is `dv/mutants/mutants.tsv` (deliberate test bugs,
+applied to a copy of the tree), and `make mutants` runs it. CI runs
 `make lint`, `make elab`, the mutants of every unit and `make test`; `make
 formal`, `make synth` and `make pnr` run outside CI.
 
