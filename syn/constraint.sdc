@@ -13,7 +13,11 @@ set out_min 50
 set clk_latency 100
 
 create_clock -name clk -period $clk_period [get_ports clk]
-set_clock_uncertainty 50 [get_clocks clk]
+# Cycle jitter does not enter a hold check, which launches and captures on the
+# same edge, so hold keeps only 20 ps for skew variation. With 50 ps on hold the
+# register file inputs (50 ps hold time) overran the hold buffer limit in mcd_out.
+set_clock_uncertainty -setup 50 [get_clocks clk]
+set_clock_uncertainty -hold 20 [get_clocks clk]
 
 # data ports
 set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
