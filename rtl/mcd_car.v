@@ -265,6 +265,7 @@ module mcd_car #(
   wire car_pos_q_s7;
   wire [2:0] car_dec_s7;
   wire [CAR_ERR_W-1:0] car_e_s7;
+  wire [MCD_SW-1:0] car_rad_s7;
 
   mcd_car_pd u_detector (
       .clk(clk),
@@ -274,7 +275,8 @@ module mcd_car #(
       .car_pos_i_s7(car_pos_i_s7),
       .car_pos_q_s7(car_pos_q_s7),
       .car_dec_s7(car_dec_s7),
-      .car_e_s7(car_e_s7)
+      .car_e_s7(car_e_s7),
+      .car_rad_s7(car_rad_s7)
   );
 
   reg car_vld_s6;
@@ -606,6 +608,7 @@ module mcd_car #(
       .car_agree_s7(car_agree_s7),
       .car_dec_s7(car_dec_s7),
       .car_e_s7(car_e_s7),
+      .car_rad_s7(car_rad_s7),
       .car_fbt_c_s7(car_fbt_c_s7),
       .car_fbt_cps_s7(car_fbt_cps_s7),
       .car_fbt_s_s7(car_fbt_s_s7),

@@ -8,6 +8,7 @@ module mcd_car_lock #(
     input wire car_agree_s7,
     input wire [2:0] car_dec_s7,
     input wire [19:0] car_e_s7,
+    input wire [17:0] car_rad_s7,
     input wire signed [15:0] car_fbt_c_s7,
     input wire signed [15:0] car_fbt_cps_s7,
     input wire signed [15:0] car_fbt_s_s7,
@@ -142,15 +143,17 @@ module mcd_car_lock #(
 
   // hit test
   wire [CAR_ERR_W-1:0] car_abs_e_s7 = car_e_s7[CAR_ERR_W-1] ? -car_e_s7 : car_e_s7;
-  reg  [CAR_ERR_W-1:0] car_hit_limit_s7;
+  wire [CAR_ERR_W-1:0] car_hit_limit_s7 = car_mod_s7 == MCD_MOD_BPSK ?
+      CAR_HIT_BPSK[CAR_ERR_W-1:0] : CAR_HIT_QPSK[CAR_ERR_W-1:0];
+  wire car_hit_dist_s7 = car_abs_e_s7 < car_hit_limit_s7;
+  wire car_dist_test_s7 = car_mod_s7 == MCD_MOD_BPSK || car_mod_s7 == MCD_MOD_QPSK;
 
-  always @(*) begin
-    case (car_mod_s7)
-      MCD_MOD_BPSK: car_hit_limit_s7 = CAR_HIT_BPSK[CAR_ERR_W-1:0];
-      MCD_MOD_QPSK: car_hit_limit_s7 = CAR_HIT_QPSK[CAR_ERR_W-1:0];
-      default: car_hit_limit_s7 = CAR_HIT_8PSK[CAR_ERR_W-1:0];
-    endcase
-  end
+  // 8psk hit on the angle, 256 abs(e) < 51 r
+  wire [CAR_HIT_CMP_W-1:0] car_rad_wide_s7 = {{(CAR_HIT_CMP_W - MCD_SW) {1'b0}}, car_rad_s7};
+  wire [CAR_HIT_CMP_W-1:0] car_rad51_s7 = ((car_rad_wide_s7 << 5) + (car_rad_wide_s7 << 4)) +
+      ((car_rad_wide_s7 << 1) + car_rad_wide_s7);
+  wire [CAR_HIT_CMP_W-1:0] car_abs_e_scaled_s7 = {car_abs_e_s7, {CAR_HIT_TAN_SHIFT{1'b0}}};
+  wire car_hit_angle_s7 = car_abs_e_scaled_s7 < car_rad51_s7;
 
   reg car_vld_s8;
   reg [MCD_HDR_W-1:0] car_hdr_s8;
@@ -210,7 +213,7 @@ module mcd_car_lock #(
     car_xq_s8 <= car_xq_s7;
     car_yi_s8 <= car_yi_s7;
     car_yq_s8 <= car_yq_s7;
-    car_hit_s8 <= car_abs_e_s7 < car_hit_limit_s7;
+    car_hit_s8 <= car_dist_test_s7 ? car_hit_dist_s7 : car_hit_angle_s7;
     car_metric_s8 <= car_metric_s7;
     car_track_s8 <= car_track_s7;
     car_sym_s8 <= car_sym_s7;

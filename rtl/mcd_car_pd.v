@@ -10,7 +10,8 @@ module mcd_car_pd (
     output reg        car_pos_i_s7,
     output reg        car_pos_q_s7,
     output reg [ 2:0] car_dec_s7,
-    output reg [19:0] car_e_s7
+    output reg [19:0] car_e_s7,
+    output reg [17:0] car_rad_s7
 );
 
   `include "mcd_defs.vh"
@@ -32,6 +33,7 @@ module mcd_car_pd (
   );
   wire [MCD_SW+6:0] car_abs_i_wide_s5 = {6'd0, car_abs_i_s5};
   wire [MCD_SW+6:0] car_abs_q_wide_s5 = {6'd0, car_abs_q_s5};
+  wire [MCD_SW:0] car_abs_sum_s5 = car_abs_i_s5 + car_abs_q_s5;
 
   reg [MCD_MOD_W-1:0] car_mod_s6;
   reg car_pos_i_s6;
@@ -45,6 +47,7 @@ module mcd_car_pd (
   reg [MCD_SW+6:0] car_tan_i_lo_s6;
   reg [MCD_SW+6:0] car_tan_q_hi_s6;
   reg [MCD_SW+6:0] car_tan_q_lo_s6;
+  reg [MCD_SW:0] car_abs_sum_s6;
 
   // 53 abs(y) split as (32 + 16) and (4 + 1)
   always @(posedge clk) begin
@@ -60,6 +63,7 @@ module mcd_car_pd (
     car_tan_i_lo_s6 <= (car_abs_i_wide_s5 << 2) + car_abs_i_wide_s5;
     car_tan_q_hi_s6 <= (car_abs_q_wide_s5 << 5) + (car_abs_q_wide_s5 << 4);
     car_tan_q_lo_s6 <= (car_abs_q_wide_s5 << 2) + car_abs_q_wide_s5;
+    car_abs_sum_s6 <= car_abs_sum_s5;
   end
 
   // sector test and 45 v
@@ -78,9 +82,18 @@ module mcd_car_pd (
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [CAR_ERR_W-1:0] car_e_diag_s6 = car_v45_s6[CAR_ERR_W+5:CAR_DIAG_SHIFT];
 
+  // radial part on a diagonal, 45 (abs(y_i) + abs(y_q)) >>> 6
+  wire [MCD_SW+6:0] car_sum_wide_s6 = {6'd0, car_abs_sum_s6};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_SW+6:0] car_sum45_s6 = ((car_sum_wide_s6 << 5) + (car_sum_wide_s6 << 3)) +
+      ((car_sum_wide_s6 << 2) + car_sum_wide_s6);
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [MCD_SW-1:0] car_rad_diag_s6 = car_sum45_s6[MCD_SW+CAR_DIAG_SHIFT-1:CAR_DIAG_SHIFT];
+
   // decision and phase error
   reg [2:0] car_dec_s6;
   reg signed [CAR_ERR_W-1:0] car_e_s6;
+  reg [MCD_SW-1:0] car_rad_s6;
 
   always @(*) begin
     case (car_mod_s6)
@@ -97,9 +110,18 @@ module mcd_car_pd (
       end
     endcase
     case (car_dec_s6)
-      CAR_DEC_AXIS_I: car_e_s6 = {car_e_axis_i_s6[MCD_SW], car_e_axis_i_s6};
-      CAR_DEC_AXIS_Q: car_e_s6 = {car_e_axis_q_s6[MCD_SW], car_e_axis_q_s6};
-      default: car_e_s6 = car_e_diag_s6;
+      CAR_DEC_AXIS_I: begin
+        car_e_s6   = {car_e_axis_i_s6[MCD_SW], car_e_axis_i_s6};
+        car_rad_s6 = car_abs_i_s6;
+      end
+      CAR_DEC_AXIS_Q: begin
+        car_e_s6   = {car_e_axis_q_s6[MCD_SW], car_e_axis_q_s6};
+        car_rad_s6 = car_abs_q_s6;
+      end
+      default: begin
+        car_e_s6   = car_e_diag_s6;
+        car_rad_s6 = car_rad_diag_s6;
+      end
     endcase
   end
 
@@ -108,6 +130,7 @@ module mcd_car_pd (
     car_pos_q_s7 <= car_pos_q_s6;
     car_dec_s7 <= car_dec_s6;
     car_e_s7 <= car_e_s6;
+    car_rad_s7 <= car_rad_s6;
   end
 
 endmodule

@@ -463,9 +463,24 @@ steps do not enter the loop, because mcd_mf adds them to the coarse word.
 Lock metric and gear shift
 --------------------------
 
-A symbol is a hit when abs(e) < H, with H = 5793 for BPSK, 3135 for QPSK and
-1598 for 8PSK, which is 8192 sin(pi/2M). The lock metric m is 16 bits, two's
-complement, and stays within -16384 to 16384. While run is 1
+For BPSK and QPSK a symbol is a hit when abs(e) < H, with H = 5793 for BPSK
+and 3135 for QPSK, which is 8192 sin(pi/2M). For 8PSK the hit test is on the
+angle of y from its decision rather than on a distance:
+
+   hit = 256 abs(e) < 51 r
+
+where r is the radial part of y along the decided point, abs(y_i) on the I
+axis, abs(y_q) on the Q axis and (45 (abs(y_i) + abs(y_q))) >>> 6 on a
+diagonal. The bound atan(51/256) is 11.27 degrees, close to pi/2M. A fixed
+distance would count every symbol that noise pulls towards the origin as a
+hit, and at Es/N0 5 dB a constellation turning past the decisions then scores
+a hit rate near 0.65, which holds tracking. The angle test gives a turning
+constellation a hit rate of 0.5 at any Es/N0. Note that a locked 8PSK channel
+reaches the entry threshold of the reset GEAR only above about 10 dB Es/N0,
+where 62.5% of the symbols lie within 11.27 degrees of their decision.
+
+The lock metric m is 16 bits, two's complement, and stays within -16384 to
+16384. While run is 1
 
    m' = m - (m >>> 8) + (hit ? 64 : -64)
 
@@ -511,7 +526,11 @@ A channel is locked after a symbol when all of these hold:
 
 car_lock is this flag. A wrong 8PSK candidate leaves a residual of a multiple
 of Rs/8 that maps the constellation onto itself, so the loop tracks with F
-near zero while A shows the residual, and rule 2 fails. An offset outside the
+near zero while A shows the residual, and rule 2 fails. A residual that the
+loop cannot follow turns the constellation past the decisions. The 8PSK hit
+rate then stays near 0.5, so track' and rule 1 fail, whatever residual A
+shows. At low Es/N0, where noise pulls A towards zero, rule 2 alone cannot
+reject such a residual. An offset outside the
 range is estimated correctly (or on a wrong candidate, which rule 2 rejects),
 so rule 3 fails.
 
@@ -676,12 +695,13 @@ and return data in the next.
      - abs(y), sign terms, v, read status and sync contexts
      - iterations 6 and 7
    * - 6
-     - decision, phase error e, count, restart of the estimate, window events,
+     - decision, phase error e, radial part r, count, restart of the
+       estimate, window events,
        read angle RAM, copy and step, compare of 31 history entries
      - iterations 8 and 9, read history context
    * - 7
      - loop update with the find and J, write of phase and F, Q selection,
-       abs(e) against H
+       hit test
      - angle differences, write history context
    * - 8
      - lock metric, Q - x, slip reference difference, agree and range flags
@@ -847,6 +867,10 @@ the derotated symbols with the sent points.
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
      - car_lock never set in 9000 symbols
+   * - car_8psk_low_snr
+     - 8PSK at 5 dB with offsets of plus and minus 7% to 7.75% of Rs, signal
+       and noise scaled to the AGC power of mcd_eq
+     - car_lock never set in 16000 symbols
    * - car_slip
      - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier ramp of one sector
        over 1000 symbols followed by a jump back of one sector

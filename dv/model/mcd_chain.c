@@ -991,8 +991,15 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
 
   /* lock metric and gear shift */
   if (run) {
-    double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
-    int hit = fabs(e) < hit_th;
+    int hit;
+    if (m < 3) {
+      hit = fabs(e) < (m == 1 ? 5793.0 : 3135.0);
+    } else {
+      /* 8PSK tests the angle, with the radial part of y along its decision */
+      double ax = fabs(yr), ay = fabs(yi);
+      double rad = sector == 0 ? ax : sector == 1 ? ay : fx ? floor(45.0 * (ax + ay) / 64.0) : (ax + ay) * M_SQRT1_2;
+      hit = fx ? 256.0 * fabs(e) < 51.0 * rad : fabs(e) < tan(M_PI / 16.0) * rad;
+    }
     p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
     p->track = p->track ? (p->metric >= 32 * gear) : (p->settled && p->metric >= 64 * gear);
   } else {

@@ -37,7 +37,11 @@ localparam integer CAR_METRIC_LEAK = 8;
 localparam integer CAR_METRIC_STEP = 64;
 localparam integer CAR_HIT_BPSK = 5793;
 localparam integer CAR_HIT_QPSK = 3135;
-localparam integer CAR_HIT_8PSK = 1598;
+
+// 8psk hit within atan(51/256) of the decision
+localparam integer CAR_HIT_TAN_NUM = 51;
+localparam integer CAR_HIT_TAN_SHIFT = 8;
+localparam integer CAR_HIT_CMP_W = CAR_ERR_W + CAR_HIT_TAN_SHIFT;
 localparam integer CAR_GEAR_ENTER_SHIFT = 6;
 localparam integer CAR_GEAR_LEAVE_SHIFT = 5;
 

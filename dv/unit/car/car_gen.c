@@ -105,6 +105,14 @@ void gen_set_esn0(int ch, double esn0_db) {
   gen_ch[ch].sigma = gen_ch[ch].amp * sqrt(0.5 * pow(10.0, -esn0_db / 10.0));
 }
 
+/* signal and noise scaled to the power that the mcd_eq AGC holds */
+void gen_set_agc(int ch) {
+  gen_ch_t *g = &gen_ch[ch];
+  double scale = 8192.0 / sqrt(g->amp * g->amp + 2.0 * g->sigma * g->sigma);
+  g->amp *= scale;
+  g->sigma *= scale;
+}
+
 void gen_set_sync(int ch, int word, int period) {
   gen_ch[ch].sync = (uint32_t)word;
   gen_ch[ch].sync_period = period;

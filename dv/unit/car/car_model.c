@@ -314,8 +314,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
 
   /* lock metric and gear */
   int64_t ae = e < 0 ? -e : e;
-  int limit = mod == 0 ? 5793 : mod == 1 ? 3135 : 1598;
-  int hit = ae < limit;
+  int64_t rad = dec == 0 ? ai : dec == 1 ? aq : (45 * (ai + aq)) >> 6;
+  int hit = mod == 0 ? ae < 5793 : mod == 1 ? ae < 3135 : (ae << 8) < 51 * rad;
   int mt = c->metric;
   int m_new = mt - (mt >> 8) + (hit ? 64 : -64);
   int gear = (c->loop >> 16) & 255;

@@ -54,6 +54,7 @@ module tb;
     input int  ch,
     input real esn0_db
   );
+  import "DPI-C" function void gen_set_agc(input int ch);
   import "DPI-C" function void gen_set_sync(
     input int ch,
     input int word,
@@ -438,6 +439,19 @@ module tb;
         ctl_sync[c*32+:32] = SYNC_WORD;
         ctl_sync_en[c] = 1'(c / 2 % 2);
         gen_set_sync(c, SYNC_WORD, 256);
+      end
+    end else if (test == "car_8psk_low_snr") begin
+      // 8psk at 5 dB, below the tracking threshold
+      run_symbols = 16000;
+      expect_no_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = 0.07 + 0.0025 * (c / 2);
+        if (c % 2) freq = -freq;
+        gen_config(c, 2, 5.0, gen_rand(360), freq);
+        gen_set_agc(c);
+        ctl_mod[c*2+:2] = 2'd2;
+        ctl_loop[c*32+:32] = 32'h0040_8686;
       end
     end else if (test == "car_gear") begin
       // locked at 25 dB, then noise alone
