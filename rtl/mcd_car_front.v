@@ -179,7 +179,8 @@ module mcd_car_front (
   // stages 4 and 5, derotator
 
   mcd_car_rot #(
-      .IN_W(MCD_SW)
+      .IN_W  (MCD_SW),
+      .COEF_W(CAR_COEF_W)
   ) u_derotator (
       .clk(clk),
       .rot_sum(car_xsum_s3),
@@ -195,10 +196,19 @@ module mcd_car_front (
   // feedback terms, the decided point turned back is one of these at the radius.
   // the bits below the feedback lsb and the sign copies above it are dropped.
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_kcps_s3 = car_cps_s3 * CAR_FB_KDIAG;
-  wire signed [CAR_COEF_W+CAR_FB_KSHIFT-1:0] car_fb_ksmc_s3 = car_smc_s3 * CAR_FB_KDIAG;
-  wire signed [CAR_COEF_W-1:0] car_fb_sin_s3 = car_sin_s3;
+  wire signed [CAR_FB_PROD_W-1:0] car_fb_kcps_s3 = car_cps_s3 * CAR_FB_KDIAG;
+  wire signed [CAR_FB_PROD_W-1:0] car_fb_ksmc_s3 = car_smc_s3 * CAR_FB_KDIAG;
   /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [CAR_FB_TERM_W-1:0] car_fb_cos_s3 = {
+    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_cos_s3[CAR_COEF_W-1]}},
+    car_cos_s3,
+    {CAR_FB_RADIUS_SHIFT{1'b0}}
+  };
+  wire signed [CAR_FB_TERM_W-1:0] car_fb_sin_s3 = {
+    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_sin_s3[CAR_COEF_W-1]}},
+    car_sin_s3,
+    {CAR_FB_RADIUS_SHIFT{1'b0}}
+  };
 
   reg car_vld_s4;
   reg [MCD_HDR_W-1:0] car_hdr_s4;
@@ -229,8 +239,8 @@ module mcd_car_front (
     car_sync_set_s4 <= car_sync_set_s3;
     car_phase_next_s4 <= car_phase_next_s3;
     car_freq_s4 <= car_freq_s3;
-    car_fbt_c_s4 <= car_cos_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
-    car_fbt_s_s4 <= car_fb_sin_s3[CAR_COEF_W-1:CAR_FB_RADIUS_SHIFT];
+    car_fbt_c_s4 <= car_fb_cos_s3;
+    car_fbt_s_s4 <= car_fb_sin_s3;
     car_fbt_cps_s4 <= car_fb_kcps_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
     car_fbt_smc_s4 <= car_fb_ksmc_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
     car_xi_s4 <= car_xi_s3;

@@ -1,5 +1,6 @@
 module mcd_car_rot #(
-    parameter integer IN_W = 18
+    parameter integer IN_W   = 18,
+    parameter integer COEF_W = 13
 ) (
     input wire clk,
 
@@ -9,9 +10,9 @@ module mcd_car_rot #(
     input wire [IN_W-1:0] rot_b,
 
     // coefficients c, s - c and c + s
-    input wire [17:0] rot_cos,
-    input wire [17:0] rot_smc,
-    input wire [17:0] rot_cps,
+    input wire [COEF_W-1:0] rot_cos,
+    input wire [COEF_W-1:0] rot_smc,
+    input wire [COEF_W-1:0] rot_cps,
 
     // rotated value two cycles later
     output reg [17:0] rot_i,
@@ -21,7 +22,7 @@ module mcd_car_rot #(
   `include "mcd_defs.vh"
   `include "mcd_car_defs.vh"
 
-  localparam integer PROD_W = IN_W + 1 + CAR_COEF_W;
+  localparam integer PROD_W = IN_W + 1 + COEF_W;
   localparam integer SUM_W = PROD_W + 1;
   localparam integer WIDE_W = 40;
 

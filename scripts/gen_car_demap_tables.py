@@ -36,11 +36,12 @@ def rom(name, addr_w, data_w, values):
 
 
 def main():
-    sine = [rnd(32767 * math.sin(math.pi * (2 * i + 1) / 1024)) for i in range(256)]
+    sine = [rnd(2047 * math.sin(math.pi * (2 * i + 1) / 1024)) for i in range(256)]
+    sine_pair = [(sine[i] << 11) | sine[255 - i] for i in range(128)]
     phasor = [rnd(511 * math.sin(math.pi * (2 * i + 1) / 256)) for i in range(64)]
     log2 = [rnd(1024 * math.log2(1 + (f + 0.5) / 64)) for f in range(64)]
     recip = [rnd(65536 / (64 + f + 0.5)) for f in range(64)]
-    rom("mcd_car_sin_rom", 8, 16, sine)
+    rom("mcd_car_sin_rom", 7, 22, sine_pair)
     rom("mcd_car_est_rom", 6, 9, phasor)
     rom("mcd_demap_log_rom", 6, 10, log2)
     rom("mcd_demap_recip_rom", 6, 10, recip)

@@ -340,9 +340,9 @@ Derotator and NCO
 
 The NCO phase is 32 bits in units of 2^-32 cycles. The frequency integrator F
 is 48 bits, two's complement, with F[47:16] in 2^-32 cycles per symbol and
-16 further fraction bits. The sine table holds
+16 further fraction bits. The sine table holds 11-bit values
 
-   T[i] = round(32767 sin(pi (2i + 1) / 1024)), i = 0 to 255,
+   T[i] = round(2047 sin(pi (2i + 1) / 1024)), i = 0 to 255,
 
 so one quarter wave is sampled at half-step offsets and both sine and cosine
 come from the same table. With q = phase[31:30] and i = phase[29:22]:
@@ -367,13 +367,18 @@ come from the same table. With q = phase[31:30] and i = phase[29:22]:
      - T[i]
 
 For the input symbol x = a + jb (18 bits per part) the derotator forms the
-rotation y = x (c + js) / 2^15 with three multipliers:
+rotation y = x (c + js) / 2^11 with three multipliers:
 
    k1 = c (a + b), k2 = a (s - c), k3 = b (c + s),
 
-   y_i = sat18((k1 - k3) >>> 15), y_q = sat18((k1 + k2) >>> 15),
+   y_i = sat18((k1 - k3) >>> 11), y_q = sat18((k1 + k2) >>> 11),
 
-where sat18 clamps to -131072 to 131071.
+where sat18 clamps to -131072 to 131071. The coefficients c, s - c and c + s
+are 13-bit values, which sets the width of the three multipliers. With this
+table the fixed-point model reads an MER of 35.4 dB on the noiseless 8PSK
+channel of bringup_8psk_clean (36.6 dB in double precision) and 19.60 dB
+against 19.64 dB on the 20 dB channel of mer_8psk_20db (make -C dv/model
+test).
 
 Decisions and phase detector
 ----------------------------
@@ -626,7 +631,7 @@ turned-back point needs no multiplier, because the decided point has one of
 two magnitudes on fixed angles. With c and s the table values of the symbol,
 the unit forms
 
-   tc = c >>> 2, ts = s >>> 2, tp = (5793 (c + s)) >>> 15, tm = (5793 (s - c)) >>> 15
+   tc = 4 c, ts = 4 s, tp = (5793 (c + s)) >>> 11, tm = (5793 (s - c)) >>> 11
 
 and selects the turned-back point with the decision and the signs of y:
 
@@ -656,7 +661,7 @@ and selects the turned-back point with the decision and the signs of y:
      - tm
 
 The error is f = (sat18(Q_i - x_i), sat18(Q_q - x_q)), which is P (c - js) /
-2^15 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
+2^11 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
 car_fb_epoch and car_fb_rcnt the tag of the symbol, and car_fb_track the flag
 track'. A rotation by the correlator turns the decision and the phase
 together, so the error stays in the equalizer frame. mcd_eq applies the error

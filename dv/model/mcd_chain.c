@@ -698,7 +698,7 @@ static int car_table_ready;
 
 static void car_table_init(void) {
   if (car_table_ready) return;
-  for (int i = 0; i < 256; i++) car_table[i] = (int32_t)lround(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 1024.0));
+  for (int i = 0; i < 256; i++) car_table[i] = (int32_t)lround(2047.0 * sin(M_PI * (2.0 * i + 1.0) / 1024.0));
   car_table_ready = 1;
 }
 
@@ -916,13 +916,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   } else {
     double ang = 2.0 * M_PI * p->dphase / 4294967296.0;
-    cs = 32768.0 * cos(ang);
-    sn = 32768.0 * sin(ang);
+    cs = 2048.0 * cos(ang);
+    sn = 2048.0 * sin(ang);
   }
   double xa = it->re, xb = it->im;
   double k1 = cs * (xa + xb), k2 = xa * (sn - cs), k3 = xb * (cs + sn);
-  double yr = sat(c, shr(c, k1 - k3, 15), 18);
-  double yi = sat(c, shr(c, k1 + k2, 15), 18);
+  double yr = sat(c, shr(c, k1 - k3, 11), 18);
+  double yi = sat(c, shr(c, k1 + k2, 11), 18);
 
   double pr, pi, e;
   int sector;
@@ -1048,9 +1048,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   p->slips += slip_ref || slip_sync;
 
   /* decided point turned back, minus the input */
-  double tc = shr(c, cs, 2), ts = shr(c, sn, 2);
-  double tp = fx ? shr(c, 5793.0 * (cs + sn), 15) : M_SQRT1_2 * (cs + sn) / 4.0;
-  double tm = fx ? shr(c, 5793.0 * (sn - cs), 15) : M_SQRT1_2 * (sn - cs) / 4.0;
+  double tc = 4.0 * cs, ts = 4.0 * sn;
+  double tp = fx ? shr(c, 5793.0 * (cs + sn), 11) : M_SQRT1_2 * (cs + sn) * 4.0;
+  double tm = fx ? shr(c, 5793.0 * (sn - cs), 11) : M_SQRT1_2 * (sn - cs) * 4.0;
   double qr, qi;
   if (sector == 0) {
     qr = sgn(yr) * tc;

@@ -4,9 +4,9 @@ localparam integer CAR_PHASE_W = 32;
 localparam integer CAR_FREQ_W = 48;
 localparam integer CAR_FREQ_FRAC = 16;
 localparam integer CAR_TAB_ADDR_W = 8;
-localparam integer CAR_TAB_W = 16;
-localparam integer CAR_COEF_W = 18;
-localparam integer CAR_ROT_SHIFT = 15;
+localparam integer CAR_TAB_W = 11;
+localparam integer CAR_COEF_W = 13;
+localparam integer CAR_ROT_SHIFT = 11;
 localparam integer CAR_ERR_W = 20;
 
 // reference points at the agc radius
@@ -21,10 +21,11 @@ localparam integer CAR_TAN_SHIFT = 7;
 localparam integer CAR_DIAG_NUM = 45;
 localparam integer CAR_DIAG_SHIFT = 6;
 
-// feedback terms, 8192 c / 2^15 = c >>> 2 and 5793 (c +- s) / 2^15
+// feedback terms, 8192 c / 2^11 = 4 c and 5793 (c +- s) / 2^11
 localparam integer CAR_FB_RADIUS_SHIFT = 2;
-localparam integer CAR_FB_KSHIFT = 15;
+localparam integer CAR_FB_KSHIFT = 11;
 localparam signed [15:0] CAR_FB_KDIAG = 16'sd5793;
+localparam integer CAR_FB_PROD_W = CAR_COEF_W + 14;
 localparam integer CAR_FB_TERM_W = 16;
 
 // loop gains, code n gives e << (16 - n) and e << (30 - 2n)

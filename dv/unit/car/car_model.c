@@ -114,7 +114,7 @@ static uint32_t coarse_word(int32_t fine, int m) {
 void car_model_reset(void) {
   memset(car_ctx, 0, sizeof(car_ctx));
   for (int i = 0; i < 256; i++)
-    car_tab[i] = (int16_t)floor(32767.0 * sin(M_PI * (2 * i + 1) / 1024.0) + 0.5);
+    car_tab[i] = (int16_t)floor(2047.0 * sin(M_PI * (2 * i + 1) / 1024.0) + 0.5);
   for (int i = 0; i < 64; i++) est_tab[i] = (int)floor(511.0 * sin(M_PI * (2 * i + 1) / 256.0) + 0.5);
 }
 
@@ -232,7 +232,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
 
   /* derotator */
   int64_t k1 = co * (a + b), k2 = a * smc, k3 = b * cps;
-  int64_t yi = sat18((k1 - k3) >> 15), yq = sat18((k1 + k2) >> 15);
+  int64_t yi = sat18((k1 - k3) >> 11), yq = sat18((k1 + k2) >> 11);
 
   /* decision and phase error */
   int pi = yi >= 0, pq = yq >= 0;
@@ -289,8 +289,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   }
 
   /* decided point turned back into the equalizer frame */
-  int64_t t_c = co >> 2, t_s = s >> 2;
-  int64_t t_cps = (cps * 5793) >> 15, t_smc = (smc * 5793) >> 15;
+  int64_t t_c = co * 4, t_s = s * 4;
+  int64_t t_cps = (cps * 5793) >> 11, t_smc = (smc * 5793) >> 11;
   int64_t p_i, p_q;
   if (dec == 0) {
     p_i = pi ? t_c : -t_c;

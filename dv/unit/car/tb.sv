@@ -822,15 +822,16 @@ module tb;
   end
 
   // the input plus the returned error is the decided point in the equalizer
-  // frame, so its modulus is the radius 8192
+  // frame, so its modulus is the table amplitude scaled to the radius, 4 x 2047
   task automatic check_fb_frame(input fb_t f);
-    real pi, pq, mag, tol;
+    real pi, pq, mag, tol, radius;
+    radius = 4.0 * 2047.0;
     if (f.xi > 60000 || f.xi < -60000 || f.xq > 60000 || f.xq < -60000) return;
     pi  = f.xi + $signed(car_fb_err_i);
     pq  = f.xq + $signed(car_fb_err_q);
     mag = $sqrt(pi * pi + pq * pq);
     tol = 6.0 + 2.0e-4 * $sqrt(real'(f.xi) * f.xi + real'(f.xq) * f.xq);
-    if (mag < 8192.0 - tol || mag > 8192.0 + tol) begin
+    if (mag < radius - tol || mag > radius + tol) begin
       $display("x %0d %0d, error %0d %0d, modulus %0.1f", f.xi, f.xq, $signed(car_fb_err_i),
                $signed(car_fb_err_q), mag);
       fail("feedback error is not the decided point minus the input");
