@@ -68,20 +68,23 @@ module mcd_car_front (
   wire [CAR_FREQ_W-1:0] car_freq_s1 = car_flush_s1 ? {CAR_FREQ_W{1'b0}} :
       car_loop_rdata_s1[CAR_LOOP_CTX_W-1:CAR_PHASE_W];
 
-  // sine lookup at i and 255 - i
+  // sine lookup at i and 255 - i. The table holds the pair T[k], T[255 - k]
+  // for k below 128, so the upper half of i reads k = 255 - i with the pair swapped.
   wire [CAR_TAB_ADDR_W-1:0] car_tab_addr_s1 = car_phase_s1[CAR_PHASE_W-3-:CAR_TAB_ADDR_W];
-  wire [CAR_TAB_W-1:0] car_tab_sin_s1;
-  wire [CAR_TAB_W-1:0] car_tab_cos_s1;
+  wire car_tab_upper_s1 = car_tab_addr_s1[CAR_TAB_ADDR_W-1];
+  wire [CAR_TAB_ADDR_W-2:0] car_tab_fold_s1 = car_tab_upper_s1 ?
+      ~car_tab_addr_s1[CAR_TAB_ADDR_W-2:0] : car_tab_addr_s1[CAR_TAB_ADDR_W-2:0];
+  wire [2*CAR_TAB_W-1:0] car_tab_pair_s1;
 
   mcd_car_sin_rom u_sin_rom (
-      .addr(car_tab_addr_s1),
-      .data(car_tab_sin_s1)
+      .addr(car_tab_fold_s1),
+      .data(car_tab_pair_s1)
   );
 
-  mcd_car_sin_rom u_cos_rom (
-      .addr(~car_tab_addr_s1),
-      .data(car_tab_cos_s1)
-  );
+  wire [CAR_TAB_W-1:0] car_tab_near_s1 = car_tab_pair_s1[2*CAR_TAB_W-1:CAR_TAB_W];
+  wire [CAR_TAB_W-1:0] car_tab_far_s1 = car_tab_pair_s1[CAR_TAB_W-1:0];
+  wire [CAR_TAB_W-1:0] car_tab_sin_s1 = car_tab_upper_s1 ? car_tab_far_s1 : car_tab_near_s1;
+  wire [CAR_TAB_W-1:0] car_tab_cos_s1 = car_tab_upper_s1 ? car_tab_near_s1 : car_tab_far_s1;
 
   // stage 2
   reg car_vld_s2;

@@ -345,7 +345,8 @@ is 48 bits, two's complement, with F[47:16] in 2^-32 cycles per symbol and
    T[i] = round(2047 sin(pi (2i + 1) / 1024)), i = 0 to 255,
 
 so one quarter wave is sampled at half-step offsets and both sine and cosine
-come from the same table. With q = phase[31:30] and i = phase[29:22]:
+come from the same table. It is stored as 128 words that each hold T[k] and
+T[255 - k]. With q = phase[31:30] and i = phase[29:22]:
 
 .. list-table::
    :header-rows: 1
