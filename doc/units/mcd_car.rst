@@ -478,10 +478,10 @@ angle of y from its decision rather than on a distance:
 where r is the radial part of y along the decided point, abs(y_i) on the I
 axis, abs(y_q) on the Q axis and (45 (abs(y_i) + abs(y_q))) >>> 6 on a
 diagonal. The bound atan(51/256) is 11.27 degrees, close to pi/2M. A fixed
-distance would count every symbol that noise pulls towards the origin as a
-hit, and at Es/N0 5 dB a constellation turning past the decisions then scores
-a hit rate near 0.65, which holds tracking. The angle test gives a turning
-constellation a hit rate of 0.5 at any Es/N0. Note that a locked 8PSK channel
+distance favours the symbols that noise pulls towards the origin, and at
+Es/N0 5 dB a constellation turning past the decisions then scores a hit rate
+near 0.65, which holds tracking. The angle test gives a turning constellation
+a hit rate of 0.5 at any Es/N0. Note that a locked 8PSK channel
 reaches the entry threshold of the reset GEAR only above about 10 dB Es/N0,
 where 62.5% of the symbols lie within 11.27 degrees of their decision.
 
@@ -536,9 +536,8 @@ near zero while A shows the residual, and rule 2 fails. A residual that the
 loop cannot follow turns the constellation past the decisions. The 8PSK hit
 rate then stays near 0.5, so track' and rule 1 fail, whatever residual A
 shows. At low Es/N0, where noise pulls A towards zero, rule 2 alone cannot
-reject such a residual. An offset outside the
-range is estimated correctly (or on a wrong candidate, which rule 2 rejects),
-so rule 3 fails.
+reject such a residual. An offset outside the range is estimated correctly
+(or on a wrong candidate, which rule 2 rejects), so rule 3 fails.
 
 The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
 minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
