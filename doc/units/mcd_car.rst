@@ -340,12 +340,13 @@ Derotator and NCO
 
 The NCO phase is 32 bits in units of 2^-32 cycles. The frequency integrator F
 is 48 bits, two's complement, with F[47:16] in 2^-32 cycles per symbol and
-16 further fraction bits. The sine table holds
+16 further fraction bits. The sine table holds 11-bit values
 
-   T[i] = round(32767 sin(pi (2i + 1) / 1024)), i = 0 to 255,
+   T[i] = round(2047 sin(pi (2i + 1) / 1024)), i = 0 to 255,
 
 so one quarter wave is sampled at half-step offsets and both sine and cosine
-come from the same table. With q = phase[31:30] and i = phase[29:22]:
+come from the same table. It is stored as 128 words that each hold T[k] and
+T[255 - k]. With q = phase[31:30] and i = phase[29:22]:
 
 .. list-table::
    :header-rows: 1
@@ -367,13 +368,18 @@ come from the same table. With q = phase[31:30] and i = phase[29:22]:
      - T[i]
 
 For the input symbol x = a + jb (18 bits per part) the derotator forms the
-rotation y = x (c + js) / 2^15 with three multipliers:
+rotation y = x (c + js) / 2^11 with three multipliers:
 
    k1 = c (a + b), k2 = a (s - c), k3 = b (c + s),
 
-   y_i = sat18((k1 - k3) >>> 15), y_q = sat18((k1 + k2) >>> 15),
+   y_i = sat18((k1 - k3) >>> 11), y_q = sat18((k1 + k2) >>> 11),
 
-where sat18 clamps to -131072 to 131071.
+where sat18 clamps to -131072 to 131071. The coefficients c, s - c and c + s
+are 13-bit values, which sets the width of the three multipliers. With this
+table the fixed-point model reads an MER of 35.4 dB on the noiseless 8PSK
+channel of bringup_8psk_clean (36.6 dB in double precision) and 19.60 dB
+against 19.64 dB on the 20 dB channel of mer_8psk_20db (make -C dv/model
+test).
 
 Decisions and phase detector
 ----------------------------
@@ -463,9 +469,24 @@ steps do not enter the loop, because mcd_mf adds them to the coarse word.
 Lock metric and gear shift
 --------------------------
 
-A symbol is a hit when abs(e) < H, with H = 5793 for BPSK, 3135 for QPSK and
-1598 for 8PSK, which is 8192 sin(pi/2M). The lock metric m is 16 bits, two's
-complement, and stays within -16384 to 16384. While run is 1
+For BPSK and QPSK a symbol is a hit when abs(e) < H, with H = 5793 for BPSK
+and 3135 for QPSK, which is 8192 sin(pi/2M). For 8PSK the hit test is on the
+angle of y from its decision rather than on a distance:
+
+   hit = 256 abs(e) < 51 r
+
+where r is the radial part of y along the decided point, abs(y_i) on the I
+axis, abs(y_q) on the Q axis and (45 (abs(y_i) + abs(y_q))) >>> 6 on a
+diagonal. The bound atan(51/256) is 11.27 degrees, close to pi/2M. A fixed
+distance favours the symbols that noise pulls towards the origin, and at
+Es/N0 5 dB a constellation turning past the decisions then scores a hit rate
+near 0.65, which holds tracking. The angle test gives a turning constellation
+a hit rate of 0.5 at any Es/N0. Note that a locked 8PSK channel
+reaches the entry threshold of the reset GEAR only above about 10 dB Es/N0,
+where 62.5% of the symbols lie within 11.27 degrees of their decision.
+
+The lock metric m is 16 bits, two's complement, and stays within -16384 to
+16384. While run is 1
 
    m' = m - (m >>> 8) + (hit ? 64 : -64)
 
@@ -511,9 +532,12 @@ A channel is locked after a symbol when all of these hold:
 
 car_lock is this flag. A wrong 8PSK candidate leaves a residual of a multiple
 of Rs/8 that maps the constellation onto itself, so the loop tracks with F
-near zero while A shows the residual, and rule 2 fails. An offset outside the
-range is estimated correctly (or on a wrong candidate, which rule 2 rejects),
-so rule 3 fails.
+near zero while A shows the residual, and rule 2 fails. A residual that the
+loop cannot follow turns the constellation past the decisions. The 8PSK hit
+rate then stays near 0.5, so track' and rule 1 fail, whatever residual A
+shows. At low Es/N0, where noise pulls A towards zero, rule 2 alone cannot
+reject such a residual. An offset outside the range is estimated correctly
+(or on a wrong candidate, which rule 2 rejects), so rule 3 fails.
 
 The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
 minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
@@ -607,7 +631,7 @@ turned-back point needs no multiplier, because the decided point has one of
 two magnitudes on fixed angles. With c and s the table values of the symbol,
 the unit forms
 
-   tc = c >>> 2, ts = s >>> 2, tp = (5793 (c + s)) >>> 15, tm = (5793 (s - c)) >>> 15
+   tc = 4 c, ts = 4 s, tp = (5793 (c + s)) >>> 11, tm = (5793 (s - c)) >>> 11
 
 and selects the turned-back point with the decision and the signs of y:
 
@@ -637,7 +661,7 @@ and selects the turned-back point with the decision and the signs of y:
      - tm
 
 The error is f = (sat18(Q_i - x_i), sat18(Q_q - x_q)), which is P (c - js) /
-2^15 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
+2^11 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
 car_fb_epoch and car_fb_rcnt the tag of the symbol, and car_fb_track the flag
 track'. A rotation by the correlator turns the decision and the phase
 together, so the error stays in the equalizer frame. mcd_eq applies the error
@@ -676,12 +700,13 @@ and return data in the next.
      - abs(y), sign terms, v, read status and sync contexts
      - iterations 6 and 7
    * - 6
-     - decision, phase error e, count, restart of the estimate, window events,
+     - decision, phase error e, radial part r, count, restart of the
+       estimate, window events,
        read angle RAM, copy and step, compare of 31 history entries
      - iterations 8 and 9, read history context
    * - 7
      - loop update with the find and J, write of phase and F, Q selection,
-       abs(e) against H
+       hit test
      - angle differences, write history context
    * - 8
      - lock metric, Q - x, slip reference difference, agree and range flags
@@ -847,6 +872,10 @@ the derotated symbols with the sent points.
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
      - car_lock never set in 9000 symbols
+   * - car_8psk_low_snr
+     - 8PSK at 5 dB with offsets of plus and minus 7% to 7.75% of Rs, signal
+       and noise scaled to the AGC power of mcd_eq
+     - car_lock never set in 16000 symbols
    * - car_slip
      - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier ramp of one sector
        over 1000 symbols followed by a jump back of one sector

@@ -761,7 +761,7 @@ static int car_table_ready;
 
 static void car_table_init(void) {
   if (car_table_ready) return;
-  for (int i = 0; i < 256; i++) car_table[i] = (int32_t)lround(32767.0 * sin(M_PI * (2.0 * i + 1.0) / 1024.0));
+  for (int i = 0; i < 256; i++) car_table[i] = (int32_t)lround(2047.0 * sin(M_PI * (2.0 * i + 1.0) / 1024.0));
   car_table_ready = 1;
 }
 
@@ -979,13 +979,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   } else {
     double ang = 2.0 * M_PI * p->dphase / 4294967296.0;
-    cs = 32768.0 * cos(ang);
-    sn = 32768.0 * sin(ang);
+    cs = 2048.0 * cos(ang);
+    sn = 2048.0 * sin(ang);
   }
   double xa = it->re, xb = it->im;
   double k1 = cs * (xa + xb), k2 = xa * (sn - cs), k3 = xb * (cs + sn);
-  double yr = sat(c, shr(c, k1 - k3, 15), 18);
-  double yi = sat(c, shr(c, k1 + k2, 15), 18);
+  double yr = sat(c, shr(c, k1 - k3, 11), 18);
+  double yi = sat(c, shr(c, k1 + k2, 11), 18);
 
   double pr, pi, e;
   int sector;
@@ -1054,8 +1054,15 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
 
   /* lock metric and gear shift */
   if (run) {
-    double hit_th = p->mod == MCD_M_MOD_BPSK ? 5793.0 : p->mod == MCD_M_MOD_QPSK ? 3135.0 : 1598.0;
-    int hit = fabs(e) < hit_th;
+    int hit;
+    if (m < 3) {
+      hit = fabs(e) < (m == 1 ? 5793.0 : 3135.0);
+    } else {
+      /* 8PSK tests the angle, with the radial part of y along its decision */
+      double ax = fabs(yr), ay = fabs(yi);
+      double rad = sector == 0 ? ax : sector == 1 ? ay : fx ? floor(45.0 * (ax + ay) / 64.0) : (ax + ay) * M_SQRT1_2;
+      hit = fx ? 256.0 * fabs(e) < 51.0 * rad : fabs(e) < tan(M_PI / 16.0) * rad;
+    }
     p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
     p->track = p->track ? (p->metric >= 32 * gear) : (p->settled && p->metric >= 64 * gear);
   } else {
@@ -1104,9 +1111,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   p->slips += slip_ref || slip_sync;
 
   /* decided point turned back, minus the input */
-  double tc = shr(c, cs, 2), ts = shr(c, sn, 2);
-  double tp = fx ? shr(c, 5793.0 * (cs + sn), 15) : M_SQRT1_2 * (cs + sn) / 4.0;
-  double tm = fx ? shr(c, 5793.0 * (sn - cs), 15) : M_SQRT1_2 * (sn - cs) / 4.0;
+  double tc = 4.0 * cs, ts = 4.0 * sn;
+  double tp = fx ? shr(c, 5793.0 * (cs + sn), 11) : M_SQRT1_2 * (cs + sn) * 4.0;
+  double tm = fx ? shr(c, 5793.0 * (sn - cs), 11) : M_SQRT1_2 * (sn - cs) * 4.0;
   double qr, qi;
   if (sector == 0) {
     qr = sgn(yr) * tc;

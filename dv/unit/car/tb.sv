@@ -54,6 +54,7 @@ module tb;
     input int  ch,
     input real esn0_db
   );
+  import "DPI-C" function void gen_set_agc(input int ch);
   import "DPI-C" function void gen_set_sync(
     input int ch,
     input int word,
@@ -439,6 +440,19 @@ module tb;
         ctl_sync_en[c] = 1'(c / 2 % 2);
         gen_set_sync(c, SYNC_WORD, 256);
       end
+    end else if (test == "car_8psk_low_snr") begin
+      // 8psk at 5 dB, below the tracking threshold
+      run_symbols = 16000;
+      expect_no_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = 0.07 + 0.0025 * (c / 2);
+        if (c % 2) freq = -freq;
+        gen_config(c, 2, 5.0, gen_rand(360), freq);
+        gen_set_agc(c);
+        ctl_mod[c*2+:2] = 2'd2;
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+      end
     end else if (test == "car_gear") begin
       // locked at 25 dB, then noise alone
       run_symbols = 8000;
@@ -808,15 +822,16 @@ module tb;
   end
 
   // the input plus the returned error is the decided point in the equalizer
-  // frame, so its modulus is the radius 8192
+  // frame, so its modulus is the table amplitude scaled to the radius, 4 x 2047
   task automatic check_fb_frame(input fb_t f);
-    real pi, pq, mag, tol;
+    real pi, pq, mag, tol, radius;
+    radius = 4.0 * 2047.0;
     if (f.xi > 60000 || f.xi < -60000 || f.xq > 60000 || f.xq < -60000) return;
     pi  = f.xi + $signed(car_fb_err_i);
     pq  = f.xq + $signed(car_fb_err_q);
     mag = $sqrt(pi * pi + pq * pq);
     tol = 6.0 + 2.0e-4 * $sqrt(real'(f.xi) * f.xi + real'(f.xq) * f.xq);
-    if (mag < 8192.0 - tol || mag > 8192.0 + tol) begin
+    if (mag < radius - tol || mag > radius + tol) begin
       $display("x %0d %0d, error %0d %0d, modulus %0.1f", f.xi, f.xq, $signed(car_fb_err_i),
                $signed(car_fb_err_q), mag);
       fail("feedback error is not the decided point minus the input");
