@@ -537,7 +537,7 @@ input of mcd_mf, in 2^-32 cycles per 2-sps item. The step and its delay are
 .. code-block:: text
 
    S  = sgn(dFREQ) x floor((abs(dFREQ) x P + 2^16) / 2^17)
-   D2 = 5 (R - 1) + R x GD2[hb],  GD2 = 25, 68, 146, 298, 602 for hb = 0 to 4
+   D2 = 5 (R - 1) + R x GD2[hb],  GD2 = 35, 96, 202, 410, 826 for hb = 0 to 4
    G  = floor((D2 x 2^17 + P) / (2 P))
 
 S is dFREQ x R x 2^hb x sps / 2 rounded to the nearest integer, halves away
@@ -545,12 +545,12 @@ from zero. A higher FREQ moves the carrier at the derotator down by S per item,
 and S is added to the word in the same way as a coarse estimate. G is the group
 delay from the mixer to mcd_mf in 2-sps items, rounded to the nearest item. D2
 is twice that delay in input samples: 5 (R - 1) / 2 for the CIC, R times the
-mcd_chflt group delay at its input (11, 31, 67, 137 and 277 samples for hb = 0
+mcd_chflt group delay at its input (16, 45, 95, 193 and 389 samples for hb = 0
 to 4), and R x 2^hb x 1.5 for the average delay of the mcd_tim interpolator.
 Counting the token item at the mcd_mf input as item 0, S is added at item G,
-and item G + 1 is the first item that the new word turns. G is at most 18 for
+and item G + 1 is the first item that the new word turns. G is at most 25 for
 an admitted set. The bring-up set of the example above (R = 8, hb = 1,
-sps = 4.0, P = 2^22) has D2 = 579 and G = 9, and a step of dFREQ = +1000 gives
+sps = 4.0, P = 2^22) has D2 = 803 and G = 13, and a step of dFREQ = +1000 gives
 S = +32000.
 
 A commit that sets MODE.OFF gates the channel's input from the commit point. Its

@@ -219,10 +219,10 @@ The delay to mcd_mf is computed for every accepted commit:
 
 so G is D2 / 2 input samples in 2-sps items, rounded to the nearest item.
 5 (R - 1) / 2 is the CIC group delay of the mcd_ddc section. GD2[hb] is twice
-the mcd_chflt group delay at its input (11, 31, 67, 137 and 277 samples) plus
+the mcd_chflt group delay at its input (16, 45, 95, 193 and 389 samples) plus
 3 x 2^hb for the average interpolator delay of 1.5 samples at the mcd_tim input
 (mcd_tim section), in CIC output samples. The latencies in cycles do not enter,
-because the lane keeps the order of a channel's items. G is at most 18 for any
+because the lane keeps the order of a channel's items. G is at most 25 for any
 admitted set.
 
 ctl_car_gdelay keeps the carrier-loop delay of the earlier design for mcd_car,
@@ -237,7 +237,7 @@ placed in ``mcd_ctl_defs.vh``:
    * - Constant
      - Value
    * - GD2[0..4]
-     - 25, 68, 146, 298, 602
+     - 35, 96, 202, 410, 826
    * - GD_POST
      - 10
 

@@ -72,7 +72,7 @@ void mcd_chain_free(mcd_chain_t *c) { free(c); }
 
 /* hitless step of the coarse derotator and its delay G, as mcd_ctl derives them */
 static void mf_token_step(mcd_chain_t *c, const mcd_cfg_t *cfg, int flush) {
-  static const int gd2[5] = {25, 68, 146, 298, 602};
+  static const int gd2[5] = {35, 96, 202, 410, 826};
   int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
   int hb = cfg->hb > 4 ? 4 : cfg->hb;
   int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd2[hb];

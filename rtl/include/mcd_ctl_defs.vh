@@ -56,11 +56,11 @@ localparam [MCD_CTL_PROD_W-1:0] MCD_CTL_HITLESS_LIMIT = 51'd2814749767106;
 
 // group delay from the mixer to mcd_mf, twice the chflt and interpolator delay
 // per halfband count in cic output samples
-localparam integer MCD_CTL_GD2_0 = 25;
-localparam integer MCD_CTL_GD2_1 = 68;
-localparam integer MCD_CTL_GD2_2 = 146;
-localparam integer MCD_CTL_GD2_3 = 298;
-localparam integer MCD_CTL_GD2_4 = 602;
+localparam integer MCD_CTL_GD2_0 = 35;
+localparam integer MCD_CTL_GD2_1 = 96;
+localparam integer MCD_CTL_GD2_2 = 202;
+localparam integer MCD_CTL_GD2_3 = 410;
+localparam integer MCD_CTL_GD2_4 = 826;
 localparam integer MCD_CTL_GD_TAB_W = 10;
 localparam integer MCD_CTL_GDR_W = 17;
 localparam integer MCD_CTL_D2_W = 18;

@@ -404,7 +404,7 @@ module tb;
   endfunction
 
   // carrier-loop step and delay in symbols, kept for mcd_car
-  localparam int GD_CHFLT2[5] = '{27, 72, 154, 314, 634};
+  localparam int GD_CHFLT2[5] = '{37, 100, 210, 426, 858};
   function automatic int gdelay(input set_t s);
     longint d2, p;
     d2 = 5 * (s.r - 1) + s.r * GD_CHFLT2[s.hb];
@@ -420,7 +420,7 @@ module tb;
   endfunction
 
   // coarse derotator step and delay in 2-sps items, from the interface section Commits
-  localparam int GD2[5] = '{25, 68, 146, 298, 602};
+  localparam int GD2[5] = '{35, 96, 202, 410, 826};
   function automatic int mf_gdelay(input set_t s);
     longint d2, p;
     d2 = 5 * (s.r - 1) + s.r * GD2[s.hb];

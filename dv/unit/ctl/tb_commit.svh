@@ -462,9 +462,9 @@
       if (k == 5) cmt_model[2] = s;
     end
 
-    // worked values: the bring-up set has G = 9 and a +1000 step of 32000, and a
+    // worked values: the bring-up set has G = 13 and a +1000 step of 32000, and a
     // product with exactly half an lsb rounds away from zero
-    check(ctl_mf_gdelay[2*8+:8] == 9 || cmt_model[2].sps != 4 * 65536,
+    check(ctl_mf_gdelay[2*8+:8] == 13 || cmt_model[2].sps != 4 * 65536,
           "G of the bring-up set");
     base = bring_up(0);
     base.sps = 4 * 65536 + 1;
@@ -483,11 +483,18 @@
       check(ctl_mf_fstep[4*32+:32] == exp_mf && ctl_car_fstep[4*32+:32] == exp_car, $sformatf(
             "worked step %0d: coarse %0d, carrier %0d", k, $signed(ctl_mf_fstep[4*32+:32]),
             $signed(ctl_car_fstep[4*32+:32])));
-      check(ctl_mf_gdelay[4*8+:8] == 9, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
+      check(ctl_mf_gdelay[4*8+:8] == 13, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
       void'(tuner_tok(e));
       idle(5);
       send_item(4, 1, 0, e.epoch);
-      for (int i = 0; i < 6; i++) send_item(4, 0, 0, e.epoch);
+      // H = 13 / 2 + 2 items after the token item
+      for (int i = 0; i < 8; i++) begin
+        if (i == 7) begin
+          rd(ch_addr(4, C_STATUS), v);
+          check(v[6] == 1, "busy cleared before the worked H");
+        end
+        send_item(4, 0, 0, e.epoch);
+      end
       idle(2);
       rd(ch_addr(4, C_STATUS), v);
       check(v[6] == 0, "busy after the worked step");
