@@ -345,7 +345,7 @@ copies the shadow set into the committed set that the datapath will use.
    * - 0x0C
      - LOOP
      - RW
-     - 0x00408686
+     - 0x00408685
      - [3:0] carrier acquisition, [7:4] carrier tracking, [11:8] timing acquisition, [15:12] timing tracking, [23:16] gear-shift threshold
    * - 0x10
      - SYNC
@@ -431,7 +431,7 @@ macros. Its value macros fill every field, so the bring-up of the requirements
    * - CH5_MODE
      - 0x00031402 (8PSK, 20 percent, lane 1, sync word on)
    * - CH5_LOOP
-     - 0x00408686 (the reset value)
+     - 0x00408685 (the reset value)
    * - COMMIT
      - 0x00000020
 

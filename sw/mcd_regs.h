@@ -105,7 +105,7 @@
 /* reset values */
 #define MCD_RST_DECIM 0x40000108u
 #define MCD_RST_MODE  0x00001401u
-#define MCD_RST_LOOP  0x00408686u
+#define MCD_RST_LOOP  0x00408685u
 #define MCD_RST_SYNC  0x1ACFFC1Du
 #define MCD_RST_EQ    0x000000AAu
 #define MCD_RST_AGC   0x00062000u
