@@ -135,14 +135,6 @@ registers there.
      - 1
      - MODE.SYNC_EN
      - mcd_car
-   * - ctl_car_fstep
-     - 32
-     - hitless step dFREQ x R x 2^hb x sps / 2^16, signed, in 2^-32 cycles per symbol
-     - mcd_car
-   * - ctl_car_gdelay
-     - 8
-     - symbols from the token at mcd_car to the step
-     - mcd_car
 
 Tokens at the tuner
 -------------------

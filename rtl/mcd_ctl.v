@@ -51,8 +51,6 @@ module mcd_ctl #(
     output wire [NUM_CHANNELS*32-1:0] ctl_eq,
     output wire [NUM_CHANNELS*32-1:0] ctl_agc,
     output wire [ NUM_CHANNELS*3-1:0] ctl_hold_w,
-    output wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
-    output wire [ NUM_CHANNELS*8-1:0] ctl_car_gdelay,
     output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
     output wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
 
@@ -199,8 +197,6 @@ module mcd_ctl #(
       .ctl_loop(ctl_loop),
       .ctl_eq(ctl_eq),
       .ctl_agc(ctl_agc),
-      .ctl_car_fstep(ctl_car_fstep),
-      .ctl_car_gdelay(ctl_car_gdelay),
       .ctl_mf_fstep(ctl_mf_fstep),
       .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),

@@ -35,8 +35,6 @@ module mcd_ctl_adm #(
     output wire [NUM_CHANNELS*32-1:0] ctl_loop,
     output wire [NUM_CHANNELS*32-1:0] ctl_eq,
     output wire [NUM_CHANNELS*32-1:0] ctl_agc,
-    output wire [NUM_CHANNELS*32-1:0] ctl_car_fstep,
-    output wire [NUM_CHANNELS*8-1:0] ctl_car_gdelay,
     output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
     output wire [NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
 
@@ -307,7 +305,6 @@ module mcd_ctl_adm #(
   reg s4_range;
   reg s4_spacing;
   reg [PW-1:0] s4_p;
-  reg [MCD_HB_W-1:0] s4_hb;
   reg [MCD_CIC_R_W-1:0] s4_r;
   reg [MCD_CTL_GDR_W-1:0] s4_gdr;
   reg [CW-1:0] s4_c_new;
@@ -335,7 +332,6 @@ module mcd_ctl_adm #(
     s4_range <= s3_range && (s3_p >= {3'd0, MCD_CTL_P_MIN}) && (s3_p <= {3'd0, MCD_CTL_P_MAX});
     s4_spacing <= (s3_rw >= MIN_SPACING);
     s4_p <= s3_p[PW-1:0];
-    s4_hb <= s3_hb;
     s4_r <= s3_r;
     s4_gdr <= mul_y[MCD_CTL_GDR_W-1:0];
     s4_c_new <= s3_c_new;
@@ -411,11 +407,9 @@ module mcd_ctl_adm #(
   wire cls_hitless;
   wire [MCD_HOLD_W-1:0] cls_hold;
   wire [MCD_CTL_GD_Q_W-1:0] cls_gdelay;
-  wire [MCD_CTL_CAR_GD_W-1:0] cls_car_gdelay;
   wire step_vld;
   wire [MCD_CH_W-1:0] step_ch;
   wire [MCD_CTL_MF_STEP_W-1:0] step_mf;
-  wire [MCD_CTL_CAR_STEP_W-1:0] step_car;
 
   mcd_ctl_cls u_cls (
       .clk(clk),
@@ -429,21 +423,18 @@ module mcd_ctl_adm #(
       .acc_dabs(s4_dabs),
       .acc_p(s4_p),
       .acc_r(s4_r),
-      .acc_hb(s4_hb),
       .acc_gdr(s4_gdr),
       .acc_hold(s4_hold),
       .step_vld(step_vld),
       .step_ch(step_ch),
       .step_mf(step_mf),
-      .step_car(step_car),
       .cls_vld(cls_vld),
       .cls_ch(cls_ch),
       .cls_off(cls_off),
       .cls_lane(cls_lane),
       .cls_hitless(cls_hitless),
       .cls_hold(cls_hold),
-      .cls_gdelay(cls_gdelay),
-      .cls_car_gdelay(cls_car_gdelay)
+      .cls_gdelay(cls_gdelay)
   );
 
   // classified commit
@@ -482,9 +473,7 @@ module mcd_ctl_adm #(
       reg refuse_q;
       reg inflight_q;
       reg [MCD_CTL_MF_STEP_W-1:0] mf_step_q;
-      reg [MCD_CTL_CAR_STEP_W-1:0] car_step_q;
       reg [MCD_CTL_GD_Q_W-1:0] gdelay_q;
-      reg [MCD_CTL_CAR_GD_W-1:0] car_gdelay_q;
 
       always @(posedge clk) begin
         if (adm_start[ch]) begin
@@ -497,9 +486,7 @@ module mcd_ctl_adm #(
         if (!rst_n) begin
           cmt_q <= CMT_RESET;
           mf_step_q <= {MCD_CTL_MF_STEP_W{1'b0}};
-          car_step_q <= {MCD_CTL_CAR_STEP_W{1'b0}};
           gdelay_q <= {MCD_CTL_GD_Q_W{1'b0}};
-          car_gdelay_q <= MCD_CTL_GD_POST[MCD_CTL_CAR_GD_W-1:0];
           reason_q <= MCD_REFUSE_NONE;
           busy_late_q <= 1'b0;
           undecided_q <= 1'b0;
@@ -510,12 +497,10 @@ module mcd_ctl_adm #(
             cmt_q <= stg_q;
           end
           if (step_hit) begin
-            mf_step_q  <= step_mf;
-            car_step_q <= step_car;
+            mf_step_q <= step_mf;
           end
           if (cls_hit) begin
             gdelay_q <= cls_gdelay;
-            car_gdelay_q <= cls_car_gdelay;
           end
 
           // a busy refusal that overtakes the decision of an earlier request is
@@ -563,10 +548,6 @@ module mcd_ctl_adm #(
       assign ctl_loop[ch*32+:32] = cmt_q[MCD_CTL_S_LOOP*32+:32];
       assign ctl_eq[ch*32+:32] = cmt_q[MCD_CTL_S_EQ*32+:32];
       assign ctl_agc[ch*32+:32] = cmt_q[MCD_CTL_S_AGC*32+:32];
-      assign ctl_car_fstep[ch*32+:32] = {
-        {(32 - MCD_CTL_CAR_STEP_W) {car_step_q[MCD_CTL_CAR_STEP_W-1]}}, car_step_q
-      };
-      assign ctl_car_gdelay[ch*8+:8] = {{(8 - MCD_CTL_CAR_GD_W) {1'b0}}, car_gdelay_q};
       assign ctl_mf_fstep[ch*32+:32] = {
         {(32 - MCD_CTL_MF_STEP_W) {mf_step_q[MCD_CTL_MF_STEP_W-1]}}, mf_step_q
       };

@@ -12,7 +12,6 @@ module mcd_ctl_cls (
     input wire [22:0] acc_dabs,
     input wire [27:0] acc_p,
     input wire [ 6:0] acc_r,
-    input wire [ 2:0] acc_hb,
     input wire [16:0] acc_gdr,
     input wire [ 2:0] acc_hold,
 
@@ -20,7 +19,6 @@ module mcd_ctl_cls (
     output reg        step_vld,
     output reg [ 4:0] step_ch,
     output reg [25:0] step_mf,
-    output reg [26:0] step_car,
 
     // classified commit
     output wire       cls_vld,
@@ -29,8 +27,7 @@ module mcd_ctl_cls (
     output wire       cls_lane,
     output wire       cls_hitless,
     output wire [2:0] cls_hold,
-    output wire [4:0] cls_gdelay,
-    output wire [5:0] cls_car_gdelay
+    output wire [4:0] cls_gdelay
 );
 
   `include "mcd_defs.vh"
@@ -45,7 +42,7 @@ module mcd_ctl_cls (
   localparam integer MW = DW + HW;
   localparam [MCD_CTL_PROD_W-1:0] ROUND_HALF = 51'd65536;
 
-  // c1: low partial product, D2 of the lane and of the carrier loop
+  // c1: low partial product, D2
   // the step multiplier is shared with c1, which never holds a commit in the
   // cycle the next one is accepted, because requests start two cycles apart
   reg c1_vld;
@@ -63,7 +60,6 @@ module mcd_ctl_cls (
   reg [MCD_HOLD_W-1:0] c1_hold;
   reg [MW-1:0] c1_m_lo;
   reg [D2W-1:0] c1_d2;
-  reg [D2W-1:0] c1_extra;
 
   assign mul_a = c1_vld ? c1_dabs : acc_dabs;
   assign mul_b = c1_vld ? c1_p[PW-1:HW] : acc_p[HW-1:0];
@@ -88,7 +84,6 @@ module mcd_ctl_cls (
     c1_m_lo <= mul_y;
     c1_d2 <= {1'b0, acc_gdr} + ({{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} << 2) +
         {{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} - 18'd5;
-    c1_extra <= {{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} << (acc_hb + 3'd1);
   end
 
   // c2: high partial product, numerator of G
@@ -103,7 +98,6 @@ module mcd_ctl_cls (
   reg [MW-1:0] c2_m_lo;
   reg [MW-1:0] c2_m_hi;
   reg [NUMW-1:0] c2_num;
-  reg [D2W-1:0] c2_d2_car;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -124,10 +118,9 @@ module mcd_ctl_cls (
     c2_m_lo <= c1_m_lo;
     c2_m_hi <= mul_y;
     c2_num <= ({{(NUMW - D2W) {1'b0}}, c1_d2} << 17) + {{(NUMW - PW) {1'b0}}, c1_p};
-    c2_d2_car <= c1_d2 + c1_extra;
   end
 
-  // c3: product, numerator of the carrier loop delay
+  // c3: product
   reg c3_vld;
   reg [MCD_CH_W-1:0] c3_ch;
   reg c3_off;
@@ -138,7 +131,6 @@ module mcd_ctl_cls (
   reg [MCD_HOLD_W-1:0] c3_hold;
   reg [MCD_CTL_PROD_W-1:0] c3_prod;
   reg [NUMW-1:0] c3_num;
-  reg [NUMW-1:0] c3_num_car;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,11 +151,10 @@ module mcd_ctl_cls (
     c3_prod <= ({{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_hi} << HW) +
         {{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_lo};
     c3_num <= c2_num;
-    c3_num_car <= ({{(NUMW - D2W) {1'b0}}, c2_d2_car} << 16) + {{(NUMW - PW) {1'b0}}, c2_p};
   end
 
-  // c4: hitless decision, rounded step magnitudes, division set-up
-  // a hitless product is at most 0.01 x 2^48, so both magnitudes fit their fields
+  // c4: hitless decision, rounded step magnitude, division set-up
+  // a hitless product is at most 0.01 x 2^48, so the magnitude fits its field
   wire c3_hitless = c3_hit_pre && (c3_prod <= MCD_CTL_HITLESS_LIMIT);
   /* verilator lint_off UNUSEDSIGNAL */
   wire [MCD_CTL_PROD_W-1:0] c3_rounded = c3_prod + ROUND_HALF;
@@ -173,13 +164,11 @@ module mcd_ctl_cls (
   reg c4_hitless;
   reg c4_neg;
   reg [25:0] c4_mag_mf;
-  reg [26:0] c4_mag_car;
 
   always @(posedge clk) begin
     c4_hitless <= c3_hitless;
     c4_neg <= c3_neg;
     c4_mag_mf <= c3_rounded[17+:26];
-    c4_mag_car <= c3_prod[16+:27];
   end
 
   always @(posedge clk or negedge rst_n) begin
@@ -187,20 +176,18 @@ module mcd_ctl_cls (
       step_vld <= 1'b0;
       step_ch  <= {MCD_CH_W{1'b0}};
       step_mf  <= 26'd0;
-      step_car <= 27'd0;
     end else begin
       step_vld <= g_div[0].vld;
       if (g_div[0].vld) begin
-        step_ch  <= g_div[0].ch;
-        step_mf  <= !c4_hitless ? 26'd0 : c4_neg ? (~c4_mag_mf + 1'b1) : c4_mag_mf;
-        step_car <= !c4_hitless ? 27'd0 : c4_neg ? (~c4_mag_car + 1'b1) : c4_mag_car;
+        step_ch <= g_div[0].ch;
+        step_mf <= !c4_hitless ? 26'd0 : c4_neg ? (~c4_mag_mf + 1'b1) : c4_mag_mf;
       end
     end
   end
 
-  // c4 to c9: restoring division of both delays, one quotient bit each per
-  // stage; neighbouring stages never hold commits together, so each pair of
-  // stages shares one subtractor per quotient
+  // c4 to c9: restoring division of G, one quotient bit per stage
+  // neighbouring stages never hold commits together, so each pair of stages
+  // shares one subtractor
   /* verilator lint_off UNUSEDSIGNAL */
   genvar st;
   generate
@@ -212,21 +199,15 @@ module mcd_ctl_cls (
       reg hitless;
       reg [MCD_HOLD_W-1:0] hold;
       reg [NUMW-1:0] rem;
-      reg [NUMW-1:0] rem_car;
       reg [NUMW-1:0] den;
       reg [QW-1:0] quot;
-      reg [QW-1:0] quot_car;
       reg sat;
-      reg sat_car;
 
-      // shared subtractors of the stage pair
+      // shared subtractor of the stage pair
       wire [NUMW-1:0] sub_rem;
-      wire [NUMW-1:0] sub_rem_car;
       wire [NUMW-1:0] sub_den;
       wire [NUMW:0] sub_diff = {1'b0, sub_rem} - {1'b0, sub_den};
-      wire [NUMW:0] sub_diff_car = {1'b0, sub_rem_car} - {1'b0, sub_den};
       wire sub_take = ~sub_diff[NUMW];
-      wire sub_take_car = ~sub_diff_car[NUMW];
 
       if (st == 0) begin : g_setup
         always @(posedge clk or negedge rst_n) begin
@@ -243,18 +224,14 @@ module mcd_ctl_cls (
           hitless <= c3_hitless;
           hold <= c3_hold;
           rem <= c3_num;
-          rem_car <= c3_num_car;
           den <= c3_den;
           quot <= {QW{1'b0}};
-          quot_car <= {QW{1'b0}};
           sat <= (c3_num >= (c3_den << QW));
-          sat_car <= (c3_num_car >= (c3_den << QW));
         end
       end else begin : g_step
         localparam integer QB = QW - st;
         localparam integer PAIR = (st - 1) / 2;
         wire take = g_div[2*PAIR].sub_take;
-        wire take_car = g_div[2*PAIR].sub_take_car;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
             vld <= 1'b0;
@@ -270,11 +247,8 @@ module mcd_ctl_cls (
           hold <= g_div[st-1].hold;
           den <= g_div[st-1].den;
           sat <= g_div[st-1].sat;
-          sat_car <= g_div[st-1].sat_car;
           rem <= take ? g_div[2*PAIR].sub_diff[NUMW-1:0] : g_div[st-1].rem;
-          rem_car <= take_car ? g_div[2*PAIR].sub_diff_car[NUMW-1:0] : g_div[st-1].rem_car;
           quot <= g_div[st-1].quot | ({{(QW - 1) {1'b0}}, take} << QB);
-          quot_car <= g_div[st-1].quot_car | ({{(QW - 1) {1'b0}}, take_car} << QB);
         end
       end
 
@@ -284,16 +258,13 @@ module mcd_ctl_cls (
         if (st + 1 < QW) begin : g_two
           wire odd = g_div[st+1].vld;
           assign sub_rem = odd ? g_div[st+1].rem : rem;
-          assign sub_rem_car = odd ? g_div[st+1].rem_car : rem_car;
           assign sub_den = odd ? (g_div[st+1].den << (QB_EVEN - 1)) : (den << QB_EVEN);
         end else begin : g_one
           assign sub_rem = rem;
-          assign sub_rem_car = rem_car;
           assign sub_den = den << QB_EVEN;
         end
       end else begin : g_none
         assign sub_rem = {NUMW{1'b0}};
-        assign sub_rem_car = {NUMW{1'b0}};
         assign sub_den = {NUMW{1'b0}};
       end
     end
@@ -307,7 +278,5 @@ module mcd_ctl_cls (
   assign cls_hitless = g_div[QW].hitless;
   assign cls_hold = g_div[QW].hold;
   assign cls_gdelay = g_div[QW].sat ? {QW{1'b1}} : g_div[QW].quot;
-  wire [QW-1:0] car_quot = g_div[QW].sat_car ? {QW{1'b1}} : g_div[QW].quot_car;
-  assign cls_car_gdelay = MCD_CTL_GD_POST[5:0] + {1'b0, car_quot};
 
 endmodule

@@ -72,11 +72,6 @@ module mcd_top #(
   wire [N*32-1:0] ctl_eq;
   wire [N*32-1:0] ctl_agc;
   wire [N*MCD_HOLD_W-1:0] ctl_hold_w;
-  // mcd_car keeps its coarse copy from ctl_mf_fstep, so these two are not read
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [N*32-1:0] ctl_car_fstep;
-  wire [N*8-1:0] ctl_car_gdelay;
-  /* verilator lint_on UNUSEDSIGNAL */
   wire [N*32-1:0] ctl_mf_fstep;
   wire [N*8-1:0] ctl_mf_gdelay;
 
@@ -467,8 +462,6 @@ module mcd_top #(
       .ctl_eq(ctl_eq),
       .ctl_agc(ctl_agc),
       .ctl_hold_w(ctl_hold_w),
-      .ctl_car_fstep(ctl_car_fstep),
-      .ctl_car_gdelay(ctl_car_gdelay),
       .ctl_mf_fstep(ctl_mf_fstep),
       .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),

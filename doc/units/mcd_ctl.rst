@@ -95,7 +95,7 @@ and because requests start at least two cycles apart, neighbouring stages never
 hold requests in the same cycle and share their operators: one 7 x 20
 multiplier (R x sps, then R x GD2[hb]), one contribution table (the new R, then
 the committed R), one 23 x 14 multiplier (the two halves of abs(dFREQ) x P) and
-one subtractor per quotient for each pair of division stages.
+one subtractor for each pair of division stages.
 
 .. list-table::
    :header-rows: 1
@@ -113,13 +113,13 @@ one subtractor per quotient for each pair of division stages.
    * - s + 4
      - load check and decision, lane loads, committed set, outcome
    * - s + 5, s + 6
-     - step product halves, D2, numerators, matched-filter load in s + 5
+     - step product halves, D2, numerator of G, matched-filter load in s + 5
    * - s + 7
-     - step product, carrier-loop numerator
+     - step product
    * - s + 8
      - hitless decision, rounded steps, division set-up
    * - s + 9 to s + 13
-     - quotient bits 4 to 0 of G and of the carrier-loop delay
+     - quotient bits 4 to 0 of G
    * - s + 14
      - classified commit to the token control
 
@@ -181,18 +181,13 @@ committed set, with these derived fields:
      - S of the interface specification, signed, for a hitless commit, else 0
    * - ctl_mf_gdelay
      - G of the interface specification, in 2-sps items
-   * - ctl_car_fstep
-     - (dFREQ x P) / 2^16 rounded toward zero, signed, for a hitless commit,
-       else 0
-   * - ctl_car_gdelay
-     - the group delay in symbols from the mixer to mcd_car, see below
 
 ctl_hold_w takes the new value when the commit is classified, in cycle s + 14,
 which is before the token strobe, and keeps it until the next commit. mcd_sched
 latches it when the token item is granted, and the items of the old set still
 in its elastic buffer keep the w of the previous token. The reset value is 2.
-ctl_mf_fstep and ctl_car_fstep change in cycle s + 9 and the two delays in
-cycle s + 13, so every field is stable before the strobe.
+ctl_mf_fstep changes in cycle s + 9 and ctl_mf_gdelay in cycle s + 13, so every
+field is stable before the strobe.
 
 dFREQ is S.FREQ - C.FREQ as a 32-bit two's complement number. The commit is
 hitless when C and S both enable the channel, the lane is unchanged, no
@@ -225,11 +220,8 @@ the mcd_chflt group delay at its input (16, 45, 95, 193 and 389 samples) plus
 because the lane keeps the order of a channel's items. G is at most 25 for any
 admitted set.
 
-ctl_car_gdelay keeps the carrier-loop delay of the earlier design for mcd_car,
-GD_POST + floor((D2c x 2^16 + P) / (2 P)), with D2c = D2 + R x 2^(hb + 1) (the
-2.5-sample interpolator delay) and GD_POST = 10 symbols for mcd_mf and mcd_eq.
-Both quotients come from one five-stage restoring division. The constants are
-placed in ``mcd_ctl_defs.vh``:
+G comes from a five-stage restoring division. The constants are placed in
+``mcd_ctl_defs.vh``:
 
 .. list-table::
    :header-rows: 1
@@ -238,8 +230,6 @@ placed in ``mcd_ctl_defs.vh``:
      - Value
    * - GD2[0..4]
      - 35, 96, 202, 410, 826
-   * - GD_POST
-     - 10
 
 Commit point and token
 ----------------------

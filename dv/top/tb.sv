@@ -510,9 +510,9 @@ module tb;
         $fwrite(
             trace_fd,
             "ctl %0d %0d %0d %0d\n",
-            dut.ctl_car_gdelay[trace_ch*8+:8],
+            dut.ctl_mf_gdelay[trace_ch*8+:8],
             $signed(
-                dut.ctl_car_fstep[trace_ch*32+:32]
+                dut.ctl_mf_fstep[trace_ch*32+:32]
             ),
             0,
             cycle

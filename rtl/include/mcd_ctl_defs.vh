@@ -67,14 +67,11 @@ localparam integer MCD_CTL_D2_W = 18;
 localparam integer MCD_CTL_GD_NUM_W = 35;
 localparam integer MCD_CTL_GD_Q_W = 5;
 
-// legacy carrier loop step, symbols from the token at mcd_car
+// items counted after a hitless token
 localparam integer MCD_CTL_GD_W = 8;
-localparam integer MCD_CTL_GD_POST = 10;
-localparam integer MCD_CTL_CAR_GD_W = 6;
 
-// stored step widths, both steps are below 0.01 x 2^32 in magnitude
+// stored step width, the step is below 0.01 x 2^32 in magnitude
 localparam integer MCD_CTL_MF_STEP_W = 26;
-localparam integer MCD_CTL_CAR_STEP_W = 27;
 
 // request order, one stamp per write
 localparam integer MCD_CTL_STAMP_W = 5;

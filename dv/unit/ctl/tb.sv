@@ -77,12 +77,12 @@ module tb;
 
   wire [N-1:0] ctl_tok_stb, ctl_tok_flush, ctl_tok_restart, ctl_gate, ctl_lane, ctl_sync_en;
   wire [N*4-1:0] ctl_tok_epoch;
-  wire [N*32-1:0] ctl_freq, ctl_sync, ctl_loop, ctl_eq, ctl_agc, ctl_car_fstep;
+  wire [N*32-1:0] ctl_freq, ctl_sync, ctl_loop, ctl_eq, ctl_agc;
   wire [N*7-1:0] ctl_cic_r;
   wire [N*3-1:0] ctl_hb, ctl_hold_w;
   wire [N*20-1:0] ctl_sps;
   wire [N*2-1:0] ctl_mod;
-  wire [N*8-1:0] ctl_car_gdelay, ctl_mf_gdelay;
+  wire [N*8-1:0] ctl_mf_gdelay;
   wire [N*32-1:0] ctl_mf_fstep;
   wire ctl_mf_load_vld;
   wire [4:0] ctl_mf_load_ch;
@@ -138,8 +138,6 @@ module tb;
       .ctl_eq(ctl_eq),
       .ctl_agc(ctl_agc),
       .ctl_hold_w(ctl_hold_w),
-      .ctl_car_fstep(ctl_car_fstep),
-      .ctl_car_gdelay(ctl_car_gdelay),
       .ctl_mf_fstep(ctl_mf_fstep),
       .ctl_mf_gdelay(ctl_mf_gdelay),
       .ctl_mf_load_vld(ctl_mf_load_vld),
@@ -401,22 +399,6 @@ module tb;
     int w;
     w = (1 << s.hb) * int'((s.sps * 31) / (32 * 65536));
     return (w > 7) ? 7 : w;
-  endfunction
-
-  // carrier-loop step and delay in symbols, kept for mcd_car
-  localparam int GD_CHFLT2[5] = '{37, 100, 210, 426, 858};
-  function automatic int gdelay(input set_t s);
-    longint d2, p;
-    d2 = 5 * (s.r - 1) + s.r * GD_CHFLT2[s.hb];
-    p = p_q16(s);
-    gdelay = 10 + int'(((d2 << 16) + p) / (2 * p));
-  endfunction
-
-  function automatic logic [31:0] fstep(input set_t s, input logic [31:0] old_freq);
-    longint df, prod;
-    df = longint'($signed(s.freq - old_freq));
-    prod = df * p_q16(s);
-    fstep = 32'(prod / 65536);
   endfunction
 
   // coarse derotator step and delay in 2-sps items, from the interface section Commits

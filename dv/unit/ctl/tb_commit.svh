@@ -400,7 +400,6 @@
     longint t;
     set_t s, base;
     logic [31:0] v;
-    int g;
     model_reset();
     gap_pct = 20;
     base = bring_up(0);
@@ -429,9 +428,6 @@
       commit_one(2, s, e, t);
       check(e.flush == !exp_hit, $sformatf("case %0d flush %0d, expected hitless %0d", k,
                                            e.flush, exp_hit));
-      g = gdelay(s);
-      check(ctl_car_gdelay[2*8+:8] == g, $sformatf("car gdelay %0d, expected %0d",
-                                                  ctl_car_gdelay[2*8+:8], g));
       check(ctl_mf_gdelay[2*8+:8] == mf_gdelay(s), $sformatf("G %0d, expected %0d",
                                                             ctl_mf_gdelay[2*8+:8], mf_gdelay(s)));
       check(ctl_mf_fstep[2*32+:32] == (exp_hit ? mf_fstep(s, old) : 0), $sformatf(
@@ -439,8 +435,6 @@
             exp_hit ? mf_fstep(s, old) : 0)));
       if (exp_hit) begin
         int h;
-        check(ctl_car_fstep[2*32+:32] == fstep(s, old), $sformatf(
-              "fstep %0d, expected %0d", $signed(ctl_car_fstep[2*32+:32]), $signed(fstep(s, old))));
         // busy until the item H = G / 2 + 2 after the token item has left the demapper
         h = mf_gdelay(s) / 2 + 2;
         idle(5);
@@ -471,18 +465,17 @@
     commit_one(4, base, e, t);
     complete(4, e);
     for (int k = 0; k < 3; k++) begin
-      logic [31:0] exp_mf, exp_car;
+      logic [31:0] exp_mf;
       s = cmt_model[4];
       case (k)
-        0: begin s.freq = s.freq + 32'd4096; exp_mf = 131073; exp_car = 262145; end
-        1: begin s.freq = s.freq - 32'd4096; exp_mf = -131073; exp_car = -262145; end
-        default: begin s.freq = s.freq + 32'd4095; exp_mf = 131040; exp_car = 262080; end
+        0: begin s.freq = s.freq + 32'd4096; exp_mf = 131073; end
+        1: begin s.freq = s.freq - 32'd4096; exp_mf = -131073; end
+        default: begin s.freq = s.freq + 32'd4095; exp_mf = 131040; end
       endcase
       commit_one(4, s, e, t);
       check(!e.flush, "worked step not hitless");
-      check(ctl_mf_fstep[4*32+:32] == exp_mf && ctl_car_fstep[4*32+:32] == exp_car, $sformatf(
-            "worked step %0d: coarse %0d, carrier %0d", k, $signed(ctl_mf_fstep[4*32+:32]),
-            $signed(ctl_car_fstep[4*32+:32])));
+      check(ctl_mf_fstep[4*32+:32] == exp_mf, $sformatf("worked step %0d: coarse %0d", k,
+                                                        $signed(ctl_mf_fstep[4*32+:32])));
       check(ctl_mf_gdelay[4*8+:8] == 13, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
       void'(tuner_tok(e));
       idle(5);
@@ -509,8 +502,6 @@
       s.sps = $urandom_range(135301, 327680);
       if (p_q16(s) > 4000 * 65536) continue;
       commit_one(3, s, e, t);
-      check(ctl_car_gdelay[3*8+:8] == gdelay(s), $sformatf(
-            "gdelay %0d, expected %0d", ctl_car_gdelay[3*8+:8], gdelay(s)));
       check(ctl_mf_gdelay[3*8+:8] == mf_gdelay(s), $sformatf(
             "G %0d, expected %0d", ctl_mf_gdelay[3*8+:8], mf_gdelay(s)));
       complete(3, e);
