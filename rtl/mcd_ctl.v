@@ -81,7 +81,7 @@ module mcd_ctl #(
   localparam integer L = NUM_LANES;
 
   // register file
-  wire [N*7*32-1:0] reg_shadow;
+  wire [7*32-1:0] reg_req_set;
   wire [N-1:0] reg_commit_mask;
   wire reg_ic_commit_wr;
   wire [31:0] reg_ic_dc;
@@ -110,6 +110,9 @@ module mcd_ctl #(
 
   // admission
   wire [N-1:0] adm_start;
+  wire reg_bank_busy;
+  wire adm_rd_vld;
+  wire [4:0] adm_rd_ch;
   wire [N-1:0] adm_inflight;
   wire [N-1:0] adm_refuse_evt;
   wire [N*3-1:0] adm_reason;
@@ -142,7 +145,11 @@ module mcd_ctl #(
       .prdata(prdata),
       .pready(pready),
       .pslverr(pslverr),
-      .reg_shadow(reg_shadow),
+      .adm_start(adm_start),
+      .reg_bank_busy(reg_bank_busy),
+      .adm_rd_vld(adm_rd_vld),
+      .adm_rd_ch(adm_rd_ch),
+      .reg_req_set(reg_req_set),
       .reg_commit_mask(reg_commit_mask),
       .reg_ic_commit_wr(reg_ic_commit_wr),
       .reg_ic_dc(reg_ic_dc),
@@ -174,7 +181,10 @@ module mcd_ctl #(
   ) u_adm (
       .clk(clk),
       .rst_n(rst_n),
-      .reg_shadow(reg_shadow),
+      .reg_bank_busy(reg_bank_busy),
+      .adm_rd_vld(adm_rd_vld),
+      .adm_rd_ch(adm_rd_ch),
+      .reg_req_set(reg_req_set),
       .reg_commit_mask(reg_commit_mask),
       .tok_busy(tok_busy),
       .adm_start(adm_start),

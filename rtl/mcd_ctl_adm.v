@@ -6,11 +6,16 @@ module mcd_ctl_adm #(
     input wire rst_n,
 
     // requests
-    input  wire [NUM_CHANNELS*7*32-1:0] reg_shadow,
-    input  wire [     NUM_CHANNELS-1:0] reg_commit_mask,
-    input  wire [     NUM_CHANNELS-1:0] tok_busy,
-    output wire [     NUM_CHANNELS-1:0] adm_start,
-    output wire [     NUM_CHANNELS-1:0] adm_inflight,
+    input  wire [NUM_CHANNELS-1:0] reg_commit_mask,
+    input  wire [NUM_CHANNELS-1:0] tok_busy,
+    output wire [NUM_CHANNELS-1:0] adm_start,
+    output wire [NUM_CHANNELS-1:0] adm_inflight,
+
+    // request set from its shadow bank, a cycle after the read
+    input  wire            reg_bank_busy,
+    output wire            adm_rd_vld,
+    output wire [     4:0] adm_rd_ch,
+    input  wire [7*32-1:0] reg_req_set,
 
     // outcome
     output wire [  NUM_CHANNELS-1:0] adm_refuse_evt,
@@ -58,7 +63,6 @@ module mcd_ctl_adm #(
   localparam integer CW = MCD_CTL_CONTRIB_W;
   localparam integer TW = MCD_CTL_THR_W;
   localparam integer PW = MCD_CTL_P_W;
-  localparam integer CH_IDX_W = (N > 1) ? $clog2(N) : 1;
   localparam integer LANE_IDX_W = (L > 1) ? $clog2(L) : 1;
   localparam [MCD_CIC_R_W-1:0] R_MIN = MCD_CIC_R_MIN[MCD_CIC_R_W-1:0];
   localparam [MCD_CIC_R_W-1:0] R_MAX = MCD_CIC_R_MAX[MCD_CIC_R_W-1:0];
@@ -121,9 +125,7 @@ module mcd_ctl_adm #(
   wire [N-1:0] req_busy = tok_busy | adm_inflight;
   assign adm_start = reg_commit_mask & ~req_busy;
 
-  wire [N*SW-1:0] stg_flat;
   wire [N*SW-1:0] cmt_flat;
-  wire [N-1:0] diff_flat;
   reg [N-1:0] bref_q;
 
   // requests in write order, one stamp per write, the bits of one write in
@@ -174,60 +176,74 @@ module mcd_ctl_adm #(
   end
 
   // s1: channel selected
+  // the request bank is read in s0, or in s1 when the setup phase of a register
+  // access holds the read port in s0
   reg [MCD_CH_W-1:0] s1_ch;
+  reg s1_late;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_vld <= 1'b0;
-      s1_ch  <= {MCD_CH_W{1'b0}};
+      s1_vld  <= 1'b0;
+      s1_ch   <= {MCD_CH_W{1'b0}};
+      s1_late <= 1'b0;
     end else begin
-      s1_vld <= s0_vld;
-      s1_ch  <= s0_ch;
+      s1_vld  <= s0_vld;
+      s1_ch   <= s0_ch;
+      s1_late <= s0_vld & reg_bank_busy;
     end
   end
 
-  wire [SW-1:0] s1_stg = stg_flat[s1_ch*SW+:SW];
-  wire [SW-1:0] s1_cmt = cmt_flat[s1_ch*SW+:SW];
+  assign adm_rd_vld = (s0_vld & ~reg_bank_busy) | (s1_vld & s1_late);
+  assign adm_rd_ch  = s1_vld ? s1_ch : s0_ch;
+
+  // the mask keeps the reserved bits constant in this module
+  wire [SW-1:0] bank_set = reg_req_set & MCD_CTL_SET_MASK;
+  reg  [SW-1:0] s2_early_set;
+  always @(posedge clk) begin
+    if (s1_vld && !s1_late) begin
+      s2_early_set <= bank_set;
+    end
+  end
 
   // s2: fields of the request and the committed set
   reg s2_vld;
   reg [MCD_CH_W-1:0] s2_ch;
-  reg [MCD_FREQ_W-1:0] s2_freq;
-  reg [MCD_CIC_R_W-1:0] s2_r;
-  reg [MCD_HB_W-1:0] s2_hb;
-  reg [MCD_SPS_W-1:0] s2_sps;
-  reg [MCD_MOD_W-1:0] s2_mod;
-  reg [MCD_ROLLOFF_W-1:0] s2_rolloff;
-  reg s2_lane;
-  reg s2_off;
-  reg [MCD_FREQ_W-1:0] s2_c_freq;
-  reg [MCD_CIC_R_W-1:0] s2_c_r;
-  reg s2_c_lane;
-  reg s2_c_en;
-  reg s2_diff;
+  reg s2_late;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_vld <= 1'b0;
+      s2_vld  <= 1'b0;
+      s2_ch   <= {MCD_CH_W{1'b0}};
+      s2_late <= 1'b0;
     end else begin
-      s2_vld <= s1_vld;
+      s2_vld  <= s1_vld;
+      s2_ch   <= s1_ch;
+      s2_late <= s1_late;
     end
   end
 
+  wire [SW-1:0] s2_set = s2_late ? bank_set : s2_early_set;
+  wire [SW-1:0] s2_cmt = cmt_flat[s2_ch*SW+:SW];
+  wire [MCD_FREQ_W-1:0] s2_freq = s2_set[MCD_CTL_S_FREQ*32+:32];
+  wire [MCD_CIC_R_W-1:0] s2_r = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+  wire [MCD_HB_W-1:0] s2_hb = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
+  wire [MCD_SPS_W-1:0] s2_sps = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
+  wire [MCD_MOD_W-1:0] s2_mod = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
+  wire [MCD_ROLLOFF_W-1:0] s2_rolloff =
+      s2_set[MCD_CTL_S_MODE*32+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
+  wire s2_lane = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
+  wire s2_off = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
+  wire [MCD_FREQ_W-1:0] s2_c_freq = s2_cmt[MCD_CTL_S_FREQ*32+:32];
+  wire [MCD_CIC_R_W-1:0] s2_c_r = s2_cmt[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+  wire s2_c_lane = s2_cmt[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
+  wire s2_c_en = ~s2_cmt[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
+  wire s2_diff = (s2_set[SW-1:32] != s2_cmt[SW-1:32]);
+
+  // request set for the committed copy, held from s3 to the decision in s4
+  reg [SW-1:0] req_set_q;
   always @(posedge clk) begin
-    s2_ch <= s1_ch;
-    s2_freq <= s1_stg[MCD_CTL_S_FREQ*32+:32];
-    s2_r <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
-    s2_hb <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
-    s2_sps <= s1_stg[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
-    s2_mod <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
-    s2_rolloff <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
-    s2_lane <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
-    s2_off <= s1_stg[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
-    s2_c_freq <= s1_cmt[MCD_CTL_S_FREQ*32+:32];
-    s2_c_r <= s1_cmt[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
-    s2_c_lane <= s1_cmt[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
-    s2_c_en <= ~s1_cmt[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
-    s2_diff <= diff_flat[s1_ch[CH_IDX_W-1:0]];
+    if (s2_vld) begin
+      req_set_q <= s2_set;
+    end
   end
 
   // s3: field ranges, r x sps, contribution of the new r
@@ -464,9 +480,7 @@ module mcd_ctl_adm #(
       wire step_hit = step_vld && (step_ch == ch);
       wire cls_hit = cls_vld && (cls_ch == ch);
       wire done_hit = adm_cls_vld && (adm_cls_ch == ch);
-      reg [SW-1:0] stg_q;
       reg [SW-1:0] cmt_q;
-      reg diff_q;
       reg [2:0] reason_q;
       reg busy_late_q;
       reg undecided_q;
@@ -474,13 +488,6 @@ module mcd_ctl_adm #(
       reg inflight_q;
       reg [MCD_CTL_MF_STEP_W-1:0] mf_step_q;
       reg [MCD_CTL_GD_Q_W-1:0] gdelay_q;
-
-      always @(posedge clk) begin
-        if (adm_start[ch]) begin
-          stg_q <= reg_shadow[ch*SW+:SW];
-        end
-        diff_q <= (stg_q[SW-1:32] != cmt_q[SW-1:32]);
-      end
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -494,7 +501,7 @@ module mcd_ctl_adm #(
           inflight_q <= 1'b0;
         end else begin
           if (s4_hit && s4_accept) begin
-            cmt_q <= stg_q;
+            cmt_q <= req_set_q;
           end
           if (step_hit) begin
             mf_step_q <= step_mf;
@@ -529,9 +536,7 @@ module mcd_ctl_adm #(
         end
       end
 
-      assign stg_flat[ch*SW+:SW] = stg_q;
       assign cmt_flat[ch*SW+:SW] = cmt_q;
-      assign diff_flat[ch] = diff_q;
       assign adm_reason[ch*3+:3] = reason_q;
       assign adm_refuse_evt[ch] = refuse_q;
       assign adm_inflight[ch] = inflight_q;

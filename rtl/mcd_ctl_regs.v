@@ -16,19 +16,25 @@ module mcd_ctl_regs #(
     output wire        pready,
     output wire        pslverr,
 
-    // shadow sets and write requests
-    output wire [NUM_CHANNELS*7*32-1:0] reg_shadow,
-    output wire [     NUM_CHANNELS-1:0] reg_commit_mask,
-    output wire                         reg_ic_commit_wr,
-    output reg  [                 31:0] reg_ic_dc,
-    output reg  [                 31:0] reg_ic_iq,
-    output reg  [     NUM_CHANNELS-1:0] reg_irq_enable,
-    output reg                          reg_glb_enable,
-    output wire [   NUM_CHANNELS*6-1:0] reg_event_clr,
-    output wire                         reg_glb_event_clr,
-    output wire [     NUM_CHANNELS-1:0] reg_drops_clr,
-    output wire [     NUM_CHANNELS-1:0] reg_errs_clr,
-    output wire                         reg_ovr_clr,
+    // shadow banks
+    input  wire [NUM_CHANNELS-1:0] adm_start,
+    output wire                    reg_bank_busy,
+    input  wire                    adm_rd_vld,
+    input  wire [             4:0] adm_rd_ch,
+    output wire [        7*32-1:0] reg_req_set,
+
+    // write requests
+    output wire [  NUM_CHANNELS-1:0] reg_commit_mask,
+    output wire                      reg_ic_commit_wr,
+    output reg  [              31:0] reg_ic_dc,
+    output reg  [              31:0] reg_ic_iq,
+    output reg  [  NUM_CHANNELS-1:0] reg_irq_enable,
+    output reg                       reg_glb_enable,
+    output wire [NUM_CHANNELS*6-1:0] reg_event_clr,
+    output wire                      reg_glb_event_clr,
+    output wire [  NUM_CHANNELS-1:0] reg_drops_clr,
+    output wire [  NUM_CHANNELS-1:0] reg_errs_clr,
+    output wire                      reg_ovr_clr,
 
     // read-only contents
     input wire [NUM_CHANNELS*32-1:0] rd_status,
@@ -51,6 +57,27 @@ module mcd_ctl_regs #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer SW = MCD_CTL_SET_W;
+  localparam integer PW = MCD_CTL_PACK_W;
+  localparam integer CH_IDX_W = (N > 1) ? $clog2(N) : 1;
+  localparam integer BANK_AW = CH_IDX_W + 1;
+  localparam integer BANK_DEPTH = 2 << CH_IDX_W;
+  localparam [SW-1:0] SHADOW_RESET = {
+    MCD_RST_AGC, MCD_RST_EQ, MCD_RST_SYNC, MCD_RST_LOOP, MCD_RST_MODE, MCD_RST_DECIM, MCD_RST_FREQ
+  };
+
+  // position of a writable bit in the packed bank word
+  function integer packed_index;
+    input integer set_index;
+    integer i;
+    begin
+      packed_index = 0;
+      for (i = 0; i < set_index; i = i + 1) begin
+        if (MCD_CTL_SET_MASK[i]) begin
+          packed_index = packed_index + 1;
+        end
+      end
+    end
+  endfunction
 
   // ready from a register, so the reset net reaches only reset pins
   reg ready_q;
@@ -139,6 +166,121 @@ module mcd_ctl_regs #(
     end
   end
 
+  // shadow banks
+  // every channel has two banks in context RAM. A commit request freezes the
+  // current bank for admission, and the first write after it moves the set,
+  // merged with the written word, to the other bank.
+  reg [N-1:0] bank_cur_q;
+  reg [N-1:0] bank_req_q;
+  reg [N-1:0] frozen_q;
+  reg [BANK_DEPTH-1:0] written_q;
+  reg bank_written_q;
+
+  // one read port, register access in the setup phase and in the wait cycle
+  // after reset, admission in any other cycle
+  wire [CH_IDX_W-1:0] acc_ch = apb_ch[CH_IDX_W-1:0];
+  wire [CH_IDX_W-1:0] adm_ch = adm_rd_ch[CH_IDX_W-1:0];
+  wire acc_re = psel & (~penable | ~ready_q);
+  wire [BANK_AW-1:0] bank_raddr = acc_re ? {bank_cur_q[acc_ch], acc_ch} :
+      {bank_req_q[adm_ch], adm_ch};
+  wire [PW-1:0] bank_rdata;
+  wire [SW-1:0] bank_unpacked;
+  wire [SW-1:0] bank_set = bank_written_q ? bank_unpacked : SHADOW_RESET;
+
+  assign reg_bank_busy = acc_re;
+  assign reg_req_set   = bank_set;
+
+  reg [31:0] acc_word;
+  reg [31:0] acc_mask;
+  always @(*) begin
+    case (apb_ch_reg[2:0])
+      3'd0: acc_mask = MCD_CTL_MASK_FREQ;
+      3'd1: acc_mask = MCD_CTL_MASK_DECIM;
+      3'd2: acc_mask = MCD_CTL_MASK_MODE;
+      3'd3: acc_mask = MCD_CTL_MASK_LOOP;
+      3'd4: acc_mask = MCD_CTL_MASK_SYNC;
+      3'd5: acc_mask = MCD_CTL_MASK_EQ;
+      default: acc_mask = MCD_CTL_MASK_AGC;
+    endcase
+    case (apb_ch_reg[2:0])
+      3'd0: acc_word = bank_set[MCD_CTL_S_FREQ*32+:32];
+      3'd1: acc_word = bank_set[MCD_CTL_S_DECIM*32+:32];
+      3'd2: acc_word = bank_set[MCD_CTL_S_MODE*32+:32];
+      3'd3: acc_word = bank_set[MCD_CTL_S_LOOP*32+:32];
+      3'd4: acc_word = bank_set[MCD_CTL_S_SYNC*32+:32];
+      3'd5: acc_word = bank_set[MCD_CTL_S_EQ*32+:32];
+      default: acc_word = bank_set[MCD_CTL_S_AGC*32+:32];
+    endcase
+  end
+
+  // write of one word, in place or into the other bank
+  wire shadow_wr = apb_wr & apb_ch_ok & (apb_ch_reg < MCD_CTL_SET_REGS[3:0]);
+  wire [31:0] shadow_word = ((acc_word & ~apb_bmask) | apb_wbits) & acc_mask;
+  wire bank_move = frozen_q[acc_ch] & (bank_cur_q[acc_ch] == bank_req_q[acc_ch]);
+  wire [BANK_AW-1:0] bank_waddr = {bank_cur_q[acc_ch] ^ bank_move, acc_ch};
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [SW-1:0] shadow_set;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [PW-1:0] bank_wdata;
+
+  genvar word;
+  genvar set_bit;
+  generate
+    for (word = 0; word < MCD_CTL_SET_REGS; word = word + 1) begin : g_set_word
+      assign shadow_set[word*32+:32] = (apb_ch_reg == word) ? shadow_word : bank_set[word*32+:32];
+    end
+
+    // only the writable bits are kept in the banks
+    for (set_bit = 0; set_bit < SW; set_bit = set_bit + 1) begin : g_set_bit
+      if (MCD_CTL_SET_MASK[set_bit]) begin : g_kept
+        assign bank_wdata[packed_index(set_bit)] = shadow_set[set_bit];
+        assign bank_unpacked[set_bit] = bank_rdata[packed_index(set_bit)];
+      end else begin : g_reserved
+        assign bank_unpacked[set_bit] = 1'b0;
+      end
+    end
+  endgenerate
+
+  mcd_ram_1r1w #(
+      .DW(PW),
+      .DEPTH(BANK_DEPTH)
+  ) u_bank (
+      .clk(clk),
+      .we(shadow_wr),
+      .waddr(bank_waddr),
+      .wdata(bank_wdata),
+      .re(acc_re | adm_rd_vld),
+      .raddr(bank_raddr),
+      .rdata(bank_rdata)
+  );
+
+  integer c;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bank_cur_q <= {N{1'b0}};
+      bank_req_q <= {N{1'b0}};
+      frozen_q <= {N{1'b0}};
+      written_q <= {BANK_DEPTH{1'b0}};
+      bank_written_q <= 1'b0;
+    end else begin
+      bank_written_q <= written_q[bank_raddr];
+      if (shadow_wr) begin
+        written_q[bank_waddr] <= 1'b1;
+        bank_cur_q[acc_ch] <= bank_cur_q[acc_ch] ^ bank_move;
+      end
+
+      // frozen from the request until admission has read it
+      for (c = 0; c < N; c = c + 1) begin
+        if (adm_start[c]) begin
+          frozen_q[c]   <= 1'b1;
+          bank_req_q[c] <= bank_cur_q[c];
+        end else if (adm_rd_vld && adm_rd_ch == c[MCD_CH_W-1:0]) begin
+          frozen_q[c] <= 1'b0;
+        end
+      end
+    end
+  end
+
   // channel windows
   wire [N*32-1:0] ch_rdata;
   wire [N-1:0] irq_status;
@@ -159,50 +301,8 @@ module mcd_ctl_regs #(
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
       wire ch_wr = apb_wr & apb_ch_ok & (apb_ch == ch);
-      reg [SW-1:0] shadow_q;
       reg [31:0] rdata;
-      wire [SW-1:0] sh = shadow_q;
 
-      always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-          shadow_q <= {
-            MCD_RST_AGC,
-            MCD_RST_EQ,
-            MCD_RST_SYNC,
-            MCD_RST_LOOP,
-            MCD_RST_MODE,
-            MCD_RST_DECIM,
-            MCD_RST_FREQ
-          };
-        end else if (ch_wr) begin
-          case (apb_ch_reg)
-            4'd0:
-            shadow_q[MCD_CTL_S_FREQ*32+:32] <=
-                ((sh[MCD_CTL_S_FREQ*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_FREQ;
-            4'd1:
-            shadow_q[MCD_CTL_S_DECIM*32+:32] <=
-                ((sh[MCD_CTL_S_DECIM*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_DECIM;
-            4'd2:
-            shadow_q[MCD_CTL_S_MODE*32+:32] <=
-                ((sh[MCD_CTL_S_MODE*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_MODE;
-            4'd3:
-            shadow_q[MCD_CTL_S_LOOP*32+:32] <=
-                ((sh[MCD_CTL_S_LOOP*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_LOOP;
-            4'd4:
-            shadow_q[MCD_CTL_S_SYNC*32+:32] <=
-                ((sh[MCD_CTL_S_SYNC*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_SYNC;
-            4'd5:
-            shadow_q[MCD_CTL_S_EQ*32+:32] <=
-                ((sh[MCD_CTL_S_EQ*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_EQ;
-            4'd6:
-            shadow_q[MCD_CTL_S_AGC*32+:32] <=
-                ((sh[MCD_CTL_S_AGC*32+:32] & ~apb_bmask) | apb_wbits) & MCD_CTL_MASK_AGC;
-            default: ;
-          endcase
-        end
-      end
-
-      assign reg_shadow[ch*SW+:SW] = sh;
       assign reg_event_clr[ch*6+:6] = (ch_wr && apb_ch_reg == MCD_CH_EVENT[5:2]) ?
           apb_wbits[5:0] : 6'd0;
       assign reg_drops_clr[ch] = ch_wr & (apb_ch_reg == MCD_CH_DROPS[5:2]);
@@ -212,7 +312,7 @@ module mcd_ctl_regs #(
 
       always @(*) begin
         case (apb_ch_reg)
-          4'd0, 4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd6: rdata = sh[apb_ch_reg*32+:32];
+          4'd0, 4'd1, 4'd2, 4'd3, 4'd4, 4'd5, 4'd6: rdata = acc_word;
           MCD_CH_STATUS[5:2]: rdata = rd_status[ch*32+:32];
           MCD_CH_MER[5:2]: rdata = {16'd0, rd_mer[ch*16+:16]};
           MCD_CH_CMT_IDX_LO[5:2]: rdata = rd_cmt_idx[ch*48+:32];

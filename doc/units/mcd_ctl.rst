@@ -11,7 +11,7 @@ channel, and the statistics. It is split into five modules:
    * - Module
      - Content
    * - mcd_ctl_regs
-     - APB4 slave, shadow sets, global registers, read multiplexer, ``pslverr``
+     - APB4 slave, shadow banks, global registers, read multiplexer, ``pslverr``
    * - mcd_ctl_adm
      - request capture, write-order queue, admission, committed sets,
        matched-filter bank loads
@@ -23,7 +23,8 @@ channel, and the statistics. It is split into five modules:
      - STATUS, EVENT, MER, counters, interrupt, input-correction commit
 
 mcd_ctl has the parameters NUM_CHANNELS and NUM_LANES and the ports listed in
-``mcd_top``. All per-channel state is held in flip-flops. In this section t is
+``mcd_top``. The shadow sets are held in context RAM (see `Shadow banks`_) and
+every other per-channel state in flip-flops. In this section t is
 the cycle in which the access phase of the COMMIT (or IC_COMMIT) write
 completes, and "visible from cycle c" means that a read whose access phase is
 in cycle c returns the new value.
@@ -66,9 +67,32 @@ visible from cycle t + 2. When the refused write overtakes the decision of the
 channel's earlier request, the busy reason is written again when that decision
 is made, so STATUS shows the outcomes in write order.
 
-For every channel that is not busy the shadow set is copied into a request
-register at the end of cycle t. The commit is evaluated and committed from this
-copy, so a shadow write made after t never reaches it.
+For every channel that is not busy the shadow bank that holds the current set
+is frozen at the end of cycle t. The commit is evaluated and committed from this
+bank, so a shadow write made after t never reaches it.
+
+Shadow banks
+------------
+
+Every channel has two banks for its shadow set, and each bank holds the 158
+writable bits of FREQ, DECIM, MODE, LOOP, SYNC, EQ and AGC as one word. The
+banks of all channels are placed in one mcd_ram_1r1w of 2 x NUM_CHANNELS words.
+
+A register access reads the current bank of the addressed channel in its setup
+phase (and again in the wait cycle of the first access after reset), so the data
+is ready in the access phase. The master must therefore keep ``paddr`` from the
+setup phase to the access phase, as APB4 requires. A write merges the written
+word into that set and writes the whole set back. When the current bank is
+frozen for a request, the merged set is written to the other bank instead, which
+then becomes the current bank. A bank that has not been written since reset
+reads as the register reset values, because the RAM is not reset.
+
+Admission reads the frozen bank of a request in cycle s, or in s + 1 when s is
+the setup phase of a register access, and releases the bank in the cycle of the
+read. Setup phases are at least two cycles apart, so s + 1 is always free. The
+set is held for the checks in s + 2 and again from s + 3 to the decision. A
+frozen bank is never written, so the admission read never meets a write of the
+same word.
 
 Write order
 -----------
@@ -103,11 +127,12 @@ one subtractor for each pair of division stages.
    * - Cycle
      - Work
    * - s
-     - selection
+     - selection, bank read
    * - s + 1
-     - request and committed fields of the channel, FREQ-only difference
+     - bank read when s is a setup phase
    * - s + 2
-     - range checks, R x sps, ceil(4096 / R), dFREQ
+     - request and committed fields of the channel, FREQ-only difference, range
+       checks, R x sps, ceil(4096 / R), dFREQ
    * - s + 3
      - P, symbol-rate range, spacing, R x GD2[hb], ceil(4096 / C.R), abs(dFREQ)
    * - s + 4
@@ -117,7 +142,7 @@ one subtractor for each pair of division stages.
    * - s + 7
      - step product
    * - s + 8
-     - hitless decision, rounded steps, division set-up
+     - hitless decision, rounded step, division set-up
    * - s + 9 to s + 13
      - quotient bits 4 to 0 of G
    * - s + 14
@@ -412,10 +437,46 @@ set to the register reset values with MODE.OFF set.
 Assertions
 ----------
 
-``mcd_ctl_chk`` asserts that ``pready`` is low in reset and high from the
-second cycle after it, that
-``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is low in
-reset, that a token strobe comes only with ``in_vld``, that a restart strobe
-also flushes, that the lane loads never exceed 3686, that ``ctl_mf_load_vld``
-names a channel below NUM_CHANNELS, that ``in_ic_done`` implies ``in_vld``, and
-that ``ctl_ic_commit`` is one cycle long.
+``mcd_ctl_chk`` asserts that:
+
+* ``pready`` is low in reset and high from the second cycle after it
+* every access phase follows a cycle with ``psel`` high and the same ``paddr``
+* ``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is
+  low in reset
+* a token strobe comes only with ``in_vld``, and a restart strobe also flushes
+* the lane loads never exceed 3686
+* ``ctl_mf_load_vld`` names a channel below NUM_CHANNELS, and so does every
+  admission read of a shadow bank
+* ``in_ic_done`` implies ``in_vld``, and ``ctl_ic_commit`` is one cycle long
+
+Area
+----
+
+``make synth BUILD=small UNIT=mcd_ctl`` gives these figures for the small build
+(8 channels, one lane):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - mcd_ctl_regs
+     - 4,727
+   * - mcd_ctl_adm, without mcd_ctl_cls
+     - 14,713
+   * - mcd_ctl_cls
+     - 4,377
+   * - mcd_ctl_tok
+     - 6,626
+   * - mcd_ctl_stat
+     - 4,312
+   * - mcd_ram_1r1w of the shadow banks (16 words of 158 bits)
+     - 14,373
+   * - mcd_ctl
+     - 49,128
+
+The bank RAM holds fewer than 4,096 bits, so mcd_ram_1r1w builds it from
+flip-flops. Without it mcd_ctl has 34,755 cells. Most of them hold the
+committed sets (1,264 flip-flops), which drive the committed vectors of every
+channel at once, CMT_IDX and RST_IDX of every channel (768 flip-flops) and the
+counters. The setup slack at the slow corner before placement is 849.5 ps.

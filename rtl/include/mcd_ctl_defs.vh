@@ -3,6 +3,7 @@
 // parameter set, one 32-bit word per shadow register
 localparam integer MCD_CTL_SET_REGS = 7;
 localparam integer MCD_CTL_SET_W = 7 * 32;
+localparam integer MCD_CTL_PACK_W = 158;
 localparam integer MCD_CTL_S_FREQ = 0;
 localparam integer MCD_CTL_S_DECIM = 1;
 localparam integer MCD_CTL_S_MODE = 2;
@@ -20,6 +21,15 @@ localparam [31:0] MCD_CTL_MASK_SYNC = 32'hFFFF_FFFF;
 localparam [31:0] MCD_CTL_MASK_EQ = 32'h0000_01FF;
 localparam [31:0] MCD_CTL_MASK_AGC = 32'h000F_FFFF;
 localparam [31:0] MCD_CTL_MASK_IRQ_ENABLE = 32'hFFFF_FFFF;
+localparam [MCD_CTL_SET_W-1:0] MCD_CTL_SET_MASK = {
+  MCD_CTL_MASK_AGC,
+  MCD_CTL_MASK_EQ,
+  MCD_CTL_MASK_SYNC,
+  MCD_CTL_MASK_LOOP,
+  MCD_CTL_MASK_MODE,
+  MCD_CTL_MASK_DECIM,
+  MCD_CTL_MASK_FREQ
+};
 localparam [5:0] MCD_CTL_EVENT_MASK = 6'h3F;
 
 // channel states

@@ -7,6 +7,7 @@ module mcd_ctl_chk #(
     input logic psel,
     input logic penable,
     input logic pwrite,
+    input logic [11:0] paddr,
     input logic [31:0] prdata,
     input logic pready,
     input logic pslverr,
@@ -22,7 +23,9 @@ module mcd_ctl_chk #(
     input logic [4:0] ctl_mf_load_ch,
     input logic [NUM_LANES*16-1:0] adm_lane_load,
     input logic adm_cls_vld,
-    input logic [4:0] adm_cls_ch
+    input logic [4:0] adm_cls_ch,
+    input logic adm_rd_vld,
+    input logic [4:0] adm_rd_ch
 );
 
   wire access = psel && penable;
@@ -36,6 +39,20 @@ module mcd_ctl_chk #(
 
   a_prdata_idle :
   assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == 32'd0);
+
+  // the shadow banks are read in the setup phase for the access phase
+  a_setup_phase :
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(
+      psel
+  ) && $past(
+      paddr
+  ) == paddr);
+
+  a_bank_read_ch :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_rd_vld |-> adm_rd_ch < NUM_CHANNELS);
+
+  a_bank_port :
+  assert property (@(posedge clk) disable iff (!rst_n) adm_rd_vld |-> !(psel && !penable));
 
   a_pslverr_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
@@ -90,6 +107,7 @@ bind mcd_ctl mcd_ctl_chk #(
     .psel(psel),
     .penable(penable),
     .pwrite(pwrite),
+    .paddr(paddr),
     .prdata(prdata),
     .pready(pready),
     .pslverr(pslverr),
@@ -105,5 +123,7 @@ bind mcd_ctl mcd_ctl_chk #(
     .ctl_mf_load_ch(ctl_mf_load_ch),
     .adm_lane_load(adm_lane_load),
     .adm_cls_vld(adm_cls_vld),
-    .adm_cls_ch(adm_cls_ch)
+    .adm_cls_ch(adm_cls_ch),
+    .adm_rd_vld(adm_rd_vld),
+    .adm_rd_ch(adm_rd_ch)
 );

@@ -1,4 +1,5 @@
 rtl/mcd_rst_sync.v
+rtl/mcd_ram_1r1w.v
 rtl/mcd_ctl.v
 rtl/mcd_ctl_regs.v
 rtl/mcd_ctl_adm.v

@@ -515,6 +515,9 @@
     longint t;
     set_t a, b;
     logic [31:0] loop_a, loop_b, sync_a, sync_b, eq_a, eq_b, agc_a, agc_b;
+    logic [11:0] addrs[$];
+    logic [31:0] datas[$];
+    longint ts[$];
     logic err;
     model_reset();
     gap_pct = 30;
@@ -565,6 +568,34 @@
           ctl_sync[4*32+:32] == sync_b && ctl_eq[4*32+:32] == eq_b && ctl_agc[4*32+:32] == agc_b,
           "next commit does not carry the shadow set");
     check(e.epoch == 2, "epoch of the second commit");
+
+    // queued requests keep their banks while the shadow moves on
+    void'(tuner_tok(e));
+    send_item(4, 1, 0, e.epoch);
+    idle(4);
+    a.freq = 32'h1357_9BDF;
+    for (int ch = 5; ch < 8; ch++) write_set(ch, a);
+    stb_log.delete();
+    apb_write(R_COMMIT, 32'h0000_00E0, 4'hF, t, err);
+    addrs.delete();
+    datas.delete();
+    addrs.push_back(ch_addr(7, C_FREQ));
+    datas.push_back(32'h0000_0000);
+    addrs.push_back(ch_addr(7, C_FREQ));
+    datas.push_back(32'h2468_ACE0);
+    addrs.push_back(ch_addr(6, C_DECIM));
+    datas.push_back(decim_val(16, 2, 3 * 65536));
+    apb_write_seq(addrs, datas, ts);
+    check(ts[1] <= t + 6, "second write missed the frozen bank of channel 7");
+    wr(ch_addr(7, C_FREQ), 32'hFFFF_FF11, 4'b0001);
+    expect_rd(ch_addr(7, C_FREQ), 32'h2468_AC11, "shadow FREQ after a partial write");
+    expect_rd(ch_addr(7, C_DECIM), decim_val(a.r, a.hb, a.sps), "shadow DECIM after a bank move");
+    expect_rd(ch_addr(6, C_DECIM), decim_val(16, 2, 3 * 65536), "shadow DECIM of channel 6");
+    for (int ch = 5; ch < 8; ch++) begin
+      wait_stb(ch, 400, e);
+      check(ctl_freq[ch*32+:32] == a.freq && ctl_cic_r[ch*7+:7] == a.r, $sformatf(
+            "channel %0d committed set changed by a later write", ch));
+    end
   endtask
 
   task automatic test_restart();
