@@ -24,10 +24,10 @@ channel, and the statistics. It is split into five modules:
 
 mcd_ctl has the parameters NUM_CHANNELS and NUM_LANES and the ports listed in
 ``mcd_top``. The shadow sets are held in context RAM (see `Shadow banks`_) and
-every other per-channel state in flip-flops. In this section t is
-the cycle in which the access phase of the COMMIT (or IC_COMMIT) write
-completes, and "visible from cycle c" means that a read whose access phase is
-in cycle c returns the new value.
+every other per-channel state in flip-flops. In this section t is the cycle in
+which the access phase of the COMMIT (or IC_COMMIT) write completes, and
+"visible from cycle c" means that a read whose access phase is in cycle c
+returns the new value.
 
 Register access
 ---------------
@@ -441,6 +441,8 @@ Assertions
 
 * ``pready`` is low in reset and high from the second cycle after it
 * every access phase follows a cycle with ``psel`` high and the same ``paddr``
+* admission reads the bank RAM only outside setup phases and only frozen banks,
+  no write reaches a frozen bank, and no read meets a write of the same word
 * ``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is
   low in reset
 * a token strobe comes only with ``in_vld``, and a restart strobe also flushes
@@ -461,22 +463,23 @@ Area
    * - Module
      - Cells
    * - mcd_ctl_regs
-     - 4,727
+     - 4,845
    * - mcd_ctl_adm, without mcd_ctl_cls
-     - 14,713
+     - 14,775
    * - mcd_ctl_cls
      - 4,377
    * - mcd_ctl_tok
-     - 6,626
+     - 6,650
    * - mcd_ctl_stat
-     - 4,312
+     - 4,311
    * - mcd_ram_1r1w of the shadow banks (16 words of 158 bits)
      - 14,373
    * - mcd_ctl
-     - 49,128
+     - 49,331
 
 The bank RAM holds fewer than 4,096 bits, so mcd_ram_1r1w builds it from
-flip-flops. Without it mcd_ctl has 34,755 cells. Most of them hold the
+flip-flops. Without it mcd_ctl has 34,958 cells. Most of these are taken by the
 committed sets (1,264 flip-flops), which drive the committed vectors of every
-channel at once, CMT_IDX and RST_IDX of every channel (768 flip-flops) and the
-counters. The setup slack at the slow corner before placement is 849.5 ps.
+channel at once, by CMT_IDX and RST_IDX of every channel (768 flip-flops) and
+by the counters. The setup slack at the slow corner before placement is
+845.0 ps.

@@ -1,6 +1,7 @@
 module mcd_ctl_chk #(
     parameter integer NUM_CHANNELS = 8,
-    parameter integer NUM_LANES = 1
+    parameter integer NUM_LANES = 1,
+    parameter integer BANK_AW = $clog2(NUM_CHANNELS) + 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -25,7 +26,13 @@ module mcd_ctl_chk #(
     input logic adm_cls_vld,
     input logic [4:0] adm_cls_ch,
     input logic adm_rd_vld,
-    input logic [4:0] adm_rd_ch
+    input logic [4:0] adm_rd_ch,
+    input logic bank_we,
+    input logic bank_re,
+    input logic [BANK_AW-1:0] bank_waddr,
+    input logic [BANK_AW-1:0] bank_raddr,
+    input logic [NUM_CHANNELS-1:0] bank_frozen,
+    input logic [NUM_CHANNELS-1:0] bank_req
 );
 
   wire access = psel && penable;
@@ -41,18 +48,35 @@ module mcd_ctl_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == 32'd0);
 
   // the shadow banks are read in the setup phase for the access phase
+  logic psel_d;
+  logic [11:0] paddr_d;
+  always_ff @(posedge clk) begin
+    psel_d  <= psel;
+    paddr_d <= paddr;
+  end
+
   a_setup_phase :
-  assert property (@(posedge clk) disable iff (!rst_n) access |-> $past(
-      psel
-  ) && $past(
-      paddr
-  ) == paddr);
+  assert property (@(posedge clk) disable iff (!rst_n) access |-> psel_d && paddr_d == paddr);
 
   a_bank_read_ch :
   assert property (@(posedge clk) disable iff (!rst_n) adm_rd_vld |-> adm_rd_ch < NUM_CHANNELS);
 
   a_bank_port :
   assert property (@(posedge clk) disable iff (!rst_n) adm_rd_vld |-> !(psel && !penable));
+
+  // the bank RAM returns x for a read that meets a write of the same word
+  a_bank_rw :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_we && bank_re |-> bank_raddr != bank_waddr);
+
+  a_bank_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      bank_we |-> !(bank_frozen[bank_waddr[BANK_AW-2:0]] &&
+                    bank_req[bank_waddr[BANK_AW-2:0]] == bank_waddr[BANK_AW-1]));
+
+  a_bank_adm_frozen :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_rd_vld |-> bank_frozen[adm_rd_ch[BANK_AW-2:0]]);
 
   a_pslverr_idle :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> access);
@@ -125,5 +149,11 @@ bind mcd_ctl mcd_ctl_chk #(
     .adm_cls_vld(adm_cls_vld),
     .adm_cls_ch(adm_cls_ch),
     .adm_rd_vld(adm_rd_vld),
-    .adm_rd_ch(adm_rd_ch)
+    .adm_rd_ch(adm_rd_ch),
+    .bank_we(u_regs.shadow_wr),
+    .bank_re(u_regs.acc_re || u_regs.adm_rd_vld),
+    .bank_waddr(u_regs.bank_waddr),
+    .bank_raddr(u_regs.bank_raddr),
+    .bank_frozen(u_regs.frozen_q),
+    .bank_req(u_regs.bank_req_q)
 );
