@@ -11,7 +11,7 @@ channel, and the statistics. It is split into five modules:
    * - Module
      - Content
    * - mcd_ctl_regs
-     - APB4 slave, shadow sets, global registers, read multiplexer, ``pslverr``
+     - APB4 slave, shadow banks, global registers, read multiplexer, ``pslverr``
    * - mcd_ctl_adm
      - request capture, write-order queue, admission, committed sets,
        matched-filter bank loads
@@ -23,10 +23,11 @@ channel, and the statistics. It is split into five modules:
      - STATUS, EVENT, MER, counters, interrupt, input-correction commit
 
 mcd_ctl has the parameters NUM_CHANNELS and NUM_LANES and the ports listed in
-``mcd_top``. All per-channel state is held in flip-flops. In this section t is
-the cycle in which the access phase of the COMMIT (or IC_COMMIT) write
-completes, and "visible from cycle c" means that a read whose access phase is
-in cycle c returns the new value.
+``mcd_top``. The shadow sets are held in context RAM (see `Shadow banks`_) and
+every other per-channel state in flip-flops. In this section t is the cycle in
+which the access phase of the COMMIT (or IC_COMMIT) write completes, and
+"visible from cycle c" means that a read whose access phase is in cycle c
+returns the new value.
 
 Register access
 ---------------
@@ -66,9 +67,32 @@ visible from cycle t + 2. When the refused write overtakes the decision of the
 channel's earlier request, the busy reason is written again when that decision
 is made, so STATUS shows the outcomes in write order.
 
-For every channel that is not busy the shadow set is copied into a request
-register at the end of cycle t. The commit is evaluated and committed from this
-copy, so a shadow write made after t never reaches it.
+For every channel that is not busy the shadow bank that holds the current set
+is frozen at the end of cycle t. The commit is evaluated and committed from this
+bank, so a shadow write made after t never reaches it.
+
+Shadow banks
+------------
+
+Every channel has two banks for its shadow set, and each bank holds the 158
+writable bits of FREQ, DECIM, MODE, LOOP, SYNC, EQ and AGC as one word. The
+banks of all channels are placed in one mcd_ram_1r1w of 2 x NUM_CHANNELS words.
+
+A register access reads the current bank of the addressed channel in its setup
+phase (and again in the wait cycle of the first access after reset), so the data
+is ready in the access phase. The master must therefore keep ``paddr`` from the
+setup phase to the access phase, as APB4 requires. A write merges the written
+word into that set and writes the whole set back. When the current bank is
+frozen for a request, the merged set is written to the other bank instead, which
+then becomes the current bank. A bank that has not been written since reset
+reads as the register reset values, because the RAM is not reset.
+
+Admission reads the frozen bank of a request in cycle s, or in s + 1 when s is
+the setup phase of a register access, and releases the bank in the cycle of the
+read. Setup phases are at least two cycles apart, so s + 1 is always free. The
+set is held for the checks in s + 2 and again from s + 3 to the decision. A
+frozen bank is never written, so the admission read never meets a write of the
+same word.
 
 Write order
 -----------
@@ -95,7 +119,7 @@ and because requests start at least two cycles apart, neighbouring stages never
 hold requests in the same cycle and share their operators: one 7 x 20
 multiplier (R x sps, then R x GD2[hb]), one contribution table (the new R, then
 the committed R), one 23 x 14 multiplier (the two halves of abs(dFREQ) x P) and
-one subtractor per quotient for each pair of division stages.
+one subtractor for each pair of division stages.
 
 .. list-table::
    :header-rows: 1
@@ -103,23 +127,24 @@ one subtractor per quotient for each pair of division stages.
    * - Cycle
      - Work
    * - s
-     - selection
+     - selection, bank read
    * - s + 1
-     - request and committed fields of the channel, FREQ-only difference
+     - bank read when s is a setup phase
    * - s + 2
-     - range checks, R x sps, ceil(4096 / R), dFREQ
+     - request and committed fields of the channel, FREQ-only difference, range
+       checks, R x sps, ceil(4096 / R), dFREQ
    * - s + 3
      - P, symbol-rate range, spacing, R x GD2[hb], ceil(4096 / C.R), abs(dFREQ)
    * - s + 4
      - load check and decision, lane loads, committed set, outcome
    * - s + 5, s + 6
-     - step product halves, D2, numerators, matched-filter load in s + 5
+     - step product halves, D2, numerator of G, matched-filter load in s + 5
    * - s + 7
-     - step product, carrier-loop numerator
+     - step product
    * - s + 8
-     - hitless decision, rounded steps, division set-up
+     - hitless decision, rounded step, division set-up
    * - s + 9 to s + 13
-     - quotient bits 4 to 0 of G and of the carrier-loop delay
+     - quotient bits 4 to 0 of G
    * - s + 14
      - classified commit to the token control
 
@@ -181,18 +206,13 @@ committed set, with these derived fields:
      - S of the interface specification, signed, for a hitless commit, else 0
    * - ctl_mf_gdelay
      - G of the interface specification, in 2-sps items
-   * - ctl_car_fstep
-     - (dFREQ x P) / 2^16 rounded toward zero, signed, for a hitless commit,
-       else 0
-   * - ctl_car_gdelay
-     - the group delay in symbols from the mixer to mcd_car, see below
 
 ctl_hold_w takes the new value when the commit is classified, in cycle s + 14,
 which is before the token strobe, and keeps it until the next commit. mcd_sched
 latches it when the token item is granted, and the items of the old set still
 in its elastic buffer keep the w of the previous token. The reset value is 2.
-ctl_mf_fstep and ctl_car_fstep change in cycle s + 9 and the two delays in
-cycle s + 13, so every field is stable before the strobe.
+ctl_mf_fstep changes in cycle s + 9 and ctl_mf_gdelay in cycle s + 13, so every
+field is stable before the strobe.
 
 dFREQ is S.FREQ - C.FREQ as a 32-bit two's complement number. The commit is
 hitless when C and S both enable the channel, the lane is unchanged, no
@@ -219,17 +239,14 @@ The delay to mcd_mf is computed for every accepted commit:
 
 so G is D2 / 2 input samples in 2-sps items, rounded to the nearest item.
 5 (R - 1) / 2 is the CIC group delay of the mcd_ddc section. GD2[hb] is twice
-the mcd_chflt group delay at its input (11, 31, 67, 137 and 277 samples) plus
+the mcd_chflt group delay at its input (16, 45, 95, 193 and 389 samples) plus
 3 x 2^hb for the average interpolator delay of 1.5 samples at the mcd_tim input
 (mcd_tim section), in CIC output samples. The latencies in cycles do not enter,
-because the lane keeps the order of a channel's items. G is at most 18 for any
+because the lane keeps the order of a channel's items. G is at most 25 for any
 admitted set.
 
-ctl_car_gdelay keeps the carrier-loop delay of the earlier design for mcd_car,
-GD_POST + floor((D2c x 2^16 + P) / (2 P)), with D2c = D2 + R x 2^(hb + 1) (the
-2.5-sample interpolator delay) and GD_POST = 10 symbols for mcd_mf and mcd_eq.
-Both quotients come from one five-stage restoring division. The constants are
-placed in ``mcd_ctl_defs.vh``:
+G comes from a five-stage restoring division. The constants are placed in
+``mcd_ctl_defs.vh``:
 
 .. list-table::
    :header-rows: 1
@@ -237,9 +254,7 @@ placed in ``mcd_ctl_defs.vh``:
    * - Constant
      - Value
    * - GD2[0..4]
-     - 25, 68, 146, 298, 602
-   * - GD_POST
-     - 10
+     - 35, 96, 202, 410, 826
 
 Commit point and token
 ----------------------
@@ -422,10 +437,49 @@ set to the register reset values with MODE.OFF set.
 Assertions
 ----------
 
-``mcd_ctl_chk`` asserts that ``pready`` is low in reset and high from the
-second cycle after it, that
-``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is low in
-reset, that a token strobe comes only with ``in_vld``, that a restart strobe
-also flushes, that the lane loads never exceed 3686, that ``ctl_mf_load_vld``
-names a channel below NUM_CHANNELS, that ``in_ic_done`` implies ``in_vld``, and
-that ``ctl_ic_commit`` is one cycle long.
+``mcd_ctl_chk`` asserts that:
+
+* ``pready`` is low in reset and high from the second cycle after it
+* every access phase follows a cycle with ``psel`` high and the same ``paddr``
+* admission reads the bank RAM only outside setup phases and only frozen banks,
+  no write reaches a frozen bank, and no read meets a write of the same word
+* ``prdata`` and ``pslverr`` are zero outside an access phase and ``irq`` is
+  low in reset
+* a token strobe comes only with ``in_vld``, and a restart strobe also flushes
+* the lane loads never exceed 3686
+* ``ctl_mf_load_vld`` names a channel below NUM_CHANNELS, and so does every
+  admission read of a shadow bank
+* ``in_ic_done`` implies ``in_vld``, and ``ctl_ic_commit`` is one cycle long
+
+Area
+----
+
+``make synth BUILD=small UNIT=mcd_ctl`` gives these figures for the small build
+(8 channels, one lane):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Cells
+   * - mcd_ctl_regs
+     - 4,845
+   * - mcd_ctl_adm, without mcd_ctl_cls
+     - 14,775
+   * - mcd_ctl_cls
+     - 4,377
+   * - mcd_ctl_tok
+     - 6,650
+   * - mcd_ctl_stat
+     - 4,311
+   * - mcd_ram_1r1w of the shadow banks (16 words of 158 bits)
+     - 14,373
+   * - mcd_ctl
+     - 49,331
+
+The bank RAM holds fewer than 4,096 bits, so mcd_ram_1r1w builds it from
+flip-flops. Without it mcd_ctl has 34,958 cells. Most of these are taken by the
+committed sets (1,264 flip-flops), which drive the committed vectors of every
+channel at once, by CMT_IDX and RST_IDX of every channel (768 flip-flops) and
+by the counters. The setup slack at the slow corner before placement is
+845.0 ps.

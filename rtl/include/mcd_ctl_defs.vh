@@ -3,6 +3,7 @@
 // parameter set, one 32-bit word per shadow register
 localparam integer MCD_CTL_SET_REGS = 7;
 localparam integer MCD_CTL_SET_W = 7 * 32;
+localparam integer MCD_CTL_PACK_W = 158;
 localparam integer MCD_CTL_S_FREQ = 0;
 localparam integer MCD_CTL_S_DECIM = 1;
 localparam integer MCD_CTL_S_MODE = 2;
@@ -20,6 +21,15 @@ localparam [31:0] MCD_CTL_MASK_SYNC = 32'hFFFF_FFFF;
 localparam [31:0] MCD_CTL_MASK_EQ = 32'h0000_01FF;
 localparam [31:0] MCD_CTL_MASK_AGC = 32'h000F_FFFF;
 localparam [31:0] MCD_CTL_MASK_IRQ_ENABLE = 32'hFFFF_FFFF;
+localparam [MCD_CTL_SET_W-1:0] MCD_CTL_SET_MASK = {
+  MCD_CTL_MASK_AGC,
+  MCD_CTL_MASK_EQ,
+  MCD_CTL_MASK_SYNC,
+  MCD_CTL_MASK_LOOP,
+  MCD_CTL_MASK_MODE,
+  MCD_CTL_MASK_DECIM,
+  MCD_CTL_MASK_FREQ
+};
 localparam [5:0] MCD_CTL_EVENT_MASK = 6'h3F;
 
 // channel states
@@ -56,25 +66,22 @@ localparam [MCD_CTL_PROD_W-1:0] MCD_CTL_HITLESS_LIMIT = 51'd2814749767106;
 
 // group delay from the mixer to mcd_mf, twice the chflt and interpolator delay
 // per halfband count in cic output samples
-localparam integer MCD_CTL_GD2_0 = 25;
-localparam integer MCD_CTL_GD2_1 = 68;
-localparam integer MCD_CTL_GD2_2 = 146;
-localparam integer MCD_CTL_GD2_3 = 298;
-localparam integer MCD_CTL_GD2_4 = 602;
+localparam integer MCD_CTL_GD2_0 = 35;
+localparam integer MCD_CTL_GD2_1 = 96;
+localparam integer MCD_CTL_GD2_2 = 202;
+localparam integer MCD_CTL_GD2_3 = 410;
+localparam integer MCD_CTL_GD2_4 = 826;
 localparam integer MCD_CTL_GD_TAB_W = 10;
 localparam integer MCD_CTL_GDR_W = 17;
 localparam integer MCD_CTL_D2_W = 18;
 localparam integer MCD_CTL_GD_NUM_W = 35;
 localparam integer MCD_CTL_GD_Q_W = 5;
 
-// legacy carrier loop step, symbols from the token at mcd_car
+// items counted after a hitless token
 localparam integer MCD_CTL_GD_W = 8;
-localparam integer MCD_CTL_GD_POST = 10;
-localparam integer MCD_CTL_CAR_GD_W = 6;
 
-// stored step widths, both steps are below 0.01 x 2^32 in magnitude
+// stored step width, the step is below 0.01 x 2^32 in magnitude
 localparam integer MCD_CTL_MF_STEP_W = 26;
-localparam integer MCD_CTL_CAR_STEP_W = 27;
 
 // request order, one stamp per write
 localparam integer MCD_CTL_STAMP_W = 5;

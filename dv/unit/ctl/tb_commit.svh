@@ -400,7 +400,6 @@
     longint t;
     set_t s, base;
     logic [31:0] v;
-    int g;
     model_reset();
     gap_pct = 20;
     base = bring_up(0);
@@ -429,9 +428,6 @@
       commit_one(2, s, e, t);
       check(e.flush == !exp_hit, $sformatf("case %0d flush %0d, expected hitless %0d", k,
                                            e.flush, exp_hit));
-      g = gdelay(s);
-      check(ctl_car_gdelay[2*8+:8] == g, $sformatf("car gdelay %0d, expected %0d",
-                                                  ctl_car_gdelay[2*8+:8], g));
       check(ctl_mf_gdelay[2*8+:8] == mf_gdelay(s), $sformatf("G %0d, expected %0d",
                                                             ctl_mf_gdelay[2*8+:8], mf_gdelay(s)));
       check(ctl_mf_fstep[2*32+:32] == (exp_hit ? mf_fstep(s, old) : 0), $sformatf(
@@ -439,8 +435,6 @@
             exp_hit ? mf_fstep(s, old) : 0)));
       if (exp_hit) begin
         int h;
-        check(ctl_car_fstep[2*32+:32] == fstep(s, old), $sformatf(
-              "fstep %0d, expected %0d", $signed(ctl_car_fstep[2*32+:32]), $signed(fstep(s, old))));
         // busy until the item H = G / 2 + 2 after the token item has left the demapper
         h = mf_gdelay(s) / 2 + 2;
         idle(5);
@@ -462,32 +456,38 @@
       if (k == 5) cmt_model[2] = s;
     end
 
-    // worked values: the bring-up set has G = 9 and a +1000 step of 32000, and a
+    // worked values: the bring-up set has G = 13 and a +1000 step of 32000, and a
     // product with exactly half an lsb rounds away from zero
-    check(ctl_mf_gdelay[2*8+:8] == 9 || cmt_model[2].sps != 4 * 65536,
+    check(ctl_mf_gdelay[2*8+:8] == 13 || cmt_model[2].sps != 4 * 65536,
           "G of the bring-up set");
     base = bring_up(0);
     base.sps = 4 * 65536 + 1;
     commit_one(4, base, e, t);
     complete(4, e);
     for (int k = 0; k < 3; k++) begin
-      logic [31:0] exp_mf, exp_car;
+      logic [31:0] exp_mf;
       s = cmt_model[4];
       case (k)
-        0: begin s.freq = s.freq + 32'd4096; exp_mf = 131073; exp_car = 262145; end
-        1: begin s.freq = s.freq - 32'd4096; exp_mf = -131073; exp_car = -262145; end
-        default: begin s.freq = s.freq + 32'd4095; exp_mf = 131040; exp_car = 262080; end
+        0: begin s.freq = s.freq + 32'd4096; exp_mf = 131073; end
+        1: begin s.freq = s.freq - 32'd4096; exp_mf = -131073; end
+        default: begin s.freq = s.freq + 32'd4095; exp_mf = 131040; end
       endcase
       commit_one(4, s, e, t);
       check(!e.flush, "worked step not hitless");
-      check(ctl_mf_fstep[4*32+:32] == exp_mf && ctl_car_fstep[4*32+:32] == exp_car, $sformatf(
-            "worked step %0d: coarse %0d, carrier %0d", k, $signed(ctl_mf_fstep[4*32+:32]),
-            $signed(ctl_car_fstep[4*32+:32])));
-      check(ctl_mf_gdelay[4*8+:8] == 9, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
+      check(ctl_mf_fstep[4*32+:32] == exp_mf, $sformatf("worked step %0d: coarse %0d", k,
+                                                        $signed(ctl_mf_fstep[4*32+:32])));
+      check(ctl_mf_gdelay[4*8+:8] == 13, $sformatf("worked G %0d", ctl_mf_gdelay[4*8+:8]));
       void'(tuner_tok(e));
       idle(5);
       send_item(4, 1, 0, e.epoch);
-      for (int i = 0; i < 6; i++) send_item(4, 0, 0, e.epoch);
+      // H = 13 / 2 + 2 items after the token item
+      for (int i = 0; i < 8; i++) begin
+        if (i == 7) begin
+          rd(ch_addr(4, C_STATUS), v);
+          check(v[6] == 1, "busy cleared before the worked H");
+        end
+        send_item(4, 0, 0, e.epoch);
+      end
       idle(2);
       rd(ch_addr(4, C_STATUS), v);
       check(v[6] == 0, "busy after the worked step");
@@ -502,8 +502,6 @@
       s.sps = $urandom_range(135301, 327680);
       if (p_q16(s) > 4000 * 65536) continue;
       commit_one(3, s, e, t);
-      check(ctl_car_gdelay[3*8+:8] == gdelay(s), $sformatf(
-            "gdelay %0d, expected %0d", ctl_car_gdelay[3*8+:8], gdelay(s)));
       check(ctl_mf_gdelay[3*8+:8] == mf_gdelay(s), $sformatf(
             "G %0d, expected %0d", ctl_mf_gdelay[3*8+:8], mf_gdelay(s)));
       complete(3, e);
@@ -517,6 +515,9 @@
     longint t;
     set_t a, b;
     logic [31:0] loop_a, loop_b, sync_a, sync_b, eq_a, eq_b, agc_a, agc_b;
+    logic [11:0] addrs[$];
+    logic [31:0] datas[$];
+    longint ts[$];
     logic err;
     model_reset();
     gap_pct = 30;
@@ -567,6 +568,34 @@
           ctl_sync[4*32+:32] == sync_b && ctl_eq[4*32+:32] == eq_b && ctl_agc[4*32+:32] == agc_b,
           "next commit does not carry the shadow set");
     check(e.epoch == 2, "epoch of the second commit");
+
+    // queued requests keep their banks while the shadow moves on
+    void'(tuner_tok(e));
+    send_item(4, 1, 0, e.epoch);
+    idle(4);
+    a.freq = 32'h1357_9BDF;
+    for (int ch = 5; ch < 8; ch++) write_set(ch, a);
+    stb_log.delete();
+    apb_write(R_COMMIT, 32'h0000_00E0, 4'hF, t, err);
+    addrs.delete();
+    datas.delete();
+    addrs.push_back(ch_addr(7, C_FREQ));
+    datas.push_back(32'h0000_0000);
+    addrs.push_back(ch_addr(7, C_FREQ));
+    datas.push_back(32'h2468_ACE0);
+    addrs.push_back(ch_addr(6, C_DECIM));
+    datas.push_back(decim_val(16, 2, 3 * 65536));
+    apb_write_seq(addrs, datas, ts);
+    check(ts[1] <= t + 6, "second write missed the frozen bank of channel 7");
+    wr(ch_addr(7, C_FREQ), 32'hFFFF_FF11, 4'b0001);
+    expect_rd(ch_addr(7, C_FREQ), 32'h2468_AC11, "shadow FREQ after a partial write");
+    expect_rd(ch_addr(7, C_DECIM), decim_val(a.r, a.hb, a.sps), "shadow DECIM after a bank move");
+    expect_rd(ch_addr(6, C_DECIM), decim_val(16, 2, 3 * 65536), "shadow DECIM of channel 6");
+    for (int ch = 5; ch < 8; ch++) begin
+      wait_stb(ch, 400, e);
+      check(ctl_freq[ch*32+:32] == a.freq && ctl_cic_r[ch*7+:7] == a.r, $sformatf(
+            "channel %0d committed set changed by a later write", ch));
+    end
   endtask
 
   task automatic test_restart();
