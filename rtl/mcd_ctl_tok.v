@@ -279,7 +279,8 @@ module mcd_ctl_tok #(
       assign ctl_tok_flush[ch] = stb_flush;
       assign ctl_tok_restart[ch] = stb_restart;
       assign ctl_tok_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W] = cmt_epoch_q;
-      assign ctl_gate[ch] = ~st_run;
+      // the commit-point sample of a lane move or MODE.OFF is gated too
+      assign ctl_gate[ch] = ~st_run | run_off | run_move;
       assign ctl_lane[ch] = lane_q;
       assign ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W] = hold_q;
       assign ctl_out_drop[ch] = out_drop_q;

@@ -460,8 +460,8 @@ sign-extended and the rotation term J of the correlator:
 
 While run is 0, phase' = 0 and F' = 0. The proportional gain is 0.785 x 2^-n
 and the integral gain 0.196 x 2^-2n in radians per radian, for a damping of
-0.89. Code 6 (the reset value of CAR_ACQ) gives a loop noise bandwidth of
-about 0.004 of the symbol rate, code 8 (CAR_TRK at reset) about 0.001. Larger
+0.89. Code 5 (the reset value of CAR_ACQ) gives a loop noise bandwidth of
+about 0.008 of the symbol rate, code 8 (CAR_TRK at reset) about 0.001. Larger
 codes are narrower. The derotator turns the symbol by +phi, so F settles at
 minus the residual carrier frequency in cycles per symbol. Hitless frequency
 steps do not enter the loop, because mcd_mf adds them to the coarse word.

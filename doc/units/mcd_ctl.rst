@@ -292,7 +292,9 @@ at the commit point depends on the commit and on the state of the channel:
 
 ``ctl_tok_epoch`` is always the committed epoch, which for a restart without a
 commit is the epoch the tuner already holds. ``ctl_gate[n]`` is high while the
-channel is disabled, in a lane move, or gated for a drop or an overflow. A
+channel is disabled, in a lane move, or gated for a drop or an overflow, and
+also in the cycle of the commit-point sample of a lane move or a MODE.OFF
+commit, so that this sample never enters the old lane. A
 strobe issued while mcd_out is dropping the channel's symbols always carries
 ``ctl_tok_restart``, so that the drop ends.
 
