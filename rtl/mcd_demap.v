@@ -116,10 +116,9 @@ module mcd_demap #(
   reg signed [DEMAP_YW-1:0] demap_yq_s2;
   reg [DEMAP_YW-1:0] demap_abs_i_s2;
   reg [DEMAP_YW-1:0] demap_abs_q_s2;
-  reg signed [ROT_W-1:0] demap_ci_s2;
-  reg signed [ROT_W-1:0] demap_sq_s2;
-  reg signed [ROT_W-1:0] demap_si_s2;
-  reg signed [ROT_W-1:0] demap_cq_s2;
+  reg signed [ROT_W-1:0] demap_rot_c_s2;
+  reg signed [ROT_W-1:0] demap_rot_p_s2;
+  reg signed [ROT_W-1:0] demap_rot_m_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -129,11 +128,13 @@ module mcd_demap #(
     end
   end
 
-  // products of the pi/8 turn: yi cos, yq sin, yi sin, yq cos
-  localparam integer ROT_TERMS = 4;
-  localparam [ROT_TERMS*32-1:0] ROT_K = {DEMAP_K_COS, DEMAP_K_SIN, DEMAP_K_SIN, DEMAP_K_COS};
-  wire [ROT_TERMS*DEMAP_YW-1:0] demap_rot_in_s1 = {
-    demap_yq_s1, demap_yi_s1, demap_yq_s1, demap_yi_s1
+  // pi/8 turn from three products, cos (yi + yq), (cos + sin) yq and
+  // (cos - sin) yi
+  localparam integer ROT_TERMS = 3;
+  localparam [ROT_TERMS*32-1:0] ROT_K = {DEMAP_K_DIFF, DEMAP_K_SUM, DEMAP_K_COS};
+  wire [DEMAP_YW:0] demap_rot_sum_s1 = $signed(demap_yi_s1) + $signed(demap_yq_s1);
+  wire [ROT_TERMS*(DEMAP_YW+1)-1:0] demap_rot_in_s1 = {
+    demap_yi_s1[DEMAP_YW-1], demap_yi_s1, demap_yq_s1[DEMAP_YW-1], demap_yq_s1, demap_rot_sum_s1
   };
   wire [ROT_TERMS*ROT_W-1:0] demap_rot_s1;
 
@@ -141,12 +142,12 @@ module mcd_demap #(
   generate
     for (tm = 0; tm < ROT_TERMS; tm = tm + 1) begin : g_rot
       mcd_demap_cmul #(
-          .IW(DEMAP_YW),
+          .IW(DEMAP_YW + 1),
           .OW(ROT_W),
           .K(ROT_K[tm*32+:32]),
           .SIGNED(1)
       ) u_cmul (
-          .cmul_in (demap_rot_in_s1[tm*DEMAP_YW+:DEMAP_YW]),
+          .cmul_in (demap_rot_in_s1[tm*(DEMAP_YW+1)+:DEMAP_YW+1]),
           .cmul_out(demap_rot_s1[tm*ROT_W+:ROT_W])
       );
     end
@@ -160,17 +161,16 @@ module mcd_demap #(
     demap_yq_s2 <= demap_yq_s1;
     demap_abs_i_s2 <= demap_abs_i_s1;
     demap_abs_q_s2 <= demap_abs_q_s1;
-    demap_ci_s2 <= demap_rot_s1[0*ROT_W+:ROT_W];
-    demap_sq_s2 <= demap_rot_s1[1*ROT_W+:ROT_W];
-    demap_si_s2 <= demap_rot_s1[2*ROT_W+:ROT_W];
-    demap_cq_s2 <= demap_rot_s1[3*ROT_W+:ROT_W];
+    demap_rot_c_s2 <= demap_rot_s1[0*ROT_W+:ROT_W];
+    demap_rot_p_s2 <= demap_rot_s1[1*ROT_W+:ROT_W];
+    demap_rot_m_s2 <= demap_rot_s1[2*ROT_W+:ROT_W];
   end
 
   // turn by pi/8 and sector terms
   // u fits in 20 bits, the upper bits only repeat the sign
   /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [ROT_W-1:0] demap_ui_full_s2 = (demap_ci_s2 - demap_sq_s2 + ROT_ROUND) >>> DEMAP_Q;
-  wire signed [ROT_W-1:0] demap_uq_full_s2 = (demap_si_s2 + demap_cq_s2 + ROT_ROUND) >>> DEMAP_Q;
+  wire signed [ROT_W-1:0] demap_ui_full_s2 = (demap_rot_c_s2 - demap_rot_p_s2 + ROT_ROUND) >>> DEMAP_Q;
+  wire signed [ROT_W-1:0] demap_uq_full_s2 = (demap_rot_c_s2 - demap_rot_m_s2 + ROT_ROUND) >>> DEMAP_Q;
   /* verilator lint_on UNUSEDSIGNAL */
 
   // squares of the magnitudes, q above i
@@ -374,11 +374,7 @@ module mcd_demap #(
   reg demap_sel1_s5;
   reg demap_sel2_s5;
   reg signed [DQ_W-1:0] demap_b2_axis_s5;
-  reg signed [DQ_W-1:0] demap_b2_sum_s5;
-  reg signed [DQ_W-1:0] demap_b2_diff_s5;
   reg signed [DQ_W-1:0] demap_b1_axis_s5;
-  reg signed [DQ_W-1:0] demap_b1_sum_s5;
-  reg signed [DQ_W-1:0] demap_b1_diff_s5;
   reg signed [DQ_W-1:0] demap_b0_s5;
   reg signed [DEMAP_YW-1:0] demap_yi_s5;
   reg signed [DQ_W-1:0] demap_dq_rt2_i_s5;
@@ -393,28 +389,16 @@ module mcd_demap #(
   end
 
   // bit terms, operands sign-extended to the widest
-  localparam integer BIT_TERMS = 9;
+  localparam integer BIT_TERMS = 5;
   localparam integer TERM_IN_W = DEMAP_YW + 3;
   localparam [BIT_TERMS*32-1:0] TERM_K = {
-    DEMAP_K_SQRT2,
-    DEMAP_K_SQRT2,
-    DEMAP_K_DIFF,
-    DEMAP_K_DIFF,
-    DEMAP_K_SUM,
-    DEMAP_K_2SIN,
-    DEMAP_K_DIFF,
-    DEMAP_K_SUM,
-    DEMAP_K_2SIN
+    DEMAP_K_SQRT2, DEMAP_K_SQRT2, DEMAP_K_DIFF, DEMAP_K_2SIN, DEMAP_K_2SIN
   };
   wire [BIT_TERMS*TERM_IN_W-1:0] demap_term_in_s4 = {
     {{3{demap_yq_s4[DEMAP_YW-1]}}, demap_yq_s4},
     {{3{demap_yi_s4[DEMAP_YW-1]}}, demap_yi_s4},
     demap_du_s4,
-    {demap_abs_uq_s4[DEMAP_YW+1], demap_abs_uq_s4},
     {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
-    {demap_ui_s4[DEMAP_YW+1], demap_ui_s4},
-    {demap_abs_ui_s4[DEMAP_YW+1], demap_abs_ui_s4},
-    {demap_uq_s4[DEMAP_YW+1], demap_uq_s4},
     {demap_uq_s4[DEMAP_YW+1], demap_uq_s4}
   };
   wire [BIT_TERMS*DQ_W-1:0] demap_term_s4;
@@ -446,22 +430,21 @@ module mcd_demap #(
     demap_sel1_s5 <= demap_abs_uq_s4 >= demap_abs_ui_s4;
     demap_sel2_s5 <= demap_abs_ui_s4 >= demap_abs_uq_s4;
     demap_b2_axis_s5 <= demap_term_s4[0*DQ_W+:DQ_W];
-    demap_b2_sum_s5 <= demap_term_s4[1*DQ_W+:DQ_W];
-    demap_b2_diff_s5 <= demap_term_s4[2*DQ_W+:DQ_W];
-    demap_b1_axis_s5 <= demap_term_s4[3*DQ_W+:DQ_W];
-    demap_b1_sum_s5 <= demap_term_s4[4*DQ_W+:DQ_W];
-    demap_b1_diff_s5 <= demap_term_s4[5*DQ_W+:DQ_W];
-    demap_b0_s5 <= demap_term_s4[6*DQ_W+:DQ_W];
+    demap_b1_axis_s5 <= demap_term_s4[1*DQ_W+:DQ_W];
+    demap_b0_s5 <= demap_term_s4[2*DQ_W+:DQ_W];
     demap_yi_s5 <= demap_yi_s4;
-    demap_dq_rt2_i_s5 <= demap_term_s4[7*DQ_W+:DQ_W];
-    demap_dq_rt2_q_s5 <= demap_term_s4[8*DQ_W+:DQ_W];
+    demap_dq_rt2_i_s5 <= demap_term_s4[3*DQ_W+:DQ_W];
+    demap_dq_rt2_q_s5 <= demap_term_s4[4*DQ_W+:DQ_W];
   end
 
-  // distance differences per bit
-  wire signed [DQ_W-1:0] demap_dq2_8psk_s5 = demap_sel2_s5 ? demap_b2_axis_s5 :
-      (demap_pos_uq_s5 ? demap_b2_sum_s5 - demap_b2_diff_s5 : demap_b2_sum_s5 + demap_b2_diff_s5);
+  // distance differences per bit, the off-axis 8psk forms as the axis term
+  // plus or minus the bit 0 term
+  wire signed [DQ_W-1:0] demap_b0_ui_s5 = demap_pos_ui_s5 ? demap_b0_s5 : -demap_b0_s5;
+  wire signed [DQ_W-1:0] demap_b0_uq_s5 = demap_pos_uq_s5 ? demap_b0_s5 : -demap_b0_s5;
   wire signed [DQ_W-1:0] demap_dq1_8psk_s5 = demap_sel1_s5 ? demap_b1_axis_s5 :
-      (demap_pos_ui_s5 ? demap_b1_sum_s5 - demap_b1_diff_s5 : demap_b1_sum_s5 + demap_b1_diff_s5);
+      demap_b1_axis_s5 + demap_b0_ui_s5;
+  wire signed [DQ_W-1:0] demap_dq2_8psk_s5 = demap_sel2_s5 ? demap_b2_axis_s5 :
+      demap_b2_axis_s5 - demap_b0_uq_s5;
   reg signed [DQ_W-1:0] demap_dq0_s5;
   reg signed [DQ_W-1:0] demap_dq1_s5;
   reg signed [DQ_W-1:0] demap_dq2_s5;

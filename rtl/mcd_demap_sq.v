@@ -13,15 +13,22 @@ module mcd_demap_sq #(
   generate
     for (ln = 0; ln < LANES; ln = ln + 1) begin : g_lane
       wire [W-1:0] sq_value = sq_in[ln*W+:W];
-      wire [2*W-1:0] sq_value_ext = {{W{1'b0}}, sq_value};
       wire [2*W-1:0] sq_sum[0:W];
 
       assign sq_sum[0] = {2 * W{1'b0}};
 
       for (b = 0; b < W; b = b + 1) begin : g_row
-        wire [2*W-1:0] sq_cross = sq_value[b] ? (sq_value_ext >> (b + 1)) << (2 * b + 2) :
-            {2 * W{1'b0}};
+        wire [2*W-1:0] sq_cross;
         wire [2*W-1:0] sq_diag = {{(2 * W - 1) {1'b0}}, sq_value[b]} << (2 * b);
+
+        // the top bit has no bits above it, and its shift would pass the width
+        if (b < W - 1) begin : g_cross
+          wire [2*W-2*b-3:0] sq_upper = {{(W - b - 1) {1'b0}}, sq_value[W-1:b+1]};
+
+          assign sq_cross = sq_value[b] ? {sq_upper, {(2 * b + 2) {1'b0}}} : {2 * W{1'b0}};
+        end else begin : g_top
+          assign sq_cross = {2 * W{1'b0}};
+        end
 
         assign sq_sum[b+1] = sq_sum[b] + sq_cross + sq_diag;
       end

@@ -582,10 +582,14 @@ module mcd_eq #(
   wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s8;
   wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s8;
 
-  mcd_eq_grad u_grad (
+  mcd_eq_grad #(
+      .LANES(MCD_EQ_LANES),
+      .VW(VW),
+      .GW(MCD_EQ_GRAD_W),
+      .UPD_W(MCD_EQ_UPD_W)
+  ) u_grad (
       .clk(clk),
-      .grad_err_s7(eq_code_s7),
-      .grad_shift_s7(eq_shift_s7),
+      .grad_upd_s7({eq_shift_s7, eq_code_s7}),
       .grad_reg_s7(eq_reg_s7),
       .grad_delta_i_s8(eq_delta_i_s8),
       .grad_delta_q_s8(eq_delta_q_s8)
@@ -739,7 +743,13 @@ module mcd_eq #(
   wire [MCD_SW-1:0] eq_y_i_s13;
   wire [MCD_SW-1:0] eq_y_q_s13;
 
-  mcd_eq_fir u_fir (
+  mcd_eq_fir #(
+      .LANES(MCD_EQ_LANES),
+      .VW(VW),
+      .WU(WU),
+      .KW(MCD_EQ_KEPT_W),
+      .YW(MCD_SW)
+  ) u_fir (
       .clk(clk),
       .fir_in_s8(eq_mult_in_s8),
       .fir_ontime_s11(eq_ontime_s11),

@@ -1,34 +1,36 @@
-module mcd_eq_fir (
+module mcd_eq_fir #(
+    parameter integer LANES = 6,
+    parameter integer VW = 9,
+    parameter integer WU = 10,
+    parameter integer KW = 22,
+    parameter integer YW = 18
+) (
     input wire clk,
 
-    input wire [431:0] fir_in_s8,
-    input wire         fir_ontime_s11,
-    input wire [ 51:0] fir_kept_s11,
+    input wire [LANES*(3*VW+3*WU+3)-1:0] fir_in_s8,
+    input wire                           fir_ontime_s11,
+    input wire [               2*KW-1:0] fir_kept_s11,
 
-    output wire [51:0] fir_total_s11,
-    output reg  [17:0] fir_i_s13,
-    output reg  [17:0] fir_q_s13
+    output wire [2*KW-1:0] fir_total_s11,
+    output reg  [  YW-1:0] fir_i_s13,
+    output reg  [  YW-1:0] fir_q_s13
 );
 
-  `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
 
-  localparam integer VW = MCD_EQ_VW;
-  localparam integer WU = MCD_EQ_TAP_USE_W;
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
   localparam integer PROD_W = VW + WU + 1;
   localparam integer TERM_W = PROD_W + 1;
   localparam integer SW = MCD_EQ_SUM_W;
-  localparam integer KW = MCD_EQ_KEPT_W;
   localparam signed [SW-1:0] ROUND_HALF = 1 <<< (MCD_EQ_Y_SHIFT - 1);
 
   // products, w = a + jb and v = c + jd
-  wire [MCD_EQ_LANES*TERM_W-1:0] fir_re_s9;
-  wire [MCD_EQ_LANES*TERM_W-1:0] fir_im_s9;
+  wire [LANES*TERM_W-1:0] fir_re_s9;
+  wire [LANES*TERM_W-1:0] fir_im_s9;
 
   genvar ln;
   generate
-    for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_lane
+    for (ln = 0; ln < LANES; ln = ln + 1) begin : g_lane
       wire [MULT_IN_W-1:0] fir_op_s8 = fir_in_s8[ln*MULT_IN_W+:MULT_IN_W];
       wire [WU-1:0] fir_w_i_s8 = fir_op_s8[0+:WU];
       wire [WU-1:0] fir_w_q_s8 = fir_op_s8[WU+:WU];
@@ -60,7 +62,7 @@ module mcd_eq_fir (
   endgenerate
 
   function signed [SW-1:0] term;
-    input [MCD_EQ_LANES*TERM_W-1:0] terms;
+    input [LANES*TERM_W-1:0] terms;
     input integer index;
     begin
       term = {{(SW - TERM_W) {terms[index*TERM_W+TERM_W-1]}}, terms[index*TERM_W+:TERM_W]};
@@ -100,7 +102,7 @@ module mcd_eq_fir (
   wire signed [SW-1:0] fir_re_s11 = fir_re_sum_s11 + fir_kept_re_s11;
   wire signed [SW-1:0] fir_im_s11 = fir_im_sum_s11 + fir_kept_im_s11;
 
-  // the half sum of five lanes stays within 26 bits, so only those are kept
+  // the half sum of five lanes stays within KW bits, so only those are kept
   assign fir_total_s11 = {fir_im_s11[KW-1:0], fir_re_s11[KW-1:0]};
 
   reg signed [SW-1:0] fir_re_s12;
@@ -116,12 +118,12 @@ module mcd_eq_fir (
   // scale and saturate, other items carry zero
   wire signed [SW-1:0] fir_re_shift_s12 = fir_re_s12 >>> MCD_EQ_Y_SHIFT;
   wire signed [SW-1:0] fir_im_shift_s12 = fir_im_s12 >>> MCD_EQ_Y_SHIFT;
-  wire [MCD_SW-1:0] fir_re_sat_s12;
-  wire [MCD_SW-1:0] fir_im_sat_s12;
+  wire [YW-1:0] fir_re_sat_s12;
+  wire [YW-1:0] fir_im_sat_s12;
 
   mcd_eq_sat #(
       .IW(SW),
-      .OW(MCD_SW)
+      .OW(YW)
   ) u_sat_re (
       .sat_in (fir_re_shift_s12),
       .sat_out(fir_re_sat_s12)
@@ -129,15 +131,15 @@ module mcd_eq_fir (
 
   mcd_eq_sat #(
       .IW(SW),
-      .OW(MCD_SW)
+      .OW(YW)
   ) u_sat_im (
       .sat_in (fir_im_shift_s12),
       .sat_out(fir_im_sat_s12)
   );
 
   always @(posedge clk) begin
-    fir_i_s13 <= fir_ontime_s12 ? fir_re_sat_s12 : {MCD_SW{1'b0}};
-    fir_q_s13 <= fir_ontime_s12 ? fir_im_sat_s12 : {MCD_SW{1'b0}};
+    fir_i_s13 <= fir_ontime_s12 ? fir_re_sat_s12 : {YW{1'b0}};
+    fir_q_s13 <= fir_ontime_s12 ? fir_im_sat_s12 : {YW{1'b0}};
   end
 
 endmodule

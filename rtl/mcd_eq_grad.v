@@ -1,20 +1,23 @@
-module mcd_eq_grad (
+module mcd_eq_grad #(
+    parameter integer LANES = 6,
+    parameter integer VW = 9,
+    parameter integer GW = 23,
+    parameter integer UPD_W = 13
+) (
     input wire clk,
 
-    input wire [  7:0] grad_err_s7,
-    input wire [  4:0] grad_shift_s7,
-    input wire [131:0] grad_reg_s7,
+    input wire [     UPD_W-1:0] grad_upd_s7,
+    input wire [LANES*2*VW-1:0] grad_reg_s7,
 
-    output wire [149:0] grad_delta_i_s8,
-    output wire [149:0] grad_delta_q_s8
+    output wire [LANES*GW-1:0] grad_delta_i_s8,
+    output wire [LANES*GW-1:0] grad_delta_q_s8
 );
 
   `include "mcd_eq_defs.vh"
 
-  localparam integer VW = MCD_EQ_VW;
   localparam integer CX_W = 2 * VW;
   localparam integer QW = MCD_EQ_QW;
-  localparam integer GW = MCD_EQ_GRAD_W;
+  localparam integer SHIFT_W = MCD_EQ_SHIFT_W;
   localparam integer TERM_W = GW - 1;
 
   // power-of-two error part times a sample: a negate and a shift
@@ -37,18 +40,19 @@ module mcd_eq_grad (
     end
   endfunction
 
-  wire [QW-1:0] grad_code_i_s7 = grad_err_s7[0+:QW];
-  wire [QW-1:0] grad_code_q_s7 = grad_err_s7[QW+:QW];
+  wire [QW-1:0] grad_code_i_s7 = grad_upd_s7[0+:QW];
+  wire [QW-1:0] grad_code_q_s7 = grad_upd_s7[QW+:QW];
+  wire [SHIFT_W-1:0] grad_shift_s7 = grad_upd_s7[MCD_EQ_PEND_SHIFT_LSB+:SHIFT_W];
 
   // rounding constant of the tap step
   wire signed [GW-1:0] grad_half_s7 = $signed({{(GW - 1) {1'b0}}, 1'b1} << (grad_shift_s7 - 1'b1));
 
-  reg [MCD_EQ_SHIFT_W-1:0] grad_shift_s8;
+  reg [SHIFT_W-1:0] grad_shift_s8;
 
   // an update always shifts by at least the step bias, so the constant part
   // is taken apart and the shifter needs one level less
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCD_EQ_SHIFT_W-1:0] grad_step_full_s8 = grad_shift_s8 - MCD_EQ_STEP_BIAS[MCD_EQ_SHIFT_W-1:0];
+  wire [SHIFT_W-1:0] grad_step_full_s8 = grad_shift_s8 - MCD_EQ_STEP_BIAS[SHIFT_W-1:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire [MCD_EQ_STEP_W-1:0] grad_step_s8 = grad_step_full_s8[MCD_EQ_STEP_W-1:0];
 
@@ -60,7 +64,7 @@ module mcd_eq_grad (
   // constant before the register and shifted after it
   genvar ln;
   generate
-    for (ln = 0; ln < MCD_EQ_LANES; ln = ln + 1) begin : g_lane
+    for (ln = 0; ln < LANES; ln = ln + 1) begin : g_lane
       wire [VW-1:0] grad_u_i_s7 = grad_reg_s7[ln*CX_W+:VW];
       wire [VW-1:0] grad_u_q_s7 = grad_reg_s7[ln*CX_W+VW+:VW];
       wire signed [TERM_W-1:0] grad_ii_s7 = term(grad_code_i_s7, 1'b0, grad_u_i_s7);

@@ -235,6 +235,12 @@ Every product by one of the constants above is built by mcd_demap_cmul as a sum
 of shifted copies of the operand, one for each nonzero digit of the constant in
 canonical signed-digit form. A run of ones then costs one add and one subtract,
 which roughly halves the adders of an array multiplier with a constant input.
+The turn by pi/8 takes three such products, 15137 (z_i + z_q), 21407 z_q and
+8867 z_i, and u_i and u_q are the first minus each of the others. The off-axis
+forms of 8PSK bits 1 and 2 are built as 12540 u_i + sgn(u_i) Dq0 and
+12540 u_q - sgn(u_q) Dq0, with Dq0 the bit 0 term, which equal the table
+entries exactly because 21407 = 12540 + 8867. Five products (12540 u_i,
+12540 u_q, Dq0, 23170 z_i and 23170 z_q) therefore serve every bit.
 The squares (abs(z_i)^2, abs(z_q)^2 and the two outer partial squares of SR) are
 built by mcd_demap_sq, which adds each cross product once at double weight.
 

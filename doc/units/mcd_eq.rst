@@ -164,22 +164,24 @@ Equalizer
 ---------
 
 The equalizer is a transversal filter with 11 complex taps spaced half a symbol
-apart. It works on the AGC output rounded to 11 bits,
+apart. It works on the AGC output rounded to 9 bits,
 
-   v_n = sat_11(floor((x_n + 2^4) / 2^5))
+   v_n = sat_9(floor((x_n + 2^6) / 2^7))
 
-which keeps the quantization noise about 55 dB below the symbol power at the
+which keeps the quantization noise about 43 dB below the symbol power at the
 reset TARGET. The window at item n is u_n[m] = v_(n-m) for m = 0 to 10, where a
 sample before the last flush counts as zero. The taps W[m] are 20-bit signed
-values with 18 fractional bits, and the filter uses their upper 12 bits,
-w[m] = floor(W[m] / 2^8), with 10 fractional bits. The filter is evaluated at
+values with 18 fractional bits, and the filter uses their upper 10 bits,
+w[m] = floor(W[m] / 2^10), with 8 fractional bits. The filter is evaluated at
 on-time items only:
 
    Y_n = sum over m of w[m] u_n[m]    (complex product, exact)
 
-   y_n = sat_18(floor((Y_n + 2^4) / 2^5))
+   y_n = sat_18(floor((Y_n + 1) / 2))
 
-so y is in LSBs of x. A flush sets W[4] = 2^18 (one) and every other tap to
+so y is in LSBs of x. The two widths are set from the MER budget. The rounding
+of v and of the taps each adds noise about 43 dB and 45 dB below the symbol
+power, which costs less than 0.05 dB of MER at Es/N0 20 dB. A flush sets W[4] = 2^18 (one) and every other tap to
 zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
 reference tap. It leaves four taps for precursors and six for postcursors.
 
@@ -209,9 +211,9 @@ every nonzero part is a power of two from 2^6 to 2^12. The thresholds lie at
 log domain, with a dead zone below 48 and a clamp from 3072 up.
 
 The mode of symbol k - 4 is ``car_fb_track`` of that symbol. In acquisition mode
-(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 3. In tracking mode
+(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 1. In tracking mode
 e = ``car_fb_err`` of symbol k - 4 (18 bits, quantized directly) and
-s = LMS + 3. No update is made while FREEZE is set, none before symbol
+s = LMS + 1. No update is made while FREEZE is set, none before symbol
 H = 2^min(RATE + 2, 10) after a flush, and none when the feedback word is
 dropped or holds the wrong symbol (see `Feedback`_). The hold H is about 0.7 of
 the AGC time constant at the reset TARGET. It keeps the CMA from shaping the
@@ -230,8 +232,8 @@ mcd_car computes the tracking error as the decision error in the frame of y, in
 LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
 derotate symbol k and D the decided point at amplitude 2^13. With that sign the
 update adds mu e conj(u), and a code c in the CMA or LMS field corresponds to a
-normalized step size mu of 2^-c at the modulus (v is x / 2^5 and the taps have
-18 fractional bits, hence s = c + 3).
+normalized step size mu of 2^-c at the modulus (v is x / 2^7 and the taps have
+18 fractional bits, hence s = c + 1).
 
 .. list-table::
    :header-rows: 1
@@ -243,11 +245,11 @@ normalized step size mu of 2^-c at the modulus (v is x / 2^5 and the taps have
    * - CMA
      - [3:0]
      - 10
-     - step exponent in acquisition mode, s = CMA + 3
+     - step exponent in acquisition mode, s = CMA + 1
    * - LMS
      - [7:4]
      - 10
-     - step exponent in tracking mode, s = LMS + 3
+     - step exponent in tracking mode, s = LMS + 1
    * - FREEZE
      - [8]
      - 0
@@ -382,8 +384,8 @@ The gain context (G, k and the count of symbols since the flush, saturating at
 1,024) has its own mcd_ram_1r1w bank of depth NUM_CHANNELS, read at stage 0 and
 written back at stage 1. The delay line, the taps and the pending half update
 (the quantized error, the shift and a valid flag that an on-time item leaves for
-the item after it) share one channel-context bank of 850 bits per channel, read
-at stage 6 and written at stage 8. At 8 channels the bank holds 6,800 bits, more
+the item after it) share one channel-context bank of 778 bits per channel, read
+at stage 6 and written at stage 8. At 8 channels the bank holds 6,224 bits, more
 than the 4,096 bits above which mcd_ram_1r1w maps an array to register-file
 macros in synthesis, so it takes no flip-flops. The tap update needs the
 regressor from the same read, so the word is written 2 cycles after it is read.
@@ -392,14 +394,14 @@ meet the write. That read is suppressed and the word being written is registered
 and used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
 item that is not on time and read at stage 10 of the next one, at least one
 cycle after the write because items of a channel are at least 2 cycles apart.
-Each complex product of a 12-bit tap and an 11-bit sample stays within 2^22 in
-magnitude, so the kept sum of five lanes fits in 26 bits per part, and the bank
-keeps only those. The AGC error bank is written at stage 5 of an on-time item
+Each part of the complex product of a 10-bit tap and a 9-bit sample stays
+below 2^18 in magnitude, so the kept sum of five lanes fits in 22 bits per part,
+and the bank keeps only those. The AGC error bank is written at stage 5 of an on-time item
 and read at the next on-time item of the channel, at least 8 cycles later. The
 feedback and CMA slots are banks of depth 4 x NUM_CHANNELS and hold the
 quantized errors. The restart counts are registers, reset by rst_n. Complex
-products use three multipliers, so a lane holds 18 multipliers in the filter (12
-by 13 bits at most), none in the tap update, 2 in the AGC and 4 of at most 13 by
+products use three multipliers, so a lane holds 18 multipliers in the filter (10
+by 11 bits at most), none in the tap update, 2 in the AGC and 4 of at most 13 by
 16 bits for the CMA error.
 
 Assertions

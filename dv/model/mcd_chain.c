@@ -635,7 +635,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double mant = 32768.0 + (e->gain - ex * 32768.0);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
-  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 5), 11), sat(c, rnd(c, xi, 5), 11));
+  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 7), 9), sat(c, rnd(c, xi, 7), 9));
   if (it->ontime) {
     double ax = fabs(xr), ay = fabs(xi);
     double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
@@ -646,12 +646,12 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double yr = 0.0, yi = 0.0;
   if (it->ontime) {
     for (int m = 0; m < EQ_TAPS; m++) {
-      double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+      double wr = shr(c, e->w_re[m], 10), wi = shr(c, e->w_im[m], 10);
       yr += wr * e->line_re[m] - wi * e->line_im[m];
       yi += wr * e->line_im[m] + wi * e->line_re[m];
     }
-    yr = sat(c, rnd(c, yr, 5), 18);
-    yi = sat(c, rnd(c, yi, 5), 18);
+    yr = sat(c, rnd(c, yr, 1), 18);
+    yi = sat(c, rnd(c, yi, 1), 18);
   }
 
   if (it->ontime) {
@@ -667,7 +667,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
         er = eq_quantize(er);
         ei = eq_quantize(ei);
       }
-      int s = (track ? e->lms : e->cma) + 3;
+      int s = (track ? e->lms : e->cma) + 1;
       for (int m = 0; m < EQ_TAPS; m++) {
         double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
         double gr = er * ur + ei * ui;

@@ -12,17 +12,17 @@ localparam integer MCD_EQ_DET_W = 17;
 localparam integer MCD_EQ_AGC_ERR_W = 18;
 
 // fse on the rounded sample v
-localparam integer MCD_EQ_VW = 11;
-localparam integer MCD_EQ_V_SHIFT = 5;
+localparam integer MCD_EQ_VW = 9;
+localparam integer MCD_EQ_V_SHIFT = 7;
 localparam integer MCD_EQ_TAPS = 11;
 localparam integer MCD_EQ_REF_TAP = 4;
 localparam integer MCD_EQ_LINE = 18;
 localparam integer MCD_EQ_TAP_W = 20;
-localparam integer MCD_EQ_TAP_USE_W = 12;
+localparam integer MCD_EQ_TAP_USE_W = 10;
 localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 20'h4_0000;
-localparam integer MCD_EQ_Y_SHIFT = 5;
-localparam integer MCD_EQ_SUM_W = 28;
-localparam integer MCD_EQ_KEPT_W = 26;
+localparam integer MCD_EQ_Y_SHIFT = 1;
+localparam integer MCD_EQ_SUM_W = 24;
+localparam integer MCD_EQ_KEPT_W = 22;
 
 // six lanes serve both halves of a symbol
 localparam integer MCD_EQ_LANES = 6;
@@ -38,14 +38,14 @@ localparam integer MCD_EQ_QLEVEL_W = 3;
 localparam integer MCD_EQ_QLEVELS = 7;
 localparam integer MCD_EQ_QTHRESH_ONE = 48;
 localparam integer MCD_EQ_QPOW_BASE = 5;
-localparam integer MCD_EQ_GRAD_W = 25;
+localparam integer MCD_EQ_GRAD_W = 23;
 
 // adaptation, the cma error works on y / 2^5
 localparam integer MCD_EQ_REF_LOG2 = 13;
 localparam integer MCD_EQ_CMA_YW = 13;
 localparam integer MCD_EQ_CMA_Y_SHIFT = 5;
 localparam integer MCD_EQ_ERR_W = 16;
-localparam integer MCD_EQ_STEP_BIAS = 3;
+localparam integer MCD_EQ_STEP_BIAS = 1;
 localparam integer MCD_EQ_SLOTS = 4;
 localparam integer MCD_EQ_SLOT_W = 2;
 
@@ -77,5 +77,6 @@ localparam integer MCD_EQ_FB_TAG_LSB = MCD_EQ_FB_EPOCH_LSB + 4;
 localparam integer MCD_EQ_FB_W = MCD_EQ_FB_TAG_LSB + 8;
 // pending half update: {valid, shift, err q, err i}
 localparam integer MCD_EQ_PEND_SHIFT_LSB = MCD_EQ_ECODE_W;
-localparam integer MCD_EQ_PEND_VALID = MCD_EQ_ECODE_W + MCD_EQ_SHIFT_W;
+localparam integer MCD_EQ_UPD_W = MCD_EQ_ECODE_W + MCD_EQ_SHIFT_W;
+localparam integer MCD_EQ_PEND_VALID = MCD_EQ_UPD_W;
 localparam integer MCD_EQ_PEND_W = MCD_EQ_PEND_VALID + 1;

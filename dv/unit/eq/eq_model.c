@@ -149,7 +149,7 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
   int64_t m = 32768 + (st->gain & 0x7FFF);
   *x_i = sat(fshift(mf_i * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
   *x_q = sat(fshift(mf_q * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
-  int64_t v_i = sat(fshift(*x_i + 16, 5), 11), v_q = sat(fshift(*x_q + 16, 5), 11);
+  int64_t v_i = sat(fshift(*x_i + 64, 7), 9), v_q = sat(fshift(*x_q + 64, 7), 9);
 
   /* window and regressor */
   int64_t u_i[TAPS], u_q[TAPS], r_i[TAPS], r_q[TAPS];
@@ -169,12 +169,12 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
   if (ontime) {
     int64_t acc_i = 0, acc_q = 0;
     for (int k = 0; k < TAPS; k++) {
-      int64_t w_i = fshift(st->w_i[k], 8), w_q = fshift(st->w_q[k], 8);
+      int64_t w_i = fshift(st->w_i[k], 10), w_q = fshift(st->w_q[k], 10);
       acc_i += w_i * u_i[k] - w_q * u_q[k];
       acc_q += w_i * u_q[k] + w_q * u_i[k];
     }
-    *y_i = sat(fshift(acc_i + 16, 5), 18);
-    *y_q = sat(fshift(acc_q + 16, 5), 18);
+    *y_i = sat(fshift(acc_i + 1, 1), 18);
+    *y_q = sat(fshift(acc_q + 1, 1), 18);
   }
 
   *sym = -1;
@@ -199,11 +199,11 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
         if (fb->track) {
           e_i = quant(fb->err_i);
           e_q = quant(fb->err_q);
-          s = st->act.lms + 3;
+          s = st->act.lms + 1;
         } else {
           e_i = quant(st->cma_i[slot]);
           e_q = quant(st->cma_q[slot]);
-          s = st->act.cma + 3;
+          s = st->act.cma + 1;
         }
         for (int k = 0; k < TAPS; k++) {
           int64_t g_i = e_i * r_i[k] + e_q * r_q[k];
@@ -984,8 +984,8 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
   }
   if (test_id == T_CORNER) {
     printf("limits reached: gain low %ld high %ld, x %ld, v %ld, y %ld, taps %ld\n",
-           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[11], sat_hits[18], sat_hits[20]);
-    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[11] || !sat_hits[18] ||
+           gain_low_hits, gain_high_hits, sat_hits[16], sat_hits[9], sat_hits[18], sat_hits[20]);
+    if (!gain_low_hits || !gain_high_hits || !sat_hits[16] || !sat_hits[9] || !sat_hits[18] ||
         !sat_hits[20]) {
       snprintf(m, 512, "a saturation limit was not reached");
       return 0;
