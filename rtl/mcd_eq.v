@@ -48,9 +48,12 @@ module mcd_eq #(
   localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
   localparam integer CTX_W = LINE_W + TAPS_W + MCD_EQ_PEND_W;
   localparam integer WU = MCD_EQ_TAP_USE_W;
-  localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
+  localparam integer MUL_W = MCD_SW + MCD_EQ_MANT_W + 2;
+  localparam integer MANT_DROP = MCD_EQ_GAIN_FRAC - MCD_EQ_MANT_W;
+  localparam integer PROD_W = MUL_W + MANT_DROP;
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
   localparam integer TSUM_W = MCD_EQ_GRAD_W + 1;
+  localparam integer STEP2_W = MCD_EQ_STEP2_W;
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
   localparam integer KEPT_W = 2 * MCD_EQ_KEPT_W;
   localparam integer OUT_STAGES = MCD_EQ_LATENCY;
@@ -223,10 +226,10 @@ module mcd_eq #(
 
   assign eq_gctx_wdata_s1 = {eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
 
-  // stage 2: gain multiply
+  // stage 2: gain multiply, by the upper bits of the mantissa only
   reg [MCD_SW-1:0] eq_mf_i_s2;
   reg [MCD_SW-1:0] eq_mf_q_s2;
-  reg [MCD_EQ_GAIN_W-1:0] eq_gain_s2;
+  reg [MCD_EQ_GAIN_EXP_W+MCD_EQ_MANT_W-1:0] eq_gain_s2;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s2;
   reg [MCD_FB_SYM_W-1:0] eq_sym_s2;
   reg eq_due_s2;
@@ -235,20 +238,20 @@ module mcd_eq #(
   always @(posedge clk) begin
     eq_mf_i_s2 <= eq_mf_i_s1;
     eq_mf_q_s2 <= eq_mf_q_s1;
-    eq_gain_s2 <= eq_gain_s1;
+    eq_gain_s2 <= eq_gain_s1[MCD_EQ_GAIN_W-1-:MCD_EQ_GAIN_EXP_W+MCD_EQ_MANT_W];
     eq_cfg_s2 <= eq_cfg_s1;
     eq_sym_s2 <= eq_sym_s1;
     eq_due_s2 <= eq_due_s1;
     eq_hold_done_s2 <= eq_hold_done_s1;
   end
 
-  wire signed [MCD_EQ_GAIN_FRAC+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_GAIN_FRAC-1:0]};
-  wire signed [PROD_W-1:0] eq_prod_i_s2 = $signed(eq_mf_i_s2) * eq_mant_s2;
-  wire signed [PROD_W-1:0] eq_prod_q_s2 = $signed(eq_mf_q_s2) * eq_mant_s2;
+  wire signed [MCD_EQ_MANT_W+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_MANT_W-1:0]};
+  wire signed [MUL_W-1:0] eq_mul_i_s2 = $signed(eq_mf_i_s2) * eq_mant_s2;
+  wire signed [MUL_W-1:0] eq_mul_q_s2 = $signed(eq_mf_q_s2) * eq_mant_s2;
 
   // stage 3: exponent shift, rounding and saturation
-  reg signed [PROD_W-1:0] eq_prod_i_s3;
-  reg signed [PROD_W-1:0] eq_prod_q_s3;
+  reg signed [MUL_W-1:0] eq_mul_i_s3;
+  reg signed [MUL_W-1:0] eq_mul_q_s3;
   reg [MCD_EQ_GAIN_EXP_W-1:0] eq_exp_s3;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s3;
   reg [MCD_FB_SYM_W-1:0] eq_sym_s3;
@@ -256,9 +259,9 @@ module mcd_eq #(
   reg eq_hold_done_s3;
 
   always @(posedge clk) begin
-    eq_prod_i_s3 <= eq_prod_i_s2;
-    eq_prod_q_s3 <= eq_prod_q_s2;
-    eq_exp_s3 <= eq_gain_s2[MCD_EQ_GAIN_FRAC+:MCD_EQ_GAIN_EXP_W];
+    eq_mul_i_s3 <= eq_mul_i_s2;
+    eq_mul_q_s3 <= eq_mul_q_s2;
+    eq_exp_s3 <= eq_gain_s2[MCD_EQ_MANT_W+:MCD_EQ_GAIN_EXP_W];
     eq_cfg_s3 <= eq_cfg_s2;
     eq_sym_s3 <= eq_sym_s2;
     eq_due_s3 <= eq_due_s2;
@@ -269,6 +272,8 @@ module mcd_eq #(
   // value rounds half up without a wide adder after the shifter
   localparam integer AGC_SHIFT_M1 = MCD_EQ_AGC_SHIFT - 1;
   wire [4:0] eq_shift_s3 = AGC_SHIFT_M1[4:0] - {1'b0, eq_exp_s3};
+  wire signed [PROD_W-1:0] eq_prod_i_s3 = {eq_mul_i_s3, {MANT_DROP{1'b0}}};
+  wire signed [PROD_W-1:0] eq_prod_q_s3 = {eq_mul_q_s3, {MANT_DROP{1'b0}}};
   wire signed [PROD_W-1:0] eq_half_i_s3 = (eq_prod_i_s3 >>> eq_shift_s3) + PROD_ONE;
   wire signed [PROD_W-1:0] eq_half_q_s3 = (eq_prod_q_s3 >>> eq_shift_s3) + PROD_ONE;
   wire signed [PROD_W-1:0] eq_rnd_i_s3 = eq_half_i_s3 >>> 1;
@@ -579,20 +584,20 @@ module mcd_eq #(
   wire [LANE_CX_W-1:0] eq_reg_s7 = eq_ontime_s7 ? eq_reg_ontime_s7 : eq_reg_half_s7;
 
   // gradient
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s8;
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s8;
+  wire [MCD_EQ_LANES*STEP2_W-1:0] eq_step2_i_s8;
+  wire [MCD_EQ_LANES*STEP2_W-1:0] eq_step2_q_s8;
 
   mcd_eq_grad #(
       .LANES(MCD_EQ_LANES),
       .VW(VW),
-      .GW(MCD_EQ_GRAD_W),
+      .ZW(STEP2_W),
       .UPD_W(MCD_EQ_UPD_W)
   ) u_grad (
       .clk(clk),
       .grad_upd_s7({eq_shift_s7, eq_code_s7}),
       .grad_reg_s7(eq_reg_s7),
-      .grad_delta_i_s8(eq_delta_i_s8),
-      .grad_delta_q_s8(eq_delta_q_s8)
+      .grad_step2_i_s8(eq_step2_i_s8),
+      .grad_step2_q_s8(eq_step2_q_s8)
   );
 
   // stage 8: tap update and context write
@@ -620,18 +625,25 @@ module mcd_eq #(
           eq_taps_old_s8[TAP_HALF*TAP_CX_W+:TAP_CX_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_i = eq_lane_old[0+:MCD_EQ_TAP_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_q = eq_lane_old[MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_i = eq_delta_i_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_q = eq_delta_q_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
-      wire signed [TSUM_W-1:0] eq_lane_sum_i = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i}
+      wire [STEP2_W-1:0] eq_lane_step2_i = eq_step2_i_s8[ln*STEP2_W+:STEP2_W];
+      wire [STEP2_W-1:0] eq_lane_step2_q = eq_step2_q_s8[ln*STEP2_W+:STEP2_W];
+
+      // W + floor((z + 1) / 2) as floor((2 W + 1 + z) / 2), which rounds the
+      // step in the tap adder
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [TSUM_W:0] eq_lane_sum2_i = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i, 1'b1}
       ) + $signed(
-          {eq_lane_delta_i[MCD_EQ_GRAD_W-1], eq_lane_delta_i}
+          {eq_lane_step2_i[STEP2_W-1], eq_lane_step2_i}
       );
-      wire signed [TSUM_W-1:0] eq_lane_sum_q = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_q[MCD_EQ_TAP_W-1]}}, eq_lane_old_q}
+      wire signed [TSUM_W:0] eq_lane_sum2_q = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_q[MCD_EQ_TAP_W-1]}}, eq_lane_old_q, 1'b1}
       ) + $signed(
-          {eq_lane_delta_q[MCD_EQ_GRAD_W-1], eq_lane_delta_q}
+          {eq_lane_step2_q[STEP2_W-1], eq_lane_step2_q}
       );
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [TSUM_W-1:0] eq_lane_sum_i = eq_lane_sum2_i[TSUM_W:1];
+      wire signed [TSUM_W-1:0] eq_lane_sum_q = eq_lane_sum2_q[TSUM_W:1];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_i;
       wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_q;
 

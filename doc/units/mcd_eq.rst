@@ -108,13 +108,16 @@ AGC
 
 The AGC output x_n is the input sample scaled by a per-channel gain that is held
 in the log domain. The gain word G is 19 bits, unsigned, with an exponent
-E = G[18:15] and a mantissa M = 2^15 + G[14:0]:
+E = G[18:15]. The multiply uses only the upper 8 bits of the mantissa,
+M = 2^8 + G[14:7]:
 
-   x_n = sat_16(floor((mf_n x M x 2^E + 2^18) / 2^19))
+   x_n = sat_16(floor((mf_n x M x 2^E + 2^11) / 2^12))
 
-The gain is (M / 2^15) x 2^(E - 4), which covers 2^-4 to just below 2^12 in steps
-of at most 2^-15. The mantissa is a linear approximation of the
-exponential, which changes the loop gain by less than 1.5 times within an octave.
+The gain is (M / 2^8) x 2^(E - 4), which covers 2^-4 to just below 2^12 in
+relative steps of at most 2^-8 (0.034 dB). The loop itself keeps all 15
+fraction bits of G, so small errors still accumulate. The mantissa is a linear
+approximation of the exponential, which changes the loop gain by less than 1.5
+times within an octave.
 After a flush G = 0x20000, which is a gain of exactly one.
 
 The detector works on the AGC output of on-time items only:
@@ -401,7 +404,7 @@ and read at the next on-time item of the channel, at least 8 cycles later. The
 feedback and CMA slots are banks of depth 4 x NUM_CHANNELS and hold the
 quantized errors. The restart counts are registers, reset by rst_n. Complex
 products use three multipliers, so a lane holds 18 multipliers in the filter (10
-by 11 bits at most), none in the tap update, 2 in the AGC and 4 of at most 13 by
+by 11 bits at most), none in the tap update, 2 of 18 by 10 bits in the AGC and 4 of at most 13 by
 16 bits for the CMA error.
 
 Assertions

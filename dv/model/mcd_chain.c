@@ -632,7 +632,8 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->gain = clampd(e->gain + shr(c, e->agc_err, e->rate), 0.0, 524287.0);
   }
   double ex = floor(e->gain / 32768.0);
-  double mant = 32768.0 + (e->gain - ex * 32768.0);
+  double frac = e->gain - ex * 32768.0;
+  double mant = 32768.0 + (fx ? 128.0 * floor(frac / 128.0) : frac);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
   line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 7), 9), sat(c, rnd(c, xi, 7), 9));

@@ -5,6 +5,7 @@ localparam integer MCD_EQ_XW = 16;
 localparam integer MCD_EQ_GAIN_W = 19;
 localparam integer MCD_EQ_GAIN_FRAC = 15;
 localparam integer MCD_EQ_GAIN_EXP_W = 4;
+localparam integer MCD_EQ_MANT_W = 8;
 localparam integer MCD_EQ_AGC_SHIFT = 19;
 localparam [MCD_EQ_GAIN_W-1:0] MCD_EQ_GAIN_INIT = 19'h20000;
 localparam [MCD_EQ_GAIN_W-1:0] MCD_EQ_GAIN_MAX = 19'h7FFFF;
@@ -39,6 +40,7 @@ localparam integer MCD_EQ_QLEVELS = 7;
 localparam integer MCD_EQ_QTHRESH_ONE = 48;
 localparam integer MCD_EQ_QPOW_BASE = 5;
 localparam integer MCD_EQ_GRAD_W = 23;
+localparam integer MCD_EQ_STEP2_W = MCD_EQ_GRAD_W + 1;
 
 // adaptation, the cma error works on y / 2^5
 localparam integer MCD_EQ_REF_LOG2 = 13;

@@ -146,7 +146,7 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     st->gain = g < 0 ? 0 : g > 0x7FFFF ? 0x7FFFF : g;
   }
   int e = (int)(st->gain >> 15);
-  int64_t m = 32768 + (st->gain & 0x7FFF);
+  int64_t m = 32768 + (st->gain & 0x7F80);
   *x_i = sat(fshift(mf_i * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
   *x_q = sat(fshift(mf_q * m * ((int64_t)1 << e) + (1 << 18), 19), 16);
   int64_t v_i = sat(fshift(*x_i + 64, 7), 9), v_q = sat(fshift(*x_q + 64, 7), 9);
