@@ -57,24 +57,17 @@ module mcd_eq #(
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
   localparam integer KEPT_W = 2 * MCD_EQ_KEPT_W;
   localparam integer OUT_STAGES = MCD_EQ_LATENCY;
+  localparam integer GCTX_CFG_LSB = MCD_EQ_GAIN_W + MCD_FB_SYM_W + MCD_EQ_AGE_W;
+  localparam integer GCTX_W = GCTX_CFG_LSB + MCD_EQ_CFG_W;
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [XW:0] V_HALF = 1 <<< (MCD_EQ_V_SHIFT - 1);
   localparam [MCD_EQ_AGE_W-1:0] AGE_MAX = 1 << MCD_EQ_HOLD_MAX_LOG2;
-  localparam [MCD_EQ_CFG_W-1:0] RST_CFG = {
-    MCD_RST_EQ[MCD_EQ_FREEZE],
-    MCD_RST_EQ[MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
-    MCD_RST_EQ[MCD_EQ_CMA_MU_LSB+:MCD_EQ_STEP_W],
-    MCD_RST_AGC[MCD_AGC_RATE_LSB+:4],
-    MCD_RST_AGC[MCD_AGC_TARGET_LSB+:16]
-  };
 
   // header fields
   wire [CH_AW-1:0] eq_idx_s0 = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
-  wire eq_tok_s0 = mf_hdr[MCD_HDR_TOK];
   wire eq_ontime_s0 = mf_hdr[MCD_HDR_ONTIME];
 
-  // active configuration, loaded on tok items
-  reg [N*MCD_EQ_CFG_W-1:0] eq_act_cfg;
+  // committed configuration of the item's channel, used when it carries tok
   wire [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s0 = {
     ctl_eq[eq_idx_s0*32+MCD_EQ_FREEZE],
     ctl_eq[eq_idx_s0*32+MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
@@ -82,16 +75,6 @@ module mcd_eq #(
     ctl_agc[eq_idx_s0*32+MCD_AGC_RATE_LSB+:4],
     ctl_agc[eq_idx_s0*32+MCD_AGC_TARGET_LSB+:16]
   };
-  wire [MCD_EQ_CFG_W-1:0] eq_cfg_s0 =
-      eq_tok_s0 ? eq_ctl_cfg_s0 : eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_act_cfg <= {N{RST_CFG}};
-    end else if (mf_vld && eq_tok_s0) begin
-      eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W] <= eq_ctl_cfg_s0;
-    end
-  end
 
   // restart counts advance as a flushing item enters
   reg [N*MCD_RCNT_W-1:0] eq_rcnt;
@@ -144,21 +127,22 @@ module mcd_eq #(
   wire [CH_AW-1:0] eq_idx_s5 = eq_hdr_s5[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_ontime_s1 = eq_hdr_s1[MCD_HDR_ONTIME];
   wire eq_flush_s1 = eq_hdr_s1[MCD_HDR_FLUSH];
+  wire eq_tok_s1 = eq_hdr_s1[MCD_HDR_TOK];
   wire eq_ontime_s3 = eq_hdr_s3[MCD_HDR_ONTIME];
   wire eq_ontime_s4 = eq_hdr_s4[MCD_HDR_ONTIME];
   wire eq_flush_s4 = eq_hdr_s4[MCD_HDR_FLUSH];
   wire eq_ontime_s5 = eq_hdr_s5[MCD_HDR_ONTIME];
 
   // gain context and agc error banks
-  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_rdata_s1;
-  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_wdata_s1;
+  wire [GCTX_W-1:0] eq_gctx_rdata_s1;
+  wire [GCTX_W-1:0] eq_gctx_wdata_s1;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_rdata_s1;
   wire eq_agc_err_re_s0 = mf_vld & eq_ontime_s0;
   wire eq_agc_err_we_s5;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_wdata_s5;
 
   mcd_ram_1r1w #(
-      .DW(MCD_EQ_GCTX_W),
+      .DW(GCTX_W),
       .DEPTH(N)
   ) u_gctx_ram (
       .clk(clk),
@@ -186,13 +170,17 @@ module mcd_eq #(
   // stage 1: gain update
   reg [MCD_SW-1:0] eq_mf_i_s1;
   reg [MCD_SW-1:0] eq_mf_q_s1;
-  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s1;
+  reg [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s1;
 
   always @(posedge clk) begin
     eq_mf_i_s1 <= mf_i;
     eq_mf_q_s1 <= mf_q;
-    eq_cfg_s1  <= eq_cfg_s0;
+    eq_ctl_cfg_s1 <= eq_ctl_cfg_s0;
   end
+
+  // the active configuration lives in the gain context
+  wire [MCD_EQ_CFG_W-1:0] eq_cfg_s1 =
+      eq_tok_s1 ? eq_ctl_cfg_s1 : eq_gctx_rdata_s1[GCTX_CFG_LSB+:MCD_EQ_CFG_W];
 
   wire [MCD_EQ_GAIN_W-1:0] eq_gain_old_s1 =
       eq_flush_s1 ? MCD_EQ_GAIN_INIT : eq_gctx_rdata_s1[MCD_EQ_GAIN_W-1:0];
@@ -224,7 +212,7 @@ module mcd_eq #(
   wire eq_due_s1 = eq_age_s1 >= MCD_FB_DELAY[MCD_EQ_AGE_W-1:0];
   wire eq_hold_done_s1 = eq_age_s1 >= eq_hold_len_s1;
 
-  assign eq_gctx_wdata_s1 = {eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
+  assign eq_gctx_wdata_s1 = {eq_cfg_s1, eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
 
   // stage 2: gain multiply, by the upper bits of the mantissa only
   reg [MCD_SW-1:0] eq_mf_i_s2;
@@ -804,7 +792,9 @@ module mcd_eq #(
 
   // cma error of on-time items
   mcd_eq_cma #(
-      .SLOT_AW(SLOT_AW)
+      .SLOT_AW(SLOT_AW),
+      .YW(MCD_EQ_CMA_YW),
+      .CODE_W(MCD_EQ_ECODE_W)
   ) u_cma (
       .clk(clk),
       .rst_n(rst_n),

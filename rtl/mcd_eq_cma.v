@@ -1,30 +1,32 @@
 module mcd_eq_cma #(
-    parameter integer SLOT_AW = 5
+    parameter integer SLOT_AW = 5,
+    parameter integer YW = 12,
+    parameter integer CODE_W = 8
 ) (
     input wire clk,
     input wire rst_n,
 
     input wire               cma_vld_s13,
     input wire [SLOT_AW-1:0] cma_slot_s13,
-    input wire [       12:0] cma_y_i_s13,
-    input wire [       12:0] cma_y_q_s13,
+    input wire [     YW-1:0] cma_y_i_s13,
+    input wire [     YW-1:0] cma_y_q_s13,
 
     output reg               cma_we_s17,
     output reg [SLOT_AW-1:0] cma_waddr_s17,
-    output reg [        7:0] cma_wdata_s17
+    output reg [ CODE_W-1:0] cma_wdata_s17
 );
 
   `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
 
-  localparam integer CW = MCD_EQ_CMA_YW;
+  localparam integer CW = YW;
   localparam integer SQ_W = 2 * CW;
   localparam integer PWR_W = SQ_W + 1;
-  localparam integer EW = MCD_EQ_ERR_W;
+  localparam integer EW = MCD_EQ_CMA_C_W;
   localparam integer MOD_PROD_W = CW + EW;
-  localparam integer PWR_SHIFT = MCD_EQ_REF_LOG2 - 2 * MCD_EQ_CMA_Y_SHIFT;
-  localparam integer ERR_SHIFT = MCD_EQ_REF_LOG2 - MCD_EQ_CMA_Y_SHIFT;
-  localparam signed [PWR_W-1:0] MODULUS = 1 <<< MCD_EQ_REF_LOG2;
+  localparam integer PWR_SHIFT = 2 * (MCD_EQ_REF_LOG2 - MCD_EQ_CMA_Y_SHIFT) - MCD_EQ_CMA_ONE_LOG2;
+  localparam integer ERR_SHIFT = MCD_EQ_CMA_ONE_LOG2 - MCD_EQ_CMA_Y_SHIFT;
+  localparam signed [PWR_W-1:0] MODULUS = 1 <<< MCD_EQ_CMA_ONE_LOG2;
   localparam signed [MOD_PROD_W-1:0] ROUND_HALF = 1 <<< (ERR_SHIFT - 1);
 
   // control pipe
@@ -93,8 +95,8 @@ module mcd_eq_cma #(
     cma_prod_q_s16 <= $signed(cma_y_q_s15) * $signed(cma_dev_s15);
   end
 
-  // stage 16: scale and quantize, the error fits in 20 bits before saturation
-  // and the quantizer clamps anyway
+  // stage 16: scale and quantize, the quantizer clamps, so the error is not
+  // saturated first
   localparam integer ERR_FULL_W = MOD_PROD_W - ERR_SHIFT + 1;
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [MOD_PROD_W-1:0] cma_err_i_s16 = (cma_prod_i_s16 + ROUND_HALF) >>> ERR_SHIFT;

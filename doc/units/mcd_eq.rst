@@ -224,12 +224,18 @@ taps while the AGC output is still far from its target, which can otherwise
 leave the taps in a poor local minimum when a strong signal clips at the start.
 
 The CMA error of symbol k is computed from y of its on-time item, of which it
-needs only the upper 13 bits, t = floor(y / 2^5). Its modulus is 2^13, which is
-also the amplitude of the constellation points that mcd_car decides on:
+needs only the upper 12 bits, t = floor(y / 2^6). Its modulus is 2^13 in y,
+which is also the amplitude of the constellation points that mcd_car decides
+on. The modulus term c_k has 11 fractional bits:
 
-   c_k = sat_16(2^13 - floor((t_i^2 + t_q^2) / 2^3))
+   c_k = sat_13(2^11 - floor((t_i^2 + t_q^2) / 2^3))
 
-   e_k = sat_16(floor((t x c_k + 2^7) / 2^8))
+   e_k = sat_16(floor((t x c_k + 2^4) / 2^5))
+
+The CMA error only steers acquisition and is quantized to a power of two, so
+these widths leave it a resolution of about 1.5% of the modulus. c_k saturates
+only where abs(y) exceeds 1.7 times the modulus, and there e_k is clamped by Q
+in any case.
 
 mcd_car computes the tracking error as the decision error in the frame of y, in
 LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
@@ -351,10 +357,10 @@ the pending half update.
    * - Stage
      - Work
    * - 0
-     - item in, select the active fields, advance the restart count, read gain
-       context and AGC error
+     - item in, select the committed fields, advance the restart count, read
+       gain context and AGC error
    * - 1
-     - gain update, write gain context
+     - select the active fields, gain update, write gain context
    * - 2
      - gain multiply
    * - 3
@@ -383,9 +389,11 @@ the pending half update.
    * - 17
      - write CMA slot
 
-The gain context (G, k and the count of symbols since the flush, saturating at
-1,024) has its own mcd_ram_1r1w bank of depth NUM_CHANNELS, read at stage 0 and
-written back at stage 1. The delay line, the taps and the pending half update
+The gain context (G, k, the count of symbols since the flush, saturating at
+1,024, and the active fields) has its own mcd_ram_1r1w bank of depth
+NUM_CHANNELS, read at stage 0 and written back at stage 1. An item with tok
+takes the committed fields in place of the stored ones, so a channel must see
+tok on its first item after reset, which the checker asserts. The delay line, the taps and the pending half update
 (the quantized error, the shift and a valid flag that an on-time item leaves for
 the item after it) share one channel-context bank of 778 bits per channel, read
 at stage 6 and written at stage 8. At 8 channels the bank holds 6,224 bits, more
@@ -404,8 +412,8 @@ and read at the next on-time item of the channel, at least 8 cycles later. The
 feedback and CMA slots are banks of depth 4 x NUM_CHANNELS and hold the
 quantized errors. The restart counts are registers, reset by rst_n. Complex
 products use three multipliers, so a lane holds 18 multipliers in the filter (10
-by 11 bits at most), none in the tap update, 2 of 18 by 10 bits in the AGC and 4 of at most 13 by
-16 bits for the CMA error.
+by 11 bits at most), none in the tap update, 2 of 18 by 10 bits in the AGC and 4 of at most 12 by
+13 bits for the CMA error.
 
 Assertions
 ----------

@@ -677,10 +677,10 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
         e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 20);
       }
     }
-    double tr = shr(c, yr, 5), ti = shr(c, yi, 5);
-    double cm = sat(c, 8192.0 - shr(c, tr * tr + ti * ti, 3), 16);
-    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 8), 16);
-    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 8), 16);
+    double tr = shr(c, yr, 6), ti = shr(c, yi, 6);
+    double cm = sat(c, 2048.0 - shr(c, tr * tr + ti * ti, 3), 13);
+    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 5), 16);
+    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 5), 16);
     /* the word mcd_car returns for this symbol carries this epoch and restart count */
     e->fb_epoch[slot] = it->epoch;
     e->fb_rcnt[slot] = e->rcnt;

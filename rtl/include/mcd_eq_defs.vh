@@ -44,9 +44,10 @@ localparam integer MCD_EQ_STEP2_W = MCD_EQ_GRAD_W + 1;
 
 // adaptation, the cma error works on y / 2^5
 localparam integer MCD_EQ_REF_LOG2 = 13;
-localparam integer MCD_EQ_CMA_YW = 13;
-localparam integer MCD_EQ_CMA_Y_SHIFT = 5;
-localparam integer MCD_EQ_ERR_W = 16;
+localparam integer MCD_EQ_CMA_YW = 12;
+localparam integer MCD_EQ_CMA_Y_SHIFT = 6;
+localparam integer MCD_EQ_CMA_ONE_LOG2 = 11;
+localparam integer MCD_EQ_CMA_C_W = 13;
 localparam integer MCD_EQ_STEP_BIAS = 1;
 localparam integer MCD_EQ_SLOTS = 4;
 localparam integer MCD_EQ_SLOT_W = 2;
@@ -69,7 +70,6 @@ localparam integer MCD_EQ_STEP_W = 4;
 localparam integer MCD_EQ_SHIFT_W = 5;
 
 // context words
-localparam integer MCD_EQ_GCTX_W = 38;
 localparam integer MCD_EQ_ECODE_W = 2 * MCD_EQ_QW;
 // feedback slot: {sym, epoch, rcnt, track, err q, err i}
 localparam integer MCD_EQ_FB_TRACK = MCD_EQ_ECODE_W;

@@ -123,10 +123,10 @@ static int64_t quant(int64_t v) {
 static long fb_drops;
 
 static void eq_cma_error(int64_t y_i, int64_t y_q, int64_t *e_i, int64_t *e_q) {
-  int64_t t_i = fshift(y_i, 5), t_q = fshift(y_q, 5);
-  int64_t c = sat(8192 - fshift(t_i * t_i + t_q * t_q, 3), 16);
-  *e_i = sat(fshift(t_i * c + 128, 8), 16);
-  *e_q = sat(fshift(t_q * c + 128, 8), 16);
+  int64_t t_i = fshift(y_i, 6), t_q = fshift(y_q, 6);
+  int64_t c = sat(2048 - fshift(t_i * t_i + t_q * t_q, 3), 13);
+  *e_i = sat(fshift(t_i * c + 16, 5), 16);
+  *e_q = sat(fshift(t_q * c + 16, 5), 16);
 }
 
 /* one item; returns y and x, and the symbol index of an on-time item */
