@@ -234,8 +234,28 @@ module mcd_eq #(
   end
 
   wire signed [MCD_EQ_MANT_W+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_MANT_W-1:0]};
-  wire signed [MUL_W-1:0] eq_mul_i_s2 = $signed(eq_mf_i_s2) * eq_mant_s2;
-  wire signed [MUL_W-1:0] eq_mul_q_s2 = $signed(eq_mf_q_s2) * eq_mant_s2;
+  wire [MUL_W-1:0] eq_mul_i_s2;
+  wire [MUL_W-1:0] eq_mul_q_s2;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_SW),
+      .B_W  (MCD_EQ_MANT_W + 2),
+      .OUT_W(MUL_W)
+  ) u_mul_gain_i (
+      .a   (eq_mf_i_s2),
+      .b   (eq_mant_s2),
+      .prod(eq_mul_i_s2)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_SW),
+      .B_W  (MCD_EQ_MANT_W + 2),
+      .OUT_W(MUL_W)
+  ) u_mul_gain_q (
+      .a   (eq_mf_q_s2),
+      .b   (eq_mant_s2),
+      .prod(eq_mul_q_s2)
+  );
 
   // stage 3: exponent shift, rounding and saturation
   reg signed [MUL_W-1:0] eq_mul_i_s3;

@@ -48,19 +48,34 @@ module mcd_eq_cma #(
     cma_waddr_s17 <= cma_slot_pipe[2*SLOT_AW+:SLOT_AW];
   end
 
-  // stage 13: squares
-  wire [CW-1:0] cma_yc_i_s13 = cma_y_i_s13;
-  wire [CW-1:0] cma_yc_q_s13 = cma_y_q_s13;
+  // stage 13: squares, part 0 is i and part 1 is q
+  wire [2*CW-1:0] cma_y_s13 = {cma_y_q_s13, cma_y_i_s13};
+  wire [2*SQ_W-1:0] cma_sq_s13;
   reg signed [SQ_W-1:0] cma_sq_i_s14;
   reg signed [SQ_W-1:0] cma_sq_q_s14;
   reg [CW-1:0] cma_y_i_s14;
   reg [CW-1:0] cma_y_q_s14;
 
+  genvar part;
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_sq
+      mcd_mul_booth #(
+          .A_W  (CW),
+          .B_W  (CW),
+          .OUT_W(SQ_W)
+      ) u_mul (
+          .a   (cma_y_s13[part*CW+:CW]),
+          .b   (cma_y_s13[part*CW+:CW]),
+          .prod(cma_sq_s13[part*SQ_W+:SQ_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    cma_sq_i_s14 <= $signed(cma_yc_i_s13) * $signed(cma_yc_i_s13);
-    cma_sq_q_s14 <= $signed(cma_yc_q_s13) * $signed(cma_yc_q_s13);
-    cma_y_i_s14  <= cma_yc_i_s13;
-    cma_y_q_s14  <= cma_yc_q_s13;
+    cma_sq_i_s14 <= cma_sq_s13[0+:SQ_W];
+    cma_sq_q_s14 <= cma_sq_s13[SQ_W+:SQ_W];
+    cma_y_i_s14  <= cma_y_i_s13;
+    cma_y_q_s14  <= cma_y_q_s13;
   end
 
   // stage 14: modulus error
@@ -87,12 +102,28 @@ module mcd_eq_cma #(
   end
 
   // stage 15: y times the modulus error
+  wire [2*CW-1:0] cma_y_s15 = {cma_y_q_s15, cma_y_i_s15};
+  wire [2*MOD_PROD_W-1:0] cma_prod_s15;
   reg signed [MOD_PROD_W-1:0] cma_prod_i_s16;
   reg signed [MOD_PROD_W-1:0] cma_prod_q_s16;
 
+  generate
+    for (part = 0; part < 2; part = part + 1) begin : g_err
+      mcd_mul_booth #(
+          .A_W  (EW),
+          .B_W  (CW),
+          .OUT_W(MOD_PROD_W)
+      ) u_mul (
+          .a   (cma_dev_s15),
+          .b   (cma_y_s15[part*CW+:CW]),
+          .prod(cma_prod_s15[part*MOD_PROD_W+:MOD_PROD_W])
+      );
+    end
+  endgenerate
+
   always @(posedge clk) begin
-    cma_prod_i_s16 <= $signed(cma_y_i_s15) * $signed(cma_dev_s15);
-    cma_prod_q_s16 <= $signed(cma_y_q_s15) * $signed(cma_dev_s15);
+    cma_prod_i_s16 <= cma_prod_s15[0+:MOD_PROD_W];
+    cma_prod_q_s16 <= cma_prod_s15[MOD_PROD_W+:MOD_PROD_W];
   end
 
   // stage 16: scale and quantize, the quantizer clamps, so the error is not

@@ -23,12 +23,15 @@ module mcd_eq_fir #(
   localparam integer TERM_W = PROD_W + 1;
   localparam integer SW = MCD_EQ_SUM_W;
   localparam signed [SW-1:0] ROUND_HALF = 1 <<< (MCD_EQ_Y_SHIFT - 1);
+  localparam integer MA_W = WU + 1;
+  localparam integer MB_W = WU;
 
   // products, w = a + jb and v = c + jd
   wire [LANES*TERM_W-1:0] fir_re_s9;
   wire [LANES*TERM_W-1:0] fir_im_s9;
 
   genvar ln;
+  genvar km;
   generate
     for (ln = 0; ln < LANES; ln = ln + 1) begin : g_lane
       wire [MULT_IN_W-1:0] fir_op_s8 = fir_in_s8[ln*MULT_IN_W+:MULT_IN_W];
@@ -38,14 +41,39 @@ module mcd_eq_fir #(
       wire [WU:0] fir_w_sum_s8 = fir_op_s8[2*WU+VW+:WU+1];
       wire [VW:0] fir_v_diff_s8 = fir_op_s8[3*WU+VW+1+:VW+1];
       wire [VW:0] fir_v_sum_s8 = fir_op_s8[3*WU+2*VW+2+:VW+1];
+      // w_sum v_i, w_i v_diff and w_q v_sum, each operand in a slot of the
+      // widest, and the fill above the sample operands is never read
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire [3*MA_W-1:0] fir_ma_s8 = {
+        {(WU - VW) {1'b0}}, fir_v_sum_s8, {(WU - VW) {1'b0}}, fir_v_diff_s8, fir_w_sum_s8
+      };
+      wire [3*MB_W-1:0] fir_mb_s8 = {fir_w_q_s8, fir_w_i_s8, {(WU - VW) {1'b0}}, fir_v_i_s8};
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire [3*PROD_W-1:0] fir_k_s8;
+
+      for (km = 0; km < 3; km = km + 1) begin : g_mul
+        localparam integer A_W = (km == 0) ? MA_W : VW + 1;
+        localparam integer B_W = (km == 0) ? VW : MB_W;
+
+        mcd_mul_booth #(
+            .A_W  (A_W),
+            .B_W  (B_W),
+            .OUT_W(PROD_W)
+        ) u_mul (
+            .a   (fir_ma_s8[km*MA_W+:A_W]),
+            .b   (fir_mb_s8[km*MB_W+:B_W]),
+            .prod(fir_k_s8[km*PROD_W+:PROD_W])
+        );
+      end
+
       reg signed [PROD_W-1:0] fir_k1_s9;
       reg signed [PROD_W-1:0] fir_k2_s9;
       reg signed [PROD_W-1:0] fir_k3_s9;
 
       always @(posedge clk) begin
-        fir_k1_s9 <= $signed(fir_v_i_s8) * $signed(fir_w_sum_s8);
-        fir_k2_s9 <= $signed(fir_w_i_s8) * $signed(fir_v_diff_s8);
-        fir_k3_s9 <= $signed(fir_w_q_s8) * $signed(fir_v_sum_s8);
+        fir_k1_s9 <= fir_k_s8[0*PROD_W+:PROD_W];
+        fir_k2_s9 <= fir_k_s8[1*PROD_W+:PROD_W];
+        fir_k3_s9 <= fir_k_s8[2*PROD_W+:PROD_W];
       end
 
       assign fir_re_s9[ln*TERM_W+:TERM_W] = $signed(

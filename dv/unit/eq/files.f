@@ -1,4 +1,5 @@
 rtl/mcd_ram_1r1w.v
+rtl/mcd_mul_booth.v
 rtl/mcd_eq_sat.v
 rtl/mcd_eq_quant.v
 rtl/mcd_eq_grad.v
