@@ -50,7 +50,9 @@ module mcd_demap_est #(
   localparam integer PROD_W = 2 * DEMAP_SCALE_M_W;
   localparam integer MER_PROD_W = 31;
   localparam [5:0] SE_BASE = DEMAP_SCALE_E_BASE[5:0];
-  localparam signed [W_W:0] LLR_MAX = {{(W_W - 5) {1'b0}}, DEMAP_LLR_MAX[5:0]};
+  localparam integer NARROW_W = MCD_LLR_W + 2;
+  localparam signed [NARROW_W:0] LLR_ONE = 1;
+  localparam signed [NARROW_W:0] LLR_MAX = {{(NARROW_W - 5) {1'b0}}, DEMAP_LLR_MAX[5:0]};
   localparam signed [8:0] SCALE_E_MAX = {3'd0, DEMAP_SCALE_E_MAX[5:0]};
   localparam signed [MER_PROD_W-1:0] MER_ROUND = 1 << (DEMAP_DB_SHIFT - 1);
   localparam signed [MER_PROD_W-1:0] MER_MAX = (1 << MCD_MER_W) - 1;
@@ -88,23 +90,27 @@ module mcd_demap_est #(
   endfunction
 
   // round by the scale shift and saturate to the symmetric 6-bit range. The shift
-  // by se - 1 followed by (v + 1) >>> 1 equals (w + 2^(se-1)) >>> se and keeps
-  // the adder at the width of w.
+  // by se - 1 followed by (v + 1) >>> 1 equals (w + 2^(se-1)) >>> se. A shifted
+  // value outside 8 bits always saturates, so the rounding adder is 9 bits wide.
   function [MCD_LLR_W-1:0] llr_round;
     input signed [W_W-1:0] value;
     input [DEMAP_SCALE_E_W-1:0] shift;
     reg [DEMAP_SCALE_E_W-1:0] pre_shift;
-    reg signed [W_W:0] shifted;
-    reg signed [W_W:0] rounded;
+    reg signed [W_W-1:0] shifted;
+    reg signed [NARROW_W:0] rounded;
     begin
-      pre_shift = (shift > W_W[DEMAP_SCALE_E_W-1:0]) ? W_W[DEMAP_SCALE_E_W-1:0] : shift - 1'b1;
-      shifted   = $signed({value[W_W-1], value}) >>> pre_shift;
+      pre_shift = (shift == {DEMAP_SCALE_E_W{1'b0}}) ? {DEMAP_SCALE_E_W{1'b0}} :
+          (shift > W_W[DEMAP_SCALE_E_W-1:0]) ? W_W[DEMAP_SCALE_E_W-1:0] : shift - 1'b1;
+      shifted = value >>> pre_shift;
       if (shift == {DEMAP_SCALE_E_W{1'b0}}) begin
-        rounded = {value[W_W-1], value};
+        rounded = {shifted[NARROW_W-1], shifted[NARROW_W-1:0]};
       end else begin
-        rounded = (shifted + $signed({{W_W{1'b0}}, 1'b1})) >>> 1;
+        rounded = ($signed({shifted[NARROW_W-1], shifted[NARROW_W-1:0]}) + LLR_ONE) >>> 1;
       end
-      if (rounded > LLR_MAX) begin
+      if ((shifted[W_W-1:NARROW_W-1] != {(W_W - NARROW_W + 1) {1'b0}}) &&
+          (shifted[W_W-1:NARROW_W-1] != {(W_W - NARROW_W + 1) {1'b1}})) begin
+        llr_round = shifted[W_W-1] ? -LLR_MAX[MCD_LLR_W-1:0] : LLR_MAX[MCD_LLR_W-1:0];
+      end else if (rounded > LLR_MAX) begin
         llr_round = LLR_MAX[MCD_LLR_W-1:0];
       end else if (rounded < -LLR_MAX) begin
         llr_round = -LLR_MAX[MCD_LLR_W-1:0];
