@@ -273,6 +273,14 @@ first block ends. The active modulation is a register per channel, reset by
 rst_n. The unit keeps no copy of the active epoch, which only the checker
 needs, so the checker latches its own from the items with tok.
 
+Area
+----
+
+``make synth BUILD=small UNIT=mcd_demap`` gives 17,554 ASAP7 cells with a setup
+slack of 1,238 ps at the slow corner before placement. About 4,200 of these
+cells are the two context RAMs, which mcd_ram_1r1w builds from flip-flops, as
+counted with the RAMs kept as separate modules in the same run.
+
 Verification
 ------------
 
