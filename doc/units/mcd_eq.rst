@@ -395,22 +395,22 @@ NUM_CHANNELS, read at stage 0 and written back at stage 1. An item with tok
 takes the committed fields in place of the stored ones, so a channel must see
 tok on its first item after reset, which the checker asserts. The delay line,
 the taps and the pending half update (the quantized error, the shift and a valid
-flag that an on-time item leaves for the item after it) share one channel-
-context bank of 778 bits per channel, read at stage 6 and written at stage 8. At
-8 channels the bank holds 6,224 bits, more than the 4,096 bits above which
-mcd_ram_1r1w maps an array to register-file macros in synthesis, so it takes no
-flip-flops. The tap update needs the regressor from the same read, so the word
-is written 2 cycles after it is read. When the next item of the channel follows
-exactly 2 cycles later, its read would meet the write. That read is suppressed
-and the word being written is registered and used at stage 7 in its place. The
-kept-sum bank is written at stage 11 of an item that is not on time and read at
-stage 10 of the next one, at least one cycle after the write because items of a
-channel are at least 2 cycles apart. Each part of the complex product of a
-10-bit tap and a 9-bit sample stays below 2^18 in magnitude, so the kept sum of
-five lanes fits in 22 bits per part, and the bank keeps only those. The AGC
-error bank is written at stage 5 of an on-time item and read at the next on-time
-item of the channel, at least 8 cycles later. The feedback and CMA slots are
-banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The restart
+flag that an on-time item leaves for the item after it) share one
+channel-context bank of 778 bits per channel, read at stage 6 and written at
+stage 8. At 8 channels the bank holds 6,224 bits, more than the 4,096 bits above
+which mcd_ram_1r1w maps an array to register-file macros in synthesis, so it
+takes no flip-flops. The tap update needs the regressor from the same read, so
+the word is written 2 cycles after it is read. When the next item of the channel
+follows exactly 2 cycles later, its read would meet the write. That read is
+suppressed and the word being written is registered and used at stage 7 in its
+place. The kept-sum bank is written at stage 11 of an item that is not on time
+and read at stage 10 of the next one, at least one cycle after the write because
+items of a channel are at least 2 cycles apart. Each part of the complex product
+of a 10-bit tap and a 9-bit sample stays below 2^18 in magnitude, so the kept
+sum of five lanes fits in 22 bits per part, and the bank keeps only those. The
+AGC error bank is written at stage 5 of an on-time item and read at the next
+on-time item of the channel, at least 8 cycles later. The feedback and CMA slots
+are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The restart
 counts are registers, reset by rst_n. Complex products use three multipliers, so
 a lane holds 18 multipliers in the filter (10 by 11 bits at most), 2 of 18 by 10
 bits in the AGC and 4 of at most 12 by 13 bits for the CMA error, each an
