@@ -41,8 +41,6 @@ module mcd_demap #(
   localparam signed [ROT_W-1:0] ROT_ROUND = {
     {(ROT_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}
   };
-  localparam integer R_W = DEMAP_YW + 2 + DEMAP_R_FRAC;
-  localparam [DEMAP_YW+15:0] DIAG_ROUND = 1 << (DEMAP_Q - DEMAP_R_FRAC - 1);
   localparam signed [DQ_W-1:0] DQ_ROUND = {{(DQ_W - DEMAP_Q) {1'b0}}, 1'b1, {(DEMAP_Q - 1) {1'b0}}};
 
   // input item
@@ -268,7 +266,7 @@ module mcd_demap #(
   );
 
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_diag_prod_s3 + DIAG_ROUND;
+  wire [DEMAP_YW+15:0] demap_diag_full_s3 = demap_diag_prod_s3 + ROT_ROUND[DEMAP_YW+15:0];
   /* verilator lint_on UNUSEDSIGNAL */
   wire signed [DEMAP_YW+1:0] demap_abs_ui_s3 = demap_ui_s3[DEMAP_YW+1] ? -demap_ui_s3 : demap_ui_s3;
   wire signed [DEMAP_YW+1:0] demap_abs_uq_s3 = demap_uq_s3[DEMAP_YW+1] ? -demap_uq_s3 : demap_uq_s3;
@@ -282,7 +280,7 @@ module mcd_demap #(
   reg [DEMAP_YW-1:0] demap_abs_q_s4;
   reg demap_near_i_s4;
   reg demap_near_q_s4;
-  reg [R_W-1:0] demap_diag_s4;
+  reg [DEMAP_YW+1:0] demap_diag_s4;
   reg signed [DEMAP_YW+1:0] demap_ui_s4;
   reg signed [DEMAP_YW+1:0] demap_uq_s4;
   reg signed [DEMAP_YW+1:0] demap_abs_ui_s4;
@@ -308,7 +306,7 @@ module mcd_demap #(
     demap_abs_q_s4 <= demap_abs_q_s3;
     demap_near_i_s4 <= demap_near_i_s3;
     demap_near_q_s4 <= demap_near_q_s3;
-    demap_diag_s4 <= demap_diag_full_s3[DEMAP_YW+15:DEMAP_Q-DEMAP_R_FRAC];
+    demap_diag_s4 <= demap_diag_full_s3[DEMAP_YW+15:DEMAP_Q];
     demap_ui_s4 <= demap_ui_s3;
     demap_uq_s4 <= demap_uq_s3;
     demap_abs_ui_s4 <= demap_abs_ui_s3;
@@ -343,9 +341,8 @@ module mcd_demap #(
       ((demap_mod_s4 != MCD_MOD_BPSK) && !demap_near_i_s4 && !demap_near_q_s4);
   wire demap_q_dec_s4 = (demap_mod_s4 != MCD_MOD_BPSK) && (demap_mod_s4 != MCD_MOD_QPSK) &&
       !demap_near_i_s4 && demap_near_q_s4;
-  wire [R_W-1:0] demap_r_s4 = demap_diag_dec_s4 ? demap_diag_s4 : {
-    2'b00, demap_q_dec_s4 ? demap_abs_q_s4 : demap_abs_i_s4, {DEMAP_R_FRAC{1'b0}}
-  };
+  wire [DEMAP_YW+1:0] demap_r_s4 = demap_diag_dec_s4 ? demap_diag_s4 :
+      (demap_q_dec_s4 ? {2'b00, demap_abs_q_s4} : {2'b00, demap_abs_i_s4});
 
   wire [DEMAP_SP_W-1:0] demap_sp_s4 = demap_sums_s4[DEMAP_SP_W-1:0];
   wire [DEMAP_SR_W-1:0] demap_sr_s4 = demap_sums_s4[DEMAP_SP_W+:DEMAP_SR_W];
@@ -353,7 +350,7 @@ module mcd_demap #(
   wire demap_valid_s4 = demap_sums_s4[DEMAP_SUMS_W-1];
   wire [DEMAP_SP_W-1:0] demap_sp_new_s4 = demap_sp_s4 +
       {{(DEMAP_SP_W - 2 * DEMAP_YW - 1) {1'b0}}, demap_pow_s4};
-  wire [DEMAP_SR_W-1:0] demap_sr_new_s4 = demap_sr_s4 + {{(DEMAP_SR_W - R_W) {1'b0}}, demap_r_s4};
+  wire [DEMAP_SR_W-1:0] demap_sr_new_s4 = demap_sr_s4 + {{(DEMAP_SR_W - DEMAP_YW - 2) {1'b0}}, demap_r_s4};
   wire demap_end_s4 = &demap_count_s4;
 
   assign demap_sums_we_s4 = demap_vld_s4;
@@ -482,7 +479,7 @@ module mcd_demap #(
   wire signed [DQ_W-1:0] demap_d2_full_s5 = (demap_dq2_s5 + DQ_ROUND) >>> DEMAP_Q;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // squares of the amplitude sum, split in halves
+  // squares of the amplitude sum, split in halves of 14 bits
   localparam integer HALF_W = DEMAP_SR_W / 2;
   wire [  HALF_W-1:0] demap_sr_hi_s5 = demap_sr_s5[DEMAP_SR_W-1:HALF_W];
   wire [  HALF_W-1:0] demap_sr_lo_s5 = demap_sr_s5[HALF_W-1:0];
@@ -540,10 +537,7 @@ module mcd_demap #(
 
   // block-end estimate, scale and llr rounding
   mcd_demap_est #(
-      .NUM_CHANNELS(N),
-      .SP_W(DEMAP_SP_W),
-      .SR_W(DEMAP_SR_W),
-      .D_W(DEMAP_D_W)
+      .NUM_CHANNELS(N)
   ) u_est (
       .clk(clk),
       .rst_n(rst_n),

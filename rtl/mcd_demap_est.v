@@ -1,27 +1,24 @@
 module mcd_demap_est #(
-    parameter integer NUM_CHANNELS = 8,
-    parameter integer SP_W = 34,
-    parameter integer SR_W = 22,
-    parameter integer D_W = 15
+    parameter integer NUM_CHANNELS = 8
 ) (
     input wire clk,
     input wire rst_n,
 
     // symbol and block sums from stage 6
-    input wire            demap_vld_s6,
-    input wire [    12:0] demap_hdr_s6,
-    input wire [     2:0] demap_flags_s6,
-    input wire [     1:0] demap_mod_s6,
-    input wire            demap_valid_s6,
-    input wire            demap_end_s6,
-    input wire [SP_W-1:0] demap_sp_s6,
-    input wire [SR_W-1:0] demap_sr_s6,
-    input wire [ D_W-1:0] demap_d0_s6,
-    input wire [ D_W-1:0] demap_d1_s6,
-    input wire [ D_W-1:0] demap_d2_s6,
-    input wire [SR_W-1:0] demap_sq_hh_s6,
-    input wire [SR_W-1:0] demap_sq_hl_s6,
-    input wire [SR_W-1:0] demap_sq_ll_s6,
+    input wire        demap_vld_s6,
+    input wire [12:0] demap_hdr_s6,
+    input wire [ 2:0] demap_flags_s6,
+    input wire [ 1:0] demap_mod_s6,
+    input wire        demap_valid_s6,
+    input wire        demap_end_s6,
+    input wire [37:0] demap_sp_s6,
+    input wire [23:0] demap_sr_s6,
+    input wire [16:0] demap_d0_s6,
+    input wire [16:0] demap_d1_s6,
+    input wire [16:0] demap_d2_s6,
+    input wire [23:0] demap_sq_hh_s6,
+    input wire [23:0] demap_sq_hl_s6,
+    input wire [23:0] demap_sq_ll_s6,
 
     // soft decisions
     output reg        demap_vld,
@@ -162,7 +159,7 @@ module mcd_demap_est #(
   end
 
   // stage 8, signal and error power
-  wire [DEMAP_SP_W-1:0] demap_psig_s7 = demap_sq_s7[SQ_W-1:DEMAP_PSIG_SHIFT];
+  wire [DEMAP_SP_W-1:0] demap_psig_s7 = demap_sq_s7[SQ_W-1:DEMAP_BLOCK_LOG2];
   wire signed [DEMAP_SP_W:0] demap_perr_raw_s7 = $signed(
       {1'b0, demap_sp_s7}
   ) - $signed(

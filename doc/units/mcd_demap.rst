@@ -54,15 +54,14 @@ them. An item with flush clears the channel's contexts first.
 Symbol width
 ------------
 
-The unit works on the symbol rounded to 12 bits,
+The unit works on the symbol rounded to 14 bits,
 
-   z = sat_12(floor((y + 2^5) / 2^6))    (each part)
+   z = sat_14(floor((y + 2^3) / 2^4))    (each part)
 
-where sat_12 clamps to the range of a 12-bit signed number. At the radius of
-8192 used by mcd_car the points lie at 128 in z, so the rounding noise is about
-50 dB below the symbol power. That adds less than 0.01 dB to the noise at
-Es/N0 20 dB and about 0.13 dB at 35 dB, the highest MER that the estimate has
-to resolve. The width is set from this budget. Every formula below uses z in place of y, and all its sums, distances
+where sat_14 clamps to the range of a 14-bit signed number. At the radius of
+8192 used by mcd_car the points lie at 512 in z, so the rounding noise is about
+62 dB below the symbol power, far under the 35 dB that the MER estimate has to
+resolve. Every formula below uses z in place of y, and all its sums, distances
 and scales are in units of z.
 
 Block estimate
@@ -70,8 +69,7 @@ Block estimate
 
 A block is 1024 symbols, counted from the flush. For each symbol z the
 decision d is the nearest point of the modulation, chosen as in mcd_car
-(sgn(0) = +1, 8PSK sectors by the tangent 53/128), and the projection on it,
-with two fractional bits, is
+(sgn(0) = +1, 8PSK sectors by the tangent 53/128), and the projection on it is
 
 .. list-table::
    :header-rows: 1
@@ -79,22 +77,19 @@ with two fractional bits, is
    * - Decision
      - Projection r
    * - BPSK, or 8PSK on the I axis
-     - 4 abs(z_i)
+     - abs(z_i)
    * - 8PSK on the Q axis
-     - 4 abs(z_q)
+     - abs(z_q)
    * - QPSK, or 8PSK on a diagonal
-     - ((abs(z_i) + abs(z_q)) 11585 + 2048) >> 12
+     - ((abs(z_i) + abs(z_q)) 11585 + 8192) >> 14
 
-The fractional bits are kept because at 20 dB the noise power is about a
-hundredth of SP, so a relative bias of 5 x 10^-5 in the mean of r moves the MER
-by about 0.04 dB. An integer r at the radius 128 of z has a bias of that size. The block sums
-SR = sum of r (24 bits) and SP = sum of z_i^2 + z_q^2 (34 bits) run over the
-block. At the last symbol of the block, sums including it:
+The block sums SR = sum of r (24 bits) and SP = sum of z_i^2 + z_q^2 (38 bits)
+run over the block. At the last symbol of the block, sums including it:
 
-   Psig = floor(SR^2 / 2^14), Perr = max(SP - Psig, 1)
+   Psig = floor(SR^2 / 1024), Perr = max(SP - Psig, 1)
 
-The amplitude is SR/4096 and the noise variance per complex symbol Perr/1024,
-so the MER is 10 log10(Psig / Perr) and the LLR scale SR / (2 Perr). The sums
+The amplitude is SR/1024 and the noise variance per complex symbol Perr/1024,
+so the MER is 10 log10(Psig / Perr) and the LLR scale 2 SR / Perr. The sums
 then restart from zero.
 
 Logarithm and reciprocal
@@ -102,13 +97,13 @@ Logarithm and reciprocal
 
 A positive value x of W bits is normalized by its leading zero count lz, with
 n = x << lz. Two 64-entry tables are indexed by the six bits below the leading
-one of a 34-bit value, f = n[32:27]:
+one of a 38-bit value, f = n[36:31]:
 
    LT[f] = round(1024 log2(1 + (f + 0.5)/64))
 
    RT[f] = round(65536 / (64 + f + 0.5))
 
-With L(x) = 1024 (33 - lz) + LT[f] for x of 34 bits, the MER is
+With L(x) = 1024 (37 - lz) + LT[f] for x of 38 bits, the MER is
 
    delta = L(Psig) - L(Perr)
 
@@ -118,7 +113,7 @@ in Q8.8 dB, and 0 when Psig is 0. The constant 3083/4096 converts 1/1024 of an
 octave to 1/256 dB.
 
 For the scale, SR is normalized in 24 bits with mantissa q = n[23:14] and zero
-count zr, and Perr in 34 bits with index fe and zero count ze. With
+count zr, and Perr in 38 bits with index fe and zero count ze. With
 p = q RT[fe], which lies in [2^18, 2^20):
 
 .. list-table::
@@ -129,15 +124,15 @@ p = q RT[fe], which lies in [2^18, 2^20):
      - Shift se
    * - p[19] = 1
      - p[19:10]
-     - 20 - ze + zr
+     - 22 - ze + zr
    * - p[19] = 0
      - p[18:9]
-     - 21 - ze + zr
+     - 23 - ze + zr
 
-so that SR / (2 Perr) = sm 2^-se. A shift below 0 is replaced by sm = 1023,
+so that 2 SR / Perr = sm 2^-se. A shift below 0 is replaced by sm = 1023,
 se = 0, and one above 63 by 63. SR = 0 gives sm = 0, se = 0. After a flush,
-and until the channel's first block ends, the scale is sm = 512, se = 12
-(2^-3, which is 10 dB Es/N0 at the radius 128 of z). A block's scale applies
+and until the channel's first block ends, the scale is sm = 512, se = 14
+(2^-5, which is 10 dB Es/N0 at the radius 512 of z). A block's scale applies
 from the first symbol of the next block.
 
 LLRs
@@ -260,8 +255,8 @@ Contexts
      - Fields
      - Read, write
    * - sums
-     - 69
-     - SP [33:0], SR [57:34], count [67:58], scale valid [68]
+     - 73
+     - SP [37:0], SR [61:38], count [71:62], scale valid [72]
      - cycle 3, cycle 4
    * - scale
      - 16

@@ -1086,11 +1086,11 @@ static int lzc(uint64_t x, int width) {
 }
 
 static int64_t demap_log(uint64_t x) {
-  int z = lzc(x, 34);
+  int z = lzc(x, 38);
   uint64_t n = x << z;
-  int f = (int)((n >> 27) & 63);
+  int f = (int)((n >> 31) & 63);
   int64_t lt = (int64_t)floor(1024.0 * log2(1.0 + (f + 0.5) / 64.0) + 0.5);
-  return 1024 * (33 - z) + lt;
+  return 1024 * (37 - z) + lt;
 }
 
 static int64_t asr_round(int64_t w, int se) { return se == 0 ? w : (w + ((int64_t)1 << (se - 1))) >> se; }
@@ -1155,21 +1155,20 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
     d->dsr = d->dsp = 0.0;
     d->count = 0;
     d->sm = 512;
-    d->se = 12;
+    d->se = 14;
     d->dscale = ldexp(1.0, -9);
   }
-  /* the fixed chain works on the symbol rounded to 12 bits, the double chain on y itself */
-  double zi = fx ? sat(c, rnd(c, it->re, 6), 12) : it->re;
-  double zq = fx ? sat(c, rnd(c, it->im, 6), 12) : it->im;
+  /* the fixed chain works on the symbol rounded to 14 bits, the double chain on y itself */
+  double zi = fx ? sat(c, rnd(c, it->re, 4), 14) : it->re;
+  double zq = fx ? sat(c, rnd(c, it->im, 4), 14) : it->im;
   double pr, pi, e;
   int sector;
   car_decide(fx, d->mod, zi, zq, &pr, &pi, &e, &sector);
   double ax = fabs(zi), ay = fabs(zq);
-  /* the fixed projection carries two fractional bits */
   double r;
-  if (sector == 0) r = fx ? 4.0 * ax : ax;
-  else if (sector == 1) r = fx ? 4.0 * ay : ay;
-  else r = fx ? floor(((ax + ay) * 11585.0 + 2048.0) / 4096.0) : (ax + ay) * M_SQRT1_2;
+  if (sector == 0) r = ax;
+  else if (sector == 1) r = ay;
+  else r = fx ? floor(((ax + ay) * 11585.0 + 8192.0) / 16384.0) : (ax + ay) * M_SQRT1_2;
 
   if (fx) demap_llr_fixed(d, zi, zq, llr);
   else demap_llr_double(d, zi, zq, llr);
@@ -1185,8 +1184,8 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
   d->count = 0;
   if (fx) {
     uint64_t sr = (uint64_t)d->sr & ((1ull << 24) - 1);
-    uint64_t sp = (uint64_t)d->sp & ((1ull << 34) - 1);
-    uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 14);
+    uint64_t sp = (uint64_t)d->sp & ((1ull << 38) - 1);
+    uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr = (int64_t)sp - (int64_t)psig;
     if (perr < 1) perr = 1;
     if (psig == 0) {
@@ -1203,17 +1202,17 @@ static void demap_stage(mcd_chain_t *c, mcd_item_t *it, int *llr) {
     } else {
       int zr = lzc(sr, 24);
       uint64_t q = ((sr << zr) >> 14) & 1023;
-      int ze = lzc((uint64_t)perr, 34);
-      int fe = (int)((((uint64_t)perr << ze) >> 27) & 63);
+      int ze = lzc((uint64_t)perr, 38);
+      int fe = (int)((((uint64_t)perr << ze) >> 31) & 63);
       uint64_t rt = (uint64_t)floor(65536.0 / (64.0 + fe + 0.5) + 0.5);
       uint64_t p = q * rt;
       int sm, se;
       if ((p >> 19) & 1) {
         sm = (int)((p >> 10) & 1023);
-        se = 20 - ze + zr;
+        se = 22 - ze + zr;
       } else {
         sm = (int)((p >> 9) & 1023);
-        se = 21 - ze + zr;
+        se = 23 - ze + zr;
       }
       if (se < 0) {
         sm = 1023;

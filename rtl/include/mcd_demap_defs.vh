@@ -1,15 +1,12 @@
 // demapper widths and constants
 
-// symbols are rounded to z = y / 64 in 12 bits
-localparam integer DEMAP_YW = 12;
-localparam integer DEMAP_Y_SHIFT = 6;
+// symbols are rounded to z = y / 16 in 14 bits
+localparam integer DEMAP_YW = 14;
+localparam integer DEMAP_Y_SHIFT = 4;
 
 localparam integer DEMAP_BLOCK_LOG2 = 10;
-localparam integer DEMAP_SP_W = 34;
+localparam integer DEMAP_SP_W = 38;
 localparam integer DEMAP_SR_W = 24;
-// projections and their sum carry two fractional bits
-localparam integer DEMAP_R_FRAC = 2;
-localparam integer DEMAP_PSIG_SHIFT = DEMAP_BLOCK_LOG2 + 2 * DEMAP_R_FRAC;
 localparam integer DEMAP_SUMS_W = DEMAP_SP_W + DEMAP_SR_W + DEMAP_BLOCK_LOG2 + 1;
 localparam integer DEMAP_SCALE_M_W = 10;
 localparam integer DEMAP_SCALE_E_W = 6;
@@ -18,11 +15,11 @@ localparam integer DEMAP_TAB_ADDR_W = 6;
 localparam integer DEMAP_LOG_W = 10;
 localparam integer DEMAP_LZ_W = 6;
 
-// default scale 2^-3 until the first block ends
+// default scale 2^-5 until the first block ends
 localparam [DEMAP_SCALE_M_W-1:0] DEMAP_SCALE_M_DEFAULT = 10'd512;
-localparam [DEMAP_SCALE_E_W-1:0] DEMAP_SCALE_E_DEFAULT = 6'd12;
+localparam [DEMAP_SCALE_E_W-1:0] DEMAP_SCALE_E_DEFAULT = 6'd14;
 localparam integer DEMAP_SCALE_E_MAX = 63;
-localparam integer DEMAP_SCALE_E_BASE = 20;
+localparam integer DEMAP_SCALE_E_BASE = 22;
 
 // q14 constants
 localparam integer DEMAP_Q = 14;

@@ -30,10 +30,10 @@ static int dm_log[64], dm_recip[64];
 
 static int64_t dm_rnd14(int64_t v) { return (v + 8192) >> 14; }
 
-/* symbol rounded to 12 bits */
+/* symbol rounded to 14 bits */
 static int64_t dm_z(int64_t y) {
-  int64_t z = (y + 32) >> 6;
-  return z > 2047 ? 2047 : z < -2048 ? -2048 : z;
+  int64_t z = (y + 8) >> 4;
+  return z > 8191 ? 8191 : z < -8192 ? -8192 : z;
 }
 
 void demap_model_reset(void) {
@@ -82,17 +82,16 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
   /* decision and projection */
   int64_t ai = yi < 0 ? -yi : yi, aq = yq < 0 ? -yq : yq;
   int near_i = (aq << 7) <= 53 * ai, near_q = (ai << 7) <= 53 * aq;
-  /* projection with two fractional bits */
-  int64_t diag = ((ai + aq) * 11585 + 2048) >> 12;
+  int64_t diag = ((ai + aq) * 11585 + 8192) >> 14;
   int64_t r;
-  if (mod == 0) r = 4 * ai;
+  if (mod == 0) r = ai;
   else if (mod == 1) r = diag;
-  else if (near_i) r = 4 * ai;
-  else if (near_q) r = 4 * aq;
+  else if (near_i) r = ai;
+  else if (near_q) r = aq;
   else r = diag;
 
   /* scale of this symbol */
-  int sm = c->valid ? c->sm : 512, se = c->valid ? c->se : 12;
+  int sm = c->valid ? c->sm : 512, se = c->valid ? c->se : 14;
 
   /* distance differences */
   int64_t d0, d1 = 0, d2 = 0;
@@ -131,17 +130,17 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
   c->sr += (uint64_t)r;
   if (c->count == DM_BLOCK - 1) {
     uint64_t sr = c->sr & ((1u << 24) - 1);
-    uint64_t sp = c->sp & (((uint64_t)1 << 34) - 1);
-    uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 14);
+    uint64_t sp = c->sp & (((uint64_t)1 << 38) - 1);
+    uint64_t psig = (uint64_t)(((unsigned __int128)sr * sr) >> 10);
     int64_t perr_raw = (int64_t)sp - (int64_t)psig;
     uint64_t perr = perr_raw < 1 ? 1 : (uint64_t)perr_raw;
-    int ze = dm_lzc(perr, 34), zs = dm_lzc(psig, 34), zr = dm_lzc(sr, 24);
-    int fe = (int)(((perr << ze) >> 27) & 63);
-    int fs = (int)(((psig << zs) >> 27) & 63);
+    int ze = dm_lzc(perr, 38), zs = dm_lzc(psig, 38), zr = dm_lzc(sr, 24);
+    int fe = (int)(((perr << ze) >> 31) & 63);
+    int fs = (int)(((psig << zs) >> 31) & 63);
     int q = (int)(((sr << zr) >> 14) & 1023);
     /* mer */
-    int lsig = 1024 * (33 - zs) + dm_log[fs];
-    int lerr = 1024 * (33 - ze) + dm_log[fe];
+    int lsig = 1024 * (37 - zs) + dm_log[fs];
+    int lerr = 1024 * (37 - ze) + dm_log[fe];
     int64_t merv = ((int64_t)(lsig - lerr) * 3083 + 2048) >> 12;
     if (psig == 0 || merv < 0) merv = 0;
     if (merv > 65535) merv = 65535;
@@ -152,10 +151,10 @@ int demap_model_item(int hdr, int yi_in, int yq_in, int ctl_mod, int *mer_vld, i
     int nsm, nse;
     if (p >> 19) {
       nsm = (p >> 10) & 1023;
-      nse = 20 - ze + zr;
+      nse = 22 - ze + zr;
     } else {
       nsm = (p >> 9) & 1023;
-      nse = 21 - ze + zr;
+      nse = 23 - ze + zr;
     }
     if (sr == 0) {
       nsm = 0;
