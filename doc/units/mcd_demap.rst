@@ -62,7 +62,10 @@ where sat_14 clamps to the range of a 14-bit signed number. At the radius of
 8192 used by mcd_car the points lie at 512 in z, so the rounding noise is about
 62 dB below the symbol power, far under the 35 dB that the MER estimate has to
 resolve. Every formula below uses z in place of y, and all its sums, distances
-and scales are in units of z.
+and scales are in units of z. A narrower z is not used, because Perr is the
+difference of two sums that agree to within the noise power, and with z in 12
+bits the rounding of r moves Psig enough that the MER reads far too high from
+about 38 dB.
 
 Block estimate
 --------------
@@ -271,8 +274,8 @@ needs, so the checker latches its own from the items with tok.
 Area
 ----
 
-``make synth BUILD=small UNIT=mcd_demap`` gives 17,554 ASAP7 cells with a setup
-slack of 1,238 ps at the slow corner before placement. About 4,200 of these
+``make synth BUILD=small UNIT=mcd_demap`` gives 19,499 ASAP7 cells with a setup
+slack of 1,097 ps at the slow corner before placement. About 4,400 of these
 cells are the two context RAMs, which mcd_ram_1r1w builds from flip-flops, as
 counted with the RAMs kept as separate modules in the same run.
 
