@@ -183,8 +183,9 @@ on-time items only:
    y_n = sat_18(floor((Y_n + 1) / 2))
 
 so y is in LSBs of x. The two widths are set from the MER budget. The rounding
-of v and of the taps each adds noise about 43 dB and 45 dB below the symbol
-power, which costs less than 0.05 dB of MER at Es/N0 20 dB. A flush sets W[4] = 2^18 (one) and every other tap to
+of v adds noise about 43 dB below the symbol power and the rounding of the taps
+about 45 dB, which together cost less than 0.05 dB of MER at Es/N0 20 dB and
+about 1.5 dB at 40 dB. A flush sets W[4] = 2^18 (one) and every other tap to
 zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
 reference tap. It leaves four taps for precursors and six for postcursors.
 
