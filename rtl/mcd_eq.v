@@ -48,30 +48,26 @@ module mcd_eq #(
   localparam integer TAPS_W = MCD_EQ_TAPS * TAP_CX_W;
   localparam integer CTX_W = LINE_W + TAPS_W + MCD_EQ_PEND_W;
   localparam integer WU = MCD_EQ_TAP_USE_W;
-  localparam integer PROD_W = MCD_SW + MCD_EQ_GAIN_FRAC + 2;
+  localparam integer MUL_W = MCD_SW + MCD_EQ_MANT_W + 2;
+  localparam integer MANT_DROP = MCD_EQ_GAIN_FRAC - MCD_EQ_MANT_W;
+  localparam integer PROD_W = MUL_W + MANT_DROP;
   localparam integer GSUM_W = MCD_EQ_GAIN_W + 2;
   localparam integer TSUM_W = MCD_EQ_GRAD_W + 1;
+  localparam integer STEP2_W = MCD_EQ_STEP2_W;
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
   localparam integer KEPT_W = 2 * MCD_EQ_KEPT_W;
   localparam integer OUT_STAGES = MCD_EQ_LATENCY;
+  localparam integer GCTX_CFG_LSB = MCD_EQ_GAIN_W + MCD_FB_SYM_W + MCD_EQ_AGE_W;
+  localparam integer GCTX_W = GCTX_CFG_LSB + MCD_EQ_CFG_W;
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [XW:0] V_HALF = 1 <<< (MCD_EQ_V_SHIFT - 1);
   localparam [MCD_EQ_AGE_W-1:0] AGE_MAX = 1 << MCD_EQ_HOLD_MAX_LOG2;
-  localparam [MCD_EQ_CFG_W-1:0] RST_CFG = {
-    MCD_RST_EQ[MCD_EQ_FREEZE],
-    MCD_RST_EQ[MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
-    MCD_RST_EQ[MCD_EQ_CMA_MU_LSB+:MCD_EQ_STEP_W],
-    MCD_RST_AGC[MCD_AGC_RATE_LSB+:4],
-    MCD_RST_AGC[MCD_AGC_TARGET_LSB+:16]
-  };
 
   // header fields
   wire [CH_AW-1:0] eq_idx_s0 = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
-  wire eq_tok_s0 = mf_hdr[MCD_HDR_TOK];
   wire eq_ontime_s0 = mf_hdr[MCD_HDR_ONTIME];
 
-  // active configuration, loaded on tok items
-  reg [N*MCD_EQ_CFG_W-1:0] eq_act_cfg;
+  // committed configuration of the item's channel, used when it carries tok
   wire [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s0 = {
     ctl_eq[eq_idx_s0*32+MCD_EQ_FREEZE],
     ctl_eq[eq_idx_s0*32+MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
@@ -79,16 +75,6 @@ module mcd_eq #(
     ctl_agc[eq_idx_s0*32+MCD_AGC_RATE_LSB+:4],
     ctl_agc[eq_idx_s0*32+MCD_AGC_TARGET_LSB+:16]
   };
-  wire [MCD_EQ_CFG_W-1:0] eq_cfg_s0 =
-      eq_tok_s0 ? eq_ctl_cfg_s0 : eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W];
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_act_cfg <= {N{RST_CFG}};
-    end else if (mf_vld && eq_tok_s0) begin
-      eq_act_cfg[eq_idx_s0*MCD_EQ_CFG_W+:MCD_EQ_CFG_W] <= eq_ctl_cfg_s0;
-    end
-  end
 
   // restart counts advance as a flushing item enters
   reg [N*MCD_RCNT_W-1:0] eq_rcnt;
@@ -141,21 +127,22 @@ module mcd_eq #(
   wire [CH_AW-1:0] eq_idx_s5 = eq_hdr_s5[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_ontime_s1 = eq_hdr_s1[MCD_HDR_ONTIME];
   wire eq_flush_s1 = eq_hdr_s1[MCD_HDR_FLUSH];
+  wire eq_tok_s1 = eq_hdr_s1[MCD_HDR_TOK];
   wire eq_ontime_s3 = eq_hdr_s3[MCD_HDR_ONTIME];
   wire eq_ontime_s4 = eq_hdr_s4[MCD_HDR_ONTIME];
   wire eq_flush_s4 = eq_hdr_s4[MCD_HDR_FLUSH];
   wire eq_ontime_s5 = eq_hdr_s5[MCD_HDR_ONTIME];
 
   // gain context and agc error banks
-  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_rdata_s1;
-  wire [MCD_EQ_GCTX_W-1:0] eq_gctx_wdata_s1;
+  wire [GCTX_W-1:0] eq_gctx_rdata_s1;
+  wire [GCTX_W-1:0] eq_gctx_wdata_s1;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_rdata_s1;
   wire eq_agc_err_re_s0 = mf_vld & eq_ontime_s0;
   wire eq_agc_err_we_s5;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_wdata_s5;
 
   mcd_ram_1r1w #(
-      .DW(MCD_EQ_GCTX_W),
+      .DW(GCTX_W),
       .DEPTH(N)
   ) u_gctx_ram (
       .clk(clk),
@@ -183,13 +170,17 @@ module mcd_eq #(
   // stage 1: gain update
   reg [MCD_SW-1:0] eq_mf_i_s1;
   reg [MCD_SW-1:0] eq_mf_q_s1;
-  reg [MCD_EQ_CFG_W-1:0] eq_cfg_s1;
+  reg [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s1;
 
   always @(posedge clk) begin
     eq_mf_i_s1 <= mf_i;
     eq_mf_q_s1 <= mf_q;
-    eq_cfg_s1  <= eq_cfg_s0;
+    eq_ctl_cfg_s1 <= eq_ctl_cfg_s0;
   end
+
+  // the active configuration lives in the gain context
+  wire [MCD_EQ_CFG_W-1:0] eq_cfg_s1 =
+      eq_tok_s1 ? eq_ctl_cfg_s1 : eq_gctx_rdata_s1[GCTX_CFG_LSB+:MCD_EQ_CFG_W];
 
   wire [MCD_EQ_GAIN_W-1:0] eq_gain_old_s1 =
       eq_flush_s1 ? MCD_EQ_GAIN_INIT : eq_gctx_rdata_s1[MCD_EQ_GAIN_W-1:0];
@@ -221,12 +212,12 @@ module mcd_eq #(
   wire eq_due_s1 = eq_age_s1 >= MCD_FB_DELAY[MCD_EQ_AGE_W-1:0];
   wire eq_hold_done_s1 = eq_age_s1 >= eq_hold_len_s1;
 
-  assign eq_gctx_wdata_s1 = {eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
+  assign eq_gctx_wdata_s1 = {eq_cfg_s1, eq_age_next_s1, eq_sym_next_s1, eq_gain_s1};
 
-  // stage 2: gain multiply
+  // stage 2: gain multiply, by the upper bits of the mantissa only
   reg [MCD_SW-1:0] eq_mf_i_s2;
   reg [MCD_SW-1:0] eq_mf_q_s2;
-  reg [MCD_EQ_GAIN_W-1:0] eq_gain_s2;
+  reg [MCD_EQ_GAIN_EXP_W+MCD_EQ_MANT_W-1:0] eq_gain_s2;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s2;
   reg [MCD_FB_SYM_W-1:0] eq_sym_s2;
   reg eq_due_s2;
@@ -235,20 +226,40 @@ module mcd_eq #(
   always @(posedge clk) begin
     eq_mf_i_s2 <= eq_mf_i_s1;
     eq_mf_q_s2 <= eq_mf_q_s1;
-    eq_gain_s2 <= eq_gain_s1;
+    eq_gain_s2 <= eq_gain_s1[MCD_EQ_GAIN_W-1-:MCD_EQ_GAIN_EXP_W+MCD_EQ_MANT_W];
     eq_cfg_s2 <= eq_cfg_s1;
     eq_sym_s2 <= eq_sym_s1;
     eq_due_s2 <= eq_due_s1;
     eq_hold_done_s2 <= eq_hold_done_s1;
   end
 
-  wire signed [MCD_EQ_GAIN_FRAC+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_GAIN_FRAC-1:0]};
-  wire signed [PROD_W-1:0] eq_prod_i_s2 = $signed(eq_mf_i_s2) * eq_mant_s2;
-  wire signed [PROD_W-1:0] eq_prod_q_s2 = $signed(eq_mf_q_s2) * eq_mant_s2;
+  wire signed [MCD_EQ_MANT_W+1:0] eq_mant_s2 = {1'b0, 1'b1, eq_gain_s2[MCD_EQ_MANT_W-1:0]};
+  wire [MUL_W-1:0] eq_mul_i_s2;
+  wire [MUL_W-1:0] eq_mul_q_s2;
+
+  mcd_mul_booth #(
+      .A_W  (MCD_SW),
+      .B_W  (MCD_EQ_MANT_W + 2),
+      .OUT_W(MUL_W)
+  ) u_mul_gain_i (
+      .a   (eq_mf_i_s2),
+      .b   (eq_mant_s2),
+      .prod(eq_mul_i_s2)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (MCD_SW),
+      .B_W  (MCD_EQ_MANT_W + 2),
+      .OUT_W(MUL_W)
+  ) u_mul_gain_q (
+      .a   (eq_mf_q_s2),
+      .b   (eq_mant_s2),
+      .prod(eq_mul_q_s2)
+  );
 
   // stage 3: exponent shift, rounding and saturation
-  reg signed [PROD_W-1:0] eq_prod_i_s3;
-  reg signed [PROD_W-1:0] eq_prod_q_s3;
+  reg signed [MUL_W-1:0] eq_mul_i_s3;
+  reg signed [MUL_W-1:0] eq_mul_q_s3;
   reg [MCD_EQ_GAIN_EXP_W-1:0] eq_exp_s3;
   reg [MCD_EQ_CFG_W-1:0] eq_cfg_s3;
   reg [MCD_FB_SYM_W-1:0] eq_sym_s3;
@@ -256,9 +267,9 @@ module mcd_eq #(
   reg eq_hold_done_s3;
 
   always @(posedge clk) begin
-    eq_prod_i_s3 <= eq_prod_i_s2;
-    eq_prod_q_s3 <= eq_prod_q_s2;
-    eq_exp_s3 <= eq_gain_s2[MCD_EQ_GAIN_FRAC+:MCD_EQ_GAIN_EXP_W];
+    eq_mul_i_s3 <= eq_mul_i_s2;
+    eq_mul_q_s3 <= eq_mul_q_s2;
+    eq_exp_s3 <= eq_gain_s2[MCD_EQ_MANT_W+:MCD_EQ_GAIN_EXP_W];
     eq_cfg_s3 <= eq_cfg_s2;
     eq_sym_s3 <= eq_sym_s2;
     eq_due_s3 <= eq_due_s2;
@@ -269,6 +280,8 @@ module mcd_eq #(
   // value rounds half up without a wide adder after the shifter
   localparam integer AGC_SHIFT_M1 = MCD_EQ_AGC_SHIFT - 1;
   wire [4:0] eq_shift_s3 = AGC_SHIFT_M1[4:0] - {1'b0, eq_exp_s3};
+  wire signed [PROD_W-1:0] eq_prod_i_s3 = {eq_mul_i_s3, {MANT_DROP{1'b0}}};
+  wire signed [PROD_W-1:0] eq_prod_q_s3 = {eq_mul_q_s3, {MANT_DROP{1'b0}}};
   wire signed [PROD_W-1:0] eq_half_i_s3 = (eq_prod_i_s3 >>> eq_shift_s3) + PROD_ONE;
   wire signed [PROD_W-1:0] eq_half_q_s3 = (eq_prod_q_s3 >>> eq_shift_s3) + PROD_ONE;
   wire signed [PROD_W-1:0] eq_rnd_i_s3 = eq_half_i_s3 >>> 1;
@@ -579,16 +592,20 @@ module mcd_eq #(
   wire [LANE_CX_W-1:0] eq_reg_s7 = eq_ontime_s7 ? eq_reg_ontime_s7 : eq_reg_half_s7;
 
   // gradient
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_i_s8;
-  wire [MCD_EQ_LANES*MCD_EQ_GRAD_W-1:0] eq_delta_q_s8;
+  wire [MCD_EQ_LANES*STEP2_W-1:0] eq_step2_i_s8;
+  wire [MCD_EQ_LANES*STEP2_W-1:0] eq_step2_q_s8;
 
-  mcd_eq_grad u_grad (
+  mcd_eq_grad #(
+      .LANES(MCD_EQ_LANES),
+      .VW(VW),
+      .ZW(STEP2_W),
+      .UPD_W(MCD_EQ_UPD_W)
+  ) u_grad (
       .clk(clk),
-      .grad_err_s7(eq_code_s7),
-      .grad_shift_s7(eq_shift_s7),
+      .grad_upd_s7({eq_shift_s7, eq_code_s7}),
       .grad_reg_s7(eq_reg_s7),
-      .grad_delta_i_s8(eq_delta_i_s8),
-      .grad_delta_q_s8(eq_delta_q_s8)
+      .grad_step2_i_s8(eq_step2_i_s8),
+      .grad_step2_q_s8(eq_step2_q_s8)
   );
 
   // stage 8: tap update and context write
@@ -616,18 +633,25 @@ module mcd_eq #(
           eq_taps_old_s8[TAP_HALF*TAP_CX_W+:TAP_CX_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_i = eq_lane_old[0+:MCD_EQ_TAP_W];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_old_q = eq_lane_old[MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_i = eq_delta_i_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
-      wire [MCD_EQ_GRAD_W-1:0] eq_lane_delta_q = eq_delta_q_s8[ln*MCD_EQ_GRAD_W+:MCD_EQ_GRAD_W];
-      wire signed [TSUM_W-1:0] eq_lane_sum_i = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i}
+      wire [STEP2_W-1:0] eq_lane_step2_i = eq_step2_i_s8[ln*STEP2_W+:STEP2_W];
+      wire [STEP2_W-1:0] eq_lane_step2_q = eq_step2_q_s8[ln*STEP2_W+:STEP2_W];
+
+      // W + floor((z + 1) / 2) as floor((2 W + 1 + z) / 2), which rounds the
+      // step in the tap adder
+      /* verilator lint_off UNUSEDSIGNAL */
+      wire signed [TSUM_W:0] eq_lane_sum2_i = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_i[MCD_EQ_TAP_W-1]}}, eq_lane_old_i, 1'b1}
       ) + $signed(
-          {eq_lane_delta_i[MCD_EQ_GRAD_W-1], eq_lane_delta_i}
+          {eq_lane_step2_i[STEP2_W-1], eq_lane_step2_i}
       );
-      wire signed [TSUM_W-1:0] eq_lane_sum_q = $signed(
-          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_q[MCD_EQ_TAP_W-1]}}, eq_lane_old_q}
+      wire signed [TSUM_W:0] eq_lane_sum2_q = $signed(
+          {{(TSUM_W - MCD_EQ_TAP_W) {eq_lane_old_q[MCD_EQ_TAP_W-1]}}, eq_lane_old_q, 1'b1}
       ) + $signed(
-          {eq_lane_delta_q[MCD_EQ_GRAD_W-1], eq_lane_delta_q}
+          {eq_lane_step2_q[STEP2_W-1], eq_lane_step2_q}
       );
+      /* verilator lint_on UNUSEDSIGNAL */
+      wire signed [TSUM_W-1:0] eq_lane_sum_i = eq_lane_sum2_i[TSUM_W:1];
+      wire signed [TSUM_W-1:0] eq_lane_sum_q = eq_lane_sum2_q[TSUM_W:1];
       wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_i;
       wire [MCD_EQ_TAP_W-1:0] eq_lane_sat_q;
 
@@ -739,7 +763,13 @@ module mcd_eq #(
   wire [MCD_SW-1:0] eq_y_i_s13;
   wire [MCD_SW-1:0] eq_y_q_s13;
 
-  mcd_eq_fir u_fir (
+  mcd_eq_fir #(
+      .LANES(MCD_EQ_LANES),
+      .VW(VW),
+      .WU(WU),
+      .KW(MCD_EQ_KEPT_W),
+      .YW(MCD_SW)
+  ) u_fir (
       .clk(clk),
       .fir_in_s8(eq_mult_in_s8),
       .fir_ontime_s11(eq_ontime_s11),
@@ -782,7 +812,9 @@ module mcd_eq #(
 
   // cma error of on-time items
   mcd_eq_cma #(
-      .SLOT_AW(SLOT_AW)
+      .SLOT_AW(SLOT_AW),
+      .YW(MCD_EQ_CMA_YW),
+      .CODE_W(MCD_EQ_ECODE_W)
   ) u_cma (
       .clk(clk),
       .rst_n(rst_n),

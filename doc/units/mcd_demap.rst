@@ -62,7 +62,10 @@ where sat_14 clamps to the range of a 14-bit signed number. At the radius of
 8192 used by mcd_car the points lie at 512 in z, so the rounding noise is about
 62 dB below the symbol power, far under the 35 dB that the MER estimate has to
 resolve. Every formula below uses z in place of y, and all its sums, distances
-and scales are in units of z.
+and scales are in units of z. A narrower z is not used, because Perr is the
+difference of two sums that agree to within the noise power, and with z in 12
+bits the rounding of r moves Psig enough that the MER reads far too high from
+about 38 dB.
 
 Block estimate
 --------------
@@ -235,6 +238,12 @@ Every product by one of the constants above is built by mcd_demap_cmul as a sum
 of shifted copies of the operand, one for each nonzero digit of the constant in
 canonical signed-digit form. A run of ones then costs one add and one subtract,
 which roughly halves the adders of an array multiplier with a constant input.
+The turn by pi/8 takes three such products, 15137 (z_i + z_q), 21407 z_q and
+8867 z_i, and u_i and u_q are the first minus each of the others. The off-axis
+forms of 8PSK bits 1 and 2 are built as 12540 u_i + sgn(u_i) Dq0 and
+12540 u_q - sgn(u_q) Dq0, with Dq0 the bit 0 term, which equal the table
+entries exactly because 21407 = 12540 + 8867. Five products (12540 u_i,
+12540 u_q, Dq0, 23170 z_i and 23170 z_q) therefore serve every bit.
 The squares (abs(z_i)^2, abs(z_q)^2 and the two outer partial squares of SR) are
 built by mcd_demap_sq, which adds each cross product once at double weight.
 
@@ -261,6 +270,14 @@ A flush replaces the sums read by zeros, so the default scale is used until the
 first block ends. The active modulation is a register per channel, reset by
 rst_n. The unit keeps no copy of the active epoch, which only the checker
 needs, so the checker latches its own from the items with tok.
+
+Area
+----
+
+``make synth BUILD=small UNIT=mcd_demap`` gives 19,499 ASAP7 cells with a setup
+slack of 1,097 ps at the slow corner before placement. About 4,400 of these
+cells are the two context RAMs, which mcd_ram_1r1w builds from flip-flops, as
+counted with the RAMs kept as separate modules in the same run.
 
 Verification
 ------------

@@ -108,13 +108,16 @@ AGC
 
 The AGC output x_n is the input sample scaled by a per-channel gain that is held
 in the log domain. The gain word G is 19 bits, unsigned, with an exponent
-E = G[18:15] and a mantissa M = 2^15 + G[14:0]:
+E = G[18:15]. The multiply uses only the upper 8 bits of the mantissa,
+M = 2^8 + G[14:7]:
 
-   x_n = sat_16(floor((mf_n x M x 2^E + 2^18) / 2^19))
+   x_n = sat_16(floor((mf_n x M x 2^E + 2^11) / 2^12))
 
-The gain is (M / 2^15) x 2^(E - 4), which covers 2^-4 to just below 2^12 in steps
-of at most 2^-15. The mantissa is a linear approximation of the
-exponential, which changes the loop gain by less than 1.5 times within an octave.
+The gain is (M / 2^8) x 2^(E - 4), which covers 2^-4 to just below 2^12 in
+relative steps of at most 2^-8 (0.034 dB). The loop itself keeps all 15
+fraction bits of G, so small errors still accumulate. The mantissa is a linear
+approximation of the exponential, which changes the loop gain by less than 1.5
+times within an octave.
 After a flush G = 0x20000, which is a gain of exactly one.
 
 The detector works on the AGC output of on-time items only:
@@ -164,22 +167,25 @@ Equalizer
 ---------
 
 The equalizer is a transversal filter with 11 complex taps spaced half a symbol
-apart. It works on the AGC output rounded to 11 bits,
+apart. It works on the AGC output rounded to 9 bits,
 
-   v_n = sat_11(floor((x_n + 2^4) / 2^5))
+   v_n = sat_9(floor((x_n + 2^6) / 2^7))
 
-which keeps the quantization noise about 55 dB below the symbol power at the
+which keeps the quantization noise about 43 dB below the symbol power at the
 reset TARGET. The window at item n is u_n[m] = v_(n-m) for m = 0 to 10, where a
 sample before the last flush counts as zero. The taps W[m] are 20-bit signed
-values with 18 fractional bits, and the filter uses their upper 12 bits,
-w[m] = floor(W[m] / 2^8), with 10 fractional bits. The filter is evaluated at
+values with 18 fractional bits, and the filter uses their upper 10 bits,
+w[m] = floor(W[m] / 2^10), with 8 fractional bits. The filter is evaluated at
 on-time items only:
 
    Y_n = sum over m of w[m] u_n[m]    (complex product, exact)
 
-   y_n = sat_18(floor((Y_n + 2^4) / 2^5))
+   y_n = sat_18(floor((Y_n + 1) / 2))
 
-so y is in LSBs of x. A flush sets W[4] = 2^18 (one) and every other tap to
+so y is in LSBs of x. The two widths are set from the MER budget. The rounding
+of v adds noise about 43 dB below the symbol power and the rounding of the taps
+about 45 dB, which together cost less than 0.05 dB of MER at Es/N0 20 dB and
+about 1.5 dB at 40 dB. A flush sets W[4] = 2^18 (one) and every other tap to
 zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
 reference tap. It leaves four taps for precursors and six for postcursors.
 
@@ -209,9 +215,9 @@ every nonzero part is a power of two from 2^6 to 2^12. The thresholds lie at
 log domain, with a dead zone below 48 and a clamp from 3072 up.
 
 The mode of symbol k - 4 is ``car_fb_track`` of that symbol. In acquisition mode
-(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 3. In tracking mode
+(track = 0) e is the CMA error of symbol k - 4 and s = CMA + 1. In tracking mode
 e = ``car_fb_err`` of symbol k - 4 (18 bits, quantized directly) and
-s = LMS + 3. No update is made while FREEZE is set, none before symbol
+s = LMS + 1. No update is made while FREEZE is set, none before symbol
 H = 2^min(RATE + 2, 10) after a flush, and none when the feedback word is
 dropped or holds the wrong symbol (see `Feedback`_). The hold H is about 0.7 of
 the AGC time constant at the reset TARGET. It keeps the CMA from shaping the
@@ -219,19 +225,25 @@ taps while the AGC output is still far from its target, which can otherwise
 leave the taps in a poor local minimum when a strong signal clips at the start.
 
 The CMA error of symbol k is computed from y of its on-time item, of which it
-needs only the upper 13 bits, t = floor(y / 2^5). Its modulus is 2^13, which is
-also the amplitude of the constellation points that mcd_car decides on:
+needs only the upper 12 bits, t = floor(y / 2^6). Its modulus is 2^13 in y,
+which is also the amplitude of the constellation points that mcd_car decides
+on. The modulus term c_k has 11 fractional bits:
 
-   c_k = sat_16(2^13 - floor((t_i^2 + t_q^2) / 2^3))
+   c_k = sat_13(2^11 - floor((t_i^2 + t_q^2) / 2^3))
 
-   e_k = sat_16(floor((t x c_k + 2^7) / 2^8))
+   e_k = sat_16(floor((t x c_k + 2^4) / 2^5))
+
+The CMA error only steers acquisition and is quantized to a power of two, so
+these widths leave it a resolution of about 1.5% of the modulus. c_k saturates
+only where abs(y) exceeds 1.7 times the modulus, and there e_k is clamped by Q
+in any case.
 
 mcd_car computes the tracking error as the decision error in the frame of y, in
 LSBs of y: e = D e^(j phi_k) - y_k, where phi_k is the carrier phase used to
 derotate symbol k and D the decided point at amplitude 2^13. With that sign the
 update adds mu e conj(u), and a code c in the CMA or LMS field corresponds to a
-normalized step size mu of 2^-c at the modulus (v is x / 2^5 and the taps have
-18 fractional bits, hence s = c + 3).
+normalized step size mu of 2^-c at the modulus (v is x / 2^7 and the taps have
+18 fractional bits, hence s = c + 1).
 
 .. list-table::
    :header-rows: 1
@@ -243,11 +255,11 @@ normalized step size mu of 2^-c at the modulus (v is x / 2^5 and the taps have
    * - CMA
      - [3:0]
      - 10
-     - step exponent in acquisition mode, s = CMA + 3
+     - step exponent in acquisition mode, s = CMA + 1
    * - LMS
      - [7:4]
      - 10
-     - step exponent in tracking mode, s = LMS + 3
+     - step exponent in tracking mode, s = LMS + 1
    * - FREEZE
      - [8]
      - 0
@@ -346,10 +358,10 @@ the pending half update.
    * - Stage
      - Work
    * - 0
-     - item in, select the active fields, advance the restart count, read gain
-       context and AGC error
+     - item in, select the committed fields, advance the restart count, read
+       gain context and AGC error
    * - 1
-     - gain update, write gain context
+     - select the active fields, gain update, write gain context
    * - 2
      - gain multiply
    * - 3
@@ -378,29 +390,46 @@ the pending half update.
    * - 17
      - write CMA slot
 
-The gain context (G, k and the count of symbols since the flush, saturating at
-1,024) has its own mcd_ram_1r1w bank of depth NUM_CHANNELS, read at stage 0 and
-written back at stage 1. The delay line, the taps and the pending half update
-(the quantized error, the shift and a valid flag that an on-time item leaves for
-the item after it) share one channel-context bank of 850 bits per channel, read
-at stage 6 and written at stage 8. At 8 channels the bank holds 6,800 bits, more
-than the 4,096 bits above which mcd_ram_1r1w maps an array to register-file
-macros in synthesis, so it takes no flip-flops. The tap update needs the
-regressor from the same read, so the word is written 2 cycles after it is read.
-When the next item of the channel follows exactly 2 cycles later, its read would
-meet the write. That read is suppressed and the word being written is registered
-and used at stage 7 in its place. The kept-sum bank is written at stage 11 of an
-item that is not on time and read at stage 10 of the next one, at least one
-cycle after the write because items of a channel are at least 2 cycles apart.
-Each complex product of a 12-bit tap and an 11-bit sample stays within 2^22 in
-magnitude, so the kept sum of five lanes fits in 26 bits per part, and the bank
-keeps only those. The AGC error bank is written at stage 5 of an on-time item
-and read at the next on-time item of the channel, at least 8 cycles later. The
-feedback and CMA slots are banks of depth 4 x NUM_CHANNELS and hold the
-quantized errors. The restart counts are registers, reset by rst_n. Complex
-products use three multipliers, so a lane holds 18 multipliers in the filter (12
-by 13 bits at most), none in the tap update, 2 in the AGC and 4 of at most 13 by
-16 bits for the CMA error.
+The gain context (G, k, the count of symbols since the flush, saturating at
+1,024, and the active fields) has its own mcd_ram_1r1w bank of depth
+NUM_CHANNELS, read at stage 0 and written back at stage 1. An item with tok
+takes the committed fields in place of the stored ones, so a channel must see
+tok on its first item after reset, which the checker asserts. The delay line,
+the taps and the pending half update (the quantized error, the shift and a valid
+flag that an on-time item leaves for the item after it) share one
+channel-context bank of 778 bits per channel, read at stage 6 and written at
+stage 8. At 8 channels the bank holds 6,224 bits, more than the 4,096 bits above
+which mcd_ram_1r1w maps an array to register-file macros in synthesis, so it
+takes no flip-flops. The tap update needs the regressor from the same read, so
+the word is written 2 cycles after it is read. When the next item of the channel
+follows exactly 2 cycles later, its read would meet the write. That read is
+suppressed and the word being written is registered and used at stage 7 in its
+place. The kept-sum bank is written at stage 11 of an item that is not on time
+and read at stage 10 of the next one, at least one cycle after the write because
+items of a channel are at least 2 cycles apart. Each part of the complex product
+of a 10-bit tap and a 9-bit sample stays below 2^18 in magnitude, so the kept
+sum of five lanes fits in 22 bits per part, and the bank keeps only those. The
+AGC error bank is written at stage 5 of an on-time item and read at the next
+on-time item of the channel, at least 8 cycles later. The feedback and CMA slots
+are banks of depth 4 x NUM_CHANNELS and hold the quantized errors. The restart
+counts are registers, reset by rst_n. Complex products use three multipliers, so
+a lane holds 18 multipliers in the filter (10 by 11 bits at most), 2 of 18 by 10
+bits in the AGC and 4 of at most 12 by 13 bits for the CMA error, each an
+instance of mcd_mul_booth. The tap update needs none, because each error part is
+a power of two. Its two terms are aligned to the smaller of the two powers, so
+each tap part takes one shift that applies that power and the step together, and
+the rounding of the step is done by the tap adder as floor((2 W + 1 + z) / 2),
+where z is the unrounded step at twice its weight, truncated to an integer.
+
+Area
+----
+
+``make synth BUILD=small UNIT=mcd_eq`` gives 44,255 ASAP7 cells and 17
+register-file macros, with a setup slack of 807 ps at the slow corner before
+placement. About 11,900 of these cells are the five banks that mcd_ram_1r1w
+builds from flip-flops (feedback slots, gain context, kept sums, CMA slots and
+AGC errors), as counted with those banks kept as separate modules in the same
+run.
 
 Assertions
 ----------

@@ -695,10 +695,11 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->gain = clampd(e->gain + shr(c, e->agc_err, e->rate), 0.0, 524287.0);
   }
   double ex = floor(e->gain / 32768.0);
-  double mant = 32768.0 + (e->gain - ex * 32768.0);
+  double frac = e->gain - ex * 32768.0;
+  double mant = 32768.0 + (fx ? 128.0 * floor(frac / 128.0) : frac);
   double xr = sat(c, rnd(c, it->re * mant * ldexp(1.0, (int)ex), 19), 16);
   double xi = sat(c, rnd(c, it->im * mant * ldexp(1.0, (int)ex), 19), 16);
-  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 5), 11), sat(c, rnd(c, xi, 5), 11));
+  line_push(e->line_re, e->line_im, EQ_LINE, sat(c, rnd(c, xr, 7), 9), sat(c, rnd(c, xi, 7), 9));
   if (it->ontime) {
     double ax = fabs(xr), ay = fabs(xi);
     double det = fmax(ax, ay) + shr(c, fmin(ax, ay), 1);
@@ -709,12 +710,12 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   double yr = 0.0, yi = 0.0;
   if (it->ontime) {
     for (int m = 0; m < EQ_TAPS; m++) {
-      double wr = shr(c, e->w_re[m], 8), wi = shr(c, e->w_im[m], 8);
+      double wr = shr(c, e->w_re[m], 10), wi = shr(c, e->w_im[m], 10);
       yr += wr * e->line_re[m] - wi * e->line_im[m];
       yi += wr * e->line_im[m] + wi * e->line_re[m];
     }
-    yr = sat(c, rnd(c, yr, 5), 18);
-    yi = sat(c, rnd(c, yi, 5), 18);
+    yr = sat(c, rnd(c, yr, 1), 18);
+    yi = sat(c, rnd(c, yi, 1), 18);
   }
 
   if (it->ontime) {
@@ -730,7 +731,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
         er = eq_quantize(er);
         ei = eq_quantize(ei);
       }
-      int s = (track ? e->lms : e->cma) + 3;
+      int s = (track ? e->lms : e->cma) + 1;
       for (int m = 0; m < EQ_TAPS; m++) {
         double ur = e->line_re[8 + m], ui = e->line_im[8 + m];
         double gr = er * ur + ei * ui;
@@ -739,10 +740,10 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
         e->w_im[m] = sat(c, e->w_im[m] + rnd(c, gi, s), 20);
       }
     }
-    double tr = shr(c, yr, 5), ti = shr(c, yi, 5);
-    double cm = sat(c, 8192.0 - shr(c, tr * tr + ti * ti, 3), 16);
-    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 8), 16);
-    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 8), 16);
+    double tr = shr(c, yr, 6), ti = shr(c, yi, 6);
+    double cm = sat(c, 2048.0 - shr(c, tr * tr + ti * ti, 3), 13);
+    e->cma_re[slot] = sat(c, rnd(c, tr * cm, 5), 16);
+    e->cma_im[slot] = sat(c, rnd(c, ti * cm, 5), 16);
     /* the word mcd_car returns for this symbol carries this epoch and restart count */
     e->fb_epoch[slot] = it->epoch;
     e->fb_rcnt[slot] = e->rcnt;
