@@ -2,18 +2,18 @@
 ifeq ($(BUILD),large)
 MCD_NUM_CHANNELS := 32
 MCD_NUM_LANES := 2
-MCD_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 else ifeq ($(BUILD),large8)
 MCD_NUM_CHANNELS := 8
 MCD_NUM_LANES := 2
-MCD_MACROS := fakeregfile_32x46
 else ifeq ($(BUILD),small)
 MCD_NUM_CHANNELS := 8
 MCD_NUM_LANES := 1
-MCD_MACROS := fakeregfile_32x46
 else
 $(error BUILD must be small, large or large8)
 endif
+
+# every register file shape that mcd_ram_1r1w can pick, whichever the arrays use
+MCD_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 
 # UNIT names one unit module to lay out alone, with the build's parameters
 # (slang ignores those that the module does not declare)

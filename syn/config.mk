@@ -49,7 +49,7 @@ export SYNTH_MEMORY_MAX_BITS = 17920
 
 # macros
 # The register file shapes that mcd_ram_1r1w picks depend on the array depths,
-# which grow with the channel count, so the list is set per build in builds.mk.
+# which grow with the channel count, so builds.mk lists every shape.
 export ADDITIONAL_LEFS = $(foreach macro,$(MCD_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MCD_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export CORNER = WC
