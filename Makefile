@@ -50,6 +50,9 @@ pnr:
 formal:
 	$(MAKE) -C dv/formal
 
+coverage:
+	python3 scripts/run_tests.py --coverage --build small --seed $(SEED) -j $(JOBS)
+
 mutants:
 	python3 scripts/mutants.py run
 
