@@ -108,10 +108,12 @@ def read_exclusions():
         if not line.strip() or line.startswith("#"):
             continue
         parts = line.split(None, 2)
-        if len(parts) < 3 or not parts[1].isdigit():
-            errors.append(f"{EXCLUSIONS.name}:{number}: expected file, line and reason")
+        first, _, last = parts[1].partition("-") if len(parts) == 3 else ("", "", "")
+        if not first.isdigit() or not (last or first).isdigit():
+            errors.append(f"{EXCLUSIONS.name}:{number}: expected file, line or range, and reason")
             continue
-        excluded[(parts[0], int(parts[1]))] = parts[2]
+        for source_line in range(int(first), int(last or first) + 1):
+            excluded[(parts[0], source_line)] = parts[2]
     return excluded, errors
 
 
@@ -181,26 +183,35 @@ def coverage_report(results, outdir, build_name, seed, known):
     units = sorted((p.stem for p in (ROOT / "doc" / "units").glob("mcd_*.rst")),
                    key=len, reverse=True)
     excluded = excluded or {}
-    used = set()
+    used, reached = set(), set()
     lines, branches = {}, {}
     for fields, count in points:
         source = fields.get("f", "")
         if source not in rtl or fields.get("t") not in ("line", "branch"):
             continue
-        for number in span(fields):
-            if (source, number) in excluded:
-                used.add((source, number))
-            else:
-                key = (source, number)
-                lines[key] = lines.get(key, 0) + count
+        numbers = span(fields)
+        for number in numbers:
+            if (source, number) not in excluded:
+                lines[(source, number)] = lines.get((source, number), 0) + count
         if fields["t"] == "branch" or fields.get("o") == "case":
             number = int(fields.get("l", 0))
+            numbers.add(number)
+            if (source, number) not in excluded:
+                key = (source, number, fields.get("n"), fields.get("o"))
+                branches[key] = branches.get(key, 0) + count
+        for number in numbers:
             if (source, number) in excluded:
                 used.add((source, number))
-            else:
-                branches[(source, number, fields.get("n"), fields.get("o"))] = count
-    for key in sorted(set(excluded) - used):
-        failures.append(f"exclusion {key[0]} {key[1]} matches no coverage point")
+                if count:
+                    reached.add((source, number))
+
+    # an exclusion must land on points that were never reached
+    for key in sorted(reached):
+        failures.append(f"exclusion {key[0]} {key[1]} covers a point that was hit")
+    unused = {key[0] for key in set(excluded) - used}
+    for source in sorted(unused):
+        if not any(key[0] == source for key in used):
+            failures.append(f"exclusions of {source} match no coverage point")
 
     table = {unit_of(source, units): [0, 0, 0, 0] for source in rtl}
     for column, counts in ((0, lines), (2, branches)):
