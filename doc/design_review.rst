@@ -65,9 +65,8 @@ TEST=<name>``.
      - high
      - The estimator runs on the 2-sps matched-filter stream. LOCK also needs
        agreement with a modulation-independent estimate and the sync word.
-     - car_pullin_8psk, car_8psk_false_lock; lock_8psk and
-       no_false_lock_8psk at the top level (a false lock at Es/N0 5 dB is a
-       listed known issue)
+     - car_pullin_8psk, car_8psk_false_lock, car_8psk_low_snr; lock_8psk and
+       no_false_lock_8psk at the top level
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.
@@ -195,9 +194,9 @@ lock rule) was reviewed in the same way and gave these rows.
      - high
      - LOCK compares the lag-one estimate taken after the coarse derotator with
        the PLL integrator alone, and is held low outside the stated pull-in
-       range.
-     - car_8psk_false_lock; no_false_lock_8psk (a false lock at Es/N0 5 dB is
-       a listed known issue)
+       range. An 8PSK hit needs the symbol within about 11.3 degrees of its
+       decision, so a turning constellation at low Es/N0 cannot hold tracking.
+     - car_8psk_false_lock, car_8psk_low_snr; no_false_lock_8psk
    * - A3
      - Hitless steps bypassed the coarse derotator, so five 1% steps at
        roll-off 0.05 leave the matched filter 5% off the carrier.
