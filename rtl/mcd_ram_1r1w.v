@@ -18,12 +18,13 @@ module mcd_ram_1r1w #(
   localparam integer USE_MACRO = 0;
 `endif
 
-  // Areas are in units of 0.01 um2. A register file counts with its 2 um
+  // Areas are in units of 0.01 um2. A register file is counted with its 2 um
   // placement halo, and a flop array bit with its write enable and read
   // multiplexer synthesizes to about 5 cells and 0.65 um2. An array goes to
-  // register files only when its tiles take less area than the flops, which
-  // keeps arrays below about 320 bits, and shallow arrays under about 46 bits
-  // wide, in flops.
+  // register files only when its tiles take less area than the flops. This
+  // keeps arrays below about 320 bits in flops, and 8-word arrays whose width
+  // leaves most of the last tile empty. The hold buffers that the 50 ps hold
+  // time of the tile inputs needs at the fast corner are not counted.
   localparam integer FLOP_BIT_AREA = 65;
   localparam integer SMALL_AREA = 20966;
   localparam integer MEDIUM_AREA = 39552;
