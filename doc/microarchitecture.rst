@@ -26,9 +26,11 @@ channel within 2 cycles, because the arbiter never grants a channel in two
 consecutive cycles. Each stage that reads and writes context has its own RAM.
 Read data is defined only in the cycle after a read, and a read that meets a
 write to the same word returns X in simulation, so units register the read data
-and bypass the write data instead. Above 4,096 bits the wrapper is tiled from
-the ASAP7 1R1W register file macro (fakeregfile_32x46), whose simulation model
-is in ``syn/models``.
+and bypass the write data instead. In synthesis the wrapper is tiled from the
+ASAP7 1R1W register files (32x46, 64x64 and 128x64) whenever the tiles, with
+their placement halo, take less area than flops, which keeps arrays below about
+320 bits in flops. The shape with the least area is picked per array, and the
+simulation models of the register files are in ``syn/models``.
 
 A flushing token that mcd_tim turns into the first on-time item of the new
 epoch can follow the channel's previous on-time item by fewer than 8 cycles,
