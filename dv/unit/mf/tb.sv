@@ -173,6 +173,7 @@ module tb;
   int estimates;
   int same_cycle_estimates;
   int back_to_back;
+  int left_lane_estimates;
 
   int lane[N];
   int epoch[N];
@@ -197,6 +198,15 @@ module tb;
   bit plan_vld[N];
   int plan_sym[N];
   int plan_freq[N];
+
+  // tag history, so an estimate carries the epoch and lane of its own symbol
+  int symbol_epoch[N][256];
+  int count_lane[N];
+
+  // estimate of a moving channel, sent on the lane it left
+  bit left_vld[LANES];
+  int left_ch[LANES];
+  int left_sym[LANES];
 
   // channel 0 outputs per commit of the directed sequence
   int sequence_step;
@@ -254,6 +264,10 @@ module tb;
   endtask
 
   task automatic random_commit(int ch);
+    if (test == "mf_est_move") begin
+      start_commit(ch, KIND_MOVE, random_range(5, 35), 1 - lane[ch]);
+      return;
+    end
     if ($urandom % 100 < hitless_share) begin
       start_commit(ch, KIND_HITLESS, rolloff[ch], lane[ch]);
       return;
@@ -305,10 +319,18 @@ module tb;
     k = 0;
     freq = random_freq();
     for (int x = 0; x < N; x++) begin
-      if (plan_vld[x] && lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x])
+      if (plan_vld[x] && count_lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x])
         cand.push_back(x);
     end
-    if (cand.size() != 0) begin
+    e = 0;
+    r = 0;
+    if (left_vld[l]) begin
+      c = left_ch[l];
+      k = left_sym[l];
+      left_vld[l] = 1'b0;
+      go = 1'b1;
+      left_lane_estimates++;
+    end else if (cand.size() != 0) begin
       c = cand[0];
       k = plan_sym[c];
       freq = plan_freq[c];
@@ -323,12 +345,19 @@ module tb;
       same_cycle_estimates++;
     end else if (ch >= 0 && (flags & 2) != 0 && symbols[ch] >= 1 &&
                  int'($urandom % 1000) < flush_est_per_mille) begin
-      c  = ch;
-      k  = symbols[ch] - 1;
-      go = 1'b1;
+      // a moving channel counted its symbols on the other lane, whose mcd_car sends the estimate
+      if (count_lane[ch] == l) begin
+        c  = ch;
+        k  = symbols[ch] - 1;
+        go = 1'b1;
+      end else if (!left_vld[count_lane[ch]]) begin
+        left_vld[count_lane[ch]] = 1'b1;
+        left_ch[count_lane[ch]]  = ch;
+        left_sym[count_lane[ch]] = symbols[ch] - 1;
+      end
     end else if (int'($urandom % 1000) < est_per_mille) begin
       for (int x = 0; x < N; x++) begin
-        if (active[x] && lane[x] == l && !suspended[x] && symbols[x] >= 1) cand.push_back(x);
+        if (active[x] && count_lane[x] == l && !suspended[x] && symbols[x] >= 1) cand.push_back(x);
       end
       if (cand.size() != 0) begin
         c  = cand[$urandom%cand.size()];
@@ -336,8 +365,10 @@ module tb;
         go = 1'b1;
       end
     end
-    e = epoch[c];
-    r = rcnt[l][c];
+    if (go) begin
+      e = symbol_epoch[c][k%256];
+      r = rcnt[l][c];
+    end
     if (go && int'($urandom % 1000) < wrong_tag_per_mille) begin
       if ($urandom % 2) e = (e + random_range(1, 15)) % 16;
       else r = (r + random_range(1, 3)) % 4;
@@ -413,6 +444,7 @@ module tb;
     drive_est(l, ch, flags);
     if (flags & 2) begin
       rcnt[l][ch] = (rcnt[l][ch] + 1) % 4;
+      count_lane[ch] = l;
       symbols[ch] = 0;
       items[ch] = 0;
       plan_vld[ch] = 1'b0;
@@ -423,7 +455,10 @@ module tb;
         plan_freq[ch] = -107374182;
       end
     end
-    if (flags & 8) symbols[ch]++;
+    if (flags & 8) begin
+      symbol_epoch[ch][symbols[ch]%256] = epoch[ch];
+      symbols[ch]++;
+    end
 
     if (gen_id[ch] >= 0) begin
       mf_gen_next(gen_id[ch], sample_i, sample_q);
@@ -548,6 +583,7 @@ module tb;
     estimates = 0;
     same_cycle_estimates = 0;
     back_to_back = 0;
+    left_lane_estimates = 0;
     run_cycles = 30000;
     commit_per_mille = 20;
     min_load_gap = LOAD_CYCLES;
@@ -560,7 +596,10 @@ module tb;
     long_delay_share = 20;
     sequence_step = 0;
     for (int k = 0; k < 8; k++) sequence_outputs[k] = 0;
-    for (int l = 0; l < LANES; l++) prev_ch[l] = -1;
+    for (int l = 0; l < LANES; l++) begin
+      prev_ch[l]  = -1;
+      left_vld[l] = 1'b0;
+    end
 
     for (int c = 0; c < N; c++) begin
       epoch[c] = int'($urandom % 16);
@@ -580,6 +619,7 @@ module tb;
       fstep[c] = 0;
       gdelay[c] = 0;
       plan_vld[c] = 1'b0;
+      count_lane[c] = -1;
     end
 
     case (test)
@@ -656,6 +696,14 @@ module tb;
         hitless_share = 50;
         for (int c = 0; c < N; c++) gap[c] = 2;
       end
+      "mf_est_move": begin
+        run_cycles = 40000;
+        commit_per_mille = 40;
+        est_per_mille = 40;
+        flush_est_per_mille = 1000;
+        wrong_tag_per_mille = 0;
+        for (int c = 0; c < N; c++) gap[c] = 2;
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
     watchdog = run_cycles + 1000;
@@ -681,7 +729,8 @@ module tb;
       clear_ports();
       for (int l = 0; l < LANES; l++) begin
         expected[l].delete();
-        prev_ch[l] = -1;
+        prev_ch[l]  = -1;
+        left_vld[l] = 1'b0;
       end
       loads.delete();
       mf_model_reset();
@@ -691,6 +740,7 @@ module tb;
         symbols[c] = 0;
         items[c] = 0;
         plan_vld[c] = 1'b0;
+        count_lane[c] = -1;
         start_commit(c, KIND_FLUSH, rolloff[c], lane[c]);
         suspended[c] = 1'b1;
       end
@@ -739,6 +789,7 @@ module tb;
     $display(
         "%0d estimates (%0d in the cycle of their load item), %0d loads, %0d dropped, %0d discarded by a flush",
         estimates, same_cycle_estimates, total(0), total(1), total(2));
+    $display("%0d estimates sent on the lane their channel left", left_lane_estimates);
     $display("%0d steps, %0d replaced by a token, %0d discarded by a flush, %0d on a load item",
              total(3), total(4), total(5), total(6));
     if (g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops != total(1)) begin
@@ -791,6 +842,10 @@ module tb;
       "mf_step": begin
         if (total(3) < 50 || total(4) == 0 || total(5) == 0 || total(6) == 0)
           fail("step cases not all reached");
+      end
+      "mf_est_move": begin
+        if (left_lane_estimates < 20 || total(2) < 20) fail("too few estimates on a left lane");
+        if (total(1) != 0) fail("an estimate with its own tag was dropped");
       end
       "mf_b2b": begin
         $display("%0d items 2 cycles after the previous item of their channel", back_to_back);
