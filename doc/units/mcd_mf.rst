@@ -227,6 +227,13 @@ that a commit or restart passed mcd_mf after symbol k, and the estimate is
 dropped. The pending load is cleared at the load item whether it is applied or
 dropped, and the checker counts every drop.
 
+An estimate always comes from the mcd_car of the lane on which symbol k passed,
+and its tag is the epoch and restart count that symbol had there. When the
+channel moves to the other lane after symbol k, the estimate can arrive after
+the move token, and it stays pending on the old lane until the next flushing
+token of the channel on that lane discards it. The old lane keeps E, R and S of
+the channel in the meantime.
+
 mcd_car must present the estimate of symbol k no later than the cycle in which
 the on-time item of symbol k + 8 enters mcd_mf. With symbols of a channel at
 least 8 cycles apart this allows 64 cycles from the entry of symbol k into
@@ -443,6 +450,15 @@ from the formulas above, not from the generated tables.
    * - mf_b2b
      - items of one channel every 2 cycles, with loads, steps and flushes
      - bit-exact
+   * - mf_est_move
+     - items of one channel every 2 cycles, every commit a lane move, and
+       an estimate of the last symbol on the old lane sent on that lane in
+       the cycle in which the move token enters the new lane or the cycle after
+     - bit-exact, at least 20 such estimates and 20 discards, no estimate with
+       its own tag dropped
 
-Every test except mf_b2b sends a channel at most every 4 cycles with ontime on
-every second item, so its symbols are at least 8 cycles apart.
+Every test except mf_b2b and mf_est_move sends a channel at most every 4
+cycles with ontime on every second item, so its symbols are at least 8 cycles
+apart. Apart from the wrong tags that a test asks for, the testbench tags every
+estimate as mcd_car would, with the epoch of its symbol and the restart count
+of the lane that counted it.
