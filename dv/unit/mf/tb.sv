@@ -199,11 +199,11 @@ module tb;
   int plan_sym[N];
   int plan_freq[N];
 
-  // tag history, so an estimate carries the epoch and lane of its own symbol
+  // epoch of every symbol and the lane that counted it
   int symbol_epoch[N][256];
   int count_lane[N];
 
-  // estimate of a moving channel, sent on the lane it left
+  // estimate of a moving channel on the lane it left
   bit left_vld[LANES];
   int left_ch[LANES];
   int left_sym[LANES];
