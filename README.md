@@ -57,6 +57,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels |
 | `make formal JOBS=n` | the same with n proof tasks at a time (2 by default); fails on any failed or undecided task |
+| `make coverage` | line, branch and cover-point coverage of every test of the small build, against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
 
@@ -74,8 +75,9 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.57 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.4e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | symbol 2052 in every acquisition (model run; the block run is listed in known issues) | `make -C dv/model test`, `make test TEST=lock_qpsk_6db` |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 2052 in every acquisition, but one acquisition of six keeps a turning constellation after LOCK (listed) | `make test TEST=lock_qpsk_6db` |
 | 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
+| 8PSK at 15% and 20% of Rs, and at 5 dB with the first estimate on the wrong candidate | no LOCK | no LOCK in 10,000 symbols | `make test TEST=no_false_lock_8psk` |
 | untouched channels across a commit | bit-identical | bit-identical beat for beat | `make test TEST=untouched_identical` |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
@@ -84,19 +86,23 @@ requirements' figures.
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
-| ASAP7 cells, small build | 130,000 or fewer | 547,549 and 87 register-file macros | `make synth BUILD=small` on 314034a |
-| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +245.5 ps, no failing endpoint | `make synth BUILD=small` on 314034a |
-| ASAP7 cells, large build | none stated | not measured, Yosys crashes in opt_clean | `make synth BUILD=large` on 0d094ca, 97a01af and e854a59 |
+| ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 57553cd |
+| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 57553cd |
+| ASAP7 cells, large build | none stated | 1,209,996 and 356 register-file macros, setup slack +188.4 ps, on a tree before the last unit cuts | `make synth BUILD=large` on 07bed36 |
 | layout, whole small build and large build at 8 channels | every net routed, no DRC violation, no negative slack at WC and BC | not attempted, far past the 60,000 cells that route in 24 GB | `make pnr BUILD=small` |
 | layout, mcd_ddc alone | as above | routed, 16,181 cells, 0 DRC, setup +463.2 ps (WC) and +1287.9 ps (BC), hold +75.3 ps (WC) and +12.8 ps (BC), 5.1 GB | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
 | layout, mcd_ddc_gain alone | as above | routed, 6,052 cells, 0 DRC, setup +850.5 ps (WC) and +1591.9 ps (BC), hold +83.1 ps (WC) and +14.8 ps (BC), 3.5 GB | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
-| layout, mcd_in, mcd_out and mcd_car alone | as above | not routed, hold repair stops at the buffer limit in clock tree synthesis | `make pnr BUILD=small UNIT=mcd_in` (and the others) |
+| layout, mcd_in alone | as above | routed, 4,026 cells, 0 DRC, setup +878.7 ps (WC) and +1460.1 ps (BC), hold +33.8 ps (WC) and +18.4 ps (BC) | `make pnr BUILD=small UNIT=mcd_in` on 8824e3e |
+| layout, mcd_out alone | as above | routed, 2,828 cells, 0 DRC, setup +1420.3 ps (WC) and +1673.1 ps (BC), hold +45.4 ps (WC) and +12.9 ps (BC), 2.0 GB | `make pnr BUILD=small UNIT=mcd_out` on 8824e3e |
+| layout, mcd_car alone | as above | not finished, detailed routing stopped at 60% of its first pass (over 12 GB, over an hour) | `make pnr BUILD=small UNIT=mcd_car` on 8824e3e |
+| coverage of the small build | 90% of lines and branches, every cover point | 99.6% of lines, 99.2% of branches, 7 of 7 cover points, on a tree before the last unit cuts | `make coverage` |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
 stay in flops. Both layout builds are far past what routes in 24 GB, so `make
 pnr` lays them out unit by unit from one config and SDC, and only the units
-listed as routed above were routed. The port delays of a unit laid out alone
+listed as routed above were routed. Units laid out on an earlier commit than
+the present tree name it, and their RTL has changed since. The port delays of a unit laid out alone
 include the clock tree latency of the neighbouring flops, which sit on the same
 tree. The mutant table is `dv/mutants/mutants.tsv` (deliberate test bugs,
 applied to a copy of the tree), and `make mutants` runs it. CI runs
@@ -108,8 +114,9 @@ formal`, `make synth` and `make pnr` run outside CI.
 Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
-- The small build is about four times its 130,000-cell budget, the large build
-  does not synthesize (Yosys crashes), and only two units are laid out.
-- An 8PSK carrier at low Es/N0 with a wrong first candidate can report LOCK.
+- The small build is about 2.8 times its 130,000-cell budget, so neither
+  build is laid out whole, and only four units are routed alone.
+- At Es/N0 6 dB a QPSK channel can hold LOCK on a slowly turning
+  constellation.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
-- Several carrier and commit tests were not re-run on the final tree.
+- Unit ports are declared with bare widths.
