@@ -213,6 +213,24 @@ def read_waivers():
     return out
 
 
+def apply(args):
+    rows = {r["id"]: r for r in read_table()}
+    if args.id not in rows:
+        sys.exit(f"{args.id} is not in {TABLE.relative_to(ROOT)}")
+    row = rows[args.id]
+    lines = (ROOT / row["file"]).read_text().splitlines(keepends=True)
+    same = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+    if len(same) != 1:
+        sys.exit(f"{args.id}: line gone")
+    lines[same[0]] = lines[same[0]].replace(row["old"], row["new"], 1)
+    text = "".join(lines)
+    if args.rename:
+        module = pathlib.Path(row["file"]).stem
+        text = re.sub(rf"^module {module}\b", f"module {args.rename}", text, count=1, flags=re.M)
+    pathlib.Path(args.to).write_text(text)
+    return 0
+
+
 def main():
     parser = argparse.ArgumentParser()
     sub = parser.add_subparsers(dest="cmd", required=True)
@@ -222,9 +240,15 @@ def main():
     d.add_argument("--add", action="store_true")
     r = sub.add_parser("run")
     r.add_argument("--ci", action="store_true")
+    a = sub.add_parser("apply")
+    a.add_argument("id")
+    a.add_argument("--to", required=True)
+    a.add_argument("--rename", default="")
     args = parser.parse_args()
     if args.cmd == "draw":
         return draw(args)
+    if args.cmd == "apply":
+        return apply(args)
     return run(args)
 
 

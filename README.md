@@ -55,6 +55,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make test` | every unit and top-level test; `BUILD=small\|large TEST=name SEED=n` pick one |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
+| `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels |
 | `make formal JOBS=n` | the same with n proof tasks at a time (2 by default); fails on any failed or undecided task |
 | `make coverage` | line, branch and cover-point coverage of every test of the small build, against 90% |
