@@ -89,7 +89,7 @@ requirements' figures.
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
 | ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 57553cd |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 57553cd |
-| ASAP7 cells, large build | none stated | 1,209,996 and 356 register-file macros, setup slack +188.4 ps, on a tree before the last unit cuts | `make synth BUILD=large` on 07bed36 |
+| ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
 | layout, whole small build and large build at 8 channels | every net routed, no DRC violation, no negative slack at WC and BC | not attempted, far past the 60,000 cells that route in 24 GB | `make pnr BUILD=small` |
 | layout, mcd_ddc alone | as above | routed, 16,181 cells, 0 DRC, setup +463.2 ps (WC) and +1287.9 ps (BC), hold +75.3 ps (WC) and +12.8 ps (BC), 5.1 GB | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
 | layout, mcd_ddc_gain alone | as above | routed, 6,052 cells, 0 DRC, setup +850.5 ps (WC) and +1591.9 ps (BC), hold +83.1 ps (WC) and +14.8 ps (BC), 3.5 GB | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
