@@ -220,89 +220,144 @@ module tb;
   end
 
   // apb master, every access starts after a rising edge
+  // The accesses are driven by one process and the tasks only post them,
+  // because Verilator inlines every task call into the test coroutine and
+  // hundreds of inlined accesses made one function too big to compile.
+  typedef enum {
+    APB_READ,
+    APB_WRITE,
+    APB_WRITE_SEQ
+  } apb_kind_t;
+  apb_kind_t apb_kind;
+  logic [11:0] apb_addr[$];
+  logic [31:0] apb_data[$];
+  logic [3:0] apb_strb;
+  longint apb_time[$];
+  logic [31:0] apb_rdata;
+  logic apb_err;
+  int apb_posted = 0;
+  int apb_served = 0;
+
+  task automatic apb_post();
+    apb_posted++;
+    wait (apb_served == apb_posted);
+  endtask
+
   task automatic apb_write(input [11:0] addr, input [31:0] data, input [3:0] strb = 4'hF,
                            output longint t, output logic err);
-    @(posedge clk);
-    #0.1;
-    psel = 1;
-    penable = 0;
-    pwrite = 1;
-    paddr = addr;
-    pwdata = data;
-    pstrb = strb;
-    @(posedge clk);
-    #0.1;
-    penable = 1;
-    t = cyc;
-    @(negedge clk);
-    err = pslverr;
-    check(pready === 1'b1, "pready low in access");
-    @(posedge clk);
-    #0.1;
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    pstrb = 0;
+    apb_kind = APB_WRITE;
+    apb_addr = '{addr};
+    apb_data = '{data};
+    apb_strb = strb;
+    apb_post();
+    t = apb_time[0];
+    err = apb_err;
   endtask
 
   // write transfers with no idle cycle between them, psel stays high
   task automatic apb_write_seq(input logic [11:0] addr[$], input logic [31:0] data[$],
                                output longint t[$]);
-    t.delete();
-    @(posedge clk);
-    #0.1;
-    psel = 1;
-    pwrite = 1;
-    pstrb = 4'hF;
-    foreach (addr[i]) begin
-      penable = 0;
-      paddr = addr[i];
-      pwdata = data[i];
-      @(posedge clk);
-      #0.1;
-      penable = 1;
-      t.push_back(cyc);
-      @(negedge clk);
-      check(pready === 1'b1, "pready low in access");
-      check(!pslverr, $sformatf("pslverr on write to %03h", addr[i]));
-      @(posedge clk);
-      #0.1;
-    end
-    psel = 0;
-    penable = 0;
-    pwrite = 0;
-    pstrb = 0;
+    apb_kind = APB_WRITE_SEQ;
+    apb_addr = addr;
+    apb_data = data;
+    apb_post();
+    t = apb_time;
   endtask
+
+  task automatic apb_read(input [11:0] addr, output [31:0] data, output logic err,
+                          output longint t);
+    apb_kind = APB_READ;
+    apb_addr = '{addr};
+    apb_post();
+    data = apb_rdata;
+    err = apb_err;
+    t = apb_time[0];
+  endtask
+
+  initial
+    forever begin
+      wait (apb_served != apb_posted);
+      apb_time.delete();
+      case (apb_kind)
+        APB_WRITE: begin
+          @(posedge clk);
+          #0.1;
+          psel = 1;
+          penable = 0;
+          pwrite = 1;
+          paddr = apb_addr[0];
+          pwdata = apb_data[0];
+          pstrb = apb_strb;
+          @(posedge clk);
+          #0.1;
+          penable = 1;
+          apb_time.push_back(cyc);
+          @(negedge clk);
+          apb_err = pslverr;
+          check(pready === 1'b1, "pready low in access");
+          @(posedge clk);
+          #0.1;
+          psel = 0;
+          penable = 0;
+          pwrite = 0;
+          pstrb = 0;
+        end
+        APB_WRITE_SEQ: begin
+          @(posedge clk);
+          #0.1;
+          psel = 1;
+          pwrite = 1;
+          pstrb = 4'hF;
+          foreach (apb_addr[i]) begin
+            penable = 0;
+            paddr = apb_addr[i];
+            pwdata = apb_data[i];
+            @(posedge clk);
+            #0.1;
+            penable = 1;
+            apb_time.push_back(cyc);
+            @(negedge clk);
+            check(pready === 1'b1, "pready low in access");
+            check(!pslverr, $sformatf("pslverr on write to %03h", apb_addr[i]));
+            @(posedge clk);
+            #0.1;
+          end
+          psel = 0;
+          penable = 0;
+          pwrite = 0;
+          pstrb = 0;
+        end
+        APB_READ: begin
+          @(posedge clk);
+          #0.1;
+          psel = 1;
+          penable = 0;
+          pwrite = 0;
+          paddr = apb_addr[0];
+          pstrb = 0;
+          @(negedge clk);
+          check(prdata === 32'd0, "prdata not zero in setup phase");
+          @(posedge clk);
+          #0.1;
+          penable = 1;
+          apb_time.push_back(cyc);
+          @(negedge clk);
+          apb_rdata = prdata;
+          apb_err = pslverr;
+          @(posedge clk);
+          #0.1;
+          psel = 0;
+          penable = 0;
+        end
+      endcase
+      apb_served++;
+    end
 
   task automatic wr(input [11:0] addr, input [31:0] data, input [3:0] strb = 4'hF);
     longint t;
     logic   err;
     apb_write(addr, data, strb, t, err);
     check(!err, $sformatf("pslverr on write to %03h", addr));
-  endtask
-
-  task automatic apb_read(input [11:0] addr, output [31:0] data, output logic err,
-                          output longint t);
-    @(posedge clk);
-    #0.1;
-    psel = 1;
-    penable = 0;
-    pwrite = 0;
-    paddr = addr;
-    pstrb = 0;
-    @(negedge clk);
-    check(prdata === 32'd0, "prdata not zero in setup phase");
-    @(posedge clk);
-    #0.1;
-    penable = 1;
-    t = cyc;
-    @(negedge clk);
-    data = prdata;
-    err  = pslverr;
-    @(posedge clk);
-    #0.1;
-    psel = 0;
-    penable = 0;
   endtask
 
   task automatic rd(input [11:0] addr, output [31:0] data);
@@ -550,32 +605,56 @@ module tb;
   `include "tb_commit.svh"
   `include "tb_busy.svh"
 
-  initial begin
+  // Each test runs in a process of its own, which Verilator emits as a
+  // function of its own. With every test in one process gcc spent over 18
+  // minutes on that one function.
+  task automatic begin_test(input string name, output bit run);
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctl_regs";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    run = test_name == name;
+    if (!run) return;
     void'($urandom(seed));
     for (int i = 0; i < N; i++) begin
       tuner_epoch[i] = 0;
     end
     do_reset();
-    case (test_name)
-      "ctl_regs": test_regs();
-      "ctl_reset": test_reset();
-      "ctl_admit": test_admit();
-      "ctl_commit_timing": test_commit_timing();
-      "ctl_commit_queue": test_commit_queue();
-      "ctl_hitless": test_hitless();
-      "ctl_busy": test_busy();
-      "ctl_race": test_race();
-      "ctl_commit_wide": test_commit_wide();
-      "ctl_shadow": test_shadow();
-      "ctl_restart": test_restart();
-      "ctl_ic": test_ic();
-      default: fail({"unknown test ", test_name});
-    endcase
+  endtask
+
+  task automatic end_test();
     idle(20);
     $display("TEST PASSED");
     $finish;
+  endtask
+
+`define TB_TEST(name, body) \
+  initial begin \
+    bit run; \
+    begin_test(name, run); \
+    if (run) begin \
+      body(); \
+      end_test(); \
+    end \
+  end
+
+  `TB_TEST("ctl_regs", test_regs)
+  `TB_TEST("ctl_reset", test_reset)
+  `TB_TEST("ctl_admit", test_admit)
+  `TB_TEST("ctl_commit_timing", test_commit_timing)
+  `TB_TEST("ctl_commit_queue", test_commit_queue)
+  `TB_TEST("ctl_hitless", test_hitless)
+  `TB_TEST("ctl_busy", test_busy)
+  `TB_TEST("ctl_race", test_race)
+  `TB_TEST("ctl_commit_wide", test_commit_wide)
+  `TB_TEST("ctl_shadow", test_shadow)
+  `TB_TEST("ctl_restart", test_restart)
+  `TB_TEST("ctl_ic", test_ic)
+
+  initial begin
+    if (!$value$plusargs("test=%s", test_name)) test_name = "ctl_regs";
+    if (!(test_name inside {"ctl_regs", "ctl_reset", "ctl_admit", "ctl_commit_timing",
+                            "ctl_commit_queue", "ctl_hitless", "ctl_busy", "ctl_race",
+                            "ctl_commit_wide", "ctl_shadow", "ctl_restart", "ctl_ic"}))
+      fail({"unknown test ", test_name});
   end
 
 endmodule
