@@ -48,16 +48,17 @@ pnr:
 	$(MAKE) -C syn pnr BUILD=$(if $(BUILD),$(BUILD),small)
 
 formal:
-	$(MAKE) -C dv/formal
+	$(MAKE) -C dv/formal -j 3 JOBS=2
 
 coverage:
-	python3 scripts/run_tests.py --coverage --build small --seed $(SEED) -j $(JOBS)
+	python3 scripts/run_tests.py --coverage --seed $(SEED) -j $(JOBS) \
+	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST),--test $(TEST))
 
 mutants:
-	python3 scripts/mutants.py run
+	python3 scripts/mutants.py run -j $(JOBS)
 
 mutants-ci:
-	python3 scripts/mutants.py run --ci
+	python3 scripts/mutants.py run --ci -j $(JOBS)
 
 format:
 	verible-verilog-format --inplace rtl/*.v rtl/sva/*.sv

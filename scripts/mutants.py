@@ -2,6 +2,7 @@
 """Draw, apply and run one-line RTL mutants."""
 
 import argparse
+import concurrent.futures
 import csv
 import os
 import pathlib
@@ -16,6 +17,7 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 TABLE = ROOT / "dv" / "mutants" / "mutants.tsv"
 CI_UNITS = ROOT / "dv" / "mutants" / "ci_units.txt"
 COUNT = 30
+COPY = ["rtl", "dv", "sw", "scripts"]
 
 # unit: (rtl file glob, bench folder whose tests must catch its mutants)
 UNITS = {
@@ -134,40 +136,85 @@ def write_table(rows):
 
 
 def bench_tests(bench):
-    tests = []
+    tests = {}
     for line in (ROOT / bench / "tests.txt").read_text().splitlines():
         line = line.split("#", 1)[0].split()
         if line:
-            tests.append(line[0])
+            tests[line[0]] = line[1:] or ["small"]
     return tests
 
 
-def run_one(row, workdir):
+def mutate(row, workdir):
+    """Copy what a build needs and apply the row; return the copy or why not."""
     tree = workdir / row["id"]
-    shutil.copytree(ROOT, tree, ignore=shutil.ignore_patterns("build", ".git"))
+    for folder in COPY:
+        shutil.copytree(ROOT / folder, tree / folder, ignore=shutil.ignore_patterns("__pycache__"))
     path = tree / row["file"]
     lines = path.read_text().splitlines(keepends=True)
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
         same = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
         if len(same) != 1:
-            return "line gone"
+            return None
         number = same[0]
     lines[number] = lines[number].replace(row["old"], row["new"], 1)
     path.write_text("".join(lines))
-    # a bench may name one of its tests after a colon (dv/top:mer_8psk_20db)
+    return tree
+
+
+def run_one(row, workdir, cores, timeout):
+    """Run a row against its test, or against its whole bench when it names none."""
     bench, _, test = row["bench"].partition(":")
-    proc = subprocess.run([sys.executable, "scripts/run_tests.py", "--bench", bench,
-                           *(["--test", test] if test else []),
-                           "--build", "small", "--out", str(tree / "build"), "--timeout", "300",
-                           "-j", "4"], cwd=tree, capture_output=True, text=True)
+    tree = mutate(row, workdir)
+    if tree is None:
+        return "line gone", []
+    tests = bench_tests(bench)
+    if test and test not in tests:
+        return f"test {test} is not in {bench}/tests.txt", []
+    builds = tests[test] if test else ["small"]
+    cmd = [sys.executable, "scripts/run_tests.py", "--bench", bench,
+           "--build", "small" if "small" in builds else builds[0],
+           "--out", str(tree / "build"), "--timeout", str(timeout),
+           "-j", str(cores), "--build-jobs", str(cores)]
+    if test:
+        cmd += ["--test", test]
+    proc = subprocess.run(cmd, cwd=tree, capture_output=True, text=True)
+    shutil.rmtree(tree, ignore_errors=True)
     out = proc.stdout
     if "build failed" in out:
-        return "does not build"
-    killers = [l.split(":")[0] for l in out.splitlines() if ": FAIL" in l and "time-out" not in l]
+        return "does not build", []
+    # a wall-clock time-out is no kill, the cycle watchdog of a testbench is one
+    failed = {line.split(" ", 1)[0].rsplit("/", 1)[-1] for line in out.splitlines()
+              if ": FAIL" in line and "wall-clock time-out" not in line}
+    killers = [name for name in tests if name in failed]
     if killers:
-        return "killed by " + killers[0].split("/")[-1].split()[0]
-    return "survived"
+        return "killed by " + killers[0], killers
+    if "wall-clock time-out" in out:
+        return "survived (time-out)", []
+    if not re.search(r"^\d+ passed, \d+ failed$", out, re.M):
+        return "run did not finish: " + (proc.stderr.strip().splitlines() or ["no output"])[-1], []
+    return "survived", []
+
+
+def run_rows(rows, args):
+    """Run rows in parallel, each with its own share of the cores."""
+    total = args.j or os.cpu_count() or 2
+    share = min(total, max(1, args.row_jobs))
+    workdir = pathlib.Path(tempfile.mkdtemp(prefix="mcd_mut_"))
+    # the top-level bench takes longest, so its rows start first
+    order = sorted(rows, key=lambda row: not row["bench"].startswith("dv/top"))
+    try:
+        with concurrent.futures.ThreadPoolExecutor(max(1, total // share)) as pool:
+            futures = {pool.submit(run_one, row, workdir, share, args.timeout): row for row in order}
+            results = {}
+            for future in concurrent.futures.as_completed(futures):
+                row = futures[future]
+                results[row["id"]] = future.result()
+                print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} "
+                      f"{row['bench']} {results[row['id']][0]}", flush=True)
+    finally:
+        shutil.rmtree(workdir, ignore_errors=True)
+    return [(row, *results[row["id"]]) for row in rows]
 
 
 def run(args):
@@ -179,27 +226,40 @@ def run(args):
     units = None
     if args.ci:
         units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
-    rows = [r for r in rows if units is None or r["unit"] in units]
+    rows = [r for r in rows if (units is None or r["unit"] in units)
+            and (not args.id or r["id"] in args.id)]
     if not rows:
         print("mutants: no unit has joined CI yet")
         return 0
-    workdir = pathlib.Path(tempfile.mkdtemp(prefix="mcd_mut_"))
-    import concurrent.futures
-    failures = 0
-    with concurrent.futures.ThreadPoolExecutor(max(1, (os.cpu_count() or 2) // 2)) as pool:
-        results = list(pool.map(lambda r: (r, run_one(r, workdir)), rows))
     waived = read_waivers()
-    for row, outcome in results:
+    failures = 0
+    for row, outcome, _ in run_rows(rows, args):
         # a row whose line is gone or that does not build is no kill: it leaves
         # the table, and a later draw adds its replacement
-        if outcome == "survived" and row["id"] not in waived:
+        excused = outcome == "survived" and row["id"] in waived
+        if not outcome.startswith("killed") and not excused:
             failures += 1
-        elif outcome in ("line gone", "does not build"):
-            failures += 1
-        print(f"{row['id']} {row['unit']} {row['file']}:{row['line']} {outcome}")
-    shutil.rmtree(workdir, ignore_errors=True)
-    print(f"mutants: {len(results) - failures} killed or waived, {failures} survived")
+    print(f"mutants: {len(rows) - failures} killed or waived, {failures} survived or failed to run")
+    print(f"{len(rows) - failures} passed, {failures} failed")
     return 1 if failures else 0
+
+
+def find(args):
+    """Run rows against their whole bench and record the test that kills each."""
+    rows = read_table()
+    chosen = [dict(row, bench=row["bench"].partition(":")[0]) for row in rows
+              if not args.id or row["id"] in args.id]
+    found = {}
+    for row, outcome, killers in run_rows(chosen, args):
+        if killers:
+            found[row["id"]] = f"{row['bench']}:{killers[0]}"
+        if len(killers) > 1:
+            print(f"{row['id']} also killed by {' '.join(killers[1:])}")
+    for row in rows:
+        row["bench"] = found.get(row["id"], row["bench"])
+    write_table(rows)
+    print(f"{len(found)} of {len(chosen)} rows name the test that kills them")
+    return 0 if len(found) == len(chosen) else 1
 
 
 def read_waivers():
@@ -238,8 +298,13 @@ def main():
     d.add_argument("--seed", default="1")
     d.add_argument("--count", type=int, default=COUNT)
     d.add_argument("--add", action="store_true")
-    r = sub.add_parser("run")
-    r.add_argument("--ci", action="store_true")
+    for name in ("run", "find"):
+        r = sub.add_parser(name)
+        r.add_argument("id", nargs="*")
+        r.add_argument("--ci", action="store_true")
+        r.add_argument("-j", type=int, default=0)
+        r.add_argument("--row-jobs", type=int, default=2)
+        r.add_argument("--timeout", type=int, default=900)
     a = sub.add_parser("apply")
     a.add_argument("id")
     a.add_argument("--to", required=True)
@@ -249,6 +314,8 @@ def main():
         return draw(args)
     if args.cmd == "apply":
         return apply(args)
+    if args.cmd == "find":
+        return find(args)
     return run(args)
 
 

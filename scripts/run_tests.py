@@ -1,29 +1,94 @@
 #!/usr/bin/env python3
-"""Build and run the Verilator testbenches under dv/."""
+"""Build and run the Verilator testbenches and the model tests under dv/."""
 
 import argparse
 import concurrent.futures
+import heapq
+import itertools
 import os
 import pathlib
+import signal
 import subprocess
 import sys
+import threading
 import time
 
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = {"small": (8, 1), "large": (32, 2)}
+MODEL = ROOT / "dv" / "model"
 VERILATOR_FLAGS = [
-    "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
-    "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb",
-    "-O2", "-CFLAGS", "-O1", "-CFLAGS", "-std=gnu11 -Wno-unused-result",
+    "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+    "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb", "-O2",
+    "--output-split", "4000", "--output-split-cfuncs", "1000",
+    "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
+# Slow code runs once at start-up, and coverage puts one insert per point
+# into a single slow function that gcc takes minutes over above -O0.
+CXX_OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
+BUILD_TIMEOUT = 1800
 
-# Coverage puts one insert per point into a single slow function that gcc
-# takes over ten minutes to compile at -O1, so slow code is built at -O0.
-COVERAGE_FLAGS = ["--coverage-line", "--coverage-user",
-                  "-MAKEFLAGS", "OPT_SLOW=-O0", "-MAKEFLAGS", "OPT_FAST=-O1"]
+COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
 COVERAGE_TARGET = 90.0
 EXCLUSIONS = ROOT / "dv" / "coverage_exclusions.txt"
+
+
+class Cores:
+    """Hands out cores to builds and runs, best priority first."""
+
+    def __init__(self, count):
+        self.count = count
+        self.free = count
+        self.waiting = []
+        self.order = itertools.count()
+        self.cond = threading.Condition()
+
+    def take(self, want, priority):
+        """Wait for the turn and at least one free core, then take up to want."""
+        with self.cond:
+            ticket = (priority, next(self.order))
+            heapq.heappush(self.waiting, ticket)
+            while self.waiting[0] != ticket or not self.free:
+                self.cond.wait()
+            heapq.heappop(self.waiting)
+            held = min(want, self.free)
+            self.free -= held
+            self.cond.notify_all()
+        return held
+
+    def give(self, count):
+        with self.cond:
+            self.free += count
+            self.cond.notify_all()
+
+
+def execute(cmd, log, timeout, cwd=ROOT, mode="w"):
+    """Run cmd into log; return exit code, wall and CPU seconds, and whether it timed out."""
+    start = time.time()
+    expired = threading.Event()
+    with open(log, mode) as fh:
+        try:
+            proc = subprocess.Popen(cmd, cwd=cwd, stdout=fh, stderr=subprocess.STDOUT,
+                                    start_new_session=True)
+        except OSError as error:
+            fh.write(f"{cmd[0]}: {error}\n")
+            return 127, 0.0, 0.0, False
+
+    def kill():
+        expired.set()
+        try:
+            os.killpg(proc.pid, signal.SIGKILL)
+        except ProcessLookupError:
+            pass
+
+    timer = threading.Timer(timeout, kill)
+    timer.start()
+    # wait4 reports the CPU time of the process and of every child it reaped
+    _, status, usage = os.wait4(proc.pid, 0)
+    timer.cancel()
+    proc.returncode = os.waitstatus_to_exitcode(status)
+    return (proc.returncode, time.time() - start, usage.ru_utime + usage.ru_stime,
+            expired.is_set())
 
 
 def find_benches():
@@ -55,45 +120,71 @@ def read_known():
     return known
 
 
-def build(bench, build_name, outdir, coverage):
-    channels, lanes = BUILDS[build_name]
-    mdir = outdir / build_name / bench.relative_to(ROOT).as_posix().replace("/", "_")
+def build_dir(outdir, bench, build_name):
+    if bench == MODEL:
+        return outdir / "model"
+    return outdir / build_name / bench.relative_to(ROOT).as_posix().replace("/", "_")
+
+
+def build(bench, build_name, outdir, coverage, cores, jobs, priority):
+    """Verilate on one core, then compile the C++ on up to jobs cores."""
+    mdir = build_dir(outdir, bench, build_name)
     mdir.mkdir(parents=True, exist_ok=True)
-    flags = VERILATOR_FLAGS
-    if coverage:
-        index = flags.index("-O1")
-        flags = flags[:index - 1] + flags[index + 1:] + COVERAGE_FLAGS
-    cmd = ["verilator", *flags, "--Mdir", str(mdir), "-j", "2",
-           f"-DMCD_NUM_CHANNELS={channels}", f"-DMCD_NUM_LANES={lanes}",
-           "-f", str(bench / "files.f")]
     log = mdir / "build.log"
-    with open(log, "w") as fh:
-        rc = subprocess.call(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT)
-    return rc, mdir, log
+    log.write_text("")
+    if bench == MODEL:
+        steps = [(1, ["make", "-C", str(MODEL), f"OUT={mdir}"])]
+    else:
+        channels, lanes = BUILDS[build_name]
+        steps = [
+            (1, ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+                 "--Mdir", str(mdir), f"-DMCD_NUM_CHANNELS={channels}",
+                 f"-DMCD_NUM_LANES={lanes}", "-f", str(bench / "files.f")]),
+            (jobs, ["make", "-C", str(mdir), "-f", "Vtb.mk", "-j", "JOBS",
+                    *(f"{key}={value}" for key, value in CXX_OPT.items())]),
+        ]
+    rc, wall, cpu = 0, 0.0, 0.0
+    for want, cmd in steps:
+        held = cores.take(want, priority)
+        try:
+            cmd = [str(held) if word == "JOBS" else word for word in cmd]
+            rc, step_wall, step_cpu, expired = execute(cmd, log, BUILD_TIMEOUT, mode="a")
+        finally:
+            cores.give(held)
+        wall += step_wall
+        cpu += step_cpu
+        if expired:
+            with open(log, "a") as fh:
+                fh.write(f"build time-out after {BUILD_TIMEOUT} s\n")
+            rc = rc or 1
+        if rc != 0:
+            break
+    return rc, mdir, log, wall, cpu
 
 
-def run(mdir, name, seed, timeout, coverage):
+def run(bench, mdir, name, seed, timeout, coverage):
     log = mdir / f"{name}.seed{seed}.log"
-    cmd = [str(mdir / "Vtb"), f"+test={name}", f"+seed={seed}",
-           f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
-    if coverage:
-        data = coverage_file(mdir, name, seed)
-        data.unlink(missing_ok=True)
-        cmd.append(f"+verilator+coverage+file+{data}")
-    start = time.time()
-    try:
-        with open(log, "w") as fh:
-            rc = subprocess.call(cmd, cwd=ROOT, stdout=fh, stderr=subprocess.STDOUT,
-                                 timeout=timeout)
-    except subprocess.TimeoutExpired:
-        return False, f"wall-clock time-out after {timeout} s", log
+    if bench == MODEL:
+        cmd = [str(mdir / "model_test"), str(seed), name]
+        marker, failure = "MODEL TEST PASSED", "MODEL TEST FAILED"
+    else:
+        cmd = [str(mdir / "Vtb"), f"+test={name}", f"+seed={seed}",
+               f"+verilator+seed+{seed}", "+verilator+rand+reset+2"]
+        marker, failure = "TEST PASSED", "TEST FAILED"
+        if coverage:
+            data = coverage_file(mdir, name, seed)
+            data.unlink(missing_ok=True)
+            cmd.append(f"+verilator+coverage+file+{data}")
+    rc, wall, cpu, expired = execute(cmd, log, timeout)
+    if expired:
+        return False, f"wall-clock time-out after {timeout} s", log, wall, cpu
     text = log.read_text(errors="replace")
-    passed = rc == 0 and "TEST PASSED" in text and "TEST FAILED" not in text
+    passed = rc == 0 and marker in text and failure not in text
     why = ""
     if not passed:
-        bad = [l for l in text.splitlines() if "FAILED" in l or "Error" in l or "Assertion" in l]
-        why = bad[0] if bad else f"exit code {rc}, no TEST PASSED line"
-    return passed, why, log
+        bad = [l for l in text.splitlines() if "FAIL" in l or "Error" in l or "Assertion" in l]
+        why = bad[0] if bad else f"exit code {rc}, no {marker} line"
+    return passed, why, log, wall, cpu
 
 
 def coverage_file(mdir, name, seed):
@@ -147,15 +238,17 @@ def unit_of(path, units):
     return stem
 
 
-def coverage_report(results, outdir, build_name, seed, known):
+def coverage_report(results, outdir, seed, known):
     failures = []
     data, no_data = [], []
-    for (bench, name, b), ok, why, log in results:
+    for (bench, name, b), ok, why, log, *_ in results:
+        if bench == MODEL:
+            continue
         path = coverage_file(log.parent, name, seed)
         if path.exists() and path.stat().st_size > 0:
             data.append(path)
         elif not ok and (name, b) in known:
-            no_data.append(name)
+            no_data.append(f"{name} {b}")
         else:
             failures.append(f"no coverage data from {name} ({path})")
     excluded, errors = read_exclusions()
@@ -165,8 +258,8 @@ def coverage_report(results, outdir, build_name, seed, known):
         return failures
 
     # merge and annotate with the tool
-    merged = outdir / build_name / "merged.dat"
-    annotated = outdir / build_name / "annotated"
+    merged = outdir / "merged.dat"
+    annotated = outdir / "annotated"
     for cmd in (["verilator_coverage", "--write", str(merged), *map(str, data)],
                 ["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
                  str(merged)]):
@@ -227,7 +320,9 @@ def coverage_report(results, outdir, build_name, seed, known):
         figure = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
         return f"{hit:>7}/{total:<7} {figure}"
 
-    print(f"\ncoverage of the {build_name} build, {len(data)} data files, "
+    builds = sorted({b for (bench, _, b), *_ in results if bench != MODEL}, reverse=True)
+    label = " and ".join(builds) + (" builds merged" if len(builds) > 1 else " build")
+    print(f"\ncoverage of the {label}, {len(data)} data files, "
           f"{len(used)} lines excluded ({EXCLUSIONS.relative_to(ROOT)})")
     print(f"{'unit':<16} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
     total = [0, 0, 0, 0]
@@ -263,6 +358,16 @@ def coverage_report(results, outdir, build_name, seed, known):
     return failures
 
 
+def previous_times(path):
+    times = {}
+    if path.exists():
+        for line in path.read_text().splitlines():
+            parts = line.split()
+            if len(parts) == 5 and parts[0] == "run":
+                times[(parts[1], parts[2])] = float(parts[3])
+    return times
+
+
 def main():
     parser = argparse.ArgumentParser()
     parser.add_argument("--build", default="")
@@ -273,6 +378,7 @@ def main():
     parser.add_argument("--coverage", action="store_true")
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--build-jobs", type=int, default=4)
     args = parser.parse_args()
 
     known = read_known()
@@ -293,55 +399,104 @@ def main():
         return 1
 
     outdir = pathlib.Path(args.out or ROOT / "build" / ("cov" if args.coverage else "sim"))
-    need = sorted({(bench, b) for bench, _, b in jobs})
-    built = {}
-    with concurrent.futures.ThreadPoolExecutor(max(1, args.j // 2)) as pool:
-        futs = {pool.submit(build, bench, b, outdir, args.coverage): (bench, b) for bench, b in need}
-        for fut in concurrent.futures.as_completed(futs):
-            built[futs[fut]] = fut.result()
+    outdir.mkdir(parents=True, exist_ok=True)
+    times_file = outdir / "times.txt"
+    expected = previous_times(times_file)
+    cores = Cores(max(1, args.j))
 
+    # One build per bench and build, and the model once. The top level and
+    # its tests go first because they run longest.
+    def build_key(bench, b):
+        return (bench, "model" if bench == MODEL else b)
+
+    def top(bench):
+        return 0 if bench == ROOT / "dv" / "top" else 2
+
+    need = sorted({build_key(bench, b) for bench, _, b in jobs},
+                  key=lambda key: (top(key[0]), str(key[0]), key[1]))
     results = []
+    lock = threading.Lock()
+    with concurrent.futures.ThreadPoolExecutor(len(need) + len(jobs)) as pool:
+        built = {key: pool.submit(build, *key, outdir, args.coverage, cores, args.build_jobs,
+                                  (top(key[0]), rank))
+                 for rank, key in enumerate(need)}
 
-    def one(job):
-        bench, name, b = job
-        rc, mdir, log = built[(bench, b)]
-        if rc != 0:
-            return job, False, f"build failed, see {log}", log
-        return (job, *run(mdir, name, args.seed, args.timeout, args.coverage))
+        def one(job):
+            bench, name, b = job
+            rc, mdir, log, _, _ = built[build_key(bench, b)].result()
+            if rc != 0:
+                result = (job, False, f"build failed, see {log}", log, 0.0, 0.0)
+            else:
+                rel = bench.relative_to(ROOT).as_posix()
+                held = cores.take(1, (top(bench) + 1, -expected.get((f"{rel}/{name}", b), 0.0)))
+                try:
+                    result = (job, *run(bench, mdir, name, args.seed, args.timeout, args.coverage))
+                finally:
+                    cores.give(held)
+            with lock:
+                results.append(result)
+                print(line_of(result, args.seed, known), flush=True)
+            return result
 
-    with concurrent.futures.ThreadPoolExecutor(args.j) as pool:
-        for job, ok, why, log in pool.map(one, jobs):
-            results.append((job, ok, why, log))
+        list(pool.map(one, jobs))
+        builds = {key: fut.result() for key, fut in built.items()}
 
     passed = failed = known_failed = 0
-    for (bench, name, b), ok, why, log in results:
-        rel = bench.relative_to(ROOT)
+    for (bench, name, b), ok, *_ in results:
         if ok:
             passed += 1
-            tag = "PASS"
-            if (name, b) in known:
-                tag = "PASS (listed as known issue, now passes)"
         elif (name, b) in known:
             known_failed += 1
-            tag = f"KNOWN ({known[(name, b)]}): {why}"
         else:
             failed += 1
-            tag = f"FAIL: {why} [{log}]"
-        print(f"{rel}/{name} {b} seed={args.seed}: {tag}")
+
+    # timing table, slowest first
+    rows = [("build", f"{key[0].relative_to(ROOT).as_posix()}", key[1], wall, cpu)
+            for key, (_, _, _, wall, cpu) in builds.items()]
+    rows += [("run", f"{job[0].relative_to(ROOT).as_posix()}/{job[1]}", job[2], wall, cpu)
+             for job, _, _, _, wall, cpu in results]
+    rows.sort(key=lambda row: (row[0], -row[4]))
+    kept = {}
+    if times_file.exists():
+        kept = {tuple(line.split()[:3]): line for line in times_file.read_text().splitlines()}
+    for row in rows:
+        kept[row[:3]] = f"{row[0]} {row[1]} {row[2]} {row[3]:.1f} {row[4]:.1f}"
+    times_file.write_text("".join(line + "\n" for line in kept.values()))
+    for kind, title in (("build", "builds"), ("run", "slowest tests")):
+        chosen = [row for row in rows if row[0] == kind]
+        wall = sum(row[3] for row in chosen)
+        cpu = sum(row[4] for row in chosen)
+        print(f"\n{title}: {len(chosen)} take {wall:.0f} s wall and {cpu:.0f} s CPU in all")
+        print(f"  {'wall s':>8} {'CPU s':>8}")
+        for row in chosen[:10] if kind == "run" else chosen:
+            print(f"  {row[3]:8.1f} {row[4]:8.1f}  {row[1]} {row[2]}")
+    print(f"all times in {times_file}\n")
+
     if known_failed:
         print(f"known issues: {known_failed} failed as listed in dv/known_issues.txt")
-    print(f"{passed} passed, {failed} failed")
     if args.coverage:
-        builds = sorted({b for _, _, b in jobs})
-        problems = []
-        for b in builds:
-            problems += coverage_report([r for r in results if r[0][2] == b], outdir, b, args.seed, known)
+        problems = coverage_report(results, outdir, args.seed, known)
         for problem in problems:
             print(f"COVERAGE FAIL: {problem}")
         if not problems:
             print("coverage targets met")
         failed += len(problems)
+    print(f"{passed} passed, {failed} failed")
     return 1 if failed else 0
+
+
+def line_of(result, seed, known):
+    (bench, name, b), ok, why, log, wall, _ = result
+    rel = bench.relative_to(ROOT)
+    if ok:
+        tag = "PASS"
+        if (name, b) in known:
+            tag = "PASS (listed as known issue, now passes)"
+    elif (name, b) in known:
+        tag = f"KNOWN ({known[(name, b)]}): {why}"
+    else:
+        tag = f"FAIL: {why} [{log}]"
+    return f"{rel}/{name} {b} seed={seed}: {tag} ({wall:.0f} s)"
 
 
 if __name__ == "__main__":

@@ -52,19 +52,19 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
-| `make test` | every unit and top-level test; `BUILD=small\|large TEST=name SEED=n` pick one |
+| `make test` | every unit, top-level and model test; `BUILD=small\|large TEST=name SEED=n` pick one |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
-| `make formal` | SymbiYosys proofs of the scheduler at 4 channels |
-| `make formal JOBS=n` | the same with n proof tasks at a time (2 by default); fails on any failed or undecided task |
-| `make coverage` | line, branch and cover-point coverage of every test of the small build, against 90% |
+| `make formal` | SymbiYosys proofs of the scheduler at 4 channels, every file at once; fails on any failed or undecided task |
+| `make coverage` | every test built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
 
-The test command, which CI runs after `make lint` and `make elab`, is
-`make test`. It needs Verilator 5.052, slang and Yosys with `read_slang` on
-PATH, and OpenROAD-flow-scripts in `FLOW_HOME` for synthesis and layout.
+CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make coverage`,
+`make formal` and the mutants, and prints the time of each. The flow needs
+Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on PATH, and
+OpenROAD-flow-scripts in `FLOW_HOME` for synthesis and layout.
 
 ## Measured results
 
@@ -106,9 +106,8 @@ listed as routed above were routed. Units laid out on an earlier commit than
 the present tree name it, and their RTL has changed since. The port delays of a unit laid out alone
 include the clock tree latency of the neighbouring flops, which sit on the same
 tree. The mutant table is `dv/mutants/mutants.tsv` (deliberate test bugs,
-applied to a copy of the tree), and `make mutants` runs it. CI runs
-`make lint`, `make elab`, the mutants of every unit and `make test`; `make
-formal`, `make synth` and `make pnr` run outside CI.
+applied to a copy of the tree), and `make mutants` runs each row against the
+test it names. `make synth` and `make pnr` run outside CI.
 
 ## Known issues
 
