@@ -225,7 +225,11 @@ def run(args):
         return 1
     units = None
     if args.ci:
-        units = set(CI_UNITS.read_text().split()) if CI_UNITS.exists() else set()
+        if not CI_UNITS.exists():
+            print(f"{CI_UNITS.relative_to(ROOT)} is missing")
+            print("0 passed, 1 failed")
+            return 1
+        units = set(CI_UNITS.read_text().split())
     rows = [r for r in rows if (units is None or r["unit"] in units)
             and (not args.id or r["id"] in args.id)]
     if not rows:

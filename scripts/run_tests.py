@@ -23,9 +23,11 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
-# Slow code runs once at start-up, and coverage puts one insert per point
-# into a single slow function that gcc takes minutes over above -O0.
-CXX_OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
+# Fast code at -O2 costs a tenth more compile time than -O1 and runs the
+# long tests a third faster. Slow code runs once at start-up, and coverage
+# puts one insert per point into a single slow function that gcc takes
+# minutes over above -O0.
+CXX_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
 BUILD_TIMEOUT = 1800
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]

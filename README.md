@@ -57,12 +57,13 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels, every file at once; fails on any failed or undecided task |
-| `make coverage` | every test built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
+| `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
 
-CI (`.ci/run`) runs `make lint`, `make elab`, `make test`, `make coverage`,
-`make formal` and the mutants, and prints the time of each. The flow needs
+CI (`.ci/run`) runs `make lint`, `make elab`, `make formal` and the mutants
+side by side, then `make coverage`, whose runs are the tests of `make test`
+and fail as they do, and prints the time of each step. The flow needs
 Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on PATH, and
 OpenROAD-flow-scripts in `FLOW_HOME` for synthesis and layout.
 
