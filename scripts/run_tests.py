@@ -16,6 +16,7 @@ import time
 ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = {"small": (8, 1), "large": (32, 2)}
 MODEL = ROOT / "dv" / "model"
+TOP = ROOT / "dv" / "top"
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb", "-O2",
@@ -23,11 +24,13 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
-# Fast code at -O2 costs a tenth more compile time than -O1 and runs the
-# long tests a third faster. Slow code runs once at start-up, and coverage
-# puts one insert per point into a single slow function that gcc takes
-# minutes over above -O0.
-CXX_OPT = {"OPT_FAST": "-O2", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O2"}
+# The top-level tests run for minutes, and -O2 runs them a third faster
+# than -O1 for a tenth more compile time. The unit tests run for seconds,
+# and -O2 doubles the compile time of the ctl bench, so units stay at -O1.
+# Slow code runs once at start-up, and coverage puts one insert per point
+# into a single slow function that gcc takes minutes over above -O0.
+CXX_OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
+CXX_OPT_TOP = dict(CXX_OPT, OPT_FAST="-O2", OPT_GLOBAL="-O2")
 BUILD_TIMEOUT = 1800
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -143,7 +146,8 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority):
                  "--Mdir", str(mdir), f"-DMCD_NUM_CHANNELS={channels}",
                  f"-DMCD_NUM_LANES={lanes}", "-f", str(bench / "files.f")]),
             (jobs, ["make", "-C", str(mdir), "-f", "Vtb.mk", "-j", "JOBS",
-                    *(f"{key}={value}" for key, value in CXX_OPT.items())]),
+                    *(f"{key}={value}" for key, value in
+                      (CXX_OPT_TOP if bench == TOP else CXX_OPT).items())]),
         ]
     rc, wall, cpu = 0, 0.0, 0.0
     for want, cmd in steps:
@@ -412,7 +416,7 @@ def main():
         return (bench, "model" if bench == MODEL else b)
 
     def top(bench):
-        return 0 if bench == ROOT / "dv" / "top" else 2
+        return 0 if bench == TOP else 2
 
     need = sorted({build_key(bench, b) for bench, _, b in jobs},
                   key=lambda key: (top(key[0]), str(key[0]), key[1]))
