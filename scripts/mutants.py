@@ -177,7 +177,7 @@ def run_one(row, workdir, cores, timeout):
            "--out", str(tree / "build"), "--timeout", str(timeout),
            "-j", str(cores), "--build-jobs", str(cores)]
     if test:
-        cmd += ["--test", test]
+        cmd += ["--test", test, "--quick-build"]
     proc = subprocess.run(cmd, cwd=tree, capture_output=True, text=True)
     shutil.rmtree(tree, ignore_errors=True)
     out = proc.stdout

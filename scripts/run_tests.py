@@ -31,6 +31,8 @@ VERILATOR_FLAGS = [
 # into a single slow function that gcc takes minutes over above -O0.
 CXX_OPT = {"OPT_FAST": "-O1", "OPT_SLOW": "-O0", "OPT_GLOBAL": "-O1"}
 CXX_OPT_TOP = dict(CXX_OPT, OPT_FAST="-O2", OPT_GLOBAL="-O2")
+# one short unit test, as a mutant runs, is cheapest at -O0
+CXX_OPT_QUICK = dict(CXX_OPT, OPT_FAST="-O0", OPT_GLOBAL="-O0")
 BUILD_TIMEOUT = 1800
 
 COVERAGE_FLAGS = ["--coverage-line", "--coverage-user"]
@@ -131,7 +133,7 @@ def build_dir(outdir, bench, build_name):
     return outdir / build_name / bench.relative_to(ROOT).as_posix().replace("/", "_")
 
 
-def build(bench, build_name, outdir, coverage, cores, jobs, priority):
+def build(bench, build_name, outdir, coverage, cores, jobs, priority, quick=False):
     """Verilate on one core, then compile the C++ on up to jobs cores."""
     mdir = build_dir(outdir, bench, build_name)
     mdir.mkdir(parents=True, exist_ok=True)
@@ -141,13 +143,13 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority):
         steps = [(1, ["make", "-C", str(MODEL), f"OUT={mdir}"])]
     else:
         channels, lanes = BUILDS[build_name]
+        opt = CXX_OPT_TOP if bench == TOP else CXX_OPT_QUICK if quick else CXX_OPT
         steps = [
             (1, ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
                  "--Mdir", str(mdir), f"-DMCD_NUM_CHANNELS={channels}",
                  f"-DMCD_NUM_LANES={lanes}", "-f", str(bench / "files.f")]),
             (jobs, ["make", "-C", str(mdir), "-f", "Vtb.mk", "-j", "JOBS",
-                    *(f"{key}={value}" for key, value in
-                      (CXX_OPT_TOP if bench == TOP else CXX_OPT).items())]),
+                    *(f"{key}={value}" for key, value in opt.items())]),
         ]
     rc, wall, cpu = 0, 0.0, 0.0
     for want, cmd in steps:
@@ -385,6 +387,7 @@ def main():
     parser.add_argument("--timeout", type=int, default=900)
     parser.add_argument("-j", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--build-jobs", type=int, default=4)
+    parser.add_argument("--quick-build", action="store_true")
     args = parser.parse_args()
 
     known = read_known()
@@ -424,7 +427,7 @@ def main():
     lock = threading.Lock()
     with concurrent.futures.ThreadPoolExecutor(len(need) + len(jobs)) as pool:
         built = {key: pool.submit(build, *key, outdir, args.coverage, cores, args.build_jobs,
-                                  (top(key[0]), rank))
+                                  (top(key[0]), rank), args.quick_build)
                  for rank, key in enumerate(need)}
 
         def one(job):
