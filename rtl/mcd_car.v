@@ -1,55 +1,90 @@
 module mcd_car #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // lane input
-    input wire        eq_vld,
-    input wire [12:0] eq_hdr,
-    input wire [17:0] eq_i,
-    input wire [17:0] eq_q,
-    input wire [17:0] eq_mf_i,
-    input wire [17:0] eq_mf_q,
-
-    // committed configuration
-    input wire [NUM_CHANNELS*2-1:0] ctl_mod,
-    input wire [NUM_CHANNELS*32-1:0] ctl_loop,
-    input wire [NUM_CHANNELS*32-1:0] ctl_sync,
-    input wire [NUM_CHANNELS-1:0] ctl_sync_en,
-    input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
-
-    // symbol output
-    output wire        car_vld,
-    output wire [12:0] car_hdr,
-    output wire [17:0] car_i,
-    output wire [17:0] car_q,
-    output wire        car_lock,
-    output wire        car_track,
-    output wire        car_slip,
-
-    // feedback to the equalizer
-    output wire        car_fb_vld,
-    output wire [ 4:0] car_fb_ch,
-    output wire [ 7:0] car_fb_sym,
-    output wire [17:0] car_fb_err_i,
-    output wire [17:0] car_fb_err_q,
-    output wire        car_fb_track,
-    output wire [ 3:0] car_fb_epoch,
-    output wire [ 1:0] car_fb_rcnt,
-
-    // coarse frequency estimate to the matched filter
-    output wire        car_est_vld,
-    output wire [ 4:0] car_est_ch,
-    output wire [ 3:0] car_est_epoch,
-    output wire [ 1:0] car_est_rcnt,
-    output wire [ 7:0] car_est_sym,
-    output wire [31:0] car_est_freq
+    clk,
+    rst_n,
+    eq_vld,
+    eq_hdr,
+    eq_i,
+    eq_q,
+    eq_mf_i,
+    eq_mf_q,
+    ctl_mod,
+    ctl_loop,
+    ctl_sync,
+    ctl_sync_en,
+    ctl_mf_fstep,
+    car_vld,
+    car_hdr,
+    car_i,
+    car_q,
+    car_lock,
+    car_track,
+    car_slip,
+    car_fb_vld,
+    car_fb_ch,
+    car_fb_sym,
+    car_fb_err_i,
+    car_fb_err_q,
+    car_fb_track,
+    car_fb_epoch,
+    car_fb_rcnt,
+    car_est_vld,
+    car_est_ch,
+    car_est_epoch,
+    car_est_rcnt,
+    car_est_sym,
+    car_est_freq
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // lane input
+  input wire eq_vld;
+  input wire [MCD_HDR_W-1:0] eq_hdr;
+  input wire [MCD_SW-1:0] eq_i;
+  input wire [MCD_SW-1:0] eq_q;
+  input wire [MCD_SW-1:0] eq_mf_i;
+  input wire [MCD_SW-1:0] eq_mf_q;
+
+  // committed configuration
+  input wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
+  input wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+
+  // symbol output
+  output wire car_vld;
+  output wire [MCD_HDR_W-1:0] car_hdr;
+  output wire [MCD_SW-1:0] car_i;
+  output wire [MCD_SW-1:0] car_q;
+  output wire car_lock;
+  output wire car_track;
+  output wire car_slip;
+
+  // feedback to the equalizer
+  output wire car_fb_vld;
+  output wire [MCD_CH_W-1:0] car_fb_ch;
+  output wire [MCD_FB_SYM_W-1:0] car_fb_sym;
+  output wire [MCD_SW-1:0] car_fb_err_i;
+  output wire [MCD_SW-1:0] car_fb_err_q;
+  output wire car_fb_track;
+  output wire [MCD_EPOCH_W-1:0] car_fb_epoch;
+  output wire [MCD_RCNT_W-1:0] car_fb_rcnt;
+
+  // coarse frequency estimate to the matched filter
+  output wire car_est_vld;
+  output wire [MCD_CH_W-1:0] car_est_ch;
+  output wire [MCD_EPOCH_W-1:0] car_est_epoch;
+  output wire [MCD_RCNT_W-1:0] car_est_rcnt;
+  output wire [MCD_FB_SYM_W-1:0] car_est_sym;
+  output wire [MCD_CFREQ_W-1:0] car_est_freq;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

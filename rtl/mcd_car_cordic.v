@@ -1,15 +1,22 @@
 module mcd_car_cordic #(
     parameter integer IN_W = 18
 ) (
-    input wire clk,
-
-    // vector in cycle 0
-    input wire [IN_W-1:0] cordic_x,
-    input wire [IN_W-1:0] cordic_y,
-
-    // angle in 2^-12 cycles from cycle 7
-    output wire [11:0] cordic_angle
+    clk,
+    cordic_x,
+    cordic_y,
+    cordic_angle
 );
+
+  `include "mcd_car_defs.vh"
+
+  input wire clk;
+
+  // vector in cycle 0
+  input wire [IN_W-1:0] cordic_x;
+  input wire [IN_W-1:0] cordic_y;
+
+  // angle in 2^-12 cycles from cycle 7
+  output wire [CAR_ANGLE_W-1:0] cordic_angle;
 
   localparam integer NORM_W = 12;
   localparam integer PART_W = 14;

@@ -2,28 +2,41 @@ module mcd_car_est #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 2
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // every lane item
-    input wire        eq_vld,
-    input wire [12:0] eq_hdr,
-    input wire [17:0] eq_mf_i,
-    input wire [17:0] eq_mf_q,
-    input wire [ 1:0] est_mod_s0,
-
-    // count and run of an on-time item from the symbol pipeline
-    input wire [11:0] est_count_s7,
-    input wire        est_run_s7,
-
-    // angle words for the symbol pipeline
-    input  wire              est_ang_re_s6,
-    input  wire [ANG_AW-1:0] est_ang_raddr_s6,
-    output wire [      11:0] est_ang_rdata_s7
+    clk,
+    rst_n,
+    eq_vld,
+    eq_hdr,
+    eq_mf_i,
+    eq_mf_q,
+    est_mod_s0,
+    est_count_s7,
+    est_run_s7,
+    est_ang_re_s6,
+    est_ang_raddr_s6,
+    est_ang_rdata_s7
 );
 
   `include "mcd_defs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // every lane item
+  input wire eq_vld;
+  input wire [MCD_HDR_W-1:0] eq_hdr;
+  input wire [MCD_SW-1:0] eq_mf_i;
+  input wire [MCD_SW-1:0] eq_mf_q;
+  input wire [MCD_MOD_W-1:0] est_mod_s0;
+
+  // count and run of an on-time item from the symbol pipeline
+  input wire [CAR_COUNT_W-1:0] est_count_s7;
+  input wire est_run_s7;
+
+  // angle words for the symbol pipeline
+  input wire est_ang_re_s6;
+  input wire [ANG_AW-1:0] est_ang_raddr_s6;
+  output wire [CAR_ANGLE_W-1:0] est_ang_rdata_s7;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

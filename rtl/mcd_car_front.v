@@ -1,38 +1,65 @@
 module mcd_car_front (
-    input wire clk,
-    input wire rst_n,
-
-    // on-time item and loop context
-    input wire [12:0] car_hdr_s0,
-    input wire [79:0] car_loop_rdata_s1,
-    input wire [15:0] car_loop_s0,
-    input wire [1:0] car_mod_s0,
-    input wire car_ontime_s0,
-    input wire [32:0] car_sync_set_s0,
-    input wire signed [18:0] car_xsum_s0,
-    input wire [17:0] eq_i,
-    input wire [17:0] eq_q,
-
-    // derotated symbol with its set and feedback terms
-    output reg signed [15:0] car_fbt_c_s5,
-    output reg signed [15:0] car_fbt_cps_s5,
-    output reg signed [15:0] car_fbt_s_s5,
-    output reg signed [15:0] car_fbt_smc_s5,
-    output reg [47:0] car_freq_s5,
-    output reg [12:0] car_hdr_s5,
-    output reg [15:0] car_loop_s5,
-    output reg [1:0] car_mod_s5,
-    output reg [31:0] car_phase_next_s5,
-    output reg [32:0] car_sync_set_s5,
-    output reg car_vld_s5,
-    output reg signed [17:0] car_xi_s5,
-    output reg signed [17:0] car_xq_s5,
-    output wire [17:0] car_yi_s5,
-    output wire [17:0] car_yq_s5
+    clk,
+    rst_n,
+    car_hdr_s0,
+    car_loop_rdata_s1,
+    car_loop_s0,
+    car_mod_s0,
+    car_ontime_s0,
+    car_sync_set_s0,
+    car_xsum_s0,
+    eq_i,
+    eq_q,
+    car_fbt_c_s5,
+    car_fbt_cps_s5,
+    car_fbt_s_s5,
+    car_fbt_smc_s5,
+    car_freq_s5,
+    car_hdr_s5,
+    car_loop_s5,
+    car_mod_s5,
+    car_phase_next_s5,
+    car_sync_set_s5,
+    car_vld_s5,
+    car_xi_s5,
+    car_xq_s5,
+    car_yi_s5,
+    car_yq_s5
 );
 
   `include "mcd_defs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // on-time item and loop context
+  input wire [MCD_HDR_W-1:0] car_hdr_s0;
+  input wire [CAR_LOOP_CTX_W-1:0] car_loop_rdata_s1;
+  input wire [CAR_LOOP_ACT_W-1:0] car_loop_s0;
+  input wire [MCD_MOD_W-1:0] car_mod_s0;
+  input wire car_ontime_s0;
+  input wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0;
+  input signed [MCD_SW:0] car_xsum_s0;
+  input wire [MCD_SW-1:0] eq_i;
+  input wire [MCD_SW-1:0] eq_q;
+
+  // derotated symbol with its set and feedback terms
+  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
+  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
+  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
+  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s5;
+  output reg [CAR_FREQ_W-1:0] car_freq_s5;
+  output reg [MCD_HDR_W-1:0] car_hdr_s5;
+  output reg [CAR_LOOP_ACT_W-1:0] car_loop_s5;
+  output reg [MCD_MOD_W-1:0] car_mod_s5;
+  output reg [CAR_PHASE_W-1:0] car_phase_next_s5;
+  output reg [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
+  output reg car_vld_s5;
+  output reg signed [MCD_SW-1:0] car_xi_s5;
+  output reg signed [MCD_SW-1:0] car_xq_s5;
+  output wire [MCD_SW-1:0] car_yi_s5;
+  output wire [MCD_SW-1:0] car_yq_s5;
 
   // stage 1
   reg car_vld_s1;

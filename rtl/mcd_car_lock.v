@@ -1,90 +1,166 @@
 module mcd_car_lock #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // symbol and status after the loop update
-    input wire car_agree_s7,
-    input wire [2:0] car_dec_s7,
-    input wire [19:0] car_e_s7,
-    input wire [17:0] car_rad_s7,
-    input wire signed [15:0] car_fbt_c_s7,
-    input wire signed [15:0] car_fbt_cps_s7,
-    input wire signed [15:0] car_fbt_s_s7,
-    input wire signed [15:0] car_fbt_smc_s7,
-    input wire car_pos_i_s7,
-    input wire car_pos_q_s7,
-    input wire signed [33:0] car_agree_sum_s7,
-    input wire [1:0] car_armed_s7,
-    input wire car_check_s7,
-    input wire [31:0] car_copy_new_s7,
-    input wire [11:0] car_count_s7,
-    input wire [4:0] car_fill_new_s7,
-    input wire [21:0] car_fine_new_s7,
-    input wire [21:0] car_fine_s7,
-    input wire car_found_new_s7,
-    input wire signed [33:0] car_freq_hi_s7,
-    input wire [47:0] car_freq_w_s7,
-    input wire [7:0] car_gear_s7,
-    input wire [12:0] car_hdr_s7,
-    input wire [95:0] car_hist_next_s7,
-    input wire car_lock_s7,
-    input wire [1:0] car_m_s7,
-    input wire [15:0] car_metric_s7,
-    input wire car_miss_s7,
-    input wire [1:0] car_mod_s7,
-    input wire [31:0] car_phase_w_s7,
-    input wire [1:0] car_rcnt_s9,
-    input wire [31:0] car_ref_p_s7,
-    input wire [39:0] car_ref_z_s7,
-    input wire [11:0] car_rel_s7,
-    input wire car_run_s7,
-    input wire car_seen_kept_s7,
-    input wire car_settled_s7,
-    input wire car_step_s7,
-    input wire [7:0] car_sym_s7,
-    input wire car_sync_en_s7,
-    input wire car_sync_slip_s7,
-    input wire car_track_s7,
-    input wire [31:0] car_turn_s7,
-    input wire car_vld_s7,
-    input wire signed [17:0] car_xi_s7,
-    input wire signed [17:0] car_xq_s7,
-    input wire signed [17:0] car_yi_s7,
-    input wire signed [17:0] car_yq_s7,
-
-    // symbol output, feedback, estimate and status write
-    output reg [4:0] car_est_ch,
-    output reg [3:0] car_est_epoch,
-    output reg [31:0] car_est_freq,
-    output reg [1:0] car_est_rcnt,
-    output reg [7:0] car_est_sym,
-    output reg car_est_vld,
-    output reg [4:0] car_fb_ch,
-    output reg [3:0] car_fb_epoch,
-    output reg [17:0] car_fb_err_i,
-    output reg [17:0] car_fb_err_q,
-    output reg [1:0] car_fb_rcnt,
-    output reg [7:0] car_fb_sym,
-    output reg car_fb_track,
-    output reg car_fb_vld,
-    output reg [12:0] car_hdr,
-    output reg [17:0] car_i,
-    output reg car_lock,
-    output reg [17:0] car_q,
-    output reg car_slip,
-    output wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9,
-    output wire [104:0] car_st_wdata_s9,
-    output wire car_st_we_s9,
-    output wire [167:0] car_sy_wdata_s9,
-    output reg car_track,
-    output reg car_vld
+    clk,
+    rst_n,
+    car_agree_s7,
+    car_dec_s7,
+    car_e_s7,
+    car_rad_s7,
+    car_fbt_c_s7,
+    car_fbt_cps_s7,
+    car_fbt_s_s7,
+    car_fbt_smc_s7,
+    car_pos_i_s7,
+    car_pos_q_s7,
+    car_agree_sum_s7,
+    car_armed_s7,
+    car_check_s7,
+    car_copy_new_s7,
+    car_count_s7,
+    car_fill_new_s7,
+    car_fine_new_s7,
+    car_fine_s7,
+    car_found_new_s7,
+    car_freq_hi_s7,
+    car_freq_w_s7,
+    car_gear_s7,
+    car_hdr_s7,
+    car_hist_next_s7,
+    car_lock_s7,
+    car_m_s7,
+    car_metric_s7,
+    car_miss_s7,
+    car_mod_s7,
+    car_phase_w_s7,
+    car_rcnt_s9,
+    car_ref_p_s7,
+    car_ref_z_s7,
+    car_rel_s7,
+    car_run_s7,
+    car_seen_kept_s7,
+    car_settled_s7,
+    car_step_s7,
+    car_sym_s7,
+    car_sync_en_s7,
+    car_sync_slip_s7,
+    car_track_s7,
+    car_turn_s7,
+    car_vld_s7,
+    car_xi_s7,
+    car_xq_s7,
+    car_yi_s7,
+    car_yq_s7,
+    car_est_ch,
+    car_est_epoch,
+    car_est_freq,
+    car_est_rcnt,
+    car_est_sym,
+    car_est_vld,
+    car_fb_ch,
+    car_fb_epoch,
+    car_fb_err_i,
+    car_fb_err_q,
+    car_fb_rcnt,
+    car_fb_sym,
+    car_fb_track,
+    car_fb_vld,
+    car_hdr,
+    car_i,
+    car_lock,
+    car_q,
+    car_slip,
+    car_st_waddr_s9,
+    car_st_wdata_s9,
+    car_st_we_s9,
+    car_sy_wdata_s9,
+    car_track,
+    car_vld
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // symbol and status after the loop update
+  input wire car_agree_s7;
+  input wire [CAR_DEC_W-1:0] car_dec_s7;
+  input wire [CAR_ERR_W-1:0] car_e_s7;
+  input wire [MCD_SW-1:0] car_rad_s7;
+  input signed [CAR_FB_TERM_W-1:0] car_fbt_c_s7;
+  input signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s7;
+  input signed [CAR_FB_TERM_W-1:0] car_fbt_s_s7;
+  input signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s7;
+  input wire car_pos_i_s7;
+  input wire car_pos_q_s7;
+  input signed [CAR_AGREE_W-1:0] car_agree_sum_s7;
+  input wire [CAR_ARMED_W-1:0] car_armed_s7;
+  input wire car_check_s7;
+  input wire [CAR_COPY_W-1:0] car_copy_new_s7;
+  input wire [CAR_COUNT_W-1:0] car_count_s7;
+  input wire [CAR_FILL_W-1:0] car_fill_new_s7;
+  input wire [CAR_FINE_W-1:0] car_fine_new_s7;
+  input wire [CAR_FINE_W-1:0] car_fine_s7;
+  input wire car_found_new_s7;
+  input signed [CAR_AGREE_W-1:0] car_freq_hi_s7;
+  input wire [CAR_FREQ_W-1:0] car_freq_w_s7;
+  input wire [CAR_GEAR_W-1:0] car_gear_s7;
+  input wire [MCD_HDR_W-1:0] car_hdr_s7;
+  input wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7;
+  input wire car_lock_s7;
+  input wire [CAR_ORDER_W-1:0] car_m_s7;
+  input wire [CAR_METRIC_W-1:0] car_metric_s7;
+  input wire car_miss_s7;
+  input wire [MCD_MOD_W-1:0] car_mod_s7;
+  input wire [CAR_PHASE_W-1:0] car_phase_w_s7;
+  input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
+  input wire [CAR_PHASE_W-1:0] car_ref_p_s7;
+  input wire [CAR_REF_Z_W-1:0] car_ref_z_s7;
+  input wire [CAR_COUNT_W-1:0] car_rel_s7;
+  input wire car_run_s7;
+  input wire car_seen_kept_s7;
+  input wire car_settled_s7;
+  input wire car_step_s7;
+  input wire [CAR_SYM_W-1:0] car_sym_s7;
+  input wire car_sync_en_s7;
+  input wire car_sync_slip_s7;
+  input wire car_track_s7;
+  input wire [CAR_PHASE_W-1:0] car_turn_s7;
+  input wire car_vld_s7;
+  input signed [MCD_SW-1:0] car_xi_s7;
+  input signed [MCD_SW-1:0] car_xq_s7;
+  input signed [MCD_SW-1:0] car_yi_s7;
+  input signed [MCD_SW-1:0] car_yq_s7;
+
+  // symbol output, feedback, estimate and status write
+  output reg [MCD_CH_W-1:0] car_est_ch;
+  output reg [MCD_EPOCH_W-1:0] car_est_epoch;
+  output reg [MCD_CFREQ_W-1:0] car_est_freq;
+  output reg [MCD_RCNT_W-1:0] car_est_rcnt;
+  output reg [MCD_FB_SYM_W-1:0] car_est_sym;
+  output reg car_est_vld;
+  output reg [MCD_CH_W-1:0] car_fb_ch;
+  output reg [MCD_EPOCH_W-1:0] car_fb_epoch;
+  output reg [MCD_SW-1:0] car_fb_err_i;
+  output reg [MCD_SW-1:0] car_fb_err_q;
+  output reg [MCD_RCNT_W-1:0] car_fb_rcnt;
+  output reg [MCD_FB_SYM_W-1:0] car_fb_sym;
+  output reg car_fb_track;
+  output reg car_fb_vld;
+  output reg [MCD_HDR_W-1:0] car_hdr;
+  output reg [MCD_SW-1:0] car_i;
+  output reg car_lock;
+  output reg [MCD_SW-1:0] car_q;
+  output reg car_slip;
+  output wire [((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9;
+  output wire [CAR_ST_CTX_W-1:0] car_st_wdata_s9;
+  output wire car_st_we_s9;
+  output wire [CAR_SY_CTX_W-1:0] car_sy_wdata_s9;
+  output reg car_track;
+  output reg car_vld;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

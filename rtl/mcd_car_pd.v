@@ -1,21 +1,31 @@
 module mcd_car_pd (
-    input wire clk,
-
-    // derotated symbol and modulation
-    input wire [17:0] car_yi_s5,
-    input wire [17:0] car_yq_s5,
-    input wire [ 1:0] car_mod_s5,
-
-    // decision and phase error two cycles later
-    output reg        car_pos_i_s7,
-    output reg        car_pos_q_s7,
-    output reg [ 2:0] car_dec_s7,
-    output reg [19:0] car_e_s7,
-    output reg [17:0] car_rad_s7
+    clk,
+    car_yi_s5,
+    car_yq_s5,
+    car_mod_s5,
+    car_pos_i_s7,
+    car_pos_q_s7,
+    car_dec_s7,
+    car_e_s7,
+    car_rad_s7
 );
 
   `include "mcd_defs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+
+  // derotated symbol and modulation
+  input wire [MCD_SW-1:0] car_yi_s5;
+  input wire [MCD_SW-1:0] car_yq_s5;
+  input wire [MCD_MOD_W-1:0] car_mod_s5;
+
+  // decision and phase error two cycles later
+  output reg car_pos_i_s7;
+  output reg car_pos_q_s7;
+  output reg [CAR_DEC_W-1:0] car_dec_s7;
+  output reg [CAR_ERR_W-1:0] car_e_s7;
+  output reg [MCD_SW-1:0] car_rad_s7;
 
   // sign terms, abs(y) and v
   wire car_pos_i_s5 = ~car_yi_s5[MCD_SW-1];

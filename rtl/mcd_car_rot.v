@@ -2,25 +2,35 @@ module mcd_car_rot #(
     parameter integer IN_W   = 18,
     parameter integer COEF_W = 13
 ) (
-    input wire clk,
-
-    // operand, a + b precomputed
-    input wire [  IN_W:0] rot_sum,
-    input wire [IN_W-1:0] rot_a,
-    input wire [IN_W-1:0] rot_b,
-
-    // coefficients c, s - c and c + s
-    input wire [COEF_W-1:0] rot_cos,
-    input wire [COEF_W-1:0] rot_smc,
-    input wire [COEF_W-1:0] rot_cps,
-
-    // rotated value two cycles later
-    output reg [17:0] rot_i,
-    output reg [17:0] rot_q
+    clk,
+    rot_sum,
+    rot_a,
+    rot_b,
+    rot_cos,
+    rot_smc,
+    rot_cps,
+    rot_i,
+    rot_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_car_defs.vh"
+
+  input wire clk;
+
+  // operand, a + b precomputed
+  input wire [IN_W:0] rot_sum;
+  input wire [IN_W-1:0] rot_a;
+  input wire [IN_W-1:0] rot_b;
+
+  // coefficients c, s - c and c + s
+  input wire [COEF_W-1:0] rot_cos;
+  input wire [COEF_W-1:0] rot_smc;
+  input wire [COEF_W-1:0] rot_cps;
+
+  // rotated value two cycles later
+  output reg [MCD_SW-1:0] rot_i;
+  output reg [MCD_SW-1:0] rot_q;
 
   localparam integer PROD_W = IN_W + 1 + COEF_W;
   localparam integer SUM_W = PROD_W + 1;

@@ -1,22 +1,32 @@
 module mcd_car_sync (
-    input wire clk,
-
-    // history and settings of the symbol, cycle 6
-    input wire [95:0] sync_hist_s6,
-    input wire [31:0] sync_word_s6,
-    input wire [ 1:0] sync_mod_s6,
-
-    // decision index and gate of the symbol, cycle 7
-    input wire [2:0] sync_index_s7,
-    input wire       sync_full_s7,
-
-    output wire       sync_find_s7,
-    output reg  [2:0] sync_rot_s7
+    clk,
+    sync_hist_s6,
+    sync_word_s6,
+    sync_mod_s6,
+    sync_index_s7,
+    sync_full_s7,
+    sync_find_s7,
+    sync_rot_s7
 );
 
   `include "mcd_defs.vh"
+  `include "mcd_car_defs.vh"
 
-  localparam integer ENTRY_W = 3;
+  input wire clk;
+
+  // history and settings of the symbol, cycle 6
+  input wire [CAR_SYNC_HIST_W-1:0] sync_hist_s6;
+  input wire [CAR_SYNC_WORD_W-1:0] sync_word_s6;
+  input wire [MCD_MOD_W-1:0] sync_mod_s6;
+
+  // decision index and gate of the symbol, cycle 7
+  input wire [CAR_INDEX_W-1:0] sync_index_s7;
+  input wire sync_full_s7;
+
+  output wire sync_find_s7;
+  output reg [CAR_INDEX_W-1:0] sync_rot_s7;
+
+  localparam integer ENTRY_W = CAR_INDEX_W;
   localparam integer ROTATIONS = 8;
 
   // index of the point sent for bit value 1

@@ -48,11 +48,16 @@ localparam integer CAR_GEAR_LEAVE_SHIFT = 5;
 
 // symbol index and per-channel set
 localparam integer CAR_SYM_W = 8;
-localparam integer CAR_SYNC_SET_W = 33;
+localparam integer CAR_SYNC_WORD_W = 32;
+localparam integer CAR_SYNC_SET_W = CAR_SYNC_WORD_W + 1;
 localparam integer CAR_COPY_W = 32;
 
 // frequency estimator
 localparam integer CAR_ANGLE_W = 12;
+localparam integer CAR_ORDER_W = 2;
+localparam integer CAR_QUAD_W = 2;
+localparam integer CAR_PHASOR_AW = 6;
+localparam integer CAR_PHASOR_TAB_W = 9;
 localparam integer CAR_SUM_W = 22;
 localparam integer CAR_TERM_W = 10;
 localparam integer CAR_HIST_DEPTH = 16;
@@ -76,23 +81,26 @@ localparam integer CAR_SETTLE_OFFSET = 484;
 localparam integer CAR_CHECK_OFFSET = 4;
 
 // lock tolerances in 2^-32 cycles per symbol
-localparam [33:0] CAR_AGREE_BQ = 34'h020000000;
-localparam [33:0] CAR_AGREE_8PSK = 34'h010000000;
-localparam [33:0] CAR_RANGE_BQ = 34'h01E000000;
-localparam [33:0] CAR_RANGE_8PSK = 34'h018000000;
+localparam integer CAR_AGREE_W = CAR_FREQ_W - CAR_FREQ_FRAC + 2;
+localparam [CAR_AGREE_W-1:0] CAR_AGREE_BQ = 34'h020000000;
+localparam [CAR_AGREE_W-1:0] CAR_AGREE_8PSK = 34'h010000000;
+localparam [CAR_AGREE_W-1:0] CAR_RANGE_BQ = 34'h01E000000;
+localparam [CAR_AGREE_W-1:0] CAR_RANGE_8PSK = 34'h018000000;
 
 // slip reference
 localparam integer CAR_REF_Z_W = 40;
 localparam integer CAR_REF_KP_SHIFT = 12;
 localparam integer CAR_REF_KI_SHIFT = 18;
 
-// sync-word correlator
-localparam integer CAR_SYNC_HIST_W = 96;
+// sync-word correlator, one point index per symbol
+localparam integer CAR_INDEX_W = 3;
+localparam integer CAR_SYNC_HIST_W = CAR_SYNC_WORD_W * CAR_INDEX_W;
 localparam integer CAR_FILL_W = 5;
 
 // active loop setting, CAR_ACQ and CAR_TRK below GEAR
-localparam integer CAR_LOOP_ACT_W = 16;
 localparam integer CAR_LOOP_GEAR_LSB = 8;
+localparam integer CAR_GEAR_W = 8;
+localparam integer CAR_LOOP_ACT_W = CAR_LOOP_GEAR_LSB + CAR_GEAR_W;
 
 // loop context word
 localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
@@ -111,6 +119,7 @@ localparam integer CAR_ST_FILL_LSB = 42;
 localparam integer CAR_ST_COPY_LSB = 47;
 localparam integer CAR_ST_FINE_LSB = 79;
 localparam integer CAR_ST_ARMED_LSB = 101;
+localparam integer CAR_ARMED_W = 2;
 localparam integer CAR_ST_SETTLED = 103;
 localparam integer CAR_ST_SEEN = 104;
 localparam integer CAR_ST_CTX_W = 105;
@@ -127,6 +136,7 @@ localparam integer CAR_FB_LATENCY = 10;
 localparam integer CAR_LOOP_WRITE_CYCLE = 7;
 
 // decision codes
-localparam [2:0] CAR_DEC_AXIS_I = 3'd0;
-localparam [2:0] CAR_DEC_AXIS_Q = 3'd1;
-localparam [2:0] CAR_DEC_DIAG = 3'd2;
+localparam integer CAR_DEC_W = 3;
+localparam [CAR_DEC_W-1:0] CAR_DEC_AXIS_I = 3'd0;
+localparam [CAR_DEC_W-1:0] CAR_DEC_AXIS_Q = 3'd1;
+localparam [CAR_DEC_W-1:0] CAR_DEC_DIAG = 3'd2;

@@ -1,6 +1,7 @@
 // apb register map
 
 localparam integer MCD_APB_AW = 12;
+localparam integer MCD_REG_W = 32;
 
 // global registers
 localparam [11:0] MCD_REG_ID = 12'h000;
