@@ -1,40 +1,63 @@
 module mcd_eq #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        mf_vld,
-    input wire [12:0] mf_hdr,
-    input wire [17:0] mf_i,
-    input wire [17:0] mf_q,
-
-    input wire [NUM_CHANNELS*32-1:0] ctl_eq,
-    input wire [NUM_CHANNELS*32-1:0] ctl_agc,
-
-    input wire        car_fb_vld,
-    // channel bits above the build's channel count are never set
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [ 4:0] car_fb_ch,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [ 7:0] car_fb_sym,
-    input wire [17:0] car_fb_err_i,
-    input wire [17:0] car_fb_err_q,
-    input wire        car_fb_track,
-    input wire [ 3:0] car_fb_epoch,
-    input wire [ 1:0] car_fb_rcnt,
-
-    output wire        eq_vld,
-    output wire [12:0] eq_hdr,
-    output wire [17:0] eq_i,
-    output wire [17:0] eq_q,
-    output wire [17:0] eq_mf_i,
-    output wire [17:0] eq_mf_q
+    clk,
+    rst_n,
+    mf_vld,
+    mf_hdr,
+    mf_i,
+    mf_q,
+    ctl_eq,
+    ctl_agc,
+    car_fb_vld,
+    car_fb_ch,
+    car_fb_sym,
+    car_fb_err_i,
+    car_fb_err_q,
+    car_fb_track,
+    car_fb_epoch,
+    car_fb_rcnt,
+    eq_vld,
+    eq_hdr,
+    eq_i,
+    eq_q,
+    eq_mf_i,
+    eq_mf_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_eq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire mf_vld;
+  input wire [MCD_HDR_W-1:0] mf_hdr;
+  input wire [MCD_SW-1:0] mf_i;
+  input wire [MCD_SW-1:0] mf_q;
+
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_agc;
+
+  input wire car_fb_vld;
+  // channel bits above the build's channel count are never set
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_CH_W-1:0] car_fb_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCD_FB_SYM_W-1:0] car_fb_sym;
+  input wire [MCD_SW-1:0] car_fb_err_i;
+  input wire [MCD_SW-1:0] car_fb_err_q;
+  input wire car_fb_track;
+  input wire [MCD_EPOCH_W-1:0] car_fb_epoch;
+  input wire [MCD_RCNT_W-1:0] car_fb_rcnt;
+
+  output wire eq_vld;
+  output wire [MCD_HDR_W-1:0] eq_hdr;
+  output wire [MCD_SW-1:0] eq_i;
+  output wire [MCD_SW-1:0] eq_q;
+  output wire [MCD_SW-1:0] eq_mf_i;
+  output wire [MCD_SW-1:0] eq_mf_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;

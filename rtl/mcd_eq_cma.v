@@ -3,21 +3,31 @@ module mcd_eq_cma #(
     parameter integer YW = 12,
     parameter integer CODE_W = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire               cma_vld_s13,
-    input wire [SLOT_AW-1:0] cma_slot_s13,
-    input wire [     YW-1:0] cma_y_i_s13,
-    input wire [     YW-1:0] cma_y_q_s13,
-
-    output reg               cma_we_s17,
-    output reg [SLOT_AW-1:0] cma_waddr_s17,
-    output reg [ CODE_W-1:0] cma_wdata_s17
+    clk,
+    rst_n,
+    cma_vld_s13,
+    cma_slot_s13,
+    cma_y_i_s13,
+    cma_y_q_s13,
+    cma_we_s17,
+    cma_waddr_s17,
+    cma_wdata_s17
 );
 
   `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire cma_vld_s13;
+  input wire [SLOT_AW-1:0] cma_slot_s13;
+  input wire [YW-1:0] cma_y_i_s13;
+  input wire [YW-1:0] cma_y_q_s13;
+
+  output reg cma_we_s17;
+  output reg [SLOT_AW-1:0] cma_waddr_s17;
+  output reg [CODE_W-1:0] cma_wdata_s17;
 
   localparam integer CW = YW;
   localparam integer SQ_W = 2 * CW;

@@ -5,18 +5,26 @@ module mcd_eq_fir #(
     parameter integer KW = 22,
     parameter integer YW = 18
 ) (
-    input wire clk,
-
-    input wire [LANES*(3*VW+3*WU+3)-1:0] fir_in_s8,
-    input wire                           fir_ontime_s11,
-    input wire [               2*KW-1:0] fir_kept_s11,
-
-    output wire [2*KW-1:0] fir_total_s11,
-    output reg  [  YW-1:0] fir_i_s13,
-    output reg  [  YW-1:0] fir_q_s13
+    clk,
+    fir_in_s8,
+    fir_ontime_s11,
+    fir_kept_s11,
+    fir_total_s11,
+    fir_i_s13,
+    fir_q_s13
 );
 
   `include "mcd_eq_defs.vh"
+
+  input wire clk;
+
+  input wire [LANES*(3*VW+3*WU+3)-1:0] fir_in_s8;
+  input wire fir_ontime_s11;
+  input wire [2*KW-1:0] fir_kept_s11;
+
+  output wire [2*KW-1:0] fir_total_s11;
+  output reg [YW-1:0] fir_i_s13;
+  output reg [YW-1:0] fir_q_s13;
 
   localparam integer MULT_IN_W = 3 * VW + 3 * WU + 3;
   localparam integer PROD_W = VW + WU + 1;

@@ -4,16 +4,22 @@ module mcd_eq_grad #(
     parameter integer ZW = 24,
     parameter integer UPD_W = 13
 ) (
-    input wire clk,
-
-    input wire [     UPD_W-1:0] grad_upd_s7,
-    input wire [LANES*2*VW-1:0] grad_reg_s7,
-
-    output wire [LANES*ZW-1:0] grad_step2_i_s8,
-    output wire [LANES*ZW-1:0] grad_step2_q_s8
+    clk,
+    grad_upd_s7,
+    grad_reg_s7,
+    grad_step2_i_s8,
+    grad_step2_q_s8
 );
 
   `include "mcd_eq_defs.vh"
+
+  input wire clk;
+
+  input wire [UPD_W-1:0] grad_upd_s7;
+  input wire [LANES*2*VW-1:0] grad_reg_s7;
+
+  output wire [LANES*ZW-1:0] grad_step2_i_s8;
+  output wire [LANES*ZW-1:0] grad_step2_q_s8;
 
   localparam integer CX_W = 2 * VW;
   localparam integer QW = MCD_EQ_QW;

@@ -1,11 +1,14 @@
 module mcd_eq_quant #(
     parameter integer IW = 16
 ) (
-    input  wire [IW-1:0] quant_in,
-    output wire [   3:0] quant_code
+    quant_in,
+    quant_code
 );
 
   `include "mcd_eq_defs.vh"
+
+  input wire [IW-1:0] quant_in;
+  output wire [MCD_EQ_QW-1:0] quant_code;
 
   // thresholds at 0.75 of each power of two round in the log domain, and the
   // signed compares need no absolute value

@@ -2,9 +2,12 @@ module mcd_eq_sat #(
     parameter integer IW = 20,
     parameter integer OW = 16
 ) (
-    input  wire [IW-1:0] sat_in,
-    output wire [OW-1:0] sat_out
+    sat_in,
+    sat_out
 );
+
+  input wire [IW-1:0] sat_in;
+  output wire [OW-1:0] sat_out;
 
   wire sat_sign = sat_in[IW-1];
   wire sat_fits = (sat_in[IW-1:OW-1] == {(IW - OW + 1) {1'b0}}) ||

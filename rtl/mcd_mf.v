@@ -2,39 +2,62 @@ module mcd_mf #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer LANE = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire tim_vld,
-    input wire [12:0] tim_hdr,
-    input wire [17:0] tim_i,
-    input wire [17:0] tim_q,
-
-    input wire ctl_mf_load_vld,
-    // channel bits above the build's channel count are not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [4:0] ctl_mf_load_ch,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [5:0] ctl_mf_load_rolloff,
-    input wire [0:0] ctl_mf_load_lane,
-
-    input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
-    input wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
-    input wire                       car_est_vld,
-    input wire [                4:0] car_est_ch,
-    input wire [                3:0] car_est_epoch,
-    input wire [                1:0] car_est_rcnt,
-    input wire [                7:0] car_est_sym,
-    input wire [               31:0] car_est_freq,
-
-    output reg mf_vld,
-    output reg [12:0] mf_hdr,
-    output reg [17:0] mf_i,
-    output reg [17:0] mf_q
+    clk,
+    rst_n,
+    tim_vld,
+    tim_hdr,
+    tim_i,
+    tim_q,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
+    ctl_mf_fstep,
+    ctl_mf_gdelay,
+    car_est_vld,
+    car_est_ch,
+    car_est_epoch,
+    car_est_rcnt,
+    car_est_sym,
+    car_est_freq,
+    mf_vld,
+    mf_hdr,
+    mf_i,
+    mf_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_mf_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire tim_vld;
+  input wire [MCD_HDR_W-1:0] tim_hdr;
+  input wire [MCD_SW-1:0] tim_i;
+  input wire [MCD_SW-1:0] tim_q;
+
+  input wire ctl_mf_load_vld;
+  // channel bits above the build's channel count are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_CH_W-1:0] ctl_mf_load_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  input wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
+
+  input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  input wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+  input wire car_est_vld;
+  input wire [MCD_CH_W-1:0] car_est_ch;
+  input wire [MCD_EPOCH_W-1:0] car_est_epoch;
+  input wire [MCD_RCNT_W-1:0] car_est_rcnt;
+  input wire [MCD_FB_SYM_W-1:0] car_est_sym;
+  input wire [MCD_CFREQ_W-1:0] car_est_freq;
+
+  output reg mf_vld;
+  output reg [MCD_HDR_W-1:0] mf_hdr;
+  output reg [MCD_SW-1:0] mf_i;
+  output reg [MCD_SW-1:0] mf_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

@@ -1,35 +1,54 @@
 module mcd_mf_crot #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire in_vld,
-    input wire [12:0] in_hdr,
-    input wire [17:0] in_i,
-    input wire [17:0] in_q,
-
-    input wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
-    input wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
-
-    input wire car_est_vld,
-    // channel bits above the build's channel count are not used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input wire [4:0] car_est_ch,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input wire [3:0] car_est_epoch,
-    input wire [1:0] car_est_rcnt,
-    input wire [7:0] car_est_sym,
-    input wire [31:0] car_est_freq,
-
-    output reg out_vld_s5,
-    output reg [12:0] out_hdr_s5,
-    output reg [17:0] out_i_s6,
-    output reg [17:0] out_q_s6
+    clk,
+    rst_n,
+    in_vld,
+    in_hdr,
+    in_i,
+    in_q,
+    ctl_mf_fstep,
+    ctl_mf_gdelay,
+    car_est_vld,
+    car_est_ch,
+    car_est_epoch,
+    car_est_rcnt,
+    car_est_sym,
+    car_est_freq,
+    out_vld_s5,
+    out_hdr_s5,
+    out_i_s6,
+    out_q_s6
 );
 
   `include "mcd_defs.vh"
   `include "mcd_mf_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire in_vld;
+  input wire [MCD_HDR_W-1:0] in_hdr;
+  input wire [MCD_SW-1:0] in_i;
+  input wire [MCD_SW-1:0] in_q;
+
+  input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  input wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+
+  input wire car_est_vld;
+  // channel bits above the build's channel count are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_CH_W-1:0] car_est_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCD_EPOCH_W-1:0] car_est_epoch;
+  input wire [MCD_RCNT_W-1:0] car_est_rcnt;
+  input wire [MCD_FB_SYM_W-1:0] car_est_sym;
+  input wire [MCD_CFREQ_W-1:0] car_est_freq;
+
+  output reg out_vld_s5;
+  output reg [MCD_HDR_W-1:0] out_hdr_s5;
+  output reg [MCD_SW-1:0] out_i_s6;
+  output reg [MCD_SW-1:0] out_q_s6;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

@@ -2,10 +2,14 @@ module mcd_mf_tree #(
     parameter integer NUM = 18,
     parameter integer W   = 32
 ) (
-    input wire clk,
-    input wire [NUM*W-1:0] in_terms,
-    output wire [W-1:0] out_sum
+    clk,
+    in_terms,
+    out_sum
 );
+
+  input wire clk;
+  input wire [NUM*W-1:0] in_terms;
+  output wire [W-1:0] out_sum;
 
   // a register follows every second adder level, and the last level is left
   // to the stage that rounds the sum
