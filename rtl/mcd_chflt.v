@@ -1,25 +1,38 @@
 module mcd_chflt #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire gain_vld,
-    input wire [12:0] gain_hdr,
-    input wire [17:0] gain_i,
-    input wire [17:0] gain_q,
-
-    input wire [ NUM_CHANNELS*3-1:0] ctl_hb,
-    input wire [NUM_CHANNELS*20-1:0] ctl_sps,
-
-    output wire chflt_vld,
-    output wire [12:0] chflt_hdr,
-    output wire [17:0] chflt_i,
-    output wire [17:0] chflt_q
+    clk,
+    rst_n,
+    gain_vld,
+    gain_hdr,
+    gain_i,
+    gain_q,
+    ctl_hb,
+    ctl_sps,
+    chflt_vld,
+    chflt_hdr,
+    chflt_i,
+    chflt_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_chflt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire gain_vld;
+  input wire [MCD_HDR_W-1:0] gain_hdr;
+  input wire [MCD_SW-1:0] gain_i;
+  input wire [MCD_SW-1:0] gain_q;
+
+  input wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+
+  output wire chflt_vld;
+  output wire [MCD_HDR_W-1:0] chflt_hdr;
+  output wire [MCD_SW-1:0] chflt_i;
+  output wire [MCD_SW-1:0] chflt_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

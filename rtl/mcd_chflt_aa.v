@@ -1,24 +1,36 @@
 module mcd_chflt_aa #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire aa_in_vld,
-    input wire [12:0] aa_in_hdr,
-    input wire [2:0] aa_in_set,
-    input wire [17:0] aa_in_i,
-    input wire [17:0] aa_in_q,
-
-    output reg aa_out_vld,
-    output reg [12:0] aa_out_hdr,
-    output reg [17:0] aa_out_i,
-    output reg [17:0] aa_out_q
+    clk,
+    rst_n,
+    aa_in_vld,
+    aa_in_hdr,
+    aa_in_set,
+    aa_in_i,
+    aa_in_q,
+    aa_out_vld,
+    aa_out_hdr,
+    aa_out_i,
+    aa_out_q
 );
 
   `include "mcd_defs.vh"
-  `include "mcd_chflt_defs.vh"
   `include "mcd_chflt_aa_coef.vh"
+  `include "mcd_chflt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire aa_in_vld;
+  input wire [MCD_HDR_W-1:0] aa_in_hdr;
+  input wire [CHFLT_SET_W-1:0] aa_in_set;
+  input wire [MCD_SW-1:0] aa_in_i;
+  input wire [MCD_SW-1:0] aa_in_q;
+
+  output reg aa_out_vld;
+  output reg [MCD_HDR_W-1:0] aa_out_hdr;
+  output reg [MCD_SW-1:0] aa_out_i;
+  output reg [MCD_SW-1:0] aa_out_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

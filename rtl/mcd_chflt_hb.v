@@ -2,24 +2,37 @@ module mcd_chflt_hb #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer STAGE = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire hb_in_vld,
-    input wire [12:0] hb_in_hdr,
-    input wire [5:0] hb_in_cfg,
-    input wire [17:0] hb_in_i,
-    input wire [17:0] hb_in_q,
-
-    output reg hb_out_vld,
-    output reg [12:0] hb_out_hdr,
-    output reg [5:0] hb_out_cfg,
-    output reg [17:0] hb_out_i,
-    output reg [17:0] hb_out_q
+    clk,
+    rst_n,
+    hb_in_vld,
+    hb_in_hdr,
+    hb_in_cfg,
+    hb_in_i,
+    hb_in_q,
+    hb_out_vld,
+    hb_out_hdr,
+    hb_out_cfg,
+    hb_out_i,
+    hb_out_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_chflt_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire hb_in_vld;
+  input wire [MCD_HDR_W-1:0] hb_in_hdr;
+  input wire [CHFLT_CFG_W-1:0] hb_in_cfg;
+  input wire [MCD_SW-1:0] hb_in_i;
+  input wire [MCD_SW-1:0] hb_in_q;
+
+  output reg hb_out_vld;
+  output reg [MCD_HDR_W-1:0] hb_out_hdr;
+  output reg [CHFLT_CFG_W-1:0] hb_out_cfg;
+  output reg [MCD_SW-1:0] hb_out_i;
+  output reg [MCD_SW-1:0] hb_out_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

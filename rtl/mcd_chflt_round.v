@@ -3,11 +3,14 @@ module mcd_chflt_round #(
     parameter integer FRAC = 18,
     parameter integer OUT_W = 18
 ) (
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [    W-1:0] sum,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [OUT_W-1:0] y
+    sum,
+    y
 );
+
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [W-1:0] sum;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [OUT_W-1:0] y;
 
   localparam integer SHIFTED_W = W - FRAC;
 

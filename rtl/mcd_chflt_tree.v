@@ -8,15 +8,24 @@ module mcd_chflt_tree #(
     parameter integer SPLIT = 0,
     parameter integer SAVE_REG = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire in_vld,
-    input wire [TAG_W-1:0] in_tag,
-    input wire [NUM*W-1:0] in_rows,
-    output wire out_vld,
-    output wire [TAG_W-1:0] out_tag,
-    output wire [W-1:0] out_sum
+    clk,
+    rst_n,
+    in_vld,
+    in_tag,
+    in_rows,
+    out_vld,
+    out_tag,
+    out_sum
 );
+
+  input wire clk;
+  input wire rst_n;
+  input wire in_vld;
+  input wire [TAG_W-1:0] in_tag;
+  input wire [NUM*W-1:0] in_rows;
+  output wire out_vld;
+  output wire [TAG_W-1:0] out_tag;
+  output wire [W-1:0] out_sum;
 
   // registers follow level SPLIT (none at 0), the last level with SAVE_REG
   // and always the add, so the latency does not depend on NUM

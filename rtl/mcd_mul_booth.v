@@ -3,10 +3,14 @@ module mcd_mul_booth #(
     parameter integer B_W   = 15,
     parameter integer OUT_W = 32
 ) (
-    input  wire [  A_W-1:0] a,
-    input  wire [  B_W-1:0] b,
-    output wire [OUT_W-1:0] prod
+    a,
+    b,
+    prod
 );
+
+  input wire [A_W-1:0] a;
+  input wire [B_W-1:0] b;
+  output wire [OUT_W-1:0] prod;
 
   // signed product a x b modulo 2^OUT_W, with b recoded to radix-4 booth
   // digits, so it takes half the partial-product rows of an array multiplier
