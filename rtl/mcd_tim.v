@@ -1,29 +1,42 @@
 module mcd_tim #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // channel-filtered items
-    input wire chflt_vld,
-    input wire [12:0] chflt_hdr,
-    input wire [17:0] chflt_i,
-    input wire [17:0] chflt_q,
-
-    // committed configuration
-    input wire [NUM_CHANNELS*20-1:0] ctl_sps,
-    input wire [NUM_CHANNELS*32-1:0] ctl_loop,
-
-    // items at two samples per symbol
-    output reg tim_vld,
-    output reg [12:0] tim_hdr,
-    output wire [17:0] tim_i,
-    output wire [17:0] tim_q
+    clk,
+    rst_n,
+    chflt_vld,
+    chflt_hdr,
+    chflt_i,
+    chflt_q,
+    ctl_sps,
+    ctl_loop,
+    tim_vld,
+    tim_hdr,
+    tim_i,
+    tim_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_tim_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // channel-filtered items
+  input wire chflt_vld;
+  input wire [MCD_HDR_W-1:0] chflt_hdr;
+  input wire [MCD_SW-1:0] chflt_i;
+  input wire [MCD_SW-1:0] chflt_q;
+
+  // committed configuration
+  input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+
+  // items at two samples per symbol
+  output reg tim_vld;
+  output reg [MCD_HDR_W-1:0] tim_hdr;
+  output wire [MCD_SW-1:0] tim_i;
+  output wire [MCD_SW-1:0] tim_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;

@@ -6,29 +6,44 @@ module mcd_tim_farrow #(
     parameter integer ZW   = 30,
     parameter integer DW   = 20
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // delay line and newest sample, cycle 1
-    input wire [SW-1:0] x0_s1,
-    input wire [SW-1:0] x1_s1,
-    input wire [SW-1:0] x2_s1,
-    input wire [SW-1:0] x3_s1,
-
-    // fractional interval and its powers
-    input wire [MU_W-1:0] mu_s3,
-    input wire [MU_W-1:0] mu2_s3,
-    input wire [MU_W-1:0] mu3_s4,
-
-    // stored value for the band-edge difference
-    input wire [DW-1:0] p_s4,
-
-    // interpolant and difference in cycle 5, registered in cycle 6
-    output wire [SW-1:0] y_s5,
-    output wire [DW-1:0] d_s5,
-    output reg  [SW-1:0] y_s6,
-    output reg  [DW-1:0] d_s6
+    clk,
+    rst_n,
+    x0_s1,
+    x1_s1,
+    x2_s1,
+    x3_s1,
+    mu_s3,
+    mu2_s3,
+    mu3_s4,
+    p_s4,
+    y_s5,
+    d_s5,
+    y_s6,
+    d_s6
 );
+
+  input wire clk;
+  input wire rst_n;
+
+  // delay line and newest sample, cycle 1
+  input wire [SW-1:0] x0_s1;
+  input wire [SW-1:0] x1_s1;
+  input wire [SW-1:0] x2_s1;
+  input wire [SW-1:0] x3_s1;
+
+  // fractional interval and its powers
+  input wire [MU_W-1:0] mu_s3;
+  input wire [MU_W-1:0] mu2_s3;
+  input wire [MU_W-1:0] mu3_s4;
+
+  // stored value for the band-edge difference
+  input wire [DW-1:0] p_s4;
+
+  // interpolant and difference in cycle 5, registered in cycle 6
+  output wire [SW-1:0] y_s5;
+  output wire [DW-1:0] d_s5;
+  output reg [SW-1:0] y_s6;
+  output reg [DW-1:0] d_s6;
 
   localparam integer CW = SW + 4;
   localparam integer DIFF_W = SW + 1;

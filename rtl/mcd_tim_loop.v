@@ -2,39 +2,58 @@ module mcd_tim_loop #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // on-time strobe, cycle 2
-    input wire ontime_s2,
-    input wire flush_s2,
-    input wire [AW-1:0] ch_s2,
-    input wire [19:0] sps_s2,
-    input wire [3:0] acq_s2,
-    input wire [3:0] trk_s2,
-    input wire [1:0] tag_s2,
-
-    // mid difference n of the last mid strobe, cycle 4
-    input wire [39:0] mid_n_s4,
-
-    // on-time output and gardner difference, cycle 6, the low bits of y only
-    // below the power estimate
-    // verilator lint_off UNUSEDSIGNAL
-    input wire [17:0] y_i_s6,
-    input wire [17:0] y_q_s6,
-    // verilator lint_on UNUSEDSIGNAL
-    input wire [19:0] d_i_s6,
-    input wire [19:0] d_q_s6,
-
-    // step to the position nco, cycle 8
-    output wire step_we_s8,
-    output wire [AW-1:0] step_ch_s8,
-    output wire [25:0] step_s8,
-    output wire [1:0] step_tag_s8
+    clk,
+    rst_n,
+    ontime_s2,
+    flush_s2,
+    ch_s2,
+    sps_s2,
+    acq_s2,
+    trk_s2,
+    tag_s2,
+    mid_n_s4,
+    y_i_s6,
+    y_q_s6,
+    d_i_s6,
+    d_q_s6,
+    step_we_s8,
+    step_ch_s8,
+    step_s8,
+    step_tag_s8
 );
 
   `include "mcd_defs.vh"
   `include "mcd_tim_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // on-time strobe, cycle 2
+  input wire ontime_s2;
+  input wire flush_s2;
+  input wire [AW-1:0] ch_s2;
+  input wire [MCD_SPS_W-1:0] sps_s2;
+  input wire [MCD_TIM_CODE_W-1:0] acq_s2;
+  input wire [MCD_TIM_CODE_W-1:0] trk_s2;
+  input wire [MCD_TIM_TAG_W-1:0] tag_s2;
+
+  // mid difference n of the last mid strobe, cycle 4
+  input wire [2*MCD_TIM_D_W-1:0] mid_n_s4;
+
+  // on-time output and gardner difference, cycle 6, the low bits of y only
+  // below the power estimate
+  // verilator lint_off UNUSEDSIGNAL
+  input wire [MCD_SW-1:0] y_i_s6;
+  input wire [MCD_SW-1:0] y_q_s6;
+  // verilator lint_on UNUSEDSIGNAL
+  input wire [MCD_TIM_D_W-1:0] d_i_s6;
+  input wire [MCD_TIM_D_W-1:0] d_q_s6;
+
+  // step to the position nco, cycle 8
+  output wire step_we_s8;
+  output wire [AW-1:0] step_ch_s8;
+  output wire [MCD_TIM_STEP_W-1:0] step_s8;
+  output wire [MCD_TIM_TAG_W-1:0] step_tag_s8;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer TW = MCD_TIM_TAG_W;
