@@ -1,41 +1,61 @@
 module mcd_demap #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // symbol input
-    input wire        car_vld,
-    input wire [12:0] car_hdr,
-    input wire [17:0] car_i,
-    input wire [17:0] car_q,
-    input wire        car_lock,
-    input wire        car_track,
-    input wire        car_slip,
-
-    // committed configuration
-    input wire [NUM_CHANNELS*2-1:0] ctl_mod,
-
-    // soft decisions
-    output wire        demap_vld,
-    output wire [12:0] demap_hdr,
-    output wire [17:0] demap_llr,
-    output wire        demap_lock,
-    output wire        demap_track,
-    output wire        demap_slip,
-
-    // modulation error ratio
-    output wire        demap_mer_vld,
-    output wire [ 4:0] demap_mer_ch,
-    output wire [15:0] demap_mer
+    clk,
+    rst_n,
+    car_vld,
+    car_hdr,
+    car_i,
+    car_q,
+    car_lock,
+    car_track,
+    car_slip,
+    ctl_mod,
+    demap_vld,
+    demap_hdr,
+    demap_llr,
+    demap_lock,
+    demap_track,
+    demap_slip,
+    demap_mer_vld,
+    demap_mer_ch,
+    demap_mer
 );
 
   `include "mcd_defs.vh"
   `include "mcd_demap_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // symbol input
+  input wire car_vld;
+  input wire [MCD_HDR_W-1:0] car_hdr;
+  input wire [MCD_SW-1:0] car_i;
+  input wire [MCD_SW-1:0] car_q;
+  input wire car_lock;
+  input wire car_track;
+  input wire car_slip;
+
+  // committed configuration
+  input wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
+
+  // soft decisions
+  output wire demap_vld;
+  output wire [MCD_HDR_W-1:0] demap_hdr;
+  output wire [MCD_LLR_WORD_W-1:0] demap_llr;
+  output wire demap_lock;
+  output wire demap_track;
+  output wire demap_slip;
+
+  // modulation error ratio
+  output wire demap_mer_vld;
+  output wire [MCD_CH_W-1:0] demap_mer_ch;
+  output wire [MCD_MER_W-1:0] demap_mer;
+
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
-  localparam integer FLAGS_W = 3;
+  localparam integer FLAGS_W = DEMAP_FLAGS_W;
   localparam integer ROT_W = DEMAP_YW + 16;
   localparam integer DQ_W = DEMAP_YW + 18;
   localparam signed [ROT_W-1:0] ROT_ROUND = {

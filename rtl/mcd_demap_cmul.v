@@ -4,9 +4,12 @@ module mcd_demap_cmul #(
     parameter integer K = 1,
     parameter integer SIGNED = 1
 ) (
-    input  wire [IW-1:0] cmul_in,
-    output wire [OW-1:0] cmul_out
+    cmul_in,
+    cmul_out
 );
+
+  input wire [IW-1:0] cmul_in;
+  output wire [OW-1:0] cmul_out;
 
   localparam integer KW = 20;
 

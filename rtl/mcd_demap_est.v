@@ -1,45 +1,71 @@
 module mcd_demap_est #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // symbol and block sums from stage 6
-    input wire        demap_vld_s6,
-    input wire [12:0] demap_hdr_s6,
-    input wire [ 2:0] demap_flags_s6,
-    input wire [ 1:0] demap_mod_s6,
-    input wire        demap_valid_s6,
-    input wire        demap_end_s6,
-    input wire [37:0] demap_sp_s6,
-    input wire [23:0] demap_sr_s6,
-    input wire [16:0] demap_d0_s6,
-    input wire [16:0] demap_d1_s6,
-    input wire [16:0] demap_d2_s6,
-    input wire [23:0] demap_sq_hh_s6,
-    input wire [23:0] demap_sq_hl_s6,
-    input wire [23:0] demap_sq_ll_s6,
-
-    // soft decisions
-    output reg        demap_vld,
-    output reg [12:0] demap_hdr,
-    output reg [17:0] demap_llr,
-    output reg        demap_lock,
-    output reg        demap_track,
-    output reg        demap_slip,
-
-    // modulation error ratio
-    output reg        demap_mer_vld,
-    output reg [ 4:0] demap_mer_ch,
-    output reg [15:0] demap_mer
+    clk,
+    rst_n,
+    demap_vld_s6,
+    demap_hdr_s6,
+    demap_flags_s6,
+    demap_mod_s6,
+    demap_valid_s6,
+    demap_end_s6,
+    demap_sp_s6,
+    demap_sr_s6,
+    demap_d0_s6,
+    demap_d1_s6,
+    demap_d2_s6,
+    demap_sq_hh_s6,
+    demap_sq_hl_s6,
+    demap_sq_ll_s6,
+    demap_vld,
+    demap_hdr,
+    demap_llr,
+    demap_lock,
+    demap_track,
+    demap_slip,
+    demap_mer_vld,
+    demap_mer_ch,
+    demap_mer
 );
 
   `include "mcd_defs.vh"
   `include "mcd_demap_defs.vh"
 
+  input wire clk;
+  input wire rst_n;
+
+  // symbol and block sums from stage 6
+  input wire demap_vld_s6;
+  input wire [MCD_HDR_W-1:0] demap_hdr_s6;
+  input wire [DEMAP_FLAGS_W-1:0] demap_flags_s6;
+  input wire [MCD_MOD_W-1:0] demap_mod_s6;
+  input wire demap_valid_s6;
+  input wire demap_end_s6;
+  input wire [DEMAP_SP_W-1:0] demap_sp_s6;
+  input wire [DEMAP_SR_W-1:0] demap_sr_s6;
+  input wire [DEMAP_D_W-1:0] demap_d0_s6;
+  input wire [DEMAP_D_W-1:0] demap_d1_s6;
+  input wire [DEMAP_D_W-1:0] demap_d2_s6;
+  input wire [DEMAP_SR_W-1:0] demap_sq_hh_s6;
+  input wire [DEMAP_SR_W-1:0] demap_sq_hl_s6;
+  input wire [DEMAP_SR_W-1:0] demap_sq_ll_s6;
+
+  // soft decisions
+  output reg demap_vld;
+  output reg [MCD_HDR_W-1:0] demap_hdr;
+  output reg [MCD_LLR_WORD_W-1:0] demap_llr;
+  output reg demap_lock;
+  output reg demap_track;
+  output reg demap_slip;
+
+  // modulation error ratio
+  output reg demap_mer_vld;
+  output reg [MCD_CH_W-1:0] demap_mer_ch;
+  output reg [MCD_MER_W-1:0] demap_mer;
+
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
-  localparam integer FLAGS_W = 3;
+  localparam integer FLAGS_W = DEMAP_FLAGS_W;
   localparam integer W_W = DEMAP_D_W + DEMAP_SCALE_M_W + 1;
   localparam integer SQ_W = 2 * DEMAP_SR_W;
   localparam integer HALF_W = DEMAP_SR_W / 2;

@@ -2,9 +2,12 @@ module mcd_demap_sq #(
     parameter integer W = 14,
     parameter integer LANES = 1
 ) (
-    input  wire [  LANES*W-1:0] sq_in,
-    output wire [LANES*2*W-1:0] sq_out
+    sq_in,
+    sq_out
 );
+
+  input wire [LANES*W-1:0] sq_in;
+  output wire [LANES*2*W-1:0] sq_out;
 
   // each cross product a_i a_j appears twice in a plain multiplier, so it is
   // taken once here at double weight, which halves the partial products

@@ -2,31 +2,47 @@ module mcd_out #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // demapper items
-    input wire [    NUM_LANES-1:0] demap_vld,
-    input wire [ NUM_LANES*13-1:0] demap_hdr,
-    input wire [NUM_LANES*3*6-1:0] demap_llr,
-    input wire [    NUM_LANES-1:0] demap_lock,
-    input wire [    NUM_LANES-1:0] demap_slip,
-    input wire [ NUM_CHANNELS-1:0] ctl_out_drop,
-
-    // output stream
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire [23:0] m_axis_tdata,
-    output wire [ 4:0] m_axis_tdest,
-    output wire [ 6:0] m_axis_tuser,
-
-    // flow control
-    output wire [NUM_CHANNELS-1:0] out_drop,
-    output wire [NUM_CHANNELS-1:0] out_half
+    clk,
+    rst_n,
+    demap_vld,
+    demap_hdr,
+    demap_llr,
+    demap_lock,
+    demap_slip,
+    ctl_out_drop,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tdest,
+    m_axis_tuser,
+    out_drop,
+    out_half
 );
 
   `include "mcd_defs.vh"
   `include "mcd_out_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // demapper items
+  input wire [NUM_LANES-1:0] demap_vld;
+  input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+  input wire [NUM_LANES*MCD_LLR_WORD_W-1:0] demap_llr;
+  input wire [NUM_LANES-1:0] demap_lock;
+  input wire [NUM_LANES-1:0] demap_slip;
+  input wire [NUM_CHANNELS-1:0] ctl_out_drop;
+
+  // output stream
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [MCD_TDATA_W-1:0] m_axis_tdata;
+  output wire [MCD_CH_W-1:0] m_axis_tdest;
+  output wire [MCD_TUSER_W-1:0] m_axis_tuser;
+
+  // flow control
+  output wire [NUM_CHANNELS-1:0] out_drop;
+  output wire [NUM_CHANNELS-1:0] out_half;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;
@@ -203,7 +219,7 @@ module mcd_out #(
         demap_hdr[lane*MCD_HDR_W+MCD_HDR_RESTART],
         demap_lock[lane],
         demap_hdr[lane*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W],
-        demap_llr[lane*MCD_OUT_LLR_W+:MCD_OUT_LLR_W]
+        demap_llr[lane*MCD_LLR_WORD_W+:MCD_LLR_WORD_W]
       };
 
       // read address meets write address only when the fifo is empty or full,
@@ -270,8 +286,8 @@ module mcd_out #(
   end
 
   // beat fields
-  wire [  MCD_CH_W+EW-1:0] head = queue_q[queue_head_q];
-  wire [MCD_OUT_LLR_W-1:0] head_llr = head[MCD_OUT_LLR_W-1:0];
+  wire [MCD_CH_W+EW-1:0] head = queue_q[queue_head_q];
+  wire [MCD_LLR_WORD_W-1:0] head_llr = head[MCD_LLR_WORD_W-1:0];
 
   assign m_axis_tvalid = (queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
   assign m_axis_tdest = head[EW+:MCD_CH_W];

@@ -68,6 +68,7 @@ localparam integer MCD_GDELAY_W = 8;
 
 // output
 localparam integer MCD_LLR_W = 6;
+localparam integer MCD_LLR_WORD_W = 3 * MCD_LLR_W;
 localparam integer MCD_TDATA_W = 24;
 localparam integer MCD_TUSER_W = 7;
 localparam integer MCD_TUSER_EPOCH_LSB = 0;

@@ -44,6 +44,9 @@ localparam integer DEMAP_D_W = DEMAP_YW + 3;
 localparam integer DEMAP_DB_NUM = 3083;
 localparam integer DEMAP_DB_SHIFT = 12;
 
+// lock, track and slip flags carried with the symbol
+localparam integer DEMAP_FLAGS_W = 3;
+
 // latencies from the input item
 localparam integer DEMAP_LATENCY = 12;
 localparam integer DEMAP_MER_LATENCY = 14;

@@ -6,9 +6,8 @@ localparam integer MCD_OUT_PTR_W = MCD_OUT_AW + 1;
 localparam integer MCD_OUT_HALF = MCD_OUT_DEPTH / 2;
 
 // fifo entry: llr word, epoch, lock, restart mark, slip
-localparam integer MCD_OUT_LLR_W = 3 * MCD_LLR_W;
-localparam integer MCD_OUT_EPOCH_LSB = MCD_OUT_LLR_W;
-localparam integer MCD_OUT_LOCK = MCD_OUT_LLR_W + MCD_EPOCH_W;
+localparam integer MCD_OUT_EPOCH_LSB = MCD_LLR_WORD_W;
+localparam integer MCD_OUT_LOCK = MCD_LLR_WORD_W + MCD_EPOCH_W;
 localparam integer MCD_OUT_RESTART = MCD_OUT_LOCK + 1;
 localparam integer MCD_OUT_SLIP = MCD_OUT_RESTART + 1;
 localparam integer MCD_OUT_ENTRY_W = MCD_OUT_SLIP + 1;
