@@ -1,30 +1,47 @@
 module mcd_ddc #(
     parameter integer CH = 0
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        in_vld,
-    input wire [15:0] in_i,
-    input wire [15:0] in_q,
-
-    input wire       ctl_tok_stb,
-    input wire       ctl_tok_flush,
-    input wire       ctl_tok_restart,
-    input wire [3:0] ctl_tok_epoch,
-    input wire       ctl_gate,
-
-    input wire [31:0] ctl_freq,
-    input wire [ 6:0] ctl_cic_r,
-
-    output wire        ddc_vld,
-    output reg  [12:0] ddc_hdr,
-    output wire [17:0] ddc_i,
-    output wire [17:0] ddc_q
+    clk,
+    rst_n,
+    in_vld,
+    in_i,
+    in_q,
+    ctl_tok_stb,
+    ctl_tok_flush,
+    ctl_tok_restart,
+    ctl_tok_epoch,
+    ctl_gate,
+    ctl_freq,
+    ctl_cic_r,
+    ddc_vld,
+    ddc_hdr,
+    ddc_i,
+    ddc_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire in_vld;
+  input wire [MCD_IN_W-1:0] in_i;
+  input wire [MCD_IN_W-1:0] in_q;
+
+  input wire ctl_tok_stb;
+  input wire ctl_tok_flush;
+  input wire ctl_tok_restart;
+  input wire [MCD_EPOCH_W-1:0] ctl_tok_epoch;
+  input wire ctl_gate;
+
+  input wire [MCD_FREQ_W-1:0] ctl_freq;
+  input wire [MCD_CIC_R_W-1:0] ctl_cic_r;
+
+  output wire ddc_vld;
+  output reg [MCD_HDR_W-1:0] ddc_hdr;
+  output wire [MCD_SW-1:0] ddc_i;
+  output wire [MCD_SW-1:0] ddc_q;
 
   localparam [MCD_CH_W-1:0] CHANNEL = CH[MCD_CH_W-1:0];
   localparam integer FLAGS_W = MCD_EPOCH_W + 3;

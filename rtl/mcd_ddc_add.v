@@ -1,11 +1,16 @@
 module mcd_ddc_add #(
     parameter integer W = 32
 ) (
-    input  wire [W-1:0] add_a,
-    input  wire [W-1:0] add_b,
-    input  wire         add_carry,
-    output wire [W-1:0] add_sum
+    add_a,
+    add_b,
+    add_carry,
+    add_sum
 );
+
+  input wire [W-1:0] add_a;
+  input wire [W-1:0] add_b;
+  input wire add_carry;
+  output wire [W-1:0] add_sum;
 
   // ripple carry, because the adders of the tuner have most of a cycle to
   // spare and a prefix adder takes about twice the cells

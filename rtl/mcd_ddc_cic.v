@@ -1,21 +1,33 @@
 module mcd_ddc_cic (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        cic_vld,
-    input wire        cic_flush,
-    input wire        cic_dec,
-    input wire [ 4:0] cic_shift,
-    input wire [16:0] cic_in_i,
-    input wire [16:0] cic_in_q,
-
-    output reg        cic_out_vld,
-    output reg [17:0] cic_out_i,
-    output reg [17:0] cic_out_q
+    clk,
+    rst_n,
+    cic_vld,
+    cic_flush,
+    cic_dec,
+    cic_shift,
+    cic_in_i,
+    cic_in_q,
+    cic_out_vld,
+    cic_out_i,
+    cic_out_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire cic_vld;
+  input wire cic_flush;
+  input wire cic_dec;
+  input wire [MCD_DDC_SHIFT_W-1:0] cic_shift;
+  input wire [MCD_DDC_MIX_W-1:0] cic_in_i;
+  input wire [MCD_DDC_MIX_W-1:0] cic_in_q;
+
+  output reg cic_out_vld;
+  output reg [MCD_SW-1:0] cic_out_i;
+  output reg [MCD_SW-1:0] cic_out_q;
 
   localparam integer INTEGRATORS = 5;
   localparam integer PIPE = MCD_DDC_CIC_LATENCY;

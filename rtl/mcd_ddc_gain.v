@@ -1,24 +1,36 @@
 module mcd_ddc_gain #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    input wire        sched_vld,
-    input wire [12:0] sched_hdr,
-    input wire [17:0] sched_i,
-    input wire [17:0] sched_q,
-
-    input wire [NUM_CHANNELS*7-1:0] ctl_cic_r,
-
-    output reg        gain_vld,
-    output reg [12:0] gain_hdr,
-    output reg [17:0] gain_i,
-    output reg [17:0] gain_q
+    clk,
+    rst_n,
+    sched_vld,
+    sched_hdr,
+    sched_i,
+    sched_q,
+    ctl_cic_r,
+    gain_vld,
+    gain_hdr,
+    gain_i,
+    gain_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire sched_vld;
+  input wire [MCD_HDR_W-1:0] sched_hdr;
+  input wire [MCD_SW-1:0] sched_i;
+  input wire [MCD_SW-1:0] sched_q;
+
+  input wire [NUM_CHANNELS*MCD_CIC_R_W-1:0] ctl_cic_r;
+
+  output reg gain_vld;
+  output reg [MCD_HDR_W-1:0] gain_hdr;
+  output reg [MCD_SW-1:0] gain_i;
+  output reg [MCD_SW-1:0] gain_q;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer PROD_W = MCD_SW + MCD_DDC_GAIN_W + 1;

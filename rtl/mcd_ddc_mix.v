@@ -3,19 +3,27 @@ module mcd_ddc_mix #(
     parameter integer NCO_W = 16,
     parameter integer OUT_W = 17
 ) (
-    input wire clk,
-
-    input wire [ IN_W-1:0] mix_in_i,
-    input wire [ IN_W-1:0] mix_in_q,
-    input wire [NCO_W-1:0] mix_cos,
-    input wire [NCO_W-1:0] mix_sin,
-
-    output reg [OUT_W-1:0] mix_out_i,
-    output reg [OUT_W-1:0] mix_out_q
+    clk,
+    mix_in_i,
+    mix_in_q,
+    mix_cos,
+    mix_sin,
+    mix_out_i,
+    mix_out_q
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+
+  input wire [IN_W-1:0] mix_in_i;
+  input wire [IN_W-1:0] mix_in_q;
+  input wire [NCO_W-1:0] mix_cos;
+  input wire [NCO_W-1:0] mix_sin;
+
+  output reg [OUT_W-1:0] mix_out_i;
+  output reg [OUT_W-1:0] mix_out_q;
 
   localparam signed [MCD_DDC_PROD_W-1:0] ROUND_HALF = 1 <<< (MCD_DDC_MIX_SHIFT - 1);
 

@@ -2,16 +2,21 @@ module mcd_ddc_nco #(
     parameter integer PHASE_W = 17,
     parameter integer NCO_W   = 16
 ) (
-    input wire clk,
-
-    input wire [PHASE_W-1:0] nco_phase,
-
-    output reg [NCO_W-1:0] nco_cos,
-    output reg [NCO_W-1:0] nco_sin
+    clk,
+    nco_phase,
+    nco_cos,
+    nco_sin
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+
+  input wire [PHASE_W-1:0] nco_phase;
+
+  output reg [NCO_W-1:0] nco_cos;
+  output reg [NCO_W-1:0] nco_sin;
 
   localparam integer GPROD_W = MCD_DDC_OFFSET_W + MCD_DDC_TAYLOR_K_W;
 

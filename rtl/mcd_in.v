@@ -1,28 +1,46 @@
 module mcd_in (
-    input wire clk,
-    input wire rst_n,
-
-    input  wire        s_axis_tvalid,
-    output wire        s_axis_tready,
-    input  wire [31:0] s_axis_tdata,
-    input  wire [ 0:0] s_axis_tuser,
-
-    input wire [15:0] ctl_ic_dc_i,
-    input wire [15:0] ctl_ic_dc_q,
-    input wire [15:0] ctl_ic_gain,
-    input wire [15:0] ctl_ic_phase,
-    input wire        ctl_ic_commit,
-
-    output reg        in_vld,
-    output reg [15:0] in_i,
-    output reg [15:0] in_q,
-    output reg [47:0] in_idx,
-    output reg        in_ovr,
-    output reg        in_ic_done
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    ctl_ic_dc_i,
+    ctl_ic_dc_q,
+    ctl_ic_gain,
+    ctl_ic_phase,
+    ctl_ic_commit,
+    in_vld,
+    in_i,
+    in_q,
+    in_idx,
+    in_ovr,
+    in_ic_done
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [2*MCD_IN_W-1:0] s_axis_tdata;
+  input wire [MCD_IN_USER_W-1:0] s_axis_tuser;
+
+  input wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_i;
+  input wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_q;
+  input wire [MCD_IN_COEF_W-1:0] ctl_ic_gain;
+  input wire [MCD_IN_COEF_W-1:0] ctl_ic_phase;
+  input wire ctl_ic_commit;
+
+  output reg in_vld;
+  output reg [MCD_IN_W-1:0] in_i;
+  output reg [MCD_IN_W-1:0] in_q;
+  output reg [MCD_IDX_W-1:0] in_idx;
+  output reg in_ovr;
+  output reg in_ic_done;
 
   localparam integer PROD_W = MCD_IN_DIFF_W + MCD_IN_COEF_W;
   localparam signed [MCD_IN_SUM_W-1:0] ROUND_HALF = 36'sd1 <<< (MCD_IN_SUM_SHIFT - 1);

@@ -3,14 +3,22 @@ module mcd_ram_1r1w #(
     parameter integer DEPTH = 32,
     parameter integer AW = (DEPTH > 1) ? $clog2(DEPTH) : 1
 ) (
-    input wire clk,
-    input wire we,
-    input wire [AW-1:0] waddr,
-    input wire [DW-1:0] wdata,
-    input wire re,
-    input wire [AW-1:0] raddr,
-    output wire [DW-1:0] rdata
+    clk,
+    we,
+    waddr,
+    wdata,
+    re,
+    raddr,
+    rdata
 );
+
+  input wire clk;
+  input wire we;
+  input wire [AW-1:0] waddr;
+  input wire [DW-1:0] wdata;
+  input wire re;
+  input wire [AW-1:0] raddr;
+  output wire [DW-1:0] rdata;
 
 `ifdef MCD_ASAP7_MACROS
   localparam integer USE_MACRO = 1;

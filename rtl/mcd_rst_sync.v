@@ -1,8 +1,12 @@
 module mcd_rst_sync (
-    input  wire clk,
-    input  wire rst_n_in,
-    output wire rst_n_out
+    clk,
+    rst_n_in,
+    rst_n_out
 );
+
+  input wire clk;
+  input wire rst_n_in;
+  output wire rst_n_out;
 
   reg rst_meta_q;
   reg rst_sync_q;

@@ -1,11 +1,10 @@
 // tuner and input widths
 
 // input correction
-localparam integer MCD_IN_COEF_W = 16;
 localparam integer MCD_IN_DIFF_W = 17;
 localparam integer MCD_IN_SUM_W = 36;
 localparam integer MCD_IN_SUM_SHIFT = 15;
-localparam [15:0] MCD_IN_GAIN_ONE = 16'h4000;
+localparam [MCD_IN_COEF_W-1:0] MCD_IN_GAIN_ONE = 16'h4000;
 
 // nco, the table word holds the entries k and 127 - k
 localparam integer MCD_DDC_PHASE_W = 32;

@@ -6,8 +6,10 @@ localparam integer MCD_CH_W = 5;
 localparam integer MCD_LANE_W = 1;
 localparam integer MCD_EPOCH_W = 4;
 
-// input and lane samples
+// input and lane samples, the input user bit is the overrange flag
 localparam integer MCD_IN_W = 16;
+localparam integer MCD_IN_USER_W = 1;
+localparam integer MCD_IN_COEF_W = 16;
 localparam integer MCD_SW = 18;
 localparam integer MCD_IDX_W = 48;
 
