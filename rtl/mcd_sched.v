@@ -2,29 +2,44 @@ module mcd_sched #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // tuner items
-    input wire [NUM_CHANNELS-1:0] ddc_vld,
-    input wire [NUM_CHANNELS*13-1:0] ddc_hdr,
-    input wire [NUM_CHANNELS*18-1:0] ddc_i,
-    input wire [NUM_CHANNELS*18-1:0] ddc_q,
-
-    // committed configuration
-    input wire [  NUM_CHANNELS-1:0] ctl_lane,
-    input wire [NUM_CHANNELS*3-1:0] ctl_hold_w,
-
-    // lane items
-    output reg [NUM_LANES-1:0] sched_vld,
-    output reg [NUM_LANES*13-1:0] sched_hdr,
-    output reg [NUM_LANES*18-1:0] sched_i,
-    output reg [NUM_LANES*18-1:0] sched_q,
-    output reg [NUM_CHANNELS-1:0] sched_ovf
+    clk,
+    rst_n,
+    ddc_vld,
+    ddc_hdr,
+    ddc_i,
+    ddc_q,
+    ctl_lane,
+    ctl_hold_w,
+    sched_vld,
+    sched_hdr,
+    sched_i,
+    sched_q,
+    sched_ovf
 );
 
   `include "mcd_defs.vh"
   `include "mcd_sched_defs.vh"
+  `include "mcd_sched_depth.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // tuner items
+  input wire [NUM_CHANNELS-1:0] ddc_vld;
+  input wire [NUM_CHANNELS*MCD_HDR_W-1:0] ddc_hdr;
+  input wire [NUM_CHANNELS*MCD_SW-1:0] ddc_i;
+  input wire [NUM_CHANNELS*MCD_SW-1:0] ddc_q;
+
+  // committed configuration
+  input wire [NUM_CHANNELS-1:0] ctl_lane;
+  input wire [NUM_CHANNELS*MCD_HOLD_W-1:0] ctl_hold_w;
+
+  // lane items
+  output reg [NUM_LANES-1:0] sched_vld;
+  output reg [NUM_LANES*MCD_HDR_W-1:0] sched_hdr;
+  output reg [NUM_LANES*MCD_SW-1:0] sched_i;
+  output reg [NUM_LANES*MCD_SW-1:0] sched_q;
+  output reg [NUM_CHANNELS-1:0] sched_ovf;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

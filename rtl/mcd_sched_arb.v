@@ -3,25 +3,37 @@ module mcd_sched_arb #(
     parameter integer TS_W = 8,
     parameter integer CH_W = 5
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // channel state in the current cycle
-    input wire [NUM_CHANNELS-1:0] arb_head_vld,
-    input wire [NUM_CHANNELS*TS_W-1:0] arb_head_ts,
-    input wire [NUM_CHANNELS-1:0] arb_last_grant,
-    input wire [NUM_CHANNELS-1:0] arb_hold_now,
-    input wire [NUM_CHANNELS-1:0] arb_hold_ahead,
-    input wire [TS_W-1:0] arb_ts_now,
-
-    // grant of this lane in the current cycle
-    output reg arb_grant_vld,
-    output reg [CH_W-1:0] arb_grant_ch,
-    output wire [NUM_CHANNELS-1:0] arb_grant
+    clk,
+    rst_n,
+    arb_head_vld,
+    arb_head_ts,
+    arb_last_grant,
+    arb_hold_now,
+    arb_hold_ahead,
+    arb_ts_now,
+    arb_grant_vld,
+    arb_grant_ch,
+    arb_grant
 );
 
   `include "mcd_defs.vh"
   `include "mcd_sched_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // channel state in the current cycle
+  input wire [NUM_CHANNELS-1:0] arb_head_vld;
+  input wire [NUM_CHANNELS*TS_W-1:0] arb_head_ts;
+  input wire [NUM_CHANNELS-1:0] arb_last_grant;
+  input wire [NUM_CHANNELS-1:0] arb_hold_now;
+  input wire [NUM_CHANNELS-1:0] arb_hold_ahead;
+  input wire [TS_W-1:0] arb_ts_now;
+
+  // grant of this lane in the current cycle
+  output reg arb_grant_vld;
+  output reg [CH_W-1:0] arb_grant_ch;
+  output wire [NUM_CHANNELS-1:0] arb_grant;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer SLOT_W = 1 + CH_W + TS_W;

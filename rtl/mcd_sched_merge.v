@@ -2,10 +2,14 @@ module mcd_sched_merge #(
     parameter integer TS_W = 8,
     parameter integer CH_W = 5
 ) (
-    input  wire [2*(1+CH_W+TS_W)-1:0] low_slots,
-    input  wire [2*(1+CH_W+TS_W)-1:0] high_slots,
-    output wire [2*(1+CH_W+TS_W)-1:0] merge_slots
+    low_slots,
+    high_slots,
+    merge_slots
 );
+
+  input wire [2*(1+CH_W+TS_W)-1:0] low_slots;
+  input wire [2*(1+CH_W+TS_W)-1:0] high_slots;
+  output wire [2*(1+CH_W+TS_W)-1:0] merge_slots;
 
   localparam integer SLOT_W = 1 + CH_W + TS_W;
 

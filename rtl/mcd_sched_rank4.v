@@ -3,10 +3,17 @@ module mcd_sched_rank4 #(
     parameter integer CH_W = 5,
     parameter integer BASE = 0
 ) (
-    input wire [3:0] head_vld,
-    input wire [4*TS_W-1:0] head_ts,
-    output wire [3*(1+CH_W+TS_W)-1:0] rank_slots
+    head_vld,
+    head_ts,
+    rank_slots
 );
+
+  `include "mcd_defs.vh"
+  `include "mcd_sched_defs.vh"
+
+  input wire [MCD_SCHED_GROUP-1:0] head_vld;
+  input wire [MCD_SCHED_GROUP*TS_W-1:0] head_ts;
+  output wire [MCD_SCHED_GROUP_KEEP*(1+CH_W+TS_W)-1:0] rank_slots;
 
   localparam integer SLOT_W = 1 + CH_W + TS_W;
   localparam integer IN_NUM = 4;

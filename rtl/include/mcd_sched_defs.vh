@@ -3,10 +3,6 @@
 // arrival time, compared modulo 2^MCD_SCHED_TS_W
 localparam integer MCD_SCHED_TS_W = 8;
 
-// buffer depth from the lag bound, per build size
-localparam integer MCD_SCHED_DEPTH = (NUM_CHANNELS > 8) ? 32 : ((NUM_CHANNELS > 4) ? 16 : 8);
-localparam integer MCD_SCHED_AW = $clog2(MCD_SCHED_DEPTH);
-
 // stored payload: header bits [7:0] and the sample
 localparam integer MCD_SCHED_HDR_KEEP = 8;
 localparam integer MCD_SCHED_PAY_W = MCD_SCHED_HDR_KEEP + 2 * MCD_SW;

@@ -35,6 +35,7 @@ module mcd_sched_chk #(
 
   `include "mcd_defs.vh"
   `include "mcd_sched_defs.vh"
+  `include "mcd_sched_depth.vh"
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

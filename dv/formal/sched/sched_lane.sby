@@ -22,6 +22,7 @@ opt_clean
 [files]
 ../../../rtl/include/mcd_defs.vh
 ../../../rtl/include/mcd_sched_defs.vh
+../../../rtl/include/mcd_sched_depth.vh
 ../../../rtl/mcd_ram_1r1w.v
 ../../../rtl/mcd_sched_rank4.v
 ../../../rtl/mcd_sched_merge.v
