@@ -2,80 +2,141 @@ module mcd_ctl #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // register access
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    /* verilator lint_off UNUSEDSIGNAL */
-    input  wire [ 2:0] pprot,
-    /* verilator lint_on UNUSEDSIGNAL */
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq,
-
-    // front end
-    input  wire        in_vld,
-    input  wire [47:0] in_idx,
-    input  wire        in_ovr,
-    input  wire        in_ic_done,
-    output wire [15:0] ctl_ic_dc_i,
-    output wire [15:0] ctl_ic_dc_q,
-    output wire [15:0] ctl_ic_gain,
-    output wire [15:0] ctl_ic_phase,
-    output wire        ctl_ic_commit,
-
-    // tokens and gates
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_stb,
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_flush,
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_restart,
-    output wire [NUM_CHANNELS*4-1:0] ctl_tok_epoch,
-    output wire [  NUM_CHANNELS-1:0] ctl_gate,
-
-    // committed configuration
-    output wire [NUM_CHANNELS*32-1:0] ctl_freq,
-    output wire [ NUM_CHANNELS*7-1:0] ctl_cic_r,
-    output wire [ NUM_CHANNELS*3-1:0] ctl_hb,
-    output wire [NUM_CHANNELS*20-1:0] ctl_sps,
-    output wire [ NUM_CHANNELS*2-1:0] ctl_mod,
-    output wire [   NUM_CHANNELS-1:0] ctl_lane,
-    output wire [   NUM_CHANNELS-1:0] ctl_sync_en,
-    output wire [NUM_CHANNELS*32-1:0] ctl_sync,
-    output wire [NUM_CHANNELS*32-1:0] ctl_loop,
-    output wire [NUM_CHANNELS*32-1:0] ctl_eq,
-    output wire [NUM_CHANNELS*32-1:0] ctl_agc,
-    output wire [ NUM_CHANNELS*3-1:0] ctl_hold_w,
-    output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
-    output wire [ NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
-
-    // matched filter bank loads
-    output wire       ctl_mf_load_vld,
-    output wire [4:0] ctl_mf_load_ch,
-    output wire [5:0] ctl_mf_load_rolloff,
-    output wire [0:0] ctl_mf_load_lane,
-
-    // flow control
-    input  wire [NUM_CHANNELS-1:0] sched_ovf,
-    input  wire [NUM_CHANNELS-1:0] out_drop,
-    input  wire [NUM_CHANNELS-1:0] out_half,
-    output wire [NUM_CHANNELS-1:0] ctl_out_drop,
-
-    // demapper outputs
-    input wire [   NUM_LANES-1:0] demap_vld,
-    input wire [NUM_LANES*13-1:0] demap_hdr,
-    input wire [   NUM_LANES-1:0] demap_lock,
-    input wire [   NUM_LANES-1:0] demap_track,
-    input wire [   NUM_LANES-1:0] demap_slip,
-    input wire [   NUM_LANES-1:0] demap_mer_vld,
-    input wire [ NUM_LANES*5-1:0] demap_mer_ch,
-    input wire [NUM_LANES*16-1:0] demap_mer
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    in_vld,
+    in_idx,
+    in_ovr,
+    in_ic_done,
+    ctl_ic_dc_i,
+    ctl_ic_dc_q,
+    ctl_ic_gain,
+    ctl_ic_phase,
+    ctl_ic_commit,
+    ctl_tok_stb,
+    ctl_tok_flush,
+    ctl_tok_restart,
+    ctl_tok_epoch,
+    ctl_gate,
+    ctl_freq,
+    ctl_cic_r,
+    ctl_hb,
+    ctl_sps,
+    ctl_mod,
+    ctl_lane,
+    ctl_sync_en,
+    ctl_sync,
+    ctl_loop,
+    ctl_eq,
+    ctl_agc,
+    ctl_hold_w,
+    ctl_mf_fstep,
+    ctl_mf_gdelay,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
+    sched_ovf,
+    out_drop,
+    out_half,
+    ctl_out_drop,
+    demap_vld,
+    demap_hdr,
+    demap_lock,
+    demap_track,
+    demap_slip,
+    demap_mer_vld,
+    demap_mer_ch,
+    demap_mer
 );
+
+  `include "mcd_defs.vh"
+  `include "mcd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // register access
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [MCD_APB_AW-1:0] paddr;
+  input wire [MCD_REG_W-1:0] pwdata;
+  input wire [MCD_APB_STRB_W-1:0] pstrb;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_APB_PROT_W-1:0] pprot;
+  /* verilator lint_on UNUSEDSIGNAL */
+  output wire [MCD_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
+
+  // front end
+  input wire in_vld;
+  input wire [MCD_IDX_W-1:0] in_idx;
+  input wire in_ovr;
+  input wire in_ic_done;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_i;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_q;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_gain;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_phase;
+  output wire ctl_ic_commit;
+
+  // tokens and gates
+  output wire [NUM_CHANNELS-1:0] ctl_tok_stb;
+  output wire [NUM_CHANNELS-1:0] ctl_tok_flush;
+  output wire [NUM_CHANNELS-1:0] ctl_tok_restart;
+  output wire [NUM_CHANNELS*MCD_EPOCH_W-1:0] ctl_tok_epoch;
+  output wire [NUM_CHANNELS-1:0] ctl_gate;
+
+  // committed configuration
+  output wire [NUM_CHANNELS*MCD_FREQ_W-1:0] ctl_freq;
+  output wire [NUM_CHANNELS*MCD_CIC_R_W-1:0] ctl_cic_r;
+  output wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  output wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  output wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
+  output wire [NUM_CHANNELS-1:0] ctl_lane;
+  output wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_agc;
+  output wire [NUM_CHANNELS*MCD_HOLD_W-1:0] ctl_hold_w;
+  output wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  output wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+
+  // matched filter bank loads
+  output wire ctl_mf_load_vld;
+  output wire [MCD_CH_W-1:0] ctl_mf_load_ch;
+  output wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  output wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
+
+  // flow control
+  input wire [NUM_CHANNELS-1:0] sched_ovf;
+  input wire [NUM_CHANNELS-1:0] out_drop;
+  input wire [NUM_CHANNELS-1:0] out_half;
+  output wire [NUM_CHANNELS-1:0] ctl_out_drop;
+
+  // demapper outputs
+  input wire [NUM_LANES-1:0] demap_vld;
+  input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+  input wire [NUM_LANES-1:0] demap_lock;
+  input wire [NUM_LANES-1:0] demap_track;
+  input wire [NUM_LANES-1:0] demap_slip;
+  input wire [NUM_LANES-1:0] demap_mer_vld;
+  input wire [NUM_LANES*MCD_CH_W-1:0] demap_mer_ch;
+  input wire [NUM_LANES*MCD_MER_W-1:0] demap_mer;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

@@ -2,60 +2,96 @@ module mcd_ctl_adm #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // requests
-    input  wire [NUM_CHANNELS-1:0] reg_commit_mask,
-    input  wire [NUM_CHANNELS-1:0] tok_busy,
-    output wire [NUM_CHANNELS-1:0] adm_start,
-    output wire [NUM_CHANNELS-1:0] adm_inflight,
-
-    // request set from its shadow bank, a cycle after the read
-    input  wire            reg_bank_busy,
-    output wire            adm_rd_vld,
-    output wire [     4:0] adm_rd_ch,
-    input  wire [7*32-1:0] reg_req_set,
-
-    // outcome
-    output wire [  NUM_CHANNELS-1:0] adm_refuse_evt,
-    output wire [NUM_CHANNELS*3-1:0] adm_reason,
-
-    // classified commit, one per cycle at most
-    output reg       adm_cls_vld,
-    output reg [4:0] adm_cls_ch,
-    output reg       adm_cls_off,
-    output reg       adm_cls_lane,
-    output reg       adm_cls_hitless,
-    output reg [2:0] adm_cls_hold,
-
-    // committed sets
-    output wire [NUM_CHANNELS*32-1:0] ctl_freq,
-    output wire [NUM_CHANNELS*7-1:0] ctl_cic_r,
-    output wire [NUM_CHANNELS*3-1:0] ctl_hb,
-    output wire [NUM_CHANNELS*20-1:0] ctl_sps,
-    output wire [NUM_CHANNELS*2-1:0] ctl_mod,
-    output wire [NUM_CHANNELS-1:0] ctl_sync_en,
-    output wire [NUM_CHANNELS*32-1:0] ctl_sync,
-    output wire [NUM_CHANNELS*32-1:0] ctl_loop,
-    output wire [NUM_CHANNELS*32-1:0] ctl_eq,
-    output wire [NUM_CHANNELS*32-1:0] ctl_agc,
-    output wire [NUM_CHANNELS*32-1:0] ctl_mf_fstep,
-    output wire [NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
-
-    // matched filter bank loads
-    output reg       ctl_mf_load_vld,
-    output reg [4:0] ctl_mf_load_ch,
-    output reg [5:0] ctl_mf_load_rolloff,
-    output reg [0:0] ctl_mf_load_lane,
-
-    // lane loads
-    output wire [NUM_LANES*16-1:0] adm_lane_load
+    clk,
+    rst_n,
+    reg_commit_mask,
+    tok_busy,
+    adm_start,
+    adm_inflight,
+    reg_bank_busy,
+    adm_rd_vld,
+    adm_rd_ch,
+    reg_req_set,
+    adm_refuse_evt,
+    adm_reason,
+    adm_cls_vld,
+    adm_cls_ch,
+    adm_cls_off,
+    adm_cls_lane,
+    adm_cls_hitless,
+    adm_cls_hold,
+    ctl_freq,
+    ctl_cic_r,
+    ctl_hb,
+    ctl_sps,
+    ctl_mod,
+    ctl_sync_en,
+    ctl_sync,
+    ctl_loop,
+    ctl_eq,
+    ctl_agc,
+    ctl_mf_fstep,
+    ctl_mf_gdelay,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
+    adm_lane_load
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // requests
+  input wire [NUM_CHANNELS-1:0] reg_commit_mask;
+  input wire [NUM_CHANNELS-1:0] tok_busy;
+  output wire [NUM_CHANNELS-1:0] adm_start;
+  output wire [NUM_CHANNELS-1:0] adm_inflight;
+
+  // request set from its shadow bank, a cycle after the read
+  input wire reg_bank_busy;
+  output wire adm_rd_vld;
+  output wire [MCD_CH_W-1:0] adm_rd_ch;
+  input wire [MCD_CTL_SET_W-1:0] reg_req_set;
+
+  // outcome
+  output wire [NUM_CHANNELS-1:0] adm_refuse_evt;
+  output wire [NUM_CHANNELS*MCD_REFUSE_W-1:0] adm_reason;
+
+  // classified commit, one per cycle at most
+  output reg adm_cls_vld;
+  output reg [MCD_CH_W-1:0] adm_cls_ch;
+  output reg adm_cls_off;
+  output reg adm_cls_lane;
+  output reg adm_cls_hitless;
+  output reg [MCD_HOLD_W-1:0] adm_cls_hold;
+
+  // committed sets
+  output wire [NUM_CHANNELS*MCD_FREQ_W-1:0] ctl_freq;
+  output wire [NUM_CHANNELS*MCD_CIC_R_W-1:0] ctl_cic_r;
+  output wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  output wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  output wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
+  output wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_agc;
+  output wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  output wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+
+  // matched filter bank loads
+  output reg ctl_mf_load_vld;
+  output reg [MCD_CH_W-1:0] ctl_mf_load_ch;
+  output reg [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  output reg [MCD_LANE_W-1:0] ctl_mf_load_lane;
+
+  // lane loads
+  output wire [NUM_LANES*MCD_LOAD_W-1:0] adm_lane_load;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

@@ -1,37 +1,61 @@
 module mcd_ctl_cls (
-    input wire clk,
-    input wire rst_n,
-
-    // accepted commit
-    input wire        acc_vld,
-    input wire [ 4:0] acc_ch,
-    input wire        acc_off,
-    input wire        acc_lane,
-    input wire        acc_hit_pre,
-    input wire        acc_neg,
-    input wire [22:0] acc_dabs,
-    input wire [27:0] acc_p,
-    input wire [ 6:0] acc_r,
-    input wire [16:0] acc_gdr,
-    input wire [ 2:0] acc_hold,
-
-    // signed steps, ahead of the classification
-    output reg        step_vld,
-    output reg [ 4:0] step_ch,
-    output reg [25:0] step_mf,
-
-    // classified commit
-    output wire       cls_vld,
-    output wire [4:0] cls_ch,
-    output wire       cls_off,
-    output wire       cls_lane,
-    output wire       cls_hitless,
-    output wire [2:0] cls_hold,
-    output wire [4:0] cls_gdelay
+    clk,
+    rst_n,
+    acc_vld,
+    acc_ch,
+    acc_off,
+    acc_lane,
+    acc_hit_pre,
+    acc_neg,
+    acc_dabs,
+    acc_p,
+    acc_r,
+    acc_gdr,
+    acc_hold,
+    step_vld,
+    step_ch,
+    step_mf,
+    cls_vld,
+    cls_ch,
+    cls_off,
+    cls_lane,
+    cls_hitless,
+    cls_hold,
+    cls_gdelay
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // accepted commit
+  input wire acc_vld;
+  input wire [MCD_CH_W-1:0] acc_ch;
+  input wire acc_off;
+  input wire acc_lane;
+  input wire acc_hit_pre;
+  input wire acc_neg;
+  input wire [MCD_CTL_DF_W-1:0] acc_dabs;
+  input wire [MCD_CTL_P_W-1:0] acc_p;
+  input wire [MCD_CIC_R_W-1:0] acc_r;
+  input wire [MCD_CTL_GDR_W-1:0] acc_gdr;
+  input wire [MCD_HOLD_W-1:0] acc_hold;
+
+  // signed steps, ahead of the classification
+  output reg step_vld;
+  output reg [MCD_CH_W-1:0] step_ch;
+  output reg [MCD_CTL_MF_STEP_W-1:0] step_mf;
+
+  // classified commit
+  output wire cls_vld;
+  output wire [MCD_CH_W-1:0] cls_ch;
+  output wire cls_off;
+  output wire cls_lane;
+  output wire cls_hitless;
+  output wire [MCD_HOLD_W-1:0] cls_hold;
+  output wire [MCD_CTL_GD_Q_W-1:0] cls_gdelay;
 
   localparam integer PW = MCD_CTL_P_W;
   localparam integer HW = MCD_CTL_PHALF_W;

@@ -2,58 +2,98 @@ module mcd_ctl_regs #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // apb4 slave
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-
-    // shadow banks
-    input  wire [NUM_CHANNELS-1:0] adm_start,
-    output wire                    reg_bank_busy,
-    input  wire                    adm_rd_vld,
-    input  wire [             4:0] adm_rd_ch,
-    output wire [        7*32-1:0] reg_req_set,
-
-    // write requests
-    output wire [  NUM_CHANNELS-1:0] reg_commit_mask,
-    output wire                      reg_ic_commit_wr,
-    output reg  [              31:0] reg_ic_dc,
-    output reg  [              31:0] reg_ic_iq,
-    output reg  [  NUM_CHANNELS-1:0] reg_irq_enable,
-    output reg                       reg_glb_enable,
-    output wire [NUM_CHANNELS*6-1:0] reg_event_clr,
-    output wire                      reg_glb_event_clr,
-    output wire [  NUM_CHANNELS-1:0] reg_drops_clr,
-    output wire [  NUM_CHANNELS-1:0] reg_errs_clr,
-    output wire                      reg_ovr_clr,
-
-    // read-only contents
-    input wire [NUM_CHANNELS*32-1:0] rd_status,
-    input wire [NUM_CHANNELS*16-1:0] rd_mer,
-    input wire [NUM_CHANNELS*48-1:0] rd_cmt_idx,
-    input wire [NUM_CHANNELS*48-1:0] rd_rst_idx,
-    input wire [NUM_CHANNELS*16-1:0] rd_drops,
-    input wire [NUM_CHANNELS*32-1:0] rd_errs,
-    input wire [ NUM_CHANNELS*6-1:0] rd_event,
-    input wire                       rd_glb_event,
-    input wire [               31:0] rd_ovr_count,
-    input wire [               47:0] rd_ic_idx,
-    input wire [               47:0] rd_sample_idx,
-    input wire [   NUM_LANES*16-1:0] rd_lane_load
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    prdata,
+    pready,
+    pslverr,
+    adm_start,
+    reg_bank_busy,
+    adm_rd_vld,
+    adm_rd_ch,
+    reg_req_set,
+    reg_commit_mask,
+    reg_ic_commit_wr,
+    reg_ic_dc,
+    reg_ic_iq,
+    reg_irq_enable,
+    reg_glb_enable,
+    reg_event_clr,
+    reg_glb_event_clr,
+    reg_drops_clr,
+    reg_errs_clr,
+    reg_ovr_clr,
+    rd_status,
+    rd_mer,
+    rd_cmt_idx,
+    rd_rst_idx,
+    rd_drops,
+    rd_errs,
+    rd_event,
+    rd_glb_event,
+    rd_ovr_count,
+    rd_ic_idx,
+    rd_sample_idx,
+    rd_lane_load
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // apb4 slave
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [MCD_APB_AW-1:0] paddr;
+  input wire [MCD_REG_W-1:0] pwdata;
+  input wire [MCD_APB_STRB_W-1:0] pstrb;
+  output wire [MCD_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+
+  // shadow banks
+  input wire [NUM_CHANNELS-1:0] adm_start;
+  output wire reg_bank_busy;
+  input wire adm_rd_vld;
+  input wire [MCD_CH_W-1:0] adm_rd_ch;
+  output wire [MCD_CTL_SET_W-1:0] reg_req_set;
+
+  // write requests
+  output wire [NUM_CHANNELS-1:0] reg_commit_mask;
+  output wire reg_ic_commit_wr;
+  output reg [MCD_REG_W-1:0] reg_ic_dc;
+  output reg [MCD_REG_W-1:0] reg_ic_iq;
+  output reg [NUM_CHANNELS-1:0] reg_irq_enable;
+  output reg reg_glb_enable;
+  output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] reg_event_clr;
+  output wire reg_glb_event_clr;
+  output wire [NUM_CHANNELS-1:0] reg_drops_clr;
+  output wire [NUM_CHANNELS-1:0] reg_errs_clr;
+  output wire reg_ovr_clr;
+
+  // read-only contents
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_status;
+  input wire [NUM_CHANNELS*MCD_MER_W-1:0] rd_mer;
+  input wire [NUM_CHANNELS*MCD_IDX_W-1:0] rd_cmt_idx;
+  input wire [NUM_CHANNELS*MCD_IDX_W-1:0] rd_rst_idx;
+  input wire [NUM_CHANNELS*MCD_CTL_DROPS_W-1:0] rd_drops;
+  input wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_errs;
+  input wire [NUM_CHANNELS*MCD_EVENT_W-1:0] rd_event;
+  input wire rd_glb_event;
+  input wire [MCD_CTL_OVR_W-1:0] rd_ovr_count;
+  input wire [MCD_IDX_W-1:0] rd_ic_idx;
+  input wire [MCD_IDX_W-1:0] rd_sample_idx;
+  input wire [NUM_LANES*MCD_LOAD_W-1:0] rd_lane_load;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer SW = MCD_CTL_SET_W;

@@ -2,73 +2,124 @@ module mcd_ctl_stat #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // delivered samples
-    input wire        in_vld,
-    input wire [47:0] in_idx,
-    input wire        in_ovr,
-    input wire        in_ic_done,
-
-    // input correction
-    input  wire        reg_ic_commit_wr,
-    input  wire [31:0] reg_ic_dc,
-    input  wire [31:0] reg_ic_iq,
-    output wire [15:0] ctl_ic_dc_i,
-    output wire [15:0] ctl_ic_dc_q,
-    output wire [15:0] ctl_ic_gain,
-    output wire [15:0] ctl_ic_phase,
-    output wire        ctl_ic_commit,
-
-    // register writes
-    input wire [NUM_CHANNELS*6-1:0] reg_event_clr,
-    input wire                      reg_glb_event_clr,
-    input wire [  NUM_CHANNELS-1:0] reg_drops_clr,
-    input wire [  NUM_CHANNELS-1:0] reg_errs_clr,
-    input wire                      reg_ovr_clr,
-    input wire [  NUM_CHANNELS-1:0] reg_irq_enable,
-    input wire                      reg_glb_enable,
-
-    // channel state
-    input wire [  NUM_CHANNELS-1:0] adm_refuse_evt,
-    input wire [NUM_CHANNELS*3-1:0] adm_reason,
-    input wire [  NUM_CHANNELS-1:0] adm_inflight,
-    input wire [  NUM_CHANNELS-1:0] tok_busy,
-    input wire [  NUM_CHANNELS-1:0] tok_epoch_evt,
-    input wire [NUM_CHANNELS*4-1:0] tok_sts_epoch,
-    input wire [  NUM_CHANNELS-1:0] tok_enabled,
-    input wire [  NUM_CHANNELS-1:0] tok_gated,
-    input wire [  NUM_CHANNELS-1:0] ctl_lane,
-    input wire [  NUM_CHANNELS-1:0] out_drop,
-    input wire [  NUM_CHANNELS-1:0] sched_ovf,
-
-    // demapper outputs
-    input wire [   NUM_LANES-1:0] demap_vld,
-    input wire [NUM_LANES*13-1:0] demap_hdr,
-    input wire [   NUM_LANES-1:0] demap_lock,
-    input wire [   NUM_LANES-1:0] demap_track,
-    input wire [   NUM_LANES-1:0] demap_slip,
-    input wire [   NUM_LANES-1:0] demap_mer_vld,
-    input wire [ NUM_LANES*5-1:0] demap_mer_ch,
-    input wire [NUM_LANES*16-1:0] demap_mer,
-
-    // register contents
-    output wire [NUM_CHANNELS*32-1:0] rd_status,
-    output wire [NUM_CHANNELS*16-1:0] rd_mer,
-    output wire [NUM_CHANNELS*16-1:0] rd_drops,
-    output wire [NUM_CHANNELS*32-1:0] rd_errs,
-    output wire [ NUM_CHANNELS*6-1:0] rd_event,
-    output reg                        rd_glb_event,
-    output reg  [               31:0] rd_ovr_count,
-    output reg  [               47:0] rd_ic_idx,
-    output reg  [               47:0] rd_sample_idx,
-    output wire                       irq
+    clk,
+    rst_n,
+    in_vld,
+    in_idx,
+    in_ovr,
+    in_ic_done,
+    reg_ic_commit_wr,
+    reg_ic_dc,
+    reg_ic_iq,
+    ctl_ic_dc_i,
+    ctl_ic_dc_q,
+    ctl_ic_gain,
+    ctl_ic_phase,
+    ctl_ic_commit,
+    reg_event_clr,
+    reg_glb_event_clr,
+    reg_drops_clr,
+    reg_errs_clr,
+    reg_ovr_clr,
+    reg_irq_enable,
+    reg_glb_enable,
+    adm_refuse_evt,
+    adm_reason,
+    adm_inflight,
+    tok_busy,
+    tok_epoch_evt,
+    tok_sts_epoch,
+    tok_enabled,
+    tok_gated,
+    ctl_lane,
+    out_drop,
+    sched_ovf,
+    demap_vld,
+    demap_hdr,
+    demap_lock,
+    demap_track,
+    demap_slip,
+    demap_mer_vld,
+    demap_mer_ch,
+    demap_mer,
+    rd_status,
+    rd_mer,
+    rd_drops,
+    rd_errs,
+    rd_event,
+    rd_glb_event,
+    rd_ovr_count,
+    rd_ic_idx,
+    rd_sample_idx,
+    irq
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
   `include "mcd_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // delivered samples
+  input wire in_vld;
+  input wire [MCD_IDX_W-1:0] in_idx;
+  input wire in_ovr;
+  input wire in_ic_done;
+
+  // input correction
+  input wire reg_ic_commit_wr;
+  input wire [MCD_REG_W-1:0] reg_ic_dc;
+  input wire [MCD_REG_W-1:0] reg_ic_iq;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_i;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_q;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_gain;
+  output wire [MCD_IN_COEF_W-1:0] ctl_ic_phase;
+  output wire ctl_ic_commit;
+
+  // register writes
+  input wire [NUM_CHANNELS*MCD_EVENT_W-1:0] reg_event_clr;
+  input wire reg_glb_event_clr;
+  input wire [NUM_CHANNELS-1:0] reg_drops_clr;
+  input wire [NUM_CHANNELS-1:0] reg_errs_clr;
+  input wire reg_ovr_clr;
+  input wire [NUM_CHANNELS-1:0] reg_irq_enable;
+  input wire reg_glb_enable;
+
+  // channel state
+  input wire [NUM_CHANNELS-1:0] adm_refuse_evt;
+  input wire [NUM_CHANNELS*MCD_REFUSE_W-1:0] adm_reason;
+  input wire [NUM_CHANNELS-1:0] adm_inflight;
+  input wire [NUM_CHANNELS-1:0] tok_busy;
+  input wire [NUM_CHANNELS-1:0] tok_epoch_evt;
+  input wire [NUM_CHANNELS*MCD_EPOCH_W-1:0] tok_sts_epoch;
+  input wire [NUM_CHANNELS-1:0] tok_enabled;
+  input wire [NUM_CHANNELS-1:0] tok_gated;
+  input wire [NUM_CHANNELS-1:0] ctl_lane;
+  input wire [NUM_CHANNELS-1:0] out_drop;
+  input wire [NUM_CHANNELS-1:0] sched_ovf;
+
+  // demapper outputs
+  input wire [NUM_LANES-1:0] demap_vld;
+  input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+  input wire [NUM_LANES-1:0] demap_lock;
+  input wire [NUM_LANES-1:0] demap_track;
+  input wire [NUM_LANES-1:0] demap_slip;
+  input wire [NUM_LANES-1:0] demap_mer_vld;
+  input wire [NUM_LANES*MCD_CH_W-1:0] demap_mer_ch;
+  input wire [NUM_LANES*MCD_MER_W-1:0] demap_mer;
+
+  // register contents
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_status;
+  output wire [NUM_CHANNELS*MCD_MER_W-1:0] rd_mer;
+  output wire [NUM_CHANNELS*MCD_CTL_DROPS_W-1:0] rd_drops;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_errs;
+  output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] rd_event;
+  output reg rd_glb_event;
+  output reg [MCD_CTL_OVR_W-1:0] rd_ovr_count;
+  output reg [MCD_IDX_W-1:0] rd_ic_idx;
+  output reg [MCD_IDX_W-1:0] rd_sample_idx;
+  output wire irq;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

@@ -2,54 +2,87 @@ module mcd_ctl_tok #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // delivered samples
-    input wire        in_vld,
-    input wire [47:0] in_idx,
-
-    // admission
-    input wire [  NUM_CHANNELS-1:0] adm_start,
-    input wire                      adm_cls_vld,
-    input wire [               4:0] adm_cls_ch,
-    input wire                      adm_cls_off,
-    input wire                      adm_cls_lane,
-    input wire                      adm_cls_hitless,
-    input wire [               2:0] adm_cls_hold,
-    input wire [NUM_CHANNELS*8-1:0] ctl_mf_gdelay,
-
-    // tokens and gates
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_stb,
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_flush,
-    output wire [  NUM_CHANNELS-1:0] ctl_tok_restart,
-    output wire [NUM_CHANNELS*4-1:0] ctl_tok_epoch,
-    output wire [  NUM_CHANNELS-1:0] ctl_gate,
-    output wire [  NUM_CHANNELS-1:0] ctl_lane,
-    output wire [NUM_CHANNELS*3-1:0] ctl_hold_w,
-    output wire [  NUM_CHANNELS-1:0] ctl_out_drop,
-
-    // flow control
-    input wire [NUM_CHANNELS-1:0] sched_ovf,
-    input wire [NUM_CHANNELS-1:0] out_drop,
-    input wire [NUM_CHANNELS-1:0] out_half,
-
-    // demapper outputs
-    input wire [   NUM_LANES-1:0] demap_vld,
-    input wire [NUM_LANES*13-1:0] demap_hdr,
-
-    // status
-    output wire [   NUM_CHANNELS-1:0] tok_busy,
-    output wire [   NUM_CHANNELS-1:0] tok_epoch_evt,
-    output wire [ NUM_CHANNELS*4-1:0] tok_sts_epoch,
-    output wire [   NUM_CHANNELS-1:0] tok_enabled,
-    output wire [   NUM_CHANNELS-1:0] tok_gated,
-    output wire [NUM_CHANNELS*48-1:0] tok_cmt_idx,
-    output wire [NUM_CHANNELS*48-1:0] tok_rst_idx
+    clk,
+    rst_n,
+    in_vld,
+    in_idx,
+    adm_start,
+    adm_cls_vld,
+    adm_cls_ch,
+    adm_cls_off,
+    adm_cls_lane,
+    adm_cls_hitless,
+    adm_cls_hold,
+    ctl_mf_gdelay,
+    ctl_tok_stb,
+    ctl_tok_flush,
+    ctl_tok_restart,
+    ctl_tok_epoch,
+    ctl_gate,
+    ctl_lane,
+    ctl_hold_w,
+    ctl_out_drop,
+    sched_ovf,
+    out_drop,
+    out_half,
+    demap_vld,
+    demap_hdr,
+    tok_busy,
+    tok_epoch_evt,
+    tok_sts_epoch,
+    tok_enabled,
+    tok_gated,
+    tok_cmt_idx,
+    tok_rst_idx
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ctl_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // delivered samples
+  input wire in_vld;
+  input wire [MCD_IDX_W-1:0] in_idx;
+
+  // admission
+  input wire [NUM_CHANNELS-1:0] adm_start;
+  input wire adm_cls_vld;
+  input wire [MCD_CH_W-1:0] adm_cls_ch;
+  input wire adm_cls_off;
+  input wire adm_cls_lane;
+  input wire adm_cls_hitless;
+  input wire [MCD_HOLD_W-1:0] adm_cls_hold;
+  input wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+
+  // tokens and gates
+  output wire [NUM_CHANNELS-1:0] ctl_tok_stb;
+  output wire [NUM_CHANNELS-1:0] ctl_tok_flush;
+  output wire [NUM_CHANNELS-1:0] ctl_tok_restart;
+  output wire [NUM_CHANNELS*MCD_EPOCH_W-1:0] ctl_tok_epoch;
+  output wire [NUM_CHANNELS-1:0] ctl_gate;
+  output wire [NUM_CHANNELS-1:0] ctl_lane;
+  output wire [NUM_CHANNELS*MCD_HOLD_W-1:0] ctl_hold_w;
+  output wire [NUM_CHANNELS-1:0] ctl_out_drop;
+
+  // flow control
+  input wire [NUM_CHANNELS-1:0] sched_ovf;
+  input wire [NUM_CHANNELS-1:0] out_drop;
+  input wire [NUM_CHANNELS-1:0] out_half;
+
+  // demapper outputs
+  input wire [NUM_LANES-1:0] demap_vld;
+  input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+
+  // status
+  output wire [NUM_CHANNELS-1:0] tok_busy;
+  output wire [NUM_CHANNELS-1:0] tok_epoch_evt;
+  output wire [NUM_CHANNELS*MCD_EPOCH_W-1:0] tok_sts_epoch;
+  output wire [NUM_CHANNELS-1:0] tok_enabled;
+  output wire [NUM_CHANNELS-1:0] tok_gated;
+  output wire [NUM_CHANNELS*MCD_IDX_W-1:0] tok_cmt_idx;
+  output wire [NUM_CHANNELS*MCD_IDX_W-1:0] tok_rst_idx;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

@@ -2,6 +2,8 @@
 
 localparam integer MCD_APB_AW = 12;
 localparam integer MCD_REG_W = 32;
+localparam integer MCD_APB_STRB_W = MCD_REG_W / 8;
+localparam integer MCD_APB_PROT_W = 3;
 
 // global registers
 localparam [11:0] MCD_REG_ID = 12'h000;
@@ -83,11 +85,12 @@ localparam integer MCD_STATUS_GATED = 11;
 localparam integer MCD_STATUS_LANE = 12;
 
 // refusal reasons
-localparam [2:0] MCD_REFUSE_NONE = 3'd0;
-localparam [2:0] MCD_REFUSE_LOAD = 3'd1;
-localparam [2:0] MCD_REFUSE_SPACING = 3'd2;
-localparam [2:0] MCD_REFUSE_RANGE = 3'd3;
-localparam [2:0] MCD_REFUSE_BUSY = 3'd4;
+localparam integer MCD_REFUSE_W = 3;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_NONE = 3'd0;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_LOAD = 3'd1;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_SPACING = 3'd2;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_RANGE = 3'd3;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_BUSY = 3'd4;
 
 // channel event bits
 localparam integer MCD_EVENT_REFUSED = 0;
@@ -96,6 +99,7 @@ localparam integer MCD_EVENT_DROP = 2;
 localparam integer MCD_EVENT_OVERFLOW = 3;
 localparam integer MCD_EVENT_LOCK = 4;
 localparam integer MCD_EVENT_SLIP = 5;
+localparam integer MCD_EVENT_W = 6;
 
 // reset values
 localparam [31:0] MCD_RST_FREQ = 32'h0000_0000;
