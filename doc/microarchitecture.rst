@@ -221,3 +221,16 @@ and its group delay. The sections are:
 * ``doc/units/mcd_eq.rst``
 * ``doc/units/mcd_car.rst``, ``doc/units/mcd_demap.rst``
 * ``doc/units/mcd_ctl.rst``, ``doc/units/mcd_out.rst``
+
+Coding rules
+------------
+
+Ports are declared in the non-ANSI form. The module header lists the port
+names and keeps the module parameters in its ``#( )`` list, the body includes
+the localparam files of ``rtl/include``, and the port declarations that follow
+give every width by name (``input wire [MCD_HDR_W-1:0] eq_hdr;``). A width
+used by more than one unit is named in ``mcd_defs.vh`` (or ``mcd_regs.vh`` for
+register words), any other in the unit's own file, and a width that depends on
+the build is an expression of NUM_CHANNELS or NUM_LANES. A signed net port is
+written ``input signed`` without the net type, because Verible's formatter
+aborts on the non-ANSI ``wire signed`` form.

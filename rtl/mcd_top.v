@@ -2,37 +2,61 @@ module mcd_top #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer NUM_LANES = 1
 ) (
-    input wire clk,
-    input wire rst_n,
-
-    // sample input
-    input  wire        s_axis_tvalid,
-    output wire        s_axis_tready,
-    input  wire [31:0] s_axis_tdata,
-    input  wire [ 0:0] s_axis_tuser,
-
-    // soft decision output
-    output wire        m_axis_tvalid,
-    input  wire        m_axis_tready,
-    output wire [23:0] m_axis_tdata,
-    output wire [ 4:0] m_axis_tdest,
-    output wire [ 6:0] m_axis_tuser,
-
-    // register access
-    input  wire        psel,
-    input  wire        penable,
-    input  wire        pwrite,
-    input  wire [11:0] paddr,
-    input  wire [31:0] pwdata,
-    input  wire [ 3:0] pstrb,
-    input  wire [ 2:0] pprot,
-    output wire [31:0] prdata,
-    output wire        pready,
-    output wire        pslverr,
-    output wire        irq
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    s_axis_tdata,
+    s_axis_tuser,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tdest,
+    m_axis_tuser,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    pwdata,
+    pstrb,
+    pprot,
+    prdata,
+    pready,
+    pslverr,
+    irq
 );
 
   `include "mcd_defs.vh"
+  `include "mcd_regs.vh"
+
+  input wire clk;
+  input wire rst_n;
+
+  // sample input
+  input wire s_axis_tvalid;
+  output wire s_axis_tready;
+  input wire [2*MCD_IN_W-1:0] s_axis_tdata;
+  input wire [MCD_IN_USER_W-1:0] s_axis_tuser;
+
+  // soft decision output
+  output wire m_axis_tvalid;
+  input wire m_axis_tready;
+  output wire [MCD_TDATA_W-1:0] m_axis_tdata;
+  output wire [MCD_CH_W-1:0] m_axis_tdest;
+  output wire [MCD_TUSER_W-1:0] m_axis_tuser;
+
+  // register access
+  input wire psel;
+  input wire penable;
+  input wire pwrite;
+  input wire [MCD_APB_AW-1:0] paddr;
+  input wire [MCD_REG_W-1:0] pwdata;
+  input wire [MCD_APB_STRB_W-1:0] pstrb;
+  input wire [MCD_APB_PROT_W-1:0] pprot;
+  output wire [MCD_REG_W-1:0] prdata;
+  output wire pready;
+  output wire pslverr;
+  output wire irq;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;
