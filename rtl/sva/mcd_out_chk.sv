@@ -10,7 +10,7 @@ module mcd_out_chk #(
     input logic m_axis_tready,
     input logic [23:0] m_axis_tdata,
     input logic [4:0] m_axis_tdest,
-    input logic [5:0] m_axis_tuser,
+    input logic [6:0] m_axis_tuser,
     input logic [NUM_LANES-1:0] demap_vld,
     input logic [NUM_LANES*13-1:0] demap_hdr,
     input logic [NUM_CHANNELS*PTR_W-1:0] fifo_count,
