@@ -16,8 +16,8 @@ module mcd_sched_rank4 #(
   output wire [MCD_SCHED_GROUP_KEEP*(1+CH_W+TS_W)-1:0] rank_slots;
 
   localparam integer SLOT_W = 1 + CH_W + TS_W;
-  localparam integer IN_NUM = 4;
-  localparam integer KEEP = 3;
+  localparam integer IN_NUM = MCD_SCHED_GROUP;
+  localparam integer KEEP = MCD_SCHED_GROUP_KEEP;
   localparam [CH_W-1:0] BASE_CH = BASE[CH_W-1:0];
 
   // entry i ranks ahead of entry j (i < j wins a tie)
