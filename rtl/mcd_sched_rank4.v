@@ -3,14 +3,21 @@ module mcd_sched_rank4 #(
     parameter integer CH_W = 5,
     parameter integer BASE = 0
 ) (
-    input wire [3:0] head_vld,
-    input wire [4*TS_W-1:0] head_ts,
-    output wire [3*(1+CH_W+TS_W)-1:0] rank_slots
+    head_vld,
+    head_ts,
+    rank_slots
 );
 
+  `include "mcd_defs.vh"
+  `include "mcd_sched_defs.vh"
+
+  input wire [MCD_SCHED_GROUP-1:0] head_vld;
+  input wire [MCD_SCHED_GROUP*TS_W-1:0] head_ts;
+  output wire [MCD_SCHED_GROUP_KEEP*(1+CH_W+TS_W)-1:0] rank_slots;
+
   localparam integer SLOT_W = 1 + CH_W + TS_W;
-  localparam integer IN_NUM = 4;
-  localparam integer KEEP = 3;
+  localparam integer IN_NUM = MCD_SCHED_GROUP;
+  localparam integer KEEP = MCD_SCHED_GROUP_KEEP;
   localparam [CH_W-1:0] BASE_CH = BASE[CH_W-1:0];
 
   // entry i ranks ahead of entry j (i < j wins a tie)
