@@ -201,9 +201,35 @@ from bit 31.
 
 TUSER carries the epoch the symbol was made in, the channel's lock state when
 the symbol left the carrier loop, a restart mark on the first symbol after an
-overflow restart, and the slip flag. The slip flag is set on the symbol at which
-the carrier loop counted a cycle slip, which is the same event that increments
-ERRS[15:0] and sets EVENT.SLIP.
+overflow restart, and the slip flag.
+
+LOCK (TUSER[4] and STATUS.LOCK) means that the carrier loop holds the
+constellation still on its decisions. It is set on a symbol when the loop has
+stepped to its tracking gain, the last 256-symbol window spent in tracking had
+a coherent measure of at least 96 of 256, the loop frequency agrees with the
+modulation-independent estimate, the total frequency lies in the pull-in range
+and, with MODE.SYNC_EN, the sync word has been found. These conditions set
+LOCK and never hold it, so a locked channel keeps LOCK through hitless steps,
+also past the edge of the pull-in range. LOCK is cleared only when the
+magnitude of the coherent measure stays below 64 of 256 for two windows in a
+row (the carrier is gone or buried) or when four slips of one sign follow each
+other within 1,984 symbols, and the channel then restarts acquisition. After
+the carrier disappears at symbol k, LOCK is clear from symbol k + 767 on,
+unless noise passes the threshold, which happens in about one window in 100. A
+channel that is not locked also restarts after two such windows of its loop,
+and at its third lock check (symbol 4100 of an acquisition for BPSK and QPSK,
+8196 for 8PSK). The rules,
+with the time table of an acquisition, are in the mcd_car unit specification
+(sections "Gear shift", "Lock detector" and "Slip detector").
+
+A slip is a turn of the derotated constellation by 2 pi/M relative to its
+decisions, counted with its sign while the channel is locked. The slip flag
+(TUSER[6]) is set on the symbol at which the carrier loop counts the slip,
+which is the same event that increments ERRS[15:0] and sets EVENT.SLIP. The
+detector counts a turn once it has passed three quarters of a sector, at the
+end of the 64-symbol window in which it did, and a rotation that the sync word
+finds on a locked channel when the detector has not already counted it.
+Isolated slips keep LOCK. A hitless step of 1% of Rs counts no slip.
 
 Registers
 ---------
@@ -345,8 +371,8 @@ copies the shadow set into the committed set that the datapath will use.
    * - 0x0C
      - LOOP
      - RW
-     - 0x00408685
-     - [3:0] carrier acquisition, [7:4] carrier tracking, [11:8] timing acquisition, [15:12] timing tracking, [23:16] gear-shift threshold
+     - 0x00408684
+     - [3:0] carrier acquisition, [7:4] carrier tracking, [11:8] timing acquisition, [15:12] timing tracking, [23:16] gear-shift tolerance in 1/256 of the next code's hold-in range
    * - 0x10
      - SYNC
      - RW
@@ -431,7 +457,7 @@ macros. Its value macros fill every field, so the bring-up of the requirements
    * - CH5_MODE
      - 0x00031402 (8PSK, 20 percent, lane 1, sync word on)
    * - CH5_LOOP
-     - 0x00408685 (the reset value)
+     - 0x00408684 (the reset value)
    * - COMMIT
      - 0x00000020
 

@@ -60,6 +60,7 @@
    (((uint32_t)(lane) & 0x1u) << 16) | (((uint32_t)(sync_en) & 0x1u) << 17) | \
    (((uint32_t)(off) & 0x1u) << 31))
 
+/* gear: settle tolerance of the carrier gear shift, in 1/256 of the next code's hold-in range */
 #define MCD_LOOP_VAL(car_acq, car_trk, tim_acq, tim_trk, gear) \
   (((uint32_t)(car_acq) & 0xFu) | (((uint32_t)(car_trk) & 0xFu) << 4) | \
    (((uint32_t)(tim_acq) & 0xFu) << 8) | (((uint32_t)(tim_trk) & 0xFu) << 12) | \
@@ -105,7 +106,7 @@
 /* reset values */
 #define MCD_RST_DECIM 0x40000108u
 #define MCD_RST_MODE  0x00001401u
-#define MCD_RST_LOOP  0x00408685u
+#define MCD_RST_LOOP  0x00408684u
 #define MCD_RST_SYNC  0x1ACFFC1Du
 #define MCD_RST_EQ    0x000000AAu
 #define MCD_RST_AGC   0x00062000u

@@ -8,10 +8,12 @@ and slip flags. Each channel passes through a fixed acquisition sequence after
 every flush. A frequency estimator measures the carrier offset on the
 matched-filter stream and sends a coarse frequency word to the coarse
 derotator in mcd_mf. A second-order decision-directed phase-locked loop then
-removes the residual, shifts from acquisition to tracking gains and returns
-the decision error of every symbol to mcd_eq. A lock detector, a cycle-slip
-detector and a 32-symbol sync-word correlator decide what the channel reports
-and resolve the M-fold phase ambiguity.
+removes the residual, steps from the acquisition gain to the tracking gain as
+its frequency integrator settles and returns the decision error of every
+symbol to mcd_eq. A lock detector on the coherent average of the M-th power of
+the derotated symbols, a slip detector that follows the turn of the
+constellation itself and a 32-symbol sync-word correlator decide what the
+channel reports and resolve the M-fold phase ambiguity.
 
 The unit contains two pipelines with fixed latencies. The symbol pipeline runs
 on on-time items and holds the loop, the acquisition sequence, the lock
@@ -67,10 +69,10 @@ Ports
      - out
      - 1, 5, 8
      - feedback strobe, channel and symbol index modulo 256
-   * - car_fb_epoch, car_fb_rcnt
+   * - car_fb_rcnt
      - out
-     - 4, 2
-     - epoch and restart count of the symbol
+     - 2
+     - restart count of the symbol
    * - car_fb_err_i, car_fb_err_q
      - out
      - 18, 18
@@ -83,11 +85,11 @@ Ports
      - out
      - 1, 5
      - coarse estimate strobe and channel
-   * - car_est_epoch, car_est_rcnt, car_est_sym
+   * - car_est_rcnt, car_est_sym
      - out
-     - 4, 2, 8
-     - tag of the estimate: epoch, restart count and symbol index modulo 256
-       of the symbol that sent it
+     - 2, 8
+     - tag of the estimate: restart count and symbol index modulo 256 of the
+       symbol that sent it
    * - car_est_freq
      - out
      - 32
@@ -171,11 +173,13 @@ the value shown.
      - run is set for the next symbol
    * - from E + 37
      - 1
-     - the loop runs, starting with the acquisition gains
-   * - E + 484
+     - the loop runs, starting with the gain code CAR_ACQ
+   * - a mod 64 = 63
      - 1
-     - the settled flag is set, so the gear shift can follow from the next
-       symbol
+     - a short window closes (slip detector)
+   * - a mod 256 = 255
+     - 1
+     - a long window closes (gear shift, coherent measure)
    * - a mod B = 0
      - 1
      - the lag-one sum is closed, its angle A is computed
@@ -184,7 +188,7 @@ the value shown.
      - lock check with the latest A
 
 While run is 0 the loop is held: every symbol writes phase 0 and F = 0 into
-the loop context and sets the lock metric and the tracking flag to 0, so every
+the loop context and clears the gear and lock state of the next sections, so every
 symbol after the first one with run = 0 passes the derotator at phase 0. The
 loop starts at count E + 37 because mcd_mf loads the word at the on-time item
 of symbol E + 15 (MCD_EST_DELAY = 8 after the send) and the symbol at mcd_car
@@ -196,30 +200,28 @@ Estimate in flight
 ~~~~~~~~~~~~~~~~~~
 
 The estimate sent at count E + 7 is in flight until mcd_mf applies it at the
-on-time item of symbol E + 15. A token or a flush that passes mcd_mf before
-that item changes the tag there, and mcd_mf drops the estimate. mcd_car sees
-the same token on an on-time item of count E + 8 to E + 15 (a token on an
-absorbed item reaches the next on-time item). An on-time item with run = 0,
-a count from E + 8 to E + 15 and an effective tok without flush therefore
-restarts acquisition: its count becomes 0, so it clears the lag-one sum, the
-coarse copy is not updated at E + 15, and a new estimate follows. An effective
-flush restarts everything anyway.
+on-time item of symbol E + 15. mcd_mf matches its tag on the restart count
+alone and adds W to its coarse word, so a hitless token that passes mcd_mf in
+between changes nothing (its step and the estimate are both kept), and mcd_car
+adds W to the coarse copy at E + 15 whatever tokens it has seen. A flush, on a
+token or an overflow restart, advances the restart count, so mcd_mf drops the
+estimate, and in mcd_car the effective flush restarts everything anyway.
 
 Restarts
 ~~~~~~~~
 
 A restart sets the count of the next symbol to 0 and clears run, the lock
-flag, the agree flag, the miss flag, the settled flag, the sync found flag,
-the correlator fill, the armed count and the seen flag of the slip detector.
+flag, the agree flag, the miss count, the gear state, the coherent measure,
+the sync found flag, the correlator fill, the slip detector and the seen flag.
 It keeps the coarse copy, because mcd_mf keeps its word, and the next estimate
 measures the residual after it.
 
-A restart happens after a lock check (run = 1, a mod B = 4) that leaves the
-lock clear while the miss flag is already set. Every lock check sets the miss
-flag when it leaves the lock clear and clears it otherwise, so a channel that
-fails two lock checks in a row starts over, whether it never locked or lost
-its lock. Between checks the lock flag follows its conditions symbol by symbol
-(it drops with the tracking flag, for example) without a restart.
+A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
+lock check (run = 1, a mod B = 4) that leaves the lock clear while the miss
+count is 2. Every lock check sets the miss count to
+0 when the channel is locked after the symbol and increments it otherwise, so
+a channel that has not locked by its third lock check starts over (count 4100
+for BPSK and QPSK, 8196 for 8PSK). Nothing else restarts a channel.
 
 Frequency estimator
 -------------------
@@ -326,6 +328,16 @@ integers wide enough not to overflow. W is the coarse word in 2^-32 cycles per
 item, minus the measured offset, so the coarse derotator turns each item by +W
 (a higher word moves the residual carrier up, as a higher FREQ moves it down).
 car_est_freq carries W of count E + 7.
+
+A channel that acquires on noise measures a random estimate, and each one
+would move the coarse word further. At count E + 7, after the last step, the
+unit therefore replaces f by copy >>> (15 - m) when abs(2 (copy + W)) > R_M,
+formed in 34 bits with copy the coarse copy at that symbol and R_M the range
+of the lock detector, and sends W of the new f. The word then returns to zero
+(to within 2^(15 - m)), and the next estimate measures the whole offset. A
+wrong candidate of the fourth-power estimate lands 25% of Rs from the offset,
+which is always outside the range for an offset inside the pull-in range, so
+it is corrected by the next acquisition instead of being kept.
 
 The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
 is added at count E + 15 (from f, which is unchanged then) and ctl_mf_fstep is
@@ -449,10 +461,9 @@ The decision index d numbers the decided point by its angle in steps of
 Loop filter
 -----------
 
-While run is 1 the loop updates on every symbol. Let n be the active gain
-code, LOOP[3:0] (CAR_ACQ) while the channel acquires and LOOP[7:4] (CAR_TRK)
-while it tracks, as the tracking flag stood before the symbol. With e
-sign-extended and the rotation term J of the correlator:
+While run is 1 the loop updates on every symbol. Let n be the gain code of
+the channel before the symbol (see `Gear shift`_). With e sign-extended and
+the rotation term J of the correlator:
 
    phase' = phase + F[47:16] - (e << (16 - n)) + J  modulo 2^32
 
@@ -460,57 +471,141 @@ sign-extended and the rotation term J of the correlator:
 
 While run is 0, phase' = 0 and F' = 0. The proportional gain is 0.785 x 2^-n
 and the integral gain 0.196 x 2^-2n in radians per radian, for a damping of
-0.89. Code 5 (the reset value of CAR_ACQ) gives a loop noise bandwidth of
-about 0.008 of the symbol rate, code 8 (CAR_TRK at reset) about 0.001. Larger
-codes are narrower. The derotator turns the symbol by +phi, so F settles at
+0.89 and a natural frequency of 0.443 x 2^-n radians per symbol. Code 4 (the
+reset value of CAR_ACQ) gives a loop noise bandwidth of about 0.016 of the
+symbol rate, code 8 (CAR_TRK at reset) about 0.001. Larger codes are
+narrower. The derotator turns the symbol by +phi, so F settles at
 minus the residual carrier frequency in cycles per symbol. Hitless frequency
 steps do not enter the loop, because mcd_mf adds them to the coarse word.
 
-Lock metric and gear shift
---------------------------
+Coherent measure
+----------------
 
-For BPSK and QPSK a symbol is a hit when abs(e) < H, with H = 5793 for BPSK
-and 3135 for QPSK, which is 8192 sin(pi/2M). For 8PSK the hit test is on the
-angle of y from its decision rather than on a distance:
+Every symbol with run = 1 contributes the M-th power of its derotated value,
+hard-limited to one of four phases. Let r be the radial part of y along the
+decided point: abs(y_i) for BPSK and on the 8PSK I axis, abs(y_q) on the 8PSK
+Q axis, and (45 (abs(y_i) + abs(y_q))) >>> 6 on a diagonal (QPSK and 8PSK).
+The angle phi of y from its decision lies within plus or minus pi/M, and
 
-   hit = 256 abs(e) < 51 r
+.. code-block:: text
 
-where r is the radial part of y along the decided point, abs(y_i) on the I
-axis, abs(y_q) on the Q axis and (45 (abs(y_i) + abs(y_q))) >>> 6 on a
-diagonal. The bound atan(51/256) is 11.27 degrees, close to pi/2M. A fixed
-distance favours the symbols that noise pulls towards the origin, and at
-Es/N0 5 dB a constellation turning past the decisions then scores a hit rate
-near 0.65, which holds tracking. The angle test gives a turning constellation
-a hit rate of 0.5 at any Es/N0. Note that a locked 8PSK channel
-reaches the entry threshold of the reset GEAR only above about 10 dB Es/N0,
-where 62.5% of the symbols lie within 11.27 degrees of their decision.
+   c = +1 if 256 abs(e) < K r, else -1     (the sign of cos(M phi))
+   s = +1 if e >= 0, else -1               (the sign of sin(M phi))
 
-The lock metric m is 16 bits, two's complement, and stays within -16384 to
-16384. While run is 1
+with K = 256, 106 and 51 for BPSK, QPSK and 8PSK (tan(pi/2M) in 1/256 units).
+The comparison is of unsigned integers wide enough not to overflow. Per
+channel the unit keeps three sums, each cleared while run is 0:
 
-   m' = m - (m >>> 8) + (hit ? 64 : -64)
+* C and S, 10 bits each, the sums of c and s over the long window (256
+  symbols),
+* Sc and Ss, 7 bits each, the same sums over the short window (64 symbols).
 
-It settles at 16384 (2p - 1) for a hit rate p, with a time constant of 256
-symbols. Let G be LOOP[23:16] (GEAR), unsigned. The tracking flag shifts gear
-with hysteresis:
+A symbol adds its terms first, and a window that closes at the symbol then
+reads the new sums and writes 0 in their place. (C, S) / 256 is the coherent
+average of the hard-limited M-th power over the window, C its part along the
+decisions, and (Sc, Ss) is the same phasor over the short window. A constellation held still
+on its decisions gives C near 256 (2p - 1), where p is the probability that a
+symbol lies within pi/2M of its decision (about 0.73 for QPSK at Es/N0 6 dB
+and for 8PSK at 12 dB), and S near 0. Noise alone gives 0 plus or minus 16 in
+each part. A constellation that turns relative to its decisions gives a
+phasor that turns with it, M times as fast, so the window sums fall towards
+0, and a constellation held half a sector off its decisions gives a negative
+C.
 
-   track' = track ? (m' >= 32 G) : (settled and m' >= 64 G)
+Gear shift
+----------
 
-The reset value G = 64 enters tracking at a hit rate of 0.625 and leaves it
-below 0.5625. The new flag selects the gain from the next symbol on. The
-settled flag holds the loop in the acquisition gains for the first 448 symbols
-after it starts (counts E + 37 to E + 484), because at high Es/N0 the hit rate
-passes the threshold within a hundred symbols, long before the integrator has
-settled from the phase pull-in, and a narrow loop would then take thousands of
-symbols to remove the rest. A restart clears the flag. While run is 0, m' = 0
-and track' = 0. car_track and car_fb_track carry track'.
+Each channel keeps a gain code n (4 bits), a reference F_ref (32 bits), a
+reference valid flag v and a tracking flag. While run is 0, n = CAR_ACQ
+(LOOP[3:0]), F_ref = 0, v = 0 and the tracking flag is 0. The loop takes the
+tracking gain only when its frequency integrator has settled to within a
+fraction of the hold-in range of the next gain code, and it approaches
+CAR_TRK (LOOP[7:4]) one code at a time. At every long window close with
+run = 1 and the tracking flag clear, with n' = n + 1 if n < CAR_TRK, n - 1 if
+n > CAR_TRK and n otherwise:
+
+.. code-block:: text
+
+   D      = F'[47:16] - F_ref                      (33 bits, signed)
+   T      = GEAR << (23 - m - n')                  (GEAR = LOOP[23:16])
+   settle = v and C >= 64 and abs(D) < T
+   n      = settle ? n' : n
+   track  = settle and n' = CAR_TRK
+
+and at every long window close with run = 1, F_ref = F'[47:16] and v = 1. F'
+is the integrator after the symbol's own update, and C includes the symbol's
+term. The new code and flag apply from the next symbol on. Once set, the
+tracking flag and the code stay until a restart. car_track and car_fb_track
+carry the tracking flag after the symbol.
+
+The tolerance follows from the hold-in range of the loop. For a frequency
+step of dw radians per symbol the second-order loop with a damping of 0.886
+peaks at a phase error of 0.398 dw / w_n, and the decision-directed detector
+keeps the symbols on their decisions while that peak stays below pi/M. With
+w_n = 0.443 x 2^-n the hold-in range of code n is
+
+   dw_H = (pi/M) w_n / 0.398,  or  0.556 x 2^-n / M cycles per symbol,
+
+which is 1.11 x 2^(31 - m - n) in units of 2^-32 cycles per symbol. T is
+GEAR/256 of 2^(31 - m - n'), so the reset value GEAR = 64 asks for a drift of
+F over one window below a quarter of the hold-in range of the next code (for
+QPSK into code 8, 2^19, 0.012% of Rs). A loop still pulling in moves F by
+most of its remaining error in a window at codes 4 to 6, so a passing check
+leaves an error well inside the next code's hold-in range, and each step
+halves the loop bandwidth without a phase transient. A loop that slips with a
+steady integrator passes the drift test but fails C >= 64, so it stays at its
+code. The first close after the loop starts only sets F_ref.
+
+The time table of a QPSK acquisition at Es/N0 6 dB with the reset LOOP value
+(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. At that Es/N0 the standard deviation
+of the estimate was about 0.05% of Rs in a study of 160 acquisitions on the
+fixed-point model, and code 4 pulls in an error of 3 standard deviations
+(0.15% of Rs) within the first two windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count a
+     - Stage
+   * - 0 to 511
+     - timing pull-in, lag-one sum
+   * - 512 to 1535
+     - power sums of the estimate
+   * - 1543, 1551
+     - estimate sent, applied in mcd_mf
+   * - 1573
+     - loop starts at code 4
+   * - 1791
+     - first long close, F_ref set
+   * - 2047, 2303, 2559, 2815
+     - settle checks, codes 5, 6, 7 and 8, tracking from 2816
+   * - 2052
+     - first lock check, agree flag set
+   * - 3071
+     - first long window in tracking closes, LOCK set
+   * - 3327, 3583, 3839
+     - LOCK with one, two or three settle checks or windows failed
+
+LOCK is therefore set between counts 3071 and 3839 at the 4,000-symbol
+target, and a fourth failed check still leaves the third lock check at 4100
+before a restart. For 8PSK (E = 2048, B = 2048) the same stages end with the
+first lock check at 4100, so LOCK is set from count 4100 on and, at 12 dB,
+before count 4700.
 
 Lock detector
 -------------
 
-A channel is locked after a symbol when all of these hold:
+The coherent flag is written at every long window close with run = 1:
 
-1. run is 1 and track' is 1.
+   coh = track and C >= 96
+
+where track is the tracking flag before the symbol, so only a window spent
+wholly in tracking can set it. It is cleared while run is 0 and on a restart.
+A channel that is not locked before a symbol is locked after it when all of
+these hold:
+
+1. run is 1, the tracking flag after the symbol is 1 and coh after the symbol
+   is 1.
 2. The agree flag is set. At every lock check (run = 1, a mod B = 4) the flag
    is set to abs(F[47:16] + (A << 22)) < V and kept until the next check,
    where A is the angle of the latest closed lag-one sum, F is the integrator
@@ -530,79 +625,137 @@ A channel is locked after a symbol when all of these hold:
 4. When MODE.SYNC_EN is set, the sync word has been found since the loop
    started (found').
 
-car_lock is this flag. A wrong 8PSK candidate leaves a residual of a multiple
-of Rs/8 that maps the constellation onto itself, so the loop tracks with F
-near zero while A shows the residual, and rule 2 fails. A residual that the
-loop cannot follow turns the constellation past the decisions. The 8PSK hit
-rate then stays near 0.5, so track' and rule 1 fail, whatever residual A
-shows. At low Es/N0, where noise pulls A towards zero, rule 2 alone cannot
-reject such a residual. An offset outside the range is estimated correctly
-(or on a wrong candidate, which rule 2 rejects), so rule 3 fails.
+These are conditions for setting the lock, never for holding it. A locked
+channel stays locked through hitless steps, drift and a total frequency past
+the range until one of the rules of `Loss of lock`_ drops it. car_lock is the
+lock flag after the symbol.
+
+A wrong 8PSK candidate leaves a residual of a multiple of Rs/8 that maps the
+constellation onto itself, so the loop tracks coherently with F near zero
+while A shows the residual, and rule 2 fails. An offset outside the range is
+estimated correctly (or on a wrong candidate, which rule 2 rejects), so rule 3
+fails. A loop that holds a turning or offset constellation fails rule 1.
 
 The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
 minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
 lie within Rs/16 of the offset for the first step to pick the right
 candidate. Over 2048 symbols its standard deviation was about 1.5% of Rs at
 Es/N0 from 12 to 20 dB and roll-off 0.05 to 0.35 in the floating-point study,
-so a wrong pick takes a deviation of about 4 sigma. In the same study the
-estimate was within 0.1% of Rs of the offset for QPSK at 6 dB and 8PSK at
-12 dB over these ranges.
+so a wrong pick takes a deviation of about 4 sigma.
 
-Sync-word correlator
---------------------
+Lock threshold
+~~~~~~~~~~~~~~
 
-While run is 1 and the active sync enable is set, the correlator keeps the
-decision indices of the last 32 symbols and a fill count from 0 to 31 per
-channel. Otherwise it clears the fill count. The sync word S sends bit value 0
-as the point of index 0 and bit value 1 as the point of index M/2, bit 31
-first. Entry j of the history (j = 0 for the current symbol, 31 for the
-oldest) is compared with bit j of S. The word is found under rotation r (0 to
-M - 1) at a symbol when the fill count was 31 before it and, for every j,
+The acquisitions below are the design points of the lock rules. Each is run
+as a sweep of 160 acquisitions on the reference model (16 seeds, 5 commit
+points, offsets of plus and minus the stated offset), and every acquisition
+must set LOCK by the stated symbol, count no slip and keep a fixed rotation
+with a symbol error rate within twice the theoretical rate plus 0.01 over the
+4,000 symbols after LOCK.
 
-   entry_j = (r + S[j] M/2) mod M.
+.. list-table::
+   :header-rows: 1
 
-At most one r can match. On a find the correlator
+   * - Modulation
+     - Es/N0
+     - Offset
+     - LOCK by symbol
+     - Sweep
+   * - BPSK
+     - 1 dB
+     - 10% of Rs
+     - 4,000
+     - lock_sweep_bpsk
+   * - QPSK
+     - 6 dB
+     - 10% of Rs
+     - 4,000
+     - lock_sweep_qpsk_6db
+   * - 8PSK
+     - 12 dB
+     - 8% of Rs
+     - 4,700
+     - lock_sweep_8psk_12db
 
-* adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
-  update, so every symbol from the next one on, its LLRs and the decisions
-  behind the equalizer error are turned by -r 2 pi/M,
-* counts a slip when r is not 0, the word had already been found since the
-  loop started and the seen flag of the slip detector is clear,
-* sets found' and clears the fill count.
+Loss of lock
+~~~~~~~~~~~~
 
-Without a find J = 0 and the fill count advances, saturating at 31. The
-history itself is not cleared, so the fill count alone keeps a window with
-decisions from before a rotation from being compared.
+Each channel keeps a low count (2 bits), written at every long window close
+with run = 1: to low + 1 when v was set before the symbol and
+abs(C) + abs(S) < 64, and to 0 otherwise. The count is cleared while run is
+0. Its threshold is on the magnitude of the phasor, so the carrier being gone
+or buried counts, while a hang or a slip, in which the constellation stays
+coherent but off its decisions, is left to the slip detector. A channel
+restarts on a symbol when
+
+* the low count after the symbol is 2 (two long windows in a row below the
+  lower threshold), or
+* the slip detector counts the fourth slip of a run of one sign (a residual
+  frequency that the loop does not hold), and the channel is locked.
+
+The first rule applies whether or not the channel is locked, so an
+acquisition on noise, or on a coarse word that the loop cannot pull in,
+starts over after two windows of the loop instead of waiting for the third
+lock check. A locked channel that restarts drops its lock on that symbol,
+which is the first symbol with car_lock clear. Nothing else clears the lock,
+so a channel whose coherent magnitude stays above 64 never drops it. After
+the carrier is lost at symbol k, the long window that contains k may still
+pass and the next two fail, so the lock is dropped by symbol k + 767. On
+noise alone abs(C) + abs(S) stays below 64 with a probability of about 0.99
+per window, so a drop one or two windows later is possible but rare. When
+the carrier returns, the next acquisition that starts after it locks as in
+the time table.
 
 Slip detector
 -------------
 
-After lock the NCO phase is followed by a slow reference, a second-order loop
-with a time constant of about 8192 symbols, more than ten times that of the
-tracking loop at code 8. A cycle slip moves the NCO phase by 2 pi/M faster
-than the reference can follow. The reference is a phase R (32 bits, 2^-32
-cycles) and a frequency Z (40 bits, 2^-40 cycles per symbol). It is armed by a
-2-bit armed count, which advances (up to 2) at every lock check at which the
-channel is locked before and after the symbol. For a symbol with the armed
-count at 2, the lock flag set before it and run = 1, with phase' the phase
-written by the loop update (J included):
+A slip is a turn of the constellation by 2 pi/M relative to the decisions,
+which turns the hard-limited M-th power phasor by one full cycle. The
+detector follows that phasor over the short windows, so it sees a fast jump
+of the loop and a slow turn alike, and it is blind to the rotations J of the
+correlator, which are whole multiples of 2 pi/M. Per channel it keeps the
+last octant o_p (3 bits), a valid flag u, a turn position P (5 bits, signed),
+a run count (3 bits), a run sign and a window count w (5 bits).
+
+On every symbol with the lock flag clear before it, u = 0, P = 0, the run
+count is 0 and w = 31. At every short window close of a symbol with the lock
+flag set before it, with Sc and Ss including the symbol's terms:
 
 .. code-block:: text
 
-   p   = R + (Z >>> 8) + J            modulo 2^32
-   dlt = phase' - p                   modulo 2^32, as a signed value
-   up  = dlt >= 2^(31 - m),  down = dlt < -2^(31 - m)
-   j   = up ? 2^(32 - m) : down ? -2^(32 - m) : 0
-   r   = dlt - j                      (32 bits)
-   R'  = p + j + (r >>> 12)           modulo 2^32
-   Z'  = Z + (r >>> 18)               modulo 2^40, r sign-extended
+   o = 0 or 4   if 128 abs(Ss) <= 53 abs(Sc), by the sign of Sc
+   o = 2 or 6   else if 128 abs(Sc) <= 53 abs(Ss), by the sign of Ss
+   o = 1, 3, 5, 7 otherwise, for (Sc >= 0, Ss >= 0), (< 0, >= 0),
+                (< 0, < 0), (>= 0, < 0)
+   if abs(Sc) + abs(Ss) >= 16:
+       if u = 0:             o_p = o, u = 1
+       else:
+           d = (o - o_p) mod 8, taken as -4 to 3
+           if d != -4:       P = P + d, o_p = o
+   slip = +1 if P >= 6,  -1 if P <= -6,  0 otherwise
+   P    = P - 8 slip
 
-and the symbol is flagged as a slip when up or down is set. For every other
-symbol R' = phase' and Z' = F' >>> 8 (F' being the new integrator), so the
-reference starts from the loop state two lock checks after lock. By then the
-integrator has settled after the gear shift, which it does too slowly for a
-reference started at lock. car_slip is set for a symbol flagged by this
-detector or by the correlator.
+A window whose phasor is too small, or which moved by half a cycle, is
+skipped. The slip is counted when the turn has passed three quarters of a
+sector. P is then near -2, so noise around the threshold would have to move
+the phasor by another half cycle to count a slip back. With a slip the run count becomes run + 1
+when run > 0, the run sign equals the slip and w < 31, and 1 otherwise (the
+run sign is then set to the slip), and w becomes 0. Without a slip w
+becomes w + 1, saturating at 31. Four slips of one sign, each within 31 short
+windows (1,984 symbols) of the one before, drop the lock.
+
+Isolated slips of either sign, which phase noise causes, keep the lock, and
+the sync word re-resolves the phase. A hitless step of 1% of Rs reaches the
+loop through the coarse derotator as a short transient, far below a sector.
+The loop at code 8 cannot turn the constellation faster than about a sector
+in 250 symbols, so a turn moves the phasor by less than three octants per
+short window.
+
+car_slip is set for a symbol at which the detector or the correlator counts a
+slip, which is the symbol that closes the short window in which the turn
+passed three quarters of a sector, or the symbol that completes the sync word.
+A slip counted by the correlator does not enter the run count, because its
+sign is ambiguous for r = M/2.
 
 A slip that the detector flags rotates the decisions, and the next find with
 r not 0 turns them back. That find must not count the same jump again, so
@@ -619,8 +772,17 @@ a find only while seen is clear before the symbol, so one carrier jump gives
 exactly one car_slip whether the detector, the correlator or both see it. A
 find with r = 0 leaves seen set, because the detector can flag a slow ramp
 some symbols before the rotation shows in the decisions. A detector flag
-without a rotation (a noise excursion) keeps seen set until the next find
-with r not 0, which is then not counted.
+without a rotation keeps seen set until the next find with r not 0, which is
+then not counted.
+
+Double-precision form
+~~~~~~~~~~~~~~~~~~~~~
+
+The double-precision model applies the gear shift, the coherent measure, the
+lock detector and the slip detector as written, with F / 2^16 in place of
+F[47:16], tan(pi/2M) in place of K/256 in the hit test and tan(pi/8) in place
+of 53/128 in the octant test. The sums, counts, windows and thresholds are
+integers in both forms.
 
 Feedback to mcd_eq
 ------------------
@@ -662,7 +824,7 @@ and selects the turned-back point with the decision and the signs of y:
 
 The error is f = (sat18(Q_i - x_i), sat18(Q_q - x_q)), which is P (c - js) /
 2^11 - x. car_fb_err_i and car_fb_err_q carry f, car_fb_sym the symbol index,
-car_fb_epoch and car_fb_rcnt the tag of the symbol, and car_fb_track the flag
+car_fb_rcnt the restart count of the symbol, and car_fb_track the flag
 track'. A rotation by the correlator turns the decision and the phase
 together, so the error stays in the equalizer frame. mcd_eq applies the error
 of symbol k at the on-time item of symbol k + MCD_FB_DELAY (4).
@@ -700,8 +862,7 @@ and return data in the next.
      - abs(y), sign terms, v, read status and sync contexts
      - iterations 6 and 7
    * - 6
-     - decision, phase error e, radial part r, count, restart of the
-       estimate, window events,
+     - decision, phase error e, radial part r, count, window events,
        read angle RAM, copy and step, compare of 31 history entries
      - iterations 8 and 9, read history context
    * - 7
@@ -709,7 +870,8 @@ and return data in the next.
        hit test
      - angle differences, write history context
    * - 8
-     - lock metric, Q - x, slip reference difference, agree and range flags
+     - hit terms, window sums, Q - x, agree and range flags, settle
+       difference
      - phasor tables, read sum context
    * - 9
      - track', lock, slip and restart decisions, write of status and sync
@@ -785,13 +947,15 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 105
-     - m, track, symbol index, a, run, lock, agree, miss, found, fill count,
-       coarse copy, estimate f, armed count, settled, seen
+     - 137
+     - m, track, symbol index, a, run, lock, agree, miss count, found, fill
+       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, coh,
+       low count
      - cycle 5, cycle 9
    * - sync
-     - 168
-     - history (3 bits per entry), R, Z
+     - 128
+     - history (3 bits per entry), Sc, Ss, o_p, u, P, run count, run sign,
+       w
      - cycle 5, cycle 9
    * - history
      - 204
@@ -865,7 +1029,7 @@ the derotated symbols with the sent points.
      - offsets of +8%, -8% and +5% of Rs at 20 dB
      - lock over the last 500 of 7000 symbols, no wrong decision there
    * - car_lock_qpsk_6db
-     - QPSK at 6 dB, offsets of +10% and -10% of Rs, acquisition gain code 5
+     - QPSK at 6 dB, offsets of +10% and -10% of Rs, LOOP at its reset value
      - lock on every channel within 4000 symbols (the lock-time target of
        the requirements, measured at the unit)
    * - car_8psk_false_lock
@@ -877,12 +1041,13 @@ the derotated symbols with the sent points.
        and noise scaled to the AGC power of mcd_eq
      - car_lock never set in 16000 symbols
    * - car_slip
-     - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier ramp of one sector
-       over 1000 symbols followed by a jump back of one sector
-     - exactly one slip per channel in 11000 symbols, bit-exact
+     - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier frequency step of
+       0.3% of Rs for 600 symbols, then back
+     - at least one slip per channel and LOCK held in 11000 symbols,
+       bit-exact
    * - car_slip_sync
      - as car_slip with the sync word every 300 symbols, over 13000 symbols
-     - bit-exact, exactly one slip per channel, no wrong decision, the sent
+     - bit-exact, at least one slip per channel, no wrong decision, the sent
        points themselves and RMS phase error under 5 degrees over symbols
        12000 to 12999
    * - car_flush_short
@@ -899,14 +1064,14 @@ the derotated symbols with the sent points.
      - QPSK at 20 dB and 5% of Rs, one hitless token per channel at count
        E + 6, E + 7, E + 8 to E + 11 or E + 15, and on the last channel an
        overflow restart (flush without tok) at E + 12
-     - bit-exact, two estimates for a token at E + 8 to E + 15 or the
-       restart, one otherwise, each estimate applied or dropped by the tag
-       rule of mcd_mf in the stimulus
+     - bit-exact, one estimate per acquisition whatever hitless tokens pass,
+       two for the restart, each estimate added or dropped by the restart
+       count rule of mcd_mf in the stimulus
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
 item reads the loop and status contexts only after the last write of its
 channel, the loop write in cycle 7 to the channel read in cycle 0,
 the read-modify-write closure of the angle and sum contexts within 2 cycles,
-the output, feedback and estimate latencies, the lock metric range and known
+the output, feedback and estimate latencies, the window sum ranges and known
 outputs.

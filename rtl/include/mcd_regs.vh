@@ -57,7 +57,7 @@ localparam integer MCD_MODE_LANE = 16;
 localparam integer MCD_MODE_SYNC_EN = 17;
 localparam integer MCD_MODE_OFF = 31;
 
-// loop fields, 4-bit codes and 8-bit gear threshold
+// loop fields, 4-bit codes and the 8-bit gear-shift tolerance
 localparam integer MCD_LOOP_CAR_ACQ_LSB = 0;
 localparam integer MCD_LOOP_CAR_TRK_LSB = 4;
 localparam integer MCD_LOOP_TIM_ACQ_LSB = 8;
@@ -100,7 +100,7 @@ localparam integer MCD_EVENT_SLIP = 5;
 localparam [31:0] MCD_RST_FREQ = 32'h0000_0000;
 localparam [31:0] MCD_RST_DECIM = 32'h4000_0108;
 localparam [31:0] MCD_RST_MODE = 32'h0000_1401;
-localparam [31:0] MCD_RST_LOOP = 32'h0040_8685;
+localparam [31:0] MCD_RST_LOOP = 32'h0040_8684;
 localparam [31:0] MCD_RST_SYNC = 32'h1ACF_FC1D;
 localparam [31:0] MCD_RST_EQ = 32'h0000_00AA;
 localparam [31:0] MCD_RST_AGC = 32'h0006_2000;
