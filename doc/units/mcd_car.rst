@@ -331,9 +331,10 @@ car_est_freq carries W of count E + 7.
 
 A channel that acquires on noise measures a random estimate, and each one
 would move the coarse word further. At count E + 7, after the last step, the
-unit therefore replaces f by copy >>> (15 - m) when abs(2 (copy + W)) > R_M,
-formed in 34 bits with copy the coarse copy at that symbol and R_M the range
-of the lock detector, and sends W of the new f. The word then returns to zero
+unit therefore replaces f by copy' >>> (15 - m) when
+abs(2 (copy' + W)) > R_M, formed in 34 bits with copy' the coarse copy after
+the symbol's hitless step and R_M the range of the lock detector, and sends W
+of the new f. The word then returns to zero
 (to within 2^(15 - m)), and the next estimate measures the whole offset. A
 wrong candidate of the fourth-power estimate lands 25% of Rs from the offset,
 which is always outside the range for an offset inside the pull-in range, so
@@ -498,7 +499,7 @@ channel the unit keeps three sums, each cleared while run is 0:
 
 * C and S, 10 bits each, the sums of c and s over the long window (256
   symbols),
-* Sc and Ss, 7 bits each, the same sums over the short window (64 symbols).
+* Sc and Ss, 8 bits each, the same sums over the short window (64 symbols).
 
 A symbol adds its terms first, and a window that closes at the symbol then
 reads the new sums and writes 0 in their place. (C, S) / 256 is the coherent
@@ -947,13 +948,13 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 137
+     - 147
      - m, track, symbol index, a, run, lock, agree, miss count, found, fill
-       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, coh,
-       low count
+       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, S,
+       coh, low count
      - cycle 5, cycle 9
    * - sync
-     - 128
+     - 130
      - history (3 bits per entry), Sc, Ss, o_p, u, P, run count, run sign,
        w
      - cycle 5, cycle 9
@@ -1042,9 +1043,9 @@ the derotated symbols with the sent points.
      - car_lock never set in 16000 symbols
    * - car_slip
      - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier frequency step of
-       0.3% of Rs for 600 symbols, then back
-     - at least one slip per channel and LOCK held in 11000 symbols,
-       bit-exact
+       0.4/M % of Rs for 600 symbols (past the hold-in range of code 8), then
+       back
+     - at least one slip per channel in 11000 symbols, bit-exact
    * - car_slip_sync
      - as car_slip with the sync word every 300 symbols, over 13000 symbols
      - bit-exact, at least one slip per channel, no wrong decision, the sent
