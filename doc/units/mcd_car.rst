@@ -537,7 +537,8 @@ and at every long window close with run = 1, F_ref = F'[47:16] and v = 1. F'
 is the integrator after the symbol's own update, and C includes the symbol's
 term. The new code and flag apply from the next symbol on. Once set, the
 tracking flag and the code stay until a restart. car_track and car_fb_track
-carry the tracking flag after the symbol.
+carry the tracking flag after the symbol, which is 0 on a symbol that
+restarts the channel.
 
 The tolerance follows from the hold-in range of the loop. For a frequency
 step of dw radians per symbol the second-order loop with a damping of 0.886
@@ -558,10 +559,13 @@ steady integrator passes the drift test but fails C >= 64, so it stays at its
 code. The first close after the loop starts only sets F_ref.
 
 The time table of a QPSK acquisition at Es/N0 6 dB with the reset LOOP value
-(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. At that Es/N0 the standard deviation
-of the estimate was about 0.05% of Rs in a study of 160 acquisitions on the
-fixed-point model, and code 4 pulls in an error of 3 standard deviations
-(0.15% of Rs) within the first two windows.
+(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. In a sweep of 160 acquisitions with
+these rules on a copy of the fixed-point model (16 seeds, 5 commit points,
+offsets of plus and minus 10% of Rs), the first estimate had a standard
+deviation of 0.050% of Rs and at most 0.163%, and every acquisition locked
+between counts 3071 and 3583. Code 4 pulls in an error of 3 standard
+deviations (0.15% of Rs) within the first two windows, which code 5 did not
+do for the largest error of that sweep.
 
 .. list-table::
    :header-rows: 1
@@ -587,8 +591,8 @@ fixed-point model, and code 4 pulls in an error of 3 standard deviations
    * - 3327, 3583, 3839
      - LOCK with one, two or three settle checks or windows failed
 
-LOCK is therefore set between counts 3071 and 3839 at the 4,000-symbol
-target, and a fourth failed check still leaves the third lock check at 4100
+By the schedule LOCK is set between counts 3071 and 3839 within the
+4,000-symbol target, and a fourth failed check still leaves the third lock check at 4100
 before a restart. For 8PSK (E = 2048, B = 2048) the same stages end with the
 first lock check at 4100, so LOCK is set from count 4100 on and, at 12 dB,
 before count 4700.
@@ -706,6 +710,33 @@ noise alone abs(C) + abs(S) stays below 64 with a probability of about 0.99
 per window, so a drop one or two windows later is possible but rare. When
 the carrier returns, the next acquisition that starts after it locks as in
 the time table.
+
+Sync-word correlator
+--------------------
+
+While run is 1 and the active sync enable is set, the correlator keeps the
+decision indices of the last 32 symbols and a fill count from 0 to 31 per
+channel. Otherwise it clears the fill count. The sync word S sends bit value 0
+as the point of index 0 and bit value 1 as the point of index M/2, bit 31
+first. Entry j of the history (j = 0 for the current symbol, 31 for the
+oldest) is compared with bit j of S. The word is found under rotation r (0 to
+M - 1) at a symbol when the fill count was 31 before it and, for every j,
+
+   entry_j = (r + S[j] M/2) mod M.
+
+At most one r can match. On a find the correlator
+
+* adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
+  update, so every symbol from the next one on, its LLRs and the decisions
+  behind the equalizer error are turned by -r 2 pi/M,
+* counts a slip when r is not 0, the channel is locked before the symbol, the
+  word had already been found since the loop started and the seen flag of the
+  slip detector is clear,
+* sets found' and clears the fill count.
+
+Without a find J = 0 and the fill count advances, saturating at 31. The
+history itself is not cleared, so the fill count alone keeps a window with
+decisions from before a rotation from being compared.
 
 Slip detector
 -------------
