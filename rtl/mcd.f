@@ -1,6 +1,7 @@
 rtl/mcd_car_word.v
 rtl/mcd_car_front.v
 rtl/mcd_car_lock.v
+rtl/mcd_car_slip.v
 rtl/mcd_car.v
 rtl/mcd_car_est_rom.v
 rtl/mcd_car_sync.v

@@ -27,11 +27,9 @@ module mcd_car #(
     car_fb_err_i,
     car_fb_err_q,
     car_fb_track,
-    car_fb_epoch,
     car_fb_rcnt,
     car_est_vld,
     car_est_ch,
-    car_est_epoch,
     car_est_rcnt,
     car_est_sym,
     car_est_freq
@@ -75,13 +73,11 @@ module mcd_car #(
   output wire [MCD_SW-1:0] car_fb_err_i;
   output wire [MCD_SW-1:0] car_fb_err_q;
   output wire car_fb_track;
-  output wire [MCD_EPOCH_W-1:0] car_fb_epoch;
   output wire [MCD_RCNT_W-1:0] car_fb_rcnt;
 
   // coarse frequency estimate to the matched filter
   output wire car_est_vld;
   output wire [MCD_CH_W-1:0] car_est_ch;
-  output wire [MCD_EPOCH_W-1:0] car_est_epoch;
   output wire [MCD_RCNT_W-1:0] car_est_rcnt;
   output wire [MCD_FB_SYM_W-1:0] car_est_sym;
   output wire [MCD_CFREQ_W-1:0] car_est_freq;
@@ -360,30 +356,22 @@ module mcd_car #(
   wire car_flush_s6 = car_hdr_s6[MCD_HDR_FLUSH];
   wire [CAR_ST_CTX_W-1:0] car_st_s6 = car_flush_s6 ? {CAR_ST_CTX_W{1'b0}} : car_st_rdata_s6;
   wire [CAR_SY_CTX_W-1:0] car_sy_s6 = car_flush_s6 ? {CAR_SY_CTX_W{1'b0}} : car_sy_rdata_s6;
-  wire [CAR_METRIC_W-1:0] car_metric_s6 = car_st_s6[CAR_ST_METRIC_LSB+:CAR_METRIC_W];
   wire car_track_s6 = car_st_s6[CAR_ST_TRACK];
   wire [CAR_SYM_W-1:0] car_sym_s6 = car_st_s6[CAR_ST_SYM_LSB+:CAR_SYM_W];
   wire [CAR_COUNT_W-1:0] car_count_s6 = car_st_s6[CAR_ST_COUNT_LSB+:CAR_COUNT_W];
   wire car_run_s6 = car_st_s6[CAR_ST_RUN];
   wire [CAR_COPY_W-1:0] car_copy_s6 = car_st_s6[CAR_ST_COPY_LSB+:CAR_COPY_W];
   wire [CAR_FINE_W-1:0] car_fine_s6 = car_st_s6[CAR_ST_FINE_LSB+:CAR_FINE_W];
-  wire [CAR_PHASE_W-1:0] car_ref_r_s6 = car_sy_s6[CAR_SY_REF_R_LSB+:CAR_PHASE_W];
-  wire [CAR_REF_Z_W-1:0] car_ref_z_s6 = car_sy_s6[CAR_SY_REF_Z_LSB+:CAR_REF_Z_W];
 
   // acquisition count and its events
   wire car_8psk_s6 = (car_mod_s6 != MCD_MOD_BPSK) && (car_mod_s6 != MCD_MOD_QPSK);
   wire [CAR_COUNT_W-1:0] car_close_s6 = car_8psk_s6 ? CAR_EST_CLOSE_8PSK[CAR_COUNT_W-1:0] :
       CAR_EST_CLOSE_BQ[CAR_COUNT_W-1:0];
   wire [CAR_COUNT_W-1:0] car_rel_s6 = car_count_s6 - car_close_s6;
-  wire car_flight_s6 = (car_rel_s6 >= CAR_FLIGHT_FIRST[CAR_COUNT_W-1:0]) &&
-      (car_rel_s6 <= CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
-  wire car_lost_est_s6 = car_tok_s6 && !car_flush_s6 && !car_run_s6 && car_flight_s6;
-  wire [CAR_COUNT_W-1:0] car_count_eff_s6 = car_lost_est_s6 ? {CAR_COUNT_W{1'b0}} : car_count_s6;
-  wire [CAR_COUNT_W-1:0] car_rel_eff_s6 = car_lost_est_s6 ? -car_close_s6 : car_rel_s6;
-  wire car_step_s6 = !car_run_s6 && (car_rel_eff_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
-      (car_rel_eff_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
-  wire car_block_s6 = car_8psk_s6 ? (car_count_eff_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
-      (car_count_eff_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
+  wire car_step_s6 = !car_run_s6 && (car_rel_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
+      (car_rel_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
+  wire car_block_s6 = car_8psk_s6 ? (car_count_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
+      (car_count_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
   wire car_check_s6 = car_run_s6 && car_block_s6;
 
   // angle words of the estimator
@@ -397,8 +385,9 @@ module mcd_car #(
   wire [CAR_COPY_W-1:0] car_copy_step_s6 = car_copy_s6 +
       ((car_tok_s6 && !car_flush_s6) ? car_fstep_s6 : {CAR_COPY_W{1'b0}});
 
-  wire [3:0] car_code_s6 = car_track_s6 ?
-      car_loop_s6[MCD_LOOP_CAR_TRK_LSB+:4] : car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:4];
+  // gain code of the gear shift, CAR_ACQ while the loop is held
+  wire [CAR_CODE_W-1:0] car_code_s6 = car_run_s6 ? car_st_s6[CAR_ST_CODE_LSB+:CAR_CODE_W] :
+      car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:CAR_CODE_W];
 
   // sync-word correlator
   wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_SET_W-1];
@@ -433,8 +422,8 @@ module mcd_car #(
   reg signed [MCD_SW-1:0] car_xq_s7;
   reg signed [MCD_SW-1:0] car_yi_s7;
   reg signed [MCD_SW-1:0] car_yq_s7;
-  reg [3:0] car_code_s7;
-  reg [CAR_METRIC_W-1:0] car_metric_s7;
+  reg [CAR_CODE_W-1:0] car_code_s7;
+  reg [2*CAR_CODE_W-1:0] car_codes_s7;
   reg car_track_s7;
   reg [CAR_SYM_W-1:0] car_sym_s7;
   reg [CAR_COUNT_W-1:0] car_count_s7;
@@ -443,11 +432,9 @@ module mcd_car #(
   reg car_step_s7;
   reg car_check_s7;
   reg car_lock_s7;
-  reg [1:0] car_armed_s7;
-  reg car_settled_s7;
   reg car_seen_s7;
   reg car_agree_s7;
-  reg car_miss_s7;
+  reg [CAR_MISS_W-1:0] car_miss_s7;
   reg car_found_s7;
   reg [4:0] car_fill_s7;
   reg car_sync_en_s7;
@@ -457,8 +444,20 @@ module mcd_car #(
   /* verilator lint_off UNUSEDSIGNAL */
   reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
   /* verilator lint_on UNUSEDSIGNAL */
-  reg [CAR_PHASE_W-1:0] car_ref_p_s7;
-  reg [CAR_REF_Z_W-1:0] car_ref_z_s7;
+  reg [CAR_PHASE_W-1:0] car_fref_s7;
+  reg car_valid_s7;
+  reg [CAR_LONG_W-1:0] car_long_c_s7;
+  reg [CAR_LONG_W-1:0] car_long_s_s7;
+  reg car_coh_s7;
+  reg [CAR_LOW_W-1:0] car_low_s7;
+  reg [CAR_SHORT_W-1:0] car_short_c_s7;
+  reg [CAR_SHORT_W-1:0] car_short_s_s7;
+  reg [CAR_OCT_W-1:0] car_oct_s7;
+  reg car_oct_valid_s7;
+  reg [CAR_TURN_W-1:0] car_turn_pos_s7;
+  reg [CAR_RUN_W-1:0] car_run_cnt_s7;
+  reg car_run_sign_s7;
+  reg [CAR_SINCE_W-1:0] car_since_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -483,20 +482,18 @@ module mcd_car #(
     car_yi_s7 <= car_yi_s6;
     car_yq_s7 <= car_yq_s6;
     car_code_s7 <= car_code_s6;
-    car_metric_s7 <= car_metric_s6;
+    car_codes_s7 <= car_loop_s6[2*CAR_CODE_W-1:0];
     car_track_s7 <= car_track_s6;
     car_sym_s7 <= car_sym_s6;
-    car_count_s7 <= car_count_eff_s6;
-    car_rel_s7 <= car_rel_eff_s6;
+    car_count_s7 <= car_count_s6;
+    car_rel_s7 <= car_rel_s6;
     car_run_s7 <= car_run_s6;
     car_step_s7 <= car_step_s6;
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
-    car_armed_s7 <= car_st_s6[CAR_ST_ARMED_LSB+:2];
-    car_settled_s7 <= car_st_s6[CAR_ST_SETTLED];
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
-    car_miss_s7 <= car_st_s6[CAR_ST_MISS];
+    car_miss_s7 <= car_st_s6[CAR_ST_MISS_LSB+:CAR_MISS_W];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
     car_fill_s7 <= car_fill_s6;
     car_full_s7 <= car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31);
@@ -504,8 +501,20 @@ module mcd_car #(
     car_copy_s7 <= car_copy_step_s6;
     car_fine_s7 <= car_fine_s6;
     car_hist_s7 <= car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W];
-    car_ref_p_s7 <= car_ref_r_s6 + car_ref_z_s6[CAR_REF_Z_W-1:CAR_REF_Z_W-CAR_PHASE_W];
-    car_ref_z_s7 <= car_ref_z_s6;
+    car_fref_s7 <= car_st_s6[CAR_ST_FREF_LSB+:CAR_PHASE_W];
+    car_valid_s7 <= car_st_s6[CAR_ST_VALID];
+    car_long_c_s7 <= car_st_s6[CAR_ST_LONG_C_LSB+:CAR_LONG_W];
+    car_long_s_s7 <= car_st_s6[CAR_ST_LONG_S_LSB+:CAR_LONG_W];
+    car_coh_s7 <= car_st_s6[CAR_ST_COH];
+    car_low_s7 <= car_st_s6[CAR_ST_LOW_LSB+:CAR_LOW_W];
+    car_short_c_s7 <= car_sy_s6[CAR_SY_SHORT_C_LSB+:CAR_SHORT_W];
+    car_short_s_s7 <= car_sy_s6[CAR_SY_SHORT_S_LSB+:CAR_SHORT_W];
+    car_oct_s7 <= car_sy_s6[CAR_SY_OCT_LSB+:CAR_OCT_W];
+    car_oct_valid_s7 <= car_sy_s6[CAR_SY_OCT_VALID];
+    car_turn_pos_s7 <= car_sy_s6[CAR_SY_TURN_LSB+:CAR_TURN_W];
+    car_run_cnt_s7 <= car_sy_s6[CAR_SY_RUN_LSB+:CAR_RUN_W];
+    car_run_sign_s7 <= car_sy_s6[CAR_SY_RUN_SIGN];
+    car_since_s7 <= car_sy_s6[CAR_SY_SINCE_LSB+:CAR_SINCE_W];
   end
 
   // estimator pipeline of every item
@@ -523,7 +532,7 @@ module mcd_car #(
       .est_run_s7(car_run_s7),
       .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
       .est_ang_raddr_s6({
-        car_check_s6 ? CAR_ANG_A : car_rel_eff_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
+        car_check_s6 ? CAR_ANG_A : car_rel_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
       }),
       .est_ang_rdata_s7(car_angle_s7)
   );
@@ -629,7 +638,7 @@ module mcd_car #(
   wire car_found_new_s7 = car_found_s7 || (car_sync_on_s7 && car_find_s7);
   wire car_sync_turn_s7 = car_sync_on_s7 && car_find_s7 && (car_rot_s7 != 3'd0);
   // a rotation the slip detector has already counted is undone here without a second count
-  wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7;
+  wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7 && car_lock_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
@@ -651,51 +660,58 @@ module mcd_car #(
       .car_pos_i_s7(car_pos_i_s7),
       .car_pos_q_s7(car_pos_q_s7),
       .car_agree_sum_s7(car_agree_sum_s7),
-      .car_armed_s7(car_armed_s7),
       .car_check_s7(car_check_s7),
+      .car_code_s7(car_code_s7),
+      .car_coh_s7(car_coh_s7),
       .car_copy_new_s7(car_copy_new_s7),
       .car_count_s7(car_count_s7),
       .car_fill_new_s7(car_fill_new_s7),
       .car_fine_new_s7(car_fine_new_s7),
       .car_fine_s7(car_fine_s7),
       .car_found_new_s7(car_found_new_s7),
+      .car_fref_s7(car_fref_s7),
       .car_freq_hi_s7(car_freq_hi_s7),
-      .car_freq_w_s7(car_freq_w_s7),
+      .car_freq_new_s7(car_freq_w_s7[CAR_FREQ_W-1:CAR_FREQ_FRAC]),
       .car_gear_s7(car_gear_s7),
       .car_hdr_s7(car_hdr_s7),
       .car_hist_next_s7(car_hist_next_s7),
       .car_lock_s7(car_lock_s7),
+      .car_long_c_s7(car_long_c_s7),
+      .car_long_s_s7(car_long_s_s7),
+      .car_codes_s7(car_codes_s7),
+      .car_low_s7(car_low_s7),
       .car_m_s7(car_m_s7),
-      .car_metric_s7(car_metric_s7),
       .car_miss_s7(car_miss_s7),
       .car_mod_s7(car_mod_s7),
-      .car_phase_w_s7(car_phase_w_s7),
+      .car_oct_s7(car_oct_s7),
+      .car_oct_valid_s7(car_oct_valid_s7),
       .car_rcnt_s9(car_rcnt_s9),
-      .car_ref_p_s7(car_ref_p_s7),
-      .car_ref_z_s7(car_ref_z_s7),
       .car_rel_s7(car_rel_s7),
       .car_run_s7(car_run_s7),
+      .car_run_cnt_s7(car_run_cnt_s7),
+      .car_run_sign_s7(car_run_sign_s7),
       .car_seen_kept_s7(car_seen_kept_s7),
-      .car_settled_s7(car_settled_s7),
+      .car_short_c_s7(car_short_c_s7),
+      .car_short_s_s7(car_short_s_s7),
+      .car_since_s7(car_since_s7),
       .car_step_s7(car_step_s7),
       .car_sym_s7(car_sym_s7),
       .car_sync_en_s7(car_sync_en_s7),
       .car_sync_slip_s7(car_sync_slip_s7),
       .car_track_s7(car_track_s7),
-      .car_turn_s7(car_turn_s7),
+      .car_turn_pos_s7(car_turn_pos_s7),
+      .car_valid_s7(car_valid_s7),
       .car_vld_s7(car_vld_s7),
       .car_xi_s7(car_xi_s7),
       .car_xq_s7(car_xq_s7),
       .car_yi_s7(car_yi_s7),
       .car_yq_s7(car_yq_s7),
       .car_est_ch(car_est_ch),
-      .car_est_epoch(car_est_epoch),
       .car_est_freq(car_est_freq),
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
       .car_est_vld(car_est_vld),
       .car_fb_ch(car_fb_ch),
-      .car_fb_epoch(car_fb_epoch),
       .car_fb_err_i(car_fb_err_i),
       .car_fb_err_q(car_fb_err_q),
       .car_fb_rcnt(car_fb_rcnt),

@@ -386,11 +386,9 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
-          .car_fb_epoch(car_fb_epoch),
           .car_fb_rcnt(car_fb_rcnt),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
-          .car_est_epoch(car_est_epoch),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq)

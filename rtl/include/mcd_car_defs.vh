@@ -32,19 +32,21 @@ localparam integer CAR_FB_TERM_W = 16;
 localparam integer CAR_KP_BASE = 16;
 localparam integer CAR_KI_BASE = 30;
 
-// lock metric
-localparam integer CAR_METRIC_W = 16;
-localparam integer CAR_METRIC_LEAK = 8;
-localparam integer CAR_METRIC_STEP = 64;
-localparam integer CAR_HIT_BPSK = 5793;
-localparam integer CAR_HIT_QPSK = 3135;
-
-// 8psk hit within atan(51/256) of the decision
-localparam integer CAR_HIT_TAN_NUM = 51;
+// hit within pi/2M of the decision, 256 abs(e) < K r with K = 256, 106 and 51
 localparam integer CAR_HIT_TAN_SHIFT = 8;
 localparam integer CAR_HIT_CMP_W = CAR_ERR_W + CAR_HIT_TAN_SHIFT;
-localparam integer CAR_GEAR_ENTER_SHIFT = 6;
-localparam integer CAR_GEAR_LEAVE_SHIFT = 5;
+
+// coherent measure, long and short windows of the hard-limited M-th power
+localparam integer CAR_LONG_W = 10;
+localparam integer CAR_SHORT_W = 8;
+localparam integer CAR_LONG_LOG = 8;
+localparam integer CAR_SHORT_LOG = 6;
+localparam integer CAR_SETTLE_MIN = 64;
+localparam integer CAR_COH_MIN = 96;
+localparam integer CAR_LOW_MAX = 64;
+localparam integer CAR_LOW_W = 2;
+localparam integer CAR_LOW_DROP = 2;
+
 
 // symbol index and per-channel set
 localparam integer CAR_SYM_W = 8;
@@ -74,10 +76,8 @@ localparam integer CAR_FINE_W = 22;
 localparam integer CAR_COUNT_W = 12;
 localparam integer CAR_STEP_FIRST = 4;
 localparam integer CAR_SEND_OFFSET = 7;
-localparam integer CAR_FLIGHT_FIRST = 8;
 localparam integer CAR_COPY_OFFSET = 15;
 localparam integer CAR_RUN_OFFSET = 36;
-localparam integer CAR_SETTLE_OFFSET = 484;
 localparam integer CAR_CHECK_OFFSET = 4;
 
 // lock tolerances in 2^-32 cycles per symbol
@@ -87,10 +87,14 @@ localparam [CAR_AGREE_W-1:0] CAR_AGREE_8PSK = 34'h010000000;
 localparam [CAR_AGREE_W-1:0] CAR_RANGE_BQ = 34'h01E000000;
 localparam [CAR_AGREE_W-1:0] CAR_RANGE_8PSK = 34'h018000000;
 
-// slip reference
-localparam integer CAR_REF_Z_W = 40;
-localparam integer CAR_REF_KP_SHIFT = 12;
-localparam integer CAR_REF_KI_SHIFT = 18;
+// slip detector on the octant of the short-window phasor
+localparam integer CAR_OCT_W = 3;
+localparam integer CAR_TURN_W = 5;
+localparam integer CAR_TURN_SLIP = 6;
+localparam integer CAR_OCT_MIN = 16;
+localparam integer CAR_RUN_W = 3;
+localparam integer CAR_RUN_DROP = 4;
+localparam integer CAR_SINCE_W = 5;
 
 // sync-word correlator, one point index per symbol
 localparam integer CAR_INDEX_W = 3;
@@ -102,33 +106,49 @@ localparam integer CAR_LOOP_GEAR_LSB = 8;
 localparam integer CAR_GEAR_W = 8;
 localparam integer CAR_LOOP_ACT_W = CAR_LOOP_GEAR_LSB + CAR_GEAR_W;
 
+// gear shift, tolerance GEAR << (23 - m - n')
+localparam integer CAR_CODE_W = 4;
+localparam integer CAR_TOL_BASE = 23;
+localparam integer CAR_TOL_W = CAR_GEAR_W + CAR_TOL_BASE;
+localparam integer CAR_MISS_W = 2;
+localparam integer CAR_MISS_LIMIT = 2;
+
 // loop context word
 localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
 
 // status context word
-localparam integer CAR_ST_METRIC_LSB = 0;
-localparam integer CAR_ST_TRACK = 16;
-localparam integer CAR_ST_SYM_LSB = 17;
-localparam integer CAR_ST_COUNT_LSB = 25;
-localparam integer CAR_ST_RUN = 37;
-localparam integer CAR_ST_LOCK = 38;
-localparam integer CAR_ST_AGREE = 39;
-localparam integer CAR_ST_MISS = 40;
-localparam integer CAR_ST_FOUND = 41;
-localparam integer CAR_ST_FILL_LSB = 42;
-localparam integer CAR_ST_COPY_LSB = 47;
-localparam integer CAR_ST_FINE_LSB = 79;
-localparam integer CAR_ST_ARMED_LSB = 101;
-localparam integer CAR_ARMED_W = 2;
-localparam integer CAR_ST_SETTLED = 103;
-localparam integer CAR_ST_SEEN = 104;
-localparam integer CAR_ST_CTX_W = 105;
+localparam integer CAR_ST_TRACK = 0;
+localparam integer CAR_ST_SYM_LSB = 1;
+localparam integer CAR_ST_COUNT_LSB = 9;
+localparam integer CAR_ST_RUN = 21;
+localparam integer CAR_ST_LOCK = 22;
+localparam integer CAR_ST_AGREE = 23;
+localparam integer CAR_ST_MISS_LSB = 24;
+localparam integer CAR_ST_FOUND = 26;
+localparam integer CAR_ST_FILL_LSB = 27;
+localparam integer CAR_ST_COPY_LSB = 32;
+localparam integer CAR_ST_FINE_LSB = 64;
+localparam integer CAR_ST_SEEN = 86;
+localparam integer CAR_ST_CODE_LSB = 87;
+localparam integer CAR_ST_FREF_LSB = 91;
+localparam integer CAR_ST_VALID = 123;
+localparam integer CAR_ST_LONG_C_LSB = 124;
+localparam integer CAR_ST_LONG_S_LSB = 134;
+localparam integer CAR_ST_COH = 144;
+localparam integer CAR_ST_LOW_LSB = 145;
+localparam integer CAR_ST_CTX_W = 147;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;
-localparam integer CAR_SY_REF_R_LSB = 96;
-localparam integer CAR_SY_REF_Z_LSB = 128;
-localparam integer CAR_SY_CTX_W = 168;
+localparam integer CAR_SY_SHORT_C_LSB = 96;
+localparam integer CAR_SY_SHORT_S_LSB = 104;
+localparam integer CAR_SY_OCT_LSB = 112;
+localparam integer CAR_SY_OCT_VALID = 115;
+localparam integer CAR_SY_TURN_LSB = 116;
+localparam integer CAR_SY_RUN_LSB = 121;
+localparam integer CAR_SY_RUN_SIGN = 124;
+localparam integer CAR_SY_SINCE_LSB = 125;
+localparam integer CAR_SY_CTX_W = 130;
 
 // latencies from the on-time input item
 localparam integer CAR_LATENCY = 10;

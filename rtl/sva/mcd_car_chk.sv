@@ -16,7 +16,10 @@ module mcd_car_chk #(
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_loop_waddr_s7,
     input wire car_st_we_s9,
-    input wire [15:0] car_st_metric_s9,
+    input wire [9:0] car_st_long_c_s9,
+    input wire [9:0] car_st_long_s_s9,
+    input wire [7:0] car_sy_short_c_s9,
+    input wire [7:0] car_sy_short_s_s9,
     input wire car_vld,
     input wire [12:0] car_hdr,
     input wire [17:0] car_i,
@@ -175,13 +178,28 @@ module mcd_car_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) car_est_vld |-> car_vld)
   else $error("mcd_car: estimate without its symbol");
 
-  // lock metric range
+  // window sums within their window lengths
   assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> ($signed(
-      car_st_metric_s9
-  ) <= 16384) && ($signed(
-      car_st_metric_s9
-  ) >= -16384))
-  else $error("mcd_car: lock metric out of range");
+      car_st_long_c_s9
+  ) <= 256) && ($signed(
+      car_st_long_c_s9
+  ) >= -256) && ($signed(
+      car_st_long_s_s9
+  ) <= 256) && ($signed(
+      car_st_long_s_s9
+  ) >= -256))
+  else $error("mcd_car: long window sum out of range");
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> ($signed(
+      car_sy_short_c_s9
+  ) <= 64) && ($signed(
+      car_sy_short_c_s9
+  ) >= -64) && ($signed(
+      car_sy_short_s_s9
+  ) <= 64) && ($signed(
+      car_sy_short_s_s9
+  ) >= -64))
+  else $error("mcd_car: short window sum out of range");
 
   // known outputs
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> !$isunknown(
@@ -230,7 +248,10 @@ bind mcd_car mcd_car_chk #(
     .car_idx_s0(car_idx_s0),
     .car_loop_waddr_s7(car_loop_waddr_s7),
     .car_st_we_s9(car_st_we_s9),
-    .car_st_metric_s9(car_st_wdata_s9[15:0]),
+    .car_st_long_c_s9(car_st_wdata_s9[CAR_ST_LONG_C_LSB+:CAR_LONG_W]),
+    .car_st_long_s_s9(car_st_wdata_s9[CAR_ST_LONG_S_LSB+:CAR_LONG_W]),
+    .car_sy_short_c_s9(car_sy_wdata_s9[CAR_SY_SHORT_C_LSB+:CAR_SHORT_W]),
+    .car_sy_short_s_s9(car_sy_wdata_s9[CAR_SY_SHORT_S_LSB+:CAR_SHORT_W]),
     .car_vld(car_vld),
     .car_hdr(car_hdr),
     .car_i(car_i),

@@ -25,13 +25,14 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int metric, track, sym, count, run, lock, agree, miss, found, fill, armed, settled, seen;
+  int track, sym, count, run, lock, agree, miss, found, fill, seen;
   uint32_t copy;
   int32_t fine;
-  /* sync and reference */
+  int code, valid, lc, ls, coh, low;
+  int32_t fref;
+  /* sync and slip detector */
   int hist[32];
-  uint32_t ref_r;
-  int64_t ref_z;
+  int sc, ss, oct, ovalid, turnpos, runc, rsign, since;
   /* estimator */
   int h, g[16];
   int64_t sum[8];
@@ -170,7 +171,7 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
 int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod, int ctl_loop,
                    int ctl_sync, int ctl_sync_en, int ctl_fstep, int *out_hdr, int *out_i,
                    int *out_q, int *out_lock, int *out_track, int *out_slip, int *fb_sym,
-                   int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_epoch, int *fb_rcnt,
+                   int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_rcnt,
                    int *est_vld, int *est_freq) {
   int ch = (hdr >> 8) & 31;
   car_ctx_t *c = &car_ctx[ch];
@@ -195,22 +196,21 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   if (flush) {
     c->phase = 0;
     c->freq = 0;
-    c->metric = c->track = c->sym = c->count = c->run = 0;
-    c->lock = c->agree = c->miss = c->found = c->fill = c->armed = c->settled = c->seen = 0;
+    c->track = c->sym = c->count = c->run = 0;
+    c->lock = c->agree = c->miss = c->found = c->fill = c->seen = 0;
     c->copy = 0;
     c->fine = 0;
+    c->code = c->valid = c->lc = c->ls = c->coh = c->low = 0;
+    c->fref = 0;
     memset(c->hist, 0, sizeof(c->hist));
-    c->ref_r = 0;
-    c->ref_z = 0;
+    c->sc = c->ss = c->oct = c->ovalid = c->turnpos = c->runc = c->rsign = c->since = 0;
   }
   int mod = c->mod, m = car_m(mod), big = mod >= 2;
   int e_close = car_close(mod);
 
   /* acquisition count */
-  int rel = (c->count - e_close) & 4095;
   int count = c->count;
-  if (tok && !flush && !c->run && rel >= 8 && rel <= 15) count = 0;
-  rel = (count - e_close) & 4095;
+  int rel = (count - e_close) & 4095;
   int run = c->run;
   int step = !run && rel >= 4 && rel <= 7;
   int check = run && (count & car_block_mask(mod)) == 4;
@@ -273,12 +273,13 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   }
   uint32_t turn = find ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
   int sync_turn = find && rot != 0;
-  int sync_slip = sync_turn && c->found && !c->seen;
+  int sync_slip = sync_turn && c->found && !c->seen && c->lock;
   int found = c->found || find;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
 
   /* loop filter */
-  int n = c->track ? (c->loop >> 4) & 15 : c->loop & 15;
+  int acq = c->loop & 15, trk = (c->loop >> 4) & 15, gear = (c->loop >> 16) & 255;
+  int n = run ? c->code : acq;
   int64_t freq_hi = wrapn(c->freq, 48) >> 16;
   uint32_t phase_w = 0;
   int64_t freq_w = 0;
@@ -312,15 +313,63 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     p_q = t_smc;
   }
 
-  /* lock metric and gear */
+  /* hard-limited M-th power and the window sums */
   int64_t ae = e < 0 ? -e : e;
   int64_t rad = dec == 0 ? ai : dec == 1 ? aq : (45 * (ai + aq)) >> 6;
-  int hit = mod == 0 ? ae < 5793 : mod == 1 ? ae < 3135 : (ae << 8) < 51 * rad;
-  int mt = c->metric;
-  int m_new = mt - (mt >> 8) + (hit ? 64 : -64);
-  int gear = (c->loop >> 16) & 255;
-  int track_new = run && (c->track ? (m_new >= 32 * gear) : (c->settled && m_new >= 64 * gear));
-  if (!run) m_new = 0;
+  int64_t kk = mod == 0 ? 256 : mod == 1 ? 106 : 51;
+  int cq = (ae << 8) < kk * rad ? 1 : -1, sq = e >= 0 ? 1 : -1;
+  int lclose = run && (count & 255) == 255, sclose = run && (count & 63) == 63;
+  int lc = c->lc + cq, ls = c->ls + sq, sc = c->sc + cq, ss = c->ss + sq;
+
+  /* gear shift */
+  int code = n;
+  int nn = code < trk ? code + 1 : code > trk ? code - 1 : code;
+  int64_t fnew = wrapn(freq_w, 48) >> 16;
+  int64_t drift = fnew - c->fref;
+  if (drift < 0) drift = -drift;
+  int settle = lclose && !c->track && c->valid && drift < ((int64_t)gear << (23 - m - nn)) && lc >= 64;
+  int code_run = settle ? nn : code;
+  int track_run = c->track || (settle && nn == trk);
+  int coh_run = lclose ? (c->track && lc >= 96) : c->coh;
+  int mag = (lc < 0 ? -lc : lc) + (ls < 0 ? -ls : ls);
+  int low_run = !lclose ? c->low : (c->valid && mag < 64) ? c->low + 1 : 0;
+  int low_drop = run && low_run == 2;
+
+  /* slip detector */
+  int oct = c->oct, ovalid = c->ovalid, tp = c->turnpos, runc = c->runc, rsign = c->rsign, since = c->since;
+  int turn_slip = 0, turn_drop = 0;
+  if (!c->lock) {
+    oct = ovalid = tp = runc = rsign = 0;
+    since = 31;
+  } else if (sclose) {
+    int ax = sc < 0 ? -sc : sc, ay = ss < 0 ? -ss : ss, o;
+    if (128 * ay <= 53 * ax) o = sc < 0 ? 4 : 0;
+    else if (128 * ax <= 53 * ay) o = ss < 0 ? 6 : 2;
+    else o = sc >= 0 ? (ss >= 0 ? 1 : 7) : (ss >= 0 ? 3 : 5);
+    if (ax + ay >= 16) {
+      if (!ovalid) {
+        oct = o;
+        ovalid = 1;
+      } else {
+        int d = (o - oct) & 7;
+        if (d != 4) {
+          tp += d >= 4 ? d - 8 : d;
+          oct = o;
+        }
+      }
+    }
+    int up = tp >= 6, down = tp <= -6;
+    if (up || down) {
+      turn_slip = 1;
+      tp += up ? -8 : 8;
+      runc = (runc && rsign == down && since != 31) ? runc + 1 : 1;
+      rsign = down;
+      since = 0;
+      turn_drop = runc == 4;
+    } else if (since != 31) {
+      since++;
+    }
+  }
 
   /* estimate refinement and coarse copy */
   int32_t fine = c->fine;
@@ -337,7 +386,11 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   uint32_t copy = c->copy;
   if (tok && !flush) copy += c->fstep;
   if (!run && rel == 15) copy += coarse_word(c->fine, m);
+  int64_t range = big ? (int64_t)3 << 27 : (int64_t)15 << 25;
   if (!run && rel == 7) {
+    int64_t st = 2 * ((int64_t)(int32_t)copy + (int64_t)(int32_t)coarse_word(fine, m));
+    if (st < 0) st = -st;
+    if (st > range) fine = (int32_t)wrapn((int64_t)(int32_t)copy >> (15 - m), 22);
     *est_vld = 1;
     *est_freq = (int)coarse_word(fine, m);
   }
@@ -351,38 +404,20 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   }
   int64_t total = 2 * (int64_t)(int32_t)copy + freq_hi;
   if (total < 0) total = -total;
-  int in_range = total <= (big ? (int64_t)3 << 27 : (int64_t)15 << 25);
-  int lock_new = run && track_new && agree && in_range && (!c->sync_en || found);
-  int check_miss = check && !lock_new;
-  int restart = check_miss && c->miss;
-
-  /* slip reference */
-  int ref_on = c->armed == 2 && c->lock && run;
-  int loop_slip = 0;
-  uint32_t ref_r;
-  int64_t ref_z;
-  if (ref_on) {
-    uint32_t p = c->ref_r + (uint32_t)(c->ref_z >> 8) + turn;
-    int32_t dlt = (int32_t)(phase_w - p);
-    int64_t hh = (int64_t)1 << (31 - m);
-    int up = dlt >= hh, down = dlt < -hh;
-    uint32_t j = up ? (uint32_t)1 << (32 - m) : down ? (uint32_t)(-(int64_t)((int64_t)1 << (32 - m))) : 0;
-    int32_t r = (int32_t)((uint32_t)dlt - j);
-    ref_r = p + j + (uint32_t)(r >> 12);
-    ref_z = wrapn(c->ref_z + ((int64_t)r >> 18), 40);
-    loop_slip = up || down;
-  } else {
-    ref_r = phase_w;
-    ref_z = freq_w >> 8;
-  }
-
+  int in_range = total <= range;
+  int lock_set = run && track_run && coh_run && agree && in_range && (!c->sync_en || found);
+  int drop = low_drop || (c->lock && turn_drop);
+  int lock_new = c->lock ? !drop : lock_set;
+  int restart = drop || (check && !lock_new && c->miss == 2);
+  int keep = run && !restart;
+  int track_new = keep && track_run;
+  int loop_slip = run && turn_slip;
 
   /* outputs */
   *fb_err_i = sat18(p_i - a);
   *fb_err_q = sat18(p_q - b);
   *fb_sym = c->sym & 255;
   *fb_track = track_new;
-  *fb_epoch = (hdr >> 4) & 15;
   *fb_rcnt = c->rcnt;
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
@@ -394,25 +429,35 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* state update */
   c->phase = phase_w;
   c->freq = freq_w;
-  c->metric = m_new;
   c->track = track_new;
   c->sym = (c->sym + 1) & 255;
   c->count = restart ? 0 : (count + 1) & 4095;
   c->run = !restart && (run || (!run && rel == 36));
-  c->armed = restart ? 0 : c->armed + (check && c->lock && lock_new && c->armed != 2);
   c->lock = lock_new;
-  c->settled = !restart && (c->settled || (run && rel == 484));
   c->agree = !restart && agree;
-  c->miss = !restart && (check ? check_miss : c->miss);
+  c->miss = restart ? 0 : !check ? c->miss : lock_new ? 0 : c->miss + 1;
   c->found = !restart && found;
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
   c->fill = restart ? 0 : fill;
   c->copy = copy;
   c->fine = fine;
+  c->code = keep ? code_run : acq;
+  c->fref = keep ? (int32_t)(lclose ? fnew : c->fref) : 0;
+  c->valid = keep && (c->valid || lclose);
+  c->lc = keep && !lclose ? lc : 0;
+  c->ls = keep && !lclose ? ls : 0;
+  c->coh = keep && coh_run;
+  c->low = keep ? low_run : 0;
+  c->sc = run && !sclose ? sc : 0;
+  c->ss = run && !sclose ? ss : 0;
+  c->oct = oct;
+  c->ovalid = ovalid;
+  c->turnpos = tp;
+  c->runc = runc;
+  c->rsign = rsign;
+  c->since = since;
   for (int j = 31; j > 0; j--) c->hist[j] = c->hist[j - 1];
   c->hist[0] = index;
-  c->ref_r = ref_r;
-  c->ref_z = ref_z;
 
   car_estimate(c, hdr, mfi, mfq, count, run);
   return 1;

@@ -36,7 +36,6 @@ module tb;
     output int fb_err_i,
     output int fb_err_q,
     output int fb_track,
-    output int fb_epoch,
     output int fb_rcnt,
     output int est_vld,
     output int est_freq
@@ -119,11 +118,9 @@ module tb;
   wire [17:0] car_fb_err_i;
   wire [17:0] car_fb_err_q;
   wire car_fb_track;
-  wire [3:0] car_fb_epoch;
   wire [1:0] car_fb_rcnt;
   wire car_est_vld;
   wire [4:0] car_est_ch;
-  wire [3:0] car_est_epoch;
   wire [1:0] car_est_rcnt;
   wire [7:0] car_est_sym;
   wire [31:0] car_est_freq;
@@ -157,11 +154,9 @@ module tb;
       .car_fb_err_i(car_fb_err_i),
       .car_fb_err_q(car_fb_err_q),
       .car_fb_track(car_fb_track),
-      .car_fb_epoch(car_fb_epoch),
       .car_fb_rcnt(car_fb_rcnt),
       .car_est_vld(car_est_vld),
       .car_est_ch(car_est_ch),
-      .car_est_epoch(car_est_epoch),
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
       .car_est_freq(car_est_freq)
@@ -184,7 +179,6 @@ module tb;
     int ei;
     int eq;
     int track;
-    int epoch;
     int rcnt;
     int xi;
     int xq;
@@ -192,7 +186,6 @@ module tb;
   typedef struct {
     longint due;
     int ch;
-    int epoch;
     int rcnt;
     int sym;
     int freq;
@@ -245,6 +238,7 @@ module tb;
   bit expect_lock;
   bit expect_absolute;
   int expect_slips;
+  int slips_at_least;
   int expect_estimates[N];
   longint reset_at;
   int noise_at;
@@ -264,7 +258,6 @@ module tb;
   // the matched filter in front: pending estimate per channel
   bit pend_vld[N];
   int pend_sym[N];
-  int pend_epoch[N];
   int pend_rcnt[N];
   int pend_word[N];
 
@@ -337,6 +330,7 @@ module tb;
     lock_by = -1;
     expect_absolute = 1'b0;
     expect_slips = -1;
+    slips_at_least = 0;
     reset_at = -1;
     noise_at = -1;
     force_issue = 1'b0;
@@ -422,8 +416,7 @@ module tb;
         freq = 0.1 * ((c % 2) ? -1.0 : 1.0);
         gen_config(c, 1, 6.0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = 2'd1;
-        // acquisition gain code 5, twice the bandwidth of the reset value
-        ctl_loop[c*32+:32] = 32'h0040_8685;
+        ctl_loop[c*32+:32] = 32'h0040_8684;
       end
     end else if (test == "car_8psk_false_lock") begin
       // offsets outside the 8psk range, with and without the sync word
@@ -481,12 +474,11 @@ module tb;
       measure_hi[0] = 5400;
       limit_deg = 5.3;
     end else if (test == "car_slip" || test == "car_slip_sync") begin
-      // the carrier turns one sector ahead in a ramp the loop follows, then jumps one
-      // sector back, which the constellation hides: one slip per ramp. With the sync
-      // word on, the find undoes the rotation the detector has counted.
+      // a carrier step past the tracking loop's hold-in range for 600 symbols turns the
+      // constellation; with the sync word on, the finds undo the rotations
       run_symbols = test == "car_slip" ? 11000 : 13000;
-      ramp_len = 1000;
-      expect_slips = 1;
+      ramp_len = 600;
+      slips_at_least = 1;
       for (int c = 0; c < N; c++) begin
         mod = 1 + (c % 2);
         active[c] = 1'b1;
@@ -494,7 +486,7 @@ module tb;
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
         ramp_at[c] = 9000;
-        ramp_cps[c] = ((c / 2) % 2 ? -1.0 : 1.0) / (mod_order(mod) * ramp_len);
+        ramp_cps[c] = ((c / 2) % 2 ? -0.004 : 0.004) / mod_order(mod);
         if (test == "car_slip_sync") begin
           ctl_sync[c*32+:32] = SYNC_WORD;
           ctl_sync_en[c] = 1'b1;
@@ -528,7 +520,7 @@ module tb;
       limit_deg = 5.0;
       expect_slips = 1;
     end else if (test == "car_tags") begin
-      // hitless tokens around the estimate in flight, one count per channel
+      // hitless tokens around the estimate in flight keep it, a restart sends another
       run_symbols = 3600;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
@@ -536,8 +528,7 @@ module tb;
         ctl_mod[c*2+:2] = 2'd1;
         ctl_loop[c*32+:32] = 32'h0040_8686;
         hitless_at[c] = est_close(1) + 6 + c + ((c >= 6) ? 3 : 0);
-        expect_estimates[c] = (hitless_at[c] >= est_close(1) + 8 &&
-                               hitless_at[c] <= est_close(1) + 15) ? 2 : 1;
+        expect_estimates[c] = 1;
         if (c == N - 1) begin
           // an overflow restart while the estimate is in flight
           hitless_at[c] = -1;
@@ -557,7 +548,7 @@ module tb;
     int hdr;
     int ontime;
     int got;
-    int o_hdr, o_i, o_q, o_lock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_epoch, f_rcnt;
+    int o_hdr, o_i, o_q, o_lock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_rcnt;
     int e_vld, e_freq;
     int new_mod;
     logic [31:0] new_loop;
@@ -622,12 +613,12 @@ module tb;
     if (ontime && sym_in[c] == ramp_at[c]) gen_freq_step(c, ramp_cps[c]);
     if (ontime && ramp_at[c] >= 0 && sym_in[c] == ramp_at[c] + ramp_len) begin
       gen_freq_step(c, -ramp_cps[c]);
-      gen_phase_step(c, (ramp_cps[c] > 0.0 ? -360.0 : 360.0) / mod_order(int'(ctl_mod[c*2+:2])));
     end
-    // an estimate lands after the on-time item of its symbol plus 8 if its tag still holds
+    // an estimate is added to the word after the on-time item of its symbol plus 8 if the
+    // restart count still holds
     if (ontime && pend_vld[c] && sym_in[c] % 256 == pend_sym[c]) begin
       pend_vld[c] = 1'b0;
-      if (pend_epoch[c] == epoch[c] && pend_rcnt[c] == rcnt[c]) gen_add_word(c, pend_word[c]);
+      if (pend_rcnt[c] == rcnt[c]) gen_add_word(c, pend_word[c]);
     end
     gen_item(c, ontime, xi, xq);
     eq_vld <= 1'b1;
@@ -657,7 +648,6 @@ module tb;
         f_ei,
         f_eq,
         f_track,
-        f_epoch,
         f_rcnt,
         e_vld,
         e_freq
@@ -665,12 +655,11 @@ module tb;
     if (got != ontime) fail("model output count differs from the on-time items");
     if (ontime) begin
       exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_track, o_slip});
-      exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_epoch, f_rcnt, xi, xq});
+      exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_rcnt, xi, xq});
       if (e_vld) begin
-        exp_est.push_back('{cyc + EST_LATENCY, c, f_epoch, f_rcnt, f_sym, e_freq});
+        exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq});
         pend_vld[c]   = 1'b1;
         pend_sym[c]   = (f_sym + EST_DELAY) % 256;
-        pend_epoch[c] = f_epoch;
         pend_rcnt[c]  = f_rcnt;
         pend_word[c]  = e_freq;
       end
@@ -790,13 +779,11 @@ module tb;
                 car_fb_err_i
             ) != f.ei || $signed(
                 car_fb_err_q
-            ) != f.eq || int'(car_fb_track) != f.track || int'(car_fb_epoch) != f.epoch ||
-                int'(car_fb_rcnt) != f.rcnt) begin
+            ) != f.eq || int'(car_fb_track) != f.track || int'(car_fb_rcnt) != f.rcnt) begin
           $display(
-              "cycle %0d: fb got ch %0d sym %0d err %0d %0d track %0d tag %0d %0d, expected ch %0d sym %0d err %0d %0d track %0d tag %0d %0d",
+              "cycle %0d: fb got ch %0d sym %0d err %0d %0d track %0d rcnt %0d, expected ch %0d sym %0d err %0d %0d track %0d rcnt %0d",
               cyc, car_fb_ch, car_fb_sym, $signed(car_fb_err_i), $signed(car_fb_err_q),
-              car_fb_track, car_fb_epoch, car_fb_rcnt, f.ch, f.sym, f.ei, f.eq, f.track, f.epoch,
-              f.rcnt);
+              car_fb_track, car_fb_rcnt, f.ch, f.sym, f.ei, f.eq, f.track, f.rcnt);
           fail("feedback differs from the reference model");
         end
         fb_compared++;
@@ -807,12 +794,11 @@ module tb;
         if (exp_est.size() == 0) fail("unexpected estimate");
         s = exp_est.pop_front();
         if (s.due != cyc - 1) fail("estimate latency");
-        if (int'(car_est_ch) != s.ch || int'(car_est_epoch) != s.epoch || int'(car_est_rcnt) !=
-                s.rcnt || int'(car_est_sym) != s.sym || int'(car_est_freq) != s.freq) begin
+        if (int'(car_est_ch) != s.ch || int'(car_est_rcnt) != s.rcnt || int'(car_est_sym) != s.sym ||
+            int'(car_est_freq) != s.freq) begin
           $display(
-              "cycle %0d: estimate got ch %0d tag %0d %0d sym %0d freq %h, expected %0d %0d %0d %0d %h",
-              cyc, car_est_ch, car_est_epoch, car_est_rcnt, car_est_sym, car_est_freq, s.ch,
-              s.epoch, s.rcnt, s.sym, s.freq);
+              "cycle %0d: estimate got ch %0d rcnt %0d sym %0d freq %h, expected %0d %0d %0d %h",
+              cyc, car_est_ch, car_est_rcnt, car_est_sym, car_est_freq, s.ch, s.rcnt, s.sym, s.freq);
           fail("estimate differs from the reference model");
         end
         est_compared++;
@@ -873,6 +859,9 @@ module tb;
         fail($sformatf("channel %0d: not locked over the last 500 symbols", c));
       if (expect_slips >= 0 && slip_count[c] != expect_slips)
         fail($sformatf("channel %0d: %0d slips, expected %0d", c, slip_count[c], expect_slips));
+      if (slip_count[c] < slips_at_least)
+        fail($sformatf("channel %0d: %0d slips, at least %0d expected", c, slip_count[c],
+                       slips_at_least));
       if (expect_estimates[c] >= 0 && est_count[c] != expect_estimates[c])
         fail($sformatf(
              "channel %0d: %0d estimates, expected %0d", c, est_count[c], expect_estimates[c]));
