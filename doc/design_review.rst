@@ -218,3 +218,66 @@ lock rule) was reviewed in the same way and gave these rows.
        the blocks are routed unit by unit from one config and SDC.
      - make synth BUILD=small and BUILD=large; make pnr UNIT=mcd_ddc (see the
        README for what was routed)
+
+Review of the lock amendment
+----------------------------
+
+The amendment that makes LOCK mean a phase lock (gear shift on a settled
+integrator, a coherent lock measure, loss of lock, slips counted on the turn of
+the constellation, and updates matched on the restart count) was reviewed in
+the same way and gave these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - L1
+     - LOCK cannot drop when the carrier disappears. QPSK is locked at 10 dB
+       and the terminal stops. The coherent measure falls within a window but
+       only gates setting LOCK, and the slip rule first fires on noise after
+       about 30,000 symbols.
+     - high
+     - LOCK drops and the channel restarts when the magnitude of the coherent
+       measure stays below 64 of 256 for two windows, so within 767 symbols.
+     - car_gear; carrier_off
+   * - L2
+     - A hitless commit during acquisition loses the coarse estimate. The
+       token passes mcd_mf between the estimate's send and its load, the epoch
+       tag no longer matches, and QPSK at +8% pulls in the full offset over
+       about 13,600 symbols. Written over the word, the estimate also discards
+       the step.
+     - high
+     - Updates are matched on the restart count, which hitless commits leave
+       unchanged, and the estimate is added to the coarse word.
+     - car_tags, mf_est_tag; hitless_during_estimate
+   * - L3
+     - The 4,000-symbol QPSK lock at 6 dB holds only if the estimator is good
+       enough for the settle rule and the stages fit in the time.
+     - medium
+     - The unit specification gives the time table of the acquisition stages
+       with an estimate 3 standard deviations off (section "Gear shift").
+     - car_lock_qpsk_6db; lock_sweep_qpsk_6db, lock_sweep_bpsk,
+       lock_sweep_8psk_12db; lock_qpsk_6db
+   * - L4
+     - The range check contradicts hitless steps. QPSK locked at +9.5% takes a
+       +1% step, the total reads 10.5% and LOCK would go low while the loops
+       keep their state.
+     - medium
+     - Frequency agreement and range are conditions for setting LOCK, never
+       for holding it.
+     - car_hitless; hitless_steps
+   * - L5
+     - Random slips make LOCK flap. 8PSK at 20 dB with 7 degrees rms of phase
+       noise slips about once per 4,000 symbols, and a rule of 3 slips in
+       4,096 drops LOCK about every 50,000 symbols for a reacquisition that
+       cannot cure the noise.
+     - medium
+     - Slips are counted with their sign. Only four slips of one sign within
+       1,984 symbols of each other, or the loss-of-lock rule, drop LOCK.
+       Isolated slips keep it, and the sync word re-resolves the phase.
+     - car_slip, car_slip_sync; slip_detect, phase_noise_8psk

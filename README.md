@@ -35,10 +35,12 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
   stream (pull-in of 10% of Rs for BPSK and QPSK, 8% for 8PSK) loaded into the
-  coarse derotator ahead of the matched filter, decision-directed PLL with a
-  gear shift, lock detector against a modulation-independent estimate,
-  cycle-slip counter and a 32-symbol sync-word correlator that resolves the
-  phase ambiguity.
+  coarse derotator ahead of the matched filter, decision-directed PLL that
+  steps to its tracking gain as its integrator settles, a lock detector on the
+  coherent average of the M-th power (set against a modulation-independent
+  estimate, dropped only when the carrier is lost or slips keep one sign),
+  slips counted with their sign on the turn of the constellation, and a
+  32-symbol sync-word correlator that resolves the phase ambiguity.
 - Shadow and committed register sets, commit tokens that switch every stage on
   a symbol boundary, admission control on lane load and symbol spacing.
 - Per-channel output FIFOs. A full FIFO drops and restarts that channel alone.
