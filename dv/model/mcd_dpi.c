@@ -734,7 +734,7 @@ static int car_bit_errors(const chan_t *c, const car_ch_t *cc, int from, int to,
 }
 
 /* symbol error rate of M-PSK on AWGN, for judging the decisions after lock */
-static double car_ser_theory(int mod, double esn0_db) {
+double car_ser_theory(int mod, double esn0_db) {
   double g = pow(10.0, esn0_db / 10.0);
   double q1 = 0.5 * erfc(sqrt(g) / M_SQRT2);
   if (mod == MCD_M_MOD_BPSK) return 0.5 * erfc(sqrt(2.0 * g) / M_SQRT2);

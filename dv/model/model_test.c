@@ -5,6 +5,7 @@
 
 #include "mcd_model.h"
 #include "../../sw/mcd_regs.h"
+#include "mcd_rng.h"
 
 typedef struct {
   const char *name;
@@ -64,6 +65,16 @@ static int count_errors(mcd_gen_t *gen, int mod, const mcd_sym_t *out, int n, in
   return best_err;
 }
 
+/* carrier at the channel's tuned frequency */
+static void tuned_carrier(const mcd_cfg_t *cfg, mcd_gen_ch_t *ch) {
+  memset(ch, 0, sizeof(*ch));
+  ch->mod = cfg->mod;
+  ch->symrate = mcd_cfg_symrate(cfg, MCD_M_FS);
+  ch->rolloff = cfg->rolloff / 100.0;
+  ch->fc = cfg->freq / 4294967296.0 * MCD_M_FS;
+  if (ch->fc >= MCD_M_FS / 2) ch->fc -= MCD_M_FS;
+}
+
 static int run_case(const case_t *tc, uint64_t seed) {
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
@@ -76,12 +87,7 @@ static int run_case(const case_t *tc, uint64_t seed) {
 
   mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
   mcd_gen_ch_t ch;
-  memset(&ch, 0, sizeof(ch));
-  ch.mod = tc->mod;
-  ch.symrate = mcd_cfg_symrate(&cfg, MCD_M_FS);
-  ch.rolloff = tc->rolloff / 100.0;
-  ch.fc = tc->freq / 4294967296.0 * MCD_M_FS;
-  if (ch.fc >= MCD_M_FS / 2) ch.fc -= MCD_M_FS;
+  tuned_carrier(&cfg, &ch);
   ch.cfo = tc->cfo;
   ch.ppm = tc->ppm;
   ch.power_db = -12.0;
@@ -151,6 +157,7 @@ void mcd_dpi_not_busy(int ch, int status, int polls);
 int mcd_dpi_check(const char **msg);
 int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg);
 int mcd_dpi_restart_epoch(int ch);
+double car_ser_theory(int mod, double esn0_db);
 
 #define BENCH_CH 8
 #define FIFO_DEPTH 16
@@ -327,6 +334,274 @@ static int run_plan(const char *test, uint64_t seed) {
   return ok;
 }
 
+/* lock sweeps: many acquisitions of one carrier, judged after LOCK */
+
+typedef struct {
+  const char *name;
+  int mod;
+  double esn0;
+  double offset;
+  int lock_limit;
+  int seeds;
+  int kind;
+} lock_sweep_t;
+
+typedef struct {
+  int acquisitions;
+  int locked;
+  int latest;
+  int false_locks;
+  int turning;
+  int dropped;
+  int slips;
+  int failed;
+} lock_tally_t;
+
+#define SWEEP_POINTS 5
+#define SWEEP_AFTER 4000
+#define SWEEP_BLOCK 500
+#define SWEEP_LAG_LO 48
+#define SWEEP_LAG_HI 8
+
+/* 20 Msym/s at R 4 and 5 samples per symbol, roll-off 0.20, as the top-level carrier plans */
+#define SWEEP_CIC_R 4
+#define SWEEP_SPS 5.0
+#define SWEEP_ROLLOFF 20
+#define SWEEP_FREQ_HZ (-120e6)
+
+typedef struct {
+  int lock_at;
+  int held;
+  int slips;
+  int false_lock;
+  int turning;
+  double ser;
+  double first_ser;
+  double worst_block;
+  double block[SWEEP_AFTER / SWEEP_BLOCK];
+  int blocks;
+  int rotation;
+  int done;
+  int n;
+  int cap;
+  uint8_t *point;
+  uint8_t *lock;
+  uint8_t *slip;
+  int64_t commit;
+} acq_t;
+
+static int point_of(int mod, double re, double im) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  double turn = atan2(im, re) / (2.0 * M_PI) * order - (mod == MCD_M_MOD_QPSK ? 0.5 : 0.0);
+  int k = (int)floor(turn + 0.5) % order;
+  return k < 0 ? k + order : k;
+}
+
+static double lock_sweep_ser_limit(int mod, double esn0_db) { return 2.0 * car_ser_theory(mod, esn0_db) + 0.01; }
+
+/* rotation histogram of sent against decided points over [from, to) at one lag */
+static void rotations(mcd_gen_t *gen, int mod, const acq_t *a, int64_t lag, int from, int to, int *hist,
+                      int *tested) {
+  int label_point[8];
+  int order = 1 << mcd_bits_per_symbol(mod);
+  for (int l = 0; l < order; l++) {
+    double re, im;
+    mcd_label_point(mod, l, &re, &im);
+    label_point[l] = point_of(mod, re, im);
+  }
+  memset(hist, 0, (size_t)order * sizeof(int));
+  *tested = 0;
+  for (int j = from; j < to; j++) {
+    int tx = mcd_gen_label(gen, 0, j + lag);
+    if (tx < 0) continue;
+    hist[(a->point[j] - label_point[tx] + order) % order]++;
+    (*tested)++;
+  }
+}
+
+static int best_of(const int *hist, int order) {
+  int best = 0;
+  for (int r = 1; r < order; r++)
+    if (hist[r] > hist[best]) best = r;
+  return best;
+}
+
+static void judge(mcd_gen_t *gen, const lock_sweep_t *sw, acq_t *a, double sps_in, double delay) {
+  int order = 1 << mcd_bits_per_symbol(sw->mod);
+  double limit = lock_sweep_ser_limit(sw->mod, sw->esn0);
+  a->held = 1;
+  if (a->lock_at < 0) return;
+  int from = a->lock_at, to = a->lock_at + SWEEP_AFTER < a->n ? a->lock_at + SWEEP_AFTER : a->n;
+  for (int j = from; j < to; j++) {
+    a->held &= a->lock[j];
+    a->slips += a->slip[j];
+  }
+
+  /* lag and rotation over the whole window */
+  double u = ((double)a->commit - delay) / sps_in;
+  int hist[8], tested, best_hits = -1, best_tested = 1;
+  int64_t lag = 0;
+  for (int64_t l = (int64_t)floor(u) - SWEEP_LAG_LO; l <= (int64_t)floor(u) + SWEEP_LAG_HI; l++) {
+    rotations(gen, sw->mod, a, l, from, to, hist, &tested);
+    int r = best_of(hist, order);
+    if (tested > 0 && hist[r] > best_hits) {
+      best_hits = hist[r];
+      best_tested = tested;
+      lag = l;
+      a->rotation = r;
+    }
+  }
+  a->ser = 1.0 - (double)best_hits / best_tested;
+
+  /* first block with its own rotation, then every block with the window's rotation */
+  int first_end = from + SWEEP_BLOCK < to ? from + SWEEP_BLOCK : to;
+  rotations(gen, sw->mod, a, lag, from, first_end, hist, &tested);
+  a->first_ser = tested ? 1.0 - (double)hist[best_of(hist, order)] / tested : 1.0;
+  a->worst_block = 0.0;
+  for (int b = from; b < to; b += SWEEP_BLOCK) {
+    int end = b + SWEEP_BLOCK < to ? b + SWEEP_BLOCK : to;
+    rotations(gen, sw->mod, a, lag, b, end, hist, &tested);
+    double s = tested ? 1.0 - (double)hist[a->rotation] / tested : 1.0;
+    if (s > a->worst_block) a->worst_block = s;
+    a->block[a->blocks++] = s;
+  }
+  a->false_lock = a->first_ser > limit;
+  a->turning = !a->false_lock && (a->slips > 0 || a->ser > limit || a->worst_block > limit);
+}
+
+/* one band, one carrier, and a chain started at each commit point */
+static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock_tally_t *t) {
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.freq = (uint32_t)(int64_t)floor(SWEEP_FREQ_HZ / MCD_M_FS * 4294967296.0 + 0.5);
+  regs.decim = MCD_DECIM_VAL(SWEEP_CIC_R, 0, MCD_SPS_Q16(SWEEP_SPS));
+  regs.mode = MCD_MODE_VAL(sw->mod, SWEEP_ROLLOFF, 0, 0, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+
+  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
+  mcd_gen_ch_t ch;
+  tuned_carrier(&cfg, &ch);
+  ch.cfo = sign * sw->offset * ch.symrate;
+  ch.power_db = -14.0;
+  ch.esn0_db = sw->esn0;
+  ch.seed = seed * 1000003u + (sign > 0 ? 29u : 31u);
+  mcd_rng_t rng;
+  mcd_rng_seed(&rng, ch.seed ^ 0x5357454550ull);
+  ch.phase0 = mcd_rng_uniform(&rng) * 2.0 * M_PI;
+  ch.delay = 20.0 + mcd_rng_uniform(&rng) * 60.0;
+  mcd_gen_add(gen, &ch);
+  double sps_in = MCD_M_FS / ch.symrate;
+
+  /* commit points spread over the symbol period and the timing phases */
+  mcd_chain_t *chain[SWEEP_POINTS];
+  acq_t acq[SWEEP_POINTS];
+  int limit = sw->lock_limit + SWEEP_AFTER;
+  for (int p = 0; p < SWEEP_POINTS; p++) {
+    memset(&acq[p], 0, sizeof(acq[p]));
+    acq[p].commit = 2000 + 1009 * p + (int64_t)(mcd_rng_uniform(&rng) * 20.0);
+    acq[p].lock_at = -1;
+    acq[p].cap = limit;
+    acq[p].point = (uint8_t *)malloc((size_t)limit);
+    acq[p].lock = (uint8_t *)malloc((size_t)limit);
+    acq[p].slip = (uint8_t *)malloc((size_t)limit);
+    chain[p] = mcd_chain_new(sw->kind);
+  }
+
+  int running = SWEEP_POINTS;
+  for (int64_t n = 0; running > 0; n++) {
+    int16_t si, sq;
+    int ovr;
+    mcd_gen_next(gen, &si, &sq, &ovr);
+    for (int p = 0; p < SWEEP_POINTS; p++) {
+      acq_t *a = &acq[p];
+      if (a->done || n < a->commit) continue;
+      if (n == a->commit) {
+        mcd_chain_token(chain[p], 1, 0, 1, &cfg, 1);
+        mcd_chain_gate(chain[p], 0);
+      }
+      mcd_sym_t s;
+      if (!mcd_chain_sample(chain[p], si, sq, &s, 1)) continue;
+      a->point[a->n] = (uint8_t)point_of(sw->mod, s.yi, s.yq);
+      a->lock[a->n] = (uint8_t)s.lock;
+      a->slip[a->n] = (uint8_t)((s.tuser >> 6) & 1);
+      if (s.lock && a->lock_at < 0) a->lock_at = a->n;
+      a->n++;
+      int over = a->lock_at < 0 ? a->n >= sw->lock_limit : a->n >= a->lock_at + SWEEP_AFTER;
+      if (over || a->n >= a->cap) {
+        a->done = 1;
+        running--;
+      }
+    }
+  }
+
+  for (int p = 0; p < SWEEP_POINTS; p++) {
+    acq_t *a = &acq[p];
+    judge(gen, sw, a, sps_in, ch.delay);
+    t->acquisitions++;
+    int locked = a->lock_at >= 0 && a->lock_at < sw->lock_limit;
+    t->locked += locked;
+    if (locked && a->lock_at > t->latest) t->latest = a->lock_at;
+    t->false_locks += a->false_lock;
+    t->turning += a->turning;
+    t->dropped += locked && !a->held;
+    t->slips += a->slips;
+    int ok = locked && !a->false_lock && !a->turning && a->held;
+    t->failed += !ok;
+    if (!ok) {
+      const char *why = !locked         ? "no lock"
+                        : a->false_lock ? "false lock"
+                        : a->turning    ? "turning"
+                                        : "LOCK dropped";
+      printf("seed %llu offset %+.2f%% commit %lld: %s, LOCK at %d, %s, %d slips, rotation %d, symbol error rate "
+             "%.4f, by block",
+             (unsigned long long)seed, 100.0 * sign * sw->offset, (long long)a->commit, why, a->lock_at,
+             a->held ? "held" : "dropped", a->slips, a->rotation, a->ser);
+      for (int b = 0; b < a->blocks; b++) printf(" %.3f", a->block[b]);
+      printf("\n");
+    }
+    free(a->point);
+    free(a->lock);
+    free(a->slip);
+    mcd_chain_free(chain[p]);
+  }
+  mcd_gen_free(gen);
+}
+
+static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tally_t *t) {
+  memset(t, 0, sizeof(*t));
+  t->latest = -1;
+  for (int k = 0; k < sw->seeds; k++) {
+    sweep_group(sw, first_seed + (uint64_t)k, 1.0, t);
+    sweep_group(sw, first_seed + (uint64_t)k, -1.0, t);
+  }
+}
+
+static const lock_sweep_t sweeps[] = {
+    {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
+    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 3.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
+    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.078, 4000, 16, MCD_M_KIND_FIXED},
+};
+
+static int lock_sweep_test(const char *name, uint64_t seed) {
+  for (size_t k = 0; k < sizeof(sweeps) / sizeof(sweeps[0]); k++) {
+    const lock_sweep_t *sw = &sweeps[k];
+    if (strcmp(name, sw->name)) continue;
+    lock_tally_t t;
+    lock_sweep_run(sw, seed, &t);
+    printf("%s: %d acquisitions at Es/N0 %.1f dB from +%.1f%% and -%.1f%% of Rs, seeds %llu to %llu, "
+           "%d commit points\n",
+           sw->name, t.acquisitions, sw->esn0, 100.0 * sw->offset, 100.0 * sw->offset, (unsigned long long)seed,
+           (unsigned long long)(seed + (uint64_t)sw->seeds - 1), SWEEP_POINTS);
+    printf("%s: locked by symbol %d %d, latest lock symbol %d, false locks %d, turning after lock %d, "
+           "LOCK dropped %d, slips %d, symbol error rate limit %.4f\n",
+           sw->name, sw->lock_limit, t.locked, t.latest, t.false_locks, t.turning, t.dropped, t.slips,
+           lock_sweep_ser_limit(sw->mod, sw->esn0));
+    return t.failed == 0;
+  }
+  return -1;
+}
+
 int main(int argc, char **argv) {
   uint64_t seed = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
   static const case_t cases[] = {
@@ -348,10 +623,26 @@ int main(int argc, char **argv) {
                                       "mer_8psk_20db"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
-  for (size_t k = 0; k < sizeof(cases) / sizeof(cases[0]); k++)
-    if (!only || !strcmp(only, cases[k].name)) fails += !run_case(&cases[k], seed);
-  for (size_t k = 0; k < sizeof(plans) / sizeof(plans[0]); k++)
-    if (!only || !strcmp(only, plans[k])) fails += !run_plan(plans[k], seed);
+  int sweep = only ? lock_sweep_test(only, seed) : -1;
+  if (sweep >= 0) {
+    printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
+    return sweep ? 0 : 1;
+  }
+  int ran = 0;
+  for (size_t k = 0; k < sizeof(cases) / sizeof(cases[0]); k++) {
+    if (only && strcmp(only, cases[k].name)) continue;
+    fails += !run_case(&cases[k], seed);
+    ran++;
+  }
+  for (size_t k = 0; k < sizeof(plans) / sizeof(plans[0]); k++) {
+    if (only && strcmp(only, plans[k])) continue;
+    fails += !run_plan(plans[k], seed);
+    ran++;
+  }
+  if (!ran) {
+    printf("%s: no such case, plan or sweep\n", only);
+    fails++;
+  }
   printf(fails ? "MODEL TEST FAILED: %d case(s)\n" : "MODEL TEST PASSED\n", fails);
   return fails ? 1 : 0;
 }
