@@ -6,8 +6,10 @@ localparam integer MCD_CH_W = 5;
 localparam integer MCD_LANE_W = 1;
 localparam integer MCD_EPOCH_W = 4;
 
-// input and lane samples
+// input and lane samples, the input user bit is the overrange flag
 localparam integer MCD_IN_W = 16;
+localparam integer MCD_IN_USER_W = 1;
+localparam integer MCD_IN_COEF_W = 16;
 localparam integer MCD_SW = 18;
 localparam integer MCD_IDX_W = 48;
 
@@ -68,6 +70,7 @@ localparam integer MCD_GDELAY_W = 8;
 
 // output
 localparam integer MCD_LLR_W = 6;
+localparam integer MCD_LLR_WORD_W = 3 * MCD_LLR_W;
 localparam integer MCD_TDATA_W = 24;
 localparam integer MCD_TUSER_W = 7;
 localparam integer MCD_TUSER_EPOCH_LSB = 0;
