@@ -7,7 +7,7 @@ void mcd_regs_reset(mcd_regs_t *regs) {
   regs->freq = 0;
   regs->decim = 0x40000108u;
   regs->mode = 0x00001401u;
-  regs->loop = 0x00408685u;
+  regs->loop = 0x00408684u;
   regs->sync = 0x1ACFFC1Du;
   regs->eq = 0x000000AAu;
   regs->agc = 0x00062000u;

@@ -799,12 +799,6 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
   return v - span * floor((v + span / 2.0) / span);
 }
 
-static double car_wrap_u32(const mcd_chain_t *c, double v) {
-  double span = 4294967296.0;
-  (void)c;
-  return v - span * floor(v / span);
-}
-
 static const int car_cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
 
 /* angle in 2^-12 cycles, from -2048 to 2047 */
@@ -899,25 +893,25 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->phase = 0;
     p->freq = 0;
     p->dphase = p->dfreq = 0.0;
-    p->metric = 0;
-    p->track = 0;
     p->sym = 0;
-    p->count = p->run = p->lock = p->agree = p->miss = p->armed = p->settled = 0;
+    p->code = p->track = p->ref_valid = 0;
+    p->ref_freq = 0.0;
+    p->count = p->run = p->lock = p->agree = p->miss = p->coh = p->low = 0;
     p->copy = p->est = 0.0;
+    p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
     p->found = p->fill = p->seen = 0;
     memset(p->hist, 0, sizeof(p->hist));
-    p->ref_phase = p->ref_freq = 0.0;
+    p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
     p->angle_lag = 0.0;
     memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
 
-  /* a hitless token between the estimate and its load restarts the estimate */
   int m = p->mod == MCD_M_MOD_BPSK ? 1 : p->mod == MCD_M_MOD_QPSK ? 2 : 3;
   int order = 1 << m;
   int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
   int hitless = it->tok && !it->flush;
   int a = p->count, run = p->run;
-  if (!run && hitless && a >= est_end + 8 && a <= est_end + 15) a = 0;
+  double range = m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25);
 
   /* power sums of the on-time items and the events on the sums */
   static const int lags[3] = {1, 4, 16};
@@ -958,7 +952,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   }
   double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
+
+  /* an estimate that would leave the range returns the coarse word to zero instead */
   if (!run && a == est_end + 7) {
+    if (fabs(2.0 * (p->copy + word)) > range) {
+      p->est = shr(c, p->copy, 15 - m);
+      word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
+    }
     mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
@@ -1030,86 +1030,129 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->agree = fabs(resid) < ldexp(1.0, m == 3 ? 28 : 29);
   }
   double total = car_wrap(c, 2.0 * p->copy + f32, 34);
-  int in_range = fabs(total) <= (m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25));
+  int in_range = fabs(total) <= range;
 
   /* loop update */
   int acq = p->loop & 0xF, trk = (p->loop >> 4) & 0xF, gear = (p->loop >> 16) & 0xFF;
-  int n = p->track ? trk : acq;
-  double phase_new;
+  int n = p->code;
   if (!run) {
     p->phase = 0;
     p->freq = 0;
     p->dphase = p->dfreq = 0.0;
-    phase_new = 0.0;
   } else if (fx) {
     int64_t ei = (int64_t)e;
     p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n))) + (uint32_t)(int64_t)rot;
     p->freq = wrap48(p->freq - ei * ((int64_t)1 << (30 - 2 * n)));
-    phase_new = p->phase;
   } else {
     p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n) + rot, 4294967296.0);
     if (p->dphase < 0.0) p->dphase += 4294967296.0;
     p->dfreq = p->dfreq - e * ldexp(1.0, 30 - 2 * n);
-    phase_new = p->dphase;
   }
 
-  /* lock metric and gear shift */
+  /* hard-limited m-th power of the derotated symbol, summed over both windows */
+  int close_long = run && a % 256 == 255, close_short = run && a % 64 == 63;
+  int sum_c = 0, sum_s = 0, short_c = 0, short_s = 0;
   if (run) {
-    int hit;
-    if (m < 3) {
-      hit = fabs(e) < (m == 1 ? 5793.0 : 3135.0);
-    } else {
-      /* 8PSK tests the angle, with the radial part of y along its decision */
-      double ax = fabs(yr), ay = fabs(yi);
-      double rad = sector == 0 ? ax : sector == 1 ? ay : fx ? floor(45.0 * (ax + ay) / 64.0) : (ax + ay) * M_SQRT1_2;
-      hit = fx ? 256.0 * fabs(e) < 51.0 * rad : fabs(e) < tan(M_PI / 16.0) * rad;
+    double ax = fabs(yr), ay = fabs(yi);
+    double rad = sector == 0 ? ax : sector == 1 ? ay : fx ? floor(45.0 * (ax + ay) / 64.0) : (ax + ay) * M_SQRT1_2;
+    static const int tan_k[3] = {256, 106, 51};
+    int along = fx ? 256.0 * fabs(e) < tan_k[m - 1] * rad : fabs(e) < tan(M_PI / (2 * order)) * rad;
+    int across = e >= 0.0;
+    sum_c = p->sum_c + (along ? 1 : -1);
+    sum_s = p->sum_s + (across ? 1 : -1);
+    short_c = p->short_c + (along ? 1 : -1);
+    short_s = p->short_s + (across ? 1 : -1);
+  }
+
+  /* gear shift and coherent flag at the long window close */
+  int track_before = p->track, lock_before = p->lock;
+  double freq_new = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
+  int low_restart = 0;
+  if (!run) {
+    p->code = acq;
+    p->track = p->ref_valid = p->coh = p->low = 0;
+    p->ref_freq = 0.0;
+  } else if (close_long) {
+    if (!p->track) {
+      int next = n < trk ? n + 1 : n > trk ? n - 1 : n;
+      double tol = ldexp((double)gear, 23 - m - next);
+      int settle = p->ref_valid && sum_c >= 64 && fabs(freq_new - p->ref_freq) < tol;
+      if (settle) p->code = next;
+      p->track = settle && next == trk;
     }
-    p->metric = p->metric - (p->metric >> 8) + (hit ? 64 : -64);
-    p->track = p->track ? (p->metric >= 32 * gear) : (p->settled && p->metric >= 64 * gear);
-  } else {
-    p->metric = 0;
-    p->track = 0;
+    p->coh = track_before && sum_c >= 96;
+    p->low = p->ref_valid && abs(sum_c) + abs(sum_s) < 64 ? p->low + 1 : 0;
+    low_restart = p->low == 2;
+    p->ref_freq = freq_new;
+    p->ref_valid = 1;
+  }
+  p->sum_c = close_long ? 0 : sum_c;
+  p->sum_s = close_long ? 0 : sum_s;
+  p->short_c = close_short ? 0 : short_c;
+  p->short_s = close_short ? 0 : short_s;
+
+  /* slip detector on the turn of the short-window phasor */
+  int slip_det = 0, slip_restart = 0;
+  if (!lock_before) {
+    p->octant_valid = p->turn = p->slip_run = 0;
+    p->windows = 31;
+  } else if (close_short) {
+    int ac = abs(short_c), as = abs(short_s), o;
+    int axis_c = fx ? 128 * as <= 53 * ac : as <= tan(M_PI / 8.0) * ac;
+    int axis_s = fx ? 128 * ac <= 53 * as : ac <= tan(M_PI / 8.0) * as;
+    if (axis_c) o = short_c >= 0 ? 0 : 4;
+    else if (axis_s) o = short_s >= 0 ? 2 : 6;
+    else o = short_c >= 0 ? (short_s >= 0 ? 1 : 7) : (short_s >= 0 ? 3 : 5);
+    if (ac + as >= 16) {
+      if (!p->octant_valid) {
+        p->octant = o;
+        p->octant_valid = 1;
+      } else {
+        int d = ((o - p->octant) & 7) >= 4 ? ((o - p->octant) & 7) - 8 : (o - p->octant) & 7;
+        if (d != -4) {
+          p->turn += d;
+          p->octant = o;
+        }
+      }
+    }
+    slip_det = p->turn >= 6 ? 1 : p->turn <= -6 ? -1 : 0;
+    p->turn -= 8 * slip_det;
+    if (slip_det) {
+      int same = p->slip_run > 0 && p->slip_sign == slip_det && p->windows < 31;
+      p->slip_run = same ? p->slip_run + 1 : 1;
+      p->slip_sign = slip_det;
+      p->windows = 0;
+      slip_restart = p->slip_run == 4;
+    } else if (p->windows < 31) {
+      p->windows++;
+    }
   }
 
-  /* lock detector */
-  int lock_before = p->lock;
-  int lock_new = run && p->track && p->agree && in_range && (!p->sync_en || found);
+  /* lock detector; the conditions set the lock and never hold it */
+  int lock_new = lock_before || (run && p->track && p->coh && p->agree && in_range && (!p->sync_en || found));
 
-  /* slip reference */
-  int slip_ref = 0;
-  double freq_new = fx ? (double)p->freq : p->dfreq;
-  if (p->armed == 2 && lock_before && run) {
-    double ref = car_wrap_u32(c, p->ref_phase + shr(c, p->ref_freq, 8) + rot);
-    double dlt = car_wrap(c, phase_new - ref, 32);
-    if (!fx) dlt -= 4294967296.0 * floor((dlt + 2147483648.0) / 4294967296.0);
-    double half = ldexp(1.0, 31 - m);
-    int up = dlt >= half, down = dlt < -half;
-    double jump = up ? 2.0 * half : down ? -2.0 * half : 0.0;
-    double r = dlt - jump;
-    p->ref_phase = car_wrap_u32(c, ref + jump + shr(c, r, 12));
-    p->ref_freq = car_wrap(c, p->ref_freq + shr(c, r, 18), 40);
-    slip_ref = up || down;
-  } else {
-    p->ref_phase = phase_new;
-    p->ref_freq = shr(c, freq_new, 8);
-  }
-
-  /* restart after two failed lock checks in a row */
-  int restart = check && !lock_new && p->miss;
+  /* restarts: two low windows, a run of slips of one sign, or the third failed lock check */
+  int restart = low_restart || slip_restart || (check && !lock_new && p->miss == 2);
   if (restart) {
     p->count = 0;
-    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->armed = p->settled = p->seen = 0;
+    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->seen = 0;
+    p->code = acq;
+    p->track = p->ref_valid = p->coh = p->low = 0;
+    p->ref_freq = 0.0;
+    p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
+    p->octant_valid = p->turn = p->slip_run = 0;
+    p->windows = 31;
+    lock_new = 0;
   } else {
-    if (run && a == est_end + 484) p->settled = 1;
-    if (check) p->miss = !lock_new;
-    if (check && lock_before && lock_new && p->armed < 2) p->armed++;
+    if (check) p->miss = lock_new ? 0 : p->miss + 1;
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + 36;
     p->lock = lock_new;
     p->found = found;
-    p->seen = slip_ref || (p->seen && !turn);
+    p->seen = slip_det != 0 || (p->seen && !turn);
   }
-  p->slips += slip_ref || slip_sync;
+  int slipped = slip_det != 0 || slip_sync;
+  p->slips += slipped;
 
   /* decided point turned back, minus the input */
   double tc = 4.0 * cs, ts = 4.0 * sn;
@@ -1143,7 +1186,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   it->im = yi;
   *lock = lock_new;
   *track = p->track;
-  *slip = slip_ref || slip_sync;
+  *slip = slipped;
   return 1;
 }
 

@@ -135,9 +135,13 @@ typedef struct {
   int64_t freq;
   double dphase;
   double dfreq;
-  int metric;
-  int track;
   int64_t sym;
+
+  /* gear shift */
+  int code;
+  int track;
+  int ref_valid;
+  double ref_freq;
 
   /* acquisition, lock, estimate */
   int count;
@@ -145,18 +149,28 @@ typedef struct {
   int lock;
   int agree;
   int miss;
-  int settled;
+  int coh;
+  int low;
   double copy;
   double est;
 
-  /* correlator and slip reference */
+  /* coherent sums over the long and short windows */
+  int sum_c, sum_s;
+  int short_c, short_s;
+
+  /* correlator */
   int found;
   int fill;
-  int armed;
   int seen;
   int hist[32];
-  double ref_phase;
-  double ref_freq;
+
+  /* slip detector */
+  int octant;
+  int octant_valid;
+  int turn;
+  int slip_run;
+  int slip_sign;
+  int windows;
 
   /* estimator */
   double last_angle;
@@ -169,8 +183,6 @@ typedef struct {
   /* record */
   int est_sent;
   double first_word;
-  int64_t est_sym;
-  int64_t est_sample;
   int slips;
 } car_state_t;
 

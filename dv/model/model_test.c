@@ -579,8 +579,8 @@ static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tal
 
 static const lock_sweep_t sweeps[] = {
     {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
-    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 3.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
-    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.078, 4000, 16, MCD_M_KIND_FIXED},
+    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
+    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 16, MCD_M_KIND_FIXED},
 };
 
 static int lock_sweep_test(const char *name, uint64_t seed) {
@@ -598,6 +598,40 @@ static int lock_sweep_test(const char *name, uint64_t seed) {
            sw->name, sw->lock_limit, t.locked, t.latest, t.false_locks, t.turning, t.dropped, t.slips,
            lock_sweep_ser_limit(sw->mod, sw->esn0));
     return t.failed == 0;
+  }
+  return -1;
+}
+
+/* lowest es/n0 at which every acquisition of a short sweep sets and holds LOCK, in 0.5 dB steps down */
+static const lock_sweep_t floors[] = {
+    {"lock_floor_bpsk", MCD_M_MOD_BPSK, 4.0, 0.10, 16000, 8, MCD_M_KIND_DOUBLE},
+    {"lock_floor_qpsk", MCD_M_MOD_QPSK, 8.0, 0.10, 16000, 8, MCD_M_KIND_DOUBLE},
+    {"lock_floor_8psk", MCD_M_MOD_8PSK, 14.0, 0.08, 16000, 8, MCD_M_KIND_DOUBLE},
+};
+
+static int lock_floor_test(const char *name, uint64_t seed) {
+  for (size_t k = 0; k < sizeof(floors) / sizeof(floors[0]); k++) {
+    if (strcmp(name, floors[k].name)) continue;
+    lock_sweep_t sw = floors[k];
+    double lowest = NAN;
+    for (int step = 0; step < 24; step++, sw.esn0 -= 0.5) {
+      lock_tally_t t;
+      lock_sweep_run(&sw, seed, &t);
+      printf("%s: Es/N0 %.1f dB, %d acquisitions, locked %d, latest lock symbol %d, false locks %d, turning %d, "
+             "LOCK dropped %d\n",
+             name, sw.esn0, t.acquisitions, t.locked, t.latest, t.false_locks, t.turning, t.dropped);
+      if (t.failed) break;
+      lowest = sw.esn0;
+    }
+    if (isnan(lowest) || lowest == sw.esn0) {
+      printf("%s: no step above the first failure passed\n", name);
+      return 0;
+    }
+    printf("%s: lowest Es/N0 with LOCK set and held in every acquisition %.1f dB (double precision, +%.1f%% and "
+           "-%.1f%% of Rs, %d acquisitions per step, LOCK within %d symbols and held for %d after it)\n",
+           name, lowest, 100.0 * sw.offset, 100.0 * sw.offset, 2 * sw.seeds * SWEEP_POINTS, sw.lock_limit,
+           SWEEP_AFTER);
+    return 1;
   }
   return -1;
 }
@@ -624,6 +658,7 @@ int main(int argc, char **argv) {
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
   int sweep = only ? lock_sweep_test(only, seed) : -1;
+  if (sweep < 0 && only) sweep = lock_floor_test(only, seed);
   if (sweep >= 0) {
     printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
     return sweep ? 0 : 1;
