@@ -954,6 +954,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
 
   /* an estimate that would leave the range returns the coarse word to zero instead */
+  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 7) {
     if (fabs(2.0 * (p->copy + word)) > range) {
       p->est = shr(c, p->copy, 15 - m);
@@ -963,7 +964,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }
-  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
 
   /* carrier derotator */
@@ -1011,7 +1011,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
     if (r_found >= 0) {
       rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
-      slip_sync = r_found != 0 && p->found && !p->seen;
+      slip_sync = r_found != 0 && p->lock && p->found && !p->seen;
       turn = r_found != 0;
       found = 1;
       p->fill = 0;

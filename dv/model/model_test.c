@@ -613,7 +613,9 @@ static int lock_floor_test(const char *name, uint64_t seed) {
   for (size_t k = 0; k < sizeof(floors) / sizeof(floors[0]); k++) {
     if (strcmp(name, floors[k].name)) continue;
     lock_sweep_t sw = floors[k];
-    double lowest = NAN;
+    int target = sw.mod == MCD_M_MOD_8PSK ? 4700 : 4000;
+    double lowest = NAN, lowest_on_time = NAN;
+    int on_time = 1;
     for (int step = 0; step < 24; step++, sw.esn0 -= 0.5) {
       lock_tally_t t;
       lock_sweep_run(&sw, seed, &t);
@@ -622,15 +624,18 @@ static int lock_floor_test(const char *name, uint64_t seed) {
              name, sw.esn0, t.acquisitions, t.locked, t.latest, t.false_locks, t.turning, t.dropped);
       if (t.failed) break;
       lowest = sw.esn0;
+      on_time = on_time && t.latest < target;
+      if (on_time) lowest_on_time = sw.esn0;
     }
     if (isnan(lowest) || lowest == sw.esn0) {
       printf("%s: no step above the first failure passed\n", name);
       return 0;
     }
-    printf("%s: lowest Es/N0 with LOCK set and held in every acquisition %.1f dB (double precision, +%.1f%% and "
-           "-%.1f%% of Rs, %d acquisitions per step, LOCK within %d symbols and held for %d after it)\n",
-           name, lowest, 100.0 * sw.offset, 100.0 * sw.offset, 2 * sw.seeds * SWEEP_POINTS, sw.lock_limit,
-           SWEEP_AFTER);
+    printf("%s: lowest Es/N0 with LOCK set and held in every acquisition %.1f dB, and with LOCK by symbol %d "
+           "%.1f dB (double precision, +%.1f%% and -%.1f%% of Rs, %d acquisitions per step, LOCK within %d symbols "
+           "and held for %d after it)\n",
+           name, lowest, target, lowest_on_time, 100.0 * sw.offset, 100.0 * sw.offset,
+           2 * sw.seeds * SWEEP_POINTS, sw.lock_limit, SWEEP_AFTER);
     return 1;
   }
   return -1;
