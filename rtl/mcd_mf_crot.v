@@ -17,7 +17,6 @@ module mcd_mf_crot #(
     /* verilator lint_off UNUSEDSIGNAL */
     input wire [4:0] car_est_ch,
     /* verilator lint_on UNUSEDSIGNAL */
-    input wire [3:0] car_est_epoch,
     input wire [1:0] car_est_rcnt,
     input wire [7:0] car_est_sym,
     input wire [31:0] car_est_freq,
@@ -36,9 +35,7 @@ module mcd_mf_crot #(
   localparam integer SW = MCD_SW;
   localparam integer FW = MF_PHASE_W;
   localparam integer SYM_W = MCD_FB_SYM_W;
-  localparam integer EW = MCD_EPOCH_W;
   localparam integer RW = MCD_RCNT_W;
-  localparam integer TAG_W = EW + RW;
   localparam integer GW = MCD_GDELAY_W;
   localparam integer CTX_W = 3 * FW;
   localparam integer TW = MF_SIN_W + 1;
@@ -54,7 +51,7 @@ module mcd_mf_crot #(
   reg crot_est_vld_e0;
   reg [AW-1:0] crot_est_ch_e0;
   reg [SYM_W-1:0] crot_est_sym_e0;
-  reg [TAG_W-1:0] crot_est_tag_e0;
+  reg [RW-1:0] crot_est_rcnt_e0;
   reg [FW-1:0] crot_est_freq_e0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -64,14 +61,14 @@ module mcd_mf_crot #(
       crot_est_vld_e0 <= 1'b0;
       crot_est_ch_e0 <= {AW{1'b0}};
       crot_est_sym_e0 <= {SYM_W{1'b0}};
-      crot_est_tag_e0 <= {TAG_W{1'b0}};
+      crot_est_rcnt_e0 <= {RW{1'b0}};
     end else begin
       crot_vld_s0 <= in_vld;
       crot_hdr_s0 <= in_hdr;
       crot_est_vld_e0 <= car_est_vld;
       crot_est_ch_e0 <= car_est_ch[AW-1:0];
       crot_est_sym_e0 <= car_est_sym + EST_DELAY;
-      crot_est_tag_e0 <= {car_est_epoch, car_est_rcnt};
+      crot_est_rcnt_e0 <= car_est_rcnt;
     end
   end
 
@@ -82,32 +79,29 @@ module mcd_mf_crot #(
 
   // per-channel control state
   reg [N*SYM_W-1:0] crot_sym_q;
-  reg [N*EW-1:0] crot_epoch_q;
   reg [N*RW-1:0] crot_rcnt_q;
   reg [N-1:0] crot_armed_q;
   reg [N*GW-1:0] crot_count_q;
   reg [N-1:0] crot_pend_q;
   reg [N*SYM_W-1:0] crot_pend_sym_q;
-  reg [N*TAG_W-1:0] crot_pend_tag_q;
+  reg [N*RW-1:0] crot_pend_rcnt_q;
 
   wire [AW-1:0] crot_ch_s0 = crot_hdr_s0[MCD_HDR_CH_LSB+:AW];
   wire crot_tok_s0 = crot_hdr_s0[MCD_HDR_TOK];
   wire crot_flush_s0 = crot_hdr_s0[MCD_HDR_FLUSH];
   wire crot_ontime_s0 = crot_hdr_s0[MCD_HDR_ONTIME];
-  wire [EW-1:0] crot_item_epoch_s0 = crot_hdr_s0[MCD_HDR_EPOCH_LSB+:EW];
 
   // the estimate of this cycle is taken ahead of the item of this cycle
   wire crot_est_here_s0 = crot_est_vld_e0 && (crot_est_ch_e0 == crot_ch_s0);
   wire crot_pend_s0 = crot_est_here_s0 || crot_pend_q[crot_ch_s0];
   wire [SYM_W-1:0] crot_pend_sym_s0 =
       crot_est_here_s0 ? crot_est_sym_e0 : crot_pend_sym_q[crot_ch_s0*SYM_W+:SYM_W];
-  wire [TAG_W-1:0] crot_pend_tag_s0 =
-      crot_est_here_s0 ? crot_est_tag_e0 : crot_pend_tag_q[crot_ch_s0*TAG_W+:TAG_W];
+  wire [RW-1:0] crot_pend_rcnt_s0 =
+      crot_est_here_s0 ? crot_est_rcnt_e0 : crot_pend_rcnt_q[crot_ch_s0*RW+:RW];
 
-  // flush and tok of the item
+  // flush of the item
   wire [SYM_W-1:0] crot_sym_s0 =
       crot_flush_s0 ? {SYM_W{1'b0}} : crot_sym_q[crot_ch_s0*SYM_W+:SYM_W];
-  wire [EW-1:0] crot_epoch_s0 = crot_tok_s0 ? crot_item_epoch_s0 : crot_epoch_q[crot_ch_s0*EW+:EW];
   wire [RW-1:0] crot_rcnt_s0 = crot_rcnt_q[crot_ch_s0*RW+:RW] + {{(RW - 1) {1'b0}}, crot_flush_s0};
 
   // hitless step
@@ -120,7 +114,7 @@ module mcd_mf_crot #(
   // estimate load
   wire crot_hit_s0 = crot_ontime_s0 && !crot_flush_s0 && crot_pend_s0 &&
       (crot_pend_sym_s0 == crot_sym_s0);
-  wire crot_load_s0 = crot_hit_s0 && (crot_pend_tag_s0 == {crot_epoch_s0, crot_rcnt_s0});
+  wire crot_load_s0 = crot_hit_s0 && (crot_pend_rcnt_s0 == crot_rcnt_s0);
   /* verilator lint_off UNUSEDSIGNAL */
   wire crot_drop_s0 = crot_hit_s0 && !crot_load_s0;
   /* verilator lint_on UNUSEDSIGNAL */
@@ -128,22 +122,20 @@ module mcd_mf_crot #(
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crot_sym_q <= {(N * SYM_W) {1'b0}};
-      crot_epoch_q <= {(N * EW) {1'b0}};
       crot_rcnt_q <= {(N * RW) {1'b0}};
       crot_armed_q <= {N{1'b0}};
       crot_count_q <= {(N * GW) {1'b0}};
       crot_pend_q <= {N{1'b0}};
       crot_pend_sym_q <= {(N * SYM_W) {1'b0}};
-      crot_pend_tag_q <= {(N * TAG_W) {1'b0}};
+      crot_pend_rcnt_q <= {(N * RW) {1'b0}};
     end else begin
       if (crot_est_vld_e0) begin
         crot_pend_q[crot_est_ch_e0] <= 1'b1;
         crot_pend_sym_q[crot_est_ch_e0*SYM_W+:SYM_W] <= crot_est_sym_e0;
-        crot_pend_tag_q[crot_est_ch_e0*TAG_W+:TAG_W] <= crot_est_tag_e0;
+        crot_pend_rcnt_q[crot_est_ch_e0*RW+:RW] <= crot_est_rcnt_e0;
       end
       if (crot_vld_s0) begin
         crot_sym_q[crot_ch_s0*SYM_W+:SYM_W] <= crot_sym_s0 + {{(SYM_W - 1) {1'b0}}, crot_ontime_s0};
-        crot_epoch_q[crot_ch_s0*EW+:EW] <= crot_epoch_s0;
         crot_rcnt_q[crot_ch_s0*RW+:RW] <= crot_rcnt_s0;
         crot_armed_q[crot_ch_s0] <= crot_armed_s0 && !crot_step_s0;
         if (crot_armed_s0) begin
@@ -151,7 +143,7 @@ module mcd_mf_crot #(
         end
         crot_pend_q[crot_ch_s0] <= crot_pend_s0 && !crot_flush_s0 && !crot_hit_s0;
         crot_pend_sym_q[crot_ch_s0*SYM_W+:SYM_W] <= crot_pend_sym_s0;
-        crot_pend_tag_q[crot_ch_s0*TAG_W+:TAG_W] <= crot_pend_tag_s0;
+        crot_pend_rcnt_q[crot_ch_s0*RW+:RW] <= crot_pend_rcnt_s0;
       end
     end
   end

@@ -223,7 +223,6 @@ module mcd_top #(
       wire [MCD_RCNT_W-1:0] car_fb_rcnt;
       wire car_est_vld;
       wire [MCD_CH_W-1:0] car_est_ch;
-      wire [MCD_EPOCH_W-1:0] car_est_epoch;
       wire [MCD_RCNT_W-1:0] car_est_rcnt;
       wire [MCD_FB_SYM_W-1:0] car_est_sym;
       wire [MCD_CFREQ_W-1:0] car_est_freq;
@@ -296,7 +295,6 @@ module mcd_top #(
           .ctl_mf_gdelay(ctl_mf_gdelay),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
-          .car_est_epoch(car_est_epoch),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq),
@@ -366,7 +364,7 @@ module mcd_top #(
           .car_fb_rcnt(car_fb_rcnt),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
-          .car_est_epoch(car_est_epoch),
+          .car_est_epoch(),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq)

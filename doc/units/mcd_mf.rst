@@ -72,10 +72,10 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
      - in
      - 1, 5
      - coarse frequency estimate and its channel
-   * - car_est_epoch, car_est_rcnt, car_est_sym
+   * - car_est_rcnt, car_est_sym
      - in
-     - 4, 2, 8
-     - tag of the estimate: epoch, restart count and symbol index k modulo 256
+     - 2, 8
+     - tag of the estimate: restart count and symbol index k modulo 256
    * - car_est_freq
      - in
      - 32
@@ -112,14 +112,14 @@ registers.
    * - S
      - 8
      - symbol count, the number of on-time items since the last flush, modulo 256
-   * - E, R
-     - 4, 2
-     - active epoch and restart count
+   * - R
+     - 2
+     - restart count
    * - step armed, step count, step value
      - 1, 8, 32
      - pending hitless step
    * - load pending, load symbol, load tag, load value
-     - 1, 8, 6, 32
+     - 1, 8, 2, 32
      - pending estimate
 
 Every item of channel c that enters mcd_mf is processed in order as follows.
@@ -129,7 +129,6 @@ All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
 
    if flush:  P = 0; W = 0; S = 0; R = R + 1;
               step armed = 0; load pending = 0
-   if tok:    E = epoch of the item
    theta = P                                     phase of this item
    D = 0
    if tok and not flush:
@@ -139,7 +138,7 @@ All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
        else:                step count = step count - 1
    if ontime:
        if load pending and load symbol == S:
-           if load tag == {E, R}:  D = D + load value
+           if load tag == R:  D = D + load value
            load pending = 0
        S = S + 1
    W = W + D
@@ -211,7 +210,7 @@ the pending load of channel ``car_est_ch`` with
 .. code-block:: text
 
    load symbol = car_est_sym + MCD_EST_DELAY     (MCD_EST_DELAY = 8)
-   load tag    = {car_est_epoch, car_est_rcnt}
+   load tag    = car_est_rcnt
    load value  = car_est_freq
 
 and load pending set, replacing any estimate still pending for the channel.
@@ -222,17 +221,25 @@ enters in its own cycle and by later items, and a flush item that enters in the
 same cycle or later discards it.
 
 The tag is compared at the load item, the on-time item whose symbol count
-equals the load symbol, after that item's own tok has set E. A mismatch means
-that a commit or restart passed mcd_mf after symbol k, and the estimate is
-dropped. The pending load is cleared at the load item whether it is applied or
-dropped, and the checker counts every drop.
+equals the load symbol. A mismatch means that a flushing commit or a restart
+passed mcd_mf after symbol k, and the estimate is dropped. The pending load is
+cleared at the load item whether it is applied or dropped, and the checker
+counts every drop.
+
+The epoch is not part of the tag. A hitless commit advances the epoch while
+the loops keep their state, so an estimate in flight across a hitless token
+still lands. It is added to W, and a hitless step applied to W between the
+estimate's symbol and its load item, or on the load item itself, is kept
+beside it. The 2-bit count cannot alias. An estimate that reaches mcd_mf after
+a flush has passed carries the count from before that flush, and the next flush
+discards it.
 
 An estimate always comes from the mcd_car of the lane on which symbol k passed,
-and its tag is the epoch and restart count that symbol had there. When the
-channel moves to the other lane after symbol k, the estimate can arrive after
-the move token, and it stays pending on the old lane until the next flushing
-token of the channel on that lane discards it. The old lane keeps E, R and S of
-the channel in the meantime.
+and its tag is the restart count that symbol had there. When the channel moves
+to the other lane after symbol k, the estimate can arrive after the move token,
+and it stays pending on the old lane until the next flushing token of the
+channel on that lane discards it. The old lane keeps R and S of the channel in
+the meantime.
 
 mcd_car must present the estimate of symbol k no later than the cycle in which
 the on-time item of symbol k + 8 enters mcd_mf. With symbols of a channel at
@@ -390,8 +397,8 @@ no RAM read meets a write of the same word, that every coefficient read and
 every delay-line or derotator read without flush hits a word written since
 reset, that no load lands on the bank in use and that every loaded design fits
 the bank widths. For the derotator it checks
-that every estimate with the current tag of its channel arrives before its
-load symbol has passed. It counts the estimates dropped for their tag
+that every estimate with the current restart count of its channel arrives
+before its load symbol has passed. It counts the estimates dropped for their tag
 (``drops``) and the armed steps replaced by a second token (``replaced``),
 which mcd_ctl never causes.
 
@@ -435,9 +442,15 @@ from the formulas above, not from the generated tables.
        replacing a pending one
      - bit-exact, no estimate with its own tag dropped
    * - mf_est_tag
-     - estimates with a wrong epoch, a wrong restart count, and a hitless token
-       between symbol k and the load item
-     - bit-exact, drop count of the checker equal to the model's
+     - estimates with a wrong restart count, and hitless tokens between symbol
+       k and the load item
+     - bit-exact, drop count of the checker equal to the model's, at least one
+       estimate applied behind a hitless token
+   * - mf_est_hitless
+     - hitless commits only, with estimates in flight across their tokens, the
+       step still armed at the load item or already added to W
+     - bit-exact, no estimate dropped, at least 50 estimates applied behind a
+       hitless token, 5 of them with the step pending and 5 after it
    * - mf_est_flush
      - a flushing commit and a restart each entering between the estimate and
        its load item, and in the cycle of the estimate
@@ -460,5 +473,5 @@ from the formulas above, not from the generated tables.
 Every test except mf_b2b and mf_est_move sends a channel at most every 4
 cycles with ontime on every second item, so its symbols are at least 8 cycles
 apart. Apart from the wrong tags that a test asks for, the testbench tags every
-estimate as mcd_car would, with the epoch of its symbol and the restart count
-of the lane that counted it.
+estimate as mcd_car would, with the restart count of the lane that counted its
+symbol.

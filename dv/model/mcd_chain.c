@@ -584,11 +584,10 @@ static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re,
 }
 
 /* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
-static void mf_estimate(mcd_chain_t *c, int sym, int epoch, int rcnt, double value) {
+static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value) {
   mf_state_t *f = &c->mf;
   f->load_pending = 1;
   f->load_sym = (sym + 8) & 255;
-  f->load_epoch = epoch;
   f->load_rcnt = rcnt;
   f->load_value = value;
 }
@@ -608,7 +607,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     f->discarded += f->load_pending;
     f->load_pending = 0;
   }
-  if (it->tok) f->epoch = it->epoch;
 
   /* coarse derotator */
   uint32_t theta = f->phase;
@@ -628,7 +626,7 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   }
   if (it->ontime) {
     if (f->load_pending && f->load_sym == f->sym) {
-      if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
+      if (f->load_rcnt == f->rcnt) {
         step += f->load_value;
       } else {
         f->dropped++;
@@ -959,7 +957,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   }
   double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
   if (!run && a == est_end + 7) {
-    mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
+    mf_estimate(c, (int)(p->sym & 255), p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }

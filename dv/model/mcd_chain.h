@@ -82,14 +82,12 @@ typedef struct {
   double dphase;
   double dword;
   int sym;
-  int epoch;
   int rcnt;
   int step_armed;
   int step_count;
   double step_value;
   int load_pending;
   int load_sym;
-  int load_epoch;
   int load_rcnt;
   double load_value;
   int dropped;

@@ -15,7 +15,6 @@ module mcd_mf_chk #(
     input logic [0:0] load_lane,
     input logic est_vld,
     input logic [4:0] est_ch,
-    input logic [3:0] est_epoch,
     input logic [1:0] est_rcnt,
     input logic [7:0] est_sym,
     input logic [NUM_CHANNELS-1:0] bank,
@@ -126,14 +125,13 @@ module mcd_mf_chk #(
   a_no_item_gap :
   assert property (@(posedge clk) disable iff (!rst_n) !tim_vld |-> ##MF_LATENCY !mf_vld);
 
-  // an estimate of the current tag comes before its load symbol has passed
+  // an estimate of the current restart comes before its load symbol has passed
   a_est_channel :
   assert property (@(posedge clk) disable iff (!rst_n) est_vld |-> est_ch < N);
 
   a_est_in_time :
   assert property (@(posedge clk) disable iff (!rst_n)
-      est_vld && est_epoch == in_epoch[est_ch[AW-1:0]] && est_rcnt == in_rcnt[est_ch[AW-1:0]]
-      |-> est_ahead < 8'd128);
+      est_vld && est_rcnt == in_rcnt[est_ch[AW-1:0]] |-> est_ahead < 8'd128);
 
   // ram collisions and reads of words never written
   a_coef_collision :
@@ -222,7 +220,6 @@ bind mcd_mf mcd_mf_chk #(
     .load_lane(ctl_mf_load_lane),
     .est_vld(car_est_vld),
     .est_ch(car_est_ch),
-    .est_epoch(car_est_epoch),
     .est_rcnt(car_est_rcnt),
     .est_sym(car_est_sym),
     .bank(mf_bank_q),

@@ -24,14 +24,15 @@ typedef struct {
   uint32_t phase;
   uint32_t word;
   int sym;
-  int epoch;
   int rcnt;
   int armed;
   int count;
   uint32_t step;
   int pending;
   int load_sym;
-  int load_tag;
+  int load_rcnt;
+  int crossed;
+  int step_seen;
   uint32_t load_value;
 } crot_t;
 
@@ -53,6 +54,9 @@ static int steps_applied[MAX_LANES];
 static int steps_replaced[MAX_LANES];
 static int steps_flushed[MAX_LANES];
 static int both[MAX_LANES];
+static int carried[MAX_LANES];
+static int carried_pending[MAX_LANES];
+static int carried_applied[MAX_LANES];
 static double last_double[2];
 
 /* root-raised-cosine pulse, t in symbols */
@@ -106,6 +110,9 @@ void mf_model_reset(void) {
   memset(steps_replaced, 0, sizeof(steps_replaced));
   memset(steps_flushed, 0, sizeof(steps_flushed));
   memset(both, 0, sizeof(both));
+  memset(carried, 0, sizeof(carried));
+  memset(carried_pending, 0, sizeof(carried_pending));
+  memset(carried_applied, 0, sizeof(carried_applied));
   saturations = 0;
   for (int i = 0; i < SIN_SIZE; i++) {
     sine[i] = (int)floor(1023.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
@@ -120,6 +127,9 @@ int mf_model_steps(int lane) { return steps_applied[lane]; }
 int mf_model_replaced(int lane) { return steps_replaced[lane]; }
 int mf_model_step_flushes(int lane) { return steps_flushed[lane]; }
 int mf_model_both(int lane) { return both[lane]; }
+int mf_model_carried(int lane) { return carried[lane]; }
+int mf_model_carried_pending(int lane) { return carried_pending[lane]; }
+int mf_model_carried_applied(int lane) { return carried_applied[lane]; }
 int mf_model_armed(int lane, int ch) { return state[lane][ch].rot.armed; }
 int mf_model_symbol(int lane, int ch) { return state[lane][ch].rot.sym; }
 int mf_model_word(int lane, int ch) { return (int)state[lane][ch].rot.word; }
@@ -136,11 +146,13 @@ void mf_model_load(int lane, int ch, int rolloff) {
 }
 
 /* estimate presented in this cycle, taken before the item of the cycle */
-void mf_model_est(int lane, int ch, int epoch, int rcnt, int sym, int freq) {
+void mf_model_est(int lane, int ch, int rcnt, int sym, int freq) {
   crot_t *r = &state[lane][ch].rot;
   r->pending = 1;
   r->load_sym = (sym + EST_DELAY) & 255;
-  r->load_tag = (epoch << 2) | rcnt;
+  r->load_rcnt = rcnt;
+  r->crossed = 0;
+  r->step_seen = 0;
   r->load_value = (uint32_t)freq;
 }
 
@@ -178,11 +190,11 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
     r->armed = 0;
     r->pending = 0;
   }
-  if (tok) r->epoch = (hdr >> 4) & 15;
   uint32_t theta = r->phase, delta = 0;
   int stepped = 0;
   if (tok && !flush) {
     if (r->armed) steps_replaced[lane]++;
+    if (r->pending) r->crossed = 1;
     r->armed = 1;
     r->count = gdelay & 255;
     r->step = (uint32_t)fstep;
@@ -191,6 +203,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
     if (r->count == 0) {
       delta += r->step;
       stepped = 1;
+      if (r->pending) r->step_seen = 1;
       r->armed = 0;
       steps_applied[lane]++;
     } else {
@@ -199,10 +212,16 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
   }
   if (ontime) {
     if (r->pending && r->load_sym == r->sym) {
-      if (r->load_tag == ((r->epoch << 2) | r->rcnt)) {
+      if (r->load_rcnt == r->rcnt) {
         delta += r->load_value;
         loads_applied[lane]++;
         if (stepped) both[lane]++;
+        /* a hitless token passed while the estimate was in flight */
+        if (r->crossed) {
+          carried[lane]++;
+          if (r->armed) carried_pending[lane]++;
+          if (r->step_seen) carried_applied[lane]++;
+        }
       } else {
         drops[lane]++;
       }

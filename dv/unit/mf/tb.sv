@@ -24,7 +24,6 @@ module tb;
   import "DPI-C" function void mf_model_est(
     input int lane,
     input int ch,
-    input int epoch,
     input int rcnt,
     input int sym,
     input int freq
@@ -46,6 +45,9 @@ module tb;
   import "DPI-C" function int mf_model_replaced(input int lane);
   import "DPI-C" function int mf_model_step_flushes(input int lane);
   import "DPI-C" function int mf_model_both(input int lane);
+  import "DPI-C" function int mf_model_carried(input int lane);
+  import "DPI-C" function int mf_model_carried_pending(input int lane);
+  import "DPI-C" function int mf_model_carried_applied(input int lane);
   import "DPI-C" function real mf_model_double_i();
   import "DPI-C" function real mf_model_double_q();
   import "DPI-C" function void mf_gen_init(
@@ -87,7 +89,6 @@ module tb;
   reg [N*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
   reg [LANES-1:0] car_est_vld;
   reg [LANES*MCD_CH_W-1:0] car_est_ch;
-  reg [LANES*MCD_EPOCH_W-1:0] car_est_epoch;
   reg [LANES*MCD_RCNT_W-1:0] car_est_rcnt;
   reg [LANES*MCD_FB_SYM_W-1:0] car_est_sym;
   reg [LANES*MCD_CFREQ_W-1:0] car_est_freq;
@@ -117,7 +118,6 @@ module tb;
           .ctl_mf_gdelay(ctl_mf_gdelay),
           .car_est_vld(car_est_vld[ln]),
           .car_est_ch(car_est_ch[ln*MCD_CH_W+:MCD_CH_W]),
-          .car_est_epoch(car_est_epoch[ln*MCD_EPOCH_W+:MCD_EPOCH_W]),
           .car_est_rcnt(car_est_rcnt[ln*MCD_RCNT_W+:MCD_RCNT_W]),
           .car_est_sym(car_est_sym[ln*MCD_FB_SYM_W+:MCD_FB_SYM_W]),
           .car_est_freq(car_est_freq[ln*MCD_CFREQ_W+:MCD_CFREQ_W]),
@@ -199,8 +199,7 @@ module tb;
   int plan_sym[N];
   int plan_freq[N];
 
-  // epoch of every symbol and the lane that counted it
-  int symbol_epoch[N][256];
+  // lane that counted the symbols of each channel
   int count_lane[N];
 
   // estimate of a moving channel on the lane it left
@@ -310,7 +309,6 @@ module tb;
     int cand [$];
     int c;
     int k;
-    int e;
     int r;
     int freq;
     bit go;
@@ -322,7 +320,6 @@ module tb;
       if (plan_vld[x] && count_lane[x] == l && !suspended[x] && symbols[x] > plan_sym[x])
         cand.push_back(x);
     end
-    e = 0;
     r = 0;
     if (left_vld[l]) begin
       c = left_ch[l];
@@ -365,22 +362,15 @@ module tb;
         go = 1'b1;
       end
     end
-    if (go) begin
-      e = symbol_epoch[c][k%256];
-      r = rcnt[l][c];
-    end
-    if (go && int'($urandom % 1000) < wrong_tag_per_mille) begin
-      if ($urandom % 2) e = (e + random_range(1, 15)) % 16;
-      else r = (r + random_range(1, 3)) % 4;
-    end
+    if (go) r = rcnt[l][c];
+    if (go && int'($urandom % 1000) < wrong_tag_per_mille) r = (r + random_range(1, 3)) % 4;
     car_est_vld[l] <= go;
     car_est_ch[l*MCD_CH_W+:MCD_CH_W] <= go ? c[MCD_CH_W-1:0] : MCD_CH_W'($urandom);
-    car_est_epoch[l*MCD_EPOCH_W+:MCD_EPOCH_W] <= e[MCD_EPOCH_W-1:0];
     car_est_rcnt[l*MCD_RCNT_W+:MCD_RCNT_W] <= r[MCD_RCNT_W-1:0];
     car_est_sym[l*MCD_FB_SYM_W+:MCD_FB_SYM_W] <= k[MCD_FB_SYM_W-1:0];
     car_est_freq[l*MCD_CFREQ_W+:MCD_CFREQ_W] <= freq;
     if (go) begin
-      mf_model_est(l, c, e, r, k % 256, freq);
+      mf_model_est(l, c, r, k % 256, freq);
       estimates++;
     end
   endtask
@@ -455,10 +445,7 @@ module tb;
         plan_freq[ch] = -107374182;
       end
     end
-    if (flags & 8) begin
-      symbol_epoch[ch][symbols[ch]%256] = epoch[ch];
-      symbols[ch]++;
-    end
+    if (flags & 8) symbols[ch]++;
 
     if (gen_id[ch] >= 0) begin
       mf_gen_next(gen_id[ch], sample_i, sample_q);
@@ -542,7 +529,10 @@ module tb;
         3: sum += mf_model_steps(l);
         4: sum += mf_model_replaced(l);
         5: sum += mf_model_step_flushes(l);
-        default: sum += mf_model_both(l);
+        6: sum += mf_model_both(l);
+        7: sum += mf_model_carried(l);
+        8: sum += mf_model_carried_pending(l);
+        default: sum += mf_model_carried_applied(l);
       endcase
     end
     return sum;
@@ -570,7 +560,6 @@ module tb;
     ctl_mf_fstep = '0;
     ctl_mf_gdelay = '0;
     car_est_ch = '0;
-    car_est_epoch = '0;
     car_est_rcnt = '0;
     car_est_sym = '0;
     car_est_freq = '0;
@@ -682,6 +671,14 @@ module tb;
         flush_est_per_mille = 500;
         wrong_tag_per_mille = 0;
       end
+      "mf_est_hitless": begin
+        run_cycles = 40000;
+        commit_per_mille = 40;
+        hitless_share = 100;
+        est_per_mille = 100;
+        wrong_tag_per_mille = 0;
+        flush_est_per_mille = 0;
+      end
       "mf_step": begin
         run_cycles = 60000;
         commit_per_mille = 40;
@@ -792,6 +789,8 @@ module tb;
     $display("%0d estimates sent on the lane their channel left", left_lane_estimates);
     $display("%0d steps, %0d replaced by a token, %0d discarded by a flush, %0d on a load item",
              total(3), total(4), total(5), total(6));
+    $display("%0d loads behind a hitless token, %0d with its step pending, %0d after its step",
+             total(7), total(8), total(9));
     if (g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops != total(1)) begin
       fail($sformatf(
            "checker counted %0d drops, model %0d",
@@ -835,6 +834,12 @@ module tb;
       end
       "mf_est_tag": begin
         if (total(1) < 20) fail("too few drops");
+        if (total(7) == 0) fail("no estimate loaded behind a hitless token");
+      end
+      "mf_est_hitless": begin
+        if (total(1) != 0) fail("an estimate of the current restart was dropped");
+        if (total(7) < 50 || total(8) < 5 || total(9) < 5)
+          fail("too few estimates in flight across a hitless step");
       end
       "mf_est_flush": begin
         if (total(2) < 20) fail("too few estimates discarded by a flush");
