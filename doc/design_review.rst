@@ -185,7 +185,7 @@ lock rule) was reviewed in the same way and gave these rows.
      - An estimate sent before a flush lands after it. QPSK acquiring at +8%
        is retuned by 5%, and the new epoch starts with a word 3% wrong.
      - high
-     - Every update sent up the lane carries epoch and restart count, and the
+     - Every update sent up the lane carries the restart count, and the
        receiver drops a mismatch. A flush discards a pending load.
      - mf_est_tag, mf_est_flush, car_tags, eq_fb_tag; commit_while_acquiring
    * - A2

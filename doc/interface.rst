@@ -553,6 +553,10 @@ an admitted set. The bring-up set of the example above (R = 8, hb = 1,
 sps = 4.0, P = 2^22) has D2 = 803 and G = 13, and a step of dFREQ = +1000 gives
 S = +32000.
 
+A hitless commit made while the channel acquires keeps its coarse estimate. An
+estimate that is on its way back to mcd_mf when the token passes is still
+applied, and both it and the step are added to the word.
+
 A commit that sets MODE.OFF gates the channel's input from the commit point. Its
 epoch and STATUS.ENABLED change at the commit point, and the symbols already in
 the lanes are delivered with the old epoch. A commit that moves a channel to

@@ -167,17 +167,20 @@ Two kinds of update flow from mcd_car back to an earlier unit of the same lane:
 the decision error and mode of every symbol to mcd_eq (``car_fb_*``), and the
 coarse frequency estimate of an acquisition to mcd_mf (``car_est_*``). Each is
 tagged with the symbol index k modulo 256, where symbols (on-time items) are
-counted from 0 at the channel's last flush, and with the sender's epoch and
-restart count for that symbol.
+counted from 0 at the channel's last flush, and with the sender's restart count
+for that symbol.
 
 Every lane unit from mcd_mf on keeps per channel a restart count of
 MCD_RCNT_W = 2 bits, which advances on every item with flush as it enters the
-unit. An item with tok sets the unit's active epoch. A receiver compares the
-tag with its own active epoch and restart count at the item where it applies
-the update. A mismatch means that a commit or restart passed the receiver after
-the update's symbol, so the update is dropped, and the checker of the
-receiving unit counts the drop in simulation. A flush also discards any load
-already accepted but not yet applied.
+unit. A receiver compares the tag with its own restart count at the item where
+it applies the update. A mismatch means that a flushing commit or a restart
+passed the receiver after the update's symbol, so the update is dropped, and
+the checker of the receiving unit counts the drop in simulation. A flush also
+discards any load already accepted but not yet applied. The epoch is not
+compared, because a hitless commit advances it while every loop keeps its
+state. An update in flight across a hitless token therefore still lands, and
+the estimate is added to the coarse derotator's word, so a hitless step added
+in the same interval is kept.
 
 mcd_eq applies the error of symbol k in the tap update it makes at the on-time
 item of symbol k + MCD_FB_DELAY, with MCD_FB_DELAY = 4. The error is the

@@ -21,7 +21,6 @@ module mcd_eq #(
     input wire [17:0] car_fb_err_i,
     input wire [17:0] car_fb_err_q,
     input wire        car_fb_track,
-    input wire [ 3:0] car_fb_epoch,
     input wire [ 1:0] car_fb_rcnt,
 
     output wire        eq_vld,
@@ -317,7 +316,6 @@ module mcd_eq #(
   reg [MCD_SW-1:0] eq_fb_err_i_r;
   reg [MCD_SW-1:0] eq_fb_err_q_r;
   reg eq_fb_track_r;
-  reg [MCD_EPOCH_W-1:0] eq_fb_epoch_r;
   reg [MCD_RCNT_W-1:0] eq_fb_rcnt_r;
 
   always @(posedge clk or negedge rst_n) begin
@@ -334,7 +332,6 @@ module mcd_eq #(
     eq_fb_err_i_r <= car_fb_err_i;
     eq_fb_err_q_r <= car_fb_err_q;
     eq_fb_track_r <= car_fb_track;
-    eq_fb_epoch_r <= car_fb_epoch;
     eq_fb_rcnt_r <= car_fb_rcnt;
   end
 
@@ -358,7 +355,7 @@ module mcd_eq #(
 
   wire [SLOT_AW-1:0] eq_fb_waddr = {eq_fb_ch_r, eq_fb_sym_r[MCD_EQ_SLOT_W-1:0]};
   wire [MCD_EQ_FB_W-1:0] eq_fb_wdata = {
-    eq_fb_sym_r, eq_fb_epoch_r, eq_fb_rcnt_r, eq_fb_track_r, eq_fb_code_q, eq_fb_code_i
+    eq_fb_sym_r, eq_fb_rcnt_r, eq_fb_track_r, eq_fb_code_q, eq_fb_code_i
   };
   wire eq_cma_we;
   wire [SLOT_AW-1:0] eq_cma_waddr;
@@ -458,15 +455,13 @@ module mcd_eq #(
   wire [MCD_EQ_ECODE_W-1:0] eq_fb_code_s4 = eq_fb_rdata_s4[0+:MCD_EQ_ECODE_W];
   wire eq_track_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TRACK];
   wire [MCD_RCNT_W-1:0] eq_fb_rcnt_s4 = eq_fb_rdata_s4[MCD_EQ_FB_RCNT_LSB+:MCD_RCNT_W];
-  wire [MCD_EPOCH_W-1:0] eq_fb_epoch_s4 = eq_fb_rdata_s4[MCD_EQ_FB_EPOCH_LSB+:MCD_EPOCH_W];
   wire [MCD_FB_SYM_W-1:0] eq_fb_tag_s4 = eq_fb_rdata_s4[MCD_EQ_FB_TAG_LSB+:MCD_FB_SYM_W];
   wire eq_fb_due_s4 = eq_vld_s4 & eq_ontime_s4 & ~eq_flush_s4 & eq_due_s4;
-  wire eq_fb_match_s4 = (eq_fb_epoch_s4 == eq_hdr_s4[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]) &&
-      (eq_fb_rcnt_s4 == eq_rcnt_s4);
+  wire eq_fb_match_s4 = eq_fb_rcnt_s4 == eq_rcnt_s4;
   wire [MCD_FB_SYM_W-1:0] eq_fb_want_s4 = eq_sym_s4 - MCD_FB_DELAY[MCD_FB_SYM_W-1:0];
   wire eq_fb_tag_ok_s4 = eq_fb_tag_s4 == eq_fb_want_s4;
 
-  // a word of another epoch or restart is dropped, one with the wrong symbol is
+  // a word of another restart is dropped, one with the wrong symbol is
   // skipped and reported by the checker
   wire eq_upd_ontime_s4 = eq_fb_due_s4 & eq_fb_match_s4 & eq_fb_tag_ok_s4 & eq_hold_done_s4 &
       ~eq_cfg_s4[MCD_EQ_CFG_FREEZE];

@@ -219,7 +219,6 @@ module mcd_top #(
       wire [MCD_SW-1:0] car_fb_err_i;
       wire [MCD_SW-1:0] car_fb_err_q;
       wire car_fb_track;
-      wire [MCD_EPOCH_W-1:0] car_fb_epoch;
       wire [MCD_RCNT_W-1:0] car_fb_rcnt;
       wire car_est_vld;
       wire [MCD_CH_W-1:0] car_est_ch;
@@ -321,7 +320,6 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
-          .car_fb_epoch(car_fb_epoch),
           .car_fb_rcnt(car_fb_rcnt),
           .eq_vld(eq_vld),
           .eq_hdr(eq_hdr),
@@ -360,7 +358,7 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
-          .car_fb_epoch(car_fb_epoch),
+          .car_fb_epoch(),
           .car_fb_rcnt(car_fb_rcnt),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),

@@ -7,8 +7,8 @@ Both run on the 2-sps matched-filter stream from mcd_mf. The taps adapt by the
 constant modulus algorithm (CMA) while the channel acquires, and by
 decision-directed delayed LMS once mcd_car reports that it tracks. mcd_car
 computes the decision error and returns it on the ``car_fb_*`` port, tagged with
-the symbol index, the epoch and the restart count, and mcd_eq applies it at a
-fixed symbol offset. Every item is forwarded, so the unit has one output item per
+the symbol index and the restart count, and mcd_eq applies it at a fixed symbol
+offset. Every item is forwarded, so the unit has one output item per
 input item and a fixed latency. Only the on-time items carry an equalized
 symbol, because mcd_car uses no other.
 
@@ -19,7 +19,7 @@ symbol, because mcd_car uses no other.
                    |             +-> eq_mf      +-> regressor --> tap update
                    +-- detector on on-time x                      ^   |
                                                                   |   +-> CMA error -> slots
-   car_fb_* (decision error, mode, symbol, epoch, restart) -> slots+
+   car_fb_* (decision error, mode, symbol, restart) -> slots+
 
 All arithmetic below is on two's complement integers. floor() rounds towards
 minus infinity, so floor(a / 2^s) is an arithmetic right shift.
@@ -72,10 +72,6 @@ committed EQ and AGC registers of every channel, channel n at bits
      - in
      - 1
      - the symbol was made in tracking mode
-   * - car_fb_epoch
-     - in
-     - 4
-     - epoch of the symbol in mcd_car
    * - car_fb_rcnt
      - in
      - 2
@@ -275,8 +271,8 @@ Feedback
 --------
 
 mcd_car returns, for every on-time item it receives, one feedback word with the
-symbol index k modulo 256, the error, the mode, and the epoch and restart count
-of that symbol in mcd_car. mcd_eq keeps the last four words of every channel in
+symbol index k modulo 256, the error, the mode, and the restart count of that
+symbol in mcd_car. mcd_eq keeps the last four words of every channel in
 slots indexed by k modulo 4, and its own CMA errors likewise, and reads slot k
 modulo 4 at the on-time item of symbol k for the update, which then holds the
 word of symbol k - 4. The feedback of symbol k must arrive with ``car_fb_vld``
@@ -286,12 +282,11 @@ cycles apart, that is early enough for the on-time item of symbol k + 4.
 
 mcd_eq keeps a restart count R of 2 bits per channel. It is 0 after reset and
 advances by one, modulo 4, on every item with flush as the item enters the
-unit, before the item is processed. The active epoch is the epoch of the last
-item with tok. At the on-time item of symbol k >= 4 of a channel, the word in
-slot k modulo 4 is judged against the epoch field of that item's header and the
-count R after that item has entered:
+unit, before the item is processed. At the on-time item of symbol k >= 4 of a
+channel, the word in slot k modulo 4 is judged against the count R after that
+item has entered:
 
-1. When the word's epoch or restart count differs, the word is dropped. A
+1. When the word's restart count differs, the word is dropped. A flushing
    commit or a restart passed mcd_eq after the word's symbol, so the word
    belongs to a channel state that no longer exists. The update is skipped and
    the checker counts the drop.
@@ -300,8 +295,9 @@ count R after that item has entered:
    reports a fault.
 3. Otherwise the word is applied, subject to FREEZE and the hold.
 
-After a hitless commit the four words sent before the token reached mcd_car are
-dropped by rule 1, so the taps miss four updates. After a flush no word is read
+A hitless commit advances the epoch but not R, and the taps keep their state, so
+the words sent before the token reached mcd_car are applied as usual. After a
+flush no word is read
 before symbol 4, by which time the slots hold the words of the new symbols 0 to
 3. A flush does not clear the slots. The AGC and the output are never affected
 by a drop or a fault.
@@ -331,8 +327,7 @@ are used for that item and every later item of the channel. An item with flush
 clears the channel's context before it is processed: G returns to 0x20000, the
 symbol count to 0, the delay line to zero and the taps to their initial values,
 and advances the restart count. The feedback and CMA slots are not cleared, as
-described above. A hitless token loads the active fields and the epoch and keeps
-every state.
+described above. A hitless token loads the active fields and keeps every state.
 
 Pipeline
 --------
@@ -443,9 +438,9 @@ The checker mcd_eq_chk is bound to every mcd_eq. It asserts:
 * a flushing item is an on-time item, and otherwise the items of a channel
   alternate between on-time items and other items;
 * every item leaves after 13 cycles with its header, and no output is unknown;
-* every feedback word that is judged has a known symbol index, epoch and
-  restart count, and one whose epoch and restart count match holds the symbol
-  index k - 4 modulo 256;
+* every feedback word that is judged has a known symbol index and restart
+  count, and one whose restart count matches holds the symbol index k - 4
+  modulo 256;
 * the channel of a feedback is below NUM_CHANNELS;
 * no bank is read and written at the same word in one cycle.
 
@@ -486,10 +481,11 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
      - flushing token with new settings and a restart in mid-run
      - bit-exact, and equal to a second model started at the flush
    * - eq_fb_tag
-     - one feedback with a wrong symbol index, one lost, one with a stale epoch
-       and one with a stale restart count
+     - one feedback with a wrong symbol index, one lost, two with a stale
+       restart count, and a hitless commit at symbol 400
      - exactly two faults and the model's count of drops in the checker, the
-       four updates skipped
+       four updates skipped, and the four words of symbols 396 to 399 applied
+       in the new epoch
    * - eq_corners
      - clipped, tiny and unstable settings
      - bit-exact, every saturation and gain limit reached

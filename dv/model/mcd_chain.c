@@ -719,8 +719,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
-    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
+    int tag_ok = e->fb_rcnt[slot] == e->rcnt && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er = track ? e->fb_re[slot] : e->cma_re[slot];
@@ -742,8 +741,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     double cm = sat(c, 2048.0 - shr(c, tr * tr + ti * ti, 3), 13);
     e->cma_re[slot] = sat(c, rnd(c, tr * cm, 5), 16);
     e->cma_im[slot] = sat(c, rnd(c, ti * cm, 5), 16);
-    /* the word mcd_car returns for this symbol carries this epoch and restart count */
-    e->fb_epoch[slot] = it->epoch;
+    /* the word mcd_car returns for this symbol carries this restart count */
     e->fb_rcnt[slot] = e->rcnt;
     e->sym = k + 1;
   }
@@ -1133,7 +1131,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   eq->fb_im[slot] = sat(c, qi - xb, 18);
   eq->fb_track[slot] = p->track;
   eq->fb_tag[slot] = (int)(p->sym & 255);
-  eq->fb_epoch[slot] = p->epoch;
   eq->fb_rcnt[slot] = p->rcnt;
   p->sym++;
 

@@ -114,7 +114,6 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
-  int fb_epoch[4];
   int fb_rcnt[4];
   int rcnt;
 } eq_state_t;

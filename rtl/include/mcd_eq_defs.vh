@@ -71,11 +71,10 @@ localparam integer MCD_EQ_SHIFT_W = 5;
 
 // context words
 localparam integer MCD_EQ_ECODE_W = 2 * MCD_EQ_QW;
-// feedback slot: {sym, epoch, rcnt, track, err q, err i}
+// feedback slot: {sym, rcnt, track, err q, err i}
 localparam integer MCD_EQ_FB_TRACK = MCD_EQ_ECODE_W;
 localparam integer MCD_EQ_FB_RCNT_LSB = MCD_EQ_ECODE_W + 1;
-localparam integer MCD_EQ_FB_EPOCH_LSB = MCD_EQ_FB_RCNT_LSB + 2;
-localparam integer MCD_EQ_FB_TAG_LSB = MCD_EQ_FB_EPOCH_LSB + 4;
+localparam integer MCD_EQ_FB_TAG_LSB = MCD_EQ_FB_RCNT_LSB + 2;
 localparam integer MCD_EQ_FB_W = MCD_EQ_FB_TAG_LSB + 8;
 // pending half update: {valid, shift, err q, err i}
 localparam integer MCD_EQ_PEND_SHIFT_LSB = MCD_EQ_ECODE_W;

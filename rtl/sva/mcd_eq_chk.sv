@@ -20,7 +20,6 @@ module mcd_eq_chk #(
     input logic       fb_due_s4,
     input logic       fb_match_s4,
     input logic [7:0] fb_tag_s4,
-    input logic [3:0] fb_epoch_s4,
     input logic [1:0] fb_rcnt_s4,
 
     input logic               gctx_we,
@@ -216,11 +215,11 @@ module mcd_eq_chk #(
 
   a_fb_known :
   assert property (@(posedge clk) disable iff (!rst_n) due_pipe[3] |-> !$isunknown(
-      {fb_tag_s4, fb_epoch_s4, fb_rcnt_s4}
+      {fb_tag_s4, fb_rcnt_s4}
   ))
   else $error("mcd_eq: feedback slot unknown at symbol %0d", want_tag_pipe[3] + 8'(MCD_FB_DELAY));
 
-  // a word of the same epoch and restart must be the one of symbol k - 4
+  // a word of the same restart must be the one of symbol k - 4
   a_fb_tag :
   assert property (@(posedge clk) disable iff (!rst_n) due_pipe[3] && fb_match_s4 |->
       fb_tag_s4 == want_tag_pipe[3])
@@ -280,7 +279,6 @@ bind mcd_eq mcd_eq_chk #(
     .fb_due_s4(eq_fb_due_s4),
     .fb_match_s4(eq_fb_match_s4),
     .fb_tag_s4(eq_fb_tag_s4),
-    .fb_epoch_s4(eq_fb_epoch_s4),
     .fb_rcnt_s4(eq_fb_rcnt_s4),
     .gctx_we(eq_vld_s1),
     .gctx_waddr(eq_idx_s1),

@@ -65,6 +65,7 @@ typedef struct {
   int target, rate, cma, lms, freeze;
 } eq_cfg_t;
 
+/* the epoch is that of the symbol in mcd_car and is not sent, only counted */
 typedef struct {
   int tag, epoch, rcnt, track;
   int64_t err_i, err_q;
@@ -121,6 +122,7 @@ static int64_t quant(int64_t v) {
 }
 
 static long fb_drops;
+static long fb_carried;
 
 static void eq_cma_error(int64_t y_i, int64_t y_q, int64_t *e_i, int64_t *e_q) {
   int64_t t_i = fshift(y_i, 6), t_q = fshift(y_q, 6);
@@ -188,14 +190,14 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
     int hold = 1 << (st->act.rate + 2 < 10 ? st->act.rate + 2 : 10);
     if (st->age >= FB_DELAY) {
       fb_slot_t *fb = &st->fb[slot];
-      int epoch = (hdr >> HDR_EPOCH_LSB) & 15;
-      if (fb->epoch != epoch || fb->rcnt != st->rcnt) {
+      if (fb->rcnt != st->rcnt) {
         fb_drops++;
       } else if (fb->tag != ((st->sym - FB_DELAY) & 255)) {
         *tag_fault = 1;
       } else if (!st->act.freeze && st->age >= hold) {
         int64_t e_i, e_q;
         int s;
+        if (fb->epoch != ((hdr >> HDR_EPOCH_LSB) & 15)) fb_carried++;
         if (fb->track) {
           e_i = quant(fb->err_i);
           e_q = quant(fb->err_q);
@@ -431,7 +433,7 @@ typedef struct {
   long syms;
   long sym_total;
   /* events at symbol counts of the generator */
-  long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_epoch_at, stale_rcnt_at;
+  long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_rcnt_at;
   eq_cfg_t flush_cfg, hitless_cfg;
   int pending_hdr;
   /* statistics */
@@ -497,7 +499,7 @@ static void chan_init(chan_t *c, int order, double amp, double snr, const double
   c->epoch = rng_range(0, 15);
   c->sym_total = syms;
   c->flush_at = c->restart_at = c->hitless_at = c->drop_at = c->badtag_at = -1;
-  c->stale_epoch_at = c->stale_rcnt_at = -1;
+  c->stale_rcnt_at = -1;
   c->twin_of = -1;
   for (int w = 0; w < WIN_MAX; w++) c->win_from[w] = c->win_to[w] = -1;
   c->settle_bad_last = -1;
@@ -515,6 +517,7 @@ int eqm_init(const char *name, int seed, int channels) {
   tag_faults_planned = 0;
   drops_planned = 0;
   fb_drops = 0;
+  fb_carried = 0;
   fail_msg[0] = 0;
   memset(sat_hits, 0, sizeof sat_hits);
   gain_low_hits = gain_high_hits = 0;
@@ -708,8 +711,11 @@ int eqm_init(const char *name, int seed, int channels) {
         cfg.freeze = 0;
         chan_init(&chans[k], 4, 5000.0, 30.0, &one, &zero, 1, &cfg, 100, 800);
       }
+      /* the words of symbols 396 to 399 are applied in the epoch after the hitless commit */
       chans[0].badtag_at = 300;
-      chans[0].stale_epoch_at = 400;
+      chans[0].hitless_cfg = cfg;
+      chans[0].hitless_at = 400;
+      chans[0].stale_rcnt_at = 450;
       tag_faults_planned++;
       drops_planned++;
       if (num_ch > 1) {
@@ -790,7 +796,7 @@ static void stats_symbol(chan_t *c, long k, int64_t x_i, int64_t x_q, int64_t y_
  */
 void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, int *exp_mf_i,
               int *exp_mf_q, int *fb_valid, int *fb_sym, int *fb_err_i, int *fb_err_q,
-              int *fb_track, int *fb_epoch, int *fb_rcnt, int *fb_send) {
+              int *fb_track, int *fb_rcnt, int *fb_send) {
   chan_t *c = &chans[ch];
   int ontime = (c->items & 1) == 0;
   int h = 0;
@@ -853,9 +859,10 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
   if (c->fresh_on) {
     int64_t fy_i, fy_q, fx_i, fx_q;
     int fsym, ffault;
-    long keep_drops = fb_drops;
+    long keep_drops = fb_drops, keep_carried = fb_carried;
     eq_step(&c->fresh, h, &c->committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
     fb_drops = keep_drops;
+    fb_carried = keep_carried;
     if (fy_i != y_i || fy_q != y_q || fx_i != x_i || fx_q != x_q) c->fresh_mismatch++;
   }
 
@@ -879,7 +886,6 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     int send = 1;
     if (c->syms == c->badtag_at) tag = (sym + 128) & 255;
     if (c->syms == c->drop_at) send = 0;
-    if (c->syms == c->stale_epoch_at) epoch = (epoch + 15) & 15;
     if (c->syms == c->stale_rcnt_at) rcnt = (rcnt + 3) & 3;
     if (send) {
       fb_slot_t *f = &c->st.fb[sym & 3];
@@ -897,7 +903,6 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     *fb_err_i = (int)e_i;
     *fb_err_q = (int)e_q;
     *fb_track = track;
-    *fb_epoch = epoch;
     *fb_rcnt = rcnt;
     stats_symbol(c, sym, x_i, x_q, y_i, y_q, err2);
     c->syms++;
@@ -992,6 +997,11 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
     }
   }
   printf("feedback words dropped: model %ld, checker %d\n", fb_drops, observed_drops);
+  printf("feedback words applied in the epoch after their symbol's: %ld\n", fb_carried);
+  if (test_id == T_FBTAG && fb_carried != 4) {
+    snprintf(m, 512, "%ld feedback words applied across the hitless commit, 4 expected", fb_carried);
+    return 0;
+  }
   if (fb_drops != observed_drops || (test_id == T_FBTAG && fb_drops != drops_planned) ||
       (drops_planned > 0 && fb_drops < drops_planned)) {
     snprintf(m, 512, "feedback drops: planned %ld, model %ld, checker %d", drops_planned, fb_drops,

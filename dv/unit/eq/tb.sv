@@ -34,7 +34,6 @@ module tb;
     output int fb_err_i,
     output int fb_err_q,
     output int fb_track,
-    output int fb_epoch,
     output int fb_rcnt,
     output int fb_send
   );
@@ -65,7 +64,6 @@ module tb;
   logic [17:0] car_fb_err_i;
   logic [17:0] car_fb_err_q;
   logic car_fb_track;
-  logic [3:0] car_fb_epoch;
   logic [1:0] car_fb_rcnt;
   wire eq_vld;
   wire [12:0] eq_hdr;
@@ -91,7 +89,6 @@ module tb;
       .car_fb_err_i(car_fb_err_i),
       .car_fb_err_q(car_fb_err_q),
       .car_fb_track(car_fb_track),
-      .car_fb_epoch(car_fb_epoch),
       .car_fb_rcnt(car_fb_rcnt),
       .eq_vld(eq_vld),
       .eq_hdr(eq_hdr),
@@ -117,7 +114,6 @@ module tb;
     int fb_err_i;
     int fb_err_q;
     int fb_track;
-    int fb_epoch;
     int fb_rcnt;
   } expect_t;
 
@@ -129,7 +125,6 @@ module tb;
     int err_i;
     int err_q;
     int track;
-    int epoch;
     int rcnt;
   } fb_t;
 
@@ -204,7 +199,7 @@ module tb;
     begin
       int hdr, in_i, in_q;
       eqm_item(pick, hdr, in_i, in_q, e.y_i, e.y_q, e.x_i, e.x_q, e.fb_valid, e.fb_sym, e.fb_err_i,
-               e.fb_err_q, e.fb_track, e.fb_epoch, e.fb_rcnt, e.fb_send);
+               e.fb_err_q, e.fb_track, e.fb_rcnt, e.fb_send);
       e.hdr   = hdr;
       e.model = pick;
       e.due   = cycle + LATENCY;
@@ -227,7 +222,6 @@ module tb;
     car_fb_err_i = 18'($urandom);
     car_fb_err_q = 18'($urandom);
     car_fb_track = 1'($urandom);
-    car_fb_epoch = 4'($urandom);
     car_fb_rcnt = 2'($urandom);
     if (fb_queue.size() > 0 && fb_queue[0].due <= cycle) begin
       fb_t f = fb_queue.pop_front();
@@ -239,7 +233,6 @@ module tb;
       car_fb_err_i = 18'(f.err_i);
       car_fb_err_q = 18'(f.err_q);
       car_fb_track = 1'(f.track);
-      car_fb_epoch = 4'(f.epoch);
       car_fb_rcnt = 2'(f.rcnt);
       fb_sent++;
     end
@@ -293,7 +286,6 @@ module tb;
           f.err_i = e.fb_err_i;
           f.err_q = e.fb_err_q;
           f.track = e.fb_track;
-          f.epoch = e.fb_epoch;
           f.rcnt = e.fb_rcnt;
           fb_queue.push_back(f);
         end
@@ -381,7 +373,6 @@ module tb;
     car_fb_err_i = '0;
     car_fb_err_q = '0;
     car_fb_track = 1'b0;
-    car_fb_epoch = '0;
     car_fb_rcnt = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
