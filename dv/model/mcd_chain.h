@@ -82,14 +82,12 @@ typedef struct {
   double dphase;
   double dword;
   int sym;
-  int epoch;
   int rcnt;
   int step_armed;
   int step_count;
   double step_value;
   int load_pending;
   int load_sym;
-  int load_epoch;
   int load_rcnt;
   double load_value;
   int dropped;
@@ -116,7 +114,6 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
-  int fb_epoch[4];
   int fb_rcnt[4];
   int rcnt;
 } eq_state_t;
