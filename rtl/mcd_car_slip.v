@@ -78,7 +78,14 @@ module mcd_car_slip (
     {(CAR_TURN_W - CAR_OCT_W) {slip_step[CAR_OCT_W-1]}}, slip_step
   };
   wire slip_move = slip_big && slip_valid && !slip_half;
-  wire signed [CAR_TURN_W-1:0] slip_pos = slip_move ? slip_turn + slip_step_ext : slip_turn;
+
+  // the first window places the turn at its own octant, measured from the decisions
+  wire slip_first = slip_big && !slip_valid;
+  wire signed [CAR_TURN_W-1:0] slip_octant_ext = {
+    {(CAR_TURN_W - CAR_OCT_W) {slip_octant[CAR_OCT_W-1]}}, slip_octant
+  };
+  wire signed [CAR_TURN_W-1:0] slip_pos = slip_first ? slip_octant_ext :
+      slip_move ? slip_turn + slip_step_ext : slip_turn;
   wire slip_up = slip_pos >= TURN_UP;
   wire slip_down = slip_pos <= TURN_DOWN;
 

@@ -760,7 +760,7 @@ flag set before it, with Sc and Ss including the symbol's terms:
    o = 1, 3, 5, 7 otherwise, for (Sc >= 0, Ss >= 0), (< 0, >= 0),
                 (< 0, < 0), (>= 0, < 0)
    if abs(Sc) + abs(Ss) >= 16:
-       if u = 0:             o_p = o, u = 1
+       if u = 0:             o_p = o, u = 1, P = o taken as -4 to 3
        else:
            d = (o - o_p) mod 8, taken as -4 to 3
            if d != -4:       P = P + d, o_p = o
@@ -768,7 +768,10 @@ flag set before it, with Sc and Ss including the symbol's terms:
    P    = P - 8 slip
 
 A window whose phasor is too small, or which moved by half a cycle, is
-skipped. The slip is counted when the turn has passed three quarters of a
+skipped. The first window after lock places P at its own octant, so P is the
+turn of the phasor from the decisions and not from wherever it stood at lock
+(under strong phase noise it can sit three octants off while the decisions
+hold). The slip is counted when the turn has passed three quarters of a
 sector. P is then near -2, so noise around the threshold would have to move
 the phasor by another half cycle to count a slip back. With a slip the run count becomes run + 1
 when run > 0, the run sign equals the slip and w < 31, and 1 otherwise (the

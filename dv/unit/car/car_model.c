@@ -350,6 +350,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
       if (!ovalid) {
         oct = o;
         ovalid = 1;
+        tp = o >= 4 ? o - 8 : o;
       } else {
         int d = (o - oct) & 7;
         if (d != 4) {
