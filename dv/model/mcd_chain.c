@@ -1103,6 +1103,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
       if (!p->octant_valid) {
         p->octant = o;
         p->octant_valid = 1;
+        p->turn = o >= 4 ? o - 8 : o;
       } else {
         int d = ((o - p->octant) & 7) >= 4 ? ((o - p->octant) & 7) - 8 : (o - p->octant) & 7;
         if (d != -4) {
