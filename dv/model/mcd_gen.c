@@ -21,9 +21,13 @@ typedef struct {
   double freq;
   int next_step;
   int next_jump;
+  int next_gate;
+  int carrier_on;
   int64_t next_symbol;
   double ring_re[GEN_RING];
   double ring_im[GEN_RING];
+  double noise_re[GEN_RING];
+  double noise_im[GEN_RING];
   uint8_t *labels;
   int64_t labels_cap;
 } gen_ch_t;
@@ -97,6 +101,7 @@ int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *par) {
   c->phase = par->phase0;
   c->freq = par->fc + par->cfo;
   c->next_symbol = 0;
+  c->carrier_on = 1;
   c->labels_cap = 4096;
   c->labels = (uint8_t *)calloc((size_t)c->labels_cap, 1);
   gen->ch[gen->num_ch] = c;
@@ -129,9 +134,18 @@ static void gen_fill(gen_ch_t *c, int64_t k) {
     c->labels[s] = (uint8_t)label;
     double re, im;
     mcd_label_point(c->par.mod, label, &re, &im);
+    double nr = 0.0, ni = 0.0;
     if (c->noise_std > 0.0) {
-      re += c->noise_std * mcd_rng_gauss(&c->rng);
-      im += c->noise_std * mcd_rng_gauss(&c->rng);
+      nr = c->noise_std * mcd_rng_gauss(&c->rng);
+      ni = c->noise_std * mcd_rng_gauss(&c->rng);
+    }
+    /* a gated carrier shapes its noise apart, so the noise goes on while the carrier is off */
+    if (c->par.num_gates > 0) {
+      c->noise_re[s % GEN_RING] = nr;
+      c->noise_im[s % GEN_RING] = ni;
+    } else {
+      re += nr;
+      im += ni;
     }
     c->ring_re[s % GEN_RING] = re;
     c->ring_im[s % GEN_RING] = im;
@@ -148,7 +162,7 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
   }
   if (k_lo < 0) k_lo = 0;
   gen_fill(c, k_hi);
-  double sr = 0.0, si = 0.0;
+  double sr = 0.0, si = 0.0, wr = 0.0, wi = 0.0;
   for (int64_t k = k_lo; k <= k_hi; k++) {
     double x = (u - (double)k + GEN_SPAN) * GEN_OVERSAMPLE;
     int idx = (int)floor(x);
@@ -157,6 +171,19 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
     double h = c->table[idx] + f * (c->table[idx + 1] - c->table[idx]);
     sr += h * c->ring_re[k % GEN_RING];
     si += h * c->ring_im[k % GEN_RING];
+    wr += h * c->noise_re[k % GEN_RING];
+    wi += h * c->noise_im[k % GEN_RING];
+  }
+
+  /* carrier switched off and on at the gate indices */
+  while (c->next_gate < c->par.num_gates && c->par.gate_idx[c->next_gate] <= n) {
+    c->carrier_on = !c->carrier_on;
+    c->next_gate++;
+  }
+  if (c->par.num_gates > 0) {
+    if (!c->carrier_on) sr = si = 0.0;
+    sr += wr;
+    si += wi;
   }
 
   while (c->next_step < c->par.num_steps && c->par.step_idx[c->next_step] <= n) {
@@ -171,6 +198,7 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
   *out_re = c->amplitude * (sr * cr - si * ci);
   *out_im = c->amplitude * (sr * ci + si * cr);
   c->phase += 2.0 * M_PI * c->freq / fs;
+  if (n >= c->par.ramp_from && n < c->par.ramp_to) c->freq += c->par.ramp_hz;
   if (c->par.pn_std > 0.0) c->phase += c->par.pn_std * mcd_rng_gauss(&c->rng);
   c->phase = fmod(c->phase, 2.0 * M_PI);
 }

@@ -107,6 +107,11 @@ typedef struct {
   int num_jumps;
   int64_t jump_idx[MCD_M_MAX_STEPS];
   double jump_rad[MCD_M_MAX_STEPS];
+  int num_gates;
+  int64_t gate_idx[MCD_M_MAX_STEPS];
+  int64_t ramp_from;
+  int64_t ramp_to;
+  double ramp_hz;
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
