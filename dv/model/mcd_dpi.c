@@ -205,6 +205,26 @@ static void add_signal(const plan_t *p) {
 
 static void check_reg(uint32_t addr, uint32_t value) { op(OP_CHECK, addr, value, 0xFFFFFFFFu); }
 
+/* events of the channels set, irq raised through IRQ_ENABLE, then cleared by W1C */
+static void channel_events(const int *chans, int n, uint32_t expect_event) {
+  uint32_t mask = 0;
+  for (int k = 0; k < n; k++) {
+    mask |= 1u << chans[k];
+    op(OP_CHECK, MCD_CH_EVENT(chans[k]), expect_event, expect_event);
+  }
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, mask, 0);
+  op(OP_CHECK, MCD_IRQ_STATUS, mask, mask);
+  op(OP_CHECK_IRQ, 0, 1, 0);
+  for (int k = 0; k < n; k++) {
+    op(OP_WRITE, MCD_CH_EVENT(chans[k]), 0x3Fu, 0);
+    op(OP_CHECK, MCD_CH_EVENT(chans[k]), 0, 0x3Fu);
+  }
+  op(OP_CHECK, MCD_IRQ_STATUS, 0, mask);
+  op(OP_CHECK_IRQ, 0, 0, 0);
+  op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+}
+
 static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
   uint32_t mask = 0;
   for (int k = 0; k < n; k++) {
@@ -236,6 +256,20 @@ static int plan_mod(const char *name) {
 #define CAR_LOCK_SYMBOLS_8PSK 6148
 #define CAR_MAX_SEG 16
 #define CAR_PULLIN_8PSK 0.078
+#define CAR_SYM40 10
+#define CAR_OFF_AT 4500
+#define CAR_OFF_SPAN 2000
+#define CAR_RAMP 6.4e-8
+#define CAR_RAMP_SPAN 3000
+#define CAR_PN_STD 0.006
+#define CAR_PN_SPAN 12000
+#define CAR_EST_MID 4
+#define CAR_TURN_WINDOW 64
+#define CAR_EST_LOAD 8
+#define CAR_OFF_DROP 767
+#define CAR_ONE_SIGN 4
+#define CAR_SLIP_LOCK_DELAY 0
+#define CAR_ONE_SIGN_SPAN 1984
 
 typedef struct {
   int used;
@@ -256,6 +290,14 @@ typedef struct {
   double cfo;
   double esn0;
   int drop_window;
+  int ser_windows;
+  int64_t off_sample;
+  int64_t on_sample;
+  int64_t step_sample;
+  int min_slips;
+  int count_turns;
+  int est_window;
+  int lock_rule;
 } car_ch_t;
 
 static struct {
@@ -280,7 +322,6 @@ typedef struct {
   double esn0;
   double power_db;
   int salt;
-  int car_acq;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -290,8 +331,9 @@ static uint32_t car_freq_word(double hz) {
 
 static double car_symrate(const car_plan_t *p) { return MCD_M_FS / (p->cic_r * (double)(1 << p->hb) * p->sps); }
 
-/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate */
-static void car_signal(const car_plan_t *p, int num_jumps, const int64_t *jump_idx, const double *jump_rad) {
+/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate, as are the frequency steps and
+   the ramp per sample of disturb */
+static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   mcd_gen_ch_t g;
   memset(&g, 0, sizeof(g));
   g.mod = p->mod;
@@ -308,10 +350,21 @@ static void car_signal(const car_plan_t *p, int num_jumps, const int64_t *jump_i
   g.sync = MCD_RST_SYNC;
   g.frame = 256;
   g.seed = tb.seed * 1000003u + (uint64_t)p->ch * 7777u + 29u + (uint64_t)p->salt;
-  g.num_jumps = num_jumps;
-  for (int k = 0; k < num_jumps; k++) {
-    g.jump_idx[k] = jump_idx[k];
-    g.jump_rad[k] = jump_rad[k];
+  if (disturb) {
+    g.pn_std = disturb->pn_std;
+    g.num_steps = disturb->num_steps;
+    g.num_jumps = disturb->num_jumps;
+    g.num_gates = disturb->num_gates;
+    for (int k = 0; k < MCD_M_MAX_STEPS; k++) {
+      g.step_idx[k] = disturb->step_idx[k];
+      g.step_hz[k] = disturb->step_hz[k] * g.symrate;
+      g.jump_idx[k] = disturb->jump_idx[k];
+      g.jump_rad[k] = disturb->jump_rad[k];
+      g.gate_idx[k] = disturb->gate_idx[k];
+    }
+    g.ramp_from = disturb->ramp_from;
+    g.ramp_to = disturb->ramp_to;
+    g.ramp_hz = disturb->ramp_hz * g.symrate;
   }
   car_ch_t *c = &car.ch[p->ch];
   memset(c, 0, sizeof(*c));
@@ -353,7 +406,6 @@ static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
   op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
   op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
   op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
-  if (p->car_acq) op(OP_WRITE, MCD_CH_LOOP(p->ch), (MCD_RST_LOOP & ~0xFu) | (uint32_t)p->car_acq, 0);
 }
 
 /* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64,
@@ -396,7 +448,7 @@ static double car_theory_esn0(int order, double ber) {
 }
 
 static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
-  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0, 0};
+  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0};
   return p;
 }
 
@@ -443,18 +495,23 @@ static int64_t car_symbol_time(const car_plan_t *p, int j) {
   return n - 1;
 }
 
-/* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
-static int build_commit_acq(void) {
-  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0, 0};
-  const int sps = 32;
+/* symbol of an acquisition at which mcd_car sends its estimate */
+static int car_est_symbol(const car_plan_t *p) {
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
-  regs.decim = MCD_DECIM_VAL(p.cic_r, p.hb, MCD_SPS_Q16(p.sps));
-  regs.mode = MCD_MODE_VAL(p.mod, p.rolloff, 0, p.sync_en, 0);
+  regs.decim = MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps));
+  regs.mode = MCD_MODE_VAL(p->mod, p->rolloff, 0, p->sync_en, 0);
   mcd_cfg_t cfg;
   mcd_cfg_decode(&regs, &cfg);
-  int ksend = mcd_chain_est_symbol(&cfg);
-  car_signal(&p, 0, NULL, NULL);
+  return mcd_chain_est_symbol(&cfg);
+}
+
+/* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
+static int build_commit_acq(void) {
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0};
+  const int sps = 32;
+  int ksend = car_est_symbol(&p);
+  car_signal(&p, NULL);
   car_ch_t *c = &car.ch[0];
   c->est_events = 2;
   c->drop_window = ksend;
@@ -508,15 +565,14 @@ static int build_car_test(const char *name) {
   const int sym = 20;
   if (!strcmp(name, "lock_qpsk_6db")) {
     /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20%,
-       carrier acquisition gain code 5 as the unit specification sets for 6 dB; the lock time of the
-       channel with the sync word on is a figure only, because its correlator needs 32 correct
-       decisions in a row */
+       LOOP at its reset value; the lock time of the channel with the sync word on is a figure only,
+       because its correlator needs 32 correct decisions in a row */
     car_plan_t p[3];
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
-      p[k].car_acq = 5;
       p[k].sync_en = k == 2;
-      car_signal(&p[k], 0, NULL, NULL);
+      car_signal(&p[k], NULL);
+      car.ch[k].ser_windows = k != 2;
     }
     car.ch[2].lock_limit = 0;
     car_bringup(p, 3);
@@ -539,7 +595,7 @@ static int build_car_test(const char *name) {
       p[k].rolloff = k ? 5 : 20;
       p[k].ppm = k ? -200.0 : 200.0;
       p[k].sync_en = 1;
-      car_signal(&p[k], 0, NULL, NULL);
+      car_signal(&p[k], NULL);
       car.ch[k].ber_from = 8000;
     }
     car_bringup(p, 2);
@@ -554,17 +610,18 @@ static int build_car_test(const char *name) {
        and 2 at the edges of the pull-in range with the sign of the offset swapped by FREQ every time */
     int acq = 8;
     int64_t span = (mod == MCD_M_MOD_8PSK ? 7000 : 5000) * sym;
-    int64_t jumps[8];
-    double rad[8];
+    mcd_gen_ch_t jumps;
+    memset(&jumps, 0, sizeof(jumps));
+    jumps.num_jumps = acq - 1;
     for (int a = 1; a < acq; a++) {
-      jumps[a - 1] = a * span;
-      rad[a - 1] = 2.0 * M_PI / order;
+      jumps.jump_idx[a - 1] = a * span;
+      jumps.jump_rad[a - 1] = 2.0 * M_PI / order;
     }
     car_plan_t p[3];
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, mod, k == 0 ? 0.0 : k == 1 ? -110e6 : 110e6, k == 0 ? 0.0 : k == 1 ? edge : -edge, 14.0);
       p[k].sync_en = k != 1;
-      car_signal(&p[k], k == 0 ? acq - 1 : 0, jumps, rad);
+      car_signal(&p[k], k == 0 ? &jumps : NULL);
     }
     car_bringup(p, 3);
     int chans[3] = {0, 1, 2};
@@ -589,7 +646,7 @@ static int build_car_test(const char *name) {
       p[k].salt = k == 4 ? 9 : 0;
       p[k].cic_r = k == 4 ? 4 : 8;
       p[k].sync_en = k == 1 || k == 2;
-      car_signal(&p[k], 0, NULL, NULL);
+      car_signal(&p[k], NULL);
       car.ch[k].never_lock = 1;
       car.ch[k].slips = -1;
       car.ch[k].lock_limit = 0;
@@ -602,30 +659,36 @@ static int build_car_test(const char *name) {
     return build_commit_acq();
   }
   if (!strcmp(name, "hitless_steps")) {
-    /* locked 8PSK at 20 dB: +1% then -1% at roll-off 0.20, five +1% steps at roll-off 0.05 */
+    /* locked 8PSK at 20 dB: +1% then -1% at roll-off 0.20, five +1% steps at roll-off 0.05; QPSK at +9.5%
+       taken to +12.5% by three 1% steps, past the pull-in range and the range that gates LOCK */
     uint32_t step = (uint32_t)floor(0.01 * 4294967296.0 / sym);
-    car_plan_t p[2];
-    for (int k = 0; k < 2; k++) {
-      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 80e6 : -80e6, k ? 0.025 : 0.03, 20.0);
-      p[k].rolloff = k ? 5 : 20;
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, k == 2 ? MCD_M_MOD_QPSK : MCD_M_MOD_8PSK, k == 2 ? 0.0 : k ? 80e6 : -80e6,
+                      k == 2 ? 0.095 : k ? 0.025 : 0.03, 20.0);
+      p[k].rolloff = k == 1 ? 5 : 20;
       p[k].sync_en = !k;
-      car_signal(&p[k], 0, NULL, NULL);
+      car_signal(&p[k], NULL);
       car.ch[k].hold_lock = 1;
     }
-    car_bringup(p, 2);
-    uint32_t f0 = car_freq_word(p[0].freq_hz), f1 = car_freq_word(p[1].freq_hz);
+    car_bringup(p, 3);
+    uint32_t f[3];
+    for (int k = 0; k < 3; k++) f[k] = car_freq_word(p[k].freq_hz);
     for (int s = 0; s < 5; s++) {
       op(OP_RUN_TO, 0, (uint32_t)((5000 + 2000 * s) * sym), 0);
-      uint32_t mask = 2;
-      f1 += step;
-      op(OP_WRITE, MCD_CH_FREQ(1), f1, 0);
+      int chans[3], n = 0;
       if (s < 2) {
-        f0 = s == 0 ? f0 + step : f0 - step;
-        op(OP_WRITE, MCD_CH_FREQ(0), f0, 0);
-        mask |= 1;
+        f[0] = s == 0 ? f[0] + step : f[0] - step;
+        chans[n++] = 0;
       }
-      int chans[2] = {0, 1};
-      car_commit(mask & 1 ? chans : chans + 1, mask & 1 ? 2 : 1);
+      f[1] += step;
+      chans[n++] = 1;
+      if (s < 3) {
+        f[2] -= step;
+        chans[n++] = 2;
+      }
+      for (int k = 0; k < n; k++) op(OP_WRITE, MCD_CH_FREQ(chans[k]), f[chans[k]], 0);
+      car_commit(chans, n);
     }
     return car_run(15000 * sym);
   }
@@ -636,13 +699,94 @@ static int build_car_test(const char *name) {
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, k, -110e6 + 110e6 * k, 0.02, 20.0);
       p[k].sync_en = 1;
-      int64_t at = (6000 + 100 * k) * sym;
-      double rad = jump[k] * M_PI / 180.0;
-      car_signal(&p[k], 1, &at, &rad);
+      mcd_gen_ch_t d;
+      memset(&d, 0, sizeof(d));
+      d.num_jumps = 1;
+      d.jump_idx[0] = (6000 + 100 * k) * sym;
+      d.jump_rad[0] = jump[k] * M_PI / 180.0;
+      car_signal(&p[k], &d);
       car.ch[k].slips = 1;
     }
     car_bringup(p, 3);
     return car_run(10000 * sym);
+  }
+  if (!strcmp(name, "carrier_off")) {
+    /* QPSK at 10 dB and 40 Msym/s, the carrier switched off after lock and on again, noise throughout */
+    car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, 50e6, 0.05, 10.0);
+    p.cic_r = 2;
+    mcd_gen_ch_t d;
+    memset(&d, 0, sizeof(d));
+    d.num_gates = 2;
+    d.gate_idx[0] = CAR_OFF_AT * CAR_SYM40;
+    d.gate_idx[1] = (CAR_OFF_AT + CAR_OFF_SPAN) * CAR_SYM40;
+    car_signal(&p, &d);
+    car_ch_t *c = &car.ch[0];
+    c->off_sample = d.gate_idx[0];
+    c->on_sample = d.gate_idx[1];
+    c->ser_windows = 1;
+    car_bringup(&p, 1);
+    car_run(d.gate_idx[1] + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
+    int chans[1] = {0};
+    channel_events(chans, 1, MCD_EVENT_LOCK);
+    return 1;
+  }
+  if (!strcmp(name, "slip_detect")) {
+    /* QPSK at 20 dB and 40 Msym/s, sync word off; after lock a carrier ramp faster than the tracking loop
+       follows turns the constellation sector by sector, then the carrier holds its new frequency */
+    car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, -50e6, 0.03, 20.0);
+    p.cic_r = 2;
+    mcd_gen_ch_t d;
+    memset(&d, 0, sizeof(d));
+    d.ramp_from = CAR_OFF_AT * CAR_SYM40;
+    d.ramp_to = (CAR_OFF_AT + CAR_RAMP_SPAN) * CAR_SYM40;
+    d.ramp_hz = CAR_RAMP;
+    car_signal(&p, &d);
+    car_ch_t *c = &car.ch[0];
+    c->step_sample = d.ramp_from;
+    c->slips = -1;
+    c->ser_windows = 1;
+    car_bringup(&p, 1);
+    car_run(d.ramp_to + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
+    int chans[1] = {0};
+    channel_events(chans, 1, MCD_EVENT_LOCK | MCD_EVENT_SLIP);
+    return 1;
+  }
+  if (!strcmp(name, "phase_noise_8psk")) {
+    /* 8PSK at 20 dB and 40 Msym/s with phase noise, sync word off at 5 and on at 2.5 samples per symbol */
+    car_plan_t p[2];
+    mcd_gen_ch_t d;
+    memset(&d, 0, sizeof(d));
+    d.pn_std = CAR_PN_STD;
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 60e6 : -60e6, k ? -0.02 : 0.02, 20.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].sps = k ? 2.5 : 5.0;
+      p[k].sync_en = k;
+      car_signal(&p[k], &d);
+      car.ch[k].hold_lock = 1;
+      car.ch[k].slips = -1;
+      car.ch[k].min_slips = 1;
+      car.ch[k].count_turns = !k;
+    }
+    car_bringup(p, 2);
+    return car_run((CAR_LOCK_SYMBOLS_8PSK + CAR_PN_SPAN) * CAR_SYM40);
+  }
+  if (!strcmp(name, "hitless_during_estimate")) {
+    /* QPSK at 10 dB, +8% and 40 Msym/s, a hitless step of 1% whose token reaches mcd_mf between the
+       estimate's send and its load */
+    car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, 30e6, 0.08, 10.0);
+    p.cic_r = 2;
+    int ksend = car_est_symbol(&p);
+    car_signal(&p, NULL);
+    car_ch_t *c = &car.ch[0];
+    c->est_window = ksend;
+    c->ser_windows = 1;
+    car_bringup(&p, 1);
+    op(OP_RUN_TO, 0, (uint32_t)(12 + (ksend + CAR_EST_MID) * CAR_SYM40), 0);
+    op(OP_WRITE, MCD_CH_FREQ(0), car_freq_word(p.freq_hz) + (uint32_t)floor(0.01 * 4294967296.0 / CAR_SYM40), 0);
+    int chans[1] = {0};
+    car_commit(chans, 1);
+    return car_run((CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
   }
   if (!strcmp(name, "band_edge_offset")) {
     /* +10% at roll-off 0.35 beside a neighbour 10 dB stronger 1.4 Rs above the carrier, at 2.5 and 5
@@ -655,8 +799,9 @@ static int build_car_test(const char *name) {
       p[k].sps = k ? 5.0 : 2.5;
       p[k].power_db = -16.0;
       p[k].sync_en = 1;
-      car_signal(&p[k], 0, NULL, NULL);
+      car_signal(&p[k], NULL);
       car.ch[k].lock_limit = 0;
+      car.ch[k].hold_lock = 1;
       double rs = car_symrate(&p[k]);
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
       car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
@@ -742,6 +887,216 @@ static double car_ser_theory(int mod, double esn0_db) {
   return erfc(sqrt(2.0 * g) * sin(M_PI / 8.0) / M_SQRT2);
 }
 
+#define CAR_LOCKED(c, j) (((c)->beat_user[j] >> 4) & 1)
+#define CAR_SLIPPED(c, j) (((c)->beat_user[j] >> 6) & 1)
+
+static int car_fail(const char *msg) {
+  set_fail(msg);
+  return 0;
+}
+
+/* delivered symbol that carries the transmitted symbol at input sample n */
+static int car_symbol_of(const car_ch_t *cc, int64_t lag, int64_t n) {
+  double u = ((double)n - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
+  return (int)((int64_t)ceil(u) - lag);
+}
+
+static int car_next_lock(const chan_t *c, int from, int state) {
+  for (int j = from < 0 ? 0 : from; j < c->nbeats; j++)
+    if (CAR_LOCKED(c, j) == state) return j;
+  return -1;
+}
+
+/* the rule that cleared LOCK at symbol j: a run of slips ending on it, or else the coherent measure */
+static const char *car_drop_rule(const chan_t *c, int j) {
+  int run = 0, last = j;
+  for (int k = j; k >= 0 && k > last - CAR_ONE_SIGN_SPAN && run < CAR_ONE_SIGN; k--)
+    if (CAR_SLIPPED(c, k) && (run > 0 || k == j)) {
+      run++;
+      last = k;
+    }
+  return run >= CAR_ONE_SIGN ? "a run of slips" : "the coherent lock measure";
+}
+
+/* symbol error rate over every window of 800 locked symbols from 200 after LOCK, at the lag of the
+   acquisition and the best rotation of each window; skip_from to skip_to is the disturbance */
+static int car_ser_windows(int ch, const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag, int skip_from,
+                           int skip_to) {
+  char msg[256];
+  double limit = 2.0 * car_ser_theory(cc->mod, cc->esn0) + 0.01, worst = 0.0;
+  int ok = 1, windows = 0;
+  for (int a = from; a < to;) {
+    if (!CAR_LOCKED(c, a) || (a >= skip_from && a < skip_to)) {
+      a++;
+      continue;
+    }
+    int b = a;
+    while (b < to && CAR_LOCKED(c, b) && !(b >= skip_from && b < skip_to)) b++;
+    for (int w = a + 200; w + 200 <= b; w += 800) {
+      int end = w + 800 < b ? w + 800 : b;
+      int64_t l;
+      int r;
+      double ser;
+      if (!car_fit(c, cc, w, end, lag, lag, &l, &r, &ser)) ser = 1.0;
+      windows++;
+      if (ser > worst) worst = ser;
+      if (ser > limit) {
+        snprintf(msg, sizeof(msg), "channel %d: symbol error rate %.3f over locked symbols %d to %d, at most %.3f", ch,
+                 ser, w, end, limit);
+        ok = car_fail(msg);
+      }
+    }
+    a = b;
+  }
+  printf("channel %d: %d windows of locked symbols checked, worst symbol error rate %.4f (at most %.4f)\n", ch,
+         windows, worst, limit);
+  if (!windows) {
+    snprintf(msg, sizeof(msg), "channel %d: no window of locked symbols to check the symbol error rate on", ch);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
+/* slips read from the rotation of the decisions against the sent labels, window by window, each matched
+   with a symbol that carries the slip flag; a flag without a turn must have its opposite */
+static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from, int64_t lag) {
+  char msg[256];
+  int order = 1 << mcd_bits_per_symbol(cc->mod), w = CAR_TURN_WINDOW;
+  int prev = -1, turns = 0, matched = 0, flags = 0, ok = 1;
+  unsigned char *used = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
+  for (int j = from; j < c->nbeats; j++) flags += CAR_SLIPPED(c, j);
+  for (int j = from; j + w <= c->nbeats; j += w) {
+    int64_t l;
+    int r;
+    double ser;
+    if (!car_fit(c, cc, j, j + w, lag, lag, &l, &r, &ser)) continue;
+    if (prev >= 0 && r != prev) {
+      int delta = (r - prev + order) % order;
+      if (delta > order / 2) delta -= order;
+      int steps = delta < 0 ? -delta : delta;
+      for (int t = 0; t < steps; t++) {
+        int hit = -1;
+        for (int k = j - 2 * w; k < j + 2 * w && hit < 0; k++)
+          if (k >= from && k < c->nbeats && CAR_SLIPPED(c, k) && !used[k]) hit = k;
+        turns++;
+        if (hit >= 0) {
+          used[hit] = 1;
+          matched++;
+        }
+      }
+      printf("channel %d: decisions turn by %d sectors near symbol %d\n", ch, delta, j);
+    }
+    prev = r;
+  }
+  free(used);
+  printf("channel %d: %d turns of the decisions after LOCK, %d symbols with the slip flag, %d of them at a turn\n", ch,
+         turns, flags, matched);
+  if (matched < turns) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d turns of the decisions not counted as slips", ch, turns - matched,
+             turns);
+    ok = car_fail(msg);
+  }
+  if ((flags - matched) % 2) {
+    snprintf(msg, sizeof(msg), "channel %d: %d slips flagged without a turn of the decisions", ch, flags - matched);
+    ok = car_fail(msg);
+  }
+  if (flags < cc->min_slips) {
+    snprintf(msg, sizeof(msg), "channel %d: %d slips, the phase noise must cause at least %d", ch, flags,
+             cc->min_slips);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
+/* loss of LOCK with the carrier switched off, or by slips of one sign after a carrier step, and the relock */
+static int car_check_loss(int ch, const chan_t *c, const car_ch_t *cc, int64_t lag) {
+  char msg[256];
+  int ok = 1;
+  int64_t at = cc->off_sample ? cc->off_sample : cc->step_sample;
+  int j_at = car_symbol_of(cc, lag, at);
+  int first = car_next_lock(c, 0, 1);
+  if (first < 0 || first >= j_at) {
+    snprintf(msg, sizeof(msg), "channel %d: not locked at symbol %d, where the carrier is disturbed", ch, j_at);
+    return car_fail(msg);
+  }
+  int drop = car_next_lock(c, first, 0);
+  if (drop >= 0 && drop < j_at) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK dropped at symbol %d, before the carrier was disturbed at %d", ch,
+             drop, j_at);
+    ok = car_fail(msg);
+    drop = car_next_lock(c, j_at, 0);
+  }
+  int back = cc->off_sample ? car_symbol_of(cc, lag, cc->on_sample) : drop;
+  int relock = car_next_lock(c, back < 0 ? c->nbeats : back, 1);
+  printf("channel %d: LOCK at symbol %d, carrier %s at %d, LOCK low at %d, carrier back at %d, LOCK again at %d\n", ch,
+         first, cc->off_sample ? "off" : "ramped", j_at, drop, back, relock);
+  if (drop < 0) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK never dropped after the carrier was disturbed at symbol %d", ch, j_at);
+    return car_fail(msg);
+  }
+
+  if (cc->off_sample) {
+    if (drop - j_at > CAR_OFF_DROP) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK dropped %d symbols after the carrier went off, the bound is %d", ch,
+               drop - j_at, CAR_OFF_DROP);
+      ok = car_fail(msg);
+    }
+    int stray = car_next_lock(c, drop, 1);
+    if (stray >= 0 && stray < back) {
+      snprintf(msg, sizeof(msg), "channel %d: LOCK set at symbol %d with the carrier off", ch, stray);
+      ok = car_fail(msg);
+    }
+  } else {
+    int run = 0, last = -1;
+    for (int j = j_at; j <= drop; j++)
+      if (CAR_SLIPPED(c, j)) {
+        run++;
+        last = j;
+      }
+    printf("channel %d: %d slips flagged from the step to the loss of LOCK, the last at symbol %d\n", ch, run, last);
+    if (run != CAR_ONE_SIGN || drop - last > CAR_SLIP_LOCK_DELAY) {
+      snprintf(msg, sizeof(msg),
+               "channel %d: LOCK dropped at symbol %d after %d slips of one sign (the last at %d), the rule is %d "
+               "slips and LOCK low within %d symbols of the last",
+               ch, drop, run, last, CAR_ONE_SIGN, CAR_SLIP_LOCK_DELAY);
+      ok = car_fail(msg);
+    }
+  }
+
+  if (relock < 0 || relock - back > CAR_LOCK_SYMBOLS) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK again at symbol %d, more than %d symbols after %d", ch, relock,
+             CAR_LOCK_SYMBOLS, back);
+    ok = car_fail(msg);
+  } else if (car_next_lock(c, relock, 0) >= 0) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK dropped again at symbol %d after the relock", ch,
+             car_next_lock(c, relock, 0));
+    ok = car_fail(msg);
+  }
+  ok &= car_ser_windows(ch, c, cc, first, c->nbeats, lag, j_at, relock < 0 ? c->nbeats : relock);
+  return ok;
+}
+
+/* the hitless token reached mcd_mf between the estimate's send and its load, and the estimate landed */
+static int car_check_estimate(int ch, const chan_t *c, const car_ch_t *cc, const mcd_acq_t *acq) {
+  char msg[256];
+  int ok = 1, tok = -1;
+  for (int j = 1; j < c->nbeats && tok < 0; j++)
+    if ((c->beat_user[j] & 15) != (c->beat_user[0] & 15)) tok = j;
+  printf("channel %d: first symbol of the hitless epoch %d, estimate sent at symbol %d and loaded at %d; model: %d "
+         "estimates dropped, %d discarded\n",
+         ch, tok, cc->est_window, cc->est_window + CAR_EST_LOAD, acq->est_dropped, acq->est_discarded);
+  if (tok <= cc->est_window || tok > cc->est_window + CAR_EST_LOAD) {
+    snprintf(msg, sizeof(msg), "channel %d: the hitless token reached mcd_mf at symbol %d, outside %d to %d", ch, tok,
+             cc->est_window + 1, cc->est_window + CAR_EST_LOAD);
+    ok = car_fail(msg);
+  }
+  if (acq->est_dropped || acq->est_discarded) {
+    snprintf(msg, sizeof(msg), "channel %d: the estimate in flight across the hitless commit did not land", ch);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
 static int car_check_channel(int ch) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -795,6 +1150,8 @@ static int car_check_channel(int ch) {
   int slips = 0;
   for (int j = 0; j < c->nbeats; j++) slips += (c->beat_user[j] >> 6) & 1;
   int order = 1 << mcd_bits_per_symbol(cc->mod);
+  int64_t first_lag = 0;
+  int first_lock = -1;
 
   for (int g = 0; g < nseg; g++) {
     int from = seg_start[g], to = seg_start[g + 1];
@@ -833,12 +1190,24 @@ static int car_check_channel(int ch) {
       ok = 0;
     }
     if (cc->hold_lock && drops) {
-      snprintf(msg, sizeof(msg), "channel %d: LOCK dropped on %d symbols after it was set", ch, drops);
+      int drop = car_next_lock(c, from + lock_at, 0);
+      snprintf(msg, sizeof(msg), "channel %d: LOCK dropped on %d symbols after it was set, first at symbol %d by %s", ch,
+               drops, drop - from, car_drop_rule(c, drop));
       set_fail(msg);
       ok = 0;
     }
+    if (g == 0 && lock_at >= 0 && fitted) {
+      first_lag = lag;
+      first_lock = from + lock_at;
+    }
+    if (cc->ser_windows && lock_at >= 0 && !fitted) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: too few symbols after LOCK to check them", ch, g);
+      ok = car_fail(msg);
+    }
+    if (cc->ser_windows && lock_at >= 0 && fitted && !cc->off_sample && !cc->step_sample)
+      ok &= car_ser_windows(ch, c, cc, from + lock_at, to, lag, -1, -1);
     double ser_limit = 2.0 * car_ser_theory(cc->mod, cc->esn0) + 0.01;
-    if (lock_at >= 0 && fitted && ser > ser_limit) {
+    if (lock_at >= 0 && fitted && ser > ser_limit && !cc->min_slips) {
       snprintf(msg, sizeof(msg), "channel %d acquisition %d: symbol error rate %.3f after LOCK, at most %.3f expected",
                ch, g, ser, ser_limit);
       set_fail(msg);
@@ -850,7 +1219,7 @@ static int car_check_channel(int ch) {
       set_fail(msg);
       ok = 0;
     }
-    if (cc->slips > 0 && cc->sync_en && lock_at >= 0 && to - from > 2000) {
+    if ((cc->slips > 0 || cc->min_slips) && cc->sync_en && lock_at >= 0 && to - from > 2000) {
       int64_t l2 = lag;
       int r2 = 0;
       double s2 = 1.0;
@@ -893,6 +1262,19 @@ static int car_check_channel(int ch) {
     set_fail(msg);
     ok = 0;
   }
+  int rules = cc->count_turns || cc->off_sample || cc->step_sample;
+  if (rules && first_lock < 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no LOCK in the first acquisition, so its rules cannot be checked", ch);
+    ok = car_fail(msg);
+  } else {
+    if (cc->count_turns) ok &= car_count_turns(ch, c, cc, first_lock, first_lag);
+    if (cc->off_sample || cc->step_sample) ok &= car_check_loss(ch, c, cc, first_lag);
+  }
+  if (cc->min_slips && !cc->count_turns && slips < cc->min_slips) {
+    snprintf(msg, sizeof(msg), "channel %d: %d slips, at least %d expected", ch, slips, cc->min_slips);
+    ok = car_fail(msg);
+  }
+  if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
   if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
     snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
     set_fail(msg);
@@ -1337,22 +1719,9 @@ static int check_untouched(void) {
 }
 
 static void events_and_irq(const plan_t *p, int n, uint32_t expect_event) {
-  uint32_t mask = 0;
-  for (int k = 0; k < n; k++) {
-    mask |= 1u << p[k].ch;
-    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), expect_event, expect_event);
-  }
-  op(OP_CHECK_IRQ, 0, 0, 0);
-  op(OP_WRITE, MCD_IRQ_ENABLE, mask, 0);
-  op(OP_CHECK, MCD_IRQ_STATUS, mask, mask);
-  op(OP_CHECK_IRQ, 0, 1, 0);
-  for (int k = 0; k < n; k++) {
-    op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
-    op(OP_CHECK, MCD_CH_EVENT(p[k].ch), 0, 0x3Fu);
-  }
-  op(OP_CHECK, MCD_IRQ_STATUS, 0, mask);
-  op(OP_CHECK_IRQ, 0, 0, 0);
-  op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+  int chans[MCD_M_MAX_CH];
+  for (int k = 0; k < n; k++) chans[k] = p[k].ch;
+  channel_events(chans, n, expect_event);
 }
 
 /* the winner of a race placed and complete, the loser refused with its interrupt, which is then cleared */
