@@ -16,7 +16,6 @@ module mcd_mf #(
     ctl_mf_gdelay,
     car_est_vld,
     car_est_ch,
-    car_est_epoch,
     car_est_rcnt,
     car_est_sym,
     car_est_freq,
@@ -49,7 +48,6 @@ module mcd_mf #(
   input wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
   input wire car_est_vld;
   input wire [MCD_CH_W-1:0] car_est_ch;
-  input wire [MCD_EPOCH_W-1:0] car_est_epoch;
   input wire [MCD_RCNT_W-1:0] car_est_rcnt;
   input wire [MCD_FB_SYM_W-1:0] car_est_sym;
   input wire [MCD_CFREQ_W-1:0] car_est_freq;
@@ -106,7 +104,6 @@ module mcd_mf #(
       .ctl_mf_gdelay(ctl_mf_gdelay),
       .car_est_vld(car_est_vld),
       .car_est_ch(car_est_ch),
-      .car_est_epoch(car_est_epoch),
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
       .car_est_freq(car_est_freq),

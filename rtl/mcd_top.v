@@ -243,11 +243,9 @@ module mcd_top #(
       wire [MCD_SW-1:0] car_fb_err_i;
       wire [MCD_SW-1:0] car_fb_err_q;
       wire car_fb_track;
-      wire [MCD_EPOCH_W-1:0] car_fb_epoch;
       wire [MCD_RCNT_W-1:0] car_fb_rcnt;
       wire car_est_vld;
       wire [MCD_CH_W-1:0] car_est_ch;
-      wire [MCD_EPOCH_W-1:0] car_est_epoch;
       wire [MCD_RCNT_W-1:0] car_est_rcnt;
       wire [MCD_FB_SYM_W-1:0] car_est_sym;
       wire [MCD_CFREQ_W-1:0] car_est_freq;
@@ -320,7 +318,6 @@ module mcd_top #(
           .ctl_mf_gdelay(ctl_mf_gdelay),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
-          .car_est_epoch(car_est_epoch),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq),
@@ -347,7 +344,6 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
-          .car_fb_epoch(car_fb_epoch),
           .car_fb_rcnt(car_fb_rcnt),
           .eq_vld(eq_vld),
           .eq_hdr(eq_hdr),
@@ -386,11 +382,9 @@ module mcd_top #(
           .car_fb_err_i(car_fb_err_i),
           .car_fb_err_q(car_fb_err_q),
           .car_fb_track(car_fb_track),
-          .car_fb_epoch(car_fb_epoch),
           .car_fb_rcnt(car_fb_rcnt),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
-          .car_est_epoch(car_est_epoch),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq)

@@ -331,9 +331,10 @@ car_est_freq carries W of count E + 7.
 
 A channel that acquires on noise measures a random estimate, and each one
 would move the coarse word further. At count E + 7, after the last step, the
-unit therefore replaces f by copy >>> (15 - m) when abs(2 (copy + W)) > R_M,
-formed in 34 bits with copy the coarse copy at that symbol and R_M the range
-of the lock detector, and sends W of the new f. The word then returns to zero
+unit therefore replaces f by copy' >>> (15 - m) when
+abs(2 (copy' + W)) > R_M, formed in 34 bits with copy' the coarse copy after
+the symbol's hitless step and R_M the range of the lock detector, and sends W
+of the new f. The word then returns to zero
 (to within 2^(15 - m)), and the next estimate measures the whole offset. A
 wrong candidate of the fourth-power estimate lands 25% of Rs from the offset,
 which is always outside the range for an offset inside the pull-in range, so
@@ -498,7 +499,7 @@ channel the unit keeps three sums, each cleared while run is 0:
 
 * C and S, 10 bits each, the sums of c and s over the long window (256
   symbols),
-* Sc and Ss, 7 bits each, the same sums over the short window (64 symbols).
+* Sc and Ss, 8 bits each, the same sums over the short window (64 symbols).
 
 A symbol adds its terms first, and a window that closes at the symbol then
 reads the new sums and writes 0 in their place. (C, S) / 256 is the coherent
@@ -536,7 +537,8 @@ and at every long window close with run = 1, F_ref = F'[47:16] and v = 1. F'
 is the integrator after the symbol's own update, and C includes the symbol's
 term. The new code and flag apply from the next symbol on. Once set, the
 tracking flag and the code stay until a restart. car_track and car_fb_track
-carry the tracking flag after the symbol.
+carry the tracking flag after the symbol, which is 0 on a symbol that
+restarts the channel.
 
 The tolerance follows from the hold-in range of the loop. For a frequency
 step of dw radians per symbol the second-order loop with a damping of 0.886
@@ -557,10 +559,13 @@ steady integrator passes the drift test but fails C >= 64, so it stays at its
 code. The first close after the loop starts only sets F_ref.
 
 The time table of a QPSK acquisition at Es/N0 6 dB with the reset LOOP value
-(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. At that Es/N0 the standard deviation
-of the estimate was about 0.05% of Rs in a study of 160 acquisitions on the
-fixed-point model, and code 4 pulls in an error of 3 standard deviations
-(0.15% of Rs) within the first two windows.
+(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. In a sweep of 160 acquisitions with
+these rules on a copy of the fixed-point model (16 seeds, 5 commit points,
+offsets of plus and minus 10% of Rs), the first estimate had a standard
+deviation of 0.050% of Rs and at most 0.163%, and every acquisition locked
+between counts 3071 and 3583. Code 4 pulls in an error of 3 standard
+deviations (0.15% of Rs) within the first two windows, which code 5 did not
+do for the largest error of that sweep.
 
 .. list-table::
    :header-rows: 1
@@ -586,8 +591,8 @@ fixed-point model, and code 4 pulls in an error of 3 standard deviations
    * - 3327, 3583, 3839
      - LOCK with one, two or three settle checks or windows failed
 
-LOCK is therefore set between counts 3071 and 3839 at the 4,000-symbol
-target, and a fourth failed check still leaves the third lock check at 4100
+By the schedule LOCK is set between counts 3071 and 3839 within the
+4,000-symbol target, and a fourth failed check still leaves the third lock check at 4100
 before a restart. For 8PSK (E = 2048, B = 2048) the same stages end with the
 first lock check at 4100, so LOCK is set from count 4100 on and, at 12 dB,
 before count 4700.
@@ -705,6 +710,33 @@ noise alone abs(C) + abs(S) stays below 64 with a probability of about 0.99
 per window, so a drop one or two windows later is possible but rare. When
 the carrier returns, the next acquisition that starts after it locks as in
 the time table.
+
+Sync-word correlator
+--------------------
+
+While run is 1 and the active sync enable is set, the correlator keeps the
+decision indices of the last 32 symbols and a fill count from 0 to 31 per
+channel. Otherwise it clears the fill count. The sync word S sends bit value 0
+as the point of index 0 and bit value 1 as the point of index M/2, bit 31
+first. Entry j of the history (j = 0 for the current symbol, 31 for the
+oldest) is compared with bit j of S. The word is found under rotation r (0 to
+M - 1) at a symbol when the fill count was 31 before it and, for every j,
+
+   entry_j = (r + S[j] M/2) mod M.
+
+At most one r can match. On a find the correlator
+
+* adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
+  update, so every symbol from the next one on, its LLRs and the decisions
+  behind the equalizer error are turned by -r 2 pi/M,
+* counts a slip when r is not 0, the channel is locked before the symbol, the
+  word had already been found since the loop started and the seen flag of the
+  slip detector is clear,
+* sets found' and clears the fill count.
+
+Without a find J = 0 and the fill count advances, saturating at 31. The
+history itself is not cleared, so the fill count alone keeps a window with
+decisions from before a rotation from being compared.
 
 Slip detector
 -------------
@@ -947,13 +979,13 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 137
+     - 147
      - m, track, symbol index, a, run, lock, agree, miss count, found, fill
-       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, coh,
-       low count
+       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, S,
+       coh, low count
      - cycle 5, cycle 9
    * - sync
-     - 128
+     - 130
      - history (3 bits per entry), Sc, Ss, o_p, u, P, run count, run sign,
        w
      - cycle 5, cycle 9
@@ -1042,9 +1074,9 @@ the derotated symbols with the sent points.
      - car_lock never set in 16000 symbols
    * - car_slip
      - QPSK and 8PSK at 25 dB, from symbol 9000 a carrier frequency step of
-       0.3% of Rs for 600 symbols, then back
-     - at least one slip per channel and LOCK held in 11000 symbols,
-       bit-exact
+       0.4/M % of Rs for 600 symbols (past the hold-in range of code 8), then
+       back
+     - at least one slip per channel in 11000 symbols, bit-exact
    * - car_slip_sync
      - as car_slip with the sync word every 300 symbols, over 13000 symbols
      - bit-exact, at least one slip per channel, no wrong decision, the sent

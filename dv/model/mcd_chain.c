@@ -584,11 +584,10 @@ static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re,
 }
 
 /* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
-static void mf_estimate(mcd_chain_t *c, int sym, int epoch, int rcnt, double value) {
+static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value) {
   mf_state_t *f = &c->mf;
   f->load_pending = 1;
   f->load_sym = (sym + 8) & 255;
-  f->load_epoch = epoch;
   f->load_rcnt = rcnt;
   f->load_value = value;
 }
@@ -608,7 +607,6 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     f->discarded += f->load_pending;
     f->load_pending = 0;
   }
-  if (it->tok) f->epoch = it->epoch;
 
   /* coarse derotator */
   uint32_t theta = f->phase;
@@ -628,7 +626,7 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   }
   if (it->ontime) {
     if (f->load_pending && f->load_sym == f->sym) {
-      if (f->load_epoch == f->epoch && f->load_rcnt == f->rcnt) {
+      if (f->load_rcnt == f->rcnt) {
         step += f->load_value;
       } else {
         f->dropped++;
@@ -721,8 +719,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (it->ontime) {
     int hold = 1 << (e->rate + 2 < 10 ? e->rate + 2 : 10);
     int slot = (int)(k % 4);
-    int same_state = e->fb_epoch[slot] == it->epoch && e->fb_rcnt[slot] == e->rcnt;
-    int tag_ok = same_state && e->fb_tag[slot] == (int)((k - 4) & 255);
+    int tag_ok = e->fb_rcnt[slot] == e->rcnt && e->fb_tag[slot] == (int)((k - 4) & 255);
     if (k >= 4 && k >= hold && !e->freeze && tag_ok) {
       int track = e->fb_track[slot];
       double er = track ? e->fb_re[slot] : e->cma_re[slot];
@@ -744,8 +741,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     double cm = sat(c, 2048.0 - shr(c, tr * tr + ti * ti, 3), 13);
     e->cma_re[slot] = sat(c, rnd(c, tr * cm, 5), 16);
     e->cma_im[slot] = sat(c, rnd(c, ti * cm, 5), 16);
-    /* the word mcd_car returns for this symbol carries this epoch and restart count */
-    e->fb_epoch[slot] = it->epoch;
+    /* the word mcd_car returns for this symbol carries this restart count */
     e->fb_rcnt[slot] = e->rcnt;
     e->sym = k + 1;
   }
@@ -954,16 +950,16 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   double word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
 
   /* an estimate that would leave the range returns the coarse word to zero instead */
+  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 7) {
     if (fabs(2.0 * (p->copy + word)) > range) {
       p->est = shr(c, p->copy, 15 - m);
       word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
     }
-    mf_estimate(c, (int)(p->sym & 255), p->epoch, p->rcnt, word);
+    mf_estimate(c, (int)(p->sym & 255), p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }
-  if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
   if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
 
   /* carrier derotator */
@@ -1011,7 +1007,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
     if (r_found >= 0) {
       rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
-      slip_sync = r_found != 0 && p->found && !p->seen;
+      slip_sync = r_found != 0 && p->lock && p->found && !p->seen;
       turn = r_found != 0;
       found = 1;
       p->fill = 0;
@@ -1178,7 +1174,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   eq->fb_im[slot] = sat(c, qi - xb, 18);
   eq->fb_track[slot] = p->track;
   eq->fb_tag[slot] = (int)(p->sym & 255);
-  eq->fb_epoch[slot] = p->epoch;
   eq->fb_rcnt[slot] = p->rcnt;
   p->sym++;
 
