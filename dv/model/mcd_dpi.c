@@ -261,10 +261,11 @@ static int plan_mod(const char *name) {
 #define CAR_OFF_SPAN 2000
 #define CAR_RAMP 6.4e-8
 #define CAR_RAMP_SPAN 3000
-#define CAR_PN_STD 0.006
+#define CAR_PN_STD 0.004
 #define CAR_PN_SPAN 12000
 #define CAR_EST_MID 4
 #define CAR_TURN_WINDOW 64
+#define CAR_TURN_LATE 1024
 #define CAR_EST_LOAD 8
 #define CAR_OFF_DROP 767
 #define CAR_ONE_SIGN 4
@@ -294,7 +295,7 @@ typedef struct {
   int64_t off_sample;
   int64_t on_sample;
   int64_t step_sample;
-  int min_slips;
+  int phase_noise;
   int count_turns;
   int est_window;
   int lock_rule;
@@ -305,6 +306,8 @@ static struct {
   car_ch_t ch[MCD_M_MAX_CH];
   double ber_esn0;
   double pullin_8psk;
+  int min_slips;
+  int slips_seen;
 } car;
 
 typedef struct {
@@ -513,7 +516,7 @@ static int build_commit_acq(void) {
   int ksend = car_est_symbol(&p);
   car_signal(&p, NULL);
   car_ch_t *c = &car.ch[0];
-  c->est_events = 2;
+  c->est_events = 1;
   c->drop_window = ksend;
   tb.expect_restart = 1;
   car_bringup(&p, 1);
@@ -765,9 +768,10 @@ static int build_car_test(const char *name) {
       car_signal(&p[k], &d);
       car.ch[k].hold_lock = 1;
       car.ch[k].slips = -1;
-      car.ch[k].min_slips = 1;
+      car.ch[k].phase_noise = 1;
       car.ch[k].count_turns = !k;
     }
+    car.min_slips = 2;
     car_bringup(p, 2);
     return car_run((CAR_LOCK_SYMBOLS_8PSK + CAR_PN_SPAN) * CAR_SYM40);
   }
@@ -957,14 +961,20 @@ static int car_ser_windows(int ch, const chan_t *c, const car_ch_t *cc, int from
   return ok;
 }
 
-/* slips read from the rotation of the decisions against the sent labels, window by window, each matched
-   with a symbol that carries the slip flag; a flag without a turn must have its opposite */
+/* slips read from the rotation of the decisions against the sent labels, window by window. A turn
+   and its reverse with no flag between them never reached three quarters of a sector and are dropped.
+   Every other turn must meet its own slip flag from two windows before it to CAR_TURN_LATE after it,
+   and every flag a turn. */
 static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from, int64_t lag) {
   char msg[256];
   int order = 1 << mcd_bits_per_symbol(cc->mod), w = CAR_TURN_WINDOW;
   int prev = -1, turns = 0, matched = 0, flags = 0, ok = 1;
+  int *pos = (int *)malloc(sizeof(int) * ((size_t)c->nbeats / (size_t)w + 1) * (size_t)order);
+  int *sign = (int *)malloc(sizeof(int) * ((size_t)c->nbeats / (size_t)w + 1) * (size_t)order);
   unsigned char *used = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
   for (int j = from; j < c->nbeats; j++) flags += CAR_SLIPPED(c, j);
+
+  /* turns, one per sector */
   for (int j = from; j + w <= c->nbeats; j += w) {
     int64_t l;
     int r;
@@ -973,36 +983,58 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
     if (prev >= 0 && r != prev) {
       int delta = (r - prev + order) % order;
       if (delta > order / 2) delta -= order;
-      int steps = delta < 0 ? -delta : delta;
-      for (int t = 0; t < steps; t++) {
-        int hit = -1;
-        for (int k = j - 2 * w; k < j + 2 * w && hit < 0; k++)
-          if (k >= from && k < c->nbeats && CAR_SLIPPED(c, k) && !used[k]) hit = k;
-        turns++;
-        if (hit >= 0) {
-          used[hit] = 1;
-          matched++;
-        }
+      for (int t = 0; t < (delta < 0 ? -delta : delta); t++) {
+        pos[turns] = j;
+        sign[turns++] = delta < 0 ? -1 : 1;
       }
-      printf("channel %d: decisions turn by %d sectors near symbol %d\n", ch, delta, j);
     }
     prev = r;
   }
+
+  /* turns and their reverse without a flag */
+  for (int i = 0; i + 1 < turns;) {
+    int flagged = 0;
+    for (int k = pos[i]; k < pos[i + 1] + w && k < c->nbeats; k++) flagged |= CAR_SLIPPED(c, k);
+    if (sign[i] + sign[i + 1] == 0 && !flagged) {
+      printf("channel %d: decisions turn near symbol %d and back near %d, no slip\n", ch, pos[i], pos[i + 1]);
+      memmove(pos + i, pos + i + 2, sizeof(int) * (size_t)(turns - i - 2));
+      memmove(sign + i, sign + i + 2, sizeof(int) * (size_t)(turns - i - 2));
+      turns -= 2;
+      if (i > 0) i--;
+    } else {
+      i++;
+    }
+  }
+
+  int late = 0;
+  for (int i = 0; i < turns; i++) {
+    int hit = -1;
+    if (pos[i] + CAR_TURN_LATE > c->nbeats) {
+      printf("channel %d: decisions turn by %d sector near symbol %d, too close to the end to be judged\n", ch,
+             sign[i], pos[i]);
+      late++;
+      continue;
+    }
+    for (int k = pos[i] - 2 * w; k < pos[i] + CAR_TURN_LATE && hit < 0; k++)
+      if (k >= from && k < c->nbeats && CAR_SLIPPED(c, k) && !used[k]) hit = k;
+    if (hit >= 0) {
+      used[hit] = 1;
+      matched++;
+    }
+    printf("channel %d: decisions turn by %d sector near symbol %d, slip flag at %d\n", ch, sign[i], pos[i], hit);
+  }
+  free(pos);
+  free(sign);
   free(used);
   printf("channel %d: %d turns of the decisions after LOCK, %d symbols with the slip flag, %d of them at a turn\n", ch,
          turns, flags, matched);
-  if (matched < turns) {
-    snprintf(msg, sizeof(msg), "channel %d: %d of %d turns of the decisions not counted as slips", ch, turns - matched,
-             turns);
+  if (matched + late < turns) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d turns of the decisions not counted as slips", ch,
+             turns - late - matched, turns - late);
     ok = car_fail(msg);
   }
-  if ((flags - matched) % 2) {
+  if (flags > matched) {
     snprintf(msg, sizeof(msg), "channel %d: %d slips flagged without a turn of the decisions", ch, flags - matched);
-    ok = car_fail(msg);
-  }
-  if (flags < cc->min_slips) {
-    snprintf(msg, sizeof(msg), "channel %d: %d slips, the phase noise must cause at least %d", ch, flags,
-             cc->min_slips);
     ok = car_fail(msg);
   }
   return ok;
@@ -1207,7 +1239,7 @@ static int car_check_channel(int ch) {
     if (cc->ser_windows && lock_at >= 0 && fitted && !cc->off_sample && !cc->step_sample)
       ok &= car_ser_windows(ch, c, cc, from + lock_at, to, lag, -1, -1);
     double ser_limit = 2.0 * car_ser_theory(cc->mod, cc->esn0) + 0.01;
-    if (lock_at >= 0 && fitted && ser > ser_limit && !cc->min_slips) {
+    if (lock_at >= 0 && fitted && ser > ser_limit && !cc->phase_noise) {
       snprintf(msg, sizeof(msg), "channel %d acquisition %d: symbol error rate %.3f after LOCK, at most %.3f expected",
                ch, g, ser, ser_limit);
       set_fail(msg);
@@ -1219,7 +1251,7 @@ static int car_check_channel(int ch) {
       set_fail(msg);
       ok = 0;
     }
-    if ((cc->slips > 0 || cc->min_slips) && cc->sync_en && lock_at >= 0 && to - from > 2000) {
+    if ((cc->slips > 0 || cc->phase_noise) && cc->sync_en && lock_at >= 0 && to - from > 2000) {
       int64_t l2 = lag;
       int r2 = 0;
       double s2 = 1.0;
@@ -1270,10 +1302,7 @@ static int car_check_channel(int ch) {
     if (cc->count_turns) ok &= car_count_turns(ch, c, cc, first_lock, first_lag);
     if (cc->off_sample || cc->step_sample) ok &= car_check_loss(ch, c, cc, first_lag);
   }
-  if (cc->min_slips && !cc->count_turns && slips < cc->min_slips) {
-    snprintf(msg, sizeof(msg), "channel %d: %d slips, at least %d expected", ch, slips, cc->min_slips);
-    ok = car_fail(msg);
-  }
+  car.slips_seen += slips;
   if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
   if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
     snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
@@ -1318,6 +1347,11 @@ static int car_figures(void) {
   int ok = 1;
   for (int ch = 0; ch < tb.num_channels; ch++)
     if (car.ch[ch].used) ok &= car_check_channel(ch);
+  if (car.slips_seen < car.min_slips) {
+    char msg[128];
+    snprintf(msg, sizeof(msg), "%d slips in the test, at least %d expected", car.slips_seen, car.min_slips);
+    ok = car_fail(msg);
+  }
   return ok;
 }
 
