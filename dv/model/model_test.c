@@ -658,8 +658,9 @@ int main(int argc, char **argv) {
       {"bpsk_0m1_frozen", MCD_MOD_BPSK, 64, 4, 3.90625, 20, 0x10000000u, 0.0, 0.0, 300.0, 1600000, 25.0, 1},
   };
   static const char *const plans[] = {"lock_qpsk_6db", "ber_8psk", "lock_bpsk", "lock_8psk", "no_false_lock_8psk",
-                                      "commit_while_acquiring", "hitless_steps", "slips", "band_edge_offset",
-                                      "mer_8psk_20db"};
+                                      "commit_while_acquiring", "hitless_steps", "slips", "slip_detect",
+                                      "carrier_off", "phase_noise_8psk", "hitless_during_estimate",
+                                      "band_edge_offset", "mer_8psk_20db"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
   int sweep = only ? lock_sweep_test(only, seed) : -1;
