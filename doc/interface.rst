@@ -222,6 +222,13 @@ and at its third lock check (symbol 4100 of an acquisition for BPSK and QPSK,
 with the time table of an acquisition, are in the mcd_car unit specification
 (sections "Gear shift", "Lock detector" and "Slip detector").
 
+In AWGN with the reset LOOP value, LOCK is set and held down to Es/N0 of
+-1.0 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every acquisition
+of the search locked within 4,000 symbols down to -0.5 dB for BPSK and 6.0 dB
+for QPSK, and within 4,700 symbols down to 12.0 dB for 8PSK (the lock floor
+runs of the double-precision model, mcd_car unit specification, section "Lock
+threshold").
+
 A slip is a turn of the derotated constellation by 2 pi/M relative to its
 decisions, counted with its sign while the channel is locked. The slip flag
 (TUSER[6]) is set on the symbol at which the carrier loop counts the slip,

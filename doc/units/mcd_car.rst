@@ -682,6 +682,33 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
      - 4,700
      - lock_sweep_8psk_12db
 
+The lowest Es/N0 at which LOCK is set and held was searched on the
+double-precision model in steps of 0.5 dB (80 acquisitions per step, 8 seeds,
+5 commit points, offsets of plus and minus 10% of Rs, 8% for 8PSK, roll-off
+0.20, sync word off). An acquisition passed when LOCK was set within 16,000
+symbols of the commit, restarts allowed, and was held with no slip and a fixed
+rotation at the symbol error rate above over the 4,000 symbols after it.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - LOCK set and held down to
+     - Every acquisition locked by symbol 4,000 (8PSK 4,700) down to
+     - Run
+   * - BPSK
+     - -1.0 dB
+     - -0.5 dB
+     - model_test 1 lock_floor_bpsk
+   * - QPSK
+     - 5.0 dB
+     - 6.0 dB
+     - model_test 1 lock_floor_qpsk
+   * - 8PSK
+     - 11.0 dB
+     - 12.0 dB
+     - model_test 1 lock_floor_8psk
+
 Loss of lock
 ~~~~~~~~~~~~
 
