@@ -78,7 +78,7 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.2e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 2052 in every acquisition, but one acquisition of six keeps a turning constellation after LOCK (listed) | `make test TEST=lock_qpsk_6db` |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 3071 in the four acquisitions with the sync word off, symbol error rate in range after it, bit-exact; at seed 2 one acquisition locks at symbol 5375 (listed) | `make test TEST=lock_qpsk_6db` (seeds 1 and 2) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3583, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_qpsk_6db` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3327, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4607, no false lock, no turn, no slip, LOCK held (16 s of CPU) | `make test TEST=lock_sweep_8psk_12db` |
