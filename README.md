@@ -78,7 +78,7 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.2e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 2052 in every acquisition, but one acquisition of six keeps a turning constellation after LOCK (listed) | `make test TEST=lock_qpsk_6db` |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbols 2815 to 3071 in every acquisition at seed 1, each held with a fixed rotation; at seed 2 one acquisition of four locks at 5375 after a wrong estimate (listed) | `make test TEST=lock_qpsk_6db` |
 | 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
 | 8PSK at 15% and 20% of Rs, and at 5 dB with the first estimate on the wrong candidate | no LOCK | no LOCK in 10,000 symbols | `make test TEST=no_false_lock_8psk` |
 | untouched channels across a commit | bit-identical | bit-identical beat for beat | `make test TEST=untouched_identical` |
@@ -119,7 +119,7 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole, and only four units are routed alone.
-- At Es/N0 6 dB a QPSK channel can hold LOCK on a slowly turning
-  constellation.
+- At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
+  of its lag-4 step, and that acquisition then locks after 4,000 symbols.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
 - Unit ports are declared with bare widths.
