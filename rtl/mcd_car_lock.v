@@ -567,6 +567,7 @@ module mcd_car_lock #(
   mcd_car_slip u_slip (
       .slip_lock(car_lock_s9),
       .slip_close(car_short_close_s9),
+      .slip_clear(car_low_s9 == {CAR_LOW_W{1'b0}}),
       .slip_sum_c(car_short_c_s9),
       .slip_sum_s(car_short_s_s9),
       .slip_oct(car_oct_s9),

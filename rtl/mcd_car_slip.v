@@ -1,6 +1,7 @@
 module mcd_car_slip (
     slip_lock,
     slip_close,
+    slip_clear,
     slip_sum_c,
     slip_sum_s,
     slip_oct,
@@ -23,6 +24,7 @@ module mcd_car_slip (
 
   input wire slip_lock;
   input wire slip_close;
+  input wire slip_clear;
   input signed [CAR_SHORT_W-1:0] slip_sum_c;
   input signed [CAR_SHORT_W-1:0] slip_sum_s;
   input wire [CAR_OCT_W-1:0] slip_oct;
@@ -71,7 +73,8 @@ module mcd_car_slip (
 
   // unwrap, skipping small phasors and half-cycle moves
   wire [CAR_SHORT_W:0] slip_size = {1'b0, slip_abs_c} + {1'b0, slip_abs_s};
-  wire slip_big = slip_size >= CAR_OCT_MIN[CAR_SHORT_W:0];
+  // a window counts only while the long windows show the carrier
+  wire slip_big = slip_clear && (slip_size >= CAR_OCT_MIN[CAR_SHORT_W:0]);
   wire [CAR_OCT_W-1:0] slip_step = slip_octant - slip_oct;
   wire slip_half = slip_step == 3'd4;
   wire signed [CAR_TURN_W-1:0] slip_step_ext = {

@@ -786,7 +786,7 @@ flag set before it, with Sc and Ss including the symbol's terms:
    o = 2 or 6   else if 128 abs(Sc) <= 53 abs(Ss), by the sign of Ss
    o = 1, 3, 5, 7 otherwise, for (Sc >= 0, Ss >= 0), (< 0, >= 0),
                 (< 0, < 0), (>= 0, < 0)
-   if abs(Sc) + abs(Ss) >= 16:
+   if abs(Sc) + abs(Ss) >= 24 and the low count is 0:
        if u = 0:             o_p = o, u = 1, P = o taken as -4 to 3
        else:
            d = (o - o_p) mod 8, taken as -4 to 3
@@ -795,7 +795,9 @@ flag set before it, with Sc and Ss including the symbol's terms:
    P    = P - 8 slip
 
 A window whose phasor is too small, or which moved by half a cycle, is
-skipped. The first window after lock places P at its own octant, so P is the
+skipped, and so is every window while the low count before the symbol is not
+0, so a carrier that is gone until the lock drops turns nothing. On noise
+alone a short window reaches 24 with a probability of about 0.03. The first window after lock places P at its own octant, so P is the
 turn of the phasor from the decisions and not from wherever it stood at lock
 (under strong phase noise it can sit three octants off while the decisions
 hold). The slip is counted when the turn has passed three quarters of a

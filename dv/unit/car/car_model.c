@@ -346,7 +346,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     if (128 * ay <= 53 * ax) o = sc < 0 ? 4 : 0;
     else if (128 * ax <= 53 * ay) o = ss < 0 ? 6 : 2;
     else o = sc >= 0 ? (ss >= 0 ? 1 : 7) : (ss >= 0 ? 3 : 5);
-    if (ax + ay >= 16) {
+    if (ax + ay >= 24 && c->low == 0) {
       if (!ovalid) {
         oct = o;
         ovalid = 1;
