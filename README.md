@@ -123,7 +123,7 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole, and only four units are routed alone.
-- At Es/N0 6 dB a QPSK channel can hold LOCK on a slowly turning
-  constellation.
+- At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
+  of its lag-4 step, and that acquisition then locks after 4,000 symbols.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
 - Unit ports are declared with bare widths.
