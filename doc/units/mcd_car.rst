@@ -786,7 +786,7 @@ flag set before it, with Sc and Ss including the symbol's terms:
    o = 2 or 6   else if 128 abs(Sc) <= 53 abs(Ss), by the sign of Ss
    o = 1, 3, 5, 7 otherwise, for (Sc >= 0, Ss >= 0), (< 0, >= 0),
                 (< 0, < 0), (>= 0, < 0)
-   if abs(Sc) + abs(Ss) >= 24 and the low count is 0:
+   if abs(Sc) + abs(Ss) >= 24 and low = 0 before the symbol:
        if u = 0:             o_p = o, u = 1, P = o taken as -4 to 3
        else:
            d = (o - o_p) mod 8, taken as -4 to 3
@@ -797,15 +797,16 @@ flag set before it, with Sc and Ss including the symbol's terms:
 A window whose phasor is too small, or which moved by half a cycle, is
 skipped, and so is every window while the low count before the symbol is not
 0, so a carrier that is gone until the lock drops turns nothing. On noise
-alone a short window reaches 24 with a probability of about 0.03. The first window after lock places P at its own octant, so P is the
-turn of the phasor from the decisions and not from wherever it stood at lock
-(under strong phase noise it can sit three octants off while the decisions
-hold). The slip is counted when the turn has passed three quarters of a
-sector. P is then near -2, so noise around the threshold would have to move
-the phasor by another half cycle to count a slip back. With a slip the run count becomes run + 1
+alone a short window reaches 24 with a probability of about 0.03. The first
+window after lock places P at its own octant, so P is the turn of the phasor
+from the decisions and not from wherever it stood at lock (under strong phase
+noise it can sit three octants off while the decisions hold). The slip is
+counted when the turn has passed three quarters of a sector. P is then near
+-2, so noise around the threshold would have to move the phasor by another
+half cycle to count a slip back. With a slip the run count becomes run + 1
 when run > 0, the run sign equals the slip and w < 31, and 1 otherwise (the
-run sign is then set to the slip), and w becomes 0. Without a slip w
-becomes w + 1, saturating at 31. Four slips of one sign, each within 31 short
+run sign is then set to the slip), and w becomes 0. Without a slip w is
+incremented, saturating at 31. Four slips of one sign, each within 31 short
 windows (1,984 symbols) of the one before, drop the lock.
 
 Isolated slips of either sign, which phase noise causes, keep the lock, and
