@@ -82,14 +82,12 @@ typedef struct {
   double dphase;
   double dword;
   int sym;
-  int epoch;
   int rcnt;
   int step_armed;
   int step_count;
   double step_value;
   int load_pending;
   int load_sym;
-  int load_epoch;
   int load_rcnt;
   double load_value;
   int dropped;
@@ -116,7 +114,6 @@ typedef struct {
   double fb_re[4], fb_im[4];
   int fb_track[4];
   int fb_tag[4];
-  int fb_epoch[4];
   int fb_rcnt[4];
   int rcnt;
 } eq_state_t;
@@ -135,9 +132,13 @@ typedef struct {
   int64_t freq;
   double dphase;
   double dfreq;
-  int metric;
-  int track;
   int64_t sym;
+
+  /* gear shift */
+  int code;
+  int track;
+  int ref_valid;
+  double ref_freq;
 
   /* acquisition, lock, estimate */
   int count;
@@ -145,18 +146,28 @@ typedef struct {
   int lock;
   int agree;
   int miss;
-  int settled;
+  int coh;
+  int low;
   double copy;
   double est;
 
-  /* correlator and slip reference */
+  /* coherent sums over the long and short windows */
+  int sum_c, sum_s;
+  int short_c, short_s;
+
+  /* correlator */
   int found;
   int fill;
-  int armed;
   int seen;
   int hist[32];
-  double ref_phase;
-  double ref_freq;
+
+  /* slip detector */
+  int octant;
+  int octant_valid;
+  int turn;
+  int slip_run;
+  int slip_sign;
+  int windows;
 
   /* estimator */
   double last_angle;
@@ -169,8 +180,6 @@ typedef struct {
   /* record */
   int est_sent;
   double first_word;
-  int64_t est_sym;
-  int64_t est_sample;
   int slips;
 } car_state_t;
 
