@@ -259,8 +259,8 @@ static int plan_mod(const char *name) {
 #define CAR_SYM40 10
 #define CAR_OFF_AT 4500
 #define CAR_OFF_SPAN 2000
-#define CAR_RAMP 6.4e-8
-#define CAR_RAMP_SPAN 3000
+#define CAR_RAMP 4.0e-8
+#define CAR_RAMP_SPAN 3500
 #define CAR_PN_STD 0.004
 #define CAR_PN_SPAN 12000
 #define CAR_EST_MID 4
@@ -726,6 +726,7 @@ static int build_car_test(const char *name) {
     car_ch_t *c = &car.ch[0];
     c->off_sample = d.gate_idx[0];
     c->on_sample = d.gate_idx[1];
+    c->slips = -1;
     c->ser_windows = 1;
     car_bringup(&p, 1);
     car_run(d.gate_idx[1] + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
@@ -972,13 +973,19 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
   int *pos = (int *)malloc(sizeof(int) * ((size_t)c->nbeats / (size_t)w + 1) * (size_t)order);
   int *sign = (int *)malloc(sizeof(int) * ((size_t)c->nbeats / (size_t)w + 1) * (size_t)order);
   unsigned char *used = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
-  for (int j = from; j < c->nbeats; j++) flags += CAR_SLIPPED(c, j);
+  for (int j = from; j < c->nbeats; j++) flags += CAR_SLIPPED(c, j) && CAR_LOCKED(c, j > 0 ? j - 1 : 0);
 
-  /* turns, one per sector */
+  /* turns, one per sector, judged while the channel is locked */
   for (int j = from; j + w <= c->nbeats; j += w) {
     int64_t l;
     int r;
     double ser;
+    int locked = 1;
+    for (int k = j; k < j + w; k++) locked &= CAR_LOCKED(c, k);
+    if (!locked) {
+      prev = -1;
+      continue;
+    }
     if (!car_fit(c, cc, j, j + w, lag, lag, &l, &r, &ser)) continue;
     if (prev >= 0 && r != prev) {
       int delta = (r - prev + order) % order;
@@ -1082,6 +1089,7 @@ static int car_check_loss(int ch, const chan_t *c, const car_ch_t *cc, int64_t l
     int run = 0, last = -1;
     for (int j = j_at; j <= drop; j++)
       if (CAR_SLIPPED(c, j)) {
+        printf("channel %d: slip flag at symbol %d\n", ch, j);
         run++;
         last = j;
       }
@@ -1095,6 +1103,12 @@ static int car_check_loss(int ch, const chan_t *c, const car_ch_t *cc, int64_t l
     }
   }
 
+  int outside = 0;
+  for (int j = 0; j < c->nbeats; j++) outside += CAR_SLIPPED(c, j) && (j < j_at || (relock >= 0 && j > relock));
+  if (outside) {
+    snprintf(msg, sizeof(msg), "channel %d: %d slips flagged outside the disturbance", ch, outside);
+    ok = car_fail(msg);
+  }
   if (relock < 0 || relock - back > CAR_LOCK_SYMBOLS) {
     snprintf(msg, sizeof(msg), "channel %d: LOCK again at symbol %d, more than %d symbols after %d", ch, relock,
              CAR_LOCK_SYMBOLS, back);
