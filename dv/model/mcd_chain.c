@@ -1061,7 +1061,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   }
 
   /* gear shift and coherent flag at the long window close */
-  int track_before = p->track, lock_before = p->lock;
+  int track_before = p->track, lock_before = p->lock, low_before = p->low;
   double freq_new = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
   int low_restart = 0;
   if (!run) {
@@ -1099,7 +1099,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     if (axis_c) o = short_c >= 0 ? 0 : 4;
     else if (axis_s) o = short_s >= 0 ? 2 : 6;
     else o = short_c >= 0 ? (short_s >= 0 ? 1 : 7) : (short_s >= 0 ? 3 : 5);
-    if (ac + as >= 16) {
+    if (ac + as >= 24 && !low_before) {
       if (!p->octant_valid) {
         p->octant = o;
         p->octant_valid = 1;
