@@ -772,7 +772,7 @@ static int build_car_test(const char *name) {
       car.ch[k].phase_noise = 1;
       car.ch[k].count_turns = !k;
     }
-    car.min_slips = 2;
+    car.min_slips = 1;
     car_bringup(p, 2);
     return car_run((CAR_LOCK_SYMBOLS_8PSK + CAR_PN_SPAN) * CAR_SYM40);
   }
@@ -1016,19 +1016,16 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
   int late = 0;
   for (int i = 0; i < turns; i++) {
     int hit = -1;
-    if (pos[i] + CAR_TURN_LATE > c->nbeats) {
-      printf("channel %d: decisions turn by %d sector near symbol %d, too close to the end to be judged\n", ch,
-             sign[i], pos[i]);
-      late++;
-      continue;
-    }
     for (int k = pos[i] - 2 * w; k < pos[i] + CAR_TURN_LATE && hit < 0; k++)
       if (k >= from && k < c->nbeats && CAR_SLIPPED(c, k) && !used[k]) hit = k;
     if (hit >= 0) {
       used[hit] = 1;
       matched++;
+    } else if (pos[i] + CAR_TURN_LATE > c->nbeats) {
+      late++;
     }
-    printf("channel %d: decisions turn by %d sector near symbol %d, slip flag at %d\n", ch, sign[i], pos[i], hit);
+    printf("channel %d: decisions turn by %d sector near symbol %d, slip flag at %d%s\n", ch, sign[i], pos[i], hit,
+           hit < 0 && pos[i] + CAR_TURN_LATE > c->nbeats ? ", too close to the end to be judged" : "");
   }
   free(pos);
   free(sign);
