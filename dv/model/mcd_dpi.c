@@ -259,8 +259,9 @@ static int plan_mod(const char *name) {
 #define CAR_SYM40 10
 #define CAR_OFF_AT 4500
 #define CAR_OFF_SPAN 2000
-#define CAR_RAMP 4.0e-8
-#define CAR_RAMP_SPAN 3500
+#define CAR_SLIP_STEP 0.0005
+#define CAR_SLIP_TRK 9
+#define CAR_SLIP_SPAN 3000
 #define CAR_PN_STD 0.004
 #define CAR_PN_SPAN 12000
 #define CAR_EST_MID 4
@@ -334,8 +335,8 @@ static uint32_t car_freq_word(double hz) {
 
 static double car_symrate(const car_plan_t *p) { return MCD_M_FS / (p->cic_r * (double)(1 << p->hb) * p->sps); }
 
-/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate, as are the frequency steps and
-   the ramp per sample of disturb */
+/* carrier at the tuned frequency plus cfo, a fraction of the symbol rate, as are the frequency steps of
+   disturb */
 static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   mcd_gen_ch_t g;
   memset(&g, 0, sizeof(g));
@@ -365,9 +366,6 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
       g.jump_rad[k] = disturb->jump_rad[k];
       g.gate_idx[k] = disturb->gate_idx[k];
     }
-    g.ramp_from = disturb->ramp_from;
-    g.ramp_to = disturb->ramp_to;
-    g.ramp_hz = disturb->ramp_hz * g.symrate;
   }
   car_ch_t *c = &car.ch[p->ch];
   memset(c, 0, sizeof(*c));
@@ -735,22 +733,23 @@ static int build_car_test(const char *name) {
     return 1;
   }
   if (!strcmp(name, "slip_detect")) {
-    /* QPSK at 20 dB and 40 Msym/s, sync word off; after lock a carrier ramp faster than the tracking loop
-       follows turns the constellation sector by sector, then the carrier holds its new frequency */
+    /* QPSK at 20 dB and 40 Msym/s, sync word off, tracking gain code 9; after lock a carrier step past
+       the hold-in range of that code turns the constellation sector by sector while the loop pulls in */
     car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, -50e6, 0.03, 20.0);
     p.cic_r = 2;
     mcd_gen_ch_t d;
     memset(&d, 0, sizeof(d));
-    d.ramp_from = CAR_OFF_AT * CAR_SYM40;
-    d.ramp_to = (CAR_OFF_AT + CAR_RAMP_SPAN) * CAR_SYM40;
-    d.ramp_hz = CAR_RAMP;
+    d.num_steps = 1;
+    d.step_idx[0] = CAR_OFF_AT * CAR_SYM40;
+    d.step_hz[0] = CAR_SLIP_STEP;
     car_signal(&p, &d);
     car_ch_t *c = &car.ch[0];
-    c->step_sample = d.ramp_from;
+    c->step_sample = d.step_idx[0];
     c->slips = -1;
     c->ser_windows = 1;
+    op(OP_WRITE, MCD_CH_LOOP(0), MCD_LOOP_VAL(4, CAR_SLIP_TRK, 6, 8, 0x40), 0);
     car_bringup(&p, 1);
-    car_run(d.ramp_to + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
+    car_run(d.step_idx[0] + (CAR_SLIP_SPAN + CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
     int chans[1] = {0};
     channel_events(chans, 1, MCD_EVENT_LOCK | MCD_EVENT_SLIP);
     return 1;
@@ -1065,7 +1064,7 @@ static int car_check_loss(int ch, const chan_t *c, const car_ch_t *cc, int64_t l
   int back = cc->off_sample ? car_symbol_of(cc, lag, cc->on_sample) : drop;
   int relock = car_next_lock(c, back < 0 ? c->nbeats : back, 1);
   printf("channel %d: LOCK at symbol %d, carrier %s at %d, LOCK low at %d, carrier back at %d, LOCK again at %d\n", ch,
-         first, cc->off_sample ? "off" : "ramped", j_at, drop, back, relock);
+         first, cc->off_sample ? "off" : "stepped", j_at, drop, back, relock);
   if (drop < 0) {
     snprintf(msg, sizeof(msg), "channel %d: LOCK never dropped after the carrier was disturbed at symbol %d", ch, j_at);
     return car_fail(msg);

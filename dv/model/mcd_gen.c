@@ -198,7 +198,6 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
   *out_re = c->amplitude * (sr * cr - si * ci);
   *out_im = c->amplitude * (sr * ci + si * cr);
   c->phase += 2.0 * M_PI * c->freq / fs;
-  if (n >= c->par.ramp_from && n < c->par.ramp_to) c->freq += c->par.ramp_hz;
   if (c->par.pn_std > 0.0) c->phase += c->par.pn_std * mcd_rng_gauss(&c->rng);
   c->phase = fmod(c->phase, 2.0 * M_PI);
 }

@@ -109,9 +109,6 @@ typedef struct {
   double jump_rad[MCD_M_MAX_STEPS];
   int num_gates;
   int64_t gate_idx[MCD_M_MAX_STEPS];
-  int64_t ramp_from;
-  int64_t ramp_to;
-  double ramp_hz;
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
