@@ -2,6 +2,7 @@ BUILD ?=
 TEST ?=
 SEED ?= 1
 JOBS ?= $(shell nproc)
+COVERAGE ?=
 
 SMALL_PARAMS := -GNUM_CHANNELS=8 -GNUM_LANES=1
 LARGE_PARAMS := -GNUM_CHANNELS=32 -GNUM_LANES=2
@@ -27,7 +28,7 @@ lint:
 	@echo "lint clean"
 
 test:
-	python3 scripts/run_tests.py --seed $(SEED) -j $(JOBS) \
+	python3 scripts/run_tests.py $(if $(COVERAGE),--coverage) --seed $(SEED) -j $(JOBS) \
 	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST),--test $(TEST))
 
 elab:
@@ -51,8 +52,7 @@ formal:
 	$(MAKE) -C dv/formal -j 3 JOBS=2
 
 coverage:
-	python3 scripts/run_tests.py --coverage --seed $(SEED) -j $(JOBS) \
-	  $(if $(BUILD),--build $(BUILD)) $(if $(TEST),--test $(TEST))
+	$(MAKE) test COVERAGE=1
 
 mutants:
 	python3 scripts/mutants.py run -j $(JOBS)

@@ -63,9 +63,11 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
 
-CI (`.ci/run`) runs `make lint`, `make elab`, `make formal` and the mutants
-side by side, then `make coverage`, whose runs are the tests of `make test`
-and fail as they do, and prints the time of each step. The flow needs
+The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make
+elab`, `make formal` and the mutants side by side, then the test command as
+`make test COVERAGE=1` (the same as `make coverage`), which builds every bench
+with coverage, runs every test, fails as `make test` does and then checks
+coverage, and it prints the time of each step. The flow needs
 Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on PATH, and
 OpenROAD-flow-scripts in `FLOW_HOME` for synthesis and layout.
 
