@@ -233,6 +233,8 @@
             "sample gap at the commit point");
       check(v[6] == (k == 0), $sformatf("MODE.OFF busy %0d in a + %0d", v[6], 3 + k));
       wr(ch_addr(2, C_EVENT), 32'h3F);
+      cmt_model[2] = s;
+      epoch_model[2] = (epoch_model[2] + 1) % 16;
     end
 
     // merged into an overflow restart: busy until the restart item
@@ -242,8 +244,14 @@
     s.r = 12;
     write_set(3, s);
     stb_log.delete();
+    check(admit(s, cmt_model[3], cmt_en[3], load_model) == 0, "merged commit model");
     apb_write(R_COMMIT, 8, 4'hF, t, err);
     adm_schedule(t, 8);
+
+    // accepted commit in the model
+    apply_load(s, cmt_model[3], cmt_en[3], load_model);
+    cmt_model[3] = s;
+    epoch_model[3] = (epoch_model[3] + 1) % 16;
     @(posedge clk);
     #0.1;
     sched_ovf[3] = 1;
@@ -261,6 +269,7 @@
       read_at(ch_addr(3, C_STATUS), c + 1, v);
     join
     check(v[6] == 0 && v[3:0] == r.epoch, $sformatf("merged commit STATUS %08h", v));
+    expect_rd(R_LANE0_LOAD, load_model[0], "load after the merged commit");
     wr(ch_addr(3, C_EVENT), 32'h3F);
 
     // lane move: busy until the token after the 256 gated samples leaves
