@@ -35,11 +35,18 @@ module mcd_ctl_chk #(
     input logic [NUM_CHANNELS-1:0] bank_req
 );
 
-  wire access = psel && penable;
+  wire  access = psel && penable;
+
+  // power-up values stand until the first reset event in simulation
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
 
   // pready is registered and rises in the second cycle out of reset
   a_pready_low :
-  assert property (@(posedge clk) !rst_n && !$past(rst_n) |-> !pready);
+  assert property (@(posedge clk) !rst_n && !$past(rst_n) && reset_seen |-> !pready);
 
   a_pready_high :
   assert property (@(posedge clk) rst_n && $past(rst_n) && $past(rst_n, 2) |-> pready);

@@ -24,8 +24,18 @@ module mcd_in_chk (
     end
   end
 
+  // A reset synchronizer that powers up asserted gives rst_n no falling edge,
+  // so in simulation the flops keep their power-up values up to the first
+  // clock edge, where silicon holds them in reset. The check starts at the
+  // first falling edge or clock edge of reset.
+  logic reset_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) reset_seen <= 1'b1;
+  end
+
   a_ready_low_in_reset :
-  assert property (@(posedge clk) !rst_n |-> !s_axis_tready);
+  assert property (@(posedge clk) !rst_n && reset_seen |-> !s_axis_tready);
   a_ready_late :
   assert property (@(posedge clk) rst_n && !$past(rst_n) |-> !s_axis_tready);
   a_ready_high :
