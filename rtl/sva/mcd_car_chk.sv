@@ -210,6 +210,27 @@ module mcd_car_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       eq_vld && eq_hdr[MCD_HDR_FLUSH] && !eq_hdr[MCD_HDR_ONTIME]);
 
+  // design review cases
+  c_flush_short :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_ontime_s0 && car_eff_flush_s0 && 32'(chk_gap[chk_ch[CHK_AW-1:0]]) < MCD_MIN_SPACING);
+
+  reg [N-1:0] cov_lock_q;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_lock_q <= {N{1'b0}};
+    end else if (car_vld) begin
+      cov_lock_q[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] <= car_lock;
+    end
+  end
+
+  c_lock_lost :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld && !car_lock && !car_hdr[MCD_HDR_FLUSH] && cov_lock_q[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]]);
+
+  c_slip_locked :
+  cover property (@(posedge clk) disable iff (!rst_n) car_vld && car_slip && car_lock);
+
 endmodule
 
 bind mcd_car mcd_car_chk #(

@@ -87,6 +87,10 @@ module mcd_chflt_chk #(
     end
   endgenerate
 
+  // design review cases
+  c_all_stages :
+  cover property (@(posedge clk) disable iff (!rst_n) &ram_we);
+
 endmodule
 
 bind mcd_chflt mcd_chflt_chk #(

@@ -32,8 +32,31 @@ module mcd_ctl_chk #(
     input logic [BANK_AW-1:0] bank_waddr,
     input logic [BANK_AW-1:0] bank_raddr,
     input logic [NUM_CHANNELS-1:0] bank_frozen,
-    input logic [NUM_CHANNELS-1:0] bank_req
+    input logic [NUM_CHANNELS-1:0] bank_req,
+    input logic [NUM_CHANNELS-1:0] reg_commit_mask,
+    input logic [NUM_CHANNELS-1:0] adm_start,
+    input logic adm_cls_off,
+    input logic adm_cls_lane,
+    input logic [NUM_CHANNELS-1:0] tok_busy,
+    input logic [NUM_CHANNELS*4-1:0] tok_sts_epoch,
+    input logic [NUM_CHANNELS*4-1:0] ctl_tok_epoch,
+    input logic [NUM_CHANNELS*32-1:0] rd_status,
+    input logic [NUM_CHANNELS-1:0] ctl_lane,
+    input logic [NUM_LANES-1:0] demap_vld,
+    input logic [NUM_LANES*13-1:0] demap_hdr,
+    input logic adm_s0_vld,
+    input logic [7:0] adm_head,
+    input logic adm_s4_vld,
+    input logic adm_s4_accept,
+    input logic adm_s4_range,
+    input logic adm_s4_spacing,
+    input logic adm_s4_load_ok,
+    input logic adm_s4_off,
+    input logic adm_s4_lane
 );
+
+  `include "mcd_defs.vh"
+  `include "mcd_regs.vh"
 
   wire access = psel && penable;
 
@@ -120,6 +143,82 @@ module mcd_ctl_chk #(
     end
   endgenerate
 
+  // design review cases
+  // a request that is not the first of its COMMIT write, tracked to the decision
+  logic [7:0] cov_head_q;
+  logic cov_head_vld_q;
+  logic [3:0] cov_same_q;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      cov_head_vld_q <= 1'b0;
+      cov_head_q <= 8'd0;
+      cov_same_q <= 4'd0;
+    end else begin
+      if (adm_s0_vld) begin
+        cov_head_vld_q <= 1'b1;
+        cov_head_q <= adm_head;
+      end
+      cov_same_q <= {cov_same_q[2:0], adm_s0_vld && cov_head_vld_q && adm_head == cov_head_q};
+    end
+  end
+
+  c_race_last_capacity :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && cov_same_q[3] && !adm_s4_off && adm_s4_range && adm_s4_spacing &&
+      !adm_s4_load_ok && $past(
+      adm_s4_accept && !adm_s4_off, 2
+  ) && $past(
+      adm_s4_lane, 2
+  ) == adm_s4_lane);
+
+  c_mode_off :
+  cover property (@(posedge clk) disable iff (!rst_n) adm_cls_vld && adm_cls_off);
+
+  c_commit_gated :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_cls_vld && !adm_cls_off && rd_status[adm_cls_ch*32+MCD_STATUS_GATED]);
+
+  c_shadow_in_flight :
+  cover property (@(posedge clk) disable iff (!rst_n) bank_we && tok_busy[bank_waddr[BANK_AW-2:0]]);
+
+  genvar cv;
+  generate
+    for (cv = 0; cv < NUM_CHANNELS; cv = cv + 1) begin : g_cover
+      wire [31:0] status = rd_status[cv*32+:32];
+
+      c_commit_acquiring :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          adm_start[cv] && status[MCD_STATUS_ENABLED] && !status[MCD_STATUS_LOCK]);
+
+      // busy with the epoch already advanced is the wait for a hitless step
+      c_commit_step_pending :
+      cover property (@(posedge clk) disable iff (!rst_n)
+          reg_commit_mask[cv] && tok_busy[cv] &&
+          tok_sts_epoch[cv*4+:4] == ctl_tok_epoch[cv*4+:4]);
+    end
+  endgenerate
+
+  generate
+    if (NUM_LANES > 1) begin : g_cover_move
+      logic [NUM_CHANNELS-1:0] cov_lane_q;
+      always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+          cov_lane_q <= '0;
+        end else if (adm_cls_vld && !adm_cls_off) begin
+          cov_lane_q[adm_cls_ch] <= adm_cls_lane;
+        end
+      end
+
+      for (cv = 0; cv < NUM_CHANNELS; cv = cv + 1) begin : g_ch
+        wire old_lane = ctl_lane[cv];
+        c_move_drain :
+        cover property (@(posedge clk) disable iff (!rst_n)
+            rd_status[cv*32+MCD_STATUS_GATED] && cov_lane_q[cv] != old_lane &&
+            demap_vld[old_lane] && demap_hdr[old_lane*13+MCD_HDR_CH_LSB+:5] == cv);
+      end
+    end
+  endgenerate
+
 endmodule
 
 bind mcd_ctl mcd_ctl_chk #(
@@ -155,5 +254,25 @@ bind mcd_ctl mcd_ctl_chk #(
     .bank_waddr(u_regs.bank_waddr),
     .bank_raddr(u_regs.bank_raddr),
     .bank_frozen(u_regs.frozen_q),
-    .bank_req(u_regs.bank_req_q)
+    .bank_req(u_regs.bank_req_q),
+    .reg_commit_mask(reg_commit_mask),
+    .adm_start(adm_start),
+    .adm_cls_off(adm_cls_off),
+    .adm_cls_lane(adm_cls_lane),
+    .tok_busy(tok_busy),
+    .tok_sts_epoch(tok_sts_epoch),
+    .ctl_tok_epoch(ctl_tok_epoch),
+    .rd_status(rd_status),
+    .ctl_lane(ctl_lane),
+    .demap_vld(demap_vld),
+    .demap_hdr(demap_hdr),
+    .adm_s0_vld(u_adm.s0_vld),
+    .adm_head(8'(u_adm.head_q)),
+    .adm_s4_vld(u_adm.s4_vld),
+    .adm_s4_accept(u_adm.s4_accept),
+    .adm_s4_range(u_adm.s4_range),
+    .adm_s4_spacing(u_adm.s4_spacing),
+    .adm_s4_load_ok(u_adm.s4_load_ok),
+    .adm_s4_off(u_adm.s4_off),
+    .adm_s4_lane(u_adm.s4_lane)
 );

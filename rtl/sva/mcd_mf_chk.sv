@@ -42,7 +42,9 @@ module mcd_mf_chk #(
     input logic crot_vld,
     input logic crot_drop,
     input logic crot_arm,
-    input logic crot_armed
+    input logic crot_armed,
+    input logic crot_flush,
+    input logic crot_pend
 );
 
   `include "mcd_defs.vh"
@@ -203,6 +205,13 @@ module mcd_mf_chk #(
   c_replaced :
   cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_arm && crot_armed);
 
+  // design review cases
+  c_flush_estimate :
+  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_flush && crot_pend);
+
+  c_step_estimate :
+  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_arm && crot_pend);
+
 endmodule
 
 bind mcd_mf mcd_mf_chk #(
@@ -249,5 +258,7 @@ bind mcd_mf mcd_mf_chk #(
     .crot_vld(u_crot.crot_vld_s0),
     .crot_drop(u_crot.crot_drop_s0),
     .crot_arm(u_crot.crot_arm_s0),
-    .crot_armed(u_crot.crot_armed_q[u_crot.crot_ch_s0])
+    .crot_armed(u_crot.crot_armed_q[u_crot.crot_ch_s0]),
+    .crot_flush(u_crot.crot_flush_s0),
+    .crot_pend(u_crot.crot_pend_s0)
 );

@@ -76,6 +76,17 @@ module mcd_out_chk #(
     end
   endgenerate
 
+  // design review cases
+  generate
+    for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_cover
+      for (genvar ln = 0; ln < NUM_LANES; ln = ln + 1) begin : g_lane
+        c_full_drop :
+        cover property (@(posedge clk) disable iff (!rst_n)
+            demap_vld[ln] && demap_hdr[ln*13+8+:5] == ch && fifo_count[ch*PTR_W+:PTR_W] == DEPTH);
+      end
+    end
+  endgenerate
+
 endmodule
 
 bind mcd_out mcd_out_chk #(

@@ -346,6 +346,23 @@ module mcd_sched_chk #(
     end
   endgenerate
 
+  // design review cases
+  generate
+    for (genvar cl = 0; cl < NUM_LANES; cl = cl + 1) begin : g_cover
+      wire [4:0] grant_ch = sched_grant_ch[cl*5+:5];
+      c_period_two :
+      cover property (@(posedge clk) disable iff (!rst_n) sched_grant_vld[cl] && $past(
+          sched_grant_vld[cl], 2
+      ) && $past(
+          grant_ch, 2
+      ) == grant_ch && !($past(
+          sched_grant_vld[cl]
+      ) && $past(
+          grant_ch
+      ) == grant_ch));
+    end
+  endgenerate
+
 endmodule
 
 bind mcd_sched mcd_sched_chk #(
