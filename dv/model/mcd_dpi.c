@@ -1013,8 +1013,10 @@ static int build_test(const char *name) {
   if (!strcmp(name, "reset_mid_traffic")) {
     bring.lane = 0;
     bringup_ops(&bring, 1, 40000);
-    op(OP_RESET, 0, 7, 0);
+    /* the write in flight at the reset is lost */
+    op(OP_RESET, MCD_CH_FREQ(5), 7, 1);
     op(OP_CHECK, MCD_CH_STATUS(5), 0, 0xFFFFFFFFu);
+    check_reg(MCD_CH_FREQ(5), 0);
     bringup_ops(&bring, 1, 40000);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;

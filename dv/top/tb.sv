@@ -342,6 +342,36 @@ module tb;
     if (id !== ID_VALUE) fail($sformatf("ID read 0x%08x in the first cycle after reset", id));
   endtask
 
+  // reset asserted in the access phase of an apb write, with a sample offered and a beat
+  // held on m_axis; the write is abandoned, as a master in the same reset does
+  task automatic reset_in_flight(input logic [11:0] addr, input int cycles);
+    int waited = 0;
+    out_stall = 1'b1;
+    do begin
+      @(negedge clk);
+      #0.3;
+      waited++;
+      if (waited > 20000) fail("no beat on m_axis to hold across the reset");
+    end while (!(m_axis_tvalid && s_axis_tvalid));
+    psel <= 1'b1;
+    penable <= 1'b0;
+    pwrite <= 1'b1;
+    paddr <= addr;
+    pwdata <= 32'h5A5A_A5A5;
+    pstrb <= 4'hF;
+    @(negedge clk);
+    penable <= 1'b1;
+    #0.3;
+    if (!(s_axis_tvalid && m_axis_tvalid && psel && penable))
+      fail("reset_in_flight: a stream or the apb access is idle at the reset");
+    rst_n = 1'b0;
+    @(negedge clk);
+    psel <= 1'b0;
+    penable <= 1'b0;
+    out_stall = 1'b0;
+    reset_block(cycles, 1'b0);
+  endtask
+
   initial begin
     int kind;
     int addr;
@@ -387,7 +417,10 @@ module tb;
                          mask
                          ));
         end
-        OP_RESET: reset_block(data, 1'b0);
+        OP_RESET: begin
+          if (mask[0]) reset_in_flight(addr[11:0], data);
+          else reset_block(data, 1'b0);
+        end
         OP_RUN: repeat (data) @(negedge clk);
         OP_RUN_TO: while (mcd_dpi_accepted() < longint'(data)) @(negedge clk);
         OP_DRAIN: begin
@@ -593,6 +626,12 @@ module tb;
   a_tdest_range :
   assert property (@(posedge clk) disable iff (!rst_n) m_axis_tvalid |-> 32'(m_axis_tdest) < NUM_CHANNELS)
   else fail("TDEST outside the build");
+
+  // no port takes a transfer from the assertion of rst_n to the synchronized release
+  a_reset_ports :
+  assert property (@(posedge clk) !rst_n || release_edges < 2 |->
+      !s_axis_tready && !pready && !m_axis_tvalid && !pslverr && !irq)
+  else fail("port active in reset or in the synchronizer cycles");
 
   a_slverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
