@@ -31,6 +31,7 @@
 #define OP_POLL_BUSY 20
 #define OP_COMMIT_BURST 21
 #define OP_POLL_LOCK 22
+#define OP_COMMIT_STEP 23
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -1187,6 +1188,8 @@ static int build_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x20, 0);
     op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 5, 0, 0);
+    /* a second commit while the step is still pending is refused as busy */
+    op(OP_COMMIT_STEP, 5, 2, 20000);
     op(OP_RUN_TO, 0, 128000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     op(OP_CHECK_ADM, 5, 0, 0);

@@ -109,6 +109,7 @@ module tb;
   localparam integer OP_POLL_BUSY = 20;
   localparam integer OP_COMMIT_BURST = 21;
   localparam integer OP_POLL_LOCK = 22;
+  localparam integer OP_COMMIT_STEP = 23;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -482,6 +483,17 @@ module tb;
           if (value[6])
             fail($sformatf("channel %0d: STATUS.BUSY still set after %0d cycles", addr, data));
           mcd_dpi_not_busy(addr, value, polls);
+        end
+        OP_COMMIT_STEP: begin
+          // commit again once STATUS shows the new epoch while the hitless step is pending
+          int polls = 0;
+          do begin
+            apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
+            polls++;
+          end while (value[3:0] != data[3:0] && polls * 2 < mask);
+          if (value[3:0] != data[3:0] || !value[6])
+            fail($sformatf("channel %0d: STATUS 0x%08x, no pending step to commit into", addr, value));
+          apb_write(12'h008, 32'(1) << addr);
         end
         OP_POLL_LOCK: begin
           do
