@@ -96,7 +96,7 @@ requirements' figures.
 | layout, mcd_in alone | as above | routed, 4,026 cells, 0 DRC, setup +878.7 ps (WC) and +1460.1 ps (BC), hold +33.8 ps (WC) and +18.4 ps (BC) | `make pnr BUILD=small UNIT=mcd_in` on 8824e3e |
 | layout, mcd_out alone | as above | routed, 2,828 cells, 0 DRC, setup +1420.3 ps (WC) and +1673.1 ps (BC), hold +45.4 ps (WC) and +12.9 ps (BC), 2.0 GB | `make pnr BUILD=small UNIT=mcd_out` on 8824e3e |
 | layout, mcd_car alone | as above | not finished, detailed routing stopped at 60% of its first pass (over 12 GB, over an hour) | `make pnr BUILD=small UNIT=mcd_car` on 8824e3e |
-| coverage of the small build | 90% of lines and branches, every cover point | 99.6% of lines, 99.2% of branches, 7 of 7 cover points, on a tree before the last unit cuts | `make coverage` |
+| coverage of the small build | 90% of lines and branches, every cover point | 99.6% of lines, 99.2% of branches, 20 of 21 cover points on 660808b (the last one hit by hitless_step since, on 1f39243) | `make coverage` |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
