@@ -31,6 +31,7 @@
 #define OP_POLL_BUSY 20
 #define OP_COMMIT_BURST 21
 #define OP_POLL_LOCK 22
+#define OP_COMMIT_STEP 23
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -1439,8 +1440,10 @@ static int build_test(const char *name) {
   if (!strcmp(name, "reset_mid_traffic")) {
     bring.lane = 0;
     bringup_ops(&bring, 1, 40000);
-    op(OP_RESET, 0, 7, 0);
+    /* the write in flight at the reset is lost */
+    op(OP_RESET, MCD_CH_FREQ(5), 7, 1);
     op(OP_CHECK, MCD_CH_STATUS(5), 0, 0xFFFFFFFFu);
+    check_reg(MCD_CH_FREQ(5), 0);
     bringup_ops(&bring, 1, 40000);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
@@ -1611,6 +1614,8 @@ static int build_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x20, 0);
     op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 5, 0, 0);
+    /* a second commit while the step is still pending is refused as busy */
+    op(OP_COMMIT_STEP, 5, 2, 20000);
     op(OP_RUN_TO, 0, 128000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     op(OP_CHECK_ADM, 5, 0, 0);
