@@ -60,7 +60,9 @@ export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
-export CORE_UTILIZATION = 35
+# The core of mcd_out at 35% is lower than its 128x64 register file with the
+# halo, so that unit is placed at 25%.
+export CORE_UTILIZATION = $(if $(filter mcd_out,$(UNIT)),25,35)
 export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,

@@ -5,13 +5,6 @@ set in_min 50
 set out_max 500
 set out_min 50
 
-# The blocks on either side of a port are clocked from the same tree, and
-# their flops see about 100 ps of insertion delay at the fast corner. Input
-# delays add that latency for the launching flop, and output delays subtract it
-# for the capturing one, because with delays taken from the ideal edge hold
-# repair buffers every input by the whole tree delay.
-set clk_latency 100
-
 create_clock -name clk -period $clk_period [get_ports clk]
 # Cycle jitter does not enter a hold check, which launches and captures on the
 # same edge, so hold keeps only 20 ps for skew variation. With 50 ps on hold the
@@ -19,16 +12,18 @@ create_clock -name clk -period $clk_period [get_ports clk]
 set_clock_uncertainty -setup 50 [get_clocks clk]
 set_clock_uncertainty -hold 20 [get_clocks clk]
 
-# data ports
-set data_inputs [delete_from_list [all_inputs] [get_ports {clk rst_n}]]
-set_input_delay -max [expr {$in_max + $clk_latency}] -clock clk $data_inputs
-set_input_delay -min [expr {$in_min + $clk_latency}] -clock clk $data_inputs
-set_output_delay -max [expr {$out_max - $clk_latency}] -clock clk [all_outputs]
-set_output_delay -min [expr {$out_min - $clk_latency}] -clock clk [all_outputs]
+# Port delays are taken from the clock arrival at one of the design's own
+# flops, because the blocks on either side of a port sit on the same tree. From
+# the ideal edge they would leave out the tree latency (about 150 ps at the fast
+# corner and 250 ps at the slow one), which hold repair then adds to every input
+# in buffers. Before clock tree synthesis the arrival is the ideal edge.
+set reference [lindex [all_registers -edge_triggered -clock_pins] 0]
 
-# reset
-set_input_delay -max [expr {$in_max + $clk_latency}] -clock clk [get_ports rst_n]
-set_input_delay -min [expr {$in_min + $clk_latency}] -clock clk [get_ports rst_n]
+set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
+set_input_delay -max $in_max -clock clk -reference_pin $reference $data_inputs
+set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
+set_output_delay -max $out_max -clock clk -reference_pin $reference [all_outputs]
+set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
 # In mcd_top, rst_n drives only the asynchronous pins of the reset
 # synchronizer, whose release is resynchronized to clk, so no path from it is
