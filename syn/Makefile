@@ -31,6 +31,7 @@ check-flow:
 # whole build is compared with rtl/mcd.f.
 sources: check-flow
 	@mkdir -p $(WORK) $(REPORTS)
+	git -C $(MCD_ROOT) describe --always --dirty > $(WORK)/commit.txt
 	cd $(MCD_ROOT) && slang -q --std 1800-2017 -Irtl/include -D SYNTHESIS -DMCD_ASAP7_MACROS \
 	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top $(MCD_DESIGN) \
 	  -y rtl -f rtl/mcd.f syn/models/fakeregfile.v \
