@@ -9,9 +9,12 @@ LINT_BUILDS := $(if $(BUILD),$(BUILD),small large)
 PARAMS_small := $(SMALL_PARAMS)
 PARAMS_large := $(LARGE_PARAMS)
 
+GATE_NETLIST ?= build/orfs/small/results/asap7/mcd_small/base/1_2_yosys.v
+ASAP7_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
+
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth pnr formal coverage mutants mutants-ci format clean
+.PHONY: all lint test elab synth pnr gate-test gate-reset formal coverage mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -46,6 +49,20 @@ synth:
 
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(if $(BUILD),$(BUILD),small)
+
+# netlist of make synth BUILD=small
+gate-test:
+	python3 dv/gate/run_gate.py --netlist $(GATE_NETLIST) --seed $(SEED) \
+	  --test $(if $(TEST),$(TEST),bringup_8psk_lane0)
+
+gate-reset:
+	@test -s $(GATE_NETLIST) && test -n "$(ASAP7_CELLS)" \
+	  || { echo "$(GATE_NETLIST) or the ASAP7 cell models not found"; exit 1; }
+	@mkdir -p build/gate
+	iverilog -g2012 -o build/gate/reset.vvp -s tb_reset dv/gate/tb_reset.sv $(GATE_NETLIST) \
+	  $(ASAP7_CELLS) syn/models/fakeregfile.v
+	vvp -n build/gate/reset.vvp | tee build/gate/reset.log
+	@grep -q "^RESET CHECK PASSED" build/gate/reset.log
 
 formal:
 	$(MAKE) -C dv/formal
