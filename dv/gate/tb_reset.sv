@@ -43,9 +43,9 @@ module tb_reset;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // control outputs, from the first reset edge on
+  // control outputs, from the first edge of rst_n on
   always @(negedge clk) begin
-    if (rst_n === 1'b0 || checked > 0) begin
+    if (rst_n !== 1'bx || checked > 0) begin
       checked = checked + 1;
       if (^{s_axis_tready, m_axis_tvalid, pready, pslverr, irq} === 1'bx ||
           (m_axis_tvalid === 1'b1 && ^{m_axis_tdest, m_axis_tuser} === 1'bx)) begin
@@ -93,6 +93,10 @@ module tb_reset;
     if (id !== ID_VALUE || id_error !== 1'b0) begin
       errors = errors + 1;
       $display("ID read 0x%08x with pslverr %b, expected 0x%08x", id, id_error, ID_VALUE);
+    end
+    if (checked < RESET_CYCLES + RUN_CYCLES) begin
+      errors = errors + 1;
+      $display("only %0d cycles checked", checked);
     end
     if (errors == 0) $display("RESET CHECK PASSED, %0d cycles checked", checked);
     else $display("RESET CHECK FAILED, %0d errors in %0d cycles", errors, checked);
