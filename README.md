@@ -60,7 +60,9 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make formal JOBS=n` | the same with n proof tasks at a time (2 by default); fails on any failed or undecided task |
 | `make coverage` | line, branch and cover-point coverage of every test of the small build, against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
-| `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one |
+| `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one, `BUILD=large8` lays out the units that change with the lane count |
+| `make gate-test` | one top-level test on the netlist of `make synth BUILD=small`, in Verilator; `TEST=name SEED=n` pick another |
+| `make gate-reset` | the same netlist started from X in Icarus, through reset and an ID read |
 
 The test command, which CI runs after `make lint` and `make elab`, is
 `make test`. It needs Verilator 5.052, slang and Yosys with `read_slang` on
@@ -87,28 +89,49 @@ requirements' figures.
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
-| ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 57553cd |
-| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 57553cd |
+| ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
+| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| layout, whole small build and large build at 8 channels | every net routed, no DRC violation, no negative slack at WC and BC | not attempted, far past the 60,000 cells that route in 24 GB | `make pnr BUILD=small` |
-| layout, mcd_ddc alone | as above | routed, 16,181 cells, 0 DRC, setup +463.2 ps (WC) and +1287.9 ps (BC), hold +75.3 ps (WC) and +12.8 ps (BC), 5.1 GB | `make pnr BUILD=small UNIT=mcd_ddc` on 3817e52 |
-| layout, mcd_ddc_gain alone | as above | routed, 6,052 cells, 0 DRC, setup +850.5 ps (WC) and +1591.9 ps (BC), hold +83.1 ps (WC) and +14.8 ps (BC), 3.5 GB | `make pnr BUILD=small UNIT=mcd_ddc_gain` on 0d094ca |
-| layout, mcd_in alone | as above | routed, 4,026 cells, 0 DRC, setup +878.7 ps (WC) and +1460.1 ps (BC), hold +33.8 ps (WC) and +18.4 ps (BC) | `make pnr BUILD=small UNIT=mcd_in` on 8824e3e |
-| layout, mcd_out alone | as above | routed, 2,828 cells, 0 DRC, setup +1420.3 ps (WC) and +1673.1 ps (BC), hold +45.4 ps (WC) and +12.9 ps (BC), 2.0 GB | `make pnr BUILD=small UNIT=mcd_out` on 8824e3e |
-| layout, mcd_car alone | as above | not finished, detailed routing stopped at 60% of its first pass (over 12 GB, over an hour) | `make pnr BUILD=small UNIT=mcd_car` on 8824e3e |
+| synthesized small-build netlist, top-level test | bit-exact, checked output | not measured, the Verilator build of the netlist had not finished after 80 minutes (listed) | `make gate-test` |
+| synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
+| layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of the small build | 90% of lines and branches, every cover point | 99.6% of lines, 99.2% of branches, 7 of 7 cover points, on a tree before the last unit cuts | `make coverage` |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
-stay in flops. Both layout builds are far past what routes in 24 GB, so `make
-pnr` lays them out unit by unit from one config and SDC, and only the units
-listed as routed above were routed. Units laid out on an earlier commit than
-the present tree name it, and their RTL has changed since. The port delays of a unit laid out alone
-include the clock tree latency of the neighbouring flops, which sit on the same
-tree. The mutant table is `dv/mutants/mutants.tsv` (deliberate test bugs,
-applied to a copy of the tree), and `make mutants` runs it. CI runs
-`make lint`, `make elab`, the mutants of every unit and `make test`; `make
-formal`, `make synth` and `make pnr` run outside CI.
+stay in flops. The gate-level test reads the scheduler's ports from the
+netlist for the bench's wait monitor, leaves out the checkers bound to the RTL
+and runs without the lane trace. The mutant table is `dv/mutants/mutants.tsv`
+(deliberate test bugs, applied to a copy of the tree), and `make mutants` runs
+it. CI runs `make lint`, `make elab`, the mutants of every unit and `make
+test`. `make formal`, `make synth`, `make pnr`, `make gate-test` and `make
+gate-reset` run outside CI.
+
+### Layout
+
+The whole small build (368,003 cells) and the large build at 8 channels are
+far past the about 60,000 cells that ASAP7 routes in 24 GB, so `make pnr` lays
+out every unit alone from one config and SDC. At 8 channels only mcd_sched,
+mcd_out and mcd_ctl differ between the builds, so `make pnr BUILD=large8`
+lays out those three, and the other units of the small build stand for both.
+The port delays of a unit are taken from the clock arrival at one of its own
+flops, because its neighbours sit on the same clock tree. The rows of 80709da
+and later are printed by `python3 syn/layout_table.py` from the sign-off
+reports. The rows of earlier commits are the last layout of a unit whose RTL or
+constraints have changed since, and mcd_demap was laid out on the present RTL with the port
+delays of 80709da, taken from the ideal clock edge plus 100 ps.
+
+| unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mcd_demap | small | 20,188 | +763.4 | +53.6 | +1650.9 | +16.3 | 0 | 0 | 7.0 GB | 80709da | clean |
+| mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
+| mcd_ddc | small | 16,181 | +463.2 | +75.3 | +1287.9 | +12.8 | 0 | 0 | 5.1 GB | 3817e52 | clean |
+| mcd_ddc_gain | small | 6,052 | +850.5 | +83.1 | +1591.9 | +14.8 | 0 | 0 | 3.5 GB | 0d094ca | clean |
+| mcd_in | small | 4,026 | +878.7 | +33.8 | +1460.1 | +18.4 | 0 | 0 | not recorded | 8824e3e | clean |
+
+mcd_sched, mcd_ctl, mcd_tim, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no
+finished layout on the present RTL, and no unit has one at large8. The known
+issues give the reasons.
 
 ## Known issues
 
@@ -116,7 +139,10 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole, and only four units are routed alone.
+  build is laid out whole, and only mcd_demap and mcd_out are routed
+  alone on the present RTL.
+- The synthesized netlist leaves reset with its control outputs known, but
+  has not yet run a top-level test to its end.
 - At Es/N0 6 dB a QPSK channel can hold LOCK on a slowly turning
   constellation.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
