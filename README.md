@@ -126,12 +126,13 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_demap | small | 20,188 | +763.4 | +53.6 | +1650.9 | +16.3 | 0 | 0 | 7.0 GB | 80709da | clean |
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
+| mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
 | mcd_ddc | small | 16,181 | +463.2 | +75.3 | +1287.9 | +12.8 | 0 | 0 | 5.1 GB | 3817e52 | clean |
 | mcd_ddc_gain | small | 6,052 | +850.5 | +83.1 | +1591.9 | +14.8 | 0 | 0 | 3.5 GB | 0d094ca | clean |
 
-mcd_sched, mcd_ctl, mcd_tim, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no
-finished layout on the present RTL, and no unit has one at large8. The known
-issues give the reasons.
+mcd_ctl, mcd_tim, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no finished
+layout on the present RTL, and no unit has one at large8. The known issues give
+the reasons.
 
 ## Known issues
 
@@ -139,8 +140,8 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole, and only mcd_in, mcd_out and mcd_demap are
-  routed alone on the present RTL.
+  build is laid out whole, and only mcd_in, mcd_sched, mcd_out and
+  mcd_demap are routed alone on the present RTL.
 - The synthesized netlist leaves reset with its control outputs known, but
   has not yet run a top-level test to its end.
 - At Es/N0 6 dB a QPSK channel can hold LOCK on a slowly turning
