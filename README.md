@@ -54,7 +54,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | command | what it does |
 |---|---|
 | `make lint` | Verilator -Wall and slang on both builds |
-| `make test` | every unit, top-level and model test; `BUILD=small\|large TEST=name SEED=n` pick one |
+| `make test` | every unit, top-level and model test; `BUILD=small\|large TEST=name SEED=n` pick one, `COVERAGE=1` builds with coverage and checks it as `make coverage` does |
 | `make elab` | Yosys elaboration of both builds, no latch, loop, undriven or multiply driven net |
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
@@ -155,4 +155,3 @@ Failing tests, missed targets and features not yet built are listed in
 - At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
   of its lag-4 step, and that acquisition then locks after 4,000 symbols.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
-- Unit ports are declared with bare widths.
