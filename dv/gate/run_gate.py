@@ -47,11 +47,15 @@ def main():
              ROOT / "syn/models/fakeregfile.v", *(ROOT / line for line in bench)]
     (work / "files.f").write_text("".join(f"{path}\n" for path in files))
 
-    rc, mdir, log = run_tests.build(work, "small", ROOT / "build", False)
+    # a netlist of this size verilates for far longer than a bench
+    run_tests.BUILD_TIMEOUT = args.timeout
+    jobs = os.cpu_count() or 2
+    rc, mdir, log, _, _ = run_tests.build(work, "small", ROOT / "build", False,
+                                          run_tests.Cores(jobs), jobs, 0)
     if rc != 0:
         print(f"build failed, see {log}")
         return 1
-    passed, why, log = run_tests.run(mdir, args.test, args.seed, args.timeout, False)
+    passed, why, log, _, _ = run_tests.run(work, mdir, args.test, args.seed, args.timeout, False)
     finish = re.search(r"\$finish at (\d+)ns", log.read_text(errors="replace"))
     cycles = f"{int(finish.group(1)) * 2 // 5} cycles" if finish else "no $finish"
     print(f"{args.test} seed={args.seed}, {cycles}: {'PASS' if passed else 'FAIL: ' + why}")
