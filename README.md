@@ -82,7 +82,7 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.2e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 3071 in the four acquisitions with the sync word off, symbol error rate in range after it, bit-exact; at seed 2 one acquisition locks at symbol 5375 (listed) | `make test TEST=lock_qpsk_6db` (seeds 1 and 2) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3583, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_qpsk_6db` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3327, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_bpsk` |
@@ -136,7 +136,7 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
 | mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
 | mcd_ddc | small | 16,181 | +463.2 | +75.3 | +1287.9 | +12.8 | 0 | 0 | 5.1 GB | 3817e52 | clean |
-| mcd_ddc_gain | small | 6,052 | +850.5 | +83.1 | +1591.9 | +14.8 | 0 | 0 | 3.5 GB | 0d094ca | clean |
+| mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 
 mcd_ctl, mcd_tim, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no finished
 layout on the present RTL, and no unit has one at large8. The known issues give
@@ -148,8 +148,8 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole, and only mcd_in, mcd_sched, mcd_out and
-  mcd_demap are routed alone on the present RTL.
+  build is laid out whole, and only mcd_in, mcd_sched, mcd_out,
+  mcd_ddc_gain and mcd_demap are routed alone on the present RTL.
 - The synthesized netlist leaves reset with its control outputs known, but
   has not yet run a top-level test to its end.
 - At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
