@@ -104,7 +104,8 @@ requirements' figures.
 | synthesized small-build netlist, top-level test | bit-exact, checked output | not measured, the Verilator build of the netlist had not finished after 80 minutes (listed) | `make gate-test` |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
-| coverage of the small build | 90% of lines and branches, every cover point | 99.6% of lines, 99.2% of branches, 7 of 7 cover points, on a tree before the last unit cuts | `make coverage` |
+| coverage of both builds merged | 90% of lines and branches, every cover point | 98.3% of lines (3,874 of 3,941), 98.3% of branches (1,828 of 1,859), 22 of 22 cover points, 155 lines excluded with reasons | `make coverage` on c8e97a1 |
+| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,455 s wall, 8,266 CPU-s (lint 133 s, elab 99 s, formal 897 s and mutants 499 s side by side, then tests with coverage 956 s) | `.ci/run` on c8e97a1 |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
