@@ -136,7 +136,7 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
 | mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
-| mcd_ddc | small | 16,181 | +463.2 | +75.3 | +1287.9 | +12.8 | 0 | 0 | 5.1 GB | 3817e52 | clean |
+| mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 
 mcd_ctl, mcd_tim, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no finished
@@ -149,8 +149,8 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole, and only mcd_in, mcd_sched, mcd_out,
-  mcd_ddc_gain and mcd_demap are routed alone on the present RTL.
+  build is laid out whole, and only mcd_in, mcd_ddc, mcd_ddc_gain,
+  mcd_sched, mcd_out and mcd_demap are routed alone on the present RTL.
 - The synthesized netlist leaves reset with its control outputs known, but
   has not yet run a top-level test to its end.
 - At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
