@@ -373,8 +373,8 @@ copies the shadow set into the committed set that the datapath will use.
    * - 0x08
      - MODE
      - RW
-     - 0x00001401
-     - [1:0] modulation, [13:8] roll-off in percent, [16] lane, [17] sync-word enable, [31] off
+     - 0x1E001401
+     - [1:0] modulation, [13:8] roll-off in percent, [16] lane, [17] sync-word enable, [29:24] sync threshold T, [31] off
    * - 0x0C
      - LOOP
      - RW
@@ -399,7 +399,7 @@ copies the shadow set into the committed set that the datapath will use.
      - STATUS
      - RO
      - 0
-     - [3:0] epoch, [4] lock, [5] tracking, [6] busy, [7] enabled, [10:8] refusal reason, [11] gated, [12] active lane
+     - [3:0] epoch, [4] lock, [5] tracking, [6] busy, [7] enabled, [10:8] refusal reason, [11] gated, [12] active lane, [13] carrier lock
    * - 0x20
      - MER
      - RO
@@ -445,7 +445,7 @@ copies the shadow set into the committed set that the datapath will use.
 Modulation codes are 0 for BPSK, 1 for QPSK and 2 for 8PSK. The LOOP codes and
 the EQ and AGC fields are defined in the unit sections of mcd_tim, mcd_eq and
 mcd_car. The refusal reasons are 0 none, 1 lane load, 2 symbol spacing,
-3 field out of range and 4 busy.
+3 field out of range, 4 busy and 5 sync-word overlap.
 
 The symbol rate of a channel is fs / (R x 2^hb x sps), where fs is the input
 sample rate. The register header ``sw/mcd_regs.h`` gives the offsets and field
@@ -462,7 +462,7 @@ macros. Its value macros fill every field, so the bring-up of the requirements
    * - CH5_DECIM
      - 0x40000108 (R = 8, one halfband, 4.0 samples per symbol)
    * - CH5_MODE
-     - 0x00031402 (8PSK, 20 percent, lane 1, sync word on)
+     - 0x1E031402 (8PSK, 20 percent, lane 1, sync word on, T = 30)
    * - CH5_LOOP
      - 0x00408684 (the reset value)
    * - COMMIT

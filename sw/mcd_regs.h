@@ -55,10 +55,14 @@
   (((uint32_t)(cic) & 0x7Fu) | (((uint32_t)(hb) & 0x7u) << 8) | \
    (((uint32_t)(sps_q16) & 0xFFFFFu) << 12))
 
-#define MCD_MODE_VAL(mod, rolloff, lane, sync_en, off) \
+/* sync_t: matching entries of 32 that find the sync word, 17 to 32 */
+#define MCD_SYNC_T_RESET 30u
+#define MCD_MODE_VAL_T(mod, rolloff, lane, sync_en, sync_t, off) \
   (((uint32_t)(mod) & 0x3u) | (((uint32_t)(rolloff) & 0x3Fu) << 8) | \
    (((uint32_t)(lane) & 0x1u) << 16) | (((uint32_t)(sync_en) & 0x1u) << 17) | \
-   (((uint32_t)(off) & 0x1u) << 31))
+   (((uint32_t)(sync_t) & 0x3Fu) << 24) | (((uint32_t)(off) & 0x1u) << 31))
+#define MCD_MODE_VAL(mod, rolloff, lane, sync_en, off) \
+  MCD_MODE_VAL_T(mod, rolloff, lane, sync_en, MCD_SYNC_T_RESET, off)
 
 /* gear: settle tolerance of the carrier gear shift, in 1/256 of the next code's hold-in range */
 #define MCD_LOOP_VAL(car_acq, car_trk, tim_acq, tim_trk, gear) \
@@ -88,12 +92,14 @@
 #define MCD_STATUS_REFUSE(s)  (((s) >> 8) & 0x7u)
 #define MCD_STATUS_GATED      (1u << 11)
 #define MCD_STATUS_LANE(s)    (((s) >> 12) & 0x1u)
+#define MCD_STATUS_CARLOCK    (1u << 13)
 
 #define MCD_REFUSE_NONE    0u
 #define MCD_REFUSE_LOAD    1u
 #define MCD_REFUSE_SPACING 2u
 #define MCD_REFUSE_RANGE   3u
 #define MCD_REFUSE_BUSY    4u
+#define MCD_REFUSE_OVERLAP 5u
 
 /* event bits */
 #define MCD_EVENT_REFUSED  (1u << 0)
@@ -105,7 +111,7 @@
 
 /* reset values */
 #define MCD_RST_DECIM 0x40000108u
-#define MCD_RST_MODE  0x00001401u
+#define MCD_RST_MODE  0x1E001401u
 #define MCD_RST_LOOP  0x00408684u
 #define MCD_RST_SYNC  0x1ACFFC1Du
 #define MCD_RST_EQ    0x000000AAu

@@ -58,7 +58,13 @@ localparam integer MCD_MODE_MOD_LSB = 0;
 localparam integer MCD_MODE_ROLLOFF_LSB = 8;
 localparam integer MCD_MODE_LANE = 16;
 localparam integer MCD_MODE_SYNC_EN = 17;
+localparam integer MCD_MODE_SYNC_T_LSB = 24;
+localparam integer MCD_MODE_SYNC_T_W = 6;
 localparam integer MCD_MODE_OFF = 31;
+
+// sync threshold, legal from 17 to 32 while the word is enabled
+localparam integer MCD_SYNC_T_MIN = 17;
+localparam integer MCD_SYNC_T_MAX = 32;
 
 // loop fields, 4-bit codes and the 8-bit gear-shift tolerance
 localparam integer MCD_LOOP_CAR_ACQ_LSB = 0;
@@ -83,6 +89,7 @@ localparam integer MCD_STATUS_ENABLED = 7;
 localparam integer MCD_STATUS_REFUSE_LSB = 8;
 localparam integer MCD_STATUS_GATED = 11;
 localparam integer MCD_STATUS_LANE = 12;
+localparam integer MCD_STATUS_CARLOCK = 13;
 
 // refusal reasons
 localparam integer MCD_REFUSE_W = 3;
@@ -91,6 +98,7 @@ localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_LOAD = 3'd1;
 localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_SPACING = 3'd2;
 localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_RANGE = 3'd3;
 localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_BUSY = 3'd4;
+localparam [MCD_REFUSE_W-1:0] MCD_REFUSE_OVERLAP = 3'd5;
 
 // channel event bits
 localparam integer MCD_EVENT_REFUSED = 0;
@@ -104,7 +112,7 @@ localparam integer MCD_EVENT_W = 6;
 // reset values
 localparam [31:0] MCD_RST_FREQ = 32'h0000_0000;
 localparam [31:0] MCD_RST_DECIM = 32'h4000_0108;
-localparam [31:0] MCD_RST_MODE = 32'h0000_1401;
+localparam [31:0] MCD_RST_MODE = 32'h1E00_1401;
 localparam [31:0] MCD_RST_LOOP = 32'h0040_8684;
 localparam [31:0] MCD_RST_SYNC = 32'h1ACF_FC1D;
 localparam [31:0] MCD_RST_EQ = 32'h0000_00AA;
