@@ -6,7 +6,7 @@
 void mcd_regs_reset(mcd_regs_t *regs) {
   regs->freq = 0;
   regs->decim = 0x40000108u;
-  regs->mode = 0x00001401u;
+  regs->mode = 0x1E001401u;
   regs->loop = 0x00408684u;
   regs->sync = 0x1ACFFC1Du;
   regs->eq = 0x000000AAu;
@@ -23,6 +23,7 @@ void mcd_cfg_decode(const mcd_regs_t *regs, mcd_cfg_t *cfg) {
   cfg->rolloff = (regs->mode >> 8) & 0x3F;
   cfg->lane = (regs->mode >> 16) & 1;
   cfg->sync_en = (regs->mode >> 17) & 1;
+  cfg->sync_t = (regs->mode >> 24) & 0x3F;
   cfg->off = (regs->mode >> 31) & 1;
   cfg->car_acq = regs->loop & 0xF;
   cfg->car_trk = (regs->loop >> 4) & 0xF;

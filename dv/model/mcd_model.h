@@ -37,6 +37,7 @@ typedef struct {
   int rolloff;
   int lane;
   int sync_en;
+  int sync_t;
   int off;
   int car_acq;
   int car_trk;
@@ -72,6 +73,7 @@ typedef struct {
 #define MCD_M_REFUSE_SPACING 2
 #define MCD_M_REFUSE_RANGE 3
 #define MCD_M_REFUSE_BUSY 4
+#define MCD_M_REFUSE_OVERLAP 5
 
 #define MCD_M_COMMIT_REFUSED 0
 #define MCD_M_COMMIT_FLUSH 1
@@ -125,6 +127,7 @@ void mcd_label_point(int mod, int label, double *re, double *im);
 typedef struct {
   int epoch;
   int lock;
+  int carlock;
   int restart;
   int track;
   int llr[3];
