@@ -3,17 +3,19 @@ mcd_car
 
 mcd_car recovers the carrier of every channel on its lane. It takes the 2-sps
 items from mcd_eq, absorbs the items between symbols and emits one item per
-symbol (the on-time item) carrying the derotated symbol and the lock, tracking
-and slip flags. Each channel passes through a fixed acquisition sequence after
+symbol (the on-time item) carrying the derotated symbol and the lock, carrier
+lock, tracking and slip flags. Each channel passes through a fixed acquisition sequence after
 every flush. A frequency estimator measures the carrier offset on the
 matched-filter stream and sends a coarse frequency word to the coarse
 derotator in mcd_mf. A second-order decision-directed phase-locked loop then
 removes the residual, steps from the acquisition gain to the tracking gain as
 its frequency integrator settles and returns the decision error of every
 symbol to mcd_eq. A lock detector on the coherent average of the M-th power of
-the derotated symbols, a slip detector that follows the turn of the
-constellation itself and a 32-symbol sync-word correlator decide what the
-channel reports and resolve the M-fold phase ambiguity.
+the derotated symbols decides the carrier lock, a slip detector follows the
+turn of the constellation itself, and a 32-symbol sync-word correlator
+resolves the M-fold phase ambiguity. The channel reports the carrier lock
+alone and the lock, which with the sync word enabled also requires that the
+word has been found.
 
 The unit contains two pipelines with fixed latencies. The symbol pipeline runs
 on on-time items and holds the loop, the acquisition sequence, the lock
@@ -52,6 +54,10 @@ Ports
      - in
      - 32, 1 per channel
      - sync word and MODE.SYNC_EN, latched on items with tok
+   * - ctl_sync_t
+     - in
+     - 6 per channel
+     - sync threshold T (MODE.T), latched on items with tok
    * - ctl_mf_fstep
      - in
      - 32 per channel
@@ -61,9 +67,9 @@ Ports
      - out
      - 1, 13, 18, 18
      - on-time item with the derotated symbol
-   * - car_lock, car_track, car_slip
+   * - car_lock, car_carlock, car_track, car_slip
      - out
-     - 1, 1, 1
+     - 1, 1, 1, 1
      - flags of the symbol, valid with car_vld
    * - car_fb_vld, car_fb_ch, car_fb_sym
      - out
@@ -99,8 +105,8 @@ Items and parameters
 --------------------
 
 Every item with tok loads the channel's active set from the committed set as
-it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word and
-its enable) and sets the channel's active epoch to the epoch of the item. The
+it enters (modulation, CAR_ACQ, CAR_TRK and GEAR of LOOP, the sync word, its
+enable and T) and sets the channel's active epoch to the epoch of the item. The
 item itself is processed with the new set. Every other item must carry the
 active epoch of its channel, which the checker asserts.
 
@@ -150,28 +156,31 @@ the value shown.
      - the power sums take the on-time items
    * - E - 1
      - 0
-     - the power sum of lag 1 is closed, its angle P1 is computed
+     - Q1 is closed, its angle P1 is computed
    * - E
      - 0
      - the lag-one sum is closed, its angle A is computed
-   * - E + 1, E + 2
+   * - E + 1 to E + 4
      - 0
-     - the power sums of lag 4 and lag 16 are closed, their angles P4 and P16
-       are computed
-   * - E + 4 to E + 7
+     - Q2, Q4, Q8 and Q16 are closed in this order, one per symbol, and their
+       angles P2, P4, P8 and P16 are computed
+   * - E + 4
      - 0
-     - A, P1, P4 and P16 are read, one per symbol, and the estimate is refined
-       in four steps
-   * - E + 7
+     - A is read and the estimate is started
+   * - E + 5 to E + 9
+     - 0
+     - P1, P2, P4, P8 and P16 are read, one per symbol, and the estimate is
+       refined in five steps
+   * - E + 9
      - 0
      - the estimate W is sent on car_est_*
-   * - E + 15
+   * - E + 17
      - 0
      - W is added to the coarse copy (mcd_mf applies it at this symbol)
-   * - E + 36
+   * - E + 38
      - 0
      - run is set for the next symbol
-   * - from E + 37
+   * - from E + 39
      - 1
      - the loop runs, starting with the gain code CAR_ACQ
    * - a mod 64 = 63
@@ -188,40 +197,44 @@ the value shown.
      - lock check with the latest A
 
 While run is 0 the loop is held: every symbol writes phase 0 and F = 0 into
-the loop context and clears the gear and lock state of the next sections, so every
-symbol after the first one with run = 0 passes the derotator at phase 0. The
-loop starts at count E + 37 because mcd_mf loads the word at the on-time item
-of symbol E + 15 (MCD_EST_DELAY = 8 after the send) and the symbol at mcd_car
-depends on the mcd_mf input items of the last 21 symbols (33 matched-filter
-taps and 11 equalizer taps). The symbol of count E + 37 is the first one made
-only of items derotated with the new word.
+the loop context and clears the gear and lock state of the next sections, so
+every symbol after the first one with run = 0 passes the derotator at phase 0.
+The loop starts at count E + 39 because mcd_mf loads the word at the on-time
+item of symbol E + 17 (MCD_EST_DELAY = 8 after the send) and the symbol at
+mcd_car depends on the mcd_mf input items of the last 21 symbols (33
+matched-filter taps and 11 equalizer taps). The symbol of count E + 39 is the
+first one made only of items derotated with the new word. Every angle is read
+at least 4 symbols after the symbol that closed its sum (see `Schedule`_).
 
 Estimate in flight
 ~~~~~~~~~~~~~~~~~~
 
-The estimate sent at count E + 7 is in flight until mcd_mf applies it at the
-on-time item of symbol E + 15. mcd_mf matches its tag on the restart count
+The estimate sent at count E + 9 is in flight until mcd_mf applies it at the
+on-time item of symbol E + 17. mcd_mf matches its tag on the restart count
 alone and adds W to its coarse word, so a hitless token that passes mcd_mf in
 between changes nothing (its step and the estimate are both kept), and mcd_car
-adds W to the coarse copy at E + 15 whatever tokens it has seen. A flush, on a
+adds W to the coarse copy at E + 17 whatever tokens it has seen. A flush, on a
 token or an overflow restart, advances the restart count, so mcd_mf drops the
 estimate, and in mcd_car the effective flush restarts everything anyway.
 
 Restarts
 ~~~~~~~~
 
-A restart sets the count of the next symbol to 0 and clears run, the lock
-flag, the agree flag, the miss count, the gear state, the coherent measure,
-the sync found flag, the correlator fill, the slip detector and the seen flag.
-It keeps the coarse copy, because mcd_mf keeps its word, and the next estimate
-measures the residual after it.
+A restart sets the count of the next symbol to 0 and clears run, the carrier
+lock flag, the agree flag, the miss count, the gear state, the coherent
+measure, the found flag, the pending rotation, the correlator fill, the slip
+detector and the seen flag. It keeps the coarse copy, because mcd_mf keeps its
+word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
-lock check (run = 1, a mod B = 4) that leaves the lock clear while the miss
-count is 2. Every lock check sets the miss count to
-0 when the channel is locked after the symbol and increments it otherwise, so
-a channel that has not locked by its third lock check starts over (count 4100
-for BPSK and QPSK, 8196 for 8PSK). Nothing else restarts a channel.
+lock check (run = 1, a mod B = 4) that leaves the carrier lock clear while the
+miss count is 2. Every lock check sets the miss count to 0 when the channel is
+in carrier lock after the symbol and increments it otherwise, so a channel
+whose carrier has not locked by its third lock check starts over (count 4100
+for BPSK and QPSK, 8196 for 8PSK). Nothing else restarts a channel. In
+particular a sync word that is not found never fails a lock check and never
+restarts acquisition, so a channel in carrier lock waits for the word for as
+long as the carrier lock holds.
 
 Frequency estimator
 -------------------
@@ -264,9 +277,9 @@ table below (T[i] becomes U[i] and T[255 - i] becomes U[63 - i]). Each part is
 a value from -511 to 511.
 
 Per channel the estimator keeps the angle of the last item, h, the angles of
-the last 16 on-time items, g1 (the latest) to g16 (12 bits each), and four
-complex sums of 22-bit parts: the lag-one sum L and the power sums Q1, Q4 and
-Q16. An item that carries flush sets all of them to 0 before it is processed.
+the last 16 on-time items, g1 (the latest) to g16 (12 bits each), and six
+complex sums of 22-bit parts: the lag-one sum L and the power sums Q1, Q2, Q4,
+Q8 and Q16. An item that carries flush sets all of them to 0 before it is processed.
 For an item with angle phi (W = 18, from eq_mf_i and eq_mf_q):
 
 .. code-block:: text
@@ -274,7 +287,8 @@ For an item with angle phi (W = 18, from eq_mf_i and eq_mf_q):
    delta = (phi - h) mod 4096
    L     = L + phasor(delta)
    h     = phi
-   on-time items with run = 0 and E - 1024 <= a <= E - 1, for D = 1, 4, 16:
+   on-time items with run = 0 and E - 1024 <= a <= E - 1,
+   for D = 1, 2, 4, 8, 16:
        QD = QD + phasor((M (phi - gD)) mod 4096)
    on-time items:
        g16 = g15, ..., g2 = g1, g1 = phi
@@ -284,7 +298,7 @@ the acquisition table act on the sums of an on-time item after its own term is
 added: clearing writes 0 in place of the new sum (the item's own term is
 discarded), and closing passes the new sum to the angle computation (W = 22)
 and writes 0. The clear of L at a = 0 with run = 0 takes precedence over a
-close. Q4 and Q16 get no term at their closing counts, which lie outside the
+close. Q2 to Q16 get no term at their closing counts, which lie outside the
 window.
 
 The power sums use the on-time items only, because the items between symbols
@@ -292,8 +306,9 @@ carry intersymbol interference that the M-th power does not remove. With them
 the squaring estimate of BPSK came out about 11% above the true offset in a
 floating-point study. At a lag of D symbols the angle of QD is M D times the
 offset in cycles per symbol, modulo one cycle. Lag 1 is unambiguous to
-Rs/(2M), and lags 4 and 16 refine it, each within the range the step before
-leaves, so the spread of the estimate is about that of a lag of 16 symbols.
+Rs/(2M), and every further lag doubles the one before and refines the
+estimate within the range the step before leaves, so the spread of the
+estimate is about that of a lag of 16 symbols.
 
 The lag-one sum L is the autocorrelation of the unit-magnitude 2-sps stream at
 one item. Behind a matched filter centred on zero the spectrum of the signal
@@ -315,8 +330,10 @@ that is nearest the estimate so far:
 
    count E + 4:  f = A << (m + 6)
    count E + 5:  f = step(f, P1, 4)
-   count E + 6:  f = step(f, P4, 2)
-   count E + 7:  f = step(f, P16, 0)
+   count E + 6:  f = step(f, P2, 3)
+   count E + 7:  f = step(f, P4, 2)
+   count E + 8:  f = step(f, P8, 1)
+   count E + 9:  f = step(f, P16, 0)
 
    step(f, P, s):  k = ((f >>> s) - P + 2048) >>> 12
                    return (P + (k << 12)) << s
@@ -327,10 +344,10 @@ The angles are 12-bit two's complement values and the arithmetic is on signed
 integers wide enough not to overflow. W is the coarse word in 2^-32 cycles per
 item, minus the measured offset, so the coarse derotator turns each item by +W
 (a higher word moves the residual carrier up, as a higher FREQ moves it down).
-car_est_freq carries W of count E + 7.
+car_est_freq carries W of count E + 9.
 
 A channel that acquires on noise measures a random estimate, and each one
-would move the coarse word further. At count E + 7, after the last step, the
+would move the coarse word further. At count E + 9, after the last step, the
 unit therefore replaces f by copy' >>> (15 - m) when
 abs(2 (copy' + W)) > R_M, formed in 34 bits with copy' the coarse copy after
 the symbol's hitless step and R_M the range of the lock detector, and sends W
@@ -341,12 +358,85 @@ which is always outside the range for an offset inside the pull-in range, so
 it is corrected by the next acquisition instead of being kept.
 
 The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
-is added at count E + 15 (from f, which is unchanged then) and ctl_mf_fstep is
+is added at count E + 17 (from f, which is unchanged then) and ctl_mf_fstep is
 added at every on-time item with an effective tok without flush (the step that
 mcd_mf adds to its word). The step is read from ctl_mf_fstep at that item,
 which mcd_ctl holds at the committed value until the token has left the lane.
 The copy follows the coarse word of mcd_mf except for the few symbols around a
 step.
+
+Margin of the steps
+~~~~~~~~~~~~~~~~~~~
+
+Let e_D be the error of the angle P_D in radians. After the step at lag D the
+estimate carries an error of e_D / (2 pi M D) cycles per symbol, which the
+next lag 2D sees as an angle error of 2 e_D. The step at lag 2D therefore
+picks the right candidate when abs(2 e_D - e_2D) < pi. Every power sum has
+1,024 terms of the same kind, so the errors have about the same standard
+deviation sigma at every lag, and the errors of two lags are nearly
+uncorrelated. The difference then has a standard deviation of sqrt(5) sigma,
+and the margin of each of the four steps from P1 to P16 is
+pi / (sqrt(5) sigma) standard deviations. A lag ratio of 4 would give
+pi / (sqrt(17) sigma), a margin 1.84 times smaller.
+
+At QPSK Es/N0 6 dB and an offset of 10% of Rs, sigma is about 0.28 rad
+(1.1% of Rs at lag 1), against 0.155 rad for symbols without intersymbol
+interference. The matched filter is still centred on zero while the sums are
+taken and cuts the band edge of the offset signal. Each step then has a
+margin of 5.0 standard deviations, and the four steps together pick a wrong
+candidate in about 2 x 10^-6 of the acquisitions. The first step, from A to
+P1, needs A only within Rs/(2M) of the offset (12.5% of Rs for QPSK), far more
+than the bias of A (about 2% of Rs at a 10% offset).
+
+Time table
+~~~~~~~~~~
+
+The time table of a QPSK acquisition at Es/N0 6 dB with the reset LOOP value
+(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. The counts are those of the
+acquisition sequence, and the gear shift and the lock rules are those of the
+sections below.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Count a
+     - Stage
+   * - 0 to 511
+     - timing pull-in, lag-one sum
+   * - 512 to 1535
+     - power sums Q1 to Q16
+   * - 1535 to 1540
+     - sums closed, angles P1, A, P2, P4, P8 and P16
+   * - 1540 to 1545
+     - estimate started and refined, W sent at 1545
+   * - 1553
+     - W applied in mcd_mf
+   * - 1575
+     - loop starts at code 4
+   * - 1791
+     - first long close, F_ref set
+   * - 2047, 2303, 2559, 2815
+     - settle checks, codes 5, 6, 7 and 8, tracking from 2816
+   * - 2052
+     - first lock check, agree flag set
+   * - 3071
+     - first long window in tracking closes, carrier lock set
+   * - 3327, 3583, 3839
+     - carrier lock with one, two or three settle checks or windows failed
+   * - 4100
+     - third lock check, restart when the carrier lock is still clear
+
+The spread of the estimate is that of P16 alone. On the fixed-point model,
+with the same last lag, it was 0.050% of Rs with a largest error of 0.163% in
+160 acquisitions (16 seeds, 5 commit points, offsets of plus and minus 10% of
+Rs). Code 4 pulls in an error of 3 standard deviations (0.15% of Rs) within
+the first two long windows, which code 5 does not do for the largest error.
+By the schedule the carrier lock is set between counts 3071 and 3839, within
+the 4,000-symbol target, and a fourth failed check still leaves the third lock
+check at 4100 before a restart. For 8PSK (E = 2048, B = 2048) the same stages
+end with the first lock check at 4100, so the carrier lock is set from count
+4100 on and, at 12 dB, before count 4700. The lock time with the sync word
+enabled is given in `Sync-word correlator`_.
 
 Derotator and NCO
 -----------------
@@ -558,45 +648,6 @@ halves the loop bandwidth without a phase transient. A loop that slips with a
 steady integrator passes the drift test but fails C >= 64, so it stays at its
 code. The first close after the loop starts only sets F_ref.
 
-The time table of a QPSK acquisition at Es/N0 6 dB with the reset LOOP value
-(CAR_ACQ 4, CAR_TRK 8, GEAR 64) follows. In a sweep of 160 acquisitions with
-these rules on a copy of the fixed-point model (16 seeds, 5 commit points,
-offsets of plus and minus 10% of Rs), the first estimate had a standard
-deviation of 0.050% of Rs and at most 0.163%, and every acquisition locked
-between counts 3071 and 3583. Code 4 pulls in an error of 3 standard
-deviations (0.15% of Rs) within the first two windows, which code 5 did not
-do for the largest error of that sweep.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Count a
-     - Stage
-   * - 0 to 511
-     - timing pull-in, lag-one sum
-   * - 512 to 1535
-     - power sums of the estimate
-   * - 1543, 1551
-     - estimate sent, applied in mcd_mf
-   * - 1573
-     - loop starts at code 4
-   * - 1791
-     - first long close, F_ref set
-   * - 2047, 2303, 2559, 2815
-     - settle checks, codes 5, 6, 7 and 8, tracking from 2816
-   * - 2052
-     - first lock check, agree flag set
-   * - 3071
-     - first long window in tracking closes, LOCK set
-   * - 3327, 3583, 3839
-     - LOCK with one, two or three settle checks or windows failed
-
-By the schedule LOCK is set between counts 3071 and 3839 within the
-4,000-symbol target, and a fourth failed check still leaves the third lock check at 4100
-before a restart. For 8PSK (E = 2048, B = 2048) the same stages end with the
-first lock check at 4100, so LOCK is set from count 4100 on and, at 12 dB,
-before count 4700.
-
 Lock detector
 -------------
 
@@ -606,8 +657,8 @@ The coherent flag is written at every long window close with run = 1:
 
 where track is the tracking flag before the symbol, so only a window spent
 wholly in tracking can set it. It is cleared while run is 0 and on a restart.
-A channel that is not locked before a symbol is locked after it when all of
-these hold:
+A channel that is not in carrier lock before a symbol is in carrier lock after
+it when all of these hold:
 
 1. run is 1, the tracking flag after the symbol is 1 and coh after the symbol
    is 1.
@@ -627,13 +678,19 @@ these hold:
    symbol's updates.
    R_M is 15 x 2^25 (11.7% of Rs) for BPSK and QPSK and 3 x 2^27 (9.4% of Rs)
    for 8PSK.
-4. When MODE.SYNC_EN is set, the sync word has been found since the loop
-   started (found').
 
-These are conditions for setting the lock, never for holding it. A locked
-channel stays locked through hitless steps, drift and a total frequency past
-the range until one of the rules of `Loss of lock`_ drops it. car_lock is the
-lock flag after the symbol.
+These are conditions for setting the carrier lock, never for holding it. A
+channel in carrier lock stays in it through hitless steps, drift and a total
+frequency past the range until one of the rules of `Loss of lock`_ drops it.
+car_carlock is the carrier lock flag after the symbol. The lock of the symbol
+is
+
+   car_lock = carlock' and (found' or not sync_en)
+
+where carlock' and found' are the flags after the symbol and sync_en is the
+active MODE.SYNC_EN. The lock checks, the miss count, the slip detector and
+the rules of `Loss of lock`_ use the carrier lock alone. mcd_demap forwards
+car_lock to STATUS.LOCK and TUSER, and car_carlock to STATUS.CARLOCK.
 
 A wrong 8PSK candidate leaves a residual of a multiple of Rs/8 that maps the
 constellation onto itself, so the loop tracks coherently with F near zero
@@ -723,14 +780,15 @@ restarts on a symbol when
 * the low count after the symbol is 2 (two long windows in a row below the
   lower threshold), or
 * the slip detector counts the fourth slip of a run of one sign (a residual
-  frequency that the loop does not hold), and the channel is locked.
+  frequency that the loop does not hold), and the channel is in carrier lock.
 
-The first rule applies whether or not the channel is locked, so an
+The first rule applies whether or not the channel is in carrier lock, so an
 acquisition on noise, or on a coarse word that the loop cannot pull in,
 starts over after two windows of the loop instead of waiting for the third
-lock check. A locked channel that restarts drops its lock on that symbol,
-which is the first symbol with car_lock clear. Nothing else clears the lock,
-so a channel whose coherent magnitude stays above 64 never drops it. After
+lock check. A channel in carrier lock that restarts drops the carrier lock
+and the lock on that symbol, which is the first symbol with car_carlock and
+car_lock clear. Nothing else clears the carrier lock, so a channel whose
+coherent magnitude stays above 64 never drops it. After
 the carrier is lost at symbol k, the long window that contains k may still
 pass and the next two fail, so the lock is dropped by symbol k + 767. On
 noise alone abs(C) + abs(S) stays below 64 with a probability of about 0.99
@@ -741,29 +799,92 @@ the time table.
 Sync-word correlator
 --------------------
 
-While run is 1 and the active sync enable is set, the correlator keeps the
-decision indices of the last 32 symbols and a fill count from 0 to 31 per
-channel. Otherwise it clears the fill count. The sync word S sends bit value 0
-as the point of index 0 and bit value 1 as the point of index M/2, bit 31
-first. Entry j of the history (j = 0 for the current symbol, 31 for the
-oldest) is compared with bit j of S. The word is found under rotation r (0 to
-M - 1) at a symbol when the fill count was 31 before it and, for every j,
+The sync word S sends bit value 0 as the point of index 0 and bit value 1 as
+the point of index M/2, bit 31 first. The correlator keeps the decision
+indices of the last 32 symbols per channel (entry 0 is the current decision,
+entry 31 the oldest) and a fill count from 0 to 31. The history shifts on
+every symbol. While run is 1 and the active sync enable is set, the fill count
+advances by one per symbol, saturating at 31, and otherwise it is cleared.
 
-   entry_j = (r + S[j] M/2) mod M.
+On a symbol with run = 1 and the sync enable set whose fill count was 31
+before it, the correlator counts the matching entries under every rotation r
+from 0 to M - 1:
 
-At most one r can match. On a find the correlator
+   c_r = number of j in 0 to 31 with entry_j = (r + S[j] M/2) mod M
 
-* adds J = -(r << (32 - m)) modulo 2^32 to the phase written in the same
-  update, so every symbol from the next one on, its LLRs and the decisions
-  behind the equalizer error are turned by -r 2 pi/M,
-* counts a slip when r is not 0, the channel is locked before the symbol, the
-  word had already been found since the loop started and the seen flag of the
-  slip detector is clear,
-* sets found' and clears the fill count.
+r* is the rotation with the largest count, the lower r on a tie, and the
+word is found when c_r* >= T, where T is the active threshold (MODE.T, 17 to
+32). A find clears the fill count. Without a find the fill count stays at 31,
+so the correlator compares every symbol until the word is found.
 
-Without a find J = 0 and the fill count advances, saturating at 31. The
-history itself is not cleared, so the fill count alone keeps a window with
-decisions from before a rotation from being compared.
+Each channel keeps a found flag (set by the first find since the loop
+started), the seen flag of the slip detector and a pending rotation (a valid
+flag and a rotation). Found and the pending rotation are cleared on a restart
+and while run is 0. A find acts by the first rule that applies:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Turn
+     - Slip counted
+     - Pending after the symbol
+   * - found clear
+     - r*
+     - no
+     - clear
+   * - r* = 0
+     - none
+     - no
+     - clear
+   * - seen set
+     - r*
+     - no
+     - clear
+   * - pending valid with the rotation r*
+     - r*
+     - when in carrier lock before the symbol
+     - clear
+   * - otherwise
+     - none
+     - no
+     - r* (valid)
+
+A find sets found. A turn by r adds
+
+   J = -(r << (32 - m))  modulo 2^32
+
+to the phase written in the same update, so every symbol from the next one
+on, its LLRs and the decisions behind the equalizer error are turned by
+-r 2 pi/M. Without a turn J = 0. The history is not turned, because the fill
+count of 0 after a find keeps a window with decisions from before the turn
+from being compared.
+
+The first find sets the phase. After it a find under a nonzero rotation turns
+the channel only when the slip detector has seen a turn since the last turn
+of the correlator, or when the next find confirms the same rotation. A single
+find under a wrong rotation, false or not, is ignored.
+Random BPSK data matches the word under the inverted rotation about once in
+2^32 symbols even at T = 32, and without the confirmation each such match
+would invert the frame of a channel in lock. A real turn of the constellation
+that the slip detector misses is corrected at the second word after it and
+counted as one slip.
+
+Admission refuses a word and T whose overlap with itself at some shift
+reaches T (refusal reason 5 in the Interface specification, section Channel
+registers), because the word would then be found early under a wrong
+rotation in most frames.
+
+Lock time with the word
+~~~~~~~~~~~~~~~~~~~~~~~
+
+With the sync word enabled LOCK is set at the first symbol at which both the
+carrier lock and found hold. Found can be set before the carrier lock, so the
+lock time is at most the carrier lock time plus the frames needed to find the
+word after it. At QPSK Es/N0 6 dB, T = 30 and a frame of 256 symbols a frame
+misses the word with a probability of about 0.18, and six frames in a row
+miss it with a probability of about 3 x 10^-5. The stated bound is LOCK by
+symbol 5,536 of the acquisition (4,000 + 6 frames).
 
 Slip detector
 -------------
@@ -776,9 +897,9 @@ correlator, which are whole multiples of 2 pi/M. Per channel it keeps the
 last octant o_p (3 bits), a valid flag u, a turn position P (5 bits, signed),
 a run count (3 bits), a run sign and a window count w (5 bits).
 
-On every symbol with the lock flag clear before it, u = 0, P = 0, the run
-count is 0 and w = 31. At every short window close of a symbol with the lock
-flag set before it, with Sc and Ss including the symbol's terms:
+On every symbol with the carrier lock flag clear before it, u = 0, P = 0, the
+run count is 0 and w = 31. At every short window close of a symbol with the
+carrier lock flag set before it, with Sc and Ss including the symbol's terms:
 
 .. code-block:: text
 
@@ -796,7 +917,7 @@ flag set before it, with Sc and Ss including the symbol's terms:
 
 A window whose phasor is too small, or which moved by half a cycle, is
 skipped, and so is every window while the low count before the symbol is not
-0, so a carrier that is gone until the lock drops turns nothing. On noise
+0, so a carrier that is gone until the carrier lock drops turns nothing. On noise
 alone a short window reaches 24 with a probability of about 0.03. The first
 window after lock places P at its own octant, so P is the turn of the phasor
 from the decisions and not from wherever it stood at lock (under strong phase
@@ -807,7 +928,7 @@ half cycle to count a slip back. With a slip the run count becomes run + 1
 when run > 0, the run sign equals the slip and w < 31, and 1 otherwise (the
 run sign is then set to the slip), and w becomes 0. Without a slip w is
 incremented, saturating at 31. Four slips of one sign, each within 31 short
-windows (1,984 symbols) of the one before, drop the lock.
+windows (1,984 symbols) of the one before, drop the carrier lock.
 
 Isolated slips of either sign, which phase noise causes, keep the lock, and
 the sync word re-resolves the phase. A hitless step of 1% of Rs reaches the
@@ -818,27 +939,26 @@ short window.
 
 car_slip is set for a symbol at which the detector or the correlator counts a
 slip, which is the symbol that closes the short window in which the turn
-passed three quarters of a sector, or the symbol that completes the sync word.
+passed three quarters of a sector, or the symbol of a find that counts a slip.
 A slip counted by the correlator does not enter the run count, because its
 sign is ambiguous for r = M/2.
 
 A slip that the detector flags rotates the decisions, and the next find with
-r not 0 turns them back. That find must not count the same jump again, so
+r* not 0 turns them back. That find must not count the same jump again, so
 each channel keeps a seen flag in its status context:
 
 .. code-block:: text
 
-   turn  = find and r != 0 (run = 1, sync enable set)
    seen' = 0                             on a restart
    seen' = slip or (seen and not turn)   otherwise
 
-where slip is the flag of the detector for the symbol. The correlator counts
-a find only while seen is clear before the symbol, so one carrier jump gives
-exactly one car_slip whether the detector, the correlator or both see it. A
-find with r = 0 leaves seen set, because the detector can flag a slow ramp
-some symbols before the rotation shows in the decisions. A detector flag
-without a rotation keeps seen set until the next find with r not 0, which is
-then not counted.
+where slip is the flag of the detector for the symbol and turn is a turn of
+the correlator by a nonzero rotation. A find with seen set turns at once and
+counts nothing, so one carrier jump gives exactly one car_slip whether the
+detector, the correlator or both see it. A find with r* = 0 leaves seen set,
+because the detector can flag a slow ramp some symbols before the rotation
+shows in the decisions. A detector flag without a rotation keeps seen set
+until the next find with r* not 0, which then turns without a count.
 
 Double-precision form
 ~~~~~~~~~~~~~~~~~~~~~
@@ -921,25 +1041,28 @@ and return data in the next.
      - three products, feedback terms
      - iterations 2 and 3
    * - 4
-     - post-adds, shift, saturation to y
+     - post-adds, shift, saturation to y, read count context
      - iterations 4 and 5
    * - 5
-     - abs(y), sign terms, v, read status and sync contexts
+     - abs(y), sign terms, v, read status and sync contexts, largest count
+       of entries 1 to 31 and its rotation
      - iterations 6 and 7
    * - 6
      - decision, phase error e, radial part r, count, window events,
-       read angle RAM, copy and step, compare of 31 history entries
+       read angle RAM, copy and step, outcome of a find for every decision
+       index
      - iterations 8 and 9, read history context
    * - 7
-     - loop update with the find and J, write of phase and F, Q selection,
-       hit test
+     - outcome selected by the decision index, loop update with J, write of
+       phase and F, Q selection, hit test
      - angle differences, write history context
    * - 8
      - hit terms, window sums, Q - x, agree and range flags, settle
-       difference
+       difference, matches of the shifted history under every rotation
      - phasor tables, read sum context
    * - 9
-     - track', lock, slip and restart decisions, write of status and sync
+     - track', carrier lock, lock, slip and restart decisions, counts of
+       entries 1 to 31 for the next symbol, write of status, sync and count
        contexts
      - sum update and events, write sum context
    * - 10
@@ -955,7 +1078,23 @@ and return data in the next.
 The loop is closed from the derotator input in cycle 0 to the write of the
 next phase in cycle 7, and the next on-time item of the channel, at the
 earliest in cycle 8, reads it. That is 8 cycles with the sine lookup included.
-The status and sync contexts are read in cycle 5 and written in cycle 9. The
+The status and sync contexts are read in cycle 5 and the count context in
+cycle 4, and all three are written in cycle 9.
+
+The correlator splits its counts to keep the find out of the loop. Each
+symbol forms, from the history it writes, the counts of entries 1 to 31 of
+the channel's next symbol under every rotation (cycles 8 and 9) and writes
+them to the count context. The next symbol reads them in cycle 4 and finds
+the largest count and its rotation in cycle 5. In cycle 6, before its own
+decision is known, it forms for every decision index the outcome of the
+correlator: whether the word is found, r*, the turn, the slip and the pending
+rotation. Entry 0 adds one to exactly one rotation, so c_r* is the largest
+count plus one when that rotation holds it, and the tie rule decides when it
+comes within one. Cycle 7 selects the outcome by the decision index and adds
+J to the phase. The counts are formed with the word, T and modulation of the
+symbol that writes them. A token without flush leaves all three unchanged,
+because a commit that changes any of them flushes, and a flush zeroes the
+counts read. The
 angle and sum contexts of the estimator close their read-modify-write within
 2 cycles, because items of one channel can be 2 cycles apart. The count a and
 run of an on-time item reach the estimator pipeline from cycle 6 of the symbol
@@ -967,7 +1106,7 @@ An on-time item with an effective flush can follow the channel's last on-time
 item by as little as 2 cycles, because a flushing token that reaches mcd_tim
 just after an on-time strobe becomes the new epoch's first on-time strobe.
 This is harmless. The flushing item replaces every word it reads from the
-loop, status and sync contexts by zeros, and it reads no angle word (its
+loop, status, sync and count contexts by zeros, and it reads no angle word (its
 count is 0). Each of these contexts is written at a fixed cycle after its
 read, so the writes of the earlier item land first and those of the flushing
 item overwrite them. The estimator contexts are not affected, because they
@@ -1012,32 +1151,37 @@ Contexts
      - phase, F
      - cycle 0, cycle 7
    * - status
-     - 147
-     - m, track, symbol index, a, run, lock, agree, miss count, found, fill
-       count, coarse copy, estimate f, seen, gain code n, F_ref, v, C, S,
-       coh, low count
+     - 151
+     - m, track, symbol index, a, run, carrier lock, agree, miss count,
+       found, fill count, coarse copy, estimate f, seen, gain code n, F_ref,
+       v, C, S, coh, low count, pending valid and rotation
      - cycle 5, cycle 9
    * - sync
      - 130
      - history (3 bits per entry), Sc, Ss, o_p, u, P, run count, run sign,
        w
      - cycle 5, cycle 9
+   * - count
+     - 40
+     - counts of entries 1 to 31 of the next symbol under rotations 0 to 7,
+       5 bits each
+     - cycle 4, cycle 9
    * - history
      - 204
      - h, g1 to g16
      - cycle 6, cycle 7
    * - sum
-     - 176
-     - L, Q1, Q4, Q16
+     - 264
+     - L, Q1, Q2, Q4, Q8, Q16
      - cycle 8, cycle 9
    * - angle
-     - 12, four words per channel
-     - A, P1, P4, P16 of the closed sums
+     - 12, six words per channel
+     - A, P1, P2, P4, P8, P16 of the closed sums
      - cycle 6, cycle 17
 
-A flush replaces the data read from the loop, status and sync contexts by
-zeros (on the effective flush of an on-time item) and from the history and sum
-contexts by zeros (on an item that carries flush). The active set, the active
+A flush replaces the data read from the loop, status, sync and count contexts
+by zeros (on the effective flush of an on-time item) and from the history and sum
+contexts by zeros (on an item that carries flush). The active set (with T), the active
 epoch, the pending flags and the restart counts are registers per channel,
 reset by rst_n.
 
@@ -1094,9 +1238,12 @@ the derotated symbols with the sent points.
      - offsets of +8%, -8% and +5% of Rs at 20 dB
      - lock over the last 500 of 7000 symbols, no wrong decision there
    * - car_lock_qpsk_6db
-     - QPSK at 6 dB, offsets of +10% and -10% of Rs, LOOP at its reset value
-     - lock on every channel within 4000 symbols (the lock-time target of
-       the requirements, measured at the unit)
+     - QPSK at 6 dB, offsets of +10% and -10% of Rs, LOOP at its reset value,
+       the sync word off on half of the channels and on (T = 30, a word every
+       256 symbols) on the other half
+     - car_carlock on every channel within 4000 symbols (the lock-time target
+       of the requirements, measured at the unit), car_lock within 4000
+       symbols with the word off and 5536 with it on
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
@@ -1127,16 +1274,45 @@ the derotated symbols with the sent points.
        themselves (no rotation) over symbols 7000 to 7999
    * - car_tags
      - QPSK at 20 dB and 5% of Rs, one hitless token per channel at count
-       E + 6, E + 7, E + 8 to E + 11 or E + 15, and on the last channel an
-       overflow restart (flush without tok) at E + 12
+       E + 8, E + 9, E + 10 to E + 13 or E + 17, and on the last channel an
+       overflow restart (flush without tok) at E + 14
      - bit-exact, one estimate per acquisition whatever hitless tokens pass,
        two for the restart, each estimate added or dropped by the restart
        count rule of mcd_mf in the stimulus
+   * - car_sync_t
+     - QPSK at 7 dB and 5% of Rs, a word every 256 symbols, T = 26
+     - bit-exact, car_lock on every channel, at least 8 words per channel
+       after car_lock received with 1 to 6 wrong decisions, and decisions
+       equal to the sent points in at least 95% of the symbols after
+       car_lock
+   * - car_sync_false
+     - BPSK and QPSK at 20 dB, a word every 256 symbols, T = 32, and after
+       car_lock one frame whose data carry the word under rotation M/2,
+       ending 128 symbols before the next word
+     - bit-exact, no slip and no wrong decision from car_lock to the end
+   * - car_sync_confirm
+     - every modulation at 20 dB, a word every 256 symbols, T = 30, the
+       carrier phase stepped by 1 to M - 1 sectors at symbol 6000
+     - bit-exact, the decisions still turned after the first word that
+       follows the step, turned back by the second with car_slip on its last
+       symbol, exactly one slip per channel
+   * - car_sync_seen
+     - QPSK and 8PSK at 25 dB, a word every 300 symbols, T = 30, the
+       frequency step of car_slip
+     - bit-exact, at least one slip per channel, car_slip never on the last
+       symbol of a word, the sent points themselves over the last 1000
+       symbols
+   * - car_sync_t32
+     - every modulation at 25 dB, the reset word at T = 32 every 256
+       symbols, the data before each word set to the last 1 to 31 symbols of
+       the word under a random rotation, drawn per frame
+     - bit-exact, no slip and no wrong decision from the first word after
+       car_lock to the end
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
-item reads the loop and status contexts only after the last write of its
-channel, the loop write in cycle 7 to the channel read in cycle 0,
+item reads the loop, status and count contexts only after the last write of
+its channel, that car_lock implies car_carlock, the loop write in cycle 7 to the channel read in cycle 0,
 the read-modify-write closure of the angle and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the window sum ranges and known
 outputs.
