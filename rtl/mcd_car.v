@@ -13,12 +13,14 @@ module mcd_car #(
     ctl_loop,
     ctl_sync,
     ctl_sync_en,
+    ctl_sync_t,
     ctl_mf_fstep,
     car_vld,
     car_hdr,
     car_i,
     car_q,
     car_lock,
+    car_carlock,
     car_track,
     car_slip,
     car_fb_vld,
@@ -55,6 +57,7 @@ module mcd_car #(
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
   input wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  input wire [NUM_CHANNELS*CAR_SYNC_T_W-1:0] ctl_sync_t;
   input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
 
   // symbol output
@@ -63,6 +66,7 @@ module mcd_car #(
   output wire [MCD_SW-1:0] car_i;
   output wire [MCD_SW-1:0] car_q;
   output wire car_lock;
+  output wire car_carlock;
   output wire car_track;
   output wire car_slip;
 
@@ -106,6 +110,12 @@ module mcd_car #(
   reg [N-1:0] car_pend_flush_q;
   reg [N-1:0] car_pend_restart_q;
 
+  wire [CAR_SYNC_SET_W-1:0] car_sync_new_s0 = {
+    ctl_sync_t[car_idx_s0*CAR_SYNC_T_W+:CAR_SYNC_T_W],
+    ctl_sync_en[car_idx_s0],
+    ctl_sync[car_idx_s0*CAR_SYNC_WORD_W+:CAR_SYNC_WORD_W]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       car_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
@@ -117,9 +127,7 @@ module mcd_car #(
       car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
-        ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]
-      };
+      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= car_sync_new_s0;
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
     end
   end
@@ -155,8 +163,8 @@ module mcd_car #(
   wire [CAR_LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W];
-  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ?
-      {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
+  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ? car_sync_new_s0 :
+      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
@@ -390,7 +398,7 @@ module mcd_car #(
       car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:CAR_CODE_W];
 
   // sync-word correlator
-  wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_SET_W-1];
+  wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_EN_BIT];
   wire [4:0] car_fill_s6 = car_st_s6[CAR_ST_FILL_LSB+:CAR_FILL_W];
   wire [2:0] car_index_s7;
   wire car_find_s7;
@@ -721,6 +729,7 @@ module mcd_car #(
       .car_hdr(car_hdr),
       .car_i(car_i),
       .car_lock(car_lock),
+      .car_carlock(car_carlock),
       .car_q(car_q),
       .car_slip(car_slip),
       .car_st_waddr_s9(car_st_waddr_s9),

@@ -75,6 +75,7 @@ module mcd_car_lock #(
     car_hdr,
     car_i,
     car_lock,
+    car_carlock,
     car_q,
     car_slip,
     car_st_waddr_s9,
@@ -167,6 +168,7 @@ module mcd_car_lock #(
   output reg [MCD_HDR_W-1:0] car_hdr;
   output reg [MCD_SW-1:0] car_i;
   output reg car_lock;
+  output reg car_carlock;
   output reg [MCD_SW-1:0] car_q;
   output reg car_slip;
   output wire [((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9;
@@ -586,9 +588,9 @@ module mcd_car_lock #(
       .slip_drop(car_turn_drop_s9)
   );
 
-  // lock is set on its conditions and held until a drop
+  // carrier lock is set on its conditions and held until a drop
   wire car_lock_set_s9 = car_run_s9 && car_track_run_s9 && car_coh_run_s9 && car_agree_s9 &&
-      car_in_range_s9 && (!car_sync_en_s9 || car_found_s9);
+      car_in_range_s9;
   wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && car_turn_drop_s9);
   wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_lock_set_s9;
 
@@ -682,7 +684,8 @@ module mcd_car_lock #(
     car_hdr <= car_hdr_s9;
     car_i <= car_yi_s9;
     car_q <= car_yq_s9;
-    car_lock <= car_lock_new_s9;
+    car_lock <= car_lock_new_s9 && (car_found_s9 || !car_sync_en_s9);
+    car_carlock <= car_lock_new_s9;
     car_track <= car_track_next_s9;
     car_slip <= car_slip_new_s9 || car_sync_slip_s9;
     car_fb_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];

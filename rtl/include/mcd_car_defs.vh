@@ -51,7 +51,10 @@ localparam integer CAR_LOW_DROP = 2;
 // symbol index and per-channel set
 localparam integer CAR_SYM_W = 8;
 localparam integer CAR_SYNC_WORD_W = 32;
-localparam integer CAR_SYNC_SET_W = CAR_SYNC_WORD_W + 1;
+localparam integer CAR_SYNC_T_W = 6;
+localparam integer CAR_SYNC_EN_BIT = CAR_SYNC_WORD_W;
+localparam integer CAR_SYNC_T_LSB = CAR_SYNC_WORD_W + 1;
+localparam integer CAR_SYNC_SET_W = CAR_SYNC_T_LSB + CAR_SYNC_T_W;
 localparam integer CAR_COPY_W = 32;
 
 // frequency estimator

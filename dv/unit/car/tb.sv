@@ -104,12 +104,14 @@ module tb;
   reg [N*32-1:0] ctl_loop;
   reg [N*32-1:0] ctl_sync;
   reg [N-1:0] ctl_sync_en;
+  reg [N*6-1:0] ctl_sync_t;
   reg [N*32-1:0] ctl_mf_fstep;
   wire car_vld;
   wire [12:0] car_hdr;
   wire [17:0] car_i;
   wire [17:0] car_q;
   wire car_lock;
+  wire car_carlock;
   wire car_track;
   wire car_slip;
   wire car_fb_vld;
@@ -140,12 +142,14 @@ module tb;
       .ctl_loop(ctl_loop),
       .ctl_sync(ctl_sync),
       .ctl_sync_en(ctl_sync_en),
+      .ctl_sync_t(ctl_sync_t),
       .ctl_mf_fstep(ctl_mf_fstep),
       .car_vld(car_vld),
       .car_hdr(car_hdr),
       .car_i(car_i),
       .car_q(car_q),
       .car_lock(car_lock),
+      .car_carlock(car_carlock),
       .car_track(car_track),
       .car_slip(car_slip),
       .car_fb_vld(car_fb_vld),
@@ -337,6 +341,7 @@ module tb;
     idle_pct = 10;
     ctl_sync = '0;
     ctl_sync_en = '0;
+    ctl_sync_t = {N{6'd32}};
     ctl_mf_fstep = '0;
 
     if (test == "car_bitexact" || test == "car_reset" || test == "car_flush_short") begin
