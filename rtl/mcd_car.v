@@ -220,6 +220,11 @@ module mcd_car #(
   );
 
   // stages 1 to 5, sine lookup and derotator
+  wire car_vld_s4;
+  // only the channel of the early header is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_HDR_W-1:0] car_hdr_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
@@ -252,6 +257,8 @@ module mcd_car #(
       .car_fbt_cps_s5(car_fbt_cps_s5),
       .car_fbt_s_s5(car_fbt_s_s5),
       .car_fbt_smc_s5(car_fbt_smc_s5),
+      .car_vld_s4(car_vld_s4),
+      .car_hdr_s4(car_hdr_s4),
       .car_freq_s5(car_freq_s5),
       .car_hdr_s5(car_hdr_s5),
       .car_loop_s5(car_loop_s5),
@@ -297,6 +304,23 @@ module mcd_car #(
       .re(car_vld_s5),
       .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
       .rdata(car_sy_rdata_s6)
+  );
+
+  // correlator counts of the next symbol, read in cycle 4 and written in cycle 9
+  wire [CAR_SYNC_COUNTS_W-1:0] car_count_rdata_s5;
+  wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
+
+  mcd_ram_1r1w #(
+      .DW(CAR_SYNC_COUNTS_W),
+      .DEPTH(N)
+  ) u_count_ram (
+      .clk(clk),
+      .we(car_st_we_s9),
+      .waddr(car_st_waddr_s9),
+      .wdata(car_count_wdata_s9),
+      .re(car_vld_s4),
+      .raddr(car_hdr_s4[MCD_HDR_CH_LSB+:AW]),
+      .rdata(car_count_rdata_s5)
   );
 
   // stages 6 and 7, decision and phase error
@@ -378,13 +402,13 @@ module mcd_car #(
   wire [CAR_COUNT_W-1:0] car_rel_s6 = car_count_s6 - car_close_s6;
   wire car_step_s6 = !car_run_s6 && (car_rel_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
       (car_rel_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
+  wire [CAR_KIND_W-1:0] car_kind_s6 = car_rel_s6[CAR_KIND_W-1:0] - CAR_STEP_FIRST[CAR_KIND_W-1:0];
   wire car_block_s6 = car_8psk_s6 ? (car_count_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
       (car_count_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
   wire car_check_s6 = car_run_s6 && car_block_s6;
 
   // angle words of the estimator
   wire [11:0] car_angle_s7;
-
 
   // hitless step into the coarse copy. The committed step is read here rather
   // than latched, because mcd_ctl holds the committed set until the token has
@@ -403,17 +427,37 @@ module mcd_car #(
   wire [2:0] car_index_s7;
   wire car_find_s7;
   wire [2:0] car_rot_s7;
-  reg car_full_s7;
+  wire car_sync_turn_s7;
+  wire car_sync_slip_s7;
+  wire car_pend_vld_new_s7;
+  wire [2:0] car_pend_rot_new_s7;
+  // the oldest entry leaves the history
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mcd_car_sync u_sync (
       .clk(clk),
-      .sync_hist_s6(car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W]),
-      .sync_word_s6(car_sync_set_s6[31:0]),
+      .sync_count_s5(car_count_rdata_s5),
+      .sync_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
+      .sync_word_s6(car_sync_set_s6[CAR_SYNC_WORD_W-1:0]),
       .sync_mod_s6(car_mod_s6),
+      .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
+      .sync_full_s6(car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31)),
+      .sync_found_s6(car_st_s6[CAR_ST_FOUND]),
+      .sync_seen_s6(car_st_s6[CAR_ST_SEEN]),
+      .sync_lock_s6(car_st_s6[CAR_ST_LOCK]),
+      .sync_pend_vld_s6(car_st_s6[CAR_ST_PEND_VALID]),
+      .sync_pend_rot_s6(car_st_s6[CAR_ST_PEND_LSB+:CAR_INDEX_W]),
+      .sync_hist_s7(car_hist_s7),
       .sync_index_s7(car_index_s7),
-      .sync_full_s7(car_full_s7),
       .sync_find_s7(car_find_s7),
-      .sync_rot_s7(car_rot_s7)
+      .sync_rot_s7(car_rot_s7),
+      .sync_turn_s7(car_sync_turn_s7),
+      .sync_slip_s7(car_sync_slip_s7),
+      .sync_pend_vld_new_s7(car_pend_vld_new_s7),
+      .sync_pend_rot_new_s7(car_pend_rot_new_s7),
+      .sync_count_new_s9(car_count_wdata_s9)
   );
 
   reg car_vld_s7;
@@ -438,6 +482,7 @@ module mcd_car #(
   reg [CAR_COUNT_W-1:0] car_rel_s7;
   reg car_run_s7;
   reg car_step_s7;
+  reg [CAR_KIND_W-1:0] car_kind_s7;
   reg car_check_s7;
   reg car_lock_s7;
   reg car_seen_s7;
@@ -448,10 +493,6 @@ module mcd_car #(
   reg car_sync_en_s7;
   reg [CAR_COPY_W-1:0] car_copy_s7;
   reg [CAR_FINE_W-1:0] car_fine_s7;
-  // the oldest entry leaves the history
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [CAR_PHASE_W-1:0] car_fref_s7;
   reg car_valid_s7;
   reg [CAR_LONG_W-1:0] car_long_c_s7;
@@ -497,6 +538,7 @@ module mcd_car #(
     car_rel_s7 <= car_rel_s6;
     car_run_s7 <= car_run_s6;
     car_step_s7 <= car_step_s6;
+    car_kind_s7 <= car_kind_s6;
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
@@ -504,7 +546,6 @@ module mcd_car #(
     car_miss_s7 <= car_st_s6[CAR_ST_MISS_LSB+:CAR_MISS_W];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
     car_fill_s7 <= car_fill_s6;
-    car_full_s7 <= car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31);
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
     car_fine_s7 <= car_fine_s6;
@@ -539,9 +580,7 @@ module mcd_car #(
       .est_count_s7(car_count_s7),
       .est_run_s7(car_run_s7),
       .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
-      .est_ang_raddr_s6({
-        car_check_s6 ? CAR_ANG_A : car_rel_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
-      }),
+      .est_ang_raddr_s6({car_check_s6 ? CAR_ANG_A : car_kind_s6, car_hdr_s6[MCD_HDR_CH_LSB+:AW]}),
       .est_ang_rdata_s7(car_angle_s7)
   );
 
@@ -575,7 +614,7 @@ module mcd_car #(
     endcase
   end
 
-  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_find_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
+  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_sync_turn_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
 
   // loop update, held at zero until the loop runs
   wire [CAR_PHASE_W-1:0] car_e_phase_s7 = {
@@ -596,19 +635,10 @@ module mcd_car #(
   assign car_loop_waddr_s7 = car_hdr_s7[MCD_HDR_CH_LSB+:AW];
   assign car_loop_wdata_s7 = {car_freq_w_s7, car_phase_w_s7};
 
-  // estimate refinement, one angle per symbol
-  wire [1:0] car_step_kind_s7 = car_rel_s7[1:0];
-  reg [4:0] car_step_shift_s7;
+  // estimate refinement, A then P1 to P16 with shifts 4 down to 0
   wire [1:0] car_m_s7 = (car_mod_s7 == MCD_MOD_BPSK) ? 2'd1 : (car_mod_s7 == MCD_MOD_QPSK) ? 2'd2 :
       2'd3;
-
-  always @(*) begin
-    case (car_step_kind_s7)
-      CAR_ANG_P1: car_step_shift_s7 = 5'd4;
-      CAR_ANG_P4: car_step_shift_s7 = 5'd2;
-      default: car_step_shift_s7 = 5'd0;
-    endcase
-  end
+  wire [4:0] car_step_shift_s7 = {2'd0, CAR_ANG_P16 - car_kind_s7};
 
   wire signed [CAR_FINE_W-1:0] car_angle_ext_s7 = {
     {(CAR_FINE_W - CAR_ANGLE_W) {car_angle_s7[CAR_ANGLE_W-1]}}, car_angle_s7
@@ -617,7 +647,7 @@ module mcd_car #(
   wire signed [CAR_FINE_W-1:0] car_pick_s7 = ((car_fine_cur_s7 >>> car_step_shift_s7) -
       car_angle_ext_s7 + 22'sd2048) >>> 12;
   wire [CAR_FINE_W-1:0] car_cand_s7 = car_angle_ext_s7 + (car_pick_s7 <<< 12);
-  wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_step_kind_s7 == CAR_ANG_A) ?
+  wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
       (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
 
   // coarse word of an estimate into the copy at count E + 15
@@ -639,14 +669,11 @@ module mcd_car #(
   };
   wire signed [33:0] car_agree_sum_s7 = car_freq_hi_s7 + $signed({car_angle_s7, 22'd0});
 
-  // correlator fill and history
+  // correlator fill and flags
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
-  wire car_found_new_s7 = car_found_s7 || (car_sync_on_s7 && car_find_s7);
-  wire car_sync_turn_s7 = car_sync_on_s7 && car_find_s7 && (car_rot_s7 != 3'd0);
-  // a rotation the slip detector has already counted is undone here without a second count
-  wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7 && car_lock_s7;
+  wire car_found_new_s7 = car_found_s7 || car_find_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
@@ -693,6 +720,8 @@ module mcd_car #(
       .car_mod_s7(car_mod_s7),
       .car_oct_s7(car_oct_s7),
       .car_oct_valid_s7(car_oct_valid_s7),
+      .car_pend_vld_new_s7(car_pend_vld_new_s7),
+      .car_pend_rot_new_s7(car_pend_rot_new_s7),
       .car_rcnt_s9(car_rcnt_s9),
       .car_rel_s7(car_rel_s7),
       .car_run_s7(car_run_s7),

@@ -1,6 +1,6 @@
 module mcd_car_est #(
     parameter integer NUM_CHANNELS = 8,
-    parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 2
+    parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 3
 ) (
     clk,
     rst_n,
@@ -43,7 +43,8 @@ module mcd_car_est #(
   localparam integer A_W = CAR_ANGLE_W;
   localparam integer S_W = CAR_SUM_W;
   localparam integer HIST_W = A_W * (CAR_HIST_DEPTH + 1);
-  localparam integer SUM_CTX_W = 8 * S_W;
+  localparam integer SUM_CTX_W = 2 * CAR_SUMS * S_W;
+  localparam integer TERMS_W = 2 * CAR_SUMS * CAR_TERM_W;
   localparam integer LAST_STAGE = CAR_EST_WRITE_CYCLE;
 
   // header pipeline from cycle 0 to the angle write
@@ -98,9 +99,6 @@ module mcd_car_est #(
   wire [HIST_W-1:0] est_hist_rdata_s7;
   wire [HIST_W-1:0] est_hist_s7 = est_flush_q[7] ? {HIST_W{1'b0}} : est_hist_rdata_s7;
   wire [A_W-1:0] est_h_s7 = est_hist_s7[A_W-1:0];
-  wire [A_W-1:0] est_g1_s7 = est_hist_s7[A_W+:A_W];
-  wire [A_W-1:0] est_g4_s7 = est_hist_s7[4*A_W+:A_W];
-  wire [A_W-1:0] est_g16_s7 = est_hist_s7[16*A_W+:A_W];
   wire [HIST_W-1:0] est_hist_next_s7 = est_ot_q[7] ?
       {est_hist_s7[HIST_W-A_W-1:A_W], est_phi_s7, est_phi_s7} :
       {est_hist_s7[HIST_W-1:A_W], est_phi_s7};
@@ -118,32 +116,20 @@ module mcd_car_est #(
       .rdata(est_hist_rdata_s7)
   );
 
-  // angle differences, M (phi - g) by the modulation shift
-  reg  [A_W-1:0] est_pow1_s7;
-  reg  [A_W-1:0] est_pow4_s7;
-  reg  [A_W-1:0] est_pow16_s7;
-  wire [A_W-1:0] est_diff1_s7 = est_phi_s7 - est_g1_s7;
-  wire [A_W-1:0] est_diff4_s7 = est_phi_s7 - est_g4_s7;
-  wire [A_W-1:0] est_diff16_s7 = est_phi_s7 - est_g16_s7;
+  // angle differences to g1, g2, g4, g8 and g16, times M
+  reg [CAR_LAGS*A_W-1:0] est_pow_s7;
+  reg [A_W-1:0] est_diff_s7;
+  integer lag;
 
   always @(*) begin
-    case (est_mod_q[7])
-      MCD_MOD_BPSK: begin
-        est_pow1_s7  = est_diff1_s7 << 1;
-        est_pow4_s7  = est_diff4_s7 << 1;
-        est_pow16_s7 = est_diff16_s7 << 1;
-      end
-      MCD_MOD_QPSK: begin
-        est_pow1_s7  = est_diff1_s7 << 2;
-        est_pow4_s7  = est_diff4_s7 << 2;
-        est_pow16_s7 = est_diff16_s7 << 2;
-      end
-      default: begin
-        est_pow1_s7  = est_diff1_s7 << 3;
-        est_pow4_s7  = est_diff4_s7 << 3;
-        est_pow16_s7 = est_diff16_s7 << 3;
-      end
-    endcase
+    for (lag = 0; lag < CAR_LAGS; lag = lag + 1) begin
+      est_diff_s7 = est_phi_s7 - est_hist_s7[(1<<lag)*A_W+:A_W];
+      case (est_mod_q[7])
+        MCD_MOD_BPSK: est_pow_s7[lag*A_W+:A_W] = est_diff_s7 << 1;
+        MCD_MOD_QPSK: est_pow_s7[lag*A_W+:A_W] = est_diff_s7 << 2;
+        default: est_pow_s7[lag*A_W+:A_W] = est_diff_s7 << 3;
+      endcase
+    end
   end
 
   // window events of an on-time item
@@ -158,42 +144,42 @@ module mcd_car_est #(
       (est_run_s7 ? est_block_zero_s7 : (est_rel_s7 == 12'd0));
   wire est_add_q_s7 = est_acq_s7 && (est_rel_s7 >= 12'd3072);
   wire est_clear_q_s7 = est_acq_s7 && (est_rel_s7 == 12'd3071);
-  wire est_close_p1_s7 = est_acq_s7 && (est_rel_s7 == 12'd4095);
-  wire est_close_p4_s7 = est_acq_s7 && (est_rel_s7 == 12'd1);
-  wire est_close_p16_s7 = est_acq_s7 && (est_rel_s7 == 12'd2);
+
+  // Q1 closes at E - 1, Q2 to Q16 at E + 1 to E + 4
+  reg [CAR_LAGS-1:0] est_close_p_s7;
+  integer step;
+
+  always @(*) begin
+    est_close_p_s7[0] = est_acq_s7 && (est_rel_s7 == 12'd4095);
+    for (step = 1; step < CAR_LAGS; step = step + 1) begin
+      est_close_p_s7[step] = est_acq_s7 && (est_rel_s7 == step[11:0]);
+    end
+  end
 
   reg [A_W-1:0] est_delta_s8;
-  reg [A_W-1:0] est_pow1_s8;
-  reg [A_W-1:0] est_pow4_s8;
-  reg [A_W-1:0] est_pow16_s8;
+  reg [CAR_LAGS*A_W-1:0] est_pow_s8;
   reg est_clear_l_s8;
   reg est_close_l_s8;
   reg est_add_q_s8;
   reg est_clear_q_s8;
-  reg est_close_p1_s8;
-  reg est_close_p4_s8;
-  reg est_close_p16_s8;
+  reg [CAR_LAGS-1:0] est_close_p_s8;
 
   always @(posedge clk) begin
     est_delta_s8 <= est_phi_s7 - est_h_s7;
-    est_pow1_s8 <= est_pow1_s7;
-    est_pow4_s8 <= est_pow4_s7;
-    est_pow16_s8 <= est_pow16_s7;
+    est_pow_s8 <= est_pow_s7;
     est_clear_l_s8 <= est_clear_l_s7;
     est_close_l_s8 <= est_close_l_s7;
     est_add_q_s8 <= est_add_q_s7;
     est_clear_q_s8 <= est_clear_q_s7;
-    est_close_p1_s8 <= est_close_p1_s7;
-    est_close_p4_s8 <= est_close_p4_s7;
-    est_close_p16_s8 <= est_close_p16_s7;
+    est_close_p_s8 <= est_close_p_s7;
   end
 
-  // phasors of the four angles
-  wire [4*2*CAR_TERM_W-1:0] est_terms_s8;
-  wire [4*A_W-1:0] est_term_angles_s8 = {est_pow16_s8, est_pow4_s8, est_pow1_s8, est_delta_s8};
+  // phasors of the six angles
+  wire [TERMS_W-1:0] est_terms_s8;
+  wire [CAR_SUMS*A_W-1:0] est_term_angles_s8 = {est_pow_s8, est_delta_s8};
   genvar term;
   generate
-    for (term = 0; term < 4; term = term + 1) begin : g_phasor
+    for (term = 0; term < CAR_SUMS; term = term + 1) begin : g_phasor
       mcd_car_phasor u_phasor (
           .phasor_angle(est_term_angles_s8[term*A_W+:A_W]),
           .phasor_cos  (est_terms_s8[2*term*CAR_TERM_W+:CAR_TERM_W]),
@@ -202,24 +188,20 @@ module mcd_car_est #(
     end
   endgenerate
 
-  reg [4*2*CAR_TERM_W-1:0] est_terms_s9;
+  reg [TERMS_W-1:0] est_terms_s9;
   reg est_clear_l_s9;
   reg est_close_l_s9;
   reg est_add_q_s9;
   reg est_clear_q_s9;
-  reg est_close_p1_s9;
-  reg est_close_p4_s9;
-  reg est_close_p16_s9;
+  reg [CAR_LAGS-1:0] est_close_p_s9;
 
   always @(posedge clk) begin
-    est_terms_s9 <= est_terms_s8;
+    est_terms_s9   <= est_terms_s8;
     est_clear_l_s9 <= est_clear_l_s8;
     est_close_l_s9 <= est_close_l_s8;
-    est_add_q_s9 <= est_add_q_s8;
+    est_add_q_s9   <= est_add_q_s8;
     est_clear_q_s9 <= est_clear_q_s8;
-    est_close_p1_s9 <= est_close_p1_s8;
-    est_close_p4_s9 <= est_close_p4_s8;
-    est_close_p16_s9 <= est_close_p16_s8;
+    est_close_p_s9 <= est_close_p_s8;
   end
 
   // sum context, read in cycle 8 and written in cycle 9
@@ -228,9 +210,10 @@ module mcd_car_est #(
   reg [SUM_CTX_W-1:0] est_sum_next_s9;
   reg [SUM_CTX_W-1:0] est_sum_write_s9;
   integer part;
+  integer sum;
 
   always @(*) begin
-    for (part = 0; part < 8; part = part + 1) begin
+    for (part = 0; part < 2 * CAR_SUMS; part = part + 1) begin
       if ((part < 2) || est_add_q_s9) begin
         est_sum_next_s9[part*S_W+:S_W] = est_sum_s9[part*S_W+:S_W] + {
           {(S_W - CAR_TERM_W) {est_terms_s9[part*CAR_TERM_W+CAR_TERM_W-1]}},
@@ -244,14 +227,10 @@ module mcd_car_est #(
     if (est_clear_l_s9 || est_close_l_s9) begin
       est_sum_write_s9[0+:2*S_W] = {2 * S_W{1'b0}};
     end
-    if (est_clear_q_s9 || est_close_p1_s9) begin
-      est_sum_write_s9[2*S_W+:2*S_W] = {2 * S_W{1'b0}};
-    end
-    if (est_clear_q_s9 || est_close_p4_s9) begin
-      est_sum_write_s9[4*S_W+:2*S_W] = {2 * S_W{1'b0}};
-    end
-    if (est_clear_q_s9 || est_close_p16_s9) begin
-      est_sum_write_s9[6*S_W+:2*S_W] = {2 * S_W{1'b0}};
+    for (sum = 0; sum < CAR_LAGS; sum = sum + 1) begin
+      if (est_clear_q_s9 || est_close_p_s9[sum]) begin
+        est_sum_write_s9[(sum+1)*2*S_W+:2*S_W] = {2 * S_W{1'b0}};
+      end
     end
   end
 
@@ -268,26 +247,22 @@ module mcd_car_est #(
       .rdata(est_sum_rdata_s9)
   );
 
-  // closed sum to the second angle computation
+  // closed sum to the second angle computation, at most one per item
   reg est_req_s10;
-  reg [1:0] est_kind_s10;
+  reg [CAR_KIND_W-1:0] est_kind_s10;
   reg [2*S_W-1:0] est_req_sum_s10;
-  reg [1:0] est_kind_s9;
+  reg [CAR_KIND_W-1:0] est_kind_s9;
   reg [2*S_W-1:0] est_req_sum_s9;
+  integer kind;
 
   always @(*) begin
-    if (est_close_p1_s9) begin
-      est_kind_s9 = CAR_ANG_P1;
-      est_req_sum_s9 = est_sum_next_s9[2*S_W+:2*S_W];
-    end else if (est_close_p4_s9) begin
-      est_kind_s9 = CAR_ANG_P4;
-      est_req_sum_s9 = est_sum_next_s9[4*S_W+:2*S_W];
-    end else if (est_close_p16_s9) begin
-      est_kind_s9 = CAR_ANG_P16;
-      est_req_sum_s9 = est_sum_next_s9[6*S_W+:2*S_W];
-    end else begin
-      est_kind_s9 = CAR_ANG_A;
-      est_req_sum_s9 = est_sum_next_s9[0+:2*S_W];
+    est_kind_s9 = CAR_ANG_A;
+    est_req_sum_s9 = est_sum_next_s9[0+:2*S_W];
+    for (kind = 0; kind < CAR_LAGS; kind = kind + 1) begin
+      if (est_close_p_s9[kind]) begin
+        est_kind_s9 = CAR_ANG_P1 + kind[CAR_KIND_W-1:0];
+        est_req_sum_s9 = est_sum_next_s9[(kind+1)*2*S_W+:2*S_W];
+      end
     end
   end
 
@@ -295,8 +270,7 @@ module mcd_car_est #(
     if (!rst_n) begin
       est_req_s10 <= 1'b0;
     end else begin
-      est_req_s10 <= est_vld_q[9] &
-          (est_close_l_s9 | est_close_p1_s9 | est_close_p4_s9 | est_close_p16_s9);
+      est_req_s10 <= est_vld_q[9] & (est_close_l_s9 | (|est_close_p_s9));
     end
   end
 
@@ -317,7 +291,7 @@ module mcd_car_est #(
   );
 
   reg est_req_q[11:17];
-  reg [1:0] est_kind_q[11:17];
+  reg [CAR_KIND_W-1:0] est_kind_q[11:17];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -342,7 +316,7 @@ module mcd_car_est #(
   // angle words, kind in the upper address bits
   mcd_ram_1r1w #(
       .DW(A_W),
-      .DEPTH(4 * N),
+      .DEPTH(CAR_SUMS << AW),
       .AW(ANG_AW)
   ) u_angle_ram (
       .clk(clk),

@@ -14,6 +14,8 @@ module mcd_car_front (
     car_fbt_cps_s5,
     car_fbt_s_s5,
     car_fbt_smc_s5,
+    car_vld_s4,
+    car_hdr_s4,
     car_freq_s5,
     car_hdr_s5,
     car_loop_s5,
@@ -43,6 +45,10 @@ module mcd_car_front (
   input signed [MCD_SW:0] car_xsum_s0;
   input wire [MCD_SW-1:0] eq_i;
   input wire [MCD_SW-1:0] eq_q;
+
+  // channel of the item one cycle ahead of the context reads
+  output reg car_vld_s4;
+  output reg [MCD_HDR_W-1:0] car_hdr_s4;
 
   // derotated symbol with its set and feedback terms
   output reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
@@ -240,8 +246,6 @@ module mcd_car_front (
     {CAR_FB_RADIUS_SHIFT{1'b0}}
   };
 
-  reg car_vld_s4;
-  reg [MCD_HDR_W-1:0] car_hdr_s4;
   reg [MCD_MOD_W-1:0] car_mod_s4;
   reg [CAR_LOOP_ACT_W-1:0] car_loop_s4;
   reg [CAR_SYNC_SET_W-1:0] car_sync_set_s4;

@@ -39,6 +39,8 @@ module mcd_car_lock #(
     car_mod_s7,
     car_oct_s7,
     car_oct_valid_s7,
+    car_pend_vld_new_s7,
+    car_pend_rot_new_s7,
     car_rcnt_s9,
     car_rel_s7,
     car_run_s7,
@@ -130,6 +132,8 @@ module mcd_car_lock #(
   input wire [MCD_MOD_W-1:0] car_mod_s7;
   input wire [CAR_OCT_W-1:0] car_oct_s7;
   input wire car_oct_valid_s7;
+  input wire car_pend_vld_new_s7;
+  input wire [CAR_INDEX_W-1:0] car_pend_rot_new_s7;
   input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
   input wire car_run_s7;
@@ -292,6 +296,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s8;
   reg [CAR_OCT_W-1:0] car_oct_s8;
   reg car_oct_valid_s8;
+  reg car_pend_vld_s8;
+  reg [CAR_INDEX_W-1:0] car_pend_rot_s8;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s8;
   reg [CAR_RUN_W-1:0] car_run_cnt_s8;
   reg car_run_sign_s8;
@@ -350,6 +356,8 @@ module mcd_car_lock #(
     car_short_s_s8 <= car_short_s_s7;
     car_oct_s8 <= car_oct_s7;
     car_oct_valid_s8 <= car_oct_valid_s7;
+    car_pend_vld_s8 <= car_pend_vld_new_s7;
+    car_pend_rot_s8 <= car_pend_rot_new_s7;
     car_turn_pos_s8 <= car_turn_pos_s7;
     car_run_cnt_s8 <= car_run_cnt_s7;
     car_run_sign_s8 <= car_run_sign_s7;
@@ -475,6 +483,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s9;
   reg [CAR_OCT_W-1:0] car_oct_s9;
   reg car_oct_valid_s9;
+  reg car_pend_vld_s9;
+  reg [CAR_INDEX_W-1:0] car_pend_rot_s9;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s9;
   reg [CAR_RUN_W-1:0] car_run_cnt_s9;
   reg car_run_sign_s9;
@@ -530,6 +540,8 @@ module mcd_car_lock #(
     car_short_s_s9 <= car_short_s_new_s8;
     car_oct_s9 <= car_oct_s8;
     car_oct_valid_s9 <= car_oct_valid_s8;
+    car_pend_vld_s9 <= car_pend_vld_s8;
+    car_pend_rot_s9 <= car_pend_rot_s8;
     car_turn_pos_s9 <= car_turn_pos_s8;
     car_run_cnt_s9 <= car_run_cnt_s8;
     car_run_sign_s9 <= car_run_sign_s8;
@@ -626,6 +638,8 @@ module mcd_car_lock #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    car_pend_rot_s9,
+    car_keep_s9 && car_pend_vld_s9,
     car_low_w_s9,
     car_coh_w_s9,
     car_long_s_w_s9,

@@ -1,12 +1,25 @@
 module mcd_car_sync (
     clk,
-    sync_hist_s6,
+    sync_count_s5,
+    sync_flush_s5,
     sync_word_s6,
     sync_mod_s6,
+    sync_thresh_s6,
+    sync_full_s6,
+    sync_found_s6,
+    sync_seen_s6,
+    sync_lock_s6,
+    sync_pend_vld_s6,
+    sync_pend_rot_s6,
+    sync_hist_s7,
     sync_index_s7,
-    sync_full_s7,
     sync_find_s7,
-    sync_rot_s7
+    sync_rot_s7,
+    sync_turn_s7,
+    sync_slip_s7,
+    sync_pend_vld_new_s7,
+    sync_pend_rot_new_s7,
+    sync_count_new_s9
 );
 
   `include "mcd_defs.vh"
@@ -14,88 +27,247 @@ module mcd_car_sync (
 
   input wire clk;
 
-  // history and settings of the symbol, cycle 6
-  input wire [CAR_SYNC_HIST_W-1:0] sync_hist_s6;
+  // counts of entries 1 to 31 from the count context, cycle 5
+  input wire [CAR_SYNC_COUNTS_W-1:0] sync_count_s5;
+  input wire sync_flush_s5;
+
+  // set and state of the channel before the symbol, cycle 6
   input wire [CAR_SYNC_WORD_W-1:0] sync_word_s6;
   input wire [MCD_MOD_W-1:0] sync_mod_s6;
+  input wire [CAR_SYNC_T_W-1:0] sync_thresh_s6;
+  input wire sync_full_s6;
+  input wire sync_found_s6;
+  input wire sync_seen_s6;
+  input wire sync_lock_s6;
+  input wire sync_pend_vld_s6;
+  input wire [CAR_INDEX_W-1:0] sync_pend_rot_s6;
 
-  // decision index and gate of the symbol, cycle 7
+  // history before the symbol and decision index of the symbol, cycle 7
+  input wire [CAR_SYNC_HIST_W-1:0] sync_hist_s7;
   input wire [CAR_INDEX_W-1:0] sync_index_s7;
-  input wire sync_full_s7;
 
   output wire sync_find_s7;
-  output reg [CAR_INDEX_W-1:0] sync_rot_s7;
+  output wire [CAR_INDEX_W-1:0] sync_rot_s7;
+  output wire sync_turn_s7;
+  output wire sync_slip_s7;
+  output wire sync_pend_vld_new_s7;
+  output wire [CAR_INDEX_W-1:0] sync_pend_rot_new_s7;
+
+  // counts for the next symbol of the channel, cycle 9
+  output reg [CAR_SYNC_COUNTS_W-1:0] sync_count_new_s9;
 
   localparam integer ENTRY_W = CAR_INDEX_W;
-  localparam integer ROTATIONS = 8;
+  localparam integer ROTATIONS = 1 << CAR_INDEX_W;
+  localparam integer CNT_W = CAR_SYNC_CNT_W;
+  localparam integer GROUP = 15;
+  localparam integer GROUP_W = 4;
 
-  // index of the point sent for bit value 1
-  reg [ENTRY_W-1:0] sync_half_s6;
-  reg [ENTRY_W-1:0] sync_mask_s6;
+  function [ENTRY_W-1:0] half_of;
+    input [MCD_MOD_W-1:0] mode;
+    begin
+      case (mode)
+        MCD_MOD_BPSK: half_of = 3'd1;
+        MCD_MOD_QPSK: half_of = 3'd2;
+        default: half_of = 3'd4;
+      endcase
+    end
+  endfunction
+
+  function [ENTRY_W-1:0] mask_of;
+    input [MCD_MOD_W-1:0] mode;
+    begin
+      case (mode)
+        MCD_MOD_BPSK: mask_of = 3'd1;
+        MCD_MOD_QPSK: mask_of = 3'd3;
+        default: mask_of = 3'd7;
+      endcase
+    end
+  endfunction
+
+  // largest count of entries 1 to 31 and the lowest rotation holding it, by a
+  // tree in which the lower half wins a tie
+  wire [CAR_SYNC_COUNTS_W-1:0] sync_part_s5 = sync_flush_s5 ? {CAR_SYNC_COUNTS_W{1'b0}} :
+      sync_count_s5;
+  reg [CNT_W-1:0] sync_tree_count[1:2*ROTATIONS-1];
+  reg [ENTRY_W-1:0] sync_tree_rot[1:2*ROTATIONS-1];
+  integer node;
 
   always @(*) begin
-    case (sync_mod_s6)
-      MCD_MOD_BPSK: begin
-        sync_half_s6 = 3'd1;
-        sync_mask_s6 = 3'd1;
-      end
-      MCD_MOD_QPSK: begin
-        sync_half_s6 = 3'd2;
-        sync_mask_s6 = 3'd3;
-      end
-      default: begin
-        sync_half_s6 = 3'd4;
-        sync_mask_s6 = 3'd7;
-      end
-    endcase
-  end
-
-  // older 31 entries under every rotation, entry j of the last symbol meets bit j + 1
-  reg [ROTATIONS-1:0] sync_old_s6;
-  reg [ENTRY_W-1:0] sync_expect;
-  integer rot;
-  integer entry;
-
-  always @(*) begin
-    for (rot = 0; rot < ROTATIONS; rot = rot + 1) begin
-      sync_old_s6[rot] = (rot[ENTRY_W-1:0] & ~sync_mask_s6) == {ENTRY_W{1'b0}};
-      for (entry = 0; entry < 31; entry = entry + 1) begin
-        sync_expect = (rot[ENTRY_W-1:0] + (sync_word_s6[entry+1] ? sync_half_s6 : 3'd0)) &
-            sync_mask_s6;
-        if (sync_hist_s6[entry*ENTRY_W+:ENTRY_W] != sync_expect) begin
-          sync_old_s6[rot] = 1'b0;
-        end
+    for (node = 0; node < ROTATIONS; node = node + 1) begin
+      sync_tree_count[ROTATIONS+node] = sync_part_s5[node*CNT_W+:CNT_W];
+      sync_tree_rot[ROTATIONS+node]   = node[ENTRY_W-1:0];
+    end
+    for (node = ROTATIONS - 1; node >= 1; node = node - 1) begin
+      if (sync_tree_count[2*node] >= sync_tree_count[2*node+1]) begin
+        sync_tree_count[node] = sync_tree_count[2*node];
+        sync_tree_rot[node]   = sync_tree_rot[2*node];
+      end else begin
+        sync_tree_count[node] = sync_tree_count[2*node+1];
+        sync_tree_rot[node]   = sync_tree_rot[2*node+1];
       end
     end
   end
 
-  reg [ROTATIONS-1:0] sync_old_s7;
-  reg [ENTRY_W-1:0] sync_half_s7;
-  reg [ENTRY_W-1:0] sync_mask_s7;
-  reg sync_first_s7;
+  wire [CNT_W-1:0] sync_max_s5 = sync_tree_count[1];
+  wire [ENTRY_W-1:0] sync_max_rot_s5 = sync_tree_rot[1];
+
+  reg [CAR_SYNC_COUNTS_W-1:0] sync_part_s6;
+  reg [CNT_W-1:0] sync_max_s6;
+  reg [ENTRY_W-1:0] sync_max_rot_s6;
 
   always @(posedge clk) begin
-    sync_old_s7   <= sync_old_s6;
-    sync_half_s7  <= sync_half_s6;
-    sync_mask_s7  <= sync_mask_s6;
-    sync_first_s7 <= sync_word_s6[0];
+    sync_part_s6 <= sync_part_s5;
+    sync_max_s6 <= sync_max_s5;
+    sync_max_rot_s6 <= sync_max_rot_s5;
   end
 
-  // newest entry and the rotation found
-  reg [ROTATIONS-1:0] sync_match_s7;
-  reg [  ENTRY_W-1:0] sync_new_expect;
+  // outcome of a find for every decision index, before the decision is known
+  wire [ENTRY_W-1:0] sync_half_s6 = half_of(sync_mod_s6);
+  wire [ENTRY_W-1:0] sync_mask_s6 = mask_of(sync_mod_s6);
+  wire [ENTRY_W-1:0] sync_flip_s6 = sync_word_s6[0] ? sync_half_s6 : {ENTRY_W{1'b0}};
+  wire [CNT_W:0] sync_max_up_s6 = {1'b0, sync_max_s6} + 1'b1;
+  reg [ROTATIONS-1:0] sync_find_d_s6;
+  reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s6;
+  reg [ROTATIONS-1:0] sync_turn_d_s6;
+  reg [ROTATIONS-1:0] sync_slip_d_s6;
+  reg [ROTATIONS-1:0] sync_hold_d_s6;
+  reg [ENTRY_W-1:0] sync_own_rot;
+  reg [CNT_W-1:0] sync_own_count;
+  reg [ENTRY_W-1:0] sync_best_rot;
+  reg [CNT_W:0] sync_best_count;
+  reg sync_confirm;
+  integer index;
 
   always @(*) begin
-    sync_rot_s7 = 3'd0;
-    for (rot = 0; rot < ROTATIONS; rot = rot + 1) begin
-      sync_new_expect = (rot[ENTRY_W-1:0] + (sync_first_s7 ? sync_half_s7 : 3'd0)) & sync_mask_s7;
-      sync_match_s7[rot] = sync_full_s7 && sync_old_s7[rot] && (sync_index_s7 == sync_new_expect);
-      if (sync_match_s7[rot]) begin
-        sync_rot_s7 = rot[ENTRY_W-1:0];
+    for (index = 0; index < ROTATIONS; index = index + 1) begin
+      sync_own_rot   = (index[ENTRY_W-1:0] ^ sync_flip_s6) & sync_mask_s6;
+      sync_own_count = sync_part_s6[sync_own_rot*CNT_W+:CNT_W];
+      if (sync_own_count == sync_max_s6) begin
+        sync_best_rot   = sync_own_rot;
+        sync_best_count = sync_max_up_s6;
+      end else if ({1'b0, sync_own_count} + 1'b1 == {1'b0, sync_max_s6}) begin
+        sync_best_rot   = (sync_own_rot < sync_max_rot_s6) ? sync_own_rot : sync_max_rot_s6;
+        sync_best_count = {1'b0, sync_max_s6};
+      end else begin
+        sync_best_rot   = sync_max_rot_s6;
+        sync_best_count = {1'b0, sync_max_s6};
+      end
+      sync_find_d_s6[index] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
+      sync_rot_d_s6[index*ENTRY_W+:ENTRY_W] = sync_best_rot;
+      sync_confirm = sync_pend_vld_s6 && (sync_pend_rot_s6 == sync_best_rot);
+      sync_turn_d_s6[index] = sync_find_d_s6[index] && (sync_best_rot != {ENTRY_W{1'b0}}) &&
+          (!sync_found_s6 || sync_seen_s6 || sync_confirm);
+      sync_slip_d_s6[index] = sync_find_d_s6[index] && sync_found_s6 &&
+          (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && sync_confirm && sync_lock_s6;
+      sync_hold_d_s6[index] = sync_find_d_s6[index] && sync_found_s6 &&
+          (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && !sync_confirm;
+    end
+  end
+
+  reg [ROTATIONS-1:0] sync_find_d_s7;
+  reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s7;
+  reg [ROTATIONS-1:0] sync_turn_d_s7;
+  reg [ROTATIONS-1:0] sync_slip_d_s7;
+  reg [ROTATIONS-1:0] sync_hold_d_s7;
+  reg sync_pend_vld_s7;
+  reg [ENTRY_W-1:0] sync_pend_rot_s7;
+  reg [CAR_SYNC_WORD_W-1:0] sync_word_s7;
+  reg [ENTRY_W-1:0] sync_half_s7;
+  reg [ENTRY_W-1:0] sync_mask_s7;
+
+  always @(posedge clk) begin
+    sync_find_d_s7 <= sync_find_d_s6;
+    sync_rot_d_s7 <= sync_rot_d_s6;
+    sync_turn_d_s7 <= sync_turn_d_s6;
+    sync_slip_d_s7 <= sync_slip_d_s6;
+    sync_hold_d_s7 <= sync_hold_d_s6;
+    sync_pend_vld_s7 <= sync_pend_vld_s6;
+    sync_pend_rot_s7 <= sync_pend_rot_s6;
+    sync_word_s7 <= sync_word_s6;
+    sync_half_s7 <= sync_half_s6;
+    sync_mask_s7 <= sync_mask_s6;
+  end
+
+  // outcome of the decision taken
+  assign sync_find_s7 = sync_find_d_s7[sync_index_s7];
+  assign sync_rot_s7 = sync_rot_d_s7[sync_index_s7*ENTRY_W+:ENTRY_W];
+  assign sync_turn_s7 = sync_turn_d_s7[sync_index_s7];
+  assign sync_slip_s7 = sync_slip_d_s7[sync_index_s7];
+  assign sync_pend_vld_new_s7 = sync_hold_d_s7[sync_index_s7] ||
+      (sync_pend_vld_s7 && !sync_find_s7);
+  assign sync_pend_rot_new_s7 = sync_hold_d_s7[sync_index_s7] ? sync_rot_s7 : sync_pend_rot_s7;
+
+  // Entries 0 to 29 of this symbol become entries 2 to 31 of the next one and
+  // meet bits 2 to 31 of the word. They are counted in two groups here.
+  reg [ROTATIONS*2*GROUP-1:0] sync_match_s7;
+  reg [ENTRY_W-1:0] sync_entry_rot;
+  integer entry;
+  integer rot;
+
+  always @(*) begin
+    for (entry = 0; entry < 2 * GROUP; entry = entry + 1) begin
+      sync_entry_rot = (sync_hist_s7[entry*ENTRY_W+:ENTRY_W] ^
+          (sync_word_s7[entry+2] ? sync_half_s7 : {ENTRY_W{1'b0}})) & sync_mask_s7;
+      for (rot = 0; rot < ROTATIONS; rot = rot + 1) begin
+        sync_match_s7[rot*2*GROUP+entry] = sync_entry_rot == rot[ENTRY_W-1:0];
       end
     end
   end
 
-  assign sync_find_s7 = |sync_match_s7;
+  function [GROUP_W-1:0] count_group;
+    input [GROUP-1:0] bits;
+    reg [1:0] part0;
+    reg [1:0] part1;
+    reg [1:0] part2;
+    reg [1:0] part3;
+    reg [1:0] part4;
+    begin
+      part0 = {1'b0, bits[0]} + {1'b0, bits[1]} + {1'b0, bits[2]};
+      part1 = {1'b0, bits[3]} + {1'b0, bits[4]} + {1'b0, bits[5]};
+      part2 = {1'b0, bits[6]} + {1'b0, bits[7]} + {1'b0, bits[8]};
+      part3 = {1'b0, bits[9]} + {1'b0, bits[10]} + {1'b0, bits[11]};
+      part4 = {1'b0, bits[12]} + {1'b0, bits[13]} + {1'b0, bits[14]};
+      count_group = (({2'b0, part0} + {2'b0, part1}) + ({2'b0, part2} + {2'b0, part3})) +
+          {2'b0, part4};
+    end
+  endfunction
+
+  reg [ROTATIONS*GROUP_W-1:0] sync_low_s7;
+  reg [ROTATIONS*GROUP_W-1:0] sync_high_s7;
+
+  integer group_rot;
+
+  always @(*) begin
+    for (group_rot = 0; group_rot < ROTATIONS; group_rot = group_rot + 1) begin
+      sync_low_s7[group_rot*GROUP_W+:GROUP_W] =
+          count_group(sync_match_s7[group_rot*2*GROUP+:GROUP]);
+      sync_high_s7[group_rot*GROUP_W+:GROUP_W] =
+          count_group(sync_match_s7[group_rot*2*GROUP+GROUP+:GROUP]);
+    end
+  end
+
+  // the decision of this symbol becomes entry 1 and meets bit 1
+  wire [ENTRY_W-1:0] sync_index_rot_s7 = (sync_index_s7 ^
+      (sync_word_s7[1] ? sync_half_s7 : {ENTRY_W{1'b0}})) & sync_mask_s7;
+
+  reg [ROTATIONS*GROUP_W-1:0] sync_low_s8;
+  reg [ROTATIONS*GROUP_W-1:0] sync_high_s8;
+  reg [ENTRY_W-1:0] sync_index_rot_s8;
+
+  always @(posedge clk) begin
+    sync_low_s8 <= sync_low_s7;
+    sync_high_s8 <= sync_high_s7;
+    sync_index_rot_s8 <= sync_index_rot_s7;
+  end
+
+  integer sum_rot;
+
+  always @(posedge clk) begin
+    for (sum_rot = 0; sum_rot < ROTATIONS; sum_rot = sum_rot + 1) begin
+      sync_count_new_s9[sum_rot*CNT_W+:CNT_W] <= {1'b0, sync_low_s8[sum_rot*GROUP_W+:GROUP_W]} +
+          {1'b0, sync_high_s8[sum_rot*GROUP_W+:GROUP_W]} +
+          {{(CNT_W - 1) {1'b0}}, sync_index_rot_s8 == sum_rot[ENTRY_W-1:0]};
+    end
+  end
 
 endmodule

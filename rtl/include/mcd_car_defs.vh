@@ -69,18 +69,20 @@ localparam integer CAR_HIST_DEPTH = 16;
 localparam integer CAR_EST_WRITE_CYCLE = 17;
 localparam integer CAR_EST_CLOSE_BQ = 1536;
 localparam integer CAR_EST_CLOSE_8PSK = 2048;
-localparam [1:0] CAR_ANG_A = 2'd0;
-localparam [1:0] CAR_ANG_P1 = 2'd1;
-localparam [1:0] CAR_ANG_P4 = 2'd2;
-localparam [1:0] CAR_ANG_P16 = 2'd3;
+localparam integer CAR_LAGS = 5;
+localparam integer CAR_SUMS = CAR_LAGS + 1;
+localparam integer CAR_KIND_W = 3;
+localparam [CAR_KIND_W-1:0] CAR_ANG_A = 3'd0;
+localparam [CAR_KIND_W-1:0] CAR_ANG_P1 = 3'd1;
+localparam [CAR_KIND_W-1:0] CAR_ANG_P16 = 3'd5;
 localparam integer CAR_FINE_W = 22;
 
 // acquisition counts after the estimate close
 localparam integer CAR_COUNT_W = 12;
 localparam integer CAR_STEP_FIRST = 4;
-localparam integer CAR_SEND_OFFSET = 7;
-localparam integer CAR_COPY_OFFSET = 15;
-localparam integer CAR_RUN_OFFSET = 36;
+localparam integer CAR_SEND_OFFSET = 9;
+localparam integer CAR_COPY_OFFSET = 17;
+localparam integer CAR_RUN_OFFSET = 38;
 localparam integer CAR_CHECK_OFFSET = 4;
 
 // lock tolerances in 2^-32 cycles per symbol
@@ -103,6 +105,8 @@ localparam integer CAR_SINCE_W = 5;
 localparam integer CAR_INDEX_W = 3;
 localparam integer CAR_SYNC_HIST_W = CAR_SYNC_WORD_W * CAR_INDEX_W;
 localparam integer CAR_FILL_W = 5;
+localparam integer CAR_SYNC_CNT_W = 5;
+localparam integer CAR_SYNC_COUNTS_W = CAR_SYNC_CNT_W << CAR_INDEX_W;
 
 // active loop setting, CAR_ACQ and CAR_TRK below GEAR
 localparam integer CAR_LOOP_GEAR_LSB = 8;
@@ -139,7 +143,9 @@ localparam integer CAR_ST_LONG_C_LSB = 124;
 localparam integer CAR_ST_LONG_S_LSB = 134;
 localparam integer CAR_ST_COH = 144;
 localparam integer CAR_ST_LOW_LSB = 145;
-localparam integer CAR_ST_CTX_W = 147;
+localparam integer CAR_ST_PEND_VALID = 147;
+localparam integer CAR_ST_PEND_LSB = 148;
+localparam integer CAR_ST_CTX_W = 151;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;

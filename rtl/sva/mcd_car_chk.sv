@@ -11,6 +11,18 @@ module mcd_car_chk #(
     input wire car_st_re_s5,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_raddr_s5,
     input wire car_flush_s5,
+    input wire car_count_re_s4,
+    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_count_raddr_s4,
+    input wire car_flush_s4,
+    input wire [39:0] car_count_wdata_s9,
+    input wire car_vld_s7,
+    input wire car_find_s7,
+    input wire [2:0] car_rot_s7,
+    input wire car_found_s7,
+    input wire car_seen_s7,
+    input wire car_sync_turn_s7,
+    input wire car_sync_slip_s7,
+    input wire car_pend_vld_new_s7,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9,
     input wire car_loop_we_s7,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
@@ -25,6 +37,7 @@ module mcd_car_chk #(
     input wire [17:0] car_i,
     input wire [17:0] car_q,
     input wire car_lock,
+    input wire car_carlock,
     input wire car_track,
     input wire car_slip,
     input wire car_fb_vld,
@@ -138,6 +151,32 @@ module mcd_car_chk #(
       chk_warm && car_st_re_s5 && !car_flush_s5 |-> !chk_st_pending)
   else $error("mcd_car: status context read before the last update of the channel");
 
+  // the count context is read one cycle before the status context
+  reg chk_count_pending;
+  always @(*) begin
+    chk_count_pending = car_st_re_s5 && car_st_raddr_s5 == car_count_raddr_s4;
+    for (k = 6; k <= 9; k = k + 1) begin
+      if (chk_st_vld[k-6] && chk_st_ch[k] == car_count_raddr_s4) chk_count_pending = 1'b1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_count_re_s4 && !car_flush_s4 |-> !chk_count_pending)
+  else $error("mcd_car: count context read before the last update of the channel");
+
+  // every entry of the history matches exactly one rotation
+  wire [7:0] chk_count_sum = 8'(car_count_wdata_s9[0+:5]) + 8'(car_count_wdata_s9[5+:5]) +
+      8'(car_count_wdata_s9[10+:5]) + 8'(car_count_wdata_s9[15+:5]) +
+      8'(car_count_wdata_s9[20+:5]) + 8'(car_count_wdata_s9[25+:5]) +
+      8'(car_count_wdata_s9[30+:5]) + 8'(car_count_wdata_s9[35+:5]);
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> chk_count_sum == 8'd31)
+  else $error("mcd_car: correlator counts of the next symbol do not cover 31 entries");
+
+  // the lock with the word never stands without the carrier lock
+  assert property (@(posedge clk) disable iff (!rst_n) car_vld && car_lock |-> car_carlock)
+  else $error("mcd_car: lock without carrier lock");
+
   // the writes of a flushing item land after those of the item it follows
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_warm && car_st_we_s9 |-> car_st_waddr_s9 == chk_st_ch[9])
@@ -203,7 +242,7 @@ module mcd_car_chk #(
 
   // known outputs
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> !$isunknown(
-      {car_hdr, car_i, car_q, car_lock, car_track, car_slip}
+      {car_hdr, car_i, car_q, car_lock, car_carlock, car_track, car_slip}
   ))
   else $error("mcd_car: unknown output");
 
@@ -249,6 +288,26 @@ module mcd_car_chk #(
   c_slip_locked :
   cover property (@(posedge clk) disable iff (!rst_n) car_vld && car_slip && car_lock);
 
+  // correlator paths after the first find
+  c_sync_pending :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_find_s7 && car_found_s7 && car_pend_vld_new_s7);
+
+  c_sync_confirm :
+  cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_sync_slip_s7);
+
+  c_sync_seen_turn :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_found_s7 && car_seen_s7 && car_sync_turn_s7);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_sync_turn_s7 |-> car_find_s7 && car_rot_s7 != 3'd0)
+  else $error("mcd_car: correlator turn without a find under a nonzero rotation");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_sync_slip_s7 |-> car_sync_turn_s7 && car_found_s7 && !car_seen_s7)
+  else $error("mcd_car: correlator slip without a confirmed turn");
+
 endmodule
 
 bind mcd_car mcd_car_chk #(
@@ -264,6 +323,18 @@ bind mcd_car mcd_car_chk #(
     .car_st_re_s5(car_vld_s5),
     .car_st_raddr_s5(car_hdr_s5[MCD_HDR_CH_LSB+:((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)]),
     .car_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
+    .car_count_re_s4(car_vld_s4),
+    .car_count_raddr_s4(car_hdr_s4[MCD_HDR_CH_LSB+:((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)]),
+    .car_flush_s4(car_hdr_s4[MCD_HDR_FLUSH]),
+    .car_count_wdata_s9(car_count_wdata_s9),
+    .car_vld_s7(car_vld_s7),
+    .car_find_s7(car_find_s7),
+    .car_rot_s7(car_rot_s7),
+    .car_found_s7(car_found_s7),
+    .car_seen_s7(car_seen_s7),
+    .car_sync_turn_s7(car_sync_turn_s7),
+    .car_sync_slip_s7(car_sync_slip_s7),
+    .car_pend_vld_new_s7(car_pend_vld_new_s7),
     .car_st_waddr_s9(car_st_waddr_s9),
     .car_loop_we_s7(car_loop_we_s7),
     .car_idx_s0(car_idx_s0),
@@ -278,6 +349,7 @@ bind mcd_car mcd_car_chk #(
     .car_i(car_i),
     .car_q(car_q),
     .car_lock(car_lock),
+    .car_carlock(car_carlock),
     .car_track(car_track),
     .car_slip(car_slip),
     .car_fb_vld(car_fb_vld),
