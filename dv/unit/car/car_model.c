@@ -18,6 +18,7 @@ typedef struct {
   uint32_t loop;
   uint32_t sync;
   int sync_en;
+  int sync_t;
   uint32_t fstep;
   int pend;
   int rcnt;
@@ -25,7 +26,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int track, sym, count, run, lock, agree, miss, found, fill, seen;
+  int track, sym, count, run, carlock, agree, miss, found, fill, seen, pend_valid, pend_rot;
   uint32_t copy;
   int32_t fine;
   int code, valid, lc, ls, coh, low;
@@ -35,8 +36,8 @@ typedef struct {
   int sc, ss, oct, ovalid, turnpos, runc, rsign, since;
   /* estimator */
   int h, g[16];
-  int64_t sum[8];
-  int angle[4];
+  int64_t sum[12];
+  int angle[6];
 } car_ctx_t;
 
 static car_ctx_t car_ctx[CAR_MAX_CH];
@@ -129,18 +130,18 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
   }
   int phi = car_angle(sext(mfi, 18), sext(mfq, 18), 18);
   int m = car_m(c->mod), e = car_close(c->mod);
-  int64_t next[8], term[8];
-  int delta = phi - c->h;
-  int lags[3] = {1, 4, 16};
+  int64_t next[12], term[12];
   int tc, ts;
-  car_phasor(delta, &tc, &ts);
+  car_phasor(phi - c->h, &tc, &ts);
   term[0] = tc;
   term[1] = ts;
-  for (int d = 0; d < 3; d++) {
-    car_phasor((phi - c->g[lags[d] - 1]) << m, &tc, &ts);
+  for (int d = 0; d < 5; d++) {
+    car_phasor((phi - c->g[(1 << d) - 1]) << m, &tc, &ts);
     term[2 + 2 * d] = tc;
     term[3 + 2 * d] = ts;
   }
+
+  /* lag 1 closes at E - 1, lags 2 to 16 at E + 1 to E + 4 */
   int rel = (count - e) & 4095;
   int acq = ontime && !run;
   int clear_l = acq && count == 0;
@@ -148,17 +149,18 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
   int close_l = ontime && !clear_l && (run ? block_zero : rel == 0);
   int add_q = acq && rel >= 3072;
   int clear_q = acq && rel == 3071;
-  int close_p[3] = {acq && rel == 4095, acq && rel == 1, acq && rel == 2};
-  for (int p = 0; p < 8; p++) {
+  int close_p[5];
+  for (int d = 0; d < 5; d++) close_p[d] = acq && rel == (d == 0 ? 4095 : d);
+  for (int p = 0; p < 12; p++) {
     next[p] = c->sum[p];
     if (p < 2 || add_q) next[p] = wrapn(c->sum[p] + term[p], 22);
   }
   if (close_l) c->angle[0] = car_angle(next[0], next[1], 22);
-  for (int d = 0; d < 3; d++)
+  for (int d = 0; d < 5; d++)
     if (close_p[d]) c->angle[1 + d] = car_angle(next[2 + 2 * d], next[3 + 2 * d], 22);
-  for (int p = 0; p < 8; p++) c->sum[p] = next[p];
+  for (int p = 0; p < 12; p++) c->sum[p] = next[p];
   if (clear_l || close_l) c->sum[0] = c->sum[1] = 0;
-  for (int d = 0; d < 3; d++)
+  for (int d = 0; d < 5; d++)
     if (clear_q || close_p[d]) c->sum[2 + 2 * d] = c->sum[3 + 2 * d] = 0;
   c->h = phi & 4095;
   if (ontime) {
@@ -169,8 +171,9 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
 
 /* one lane item; returns 1 when an output symbol is produced */
 int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod, int ctl_loop,
-                   int ctl_sync, int ctl_sync_en, int ctl_fstep, int *out_hdr, int *out_i,
-                   int *out_q, int *out_lock, int *out_track, int *out_slip, int *fb_sym,
+                   int ctl_sync, int ctl_sync_en, int ctl_sync_t, int ctl_fstep, int *out_hdr,
+                   int *out_i, int *out_q, int *out_lock, int *out_carlock, int *out_track,
+                   int *out_slip, int *fb_sym,
                    int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_rcnt,
                    int *est_vld, int *est_freq) {
   int ch = (hdr >> 8) & 31;
@@ -181,6 +184,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->loop = (uint32_t)ctl_loop;
     c->sync = (uint32_t)ctl_sync;
     c->sync_en = ctl_sync_en & 1;
+    c->sync_t = ctl_sync_t & 63;
     c->fstep = (uint32_t)ctl_fstep;
   }
   if (hdr & HDR_FLUSH) c->rcnt = (c->rcnt + 1) & 3;
@@ -197,7 +201,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->track = c->sym = c->count = c->run = 0;
-    c->lock = c->agree = c->miss = c->found = c->fill = c->seen = 0;
+    c->carlock = c->agree = c->miss = c->found = c->fill = c->seen = 0;
+    c->pend_valid = c->pend_rot = 0;
     c->copy = 0;
     c->fine = 0;
     c->code = c->valid = c->lc = c->ls = c->coh = c->low = 0;
@@ -212,10 +217,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int count = c->count;
   int rel = (count - e_close) & 4095;
   int run = c->run;
-  int step = !run && rel >= 4 && rel <= 7;
+  int step = !run && rel >= 4 && rel <= 9;
   int check = run && (count & car_block_mask(mod)) == 4;
   int angle = 0;
-  if (step || check) angle = sext(c->angle[check ? 0 : (rel & 3)], 12);
+  if (step || check) angle = sext(c->angle[check ? 0 : rel - 4], 12);
 
   int64_t a = sext(xi_in, 18), b = sext(xq_in, 18);
 
@@ -258,24 +263,29 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
 
   /* sync-word correlator */
   int sync_on = run && c->sync_en;
-  int find = 0, rot = 0;
+  int find = 0, rot = 0, best = -1;
   if (sync_on && c->fill == 31) {
     int mm = 1 << m, half = mm / 2;
     for (int r = 0; r < mm; r++) {
-      int ok = index == ((r + ((c->sync & 1) ? half : 0)) & (mm - 1));
-      for (int j = 1; j < 32 && ok; j++)
-        if (c->hist[j - 1] != ((r + (((c->sync >> j) & 1) ? half : 0)) & (mm - 1))) ok = 0;
-      if (ok) {
-        find = 1;
+      int hits = index == ((r + ((c->sync & 1) ? half : 0)) & (mm - 1));
+      for (int j = 1; j < 32; j++)
+        hits += c->hist[j - 1] == ((r + (((c->sync >> j) & 1) ? half : 0)) & (mm - 1));
+      if (hits > best) {
+        best = hits;
         rot = r;
       }
     }
+    find = best >= c->sync_t;
   }
-  uint32_t turn = find ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
-  int sync_turn = find && rot != 0;
-  int sync_slip = sync_turn && c->found && !c->seen && c->lock;
+  int confirm = find && rot != 0 && c->found && !c->seen && c->pend_valid && c->pend_rot == rot;
+  int apply = find && (!c->found || c->seen || confirm);
+  int sync_turn = apply && rot != 0;
+  uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
+  int sync_slip = confirm && c->carlock;
   int found = c->found || find;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
+  int pend_valid = run && (find ? !apply && rot != 0 : c->pend_valid);
+  int pend_rot = find && !apply ? rot : c->pend_rot;
 
   /* loop filter */
   int acq = c->loop & 15, trk = (c->loop >> 4) & 15, gear = (c->loop >> 16) & 255;
@@ -338,7 +348,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* slip detector */
   int oct = c->oct, ovalid = c->ovalid, tp = c->turnpos, runc = c->runc, rsign = c->rsign, since = c->since;
   int turn_slip = 0, turn_drop = 0;
-  if (!c->lock) {
+  if (!c->carlock) {
     oct = ovalid = tp = runc = rsign = 0;
     since = 31;
   } else if (sclose) {
@@ -375,20 +385,19 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* estimate refinement and coarse copy */
   int32_t fine = c->fine;
   if (step) {
-    int kind = rel & 3;
-    if (kind == 0) {
+    if (rel == 4) {
       fine = (int32_t)wrapn((int64_t)angle << (m + 6), 22);
     } else {
-      int sh = kind == 1 ? 4 : kind == 2 ? 2 : 0;
+      int sh = 9 - rel;
       int64_t k = (((int64_t)fine >> sh) - angle + 2048) >> 12;
       fine = (int32_t)wrapn((int64_t)((uint64_t)(angle + (k << 12)) << sh), 22);
     }
   }
   uint32_t copy = c->copy;
   if (tok && !flush) copy += c->fstep;
-  if (!run && rel == 15) copy += coarse_word(c->fine, m);
+  if (!run && rel == 17) copy += coarse_word(c->fine, m);
   int64_t range = big ? (int64_t)3 << 27 : (int64_t)15 << 25;
-  if (!run && rel == 7) {
+  if (!run && rel == 9) {
     int64_t st = 2 * ((int64_t)(int32_t)copy + (int64_t)(int32_t)coarse_word(fine, m));
     if (st < 0) st = -st;
     if (st > range) fine = (int32_t)wrapn((int64_t)(int32_t)copy >> (15 - m), 22);
@@ -406,10 +415,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int64_t total = 2 * (int64_t)(int32_t)copy + freq_hi;
   if (total < 0) total = -total;
   int in_range = total <= range;
-  int lock_set = run && track_run && coh_run && agree && in_range && (!c->sync_en || found);
-  int drop = low_drop || (c->lock && turn_drop);
-  int lock_new = c->lock ? !drop : lock_set;
-  int restart = drop || (check && !lock_new && c->miss == 2);
+  int carlock_set = run && track_run && coh_run && agree && in_range;
+  int drop = low_drop || (c->carlock && turn_drop);
+  int carlock_new = c->carlock ? !drop : carlock_set;
+  int restart = drop || (check && !carlock_new && c->miss == 2);
   int keep = run && !restart;
   int track_new = keep && track_run;
   int loop_slip = run && turn_slip;
@@ -423,7 +432,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
   *out_q = (int)yq;
-  *out_lock = lock_new;
+  *out_lock = carlock_new && (!c->sync_en || (!restart && found));
+  *out_carlock = carlock_new;
   *out_track = track_new;
   *out_slip = loop_slip || sync_slip;
 
@@ -433,12 +443,14 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->track = track_new;
   c->sym = (c->sym + 1) & 255;
   c->count = restart ? 0 : (count + 1) & 4095;
-  c->run = !restart && (run || (!run && rel == 36));
-  c->lock = lock_new;
+  c->run = !restart && (run || (!run && rel == 38));
+  c->carlock = carlock_new;
   c->agree = !restart && agree;
-  c->miss = restart ? 0 : !check ? c->miss : lock_new ? 0 : c->miss + 1;
+  c->miss = restart ? 0 : !check ? c->miss : carlock_new ? 0 : c->miss + 1;
   c->found = !restart && found;
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
+  c->pend_valid = !restart && pend_valid;
+  c->pend_rot = pend_rot;
   c->fill = restart ? 0 : fill;
   c->copy = copy;
   c->fine = fine;
