@@ -25,11 +25,13 @@ module tb;
     input  int loop,
     input  int sync,
     input  int sync_en,
+    input  int sync_t,
     input  int fstep,
     output int out_hdr,
     output int out_i,
     output int out_q,
     output int out_lock,
+    output int out_carlock,
     output int out_track,
     output int out_slip,
     output int fb_sym,
@@ -173,6 +175,7 @@ module tb;
     int i;
     int q;
     int lock;
+    int carlock;
     int track;
     int slip;
   } out_t;
@@ -553,7 +556,7 @@ module tb;
     int hdr;
     int ontime;
     int got;
-    int o_hdr, o_i, o_q, o_lock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_rcnt;
+    int o_hdr, o_i, o_q, o_lock, o_carlock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_rcnt;
     int e_vld, e_freq;
     int new_mod;
     logic [31:0] new_loop;
@@ -642,11 +645,13 @@ module tb;
         int'(new_loop),
         int'(ctl_sync[c*32+:32]),
         int'(ctl_sync_en[c]),
+        int'(ctl_sync_t[c*6+:6]),
         int'(new_fstep),
         o_hdr,
         o_i,
         o_q,
         o_lock,
+        o_carlock,
         o_track,
         o_slip,
         f_sym,
@@ -659,7 +664,7 @@ module tb;
     );
     if (got != ontime) fail("model output count differs from the on-time items");
     if (ontime) begin
-      exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_track, o_slip});
+      exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_carlock, o_track, o_slip});
       exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_rcnt, xi, xq});
       if (e_vld) begin
         exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq});
@@ -749,12 +754,12 @@ module tb;
                 car_i
             ) != e.i || $signed(
                 car_q
-            ) != e.q || int'(car_lock) != e.lock || int'(car_track) != e.track ||
-                int'(car_slip) != e.slip) begin
+            ) != e.q || int'(car_lock) != e.lock || int'(car_carlock) != e.carlock ||
+                int'(car_track) != e.track || int'(car_slip) != e.slip) begin
           $display(
-              "cycle %0d: got hdr %h i %0d q %0d lock %0d track %0d slip %0d, expected hdr %h i %0d q %0d lock %0d track %0d slip %0d",
-              cyc, car_hdr, $signed(car_i), $signed(car_q), car_lock, car_track, car_slip, e.hdr,
-              e.i, e.q, e.lock, e.track, e.slip);
+              "cycle %0d: got hdr %h i %0d q %0d lock %0d carlock %0d track %0d slip %0d, expected hdr %h i %0d q %0d lock %0d carlock %0d track %0d slip %0d",
+              cyc, car_hdr, $signed(car_i), $signed(car_q), car_lock, car_carlock, car_track,
+              car_slip, e.hdr, e.i, e.q, e.lock, e.carlock, e.track, e.slip);
           fail("output symbol differs from the reference model");
         end
         compared++;
