@@ -1281,33 +1281,38 @@ the derotated symbols with the sent points.
        count rule of mcd_mf in the stimulus
    * - car_sync_t
      - QPSK at 7 dB and 5% of Rs, a word every 256 symbols, T = 26
-     - bit-exact, car_lock on every channel, at least 8 words per channel
-       after car_lock received with 1 to 6 wrong decisions, and decisions
-       equal to the sent points in at least 95% of the symbols after
-       car_lock
+     - bit-exact, lock over the last 500 of 12000 symbols, at least 8 words
+       per channel after car_lock received with 1 to 6 wrong decisions, and
+       decisions equal to the sent points in at least 95% of the symbols
+       after car_lock
    * - car_sync_false
      - BPSK and QPSK at 20 dB, a word every 256 symbols, T = 32, and after
        car_lock one frame whose data carry the word under rotation M/2,
        ending 128 symbols before the next word
-     - bit-exact, no slip and no wrong decision from car_lock to the end
+     - bit-exact, no slip, no wrong decision and the sent points themselves
+       over symbols 4800 to 7999
    * - car_sync_confirm
      - every modulation at 20 dB, a word every 256 symbols, T = 30, the
        carrier phase stepped by 1 to M - 1 sectors at symbol 6000
      - bit-exact, the decisions still turned after the first word that
        follows the step, turned back by the second with car_slip on its last
-       symbol, exactly one slip per channel
+       symbol, exactly one slip per channel, the sent points themselves over
+       symbols 7000 to 7999
    * - car_sync_seen
      - QPSK and 8PSK at 25 dB, a word every 300 symbols, T = 30, the
-       frequency step of car_slip
-     - bit-exact, at least one slip per channel, car_slip never on the last
-       symbol of a word, the sent points themselves over the last 1000
-       symbols
+       frequency step of car_slip, over 13000 symbols
+     - bit-exact, at least one slip per channel, on every channel at least
+       one word that turns the decisions back after a slip of the detector
+       without car_slip on its last symbol, the sent points themselves over
+       symbols 12000 to 12999
    * - car_sync_t32
      - every modulation at 25 dB, the reset word at T = 32 every 256
-       symbols, the data before each word set to the last 1 to 31 symbols of
-       the word under a random rotation, drawn per frame
-     - bit-exact, no slip and no wrong decision from the first word after
-       car_lock to the end
+       symbols, the 31 data symbols before each word equal to its first 31
+       symbols, turned by one sector for QPSK and 8PSK, so 31 entries match
+       under that rotation one symbol into the word
+     - bit-exact, no slip, no wrong decision and the sent points themselves
+       over symbols 4800 to 7999 (the same run at T = 31 turns the QPSK and
+       8PSK channels)
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an

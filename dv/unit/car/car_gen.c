@@ -19,6 +19,11 @@ typedef struct {
   double sigma;
   uint32_t sync;
   int sync_period;
+  /* data before each word repeating its first 31 symbols, and one stray copy */
+  int lead;
+  int lead_rot;
+  long stray_at;
+  int stray_rot;
   /* transmit filter and coarse derotator in front of the matched filter */
   double tx_i[GEN_TAPS], tx_q[GEN_TAPS];
   double mf_i[GEN_TAPS], mf_q[GEN_TAPS];
@@ -32,6 +37,9 @@ typedef struct {
   int ambiguity;
   long measured, wrong;
   double err_sq;
+  /* sector and frame position of the last symbol checked, -1 when unknown */
+  int last_amb;
+  int last_pos;
 } gen_ch_t;
 
 static gen_ch_t gen_ch[GEN_MAX_CH];
@@ -118,6 +126,16 @@ void gen_set_sync(int ch, int word, int period) {
   gen_ch[ch].sync_period = period;
 }
 
+void gen_set_lead(int ch, int rot) {
+  gen_ch[ch].lead = 1;
+  gen_ch[ch].lead_rot = rot;
+}
+
+void gen_set_stray(int ch, int at, int rot) {
+  gen_ch[ch].stray_at = at;
+  gen_ch[ch].stray_rot = rot;
+}
+
 void gen_phase_step(int ch, double deg) { gen_ch[ch].phase += deg * M_PI / 180.0; }
 void gen_freq_step(int ch, double dcps) { gen_ch[ch].freq += dcps; }
 
@@ -144,7 +162,13 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
     int k = gen_rand(m);
     if (g->sync_period > 0) {
       long pos = g->sent_count % g->sync_period;
+      long lead_pos = pos - (g->sync_period - 31);
+      long stray_pos = g->sent_count - g->stray_at;
       if (pos < 32) k = ((g->sync >> (31 - pos)) & 1) ? m / 2 : 0;
+      else if (g->lead && lead_pos >= 0)
+        k = ((((g->sync >> (31 - lead_pos)) & 1) ? m / 2 : 0) + g->lead_rot) % m;
+      else if (g->stray_at > 0 && stray_pos >= 0 && stray_pos < 32)
+        k = ((((g->sync >> (31 - stray_pos)) & 1) ? m / 2 : 0) + g->stray_rot) % m;
     }
     g->sent[g->sent_count % GEN_RING] = k;
     g->sent_count++;
@@ -186,7 +210,9 @@ void gen_check(int ch, int yi, int yq, int measure) {
   gen_ch_t *g = &gen_ch[ch];
   long src = g->base + g->out_count - (long)GEN_DELAY;
   g->out_count++;
-  if (!measure || src < g->base || src >= g->sent_count) {
+  g->last_amb = -1;
+  g->last_pos = -1;
+  if (src < g->base || src >= g->sent_count) {
     g->ambiguity_known = 0;
     return;
   }
@@ -196,6 +222,12 @@ void gen_check(int ch, int yi, int yq, int measure) {
   double step = 2.0 * M_PI / m;
   int amb = (int)lround(remainder(ang, 2.0 * M_PI) / step);
   amb = ((amb % m) + m) % m;
+  g->last_amb = amb;
+  if (g->sync_period > 0) g->last_pos = (int)(src % g->sync_period);
+  if (!measure) {
+    g->ambiguity_known = 0;
+    return;
+  }
   if (!g->ambiguity_known) {
     g->ambiguity_known = 1;
     g->ambiguity = amb;
@@ -212,6 +244,8 @@ double gen_rms_deg(int ch) {
 }
 int gen_wrong(int ch) { return (int)gen_ch[ch].wrong; }
 int gen_measured(int ch) { return (int)gen_ch[ch].measured; }
+int gen_last_amb(int ch) { return gen_ch[ch].last_amb; }
+int gen_last_pos(int ch) { return gen_ch[ch].last_pos; }
 int gen_ambiguity(int ch) { return gen_ch[ch].ambiguity_known ? gen_ch[ch].ambiguity : -1; }
 
 #ifdef __cplusplus

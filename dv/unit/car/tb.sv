@@ -90,6 +90,17 @@ module tb;
   import "DPI-C" function int gen_wrong(input int ch);
   import "DPI-C" function int gen_measured(input int ch);
   import "DPI-C" function int gen_ambiguity(input int ch);
+  import "DPI-C" function int gen_last_amb(input int ch);
+  import "DPI-C" function int gen_last_pos(input int ch);
+  import "DPI-C" function void gen_set_lead(
+    input int ch,
+    input int rot
+  );
+  import "DPI-C" function void gen_set_stray(
+    input int ch,
+    input int at,
+    input int rot
+  );
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -259,6 +270,24 @@ module tb;
   int lock_tail[N];
   int first_lock[N];
   int lock_by;
+  int lock_by_word;
+  int first_carlock[N];
+  // word checks: errors inside a word, words after lock, and the turns at word ends
+  int word_errors[N];
+  int noisy_words[N];
+  int noisy_words_min;
+  int agree_lock[N];
+  int total_lock[N];
+  real agree_min;
+  bit check_confirm;
+  bit check_seen;
+  bit turned[N];
+  int word_ends[N];
+  bit still_turned[N];
+  bit slip_seen[N];
+  int end_amb[N];
+  bit end_slip[N];
+  int seen_turns[N];
   int slip_count[N];
   int est_count[N];
   int idle_pct;
@@ -280,6 +309,23 @@ module tb;
   function automatic int est_close(input int mod);
     return mod == 2 ? 2048 : 1536;
   endfunction
+
+  // an active channel with its generator and committed set
+  task automatic channel_on(input int c, input int mod, input real esn0, input real freq,
+                            input logic [31:0] loop);
+    active[c] = 1'b1;
+    gen_config(c, mod, esn0, gen_rand(360), freq);
+    ctl_mod[c*2+:2] = 2'(mod);
+    ctl_loop[c*32+:32] = loop;
+  endtask
+
+  // the sync word on a channel with threshold t, sent every period symbols
+  task automatic word_on(input int c, input int t, input int period);
+    ctl_sync[c*32+:32] = SYNC_WORD;
+    ctl_sync_en[c] = 1'b1;
+    ctl_sync_t[c*6+:6] = 6'(t);
+    gen_set_sync(c, SYNC_WORD, period);
+  endtask
 
   function automatic logic [31:0] random_loop();
     return {8'd0, 8'(16 + gen_rand(96)), 8'd0, 4'(7 + gen_rand(3)), 4'(4 + gen_rand(3))};
@@ -316,6 +362,18 @@ module tb;
       lock_count[c] = 0;
       lock_tail[c] = 0;
       first_lock[c] = -1;
+      first_carlock[c] = -1;
+      word_errors[c] = 0;
+      noisy_words[c] = 0;
+      agree_lock[c] = 0;
+      total_lock[c] = 0;
+      turned[c] = 1'b0;
+      word_ends[c] = 0;
+      still_turned[c] = 1'b0;
+      slip_seen[c] = 1'b0;
+      end_amb[c] = -1;
+      end_slip[c] = 1'b0;
+      seen_turns[c] = 0;
       slip_count[c] = 0;
       est_count[c] = 0;
       expect_estimates[c] = -1;
@@ -335,6 +393,11 @@ module tb;
     expect_no_lock = 1'b0;
     expect_lock = 1'b0;
     lock_by = -1;
+    lock_by_word = -1;
+    noisy_words_min = -1;
+    agree_min = -1.0;
+    check_confirm = 1'b0;
+    check_seen = 1'b0;
     expect_absolute = 1'b0;
     expect_slips = -1;
     slips_at_least = 0;
@@ -361,6 +424,7 @@ module tb;
         ctl_mf_fstep[c*32+:32] = 32'(gen_rand(42949673) - 21474836);
         ctl_sync[c*32+:32] = SYNC_WORD;
         ctl_sync_en[c] = 1'(gen_rand(2));
+        ctl_sync_t[c*6+:6] = 6'(21 + gen_rand(12));
         gen_set_sync(c, SYNC_WORD, 200 + gen_rand(300));
         hitless_at[c] = 400 + gen_rand(3000);
         if (test == "car_flush_short") short_at[c] = 8 + gen_rand(4000);
@@ -416,15 +480,20 @@ module tb;
       // symbol errors at 10 dB are not slips
       wrong_limit = mod == 2 ? 0 : 5;
     end else if (test == "car_lock_qpsk_6db") begin
-      // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols
-      run_symbols = 4000;
+      // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols,
+      // and with the word on within the stated 5536
+      run_symbols = 5536;
       lock_by = 4000;
+      lock_by_word = 5536;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
         freq = 0.1 * ((c % 2) ? -1.0 : 1.0);
         gen_config(c, 1, 6.0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = 2'd1;
         ctl_loop[c*32+:32] = 32'h0040_8684;
+        if (c / 2 % 2) begin
+          word_on(c, 30, 256);
+        end
       end
     end else if (test == "car_8psk_false_lock") begin
       // offsets outside the 8psk range, with and without the sync word
@@ -496,9 +565,7 @@ module tb;
         ramp_at[c] = 9000;
         ramp_cps[c] = ((c / 2) % 2 ? -0.004 : 0.004) / mod_order(mod);
         if (test == "car_slip_sync") begin
-          ctl_sync[c*32+:32] = SYNC_WORD;
-          ctl_sync_en[c] = 1'b1;
-          gen_set_sync(c, SYNC_WORD, 300);
+          word_on(c, 32, 300);
         end
       end
       if (test == "car_slip_sync") begin
@@ -517,9 +584,7 @@ module tb;
         gen_config(c, mod, 20.0, 360.0 * (c % mod_order(mod)) / mod_order(mod) + 5.0, 0.02);
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        ctl_sync[c*32+:32] = SYNC_WORD;
-        ctl_sync_en[c] = 1'b1;
-        gen_set_sync(c, SYNC_WORD, 300);
+        word_on(c, 32, 300);
         phase_step_at[c]  = 6000;
         phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
       end
@@ -535,15 +600,90 @@ module tb;
         gen_config(c, 1, 20.0, gen_rand(360), 0.05);
         ctl_mod[c*2+:2] = 2'd1;
         ctl_loop[c*32+:32] = 32'h0040_8686;
-        hitless_at[c] = est_close(1) + 6 + c + ((c >= 6) ? 3 : 0);
+        hitless_at[c] = est_close(1) + 8 + c + ((c >= 6) ? 3 : 0);
         expect_estimates[c] = 1;
         if (c == N - 1) begin
           // an overflow restart while the estimate is in flight
           hitless_at[c] = -1;
-          restart_at[c] = est_close(1) + 12;
+          restart_at[c] = est_close(1) + 14;
           expect_estimates[c] = 2;
         end
       end
+    end else if (test == "car_sync_t") begin
+      // finds below 32 matches: QPSK at 7 dB has symbol errors in about half of the words
+      run_symbols = 12000;
+      expect_lock = 1'b1;
+      noisy_words_min = 8;
+      agree_min = 0.95;
+      for (int c = 0; c < N; c++) begin
+        channel_on(c, 1, 7.0, 0.05 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8684);
+        word_on(c, 26, 256);
+      end
+    end else if (test == "car_sync_false") begin
+      // one stray copy of the word under rotation M/2 after lock, ending 128 symbols before a
+      // word: a single find under a nonzero rotation that must change nothing
+      run_symbols = 8000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        channel_on(c, mod, 20.0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8686);
+        word_on(c, 32, 256);
+        gen_set_stray(c, 256 * (20 + c % 4) + 96, mod_order(mod) / 2);
+      end
+      measure_lo[0] = 4800;
+      measure_hi[0] = 8000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_confirm") begin
+      // a sector step hides from the loop and the slip detector, the first word after it
+      // leaves the rotation pending and the second one turns and counts
+      run_symbols = 8000;
+      expect_absolute = 1'b1;
+      expect_slips = 1;
+      check_confirm = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 3;
+        channel_on(c, mod, 20.0, 0.02, 32'h0040_8686);
+        word_on(c, 30, 256);
+        phase_step_at[c]  = 6000;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 7000;
+      measure_hi[0] = 8000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_seen") begin
+      // slips that the detector counts are turned back at the next find without a count
+      run_symbols = 13000;
+      ramp_len = 600;
+      slips_at_least = 1;
+      expect_absolute = 1'b1;
+      check_seen = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = 1 + (c % 2);
+        channel_on(c, mod, 25.0, 0.01, 32'h0040_8686);
+        ramp_at[c] = 9000;
+        ramp_cps[c] = ((c / 2) % 2 ? -0.004 : 0.004) / mod_order(mod);
+        word_on(c, 30, 300);
+      end
+      measure_lo[0] = 12000;
+      measure_hi[0] = 13000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_t32") begin
+      // the 31 data symbols before each word repeat its first 31, turned by a sector where the
+      // modulation has one that is not M/2, so 31 entries match one symbol into the word under
+      // that rotation and only T = 32 keeps them from being found
+      run_symbols = 8000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 3;
+        channel_on(c, mod, 25.0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8686);
+        word_on(c, 32, 256);
+        gen_set_lead(c, mod == 0 ? 0 : 1);
+      end
+      measure_lo[0] = 4800;
+      measure_hi[0] = 8000;
+      limit_deg = 5.0;
     end else begin
       fail($sformatf("unknown test %s", test));
     end
@@ -770,6 +910,7 @@ module tb;
           if (sym_out[c] >= measure_lo[w] && sym_out[c] < measure_hi[w]) m = 1;
         end
         gen_check(c, $signed(car_i), $signed(car_q), m);
+        check_words(c);
         if (car_track) track_seen[c] = 1'b1;
         if (car_lock) lock_count[c]++;
         if (car_lock && first_lock[c] < 0) first_lock[c] = sym_out[c];
@@ -817,6 +958,46 @@ module tb;
     end
   end
 
+  // symbol errors inside words, agreement after lock and the turns at word ends
+  task automatic check_words(input int c);
+    int amb;
+    int pos;
+    amb = gen_last_amb(c);
+    pos = gen_last_pos(c);
+    if (car_carlock && first_carlock[c] < 0) first_carlock[c] = sym_out[c];
+    if (first_lock[c] >= 0 && amb >= 0) begin
+      total_lock[c]++;
+      if (amb == 0) agree_lock[c]++;
+    end
+    if (pos == 0) word_errors[c] = 0;
+    if (pos >= 0 && pos < 32 && amb != 0) word_errors[c]++;
+    if (pos == 31 && first_lock[c] >= 0 && word_errors[c] >= 1 && word_errors[c] <= 6)
+      noisy_words[c]++;
+    if (check_confirm && sym_out[c] >= phase_step_at[c] && amb > 0) turned[c] = 1'b1;
+    if (check_confirm && turned[c]) begin
+      if (pos == 31) begin
+        word_ends[c]++;
+        if (word_ends[c] == 1 && car_slip)
+          fail($sformatf("channel %0d: first word after the step counted a slip", c));
+        if (word_ends[c] == 2 && !car_slip)
+          fail($sformatf("channel %0d: second word after the step counted no slip", c));
+      end
+      if (pos == 32 && word_ends[c] == 1 && amb > 0) still_turned[c] = 1'b1;
+    end
+    // a word end that turns the decisions back after a slip of the detector counts nothing
+    if (check_seen) begin
+      if (car_slip && pos != 31) slip_seen[c] = 1'b1;
+      if (pos == 31) begin
+        end_amb[c]  = amb;
+        end_slip[c] = car_slip;
+      end
+      if (pos == 32 && end_amb[c] > 0 && amb == 0) begin
+        if (slip_seen[c] && !end_slip[c]) seen_turns[c]++;
+        slip_seen[c] = 1'b0;
+      end
+    end
+  endtask
+
   // the input plus the returned error is the decided point in the equalizer
   // frame, so its modulus is the table amplitude scaled to the radius, 4 x 2047
   task automatic check_fb_frame(input fb_t f);
@@ -862,9 +1043,29 @@ module tb;
       if (!active[c]) continue;
       if (expect_no_lock && lock_count[c] != 0)
         fail($sformatf("channel %0d: lock declared outside the pull-in range", c));
-      if (lock_by >= 0) $display("channel %0d: first lock at symbol %0d", c, first_lock[c]);
-      if (lock_by >= 0 && (first_lock[c] < 0 || first_lock[c] >= lock_by))
+      if (lock_by >= 0)
+        $display("channel %0d: first carrier lock at symbol %0d, first lock at symbol %0d", c,
+                 first_carlock[c], first_lock[c]);
+      if (lock_by >= 0 && (first_carlock[c] < 0 || first_carlock[c] >= lock_by))
+        fail($sformatf("channel %0d: no carrier lock within %0d symbols", c, lock_by));
+      if (lock_by >= 0 && !ctl_sync_en[c] && (first_lock[c] < 0 || first_lock[c] >= lock_by))
         fail($sformatf("channel %0d: no lock within %0d symbols", c, lock_by));
+      if (lock_by_word >= 0 && ctl_sync_en[c] &&
+          (first_lock[c] < 0 || first_lock[c] >= lock_by_word))
+        fail($sformatf("channel %0d: no lock with the word within %0d symbols", c, lock_by_word));
+      if (noisy_words_min >= 0) begin
+        $display("channel %0d: %0d words with 1 to 6 errors after lock, %0d of %0d symbols agree",
+                 c, noisy_words[c], agree_lock[c], total_lock[c]);
+        if (noisy_words[c] < noisy_words_min)
+          fail($sformatf("channel %0d: too few words with errors", c));
+      end
+      if (agree_min >= 0.0 && (total_lock[c] == 0 || agree_lock[c] < agree_min * total_lock[c]))
+        fail($sformatf("channel %0d: decisions turned after lock", c));
+      if (check_seen) $display("channel %0d: %0d turns after a slip of the detector", c, seen_turns[c]);
+      if (check_seen && seen_turns[c] == 0)
+        fail($sformatf("channel %0d: no turn after a slip of the detector", c));
+      if (check_confirm && (word_ends[c] < 2 || !still_turned[c]))
+        fail($sformatf("channel %0d: step not held over one word and turned at the next", c));
       if (expect_lock && lock_tail[c] != 500)
         fail($sformatf("channel %0d: not locked over the last 500 symbols", c));
       if (expect_slips >= 0 && slip_count[c] != expect_slips)
