@@ -1054,16 +1054,16 @@ and return data in the next.
      - iterations 8 and 9, read history context
    * - 7
      - outcome selected by the decision index, loop update with J, write of
-       phase and F, Q selection, hit test
+       phase and F, Q selection, hit test, matches of the history under
+       every rotation in two groups
      - angle differences, write history context
    * - 8
      - hit terms, window sums, Q - x, agree and range flags, settle
-       difference, matches of the shifted history under every rotation
+       difference, counts of entries 1 to 31 for the next symbol
      - phasor tables, read sum context
    * - 9
-     - track', carrier lock, lock, slip and restart decisions, counts of
-       entries 1 to 31 for the next symbol, write of status, sync and count
-       contexts
+     - track', carrier lock, lock, slip and restart decisions, write of
+       status, sync and count contexts
      - sum update and events, write sum context
    * - 10
      - car_vld, car_fb_vld, car_est_vld
@@ -1083,7 +1083,7 @@ cycle 4, and all three are written in cycle 9.
 
 The correlator splits its counts to keep the find out of the loop. Each
 symbol forms, from the history it writes, the counts of entries 1 to 31 of
-the channel's next symbol under every rotation (cycles 8 and 9) and writes
+the channel's next symbol under every rotation (cycles 7 and 8) and writes
 them to the count context. The next symbol reads them in cycle 4 and finds
 the largest count and its rotation in cycle 5. In cycle 6, before its own
 decision is known, it forms for every decision index the outcome of the
@@ -1317,7 +1317,10 @@ the derotated symbols with the sent points.
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
 item reads the loop, status and count contexts only after the last write of
-its channel, that car_lock implies car_carlock, the loop write in cycle 7 to the channel read in cycle 0,
-the read-modify-write closure of the angle and sum contexts within 2 cycles,
+its channel, the loop write in cycle 7 to the channel read in cycle 0, the
+read-modify-write closure of the history and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the window sum ranges and known
-outputs.
+outputs. For the correlator it asserts that the counts written for the next
+symbol add up to 31, that a turn comes only with a find under a nonzero
+rotation, that a counted slip of the correlator is a confirmed turn, and that
+car_lock is never set without car_carlock.
