@@ -379,14 +379,21 @@ and the margin of each of the four steps from P1 to P16 is
 pi / (sqrt(5) sigma) standard deviations. A lag ratio of 4 would give
 pi / (sqrt(17) sigma), a margin 1.84 times smaller.
 
-At QPSK Es/N0 6 dB and an offset of 10% of Rs, sigma is about 0.28 rad
-(1.1% of Rs at lag 1), against 0.155 rad for symbols without intersymbol
-interference. The matched filter is still centred on zero while the sums are
-taken and cuts the band edge of the offset signal. Each step then has a
-margin of 5.0 standard deviations, and the four steps together pick a wrong
-candidate in about 2 x 10^-6 of the acquisitions. The first step, from A to
-P1, needs A only within Rs/(2M) of the offset (12.5% of Rs for QPSK), far more
-than the bias of A (about 2% of Rs at a 10% offset).
+At QPSK Es/N0 6 dB and an offset of 10% of Rs, a floating-point simulation
+of the matched-filter stream (roll-off 0.20, 300 acquisitions per point,
+outside the make targets) gives sigma = 0.21 rad, against 0.15 rad at zero
+offset, because the matched filter is still centred on zero while the sums
+are taken and cuts the band edge of the offset signal. For the fixed-point
+chain sigma is taken as 0.28 rad (1.1% of Rs at lag 1), the spread at which
+the lag-1 estimate lands 3.4% of Rs off in about one acquisition in 400.
+Each step then has a margin of 5.0 standard deviations (6.7 in the
+simulation), and the four steps together pick a wrong candidate in about
+2 x 10^-6 of the acquisitions.
+
+The first step, from A to P1, needs A within Rs/(2M) of the offset (12.5% of
+Rs for QPSK). In the same simulation (800 acquisitions at plus and minus 10%
+of Rs) A read 8.3% of Rs with a standard deviation of 1.9% of Rs, so that
+step has a margin of about 5.7 standard deviations.
 
 Time table
 ~~~~~~~~~~
