@@ -650,7 +650,7 @@ module mcd_car #(
   wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
       (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
 
-  // coarse word of an estimate into the copy at count E + 15
+  // coarse word of an estimate into the copy at count E + 17
   wire [CAR_COPY_W-1:0] car_est_word_s7;
 
   mcd_car_word u_copy_word (
