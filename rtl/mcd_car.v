@@ -427,9 +427,10 @@ module mcd_car #(
   wire [2:0] car_index_s7;
   wire car_find_s7;
   wire [2:0] car_rot_s7;
-  wire car_sync_turn_s7;
+  wire car_word_turn_s7;
+  wire car_word_first_s7;
   wire car_sync_slip_s7;
-  wire car_pend_vld_new_s7;
+  wire car_word_pend_s7;
   wire [2:0] car_pend_rot_new_s7;
   // the oldest entry leaves the history
   /* verilator lint_off UNUSEDSIGNAL */
@@ -453,9 +454,10 @@ module mcd_car #(
       .sync_index_s7(car_index_s7),
       .sync_find_s7(car_find_s7),
       .sync_rot_s7(car_rot_s7),
-      .sync_turn_s7(car_sync_turn_s7),
+      .sync_turn_s7(car_word_turn_s7),
+      .sync_first_s7(car_word_first_s7),
       .sync_slip_s7(car_sync_slip_s7),
-      .sync_pend_vld_new_s7(car_pend_vld_new_s7),
+      .sync_pend_vld_new_s7(car_word_pend_s7),
       .sync_pend_rot_new_s7(car_pend_rot_new_s7),
       .sync_count_new_s9(car_count_wdata_s9)
   );
@@ -614,6 +616,10 @@ module mcd_car #(
     endcase
   end
 
+  // The carrier lock is set in cycle 9, but the turn must enter this cycle's phase
+  // write, so the lock unit forms the rising symbol in cycle 7 beside the hit test.
+  wire car_rise_s7;
+  wire car_sync_turn_s7 = car_word_turn_s7 || (car_rise_s7 && car_word_first_s7);
   wire [CAR_PHASE_W-1:0] car_turn_s7 = car_sync_turn_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
 
   // loop update, held at zero until the loop runs
@@ -673,7 +679,10 @@ module mcd_car #(
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
-  wire car_found_new_s7 = car_found_s7 || car_find_s7;
+  // a find before the rising symbol of the carrier lock is forgotten there
+  wire car_found_before_s7 = car_found_s7 && !car_rise_s7;
+  wire car_found_new_s7 = car_found_before_s7 || car_find_s7;
+  wire car_pend_vld_new_s7 = car_word_pend_s7 && !car_rise_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
@@ -698,11 +707,13 @@ module mcd_car #(
       .car_check_s7(car_check_s7),
       .car_code_s7(car_code_s7),
       .car_coh_s7(car_coh_s7),
+      .car_copy_s7(car_copy_s7),
       .car_copy_new_s7(car_copy_new_s7),
       .car_count_s7(car_count_s7),
       .car_fill_new_s7(car_fill_new_s7),
       .car_fine_new_s7(car_fine_new_s7),
       .car_fine_s7(car_fine_s7),
+      .car_found_before_s7(car_found_before_s7),
       .car_found_new_s7(car_found_new_s7),
       .car_fref_s7(car_fref_s7),
       .car_freq_hi_s7(car_freq_hi_s7),
@@ -723,6 +734,7 @@ module mcd_car #(
       .car_pend_vld_new_s7(car_pend_vld_new_s7),
       .car_pend_rot_new_s7(car_pend_rot_new_s7),
       .car_rcnt_s9(car_rcnt_s9),
+      .car_rise_s7(car_rise_s7),
       .car_rel_s7(car_rel_s7),
       .car_run_s7(car_run_s7),
       .car_run_cnt_s7(car_run_cnt_s7),

@@ -17,11 +17,13 @@ module mcd_car_lock #(
     car_check_s7,
     car_code_s7,
     car_coh_s7,
+    car_copy_s7,
     car_copy_new_s7,
     car_count_s7,
     car_fill_new_s7,
     car_fine_new_s7,
     car_fine_s7,
+    car_found_before_s7,
     car_found_new_s7,
     car_fref_s7,
     car_freq_hi_s7,
@@ -42,6 +44,7 @@ module mcd_car_lock #(
     car_pend_vld_new_s7,
     car_pend_rot_new_s7,
     car_rcnt_s9,
+    car_rise_s7,
     car_rel_s7,
     car_run_s7,
     car_run_cnt_s7,
@@ -110,11 +113,13 @@ module mcd_car_lock #(
   input wire car_check_s7;
   input wire [CAR_CODE_W-1:0] car_code_s7;
   input wire car_coh_s7;
+  input wire [CAR_COPY_W-1:0] car_copy_s7;
   input wire [CAR_COPY_W-1:0] car_copy_new_s7;
   input wire [CAR_COUNT_W-1:0] car_count_s7;
   input wire [CAR_FILL_W-1:0] car_fill_new_s7;
   input wire [CAR_FINE_W-1:0] car_fine_new_s7;
   input wire [CAR_FINE_W-1:0] car_fine_s7;
+  input wire car_found_before_s7;
   input wire car_found_new_s7;
   input wire [CAR_PHASE_W-1:0] car_fref_s7;
   input signed [CAR_AGREE_W-1:0] car_freq_hi_s7;
@@ -135,6 +140,7 @@ module mcd_car_lock #(
   input wire car_pend_vld_new_s7;
   input wire [CAR_INDEX_W-1:0] car_pend_rot_new_s7;
   input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
+  output wire car_rise_s7;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
   input wire car_run_s7;
   input wire [CAR_RUN_W-1:0] car_run_cnt_s7;
@@ -251,6 +257,29 @@ module mcd_car_lock #(
   wire car_hit_s7 = car_abs_e_scaled_s7 < car_rad_k_s7;
   wire car_ahead_s7 = !car_e_s7[CAR_ERR_W-1];
 
+  // agreement and range, compared against both bounds to keep the abs out of the path
+  wire car_8psk_s7 = (car_mod_s7 != MCD_MOD_BPSK) && (car_mod_s7 != MCD_MOD_QPSK);
+  wire signed [CAR_AGREE_W-1:0] car_agree_max_s7 = car_8psk_s7 ? CAR_AGREE_8PSK : CAR_AGREE_BQ;
+  wire car_agree_now_s7 = (car_agree_sum_s7 < car_agree_max_s7) &&
+      (car_agree_sum_s7 > -car_agree_max_s7);
+  wire signed [CAR_AGREE_W-1:0] car_range_s7 = car_8psk_s7 ? CAR_RANGE_8PSK : CAR_RANGE_BQ;
+  wire signed [CAR_AGREE_W-1:0] car_total_s7 = {car_copy_s7[CAR_COPY_W-1], car_copy_s7, 1'b0} +
+      car_freq_hi_s7;
+  wire car_in_range_s7 = (car_total_s7 <= car_range_s7) && (car_total_s7 >= -car_range_s7);
+  wire car_agree_new_s7 = car_check_s7 ? car_agree_now_s7 : car_agree_s7;
+
+  // Rising symbol of the carrier lock. The coherent flag can only be set with the
+  // tracking flag already set, and C of the long close includes this symbol's term,
+  // so the hit picks between C >= COH_MIN - 1 and C >= COH_MIN + 1.
+  wire car_long_close_s7 = car_run_s7 && (car_count_s7[CAR_LONG_LOG-1:0] == {CAR_LONG_LOG{1'b1}});
+  wire signed [CAR_LONG_W-1:0] car_long_c_old_s7 = car_long_c_s7;
+  wire car_coh_hit_s7 = car_long_c_old_s7 >= $signed(CAR_COH_MIN[CAR_LONG_W-1:0] - 1'b1);
+  wire car_coh_miss_s7 = car_long_c_old_s7 >= $signed(CAR_COH_MIN[CAR_LONG_W-1:0] + 1'b1);
+  wire car_coh_new_s7 = car_long_close_s7 ?
+      (car_track_s7 && (car_hit_s7 ? car_coh_hit_s7 : car_coh_miss_s7)) : car_coh_s7;
+  assign car_rise_s7 = car_run_s7 && !car_lock_s7 && car_track_s7 && car_coh_new_s7 &&
+      car_agree_new_s7 && car_in_range_s7;
+
   reg car_vld_s8;
   reg [MCD_HDR_W-1:0] car_hdr_s8;
   reg [MCD_MOD_W-1:0] car_mod_s8;
@@ -277,14 +306,14 @@ module mcd_car_lock #(
   reg car_agree_s8;
   reg [CAR_MISS_W-1:0] car_miss_s8;
   reg car_found_s8;
+  reg car_found_before_s8;
+  reg car_rise_s8;
   reg [CAR_FILL_W-1:0] car_fill_s8;
   reg car_sync_en_s8;
   reg car_sync_slip_s8;
   reg [CAR_COPY_W-1:0] car_copy_s8;
   reg [CAR_FINE_W-1:0] car_fine_s8;
   reg [CAR_SYNC_HIST_W-1:0] car_hist_s8;
-  reg signed [CAR_AGREE_W-1:0] car_agree_sum_s8;
-  reg signed [CAR_AGREE_W-1:0] car_freq_hi_s8;
   reg [CAR_PHASE_W-1:0] car_freq_new_hi_s8;
   reg [CAR_PHASE_W-1:0] car_fref_s8;
   reg car_valid_s8;
@@ -334,17 +363,17 @@ module mcd_car_lock #(
     car_check_s8 <= car_check_s7;
     car_lock_s8 <= car_lock_s7;
     car_seen_s8 <= car_seen_kept_s7;
-    car_agree_s8 <= car_agree_s7;
+    car_agree_s8 <= car_agree_new_s7;
     car_miss_s8 <= car_miss_s7;
     car_found_s8 <= car_found_new_s7;
+    car_found_before_s8 <= car_found_before_s7;
+    car_rise_s8 <= car_rise_s7;
     car_fill_s8 <= car_fill_new_s7;
     car_sync_en_s8 <= car_sync_en_s7;
     car_sync_slip_s8 <= car_sync_slip_s7;
     car_copy_s8 <= car_copy_new_s7;
     car_fine_s8 <= car_step_s7 ? car_fine_new_s7 : car_fine_s7;
     car_hist_s8 <= car_hist_next_s7;
-    car_agree_sum_s8 <= car_agree_sum_s7;
-    car_freq_hi_s8 <= car_freq_hi_s7;
     car_freq_new_hi_s8 <= car_freq_new_s7;
     car_fref_s8 <= car_fref_s7;
     car_valid_s8 <= car_valid_s7;
@@ -433,14 +462,6 @@ module mcd_car_lock #(
   wire [MCD_SW-1:0] car_fb_sat_i_s8 = sat_sample(car_fb_full_i_s8);
   wire [MCD_SW-1:0] car_fb_sat_q_s8 = sat_sample(car_fb_full_q_s8);
 
-  // agreement and range
-  wire [CAR_AGREE_W-1:0] car_agree_abs_s8 = car_agree_sum_s8[CAR_AGREE_W-1] ? -car_agree_sum_s8 :
-      car_agree_sum_s8;
-  wire car_agree_now_s8 = car_agree_abs_s8 < (car_8psk_s8 ? CAR_AGREE_8PSK : CAR_AGREE_BQ);
-  wire signed [CAR_AGREE_W-1:0] car_total_s8 = {car_copy_s8[CAR_COPY_W-1], car_copy_s8, 1'b0} +
-      car_freq_hi_s8;
-  wire [CAR_AGREE_W-1:0] car_total_abs_s8 = car_total_s8[CAR_AGREE_W-1] ? -car_total_s8 : car_total_s8;
-
   reg car_vld_s9;
   reg [MCD_HDR_W-1:0] car_hdr_s9;
   reg [CAR_ORDER_W-1:0] car_m_s9;
@@ -463,13 +484,14 @@ module mcd_car_lock #(
   reg car_agree_s9;
   reg [CAR_MISS_W-1:0] car_miss_s9;
   reg car_found_s9;
+  reg car_found_before_s9;
+  reg car_rise_s9;
   reg [CAR_FILL_W-1:0] car_fill_s9;
   reg car_sync_en_s9;
   reg car_sync_slip_s9;
   reg [CAR_COPY_W-1:0] car_copy_s9;
   reg [CAR_FINE_W-1:0] car_fine_s9;
   reg [CAR_SYNC_HIST_W-1:0] car_hist_s9;
-  reg car_in_range_s9;
   reg [CAR_PHASE_W-1:0] car_fref_new_s9;
   reg car_valid_s9;
   reg car_still_s9;
@@ -517,16 +539,17 @@ module mcd_car_lock #(
     car_check_s9 <= car_check_s8;
     car_lock_s9 <= car_lock_s8;
     car_seen_s9 <= car_seen_s8;
-    car_agree_s9 <= car_check_s8 ? car_agree_now_s8 : car_agree_s8;
+    car_agree_s9 <= car_agree_s8;
     car_miss_s9 <= car_miss_s8;
     car_found_s9 <= car_found_s8;
+    car_found_before_s9 <= car_found_before_s8;
+    car_rise_s9 <= car_rise_s8;
     car_fill_s9 <= car_fill_s8;
     car_sync_en_s9 <= car_sync_en_s8;
     car_sync_slip_s9 <= car_sync_slip_s8;
     car_copy_s9 <= car_copy_s8;
     car_fine_s9 <= car_fine_kept_s8;
     car_hist_s9 <= car_hist_s8;
-    car_in_range_s9 <= car_total_abs_s8 <= car_range_s8;
     car_fref_new_s9 <= car_long_close_s8 ? car_freq_new_hi_s8 : car_fref_s8;
     car_valid_s9 <= car_valid_s8;
     car_still_s9 <= car_still_s8;
@@ -600,11 +623,9 @@ module mcd_car_lock #(
       .slip_drop(car_turn_drop_s9)
   );
 
-  // carrier lock is set on its conditions and held until a drop
-  wire car_lock_set_s9 = car_run_s9 && car_track_run_s9 && car_coh_run_s9 && car_agree_s9 &&
-      car_in_range_s9;
+  // carrier lock is set on the rising symbol and held until a drop
   wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && car_turn_drop_s9);
-  wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_lock_set_s9;
+  wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_rise_s9;
 
   // restart on a drop or at the third failed lock check
   wire car_check_restart_s9 = car_check_s9 && !car_lock_new_s9 &&
@@ -698,7 +719,7 @@ module mcd_car_lock #(
     car_hdr <= car_hdr_s9;
     car_i <= car_yi_s9;
     car_q <= car_yq_s9;
-    car_lock <= car_lock_new_s9 && (car_found_s9 || !car_sync_en_s9);
+    car_lock <= car_lock_new_s9 && (car_found_before_s9 || !car_sync_en_s9);
     car_carlock <= car_lock_new_s9;
     car_track <= car_track_next_s9;
     car_slip <= car_slip_new_s9 || car_sync_slip_s9;

@@ -16,6 +16,7 @@ module mcd_car_sync (
     sync_find_s7,
     sync_rot_s7,
     sync_turn_s7,
+    sync_first_s7,
     sync_slip_s7,
     sync_pend_vld_new_s7,
     sync_pend_rot_new_s7,
@@ -49,6 +50,7 @@ module mcd_car_sync (
   output wire sync_find_s7;
   output wire [CAR_INDEX_W-1:0] sync_rot_s7;
   output wire sync_turn_s7;
+  output wire sync_first_s7;
   output wire sync_slip_s7;
   output wire sync_pend_vld_new_s7;
   output wire [CAR_INDEX_W-1:0] sync_pend_rot_new_s7;
@@ -129,6 +131,7 @@ module mcd_car_sync (
   reg [ROTATIONS-1:0] sync_find_d_s6;
   reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s6;
   reg [ROTATIONS-1:0] sync_turn_d_s6;
+  reg [ROTATIONS-1:0] sync_first_d_s6;
   reg [ROTATIONS-1:0] sync_slip_d_s6;
   reg [ROTATIONS-1:0] sync_hold_d_s6;
   reg [ENTRY_W-1:0] sync_own_rot;
@@ -155,7 +158,8 @@ module mcd_car_sync (
       sync_find_d_s6[index] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
       sync_rot_d_s6[index*ENTRY_W+:ENTRY_W] = sync_best_rot;
       sync_confirm = sync_pend_vld_s6 && (sync_pend_rot_s6 == sync_best_rot);
-      sync_turn_d_s6[index] = sync_find_d_s6[index] && (sync_best_rot != {ENTRY_W{1'b0}}) &&
+      sync_first_d_s6[index] = sync_find_d_s6[index] && (sync_best_rot != {ENTRY_W{1'b0}});
+      sync_turn_d_s6[index] = sync_first_d_s6[index] &&
           (!sync_found_s6 || sync_seen_s6 || sync_confirm);
       sync_slip_d_s6[index] = sync_find_d_s6[index] && sync_found_s6 &&
           (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && sync_confirm && sync_lock_s6;
@@ -167,6 +171,7 @@ module mcd_car_sync (
   reg [ROTATIONS-1:0] sync_find_d_s7;
   reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s7;
   reg [ROTATIONS-1:0] sync_turn_d_s7;
+  reg [ROTATIONS-1:0] sync_first_d_s7;
   reg [ROTATIONS-1:0] sync_slip_d_s7;
   reg [ROTATIONS-1:0] sync_hold_d_s7;
   reg sync_pend_vld_s7;
@@ -179,6 +184,7 @@ module mcd_car_sync (
     sync_find_d_s7 <= sync_find_d_s6;
     sync_rot_d_s7 <= sync_rot_d_s6;
     sync_turn_d_s7 <= sync_turn_d_s6;
+    sync_first_d_s7 <= sync_first_d_s6;
     sync_slip_d_s7 <= sync_slip_d_s6;
     sync_hold_d_s7 <= sync_hold_d_s6;
     sync_pend_vld_s7 <= sync_pend_vld_s6;
@@ -192,6 +198,7 @@ module mcd_car_sync (
   assign sync_find_s7 = sync_find_d_s7[sync_index_s7];
   assign sync_rot_s7 = sync_rot_d_s7[sync_index_s7*ENTRY_W+:ENTRY_W];
   assign sync_turn_s7 = sync_turn_d_s7[sync_index_s7];
+  assign sync_first_s7 = sync_first_d_s7[sync_index_s7];
   assign sync_slip_s7 = sync_slip_d_s7[sync_index_s7];
   assign sync_pend_vld_new_s7 = sync_hold_d_s7[sync_index_s7] ||
       (sync_pend_vld_s7 && !sync_find_s7);
