@@ -795,6 +795,10 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
   return v - span * floor((v + span / 2.0) / span);
 }
 
+/* counts after E of the estimate's send and of the last symbol with run clear */
+#define CAR_SEND 9
+#define CAR_START 38
+
 static const int car_cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
 
 /* angle in 2^-12 cycles, from -2048 to 2047 */
@@ -847,7 +851,14 @@ static void car_phasor(const mcd_chain_t *c, double t, double *re, double *im) {
   }
 }
 
-static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int *slip) {
+typedef struct {
+  int lock;
+  int carlock;
+  int track;
+  int slip;
+} car_flags_t;
+
+static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   car_state_t *p = &c->car;
   int fx = FX(c);
   if (it->tok) {
@@ -855,6 +866,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->loop = (uint32_t)c->committed.car_acq | ((uint32_t)c->committed.car_trk << 4) |
               ((uint32_t)c->committed.gear << 16);
     p->sync_en = c->committed.sync_en;
+    p->sync_t = c->committed.sync_t;
     p->sync = c->committed.sync;
     p->epoch = it->epoch;
   }
@@ -892,10 +904,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     p->sym = 0;
     p->code = p->track = p->ref_valid = 0;
     p->ref_freq = 0.0;
-    p->count = p->run = p->lock = p->agree = p->miss = p->coh = p->low = 0;
+    p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
-    p->found = p->fill = p->seen = 0;
+    p->found = p->fill = p->seen = p->pending = p->pending_rot = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
     p->angle_lag = 0.0;
@@ -910,11 +922,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   double range = m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25);
 
   /* power sums of the on-time items and the events on the sums */
-  static const int lags[3] = {1, 4, 16};
   if (!run && a >= est_end - 1024 && a <= est_end - 1) {
-    for (int d = 0; d < 3; d++) {
+    for (int d = 0; d < CAR_LAGS; d++) {
       double pr, pi;
-      car_phasor(c, order * (phi - p->ontime_angle[lags[d] - 1]), &pr, &pi);
+      car_phasor(c, order * (phi - p->ontime_angle[(1 << d) - 1]), &pr, &pi);
       p->pow_re[d] = car_wrap(c, p->pow_re[d] + pr, 22);
       p->pow_im[d] = car_wrap(c, p->pow_im[d] + pi, 22);
     }
@@ -931,18 +942,20 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     memset(p->pow_re, 0, sizeof(p->pow_re));
     memset(p->pow_im, 0, sizeof(p->pow_im));
   }
-  for (int d = 0; d < 3; d++) {
-    if (!run && a == est_end - 1 + d) {
+
+  /* lag 1 closes at E - 1, lags 2 to 16 from E + 1 on, after the lag-one sum */
+  for (int d = 0; d < CAR_LAGS; d++) {
+    if (!run && a == est_end + (d == 0 ? -1 : d)) {
       p->angle_pow[d] = car_angle(c, p->pow_re[d], p->pow_im[d], 22);
       p->pow_re[d] = p->pow_im[d] = 0.0;
     }
   }
 
-  /* lag-one angle refined by the nearest candidates of lags 1, 4 and 16 */
+  /* lag-one angle refined by the nearest candidates of lags 1 to 16 */
   if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
-  for (int d = 0; d < 3; d++) {
+  for (int d = 0; d < CAR_LAGS; d++) {
     if (!run && a == est_end + 5 + d) {
-      int s = 4 - 2 * d;
+      int s = 4 - d;
       double k = floor((shr(c, p->est, s) - p->angle_pow[d] + 2048.0) / 4096.0);
       p->est = car_wrap(c, (p->angle_pow[d] + k * 4096.0) * ldexp(1.0, s), 22);
     }
@@ -951,7 +964,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
 
   /* an estimate that would leave the range returns the coarse word to zero instead */
   if (hitless) p->copy = car_wrap(c, p->copy + (double)c->ctl_mf_fstep, 32);
-  if (!run && a == est_end + 7) {
+  if (!run && a == est_end + CAR_SEND) {
     if (fabs(2.0 * (p->copy + word)) > range) {
       p->est = shr(c, p->copy, 15 - m);
       word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
@@ -960,7 +973,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }
-  if (!run && a == est_end + 15) p->copy = car_wrap(c, p->copy + word, 32);
+  if (!run && a == est_end + CAR_SEND + 8) p->copy = car_wrap(c, p->copy + word, 32);
 
   /* carrier derotator */
   double cs, sn;
@@ -994,21 +1007,37 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   /* sync-word correlator */
   double rot = 0.0;
   int slip_sync = 0, turn = 0, found = p->found;
+  if (!run) p->pending = 0;
   if (run && p->sync_en) {
     memmove(p->hist + 1, p->hist, 31 * sizeof(int));
     p->hist[0] = dec;
-    int r_found = -1;
+    int best = 0, best_count = -1;
     if (p->fill == 31) {
-      for (int r = 0; r < order && r_found < 0; r++) {
-        int match = 1;
-        for (int j = 0; j < 32 && match; j++) match = p->hist[j] == (r + (int)((p->sync >> j) & 1) * order / 2) % order;
-        if (match) r_found = r;
+      for (int r = 0; r < order; r++) {
+        int count = 0;
+        for (int j = 0; j < 32; j++) count += p->hist[j] == (r + (int)((p->sync >> j) & 1) * order / 2) % order;
+        if (count > best_count) {
+          best = r;
+          best_count = count;
+        }
       }
     }
-    if (r_found >= 0) {
-      rot = car_wrap(c, -(double)r_found * ldexp(1.0, 32 - m), 32);
-      slip_sync = r_found != 0 && p->lock && p->found && !p->seen;
-      turn = r_found != 0;
+    if (best_count >= p->sync_t) {
+      int apply = 0;
+      if (!p->found || p->seen) {
+        apply = 1;
+      } else if (best != 0 && p->pending && p->pending_rot == best) {
+        apply = 1;
+        slip_sync = p->carlock;
+      }
+      if (apply || best == 0) {
+        p->pending = 0;
+      } else {
+        p->pending = 1;
+        p->pending_rot = best;
+      }
+      turn = apply && best != 0;
+      if (turn) rot = car_wrap(c, -(double)best * ldexp(1.0, 32 - m), 32);
       found = 1;
       p->fill = 0;
     } else if (p->fill < 31) {
@@ -1061,7 +1090,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   }
 
   /* gear shift and coherent flag at the long window close */
-  int track_before = p->track, lock_before = p->lock, low_before = p->low;
+  int track_before = p->track, lock_before = p->carlock, low_before = p->low;
   double freq_new = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
   int low_restart = 0;
   if (!run) {
@@ -1125,14 +1154,14 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
     }
   }
 
-  /* lock detector; the conditions set the lock and never hold it */
-  int lock_new = lock_before || (run && p->track && p->coh && p->agree && in_range && (!p->sync_en || found));
+  /* carrier lock; the conditions set it and never hold it, and the word plays no part */
+  int lock_new = lock_before || (run && p->track && p->coh && p->agree && in_range);
 
   /* restarts: two low windows, a run of slips of one sign, or the third failed lock check */
   int restart = low_restart || slip_restart || (check && !lock_new && p->miss == 2);
   if (restart) {
     p->count = 0;
-    p->run = p->lock = p->agree = p->miss = p->found = p->fill = p->seen = 0;
+    p->run = p->carlock = p->agree = p->miss = p->found = p->fill = p->seen = p->pending = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
@@ -1143,8 +1172,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
   } else {
     if (check) p->miss = lock_new ? 0 : p->miss + 1;
     p->count = (a + 1) & 4095;
-    p->run = run || a == est_end + 36;
-    p->lock = lock_new;
+    p->run = run || a == est_end + CAR_START;
+    p->carlock = lock_new;
     p->found = found;
     p->seen = slip_det != 0 || (p->seen && !turn);
   }
@@ -1180,9 +1209,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, int *lock, int *track, int 
 
   it->re = yr;
   it->im = yi;
-  *lock = lock_new;
-  *track = p->track;
-  *slip = slipped;
+  flags->carlock = lock_new;
+  flags->lock = lock_new && (!p->sync_en || p->found);
+  flags->track = p->track;
+  flags->slip = slipped;
   return 1;
 }
 
@@ -1370,22 +1400,23 @@ int mcd_chain_sample(mcd_chain_t *c, int32_t in_i, int32_t in_q, mcd_sym_t *out,
   trace(c, "mf", &it);
   eq_stage(c, &it);
   trace(c, "eq", &it);
-  int lock, track, slip;
-  if (!car_stage(c, &it, &lock, &track, &slip)) return 0;
+  car_flags_t flags;
+  if (!car_stage(c, &it, &flags)) return 0;
   trace(c, "car", &it);
   mcd_sym_t *s = &out[0];
   memset(s, 0, sizeof(*s));
   demap_stage(c, &it, s->llr);
   s->epoch = it.epoch;
-  s->lock = lock;
-  s->track = track;
+  s->lock = flags.lock;
+  s->carlock = flags.carlock;
+  s->track = flags.track;
   s->restart = it.restart;
   s->yi = it.re;
   s->yq = it.im;
   s->tdata = 0;
   for (int b = 0; b < 3; b++) s->tdata |= ((uint32_t)s->llr[b] & 0xFFu) << (8 * b);
   s->tuser = (uint32_t)(s->epoch & 0xF) | ((uint32_t)s->lock << 4) | ((uint32_t)s->restart << 5) |
-             ((uint32_t)slip << 6);
+             ((uint32_t)flags.slip << 6);
   return 1;
 }
 
@@ -1405,7 +1436,8 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
   it.epoch = (hdr >> 4) & 15;
   it.re = re;
   it.im = im;
-  int lock, track, slip, emit = 1;
+  car_flags_t flags;
+  int emit = 1;
   switch (stage) {
     case MCD_M_STAGE_CHFLT: emit = chflt_stage(c, &it); break;
     case MCD_M_STAGE_TIM: emit = tim_stage(c, &it); break;
@@ -1414,7 +1446,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
     case MCD_M_STAGE_AGC: {
       eq_stage(c, &it);
       mcd_item_t fb = it;
-      car_stage(c, &fb, &lock, &track, &slip);
+      car_stage(c, &fb, &flags);
       if (stage == MCD_M_STAGE_AGC) {
         it.re = it.mf_re;
         it.im = it.mf_im;
@@ -1422,7 +1454,7 @@ int mcd_chain_stage(mcd_chain_t *c, int stage, int hdr, double re, double im, in
       break;
     }
     default:
-      emit = car_stage(c, &it, &lock, &track, &slip);
+      emit = car_stage(c, &it, &flags);
       break;
   }
   if (!emit) return 0;
@@ -1441,4 +1473,4 @@ void mcd_chain_acq(const mcd_chain_t *c, mcd_acq_t *a) {
   a->first_freq = -2.0 * p->first_word / 4294967296.0;
 }
 
-int mcd_chain_est_symbol(const mcd_cfg_t *cfg) { return (cfg->mod == MCD_M_MOD_8PSK ? 2048 : 1536) + 7; }
+int mcd_chain_est_symbol(const mcd_cfg_t *cfg) { return (cfg->mod == MCD_M_MOD_8PSK ? 2048 : 1536) + CAR_SEND; }

@@ -94,6 +94,8 @@ typedef struct {
   int discarded;
 } mf_state_t;
 
+#define CAR_LAGS 5
+
 #define EQ_TAPS 11
 #define EQ_WIN 9
 
@@ -122,6 +124,7 @@ typedef struct {
   int mod;
   uint32_t loop;
   int sync_en;
+  int sync_t;
   uint32_t sync;
   int pend_tok, pend_flush, pend_restart;
   int epoch;
@@ -143,7 +146,7 @@ typedef struct {
   /* acquisition, lock, estimate */
   int count;
   int run;
-  int lock;
+  int carlock;
   int agree;
   int miss;
   int coh;
@@ -159,6 +162,8 @@ typedef struct {
   int found;
   int fill;
   int seen;
+  int pending;
+  int pending_rot;
   int hist[32];
 
   /* slip detector */
@@ -173,9 +178,9 @@ typedef struct {
   double last_angle;
   double ontime_angle[16];
   double lag_re, lag_im;
-  double pow_re[3], pow_im[3];
+  double pow_re[CAR_LAGS], pow_im[CAR_LAGS];
   double angle_lag;
-  double angle_pow[3];
+  double angle_pow[CAR_LAGS];
 
   /* record */
   int est_sent;
