@@ -15,7 +15,7 @@ ASAP7_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asa
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth pnr gate-test gate-reset formal coverage mutants mutants-ci format clean
+.PHONY: all lint test elab synth pnr gate-test gate-reset formal coverage mutants mutants-ci lock-sweep format clean
 
 all: lint test elab
 
@@ -76,6 +76,10 @@ mutants:
 
 mutants-ci:
 	python3 scripts/mutants.py run --ci -j $(JOBS)
+
+# outside CI
+lock-sweep:
+	$(MAKE) -C dv/model lock-sweep
 
 format:
 	verible-verilog-format --inplace rtl/*.v rtl/sva/*.sv

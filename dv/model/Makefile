@@ -3,7 +3,7 @@ CFLAGS ?= -std=gnu11 -O2 -Wall
 
 SRC := mcd_cfg.c mcd_gen.c mcd_chain.c mcd_dpi.c model_test.c
 
-.PHONY: test
+.PHONY: test lock-sweep
 
 $(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h ../../sw/mcd_regs.h
 	mkdir -p $(OUT)
@@ -11,3 +11,6 @@ $(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h ../../sw/mcd_regs.h
 
 test: $(OUT)/model_test
 	cd ../.. && $(abspath $(OUT))/model_test 1
+
+lock-sweep: $(OUT)/model_test
+	cd ../.. && $(abspath $(OUT))/model_test 1 lock_sweep_qpsk_6db 160

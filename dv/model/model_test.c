@@ -2,6 +2,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <time.h>
 
 #include "mcd_model.h"
 #include "../../sw/mcd_regs.h"
@@ -341,15 +342,22 @@ typedef struct {
   int mod;
   double esn0;
   double offset;
+  int carlock_limit;
   int lock_limit;
   int seeds;
   int kind;
+  int frame;
+  int sync_t;
 } lock_sweep_t;
 
 typedef struct {
   int acquisitions;
   int locked;
   int latest;
+  int carlocked;
+  int latest_carlock;
+  int latest_wait;
+  int wrong_rotation;
   int false_locks;
   int turning;
   int dropped;
@@ -371,6 +379,7 @@ typedef struct {
 
 typedef struct {
   int lock_at;
+  int carlock_at;
   int held;
   int slips;
   int false_lock;
@@ -381,6 +390,7 @@ typedef struct {
   double block[SWEEP_AFTER / SWEEP_BLOCK];
   int blocks;
   int rotation;
+  int wrong_rotation;
   int done;
   int n;
   int cap;
@@ -467,6 +477,9 @@ static void judge(mcd_gen_t *gen, const lock_sweep_t *sw, acq_t *a, double sps_i
   }
   a->false_lock = a->first_ser > limit;
   a->turning = !a->false_lock && (a->slips > 0 || a->ser > limit || a->worst_block > limit);
+
+  /* the word resolves the phase, so the sent points come out unturned */
+  a->wrong_rotation = sw->frame && a->rotation != 0;
 }
 
 /* one band, one carrier, and a chain started at each commit point */
@@ -475,13 +488,16 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
   mcd_regs_reset(&regs);
   regs.freq = (uint32_t)(int64_t)floor(SWEEP_FREQ_HZ / MCD_M_FS * 4294967296.0 + 0.5);
   regs.decim = MCD_DECIM_VAL(SWEEP_CIC_R, 0, MCD_SPS_Q16(SWEEP_SPS));
-  regs.mode = MCD_MODE_VAL(sw->mod, SWEEP_ROLLOFF, 0, 0, 0);
+  regs.mode = MCD_MODE_VAL_T(sw->mod, SWEEP_ROLLOFF, 0, sw->frame != 0, sw->sync_t, 0);
   mcd_cfg_t cfg;
   mcd_cfg_decode(&regs, &cfg);
 
   mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
   mcd_gen_ch_t ch;
   tuned_carrier(&cfg, &ch);
+  ch.sync_en = sw->frame != 0;
+  ch.sync = regs.sync;
+  ch.frame = sw->frame;
   ch.cfo = sign * sw->offset * ch.symrate;
   ch.power_db = -14.0;
   ch.esn0_db = sw->esn0;
@@ -501,6 +517,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     memset(&acq[p], 0, sizeof(acq[p]));
     acq[p].commit = 2000 + 1009 * p + (int64_t)(mcd_rng_uniform(&rng) * 20.0);
     acq[p].lock_at = -1;
+    acq[p].carlock_at = -1;
     acq[p].cap = limit;
     acq[p].point = (uint8_t *)malloc((size_t)limit);
     acq[p].lock = (uint8_t *)malloc((size_t)limit);
@@ -526,6 +543,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
       a->lock[a->n] = (uint8_t)s.lock;
       a->slip[a->n] = (uint8_t)((s.tuser >> 6) & 1);
       if (s.lock && a->lock_at < 0) a->lock_at = a->n;
+      if (s.carlock && a->carlock_at < 0) a->carlock_at = a->n;
       a->n++;
       int over = a->lock_at < 0 ? a->n >= sw->lock_limit : a->n >= a->lock_at + SWEEP_AFTER;
       if (over || a->n >= a->cap) {
@@ -540,23 +558,31 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     judge(gen, sw, a, sps_in, ch.delay);
     t->acquisitions++;
     int locked = a->lock_at >= 0 && a->lock_at < sw->lock_limit;
+    int carlocked = a->carlock_at >= 0 && a->carlock_at < sw->carlock_limit;
     t->locked += locked;
+    t->carlocked += carlocked;
     if (locked && a->lock_at > t->latest) t->latest = a->lock_at;
+    if (a->carlock_at > t->latest_carlock) t->latest_carlock = a->carlock_at;
+    if (locked && a->carlock_at >= 0 && a->lock_at - a->carlock_at > t->latest_wait)
+      t->latest_wait = a->lock_at - a->carlock_at;
     t->false_locks += a->false_lock;
     t->turning += a->turning;
+    t->wrong_rotation += a->wrong_rotation;
     t->dropped += locked && !a->held;
     t->slips += a->slips;
-    int ok = locked && !a->false_lock && !a->turning && a->held;
+    int ok = locked && carlocked && !a->false_lock && !a->turning && !a->wrong_rotation && a->held;
     t->failed += !ok;
     if (!ok) {
-      const char *why = !locked         ? "no lock"
-                        : a->false_lock ? "false lock"
-                        : a->turning    ? "turning"
-                                        : "LOCK dropped";
-      printf("seed %llu offset %+.2f%% commit %lld: %s, LOCK at %d, %s, %d slips, rotation %d, symbol error rate "
-             "%.4f, by block",
-             (unsigned long long)seed, 100.0 * sign * sw->offset, (long long)a->commit, why, a->lock_at,
-             a->held ? "held" : "dropped", a->slips, a->rotation, a->ser);
+      const char *why = !carlocked         ? "no carrier lock"
+                        : !locked          ? "no lock"
+                        : a->false_lock    ? "false lock"
+                        : a->turning       ? "turning"
+                        : a->wrong_rotation ? "turned by the word"
+                                           : "LOCK dropped";
+      printf("seed %llu offset %+.2f%% commit %lld: %s, carrier lock at %d, LOCK at %d, %s, %d slips, rotation %d, "
+             "symbol error rate %.4f, by block",
+             (unsigned long long)seed, 100.0 * sign * sw->offset, (long long)a->commit, why, a->carlock_at,
+             a->lock_at, a->held ? "held" : "dropped", a->slips, a->rotation, a->ser);
       for (int b = 0; b < a->blocks; b++) printf(" %.3f", a->block[b]);
       printf("\n");
     }
@@ -570,33 +596,43 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
 
 static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tally_t *t) {
   memset(t, 0, sizeof(*t));
-  t->latest = -1;
+  t->latest = t->latest_carlock = -1;
   for (int k = 0; k < sw->seeds; k++) {
     sweep_group(sw, first_seed + (uint64_t)k, 1.0, t);
     sweep_group(sw, first_seed + (uint64_t)k, -1.0, t);
   }
 }
 
+/* the bound of LOCK with the word on is the carrier lock bound plus six frames of 256 symbols */
 static const lock_sweep_t sweeps[] = {
-    {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
-    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 16, MCD_M_KIND_FIXED},
-    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 16, MCD_M_KIND_FIXED},
+    {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
+    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 5536, 16, MCD_M_KIND_FIXED, 256, 30},
+    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
+    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
 };
 
-static int lock_sweep_test(const char *name, uint64_t seed) {
+static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
   for (size_t k = 0; k < sizeof(sweeps) / sizeof(sweeps[0]); k++) {
-    const lock_sweep_t *sw = &sweeps[k];
-    if (strcmp(name, sw->name)) continue;
+    lock_sweep_t sw = sweeps[k];
+    if (strcmp(name, sw.name)) continue;
+    if (seeds > 0) sw.seeds = seeds;
     lock_tally_t t;
-    lock_sweep_run(sw, seed, &t);
+    clock_t start = clock();
+    lock_sweep_run(&sw, seed, &t);
+    double cpu = (double)(clock() - start) / CLOCKS_PER_SEC;
     printf("%s: %d acquisitions at Es/N0 %.1f dB from +%.1f%% and -%.1f%% of Rs, seeds %llu to %llu, "
-           "%d commit points\n",
-           sw->name, t.acquisitions, sw->esn0, 100.0 * sw->offset, 100.0 * sw->offset, (unsigned long long)seed,
-           (unsigned long long)(seed + (uint64_t)sw->seeds - 1), SWEEP_POINTS);
+           "%d commit points, sync word %s\n",
+           sw.name, t.acquisitions, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, (unsigned long long)seed,
+           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.frame ? "on" : "off");
+    if (sw.frame)
+      printf("%s: frame of %d symbols, T = %d, carrier lock by symbol %d %d, latest carrier lock symbol %d, "
+             "longest wait for the word %d symbols, turned by the word after LOCK %d\n",
+             sw.name, sw.frame, sw.sync_t, sw.carlock_limit, t.carlocked, t.latest_carlock, t.latest_wait,
+             t.wrong_rotation);
     printf("%s: locked by symbol %d %d, latest lock symbol %d, false locks %d, turning after lock %d, "
-           "LOCK dropped %d, slips %d, symbol error rate limit %.4f\n",
-           sw->name, sw->lock_limit, t.locked, t.latest, t.false_locks, t.turning, t.dropped, t.slips,
-           lock_sweep_ser_limit(sw->mod, sw->esn0));
+           "LOCK dropped %d, slips %d, symbol error rate limit %.4f, %.1f s of CPU\n",
+           sw.name, sw.lock_limit, t.locked, t.latest, t.false_locks, t.turning, t.dropped, t.slips,
+           lock_sweep_ser_limit(sw.mod, sw.esn0), cpu);
     return t.failed == 0;
   }
   return -1;
@@ -604,9 +640,9 @@ static int lock_sweep_test(const char *name, uint64_t seed) {
 
 /* lowest es/n0 at which every acquisition of a short sweep sets and holds LOCK, in 0.5 dB steps down */
 static const lock_sweep_t floors[] = {
-    {"lock_floor_bpsk", MCD_M_MOD_BPSK, 4.0, 0.10, 16000, 8, MCD_M_KIND_DOUBLE},
-    {"lock_floor_qpsk", MCD_M_MOD_QPSK, 8.0, 0.10, 16000, 8, MCD_M_KIND_DOUBLE},
-    {"lock_floor_8psk", MCD_M_MOD_8PSK, 14.0, 0.08, 16000, 8, MCD_M_KIND_DOUBLE},
+    {"lock_floor_bpsk", MCD_M_MOD_BPSK, 4.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
+    {"lock_floor_qpsk", MCD_M_MOD_QPSK, 8.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
+    {"lock_floor_8psk", MCD_M_MOD_8PSK, 14.0, 0.08, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
 };
 
 static int lock_floor_test(const char *name, uint64_t seed) {
@@ -663,7 +699,7 @@ int main(int argc, char **argv) {
                                       "band_edge_offset", "mer_8psk_20db"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
-  int sweep = only ? lock_sweep_test(only, seed) : -1;
+  int sweep = only ? lock_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0) : -1;
   if (sweep < 0 && only) sweep = lock_floor_test(only, seed);
   if (sweep >= 0) {
     printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
