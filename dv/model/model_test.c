@@ -545,7 +545,8 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
       if (s.lock && a->lock_at < 0) a->lock_at = a->n;
       if (s.carlock && a->carlock_at < 0) a->carlock_at = a->n;
       a->n++;
-      int over = a->lock_at < 0 ? a->n >= sw->lock_limit : a->n >= a->lock_at + SWEEP_AFTER;
+      /* an acquisition without LOCK runs on to the cap, so a late LOCK is still reported */
+      int over = a->lock_at >= 0 && a->n >= a->lock_at + SWEEP_AFTER;
       if (over || a->n >= a->cap) {
         a->done = 1;
         running--;
@@ -573,8 +574,8 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     int ok = locked && carlocked && !a->false_lock && !a->turning && !a->wrong_rotation && a->held;
     t->failed += !ok;
     if (!ok) {
-      const char *why = !carlocked         ? "no carrier lock"
-                        : !locked          ? "no lock"
+      const char *why = !carlocked         ? (a->carlock_at < 0 ? "no carrier lock" : "carrier lock late")
+                        : !locked          ? (a->lock_at < 0 ? "no lock" : "LOCK late")
                         : a->false_lock    ? "false lock"
                         : a->turning       ? "turning"
                         : a->wrong_rotation ? "turned by the word"
