@@ -277,27 +277,13 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     }
     find = best >= c->sync_t;
   }
-  int confirm = find && rot != 0 && c->found && !c->seen && c->pend_valid && c->pend_rot == rot;
-  int apply = find && (!c->found || c->seen || confirm);
-  int sync_turn = apply && rot != 0;
-  uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
-  int sync_slip = confirm && c->carlock;
-  int found = c->found || find;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
-  int pend_valid = run && (find ? !apply && rot != 0 : c->pend_valid);
-  int pend_rot = find && !apply ? rot : c->pend_rot;
 
   /* loop filter */
   int acq = c->loop & 15, trk = (c->loop >> 4) & 15, gear = (c->loop >> 16) & 255;
   int n = run ? c->code : acq;
   int64_t freq_hi = wrapn(c->freq, 48) >> 16;
-  uint32_t phase_w = 0;
-  int64_t freq_w = 0;
-  if (run) {
-    uint32_t phase_next = c->phase + (uint32_t)freq_hi;
-    phase_w = phase_next - (uint32_t)((uint64_t)e << (16 - n)) + turn;
-    freq_w = wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48);
-  }
+  int64_t freq_w = run ? wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48) : 0;
 
   /* decided point turned back into the equalizer frame */
   int64_t t_c = co * 4, t_s = s * 4;
@@ -340,7 +326,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int settle = lclose && !c->track && c->valid && drift < ((int64_t)gear << (23 - m - nn)) && lc >= 64;
   int code_run = settle ? nn : code;
   int track_run = c->track || (settle && nn == trk);
-  int coh_run = lclose ? (c->track && lc >= 96) : c->coh;
+  int coh_run = lclose ? (c->track && lc >= 80) : c->coh;
   int mag = (lc < 0 ? -lc : lc) + (ls < 0 ? -ls : ls);
   int low_run = !lclose ? c->low : (c->valid && mag < 64) ? c->low + 1 : 0;
   int low_drop = run && low_run == 2;
@@ -423,6 +409,20 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int track_new = keep && track_run;
   int loop_slip = run && turn_slip;
 
+  /* word decision; the rising symbol of the carrier lock forgets an earlier find */
+  int rise = !c->carlock && carlock_new;
+  int found_before = c->found && !rise;
+  int pend_before = c->pend_valid && !rise;
+  int confirm = find && rot != 0 && found_before && !c->seen && pend_before && c->pend_rot == rot;
+  int apply = find && (!found_before || c->seen || confirm);
+  int sync_turn = apply && rot != 0;
+  uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
+  int sync_slip = confirm && c->carlock;
+  int found = found_before || find;
+  int pend_valid = run && (find ? !apply && rot != 0 : pend_before);
+  int pend_rot = find && !apply ? rot : c->pend_rot;
+  uint32_t phase_w = run ? c->phase + (uint32_t)freq_hi - (uint32_t)((uint64_t)e << (16 - n)) + turn : 0;
+
   /* outputs */
   *fb_err_i = sat18(p_i - a);
   *fb_err_q = sat18(p_q - b);
@@ -432,7 +432,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
   *out_q = (int)yq;
-  *out_lock = carlock_new && (!c->sync_en || (!restart && found));
+  *out_lock = carlock_new && (!c->sync_en || found_before);
   *out_carlock = carlock_new;
   *out_track = track_new;
   *out_slip = loop_slip || sync_slip;
