@@ -799,6 +799,11 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
 #define CAR_SEND 9
 #define CAR_START 38
 
+static double car_phase_mod(double v) {
+  v = fmod(v, 4294967296.0);
+  return v < 0.0 ? v + 4294967296.0 : v;
+}
+
 static const int car_cordic_step[10] = {512, 302, 160, 81, 41, 20, 10, 5, 3, 1};
 
 /* angle in 2^-12 cycles, from -2048 to 2047 */
@@ -1005,13 +1010,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
             : sector == 0 ? (yr >= 0.0 ? 0 : 4) : sector == 1 ? (yi >= 0.0 ? 2 : 6) : 2 * quad + 1;
 
   /* sync-word correlator */
-  double rot = 0.0;
-  int slip_sync = 0, turn = 0, found = p->found;
-  if (!run) p->pending = 0;
+  int best = 0, best_count = -1, find = 0;
   if (run && p->sync_en) {
     memmove(p->hist + 1, p->hist, 31 * sizeof(int));
     p->hist[0] = dec;
-    int best = 0, best_count = -1;
     if (p->fill == 31) {
       for (int r = 0; r < order; r++) {
         int count = 0;
@@ -1022,27 +1024,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
         }
       }
     }
-    if (best_count >= p->sync_t) {
-      int apply = 0;
-      if (!p->found || p->seen) {
-        apply = 1;
-      } else if (best != 0 && p->pending && p->pending_rot == best) {
-        apply = 1;
-        slip_sync = p->carlock;
-      }
-      if (apply || best == 0) {
-        p->pending = 0;
-      } else {
-        p->pending = 1;
-        p->pending_rot = best;
-      }
-      turn = apply && best != 0;
-      if (turn) rot = car_wrap(c, -(double)best * ldexp(1.0, 32 - m), 32);
-      found = 1;
-      p->fill = 0;
-    } else if (p->fill < 31) {
-      p->fill++;
-    }
+    find = best_count >= p->sync_t;
+    p->fill = find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
   } else {
     p->fill = 0;
   }
@@ -1066,11 +1049,10 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->dphase = p->dfreq = 0.0;
   } else if (fx) {
     int64_t ei = (int64_t)e;
-    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n))) + (uint32_t)(int64_t)rot;
+    p->phase = p->phase + (uint32_t)(p->freq >> 16) - (uint32_t)(ei * ((int64_t)1 << (16 - n)));
     p->freq = wrap48(p->freq - ei * ((int64_t)1 << (30 - 2 * n)));
   } else {
-    p->dphase = fmod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n) + rot, 4294967296.0);
-    if (p->dphase < 0.0) p->dphase += 4294967296.0;
+    p->dphase = car_phase_mod(p->dphase + p->dfreq / 65536.0 - e * ldexp(1.0, 16 - n));
     p->dfreq = p->dfreq - e * ldexp(1.0, 30 - 2 * n);
   }
 
@@ -1105,7 +1087,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
       if (settle) p->code = next;
       p->track = settle && next == trk;
     }
-    p->coh = track_before && sum_c >= 96;
+    p->coh = track_before && sum_c >= 80;
     p->low = p->ref_valid && abs(sum_c) + abs(sum_s) < 64 ? p->low + 1 : 0;
     low_restart = p->low == 2;
     p->ref_freq = freq_new;
@@ -1159,6 +1141,26 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
 
   /* restarts: two low windows, a run of slips of one sign, or the third failed lock check */
   int restart = low_restart || slip_restart || (check && !lock_new && p->miss == 2);
+
+  /* word decision; the rising symbol of the carrier lock forgets an earlier find */
+  int rise = !lock_before && lock_new && !restart;
+  int found_before = p->found && !rise;
+  int pending = run && p->pending && !rise;
+  int apply = 0, slip_sync = 0;
+  if (find) {
+    if (!found_before || p->seen) {
+      apply = 1;
+    } else if (best != 0 && pending && p->pending_rot == best) {
+      apply = 1;
+      slip_sync = lock_before;
+    }
+    pending = !apply && best != 0;
+    if (pending) p->pending_rot = best;
+  }
+  int turn = apply && best != 0;
+  if (turn && fx) p->phase -= (uint32_t)best << (32 - m);
+  if (turn && !fx) p->dphase = car_phase_mod(p->dphase - (double)best * ldexp(1.0, 32 - m));
+
   if (restart) {
     p->count = 0;
     p->run = p->carlock = p->agree = p->miss = p->found = p->fill = p->seen = p->pending = 0;
@@ -1174,7 +1176,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + CAR_START;
     p->carlock = lock_new;
-    p->found = found;
+    p->found = found_before || find;
+    p->pending = pending;
     p->seen = slip_det != 0 || (p->seen && !turn);
   }
   int slipped = slip_det != 0 || slip_sync;
@@ -1210,7 +1213,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   it->re = yr;
   it->im = yi;
   flags->carlock = lock_new;
-  flags->lock = lock_new && (!p->sync_en || p->found);
+  flags->lock = lock_new && (!p->sync_en || found_before);
   flags->track = p->track;
   flags->slip = slipped;
   return 1;
