@@ -79,7 +79,7 @@ mutants-ci:
 
 # outside CI
 lock-sweep:
-	$(MAKE) -C dv/model lock-sweep
+	$(MAKE) -C dv/model -j $(JOBS) -Otarget lock-sweep
 
 format:
 	verible-verilog-format --inplace rtl/*.v rtl/sva/*.sv

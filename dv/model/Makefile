@@ -12,5 +12,10 @@ $(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h ../../sw/mcd_regs.h
 test: $(OUT)/model_test
 	cd ../.. && $(abspath $(OUT))/model_test 1
 
-lock-sweep: $(OUT)/model_test
-	cd ../.. && $(abspath $(OUT))/model_test 1 lock_sweep_qpsk_6db 160
+# seeds 1 to 160 in chunks of 20
+SWEEP_FIRST := 1 21 41 61 81 101 121 141
+
+lock-sweep: $(addprefix lock-sweep-,$(SWEEP_FIRST))
+
+lock-sweep-%: $(OUT)/model_test
+	cd ../.. && $(abspath $(OUT))/model_test $* lock_sweep_qpsk_6db 20
