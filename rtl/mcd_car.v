@@ -88,6 +88,7 @@ module mcd_car #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
+  localparam integer CAR_ROT_LSB = CAR_PHASE_W - CAR_INDEX_W;
 
   // input item, the channel bits above the build's channel count are zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -605,14 +606,14 @@ module mcd_car #(
 
   assign car_index_s7 = car_index_r_s7;
 
-  // rotation of a find, minus r sectors
-  reg [CAR_PHASE_W-1:0] car_rot_phase_s7;
+  // rotation of a find in eighths of a cycle
+  reg [CAR_INDEX_W-1:0] car_rot_top_s7;
 
   always @(*) begin
     case (car_mod_s7)
-      MCD_MOD_BPSK: car_rot_phase_s7 = {car_rot_s7[0], {(CAR_PHASE_W - 1) {1'b0}}};
-      MCD_MOD_QPSK: car_rot_phase_s7 = {car_rot_s7[1:0], {(CAR_PHASE_W - 2) {1'b0}}};
-      default: car_rot_phase_s7 = {car_rot_s7, {(CAR_PHASE_W - 3) {1'b0}}};
+      MCD_MOD_BPSK: car_rot_top_s7 = {car_rot_s7[0], 2'd0};
+      MCD_MOD_QPSK: car_rot_top_s7 = {car_rot_s7[1:0], 1'd0};
+      default: car_rot_top_s7 = car_rot_s7;
     endcase
   end
 
@@ -620,7 +621,6 @@ module mcd_car #(
   // write, so the lock unit forms the rising symbol in cycle 7 beside the hit test.
   wire car_rise_s7;
   wire car_sync_turn_s7 = car_word_turn_s7 || (car_rise_s7 && car_word_first_s7);
-  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_sync_turn_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
 
   // loop update, held at zero until the loop runs
   wire [CAR_PHASE_W-1:0] car_e_phase_s7 = {
@@ -631,8 +631,14 @@ module mcd_car #(
   };
   wire [4:0] car_kp_shift_s7 = CAR_KP_BASE[4:0] - {1'b0, car_code_s7};
   wire [4:0] car_ki_shift_s7 = CAR_KI_BASE[4:0] - {car_code_s7, 1'b0};
-  wire [CAR_PHASE_W-1:0] car_phase_new_s7 = car_phase_next_s7 - (car_e_phase_s7 << car_kp_shift_s7) +
-      car_turn_s7;
+  wire [CAR_PHASE_W-1:0] car_phase_loop_s7 = car_phase_next_s7 - (car_e_phase_s7 << car_kp_shift_s7);
+
+  // the turn J only reaches the top three bits, which take the late select last
+  wire [CAR_INDEX_W-1:0] car_phase_top_s7 = car_phase_loop_s7[CAR_PHASE_W-1:CAR_ROT_LSB];
+  wire [CAR_INDEX_W-1:0] car_phase_turned_s7 = car_phase_top_s7 - car_rot_top_s7;
+  wire [CAR_PHASE_W-1:0] car_phase_new_s7 = {
+    car_sync_turn_s7 ? car_phase_turned_s7 : car_phase_top_s7, car_phase_loop_s7[CAR_ROT_LSB-1:0]
+  };
   wire [CAR_FREQ_W-1:0] car_freq_new_s7 = car_freq_s7 - (car_e_freq_s7 << car_ki_shift_s7);
   wire [CAR_PHASE_W-1:0] car_phase_w_s7 = car_run_s7 ? car_phase_new_s7 : {CAR_PHASE_W{1'b0}};
   wire [CAR_FREQ_W-1:0] car_freq_w_s7 = car_run_s7 ? car_freq_new_s7 : {CAR_FREQ_W{1'b0}};

@@ -23,6 +23,12 @@ module mcd_car_chk #(
     input wire car_sync_turn_s7,
     input wire car_sync_slip_s7,
     input wire car_pend_vld_new_s7,
+    input wire car_rise_s7,
+    input wire car_run_s7,
+    input wire car_lock_s7,
+    input wire car_track_s7,
+    input wire car_coh_s7,
+    input wire [3:0] car_st_flags_s9,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9,
     input wire car_loop_we_s7,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
@@ -308,6 +314,28 @@ module mcd_car_chk #(
       car_vld_s7 && car_sync_slip_s7 |-> car_sync_turn_s7 && car_found_s7 && !car_seen_s7)
   else $error("mcd_car: correlator slip without a confirmed turn");
 
+  // rising symbol of the carrier lock, formed in cycle 7 from C before the symbol
+  // and its hit, against the flags written in cycle 9 from C after it
+  assert property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_coh_s7 |-> car_track_s7)
+  else $error("mcd_car: coherent flag without the tracking flag");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_rise_s7 |-> car_run_s7 && !car_lock_s7)
+  else $error("mcd_car: rising symbol while the carrier lock is set or the loop is held");
+
+  assert property (@(posedge clk) disable iff (!rst_n) $past(
+      car_vld_s7 && car_rise_s7, 2
+  ) |-> car_st_flags_s9 == 4'b1111)
+  else $error("mcd_car: rising symbol without coherent, tracking, agree and carrier lock written");
+
+  c_sync_find_at_rise :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_rise_s7 && car_find_s7 && car_found_s7);
+
+  c_sync_forgotten :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_rise_s7 && !car_find_s7 && car_found_s7);
+
 endmodule
 
 bind mcd_car mcd_car_chk #(
@@ -335,6 +363,17 @@ bind mcd_car mcd_car_chk #(
     .car_sync_turn_s7(car_sync_turn_s7),
     .car_sync_slip_s7(car_sync_slip_s7),
     .car_pend_vld_new_s7(car_pend_vld_new_s7),
+    .car_rise_s7(car_rise_s7),
+    .car_run_s7(car_run_s7),
+    .car_lock_s7(car_lock_s7),
+    .car_track_s7(car_track_s7),
+    .car_coh_s7(car_coh_s7),
+    .car_st_flags_s9({
+      car_st_wdata_s9[CAR_ST_COH],
+      car_st_wdata_s9[CAR_ST_TRACK],
+      car_st_wdata_s9[CAR_ST_AGREE],
+      car_st_wdata_s9[CAR_ST_LOCK]
+    }),
     .car_st_waddr_s9(car_st_waddr_s9),
     .car_loop_we_s7(car_loop_we_s7),
     .car_idx_s0(car_idx_s0),
