@@ -272,6 +272,10 @@ module tb;
   int lock_by;
   int lock_by_word;
   int first_carlock[N];
+  // with the word on, lock waits for a find after the carrier lock, on unturned decisions
+  bit carlock_prev[N];
+  int early_agree[N];
+  int early_total[N];
   // word checks: errors inside a word, words after lock, and the turns at word ends
   int word_errors[N];
   int noisy_words[N];
@@ -363,6 +367,9 @@ module tb;
       lock_tail[c] = 0;
       first_lock[c] = -1;
       first_carlock[c] = -1;
+      carlock_prev[c] = 1'b0;
+      early_agree[c] = 0;
+      early_total[c] = 0;
       word_errors[c] = 0;
       noisy_words[c] = 0;
       agree_lock[c] = 0;
@@ -965,6 +972,13 @@ module tb;
     amb = gen_last_amb(c);
     pos = gen_last_pos(c);
     if (car_carlock && first_carlock[c] < 0) first_carlock[c] = sym_out[c];
+    if (ctl_sync_en[c] && car_lock && !carlock_prev[c])
+      fail($sformatf("channel %0d: lock on the rising symbol of the carrier lock", c));
+    carlock_prev[c] = car_carlock;
+    if (ctl_sync_en[c] && (first_lock[c] >= 0 || car_lock) && early_total[c] < 64 && amb >= 0) begin
+      early_total[c]++;
+      if (amb == 0) early_agree[c]++;
+    end
     if (first_lock[c] >= 0 && amb >= 0) begin
       total_lock[c]++;
       if (amb == 0) agree_lock[c]++;
@@ -1053,6 +1067,8 @@ module tb;
       if (lock_by_word >= 0 && ctl_sync_en[c] &&
           (first_lock[c] < 0 || first_lock[c] >= lock_by_word))
         fail($sformatf("channel %0d: no lock with the word within %0d symbols", c, lock_by_word));
+      if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
+        fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
       if (noisy_words_min >= 0) begin
         $display("channel %0d: %0d words with 1 to 6 errors after lock, %0d of %0d symbols agree",
                  c, noisy_words[c], agree_lock[c], total_lock[c]);
