@@ -15,7 +15,7 @@ the derotated symbols decides the carrier lock, a slip detector follows the
 turn of the constellation itself, and a 32-symbol sync-word correlator
 resolves the M-fold phase ambiguity. The channel reports the carrier lock
 alone and the lock, which with the sync word enabled also requires that the
-word has been found.
+word has been found since the carrier lock was set.
 
 The unit contains two pipelines with fixed latencies. The symbol pipeline runs
 on on-time items and holds the loop, the acquisition sequence, the lock
@@ -433,14 +433,15 @@ sections below.
    * - 4100
      - third lock check, restart when the carrier lock is still clear
 
-The spread of the estimate is that of P16 alone. On the fixed-point model,
-with the same last lag, it was 0.050% of Rs with a largest error of 0.163% in
-160 acquisitions (16 seeds, 5 commit points, offsets of plus and minus 10% of
-Rs). Code 4 pulls in an error of 3 standard deviations (0.15% of Rs) within
-the first two long windows, which code 5 does not do for the largest error.
-By the schedule the carrier lock is set between counts 3071 and 3839, within
-the 4,000-symbol target, and a fourth failed check still leaves the third lock
-check at 4100 before a restart. For 8PSK (E = 2048, B = 2048) the same stages
+The spread of the estimate is that of P16 alone. On the fixed-point model it
+was 0.039% of Rs with a largest error of 0.114% in 160 acquisitions (seeds 1
+to 16, 5 commit points, offsets of plus and minus 10% of Rs). Code 4 pulls in
+an error of 3 standard deviations (0.12% of Rs) within the first two long
+windows. By the schedule the carrier lock is set at the long close 3071, 3327,
+3583 or 3839, within the 4,000-symbol target, when at most three settle
+checks or tracking windows fail. A fourth failure moves it to the close at
+4095, past the target but before the third lock check at 4100, so the channel
+does not restart. For 8PSK (E = 2048, B = 2048) the same stages
 end with the first lock check at 4100, so the carrier lock is set from count
 4100 on and, at 12 dB, before count 4700. The lock time with the sync word
 enabled is given in `Sync-word correlator`_.
@@ -660,10 +661,14 @@ Lock detector
 
 The coherent flag is written at every long window close with run = 1:
 
-   coh = track and C >= 96
+   coh = track and C >= 80
 
 where track is the tracking flag before the symbol, so only a window spent
 wholly in tracking can set it. It is cleared while run is 0 and on a restart.
+A still constellation gives C near 256 (2p - 1), which is about 118 for QPSK
+at Es/N0 6 dB with a spread of about 14 over a window, and noise alone gives
+0 plus or minus 16. The threshold of 80 lies 5 standard deviations above noise
+and about 2.7 below the mean of a locked channel.
 A channel that is not in carrier lock before a symbol is in carrier lock after
 it when all of these hold:
 
@@ -689,13 +694,17 @@ it when all of these hold:
 These are conditions for setting the carrier lock, never for holding it. A
 channel in carrier lock stays in it through hitless steps, drift and a total
 frequency past the range until one of the rules of `Loss of lock`_ drops it.
-car_carlock is the carrier lock flag after the symbol. The lock of the symbol
-is
+car_carlock is the carrier lock flag after the symbol. The symbol at which
+the carrier lock is set (carrier lock clear before it and set after it) is the
+rising symbol. The lock of the symbol is
 
-   car_lock = carlock' and (found' or not sync_en)
+   car_lock = carlock' and (found or not sync_en)
 
-where carlock' and found' are the flags after the symbol and sync_en is the
-active MODE.SYNC_EN. The lock checks, the miss count, the slip detector and
+where carlock' is the carrier lock flag after the symbol, found is the found
+flag before the symbol, taken as clear on the rising symbol, and sync_en is
+the active MODE.SYNC_EN. The symbol that completes a find is derotated before
+its turn takes effect, so it still shows car_lock clear and the next symbol is
+the first one with car_lock. The lock checks, the miss count, the slip detector and
 the rules of `Loss of lock`_ use the carrier lock alone. mcd_demap forwards
 car_lock to STATUS.LOCK and TUSER, and car_carlock to STATUS.CARLOCK.
 
@@ -824,10 +833,15 @@ word is found when c_r* >= T, where T is the active threshold (MODE.T, 17 to
 32). A find clears the fill count. Without a find the fill count stays at 31,
 so the correlator compares every symbol until the word is found.
 
-Each channel keeps a found flag (set by the first find since the loop
-started), the seen flag of the slip detector and a pending rotation (a valid
-flag and a rotation). Found and the pending rotation are cleared on a restart
-and while run is 0. A find acts by the first rule that applies:
+Each channel keeps a found flag (set by a find), the seen flag of the slip detector and a pending rotation (a valid
+flag and a rotation). Found and the pending rotation are cleared on a
+restart, while run is 0 and on the rising symbol of the carrier lock (see
+`Lock detector`_). Before the carrier lock the correlator can find the word
+while the loop still turns the constellation, and the slip detector does not
+run then, so an earlier find says nothing about the phase at lock. On the
+rising symbol the rules below therefore read found and the pending rotation as
+clear. A find on that symbol acts as the first find, and without a find both
+are written clear. A find acts by the first rule that applies:
 
 .. list-table::
    :header-rows: 1
@@ -867,7 +881,8 @@ on, its LLRs and the decisions behind the equalizer error are turned by
 count of 0 after a find keeps a window with decisions from before the turn
 from being compared.
 
-The first find sets the phase. After it a find under a nonzero rotation turns
+The first find sets the phase, and the first find after the carrier lock is
+set does so again without counting a slip. After it a find under a nonzero rotation turns
 the channel only when the slip detector has seen a turn since the last turn
 of the correlator, or when the next find confirms the same rotation. A single
 find under a wrong rotation, false or not, is ignored.
@@ -885,10 +900,10 @@ rotation in most frames.
 Lock time with the word
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-With the sync word enabled LOCK is set at the first symbol at which both the
-carrier lock and found hold. Found can be set before the carrier lock, so the
-lock time is at most the carrier lock time plus the frames needed to find the
-word after it. At QPSK Es/N0 6 dB, T = 30 and a frame of 256 symbols a frame
+With the sync word enabled LOCK is set on the symbol after the first find
+that completes on or after the rising symbol of the carrier lock, so the lock
+time is the carrier lock time plus the frames needed to find the word after
+it. At QPSK Es/N0 6 dB, T = 30 and a frame of 256 symbols a frame
 misses the word with a probability of about 0.18, and six frames in a row
 miss it with a probability of about 3 x 10^-5. The stated bound is LOCK by
 symbol 5,536 of the acquisition (4,000 + 6 frames).
@@ -974,7 +989,8 @@ The double-precision model applies the gear shift, the coherent measure, the
 lock detector and the slip detector as written, with F / 2^16 in place of
 F[47:16], tan(pi/2M) in place of K/256 in the hit test and tan(pi/8) in place
 of 53/128 in the octant test. The sums, counts, windows and thresholds are
-integers in both forms.
+integers in both forms. The frequency estimator is computed with exact angles
+and unit phasors, with no floor in f >>> s and no wrap of the sums.
 
 Feedback to mcd_eq
 ------------------
@@ -1060,13 +1076,14 @@ and return data in the next.
        index
      - iterations 8 and 9, read history context
    * - 7
-     - outcome selected by the decision index, loop update with J, write of
-       phase and F, Q selection, hit test, matches of the history under
-       every rotation in two groups
+     - hit test, agree and range flags, rising symbol of the carrier lock,
+       outcome selected by the decision index, loop update with J, write of
+       phase and F, Q selection, matches of the history under every rotation
+       in two groups
      - angle differences, write history context
    * - 8
-     - hit terms, window sums, Q - x, agree and range flags, settle
-       difference, counts of entries 1 to 31 for the next symbol
+     - hit terms, window sums, Q - x, settle difference, counts of entries 1
+       to 31 for the next symbol
      - phasor tables, read sum context
    * - 9
      - track', carrier lock, lock, slip and restart decisions, write of
@@ -1098,7 +1115,16 @@ correlator: whether the word is found, r*, the turn, the slip and the pending
 rotation. Entry 0 adds one to exactly one rotation, so c_r* is the largest
 count plus one when that rotation holds it, and the tie rule decides when it
 comes within one. Cycle 7 selects the outcome by the decision index and adds
-J to the phase. The counts are formed with the word, T and modulation of the
+J to the phase.
+
+The carrier lock is decided in cycle 9, but a find on its rising symbol turns
+the phase written in cycle 7, so the rising symbol is formed in cycle 7 as
+well. The coherent flag can only be set while the tracking flag is already
+set, and C at a long close differs from C before the symbol by the symbol's
+own term, so the hit test of cycle 7 selects between C >= 79 and C >= 81 on
+the value read. The agree and range flags are formed in cycle 7 against both
+bounds, without an absolute value. J only changes the top m bits of the
+phase, so the late select reaches a 3-bit sum at the end of the update. The counts are formed with the word, T and modulation of the
 symbol that writes them. A token without flush leaves all three unchanged,
 because a commit that changes any of them flushes, and a flush zeroes the
 counts read. The
@@ -1330,4 +1356,12 @@ the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
 symbol add up to 31, that a turn comes only with a find under a nonzero
 rotation, that a counted slip of the correlator is a confirmed turn, and that
-car_lock is never set without car_carlock.
+car_lock is never set without car_carlock. For the rising symbol it asserts
+that the coherent flag is never set without the tracking flag, and that a
+rising symbol formed in cycle 7 comes with run set and the carrier lock clear
+before it and writes the coherent, tracking, agree and carrier lock flags in
+cycle 9.
+
+On every channel with the word on, the testbench also checks that car_lock is
+never set on the rising symbol of car_carlock and that at least half of the
+64 symbols from the first car_lock on carry the sent points themselves.
