@@ -1338,6 +1338,13 @@ the derotated symbols with the sent points.
        one word that turns the decisions back after a slip of the detector
        without car_slip on its last symbol, the sent points themselves over
        symbols 12000 to 12999
+   * - car_sync_rise
+     - BPSK and QPSK at 20 dB, a word every 256 symbols ending on the long
+       closes, T = 30, the carrier phase stepped by 1 to M - 1 sectors at
+       symbol 2900, after the last find before the carrier lock
+     - bit-exact, car_carlock within 4000 symbols and car_lock by symbol
+       3073 (a find on the rising symbol at 3071 turns at once), no slip, the
+       sent points themselves over symbols 3200 to 5999
    * - car_sync_t32
      - every modulation at 25 dB, the reset word at T = 32 every 256
        symbols, the 31 data symbols before each word equal to its first 31

@@ -330,7 +330,7 @@ module mcd_car_chk #(
 
   c_sync_find_at_rise :
   cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_rise_s7 && car_find_s7 && car_found_s7);
+      car_vld_s7 && car_rise_s7 && car_sync_turn_s7 && car_found_s7 && !car_seen_s7);
 
   c_sync_forgotten :
   cover property (@(posedge clk) disable iff (!rst_n)

@@ -19,6 +19,7 @@ typedef struct {
   double sigma;
   uint32_t sync;
   int sync_period;
+  int sync_shift;
   /* data before each word repeating its first 31 symbols, and one stray copy */
   int lead;
   int lead_rot;
@@ -126,6 +127,9 @@ void gen_set_sync(int ch, int word, int period) {
   gen_ch[ch].sync_period = period;
 }
 
+/* moves the frames later by shift symbols */
+void gen_set_sync_shift(int ch, int shift) { gen_ch[ch].sync_shift = shift; }
+
 void gen_set_lead(int ch, int rot) {
   gen_ch[ch].lead = 1;
   gen_ch[ch].lead_rot = rot;
@@ -161,7 +165,7 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
     int m = gen_order(g->mod);
     int k = gen_rand(m);
     if (g->sync_period > 0) {
-      long pos = g->sent_count % g->sync_period;
+      long pos = (g->sent_count + g->sync_shift) % g->sync_period;
       long lead_pos = pos - (g->sync_period - 31);
       long stray_pos = g->sent_count - g->stray_at;
       if (pos < 32) k = ((g->sync >> (31 - pos)) & 1) ? m / 2 : 0;
@@ -223,7 +227,7 @@ void gen_check(int ch, int yi, int yq, int measure) {
   int amb = (int)lround(remainder(ang, 2.0 * M_PI) / step);
   amb = ((amb % m) + m) % m;
   g->last_amb = amb;
-  if (g->sync_period > 0) g->last_pos = (int)(src % g->sync_period);
+  if (g->sync_period > 0) g->last_pos = (int)((src + g->sync_shift) % g->sync_period);
   if (!measure) {
     g->ambiguity_known = 0;
     return;

@@ -92,6 +92,10 @@ module tb;
   import "DPI-C" function int gen_ambiguity(input int ch);
   import "DPI-C" function int gen_last_amb(input int ch);
   import "DPI-C" function int gen_last_pos(input int ch);
+  import "DPI-C" function void gen_set_sync_shift(
+    input int ch,
+    input int shift
+  );
   import "DPI-C" function void gen_set_lead(
     input int ch,
     input int rot
@@ -657,6 +661,25 @@ module tb;
       end
       measure_lo[0] = 7000;
       measure_hi[0] = 8000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_rise") begin
+      // words end on long closes, so one ends on the rising symbol of the carrier lock at 3071,
+      // after a sector step that leaves the earlier find on the wrong rotation
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      lock_by = 4000;
+      lock_by_word = 3073;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        channel_on(c, mod, 20.0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8684);
+        word_on(c, 30, 256);
+        gen_set_sync_shift(c, 48);
+        phase_step_at[c]  = 2900;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 3200;
+      measure_hi[0] = 6000;
       limit_deg = 5.0;
     end else if (test == "car_sync_seen") begin
       // slips that the detector counts are turned back at the next find without a count
