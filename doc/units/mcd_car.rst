@@ -1162,8 +1162,9 @@ one with an effective flush, and the checker exempts exactly those.
 
 The group delay is zero symbols. An absorbed item produces no output.
 
-Cycles 1 to 5 of the symbol pipeline are mcd_car_front, and cycles 8 and 9
-with the output registers are mcd_car_lock. The coarse word W of an estimate
+Cycles 1 to 5 of the symbol pipeline are mcd_car_front. The hit test, the
+agree and range flags and the rising symbol of cycle 7, and cycles 8 and 9
+with the output registers, are mcd_car_lock. The coarse word W of an estimate
 is formed by mcd_car_word. The derotator of cycles 3 and 4 is mcd_car_rot,
 the decision and phase detector of cycles 5 and 6 is mcd_car_pd, the
 estimator pipeline is mcd_car_est with two instances of mcd_car_cordic and
