@@ -281,3 +281,66 @@ the same way and gave these rows.
        1,984 symbols of each other, or the loss-of-lock rule, drop LOCK.
        Isolated slips keep it, and the sync word re-resolves the phase.
      - car_slip, car_slip_sync; slip_detect, phase_noise_8psk
+
+Review of the lock-target amendment
+-----------------------------------
+
+The amendment that doubles the estimator lag at every step and gives the
+sync-word correlator a match threshold T, with LOCK taken from the carrier
+lock and a found word, was reviewed in the same way and gave these rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 4 40 8 30 18
+
+   * - No.
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1
+     - A lag-2 step alone only halves the missed lock targets. The step from
+       lag 4 to lag 16 has the same margin as the step from lag 1 to lag 4,
+       about 2.8 standard deviations at QPSK Es/N0 6 dB, so about one
+       acquisition in 180 keeps a coarse word 1.56% of Rs off, 15 times what
+       the tracking loop holds.
+     - high
+     - The lag doubles at every step (1, 2, 4, 8 and 16), which raises the
+       margin of every step by a factor of 1.84. The time table of the
+       acquisition is restated for the new counts.
+     - lock_sweep_qpsk_6db; make lock-sweep (1,600 acquisitions, seeds 1 to
+       160)
+   * - S2
+     - With the word in LOCK the lock time follows the frame period, which no
+       T bounds. With a word every 4,096 symbols LOCK comes after 4,096
+       symbols at any T, and three failed lock checks restart an acquisition
+       whose carrier is locked.
+     - high
+     - A missing word never fails a lock check or restarts acquisition.
+       STATUS[13] reports the carrier lock alone, and with MODE.SYNC_EN set
+       LOCK is the carrier lock and a found word. The lock time with the
+       word is the carrier lock time plus the frames needed at T, stated as
+       LOCK by symbol 5,536 at QPSK 6 dB, T = 30 and a frame of 256 symbols.
+     - lock_sweep_qpsk_6db_sync; lock_qpsk_6db at seeds 1 to 4
+   * - S3
+     - A false find inverts a locked BPSK channel. Random BPSK data matches
+       the word under the inverted rotation with a probability of 2^-32 per
+       symbol at T = 32 and 1.2e-7 at T = 30. Each such find would turn every
+       LLR by pi and count a slip until the next word turned the channel back.
+     - high
+     - After the first find, a find under a nonzero rotation turns the channel
+       only when the slip detector has seen a turn or the next find confirms
+       the same rotation. Any other find is ignored. The rate of the
+       confirmed false turns that remain is given per modulation, T and frame
+       length in the mcd_car specification, section "Sync-word correlator".
+     - sync_false_find
+   * - S4
+     - The word overlaps itself and is found early. With 0x0F0F0F0F at
+       T = 28, all 28 word entries of the window four symbols before the end
+       of the word match under the rotation by M/2, so most frames are found
+       early under a wrong rotation.
+     - high
+     - Admission refuses a word and T whose overlap with itself at some shift
+       reaches T (refusal reason 5). The mcd_car specification gives the
+       early-find probability per frame of the reset word.
+     - sync_overlap; ctl_overlap, ctl_overlap_order
