@@ -348,6 +348,7 @@ typedef struct {
   int kind;
   int frame;
   int sync_t;
+  int rolloff;
 } lock_sweep_t;
 
 typedef struct {
@@ -371,10 +372,9 @@ typedef struct {
 #define SWEEP_LAG_LO 48
 #define SWEEP_LAG_HI 8
 
-/* 20 Msym/s at R 4 and 5 samples per symbol, roll-off 0.20, as the top-level carrier plans */
+/* 20 Msym/s at R 4 and 5 samples per symbol, as the top-level carrier plans */
 #define SWEEP_CIC_R 4
 #define SWEEP_SPS 5.0
-#define SWEEP_ROLLOFF 20
 #define SWEEP_FREQ_HZ (-120e6)
 
 typedef struct {
@@ -488,7 +488,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
   mcd_regs_reset(&regs);
   regs.freq = (uint32_t)(int64_t)floor(SWEEP_FREQ_HZ / MCD_M_FS * 4294967296.0 + 0.5);
   regs.decim = MCD_DECIM_VAL(SWEEP_CIC_R, 0, MCD_SPS_Q16(SWEEP_SPS));
-  regs.mode = MCD_MODE_VAL_T(sw->mod, SWEEP_ROLLOFF, 0, sw->frame != 0, sw->sync_t, 0);
+  regs.mode = MCD_MODE_VAL_T(sw->mod, sw->rolloff, 0, sw->frame != 0, sw->sync_t, 0);
   mcd_cfg_t cfg;
   mcd_cfg_decode(&regs, &cfg);
 
@@ -606,10 +606,11 @@ static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tal
 
 /* the bound of LOCK with the word on is the carrier lock bound plus six frames of 256 symbols */
 static const lock_sweep_t sweeps[] = {
-    {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
-    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 5536, 16, MCD_M_KIND_FIXED, 256, 30},
-    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
-    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET},
+    {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 5536, 16, MCD_M_KIND_FIXED, 256, 30, 20},
+    {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_sweep_qpsk_6db_ro05", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 5},
 };
 
 static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
@@ -622,9 +623,9 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
     lock_sweep_run(&sw, seed, &t);
     double cpu = (double)(clock() - start) / CLOCKS_PER_SEC;
     printf("%s: %d acquisitions at Es/N0 %.1f dB from +%.1f%% and -%.1f%% of Rs, seeds %llu to %llu, "
-           "%d commit points, sync word %s\n",
+           "%d commit points, roll-off 0.%02d, sync word %s\n",
            sw.name, t.acquisitions, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, (unsigned long long)seed,
-           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.frame ? "on" : "off");
+           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.rolloff, sw.frame ? "on" : "off");
     if (sw.frame)
       printf("%s: frame of %d symbols, T = %d, carrier lock by symbol %d %d, latest carrier lock symbol %d, "
              "longest wait for the word %d symbols, turned by the word after LOCK %d\n",
@@ -641,9 +642,9 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
 
 /* lowest es/n0 at which every acquisition of a short sweep sets and holds LOCK, in 0.5 dB steps down */
 static const lock_sweep_t floors[] = {
-    {"lock_floor_bpsk", MCD_M_MOD_BPSK, 4.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
-    {"lock_floor_qpsk", MCD_M_MOD_QPSK, 8.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
-    {"lock_floor_8psk", MCD_M_MOD_8PSK, 14.0, 0.08, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET},
+    {"lock_floor_bpsk", MCD_M_MOD_BPSK, 4.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_floor_qpsk", MCD_M_MOD_QPSK, 8.0, 0.10, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_floor_8psk", MCD_M_MOD_8PSK, 14.0, 0.08, 16000, 16000, 8, MCD_M_KIND_DOUBLE, 0, MCD_SYNC_T_RESET, 20},
 };
 
 static int lock_floor_test(const char *name, uint64_t seed) {
