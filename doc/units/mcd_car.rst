@@ -386,14 +386,85 @@ offset, because the matched filter is still centred on zero while the sums
 are taken and cuts the band edge of the offset signal. For the fixed-point
 chain sigma is taken as 0.28 rad (1.1% of Rs at lag 1), the spread at which
 the lag-1 estimate lands 3.4% of Rs off in about one acquisition in 400.
-Each step then has a margin of 5.0 standard deviations (6.7 in the
-simulation), and the four steps together pick a wrong candidate in about
-2 x 10^-6 of the acquisitions.
+Each step then has a margin of 5.0 standard deviations (6.4 in the
+simulation below). The angle errors have heavier tails than a normal
+distribution, so a margin in standard deviations overstates how rarely a step
+fails.
 
 The first step, from A to P1, needs A within Rs/(2M) of the offset (12.5% of
 Rs for QPSK). In the same simulation (800 acquisitions at plus and minus 10%
 of Rs) A read 8.3% of Rs with a standard deviation of 1.9% of Rs, so that
 step has a margin of about 5.7 standard deviations.
+
+Margins in simulation
+~~~~~~~~~~~~~~~~~~~~~
+
+The margins below come from a floating-point simulation of the hard-limited
+fourth-power sums at QPSK Es/N0 6 dB over 1,024 on-time symbols. It uses
+symbol-spaced samples with AWGN at exact symbol timing, first without
+intersymbol interference and then behind root-raised-cosine shaping and a
+matched filter centred on zero with the carrier 10% of Rs off. It leaves out
+the timing loop, the fixed-point angles and the first step from A. The margin
+of the step from lag D to lag D' is pi over the standard deviation of
+(D'/D) e_D - e_D', where e_D is the angle error of P_D.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal at the estimator
+     - Acquisitions
+     - Angle error of each lag (rms)
+     - Margin per step, lags 1, 2, 4, 8, 16
+     - Margin per step, lags 1, 4, 16
+     - Wrong picks per 10,000, lags 1, 2, 4, 8, 16
+     - Wrong picks per 10,000, lags 1, 4, 16
+   * - no intersymbol interference
+     - 100,000
+     - 0.156 rad
+     - 9.0
+     - 4.9
+     - 0
+     - 1.0
+   * - roll-off 0.35, 10% offset
+     - 10,000
+     - 0.184 rad
+     - 7.6
+     - 4.1
+     - 0
+     - 13
+   * - roll-off 0.20, 10% offset
+     - 60,000
+     - 0.217 rad
+     - 6.4 to 6.5
+     - 3.5
+     - 1.7
+     - 40
+   * - roll-off 0.05, 10% offset
+     - 10,000
+     - 0.42 rad (lag 1) to 0.48 rad (lag 16)
+     - 3.0 to 3.3
+     - 1.8
+     - 365
+     - 1,394
+
+The angle error is about the same at every lag and nearly uncorrelated between
+lags, so doubling the lag raises the margin of every step by a factor of
+sqrt(17/5) = 1.84. The errors have heavier tails than a normal distribution,
+and a margin in standard deviations overstates how rarely a step fails. At
+roll-off 0.20 one of the lag angles was more than 80 degrees off (over 6
+standard deviations) in 16 of 60,000 acquisitions, and 10 of these ended on a
+wrong candidate with the doubled lags, where a normal distribution predicts
+fewer than 10^-9 per step. The steps of four picked wrong in about one
+acquisition in 250 there, close to the 4 in 1,600 that make lock-sweep found
+with those lags on the fixed-point model. At roll-off 0.05 the matched filter
+cuts so much of the offset signal that even the doubled lags pick a wrong
+candidate in about 3.7% of the acquisitions at a 10% offset.
+
+On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
+(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327. At roll-off 0.05
+136 of 160 acquisitions had LOCK by symbol 4,000 (lock_sweep_qpsk_6db_ro05,
+seeds 1 to 16), and the others locked after a restart, so the lock target is
+missed at that roll-off.
 
 Time table
 ~~~~~~~~~~
@@ -770,16 +841,16 @@ rotation at the symbol error rate above over the 4,000 symbols after it.
      - Every acquisition locked by symbol 4,000 (8PSK 4,700) down to
      - Run
    * - BPSK
-     - -1.0 dB
+     - -1.5 dB
      - -0.5 dB
      - model_test 1 lock_floor_bpsk
    * - QPSK
      - 5.0 dB
-     - 6.0 dB
+     - 5.5 dB
      - model_test 1 lock_floor_qpsk
    * - 8PSK
      - 11.0 dB
-     - 12.0 dB
+     - 11.5 dB
      - model_test 1 lock_floor_8psk
 
 Loss of lock
@@ -903,10 +974,466 @@ Lock time with the word
 With the sync word enabled LOCK is set on the symbol after the first find
 that completes on or after the rising symbol of the carrier lock, so the lock
 time is the carrier lock time plus the frames needed to find the word after
-it. At QPSK Es/N0 6 dB, T = 30 and a frame of 256 symbols a frame
-misses the word with a probability of about 0.18, and six frames in a row
-miss it with a probability of about 3 x 10^-5. The stated bound is LOCK by
-symbol 5,536 of the acquisition (4,000 + 6 frames).
+it. The statistics below give the frames needed, the false and early finds
+and the choice of T.
+
+False finds on random data
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+On random data every entry matches exactly one rotation, so the counts c_0 to
+c_(M-1) of a window follow a multinomial distribution over 32 entries with
+probability 1/M each. Because T is at least 17, no two rotations can reach T
+in the same window, and a window is found under a given rotation with
+probability
+
+   p_T = sum over k = T to 32 of C(32, k) (1/M)^k (1 - 1/M)^(32 - k)
+
+A channel in lock therefore finds a window of random data under a nonzero
+rotation with probability (M - 1) p_T, and under any rotation with M p_T.
+
+With the word every L symbols and found in every frame, a frame holds L - 63
+windows of random data that are compared, because the 31 windows after a find
+are skipped and the 31 windows before the end of the next word contain part
+of it. A single false find under a nonzero rotation only sets the pending
+rotation. A confirmed false turn takes two finds under the same nonzero
+rotation with no other find between them. It turns the channel and counts a
+slip, and the channel stays turned until the true word has been found twice
+under the new rotation, which turns it back and counts a second slip. The
+tables give the probabilities per symbol and the mean time between these
+events at 40 Msym/s, including the finds in the windows that overlap the
+word. The times grow in proportion as the symbol rate falls. For frames well
+above 63 symbols, the time between confirmed false turns also falls in
+proportion as the frame grows, because both finds must fall between two true
+words.
+
+.. list-table:: BPSK
+   :header-rows: 1
+
+   * - T
+     - Per symbol, nonzero rotation
+     - Per symbol, any rotation
+     - Single false finds, L = 256
+     - Single false finds, L = 4,096
+     - Confirmed false turns, L = 256
+     - Confirmed false turns, L = 4,096
+   * - 26
+     - 2.7e-4
+     - 5.4e-4
+     - 0.12 ms
+     - 0.096 ms
+     - 5.9 ms
+     - 0.41 ms
+   * - 27
+     - 5.7e-5
+     - 1.1e-4
+     - 0.57 ms
+     - 0.45 ms
+     - 0.13 s
+     - 4.9 ms
+   * - 28
+     - 9.7e-6
+     - 1.9e-5
+     - 3.3 ms
+     - 2.6 ms
+     - 4.5 s
+     - 0.14 s
+   * - 29
+     - 1.3e-6
+     - 2.6e-6
+     - 25 ms
+     - 20 ms
+     - 4.3 min
+     - 7.8 s
+   * - 30 (reset)
+     - 1.2e-7
+     - 2.5e-7
+     - 0.26 s
+     - 0.21 s
+     - 8 h
+     - 14 min
+   * - 31
+     - 7.7e-9
+     - 1.5e-8
+     - 4.2 s
+     - 3.3 s
+     - 88 days
+     - 2.5 days
+   * - 32
+     - 2.3e-10
+     - 4.7e-10
+     - 2.3 min
+     - 1.8 min
+     - 270 years
+     - 7.5 years
+
+.. list-table:: QPSK
+   :header-rows: 1
+
+   * - T
+     - Per symbol, nonzero rotation
+     - Per symbol, any rotation
+     - Single false finds, L = 256
+     - Single false finds, L = 4,096
+     - Confirmed false turns, L = 256
+     - Confirmed false turns, L = 4,096
+   * - 26
+     - 1.2e-10
+     - 1.5e-10
+     - 4.3 min
+     - 3.6 min
+     - 1,800 years
+     - 88 years
+   * - 27
+     - 8.5e-12
+     - 1.1e-11
+     - 1 h
+     - 50 min
+     - 420,000 years
+     - 17,000 years
+   * - 28
+     - 5.0e-13
+     - 6.6e-13
+     - 17 h
+     - 14 h
+     - over 10^6 years
+     - over 10^6 years
+   * - 29
+     - 2.3e-14
+     - 3.0e-14
+     - 16 days
+     - 13 days
+     - over 10^6 years
+     - over 10^6 years
+   * - 30 (reset)
+     - 7.4e-16
+     - 9.9e-16
+     - 1.4 years
+     - 1.1 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 31
+     - 1.6e-17
+     - 2.1e-17
+     - 65 years
+     - 51 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 32
+     - 1.6e-19
+     - 2.2e-19
+     - 6,400 years
+     - 4,900 years
+     - over 10^6 years
+     - over 10^6 years
+
+.. list-table:: 8PSK
+   :header-rows: 1
+
+   * - T
+     - Per symbol, nonzero rotation
+     - Per symbol, any rotation
+     - Single false finds, L = 256
+     - Single false finds, L = 4,096
+     - Confirmed false turns, L = 256
+     - Confirmed false turns, L = 4,096
+   * - 26
+     - 9.7e-18
+     - 1.1e-17
+     - 20 years
+     - 68 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 27
+     - 3.1e-19
+     - 3.5e-19
+     - 1,500 years
+     - 2,500 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 28
+     - 7.8e-21
+     - 8.9e-21
+     - 100,000 years
+     - 100,000 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 29
+     - 1.5e-22
+     - 1.7e-22
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 30 (reset)
+     - 2.2e-24
+     - 2.5e-24
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 31
+     - 2.0e-26
+     - 2.3e-26
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+   * - 32
+     - 8.8e-29
+     - 1.0e-28
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+     - over 10^6 years
+
+The tables assume that every true word is found. When the word is found with
+probability P per frame, a pending rotation survives the frames whose word is
+missed, and confirmed false turns come about 2/P - 1 times as often, or
+somewhat more often because the windows after a missed word are compared too.
+Where a confirmed false turn comes more often than once a second, the
+channel is turned for part of the time, and the simulated rate was up to a
+fifth lower than the table.
+
+All figures of this section are closed-form results from the binomial
+distribution of the counts. A simulation of the counting rule, on symbol
+streams with the word every L symbols and with decisions through AWGN where
+the symbol error rate enters, agreed with every figure that it could reach to
+within its statistical error.
+
+Early finds
+~~~~~~~~~~~
+
+The window that ends s symbols before the end of the word contains 32 - s word
+entries and s random ones. Under the rotation of the word its word entries
+give a_s matches, and under the rotation by M/2 they give n_s, with a_s and
+n_s as in the overlap of refusal reason 5 (Interface specification, section
+"Channel registers"). Any other rotation is matched by random entries alone.
+Admission refuses a word whose overlap reaches T, because without decision
+errors that word reaches T at the shift of its overlap in every frame,
+whatever the random entries. Without the check, 0x0F0F0F0F (n_4 = 28) at
+T = 28 would be found four symbols early under the rotation by pi in 89% of
+QPSK frames and earlier under the true rotation in the rest, and never in its
+place. Two such frames in a row turn a locked channel by pi.
+
+Below the overlap an early find needs enough random entries to match. The
+table gives the early-find probability per frame of the reset word
+0x1ACFFC1D (overlap 20 at s = 1, accepted for T from 21 to 32) with decisions
+free of errors. An early find under the true rotation costs the word of that
+frame, because the fill count restarts and the window at the end of the word
+is not compared. An early find under another rotation acts as a false find.
+
+.. list-table::
+   :header-rows: 1
+
+   * - T
+     - BPSK, true rotation
+     - BPSK, rotation by pi
+     - QPSK, true rotation
+     - QPSK, other rotations
+     - 8PSK, true rotation
+     - 8PSK, other rotations
+   * - 26
+     - 3.9e-3
+     - 2.1e-3
+     - 2.4e-8
+     - 2.7e-9
+     - 6.2e-14
+     - 8.4e-15
+   * - 27
+     - 7.9e-4
+     - 4.0e-4
+     - 1.7e-9
+     - 1.4e-10
+     - 1.9e-15
+     - 7.8e-17
+   * - 28
+     - 1.2e-4
+     - 6.0e-5
+     - 9.1e-11
+     - 6.4e-12
+     - 4.3e-17
+     - 4.9e-19
+   * - 29
+     - 1.3e-5
+     - 6.9e-6
+     - 3.5e-12
+     - 2.4e-13
+     - 6.7e-19
+     - 8.1e-21
+   * - 30 (reset)
+     - 9.4e-7
+     - 5.4e-7
+     - 8.2e-14
+     - 6.1e-15
+     - 6.4e-21
+     - 8.6e-23
+   * - 31
+     - 3.1e-8
+     - 2.5e-8
+     - 8.9e-16
+     - 8.1e-17
+     - 2.6e-23
+     - 4.4e-25
+   * - 32
+     - 0
+     - 4.7e-10
+     - 0
+     - 2.2e-19
+     - 0
+     - 1.0e-28
+
+Find probability per frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under its own rotation the count at the end of the word is 32 minus the
+number of decision errors among the 32 word symbols, so the word is found in
+its place with probability
+
+   P = sum over k = 0 to 32 - T of C(32, k) Ps^k (1 - Ps)^(32 - k)
+
+where Ps is the symbol error rate. The table takes Ps as the theoretical
+symbol error rate of coherent M-PSK in AWGN, with errors independent from
+symbol to symbol. It gives P near the lowest Es/N0 at which LOCK is set and held
+(see `Lock threshold`_, BPSK at -1.0 dB against a floor of -1.5 dB) and at
+QPSK 6 dB. A loop that is still settling, phase
+noise and the equalizer raise the error rate and correlate the errors, which
+lowers P. Early finds of the reset word change these figures by less than
+0.001.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0
+     - Ps
+     - T = 28
+     - T = 29
+     - T = 30
+     - T = 31
+     - T = 32
+   * - BPSK
+     - -1.0 dB
+     - 0.1038
+     - 0.766
+     - 0.572
+     - 0.341
+     - 0.141
+     - 0.030
+   * - QPSK
+     - 5.0 dB
+     - 0.0739
+     - 0.916
+     - 0.791
+     - 0.575
+     - 0.304
+     - 0.086
+   * - QPSK
+     - 6.0 dB
+     - 0.0455
+     - 0.986
+     - 0.944
+     - 0.823
+     - 0.569
+     - 0.225
+   * - 8PSK
+     - 11.0 dB
+     - 0.0548
+     - 0.971
+     - 0.904
+     - 0.745
+     - 0.470
+     - 0.165
+
+Frames needed for the word
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The words of different frames are found independently, so k frames in a row
+miss the word with probability (1 - P)^k, and LOCK is set within the carrier
+lock time plus k frames except with that probability. At QPSK 6 dB, T = 30
+and L = 256, P is 0.823 and six frames in a row miss with probability
+3.1e-5, which gives the bound of LOCK by symbol 5,536 (4,000 plus six frames
+of 256 symbols). The bound depends on the symbol error rate after the carrier
+lock. At 5.3% (the theoretical rate at 5.7 dB) six frames miss with
+probability 2.0e-4, and at 6.0% with 7.4e-4. The sweep
+lock_sweep_qpsk_6db_sync measures the bound.
+
+The table gives the number of frames k at which (1 - P)^k falls below 10^-4,
+at the same Es/N0 as above.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0
+     - T = 26
+     - T = 27
+     - T = 28
+     - T = 29
+     - T = 30
+     - T = 31
+     - T = 32
+   * - BPSK
+     - -1.0 dB
+     - 3
+     - 5
+     - 7
+     - 11
+     - 23
+     - 61
+     - 303
+   * - QPSK
+     - 5.0 dB
+     - 2
+     - 3
+     - 4
+     - 6
+     - 11
+     - 26
+     - 103
+   * - QPSK
+     - 6.0 dB
+     - 2
+     - 2
+     - 3
+     - 4
+     - 6
+     - 11
+     - 37
+   * - 8PSK
+     - 11.0 dB
+     - 2
+     - 2
+     - 3
+     - 4
+     - 7
+     - 15
+     - 52
+
+Choosing T
+~~~~~~~~~~
+
+T must exceed the overlap of the word. Above that, a lower T finds the word
+in more frames, and a higher T makes false finds rarer, so the lowest T at
+which confirmed false turns are rare enough for the link gives the shortest
+lock time.
+
+For QPSK and 8PSK, random data matches the word so rarely that T from 26 to
+28 keeps confirmed false turns rarer than once in 80 years at 40 Msym/s with
+frames of up to 4,096 symbols. At T = 28 the word is found in 92% (QPSK) and
+97% (8PSK) of the frames at the Es/N0 of the table above, and at T = 26 in more
+than 99%.
+
+For BPSK, random data sets the lower limit of T. At 40 Msym/s and T = 30 a
+confirmed false turn comes about every 8 hours with frames of 256 symbols and
+every 14 minutes with frames of 4,096, and each one leaves the channel turned
+by pi for up to two frames. T = 31 makes this 88 days with frames of 256,
+and T = 32 makes it 270 years with frames of 256 and 7.5 years with frames of
+4,096. The cost is a low find probability near the BPSK lock floor. At -1 dB
+and T = 32 the word is found in 3% of the frames, so about 300 frames are
+needed for a miss below 10^-4, and P rises to 0.48 at 3 dB and 0.93 at 6 dB.
+
+The reset value of 30 meets the stated QPSK bound and suits 8PSK. A BPSK
+channel at a high symbol rate should be given T = 31 or 32.
 
 Slip detector
 -------------
