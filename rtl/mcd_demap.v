@@ -8,6 +8,7 @@ module mcd_demap #(
     car_i,
     car_q,
     car_lock,
+    car_carlock,
     car_track,
     car_slip,
     ctl_mod,
@@ -15,6 +16,7 @@ module mcd_demap #(
     demap_hdr,
     demap_llr,
     demap_lock,
+    demap_carlock,
     demap_track,
     demap_slip,
     demap_mer_vld,
@@ -34,6 +36,7 @@ module mcd_demap #(
   input wire [MCD_SW-1:0] car_i;
   input wire [MCD_SW-1:0] car_q;
   input wire car_lock;
+  input wire car_carlock;
   input wire car_track;
   input wire car_slip;
 
@@ -45,6 +48,7 @@ module mcd_demap #(
   output wire [MCD_HDR_W-1:0] demap_hdr;
   output wire [MCD_LLR_WORD_W-1:0] demap_llr;
   output wire demap_lock;
+  output wire demap_carlock;
   output wire demap_track;
   output wire demap_slip;
 
@@ -80,6 +84,15 @@ module mcd_demap #(
           ctl_mod[demap_idx_s0*MCD_MOD_W+:MCD_MOD_W];
     end
   end
+
+  // carrier lock, delayed as the flags of the item
+  reg [DEMAP_LATENCY-1:0] demap_carlock_dly;
+
+  always @(posedge clk) begin
+    demap_carlock_dly <= {demap_carlock_dly[DEMAP_LATENCY-2:0], car_carlock};
+  end
+
+  assign demap_carlock = demap_carlock_dly[DEMAP_LATENCY-1];
 
   // symbol rounded to z
   localparam signed [MCD_SW:0] Z_HALF = 1 <<< (DEMAP_Y_SHIFT - 1);

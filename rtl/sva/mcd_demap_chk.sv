@@ -9,7 +9,10 @@ module mcd_demap_chk #(
     input wire demap_vld,
     input wire [12:0] demap_hdr,
     input wire [17:0] demap_llr,
+    input wire car_lock,
+    input wire car_carlock,
     input wire demap_lock,
+    input wire demap_carlock,
     input wire demap_track,
     input wire demap_slip,
     input wire demap_mer_vld,
@@ -94,7 +97,7 @@ module mcd_demap_chk #(
   else $error("mcd_demap: output latency");
 
   assert property (@(posedge clk) disable iff (!rst_n) demap_vld |-> !$isunknown(
-      {demap_hdr, demap_llr, demap_lock, demap_track, demap_slip}
+      {demap_hdr, demap_llr, demap_lock, demap_carlock, demap_track, demap_slip}
   ))
   else $error("mcd_demap: unknown output");
 
@@ -102,6 +105,15 @@ module mcd_demap_chk #(
       {demap_mer_ch, demap_mer}
   ))
   else $error("mcd_demap: unknown mer report");
+
+  // both lock flags leave with their own item
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm && demap_vld |->
+      demap_lock == $past(
+      car_lock, DEMAP_LATENCY
+  ) && demap_carlock == $past(
+      car_carlock, DEMAP_LATENCY
+  ))
+  else $error("mcd_demap: lock flags not aligned with the item");
 
   // llrs stay in -31 to 31
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -127,7 +139,10 @@ bind mcd_demap mcd_demap_chk #(
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
     .demap_llr(demap_llr),
+    .car_lock(car_lock),
+    .car_carlock(car_carlock),
     .demap_lock(demap_lock),
+    .demap_carlock(demap_carlock),
     .demap_track(demap_track),
     .demap_slip(demap_slip),
     .demap_mer_vld(demap_mer_vld),

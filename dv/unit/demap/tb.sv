@@ -49,6 +49,7 @@ module tb;
   reg [17:0] car_i;
   reg [17:0] car_q;
   reg car_lock;
+  reg car_carlock;
   reg car_track;
   reg car_slip;
   reg [N*2-1:0] ctl_mod;
@@ -56,6 +57,7 @@ module tb;
   wire [12:0] demap_hdr;
   wire [17:0] demap_llr;
   wire demap_lock;
+  wire demap_carlock;
   wire demap_track;
   wire demap_slip;
   wire demap_mer_vld;
@@ -72,6 +74,7 @@ module tb;
       .car_i(car_i),
       .car_q(car_q),
       .car_lock(car_lock),
+      .car_carlock(car_carlock),
       .car_track(car_track),
       .car_slip(car_slip),
       .ctl_mod(ctl_mod),
@@ -79,6 +82,7 @@ module tb;
       .demap_hdr(demap_hdr),
       .demap_llr(demap_llr),
       .demap_lock(demap_lock),
+      .demap_carlock(demap_carlock),
       .demap_track(demap_track),
       .demap_slip(demap_slip),
       .demap_mer_vld(demap_mer_vld),
@@ -232,7 +236,7 @@ module tb;
       label = dg_rand(8);
       dg_symbol_label(mod_now, amp_of[c], esn0_of[c], label, yi, yq);
     end
-    flags = dg_rand(8);
+    flags = dg_rand(16);
     car_vld <= 1'b1;
     car_hdr <= 13'(hdr);
     car_i <= 18'(yi);
@@ -240,6 +244,7 @@ module tb;
     car_lock <= flags[0];
     car_track <= flags[1];
     car_slip <= flags[2];
+    car_carlock <= flags[3];
     llr = demap_model_item(hdr, yi, yq, mod_now, mv, mer, dmer);
     exp_out.push_back('{cyc + LATENCY, hdr, llr, flags, mod_now, label, issued[c] / BLOCK});
     if (mv) exp_mer.push_back('{cyc + MER_LATENCY, c, mer, dmer});
@@ -306,10 +311,10 @@ module tb;
         e = exp_out.pop_front();
         if (e.due != cyc - 1) fail("output latency");
         if (int'(demap_hdr) != e.hdr || int'(demap_llr) != e.llr ||
-            int'({demap_slip, demap_track, demap_lock}) != e.flags) begin
+            int'({demap_carlock, demap_slip, demap_track, demap_lock}) != e.flags) begin
           $display("cycle %0d: got hdr %h llr %h flags %0d, expected hdr %h llr %h flags %0d", cyc,
-                   demap_hdr, demap_llr, {demap_slip, demap_track, demap_lock}, e.hdr, e.llr,
-                   e.flags);
+                   demap_hdr, demap_llr, {demap_carlock, demap_slip, demap_track, demap_lock},
+                   e.hdr, e.llr, e.flags);
           fail("output item differs from the reference model");
         end
         compared++;
@@ -357,6 +362,7 @@ module tb;
     car_lock = 1'b0;
     car_track = 1'b0;
     car_slip = 1'b0;
+    car_carlock = 1'b0;
     ctl_mod = '0;
     setup();
     #0.1 rst_n = 1'b0;
