@@ -36,6 +36,7 @@ module mcd_ctl #(
     ctl_mod,
     ctl_lane,
     ctl_sync_en,
+    ctl_sync_t,
     ctl_sync,
     ctl_loop,
     ctl_eq,
@@ -54,6 +55,7 @@ module mcd_ctl #(
     demap_vld,
     demap_hdr,
     demap_lock,
+    demap_carlock,
     demap_track,
     demap_slip,
     demap_mer_vld,
@@ -108,6 +110,7 @@ module mcd_ctl #(
   output wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
   output wire [NUM_CHANNELS-1:0] ctl_lane;
   output wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  output wire [NUM_CHANNELS*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
@@ -132,6 +135,7 @@ module mcd_ctl #(
   input wire [NUM_LANES-1:0] demap_vld;
   input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
   input wire [NUM_LANES-1:0] demap_lock;
+  input wire [NUM_LANES-1:0] demap_carlock;
   input wire [NUM_LANES-1:0] demap_track;
   input wire [NUM_LANES-1:0] demap_slip;
   input wire [NUM_LANES-1:0] demap_mer_vld;
@@ -264,6 +268,7 @@ module mcd_ctl #(
       .ctl_sps(ctl_sps),
       .ctl_mod(ctl_mod),
       .ctl_sync_en(ctl_sync_en),
+      .ctl_sync_t(ctl_sync_t),
       .ctl_sync(ctl_sync),
       .ctl_loop(ctl_loop),
       .ctl_eq(ctl_eq),
@@ -354,6 +359,7 @@ module mcd_ctl #(
       .demap_vld(demap_vld),
       .demap_hdr(demap_hdr),
       .demap_lock(demap_lock),
+      .demap_carlock(demap_carlock),
       .demap_track(demap_track),
       .demap_slip(demap_slip),
       .demap_mer_vld(demap_mer_vld),

@@ -26,6 +26,7 @@ module mcd_ctl_adm #(
     ctl_sps,
     ctl_mod,
     ctl_sync_en,
+    ctl_sync_t,
     ctl_sync,
     ctl_loop,
     ctl_eq,
@@ -77,6 +78,7 @@ module mcd_ctl_adm #(
   output wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
   output wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
   output wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  output wire [NUM_CHANNELS*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
@@ -108,6 +110,9 @@ module mcd_ctl_adm #(
   localparam [TW-1:0] LOAD_LIMIT = MCD_LOAD_LIMIT[TW-1:0];
   localparam [17:0] MIN_SPACING = MCD_MIN_SPACING[17:0];
   localparam [10:0] HOLD_MAX = MCD_CTL_HOLD_MAX[10:0];
+  localparam integer TSW = MCD_MODE_SYNC_T_W;
+  localparam [TSW-1:0] SYNC_T_MIN = MCD_SYNC_T_MIN[TSW-1:0];
+  localparam [TSW-1:0] SYNC_T_MAX = MCD_SYNC_T_MAX[TSW-1:0];
   localparam [SW-1:0] CMT_RESET = {
     MCD_RST_AGC,
     MCD_RST_EQ,
@@ -142,6 +147,31 @@ module mcd_ctl_adm #(
         3'd3: gd2 = MCD_CTL_GD2_3[MCD_CTL_GD_TAB_W-1:0];
         default: gd2 = MCD_CTL_GD2_4[MCD_CTL_GD_TAB_W-1:0];
       endcase
+    end
+  endfunction
+
+  // ones in a word, as a balanced adder tree
+  function [5:0] ones;
+    input [31:0] bits;
+    reg [31:0] pair;
+    reg [23:0] quad;
+    reg [15:0] oct;
+    reg [9:0] half;
+    integer i;
+    begin
+      for (i = 0; i < 16; i = i + 1) begin
+        pair[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      end
+      for (i = 0; i < 8; i = i + 1) begin
+        quad[3*i+:3] = {1'b0, pair[4*i+:2]} + {1'b0, pair[4*i+2+:2]};
+      end
+      for (i = 0; i < 4; i = i + 1) begin
+        oct[4*i+:4] = {1'b0, quad[6*i+:3]} + {1'b0, quad[6*i+3+:3]};
+      end
+      for (i = 0; i < 2; i = i + 1) begin
+        half[5*i+:5] = {1'b0, oct[8*i+:4]} + {1'b0, oct[8*i+4+:4]};
+      end
+      ones = {1'b0, half[4:0]} + {1'b0, half[9:5]};
     end
   endfunction
 
@@ -268,6 +298,8 @@ module mcd_ctl_adm #(
       s2_set[MCD_CTL_S_MODE*32+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
   wire s2_lane = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
   wire s2_off = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
+  wire s2_sync_en = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_EN];
+  wire [TSW-1:0] s2_sync_t = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_T_LSB+:TSW];
   wire [MCD_FREQ_W-1:0] s2_c_freq = s2_cmt[MCD_CTL_S_FREQ*32+:32];
   wire [MCD_CIC_R_W-1:0] s2_c_r = s2_cmt[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
   wire s2_c_lane = s2_cmt[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
@@ -292,7 +324,8 @@ module mcd_ctl_adm #(
   wire s2_lane_ok = (L > 1) || !s2_lane;
   wire s2_range = (s2_r >= R_MIN) && (s2_r <= R_MAX) && (s2_hb <= HB_MAX) &&
       (s2_sps >= MCD_SPS_MIN) && (s2_sps <= MCD_SPS_MAX) && (s2_rolloff >= ROLLOFF_MIN) &&
-      (s2_rolloff <= ROLLOFF_MAX) && (s2_mod != 2'd3) && s2_lane_ok;
+      (s2_rolloff <= ROLLOFF_MAX) && (s2_mod != 2'd3) && s2_lane_ok &&
+      (!s2_sync_en || ((s2_sync_t >= SYNC_T_MIN) && (s2_sync_t <= SYNC_T_MAX)));
 
   reg s3_vld;
   reg [MCD_CH_W-1:0] s3_ch;
@@ -310,6 +343,9 @@ module mcd_ctl_adm #(
   reg s3_hit_pre;
   reg [MCD_FREQ_W-1:0] s3_dfreq;
   reg [MCD_ROLLOFF_W-1:0] s3_rolloff;
+  reg s3_sync_en;
+  reg [TSW-1:0] s3_sync_t;
+  reg [31:0] s3_sync;
 
   wire [MCD_CIC_R_W-1:0] mul_r = s3_vld ? s3_r : s2_r;
   wire [MCD_SPS_W-1:0] mul_b = s3_vld ? {{(MCD_SPS_W - MCD_CTL_GD_TAB_W) {1'b0}}, gd2(
@@ -342,6 +378,9 @@ module mcd_ctl_adm #(
     s3_hit_pre <= s2_c_en & ~s2_off & (s2_lane == s2_c_lane) & ~s2_diff;
     s3_dfreq <= s2_freq - s2_c_freq;
     s3_rolloff <= s2_rolloff;
+    s3_sync_en <= s2_sync_en;
+    s3_sync_t <= s2_sync_t;
+    s3_sync <= s2_set[MCD_CTL_S_SYNC*32+:32];
   end
 
   // s4: symbol rate range, spacing, r x gd2, contribution of the old r, step magnitude
@@ -352,10 +391,25 @@ module mcd_ctl_adm #(
   wire s3_neg = s3_dfreq[MCD_FREQ_W-1];
   wire [MCD_FREQ_W-1:0] s3_dabs = s3_neg ? (~s3_dfreq + 1'b1) : s3_dfreq;
 
+  // sync-word overlap, matching and differing entries at each shift
+  wire [MCD_CTL_OVL_LAST:1] s3_ovl_hit;
+  genvar sh;
+  generate
+    for (sh = 1; sh <= MCD_CTL_OVL_LAST; sh = sh + 1) begin : g_ovl
+      localparam [5:0] SPAN = 32 - sh;
+      wire [31:0] same = ~((s3_sync >> sh) ^ s3_sync) & (32'hFFFF_FFFF >> sh);
+      wire [ 5:0] agree = ones(same);
+      wire [ 5:0] differ = SPAN - agree;
+      assign s3_ovl_hit[sh] = (agree >= s3_sync_t) || (differ >= s3_sync_t);
+    end
+  endgenerate
+  wire s3_overlap = s3_sync_en && (s3_ovl_hit != {MCD_CTL_OVL_LAST{1'b0}});
+
   reg s4_vld;
   reg [MCD_CH_W-1:0] s4_ch;
   reg s4_range;
   reg s4_spacing;
+  reg s4_overlap;
   reg [PW-1:0] s4_p;
   reg [MCD_CIC_R_W-1:0] s4_r;
   reg [MCD_CTL_GDR_W-1:0] s4_gdr;
@@ -383,6 +437,7 @@ module mcd_ctl_adm #(
     s4_ch <= s3_ch;
     s4_range <= s3_range && (s3_p >= {3'd0, MCD_CTL_P_MIN}) && (s3_p <= {3'd0, MCD_CTL_P_MAX});
     s4_spacing <= (s3_rw >= MIN_SPACING);
+    s4_overlap <= s3_overlap;
     s4_p <= s3_p[PW-1:0];
     s4_r <= s3_r;
     s4_gdr <= mul_y[MCD_CTL_GDR_W-1:0];
@@ -409,9 +464,9 @@ module mcd_ctl_adm #(
   wire [LANE_IDX_W-1:0] s4_lane_idx = s4_lane;
   wire [MCD_LOAD_W-1:0] s4_load = load_flat[s4_lane_idx*MCD_LOAD_W+:MCD_LOAD_W];
   wire s4_load_ok = ({{(TW - MCD_LOAD_W + 2) {1'b0}}, s4_load} <= {2'b00, s4_thr});
-  wire s4_accept = s4_vld & (s4_off | (s4_range & s4_spacing & s4_load_ok));
+  wire s4_accept = s4_vld & (s4_off | (s4_range & ~s4_overlap & s4_spacing & s4_load_ok));
   wire s4_refuse = s4_vld & ~s4_accept;
-  wire [2:0] s4_reason = !s4_range ? MCD_REFUSE_RANGE :
+  wire [2:0] s4_reason = !s4_range ? MCD_REFUSE_RANGE : s4_overlap ? MCD_REFUSE_OVERLAP :
       !s4_spacing ? MCD_REFUSE_SPACING : MCD_REFUSE_LOAD;
 
   genvar ln;
@@ -585,6 +640,7 @@ module mcd_ctl_adm #(
       assign ctl_mod[ch*MCD_MOD_W+:MCD_MOD_W] =
           cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
       assign ctl_sync_en[ch] = cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_EN];
+      assign ctl_sync_t[ch*TSW+:TSW] = cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_T_LSB+:TSW];
       assign ctl_sync[ch*32+:32] = cmt_q[MCD_CTL_S_SYNC*32+:32];
       assign ctl_loop[ch*32+:32] = cmt_q[MCD_CTL_S_LOOP*32+:32];
       assign ctl_eq[ch*32+:32] = cmt_q[MCD_CTL_S_EQ*32+:32];

@@ -37,6 +37,7 @@ module mcd_ctl_stat #(
     demap_vld,
     demap_hdr,
     demap_lock,
+    demap_carlock,
     demap_track,
     demap_slip,
     demap_mer_vld,
@@ -103,6 +104,7 @@ module mcd_ctl_stat #(
   input wire [NUM_LANES-1:0] demap_vld;
   input wire [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
   input wire [NUM_LANES-1:0] demap_lock;
+  input wire [NUM_LANES-1:0] demap_carlock;
   input wire [NUM_LANES-1:0] demap_track;
   input wire [NUM_LANES-1:0] demap_slip;
   input wire [NUM_LANES-1:0] demap_mer_vld;
@@ -189,6 +191,7 @@ module mcd_ctl_stat #(
       // latest demapper item and mer report, the higher lane wins
       reg item_vld;
       reg item_lock;
+      reg item_carlock;
       reg item_track;
       reg item_slip;
       reg mer_vld;
@@ -197,16 +200,18 @@ module mcd_ctl_stat #(
       always @(*) begin
         item_vld = 1'b0;
         item_lock = 1'b0;
+        item_carlock = 1'b0;
         item_track = 1'b0;
         item_slip = 1'b0;
         mer_vld = 1'b0;
         mer_value = {MCD_MER_W{1'b0}};
         for (ln = 0; ln < L; ln = ln + 1) begin
           if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
-            item_vld   = 1'b1;
-            item_lock  = demap_lock[ln];
+            item_vld = 1'b1;
+            item_lock = demap_lock[ln];
+            item_carlock = demap_carlock[ln];
             item_track = demap_track[ln];
-            item_slip  = demap_slip[ln];
+            item_slip = demap_slip[ln];
           end
           if (demap_mer_vld[ln] && demap_mer_ch[ln*MCD_CH_W+:MCD_CH_W] == ch) begin
             mer_vld   = 1'b1;
@@ -216,6 +221,7 @@ module mcd_ctl_stat #(
       end
 
       reg lock_q;
+      reg carlock_q;
       reg track_q;
       reg [MCD_MER_W-1:0] mer_q;
       reg [MCD_CTL_DROPS_W-1:0] drops_q;
@@ -236,19 +242,22 @@ module mcd_ctl_stat #(
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lock_q  <= 1'b0;
+          lock_q <= 1'b0;
+          carlock_q <= 1'b0;
           track_q <= 1'b0;
-          mer_q   <= {MCD_MER_W{1'b0}};
+          mer_q <= {MCD_MER_W{1'b0}};
           drops_q <= {MCD_CTL_DROPS_W{1'b0}};
           slips_q <= {MCD_CTL_SLIP_W{1'b0}};
-          ovfs_q  <= {MCD_CTL_OVF_W{1'b0}};
+          ovfs_q <= {MCD_CTL_OVF_W{1'b0}};
           event_q <= 6'd0;
         end else begin
           if (!tok_enabled[ch]) begin
-            lock_q  <= 1'b0;
+            lock_q <= 1'b0;
+            carlock_q <= 1'b0;
             track_q <= 1'b0;
           end else if (take) begin
-            lock_q  <= item_lock;
+            lock_q <= item_lock;
+            carlock_q <= item_carlock;
             track_q <= item_track;
           end
           if (mer_vld) begin
@@ -287,7 +296,8 @@ module mcd_ctl_stat #(
       assign status[MCD_STATUS_REFUSE_LSB+:3] = adm_reason[ch*3+:3];
       assign status[MCD_STATUS_GATED] = tok_gated[ch];
       assign status[MCD_STATUS_LANE] = ctl_lane[ch];
-      assign status[31:MCD_STATUS_LANE+1] = {(31 - MCD_STATUS_LANE) {1'b0}};
+      assign status[MCD_STATUS_CARLOCK] = carlock_q;
+      assign status[31:MCD_STATUS_CARLOCK+1] = {(31 - MCD_STATUS_CARLOCK) {1'b0}};
 
       assign rd_status[ch*32+:32] = status;
       assign rd_mer[ch*16+:16] = mer_q;

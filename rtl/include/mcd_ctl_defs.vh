@@ -3,7 +3,7 @@
 // parameter set, one 32-bit word per shadow register
 localparam integer MCD_CTL_SET_REGS = 7;
 localparam integer MCD_CTL_SET_W = 7 * 32;
-localparam integer MCD_CTL_PACK_W = 158;
+localparam integer MCD_CTL_PACK_W = 164;
 localparam integer MCD_CTL_S_FREQ = 0;
 localparam integer MCD_CTL_S_DECIM = 1;
 localparam integer MCD_CTL_S_MODE = 2;
@@ -15,7 +15,7 @@ localparam integer MCD_CTL_S_AGC = 6;
 // writable bits of each register
 localparam [31:0] MCD_CTL_MASK_FREQ = 32'hFFFF_FFFF;
 localparam [31:0] MCD_CTL_MASK_DECIM = 32'hFFFF_F77F;
-localparam [31:0] MCD_CTL_MASK_MODE = 32'h8003_3F03;
+localparam [31:0] MCD_CTL_MASK_MODE = 32'hBF03_3F03;
 localparam [31:0] MCD_CTL_MASK_LOOP = 32'h00FF_FFFF;
 localparam [31:0] MCD_CTL_MASK_SYNC = 32'hFFFF_FFFF;
 localparam [31:0] MCD_CTL_MASK_EQ = 32'h0000_01FF;
@@ -57,6 +57,10 @@ localparam [MCD_CTL_P_W-1:0] MCD_CTL_P_MIN = 28'd655360;
 localparam [MCD_CTL_P_W-1:0] MCD_CTL_P_MAX = 28'd262144000;
 localparam integer MCD_CTL_HOLD_RESET = 2;
 localparam integer MCD_CTL_HOLD_MAX = 7;
+
+// last shift of the sync-word overlap check. A longer shift compares fewer
+// than 17 entries, so it cannot reach a threshold that passes the range check.
+localparam integer MCD_CTL_OVL_LAST = 15;
 
 // hitless classification, abs(dfreq) x p <= floor(0.01 x 2^48)
 localparam integer MCD_CTL_DF_W = 23;

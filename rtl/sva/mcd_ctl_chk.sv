@@ -52,13 +52,33 @@ module mcd_ctl_chk #(
     input logic adm_s4_spacing,
     input logic adm_s4_load_ok,
     input logic adm_s4_off,
-    input logic adm_s4_lane
+    input logic adm_s4_lane,
+    input logic adm_s4_overlap,
+    input logic [4:0] adm_s4_ch,
+    input logic [7*32-1:0] adm_req_set,
+    input logic [NUM_CHANNELS-1:0] ctl_sync_en,
+    input logic [NUM_CHANNELS*6-1:0] ctl_sync_t,
+    input logic [NUM_CHANNELS*32-1:0] ctl_sync
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
 
   wire access = psel && penable;
+
+  // largest count of equal or of different entry pairs at a shift of 1 to 31
+  function automatic int sync_overlap(input logic [31:0] word);
+    int best;
+    best = 0;
+    for (int sh = 1; sh < 32; sh++) begin
+      int same;
+      same = 0;
+      for (int j = 0; j + sh < 32; j++) same += (word[j+sh] == word[j]) ? 1 : 0;
+      if (same > best) best = same;
+      if (32 - sh - same > best) best = 32 - sh - same;
+    end
+    return best;
+  endfunction
 
   // power-up values stand until the first reset event in simulation
   logic reset_seen = 1'b0;
@@ -131,9 +151,67 @@ module mcd_ctl_chk #(
   a_cls_ch :
   assert property (@(posedge clk) disable iff (!rst_n) adm_cls_vld |-> adm_cls_ch < NUM_CHANNELS);
 
+  // the sync threshold passes the range check only in 17 to 32, and the overlap
+  // refusal follows the definition over all 31 shifts
+  wire [31:0] req_mode = adm_req_set[2*32+:32];
+  wire [31:0] req_sync = adm_req_set[4*32+:32];
+  wire req_sync_en = req_mode[MCD_MODE_SYNC_EN];
+  wire [5:0] req_sync_t = req_mode[MCD_MODE_SYNC_T_LSB+:6];
+  wire req_t_legal = (req_sync_t >= MCD_SYNC_T_MIN) && (req_sync_t <= MCD_SYNC_T_MAX);
+  wire req_overlap = req_sync_en && (sync_overlap(req_sync) >= int'(req_sync_t));
+
+  a_sync_t_range :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && adm_s4_range && req_sync_en |-> req_t_legal);
+
+  a_overlap :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && adm_s4_range |-> adm_s4_overlap == req_overlap);
+
+  a_overlap_refused :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && adm_s4_overlap && !adm_s4_off |-> !adm_s4_accept);
+
+  c_overlap_refusal :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && adm_s4_range && adm_s4_overlap && !adm_s4_off);
+
+  c_overlap_and_load :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      adm_s4_vld && adm_s4_range && adm_s4_overlap && !adm_s4_load_ok && !adm_s4_off);
+
+  // decisions and enables of the cycle before, per channel
+  logic out_of_reset_q = 1'b0;
+  logic [NUM_CHANNELS-1:0] accepted_q;
+  logic [NUM_CHANNELS-1:0] disabled_q;
+  always_ff @(posedge clk) begin
+    out_of_reset_q <= rst_n && reset_seen;
+    for (int c = 0; c < NUM_CHANNELS; c++) begin
+      accepted_q[c] <= adm_s4_accept && (adm_s4_ch == c);
+      disabled_q[c] <= !rd_status[c*32+MCD_STATUS_ENABLED];
+    end
+  end
+
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_ch
+      wire  [38:0] sync_fields = {ctl_sync_en[ch], ctl_sync_t[ch*6+:6], ctl_sync[ch*32+:32]};
+      wire  [31:0] status = rd_status[ch*32+:32];
+
+      // the sync fields reach mcd_car only from an accepted commit of the channel
+      logic [38:0] sync_fields_q;
+      always_ff @(posedge clk) sync_fields_q <= sync_fields;
+
+      a_sync_committed :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_of_reset_q && sync_fields != sync_fields_q |-> accepted_q[ch]);
+
+      // both lock bits read zero from the second cycle of a disabled channel
+      a_lock_disabled :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          out_of_reset_q && disabled_q[ch] && !status[MCD_STATUS_ENABLED] |->
+          !status[MCD_STATUS_LOCK] && !status[MCD_STATUS_CARLOCK]);
+
       a_stb_vld :
       assert property (@(posedge clk) disable iff (!rst_n) ctl_tok_stb[ch] |-> in_vld);
       a_restart_flush :
@@ -281,5 +359,11 @@ bind mcd_ctl mcd_ctl_chk #(
     .adm_s4_spacing(u_adm.s4_spacing),
     .adm_s4_load_ok(u_adm.s4_load_ok),
     .adm_s4_off(u_adm.s4_off),
-    .adm_s4_lane(u_adm.s4_lane)
+    .adm_s4_lane(u_adm.s4_lane),
+    .adm_s4_overlap(u_adm.s4_overlap),
+    .adm_s4_ch(u_adm.s4_ch),
+    .adm_req_set(u_adm.req_set_q),
+    .ctl_sync_en(ctl_sync_en),
+    .ctl_sync_t(ctl_sync_t),
+    .ctl_sync(ctl_sync)
 );
