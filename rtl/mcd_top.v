@@ -91,6 +91,7 @@ module mcd_top #(
   wire [N*MCD_MOD_W-1:0] ctl_mod;
   wire [N-1:0] ctl_lane;
   wire [N-1:0] ctl_sync_en;
+  wire [N*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
   wire [N*32-1:0] ctl_sync;
   wire [N*32-1:0] ctl_loop;
   wire [N*32-1:0] ctl_eq;
@@ -123,6 +124,7 @@ module mcd_top #(
   wire [L*MCD_HDR_W-1:0] demap_hdr;
   wire [L*3*MCD_LLR_W-1:0] demap_llr;
   wire [L-1:0] demap_lock;
+  wire [L-1:0] demap_carlock;
   wire [L-1:0] demap_track;
   wire [L-1:0] demap_slip;
   wire [L-1:0] demap_mer_vld;
@@ -235,6 +237,7 @@ module mcd_top #(
       wire [MCD_SW-1:0] car_i;
       wire [MCD_SW-1:0] car_q;
       wire car_lock;
+      wire car_carlock;
       wire car_track;
       wire car_slip;
       wire car_fb_vld;
@@ -368,12 +371,14 @@ module mcd_top #(
           .ctl_loop(ctl_loop),
           .ctl_sync(ctl_sync),
           .ctl_sync_en(ctl_sync_en),
+          .ctl_sync_t(ctl_sync_t),
           .ctl_mf_fstep(ctl_mf_fstep),
           .car_vld(car_vld),
           .car_hdr(car_hdr),
           .car_i(car_i),
           .car_q(car_q),
           .car_lock(car_lock),
+          .car_carlock(car_carlock),
           .car_track(car_track),
           .car_slip(car_slip),
           .car_fb_vld(car_fb_vld),
@@ -400,6 +405,7 @@ module mcd_top #(
           .car_i(car_i),
           .car_q(car_q),
           .car_lock(car_lock),
+          .car_carlock(car_carlock),
           .car_track(car_track),
           .car_slip(car_slip),
           .ctl_mod(ctl_mod),
@@ -407,6 +413,7 @@ module mcd_top #(
           .demap_hdr(demap_hdr[ln*MCD_HDR_W+:MCD_HDR_W]),
           .demap_llr(demap_llr[ln*3*MCD_LLR_W+:3*MCD_LLR_W]),
           .demap_lock(demap_lock[ln]),
+          .demap_carlock(demap_carlock[ln]),
           .demap_track(demap_track[ln]),
           .demap_slip(demap_slip[ln]),
           .demap_mer_vld(demap_mer_vld[ln]),
@@ -475,6 +482,7 @@ module mcd_top #(
       .ctl_mod(ctl_mod),
       .ctl_lane(ctl_lane),
       .ctl_sync_en(ctl_sync_en),
+      .ctl_sync_t(ctl_sync_t),
       .ctl_sync(ctl_sync),
       .ctl_loop(ctl_loop),
       .ctl_eq(ctl_eq),
@@ -493,6 +501,7 @@ module mcd_top #(
       .demap_vld(demap_vld),
       .demap_hdr(demap_hdr),
       .demap_lock(demap_lock),
+      .demap_carlock(demap_carlock),
       .demap_track(demap_track),
       .demap_slip(demap_slip),
       .demap_mer_vld(demap_mer_vld),
