@@ -76,6 +76,7 @@ module tb;
   wire ctl_ic_commit;
 
   wire [N-1:0] ctl_tok_stb, ctl_tok_flush, ctl_tok_restart, ctl_gate, ctl_lane, ctl_sync_en;
+  wire [N*6-1:0] ctl_sync_t;
   wire [N*4-1:0] ctl_tok_epoch;
   wire [N*32-1:0] ctl_freq, ctl_sync, ctl_loop, ctl_eq, ctl_agc;
   wire [N*7-1:0] ctl_cic_r;
@@ -91,6 +92,7 @@ module tb;
   logic [N-1:0] sched_ovf = 0, out_drop = 0, out_half = '1;
   wire [N-1:0] ctl_out_drop;
   logic [L-1:0] demap_vld = 0, demap_lock = 0, demap_track = 0, demap_slip = 0, demap_mer_vld = 0;
+  logic [L-1:0] demap_carlock = 0;
   logic [L*13-1:0] demap_hdr = 0;
   logic [ L*5-1:0] demap_mer_ch = 0;
   logic [L*16-1:0] demap_mer = 0;
@@ -133,6 +135,7 @@ module tb;
       .ctl_mod(ctl_mod),
       .ctl_lane(ctl_lane),
       .ctl_sync_en(ctl_sync_en),
+      .ctl_sync_t(ctl_sync_t),
       .ctl_sync(ctl_sync),
       .ctl_loop(ctl_loop),
       .ctl_eq(ctl_eq),
@@ -151,6 +154,7 @@ module tb;
       .demap_vld(demap_vld),
       .demap_hdr(demap_hdr),
       .demap_lock(demap_lock),
+      .demap_carlock(demap_carlock),
       .demap_track(demap_track),
       .demap_slip(demap_slip),
       .demap_mer_vld(demap_mer_vld),
@@ -408,7 +412,8 @@ module tb;
     logic [31:0] freq;
     int r, hb;
     longint sps;  // q4.16
-    int md, rolloff, lane, sync_en, off;
+    int md, rolloff, lane, sync_en, sync_t, off;
+    logic [31:0] sync;
   } set_t;
 
   function automatic logic [31:0] decim_val(input int r, input int hb, input longint sps);
@@ -416,9 +421,21 @@ module tb;
   endfunction
 
   function automatic logic [31:0] mode_val(input int md, input int rolloff, input int lane,
-                                           input int sync_en, input int off);
+                                           input int sync_en, input int sync_t, input int off);
     mode_val = (md & 3) | ((rolloff & 63) << 8) | ((lane & 1) << 16) | ((sync_en & 1) << 17) |
-        ((off & 1) << 31);
+        ((sync_t & 63) << 24) | ((off & 1) << 31);
+  endfunction
+
+  // largest count of equal or of different entry pairs of the word at a shift of 1 to 31
+  function automatic int overlap(input logic [31:0] w);
+    int best, differ;
+    best = 0;
+    for (int sh = 1; sh < 32; sh++) begin
+      differ = $countones((w ^ (w >> sh)) & (32'hFFFF_FFFF >> sh));
+      best = (differ > best) ? differ : best;
+      best = (32 - sh - differ > best) ? 32 - sh - differ : best;
+    end
+    return best;
   endfunction
 
   function automatic int contrib(input int r);
@@ -438,6 +455,8 @@ module tb;
     if (s.r < 2 || s.r > 64 || s.hb > 4 || s.sps < 135301 || s.sps > 327680 || s.rolloff < 5 ||
         s.rolloff > 35 || s.md == 3 || s.lane >= L || p < 10 * 65536 || p > 4000 * 65536)
       return 3;
+    if (s.sync_en && (s.sync_t < 17 || s.sync_t > 32)) return 3;
+    if (s.sync_en && overlap(s.sync) >= s.sync_t) return 5;
     w = (1 << s.hb) * int'((s.sps * 31) / (32 * 65536));
     if (s.r * w < 8) return 2;
     old_same = (c_en && c.lane == s.lane) ? contrib(c.r) : 0;
@@ -482,7 +501,8 @@ module tb;
   task automatic write_set(input int ch, input set_t s);
     wr(ch_addr(ch, C_FREQ), s.freq);
     wr(ch_addr(ch, C_DECIM), decim_val(s.r, s.hb, s.sps));
-    wr(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, s.sync_en, s.off));
+    wr(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, s.sync_en, s.sync_t, s.off));
+    wr(ch_addr(ch, C_SYNC), s.sync);
   endtask
 
   function automatic set_t bring_up(input int lane);
@@ -495,6 +515,8 @@ module tb;
     s.rolloff = 20;
     s.lane = lane;
     s.sync_en = 1;
+    s.sync_t = 30;
+    s.sync = 32'h1ACF_FC1D;
     s.off = 0;
     return s;
   endfunction
@@ -575,17 +597,19 @@ module tb;
   int tuner_epoch[N];
 
   task automatic send_item(input int ch, input bit tok, input bit restart, input int epoch,
-                           input bit lock = 0, input bit slip = 0);
+                           input bit lock = 0, input bit slip = 0, input bit carlock = 0);
     @(posedge clk);
     #0.1;
     demap_vld[0] = 1;
     demap_hdr[12:0] = {5'(ch), 4'(epoch), 1'b0, restart, 1'b0, tok};
     demap_lock[0] = lock;
+    demap_carlock[0] = carlock;
     demap_slip[0] = slip;
     @(posedge clk);
     #0.1;
-    demap_vld[0]  = 0;
+    demap_vld[0] = 0;
     demap_lock[0] = 0;
+    demap_carlock[0] = 0;
     demap_slip[0] = 0;
   endtask
 
@@ -604,6 +628,7 @@ module tb;
   `include "tb_regs.svh"
   `include "tb_commit.svh"
   `include "tb_busy.svh"
+  `include "tb_sync.svh"
 
   // Each test runs in a process of its own, which Verilator emits as a
   // function of its own. With every test in one process gcc spent over 18
@@ -648,12 +673,19 @@ module tb;
   `TB_TEST("ctl_shadow", test_shadow)
   `TB_TEST("ctl_restart", test_restart)
   `TB_TEST("ctl_ic", test_ic)
+  `TB_TEST("ctl_sync_threshold", test_sync_threshold)
+  `TB_TEST("ctl_overlap", test_overlap)
+  `TB_TEST("ctl_overlap_order", test_overlap_order)
+  `TB_TEST("ctl_sync_commit", test_sync_commit)
+  `TB_TEST("ctl_carlock", test_carlock)
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctl_regs";
     if (!(test_name inside {"ctl_regs", "ctl_reset", "ctl_admit", "ctl_commit_timing",
                             "ctl_commit_queue", "ctl_hitless", "ctl_busy", "ctl_race",
-                            "ctl_commit_wide", "ctl_shadow", "ctl_restart", "ctl_ic"}))
+                            "ctl_commit_wide", "ctl_shadow", "ctl_restart", "ctl_ic",
+                            "ctl_sync_threshold", "ctl_overlap", "ctl_overlap_order",
+                            "ctl_sync_commit", "ctl_carlock"}))
       fail({"unknown test ", test_name});
   end
 

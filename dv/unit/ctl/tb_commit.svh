@@ -32,6 +32,7 @@
   task automatic model_reset();
     for (int i = 0; i < N; i++) begin
       cmt_model[i] = bring_up(0);
+      cmt_model[i].sync_en = 0;
       cmt_en[i] = 0;
       epoch_model[i] = 0;
     end
@@ -44,13 +45,9 @@
     return (s >> 8) & 7;
   endfunction
 
-  // commit a set of channels, each with its set already written, and check the outcome
-  task automatic commit_check(input logic [N-1:0] mask, input set_t sets[N], input int busy[N],
-                              output longint t, output int reason[N]);
-    logic err;
-    logic [31:0] v;
-    logic [N-1:0] req;
-    int lds[2];
+  // expected outcome of a COMMIT write, channels in ascending order against the model loads
+  task automatic commit_expect(input logic [N-1:0] mask, input set_t sets[N], input int busy[N],
+                               output logic [N-1:0] req, output int reason[N], output int lds[2]);
     lds = load_model;
     req = 0;
     for (int ch = 0; ch < N; ch++) begin
@@ -66,8 +63,12 @@
         end
       end
     end
-    apb_write(R_COMMIT, mask, 4'hF, t, err);
-    check(!err, "pslverr on COMMIT");
+  endtask
+
+  // outcome of a COMMIT write in cycle t, each channel read when it becomes visible
+  task automatic commit_outcome(input longint t, input logic [N-1:0] mask, input logic [N-1:0] req,
+                                input set_t sets[N], input int reason[N], input int lds[2]);
+    logic [31:0] v;
     adm_schedule(t, req);
     for (int ch = 0; ch < N; ch++) begin
       if (mask[ch]) begin
@@ -95,6 +96,18 @@
     load_model = lds;
     expect_rd(R_LANE0_LOAD, lds[0], "LANE0_LOAD");
     if (L > 1) expect_rd(R_LANE1_LOAD, lds[1], "LANE1_LOAD");
+  endtask
+
+  // commit a set of channels, each with its set already written, and check the outcome
+  task automatic commit_check(input logic [N-1:0] mask, input set_t sets[N], input int busy[N],
+                              output longint t, output int reason[N]);
+    logic err;
+    logic [N-1:0] req;
+    int lds[2];
+    commit_expect(mask, sets, busy, req, reason, lds);
+    apb_write(R_COMMIT, mask, 4'hF, t, err);
+    check(!err, "pslverr on COMMIT");
+    commit_outcome(t, mask, req, sets, reason, lds);
   endtask
 
   // single-channel commit with a check of the commit point
@@ -524,6 +537,7 @@
     a = bring_up(0);
     b = bring_up(0);
     b.freq = 32'h1234_5678; b.r = 16; b.hb = 2; b.sps = 3 * 65536; b.md = 1; b.rolloff = 35;
+    b.sync_t = 27;
     loop_a = 32'h0011_2233; loop_b = 32'h0044_5566;
     sync_a = 32'hA5A5_0F0F; sync_b = 32'h5A5A_F0F0;
     eq_a = 32'h0000_0155; eq_b = 32'h0000_00AA;
@@ -548,8 +562,8 @@
       check(ctl_freq[4*32+:32] == a.freq && ctl_cic_r[4*7+:7] == a.r && ctl_hb[4*3+:3] == a.hb &&
             ctl_sps[4*20+:20] == a.sps && ctl_mod[4*2+:2] == a.md && ctl_loop[4*32+:32] == loop_a &&
             ctl_sync[4*32+:32] == sync_a && ctl_eq[4*32+:32] == eq_a &&
-            ctl_agc[4*32+:32] == agc_a && ctl_sync_en[4] == a.sync_en,
-            "committed set changed by a shadow write");
+            ctl_agc[4*32+:32] == agc_a && ctl_sync_en[4] == a.sync_en &&
+            ctl_sync_t[4*6+:6] == a.sync_t, "committed set changed by a shadow write");
       // more writes while the token is in flight
       wr(ch_addr(4, C_FREQ), $urandom);
       wr(ch_addr(4, C_FREQ), b.freq);
@@ -565,8 +579,8 @@
     wait_stb(4, 400, e);
     check(ctl_freq[4*32+:32] == b.freq && ctl_cic_r[4*7+:7] == b.r && ctl_hb[4*3+:3] == b.hb &&
           ctl_sps[4*20+:20] == b.sps && ctl_mod[4*2+:2] == b.md && ctl_loop[4*32+:32] == loop_b &&
-          ctl_sync[4*32+:32] == sync_b && ctl_eq[4*32+:32] == eq_b && ctl_agc[4*32+:32] == agc_b,
-          "next commit does not carry the shadow set");
+          ctl_sync[4*32+:32] == sync_b && ctl_eq[4*32+:32] == eq_b && ctl_agc[4*32+:32] == agc_b &&
+          ctl_sync_t[4*6+:6] == b.sync_t, "next commit does not carry the shadow set");
     check(e.epoch == 2, "epoch of the second commit");
 
     // queued requests keep their banks while the shadow moves on

@@ -3,7 +3,7 @@
   function automatic logic [31:0] ch_reset(input int off);
     case (off)
       C_DECIM: return 32'h4000_0108;
-      C_MODE: return 32'h0000_1401;
+      C_MODE: return 32'h1E00_1401;
       C_LOOP: return 32'h0040_8684;
       C_SYNC: return 32'h1ACF_FC1D;
       C_EQ: return 32'h0000_00AA;
@@ -16,7 +16,7 @@
     case (off)
       C_FREQ, C_SYNC: return 32'hFFFF_FFFF;
       C_DECIM: return 32'hFFFF_F77F;
-      C_MODE: return 32'h8003_3F03;
+      C_MODE: return 32'hBF03_3F03;
       C_LOOP: return 32'h00FF_FFFF;
       C_EQ: return 32'h0000_01FF;
       C_AGC: return 32'h000F_FFFF;
