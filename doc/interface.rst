@@ -203,40 +203,57 @@ TUSER carries the epoch the symbol was made in, the channel's lock state when
 the symbol left the carrier loop, a restart mark on the first symbol after an
 overflow restart, and the slip flag.
 
-LOCK (TUSER[4] and STATUS.LOCK) means that the carrier loop holds the
-constellation still on its decisions. It is set on a symbol when the loop has
-stepped to its tracking gain, the last 256-symbol window spent in tracking had
-a coherent measure of at least 96 of 256, the loop frequency agrees with the
-modulation-independent estimate, the total frequency lies in the pull-in range
-and, with MODE.SYNC_EN, the sync word has been found. These conditions set
-LOCK and never hold it, so a locked channel keeps LOCK through hitless steps,
-also past the edge of the pull-in range. LOCK is cleared only when the
-magnitude of the coherent measure stays below 64 of 256 for two windows in a
-row (the carrier is gone or buried) or when four slips of one sign follow each
-other within 1,984 symbols, and the channel then restarts acquisition. After
-the carrier disappears at symbol k, LOCK is clear from symbol k + 767 on,
-unless noise passes the threshold, which happens in about one window in 100. A
-channel that is not locked also restarts after two such windows of its loop,
-and at its third lock check (symbol 4100 of an acquisition for BPSK and QPSK,
-8196 for 8PSK). The rules,
-with the time table of an acquisition, are in the mcd_car unit specification
-(sections "Gear shift", "Lock detector" and "Slip detector").
+Lock
+~~~~
 
-In AWGN with the reset LOOP value, LOCK is set and held down to Es/N0 of
--1.0 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every acquisition
-of the search locked within 4,000 symbols down to -0.5 dB for BPSK and 6.0 dB
-for QPSK, and within 4,700 symbols down to 12.0 dB for 8PSK (the lock floor
-runs of the double-precision model, mcd_car unit specification, section "Lock
-threshold").
+The carrier lock means that the carrier loop holds the constellation still on
+its decisions. It is set on a symbol when the loop has stepped to its tracking
+gain, the last 256-symbol window spent in tracking had a coherent measure of at
+least 96 of 256, the loop frequency agrees with the modulation-independent
+estimate and the total frequency lies in the pull-in range. These conditions
+set the carrier lock and never hold it, so a locked channel keeps it through
+hitless steps, also past the edge of the pull-in range. The carrier lock is
+cleared only when the magnitude of the coherent measure stays below 64 of 256
+for two windows in a row (the carrier is gone or buried) or when four slips of
+one sign follow each other within 1,984 symbols, and the channel then restarts
+acquisition. After the carrier disappears at symbol k, the carrier lock is
+clear from symbol k + 767 on, unless noise passes the threshold, which happens
+in about one window in 100. A channel without carrier lock also restarts after
+two such windows of its loop, and at its third lock check (symbol 4100 of an
+acquisition for BPSK and QPSK, 8196 for 8PSK). The rules, with the time table
+of an acquisition, are in the mcd_car unit specification (sections "Gear
+shift", "Lock detector" and "Slip detector").
+
+LOCK (TUSER[4] and STATUS.LOCK) is the carrier lock when MODE.SYNC_EN is clear.
+With MODE.SYNC_EN set, LOCK means carrier lock and a sync word found since the
+carrier loop last started. STATUS.CARLOCK is the carrier lock alone. Both
+STATUS bits are taken from the channel's latest symbol that left mcd_demap, in
+the same cycle. A missing word never fails a lock check and never restarts
+acquisition, because the lock checks, the restarts and the loss-of-lock rules
+all use the carrier lock. A channel in carrier lock waits for the word for as
+long as the carrier lock holds, so with the word enabled the lock time is the
+carrier lock time plus the frames needed to find the word. At QPSK Es/N0 6 dB,
+T = 30 and a frame of 256 symbols, LOCK is set by symbol 5,536 of an
+acquisition (mcd_car unit specification, section "Sync-word correlator").
+
+In AWGN with the reset LOOP value, the carrier lock is set and held down to
+Es/N0 of -1.0 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
+acquisition of the search locked within 4,000 symbols down to -0.5 dB for BPSK
+and 6.0 dB for QPSK, and within 4,700 symbols down to 12.0 dB for 8PSK (the lock
+floor runs of the double-precision model with the sync word off, mcd_car unit
+specification, section "Lock threshold").
 
 A slip is a turn of the derotated constellation by 2 pi/M relative to its
-decisions, counted with its sign while the channel is locked. The slip flag
-(TUSER[6]) is set on the symbol at which the carrier loop counts the slip,
+decisions, counted with its sign while the channel is in carrier lock. The slip
+flag (TUSER[6]) is set on the symbol at which the carrier loop counts the slip,
 which is the same event that increments ERRS[15:0] and sets EVENT.SLIP. The
 detector counts a turn once it has passed three quarters of a sector, at the
-end of the 64-symbol window in which it did, and a rotation that the sync word
-finds on a locked channel when the detector has not already counted it.
-Isolated slips keep LOCK. A hitless step of 1% of Rs counts no slip.
+end of the 64-symbol window in which it did. After the first find, a find of
+the sync word under a nonzero rotation turns the channel back when the detector
+has seen a turn since the last correction, which it has already counted, or when
+the next find confirms the same rotation, which counts a slip if the channel is
+in carrier lock. Any other find under a nonzero rotation is ignored. Isolated
+slips keep the lock. A hitless step of 1% of Rs counts no slip.
 
 Registers
 ---------
@@ -447,6 +464,13 @@ the EQ and AGC fields are defined in the unit sections of mcd_tim, mcd_eq and
 mcd_car. The refusal reasons are 0 none, 1 lane load, 2 symbol spacing,
 3 field out of range, 4 busy and 5 sync-word overlap.
 
+MODE.T is the sync threshold, the number of the 32 symbols of the word that must
+match for the word to be found. Its legal values are 17 to 32 and its reset
+value is 30. T is checked only while MODE.SYNC_EN is set. Without SYNC_EN any
+value is accepted and delivered to mcd_car, where it has no effect. Like every
+other field, T reaches the datapath only through a commit, so a write of MODE
+alone changes nothing until the next commit is accepted.
+
 The symbol rate of a channel is fs / (R x 2^hb x sps), where fs is the input
 sample rate. The register header ``sw/mcd_regs.h`` gives the offsets and field
 macros. Its value macros fill every field, so the bring-up of the requirements
@@ -476,7 +500,9 @@ in which the access phase of that write completes. A bit whose channel is busy
 in cycle t (see `Busy`_) is refused as busy at once. Every other set bit below
 NUM_CHANNELS with its strobe high becomes a request, and the channel's shadow
 set is latched in cycle t, so shadow writes made after t affect only the next
-commit.
+commit. Every check of the request, the overlap check included, is made on that
+latched set, so a SYNC or MODE write that completes before t is part of the
+request also when the COMMIT write follows it with no idle cycle.
 
 Admission evaluates the requests one at a time in write order: the requests of
 earlier writes first, and the requests of one write in ascending channel order.
@@ -496,20 +522,34 @@ sets all 32 bits is visible from t + 68.
 
 Admission refuses a commit, in this order of precedence, when:
 
-1. busy: the channel is busy in cycle t;
-2. range: a field of the shadow set is out of range (R outside 2 to 64, more than
-   four halfbands, samples per symbol outside 64/31 to 5.0, roll-off outside 5 to
-   35, modulation code 3, a lane at or above NUM_LANES, or a symbol rate outside
-   fs/4000 to fs/10, which is 0.1 to 40 Msym/s at 400 MHz);
-3. spacing: R x w is below 8, where w = 2^hb x floor(sps x 31/32);
-4. load: the lane load with this channel would exceed 3686/4096 of fs (360 MS/s at
-   400 MHz), where each enabled channel adds ceil(4096/R) to its lane.
+1. busy (4): the channel is busy in cycle t;
+2. range (3): a field of the shadow set is out of range (R outside 2 to 64, more
+   than four halfbands, samples per symbol outside 64/31 to 5.0, roll-off outside
+   5 to 35, modulation code 3, a lane at or above NUM_LANES, a symbol rate outside
+   fs/4000 to fs/10, which is 0.1 to 40 Msym/s at 400 MHz, or, with MODE.SYNC_EN
+   set, a T outside 17 to 32);
+3. overlap (5): MODE.SYNC_EN is set and the overlap of SYNC is T or more;
+4. spacing (2): R x w is below 8, where w = 2^hb x floor(sps x 31/32);
+5. load (1): the lane load with this channel would exceed 3686/4096 of fs
+   (360 MS/s at 400 MHz), where each enabled channel adds ceil(4096/R) to its
+   lane.
+
+The overlap measures how well the word matches a shifted copy of itself or of
+its complement. For a shift s from 1 to 31, let a_s be the number of j from 0
+to 31 - s with SYNC[j + s] = SYNC[j], and n_s = 32 - s - a_s the number of
+those pairs that differ. The overlap is the largest of a_s and n_s over all
+shifts. A word whose overlap reaches T is found early, under a wrong rotation,
+in most frames, so such a pair of SYNC and T is refused. The reset word
+0x1ACFFC1D has an overlap of 20 (a_1 = 20), so it is accepted for T from 21 to
+32, and 0x0F0F0F0F has an overlap of 28 (a_4 = 28) and is accepted for T of 29
+and above.
 
 With these range limits every commit with R x w below 8 is already refused as
 out of range, so reason 2 is not reported. The spacing check is kept because it
 is the rule the scheduler relies on. A commit that sets MODE.OFF is refused only
 when busy. A commit that changes a channel's lane frees its load on the old lane
-when it is accepted.
+when it is accepted. A request refused for overlap adds no load, so the next
+request of the same write is checked against the loads without it.
 
 A refused commit changes neither the committed set, the epoch nor the loads. It
 writes the reason into STATUS.REFUSE and sets EVENT.REFUSED, so irq rises when
@@ -610,7 +650,7 @@ from the cycle after the event that completes the commit:
 
    * - Commit
      - BUSY is cleared by
-   * - refused for range, spacing or load
+   * - refused for range, overlap, spacing or load
      - the decision in cycle s_k + 4, so BUSY reads 0 together with the reason
    * - flushing, including the first enable
      - the token item leaving mcd_demap, together with STATUS.EPOCH
@@ -694,6 +734,10 @@ Requests that meet
      - the earlier write is accepted, the later one refused with reason 1
    * - COMMIT of a channel that is busy
      - refused as busy from t + 2, the commit in flight continues
+   * - SYNC or MODE write in the access right before a COMMIT write
+     - part of the request, checked for range and overlap
+   * - SYNC or MODE write in the access right after a COMMIT write
+     - part of the next request only
    * - shadow write while a token is in flight
      - changes the shadow only, the token carries the set latched at acceptance
    * - commit while the channel's output FIFO is full or it is gated

@@ -137,6 +137,10 @@ registers there.
      - 1
      - MODE.SYNC_EN
      - mcd_car
+   * - ctl_sync_t
+     - 6
+     - MODE.T, the sync threshold
+     - mcd_car
 
 Tokens at the tuner
 -------------------
@@ -207,9 +211,38 @@ Status from the lanes
 ---------------------
 
 mcd_ctl watches the demapper outputs. An item with tok that leaves mcd_demap
-completes a commit (STATUS epoch, busy). The lock, tracking and slip flags on
-every demapper output item update STATUS and ERRS of the channel, and
-``demap_mer_vld`` writes the channel's MER register.
+completes a commit (STATUS epoch, busy). The flags on every demapper output
+item update STATUS and ERRS of the channel, and ``demap_mer_vld`` writes the
+channel's MER register.
+
+mcd_car gives every symbol four flags, and mcd_demap delays each of them by its
+own latency of 12 cycles, so they leave with the item they came with:
+
+.. list-table::
+   :header-rows: 1
+
+   * - mcd_car
+     - mcd_demap
+     - Meaning
+     - Used by mcd_ctl for
+   * - car_lock
+     - demap_lock
+     - LOCK, the carrier lock and, with SYNC_EN, a found word
+     - STATUS.LOCK, EVENT.LOCK
+   * - car_carlock
+     - demap_carlock
+     - the carrier lock alone
+     - STATUS.CARLOCK
+   * - car_track
+     - demap_track
+     - tracking gains in use
+     - STATUS.TRACK
+   * - car_slip
+     - demap_slip
+     - a slip counted on this symbol
+     - ERRS[15:0], EVENT.SLIP
+
+mcd_out takes ``demap_lock`` and ``demap_slip`` into TUSER.
 
 Unit latencies
 --------------

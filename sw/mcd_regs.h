@@ -55,7 +55,9 @@
   (((uint32_t)(cic) & 0x7Fu) | (((uint32_t)(hb) & 0x7u) << 8) | \
    (((uint32_t)(sps_q16) & 0xFFFFFu) << 12))
 
-/* sync_t: matching entries of 32 that find the sync word, 17 to 32 */
+/* sync_t: matching entries of 32 that find the sync word, checked only with sync_en */
+#define MCD_SYNC_T_MIN   17u
+#define MCD_SYNC_T_MAX   32u
 #define MCD_SYNC_T_RESET 30u
 #define MCD_MODE_VAL_T(mod, rolloff, lane, sync_en, sync_t, off) \
   (((uint32_t)(mod) & 0x3u) | (((uint32_t)(rolloff) & 0x3Fu) << 8) | \

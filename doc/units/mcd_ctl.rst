@@ -74,7 +74,7 @@ bank, so a shadow write made after t never reaches it.
 Shadow banks
 ------------
 
-Every channel has two banks for its shadow set, and each bank holds the 158
+Every channel has two banks for its shadow set, and each bank holds the 164
 writable bits of FREQ, DECIM, MODE, LOOP, SYNC, EQ and AGC as one word. The
 banks of all channels are placed in one mcd_ram_1r1w of 2 x NUM_CHANNELS words.
 
@@ -132,9 +132,10 @@ one subtractor for each pair of division stages.
      - bank read when s is a setup phase
    * - s + 2
      - request and committed fields of the channel, FREQ-only difference, range
-       checks, R x sps, ceil(4096 / R), dFREQ
+       checks (T included), R x sps, ceil(4096 / R), dFREQ
    * - s + 3
-     - P, symbol-rate range, spacing, R x GD2[hb], ceil(4096 / C.R), abs(dFREQ)
+     - P, symbol-rate range, spacing, sync-word overlap, R x GD2[hb],
+       ceil(4096 / C.R), abs(dFREQ)
    * - s + 4
      - load check and decision, lane loads, committed set, outcome
    * - s + 5, s + 6
@@ -164,7 +165,9 @@ this order and the first one that fails gives the reason:
    * - range (3)
      - R < 2 or R > 64, hb > 4, sps < 135301 or sps > 327680 (Q4.16),
        roll-off < 5 or > 35, modulation code 3, lane >= NUM_LANES,
-       P < 10 x 2^16 or P > 4000 x 2^16
+       P < 10 x 2^16 or P > 4000 x 2^16, or S.SYNC_EN with T < 17 or T > 32
+   * - overlap (5)
+     - S.SYNC_EN and overlap(S.SYNC) >= T
    * - spacing (2)
      - R x w < 8
    * - load (1)
@@ -174,6 +177,18 @@ Here P = R x 2^hb x sps with sps in Q4.16, w = 2^hb x floor(sps x 31/32),
 L[x] is the current load of lane x, and old is ceil(4096 / C.R) when C enables
 the channel on S.lane, else 0. A request with MODE.OFF set skips the range,
 spacing and load checks. ceil(4096 / R) comes from a constant table over R.
+
+The overlap check counts, for every shift s from 1 to 15, the pairs of SYNC
+bits s apart that are equal (a_s) and the pairs that differ
+(n_s = 32 - s - a_s), and refuses when any of them reaches T. The definition
+runs over shifts 1 to 31, but a shift of 16 or more has at most 16 pairs and
+cannot reach a T that passes the range check, so those shifts are left out
+(MCD_CTL_OVL_LAST). The check works on the SYNC and MODE of the request set,
+the same bank word as every other check, so no result is kept per channel and
+a SYNC write in the access just before the COMMIT write is always included.
+Each a_s is a balanced adder tree over the XNOR of the word and its shifted
+copy, and the 30 comparisons with T are ORed into one bit, all between the s + 3
+registers (SYNC, T and SYNC_EN of the request) and the s + 4 decision register.
 
 Note that the spacing check cannot fail for a set that passes the range check.
 R x 2^hb x sps >= 10 together with sps >= 64/31 already gives R x w >= 8 (the
@@ -391,9 +406,9 @@ Status and statistics
      - Source
    * - STATUS.EPOCH
      - epoch of the last completed commit
-   * - STATUS.LOCK, TRACK
-     - ``demap_lock``, ``demap_track`` of the channel's latest demapper item,
-       cleared when the channel is disabled
+   * - STATUS.LOCK, TRACK, CARLOCK
+     - ``demap_lock``, ``demap_track`` and ``demap_carlock`` of the channel's
+       latest demapper item, cleared when the channel is disabled
    * - STATUS.BUSY
      - from the request until completion, or until the outcome of a refusal
    * - STATUS.ENABLED
@@ -416,7 +431,7 @@ Status and statistics
 Counters saturate at their maximum. Demapper items of a disabled channel are
 ignored. EVENT bits are set by: a refusal (REFUSED), a completion (EPOCH),
 ``out_drop`` (DROP), ``sched_ovf`` (OVERFLOW), a change of the lock bit (LOCK)
-and ``demap_slip`` (SLIP). When both lanes report one channel in one cycle, the
+and ``demap_slip`` (SLIP). A change of CARLOCK alone sets no event. When both lanes report one channel in one cycle, the
 higher lane is taken. ``irq`` is combinational from the event and enable
 registers.
 
@@ -449,6 +464,14 @@ Assertions
   low in reset
 * a token strobe comes only with ``in_vld``, and a restart strobe also flushes
 * the lane loads never exceed 3686
+* a request that passes the range check has a T of 17 to 32 when SYNC_EN is
+  set, and its overlap bit equals the overlap over all 31 shifts, computed in
+  the checker, compared with T
+* a request with the overlap bit set is never accepted, unless it sets MODE.OFF
+* ``ctl_sync``, ``ctl_sync_en`` and ``ctl_sync_t`` of a channel change only in
+  the cycle after an accepted decision of that channel
+* STATUS.LOCK and STATUS.CARLOCK are low from the second cycle of a disabled
+  channel
 * ``ctl_mf_load_vld`` names a channel below NUM_CHANNELS, and so does every
   admission read of a shadow bank
 * ``in_ic_done`` implies ``in_vld``, and ``ctl_ic_commit`` is one cycle long
@@ -464,24 +487,33 @@ Area
 
    * - Module
      - Cells
-   * - mcd_ctl_regs
-     - 4,845
-   * - mcd_ctl_adm, without mcd_ctl_cls
-     - 14,775
-   * - mcd_ctl_cls
-     - 4,377
+     - Flip-flops
+     - Setup slack (ps)
+   * - mcd_ctl_regs, without the bank register files
+     - 4,873
+     - 131
+     - 1,458.5
+   * - mcd_ctl_adm with mcd_ctl_cls
+     - 21,314
+     - 3,073
+     - 849.5
    * - mcd_ctl_tok
-     - 6,650
+     - 6,596
+     - 1,192
+     - 1,414.7
    * - mcd_ctl_stat
-     - 4,311
-   * - mcd_ram_1r1w of the shadow banks (16 words of 158 bits)
-     - 14,373
+     - 4,370
+     - 785
+     - 1,041.5
    * - mcd_ctl
-     - 49,331
+     - 37,153
+     - 5,181
+     - 849.5
 
-The bank RAM holds fewer than 4,096 bits, so mcd_ram_1r1w builds it from
-flip-flops. Without it mcd_ctl has 34,958 cells. Most of these are taken by the
-committed sets (1,264 flip-flops), which drive the committed vectors of every
-channel at once, by CMT_IDX and RST_IDX of every channel (768 flip-flops) and
-by the counters. The setup slack at the slow corner before placement is
-845.0 ps.
+The slack is that of the slow corner before placement. The shadow banks
+(16 words of 164 bits) are built from four 32x46 register files. Most of the
+cells are taken by the committed sets (1,312 flip-flops), which drive the
+committed vectors of every channel at once, by CMT_IDX and RST_IDX of every
+channel (768 flip-flops) and by the counters. The worst path of mcd_ctl_adm
+lies in mcd_ctl_cls, so the overlap check between the s + 3 and s + 4
+registers has at least 849.5 ps of slack.
