@@ -215,8 +215,8 @@ completes a commit (STATUS epoch, busy). The flags on every demapper output
 item update STATUS and ERRS of the channel, and ``demap_mer_vld`` writes the
 channel's MER register.
 
-mcd_car gives every symbol four flags, and mcd_demap delays each of them by its
-own latency of 12 cycles, so they leave with the item they came with:
+mcd_car gives every symbol four flags, and mcd_demap delays each of them by the
+12 cycles of its latency, so they leave with the item they came with:
 
 .. list-table::
    :header-rows: 1

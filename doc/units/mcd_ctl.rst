@@ -176,7 +176,8 @@ this order and the first one that fails gives the reason:
 Here P = R x 2^hb x sps with sps in Q4.16, w = 2^hb x floor(sps x 31/32),
 L[x] is the current load of lane x, and old is ceil(4096 / C.R) when C enables
 the channel on S.lane, else 0. A request with MODE.OFF set skips the range,
-spacing and load checks. ceil(4096 / R) comes from a constant table over R.
+overlap, spacing and load checks. ceil(4096 / R) comes from a constant table
+over R.
 
 The overlap check counts, for every shift s from 1 to 15, the pairs of SYNC
 bits s apart that are equal (a_s) and the pairs that differ
@@ -431,8 +432,8 @@ Status and statistics
 Counters saturate at their maximum. Demapper items of a disabled channel are
 ignored. EVENT bits are set by: a refusal (REFUSED), a completion (EPOCH),
 ``out_drop`` (DROP), ``sched_ovf`` (OVERFLOW), a change of the lock bit (LOCK)
-and ``demap_slip`` (SLIP). A change of CARLOCK alone sets no event. When both lanes report one channel in one cycle, the
-higher lane is taken. ``irq`` is combinational from the event and enable
+and ``demap_slip`` (SLIP). A change of CARLOCK alone sets no event. When both
+lanes report one channel in one cycle, the higher lane is taken. ``irq`` is combinational from the event and enable
 registers.
 
 Input correction
