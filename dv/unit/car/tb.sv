@@ -92,6 +92,10 @@ module tb;
   import "DPI-C" function int gen_ambiguity(input int ch);
   import "DPI-C" function int gen_last_amb(input int ch);
   import "DPI-C" function int gen_last_pos(input int ch);
+  import "DPI-C" function void gen_set_sync_shift(
+    input int ch,
+    input int shift
+  );
   import "DPI-C" function void gen_set_lead(
     input int ch,
     input int rot
@@ -272,6 +276,10 @@ module tb;
   int lock_by;
   int lock_by_word;
   int first_carlock[N];
+  // with the word on, lock waits for a find after the carrier lock, on unturned decisions
+  bit carlock_prev[N];
+  int early_agree[N];
+  int early_total[N];
   // word checks: errors inside a word, words after lock, and the turns at word ends
   int word_errors[N];
   int noisy_words[N];
@@ -363,6 +371,9 @@ module tb;
       lock_tail[c] = 0;
       first_lock[c] = -1;
       first_carlock[c] = -1;
+      carlock_prev[c] = 1'b0;
+      early_agree[c] = 0;
+      early_total[c] = 0;
       word_errors[c] = 0;
       noisy_words[c] = 0;
       agree_lock[c] = 0;
@@ -650,6 +661,25 @@ module tb;
       end
       measure_lo[0] = 7000;
       measure_hi[0] = 8000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_rise") begin
+      // words end on long closes, so one ends on the rising symbol of the carrier lock at 3071,
+      // after a sector step that leaves the earlier find on the wrong rotation
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      lock_by = 4000;
+      lock_by_word = 3073;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        channel_on(c, mod, 20.0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8684);
+        word_on(c, 30, 256);
+        gen_set_sync_shift(c, 48);
+        phase_step_at[c]  = 2900;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 3200;
+      measure_hi[0] = 6000;
       limit_deg = 5.0;
     end else if (test == "car_sync_seen") begin
       // slips that the detector counts are turned back at the next find without a count
@@ -965,6 +995,13 @@ module tb;
     amb = gen_last_amb(c);
     pos = gen_last_pos(c);
     if (car_carlock && first_carlock[c] < 0) first_carlock[c] = sym_out[c];
+    if (ctl_sync_en[c] && car_lock && !carlock_prev[c])
+      fail($sformatf("channel %0d: lock on the rising symbol of the carrier lock", c));
+    carlock_prev[c] = car_carlock;
+    if (ctl_sync_en[c] && (first_lock[c] >= 0 || car_lock) && early_total[c] < 64 && amb >= 0) begin
+      early_total[c]++;
+      if (amb == 0) early_agree[c]++;
+    end
     if (first_lock[c] >= 0 && amb >= 0) begin
       total_lock[c]++;
       if (amb == 0) agree_lock[c]++;
@@ -1053,6 +1090,8 @@ module tb;
       if (lock_by_word >= 0 && ctl_sync_en[c] &&
           (first_lock[c] < 0 || first_lock[c] >= lock_by_word))
         fail($sformatf("channel %0d: no lock with the word within %0d symbols", c, lock_by_word));
+      if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
+        fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
       if (noisy_words_min >= 0) begin
         $display("channel %0d: %0d words with 1 to 6 errors after lock, %0d of %0d symbols agree",
                  c, noisy_words[c], agree_lock[c], total_lock[c]);
