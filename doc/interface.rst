@@ -209,7 +209,7 @@ Lock
 The carrier lock means that the carrier loop holds the constellation still on
 its decisions. It is set on a symbol when the loop has stepped to its tracking
 gain, the last 256-symbol window spent in tracking had a coherent measure of at
-least 96 of 256, the loop frequency agrees with the modulation-independent
+least 80 of 256, the loop frequency agrees with the modulation-independent
 estimate and the total frequency lies in the pull-in range. These conditions
 set the carrier lock and never hold it, so a locked channel keeps it through
 hitless steps, also past the edge of the pull-in range. The carrier lock is
@@ -226,7 +226,9 @@ shift", "Lock detector" and "Slip detector").
 
 LOCK (TUSER[4] and STATUS.LOCK) is the carrier lock when MODE.SYNC_EN is clear.
 With MODE.SYNC_EN set, LOCK means carrier lock and a sync word found since the
-carrier loop last started. STATUS.CARLOCK is the carrier lock alone. Both
+carrier lock was set. It rises on the symbol after the first find that
+completes on or after the symbol that set the carrier lock. STATUS.CARLOCK is
+the carrier lock alone. Both
 STATUS bits are taken from the channel's latest symbol that left mcd_demap, in
 the same cycle. A missing word never fails a lock check and never restarts
 acquisition, because the lock checks, the restarts and the loss-of-lock rules
