@@ -13,71 +13,132 @@
           cmt_model[ch].sync_en, cmt_model[ch].sync));
   endtask
 
-  // one commit of one channel, the stated reason checked against the model first. A
-  // commit that sets MODE.OFF places no token and completes at its commit point.
-  task automatic commit_expecting(input int ch, input set_t s, input int stated, input string what);
+  // One commit of one channel, its stated reason checked against the model first. The
+  // set is written, the delivered fields are checked settle cycles later, and then the
+  // COMMIT is written. A commit that sets MODE.OFF completes at its commit point.
+  typedef struct {
+    int ch;
+    set_t s;
+    int stated;
+    int settle;
+    string what;
+  } sync_case_t;
+
+  // The cases of a test run from one call site each, because Verilator inlines every
+  // task call, and one call per case made the large build's test functions too big.
+  task automatic run_cases(input sync_case_t cases[$]);
     set_t sets[N];
     int busy[N];
     int reason[N];
     longint t;
     stb_t e;
-    $display("cycle %0d: channel %0d, %s, reason %0d", cyc, ch, what, stated);
-    check(admit(s, cmt_model[ch], cmt_en[ch], load_model) == stated, {
-          what, ": model disagrees with the stated reason"});
-    if (stated == 0 && !s.off) begin
-      commit_one(ch, s, e, t);
-      check_delivered(ch);
-      complete(ch, e);
-    end else begin
-      for (int i = 0; i < N; i++) busy[i] = 0;
-      sets[ch] = s;
+    foreach (cases[k]) begin
+      int ch;
+      set_t s;
+      ch = cases[k].ch;
+      s = cases[k].s;
+      $display("cycle %0d: channel %0d, %s, reason %0d", cyc, ch, cases[k].what, cases[k].stated);
+      check(admit(s, cmt_model[ch], cmt_en[ch], load_model) == cases[k].stated, {
+            cases[k].what, ": model disagrees with the stated reason"});
       write_set(ch, s);
-      commit_check(1 << ch, sets, busy, t, reason);
+      idle(cases[k].settle);
       check_delivered(ch);
-      if (s.off) idle(90);
+      if (cases[k].stated == 0 && !s.off) begin
+        commit_one(ch, s, e, t);
+        check_delivered(ch);
+        complete(ch, e);
+      end else begin
+        for (int i = 0; i < N; i++) busy[i] = 0;
+        sets[ch] = s;
+        commit_check(1 << ch, sets, busy, t, reason);
+        check_delivered(ch);
+        if (s.off) idle(90);
+      end
     end
   endtask
 
-  // register writes, then COMMIT of one channel, then more writes, with psel held high
-  task automatic commit_seq(input logic [11:0] pre_addr[$], input logic [31:0] pre_data[$],
-                            input logic [11:0] post_addr[$], input logic [31:0] post_data[$],
-                            input int ch, input set_t s, input int stated, input string what);
+  function automatic sync_case_t case_of(input int ch, input set_t s, input int stated,
+                                         input string what, input int settle = 0);
+    sync_case_t c;
+    c.ch = ch;
+    c.s = s;
+    c.stated = stated;
+    c.what = what;
+    c.settle = settle;
+    return c;
+  endfunction
+
+  // Register writes, then the COMMIT of one channel, then more writes, all with psel
+  // held high. s is the set that the shadow holds at the COMMIT write.
+  typedef struct {
+    int ch;
+    set_t s;
+    int stated;
+    string what;
+    int pre_n;
+    logic [11:0] pre_addr[2];
+    logic [31:0] pre_data[2];
+    int post_n;
+    logic [11:0] post_addr;
+    logic [31:0] post_data;
+  } seq_case_t;
+
+  task automatic run_seq_cases(input seq_case_t cases[$]);
     set_t sets[N];
     int busy[N];
     int reason[N];
     int lds[2];
     logic [N-1:0] req;
-    logic [11:0] addr[$];
-    logic [31:0] data[$];
     longint ts[$];
     stb_t e;
     for (int i = 0; i < N; i++) busy[i] = 0;
-    sets[ch] = s;
-    $display("cycle %0d: channel %0d, %s, reason %0d", cyc, ch, what, stated);
-    check(admit(s, cmt_model[ch], cmt_en[ch], load_model) == stated, {
-          what, ": model disagrees with the stated reason"});
-    commit_expect(1 << ch, sets, busy, req, reason, lds);
-    addr = pre_addr;
-    data = pre_data;
-    addr.push_back(R_COMMIT);
-    data.push_back(32'(1 << ch));
-    foreach (post_addr[i]) begin
-      addr.push_back(post_addr[i]);
-      data.push_back(post_data[i]);
-    end
-    stb_log.delete();
-    apb_write_seq(addr, data, ts);
-    check(ts[pre_addr.size()] == ts[0] + 2 * pre_addr.size(), "writes not back to back");
-    commit_outcome(ts[pre_addr.size()], 1 << ch, req, sets, reason, lds);
-    check_delivered(ch);
-    if (stated == 0) begin
-      wait_stb(ch, 400, e);
+    foreach (cases[k]) begin
+      logic [11:0] addr[$];
+      logic [31:0] data[$];
+      int ch;
+      ch = cases[k].ch;
+      sets[ch] = cases[k].s;
+      $display("cycle %0d: channel %0d, %s, reason %0d", cyc, ch, cases[k].what, cases[k].stated);
+      check(admit(cases[k].s, cmt_model[ch], cmt_en[ch], load_model) == cases[k].stated, {
+            cases[k].what, ": model disagrees with the stated reason"});
+      commit_expect(1 << ch, sets, busy, req, reason, lds);
+      for (int i = 0; i < cases[k].pre_n; i++) begin
+        addr.push_back(cases[k].pre_addr[i]);
+        data.push_back(cases[k].pre_data[i]);
+      end
+      addr.push_back(R_COMMIT);
+      data.push_back(32'(1 << ch));
+      if (cases[k].post_n > 0) begin
+        addr.push_back(cases[k].post_addr);
+        data.push_back(cases[k].post_data);
+      end
+      stb_log.delete();
+      apb_write_seq(addr, data, ts);
+      check(ts[cases[k].pre_n] == ts[0] + 2 * cases[k].pre_n, "writes not back to back");
+      commit_outcome(ts[cases[k].pre_n], 1 << ch, req, sets, reason, lds);
       check_delivered(ch);
-      complete(ch, e);
+      if (cases[k].stated == 0) begin
+        wait_stb(ch, 400, e);
+        check_delivered(ch);
+        complete(ch, e);
+      end
     end
   endtask
 
+  function automatic seq_case_t seq_of(input int ch, input set_t s, input int stated,
+                                       input string what);
+    seq_case_t c;
+    c.ch = ch;
+    c.s = s;
+    c.stated = stated;
+    c.what = what;
+    c.pre_n = 0;
+    c.post_n = 0;
+    return c;
+  endfunction
+
   task automatic test_sync_threshold();
+    sync_case_t cases[$];
     set_t s;
     logic [31:0] v;
     int ch;
@@ -104,39 +165,32 @@
     s = bring_up(0);
     s.sync = SYNC_LOW;
     foreach (legal_en[i]) begin
-      int tv;
-      tv = legal_en[i];
-      s.sync_t = tv;
+      s.sync_t = legal_en[i];
       s.rolloff = 5 + i;
-      commit_expecting(ch, s, (tv >= 17 && tv <= 32) ? 0 : 3, $sformatf("SYNC_EN, T = %0d", tv));
+      cases.push_back(case_of(ch, s, (s.sync_t >= 17 && s.sync_t <= 32) ? 0 : 3, $sformatf(
+                              "SYNC_EN, T = %0d", s.sync_t)));
     end
 
     // without SYNC_EN every T is accepted and delivered as written
     s.sync_en = 0;
     foreach (legal_off[i]) begin
-      int tv;
-      tv = legal_off[i];
-      s.sync_t = tv;
-      commit_expecting(ch, s, 0, $sformatf("no SYNC_EN, T = %0d", tv));
+      s.sync_t = legal_off[i];
+      cases.push_back(case_of(ch, s, 0, $sformatf("no SYNC_EN, T = %0d", s.sync_t)));
     end
 
-    // the delivered T stays at the committed one through shadow writes and a refusal
-    wr(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, 1, 12, 0));
-    idle(50);
-    check_delivered(ch);
+    // the delivered T stays at the committed one through a shadow write and a refusal
     s.sync_en = 1;
     s.sync_t = 12;
-    commit_expecting(ch, s, 3, "T = 12 after a shadow write");
+    cases.push_back(case_of(ch, s, 3, "T = 12, checked 50 cycles after the shadow write", 50));
     s.sync_t = 25;
-    wr(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, 1, 25, 0));
-    idle(20);
-    check_delivered(ch);
-    commit_expecting(ch, s, 0, "T = 25");
+    cases.push_back(case_of(ch, s, 0, "T = 25, checked 20 cycles after the shadow write", 20));
+    run_cases(cases);
     rd(ch_addr(ch, C_STATUS), v);
     check(status_reason(v) == 0, "accepted commit left a reason");
   endtask
 
   task automatic test_overlap();
+    sync_case_t cases[$];
     set_t s;
     int ch;
     model_reset();
@@ -145,39 +199,39 @@
     check(overlap(SYNC_RESET) == 20 && overlap(SYNC_NIBBLES) == 28,
           "overlap model against the worked values");
 
-    // the reset word overlaps 20, the nibble word 28
+    // the reset word overlaps 20, the nibble word 28 and the all-zero word 31
     s = bring_up(0);
-    commit_expecting(ch, s, 0, "reset word at T = 30");
-    s.sync_t = 20;
+    cases.push_back(case_of(ch, s, 0, "reset word at T = 30"));
     s.rolloff = 21;
-    commit_expecting(ch, s, 5, "reset word at T = 20");
+    s.sync_t = 20;
+    cases.push_back(case_of(ch, s, 5, "reset word at T = 20"));
     s.sync_t = 21;
-    commit_expecting(ch, s, 0, "reset word at T = 21");
+    cases.push_back(case_of(ch, s, 0, "reset word at T = 21"));
     s.sync = SYNC_NIBBLES;
     s.sync_t = 28;
-    commit_expecting(ch, s, 5, "0x0F0F0F0F at T = 28");
+    cases.push_back(case_of(ch, s, 5, "0x0F0F0F0F at T = 28"));
     s.sync_t = 29;
-    commit_expecting(ch, s, 0, "0x0F0F0F0F at T = 29");
-    s.sync_t = 17;
+    cases.push_back(case_of(ch, s, 0, "0x0F0F0F0F at T = 29"));
     s.sync = 32'h0000_0000;
-    commit_expecting(ch, s, 5, "all-zero word at T = 17");
+    s.sync_t = 17;
+    cases.push_back(case_of(ch, s, 5, "all-zero word at T = 17"));
     s.sync_t = 32;
-    commit_expecting(ch, s, 0, "all-zero word at T = 32");
+    cases.push_back(case_of(ch, s, 0, "all-zero word at T = 32"));
 
     // no check without SYNC_EN, and none for MODE.OFF
     s.sync = SYNC_NIBBLES;
     s.sync_t = 20;
     s.sync_en = 0;
-    commit_expecting(ch, s, 0, "0x0F0F0F0F at T = 20 without SYNC_EN");
+    cases.push_back(case_of(ch, s, 0, "0x0F0F0F0F at T = 20 without SYNC_EN"));
     s.sync_en = 1;
     s.off = 1;
-    commit_expecting(ch, s, 0, "MODE.OFF with an overlapping word");
+    cases.push_back(case_of(ch, s, 0, "MODE.OFF with an overlapping word"));
 
     // words of every kind with T at and just above their overlap
     s = bring_up(0);
     for (int k = 0; k < 24; k++) begin
       logic [31:0] w, r;
-      int ov, exp;
+      int ov;
       r = $urandom;
       case (k % 4)
         0: w = r;
@@ -191,13 +245,14 @@
       if (s.sync_t < 17) s.sync_t = 17;
       if (s.sync_t > 32) s.sync_t = 32;
       s.rolloff = 5 + k;
-      exp = (ov >= s.sync_t) ? 5 : 0;
-      commit_expecting(ch, s, exp, $sformatf("word %08h with overlap %0d at T = %0d", w, ov,
-                                             s.sync_t));
+      cases.push_back(case_of(ch, s, (ov >= s.sync_t) ? 5 : 0, $sformatf(
+                              "word %08h with overlap %0d at T = %0d", w, ov, s.sync_t)));
     end
+    run_cases(cases);
   endtask
 
   task automatic test_overlap_order();
+    sync_case_t cases[$];
     set_t sets[N];
     set_t s;
     int busy[N];
@@ -213,42 +268,42 @@
     s.sync = SYNC_NIBBLES;
     s.sync_t = 28;
     s.r = 65;
-    commit_expecting(0, s, 3, "R = 65 with an overlapping word");
+    cases.push_back(case_of(0, s, 3, "R = 65 with an overlapping word"));
     s.r = 8;
     s.sync_t = 33;
-    commit_expecting(0, s, 3, "T = 33 with an overlapping word");
+    cases.push_back(case_of(0, s, 3, "T = 33 with an overlapping word"));
     s.sync_t = 16;
-    commit_expecting(0, s, 3, "T = 16 with an overlapping word");
+    cases.push_back(case_of(0, s, 3, "T = 16 with an overlapping word"));
 
     // overlap on the spacing border, which the range check leaves accepted
     s = fast_set(2, 0);
     s.sync = SYNC_NIBBLES;
     s.sync_t = 28;
-    commit_expecting(0, s, 5, "spacing border with an overlapping word");
+    cases.push_back(case_of(0, s, 5, "spacing border with an overlapping word"));
     s.sync_t = 29;
-    commit_expecting(0, s, 0, "spacing border");
+    cases.push_back(case_of(0, s, 0, "spacing border"));
 
     // overlap before load: R = 2 holds 2048 of lane 0, a second one does not fit
     s = fast_set(2, 0);
     s.sync_t = 20;
-    commit_expecting(1, s, 5, "no capacity and an overlapping word");
+    cases.push_back(case_of(1, s, 5, "no capacity and an overlapping word"));
     s.sync_t = 30;
-    commit_expecting(1, s, 1, "no capacity");
+    cases.push_back(case_of(1, s, 1, "no capacity"));
+    run_cases(cases);
 
     // busy before overlap
     s = fast_set(2, 0);
     s.rolloff = 33;
     write_set(0, s);
     stb_log.delete();
-    sets[0] = s;
-    commit_check(1, sets, busy, t, reason);
-    check(reason[0] == 0, "commit in flight refused");
-    s.sync_t = 20;
-    write_set(0, s);
-    busy[0] = 1;
-    sets[0] = s;
-    commit_check(1, sets, busy, t, reason);
-    check(reason[0] == 4, "busy channel with an overlapping word not refused as busy");
+    for (int k = 0; k < 2; k++) begin
+      busy[0] = k;
+      sets[0] = s;
+      commit_check(1, sets, busy, t, reason);
+      check(reason[0] == (k ? 4 : 0), $sformatf("busy case %0d: reason %0d", k, reason[0]));
+      s.sync_t = 20;
+      write_set(0, s);
+    end
     busy[0] = 0;
     wait_stb(0, 400, e);
     complete(0, e);
@@ -268,56 +323,73 @@
   endtask
 
   task automatic test_sync_commit();
+    sync_case_t first[$];
+    seq_case_t cases[$];
+    seq_case_t c;
     set_t s;
     int ch;
-    logic [11:0] none_addr[$];
-    logic [31:0] none_data[$];
     model_reset();
     gap_pct = 10;
     ch = 3;
     s = bring_up(0);
     s.sync_t = 28;
-    commit_expecting(ch, s, 0, "bring-up at T = 28");
-
-    // a SYNC write right before the COMMIT write is checked
+    first.push_back(case_of(ch, s, 0, "bring-up at T = 28"));
+    run_cases(first);
     s.rolloff = 22;
     wr(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, s.sync_en, s.sync_t, s.off));
+
+    // a SYNC write right before the COMMIT write is checked
     s.sync = SYNC_NIBBLES;
-    commit_seq('{ch_addr(ch, C_SYNC)}, '{SYNC_NIBBLES}, none_addr, none_data, ch, s, 5,
-               "SYNC write then COMMIT, 0x0F0F0F0F at T = 28");
+    c = seq_of(ch, s, 5, "SYNC write then COMMIT, 0x0F0F0F0F at T = 28");
+    c.pre_n = 1;
+    c.pre_addr[0] = ch_addr(ch, C_SYNC);
+    c.pre_data[0] = SYNC_NIBBLES;
+    cases.push_back(c);
     s.sync = SYNC_RESET;
-    commit_seq('{ch_addr(ch, C_SYNC)}, '{SYNC_RESET}, none_addr, none_data, ch, s, 0,
-               "SYNC write then COMMIT, reset word at T = 28");
+    c = seq_of(ch, s, 0, "SYNC write then COMMIT, reset word at T = 28");
+    c.pre_n = 1;
+    c.pre_addr[0] = ch_addr(ch, C_SYNC);
+    c.pre_data[0] = SYNC_RESET;
+    cases.push_back(c);
 
     // so is a MODE write that lowers T
-    s.sync_t = 20;
     s.rolloff = 23;
-    commit_seq('{ch_addr(ch, C_MODE)}, '{mode_val(s.md, s.rolloff, s.lane, 1, 20, 0)}, none_addr,
-               none_data, ch, s, 5, "MODE write then COMMIT, reset word at T = 20");
-    s.sync_t = 21;
-    commit_seq('{ch_addr(ch, C_MODE)}, '{mode_val(s.md, s.rolloff, s.lane, 1, 21, 0)}, none_addr,
-               none_data, ch, s, 0, "MODE write then COMMIT, reset word at T = 21");
+    for (int tv = 20; tv <= 21; tv++) begin
+      s.sync_t = tv;
+      c = seq_of(ch, s, (tv == 20) ? 5 : 0, $sformatf(
+                 "MODE write then COMMIT, reset word at T = %0d", tv));
+      c.pre_n = 1;
+      c.pre_addr[0] = ch_addr(ch, C_MODE);
+      c.pre_data[0] = mode_val(s.md, s.rolloff, s.lane, 1, tv, 0);
+      cases.push_back(c);
+    end
 
     // both registers written, the SYNC write last
     s.sync = SYNC_LOW;
     s.sync_t = 17;
-    commit_seq('{ch_addr(ch, C_MODE), ch_addr(ch, C_SYNC)}, '{
-               mode_val(s.md, s.rolloff, s.lane, 1, 17, 0), SYNC_LOW}, none_addr, none_data, ch,
-               s, 0, "MODE and SYNC writes then COMMIT, overlap 16 at T = 17");
+    c = seq_of(ch, s, 0, "MODE and SYNC writes then COMMIT, overlap 16 at T = 17");
+    c.pre_n = 2;
+    c.pre_addr = '{ch_addr(ch, C_MODE), ch_addr(ch, C_SYNC)};
+    c.pre_data = '{mode_val(s.md, s.rolloff, s.lane, 1, 17, 0), SYNC_LOW};
+    cases.push_back(c);
 
     // a MODE write right after the COMMIT write reaches only the next commit
     s.sync = SYNC_NIBBLES;
     s.sync_t = 29;
     s.rolloff = 24;
-    commit_seq('{ch_addr(ch, C_MODE), ch_addr(ch, C_SYNC)}, '{
-               mode_val(s.md, s.rolloff, s.lane, 1, 29, 0), SYNC_NIBBLES}, '{
-               ch_addr(ch, C_MODE)}, '{mode_val(s.md, s.rolloff, s.lane, 1, 20, 0)}, ch, s, 0,
-               "COMMIT then MODE write to T = 20");
-    expect_rd(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, 1, 20, 0),
-              "shadow MODE after the commit");
+    c = seq_of(ch, s, 0, "COMMIT then MODE write to T = 20");
+    c.pre_n = 2;
+    c.pre_addr = '{ch_addr(ch, C_MODE), ch_addr(ch, C_SYNC)};
+    c.pre_data = '{mode_val(s.md, s.rolloff, s.lane, 1, 29, 0), SYNC_NIBBLES};
+    c.post_n = 1;
+    c.post_addr = ch_addr(ch, C_MODE);
+    c.post_data = mode_val(s.md, s.rolloff, s.lane, 1, 20, 0);
+    cases.push_back(c);
     s.sync_t = 20;
-    commit_seq(none_addr, none_data, none_addr, none_data, ch, s, 5,
-               "next COMMIT with T = 20 from the later write");
+    cases.push_back(seq_of(ch, s, 5, "next COMMIT with T = 20 from the later write"));
+    run_seq_cases(cases);
+    expect_rd(ch_addr(ch, C_MODE), mode_val(s.md, s.rolloff, s.lane, 1, 20, 0),
+              "shadow MODE after the commits");
   endtask
 
   // one demapper item of channel ch on a lane in cycle c, with its lock flags
