@@ -22,9 +22,9 @@ Ports
      - in
      - 1, 13, 18, 18
      - symbol item from mcd_car, always on-time
-   * - car_lock, car_track, car_slip
+   * - car_lock, car_carlock, car_track, car_slip
      - in
-     - 1, 1, 1
+     - 1, 1, 1, 1
      - flags of the symbol
    * - ctl_mod
      - in
@@ -38,9 +38,9 @@ Ports
      - out
      - 18
      - LLR of label bit k in [6k+5:6k], unused bits zero
-   * - demap_lock, demap_track, demap_slip
+   * - demap_lock, demap_carlock, demap_track, demap_slip
      - out
-     - 1, 1, 1
+     - 1, 1, 1, 1
      - the flags of the item, passed through
    * - demap_mer_vld, demap_mer_ch, demap_mer
      - out
