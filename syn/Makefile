@@ -5,14 +5,14 @@ MCD_ROOT := $(abspath ..)
 
 include builds.mk
 
-WORK ?= $(MCD_ROOT)/build/orfs/$(BUILD)$(if $(UNIT),/$(UNIT))
+WORK ?= $(MCD_ROOT)/build/orfs/$(BUILD)$(if $(UNIT),/$(MCD_VARIANT))
 REPORTS := $(WORK)/reports/asap7/$(MCD_NICKNAME)/base
 RESULTS := $(WORK)/results/asap7/$(MCD_NICKNAME)/base
 
 SOURCES := $(WORK)/mcd_sources.txt
 
 ORFS = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(MCD_ROOT)/syn/config.mk BUILD=$(BUILD) UNIT=$(UNIT) \
-  WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
+  UNIT_PARAMS='$(UNIT_PARAMS)' WORK_HOME=$(WORK) NUM_CORES=$(NUM_CORES)
 
 export TMPDIR := /tmp
 
@@ -33,7 +33,8 @@ sources: check-flow
 	@mkdir -p $(WORK) $(REPORTS)
 	git -C $(MCD_ROOT) describe --always --dirty > $(WORK)/commit.txt
 	cd $(MCD_ROOT) && slang -q --std 1800-2017 -Irtl/include -D SYNTHESIS -DMCD_ASAP7_MACROS \
-	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) --top $(MCD_DESIGN) \
+	  -G NUM_CHANNELS=$(MCD_NUM_CHANNELS) -G NUM_LANES=$(MCD_NUM_LANES) \
+	  $(addprefix -G ,$(UNIT_PARAMS)) --top $(MCD_DESIGN) \
 	  -y rtl -f rtl/mcd.f syn/models/fakeregfile.v \
 	  --Mmodule $(SOURCES).deps --depfile-trim
 	tr ' ' '\n' < $(SOURCES).deps | grep '^rtl/' > $(SOURCES)

@@ -18,6 +18,10 @@ MCD_MACROS := fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 # UNIT names one unit module to lay out alone, with the build's parameters
 # (slang ignores those that the module does not declare)
 UNIT ?=
+# UNIT_PARAMS sets further parameters of that unit as NAME=VALUE words (CH=3
+# for the tuner of channel 3), and each such variant has its own work folder.
+UNIT_PARAMS ?=
+MCD_VARIANT := $(UNIT)$(subst =,,$(addprefix _,$(UNIT_PARAMS)))
 # Only mcd_sched, mcd_out and mcd_ctl change with the lane count, so large8
 # lays out those three and the lane units are taken from the small build.
 ifeq ($(BUILD),large8)

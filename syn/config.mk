@@ -16,7 +16,8 @@ endif
 export VERILOG_FILES = $(addprefix $(MCD_ROOT)/,$(shell cat $(MCD_SOURCES)))
 export VERILOG_INCLUDE_DIRS = $(MCD_ROOT)/rtl/include
 export VERILOG_DEFINES = -DMCD_ASAP7_MACROS
-export VERILOG_TOP_PARAMS = NUM_CHANNELS $(MCD_NUM_CHANNELS) NUM_LANES $(MCD_NUM_LANES)
+export VERILOG_TOP_PARAMS = NUM_CHANNELS $(MCD_NUM_CHANNELS) NUM_LANES $(MCD_NUM_LANES) \
+  $(subst =, ,$(UNIT_PARAMS))
 export SDC_FILE = $(MCD_ROOT)/syn/constraint.sdc
 
 # synthesis
