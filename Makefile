@@ -11,11 +11,14 @@ PARAMS_small := $(SMALL_PARAMS)
 PARAMS_large := $(LARGE_PARAMS)
 
 GATE_NETLIST ?= build/orfs/small/results/asap7/mcd_small/base/1_2_yosys.v
+GATE_UNITS := mcd_in mcd_ddc mcd_ddc_gain mcd_sched mcd_chflt mcd_tim mcd_mf mcd_eq mcd_out \
+  mcd_demap mcd_car mcd_ctl
+GATE_TEST := bringup_8psk_lane0
 ASAP7_CELLS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/asap7sc7p5t_*_RVT_*.v))
 
 export TMPDIR := /tmp
 
-.PHONY: all lint test elab synth pnr gate-test gate-reset formal coverage mutants mutants-ci format clean
+.PHONY: all lint test elab synth pnr gate-test gate-units gate-reset formal coverage mutants mutants-ci format clean
 
 all: lint test elab
 
@@ -51,10 +54,12 @@ synth:
 pnr:
 	$(MAKE) -C syn pnr BUILD=$(if $(BUILD),$(BUILD),small)
 
-# netlist of make synth BUILD=small
 gate-test:
-	python3 dv/gate/run_gate.py --netlist $(GATE_NETLIST) --seed $(SEED) \
-	  --test $(if $(TEST),$(TEST),bringup_8psk_lane0)
+	@test -n "$(UNIT)" || { echo "UNIT must name one of $(GATE_UNITS)"; exit 1; }
+	python3 dv/gate/run_gate.py $(UNIT) --test $(if $(TEST),$(TEST),$(GATE_TEST)) --seed $(SEED) -j $(JOBS)
+
+gate-units:
+	python3 dv/gate/run_gate.py $(GATE_UNITS) --test $(GATE_TEST) --seed $(SEED) -j $(JOBS)
 
 gate-reset:
 	@test -s $(GATE_NETLIST) && test -n "$(ASAP7_CELLS)" \
