@@ -83,9 +83,10 @@ class Netlist:
 
     def reusable(self):
         """The netlist stands when no source it was built from differs from its commit."""
-        if not (self.path.is_file() and self.stamp.is_file()):
+        listed = self.work / "mcd_sources.txt"
+        if not (self.path.is_file() and self.stamp.is_file() and listed.is_file()):
             return False
-        sources = (self.work / "mcd_sources.txt").read_text().split()
+        sources = listed.read_text().split()
         paths = sources + SYNTH_INPUTS
         if git("status", "--porcelain", "--", *paths).stdout.strip():
             return False
