@@ -56,11 +56,12 @@ pnr:
 
 gate-test:
 	@test -n "$(UNIT)" || { echo "UNIT must name one of $(GATE_UNITS)"; exit 1; }
-	python3 dv/gate/run_gate.py $(UNIT) --test $(if $(TEST),$(TEST),$(GATE_TEST)) --seed $(SEED) -j $(JOBS)
+	python3 dv/gate/run_gate.py $(UNIT) --test $(or $(TEST),$(GATE_TEST)) --seed $(SEED) -j $(JOBS)
 
 gate-units:
-	python3 dv/gate/run_gate.py $(GATE_UNITS) --test $(GATE_TEST) --seed $(SEED) -j $(JOBS)
+	python3 dv/gate/run_gate.py $(GATE_UNITS) --test $(or $(TEST),$(GATE_TEST)) --seed $(SEED) -j $(JOBS)
 
+# netlist of make synth BUILD=small
 gate-reset:
 	@test -s $(GATE_NETLIST) && test -n "$(ASAP7_CELLS)" \
 	  || { echo "$(GATE_NETLIST) or the ASAP7 cell models not found"; exit 1; }
