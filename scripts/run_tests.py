@@ -107,11 +107,17 @@ def find_benches():
             line = line.split("#", 1)[0].split()
             if not line:
                 continue
+            # seeds=1-4 runs the test at those seeds besides the one asked for
+            seeds = set()
+            for word in [w for w in line[1:] if w.startswith("seeds=")]:
+                first, _, last = word[6:].partition("-")
+                seeds.update(range(int(first), int(last or first) + 1))
+                line.remove(word)
             name, builds = line[0], line[1:] or ["small"]
             for build in builds:
                 if build not in BUILDS:
                     sys.exit(f"{cfg}: unknown build {build}")
-            tests.append((name, builds))
+            tests.append((name, builds, seeds))
         benches.append((bench, tests))
     return benches
 
@@ -246,10 +252,10 @@ def unit_of(path, units):
     return stem
 
 
-def coverage_report(results, outdir, seed, known):
+def coverage_report(results, outdir, known):
     failures = []
     data, no_data = [], []
-    for (bench, name, b), ok, why, log, *_ in results:
+    for (bench, name, b, seed), ok, why, log, *_ in results:
         if bench == MODEL:
             continue
         path = coverage_file(log.parent, name, seed)
@@ -328,7 +334,7 @@ def coverage_report(results, outdir, seed, known):
         figure = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
         return f"{hit:>7}/{total:<7} {figure}"
 
-    builds = sorted({b for (bench, _, b), *_ in results if bench != MODEL}, reverse=True)
+    builds = sorted({b for (bench, _, b, _), *_ in results if bench != MODEL}, reverse=True)
     label = " and ".join(builds) + (" builds merged" if len(builds) > 1 else " build")
     print(f"\ncoverage of the {label}, {len(data)} data files, "
           f"{len(used)} lines excluded ({EXCLUSIONS.relative_to(ROOT)})")
@@ -395,13 +401,14 @@ def main():
     for bench, tests in find_benches():
         if args.bench and bench != (ROOT / args.bench).resolve():
             continue
-        for name, builds in tests:
+        for name, builds, seeds in tests:
             if args.test and name != args.test:
                 continue
             for b in builds:
                 if args.build and b != args.build:
                     continue
-                jobs.append((bench, name, b))
+                for seed in sorted(seeds | {args.seed}):
+                    jobs.append((bench, name, b, seed))
     if not jobs:
         print(f"no test matches TEST={args.test} BUILD={args.build} {args.bench}")
         print("0 passed, 1 failed")
@@ -421,7 +428,7 @@ def main():
     def top(bench):
         return 0 if bench == TOP else 2
 
-    need = sorted({build_key(bench, b) for bench, _, b in jobs},
+    need = sorted({build_key(bench, b) for bench, _, b, _ in jobs},
                   key=lambda key: (top(key[0]), str(key[0]), key[1]))
     results = []
     lock = threading.Lock()
@@ -431,7 +438,7 @@ def main():
                  for rank, key in enumerate(need)}
 
         def one(job):
-            bench, name, b = job
+            bench, name, b, seed = job
             rc, mdir, log, _, _ = built[build_key(bench, b)].result()
             if rc != 0:
                 result = (job, False, f"build failed, see {log}", log, 0.0, 0.0)
@@ -439,19 +446,19 @@ def main():
                 rel = bench.relative_to(ROOT).as_posix()
                 held = cores.take(1, (top(bench) + 1, -expected.get((f"{rel}/{name}", b), 0.0)))
                 try:
-                    result = (job, *run(bench, mdir, name, args.seed, args.timeout, args.coverage))
+                    result = (job, *run(bench, mdir, name, seed, args.timeout, args.coverage))
                 finally:
                     cores.give(held)
             with lock:
                 results.append(result)
-                print(line_of(result, args.seed, known), flush=True)
+                print(line_of(result, known), flush=True)
             return result
 
         list(pool.map(one, jobs))
         builds = {key: fut.result() for key, fut in built.items()}
 
     passed = failed = known_failed = 0
-    for (bench, name, b), ok, *_ in results:
+    for (bench, name, b, _), ok, *_ in results:
         if ok:
             passed += 1
         elif (name, b) in known:
@@ -484,7 +491,7 @@ def main():
     if known_failed:
         print(f"known issues: {known_failed} failed as listed in dv/known_issues.txt")
     if args.coverage:
-        problems = coverage_report(results, outdir, args.seed, known)
+        problems = coverage_report(results, outdir, known)
         for problem in problems:
             print(f"COVERAGE FAIL: {problem}")
         if not problems:
@@ -494,8 +501,8 @@ def main():
     return 1 if failed else 0
 
 
-def line_of(result, seed, known):
-    (bench, name, b), ok, why, log, wall, _ = result
+def line_of(result, known):
+    (bench, name, b, seed), ok, why, log, wall, _ = result
     rel = bench.relative_to(ROOT)
     if ok:
         tag = "PASS"
