@@ -108,15 +108,20 @@ int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *par) {
   return gen->num_ch++;
 }
 
+static int gen_sync_label(int mod, int bit) {
+  if (!bit) return 0;
+  return mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 3 : 6;
+}
+
+/* a planted copy is the word under the rotation pi, which is the word with every bit inverted */
 static int gen_draw_label(gen_ch_t *c, int64_t k) {
   int bits = mcd_bits_per_symbol(c->par.mod);
   if (c->par.sync_en && c->par.frame > 32) {
     int64_t pos = k % c->par.frame;
-    if (pos < 32) {
-      int bit = (c->par.sync >> (31 - pos)) & 1;
-      if (!bit) return 0;
-      return c->par.mod == MCD_M_MOD_BPSK ? 1 : c->par.mod == MCD_M_MOD_QPSK ? 3 : 6;
-    }
+    int64_t planted = pos - c->par.plant_pos;
+    if (pos < 32) return gen_sync_label(c->par.mod, (c->par.sync >> (31 - pos)) & 1);
+    if (c->par.plant_pos >= 32 && planted >= 0 && planted < 32 && k >= c->par.plant_from && k < c->par.plant_to)
+      return gen_sync_label(c->par.mod, !((c->par.sync >> (31 - planted)) & 1));
   }
   return (int)mcd_rng_below(&c->rng, 1u << bits);
 }

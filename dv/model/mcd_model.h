@@ -85,6 +85,7 @@ void mcd_adm_init(mcd_adm_t *adm, int num_channels, int num_lanes);
 int mcd_adm_commit(mcd_adm_t *adm, int ch, const mcd_regs_t *shadow, int busy, int *reason);
 uint32_t mcd_adm_load(const mcd_adm_t *adm, int lane);
 int mcd_hitless(const mcd_cfg_t *old_cfg, const mcd_cfg_t *new_cfg);
+int mcd_sync_overlap(uint32_t sync);
 
 /* band generator */
 typedef struct {
@@ -105,6 +106,9 @@ typedef struct {
   int sync_en;
   uint32_t sync;
   int frame;
+  int plant_pos;
+  int64_t plant_from;
+  int64_t plant_to;
   uint64_t seed;
   int num_jumps;
   int64_t jump_idx[MCD_M_MAX_STEPS];
