@@ -63,6 +63,7 @@ uint32_t mcd_adm_load(const mcd_adm_t *adm, int lane) {
 }
 
 static int field_out_of_range(const mcd_cfg_t *cfg, int num_lanes) {
+  if (cfg->sync_en && (cfg->sync_t < 17 || cfg->sync_t > 32)) return 1;
   if (cfg->cic_r < 2 || cfg->cic_r > 64) return 1;
   if (cfg->hb > 4) return 1;
   if (cfg->sps_q16 < 135301u || cfg->sps_q16 > 327680u) return 1;
@@ -72,6 +73,18 @@ static int field_out_of_range(const mcd_cfg_t *cfg, int num_lanes) {
   uint64_t prod = (uint64_t)cfg->cic_r * ((uint64_t)1 << cfg->hb) * cfg->sps_q16;
   if (prod < 10ull * 65536ull || prod > 4000ull * 65536ull) return 1;
   return 0;
+}
+
+int mcd_sync_overlap(uint32_t sync) {
+  int most = 0;
+  for (int s = 1; s < 32; s++) {
+    int span = 32 - s;
+    int differ = __builtin_popcount(((sync >> s) ^ sync) & ((1u << span) - 1u));
+    int agree = span - differ;
+    if (agree > most) most = agree;
+    if (differ > most) most = differ;
+  }
+  return most;
 }
 
 int mcd_hitless(const mcd_cfg_t *old_cfg, const mcd_cfg_t *new_cfg) {
@@ -101,6 +114,10 @@ int mcd_adm_commit(mcd_adm_t *adm, int ch, const mcd_regs_t *shadow, int busy, i
   }
   if (field_out_of_range(&cfg, adm->num_lanes)) {
     *reason = MCD_M_REFUSE_RANGE;
+    return MCD_M_COMMIT_REFUSED;
+  }
+  if (cfg.sync_en && mcd_sync_overlap(cfg.sync) >= cfg.sync_t) {
+    *reason = MCD_M_REFUSE_OVERLAP;
     return MCD_M_COMMIT_REFUSED;
   }
   uint32_t w = (1u << cfg.hb) * ((cfg.sps_q16 * 31u) >> 21);

@@ -32,6 +32,7 @@
 #define OP_COMMIT_BURST 21
 #define OP_POLL_LOCK 22
 #define OP_COMMIT_STEP 23
+#define OP_POLL_CARLOCK 24
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -53,6 +54,13 @@ typedef struct {
   int epoch;
   mcd_cfg_t cfg;
 } event_t;
+
+/* a read of CHn_STATUS, with what the ports had seen by then */
+typedef struct {
+  int64_t samples;
+  int beats;
+  uint32_t value;
+} status_read_t;
 
 typedef struct {
   int num_events;
@@ -77,7 +85,10 @@ typedef struct {
   int64_t busy_until;
   int64_t *emit;
   int *emit_epoch;
+  unsigned char *emit_lock;
   int nemit, emit_cap;
+  status_read_t *reads;
+  int nreads, reads_cap;
   int reason;
   int refused_event;
 } chan_t;
@@ -172,6 +183,7 @@ typedef struct {
 
 static void add_signal(const plan_t *p);
 static int build_commit_test(const char *name);
+static void commit_and_poll(uint32_t mask, uint32_t wait);
 
 static void add_channel(const plan_t *p) {
   add_signal(p);
@@ -254,6 +266,15 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
+#define CAR_LOCK_SYMBOLS_SYNC 5536
+#define CAR_ACQ_SYNC 5700
+#define CAR_PIPE_SYMBOLS 64
+#define CAR_PLAN_SAMPLES 2000
+#define SYNC_FRAME 256
+#define SYNC_PLANT_FRAME 16
+#define SYNC_JUMP_FRAME 112
+#define SYNC_T_RANDOM 27
+#define SYNC_OVERLAP_WORD 0x0F0F0F0Fu
 #define CAR_LOCK_SYMBOLS_8PSK 6148
 #define CAR_MAX_SEG 16
 #define CAR_PULLIN_8PSK 0.078
@@ -301,6 +322,14 @@ typedef struct {
   int count_turns;
   int est_window;
   int lock_rule;
+  int carlock_limit;
+  int sync_check;
+  int sync_t;
+  uint32_t sync;
+  int plant_pos;
+  int64_t plant_from;
+  int64_t plant_to;
+  int64_t jump_sample;
 } car_ch_t;
 
 static struct {
@@ -327,6 +356,8 @@ typedef struct {
   double esn0;
   double power_db;
   int salt;
+  uint32_t sync;
+  int sync_t;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -352,7 +383,7 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   g.power_db = p->power_db;
   g.esn0_db = p->esn0;
   g.sync_en = p->sync_en;
-  g.sync = MCD_RST_SYNC;
+  g.sync = p->sync ? p->sync : MCD_RST_SYNC;
   g.frame = 256;
   g.seed = tb.seed * 1000003u + (uint64_t)p->ch * 7777u + 29u + (uint64_t)p->salt;
   if (disturb) {
@@ -360,6 +391,9 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
     g.num_steps = disturb->num_steps;
     g.num_jumps = disturb->num_jumps;
     g.num_gates = disturb->num_gates;
+    g.plant_pos = disturb->plant_pos;
+    g.plant_from = disturb->plant_from;
+    g.plant_to = disturb->plant_to;
     for (int k = 0; k < MCD_M_MAX_STEPS; k++) {
       g.step_idx[k] = disturb->step_idx[k];
       g.step_hz[k] = disturb->step_hz[k] * g.symrate;
@@ -407,7 +441,9 @@ static void car_neighbour(double fc, double symrate, double rolloff, double powe
 static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
   op(OP_WRITE, MCD_CH_FREQ(p->ch), freq, 0);
   op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, MCD_SPS_Q16(p->sps)), 0);
-  op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, rolloff, 0, p->sync_en, 0), 0);
+  op(OP_WRITE, MCD_CH_MODE(p->ch),
+     MCD_MODE_VAL_T(p->mod, rolloff, 0, p->sync_en, p->sync_t ? (uint32_t)p->sync_t : MCD_SYNC_T_RESET, 0), 0);
+  if (p->sync) op(OP_WRITE, MCD_CH_SYNC(p->ch), p->sync, 0);
 }
 
 /* one COMMIT write per channel, so every request meets an idle admission and its commit point is t + 64,
@@ -450,7 +486,7 @@ static double car_theory_esn0(int order, double ber) {
 }
 
 static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
-  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0};
+  car_plan_t p = {ch, mod, 4, 0, 5.0, 20, 0, freq_hz, cfo, 0.0, 0.3, esn0, -14.0, 0, 0, 0};
   return p;
 }
 
@@ -510,7 +546,7 @@ static int car_est_symbol(const car_plan_t *p) {
 
 /* commits and a restart while one QPSK channel acquires at 12.5 Msym/s */
 static int build_commit_acq(void) {
-  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0};
+  car_plan_t p = {0, MCD_M_MOD_QPSK, 8, 0, 4.0, 20, 0, 30e6, 0.08, 0.0, 0.3, 10.0, -14.0, 0, 0, 0};
   const int sps = 32;
   int ksend = car_est_symbol(&p);
   car_signal(&p, NULL);
@@ -567,25 +603,34 @@ static int build_car_test(const char *name) {
   const int sym = 20;
   if (!strcmp(name, "lock_qpsk_6db")) {
     /* three carriers at +10% and -10% of Rs, each acquired twice, the second time with FREQ moved by 20%,
-       LOOP at its reset value; the lock time of the channel with the sync word on is a figure only,
-       because its correlator needs 32 correct decisions in a row */
+       LOOP at its reset value, the sync word at T = 30 on channel 2; STATUS polled for CARLOCK up to
+       4,000 symbols after each commit point */
     car_plan_t p[3];
     for (int k = 0; k < 3; k++) {
       p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 110e6 * k, k == 1 ? -0.10 : 0.10, 6.0);
       p[k].sync_en = k == 2;
       car_signal(&p[k], NULL);
-      car.ch[k].ser_windows = k != 2;
+      car.ch[k].ser_windows = 1;
+      car.ch[k].carlock_limit = CAR_LOCK_SYMBOLS;
     }
-    car.ch[2].lock_limit = 0;
-    car_bringup(p, 3);
-    op(OP_RUN_TO, 0, 5500 * sym, 0);
-    for (int k = 0; k < 3; k++) {
-      double flip = p[k].cfo > 0 ? 0.2 : -0.2;
-      op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs), 0);
-    }
+    car.ch[2].lock_limit = CAR_LOCK_SYMBOLS_SYNC;
     int chans[3] = {0, 1, 2};
-    car_commit(chans, 3);
-    return car_run(11000 * sym);
+    for (int a = 0; a < 2; a++) {
+      uint32_t start = (uint32_t)(a * CAR_ACQ_SYNC * sym);
+      if (a == 0) {
+        car_bringup(p, 3);
+      } else {
+        op(OP_RUN_TO, 0, start, 0);
+        for (int k = 0; k < 3; k++) {
+          double flip = p[k].cfo > 0 ? 0.2 : -0.2;
+          op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(p[k].freq_hz + flip * rs), 0);
+        }
+        car_commit(chans, 3);
+      }
+      for (int k = 0; k < 3; k++)
+        op(OP_POLL_CARLOCK, (uint32_t)k, start + (uint32_t)((CAR_LOCK_SYMBOLS + CAR_PIPE_SYMBOLS) * sym), 0);
+    }
+    return car_run(2 * CAR_ACQ_SYNC * sym);
   }
   if (!strcmp(name, "ber_8psk")) {
     /* 8PSK at 0.5 dB above the theoretical Es/N0 for BER 1e-3, 5% offset, 200 ppm, roll-off 0.20 and 0.05 */
@@ -711,6 +756,81 @@ static int build_car_test(const char *name) {
     }
     car_bringup(p, 3);
     return car_run(10000 * sym);
+  }
+  if (!strcmp(name, "sync_false_find")) {
+    /* BPSK at 40 Msym/s and 20 dB with the word every 256 symbols: channel 0 at T = 30 with the inverted
+       word planted at symbol 128 of every frame from frame 16 until the jump, channel 1 at T = 27 on
+       random data; a carrier phase jump of pi in frame 112 on both */
+    car_plan_t p[2];
+    int64_t jump = ((int64_t)SYNC_JUMP_FRAME * SYNC_FRAME + 128) * CAR_SYM40 + 50;
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_BPSK, k ? 80e6 : -80e6, k ? -0.02 : 0.02, 20.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].sps = k ? 2.5 : 5.0;
+      p[k].sync_en = 1;
+      p[k].sync_t = k ? SYNC_T_RANDOM : (int)MCD_SYNC_T_RESET;
+      mcd_gen_ch_t d;
+      memset(&d, 0, sizeof(d));
+      d.num_jumps = 1;
+      d.jump_idx[0] = jump;
+      d.jump_rad[0] = M_PI;
+      if (!k) {
+        d.plant_pos = 128;
+        d.plant_from = SYNC_PLANT_FRAME * SYNC_FRAME;
+        d.plant_to = SYNC_JUMP_FRAME * SYNC_FRAME;
+      }
+      car_signal(&p[k], &d);
+      car_ch_t *c = &car.ch[k];
+      c->slips = 1;
+      c->hold_lock = 1;
+      c->sync_check = 1;
+      c->sync_t = p[k].sync_t;
+      c->sync = MCD_RST_SYNC;
+      c->plant_pos = d.plant_pos;
+      c->plant_from = d.plant_from;
+      c->plant_to = d.plant_to;
+      c->jump_sample = jump;
+    }
+    car_bringup(p, 2);
+    return car_run((SYNC_JUMP_FRAME + 5) * SYNC_FRAME * CAR_SYM40);
+  }
+  if (!strcmp(name, "sync_overlap")) {
+    /* 0x0F0F0F0F overlaps itself in 28 entries at a shift of 4, so with the word on it is refused at
+       T = 28 and taken at T = 32; T = 33 is refused with the word on and taken with it off, T = 16 is
+       refused. Both carriers are QPSK at 40 Msym/s and 20 dB */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? 60e6 : -60e6, k ? -0.04 : 0.04, 20.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].sps = k ? 2.5 : 5.0;
+      p[k].sync_en = !k;
+      p[k].sync = k ? 0 : SYNC_OVERLAP_WORD;
+      car_signal(&p[k], NULL);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    car.ch[0].lock_limit = CAR_LOCK_SYMBOLS_SYNC;
+    p[0].sync_t = 28;
+    p[1].sync_t = 33;
+    p[1].sync_en = 1;
+    car_regs(&p[0], car_freq_word(p[0].freq_hz), p[0].rolloff);
+    car_regs(&p[1], car_freq_word(p[1].freq_hz), p[1].rolloff);
+    op(OP_WRITE, MCD_CH_MODE(2), MCD_MODE_VAL_T(MCD_MOD_QPSK, 20, 0, 1, 16, 0), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x7, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int ch = 0; ch < 3; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    int refused[3] = {0, 1, 2};
+    channel_events(refused, 3, MCD_EVENT_REFUSED);
+
+    p[0].sync_t = 32;
+    p[1].sync_en = 0;
+    for (int k = 0; k < 2; k++) car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+    int chans[2] = {0, 1};
+    car_commit(chans, 2);
+    for (int ch = 0; ch < 3; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_POLL_LOCK, 0, (CAR_LOCK_SYMBOLS_SYNC + CAR_PIPE_SYMBOLS) * CAR_SYM40 + CAR_PLAN_SAMPLES, 0);
+    op(OP_POLL_LOCK, 1, (CAR_LOCK_SYMBOLS + CAR_PIPE_SYMBOLS) * CAR_SYM40 + CAR_PLAN_SAMPLES, 0);
+    return car_run(6000 * CAR_SYM40);
   }
   if (!strcmp(name, "carrier_off")) {
     /* QPSK at 10 dB and 40 Msym/s, the carrier switched off after lock and on again, noise throughout */
@@ -1044,6 +1164,147 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
   return ok;
 }
 
+/* sync-word rules of mcd_car run on the delivered decisions of a locked channel, from the first true word
+   after LOCK that no window of the 31 symbols before it could have found. Every find is sorted into the
+   true word, a planted copy of the inverted word or a false find, and the rules give the symbols at which
+   the channel must turn and count a slip. The decisions are then held against the sent labels, which
+   turn at the carrier phase jump and back at each predicted turn. */
+#define SYNC_SETTLE 8
+
+static int sync_position(int64_t lag, int j) { return (int)(((j + lag) % SYNC_FRAME + SYNC_FRAME) % SYNC_FRAME); }
+
+static int sync_planted(const car_ch_t *cc, int64_t lag, int j) {
+  int64_t sent = j + lag;
+  return cc->plant_pos && sync_position(lag, j) == cc->plant_pos + 31 && sent - 31 >= cc->plant_from &&
+         sent - 31 < cc->plant_to;
+}
+
+/* rotation with the most matching entries of the window ending at symbol j, and its count */
+static int sync_best(const chan_t *c, const car_ch_t *cc, int j, int *count) {
+  int order = 1 << mcd_bits_per_symbol(cc->mod), best = 0;
+  *count = -1;
+  for (int r = 0; r < order; r++) {
+    int match = 0;
+    for (int e = 0; e < 32; e++) {
+      int k = car_k_of_label[cc->mod][car_decided(c->beat_data[j - e], cc->mod)];
+      match += k == (r + (int)((cc->sync >> e) & 1) * order / 2) % order;
+    }
+    if (match > *count) {
+      *count = match;
+      best = r;
+    }
+  }
+  return best;
+}
+
+static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
+                          const unsigned char *carlock) {
+  char msg[256];
+  int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
+  int j_jump = cc->jump_sample ? car_symbol_of(cc, lag, cc->jump_sample) : c->nbeats;
+
+  /* a clean start */
+  int start = -1;
+  for (int j = lock_at + 32; j < c->nbeats && start < 0; j++) {
+    if (sync_position(lag, j) != 31) continue;
+    int clean = 1, count;
+    for (int e = 1; e < 32 && clean; e++) {
+      sync_best(c, cc, j - e, &count);
+      clean = count < cc->sync_t;
+    }
+    if (clean && sync_best(c, cc, j, &count) == 0 && count == 32) start = j;
+  }
+  if (start < 0 || start >= j_jump) {
+    snprintf(msg, sizeof(msg), "channel %d: no clean find of the true word between LOCK and the jump", ch);
+    return car_fail(msg);
+  }
+
+  /* the rules, on the delivered decisions */
+  int fill = 0, pending = -1, finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS];
+  int slip_at[MAX_EVENTS], slips = 0;
+  for (int j = start + 1; j < c->nbeats; j++) {
+    if (fill < 31) {
+      fill++;
+      continue;
+    }
+    int count, r = sync_best(c, cc, j, &count);
+    if (count < cc->sync_t) continue;
+    fill = 0;
+    int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
+    finds[kind][r]++;
+    if (kind == 2) printf("channel %d: false find under rotation %d at symbol %d, %d of 32 entries\n", ch, r, j, count);
+    if (r == 0) {
+      pending = -1;
+    } else if (pending == r) {
+      pending = -1;
+      if (turns < MAX_EVENTS) {
+        turn_at[turns] = j;
+        turn_r[turns++] = r;
+      }
+      if (carlock[j - 1] && slips < MAX_EVENTS) slip_at[slips++] = j;
+    } else {
+      pending = r;
+    }
+  }
+  printf("channel %d: from symbol %d at T = %d, finds of the true word %d and %d under rotation 0 and pi, of the "
+         "planted word %d and %d, false finds %d and %d; %d turns predicted\n",
+         ch, start, cc->sync_t, finds[0][0], finds[0][order / 2], finds[1][0], finds[1][order / 2], finds[2][0],
+         finds[2][order / 2], turns);
+
+  /* what the test must have provoked */
+  int planted = 0;
+  for (int64_t f = cc->plant_from; cc->plant_pos && f < cc->plant_to; f += SYNC_FRAME) {
+    int64_t end = f + cc->plant_pos + 31 - lag;
+    planted += end > start && end < j_jump;
+  }
+  if (finds[1][order / 2] < planted) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted inverted words found", ch, finds[1][order / 2], planted);
+    ok = car_fail(msg);
+  }
+  if (turns != 1 || turn_at[0] < j_jump || turn_at[0] - j_jump > 2 * SYNC_FRAME) {
+    snprintf(msg, sizeof(msg), "channel %d: %d turns predicted by the rules, the first at symbol %d, expected one "
+             "within two frames of the jump at symbol %d", ch, turns, turns ? turn_at[0] : -1, j_jump);
+    ok = car_fail(msg);
+  }
+
+  /* decisions against the sent labels, turned by pi from the jump to the turn */
+  int wrong = 0, first_wrong = -1;
+  for (int j = start; j < c->nbeats; j++) {
+    int rot = j >= j_jump ? order / 2 : 0;
+    int near = abs(j - j_jump) <= SYNC_SETTLE;
+    for (int t = 0; t < turns; t++)
+      if (j > turn_at[t]) rot = (rot - turn_r[t] + order) % order;
+    int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
+    if (near || tx < 0) continue;
+    if (car_decided(c->beat_data[j], cc->mod) != car_rotate(cc->mod, tx, rot)) {
+      wrong++;
+      if (first_wrong < 0) first_wrong = j;
+    }
+  }
+  printf("channel %d: carrier phase jump at symbol %d, turn back at %d, %d decisions off the sent labels\n", ch,
+         j_jump, turns ? turn_at[0] : -1, wrong);
+  if (wrong) {
+    snprintf(msg, sizeof(msg), "channel %d: %d decisions from symbol %d on against the rotation the rules allow, "
+             "the first at symbol %d", ch, wrong, start, first_wrong);
+    ok = car_fail(msg);
+  }
+
+  /* the slip flag on exactly the counted slips */
+  int flagged = 0, matched = 0;
+  for (int j = lock_at; j < c->nbeats; j++) {
+    if (!CAR_SLIPPED(c, j)) continue;
+    flagged++;
+    for (int t = 0; t < slips; t++) matched += j == slip_at[t];
+    printf("channel %d: slip flag at symbol %d\n", ch, j);
+  }
+  if (flagged != slips || matched != slips) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the slip flag after LOCK, %d at the %d slips the rules count",
+             ch, flagged, matched, slips);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
 /* loss of LOCK with the carrier switched off, or by slips of one sign after a carrier step, and the relock */
 static int car_check_loss(int ch, const chan_t *c, const car_ch_t *cc, int64_t lag) {
   char msg[256];
@@ -1147,9 +1408,10 @@ static int car_check_channel(int ch) {
   char msg[512];
   int ok = 1;
 
-  /* model record of the same run */
+  /* model record of the same run, with the carrier lock of every symbol */
   mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
-  int next_ev = 0;
+  unsigned char *carlock = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
+  int next_ev = 0, made = 0;
   for (int64_t n = 0; n < s->n; n++) {
     while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
       event_t *e = &c->ev[next_ev++];
@@ -1160,7 +1422,7 @@ static int car_check_channel(int ch) {
     int32_t ci, cq;
     mcd_ic_apply(&s->ic, s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
-    mcd_chain_sample(m, ci, cq, &sym, 1);
+    if (mcd_chain_sample(m, ci, cq, &sym, 1) && made < c->nbeats) carlock[made++] = (unsigned char)sym.carlock;
   }
   mcd_acq_t acq;
   mcd_chain_acq(m, &acq);
@@ -1198,11 +1460,21 @@ static int car_check_channel(int ch) {
 
   for (int g = 0; g < nseg; g++) {
     int from = seg_start[g], to = seg_start[g + 1];
-    int lock_at = -1, drops = 0;
+    int lock_at = -1, drops = 0, carlock_at = -1;
     for (int j = from; j < to; j++) {
       int lock = (c->beat_user[j] >> 4) & 1;
       if (lock && lock_at < 0) lock_at = j - from;
       if (!lock && lock_at >= 0) drops++;
+      if (carlock[j] && carlock_at < 0) carlock_at = j - from;
+    }
+    if (cc->carlock_limit) {
+      printf("channel %d acquisition %d: carrier lock at symbol %d (model), the target is within %d\n", ch, g,
+             carlock_at, cc->carlock_limit);
+      if ((to - from > cc->carlock_limit || g == nseg - 1) && (carlock_at < 0 || carlock_at >= cc->carlock_limit)) {
+        snprintf(msg, sizeof(msg), "channel %d acquisition %d: carrier lock at symbol %d, the target is within %d", ch,
+                 g, carlock_at, cc->carlock_limit);
+        ok = car_fail(msg);
+      }
     }
     /* the first symbol delivered after a commit point was sent a few dozen symbols before it */
     double u = ((double)seg_sample[g] - cc->delay) * (1.0 + cc->ppm * 1e-6) / cc->sps_in;
@@ -1305,11 +1577,12 @@ static int car_check_channel(int ch) {
     set_fail(msg);
     ok = 0;
   }
-  int rules = cc->count_turns || cc->off_sample || cc->step_sample;
+  int rules = cc->count_turns || cc->off_sample || cc->step_sample || cc->sync_check;
   if (rules && first_lock < 0) {
     snprintf(msg, sizeof(msg), "channel %d: no LOCK in the first acquisition, so its rules cannot be checked", ch);
     ok = car_fail(msg);
   } else {
+    if (cc->sync_check) ok &= car_check_sync(ch, c, cc, first_lock, first_lag, carlock);
     if (cc->count_turns) ok &= car_count_turns(ch, c, cc, first_lock, first_lag);
     if (cc->off_sample || cc->step_sample) ok &= car_check_loss(ch, c, cc, first_lag);
   }
@@ -1340,6 +1613,7 @@ static int car_check_channel(int ch) {
       ok = 0;
     }
   }
+  free(carlock);
   if (cc->wrong_candidate) {
     double miss = fabs(acq.first_freq - cc->cfo);
     printf("channel %d: first estimate of the model %.4f of Rs, carrier at %.4f\n", ch, acq.first_freq, cc->cfo);
@@ -1390,6 +1664,18 @@ int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_
 }
 
 int mcd_dpi_restart_epoch(int ch) { return tb.sess[tb.cur].ch[ch].epoch; }
+
+/* the commit point of the accepted channel, then STATUS and EVENT of channels first to last - 1 */
+static void admission_settled(int accepted, int first, int last) {
+  op(OP_WAIT, 0, 120, 0);
+  op(OP_READ_CMT, (uint32_t)accepted, 0, 0);
+  op(OP_POLL_BUSY, (uint32_t)accepted, POLL_LIMIT, 0);
+  for (int ch = first; ch < last; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+  op(OP_CHECK_LOAD, 0, 0, 0);
+}
+
+/* modulation, roll-off, lane, sync enable, T and off */
+#define MODE_FIELDS 0xBF033F03u
 
 static int build_test(const char *name) {
   plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 1, 1, 0x0F000000u, -12.0, 300.0};
@@ -1500,6 +1786,11 @@ static int build_test(const char *name) {
     check_reg(MCD_CH_FREQ(0), 0x11BB33DDu);
     op(OP_WRITE, MCD_CH_SYNC(n - 1), 0xCAFEF00Du, 0);
     check_reg(MCD_CH_SYNC(n - 1), 0xCAFEF00Du);
+    op(OP_WRITE, MCD_CH_MODE(n - 1), 0xFFFFFFFFu, 0);
+    check_reg(MCD_CH_MODE(n - 1), MODE_FIELDS);
+    op(OP_WRITE_STRB, MCD_CH_MODE(n - 1), 0x11000000u, 0x8);
+    check_reg(MCD_CH_MODE(n - 1), (MODE_FIELDS & 0x00FFFFFFu) | 0x11000000u);
+    op(OP_WRITE, MCD_CH_MODE(n - 1), MCD_RST_MODE, 0);
     op(OP_WRITE, MCD_IRQ_ENABLE, 0xFFFFFFFFu, 0);
     op(OP_CHECK, MCD_IRQ_ENABLE, n == 32 ? 0xFFFFFFFFu : (1u << n) - 1u, 0xFFFFFFFFu);
     op(OP_WRITE, MCD_COMMIT, 0, 0);
@@ -1536,20 +1827,36 @@ static int build_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 0x60, 0);
     /* busy: the same channel again at once */
     op(OP_WRITE, MCD_COMMIT, 0x20, 0);
-    op(OP_WAIT, 0, 120, 0);
-    op(OP_READ_CMT, 5, 0, 0);
-    op(OP_POLL_BUSY, 5, POLL_LIMIT, 0);
-    for (int ch = 0; ch < 8; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
-    op(OP_CHECK_LOAD, 0, 0, 0);
+    admission_settled(5, 0, 8);
     /* channel 6 fits at R = 4 */
     op(OP_WRITE, MCD_CH_DECIM(6), MCD_DECIM_VAL(4, 0, 0x28000), 0);
     op(OP_WRITE, MCD_COMMIT, 0x40, 0);
-    op(OP_WAIT, 0, 120, 0);
-    op(OP_READ_CMT, 6, 0, 0);
-    op(OP_POLL_BUSY, 6, POLL_LIMIT, 0);
-    op(OP_CHECK_ADM, 6, 0, 0);
-    op(OP_CHECK_LOAD, 0, 0, 0);
+    admission_settled(6, 6, 7);
+
+    /* T and the overlap of the word, in one write: overlap at T = 28, range before overlap, T ignored
+       with the word off (the channel takes the last 512 of lane 0), overlap before load, and load; then
+       channel 0 again while its refusal is pending, which ends as busy */
+    static const uint32_t word_and_t[5][3] = {
+        {SYNC_OVERLAP_WORD, 1, 28}, {SYNC_OVERLAP_WORD, 1, 16}, {MCD_RST_SYNC, 0, 40},
+        {SYNC_OVERLAP_WORD, 1, 28}, {MCD_RST_SYNC, 1, MCD_SYNC_T_RESET},
+    };
+    for (int ch = 0; ch < 5; ch++) {
+      op(OP_WRITE, MCD_CH_DECIM(ch), MCD_DECIM_VAL(8, 1, 0x40000), 0);
+      op(OP_WRITE, MCD_CH_SYNC(ch), word_and_t[ch][0], 0);
+      op(OP_WRITE, MCD_CH_MODE(ch), MCD_MODE_VAL_T(MCD_MOD_QPSK, 20, 0, word_and_t[ch][1], word_and_t[ch][2], 0), 0);
+    }
+    op(OP_WRITE, MCD_COMMIT, 0x1F, 0);
+    op(OP_WRITE, MCD_COMMIT, 0x01, 0);
+    admission_settled(2, 0, 5);
     tb.sess[tb.cur].ch[5].expect_symbols = 1;
+    op(OP_RUN_TO, 0, 50000, 0);
+
+    /* a MODE.OFF commit is refused only when busy, whatever its T and word */
+    op(OP_WRITE, MCD_CH_SYNC(2), SYNC_OVERLAP_WORD, 0);
+    op(OP_WRITE, MCD_CH_MODE(2), MCD_MODE_VAL_T(MCD_MOD_QPSK, 20, 0, 1, 16, 1), 0);
+    commit_and_poll(0x4, 120);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
     op(OP_RUN_TO, 0, 60000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
@@ -1675,14 +1982,19 @@ static void replay_band(void) {
   for (int k = 0; k < num_kept; k++) add_signal(&kept[k]);
 }
 
-static void record_emit(chan_t *c, int64_t n, int epoch) {
+#define EMIT_LOCK 1
+#define EMIT_CARLOCK 2
+
+static void record_emit(chan_t *c, int64_t n, const mcd_sym_t *sym) {
   if (c->nemit == c->emit_cap) {
     c->emit_cap = c->emit_cap ? 2 * c->emit_cap : 4096;
     c->emit = (int64_t *)realloc(c->emit, (size_t)c->emit_cap * sizeof(int64_t));
     c->emit_epoch = (int *)realloc(c->emit_epoch, (size_t)c->emit_cap * sizeof(int));
+    c->emit_lock = (unsigned char *)realloc(c->emit_lock, (size_t)c->emit_cap);
   }
   c->emit[c->nemit] = n;
-  c->emit_epoch[c->nemit] = epoch;
+  c->emit_epoch[c->nemit] = sym->epoch;
+  c->emit_lock[c->nemit] = (unsigned char)((sym->lock ? EMIT_LOCK : 0) | (sym->carlock ? EMIT_CARLOCK : 0));
   c->nemit++;
 }
 
@@ -2391,6 +2703,21 @@ void mcd_dpi_load(int lane, int value) {
   }
 }
 
+void mcd_dpi_status(long long cycle, int ch, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  if (ch < 0 || ch >= tb.num_channels) return;
+  chan_t *c = &s->ch[ch];
+  if (c->nreads == c->reads_cap) {
+    c->reads_cap = c->reads_cap ? 2 * c->reads_cap : 256;
+    c->reads = (status_read_t *)realloc(c->reads, (size_t)c->reads_cap * sizeof(status_read_t));
+  }
+  status_read_t *r = &c->reads[c->nreads++];
+  r->samples = s->n;
+  r->beats = c->nbeats;
+  r->value = (uint32_t)value;
+  (void)cycle;
+}
+
 void mcd_dpi_mer_read(int ch, int value) { tb.sess[tb.cur].ch[ch].mer_reg = value & 0xFFFF; }
 
 /* reset ends the session: what the block delivered so far must be a prefix of the model */
@@ -2522,11 +2849,64 @@ static int check_restart(int si, int ch) {
   return ok;
 }
 
+/* STATUS.LOCK and STATUS.CARLOCK come from the symbol that last left mcd_demap, which is one of the
+   symbols from the last one delivered to the last one the model made from the samples accepted by the
+   read. A flushing or OFF commit point after the last delivered symbol may also have cleared both. */
+static int check_status_reads(const chan_t *c, int ch) {
+  char msg[256];
+  int ok = 1, exact = 0;
+  for (int k = 0; k < c->nreads && ok; k++) {
+    const status_read_t *r = &c->reads[k];
+    int lock = (int)(r->value >> 4) & 1, carlock = (int)(r->value >> 13) & 1;
+    int lo = r->beats - 1, hi = lo;
+    while (hi + 1 < c->nemit && c->emit[hi + 1] <= r->samples) hi++;
+    int can_lock[2] = {lo < 0, 0}, can_carlock[2] = {lo < 0, 0};
+    for (int j = lo < 0 ? 0 : lo; j <= hi && j < c->nemit; j++) {
+      can_lock[c->emit_lock[j] & EMIT_LOCK ? 1 : 0] = 1;
+      can_carlock[c->emit_lock[j] & EMIT_CARLOCK ? 1 : 0] = 1;
+    }
+    int last = -1;
+    for (int e = 0; e < c->num_events && c->ev[e].idx <= r->samples; e++) {
+      last = e;
+      if (c->ev[e].commit_kind != MCD_M_COMMIT_HITLESS && (lo < 0 || c->ev[e].idx >= c->emit[lo]))
+        can_lock[0] = can_carlock[0] = 1;
+    }
+    if (last >= 0 && c->ev[last].commit_kind == MCD_M_COMMIT_OFF) can_lock[1] = can_carlock[1] = 0;
+    exact += can_carlock[0] != can_carlock[1];
+    if (lock && !carlock) {
+      snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x read at sample %lld has LOCK without CARLOCK", ch,
+               (unsigned)r->value, (long long)r->samples);
+      ok = 0;
+    } else if (!can_lock[lock] || !can_carlock[carlock]) {
+      snprintf(msg, sizeof(msg),
+               "channel %d: STATUS 0x%08x read at sample %lld, the model has LOCK %s and CARLOCK %s on symbols %d "
+               "to %d",
+               ch, (unsigned)r->value, (long long)r->samples, can_lock[1] ? (can_lock[0] ? "0 or 1" : "1") : "0",
+               can_carlock[1] ? (can_carlock[0] ? "0 or 1" : "1") : "0", lo, hi);
+      ok = 0;
+    }
+  }
+  if (!ok) set_fail(msg);
+  if (c->nreads)
+    printf("channel %d: %d STATUS reads, %d of them with one possible CARLOCK value, %s\n", ch, c->nreads, exact,
+           ok ? "LOCK and CARLOCK as the model's symbols" : "mismatch");
+  return ok;
+}
+
+/* LOCK needs the carrier lock, and equals it while the symbol's epoch has the sync word off */
+static int model_lock_rule(const chan_t *c, const mcd_sym_t *sym, int events) {
+  if (sym->lock && !sym->carlock) return 0;
+  for (int e = events - 1; e >= 0; e--)
+    if (c->ev[e].epoch == sym->epoch) return c->ev[e].cfg.sync_en || sym->lock == sym->carlock;
+  return 1;
+}
+
 static int check_channel(int si, int ch, int final) {
   session_t *s = &tb.sess[si];
   chan_t *c = &s->ch[ch];
   char msg[512];
   if (c->num_events == 0) {
+    if (!check_status_reads(c, ch)) return 0;
     if (c->nbeats) {
       snprintf(msg, sizeof(msg), "channel %d: %d symbols from a channel never committed", ch, c->nbeats);
       set_fail(msg);
@@ -2541,7 +2921,7 @@ static int check_channel(int si, int ch, int final) {
   if (trace_ch && atoi(trace_ch) == ch && final) trace_fd = fopen("trace_model.txt", "w");
   mcd_chain_trace(trace_fd);
   mcd_chain_t *ideal = tb.mer_test ? mcd_chain_new(MCD_M_KIND_DOUBLE) : NULL;
-  int next_ev = 0, k = 0, ok = 1, nd = 0;
+  int next_ev = 0, k = 0, ok = 1, nd = 0, lock_rule_ok = 1;
   int64_t expected = 0;
   c->nemit = 0;
   for (int64_t n = 0; n < s->n; n++) {
@@ -2565,7 +2945,13 @@ static int check_channel(int si, int ch, int final) {
     mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
-      record_emit(c, n, sym.epoch);
+      record_emit(c, n, &sym);
+      if (lock_rule_ok && !model_lock_rule(c, &sym, next_ev)) {
+        snprintf(msg, sizeof(msg), "channel %d symbol %lld: the model has LOCK %d and carrier lock %d", ch,
+                 (long long)expected, sym.lock, sym.carlock);
+        set_fail(msg);
+        lock_rule_ok = ok = 0;
+      }
       expected++;
       if (ok && k < c->nbeats) {
         if (sym.tdata != c->beat_data[k] || sym.tuser != c->beat_user[k]) {
@@ -2587,6 +2973,7 @@ static int check_channel(int si, int ch, int final) {
   }
   printf("channel %d: %lld symbols expected, %d received, %s\n", ch, (long long)expected, c->nbeats,
          ok ? "every received symbol bit-exact" : "mismatch");
+  ok &= check_status_reads(c, ch);
   if (ok && final && expected != c->nbeats) {
     snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: %lld symbols expected after the drain, %d received",
              (unsigned long long)tb.seed, tb.test, ch, (long long)expected, c->nbeats);

@@ -78,6 +78,11 @@ module tb;
     input int occupancy,
     input longint wait_cycles
   );
+  import "DPI-C" function void mcd_dpi_status(
+    input longint cycle,
+    input int ch,
+    input int value
+  );
   import "DPI-C" function int mcd_dpi_input_limit();
   import "DPI-C" function int mcd_dpi_check(output string msg);
   import "DPI-C" function void mcd_dpi_fail(input string why);
@@ -110,6 +115,7 @@ module tb;
   localparam integer OP_COMMIT_BURST = 21;
   localparam integer OP_POLL_LOCK = 22;
   localparam integer OP_COMMIT_STEP = 23;
+  localparam integer OP_POLL_CARLOCK = 24;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -285,6 +291,9 @@ module tb;
     rdata  = prdata;
     slverr = pslverr;
     if (write && !slverr) mcd_dpi_apb_write(cycle, 32'(addr), wdata, 32'(strb));
+    // every STATUS read goes to the model, which checks LOCK and CARLOCK
+    if (!write && !slverr && addr >= 12'h100 && addr[5:0] == 6'h1C)
+      mcd_dpi_status(cycle, 32'((addr - 12'h100) >> 6), rdata);
     @(posedge clk);
     #0.2;
     psel <= 1'b0;
@@ -501,6 +510,14 @@ module tb;
           while (!value[4] && mcd_dpi_accepted() < longint'(data));
           if (!value[4]) mcd_dpi_fail($sformatf("channel %0d: no LOCK by sample %0d", addr, data));
           else $display("channel %0d: LOCK read at sample %0d", addr, mcd_dpi_accepted());
+        end
+        OP_POLL_CARLOCK: begin
+          do
+          apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
+          while (!value[13] && mcd_dpi_accepted() < longint'(data));
+          if (!value[13])
+            mcd_dpi_fail($sformatf("channel %0d: no CARLOCK by sample %0d", addr, data));
+          else $display("channel %0d: CARLOCK read at sample %0d", addr, mcd_dpi_accepted());
         end
         OP_COMMIT_BURST: begin
           // COMMIT writes with access phases two cycles apart, the closest apb allows
