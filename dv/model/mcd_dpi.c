@@ -627,8 +627,7 @@ static int build_car_test(const char *name) {
         }
         car_commit(chans, 3);
       }
-      for (int k = 0; k < 3; k++)
-        op(OP_POLL_CARLOCK, (uint32_t)k, start + (uint32_t)((CAR_LOCK_SYMBOLS + CAR_PIPE_SYMBOLS) * sym), 0);
+      op(OP_POLL_CARLOCK, 0x7, start + (uint32_t)((CAR_LOCK_SYMBOLS + CAR_PIPE_SYMBOLS) * sym), 0);
     }
     return car_run(2 * CAR_ACQ_SYNC * sym);
   }
@@ -760,7 +759,7 @@ static int build_car_test(const char *name) {
   if (!strcmp(name, "sync_false_find")) {
     /* BPSK at 40 Msym/s and 20 dB with the word every 256 symbols: channel 0 at T = 30 with the inverted
        word planted at symbol 128 of every frame from frame 16 until the jump, channel 1 at T = 27 on
-       random data; a carrier phase jump of pi in frame 112 on both */
+       random data; a carrier phase jump of pi in frame 112 on both, 119 frames */
     car_plan_t p[2];
     int64_t jump = ((int64_t)SYNC_JUMP_FRAME * SYNC_FRAME + 128) * CAR_SYM40 + 50;
     for (int k = 0; k < 2; k++) {
@@ -792,7 +791,7 @@ static int build_car_test(const char *name) {
       c->jump_sample = jump;
     }
     car_bringup(p, 2);
-    return car_run((SYNC_JUMP_FRAME + 5) * SYNC_FRAME * CAR_SYM40);
+    return car_run((SYNC_JUMP_FRAME + 7) * SYNC_FRAME * CAR_SYM40);
   }
   if (!strcmp(name, "sync_overlap")) {
     /* 0x0F0F0F0F overlaps itself in 28 entries at a shift of 4, so with the word on it is refused at

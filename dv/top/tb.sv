@@ -512,12 +512,24 @@ module tb;
           else $display("channel %0d: LOCK read at sample %0d", addr, mcd_dpi_accepted());
         end
         OP_POLL_CARLOCK: begin
-          do
-          apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
-          while (!value[13] && mcd_dpi_accepted() < longint'(data));
-          if (!value[13])
-            mcd_dpi_fail($sformatf("channel %0d: no CARLOCK by sample %0d", addr, data));
-          else $display("channel %0d: CARLOCK read at sample %0d", addr, mcd_dpi_accepted());
+          // the channels of the mask in turn; a channel counts once it has read CARLOCK clear and then set,
+          // so that a value left from before the commit is not taken
+          bit [31:0] cleared = '0;
+          bit [31:0] locked = '0;
+          while (locked != addr && mcd_dpi_accepted() < longint'(data)) begin
+            for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+              if (addr[ch] && !locked[ch]) begin
+                apb_read(12'h100 + 12'(ch * 64) + 12'h1C, value);
+                if (!value[13]) cleared[ch] = 1'b1;
+                else if (cleared[ch]) begin
+                  locked[ch] = 1'b1;
+                  $display("channel %0d: CARLOCK read at sample %0d", ch, mcd_dpi_accepted());
+                end
+              end
+            end
+          end
+          if (locked != addr)
+            mcd_dpi_fail($sformatf("channels 0x%0x: no CARLOCK by sample %0d", addr & ~locked, data));
         end
         OP_COMMIT_BURST: begin
           // COMMIT writes with access phases two cycles apart, the closest apb allows
