@@ -820,15 +820,27 @@ static int build_car_test(const char *name) {
     int refused[3] = {0, 1, 2};
     channel_events(refused, 3, MCD_EVENT_REFUSED);
 
+    /* the MODE write right after the COMMIT of channel 1 belongs to its next request only */
     p[0].sync_t = 32;
     p[1].sync_en = 0;
     for (int k = 0; k < 2; k++) car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
-    int chans[2] = {0, 1};
-    car_commit(chans, 2);
+    op(OP_WRITE, MCD_COMMIT, 0x1, 0);
+    op(OP_WRITE, MCD_COMMIT, 0x2, 0);
+    op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL_T(MCD_MOD_QPSK, 20, 0, 1, 33, 0), 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int ch = 0; ch < 2; ch++) {
+      op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+      op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+    }
     for (int ch = 0; ch < 3; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
     op(OP_CHECK_LOAD, 0, 0, 0);
     op(OP_POLL_LOCK, 0, (CAR_LOCK_SYMBOLS_SYNC + CAR_PIPE_SYMBOLS) * CAR_SYM40 + CAR_PLAN_SAMPLES, 0);
     op(OP_POLL_LOCK, 1, (CAR_LOCK_SYMBOLS + CAR_PIPE_SYMBOLS) * CAR_SYM40 + CAR_PLAN_SAMPLES, 0);
+
+    /* that request is refused, and the running channel goes on untouched */
+    op(OP_WRITE, MCD_COMMIT, 0x2, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_CHECK_ADM, 1, 0, 0);
     return car_run(6000 * CAR_SYM40);
   }
   if (!strcmp(name, "carrier_off")) {
