@@ -484,7 +484,7 @@ module tb;
           if (irq !== data[0]) mcd_dpi_fail($sformatf("irq %b, expected %0d", irq, data[0]));
         end
         OP_POLL_BUSY: begin
-          int polls = 0;
+          automatic int polls = 0;
           do begin
             apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
             polls++;
@@ -495,7 +495,7 @@ module tb;
         end
         OP_COMMIT_STEP: begin
           // commit again once STATUS shows the new epoch while the hitless step is pending
-          int polls = 0;
+          automatic int polls = 0;
           do begin
             apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
             polls++;
@@ -514,8 +514,8 @@ module tb;
         OP_POLL_CARLOCK: begin
           // the channels of the mask in turn; a channel counts once it has read CARLOCK clear and then set,
           // so that a value left from before the commit is not taken
-          bit [31:0] cleared = '0;
-          bit [31:0] locked = '0;
+          automatic bit [31:0] cleared = '0;
+          automatic bit [31:0] locked = '0;
           while (locked != addr && mcd_dpi_accepted() < longint'(data)) begin
             for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
               if (addr[ch] && !locked[ch]) begin
