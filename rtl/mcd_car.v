@@ -13,12 +13,14 @@ module mcd_car #(
     ctl_loop,
     ctl_sync,
     ctl_sync_en,
+    ctl_sync_t,
     ctl_mf_fstep,
     car_vld,
     car_hdr,
     car_i,
     car_q,
     car_lock,
+    car_carlock,
     car_track,
     car_slip,
     car_fb_vld,
@@ -55,6 +57,7 @@ module mcd_car #(
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
   input wire [NUM_CHANNELS-1:0] ctl_sync_en;
+  input wire [NUM_CHANNELS*CAR_SYNC_T_W-1:0] ctl_sync_t;
   input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
 
   // symbol output
@@ -63,6 +66,7 @@ module mcd_car #(
   output wire [MCD_SW-1:0] car_i;
   output wire [MCD_SW-1:0] car_q;
   output wire car_lock;
+  output wire car_carlock;
   output wire car_track;
   output wire car_slip;
 
@@ -106,6 +110,12 @@ module mcd_car #(
   reg [N-1:0] car_pend_flush_q;
   reg [N-1:0] car_pend_restart_q;
 
+  wire [CAR_SYNC_SET_W-1:0] car_sync_new_s0 = {
+    ctl_sync_t[car_idx_s0*CAR_SYNC_T_W+:CAR_SYNC_T_W],
+    ctl_sync_en[car_idx_s0],
+    ctl_sync[car_idx_s0*CAR_SYNC_WORD_W+:CAR_SYNC_WORD_W]
+  };
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       car_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
@@ -117,9 +127,7 @@ module mcd_car #(
       car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= {
-        ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]
-      };
+      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= car_sync_new_s0;
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
     end
   end
@@ -155,8 +163,8 @@ module mcd_car #(
   wire [CAR_LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W];
-  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ?
-      {ctl_sync_en[car_idx_s0], ctl_sync[car_idx_s0*32+:32]} : car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
+  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ? car_sync_new_s0 :
+      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
@@ -212,6 +220,11 @@ module mcd_car #(
   );
 
   // stages 1 to 5, sine lookup and derotator
+  wire car_vld_s4;
+  // only the channel of the early header is used
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire [MCD_HDR_W-1:0] car_hdr_s4;
+  /* verilator lint_on UNUSEDSIGNAL */
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
   wire signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
@@ -244,6 +257,8 @@ module mcd_car #(
       .car_fbt_cps_s5(car_fbt_cps_s5),
       .car_fbt_s_s5(car_fbt_s_s5),
       .car_fbt_smc_s5(car_fbt_smc_s5),
+      .car_vld_s4(car_vld_s4),
+      .car_hdr_s4(car_hdr_s4),
       .car_freq_s5(car_freq_s5),
       .car_hdr_s5(car_hdr_s5),
       .car_loop_s5(car_loop_s5),
@@ -289,6 +304,23 @@ module mcd_car #(
       .re(car_vld_s5),
       .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
       .rdata(car_sy_rdata_s6)
+  );
+
+  // correlator counts of the next symbol, read in cycle 4 and written in cycle 9
+  wire [CAR_SYNC_COUNTS_W-1:0] car_count_rdata_s5;
+  wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
+
+  mcd_ram_1r1w #(
+      .DW(CAR_SYNC_COUNTS_W),
+      .DEPTH(N)
+  ) u_count_ram (
+      .clk(clk),
+      .we(car_st_we_s9),
+      .waddr(car_st_waddr_s9),
+      .wdata(car_count_wdata_s9),
+      .re(car_vld_s4),
+      .raddr(car_hdr_s4[MCD_HDR_CH_LSB+:AW]),
+      .rdata(car_count_rdata_s5)
   );
 
   // stages 6 and 7, decision and phase error
@@ -370,13 +402,13 @@ module mcd_car #(
   wire [CAR_COUNT_W-1:0] car_rel_s6 = car_count_s6 - car_close_s6;
   wire car_step_s6 = !car_run_s6 && (car_rel_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
       (car_rel_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
+  wire [CAR_KIND_W-1:0] car_kind_s6 = car_rel_s6[CAR_KIND_W-1:0] - CAR_STEP_FIRST[CAR_KIND_W-1:0];
   wire car_block_s6 = car_8psk_s6 ? (car_count_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
       (car_count_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
   wire car_check_s6 = car_run_s6 && car_block_s6;
 
   // angle words of the estimator
   wire [11:0] car_angle_s7;
-
 
   // hitless step into the coarse copy. The committed step is read here rather
   // than latched, because mcd_ctl holds the committed set until the token has
@@ -390,22 +422,42 @@ module mcd_car #(
       car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:CAR_CODE_W];
 
   // sync-word correlator
-  wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_SET_W-1];
+  wire car_sync_en_s6 = car_sync_set_s6[CAR_SYNC_EN_BIT];
   wire [4:0] car_fill_s6 = car_st_s6[CAR_ST_FILL_LSB+:CAR_FILL_W];
   wire [2:0] car_index_s7;
   wire car_find_s7;
   wire [2:0] car_rot_s7;
-  reg car_full_s7;
+  wire car_sync_turn_s7;
+  wire car_sync_slip_s7;
+  wire car_pend_vld_new_s7;
+  wire [2:0] car_pend_rot_new_s7;
+  // the oldest entry leaves the history
+  /* verilator lint_off UNUSEDSIGNAL */
+  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   mcd_car_sync u_sync (
       .clk(clk),
-      .sync_hist_s6(car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W]),
-      .sync_word_s6(car_sync_set_s6[31:0]),
+      .sync_count_s5(car_count_rdata_s5),
+      .sync_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
+      .sync_word_s6(car_sync_set_s6[CAR_SYNC_WORD_W-1:0]),
       .sync_mod_s6(car_mod_s6),
+      .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
+      .sync_full_s6(car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31)),
+      .sync_found_s6(car_st_s6[CAR_ST_FOUND]),
+      .sync_seen_s6(car_st_s6[CAR_ST_SEEN]),
+      .sync_lock_s6(car_st_s6[CAR_ST_LOCK]),
+      .sync_pend_vld_s6(car_st_s6[CAR_ST_PEND_VALID]),
+      .sync_pend_rot_s6(car_st_s6[CAR_ST_PEND_LSB+:CAR_INDEX_W]),
+      .sync_hist_s7(car_hist_s7),
       .sync_index_s7(car_index_s7),
-      .sync_full_s7(car_full_s7),
       .sync_find_s7(car_find_s7),
-      .sync_rot_s7(car_rot_s7)
+      .sync_rot_s7(car_rot_s7),
+      .sync_turn_s7(car_sync_turn_s7),
+      .sync_slip_s7(car_sync_slip_s7),
+      .sync_pend_vld_new_s7(car_pend_vld_new_s7),
+      .sync_pend_rot_new_s7(car_pend_rot_new_s7),
+      .sync_count_new_s9(car_count_wdata_s9)
   );
 
   reg car_vld_s7;
@@ -430,6 +482,7 @@ module mcd_car #(
   reg [CAR_COUNT_W-1:0] car_rel_s7;
   reg car_run_s7;
   reg car_step_s7;
+  reg [CAR_KIND_W-1:0] car_kind_s7;
   reg car_check_s7;
   reg car_lock_s7;
   reg car_seen_s7;
@@ -440,10 +493,6 @@ module mcd_car #(
   reg car_sync_en_s7;
   reg [CAR_COPY_W-1:0] car_copy_s7;
   reg [CAR_FINE_W-1:0] car_fine_s7;
-  // the oldest entry leaves the history
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
   reg [CAR_PHASE_W-1:0] car_fref_s7;
   reg car_valid_s7;
   reg [CAR_LONG_W-1:0] car_long_c_s7;
@@ -489,6 +538,7 @@ module mcd_car #(
     car_rel_s7 <= car_rel_s6;
     car_run_s7 <= car_run_s6;
     car_step_s7 <= car_step_s6;
+    car_kind_s7 <= car_kind_s6;
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
@@ -496,7 +546,6 @@ module mcd_car #(
     car_miss_s7 <= car_st_s6[CAR_ST_MISS_LSB+:CAR_MISS_W];
     car_found_s7 <= car_st_s6[CAR_ST_FOUND];
     car_fill_s7 <= car_fill_s6;
-    car_full_s7 <= car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31);
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
     car_fine_s7 <= car_fine_s6;
@@ -531,9 +580,7 @@ module mcd_car #(
       .est_count_s7(car_count_s7),
       .est_run_s7(car_run_s7),
       .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
-      .est_ang_raddr_s6({
-        car_check_s6 ? CAR_ANG_A : car_rel_s6[1:0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]
-      }),
+      .est_ang_raddr_s6({car_check_s6 ? CAR_ANG_A : car_kind_s6, car_hdr_s6[MCD_HDR_CH_LSB+:AW]}),
       .est_ang_rdata_s7(car_angle_s7)
   );
 
@@ -567,7 +614,7 @@ module mcd_car #(
     endcase
   end
 
-  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_find_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
+  wire [CAR_PHASE_W-1:0] car_turn_s7 = car_sync_turn_s7 ? -car_rot_phase_s7 : {CAR_PHASE_W{1'b0}};
 
   // loop update, held at zero until the loop runs
   wire [CAR_PHASE_W-1:0] car_e_phase_s7 = {
@@ -588,19 +635,10 @@ module mcd_car #(
   assign car_loop_waddr_s7 = car_hdr_s7[MCD_HDR_CH_LSB+:AW];
   assign car_loop_wdata_s7 = {car_freq_w_s7, car_phase_w_s7};
 
-  // estimate refinement, one angle per symbol
-  wire [1:0] car_step_kind_s7 = car_rel_s7[1:0];
-  reg [4:0] car_step_shift_s7;
+  // estimate refinement, A then P1 to P16 with shifts 4 down to 0
   wire [1:0] car_m_s7 = (car_mod_s7 == MCD_MOD_BPSK) ? 2'd1 : (car_mod_s7 == MCD_MOD_QPSK) ? 2'd2 :
       2'd3;
-
-  always @(*) begin
-    case (car_step_kind_s7)
-      CAR_ANG_P1: car_step_shift_s7 = 5'd4;
-      CAR_ANG_P4: car_step_shift_s7 = 5'd2;
-      default: car_step_shift_s7 = 5'd0;
-    endcase
-  end
+  wire [4:0] car_step_shift_s7 = {2'd0, CAR_ANG_P16 - car_kind_s7};
 
   wire signed [CAR_FINE_W-1:0] car_angle_ext_s7 = {
     {(CAR_FINE_W - CAR_ANGLE_W) {car_angle_s7[CAR_ANGLE_W-1]}}, car_angle_s7
@@ -609,10 +647,10 @@ module mcd_car #(
   wire signed [CAR_FINE_W-1:0] car_pick_s7 = ((car_fine_cur_s7 >>> car_step_shift_s7) -
       car_angle_ext_s7 + 22'sd2048) >>> 12;
   wire [CAR_FINE_W-1:0] car_cand_s7 = car_angle_ext_s7 + (car_pick_s7 <<< 12);
-  wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_step_kind_s7 == CAR_ANG_A) ?
+  wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
       (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
 
-  // coarse word of an estimate into the copy at count E + 15
+  // coarse word of an estimate into the copy at count E + 17
   wire [CAR_COPY_W-1:0] car_est_word_s7;
 
   mcd_car_word u_copy_word (
@@ -631,14 +669,11 @@ module mcd_car #(
   };
   wire signed [33:0] car_agree_sum_s7 = car_freq_hi_s7 + $signed({car_angle_s7, 22'd0});
 
-  // correlator fill and history
+  // correlator fill and flags
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
-  wire car_found_new_s7 = car_found_s7 || (car_sync_on_s7 && car_find_s7);
-  wire car_sync_turn_s7 = car_sync_on_s7 && car_find_s7 && (car_rot_s7 != 3'd0);
-  // a rotation the slip detector has already counted is undone here without a second count
-  wire car_sync_slip_s7 = car_sync_turn_s7 && car_found_s7 && !car_seen_s7 && car_lock_s7;
+  wire car_found_new_s7 = car_found_s7 || car_find_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
@@ -685,6 +720,8 @@ module mcd_car #(
       .car_mod_s7(car_mod_s7),
       .car_oct_s7(car_oct_s7),
       .car_oct_valid_s7(car_oct_valid_s7),
+      .car_pend_vld_new_s7(car_pend_vld_new_s7),
+      .car_pend_rot_new_s7(car_pend_rot_new_s7),
       .car_rcnt_s9(car_rcnt_s9),
       .car_rel_s7(car_rel_s7),
       .car_run_s7(car_run_s7),
@@ -721,6 +758,7 @@ module mcd_car #(
       .car_hdr(car_hdr),
       .car_i(car_i),
       .car_lock(car_lock),
+      .car_carlock(car_carlock),
       .car_q(car_q),
       .car_slip(car_slip),
       .car_st_waddr_s9(car_st_waddr_s9),

@@ -39,6 +39,8 @@ module mcd_car_lock #(
     car_mod_s7,
     car_oct_s7,
     car_oct_valid_s7,
+    car_pend_vld_new_s7,
+    car_pend_rot_new_s7,
     car_rcnt_s9,
     car_rel_s7,
     car_run_s7,
@@ -75,6 +77,7 @@ module mcd_car_lock #(
     car_hdr,
     car_i,
     car_lock,
+    car_carlock,
     car_q,
     car_slip,
     car_st_waddr_s9,
@@ -129,6 +132,8 @@ module mcd_car_lock #(
   input wire [MCD_MOD_W-1:0] car_mod_s7;
   input wire [CAR_OCT_W-1:0] car_oct_s7;
   input wire car_oct_valid_s7;
+  input wire car_pend_vld_new_s7;
+  input wire [CAR_INDEX_W-1:0] car_pend_rot_new_s7;
   input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
   input wire car_run_s7;
@@ -167,6 +172,7 @@ module mcd_car_lock #(
   output reg [MCD_HDR_W-1:0] car_hdr;
   output reg [MCD_SW-1:0] car_i;
   output reg car_lock;
+  output reg car_carlock;
   output reg [MCD_SW-1:0] car_q;
   output reg car_slip;
   output wire [((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9;
@@ -290,6 +296,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s8;
   reg [CAR_OCT_W-1:0] car_oct_s8;
   reg car_oct_valid_s8;
+  reg car_pend_vld_s8;
+  reg [CAR_INDEX_W-1:0] car_pend_rot_s8;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s8;
   reg [CAR_RUN_W-1:0] car_run_cnt_s8;
   reg car_run_sign_s8;
@@ -348,6 +356,8 @@ module mcd_car_lock #(
     car_short_s_s8 <= car_short_s_s7;
     car_oct_s8 <= car_oct_s7;
     car_oct_valid_s8 <= car_oct_valid_s7;
+    car_pend_vld_s8 <= car_pend_vld_new_s7;
+    car_pend_rot_s8 <= car_pend_rot_new_s7;
     car_turn_pos_s8 <= car_turn_pos_s7;
     car_run_cnt_s8 <= car_run_cnt_s7;
     car_run_sign_s8 <= car_run_sign_s7;
@@ -473,6 +483,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s9;
   reg [CAR_OCT_W-1:0] car_oct_s9;
   reg car_oct_valid_s9;
+  reg car_pend_vld_s9;
+  reg [CAR_INDEX_W-1:0] car_pend_rot_s9;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s9;
   reg [CAR_RUN_W-1:0] car_run_cnt_s9;
   reg car_run_sign_s9;
@@ -528,6 +540,8 @@ module mcd_car_lock #(
     car_short_s_s9 <= car_short_s_new_s8;
     car_oct_s9 <= car_oct_s8;
     car_oct_valid_s9 <= car_oct_valid_s8;
+    car_pend_vld_s9 <= car_pend_vld_s8;
+    car_pend_rot_s9 <= car_pend_rot_s8;
     car_turn_pos_s9 <= car_turn_pos_s8;
     car_run_cnt_s9 <= car_run_cnt_s8;
     car_run_sign_s9 <= car_run_sign_s8;
@@ -586,9 +600,9 @@ module mcd_car_lock #(
       .slip_drop(car_turn_drop_s9)
   );
 
-  // lock is set on its conditions and held until a drop
+  // carrier lock is set on its conditions and held until a drop
   wire car_lock_set_s9 = car_run_s9 && car_track_run_s9 && car_coh_run_s9 && car_agree_s9 &&
-      car_in_range_s9 && (!car_sync_en_s9 || car_found_s9);
+      car_in_range_s9;
   wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && car_turn_drop_s9);
   wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_lock_set_s9;
 
@@ -624,6 +638,8 @@ module mcd_car_lock #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    car_pend_rot_s9,
+    car_keep_s9 && car_pend_vld_s9,
     car_low_w_s9,
     car_coh_w_s9,
     car_long_s_w_s9,
@@ -682,7 +698,8 @@ module mcd_car_lock #(
     car_hdr <= car_hdr_s9;
     car_i <= car_yi_s9;
     car_q <= car_yq_s9;
-    car_lock <= car_lock_new_s9;
+    car_lock <= car_lock_new_s9 && (car_found_s9 || !car_sync_en_s9);
+    car_carlock <= car_lock_new_s9;
     car_track <= car_track_next_s9;
     car_slip <= car_slip_new_s9 || car_sync_slip_s9;
     car_fb_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
