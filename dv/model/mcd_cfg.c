@@ -2,6 +2,7 @@
 #include <string.h>
 
 #include "mcd_model.h"
+#include "../../sw/mcd_regs.h"
 
 void mcd_regs_reset(mcd_regs_t *regs) {
   regs->freq = 0;
@@ -63,7 +64,7 @@ uint32_t mcd_adm_load(const mcd_adm_t *adm, int lane) {
 }
 
 static int field_out_of_range(const mcd_cfg_t *cfg, int num_lanes) {
-  if (cfg->sync_en && (cfg->sync_t < 17 || cfg->sync_t > 32)) return 1;
+  if (cfg->sync_en && (cfg->sync_t < (int)MCD_SYNC_T_MIN || cfg->sync_t > (int)MCD_SYNC_T_MAX)) return 1;
   if (cfg->cic_r < 2 || cfg->cic_r > 64) return 1;
   if (cfg->hb > 4) return 1;
   if (cfg->sps_q16 < 135301u || cfg->sps_q16 > 327680u) return 1;
