@@ -271,7 +271,7 @@ static int plan_mod(const char *name) {
 #define CAR_PIPE_SYMBOLS 64
 #define CAR_PLAN_SAMPLES 2000
 #define SYNC_FRAME 256
-#define SYNC_PLANT_FRAME 16
+#define SYNC_PLANT_FRAME 20
 #define SYNC_JUMP_FRAME 112
 #define SYNC_T_RANDOM 27
 #define SYNC_OVERLAP_WORD 0x0F0F0F0Fu
@@ -758,8 +758,9 @@ static int build_car_test(const char *name) {
   }
   if (!strcmp(name, "sync_false_find")) {
     /* BPSK at 40 Msym/s and 20 dB with the word every 256 symbols: channel 0 at T = 30 with the inverted
-       word planted at symbol 128 of every frame from frame 16 until the jump, channel 1 at T = 27 on
-       random data; a carrier phase jump of pi in frame 112 on both, 119 frames */
+       word planted at symbol 128 of every frame from frame 20 until the jump, channel 1 at T = 27 on
+       random data; a carrier phase jump of pi in frame 112 on both, 119 frames. The first planted copy
+       comes well after the carrier lock, because the first find after it sets the phase. */
     car_plan_t p[2];
     int64_t jump = ((int64_t)SYNC_JUMP_FRAME * SYNC_FRAME + 128) * CAR_SYM40 + 50;
     for (int k = 0; k < 2; k++) {
