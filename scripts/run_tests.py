@@ -414,7 +414,7 @@ def main():
         print("0 passed, 1 failed")
         return 1
 
-    outdir = pathlib.Path(args.out or ROOT / "build" / ("cov" if args.coverage else "sim"))
+    outdir = pathlib.Path(args.out or ROOT / "build" / ("cov" if args.coverage else "sim")).resolve()
     outdir.mkdir(parents=True, exist_ok=True)
     times_file = outdir / "times.txt"
     expected = previous_times(times_file)
@@ -458,10 +458,10 @@ def main():
         builds = {key: fut.result() for key, fut in built.items()}
 
     passed = failed = known_failed = 0
-    for (bench, name, b, _), ok, *_ in results:
-        if ok:
+    for result in results:
+        if result[1]:
             passed += 1
-        elif (name, b) in known:
+        elif listed(result, known):
             known_failed += 1
         else:
             failed += 1
@@ -501,6 +501,14 @@ def main():
     return 1 if failed else 0
 
 
+def listed(result, known):
+    """A listed test counts as a known failure only when it ran and failed its own check."""
+    (_, name, b, _), ok, _, log, *_ = result
+    if ok or (name, b) not in known or not log.is_file():
+        return False
+    return "TEST FAILED" in log.read_text(errors="replace")
+
+
 def line_of(result, known):
     (bench, name, b, seed), ok, why, log, wall, _ = result
     rel = bench.relative_to(ROOT)
@@ -508,7 +516,7 @@ def line_of(result, known):
         tag = "PASS"
         if (name, b) in known:
             tag = "PASS (listed as known issue, now passes)"
-    elif (name, b) in known:
+    elif listed(result, known):
         tag = f"KNOWN ({known[(name, b)]}): {why}"
     else:
         tag = f"FAIL: {why} [{log}]"
