@@ -239,11 +239,11 @@ T = 30 and a frame of 256 symbols, LOCK is set by symbol 5,536 of an
 acquisition (mcd_car unit specification, section "Sync-word correlator").
 
 In AWGN with the reset LOOP value, the carrier lock is set and held down to
-Es/N0 of -1.0 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
+Es/N0 of -1.5 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
 acquisition of the search locked within 4,000 symbols down to -0.5 dB for BPSK
-and 6.0 dB for QPSK, and within 4,700 symbols down to 12.0 dB for 8PSK (the lock
-floor runs of the double-precision model with the sync word off, mcd_car unit
-specification, section "Lock threshold").
+and 5.5 dB for QPSK, and within 4,700 symbols down to 11.5 dB for 8PSK (the
+lock floor runs of the double-precision model at roll-off 0.20 with the sync
+word off, mcd_car unit specification, section "Lock threshold").
 
 A slip is a turn of the derotated constellation by 2 pi/M relative to its
 decisions, counted with its sign while the channel is in carrier lock. The slip
@@ -543,7 +543,7 @@ those pairs that differ. The overlap is the largest of a_s and n_s over all
 shifts. A word whose overlap reaches T is found early, under a wrong rotation,
 in most frames, so such a pair of SYNC and T is refused. The reset word
 0x1ACFFC1D has an overlap of 20 (a_1 = 20), so it is accepted for T from 21 to
-32, and 0x0F0F0F0F has an overlap of 28 (a_4 = 28) and is accepted for T of 29
+32, and 0x0F0F0F0F has an overlap of 28 (n_4 = 28) and is accepted for T of 29
 and above.
 
 With these range limits every commit with R x w below 8 is already refused as

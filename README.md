@@ -34,13 +34,20 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   fractionally spaced equalizer, carrier recovery, LLR demapper with MER
   estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
-  stream (pull-in of 10% of Rs for BPSK and QPSK, 8% for 8PSK) loaded into the
-  coarse derotator ahead of the matched filter, decision-directed PLL that
-  steps to its tracking gain as its integrator settles, a lock detector on the
-  coherent average of the M-th power (set against a modulation-independent
-  estimate, dropped only when the carrier is lost or slips keep one sign),
-  slips counted with their sign on the turn of the constellation, and a
-  32-symbol sync-word correlator that resolves the phase ambiguity.
+  stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
+  10% of Rs for BPSK and QPSK, 8% for 8PSK) loaded into the coarse derotator
+  ahead of the matched filter, decision-directed PLL that steps to its
+  tracking gain as its integrator settles, a carrier lock on the coherent
+  average of the M-th power (set against a modulation-independent estimate,
+  dropped only when the carrier is lost or slips keep one sign), slips
+  counted with their sign on the turn of the constellation, and a 32-symbol
+  sync-word correlator with a programmable match threshold that resolves the
+  phase ambiguity. A rotation found after the first find turns the channel
+  only when the slip detector saw a turn or the next find confirms it, and a
+  missing word never restarts acquisition. STATUS reports the carrier lock
+  apart from LOCK.
+- Admission refuses a sync word and threshold whose overlap with itself at
+  some shift reaches the threshold.
 - Shadow and committed register sets, commit tokens that switch every stage on
   a symbol boundary, admission control on lane load and symbol spacing.
 - Per-channel output FIFOs. A full FIFO drops and restarts that channel alone.
@@ -62,8 +69,10 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one, `BUILD=large8` lays out the units that change with the lane count |
-| `make gate-test` | one top-level test on the netlist of `make synth BUILD=small`, in Verilator; `TEST=name SEED=n` pick another |
-| `make gate-reset` | the same netlist started from X in Icarus, through reset and an ID read |
+| `make gate-test UNIT=name` | one top-level test (bringup_8psk_lane0, seed 1) with that unit's synthesized netlist in place of its RTL, in Verilator; `TEST=name SEED=n` pick another |
+| `make gate-units` | `make gate-test` for every unit in turn |
+| `make gate-reset` | the netlist of `make synth BUILD=small` started from X in Icarus, through reset and an ID read |
+| `make lock-sweep` | the QPSK lock sweep of the fixed-point model over seeds 1 to 160 (1,600 acquisitions) |
 
 The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make
 elab`, `make formal` and the mutants side by side, then the test command as
@@ -83,11 +92,16 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | LOCK at symbol 3071 in the four acquisitions with the sync word off, symbol error rate in range after it, bit-exact; at seed 2 one acquisition locks at symbol 5375 (listed) | `make test TEST=lock_qpsk_6db` (seeds 1 and 2) |
-| QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3583, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_qpsk_6db` |
-| BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3327, no false lock, no turn, no slip, LOCK held (14 s of CPU) | `make test TEST=lock_sweep_bpsk` |
-| 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4607, no false lock, no turn, no slip, LOCK held (16 s of CPU) | `make test TEST=lock_sweep_8psk_12db` |
-| lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.0 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 6.0 dB, 8PSK 12.0 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
+| QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
+| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,327, no turn, no slip, no drop (330 s of CPU) | `make lock-sweep` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 5,536 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 3,788, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same at roll-off 0.05 | LOCK by symbol 4,000 | 136 of 160 by 4,000, the others after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
+| BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
+| 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
+| lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
+| false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 412 and 417 symbols later with one slip each | `make test TEST=sync_false_find` |
+| a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
 | 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
 | 8PSK at 15% and 20% of Rs, and at 5 dB with the first estimate on the wrong candidate | no LOCK | no LOCK in 10,000 symbols | `make test TEST=no_false_lock_8psk` |
 | untouched channels across a commit | bit-identical | bit-identical beat for beat | `make test TEST=untouched_identical` |
@@ -101,7 +115,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized small-build netlist, top-level test | bit-exact, checked output | not measured, the Verilator build of the netlist had not finished after 80 minutes (listed) | `make gate-test` |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | GATE_ROW | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 98.3% of lines (3,874 of 3,941), 98.3% of branches (1,828 of 1,859), 22 of 22 cover points, 155 lines excluded with reasons | `make coverage` on c8e97a1 |
@@ -109,9 +123,10 @@ requirements' figures.
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
-stay in flops. The gate-level test reads the scheduler's ports from the
-netlist for the bench's wait monitor, leaves out the checkers bound to the RTL
-and runs without the lane trace. The mutant table is `dv/mutants/mutants.tsv`
+stay in flops. The whole small-build netlist did not finish its Verilator
+build within 80 minutes, so the netlist test runs the top-level testbench with
+one unit's synthesized netlist in place of its RTL, one unit per run, for
+every unit (`dv/gate/README.rst`). The mutant table is `dv/mutants/mutants.tsv`
 (deliberate test bugs, applied to a copy of the tree), and `make mutants` runs
 each row against the test it names. `make synth`, `make pnr`, `make gate-test`
 and `make gate-reset` run outside CI.
@@ -151,8 +166,13 @@ Failing tests, missed targets and features not yet built are listed in
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole, and only mcd_in, mcd_ddc, mcd_ddc_gain,
   mcd_sched, mcd_out and mcd_demap are routed alone on the present RTL.
-- The synthesized netlist leaves reset with its control outputs known, but
-  has not yet run a top-level test to its end.
-- At Es/N0 6 dB the frequency estimate can land on a neighbouring candidate
-  of its lag-4 step, and that acquisition then locks after 4,000 symbols.
+- The netlist test runs one unit's netlist at a time, because the whole
+  small-build netlist does not build in Verilator within an hour.
+- At roll-off 0.05 the QPSK lock target is missed in about one acquisition
+  in seven (lock_sweep_qpsk_6db_ro05), because the matched filter cuts the
+  band edge of a signal 10% off while the estimator sums.
+- At the reset threshold T = 30 a BPSK channel with a long frame can be
+  turned by two confirming false finds of the sync word (every 14 minutes at
+  40 Msym/s with a frame of 4,096 symbols), so BPSK at high rates should use
+  T = 31 or 32.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
