@@ -155,11 +155,13 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
+| mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
-The RTL of mcd_tim and mcd_out is the same on b65c071 and the present tree.
+The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
+present tree.
 mcd_demap has gained a 12-stage delay of the carrier lock flag since its
 layout. mcd_ctl, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no finished
-layout on the present RTL, and of the large8 units only mcd_out is laid out.
+layout on the present RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -170,7 +172,8 @@ Failing tests, missed targets and features not yet built are listed in
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
   mcd_tim and mcd_out are routed clean alone on the present RTL, mcd_demap
-  on its RTL before the carrier lock forward, and mcd_out at large8.
+  on its RTL before the carrier lock forward, and mcd_out and mcd_sched at
+  large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - At roll-off 0.05 the QPSK lock target is missed in about one acquisition
