@@ -119,7 +119,7 @@ requirements' figures.
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 98.3% of lines (3,874 of 3,941), 98.3% of branches (1,828 of 1,859), 22 of 22 cover points, 155 lines excluded with reasons | `make coverage` on c8e97a1 |
-| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 2,590 s wall, 15,703 CPU-s (lint 188 s, elab 132 s, formal 1,905 s and mutants 793 s side by side, then tests with coverage 1,798 s), all six checks pass, with three netlist tests and one layout running beside it; the ctl unit bench's large build took 1,787 s of the test step and builds in 163 s since (listed) | `.ci/run` on 3fbe9df |
+| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,814 s wall, 12,784 CPU-s (lint 103 s, elab 72 s, formal 553 s and mutants 580 s side by side, then tests with coverage 1,234 s, led by the top-level large build at 863 s), all six checks pass (listed) | `.ci/run` on be3ce77 |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
