@@ -24,6 +24,11 @@
 
 #define MCD_ID_VALUE         0x4D434401u
 
+/* global fields */
+#define MCD_BUILD_CHANNELS(b) ((b) & 0x3Fu)
+#define MCD_BUILD_LANES(b)    (((b) >> 8) & 0x3u)
+#define MCD_GLB_EVENT_IC      (1u << 0)
+
 /* channel window */
 #define MCD_CH(n)            (0x100u + ((uint32_t)(n) << 6))
 #define MCD_CH_FREQ(n)       (MCD_CH(n) + 0x00u)
@@ -96,6 +101,11 @@
 #define MCD_STATUS_LANE(s)    (((s) >> 12) & 0x1u)
 #define MCD_STATUS_CARLOCK    (1u << 13)
 
+/* counters */
+#define MCD_DROPS_COUNT(d)     ((d) & 0xFFFFu)
+#define MCD_ERRS_SLIPS(e)      ((e) & 0xFFFFu)
+#define MCD_ERRS_OVERFLOWS(e)  (((e) >> 16) & 0xFFFFu)
+
 #define MCD_REFUSE_NONE    0u
 #define MCD_REFUSE_LOAD    1u
 #define MCD_REFUSE_SPACING 2u
@@ -118,5 +128,6 @@
 #define MCD_RST_SYNC  0x1ACFFC1Du
 #define MCD_RST_EQ    0x000000AAu
 #define MCD_RST_AGC   0x00062000u
+#define MCD_RST_IC_IQ 0x00004000u
 
 #endif
