@@ -142,9 +142,9 @@ edge of ``clk`` after ``rst_n`` rises. From the assertion of ``rst_n`` until
 that edge, ``s_axis_tready``, ``pready``, ``m_axis_tvalid``, ``pslverr`` and
 ``irq`` are low, and no transfer is accepted on any port. In the first cycle
 after that edge the output port accepts transfers. ``s_axis_tready`` and
-``pready`` are registers set by that edge and rise one cycle later, so the first
-sample waits one cycle and an APB access in the first cycle after reset
-completes with one wait state.
+``pready`` are registers that the next edge sets, so they rise one cycle later.
+The first sample therefore waits one cycle, and an APB access in the first
+cycle after reset completes with one wait state.
 
 Reset returns every register to its reset value, clears the sample index, every
 epoch, every counter and every FIFO, and leaves every channel disabled. The
@@ -306,7 +306,7 @@ Global registers
      - IC_COMMIT
      - W1
      - 0
-     - bit 0 commits the input-correction shadow set
+     - bit 0 commits the input-correction shadow set, reads zero
    * - 0x018
      - IC_DC
      - RW
@@ -716,10 +716,11 @@ Input correction
 ----------------
 
 The input correction computes I' = I - DC_I and
-Q' = round((Q - DC_Q) x GAIN / 2^14 + I' x PHASE / 2^15), each saturated to 16
-bits. Writing 1 to IC_COMMIT makes the shadow IC_DC and IC_IQ active from the
-first sample accepted in cycle t + 64 or later, records that sample in IC_IDX and
-sets GLB_EVENT[0]. A second IC_COMMIT written before t + 64 replaces the pending
+Q' = floor((Q - DC_Q) x GAIN / 2^14 + (I - DC_I) x PHASE / 2^15 + 1/2), each
+saturated to 16 bits. The phase term takes I - DC_I before saturation. Writing
+1 to IC_COMMIT makes the shadow IC_DC and IC_IQ active from the first sample
+accepted in cycle t + 64 or later, records that sample in IC_IDX and sets
+GLB_EVENT[0]. A second IC_COMMIT written before t + 64 replaces the pending
 set and restarts the delay.
 
 Requests that meet

@@ -115,9 +115,9 @@ outputs are:
 
 Here ``>>`` is an arithmetic shift (floor division by a power of two) and
 sat16 clamps to the range -32768 to 32767. The sum is exact (36 bits are
-enough). This is the formula of the interface specification, rounded half up,
-and note that the phase product takes the exact difference ``di`` and not the
-saturated ``in_i``, which differ only when ``I - DC_I`` is outside 16 bits.
+enough). This is the formula of the interface specification. The phase
+product takes the exact difference ``di``, not the saturated ``in_i``, and the
+two differ only when ``I - DC_I`` is outside 16 bits.
 GAIN = 0x4000 is a gain of 1.0 and PHASE = 0x7FFF is just below 1.0.
 
 Coefficient commit
