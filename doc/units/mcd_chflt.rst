@@ -376,7 +376,7 @@ of weight 2^T and above, with T = F - 3, so three guard bits stay below the
 output LSB. T is 6 in HB0 and HB1, 7 in HB2, 11 in HB3 and 10 in the
 anti-alias filter. Take a row of digit d at weight 2^p (p = 2i for Booth row
 i), u the pair sum of its pair (the centre sample for the centre tap) and
-m = |d| u. The row stands for r 2^p with r = m for a positive digit and
+m = abs(d) u. The row stands for r 2^p with r = m for a positive digit and
 r = -m - 1 for a negative one, the missing one of the negative digit being
 added exactly. A row with p below T and a nonzero digit drops
 L = (r 2^p) mod 2^T, and the constant of its filter adds back the mean E of

@@ -22,12 +22,150 @@ channel, and the statistics. It is split into five modules:
    * - mcd_ctl_stat
      - STATUS, EVENT, MER, counters, interrupt, input-correction commit
 
-mcd_ctl has the parameters NUM_CHANNELS and NUM_LANES and the ports listed in
-``mcd_top``. The shadow sets are held in context RAM (see `Shadow banks`_) and
-every other per-channel state in flip-flops. In this section t is the cycle in
-which the access phase of the COMMIT (or IC_COMMIT) write completes, and
-"visible from cycle c" means that a read whose access phase is in cycle c
-returns the new value.
+The shadow sets are held in context RAM (see `Shadow banks`_) and every other
+per-channel state in flip-flops. In this section t is the cycle in which the
+access phase of the COMMIT (or IC_COMMIT) write completes, and "visible from
+cycle c" means that a read whose access phase is in cycle c returns the new
+value.
+
+Ports
+-----
+
+The parameters are NUM_CHANNELS (N) and NUM_LANES (L). A per-channel or
+per-lane vector holds channel n or lane l in field n or l (for example
+``ctl_freq[32 n +: 32]``).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Function
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and synchronized reset, active low
+   * - psel, penable, pwrite
+     - in
+     - 1
+     - APB4 control
+   * - paddr
+     - in
+     - 12
+     - byte address, bits [1:0] ignored
+   * - pwdata
+     - in
+     - 32
+     - write data
+   * - pstrb
+     - in
+     - 4
+     - write byte strobes
+   * - pprot
+     - in
+     - 3
+     - ignored
+   * - prdata
+     - out
+     - 32
+     - read data
+   * - pready, pslverr
+     - out
+     - 1, 1
+     - APB4 response
+   * - irq
+     - out
+     - 1
+     - level interrupt
+   * - in_vld, in_idx, in_ovr, in_ic_done
+     - in
+     - 1, 48, 1, 1
+     - sample delivered by mcd_in, its index and flags
+   * - ctl_ic_dc_i, ctl_ic_dc_q, ctl_ic_gain, ctl_ic_phase
+     - out
+     - 16
+     - input-correction set of the last IC_COMMIT
+   * - ctl_ic_commit
+     - out
+     - 1
+     - one-cycle pulse, mcd_in takes the set
+   * - ctl_tok_stb, ctl_tok_flush, ctl_tok_restart
+     - out
+     - N
+     - token strobe of channel n with its flags
+   * - ctl_tok_epoch
+     - out
+     - 4 N
+     - epoch carried by the token
+   * - ctl_gate
+     - out
+     - N
+     - the tuner of channel n ignores its input
+   * - ctl_freq
+     - out
+     - 32 N
+     - committed FREQ
+   * - ctl_cic_r, ctl_hb, ctl_sps
+     - out
+     - 7 N, 3 N, 20 N
+     - committed DECIM fields
+   * - ctl_mod
+     - out
+     - 2 N
+     - committed modulation
+   * - ctl_lane
+     - out
+     - N
+     - active lane
+   * - ctl_sync_en, ctl_sync_t
+     - out
+     - N, 6 N
+     - committed MODE.SYNC_EN and T
+   * - ctl_sync, ctl_loop, ctl_eq, ctl_agc
+     - out
+     - 32 N
+     - committed SYNC, LOOP, EQ and AGC registers
+   * - ctl_hold_w
+     - out
+     - 3 N
+     - w of holdoff rule 2, saturated at 7
+   * - ctl_mf_fstep
+     - out
+     - 32 N
+     - hitless step S, signed
+   * - ctl_mf_gdelay
+     - out
+     - 8 N
+     - group delay G to mcd_mf in 2-sps items
+   * - ctl_mf_load_vld, ctl_mf_load_ch, ctl_mf_load_rolloff, ctl_mf_load_lane
+     - out
+     - 1, 5, 6, 1
+     - matched-filter bank load
+   * - sched_ovf
+     - in
+     - N
+     - elastic buffer overflow of channel n
+   * - out_drop, out_half
+     - in
+     - N, N
+     - symbol dropped by mcd_out, FIFO at half or below
+   * - ctl_out_drop
+     - out
+     - N
+     - one-cycle pulse, mcd_out enters drop mode for channel n
+   * - demap_vld, demap_hdr
+     - in
+     - L, 13 L
+     - demapper item of lane l
+   * - demap_lock, demap_carlock, demap_track, demap_slip
+     - in
+     - L
+     - flags of the demapper item
+   * - demap_mer_vld, demap_mer_ch, demap_mer
+     - in
+     - L, 5 L, 16 L
+     - MER report of a completed block
 
 Register access
 ---------------

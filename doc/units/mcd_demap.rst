@@ -11,6 +11,8 @@ context RAMs per lane.
 Ports
 -----
 
+The unit has the parameter NUM_CHANNELS.
+
 .. list-table::
    :header-rows: 1
 
@@ -18,6 +20,10 @@ Ports
      - Dir
      - Width
      - Function
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and synchronized reset, active low
    * - car_vld, car_hdr, car_i, car_q
      - in
      - 1, 13, 18, 18

@@ -40,6 +40,10 @@ committed EQ and AGC registers of every channel, channel n at bits
      - Dir
      - Width
      - Function
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and synchronized reset, active low
    * - mf_vld, mf_hdr, mf_i, mf_q
      - in
      - 1, 13, 18, 18

@@ -16,6 +16,8 @@ until mcd_ctl restarts it, while the other channels continue.
 Ports
 -----
 
+The parameters are NUM_CHANNELS (N) and NUM_LANES.
+
 .. list-table::
    :header-rows: 1
 
@@ -23,6 +25,10 @@ Ports
      - Dir
      - Width
      - Function
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and synchronized reset, active low
    * - demap_vld, demap_hdr, demap_llr, demap_lock, demap_slip
      - in
      - per lane
@@ -31,10 +37,14 @@ Ports
      - in
      - N
      - one-cycle pulse, enter drop mode for that channel
-   * - m_axis_*
+   * - m_axis_tvalid, m_axis_tdata, m_axis_tdest, m_axis_tuser
      - out
-     -
+     - 1, 24, 5, 7
      - output stream of the interface specification
+   * - m_axis_tready
+     - in
+     - 1
+     - output backpressure
    * - out_drop
      - out
      - N

@@ -23,6 +23,10 @@ Ports
      - Dir
      - Width
      - Function
+   * - clk, rst_n
+     - in
+     - 1, 1
+     - clock and synchronized reset, active low
    * - chflt_vld, chflt_hdr, chflt_i, chflt_q
      - in
      - 1, 13, 18, 18
