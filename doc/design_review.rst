@@ -72,7 +72,9 @@ TEST=<name>``.
        because stages would load from the shadow as the token passes.
      - high
      - A committed set is latched at acceptance and the token delivers it.
-     - ctl_shadow
+     - ctl_shadow; shadow_in_flight at the top level (every shadow register
+       written from t + 2 until the token has left mcd_demap, both epochs
+       bit-exact)
    * - 7
      - Realigning the token to the next on-time strobe inside mcd_tim mixes
        epochs on about 3 commits in 4.
@@ -96,13 +98,18 @@ TEST=<name>``.
      - high
      - A commit that meets the gate, or a token the gate swallows, is merged
        into the restart, which carries the committed set and epoch.
-     - ctl_restart; drop_restart at the top level
+     - ctl_restart (a commit merged into a drop restart and a token
+       swallowed by the gate, each ending with the committed epoch in
+       STATUS); drop_restart at the top level (bit-exact across a restart
+       without a commit). No top-level test merges a commit into a restart.
    * - 10
      - The small build is about twice its first cell budget.
      - high
      - The budget is restated at 120,000 to 130,000 cells. Widths come from the
        MER budget, complex products use three multipliers and filters fold.
-     - make synth BUILD=small (547,549 cells, a listed miss)
+     - make synth BUILD=small (368,003 cells on 80709da, a listed miss) and
+       BUILD=large; make pnr BUILD=small, unit by unit (see the README for
+       what was routed)
    * - 11
      - Samples per symbol between 2(1+d) and 2/(1-d) give w = 1, and an
        admitted mix then falls one entry behind every 18 cycles forever.
@@ -216,8 +223,9 @@ lock rule) was reviewed in the same way and gave these rows.
      - high
      - The whole-build route is attempted when the build fits, and otherwise
        the blocks are routed unit by unit from one config and SDC.
-     - make synth BUILD=small and BUILD=large; make pnr UNIT=mcd_ddc (see the
-       README for what was routed)
+     - make synth BUILD=small and BUILD=large; make pnr BUILD=small and
+       BUILD=large8, unit by unit (see the README for what was routed and
+       the peak memory)
 
 Review of the lock amendment
 ----------------------------
