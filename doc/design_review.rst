@@ -47,8 +47,9 @@ TEST=<name>``.
      - high
      - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
        coefficient set picked at commit from the samples per symbol.
-     - chflt_aa_response, chflt_hb_response; band_edge_neighbour and
-       band_edge_offset at the top level
+     - chflt_aa_response, chflt_hb_response; band_edge_neighbour (a listed
+       failure) and band_edge_offset at the top level, both at 2.5 and
+       5 samples per symbol. No band-edge test runs at 4 samples per symbol.
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
@@ -65,8 +66,10 @@ TEST=<name>``.
      - high
      - The estimator runs on the 2-sps matched-filter stream. LOCK also needs
        agreement with a modulation-independent estimate and the sync word.
-     - car_pullin_8psk, car_8psk_false_lock, car_8psk_low_snr; lock_8psk and
-       no_false_lock_8psk at the top level
+     - car_pullin_8psk (+8% and -8%), car_8psk_false_lock, car_8psk_low_snr;
+       lock_8psk (+7.8% and -7.8%) and no_false_lock_8psk at the top level.
+       The 8PSK pull-in range is 8% of Rs (mcd_car unit specification,
+       section "Lock detector"), so no test pulls in from 9.5%.
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.
@@ -194,7 +197,9 @@ lock rule) was reviewed in the same way and gave these rows.
      - high
      - Every update sent up the lane carries the restart count, and the
        receiver drops a mismatch. A flush discards a pending load.
-     - mf_est_tag, mf_est_flush, car_tags, eq_fb_tag; commit_while_acquiring
+     - mf_est_tag, mf_est_flush (a flushing commit and a restart between the
+       send and the load), car_tags, eq_fb_tag; commit_while_acquiring at the
+       top level. No test moves a lane between the send and the load.
    * - A2
      - Comparing the coarse estimate with the total frequency passes whatever
        8PSK candidate was picked, so a wrong candidate locks.
