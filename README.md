@@ -89,7 +89,7 @@ requirements' figures.
 
 | figure | target | measured | run |
 |---|---|---|---|
-| NCO spurs, 9 frequencies | -90 dBc or lower | -102.1 dBc worst | `make test TEST=ddc_nco_spur` |
+| NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.62 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
