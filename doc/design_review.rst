@@ -47,9 +47,10 @@ TEST=<name>``.
      - high
      - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
        coefficient set picked at commit from the samples per symbol.
-     - chflt_aa_response, chflt_hb_response; band_edge_neighbour (a listed
-       failure) and band_edge_offset at the top level, both at 2.5 and
-       5 samples per symbol. No band-edge test runs at 4 samples per symbol.
+     - chflt_aa_response, chflt_hb_response; band_edge_neighbour,
+       band_edge_neighbour_wide (a listed failure) and band_edge_offset at the
+       top level, each at 2.5 and 5 samples per symbol. No band-edge test runs
+       at 4 samples per symbol.
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
