@@ -67,7 +67,7 @@ output delay in the constraints.
    * - s_axis_tready
      - out
      - 1
-     - high whenever the block is out of reset
+     - high from the second cycle after reset ends, no backpressure after that
    * - s_axis_tdata
      - in
      - 32
