@@ -743,6 +743,8 @@ Requests that meet
      - part of the next request only
    * - shadow write while a token is in flight
      - changes the shadow only, the token carries the set latched at acceptance
+   * - IC_DC or IC_IQ write after an IC_COMMIT write, before the set is active
+     - part of the next IC_COMMIT only, the pending set was latched in cycle t
    * - commit while the channel's output FIFO is full or it is gated
      - accepted if admitted, merged into the restart
    * - W1C write in the cycle an event sets the same bit
