@@ -32,8 +32,8 @@ Parameters and builds
      - simulation, synthesis, place and route at 8 channels with both lanes
    * - formal
      - 4
-     - 1
-     - SymbiYosys proofs
+     - 1 and 2
+     - SymbiYosys proofs of the scheduler
 
 Channels are numbered from 0 to NUM_CHANNELS - 1 and lanes from 0 to
 NUM_LANES - 1.
