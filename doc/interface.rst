@@ -25,11 +25,12 @@ Parameters and builds
    * - small
      - 8
      - 1
-     - simulation, place and route of the whole block
+     - simulation, synthesis, place and route unit by unit
    * - large
      - 32
      - 2
-     - simulation, synthesis, place and route at 8 channels with both lanes
+     - simulation and synthesis, and place and route unit by unit at
+       8 channels with both lanes (large8)
    * - formal
      - 4
      - 1 and 2
