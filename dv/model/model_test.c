@@ -364,6 +364,10 @@ typedef struct {
   int dropped;
   int slips;
   int failed;
+  int late;
+  int est_right;
+  int est_wrong;
+  int est_zero;
 } lock_tally_t;
 
 #define SWEEP_POINTS 5
@@ -571,6 +575,17 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     t->wrong_rotation += a->wrong_rotation;
     t->dropped += locked && !a->held;
     t->slips += a->slips;
+    t->late += a->lock_at >= sw->lock_limit;
+
+    /* a first estimate near zero was put there by the range clamp, not picked as a candidate */
+    mcd_acq_t record;
+    mcd_chain_acq(chain[p], &record);
+    if (fabs(record.first_freq - sign * sw->offset) < 1.0 / 16.0)
+      t->est_right++;
+    else if (fabs(record.first_freq) < 1.0 / 1024.0)
+      t->est_zero++;
+    else
+      t->est_wrong++;
     int ok = locked && carlocked && !a->false_lock && !a->turning && !a->wrong_rotation && a->held;
     t->failed += !ok;
     if (!ok) {
@@ -611,18 +626,21 @@ static const lock_sweep_t sweeps[] = {
     {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_qpsk_6db_ro05", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 5},
+    {"lock_sweep_8psk_12db_9p5", MCD_M_MOD_8PSK, 12.0, 0.095, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_sweep_8psk_12db_10", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
 };
 
-static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
+static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double offset) {
   for (size_t k = 0; k < sizeof(sweeps) / sizeof(sweeps[0]); k++) {
     lock_sweep_t sw = sweeps[k];
     if (strcmp(name, sw.name)) continue;
     if (seeds > 0) sw.seeds = seeds;
+    if (offset > 0.0) sw.offset = offset / 100.0;
     lock_tally_t t;
     clock_t start = clock();
     lock_sweep_run(&sw, seed, &t);
     double cpu = (double)(clock() - start) / CLOCKS_PER_SEC;
-    printf("%s: %d acquisitions at Es/N0 %.1f dB from +%.1f%% and -%.1f%% of Rs, seeds %llu to %llu, "
+    printf("%s: %d acquisitions at Es/N0 %.1f dB from +%g%% and -%g%% of Rs, seeds %llu to %llu, "
            "%d commit points, roll-off 0.%02d, sync word %s\n",
            sw.name, t.acquisitions, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, (unsigned long long)seed,
            (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.rolloff, sw.frame ? "on" : "off");
@@ -635,6 +653,9 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds) {
            "LOCK dropped %d, slips %d, symbol error rate limit %.4f, %.1f s of CPU\n",
            sw.name, sw.lock_limit, t.locked, t.latest, t.false_locks, t.turning, t.dropped, t.slips,
            lock_sweep_ser_limit(sw.mod, sw.esn0), cpu);
+    printf("%s: first estimate on the carrier's candidate %d, on another candidate %d, returned to zero by the "
+           "range %d; LOCK after symbol %d %d, never %d\n",
+           sw.name, t.est_right, t.est_wrong, t.est_zero, sw.lock_limit, t.late, t.acquisitions - t.locked - t.late);
     return t.failed == 0;
   }
   return -1;
@@ -701,7 +722,8 @@ int main(int argc, char **argv) {
                                       "band_edge_offset", "mer_8psk_20db"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
-  int sweep = only ? lock_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0) : -1;
+  /* a sweep takes its seed count and its offset in percent of Rs as optional arguments */
+  int sweep = only ? lock_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0, argc > 4 ? atof(argv[4]) : 0.0) : -1;
   if (sweep < 0 && only) sweep = lock_floor_test(only, seed);
   if (sweep >= 0) {
     printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
