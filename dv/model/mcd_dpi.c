@@ -682,6 +682,23 @@ static int build_car_test(const char *name) {
     }
     return car_run(acq * span);
   }
+  if (!strcmp(name, "pullin_8psk_9p5")) {
+    /* +9.5% and -9.5% of Rs, inside the required pull-in range, at 12 and 20 dB, with R 4 at 5 and R 8 at
+       2.5 samples per symbol (20 Msym/s both), sync word off and on */
+    static const double cfo[4] = {0.095, -0.095, -0.095, 0.095};
+    car_plan_t p[4];
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, -120e6 + 80e6 * k, cfo[k], k < 2 ? 12.0 : 20.0);
+      p[k].cic_r = k & 1 ? 8 : 4;
+      p[k].sps = k & 1 ? 2.5 : 5.0;
+      p[k].sync_en = k == 1 || k == 2;
+      car_signal(&p[k], NULL);
+      car.ch[k].hold_lock = 1;
+      car.ch[k].ser_windows = 1;
+    }
+    car_bringup(p, 4);
+    return car_run(7000 * sym);
+  }
   if (!strcmp(name, "no_false_lock_8psk")) {
     /* 15% and 20% of Rs with the sync word off and on at 10 Msym/s, and a 20 Msym/s carrier at +7.5%
        and 5 dB whose first 8PSK estimate lands on the next candidate, 10,000 symbols */
