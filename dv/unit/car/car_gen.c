@@ -31,8 +31,10 @@ typedef struct {
   uint32_t word, acc;
   long sent_count;
   int sent[GEN_RING];
+  int sent_mod[GEN_RING];
   long out_count;
   long base;
+  long next_base;
   /* physical check */
   int ambiguity_known;
   int ambiguity;
@@ -140,6 +142,9 @@ void gen_set_stray(int ch, int at, int rot) {
   gen_ch[ch].stray_rot = rot;
 }
 
+/* the modulation of the symbols sent from the next one on */
+void gen_set_mod(int ch, int mod) { gen_ch[ch].mod = mod; }
+
 void gen_phase_step(int ch, double deg) { gen_ch[ch].phase += deg * M_PI / 180.0; }
 void gen_freq_step(int ch, double dcps) { gen_ch[ch].freq += dcps; }
 
@@ -150,9 +155,7 @@ void gen_flush(int ch) {
   memset(g->mf_q, 0, sizeof(g->mf_q));
   g->word = 0;
   g->acc = 0;
-  g->out_count = 0;
-  g->base = g->sent_count;
-  g->ambiguity_known = 0;
+  g->next_base = g->sent_count;
 }
 
 void gen_add_word(int ch, int word) { gen_ch[ch].word += (uint32_t)word; }
@@ -175,6 +178,7 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
         k = ((((g->sync >> (31 - stray_pos)) & 1) ? m / 2 : 0) + g->stray_rot) % m;
     }
     g->sent[g->sent_count % GEN_RING] = k;
+    g->sent_mod[g->sent_count % GEN_RING] = g->mod;
     g->sent_count++;
     si = g->amp * cos(gen_point_angle(g->mod, k));
     sq = g->amp * sin(gen_point_angle(g->mod, k));
@@ -210,8 +214,16 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
 }
 
 /* compares a derotated output symbol with the point sent GEN_DELAY symbols earlier */
-void gen_check(int ch, int yi, int yq, int measure) {
+void gen_check(int ch, int yi, int yq, int measure, int flush) {
   gen_ch_t *g = &gen_ch[ch];
+
+  /* the symbols ahead of a flush can leave the unit after it was issued, so the count
+     restarts at the output of the flushing symbol */
+  if (flush) {
+    g->out_count = 0;
+    g->base = g->next_base;
+    g->ambiguity_known = 0;
+  }
   long src = g->base + g->out_count - (long)GEN_DELAY;
   g->out_count++;
   g->last_amb = -1;
@@ -221,8 +233,9 @@ void gen_check(int ch, int yi, int yq, int measure) {
     return;
   }
   int k = g->sent[src % GEN_RING];
-  int m = gen_order(g->mod);
-  double ang = atan2((double)yq, (double)yi) - gen_point_angle(g->mod, k);
+  int mod = g->sent_mod[src % GEN_RING];
+  int m = gen_order(mod);
+  double ang = atan2((double)yq, (double)yi) - gen_point_angle(mod, k);
   double step = 2.0 * M_PI / m;
   int amb = (int)lround(remainder(ang, 2.0 * M_PI) / step);
   amb = ((amb % m) + m) % m;

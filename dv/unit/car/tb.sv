@@ -70,6 +70,10 @@ module tb;
     input real dcps
   );
   import "DPI-C" function void gen_flush(input int ch);
+  import "DPI-C" function void gen_set_mod(
+    input int ch,
+    input int mod
+  );
   import "DPI-C" function void gen_add_word(
     input int ch,
     input int word
@@ -84,7 +88,8 @@ module tb;
     input int ch,
     input int yi,
     input int yq,
-    input int measure
+    input int measure,
+    input int flush
   );
   import "DPI-C" function real gen_rms_deg(input int ch);
   import "DPI-C" function int gen_wrong(input int ch);
@@ -278,6 +283,8 @@ module tb;
   int first_carlock[N];
   // with the word on, lock waits for a find after the carrier lock, on unturned decisions
   bit carlock_prev[N];
+  bit lock_prev[N];
+  bit early_open[N];
   int early_agree[N];
   int early_total[N];
   // word checks: errors inside a word, words after lock, and the turns at word ends
@@ -372,6 +379,8 @@ module tb;
       first_lock[c] = -1;
       first_carlock[c] = -1;
       carlock_prev[c] = 1'b0;
+      lock_prev[c] = 1'b0;
+      early_open[c] = 1'b0;
       early_agree[c] = 0;
       early_total[c] = 0;
       word_errors[c] = 0;
@@ -750,6 +759,7 @@ module tb;
       new_loop = random_loop();
       ctl_mod[c*2+:2] <= new_mod[1:0];
       ctl_loop[c*32+:32] <= new_loop;
+      gen_set_mod(c, new_mod);
     end else if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
       want_restart[c] = 1'b1;
     end
@@ -939,7 +949,7 @@ module tb;
         for (int w = 0; w < 2; w++) begin
           if (sym_out[c] >= measure_lo[w] && sym_out[c] < measure_hi[w]) m = 1;
         end
-        gen_check(c, $signed(car_i), $signed(car_q), m);
+        gen_check(c, $signed(car_i), $signed(car_q), m, int'(car_hdr[HDR_FLUSH]));
         check_words(c);
         if (car_track) track_seen[c] = 1'b1;
         if (car_lock) lock_count[c]++;
@@ -998,9 +1008,18 @@ module tb;
     if (ctl_sync_en[c] && car_lock && !carlock_prev[c])
       fail($sformatf("channel %0d: lock on the rising symbol of the carrier lock", c));
     carlock_prev[c] = car_carlock;
-    if (ctl_sync_en[c] && (first_lock[c] >= 0 || car_lock) && early_total[c] < 64 && amb >= 0) begin
+
+    // 64 symbols from every rise of the lock, ended early by a flush
+    if (car_hdr[HDR_FLUSH]) judge_early(c);
+    if (ctl_sync_en[c] && car_lock && !lock_prev[c]) begin
+      judge_early(c);
+      early_open[c] = 1'b1;
+    end
+    lock_prev[c] = car_lock;
+    if (early_open[c] && amb >= 0) begin
       early_total[c]++;
       if (amb == 0) early_agree[c]++;
+      if (early_total[c] == 64) judge_early(c);
     end
     if (first_lock[c] >= 0 && amb >= 0) begin
       total_lock[c]++;
@@ -1033,6 +1052,14 @@ module tb;
         slip_seen[c] = 1'b0;
       end
     end
+  endtask
+
+  task automatic judge_early(input int c);
+    if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
+      fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
+    early_open[c]  = 1'b0;
+    early_agree[c] = 0;
+    early_total[c] = 0;
   endtask
 
   // the input plus the returned error is the decided point in the equalizer
@@ -1090,8 +1117,7 @@ module tb;
       if (lock_by_word >= 0 && ctl_sync_en[c] &&
           (first_lock[c] < 0 || first_lock[c] >= lock_by_word))
         fail($sformatf("channel %0d: no lock with the word within %0d symbols", c, lock_by_word));
-      if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
-        fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
+      judge_early(c);
       if (noisy_words_min >= 0) begin
         $display("channel %0d: %0d words with 1 to 6 errors after lock, %0d of %0d symbols agree",
                  c, noisy_words[c], agree_lock[c], total_lock[c]);
