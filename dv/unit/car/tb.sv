@@ -271,6 +271,16 @@ module tb;
   int noise_at;
   int track_at_noise[N];
   int track_late[N];
+  // long windows of the coherent measure, aligned on the rise of car_track
+  bit track_prev[N];
+  bit gear_aligned[N];
+  int gear_rise[N];
+  int gear_sum_c[N];
+  int gear_sum_s[N];
+  int gear_low[N];
+  int gear_drop[N];
+  int gear_due[N];
+  int noise_high[N];
   bit force_issue;
   int lost_out;
   int lost_fb;
@@ -399,6 +409,12 @@ module tb;
       expect_estimates[c] = -1;
       track_at_noise[c] = 0;
       track_late[c] = 0;
+      track_prev[c] = 1'b0;
+      gear_aligned[c] = 1'b0;
+      gear_low[c] = 0;
+      gear_drop[c] = -1;
+      gear_due[c] = -1;
+      noise_high[c] = 0;
       pend_vld[c] = 1'b0;
     end
     ramp_len = 0;
@@ -956,8 +972,7 @@ module tb;
         if (car_lock && first_lock[c] < 0) first_lock[c] = sym_out[c];
         if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
         if (car_slip) slip_count[c]++;
-        if (noise_at >= 0 && sym_out[c] == noise_at - 1) track_at_noise[c] = car_track;
-        if (noise_at >= 0 && sym_out[c] >= noise_at + 1000 && car_track) track_late[c]++;
+        if (noise_at >= 0) check_gear(c);
         if (m && track_seen[c] && !car_track) track_lost[c] = 1'b1;
         sym_out[c]++;
       end
@@ -1054,6 +1069,63 @@ module tb;
     end
   endtask
 
+  // hard-limited M-th power terms of an output symbol
+  function automatic void coherent_terms(input int mod, input longint yi, input longint yq,
+                                         output int c_term, output int s_term);
+    longint abs_i, abs_q, e, r, k;
+    abs_i = yi < 0 ? -yi : yi;
+    abs_q = yq < 0 ? -yq : yq;
+    if (mod == 0 || mod == 2 && 128 * abs_q <= 53 * abs_i) begin
+      e = yi < 0 ? -yq : yq;
+      r = abs_i;
+    end else if (mod == 2 && 128 * abs_i <= 53 * abs_q) begin
+      e = yq < 0 ? yi : -yi;
+      r = abs_q;
+    end else begin
+      e = (45 * ((yi < 0 ? -yq : yq) - (yq < 0 ? -yi : yi))) >>> 6;
+      r = (45 * (abs_i + abs_q)) >>> 6;
+    end
+    k = mod == 0 ? 256 : mod == 1 ? 106 : 51;
+    c_term = 256 * (e < 0 ? -e : e) < k * r ? 1 : -1;
+    s_term = e >= 0 ? 1 : -1;
+  endfunction
+
+  // Tracking ends only with a restart. On noise the restart comes with the second long window
+  // in a row below 64, so a noise window at 64 or more delays it by at least one window.
+  task automatic check_gear(input int c);
+    int c_term, s_term, magnitude;
+    int k;
+    k = sym_out[c];
+    if (k == noise_at - 1) track_at_noise[c] = car_track;
+    if (gear_aligned[c]) begin
+      coherent_terms(int'(ctl_mod[c*2+:2]), $signed(car_i), $signed(car_q), c_term, s_term);
+      gear_sum_c[c] += c_term;
+      gear_sum_s[c] += s_term;
+      if ((k - gear_rise[c]) % 256 == 0) begin
+        magnitude = (gear_sum_c[c] < 0 ? -gear_sum_c[c] : gear_sum_c[c]) +
+            (gear_sum_s[c] < 0 ? -gear_sum_s[c] : gear_sum_s[c]);
+        gear_low[c] = magnitude < 64 ? gear_low[c] + 1 : 0;
+        if (k - 255 >= noise_at && magnitude >= 64) noise_high[c]++;
+        if (k >= noise_at && gear_low[c] == 2 && gear_due[c] < 0) gear_due[c] = k;
+        gear_sum_c[c] = 0;
+        gear_sum_s[c] = 0;
+      end
+    end
+    if (car_track && (gear_drop[c] >= 0 || gear_aligned[c] && gear_low[c] >= 2)) track_late[c]++;
+    if (k >= noise_at && !car_track && track_prev[c] && gear_drop[c] < 0) gear_drop[c] = k;
+
+    // the first tracking symbol closes a long window
+    if (car_track && !track_prev[c]) begin
+      gear_aligned[c] = 1'b1;
+      gear_rise[c] = k;
+      gear_sum_c[c] = 0;
+      gear_sum_s[c] = 0;
+      gear_low[c] = 0;
+    end
+    if (!car_track) gear_aligned[c] = 1'b0;
+    track_prev[c] = car_track;
+  endtask
+
   task automatic judge_early(input int c);
     if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
       fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
@@ -1097,9 +1169,11 @@ module tb;
     end
     if (noise_at >= 0) begin
       for (int c = 0; c < N; c++) begin
-        $display("channel %0d: tracking before the noise %0d, late tracking symbols %0d", c,
-                 track_at_noise[c], track_late[c]);
+        $display(
+            "channel %0d: tracking before the noise %0d, dropped at symbol %0d (due %0d), %0d windows on noise at 64 or more, %0d late tracking symbols",
+            c, track_at_noise[c], gear_drop[c], gear_due[c], noise_high[c], track_late[c]);
         if (!track_at_noise[c]) fail($sformatf("channel %0d: not tracking at 25 dB", c));
+        if (gear_drop[c] < 0) fail($sformatf("channel %0d: still tracking at the end", c));
         if (track_late[c] != 0) fail($sformatf("channel %0d: tracking on noise", c));
       end
     end
