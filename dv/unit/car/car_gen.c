@@ -263,6 +263,7 @@ int gen_wrong(int ch) { return (int)gen_ch[ch].wrong; }
 int gen_measured(int ch) { return (int)gen_ch[ch].measured; }
 int gen_last_amb(int ch) { return gen_ch[ch].last_amb; }
 int gen_last_pos(int ch) { return gen_ch[ch].last_pos; }
+int gen_frame(int ch) { return gen_ch[ch].sync_period; }
 int gen_ambiguity(int ch) { return gen_ch[ch].ambiguity_known ? gen_ch[ch].ambiguity : -1; }
 
 #ifdef __cplusplus

@@ -95,6 +95,7 @@ module tb;
   import "DPI-C" function int gen_wrong(input int ch);
   import "DPI-C" function int gen_measured(input int ch);
   import "DPI-C" function int gen_ambiguity(input int ch);
+  import "DPI-C" function int gen_frame(input int ch);
   import "DPI-C" function int gen_last_amb(input int ch);
   import "DPI-C" function int gen_last_pos(input int ch);
   import "DPI-C" function void gen_set_sync_shift(
@@ -1028,7 +1029,7 @@ module tb;
     if (car_hdr[HDR_FLUSH]) judge_early(c);
     if (ctl_sync_en[c] && car_lock && !lock_prev[c]) begin
       judge_early(c);
-      early_open[c] = 1'b1;
+      early_open[c] = random_finds(c) < 1.0e-3;
     end
     lock_prev[c] = car_lock;
     if (early_open[c] && amb >= 0) begin
@@ -1125,6 +1126,24 @@ module tb;
     if (!car_track) gear_aligned[c] = 1'b0;
     track_prev[c] = car_track;
   endtask
+
+  // A find on random data before the word sets the lock on whatever rotation it matched, so
+  // the sent points are expected only where such finds are rare. M p_T is the chance that a
+  // window of random data reaches T under some rotation.
+  function automatic real random_finds(input int c);
+    int m;
+    real p, choose, tail;
+    m = mod_order(int'(ctl_mod[c*2+:2]));
+    p = 1.0 / m;
+    choose = 1.0;
+    tail = 0.0;
+    for (int k = 0; k <= 32; k++) begin
+      if (k >= int'(ctl_sync_t[c*6+:6]))
+        tail += choose * p ** real'(k) * (1.0 - p) ** real'(32 - k);
+      choose = choose * (32 - k) / (k + 1);
+    end
+    return m * tail * gen_frame(c);
+  endfunction
 
   task automatic judge_early(input int c);
     if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
