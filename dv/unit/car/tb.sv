@@ -70,6 +70,10 @@ module tb;
     input real dcps
   );
   import "DPI-C" function void gen_flush(input int ch);
+  import "DPI-C" function void gen_set_mod(
+    input int ch,
+    input int mod
+  );
   import "DPI-C" function void gen_add_word(
     input int ch,
     input int word
@@ -84,12 +88,14 @@ module tb;
     input int ch,
     input int yi,
     input int yq,
-    input int measure
+    input int measure,
+    input int flush
   );
   import "DPI-C" function real gen_rms_deg(input int ch);
   import "DPI-C" function int gen_wrong(input int ch);
   import "DPI-C" function int gen_measured(input int ch);
   import "DPI-C" function int gen_ambiguity(input int ch);
+  import "DPI-C" function int gen_frame(input int ch);
   import "DPI-C" function int gen_last_amb(input int ch);
   import "DPI-C" function int gen_last_pos(input int ch);
   import "DPI-C" function void gen_set_sync_shift(
@@ -266,6 +272,16 @@ module tb;
   int noise_at;
   int track_at_noise[N];
   int track_late[N];
+  // long windows of the coherent measure, aligned on the rise of car_track
+  bit track_prev[N];
+  bit gear_aligned[N];
+  int gear_rise[N];
+  int gear_sum_c[N];
+  int gear_sum_s[N];
+  int gear_low[N];
+  int gear_drop[N];
+  int gear_due[N];
+  int noise_high[N];
   bit force_issue;
   int lost_out;
   int lost_fb;
@@ -278,6 +294,8 @@ module tb;
   int first_carlock[N];
   // with the word on, lock waits for a find after the carrier lock, on unturned decisions
   bit carlock_prev[N];
+  bit lock_prev[N];
+  bit early_open[N];
   int early_agree[N];
   int early_total[N];
   // word checks: errors inside a word, words after lock, and the turns at word ends
@@ -372,6 +390,8 @@ module tb;
       first_lock[c] = -1;
       first_carlock[c] = -1;
       carlock_prev[c] = 1'b0;
+      lock_prev[c] = 1'b0;
+      early_open[c] = 1'b0;
       early_agree[c] = 0;
       early_total[c] = 0;
       word_errors[c] = 0;
@@ -390,6 +410,12 @@ module tb;
       expect_estimates[c] = -1;
       track_at_noise[c] = 0;
       track_late[c] = 0;
+      track_prev[c] = 1'b0;
+      gear_aligned[c] = 1'b0;
+      gear_low[c] = 0;
+      gear_drop[c] = -1;
+      gear_due[c] = -1;
+      noise_high[c] = 0;
       pend_vld[c] = 1'b0;
     end
     ramp_len = 0;
@@ -750,6 +776,7 @@ module tb;
       new_loop = random_loop();
       ctl_mod[c*2+:2] <= new_mod[1:0];
       ctl_loop[c*32+:32] <= new_loop;
+      gen_set_mod(c, new_mod);
     end else if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
       want_restart[c] = 1'b1;
     end
@@ -939,15 +966,14 @@ module tb;
         for (int w = 0; w < 2; w++) begin
           if (sym_out[c] >= measure_lo[w] && sym_out[c] < measure_hi[w]) m = 1;
         end
-        gen_check(c, $signed(car_i), $signed(car_q), m);
+        gen_check(c, $signed(car_i), $signed(car_q), m, int'(car_hdr[HDR_FLUSH]));
         check_words(c);
         if (car_track) track_seen[c] = 1'b1;
         if (car_lock) lock_count[c]++;
         if (car_lock && first_lock[c] < 0) first_lock[c] = sym_out[c];
         if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
         if (car_slip) slip_count[c]++;
-        if (noise_at >= 0 && sym_out[c] == noise_at - 1) track_at_noise[c] = car_track;
-        if (noise_at >= 0 && sym_out[c] >= noise_at + 1000 && car_track) track_late[c]++;
+        if (noise_at >= 0) check_gear(c);
         if (m && track_seen[c] && !car_track) track_lost[c] = 1'b1;
         sym_out[c]++;
       end
@@ -998,9 +1024,18 @@ module tb;
     if (ctl_sync_en[c] && car_lock && !carlock_prev[c])
       fail($sformatf("channel %0d: lock on the rising symbol of the carrier lock", c));
     carlock_prev[c] = car_carlock;
-    if (ctl_sync_en[c] && (first_lock[c] >= 0 || car_lock) && early_total[c] < 64 && amb >= 0) begin
+
+    // 64 symbols from every rise of the lock, ended early by a flush
+    if (car_hdr[HDR_FLUSH]) judge_early(c);
+    if (ctl_sync_en[c] && car_lock && !lock_prev[c]) begin
+      judge_early(c);
+      early_open[c] = random_finds(c) < 1.0e-3;
+    end
+    lock_prev[c] = car_lock;
+    if (early_open[c] && amb >= 0) begin
       early_total[c]++;
       if (amb == 0) early_agree[c]++;
+      if (early_total[c] == 64) judge_early(c);
     end
     if (first_lock[c] >= 0 && amb >= 0) begin
       total_lock[c]++;
@@ -1033,6 +1068,89 @@ module tb;
         slip_seen[c] = 1'b0;
       end
     end
+  endtask
+
+  // hard-limited M-th power terms of an output symbol
+  function automatic void coherent_terms(input int mod, input longint yi, input longint yq,
+                                         output int c_term, output int s_term);
+    longint abs_i, abs_q, e, r, k;
+    abs_i = yi < 0 ? -yi : yi;
+    abs_q = yq < 0 ? -yq : yq;
+    if (mod == 0 || mod == 2 && 128 * abs_q <= 53 * abs_i) begin
+      e = yi < 0 ? -yq : yq;
+      r = abs_i;
+    end else if (mod == 2 && 128 * abs_i <= 53 * abs_q) begin
+      e = yq < 0 ? yi : -yi;
+      r = abs_q;
+    end else begin
+      e = (45 * ((yi < 0 ? -yq : yq) - (yq < 0 ? -yi : yi))) >>> 6;
+      r = (45 * (abs_i + abs_q)) >>> 6;
+    end
+    k = mod == 0 ? 256 : mod == 1 ? 106 : 51;
+    c_term = 256 * (e < 0 ? -e : e) < k * r ? 1 : -1;
+    s_term = e >= 0 ? 1 : -1;
+  endfunction
+
+  // Tracking ends only with a restart. On noise the restart comes with the second long window
+  // in a row below 64, so a noise window at 64 or more delays it by at least one window.
+  task automatic check_gear(input int c);
+    int c_term, s_term, magnitude;
+    int k;
+    k = sym_out[c];
+    if (k == noise_at - 1) track_at_noise[c] = car_track;
+    if (gear_aligned[c]) begin
+      coherent_terms(int'(ctl_mod[c*2+:2]), $signed(car_i), $signed(car_q), c_term, s_term);
+      gear_sum_c[c] += c_term;
+      gear_sum_s[c] += s_term;
+      if ((k - gear_rise[c]) % 256 == 0) begin
+        magnitude = (gear_sum_c[c] < 0 ? -gear_sum_c[c] : gear_sum_c[c]) +
+            (gear_sum_s[c] < 0 ? -gear_sum_s[c] : gear_sum_s[c]);
+        gear_low[c] = magnitude < 64 ? gear_low[c] + 1 : 0;
+        if (k - 255 >= noise_at && magnitude >= 64) noise_high[c]++;
+        if (k >= noise_at && gear_low[c] == 2 && gear_due[c] < 0) gear_due[c] = k;
+        gear_sum_c[c] = 0;
+        gear_sum_s[c] = 0;
+      end
+    end
+    if (car_track && (gear_drop[c] >= 0 || gear_aligned[c] && gear_low[c] >= 2)) track_late[c]++;
+    if (k >= noise_at && !car_track && track_prev[c] && gear_drop[c] < 0) gear_drop[c] = k;
+
+    // the first tracking symbol closes a long window
+    if (car_track && !track_prev[c]) begin
+      gear_aligned[c] = 1'b1;
+      gear_rise[c] = k;
+      gear_sum_c[c] = 0;
+      gear_sum_s[c] = 0;
+      gear_low[c] = 0;
+    end
+    if (!car_track) gear_aligned[c] = 1'b0;
+    track_prev[c] = car_track;
+  endtask
+
+  // A find on random data before the word sets the lock on whatever rotation it matched, so
+  // the sent points are expected only where such finds are rare. M p_T is the chance that a
+  // window of random data reaches T under some rotation.
+  function automatic real random_finds(input int c);
+    int m;
+    real p, choose, tail;
+    m = mod_order(int'(ctl_mod[c*2+:2]));
+    p = 1.0 / m;
+    choose = 1.0;
+    tail = 0.0;
+    for (int k = 0; k <= 32; k++) begin
+      if (k >= int'(ctl_sync_t[c*6+:6]))
+        tail += choose * p ** real'(k) * (1.0 - p) ** real'(32 - k);
+      choose = choose * (32 - k) / (k + 1);
+    end
+    return m * tail * gen_frame(c);
+  endfunction
+
+  task automatic judge_early(input int c);
+    if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
+      fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
+    early_open[c]  = 1'b0;
+    early_agree[c] = 0;
+    early_total[c] = 0;
   endtask
 
   // the input plus the returned error is the decided point in the equalizer
@@ -1070,9 +1188,11 @@ module tb;
     end
     if (noise_at >= 0) begin
       for (int c = 0; c < N; c++) begin
-        $display("channel %0d: tracking before the noise %0d, late tracking symbols %0d", c,
-                 track_at_noise[c], track_late[c]);
+        $display(
+            "channel %0d: tracking before the noise %0d, dropped at symbol %0d (due %0d), %0d windows on noise at 64 or more, %0d late tracking symbols",
+            c, track_at_noise[c], gear_drop[c], gear_due[c], noise_high[c], track_late[c]);
         if (!track_at_noise[c]) fail($sformatf("channel %0d: not tracking at 25 dB", c));
+        if (gear_drop[c] < 0) fail($sformatf("channel %0d: still tracking at the end", c));
         if (track_late[c] != 0) fail($sformatf("channel %0d: tracking on noise", c));
       end
     end
@@ -1090,8 +1210,7 @@ module tb;
       if (lock_by_word >= 0 && ctl_sync_en[c] &&
           (first_lock[c] < 0 || first_lock[c] >= lock_by_word))
         fail($sformatf("channel %0d: no lock with the word within %0d symbols", c, lock_by_word));
-      if (early_total[c] > 0 && 2 * early_agree[c] < early_total[c])
-        fail($sformatf("channel %0d: lock with the word set on turned decisions", c));
+      judge_early(c);
       if (noisy_words_min >= 0) begin
         $display("channel %0d: %0d words with 1 to 6 errors after lock, %0d of %0d symbols agree",
                  c, noisy_words[c], agree_lock[c], total_lock[c]);
