@@ -146,6 +146,7 @@ localparam integer CAR_ST_LOW_LSB = 145;
 localparam integer CAR_ST_PEND_VALID = 147;
 localparam integer CAR_ST_PEND_LSB = 148;
 localparam integer CAR_ST_CTX_W = 151;
+localparam integer CAR_STATUS_FLAGS_W = 4;
 
 // sync context word
 localparam integer CAR_SY_HIST_LSB = 0;

@@ -1,59 +1,59 @@
 module mcd_car_chk #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire eq_vld,
-    input wire [12:0] eq_hdr,
-    input wire [NUM_CHANNELS*4-1:0] car_act_epoch_q,
-    input wire car_ontime_s0,
-    input wire car_eff_flush_s0,
-    input wire car_st_re_s5,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_raddr_s5,
-    input wire car_flush_s5,
-    input wire car_count_re_s4,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_count_raddr_s4,
-    input wire car_flush_s4,
-    input wire [39:0] car_count_wdata_s9,
-    input wire car_vld_s7,
-    input wire car_find_s7,
-    input wire [2:0] car_rot_s7,
-    input wire car_found_s7,
-    input wire car_seen_s7,
-    input wire car_sync_turn_s7,
-    input wire car_sync_slip_s7,
-    input wire car_pend_vld_new_s7,
-    input wire car_rise_s7,
-    input wire car_run_s7,
-    input wire car_lock_s7,
-    input wire car_track_s7,
-    input wire car_coh_s7,
-    input wire [3:0] car_st_flags_s9,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9,
-    input wire car_loop_we_s7,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_idx_s0,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_loop_waddr_s7,
-    input wire car_st_we_s9,
-    input wire [9:0] car_st_long_c_s9,
-    input wire [9:0] car_st_long_s_s9,
-    input wire [7:0] car_sy_short_c_s9,
-    input wire [7:0] car_sy_short_s_s9,
-    input wire car_vld,
-    input wire [12:0] car_hdr,
-    input wire [17:0] car_i,
-    input wire [17:0] car_q,
-    input wire car_lock,
-    input wire car_carlock,
-    input wire car_track,
-    input wire car_slip,
-    input wire car_fb_vld,
-    input wire [4:0] car_fb_ch,
-    input wire [7:0] car_fb_sym,
-    input wire [17:0] car_fb_err_i,
-    input wire [17:0] car_fb_err_q,
-    input wire car_fb_track,
-    input wire car_est_vld,
-    input wire [31:0] car_est_freq
+    clk,
+    rst_n,
+    eq_vld,
+    eq_hdr,
+    car_act_epoch_q,
+    car_ontime_s0,
+    car_eff_flush_s0,
+    car_st_re_s5,
+    car_st_raddr_s5,
+    car_flush_s5,
+    car_count_re_s4,
+    car_count_raddr_s4,
+    car_flush_s4,
+    car_count_wdata_s9,
+    car_vld_s7,
+    car_find_s7,
+    car_rot_s7,
+    car_found_s7,
+    car_seen_s7,
+    car_sync_turn_s7,
+    car_sync_slip_s7,
+    car_pend_vld_new_s7,
+    car_rise_s7,
+    car_run_s7,
+    car_lock_s7,
+    car_track_s7,
+    car_coh_s7,
+    car_st_flags_s9,
+    car_st_waddr_s9,
+    car_loop_we_s7,
+    car_idx_s0,
+    car_loop_waddr_s7,
+    car_st_we_s9,
+    car_st_long_c_s9,
+    car_st_long_s_s9,
+    car_sy_short_c_s9,
+    car_sy_short_s_s9,
+    car_vld,
+    car_hdr,
+    car_i,
+    car_q,
+    car_lock,
+    car_carlock,
+    car_track,
+    car_slip,
+    car_fb_vld,
+    car_fb_ch,
+    car_fb_sym,
+    car_fb_err_i,
+    car_fb_err_q,
+    car_fb_track,
+    car_est_vld,
+    car_est_freq
 );
 
   `include "mcd_defs.vh"
@@ -61,6 +61,60 @@ module mcd_car_chk #(
 
   localparam integer N = NUM_CHANNELS;
   localparam integer CHK_AW = (N > 1) ? $clog2(N) : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire eq_vld;
+  input wire [MCD_HDR_W-1:0] eq_hdr;
+  input wire [NUM_CHANNELS*MCD_EPOCH_W-1:0] car_act_epoch_q;
+  input wire car_ontime_s0;
+  input wire car_eff_flush_s0;
+  input wire car_st_re_s5;
+  input wire [CHK_AW-1:0] car_st_raddr_s5;
+  input wire car_flush_s5;
+  input wire car_count_re_s4;
+  input wire [CHK_AW-1:0] car_count_raddr_s4;
+  input wire car_flush_s4;
+  input wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
+  input wire car_vld_s7;
+  input wire car_find_s7;
+  input wire [CAR_INDEX_W-1:0] car_rot_s7;
+  input wire car_found_s7;
+  input wire car_seen_s7;
+  input wire car_sync_turn_s7;
+  input wire car_sync_slip_s7;
+  input wire car_pend_vld_new_s7;
+  input wire car_rise_s7;
+  input wire car_run_s7;
+  input wire car_lock_s7;
+  input wire car_track_s7;
+  input wire car_coh_s7;
+  input wire [CAR_STATUS_FLAGS_W-1:0] car_st_flags_s9;
+  input wire [CHK_AW-1:0] car_st_waddr_s9;
+  input wire car_loop_we_s7;
+  input wire [CHK_AW-1:0] car_idx_s0;
+  input wire [CHK_AW-1:0] car_loop_waddr_s7;
+  input wire car_st_we_s9;
+  input wire [CAR_LONG_W-1:0] car_st_long_c_s9;
+  input wire [CAR_LONG_W-1:0] car_st_long_s_s9;
+  input wire [CAR_SHORT_W-1:0] car_sy_short_c_s9;
+  input wire [CAR_SHORT_W-1:0] car_sy_short_s_s9;
+  input wire car_vld;
+  input wire [MCD_HDR_W-1:0] car_hdr;
+  input wire [MCD_SW-1:0] car_i;
+  input wire [MCD_SW-1:0] car_q;
+  input wire car_lock;
+  input wire car_carlock;
+  input wire car_track;
+  input wire car_slip;
+  input wire car_fb_vld;
+  input wire [MCD_CH_W-1:0] car_fb_ch;
+  input wire [MCD_FB_SYM_W-1:0] car_fb_sym;
+  input wire [MCD_SW-1:0] car_fb_err_i;
+  input wire [MCD_SW-1:0] car_fb_err_q;
+  input wire car_fb_track;
+  input wire car_est_vld;
+  input wire [MCD_CFREQ_W-1:0] car_est_freq;
 
   wire [MCD_CH_W-1:0] chk_ch = eq_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
   wire [MCD_EPOCH_W-1:0] chk_epoch = eq_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];

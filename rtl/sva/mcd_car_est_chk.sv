@@ -2,21 +2,38 @@ module mcd_car_est_chk #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer ANG_AW = 5
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire hist_re,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] hist_raddr,
-    input wire hist_we,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] hist_waddr,
-    input wire sum_re,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] sum_raddr,
-    input wire sum_we,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] sum_waddr,
-    input wire ang_re,
-    input wire [ANG_AW-1:0] ang_raddr,
-    input wire ang_we,
-    input wire [ANG_AW-1:0] ang_waddr
+    clk,
+    rst_n,
+    hist_re,
+    hist_raddr,
+    hist_we,
+    hist_waddr,
+    sum_re,
+    sum_raddr,
+    sum_we,
+    sum_waddr,
+    ang_re,
+    ang_raddr,
+    ang_we,
+    ang_waddr
 );
+
+  localparam integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1;
+
+  input wire clk;
+  input wire rst_n;
+  input wire hist_re;
+  input wire [AW-1:0] hist_raddr;
+  input wire hist_we;
+  input wire [AW-1:0] hist_waddr;
+  input wire sum_re;
+  input wire [AW-1:0] sum_raddr;
+  input wire sum_we;
+  input wire [AW-1:0] sum_waddr;
+  input wire ang_re;
+  input wire [ANG_AW-1:0] ang_raddr;
+  input wire ang_we;
+  input wire [ANG_AW-1:0] ang_waddr;
 
   // each read-modify-write closes in the cycle after its read, so the next
   // item of the channel, at least 2 cycles later, reads the new word

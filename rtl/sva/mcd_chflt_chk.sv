@@ -3,20 +3,33 @@ module mcd_chflt_chk #(
     parameter integer NUM_RAMS = 5,
     parameter integer AW = 3
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic gain_vld,
-    input logic [12:0] gain_hdr,
-    input logic chflt_vld,
-    input logic [12:0] chflt_hdr,
-    input logic [NUM_RAMS-1:0] ram_we,
-    input logic [NUM_RAMS*AW-1:0] ram_waddr,
-    input logic [NUM_RAMS-1:0] ram_re,
-    input logic [NUM_RAMS*AW-1:0] ram_raddr,
-    input logic [NUM_RAMS-1:0] ram_flush
+    clk,
+    rst_n,
+    gain_vld,
+    gain_hdr,
+    chflt_vld,
+    chflt_hdr,
+    ram_we,
+    ram_waddr,
+    ram_re,
+    ram_raddr,
+    ram_flush
 );
 
+  `include "mcd_defs.vh"
   `include "mcd_chflt_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic gain_vld;
+  input logic [MCD_HDR_W-1:0] gain_hdr;
+  input logic chflt_vld;
+  input logic [MCD_HDR_W-1:0] chflt_hdr;
+  input logic [NUM_RAMS-1:0] ram_we;
+  input logic [NUM_RAMS*AW-1:0] ram_waddr;
+  input logic [NUM_RAMS-1:0] ram_re;
+  input logic [NUM_RAMS*AW-1:0] ram_raddr;
+  input logic [NUM_RAMS-1:0] ram_flush;
 
   localparam integer N = NUM_CHANNELS;
 

@@ -3,66 +3,124 @@ module mcd_ctl_chk #(
     parameter integer NUM_LANES = 1,
     parameter integer BANK_AW = $clog2(NUM_CHANNELS) + 1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic psel,
-    input logic penable,
-    input logic pwrite,
-    input logic [11:0] paddr,
-    input logic [31:0] prdata,
-    input logic pready,
-    input logic pslverr,
-    input logic irq,
-    input logic in_vld,
-    input logic in_ic_done,
-    input logic ctl_ic_commit,
-    input logic [NUM_CHANNELS-1:0] ctl_tok_stb,
-    input logic [NUM_CHANNELS-1:0] ctl_tok_flush,
-    input logic [NUM_CHANNELS-1:0] ctl_tok_restart,
-    input logic [NUM_CHANNELS-1:0] ctl_gate,
-    input logic ctl_mf_load_vld,
-    input logic [4:0] ctl_mf_load_ch,
-    input logic [NUM_LANES*16-1:0] adm_lane_load,
-    input logic adm_cls_vld,
-    input logic [4:0] adm_cls_ch,
-    input logic adm_rd_vld,
-    input logic [4:0] adm_rd_ch,
-    input logic bank_we,
-    input logic bank_re,
-    input logic [BANK_AW-1:0] bank_waddr,
-    input logic [BANK_AW-1:0] bank_raddr,
-    input logic [NUM_CHANNELS-1:0] bank_frozen,
-    input logic [NUM_CHANNELS-1:0] bank_req,
-    input logic [NUM_CHANNELS-1:0] reg_commit_mask,
-    input logic [NUM_CHANNELS-1:0] adm_start,
-    input logic adm_cls_off,
-    input logic adm_cls_lane,
-    input logic [NUM_CHANNELS-1:0] tok_busy,
-    input logic [NUM_CHANNELS*4-1:0] tok_sts_epoch,
-    input logic [NUM_CHANNELS*4-1:0] ctl_tok_epoch,
-    input logic [NUM_CHANNELS*32-1:0] rd_status,
-    input logic [NUM_CHANNELS-1:0] ctl_lane,
-    input logic [NUM_LANES-1:0] demap_vld,
-    input logic [NUM_LANES*13-1:0] demap_hdr,
-    input logic adm_s0_vld,
-    input logic [7:0] adm_head,
-    input logic adm_s4_vld,
-    input logic adm_s4_accept,
-    input logic adm_s4_range,
-    input logic adm_s4_spacing,
-    input logic adm_s4_load_ok,
-    input logic adm_s4_off,
-    input logic adm_s4_lane,
-    input logic adm_s4_overlap,
-    input logic [4:0] adm_s4_ch,
-    input logic [7*32-1:0] adm_req_set,
-    input logic [NUM_CHANNELS-1:0] ctl_sync_en,
-    input logic [NUM_CHANNELS*6-1:0] ctl_sync_t,
-    input logic [NUM_CHANNELS*32-1:0] ctl_sync
+    clk,
+    rst_n,
+    psel,
+    penable,
+    pwrite,
+    paddr,
+    prdata,
+    pready,
+    pslverr,
+    irq,
+    in_vld,
+    in_ic_done,
+    ctl_ic_commit,
+    ctl_tok_stb,
+    ctl_tok_flush,
+    ctl_tok_restart,
+    ctl_gate,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    adm_lane_load,
+    adm_cls_vld,
+    adm_cls_ch,
+    adm_rd_vld,
+    adm_rd_ch,
+    bank_we,
+    bank_re,
+    bank_waddr,
+    bank_raddr,
+    bank_frozen,
+    bank_req,
+    reg_commit_mask,
+    adm_start,
+    adm_cls_off,
+    adm_cls_lane,
+    tok_busy,
+    tok_sts_epoch,
+    ctl_tok_epoch,
+    rd_status,
+    ctl_lane,
+    demap_vld,
+    demap_hdr,
+    adm_s0_vld,
+    adm_head,
+    adm_s4_vld,
+    adm_s4_accept,
+    adm_s4_range,
+    adm_s4_spacing,
+    adm_s4_load_ok,
+    adm_s4_off,
+    adm_s4_lane,
+    adm_s4_overlap,
+    adm_s4_ch,
+    adm_req_set,
+    ctl_sync_en,
+    ctl_sync_t,
+    ctl_sync
 );
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
+  `include "mcd_ctl_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic psel;
+  input logic penable;
+  input logic pwrite;
+  input logic [MCD_APB_AW-1:0] paddr;
+  input logic [MCD_REG_W-1:0] prdata;
+  input logic pready;
+  input logic pslverr;
+  input logic irq;
+  input logic in_vld;
+  input logic in_ic_done;
+  input logic ctl_ic_commit;
+  input logic [NUM_CHANNELS-1:0] ctl_tok_stb;
+  input logic [NUM_CHANNELS-1:0] ctl_tok_flush;
+  input logic [NUM_CHANNELS-1:0] ctl_tok_restart;
+  input logic [NUM_CHANNELS-1:0] ctl_gate;
+  input logic ctl_mf_load_vld;
+  input logic [MCD_CH_W-1:0] ctl_mf_load_ch;
+  input logic [NUM_LANES*MCD_LOAD_W-1:0] adm_lane_load;
+  input logic adm_cls_vld;
+  input logic [MCD_CH_W-1:0] adm_cls_ch;
+  input logic adm_rd_vld;
+  input logic [MCD_CH_W-1:0] adm_rd_ch;
+  input logic bank_we;
+  input logic bank_re;
+  input logic [BANK_AW-1:0] bank_waddr;
+  input logic [BANK_AW-1:0] bank_raddr;
+  input logic [NUM_CHANNELS-1:0] bank_frozen;
+  input logic [NUM_CHANNELS-1:0] bank_req;
+  input logic [NUM_CHANNELS-1:0] reg_commit_mask;
+  input logic [NUM_CHANNELS-1:0] adm_start;
+  input logic adm_cls_off;
+  input logic adm_cls_lane;
+  input logic [NUM_CHANNELS-1:0] tok_busy;
+  input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] tok_sts_epoch;
+  input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] ctl_tok_epoch;
+  input logic [NUM_CHANNELS*MCD_REG_W-1:0] rd_status;
+  input logic [NUM_CHANNELS-1:0] ctl_lane;
+  input logic [NUM_LANES-1:0] demap_vld;
+  input logic [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+  input logic adm_s0_vld;
+  input logic [MCD_CTL_STAMP_W-1:0] adm_head;
+  input logic adm_s4_vld;
+  input logic adm_s4_accept;
+  input logic adm_s4_range;
+  input logic adm_s4_spacing;
+  input logic adm_s4_load_ok;
+  input logic adm_s4_off;
+  input logic adm_s4_lane;
+  input logic adm_s4_overlap;
+  input logic [MCD_CH_W-1:0] adm_s4_ch;
+  input logic [MCD_CTL_SET_W-1:0] adm_req_set;
+  input logic [NUM_CHANNELS-1:0] ctl_sync_en;
+  input logic [NUM_CHANNELS*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
+  input logic [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
 
   wire access = psel && penable;
 
@@ -230,13 +288,13 @@ module mcd_ctl_chk #(
 
   // design review cases
   // a request that is not the first of its COMMIT write, tracked to the decision
-  logic [7:0] cov_head_q;
+  logic [MCD_CTL_STAMP_W-1:0] cov_head_q;
   logic cov_head_vld_q;
   logic [3:0] cov_same_q;
   always_ff @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       cov_head_vld_q <= 1'b0;
-      cov_head_q <= 8'd0;
+      cov_head_q <= '0;
       cov_same_q <= 4'd0;
     end else begin
       if (adm_s0_vld) begin
@@ -352,7 +410,7 @@ bind mcd_ctl mcd_ctl_chk #(
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
     .adm_s0_vld(u_adm.s0_vld),
-    .adm_head(8'(u_adm.head_q)),
+    .adm_head(u_adm.head_q),
     .adm_s4_vld(u_adm.s4_vld),
     .adm_s4_accept(u_adm.s4_accept),
     .adm_s4_range(u_adm.s4_range),

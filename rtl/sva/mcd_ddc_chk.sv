@@ -1,23 +1,37 @@
 module mcd_ddc_chk #(
     parameter integer CH = 0
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic in_vld,
-    input logic ctl_tok_stb,
-    input logic ctl_tok_flush,
-    input logic ctl_tok_restart,
-    input logic [6:0] ctl_cic_r,
-    input logic ddc_take,
-    input logic ddc_dec,
-    input logic [6:0] ddc_r_q,
-    input logic [6:0] ddc_dphase_q,
-    input logic ddc_vld,
-    input logic [12:0] ddc_hdr
+    clk,
+    rst_n,
+    in_vld,
+    ctl_tok_stb,
+    ctl_tok_flush,
+    ctl_tok_restart,
+    ctl_cic_r,
+    ddc_take,
+    ddc_dec,
+    ddc_r_q,
+    ddc_dphase_q,
+    ddc_vld,
+    ddc_hdr
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_vld;
+  input logic ctl_tok_stb;
+  input logic ctl_tok_flush;
+  input logic ctl_tok_restart;
+  input logic [MCD_CIC_R_W-1:0] ctl_cic_r;
+  input logic ddc_take;
+  input logic ddc_dec;
+  input logic [MCD_CIC_R_W-1:0] ddc_r_q;
+  input logic [MCD_CIC_R_W-1:0] ddc_dphase_q;
+  input logic ddc_vld;
+  input logic [MCD_HDR_W-1:0] ddc_hdr;
 
   wire hdr_tok = ddc_hdr[MCD_HDR_TOK];
   wire hdr_flush = ddc_hdr[MCD_HDR_FLUSH];

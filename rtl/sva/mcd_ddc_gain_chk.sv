@@ -1,16 +1,23 @@
 module mcd_ddc_gain_chk #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic sched_vld,
-    input logic [12:0] sched_hdr,
-    input logic gain_vld,
-    input logic [12:0] gain_hdr
+    clk,
+    rst_n,
+    sched_vld,
+    sched_hdr,
+    gain_vld,
+    gain_hdr
 );
 
   `include "mcd_defs.vh"
   `include "mcd_ddc_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic sched_vld;
+  input logic [MCD_HDR_W-1:0] sched_hdr;
+  input logic gain_vld;
+  input logic [MCD_HDR_W-1:0] gain_hdr;
 
   localparam integer N = NUM_CHANNELS;
 

@@ -1,27 +1,45 @@
 module mcd_demap_chk #(
     parameter integer NUM_CHANNELS = 8
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire car_vld,
-    input wire [12:0] car_hdr,
-    input wire demap_sums_we_s4,
-    input wire demap_vld,
-    input wire [12:0] demap_hdr,
-    input wire [17:0] demap_llr,
-    input wire car_lock,
-    input wire car_carlock,
-    input wire demap_lock,
-    input wire demap_carlock,
-    input wire demap_track,
-    input wire demap_slip,
-    input wire demap_mer_vld,
-    input wire [4:0] demap_mer_ch,
-    input wire [15:0] demap_mer
+    clk,
+    rst_n,
+    car_vld,
+    car_hdr,
+    demap_sums_we_s4,
+    demap_vld,
+    demap_hdr,
+    demap_llr,
+    car_lock,
+    car_carlock,
+    demap_lock,
+    demap_carlock,
+    demap_track,
+    demap_slip,
+    demap_mer_vld,
+    demap_mer_ch,
+    demap_mer
 );
 
   `include "mcd_defs.vh"
   `include "mcd_demap_defs.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire car_vld;
+  input wire [MCD_HDR_W-1:0] car_hdr;
+  input wire demap_sums_we_s4;
+  input wire demap_vld;
+  input wire [MCD_HDR_W-1:0] demap_hdr;
+  input wire [MCD_LLR_WORD_W-1:0] demap_llr;
+  input wire car_lock;
+  input wire car_carlock;
+  input wire demap_lock;
+  input wire demap_carlock;
+  input wire demap_track;
+  input wire demap_slip;
+  input wire demap_mer_vld;
+  input wire [MCD_CH_W-1:0] demap_mer_ch;
+  input wire [MCD_MER_W-1:0] demap_mer;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer CHK_AW = (N > 1) ? $clog2(N) : 1;

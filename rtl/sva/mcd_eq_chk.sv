@@ -3,51 +3,90 @@ module mcd_eq_chk #(
     parameter integer CH_AW = 3,
     parameter integer SLOT_AW = 5
 ) (
-    input logic clk,
-    input logic rst_n,
-
-    input logic        mf_vld,
-    input logic [12:0] mf_hdr,
-    input logic        eq_vld,
-    input logic [12:0] eq_hdr,
-    input logic [17:0] eq_i,
-    input logic [17:0] eq_q,
-    input logic [17:0] eq_mf_i,
-    input logic [17:0] eq_mf_q,
-    input logic        car_fb_vld,
-    input logic [ 4:0] car_fb_ch,
-
-    input logic       fb_due_s4,
-    input logic       fb_match_s4,
-    input logic [7:0] fb_tag_s4,
-    input logic [1:0] fb_rcnt_s4,
-
-    input logic               gctx_we,
-    input logic [  CH_AW-1:0] gctx_waddr,
-    input logic               gctx_re,
-    input logic [  CH_AW-1:0] gctx_raddr,
-    input logic               agc_err_we,
-    input logic [  CH_AW-1:0] agc_err_waddr,
-    input logic               agc_err_re,
-    input logic [  CH_AW-1:0] agc_err_raddr,
-    input logic               ctx_we,
-    input logic [  CH_AW-1:0] ctx_waddr,
-    input logic               ctx_re,
-    input logic [  CH_AW-1:0] ctx_raddr,
-    input logic               fb_we,
-    input logic [SLOT_AW-1:0] fb_waddr,
-    input logic               cma_we,
-    input logic [SLOT_AW-1:0] cma_waddr,
-    input logic               slot_re,
-    input logic [SLOT_AW-1:0] slot_raddr,
-    input logic               kept_we,
-    input logic [  CH_AW-1:0] kept_waddr,
-    input logic               kept_re,
-    input logic [  CH_AW-1:0] kept_raddr
+    clk,
+    rst_n,
+    mf_vld,
+    mf_hdr,
+    eq_vld,
+    eq_hdr,
+    eq_i,
+    eq_q,
+    eq_mf_i,
+    eq_mf_q,
+    car_fb_vld,
+    car_fb_ch,
+    fb_due_s4,
+    fb_match_s4,
+    fb_tag_s4,
+    fb_rcnt_s4,
+    gctx_we,
+    gctx_waddr,
+    gctx_re,
+    gctx_raddr,
+    agc_err_we,
+    agc_err_waddr,
+    agc_err_re,
+    agc_err_raddr,
+    ctx_we,
+    ctx_waddr,
+    ctx_re,
+    ctx_raddr,
+    fb_we,
+    fb_waddr,
+    cma_we,
+    cma_waddr,
+    slot_re,
+    slot_raddr,
+    kept_we,
+    kept_waddr,
+    kept_re,
+    kept_raddr
 );
 
   `include "mcd_defs.vh"
   `include "mcd_eq_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+
+  input logic mf_vld;
+  input logic [MCD_HDR_W-1:0] mf_hdr;
+  input logic eq_vld;
+  input logic [MCD_HDR_W-1:0] eq_hdr;
+  input logic [MCD_SW-1:0] eq_i;
+  input logic [MCD_SW-1:0] eq_q;
+  input logic [MCD_SW-1:0] eq_mf_i;
+  input logic [MCD_SW-1:0] eq_mf_q;
+  input logic car_fb_vld;
+  input logic [MCD_CH_W-1:0] car_fb_ch;
+
+  input logic fb_due_s4;
+  input logic fb_match_s4;
+  input logic [MCD_FB_SYM_W-1:0] fb_tag_s4;
+  input logic [MCD_RCNT_W-1:0] fb_rcnt_s4;
+
+  input logic gctx_we;
+  input logic [CH_AW-1:0] gctx_waddr;
+  input logic gctx_re;
+  input logic [CH_AW-1:0] gctx_raddr;
+  input logic agc_err_we;
+  input logic [CH_AW-1:0] agc_err_waddr;
+  input logic agc_err_re;
+  input logic [CH_AW-1:0] agc_err_raddr;
+  input logic ctx_we;
+  input logic [CH_AW-1:0] ctx_waddr;
+  input logic ctx_re;
+  input logic [CH_AW-1:0] ctx_raddr;
+  input logic fb_we;
+  input logic [SLOT_AW-1:0] fb_waddr;
+  input logic cma_we;
+  input logic [SLOT_AW-1:0] cma_waddr;
+  input logic slot_re;
+  input logic [SLOT_AW-1:0] slot_raddr;
+  input logic kept_we;
+  input logic [CH_AW-1:0] kept_waddr;
+  input logic kept_re;
+  input logic [CH_AW-1:0] kept_raddr;
 
   localparam int N = NUM_CHANNELS;
 

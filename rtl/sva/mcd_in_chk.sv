@@ -1,15 +1,24 @@
 module mcd_in_chk (
-    input logic clk,
-    input logic rst_n,
-    input logic s_axis_tvalid,
-    input logic s_axis_tready,
-    input logic in_vld,
-    input logic [47:0] in_idx,
-    input logic in_ovr,
-    input logic in_ic_done
+    clk,
+    rst_n,
+    s_axis_tvalid,
+    s_axis_tready,
+    in_vld,
+    in_idx,
+    in_ovr,
+    in_ic_done
 );
 
   `include "mcd_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic s_axis_tvalid;
+  input logic s_axis_tready;
+  input logic in_vld;
+  input logic [MCD_IDX_W-1:0] in_idx;
+  input logic in_ovr;
+  input logic in_ic_done;
 
   logic [MCD_IN_LATENCY-1:0] accept_hist;
   logic [MCD_IDX_W-1:0] idx_next;

@@ -4,50 +4,91 @@ module mcd_mf_chk #(
     parameter integer LANE = 0,
     parameter integer ROM_W = 170
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic tim_vld,
-    input logic [12:0] tim_hdr,
-    input logic mf_vld,
-    input logic [12:0] mf_hdr,
-    input logic load_vld,
-    input logic [4:0] load_ch,
-    input logic [0:0] load_lane,
-    input logic est_vld,
-    input logic [4:0] est_ch,
-    input logic [1:0] est_rcnt,
-    input logic [7:0] est_sym,
-    input logic [NUM_CHANNELS-1:0] bank,
-    input logic coef_we,
-    input logic [AW:0] coef_waddr,
-    input logic coef_re,
-    input logic [AW:0] coef_raddr,
-    input logic rom_vld,
-    input logic [ROM_W-1:0] rom_coef,
-    input logic line_we,
-    input logic [AW-1:0] line_waddr,
-    input logic line_re,
-    input logic [AW-1:0] line_raddr,
-    input logic line_flush,
-    input logic ctx_we,
-    input logic [AW-1:0] ctx_waddr,
-    input logic ctx_re,
-    input logic [AW-1:0] ctx_raddr,
-    input logic ctx_flush,
-    input logic est_we,
-    input logic [AW-1:0] est_waddr,
-    input logic est_re,
-    input logic [AW-1:0] est_raddr,
-    input logic crot_vld,
-    input logic crot_drop,
-    input logic crot_arm,
-    input logic crot_armed,
-    input logic crot_flush,
-    input logic crot_pend
+    clk,
+    rst_n,
+    tim_vld,
+    tim_hdr,
+    mf_vld,
+    mf_hdr,
+    load_vld,
+    load_ch,
+    load_lane,
+    est_vld,
+    est_ch,
+    est_rcnt,
+    est_sym,
+    bank,
+    coef_we,
+    coef_waddr,
+    coef_re,
+    coef_raddr,
+    rom_vld,
+    rom_coef,
+    line_we,
+    line_waddr,
+    line_re,
+    line_raddr,
+    line_flush,
+    ctx_we,
+    ctx_waddr,
+    ctx_re,
+    ctx_raddr,
+    ctx_flush,
+    est_we,
+    est_waddr,
+    est_re,
+    est_raddr,
+    crot_vld,
+    crot_drop,
+    crot_arm,
+    crot_armed,
+    crot_flush,
+    crot_pend
 );
 
   `include "mcd_defs.vh"
   `include "mcd_mf_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic tim_vld;
+  input logic [MCD_HDR_W-1:0] tim_hdr;
+  input logic mf_vld;
+  input logic [MCD_HDR_W-1:0] mf_hdr;
+  input logic load_vld;
+  input logic [MCD_CH_W-1:0] load_ch;
+  input logic [MCD_LANE_W-1:0] load_lane;
+  input logic est_vld;
+  input logic [MCD_CH_W-1:0] est_ch;
+  input logic [MCD_RCNT_W-1:0] est_rcnt;
+  input logic [MCD_FB_SYM_W-1:0] est_sym;
+  input logic [NUM_CHANNELS-1:0] bank;
+  input logic coef_we;
+  input logic [AW:0] coef_waddr;
+  input logic coef_re;
+  input logic [AW:0] coef_raddr;
+  input logic rom_vld;
+  input logic [ROM_W-1:0] rom_coef;
+  input logic line_we;
+  input logic [AW-1:0] line_waddr;
+  input logic line_re;
+  input logic [AW-1:0] line_raddr;
+  input logic line_flush;
+  input logic ctx_we;
+  input logic [AW-1:0] ctx_waddr;
+  input logic ctx_re;
+  input logic [AW-1:0] ctx_raddr;
+  input logic ctx_flush;
+  input logic est_we;
+  input logic [AW-1:0] est_waddr;
+  input logic est_re;
+  input logic [AW-1:0] est_raddr;
+  input logic crot_vld;
+  input logic crot_drop;
+  input logic crot_arm;
+  input logic crot_armed;
+  input logic crot_flush;
+  input logic crot_pend;
 
   localparam integer N = NUM_CHANNELS;
 

@@ -4,22 +4,41 @@ module mcd_out_chk #(
     parameter integer PTR_W = 5,
     parameter integer DEPTH = 16
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic m_axis_tvalid,
-    input logic m_axis_tready,
-    input logic [23:0] m_axis_tdata,
-    input logic [4:0] m_axis_tdest,
-    input logic [6:0] m_axis_tuser,
-    input logic [NUM_LANES-1:0] demap_vld,
-    input logic [NUM_LANES*13-1:0] demap_hdr,
-    input logic [NUM_CHANNELS*PTR_W-1:0] fifo_count,
-    input logic [NUM_CHANNELS-1:0] fifo_write,
-    input logic [NUM_CHANNELS-1:0] fifo_read,
-    input logic [NUM_CHANNELS-1:0] fifo_drop_mode,
-    input logic [NUM_CHANNELS-1:0] fifo_restart,
-    input logic [1:0] queue_count_q
+    clk,
+    rst_n,
+    m_axis_tvalid,
+    m_axis_tready,
+    m_axis_tdata,
+    m_axis_tdest,
+    m_axis_tuser,
+    demap_vld,
+    demap_hdr,
+    fifo_count,
+    fifo_write,
+    fifo_read,
+    fifo_drop_mode,
+    fifo_restart,
+    queue_count_q
 );
+
+  `include "mcd_defs.vh"
+  `include "mcd_out_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic m_axis_tvalid;
+  input logic m_axis_tready;
+  input logic [MCD_TDATA_W-1:0] m_axis_tdata;
+  input logic [MCD_CH_W-1:0] m_axis_tdest;
+  input logic [MCD_TUSER_W-1:0] m_axis_tuser;
+  input logic [NUM_LANES-1:0] demap_vld;
+  input logic [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
+  input logic [NUM_CHANNELS*PTR_W-1:0] fifo_count;
+  input logic [NUM_CHANNELS-1:0] fifo_write;
+  input logic [NUM_CHANNELS-1:0] fifo_read;
+  input logic [NUM_CHANNELS-1:0] fifo_drop_mode;
+  input logic [NUM_CHANNELS-1:0] fifo_restart;
+  input logic [MCD_OUT_QPTR_W-1:0] queue_count_q;
 
   // axi4-stream rules
   property p_hold;

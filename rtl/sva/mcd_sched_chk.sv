@@ -4,38 +4,66 @@ module mcd_sched_chk #(
     parameter integer DEPTH = 8,
     parameter integer AW = 3
 ) (
-    input wire clk,
-    input wire rst_n,
-    input wire [NUM_CHANNELS-1:0] ddc_vld,
-    input wire [NUM_CHANNELS*13-1:0] ddc_hdr,
-    input wire [NUM_CHANNELS*18-1:0] ddc_i,
-    input wire [NUM_CHANNELS*18-1:0] ddc_q,
-    input wire [NUM_CHANNELS*3-1:0] ctl_hold_w,
-    input wire [NUM_LANES-1:0] sched_vld,
-    input wire [NUM_LANES*13-1:0] sched_hdr,
-    input wire [NUM_LANES*18-1:0] sched_i,
-    input wire [NUM_LANES*18-1:0] sched_q,
-    input wire [NUM_CHANNELS-1:0] sched_ovf,
-    input wire [NUM_CHANNELS-1:0] sched_push,
-    input wire [NUM_CHANNELS-1:0] sched_pop,
-    input wire [NUM_CHANNELS-1:0] sched_full,
-    input wire [NUM_CHANNELS-1:0] sched_head_vld,
-    input wire [NUM_CHANNELS-1:0] sched_head_lane,
-    input wire [NUM_CHANNELS*8-1:0] sched_head_ts,
-    input wire [NUM_CHANNELS*NUM_LANES-1:0] sched_grant,
-    input wire [NUM_LANES-1:0] sched_grant_vld,
-    input wire [NUM_LANES*5-1:0] sched_grant_ch,
-    input wire [7:0] sched_ts_now,
-    input wire [AW-1:0] sched_rd_ptr[0:NUM_CHANNELS-1],
-    input wire [AW-1:0] sched_wr_ptr[0:NUM_CHANNELS-1],
-    input wire [6:0] sched_hist[0:NUM_CHANNELS-1],
-    input wire [2:0] sched_w_act[0:NUM_CHANNELS-1],
-    input wire [7:0] sched_ent_ts[0:NUM_CHANNELS*DEPTH-1]
+    clk,
+    rst_n,
+    ddc_vld,
+    ddc_hdr,
+    ddc_i,
+    ddc_q,
+    ctl_hold_w,
+    sched_vld,
+    sched_hdr,
+    sched_i,
+    sched_q,
+    sched_ovf,
+    sched_push,
+    sched_pop,
+    sched_full,
+    sched_head_vld,
+    sched_head_lane,
+    sched_head_ts,
+    sched_grant,
+    sched_grant_vld,
+    sched_grant_ch,
+    sched_ts_now,
+    sched_rd_ptr,
+    sched_wr_ptr,
+    sched_hist,
+    sched_w_act,
+    sched_ent_ts
 );
 
   `include "mcd_defs.vh"
   `include "mcd_sched_defs.vh"
   `include "mcd_sched_depth.vh"
+
+  input wire clk;
+  input wire rst_n;
+  input wire [NUM_CHANNELS-1:0] ddc_vld;
+  input wire [NUM_CHANNELS*MCD_HDR_W-1:0] ddc_hdr;
+  input wire [NUM_CHANNELS*MCD_SW-1:0] ddc_i;
+  input wire [NUM_CHANNELS*MCD_SW-1:0] ddc_q;
+  input wire [NUM_CHANNELS*MCD_HOLD_W-1:0] ctl_hold_w;
+  input wire [NUM_LANES-1:0] sched_vld;
+  input wire [NUM_LANES*MCD_HDR_W-1:0] sched_hdr;
+  input wire [NUM_LANES*MCD_SW-1:0] sched_i;
+  input wire [NUM_LANES*MCD_SW-1:0] sched_q;
+  input wire [NUM_CHANNELS-1:0] sched_ovf;
+  input wire [NUM_CHANNELS-1:0] sched_push;
+  input wire [NUM_CHANNELS-1:0] sched_pop;
+  input wire [NUM_CHANNELS-1:0] sched_full;
+  input wire [NUM_CHANNELS-1:0] sched_head_vld;
+  input wire [NUM_CHANNELS-1:0] sched_head_lane;
+  input wire [NUM_CHANNELS*MCD_SCHED_TS_W-1:0] sched_head_ts;
+  input wire [NUM_CHANNELS*NUM_LANES-1:0] sched_grant;
+  input wire [NUM_LANES-1:0] sched_grant_vld;
+  input wire [NUM_LANES*MCD_CH_W-1:0] sched_grant_ch;
+  input wire [MCD_SCHED_TS_W-1:0] sched_ts_now;
+  input wire [AW-1:0] sched_rd_ptr[0:NUM_CHANNELS-1];
+  input wire [AW-1:0] sched_wr_ptr[0:NUM_CHANNELS-1];
+  input wire [MCD_SCHED_HIST-1:0] sched_hist[0:NUM_CHANNELS-1];
+  input wire [MCD_HOLD_W-1:0] sched_w_act[0:NUM_CHANNELS-1];
+  input wire [MCD_SCHED_TS_W-1:0] sched_ent_ts[0:NUM_CHANNELS*DEPTH-1];
 
   localparam integer N = NUM_CHANNELS;
   localparam integer L = NUM_LANES;

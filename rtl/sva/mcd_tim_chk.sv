@@ -2,33 +2,57 @@ module mcd_tim_chk #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
 ) (
-    input logic clk,
-    input logic rst_n,
-    input logic chflt_vld,
-    input logic [12:0] chflt_hdr,
-    input logic tim_vld,
-    input logic [12:0] tim_hdr,
-    input logic tim_vld_s1,
-    input logic [AW-1:0] tim_ch_s1,
-    input logic tim_flush_s1,
-    input logic tim_emit_s1,
-    input logic tim_ontime_s1,
-    input logic tim_hold_s1,
-    input logic tim_apply_s1,
-    input logic signed [27:0] tim_rel_s1,
-    input logic [19:0] tim_sps_s1,
-    input logic [1:0] tim_ltag_s1,
-    input logic [1:0] tim_tag_s1,
-    input logic tim_step_we,
-    input logic [AW-1:0] tim_step_waddr,
-    input logic tim_emit_s3,
-    input logic [AW-1:0] tim_ch_s3,
-    input logic tim_mid_we_s5,
-    input logic [AW-1:0] tim_ch_s5
+    clk,
+    rst_n,
+    chflt_vld,
+    chflt_hdr,
+    tim_vld,
+    tim_hdr,
+    tim_vld_s1,
+    tim_ch_s1,
+    tim_flush_s1,
+    tim_emit_s1,
+    tim_ontime_s1,
+    tim_hold_s1,
+    tim_apply_s1,
+    tim_rel_s1,
+    tim_sps_s1,
+    tim_ltag_s1,
+    tim_tag_s1,
+    tim_step_we,
+    tim_step_waddr,
+    tim_emit_s3,
+    tim_ch_s3,
+    tim_mid_we_s5,
+    tim_ch_s5
 );
 
   `include "mcd_defs.vh"
   `include "mcd_tim_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic chflt_vld;
+  input logic [MCD_HDR_W-1:0] chflt_hdr;
+  input logic tim_vld;
+  input logic [MCD_HDR_W-1:0] tim_hdr;
+  input logic tim_vld_s1;
+  input logic [AW-1:0] tim_ch_s1;
+  input logic tim_flush_s1;
+  input logic tim_emit_s1;
+  input logic tim_ontime_s1;
+  input logic tim_hold_s1;
+  input logic tim_apply_s1;
+  input signed [MCD_TIM_POS_W-1:0] tim_rel_s1;
+  input logic [MCD_SPS_W-1:0] tim_sps_s1;
+  input logic [MCD_TIM_TAG_W-1:0] tim_ltag_s1;
+  input logic [MCD_TIM_TAG_W-1:0] tim_tag_s1;
+  input logic tim_step_we;
+  input logic [AW-1:0] tim_step_waddr;
+  input logic tim_emit_s3;
+  input logic [AW-1:0] tim_ch_s3;
+  input logic tim_mid_we_s5;
+  input logic [AW-1:0] tim_ch_s5;
 
   localparam integer N = NUM_CHANNELS;
   localparam logic signed [MCD_TIM_POS_W-1:0] ONE = 1 <<< MCD_TIM_POS_FRAC;
