@@ -7,6 +7,7 @@ import heapq
 import itertools
 import os
 import pathlib
+import re
 import signal
 import subprocess
 import sys
@@ -206,6 +207,7 @@ def coverage_file(mdir, name, seed):
 
 
 def read_exclusions():
+    """Map each exclusion, a function of an RTL file, to the lines it spans."""
     if not EXCLUSIONS.exists():
         return None, [f"{EXCLUSIONS.relative_to(ROOT)} is missing"]
     excluded, errors = {}, []
@@ -213,12 +215,21 @@ def read_exclusions():
         if not line.strip() or line.startswith("#"):
             continue
         parts = line.split(None, 2)
-        first, _, last = parts[1].partition("-") if len(parts) == 3 else ("", "", "")
-        if not first.isdigit() or not (last or first).isdigit():
-            errors.append(f"{EXCLUSIONS.name}:{number}: expected file, line or range, and reason")
+        if len(parts) < 3:
+            errors.append(f"{EXCLUSIONS.name}:{number}: expected file, function and reason")
             continue
-        for source_line in range(int(first), int(last or first) + 1):
-            excluded[(parts[0], source_line)] = parts[2]
+        path, start, numbers = ROOT / parts[0], None, set()
+        source = path.read_text().splitlines() if path.is_file() else []
+        for index, code in enumerate(source, 1):
+            if re.match(rf"\s*function\b[^;]*?\b{re.escape(parts[1])}\s*[(;]", code):
+                start = index
+            elif start and re.match(r"\s*endfunction\b", code):
+                numbers.update(range(start, index + 1))
+                start = None
+        if not numbers:
+            errors.append(f"{EXCLUSIONS.name}:{number}: no function {parts[1]} in {parts[0]}")
+            continue
+        excluded[tuple(parts[:2])] = numbers
     return excluded, errors
 
 
@@ -289,8 +300,9 @@ def coverage_report(results, outdir, known):
     rtl = [f for f in (ROOT / "rtl" / "mcd.f").read_text().split() if f.endswith(".v")]
     units = sorted((p.stem for p in (ROOT / "doc" / "units").glob("mcd_*.rst")),
                    key=len, reverse=True)
-    excluded = excluded or {}
-    used, reached = set(), set()
+    owner = {(key[0], number): key for key, numbers in (excluded or {}).items()
+             for number in numbers}
+    used, reached, skipped = set(), set(), set()
     lines, branches = {}, {}
     for fields, count in points:
         source = fields.get("f", "")
@@ -298,27 +310,30 @@ def coverage_report(results, outdir, known):
             continue
         numbers = span(fields)
         for number in numbers:
-            if (source, number) not in excluded:
+            if (source, number) not in owner:
                 lines[(source, number)] = lines.get((source, number), 0) + count
         if fields["t"] == "branch" or fields.get("o") == "case":
             number = int(fields.get("l", 0))
             numbers.add(number)
-            if (source, number) not in excluded:
+            if (source, number) not in owner:
                 key = (source, number, fields.get("n"), fields.get("o"))
                 branches[key] = branches.get(key, 0) + count
         for number in numbers:
-            if (source, number) in excluded:
-                used.add((source, number))
+            if (source, number) in owner:
+                skipped.add((source, number))
+                used.add(owner[(source, number)])
                 if count:
-                    reached.add((source, number))
+                    reached.add(owner[(source, number)])
 
-    # an exclusion must land on points that were never reached
-    for key in sorted(reached):
-        failures.append(f"exclusion {key[0]} {key[1]} covers a point that was hit")
-    unused = {key[0] for key in set(excluded) - used}
-    for source in sorted(unused):
-        if not any(key[0] == source for key in used):
-            failures.append(f"exclusions of {source} match no coverage point")
+    # an exclusion must cover points, and only points that were never reached
+    sources = {fields.get("f") for fields, _ in points}
+    for key in sorted(excluded or {}):
+        if key in reached:
+            failures.append(f"exclusion {key[0]} {key[1]} covers a point that was hit")
+        elif key[0] not in sources:
+            failures.append(f"exclusion {key[0]} {key[1]} not checked, its file has no data")
+        elif key not in used:
+            failures.append(f"exclusion {key[0]} {key[1]} covers no coverage point")
 
     table = {unit_of(source, units): [0, 0, 0, 0] for source in rtl}
     for column, counts in ((0, lines), (2, branches)):
@@ -336,8 +351,8 @@ def coverage_report(results, outdir, known):
 
     builds = sorted({b for (bench, _, b, _), *_ in results if bench != MODEL}, reverse=True)
     label = " and ".join(builds) + (" builds merged" if len(builds) > 1 else " build")
-    print(f"\ncoverage of the {label}, {len(data)} data files, "
-          f"{len(used)} lines excluded ({EXCLUSIONS.relative_to(ROOT)})")
+    print(f"\ncoverage of the {label}, {len(data)} data files, {len(skipped)} lines "
+          f"of {len(used)} functions excluded ({EXCLUSIONS.relative_to(ROOT)})")
     print(f"{'unit':<16} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
     total = [0, 0, 0, 0]
     for unit, row in sorted(table.items()):
