@@ -70,13 +70,19 @@ mcd_chain_t *mcd_chain_new(int kind) {
 
 void mcd_chain_free(mcd_chain_t *c) { free(c); }
 
-/* hitless step of the coarse derotator and its delay G, as mcd_ctl derives them */
-static void mf_token_step(mcd_chain_t *c, const mcd_cfg_t *cfg, int flush) {
+/* delay G from the mixer to mcd_mf in 2-sps items */
+int mcd_chain_gdelay(const mcd_cfg_t *cfg) {
   static const int gd2[5] = {35, 96, 202, 410, 826};
   int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
   int hb = cfg->hb > 4 ? 4 : cfg->hb;
   int64_t d2 = 5 * (cfg->cic_r - 1) + (int64_t)cfg->cic_r * gd2[hb];
-  c->ctl_mf_gdelay = p ? (int)(((d2 << 17) + p) / (2 * p)) : 0;
+  return p ? (int)(((d2 << 17) + p) / (2 * p)) : 0;
+}
+
+/* hitless step of the coarse derotator and its delay G, as mcd_ctl derives them */
+static void mf_token_step(mcd_chain_t *c, const mcd_cfg_t *cfg, int flush) {
+  int64_t p = (int64_t)cfg->cic_r * (1 << cfg->hb) * cfg->sps_q16;
+  c->ctl_mf_gdelay = mcd_chain_gdelay(cfg);
   c->ctl_mf_fstep = 0;
   if (!flush) {
     int64_t df = (int32_t)(cfg->freq - c->committed.freq);

@@ -1,3 +1,4 @@
+#include <limits.h>
 #include <math.h>
 #include <stdio.h>
 #include <stdlib.h>
@@ -36,6 +37,7 @@
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
+#define MAX_REQUESTS 256
 #define MAX_SESSIONS 4
 #define POLL_LIMIT 200000
 #define LANE_MOVE_GATE 256
@@ -57,10 +59,20 @@ typedef struct {
 
 /* a read of CHn_STATUS, with what the ports had seen by then */
 typedef struct {
+  int64_t cycle;
   int64_t samples;
   int beats;
   uint32_t value;
 } status_read_t;
+
+/* a COMMIT bit as admission took it: write cycle t, evaluation start s (-1 for a busy refusal) */
+typedef struct {
+  int64_t cycle;
+  int64_t start;
+  int reason;
+  int kind;
+  int pend;
+} request_t;
 
 typedef struct {
   int num_events;
@@ -89,8 +101,13 @@ typedef struct {
   int nemit, emit_cap;
   status_read_t *reads;
   int nreads, reads_cap;
+  request_t req[MAX_REQUESTS];
+  int nreq;
   int reason;
   int refused_event;
+  int drops;
+  int mark;
+  int split;
 } chan_t;
 
 typedef struct {
@@ -490,6 +507,15 @@ static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double e
   return p;
 }
 
+/* an output stall with STATUS read throughout, then through the drain and the restart */
+static void stall_ops(const int *chans, int n, uint32_t cycles) {
+  uint32_t mask = 0;
+  for (int k = 0; k < n; k++) mask |= 1u << chans[k];
+  op(OP_STALL, 0, cycles, mask);
+  for (int round = 0; round < 48; round++)
+    for (int k = 0; k < n; k++) op(OP_CHECK, MCD_CH_STATUS(chans[k]), 0, 0);
+}
+
 static int car_run(int64_t samples) {
   op(OP_RUN_TO, 0, (uint32_t)samples, 0);
   op(OP_DRAIN, 0, 4000, 0);
@@ -588,7 +614,7 @@ static int build_commit_acq(void) {
   /* an output stall whose first drop falls two symbols after the estimate's send */
   int64_t stall = (int64_t)w + 66 + car_symbol_time(&p, ksend - 14) - sps / 2;
   op(OP_RUN_TO, 0, (uint32_t)stall, 0);
-  op(OP_STALL, 0, 1500, 0);
+  stall_ops(chans, 1, 1500);
   car_run(stall + 4600 * sps);
   op(OP_CHECK_ADM, 0, 0, 0);
   return 1;
@@ -1879,9 +1905,10 @@ static int build_test(const char *name) {
         {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
         {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
     };
+    int chans[2] = {p[0].ch, p[1].ch};
     tb.expect_restart = 1;
     bringup_ops(p, 2, 30000);
-    op(OP_STALL, 0, 3000, 0);
+    stall_ops(chans, 2, 3000);
     op(OP_RUN_TO, 0, 120000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
@@ -1996,6 +2023,7 @@ static void replay_band(void) {
 
 #define EMIT_LOCK 1
 #define EMIT_CARLOCK 2
+#define EMIT_TRACK 4
 
 static void record_emit(chan_t *c, int64_t n, const mcd_sym_t *sym) {
   if (c->nemit == c->emit_cap) {
@@ -2006,7 +2034,8 @@ static void record_emit(chan_t *c, int64_t n, const mcd_sym_t *sym) {
   }
   c->emit[c->nemit] = n;
   c->emit_epoch[c->nemit] = sym->epoch;
-  c->emit_lock[c->nemit] = (unsigned char)((sym->lock ? EMIT_LOCK : 0) | (sym->carlock ? EMIT_CARLOCK : 0));
+  c->emit_lock[c->nemit] =
+      (unsigned char)((sym->lock ? EMIT_LOCK : 0) | (sym->carlock ? EMIT_CARLOCK : 0) | (sym->track ? EMIT_TRACK : 0));
   c->nemit++;
 }
 
@@ -2532,6 +2561,15 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
+    if (c->nreq < MAX_REQUESTS) {
+      request_t *q = &c->req[c->nreq];
+      q->cycle = cycle;
+      q->start = busy ? -1 : start;
+      q->reason = reason;
+      q->kind = kind;
+      q->pend = kind != MCD_M_COMMIT_REFUSED && c->npend < MAX_EVENTS ? c->npend : -1;
+    }
+    c->nreq++;
     if (kind == MCD_M_COMMIT_REFUSED) {
       c->refused_event = 1;
       if (!busy) c->busy_until = start + 5;
@@ -2636,6 +2674,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
          (unsigned)errs, drops, (unsigned)event, rst_idx);
   chan_t *c = &tb.sess[tb.cur].ch[ch];
   c->rst_idx = rst_idx;
+  c->drops = drops;
   car_report(ch, (uint32_t)errs);
 
   /* slips: one count per symbol delivered with the slip flag, unless symbols were dropped */
@@ -2724,10 +2763,10 @@ void mcd_dpi_status(long long cycle, int ch, int value) {
     c->reads = (status_read_t *)realloc(c->reads, (size_t)c->reads_cap * sizeof(status_read_t));
   }
   status_read_t *r = &c->reads[c->nreads++];
+  r->cycle = cycle;
   r->samples = s->n;
   r->beats = c->nbeats;
   r->value = (uint32_t)value;
-  (void)cycle;
 }
 
 void mcd_dpi_mer_read(int ch, int value) { tb.sess[tb.cur].ch[ch].mer_reg = value & 0xFFFF; }
@@ -2795,6 +2834,274 @@ static void replay_stages(const chan_t *c) {
   }
 }
 
+/* LOCK needs the carrier lock, and equals it while the symbol's epoch has the sync word off */
+static int model_lock_rule(const chan_t *c, const mcd_sym_t *sym, int events) {
+  if (sym->lock && !sym->carlock) return 0;
+  for (int e = events - 1; e >= 0; e--)
+    if (c->ev[e].epoch == sym->epoch) return c->ev[e].cfg.sync_en || sym->lock == sym->carlock;
+  return 1;
+}
+
+/* STATUS checks. The symbols that left mcd_demap are the model's symbols in order, and for a
+   restarted channel those made before RST_IDX followed by the restarted run. Delivered beat k is
+   symbol k before the restart mark and symbol split + k - mark from the mark on. Each field is
+   checked as a set of allowed values, bit v standing for value v. */
+#define OFF_SETTLE 5
+#define WAIT_SURE 60
+
+typedef struct {
+  uint32_t epoch;
+  unsigned lock, carlock, track, busy, enabled, refuse, gated;
+  int lane;
+} status_allow_t;
+
+static int left_index(const chan_t *c, int beat) { return beat < c->mark ? beat : c->split + (beat - c->mark); }
+
+static int beat_of(const chan_t *c, int j) {
+  if (j == INT_MAX) return -1;
+  int k = j < c->mark ? j : j < c->split ? -1 : c->mark + (j - c->split);
+  return k < c->nbeats ? k : -1;
+}
+
+static int64_t accepted_cycle(const session_t *s, int64_t idx) {
+  return idx >= 0 && idx < s->n ? s->cycle[idx] : INT64_MAX / 2;
+}
+
+/* the first symbol of the new epoch, or for a hitless commit the H-th symbol after it */
+static int completion_symbol(const chan_t *c, const event_t *e) {
+  for (int j = 0; j < c->nemit; j++) {
+    if (c->emit[j] < e->idx || c->emit_epoch[j] != e->epoch) continue;
+    if (e->commit_kind == MCD_M_COMMIT_HITLESS) j += mcd_chain_gdelay(&e->cfg) / 2 + 2;
+    return j < c->nemit ? j : INT_MAX;
+  }
+  return INT_MAX;
+}
+
+static void allow_cleared(status_allow_t *a) {
+  a->lock |= 1;
+  a->carlock |= 1;
+  a->track |= 1;
+}
+
+static void allow_flags(status_allow_t *a, unsigned char flags) {
+  a->lock |= 1u << ((flags & EMIT_LOCK) != 0);
+  a->carlock |= 1u << ((flags & EMIT_CARLOCK) != 0);
+  a->track |= 1u << ((flags & EMIT_TRACK) != 0);
+}
+
+/* EPOCH, LOCK, CARLOCK and TRACK from the symbols between the last delivered one and the last one
+   the model made from the samples accepted; returns that last one */
+static int allow_symbols(const session_t *s, const chan_t *c, const status_read_t *r, status_allow_t *a) {
+  int lo = r->beats > 0 ? left_index(c, r->beats - 1) : -1;
+  if (lo >= c->nemit) lo = c->nemit - 1;
+  int hi = lo;
+  while (hi + 1 < c->nemit && c->emit[hi + 1] <= r->samples) hi++;
+  int64_t after = lo >= 0 ? c->emit[lo] : -1;
+
+  /* off points */
+  int64_t from = -1;
+  int off = -1;
+  for (int e = 0; e < c->num_events; e++) {
+    if (c->ev[e].commit_kind != MCD_M_COMMIT_OFF) continue;
+    int64_t at = accepted_cycle(s, c->ev[e].idx);
+    if (r->cycle >= at + OFF_SETTLE) {
+      from = c->ev[e].idx;
+      off = e;
+    } else if (r->cycle >= at) {
+      allow_cleared(a);
+      a->epoch |= 1u << c->ev[e].epoch;
+    }
+  }
+  if (lo < 0 || c->emit[lo] < from) {
+    allow_cleared(a);
+    a->epoch |= 1u << (off >= 0 ? c->ev[off].epoch : 0);
+  }
+
+  for (int j = lo < 0 ? 0 : lo; j <= hi; j++) {
+    if (c->emit[j] < from) continue;
+    allow_flags(a, c->emit_lock[j]);
+    a->epoch |= 1u << (c->emit_epoch[j] & 15);
+  }
+
+  /* a token or restart item may leave mcd_demap before the model has made its symbol */
+  for (int e = 0; e < c->num_events; e++) {
+    const event_t *ev = &c->ev[e];
+    if (ev->commit_kind == MCD_M_COMMIT_OFF || ev->idx > r->samples || ev->idx < after || ev->idx < from) continue;
+    a->epoch |= 1u << ev->epoch;
+    if (ev->commit_kind != MCD_M_COMMIT_HITLESS) allow_cleared(a);
+  }
+  if (c->rst_idx > 0 && c->rst_idx <= r->samples && c->rst_idx >= after) allow_cleared(a);
+  return hi;
+}
+
+static void allow_busy(const session_t *s, const chan_t *c, const status_read_t *r, int hi, status_allow_t *a) {
+  int sure = 0, maybe = 0;
+  for (int k = 0; k < c->nreq; k++) {
+    const request_t *q = &c->req[k];
+    if (r->cycle <= q->cycle || q->start < 0) continue;
+    if (q->kind == MCD_M_COMMIT_REFUSED) {
+      sure |= r->cycle <= q->start + 4;
+      continue;
+    }
+    if (q->pend >= c->num_events) {
+      maybe = 1;
+      continue;
+    }
+    const event_t *e = &c->ev[q->pend];
+    if (e->commit_kind == MCD_M_COMMIT_OFF) {
+      sure |= r->cycle < accepted_cycle(s, e->idx) + 4;
+      continue;
+    }
+    int j = completion_symbol(c, e);
+    int b = beat_of(c, j);
+    if (j > hi)
+      sure = 1;
+    else if (b < 0 || r->cycle <= c->beat_cycle[b])
+      maybe = 1;
+  }
+  a->busy = sure ? 2u : maybe ? 3u : 1u;
+}
+
+/* the reason of the latest outcome visible at the read; an outcome not yet due may show early */
+static void allow_refuse(const chan_t *c, const status_read_t *r, status_allow_t *a) {
+  int64_t when = -1;
+  unsigned shown = 1;
+  unsigned early = 0;
+  for (int k = 0; k < c->nreq; k++) {
+    const request_t *q = &c->req[k];
+    int64_t at = q->start < 0 ? q->cycle + 2 : q->start + 5;
+    unsigned set = 1u << q->reason;
+    for (int m = k + 1; m < c->nreq && q->start >= 0; m++) {
+      if (c->req[m].start >= 0) continue;
+      if (c->req[m].cycle + 2 < at) set = 1u << MCD_M_REFUSE_BUSY;
+      if (c->req[m].cycle + 2 == at) set |= 1u << MCD_M_REFUSE_BUSY;
+    }
+    if (at <= r->cycle && at >= when) {
+      when = at;
+      shown = set;
+    } else if (at > r->cycle && q->cycle < r->cycle) {
+      early |= set;
+    }
+  }
+  a->refuse = shown | early;
+}
+
+/* ENABLED and LANE change between the request and the completion of a commit */
+static void allow_enabled(const session_t *s, const chan_t *c, const status_read_t *r, status_allow_t *a) {
+  int on = 0, lane = -1;
+  a->enabled = 1;
+  a->lane = -1;
+  for (int k = 0; k < c->nreq; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind == MCD_M_COMMIT_REFUSED || r->cycle <= q->cycle) continue;
+    int next_on = q->kind != MCD_M_COMMIT_OFF;
+    int next_lane = next_on ? c->cfg_pending[q->pend].lane : -1;
+    int64_t done = INT64_MAX;
+    if (q->pend < c->num_events) {
+      const event_t *e = &c->ev[q->pend];
+      if (!next_on) {
+        done = accepted_cycle(s, e->idx) + OFF_SETTLE;
+      } else {
+        int b = beat_of(c, completion_symbol(c, e));
+        if (b >= 0) done = c->beat_cycle[b] + 1;
+      }
+    }
+    int settled = r->cycle >= done;
+    a->enabled = settled ? 1u << next_on : (1u << on) | (1u << next_on);
+    a->lane = settled || lane == next_lane ? next_lane : -1;
+    on = next_on;
+    lane = next_lane;
+  }
+}
+
+static void allow_gated(const session_t *s, const chan_t *c, const status_read_t *r, status_allow_t *a) {
+  int sure = 0, maybe = 0;
+  for (int e = 0; e < c->num_events; e++) {
+    const event_t *ev = &c->ev[e];
+    int64_t at = accepted_cycle(s, ev->idx);
+    if (ev->commit_kind == MCD_M_COMMIT_MOVE) {
+      int64_t gate = accepted_cycle(s, ev->gate_idx);
+      maybe |= r->cycle >= gate && r->cycle <= at + 4;
+      sure |= r->cycle >= gate + 5 && r->cycle <= at;
+    }
+    /* the interface leaves GATED of a channel switched off open */
+    if (ev->commit_kind == MCD_M_COMMIT_OFF && (a->enabled & 1u)) maybe |= r->cycle >= at;
+  }
+  if (c->rst_idx > 0 && c->mark < c->split) {
+    int64_t drop = accepted_cycle(s, c->emit[c->mark]);
+    int64_t at = accepted_cycle(s, c->rst_idx);
+    maybe |= r->cycle >= drop && r->cycle <= at + 4;
+    sure |= r->cycle >= at - WAIT_SURE && r->cycle <= at;
+  }
+  a->gated = sure ? 2u : maybe ? 3u : 1u;
+}
+
+static void format_set(char *buf, size_t size, uint32_t set) {
+  size_t used = (size_t)snprintf(buf, size, "{");
+  for (int v = 0; v < 16 && used < size; v++)
+    if ((set >> v) & 1) used += (size_t)snprintf(buf + used, size - used, used > 1 ? ", %d" : "%d", v);
+  if (used < size) snprintf(buf + used, size - used, "}");
+}
+
+static int check_status_reads(const session_t *s, const chan_t *c, int ch) {
+  char msg[512], set[64];
+  if (!c->nreads) return 1;
+  int unknown = c->nreq > MAX_REQUESTS;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++)
+    unknown |= c->req[k].kind != MCD_M_COMMIT_REFUSED && c->req[k].pend < 0;
+  if (unknown) {
+    snprintf(msg, sizeof(msg), "channel %d: more commits than the model records, its STATUS reads are not checked", ch);
+    set_fail(msg);
+    return 0;
+  }
+  int exact = 0;
+  for (int k = 0; k < c->nreads; k++) {
+    const status_read_t *r = &c->reads[k];
+    status_allow_t a;
+    memset(&a, 0, sizeof(a));
+    int hi = allow_symbols(s, c, r, &a);
+    allow_busy(s, c, r, hi, &a);
+    allow_refuse(c, r, &a);
+    allow_enabled(s, c, r, &a);
+    allow_gated(s, c, r, &a);
+
+    uint32_t v = r->value;
+    const struct {
+      const char *name;
+      uint32_t value;
+      uint32_t allowed;
+    } field[] = {
+        {"reserved bits [31:14]", v >> 14, 1u},
+        {"EPOCH", v & 15u, a.epoch},
+        {"LOCK", (v >> 4) & 1u, a.lock},
+        {"TRACK", (v >> 5) & 1u, a.track},
+        {"BUSY", (v >> 6) & 1u, a.busy},
+        {"ENABLED", (v >> 7) & 1u, a.enabled},
+        {"REFUSE", (v >> 8) & 7u, a.refuse},
+        {"GATED", (v >> 11) & 1u, a.gated},
+        {"LANE", (v >> 12) & 1u, a.enabled == 2u && a.lane >= 0 ? 1u << a.lane : 3u},
+        {"CARLOCK", (v >> 13) & 1u, a.carlock},
+        {"LOCK without CARLOCK", (v >> 4) & ~(v >> 13) & 1u, 1u},
+    };
+    for (size_t f = 0; f < sizeof(field) / sizeof(field[0]); f++) {
+      if (field[f].value < 32 && ((field[f].allowed >> field[f].value) & 1u)) continue;
+      format_set(set, sizeof(set), field[f].allowed);
+      snprintf(msg, sizeof(msg),
+               "seed %llu test %s channel %d: STATUS 0x%08x read in cycle %lld (sample %lld, %d symbols "
+               "delivered) has %s %u, the model allows %s",
+               (unsigned long long)tb.seed, tb.test, ch, (unsigned)v, (long long)r->cycle, (long long)r->samples,
+               r->beats, field[f].name, (unsigned)field[f].value, set);
+      set_fail(msg);
+      printf("channel %d: %d STATUS reads, read %d is the first mismatch\n", ch, c->nreads, k);
+      return 0;
+    }
+    exact += a.carlock != 3u && a.lock != 3u && (a.epoch & (a.epoch - 1)) == 0;
+  }
+  printf("channel %d: %d STATUS reads as the model allows, %d of them with one possible EPOCH, LOCK and CARLOCK\n",
+         ch, c->nreads, exact);
+  return 1;
+}
+
 /* a channel that dropped and restarted: the symbols before the restart mark are a prefix of the
    uninterrupted run, and the symbols from the mark on equal a run restarted at RST_IDX */
 static int check_restart(int si, int ch) {
@@ -2814,7 +3121,24 @@ static int check_restart(int si, int ch) {
     return 0;
   }
   int ok = 1;
+  c->nemit = 0;
+  c->mark = mark;
+  c->split = INT_MAX;
   for (int pass = 0; pass < 2 && ok; pass++) {
+    if (pass) {
+      /* every symbol that left mcd_demap before the restart was delivered or counted in DROPS */
+      int made = c->nemit;
+      printf("channel %d: %d symbols delivered and %d dropped before the restart, the model made %d before RST_IDX\n",
+             ch, mark, c->drops, made);
+      if (mark + (c->drops & 0xFFFF) > made) {
+        snprintf(msg, sizeof(msg), "channel %d: %d symbols delivered and DROPS %d before the restart, the model made "
+                 "only %d", ch, mark, c->drops, made);
+        set_fail(msg);
+        return 0;
+      }
+      if (c->drops < 0xFFFF) c->nemit = mark + c->drops;
+      c->split = c->nemit;
+    }
     mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
     int next_ev = 0, k = pass ? mark : 0, started = !pass;
     int64_t produced = 0;
@@ -2832,6 +3156,15 @@ static int check_restart(int si, int ch) {
       if (pass && !started) {
         if (!sym.restart) continue;
         started = 1;
+      }
+      if (pass || n < c->rst_idx) {
+        record_emit(c, n, &sym);
+        if (!model_lock_rule(c, &sym, next_ev)) {
+          snprintf(msg, sizeof(msg), "channel %d: the model has LOCK %d and carrier lock %d at sample %lld", ch,
+                   sym.lock, sym.carlock, (long long)n);
+          set_fail(msg);
+          ok = 0;
+        }
       }
       produced++;
       int limit = pass ? c->nbeats : mark;
@@ -2858,67 +3191,16 @@ static int check_restart(int si, int ch) {
   }
   printf("channel %d: restart at sample %lld, %d symbols before it and %d after, %s\n", ch, (long long)c->rst_idx,
          mark, c->nbeats - mark, ok ? "bit-exact" : "mismatch");
-  return ok;
-}
-
-/* STATUS.LOCK and STATUS.CARLOCK come from the symbol that last left mcd_demap, which is one of the
-   symbols from the last one delivered to the last one the model made from the samples accepted by the
-   read. A flushing or OFF commit point after the last delivered symbol may also have cleared both. */
-static int check_status_reads(const chan_t *c, int ch) {
-  char msg[256];
-  int ok = 1, exact = 0;
-  for (int k = 0; k < c->nreads && ok; k++) {
-    const status_read_t *r = &c->reads[k];
-    int lock = (int)(r->value >> 4) & 1, carlock = (int)(r->value >> 13) & 1;
-    int lo = r->beats - 1, hi = lo;
-    while (hi + 1 < c->nemit && c->emit[hi + 1] <= r->samples) hi++;
-    int can_lock[2] = {lo < 0, 0}, can_carlock[2] = {lo < 0, 0};
-    for (int j = lo < 0 ? 0 : lo; j <= hi && j < c->nemit; j++) {
-      can_lock[c->emit_lock[j] & EMIT_LOCK ? 1 : 0] = 1;
-      can_carlock[c->emit_lock[j] & EMIT_CARLOCK ? 1 : 0] = 1;
-    }
-    int last = -1;
-    for (int e = 0; e < c->num_events && c->ev[e].idx <= r->samples; e++) {
-      last = e;
-      if (c->ev[e].commit_kind != MCD_M_COMMIT_HITLESS && (lo < 0 || c->ev[e].idx >= c->emit[lo]))
-        can_lock[0] = can_carlock[0] = 1;
-    }
-    if (last >= 0 && c->ev[last].commit_kind == MCD_M_COMMIT_OFF) can_lock[1] = can_carlock[1] = 0;
-    exact += can_carlock[0] != can_carlock[1];
-    if (lock && !carlock) {
-      snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x read at sample %lld has LOCK without CARLOCK", ch,
-               (unsigned)r->value, (long long)r->samples);
-      ok = 0;
-    } else if (!can_lock[lock] || !can_carlock[carlock]) {
-      snprintf(msg, sizeof(msg),
-               "channel %d: STATUS 0x%08x read at sample %lld, the model has LOCK %s and CARLOCK %s on symbols %d "
-               "to %d",
-               ch, (unsigned)r->value, (long long)r->samples, can_lock[1] ? (can_lock[0] ? "0 or 1" : "1") : "0",
-               can_carlock[1] ? (can_carlock[0] ? "0 or 1" : "1") : "0", lo, hi);
-      ok = 0;
-    }
-  }
-  if (!ok) set_fail(msg);
-  if (c->nreads)
-    printf("channel %d: %d STATUS reads, %d of them with one possible CARLOCK value, %s\n", ch, c->nreads, exact,
-           ok ? "LOCK and CARLOCK as the model's symbols" : "mismatch");
-  return ok;
-}
-
-/* LOCK needs the carrier lock, and equals it while the symbol's epoch has the sync word off */
-static int model_lock_rule(const chan_t *c, const mcd_sym_t *sym, int events) {
-  if (sym->lock && !sym->carlock) return 0;
-  for (int e = events - 1; e >= 0; e--)
-    if (c->ev[e].epoch == sym->epoch) return c->ev[e].cfg.sync_en || sym->lock == sym->carlock;
-  return 1;
+  return ok && check_status_reads(s, c, ch);
 }
 
 static int check_channel(int si, int ch, int final) {
   session_t *s = &tb.sess[si];
   chan_t *c = &s->ch[ch];
   char msg[512];
+  c->mark = c->split = INT_MAX;
   if (c->num_events == 0) {
-    if (!check_status_reads(c, ch)) return 0;
+    if (!check_status_reads(s, c, ch)) return 0;
     if (c->nbeats) {
       snprintf(msg, sizeof(msg), "channel %d: %d symbols from a channel never committed", ch, c->nbeats);
       set_fail(msg);
@@ -2985,7 +3267,7 @@ static int check_channel(int si, int ch, int final) {
   }
   printf("channel %d: %lld symbols expected, %d received, %s\n", ch, (long long)expected, c->nbeats,
          ok ? "every received symbol bit-exact" : "mismatch");
-  ok &= check_status_reads(c, ch);
+  ok &= check_status_reads(s, c, ch);
   if (ok && final && expected != c->nbeats) {
     snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: %lld symbols expected after the drain, %d received",
              (unsigned long long)tb.seed, tb.test, ch, (long long)expected, c->nbeats);

@@ -167,6 +167,7 @@ typedef struct {
 
 void mcd_chain_acq(const mcd_chain_t *chain, mcd_acq_t *acq);
 int mcd_chain_est_symbol(const mcd_cfg_t *cfg);
+int mcd_chain_gdelay(const mcd_cfg_t *cfg);
 
 #define MCD_M_STAGE_CHFLT 0
 #define MCD_M_STAGE_TIM 1

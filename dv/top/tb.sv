@@ -291,7 +291,7 @@ module tb;
     rdata  = prdata;
     slverr = pslverr;
     if (write && !slverr) mcd_dpi_apb_write(cycle, 32'(addr), wdata, 32'(strb));
-    // every STATUS read goes to the model, which checks LOCK and CARLOCK
+    // every STATUS read goes to the model, which checks every field
     if (!write && !slverr && addr >= 12'h100 && addr[5:0] == 6'h1C)
       mcd_dpi_status(cycle, 32'((addr - 12'h100) >> 6), rdata);
     @(posedge clk);
@@ -538,8 +538,19 @@ module tb;
           if (mask != 0) apb_write(12'h008, mask);
         end
         OP_STALL: begin
+          automatic longint stall_end = cycle + longint'(data);
+          automatic int ch = 0;
           out_stall = 1'b1;
-          repeat (data) @(negedge clk);
+          if (mask == 0) begin
+            repeat (data) @(negedge clk);
+          end else begin
+            // STATUS of the channels in the mask, read in turn while the output is held
+            while (cycle + 4 < stall_end) begin
+              if (mask[ch]) apb_read(12'h100 + 12'(ch * 64) + 12'h1C, value);
+              ch = (ch + 1) % NUM_CHANNELS;
+            end
+            while (cycle < stall_end) @(negedge clk);
+          end
           out_stall = 1'b0;
         end
         OP_REPORT: begin
