@@ -2843,9 +2843,13 @@ static int model_lock_rule(const chan_t *c, const mcd_sym_t *sym, int events) {
 }
 
 /* STATUS checks. The symbols that left mcd_demap are the model's symbols in order, and for a
-   restarted channel those made before RST_IDX followed by the restarted run. Delivered beat k is
-   symbol k before the restart mark and symbol split + k - mark from the mark on. Each field is
-   checked as a set of allowed values, bit v standing for value v. */
+   restarted channel the first delivered-plus-DROPS symbols of the uninterrupted run followed by the
+   restarted run. Delivered beat k is symbol k before the restart mark and symbol split + k - mark
+   from the mark on. Each field is checked as a set of allowed values, bit v standing for value v. */
+
+/* a MODE.OFF point shows from a + 4 as BUSY does, one cycle more is allowed for the fields the
+   interface gives no cycle for; the restart decision lies at least 64 cycles before the restart
+   point, so the channel is surely gated in the 60 cycles before it */
 #define OFF_SETTLE 5
 #define WAIT_SURE 60
 
