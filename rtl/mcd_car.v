@@ -89,6 +89,7 @@ module mcd_car #(
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer CAR_ROT_LSB = CAR_PHASE_W - CAR_INDEX_W;
+  localparam integer CAR_SET_W = CAR_SYNC_SET_W + MCD_MOD_W;
 
   // input item, the channel bits above the build's channel count are zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -100,9 +101,8 @@ module mcd_car #(
   wire car_ontime_s0 = eq_vld & eq_hdr[MCD_HDR_ONTIME];
 
   // per-channel active set, epoch and pending flags
-  reg [N*MCD_MOD_W-1:0] car_act_mod_q;
+  reg [N-1:0] car_act_vld_q;
   reg [N*CAR_LOOP_ACT_W-1:0] car_act_loop_q;
-  reg [N*CAR_SYNC_SET_W-1:0] car_act_sync_q;
   // the active epoch is read only by the bound checker
   /* verilator lint_off UNUSEDSIGNAL */
   reg [N*MCD_EPOCH_W-1:0] car_act_epoch_q;
@@ -116,22 +116,65 @@ module mcd_car #(
     ctl_sync_en[car_idx_s0],
     ctl_sync[car_idx_s0*CAR_SYNC_WORD_W+:CAR_SYNC_WORD_W]
   };
+  wire [CAR_SET_W-1:0] car_set_new_s0 = {ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W], car_sync_new_s0};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      car_act_mod_q   <= {N * MCD_MOD_W{1'b0}};
+      car_act_vld_q   <= {N{1'b0}};
       car_act_loop_q  <= {N * CAR_LOOP_ACT_W{1'b0}};
-      car_act_sync_q  <= {N * CAR_SYNC_SET_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
     end else if (car_tok_s0) begin
-      car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] <= ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
+      car_act_vld_q[car_idx_s0] <= 1'b1;
       car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
-      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W] <= car_sync_new_s0;
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
     end
   end
+
+  // Modulation and sync set in a RAM, read in cycle 0 for cycle 1, where every
+  // reader takes them. An item with tok uses the committed set it latches and
+  // writes in cycle 1, before the next item of its channel reads. A channel
+  // without a token since reset reads zeros, as from a reset register.
+  reg car_set_we_s1;
+  reg car_set_tok_s1;
+  reg car_set_vld_s1;
+  reg [AW-1:0] car_set_idx_s1;
+  reg [CAR_SET_W-1:0] car_set_new_s1;
+  wire [CAR_SET_W-1:0] car_set_rdata_s1;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      car_set_we_s1 <= 1'b0;
+    end else begin
+      car_set_we_s1 <= car_tok_s0;
+    end
+  end
+
+  always @(posedge clk) begin
+    car_set_tok_s1 <= eq_hdr[MCD_HDR_TOK];
+    car_set_vld_s1 <= car_act_vld_q[car_idx_s0];
+    car_set_idx_s1 <= car_idx_s0;
+    car_set_new_s1 <= car_set_new_s0;
+  end
+
+  mcd_ram_1r1w #(
+      .DW(CAR_SET_W),
+      .DEPTH(N)
+  ) u_set_ram (
+      .clk(clk),
+      .we(car_set_we_s1),
+      .waddr(car_set_idx_s1),
+      .wdata(car_set_new_s1),
+      .re(eq_vld),
+      .raddr(car_idx_s0),
+      .rdata(car_set_rdata_s1)
+  );
+
+  wire [CAR_SET_W-1:0] car_set_s1 = car_set_tok_s1 ? car_set_new_s1 :
+      car_set_vld_s1 ? car_set_rdata_s1 : {CAR_SET_W{1'b0}};
+  wire [MCD_MOD_W-1:0] car_mod_s1 = car_set_s1[CAR_SYNC_SET_W+:MCD_MOD_W];
+  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s1 = car_set_s1[CAR_SYNC_SET_W-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -159,13 +202,9 @@ module mcd_car #(
     eq_hdr[MCD_HDR_W-1:MCD_HDR_ONTIME], car_eff_restart_s0, car_eff_flush_s0, car_eff_tok_s0
   };
 
-  wire [MCD_MOD_W-1:0] car_mod_s0 = eq_hdr[MCD_HDR_TOK] ?
-      ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W] : car_act_mod_q[car_idx_s0*MCD_MOD_W+:MCD_MOD_W];
   wire [CAR_LOOP_ACT_W-1:0] car_loop_s0 = eq_hdr[MCD_HDR_TOK] ? {
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W];
-  wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0 = eq_hdr[MCD_HDR_TOK] ? car_sync_new_s0 :
-      car_act_sync_q[car_idx_s0*CAR_SYNC_SET_W+:CAR_SYNC_SET_W];
 
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
@@ -221,20 +260,14 @@ module mcd_car #(
   );
 
   // stages 1 to 5, sine lookup and derotator
-  wire car_vld_s4;
-  // only the channel of the early header is used
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCD_HDR_W-1:0] car_hdr_s4;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
-  wire signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
-  wire signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
-  wire signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s5;
+  wire signed [CAR_COEF_W-1:0] car_cos_s5;
+  wire signed [CAR_COEF_W-1:0] car_sin_s5;
   wire [CAR_FREQ_W-1:0] car_freq_s5;
   wire [MCD_HDR_W-1:0] car_hdr_s5;
   wire [CAR_LOOP_ACT_W-1:0] car_loop_s5;
   wire [MCD_MOD_W-1:0] car_mod_s5;
   wire [CAR_PHASE_W-1:0] car_phase_next_s5;
+  wire [CAR_SYM_W-1:0] car_sym_s5;
   wire [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
   wire car_vld_s5;
   wire signed [MCD_SW-1:0] car_xi_s5;
@@ -248,23 +281,20 @@ module mcd_car #(
       .car_hdr_s0(car_hdr_s0),
       .car_loop_rdata_s1(car_loop_rdata_s1),
       .car_loop_s0(car_loop_s0),
-      .car_mod_s0(car_mod_s0),
+      .car_mod_s1(car_mod_s1),
       .car_ontime_s0(car_ontime_s0),
-      .car_sync_set_s0(car_sync_set_s0),
+      .car_sync_set_s1(car_sync_set_s1),
       .car_xsum_s0(car_xsum_s0),
       .eq_i(eq_i),
       .eq_q(eq_q),
-      .car_fbt_c_s5(car_fbt_c_s5),
-      .car_fbt_cps_s5(car_fbt_cps_s5),
-      .car_fbt_s_s5(car_fbt_s_s5),
-      .car_fbt_smc_s5(car_fbt_smc_s5),
-      .car_vld_s4(car_vld_s4),
-      .car_hdr_s4(car_hdr_s4),
+      .car_cos_s5(car_cos_s5),
+      .car_sin_s5(car_sin_s5),
       .car_freq_s5(car_freq_s5),
       .car_hdr_s5(car_hdr_s5),
       .car_loop_s5(car_loop_s5),
       .car_mod_s5(car_mod_s5),
       .car_phase_next_s5(car_phase_next_s5),
+      .car_sym_s5(car_sym_s5),
       .car_sync_set_s5(car_sync_set_s5),
       .car_vld_s5(car_vld_s5),
       .car_xi_s5(car_xi_s5),
@@ -273,55 +303,27 @@ module mcd_car #(
       .car_yq_s5(car_yq_s5)
   );
 
-  // status and sync contexts, read in cycle 5 and written in cycle 9
-  wire [CAR_ST_CTX_W-1:0] car_st_rdata_s6;
-  wire [CAR_SY_CTX_W-1:0] car_sy_rdata_s6;
+  // status context with the sync fields and the correlator counts, read in
+  // cycle 5 and written in cycle 9
+  wire [CAR_CTX_W-1:0] car_ctx_rdata_s6;
   wire car_st_we_s9;
   wire [AW-1:0] car_st_waddr_s9;
-  wire [CAR_ST_CTX_W-1:0] car_st_wdata_s9;
-  wire [CAR_SY_CTX_W-1:0] car_sy_wdata_s9;
+  wire [CAR_ST_W-1:0] car_st_wdata_s9;
+  wire [CAR_SY_W-1:0] car_sy_wdata_s9;
+  wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
+  wire [CAR_SYNC_BEST_W-1:0] car_best_wdata_s9;
 
   mcd_ram_1r1w #(
-      .DW(CAR_ST_CTX_W),
+      .DW(CAR_CTX_W),
       .DEPTH(N)
   ) u_status_ram (
       .clk(clk),
       .we(car_st_we_s9),
       .waddr(car_st_waddr_s9),
-      .wdata(car_st_wdata_s9),
+      .wdata({car_best_wdata_s9, car_count_wdata_s9, car_sy_wdata_s9, car_st_wdata_s9}),
       .re(car_vld_s5),
       .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
-      .rdata(car_st_rdata_s6)
-  );
-
-  mcd_ram_1r1w #(
-      .DW(CAR_SY_CTX_W),
-      .DEPTH(N)
-  ) u_sync_ram (
-      .clk(clk),
-      .we(car_st_we_s9),
-      .waddr(car_st_waddr_s9),
-      .wdata(car_sy_wdata_s9),
-      .re(car_vld_s5),
-      .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
-      .rdata(car_sy_rdata_s6)
-  );
-
-  // correlator counts of the next symbol, read in cycle 4 and written in cycle 9
-  wire [CAR_SYNC_COUNTS_W-1:0] car_count_rdata_s5;
-  wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
-
-  mcd_ram_1r1w #(
-      .DW(CAR_SYNC_COUNTS_W),
-      .DEPTH(N)
-  ) u_count_ram (
-      .clk(clk),
-      .we(car_st_we_s9),
-      .waddr(car_st_waddr_s9),
-      .wdata(car_count_wdata_s9),
-      .re(car_vld_s4),
-      .raddr(car_hdr_s4[MCD_HDR_CH_LSB+:AW]),
-      .rdata(car_count_rdata_s5)
+      .rdata(car_ctx_rdata_s6)
   );
 
   // stages 6 and 7, decision and phase error
@@ -350,10 +352,9 @@ module mcd_car #(
   reg [CAR_SYNC_SET_W-1:0] car_sync_set_s6;
   reg [CAR_PHASE_W-1:0] car_phase_next_s6;
   reg [CAR_FREQ_W-1:0] car_freq_s6;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s6;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s6;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s6;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s6;
+  reg [CAR_SYM_W-1:0] car_sym_s6;
+  reg signed [CAR_COEF_W-1:0] car_cos_s6;
+  reg signed [CAR_COEF_W-1:0] car_sin_s6;
   reg signed [MCD_SW-1:0] car_xi_s6;
   reg signed [MCD_SW-1:0] car_xq_s6;
   reg signed [MCD_SW-1:0] car_yi_s6;
@@ -374,23 +375,41 @@ module mcd_car #(
     car_sync_set_s6 <= car_sync_set_s5;
     car_phase_next_s6 <= car_phase_next_s5;
     car_freq_s6 <= car_freq_s5;
-    car_fbt_c_s6 <= car_fbt_c_s5;
-    car_fbt_s_s6 <= car_fbt_s_s5;
-    car_fbt_cps_s6 <= car_fbt_cps_s5;
-    car_fbt_smc_s6 <= car_fbt_smc_s5;
+    car_sym_s6 <= car_sym_s5;
+    car_cos_s6 <= car_cos_s5;
+    car_sin_s6 <= car_sin_s5;
     car_xi_s6 <= car_xi_s5;
     car_xq_s6 <= car_xq_s5;
     car_yi_s6 <= car_yi_s5;
     car_yq_s6 <= car_yq_s5;
   end
 
+  // feedback terms, the decided point turned back is one of these at the radius.
+  // the bits below the feedback lsb and the sign copies above it are dropped.
+  wire signed [CAR_COEF_W-1:0] car_cps_s6 = car_cos_s6 + car_sin_s6;
+  wire signed [CAR_COEF_W-1:0] car_smc_s6 = car_sin_s6 - car_cos_s6;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CAR_FB_PROD_W-1:0] car_fb_kcps_s6 = car_cps_s6 * CAR_FB_KDIAG;
+  wire signed [CAR_FB_PROD_W-1:0] car_fb_ksmc_s6 = car_smc_s6 * CAR_FB_KDIAG;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_c_s6 = {
+    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_cos_s6[CAR_COEF_W-1]}},
+    car_cos_s6,
+    {CAR_FB_RADIUS_SHIFT{1'b0}}
+  };
+  wire signed [CAR_FB_TERM_W-1:0] car_fbt_s_s6 = {
+    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_sin_s6[CAR_COEF_W-1]}},
+    car_sin_s6,
+    {CAR_FB_RADIUS_SHIFT{1'b0}}
+  };
+
   // status of the channel before this symbol
   wire car_tok_s6 = car_hdr_s6[MCD_HDR_TOK];
   wire car_flush_s6 = car_hdr_s6[MCD_HDR_FLUSH];
-  wire [CAR_ST_CTX_W-1:0] car_st_s6 = car_flush_s6 ? {CAR_ST_CTX_W{1'b0}} : car_st_rdata_s6;
-  wire [CAR_SY_CTX_W-1:0] car_sy_s6 = car_flush_s6 ? {CAR_SY_CTX_W{1'b0}} : car_sy_rdata_s6;
+  wire [CAR_CTX_W-1:0] car_ctx_s6 = car_flush_s6 ? {CAR_CTX_W{1'b0}} : car_ctx_rdata_s6;
+  wire [CAR_ST_W-1:0] car_st_s6 = car_ctx_s6[CAR_ST_W-1:0];
+  wire [CAR_SY_W-1:0] car_sy_s6 = car_ctx_s6[CAR_CTX_SY_LSB+:CAR_SY_W];
   wire car_track_s6 = car_st_s6[CAR_ST_TRACK];
-  wire [CAR_SYM_W-1:0] car_sym_s6 = car_st_s6[CAR_ST_SYM_LSB+:CAR_SYM_W];
   wire [CAR_COUNT_W-1:0] car_count_s6 = car_st_s6[CAR_ST_COUNT_LSB+:CAR_COUNT_W];
   wire car_run_s6 = car_st_s6[CAR_ST_RUN];
   wire [CAR_COPY_W-1:0] car_copy_s6 = car_st_s6[CAR_ST_COPY_LSB+:CAR_COPY_W];
@@ -433,15 +452,12 @@ module mcd_car #(
   wire car_sync_slip_s7;
   wire car_word_pend_s7;
   wire [2:0] car_pend_rot_new_s7;
-  // the oldest entry leaves the history
-  /* verilator lint_off UNUSEDSIGNAL */
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s7;
-  /* verilator lint_on UNUSEDSIGNAL */
+  wire [CAR_SYNC_HIST_W-1:0] car_hist_s7;
 
   mcd_car_sync u_sync (
       .clk(clk),
-      .sync_count_s5(car_count_rdata_s5),
-      .sync_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
+      .sync_count_s6(car_ctx_s6[CAR_CTX_COUNT_LSB+:CAR_SYNC_COUNTS_W]),
+      .sync_best_s6(car_ctx_s6[CAR_CTX_BEST_LSB+:CAR_SYNC_BEST_W]),
       .sync_word_s6(car_sync_set_s6[CAR_SYNC_WORD_W-1:0]),
       .sync_mod_s6(car_mod_s6),
       .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
@@ -460,7 +476,8 @@ module mcd_car #(
       .sync_slip_s7(car_sync_slip_s7),
       .sync_pend_vld_new_s7(car_word_pend_s7),
       .sync_pend_rot_new_s7(car_pend_rot_new_s7),
-      .sync_count_new_s9(car_count_wdata_s9)
+      .sync_count_new_s9(car_count_wdata_s9),
+      .sync_best_new_s9(car_best_wdata_s9)
   );
 
   reg car_vld_s7;
@@ -527,8 +544,8 @@ module mcd_car #(
     car_freq_s7 <= car_freq_s6;
     car_fbt_c_s7 <= car_fbt_c_s6;
     car_fbt_s_s7 <= car_fbt_s_s6;
-    car_fbt_cps_s7 <= car_fbt_cps_s6;
-    car_fbt_smc_s7 <= car_fbt_smc_s6;
+    car_fbt_cps_s7 <= car_fb_kcps_s6[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
+    car_fbt_smc_s7 <= car_fb_ksmc_s6[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
     car_xi_s7 <= car_xi_s6;
     car_xq_s7 <= car_xq_s6;
     car_yi_s7 <= car_yi_s6;
@@ -552,7 +569,6 @@ module mcd_car #(
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
     car_fine_s7 <= car_fine_s6;
-    car_hist_s7 <= car_sy_s6[CAR_SY_HIST_LSB+:CAR_SYNC_HIST_W];
     car_fref_s7 <= car_st_s6[CAR_ST_FREF_LSB+:CAR_PHASE_W];
     car_valid_s7 <= car_st_s6[CAR_ST_VALID];
     car_long_c_s7 <= car_st_s6[CAR_ST_LONG_C_LSB+:CAR_LONG_W];
@@ -569,6 +585,11 @@ module mcd_car #(
     car_since_s7 <= car_sy_s6[CAR_SY_SINCE_LSB+:CAR_SINCE_W];
   end
 
+  // correlator history, kept in the history context of the estimator
+  wire [CAR_SYNC_HIST_W-1:0] car_hist_read_s7;
+  assign car_hist_s7 = car_hdr_s7[MCD_HDR_FLUSH] ? {CAR_SYNC_HIST_W{1'b0}} : car_hist_read_s7;
+  wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
+
   // estimator pipeline of every item
   mcd_car_est #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -579,11 +600,13 @@ module mcd_car #(
       .eq_hdr(eq_hdr),
       .eq_mf_i(eq_mf_i),
       .eq_mf_q(eq_mf_q),
-      .est_mod_s0(car_mod_s0),
+      .est_mod_s1(car_mod_s1),
       .est_count_s7(car_count_s7),
       .est_run_s7(car_run_s7),
+      .est_sync_hist_new_s7(car_hist_next_s7),
+      .est_sync_hist_s7(car_hist_read_s7),
       .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
-      .est_ang_raddr_s6({car_check_s6 ? CAR_ANG_A : car_kind_s6, car_hdr_s6[MCD_HDR_CH_LSB+:AW]}),
+      .est_ang_raddr_s6({!car_check_s6 && car_kind_s6[0], car_hdr_s6[MCD_HDR_CH_LSB+:AW]}),
       .est_ang_rdata_s7(car_angle_s7)
   );
 
@@ -645,7 +668,7 @@ module mcd_car #(
 
   assign car_loop_we_s7 = car_vld_s7;
   assign car_loop_waddr_s7 = car_hdr_s7[MCD_HDR_CH_LSB+:AW];
-  assign car_loop_wdata_s7 = {car_freq_w_s7, car_phase_w_s7};
+  assign car_loop_wdata_s7 = {car_sym_s7 + 1'b1, car_freq_w_s7, car_phase_w_s7};
 
   // estimate refinement, A then P1 to P16 with shifts 4 down to 0
   wire [1:0] car_m_s7 = (car_mod_s7 == MCD_MOD_BPSK) ? 2'd1 : (car_mod_s7 == MCD_MOD_QPSK) ? 2'd2 :
@@ -691,8 +714,6 @@ module mcd_car #(
   wire car_pend_vld_new_s7 = car_word_pend_s7 && !car_rise_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
-  wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7 = {car_hist_s7[CAR_SYNC_HIST_W-4:0], car_index_s7};
-
   // stages 8 and 9, lock, slip and status update
   mcd_car_lock #(
       .NUM_CHANNELS(NUM_CHANNELS)
@@ -726,7 +747,6 @@ module mcd_car #(
       .car_freq_new_s7(car_freq_w_s7[CAR_FREQ_W-1:CAR_FREQ_FRAC]),
       .car_gear_s7(car_gear_s7),
       .car_hdr_s7(car_hdr_s7),
-      .car_hist_next_s7(car_hist_next_s7),
       .car_lock_s7(car_lock_s7),
       .car_long_c_s7(car_long_c_s7),
       .car_long_s_s7(car_long_s_s7),

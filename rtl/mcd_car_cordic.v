@@ -24,6 +24,7 @@ module mcd_car_cordic #(
   localparam integer SHIFT_MAX = IN_W - NORM_W;
   localparam integer SHIFT_W = (SHIFT_MAX > 0) ? $clog2(SHIFT_MAX + 1) : 1;
   localparam [ANGLE_W-1:0] ANGLE_HALF = 12'd2048;
+  localparam integer ITERATIONS = 10;
 
   function [ANGLE_W-1:0] atan_step;
     input integer step;
@@ -90,14 +91,42 @@ module mcd_car_cordic #(
   };
   wire cordic_left_s1 = cordic_u_s1[NORM_W-1];
 
-  reg signed [PART_W-1:0] cordic_px[0:5];
-  reg signed [PART_W-1:0] cordic_py[0:5];
-  reg [ANGLE_W-1:0] cordic_pz[0:5];
+  // The angle is summed once from the directions of all iterations, which
+  // the stages carry in place of a running angle. Bit i is set when
+  // iteration i turns by +C_i, and the top bit marks the fold.
+  function [ANGLE_W-1:0] angle_of;
+    input [ITERATIONS:0] dirs;
+    integer step;
+    begin
+      angle_of = (dirs[ITERATIONS] ? ANGLE_HALF : {ANGLE_W{1'b0}}) - sum_of_steps(ITERATIONS);
+      for (step = 0; step < ITERATIONS; step = step + 1) begin
+        if (dirs[step]) begin
+          angle_of = angle_of + (atan_step(step) << 1);
+        end
+      end
+    end
+  endfunction
+
+  function [ANGLE_W-1:0] sum_of_steps;
+    input integer count;
+    integer step;
+    begin
+      sum_of_steps = {ANGLE_W{1'b0}};
+      for (step = 0; step < count; step = step + 1) begin
+        sum_of_steps = sum_of_steps + atan_step(step);
+      end
+    end
+  endfunction
+
+  reg signed [PART_W-1:0] cordic_px[0:4];
+  reg signed [PART_W-1:0] cordic_py[0:4];
+  reg [ITERATIONS:0] cordic_pd[0:4];
+  reg [ANGLE_W-1:0] cordic_angle_q;
 
   always @(posedge clk) begin
     cordic_px[0] <= cordic_left_s1 ? -cordic_u_ext_s1 : cordic_u_ext_s1;
     cordic_py[0] <= cordic_left_s1 ? -cordic_v_ext_s1 : cordic_v_ext_s1;
-    cordic_pz[0] <= cordic_left_s1 ? ANGLE_HALF : {ANGLE_W{1'b0}};
+    cordic_pd[0] <= {cordic_left_s1, {ITERATIONS{1'b0}}};
   end
 
   // two iterations per stage
@@ -108,37 +137,36 @@ module mcd_car_cordic #(
       localparam integer SECOND = 2 * stage + 1;
 
       wire cordic_up_a = ~cordic_py[stage][PART_W-1];
-      wire signed [PART_W-1:0] cordic_xa = cordic_up_a ?
-          cordic_px[stage] + (cordic_py[stage] >>> FIRST) :
-          cordic_px[stage] - (cordic_py[stage] >>> FIRST);
       wire signed [PART_W-1:0] cordic_ya = cordic_up_a ?
           cordic_py[stage] - (cordic_px[stage] >>> FIRST) :
           cordic_py[stage] + (cordic_px[stage] >>> FIRST);
-      wire [ANGLE_W-1:0] cordic_za = cordic_up_a ? cordic_pz[stage] + atan_step(
-          FIRST
-      ) : cordic_pz[stage] - atan_step(
-          FIRST
-      );
 
       wire cordic_up_b = ~cordic_ya[PART_W-1];
-      wire signed [PART_W-1:0] cordic_xb = cordic_up_b ? cordic_xa + (cordic_ya >>> SECOND) :
-          cordic_xa - (cordic_ya >>> SECOND);
-      wire signed [PART_W-1:0] cordic_yb = cordic_up_b ? cordic_ya - (cordic_xa >>> SECOND) :
-          cordic_ya + (cordic_xa >>> SECOND);
-      wire [ANGLE_W-1:0] cordic_zb = cordic_up_b ? cordic_za + atan_step(
-          SECOND
-      ) : cordic_za - atan_step(
-          SECOND
-      );
+      wire [ITERATIONS:0] cordic_dirs = cordic_pd[stage] |
+          ({{(ITERATIONS - 1) {1'b0}}, cordic_up_b, cordic_up_a} << FIRST);
 
-      always @(posedge clk) begin
-        cordic_px[stage+1] <= cordic_xb;
-        cordic_py[stage+1] <= cordic_yb;
-        cordic_pz[stage+1] <= cordic_zb;
+      if (stage < 4) begin : g_next
+        wire signed [PART_W-1:0] cordic_xa = cordic_up_a ?
+            cordic_px[stage] + (cordic_py[stage] >>> FIRST) :
+            cordic_px[stage] - (cordic_py[stage] >>> FIRST);
+        wire signed [PART_W-1:0] cordic_xb = cordic_up_b ?
+            cordic_xa + (cordic_ya >>> SECOND) : cordic_xa - (cordic_ya >>> SECOND);
+        wire signed [PART_W-1:0] cordic_yb = cordic_up_b ?
+            cordic_ya - (cordic_xa >>> SECOND) : cordic_ya + (cordic_xa >>> SECOND);
+
+        always @(posedge clk) begin
+          cordic_px[stage+1] <= cordic_xb;
+          cordic_py[stage+1] <= cordic_yb;
+          cordic_pd[stage+1] <= cordic_dirs;
+        end
+      end else begin : g_last
+        always @(posedge clk) begin
+          cordic_angle_q <= angle_of(cordic_dirs);
+        end
       end
     end
   endgenerate
 
-  assign cordic_angle = cordic_pz[5];
+  assign cordic_angle = cordic_angle_q;
 
 endmodule

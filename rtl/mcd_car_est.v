@@ -1,6 +1,6 @@
 module mcd_car_est #(
     parameter integer NUM_CHANNELS = 8,
-    parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 3
+    parameter integer ANG_AW = ((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1) + 1
 ) (
     clk,
     rst_n,
@@ -8,9 +8,11 @@ module mcd_car_est #(
     eq_hdr,
     eq_mf_i,
     eq_mf_q,
-    est_mod_s0,
+    est_mod_s1,
     est_count_s7,
     est_run_s7,
+    est_sync_hist_new_s7,
+    est_sync_hist_s7,
     est_ang_re_s6,
     est_ang_raddr_s6,
     est_ang_rdata_s7
@@ -27,11 +29,15 @@ module mcd_car_est #(
   input wire [MCD_HDR_W-1:0] eq_hdr;
   input wire [MCD_SW-1:0] eq_mf_i;
   input wire [MCD_SW-1:0] eq_mf_q;
-  input wire [MCD_MOD_W-1:0] est_mod_s0;
+  input wire [MCD_MOD_W-1:0] est_mod_s1;
 
   // count and run of an on-time item from the symbol pipeline
   input wire [CAR_COUNT_W-1:0] est_count_s7;
   input wire est_run_s7;
+
+  // correlator history of an on-time item, kept in the history context
+  input wire [CAR_SYNC_HIST_W-1:0] est_sync_hist_new_s7;
+  output wire [CAR_SYNC_HIST_W-1:0] est_sync_hist_s7;
 
   // angle words for the symbol pipeline
   input wire est_ang_re_s6;
@@ -43,6 +49,7 @@ module mcd_car_est #(
   localparam integer A_W = CAR_ANGLE_W;
   localparam integer S_W = CAR_SUM_W;
   localparam integer HIST_W = A_W * (CAR_HIST_DEPTH + 1);
+  localparam integer HIST_CTX_W = HIST_W + CAR_SYNC_HIST_W;
   localparam integer SUM_CTX_W = 2 * CAR_SUMS * S_W;
   localparam integer TERMS_W = 2 * CAR_SUMS * CAR_TERM_W;
   localparam integer LAST_STAGE = CAR_EST_WRITE_CYCLE;
@@ -52,7 +59,7 @@ module mcd_car_est #(
   reg              est_ot_q   [1:LAST_STAGE];
   reg              est_flush_q[1:LAST_STAGE];
   reg     [AW-1:0] est_ch_q   [1:LAST_STAGE];
-  reg     [   1:0] est_mod_q  [         1:9];
+  reg     [   1:0] est_mod_q  [         2:9];
   integer          stage;
 
   always @(posedge clk or negedge rst_n) begin
@@ -72,13 +79,13 @@ module mcd_car_est #(
     est_ot_q[1] <= eq_hdr[MCD_HDR_ONTIME];
     est_flush_q[1] <= eq_hdr[MCD_HDR_FLUSH];
     est_ch_q[1] <= eq_hdr[MCD_HDR_CH_LSB+:AW];
-    est_mod_q[1] <= est_mod_s0;
+    est_mod_q[2] <= est_mod_s1;
     for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
       est_ot_q[stage] <= est_ot_q[stage-1];
       est_flush_q[stage] <= est_flush_q[stage-1];
       est_ch_q[stage] <= est_ch_q[stage-1];
     end
-    for (stage = 2; stage <= 9; stage = stage + 1) begin
+    for (stage = 3; stage <= 9; stage = stage + 1) begin
       est_mod_q[stage] <= est_mod_q[stage-1];
     end
   end
@@ -95,22 +102,28 @@ module mcd_car_est #(
       .cordic_angle(est_phi_s7)
   );
 
-  // history context, read in cycle 6 and written in cycle 7
-  wire [HIST_W-1:0] est_hist_rdata_s7;
-  wire [HIST_W-1:0] est_hist_s7 = est_flush_q[7] ? {HIST_W{1'b0}} : est_hist_rdata_s7;
+  // history context, read in cycle 6 and written in cycle 7, with the correlator
+  // history above the angles
+  wire [HIST_CTX_W-1:0] est_hist_rdata_s7;
+  wire [HIST_CTX_W-1:0] est_ctx_s7 = est_flush_q[7] ? {HIST_CTX_W{1'b0}} : est_hist_rdata_s7;
+  wire [HIST_W-1:0] est_hist_s7 = est_ctx_s7[HIST_W-1:0];
   wire [A_W-1:0] est_h_s7 = est_hist_s7[A_W-1:0];
   wire [HIST_W-1:0] est_hist_next_s7 = est_ot_q[7] ?
       {est_hist_s7[HIST_W-A_W-1:A_W], est_phi_s7, est_phi_s7} :
       {est_hist_s7[HIST_W-1:A_W], est_phi_s7};
 
+  assign est_sync_hist_s7 = est_ctx_s7[HIST_W+:CAR_SYNC_HIST_W];
+  wire [CAR_SYNC_HIST_W-1:0] est_sync_hist_next_s7 = est_ot_q[7] ? est_sync_hist_new_s7 :
+      est_sync_hist_s7;
+
   mcd_ram_1r1w #(
-      .DW(HIST_W),
+      .DW(HIST_CTX_W),
       .DEPTH(N)
   ) u_hist_ram (
       .clk(clk),
       .we(est_vld_q[7]),
       .waddr(est_ch_q[7]),
-      .wdata(est_hist_next_s7),
+      .wdata({est_sync_hist_next_s7, est_hist_next_s7}),
       .re(est_vld_q[6]),
       .raddr(est_ch_q[6]),
       .rdata(est_hist_rdata_s7)
@@ -145,14 +158,14 @@ module mcd_car_est #(
   wire est_add_q_s7 = est_acq_s7 && (est_rel_s7 >= 12'd3072);
   wire est_clear_q_s7 = est_acq_s7 && (est_rel_s7 == 12'd3071);
 
-  // Q1 closes at E - 1, Q2 to Q16 at E + 1 to E + 4
+  // Q1 to Q16 close at E + 3 to E + 7, two symbols before their angles are
+  // read. The window ends at E - 1, so the sums are the same as at E - 1.
   reg [CAR_LAGS-1:0] est_close_p_s7;
   integer step;
 
   always @(*) begin
-    est_close_p_s7[0] = est_acq_s7 && (est_rel_s7 == 12'd4095);
-    for (step = 1; step < CAR_LAGS; step = step + 1) begin
-      est_close_p_s7[step] = est_acq_s7 && (est_rel_s7 == step[11:0]);
+    for (step = 0; step < CAR_LAGS; step = step + 1) begin
+      est_close_p_s7[step] = est_acq_s7 && (est_rel_s7 == step[11:0] + CAR_CLOSE_P1[11:0]);
     end
   end
 
@@ -249,18 +262,18 @@ module mcd_car_est #(
 
   // closed sum to the second angle computation, at most one per item
   reg est_req_s10;
-  reg [CAR_KIND_W-1:0] est_kind_s10;
+  reg est_slot_s10;
   reg [2*S_W-1:0] est_req_sum_s10;
-  reg [CAR_KIND_W-1:0] est_kind_s9;
+  reg est_slot_s9;
   reg [2*S_W-1:0] est_req_sum_s9;
   integer kind;
 
   always @(*) begin
-    est_kind_s9 = CAR_ANG_A;
+    est_slot_s9 = 1'b0;
     est_req_sum_s9 = est_sum_next_s9[0+:2*S_W];
     for (kind = 0; kind < CAR_LAGS; kind = kind + 1) begin
       if (est_close_p_s9[kind]) begin
-        est_kind_s9 = CAR_ANG_P1 + kind[CAR_KIND_W-1:0];
+        est_slot_s9 = !kind[0];
         est_req_sum_s9 = est_sum_next_s9[(kind+1)*2*S_W+:2*S_W];
       end
     end
@@ -275,7 +288,7 @@ module mcd_car_est #(
   end
 
   always @(posedge clk) begin
-    est_kind_s10 <= est_kind_s9;
+    est_slot_s10 <= est_slot_s9;
     est_req_sum_s10 <= est_req_sum_s9;
   end
 
@@ -290,8 +303,8 @@ module mcd_car_est #(
       .cordic_angle(est_angle_s17)
   );
 
-  reg est_req_q[11:17];
-  reg [CAR_KIND_W-1:0] est_kind_q[11:17];
+  reg est_req_q [11:17];
+  reg est_slot_q[11:17];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -307,21 +320,22 @@ module mcd_car_est #(
   end
 
   always @(posedge clk) begin
-    est_kind_q[11] <= est_kind_s10;
+    est_slot_q[11] <= est_slot_s10;
     for (stage = 12; stage <= 17; stage = stage + 1) begin
-      est_kind_q[stage] <= est_kind_q[stage-1];
+      est_slot_q[stage] <= est_slot_q[stage-1];
     end
   end
 
-  // angle words, kind in the upper address bits
+  // Two angle words per channel, A, P2 and P8 in slot 0 and P1, P4 and P16 in
+  // slot 1. Each angle is read before the next one of its slot is written.
   mcd_ram_1r1w #(
       .DW(A_W),
-      .DEPTH(CAR_SUMS << AW),
+      .DEPTH(CAR_ANG_SLOTS << AW),
       .AW(ANG_AW)
   ) u_angle_ram (
       .clk(clk),
       .we(est_req_q[17]),
-      .waddr({est_kind_q[17], est_ch_q[17]}),
+      .waddr({est_slot_q[17], est_ch_q[17]}),
       .wdata(est_angle_s17),
       .re(est_ang_re_s6),
       .raddr(est_ang_raddr_s6),

@@ -4,23 +4,20 @@ module mcd_car_front (
     car_hdr_s0,
     car_loop_rdata_s1,
     car_loop_s0,
-    car_mod_s0,
+    car_mod_s1,
     car_ontime_s0,
-    car_sync_set_s0,
+    car_sync_set_s1,
     car_xsum_s0,
     eq_i,
     eq_q,
-    car_fbt_c_s5,
-    car_fbt_cps_s5,
-    car_fbt_s_s5,
-    car_fbt_smc_s5,
-    car_vld_s4,
-    car_hdr_s4,
+    car_cos_s5,
+    car_sin_s5,
     car_freq_s5,
     car_hdr_s5,
     car_loop_s5,
     car_mod_s5,
     car_phase_next_s5,
+    car_sym_s5,
     car_sync_set_s5,
     car_vld_s5,
     car_xi_s5,
@@ -39,27 +36,22 @@ module mcd_car_front (
   input wire [MCD_HDR_W-1:0] car_hdr_s0;
   input wire [CAR_LOOP_CTX_W-1:0] car_loop_rdata_s1;
   input wire [CAR_LOOP_ACT_W-1:0] car_loop_s0;
-  input wire [MCD_MOD_W-1:0] car_mod_s0;
+  input wire [MCD_MOD_W-1:0] car_mod_s1;
   input wire car_ontime_s0;
-  input wire [CAR_SYNC_SET_W-1:0] car_sync_set_s0;
+  input wire [CAR_SYNC_SET_W-1:0] car_sync_set_s1;
   input signed [MCD_SW:0] car_xsum_s0;
   input wire [MCD_SW-1:0] eq_i;
   input wire [MCD_SW-1:0] eq_q;
 
-  // channel of the item one cycle ahead of the context reads
-  output reg car_vld_s4;
-  output reg [MCD_HDR_W-1:0] car_hdr_s4;
-
   // derotated symbol with its set and feedback terms
-  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s5;
-  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s5;
-  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s5;
-  output reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s5;
+  output reg signed [CAR_COEF_W-1:0] car_cos_s5;
+  output reg signed [CAR_COEF_W-1:0] car_sin_s5;
   output reg [CAR_FREQ_W-1:0] car_freq_s5;
   output reg [MCD_HDR_W-1:0] car_hdr_s5;
   output reg [CAR_LOOP_ACT_W-1:0] car_loop_s5;
   output reg [MCD_MOD_W-1:0] car_mod_s5;
   output reg [CAR_PHASE_W-1:0] car_phase_next_s5;
+  output reg [CAR_SYM_W-1:0] car_sym_s5;
   output reg [CAR_SYNC_SET_W-1:0] car_sync_set_s5;
   output reg car_vld_s5;
   output reg signed [MCD_SW-1:0] car_xi_s5;
@@ -73,9 +65,7 @@ module mcd_car_front (
   reg [MCD_SW-1:0] car_xi_s1;
   reg [MCD_SW-1:0] car_xq_s1;
   reg signed [MCD_SW:0] car_xsum_s1;
-  reg [MCD_MOD_W-1:0] car_mod_s1;
   reg [CAR_LOOP_ACT_W-1:0] car_loop_s1;
-  reg [CAR_SYNC_SET_W-1:0] car_sync_set_s1;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -86,20 +76,20 @@ module mcd_car_front (
   end
 
   always @(posedge clk) begin
-    car_hdr_s1 <= car_hdr_s0;
-    car_xi_s1 <= eq_i;
-    car_xq_s1 <= eq_q;
+    car_hdr_s1  <= car_hdr_s0;
+    car_xi_s1   <= eq_i;
+    car_xq_s1   <= eq_q;
     car_xsum_s1 <= car_xsum_s0;
-    car_mod_s1 <= car_mod_s0;
     car_loop_s1 <= car_loop_s0;
-    car_sync_set_s1 <= car_sync_set_s0;
   end
 
   wire car_flush_s1 = car_hdr_s1[MCD_HDR_FLUSH];
   wire [CAR_PHASE_W-1:0] car_phase_s1 = car_flush_s1 ? {CAR_PHASE_W{1'b0}} :
       car_loop_rdata_s1[CAR_PHASE_W-1:0];
   wire [CAR_FREQ_W-1:0] car_freq_s1 = car_flush_s1 ? {CAR_FREQ_W{1'b0}} :
-      car_loop_rdata_s1[CAR_LOOP_CTX_W-1:CAR_PHASE_W];
+      car_loop_rdata_s1[CAR_PHASE_W+:CAR_FREQ_W];
+  wire [CAR_SYM_W-1:0] car_sym_s1 = car_flush_s1 ? {CAR_SYM_W{1'b0}} :
+      car_loop_rdata_s1[CAR_LOOP_SYM_LSB+:CAR_SYM_W];
 
   // sine lookup at i and 255 - i. The table holds the pair T[k], T[255 - k]
   // for k below 128, so the upper half of i reads k = 255 - i with the pair swapped.
@@ -133,6 +123,7 @@ module mcd_car_front (
   reg [1:0] car_quad_s2;
   reg [CAR_PHASE_W-1:0] car_phase_next_s2;
   reg [CAR_FREQ_W-1:0] car_freq_s2;
+  reg [CAR_SYM_W-1:0] car_sym_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -155,6 +146,7 @@ module mcd_car_front (
     car_quad_s2 <= car_phase_s1[CAR_PHASE_W-1-:2];
     car_phase_next_s2 <= car_phase_s1 + car_freq_s1[CAR_FREQ_W-1:CAR_FREQ_FRAC];
     car_freq_s2 <= car_freq_s1;
+    car_sym_s2 <= car_sym_s1;
   end
 
   // quadrant signs
@@ -183,6 +175,7 @@ module mcd_car_front (
   reg [CAR_SYNC_SET_W-1:0] car_sync_set_s3;
   reg [CAR_PHASE_W-1:0] car_phase_next_s3;
   reg [CAR_FREQ_W-1:0] car_freq_s3;
+  reg [CAR_SYM_W-1:0] car_sym_s3;
   reg signed [CAR_COEF_W-1:0] car_cos_s3;
   reg signed [CAR_COEF_W-1:0] car_smc_s3;
   reg signed [CAR_COEF_W-1:0] car_cps_s3;
@@ -206,6 +199,7 @@ module mcd_car_front (
     car_sync_set_s3 <= car_sync_set_s2;
     car_phase_next_s3 <= car_phase_next_s2;
     car_freq_s3 <= car_freq_s2;
+    car_sym_s3 <= car_sym_s2;
     car_cos_s3 <= car_cos_s2;
     car_smc_s3 <= car_sin_s2 - car_cos_s2;
     car_cps_s3 <= car_cos_s2 + car_sin_s2;
@@ -229,32 +223,16 @@ module mcd_car_front (
       .rot_q(car_yq_s5)
   );
 
-  // feedback terms, the decided point turned back is one of these at the radius.
-  // the bits below the feedback lsb and the sign copies above it are dropped.
-  /* verilator lint_off UNUSEDSIGNAL */
-  wire signed [CAR_FB_PROD_W-1:0] car_fb_kcps_s3 = car_cps_s3 * CAR_FB_KDIAG;
-  wire signed [CAR_FB_PROD_W-1:0] car_fb_ksmc_s3 = car_smc_s3 * CAR_FB_KDIAG;
-  /* verilator lint_on UNUSEDSIGNAL */
-  wire signed [CAR_FB_TERM_W-1:0] car_fb_cos_s3 = {
-    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_cos_s3[CAR_COEF_W-1]}},
-    car_cos_s3,
-    {CAR_FB_RADIUS_SHIFT{1'b0}}
-  };
-  wire signed [CAR_FB_TERM_W-1:0] car_fb_sin_s3 = {
-    {(CAR_FB_TERM_W - CAR_COEF_W - CAR_FB_RADIUS_SHIFT) {car_sin_s3[CAR_COEF_W-1]}},
-    car_sin_s3,
-    {CAR_FB_RADIUS_SHIFT{1'b0}}
-  };
-
+  reg car_vld_s4;
+  reg [MCD_HDR_W-1:0] car_hdr_s4;
   reg [MCD_MOD_W-1:0] car_mod_s4;
   reg [CAR_LOOP_ACT_W-1:0] car_loop_s4;
   reg [CAR_SYNC_SET_W-1:0] car_sync_set_s4;
   reg [CAR_PHASE_W-1:0] car_phase_next_s4;
   reg [CAR_FREQ_W-1:0] car_freq_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_c_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_s_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_cps_s4;
-  reg signed [CAR_FB_TERM_W-1:0] car_fbt_smc_s4;
+  reg [CAR_SYM_W-1:0] car_sym_s4;
+  reg signed [CAR_COEF_W-1:0] car_cos_s4;
+  reg signed [CAR_COEF_W-1:0] car_sin_s4;
   reg signed [MCD_SW-1:0] car_xi_s4;
   reg signed [MCD_SW-1:0] car_xq_s4;
 
@@ -273,10 +251,9 @@ module mcd_car_front (
     car_sync_set_s4 <= car_sync_set_s3;
     car_phase_next_s4 <= car_phase_next_s3;
     car_freq_s4 <= car_freq_s3;
-    car_fbt_c_s4 <= car_fb_cos_s3;
-    car_fbt_s_s4 <= car_fb_sin_s3;
-    car_fbt_cps_s4 <= car_fb_kcps_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
-    car_fbt_smc_s4 <= car_fb_ksmc_s3[CAR_FB_KSHIFT+CAR_FB_TERM_W-1:CAR_FB_KSHIFT];
+    car_sym_s4 <= car_sym_s3;
+    car_cos_s4 <= car_cos_s3;
+    car_sin_s4 <= car_sin_s3;
     car_xi_s4 <= car_xi_s3;
     car_xq_s4 <= car_xq_s3;
   end
@@ -297,10 +274,9 @@ module mcd_car_front (
     car_sync_set_s5 <= car_sync_set_s4;
     car_phase_next_s5 <= car_phase_next_s4;
     car_freq_s5 <= car_freq_s4;
-    car_fbt_c_s5 <= car_fbt_c_s4;
-    car_fbt_s_s5 <= car_fbt_s_s4;
-    car_fbt_cps_s5 <= car_fbt_cps_s4;
-    car_fbt_smc_s5 <= car_fbt_smc_s4;
+    car_sym_s5 <= car_sym_s4;
+    car_cos_s5 <= car_cos_s4;
+    car_sin_s5 <= car_sin_s4;
     car_xi_s5 <= car_xi_s4;
     car_xq_s5 <= car_xq_s4;
   end

@@ -30,7 +30,6 @@ module mcd_car_lock #(
     car_freq_new_s7,
     car_gear_s7,
     car_hdr_s7,
-    car_hist_next_s7,
     car_lock_s7,
     car_long_c_s7,
     car_long_s_s7,
@@ -126,7 +125,6 @@ module mcd_car_lock #(
   input wire [CAR_PHASE_W-1:0] car_freq_new_s7;
   input wire [CAR_GEAR_W-1:0] car_gear_s7;
   input wire [MCD_HDR_W-1:0] car_hdr_s7;
-  input wire [CAR_SYNC_HIST_W-1:0] car_hist_next_s7;
   input wire car_lock_s7;
   input wire [CAR_LONG_W-1:0] car_long_c_s7;
   input wire [CAR_LONG_W-1:0] car_long_s_s7;
@@ -182,9 +180,9 @@ module mcd_car_lock #(
   output reg [MCD_SW-1:0] car_q;
   output reg car_slip;
   output wire [((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)-1:0] car_st_waddr_s9;
-  output wire [CAR_ST_CTX_W-1:0] car_st_wdata_s9;
+  output wire [CAR_ST_W-1:0] car_st_wdata_s9;
   output wire car_st_we_s9;
-  output wire [CAR_SY_CTX_W-1:0] car_sy_wdata_s9;
+  output wire [CAR_SY_W-1:0] car_sy_wdata_s9;
   output reg car_track;
   output reg car_vld;
 
@@ -313,7 +311,6 @@ module mcd_car_lock #(
   reg car_sync_slip_s8;
   reg [CAR_COPY_W-1:0] car_copy_s8;
   reg [CAR_FINE_W-1:0] car_fine_s8;
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s8;
   reg [CAR_PHASE_W-1:0] car_freq_new_hi_s8;
   reg [CAR_PHASE_W-1:0] car_fref_s8;
   reg car_valid_s8;
@@ -373,7 +370,6 @@ module mcd_car_lock #(
     car_sync_slip_s8 <= car_sync_slip_s7;
     car_copy_s8 <= car_copy_new_s7;
     car_fine_s8 <= car_step_s7 ? car_fine_new_s7 : car_fine_s7;
-    car_hist_s8 <= car_hist_next_s7;
     car_freq_new_hi_s8 <= car_freq_new_s7;
     car_fref_s8 <= car_fref_s7;
     car_valid_s8 <= car_valid_s7;
@@ -491,7 +487,6 @@ module mcd_car_lock #(
   reg car_sync_slip_s9;
   reg [CAR_COPY_W-1:0] car_copy_s9;
   reg [CAR_FINE_W-1:0] car_fine_s9;
-  reg [CAR_SYNC_HIST_W-1:0] car_hist_s9;
   reg [CAR_PHASE_W-1:0] car_fref_new_s9;
   reg car_valid_s9;
   reg car_still_s9;
@@ -549,7 +544,6 @@ module mcd_car_lock #(
     car_sync_slip_s9 <= car_sync_slip_s8;
     car_copy_s9 <= car_copy_s8;
     car_fine_s9 <= car_fine_kept_s8;
-    car_hist_s9 <= car_hist_s8;
     car_fref_new_s9 <= car_long_close_s8 ? car_freq_new_hi_s8 : car_fref_s8;
     car_valid_s9 <= car_valid_s8;
     car_still_s9 <= car_still_s8;
@@ -678,7 +672,6 @@ module mcd_car_lock #(
     car_lock_new_s9,
     car_run_next_s9,
     car_count_next_s9,
-    car_sym_s9 + 1'b1,
     car_track_next_s9
   };
   assign car_sy_wdata_s9 = {
@@ -689,8 +682,7 @@ module mcd_car_lock #(
     car_oct_valid_new_s9,
     car_oct_new_s9,
     car_short_s_w_s9,
-    car_short_c_w_s9,
-    car_hist_s9
+    car_short_c_w_s9
   };
 
   // coarse word of the estimate

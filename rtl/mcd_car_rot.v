@@ -49,15 +49,49 @@ module mcd_car_rot #(
     end
   endfunction
 
-  // three products
+  // three products, the coefficient booth-recoded
+  wire [PROD_W-1:0] car_rot_k1_s0;
+  wire [PROD_W-1:0] car_rot_ka_s0;
+  wire [PROD_W-1:0] car_rot_kb_s0;
+
+  mcd_mul_booth #(
+      .A_W  (IN_W + 1),
+      .B_W  (COEF_W),
+      .OUT_W(PROD_W)
+  ) u_k1 (
+      .a   (rot_sum),
+      .b   (rot_cos),
+      .prod(car_rot_k1_s0)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (IN_W),
+      .B_W  (COEF_W),
+      .OUT_W(PROD_W)
+  ) u_ka (
+      .a   (rot_a),
+      .b   (rot_smc),
+      .prod(car_rot_ka_s0)
+  );
+
+  mcd_mul_booth #(
+      .A_W  (IN_W),
+      .B_W  (COEF_W),
+      .OUT_W(PROD_W)
+  ) u_kb (
+      .a   (rot_b),
+      .b   (rot_cps),
+      .prod(car_rot_kb_s0)
+  );
+
   reg signed [PROD_W-1:0] car_rot_k1_s1;
   reg signed [PROD_W-1:0] car_rot_ka_s1;
   reg signed [PROD_W-1:0] car_rot_kb_s1;
 
   always @(posedge clk) begin
-    car_rot_k1_s1 <= $signed(rot_cos) * $signed(rot_sum);
-    car_rot_ka_s1 <= $signed(rot_a) * $signed(rot_smc);
-    car_rot_kb_s1 <= $signed(rot_b) * $signed(rot_cps);
+    car_rot_k1_s1 <= car_rot_k1_s0;
+    car_rot_ka_s1 <= car_rot_ka_s0;
+    car_rot_kb_s1 <= car_rot_kb_s0;
   end
 
   // post-adds, floor shift and saturation

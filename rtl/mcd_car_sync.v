@@ -1,7 +1,7 @@
 module mcd_car_sync (
     clk,
-    sync_count_s5,
-    sync_flush_s5,
+    sync_count_s6,
+    sync_best_s6,
     sync_word_s6,
     sync_mod_s6,
     sync_thresh_s6,
@@ -20,7 +20,8 @@ module mcd_car_sync (
     sync_slip_s7,
     sync_pend_vld_new_s7,
     sync_pend_rot_new_s7,
-    sync_count_new_s9
+    sync_count_new_s9,
+    sync_best_new_s9
 );
 
   `include "mcd_defs.vh"
@@ -28,9 +29,9 @@ module mcd_car_sync (
 
   input wire clk;
 
-  // counts of entries 1 to 31 from the count context, cycle 5
-  input wire [CAR_SYNC_COUNTS_W-1:0] sync_count_s5;
-  input wire sync_flush_s5;
+  // counts of entries 1 to 31, their largest count and its rotation, cycle 6
+  input wire [CAR_SYNC_COUNTS_W-1:0] sync_count_s6;
+  input wire [CAR_SYNC_BEST_W-1:0] sync_best_s6;
 
   // set and state of the channel before the symbol, cycle 6
   input wire [CAR_SYNC_WORD_W-1:0] sync_word_s6;
@@ -57,6 +58,7 @@ module mcd_car_sync (
 
   // counts for the next symbol of the channel, cycle 9
   output reg [CAR_SYNC_COUNTS_W-1:0] sync_count_new_s9;
+  output wire [CAR_SYNC_BEST_W-1:0] sync_best_new_s9;
 
   localparam integer ENTRY_W = CAR_INDEX_W;
   localparam integer ROTATIONS = 1 << CAR_INDEX_W;
@@ -86,47 +88,13 @@ module mcd_car_sync (
     end
   endfunction
 
-  // largest count of entries 1 to 31 and the lowest rotation holding it, by a
-  // tree in which the lower half wins a tie
-  wire [CAR_SYNC_COUNTS_W-1:0] sync_part_s5 = sync_flush_s5 ? {CAR_SYNC_COUNTS_W{1'b0}} :
-      sync_count_s5;
-  reg [CNT_W-1:0] sync_tree_count[1:2*ROTATIONS-1];
-  reg [ENTRY_W-1:0] sync_tree_rot[1:2*ROTATIONS-1];
-  integer node;
+  wire [CNT_W-1:0] sync_max_s6 = sync_best_s6[ENTRY_W+:CNT_W];
+  wire [ENTRY_W-1:0] sync_max_rot_s6 = sync_best_s6[ENTRY_W-1:0];
 
-  always @(*) begin
-    for (node = 0; node < ROTATIONS; node = node + 1) begin
-      sync_tree_count[ROTATIONS+node] = sync_part_s5[node*CNT_W+:CNT_W];
-      sync_tree_rot[ROTATIONS+node]   = node[ENTRY_W-1:0];
-    end
-    for (node = ROTATIONS - 1; node >= 1; node = node - 1) begin
-      if (sync_tree_count[2*node] >= sync_tree_count[2*node+1]) begin
-        sync_tree_count[node] = sync_tree_count[2*node];
-        sync_tree_rot[node]   = sync_tree_rot[2*node];
-      end else begin
-        sync_tree_count[node] = sync_tree_count[2*node+1];
-        sync_tree_rot[node]   = sync_tree_rot[2*node+1];
-      end
-    end
-  end
-
-  wire [CNT_W-1:0] sync_max_s5 = sync_tree_count[1];
-  wire [ENTRY_W-1:0] sync_max_rot_s5 = sync_tree_rot[1];
-
-  reg [CAR_SYNC_COUNTS_W-1:0] sync_part_s6;
-  reg [CNT_W-1:0] sync_max_s6;
-  reg [ENTRY_W-1:0] sync_max_rot_s6;
-
-  always @(posedge clk) begin
-    sync_part_s6 <= sync_part_s5;
-    sync_max_s6 <= sync_max_s5;
-    sync_max_rot_s6 <= sync_max_rot_s5;
-  end
-
-  // outcome of a find for every decision index, before the decision is known
+  // Outcome of a find for every rotation that entry 0 can take, before the
+  // decision is known. The decision selects one in cycle 7.
   wire [ENTRY_W-1:0] sync_half_s6 = half_of(sync_mod_s6);
   wire [ENTRY_W-1:0] sync_mask_s6 = mask_of(sync_mod_s6);
-  wire [ENTRY_W-1:0] sync_flip_s6 = sync_word_s6[0] ? sync_half_s6 : {ENTRY_W{1'b0}};
   wire [CNT_W:0] sync_max_up_s6 = {1'b0, sync_max_s6} + 1'b1;
   reg [ROTATIONS-1:0] sync_find_d_s6;
   reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s6;
@@ -139,12 +107,12 @@ module mcd_car_sync (
   reg [ENTRY_W-1:0] sync_best_rot;
   reg [CNT_W:0] sync_best_count;
   reg sync_confirm;
-  integer index;
+  integer own;
 
   always @(*) begin
-    for (index = 0; index < ROTATIONS; index = index + 1) begin
-      sync_own_rot   = (index[ENTRY_W-1:0] ^ sync_flip_s6) & sync_mask_s6;
-      sync_own_count = sync_part_s6[sync_own_rot*CNT_W+:CNT_W];
+    for (own = 0; own < ROTATIONS; own = own + 1) begin
+      sync_own_rot   = own[ENTRY_W-1:0];
+      sync_own_count = sync_count_s6[own*CNT_W+:CNT_W];
       if (sync_own_count == sync_max_s6) begin
         sync_best_rot   = sync_own_rot;
         sync_best_count = sync_max_up_s6;
@@ -155,15 +123,15 @@ module mcd_car_sync (
         sync_best_rot   = sync_max_rot_s6;
         sync_best_count = {1'b0, sync_max_s6};
       end
-      sync_find_d_s6[index] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
-      sync_rot_d_s6[index*ENTRY_W+:ENTRY_W] = sync_best_rot;
+      sync_find_d_s6[own] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
+      sync_rot_d_s6[own*ENTRY_W+:ENTRY_W] = sync_best_rot;
       sync_confirm = sync_pend_vld_s6 && (sync_pend_rot_s6 == sync_best_rot);
-      sync_first_d_s6[index] = sync_find_d_s6[index] && (sync_best_rot != {ENTRY_W{1'b0}});
-      sync_turn_d_s6[index] = sync_first_d_s6[index] &&
+      sync_first_d_s6[own] = sync_find_d_s6[own] && (sync_best_rot != {ENTRY_W{1'b0}});
+      sync_turn_d_s6[own] = sync_first_d_s6[own] &&
           (!sync_found_s6 || sync_seen_s6 || sync_confirm);
-      sync_slip_d_s6[index] = sync_find_d_s6[index] && sync_found_s6 &&
+      sync_slip_d_s6[own] = sync_find_d_s6[own] && sync_found_s6 &&
           (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && sync_confirm && sync_lock_s6;
-      sync_hold_d_s6[index] = sync_find_d_s6[index] && sync_found_s6 &&
+      sync_hold_d_s6[own] = sync_find_d_s6[own] && sync_found_s6 &&
           (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && !sync_confirm;
     end
   end
@@ -194,15 +162,18 @@ module mcd_car_sync (
     sync_mask_s7 <= sync_mask_s6;
   end
 
-  // outcome of the decision taken
-  assign sync_find_s7 = sync_find_d_s7[sync_index_s7];
-  assign sync_rot_s7 = sync_rot_d_s7[sync_index_s7*ENTRY_W+:ENTRY_W];
-  assign sync_turn_s7 = sync_turn_d_s7[sync_index_s7];
-  assign sync_first_s7 = sync_first_d_s7[sync_index_s7];
-  assign sync_slip_s7 = sync_slip_d_s7[sync_index_s7];
-  assign sync_pend_vld_new_s7 = sync_hold_d_s7[sync_index_s7] ||
+  // outcome of the decision taken, as entry 0 meets bit 0 of the word
+  wire [ENTRY_W-1:0] sync_own_rot_s7 = (sync_index_s7 ^
+      (sync_word_s7[0] ? sync_half_s7 : {ENTRY_W{1'b0}})) & sync_mask_s7;
+
+  assign sync_find_s7 = sync_find_d_s7[sync_own_rot_s7];
+  assign sync_rot_s7 = sync_rot_d_s7[sync_own_rot_s7*ENTRY_W+:ENTRY_W];
+  assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7];
+  assign sync_first_s7 = sync_first_d_s7[sync_own_rot_s7];
+  assign sync_slip_s7 = sync_slip_d_s7[sync_own_rot_s7];
+  assign sync_pend_vld_new_s7 = sync_hold_d_s7[sync_own_rot_s7] ||
       (sync_pend_vld_s7 && !sync_find_s7);
-  assign sync_pend_rot_new_s7 = sync_hold_d_s7[sync_index_s7] ? sync_rot_s7 : sync_pend_rot_s7;
+  assign sync_pend_rot_new_s7 = sync_hold_d_s7[sync_own_rot_s7] ? sync_rot_s7 : sync_pend_rot_s7;
 
   // Entries 0 to 29 of this symbol become entries 2 to 31 of the next one and
   // meet bits 2 to 31 of the word. They are counted in two groups here.
@@ -276,5 +247,29 @@ module mcd_car_sync (
           {{(CNT_W - 1) {1'b0}}, sync_index_rot_s8 == sum_rot[ENTRY_W-1:0]};
     end
   end
+
+  // largest count and the lowest rotation holding it, by a tree in which the
+  // lower half wins a tie
+  reg [CNT_W-1:0] sync_tree_count[1:2*ROTATIONS-1];
+  reg [ENTRY_W-1:0] sync_tree_rot[1:2*ROTATIONS-1];
+  integer node;
+
+  always @(*) begin
+    for (node = 0; node < ROTATIONS; node = node + 1) begin
+      sync_tree_count[ROTATIONS+node] = sync_count_new_s9[node*CNT_W+:CNT_W];
+      sync_tree_rot[ROTATIONS+node]   = node[ENTRY_W-1:0];
+    end
+    for (node = ROTATIONS - 1; node >= 1; node = node - 1) begin
+      if (sync_tree_count[2*node] >= sync_tree_count[2*node+1]) begin
+        sync_tree_count[node] = sync_tree_count[2*node];
+        sync_tree_rot[node]   = sync_tree_rot[2*node];
+      end else begin
+        sync_tree_count[node] = sync_tree_count[2*node+1];
+        sync_tree_rot[node]   = sync_tree_rot[2*node+1];
+      end
+    end
+  end
+
+  assign sync_best_new_s9 = {sync_tree_count[1], sync_tree_rot[1]};
 
 endmodule

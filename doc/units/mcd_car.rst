@@ -154,16 +154,13 @@ the value shown.
    * - E - 1024 to E - 1
      - 0
      - the power sums take the on-time items
-   * - E - 1
-     - 0
-     - Q1 is closed, its angle P1 is computed
    * - E
      - 0
      - the lag-one sum is closed, its angle A is computed
-   * - E + 1 to E + 4
+   * - E + 3 to E + 7
      - 0
-     - Q2, Q4, Q8 and Q16 are closed in this order, one per symbol, and their
-       angles P2, P4, P8 and P16 are computed
+     - Q1, Q2, Q4, Q8 and Q16 are closed in this order, one per symbol, and
+       their angles P1, P2, P4, P8 and P16 are computed
    * - E + 4
      - 0
      - A is read and the estimate is started
@@ -204,7 +201,7 @@ item of symbol E + 17 (MCD_EST_DELAY = 8 after the send) and the symbol at
 mcd_car depends on the mcd_mf input items of the last 21 symbols (33
 matched-filter taps and 11 equalizer taps). The symbol of count E + 39 is the
 first one made only of items derotated with the new word. Every angle is read
-at least 4 symbols after the symbol that closed its sum (see `Schedule`_).
+at least 2 symbols after the symbol that closed its sum (see `Schedule`_).
 
 Estimate in flight
 ~~~~~~~~~~~~~~~~~~
@@ -298,8 +295,8 @@ the acquisition table act on the sums of an on-time item after its own term is
 added: clearing writes 0 in place of the new sum (the item's own term is
 discarded), and closing passes the new sum to the angle computation (W = 22)
 and writes 0. The clear of L at a = 0 with run = 0 takes precedence over a
-close. Q2 to Q16 get no term at their closing counts, which lie outside the
-window.
+close. The power sums get no term at their closing counts, which lie
+outside the window, so each closes with the sum of the window.
 
 The power sums use the on-time items only, because the items between symbols
 carry intersymbol interference that the M-th power does not remove. With them
@@ -483,8 +480,8 @@ sections below.
      - timing pull-in, lag-one sum
    * - 512 to 1535
      - power sums Q1 to Q16
-   * - 1535 to 1540
-     - sums closed, angles P1, A, P2, P4, P8 and P16
+   * - 1536 to 1543
+     - sums closed, angles A, P1, P2, P4, P8 and P16
    * - 1540 to 1545
      - estimate started and refined, W sent at 1545
    * - 1553
@@ -1578,43 +1575,43 @@ and return data in the next.
      - Symbol pipeline (on-time items)
      - Estimator pipeline (every item)
    * - 0
-     - read loop context, latch the active set on tok, merge pending flags,
-       restart count
+     - read loop and set contexts, latch the active set on tok, merge
+       pending flags, restart count
      - scaling of eq_mf to 12 bits
    * - 1
-     - flush zeroing, sine table reads, phase + F[47:16]
+     - flush zeroing, sine table reads, phase + F[47:16], set selection,
+       write of the set context on tok
      - CORDIC fold
    * - 2
      - quadrant signs, s - c, c + s
      - CORDIC iterations 0 and 1
    * - 3
-     - three products, feedback terms
+     - three products
      - iterations 2 and 3
    * - 4
-     - post-adds, shift, saturation to y, read count context
+     - post-adds, shift, saturation to y
      - iterations 4 and 5
    * - 5
-     - abs(y), sign terms, v, read status and sync contexts, largest count
-       of entries 1 to 31 and its rotation
+     - abs(y), sign terms, v, read status context
      - iterations 6 and 7
    * - 6
      - decision, phase error e, radial part r, count, window events,
-       read angle RAM, copy and step, outcome of a find for every decision
-       index
+       read angle RAM, copy and step, outcome of a find for every rotation
+       of entry 0, feedback terms
      - iterations 8 and 9, read history context
    * - 7
      - hit test, agree and range flags, rising symbol of the carrier lock,
-       outcome selected by the decision index, loop update with J, write of
-       phase and F, Q selection, matches of the history under every rotation
-       in two groups
-     - angle differences, write history context
+       outcome selected by the decision, loop update with J, write of phase,
+       F and symbol index, Q selection, matches of the correlator history
+       under every rotation in two groups
+     - angle differences, write history context with the correlator history
    * - 8
      - hit terms, window sums, Q - x, settle difference, counts of entries 1
        to 31 for the next symbol
      - phasor tables, read sum context
    * - 9
-     - track', carrier lock, lock, slip and restart decisions, write of
-       status, sync and count contexts
+     - track', carrier lock, lock, slip and restart decisions, largest count
+       of entries 1 to 31 and its rotation, write of the status context
      - sum update and events, write sum context
    * - 10
      - car_vld, car_fb_vld, car_est_vld
@@ -1629,20 +1626,23 @@ and return data in the next.
 The loop is closed from the derotator input in cycle 0 to the write of the
 next phase in cycle 7, and the next on-time item of the channel, at the
 earliest in cycle 8, reads it. That is 8 cycles with the sine lookup included.
-The status and sync contexts are read in cycle 5 and the count context in
-cycle 4, and all three are written in cycle 9.
+The status context is read in cycle 5 and written in cycle 9. The correlator
+history of a symbol is read with the history context of the estimator in
+cycle 6, because the on-time item is in cycle 6 of both pipelines at once,
+and written back with it in cycle 7.
 
 The correlator splits its counts to keep the find out of the loop. Each
 symbol forms, from the history it writes, the counts of entries 1 to 31 of
-the channel's next symbol under every rotation (cycles 7 and 8) and writes
-them to the count context. The next symbol reads them in cycle 4 and finds
-the largest count and its rotation in cycle 5. In cycle 6, before its own
-decision is known, it forms for every decision index the outcome of the
-correlator: whether the word is found, r*, the turn, the slip and the pending
-rotation. Entry 0 adds one to exactly one rotation, so c_r* is the largest
-count plus one when that rotation holds it, and the tie rule decides when it
-comes within one. Cycle 7 selects the outcome by the decision index and adds
-J to the phase.
+the channel's next symbol under every rotation (cycles 7 and 8), finds the
+largest count and its rotation in cycle 9 and writes all three with the
+status context. The next symbol reads them in cycle 5. In cycle 6, before its
+own decision is known, it forms the outcome of the correlator for each of the
+eight rotations under which entry 0 can match bit 0 of the word: whether the
+word is found, r*, the turn, the slip and the pending rotation. Entry 0 adds
+one to exactly one rotation, so c_r* is the largest count plus one when that
+rotation holds it, and the tie rule decides when it comes within one. Cycle 7
+forms the rotation of the decision against bit 0, selects its outcome and
+adds J to the phase.
 
 The carrier lock is decided in cycle 9, but a find on its rising symbol turns
 the phase written in cycle 7, so the rising symbol is formed in cycle 7 as
@@ -1659,15 +1659,18 @@ angle and sum contexts of the estimator close their read-modify-write within
 2 cycles, because items of one channel can be 2 cycles apart. The count a and
 run of an on-time item reach the estimator pipeline from cycle 6 of the symbol
 pipeline. An angle is written in cycle 17 and read in cycle 6 of a symbol at
-least 4 symbols later (at least 32 cycles), and the next write of the same
-word follows at least B - 4 symbols after the read.
+least 2 symbols later (at least 5 cycles after the write). Each channel has
+two angle words, A, P2 and P8 in the first and P1, P4 and P16 in the second,
+and no angle is written to a word between the write and the read of the one
+it holds. An angle that is read by the symbol that closes the next angle of
+its word is read in cycle 6, before that angle is written in cycle 17.
 
 An on-time item with an effective flush can follow the channel's last on-time
 item by as little as 2 cycles, because a flushing token that reaches mcd_tim
 just after an on-time strobe becomes the new epoch's first on-time strobe.
 This is harmless. The flushing item replaces every word it reads from the
-loop, status, sync and count contexts by zeros, and it reads no angle word (its
-count is 0). Each of these contexts is written at a fixed cycle after its
+loop and status contexts and the correlator history by zeros, and it reads no
+angle word (its count is 0). Each of these contexts is written at a fixed cycle after its
 read, so the writes of the earlier item land first and those of the flushing
 item overwrite them. The estimator contexts are not affected, because they
 close their read-modify-write within the 2 cycles between any two items. The
@@ -1693,9 +1696,11 @@ Cycles 1 to 5 of the symbol pipeline are mcd_car_front. The hit test, the
 agree and range flags and the rising symbol of cycle 7, and cycles 8 and 9
 with the output registers, are mcd_car_lock. The coarse word W of an estimate
 is formed by mcd_car_word. The derotator of cycles 3 and 4 is mcd_car_rot,
-the decision and phase detector of cycles 5 and 6 is mcd_car_pd, the
-estimator pipeline is mcd_car_est with two instances of mcd_car_cordic and
-four of mcd_car_phasor, and the correlator is mcd_car_sync. The quadrant rule of both sine tables is mcd_car_quad.
+whose three products are mcd_mul_booth instances, the decision and phase
+detector of cycles 5 and 6 is mcd_car_pd, the estimator pipeline is
+mcd_car_est with two instances of mcd_car_cordic and six of mcd_car_phasor,
+and the correlator is mcd_car_sync. The quadrant rule of both sine tables is
+mcd_car_quad.
 
 Contexts
 --------
@@ -1708,41 +1713,44 @@ Contexts
      - Fields
      - Read, write
    * - loop
-     - 80
-     - phase, F
+     - 88
+     - phase, F, symbol index
      - cycle 0, cycle 7
+   * - set
+     - 41
+     - modulation, sync word, its enable and T of the active set
+     - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 151
-     - m, track, symbol index, a, run, carrier lock, agree, miss count,
-       found, fill count, coarse copy, estimate f, seen, gain code n, F_ref,
-       v, C, S, coh, low count, pending valid and rotation
+     - 225
+     - track, a, run, carrier lock, agree, miss count, found, fill count,
+       coarse copy, estimate f, seen, gain code n, F_ref, v, C, S, coh, low
+       count, pending valid and rotation, Sc, Ss, o_p, u, P, run count, run
+       sign, w, counts of entries 1 to 31 of the next symbol under rotations
+       0 to 7 (5 bits each), their largest count and its lowest rotation
      - cycle 5, cycle 9
-   * - sync
-     - 130
-     - history (3 bits per entry), Sc, Ss, o_p, u, P, run count, run sign,
-       w
-     - cycle 5, cycle 9
-   * - count
-     - 40
-     - counts of entries 1 to 31 of the next symbol under rotations 0 to 7,
-       5 bits each
-     - cycle 4, cycle 9
    * - history
-     - 204
-     - h, g1 to g16
+     - 300
+     - h, g1 to g16, correlator history (3 bits per entry)
      - cycle 6, cycle 7
    * - sum
      - 264
      - L, Q1, Q2, Q4, Q8, Q16
      - cycle 8, cycle 9
    * - angle
-     - 12, six words per channel
-     - A, P1, P2, P4, P8, P16 of the closed sums
+     - 12, two words per channel
+     - A, P2, P8 in the first word, P1, P4, P16 in the second
      - cycle 6, cycle 17
 
-A flush replaces the data read from the loop, status, sync and count contexts
-by zeros (on the effective flush of an on-time item) and from the history and sum
-contexts by zeros (on an item that carries flush). The active set (with T), the active
+The fields of each word are placed so that mcd_ram_1r1w maps the loop, set,
+status, history and sum contexts to register files. A flush replaces the data
+read from the loop and status contexts and the correlator history by zeros
+(on the effective flush of an on-time item) and the data read from the
+history and sum contexts by zeros (on an item that carries flush). The set
+context is read in cycle 0 and used from cycle 1 on. An item with tok takes
+the committed set that it latches in cycle 0 and writes in cycle 1, before
+the next item of its channel reads, and a channel that has not seen a token
+since rst_n reads zeros through a valid flag per channel. The valid flags,
+the loop fields of the active set (CAR_ACQ, CAR_TRK and GEAR), the active
 epoch, the pending flags and the restart counts are registers per channel,
 reset by rst_n.
 
@@ -1884,12 +1892,14 @@ the derotated symbols with the sent points.
 
 The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
-item reads the loop, status and count contexts only after the last write of
+item reads the loop and status contexts only after the last write of
 its channel, the loop write in cycle 7 to the channel read in cycle 0, the
 read-modify-write closure of the history and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
-symbol add up to 31, that a turn comes only with a find under a nonzero
+symbol add up to 31, that the largest count written with them is their
+largest and its rotation the lowest that holds it, that a turn comes only with
+a find under a nonzero
 rotation, that a counted slip of the correlator is a confirmed turn, and that
 car_lock is never set without car_carlock. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a

@@ -75,6 +75,8 @@ localparam integer CAR_KIND_W = 3;
 localparam [CAR_KIND_W-1:0] CAR_ANG_A = 3'd0;
 localparam [CAR_KIND_W-1:0] CAR_ANG_P1 = 3'd1;
 localparam [CAR_KIND_W-1:0] CAR_ANG_P16 = 3'd5;
+localparam integer CAR_ANG_SLOTS = 2;
+localparam integer CAR_CLOSE_P1 = 3;
 localparam integer CAR_FINE_W = 22;
 
 // acquisition counts after the estimate close
@@ -121,43 +123,49 @@ localparam integer CAR_MISS_W = 2;
 localparam integer CAR_MISS_LIMIT = 2;
 
 // loop context word
-localparam integer CAR_LOOP_CTX_W = CAR_PHASE_W + CAR_FREQ_W;
+localparam integer CAR_LOOP_SYM_LSB = CAR_PHASE_W + CAR_FREQ_W;
+localparam integer CAR_LOOP_CTX_W = CAR_LOOP_SYM_LSB + CAR_SYM_W;
 
 // status context word
 localparam integer CAR_ST_TRACK = 0;
-localparam integer CAR_ST_SYM_LSB = 1;
-localparam integer CAR_ST_COUNT_LSB = 9;
-localparam integer CAR_ST_RUN = 21;
-localparam integer CAR_ST_LOCK = 22;
-localparam integer CAR_ST_AGREE = 23;
-localparam integer CAR_ST_MISS_LSB = 24;
-localparam integer CAR_ST_FOUND = 26;
-localparam integer CAR_ST_FILL_LSB = 27;
-localparam integer CAR_ST_COPY_LSB = 32;
-localparam integer CAR_ST_FINE_LSB = 64;
-localparam integer CAR_ST_SEEN = 86;
-localparam integer CAR_ST_CODE_LSB = 87;
-localparam integer CAR_ST_FREF_LSB = 91;
-localparam integer CAR_ST_VALID = 123;
-localparam integer CAR_ST_LONG_C_LSB = 124;
-localparam integer CAR_ST_LONG_S_LSB = 134;
-localparam integer CAR_ST_COH = 144;
-localparam integer CAR_ST_LOW_LSB = 145;
-localparam integer CAR_ST_PEND_VALID = 147;
-localparam integer CAR_ST_PEND_LSB = 148;
-localparam integer CAR_ST_CTX_W = 151;
+localparam integer CAR_ST_COUNT_LSB = 1;
+localparam integer CAR_ST_RUN = 13;
+localparam integer CAR_ST_LOCK = 14;
+localparam integer CAR_ST_AGREE = 15;
+localparam integer CAR_ST_MISS_LSB = 16;
+localparam integer CAR_ST_FOUND = 18;
+localparam integer CAR_ST_FILL_LSB = 19;
+localparam integer CAR_ST_COPY_LSB = 24;
+localparam integer CAR_ST_FINE_LSB = 56;
+localparam integer CAR_ST_SEEN = 78;
+localparam integer CAR_ST_CODE_LSB = 79;
+localparam integer CAR_ST_FREF_LSB = 83;
+localparam integer CAR_ST_VALID = 115;
+localparam integer CAR_ST_LONG_C_LSB = 116;
+localparam integer CAR_ST_LONG_S_LSB = 126;
+localparam integer CAR_ST_COH = 136;
+localparam integer CAR_ST_LOW_LSB = 137;
+localparam integer CAR_ST_PEND_VALID = 139;
+localparam integer CAR_ST_PEND_LSB = 140;
+localparam integer CAR_ST_W = 143;
 
-// sync context word
-localparam integer CAR_SY_HIST_LSB = 0;
-localparam integer CAR_SY_SHORT_C_LSB = 96;
-localparam integer CAR_SY_SHORT_S_LSB = 104;
-localparam integer CAR_SY_OCT_LSB = 112;
-localparam integer CAR_SY_OCT_VALID = 115;
-localparam integer CAR_SY_TURN_LSB = 116;
-localparam integer CAR_SY_RUN_LSB = 121;
-localparam integer CAR_SY_RUN_SIGN = 124;
-localparam integer CAR_SY_SINCE_LSB = 125;
-localparam integer CAR_SY_CTX_W = 130;
+// sync fields of the status context
+localparam integer CAR_SY_SHORT_C_LSB = 0;
+localparam integer CAR_SY_SHORT_S_LSB = 8;
+localparam integer CAR_SY_OCT_LSB = 16;
+localparam integer CAR_SY_OCT_VALID = 19;
+localparam integer CAR_SY_TURN_LSB = 20;
+localparam integer CAR_SY_RUN_LSB = 25;
+localparam integer CAR_SY_RUN_SIGN = 28;
+localparam integer CAR_SY_SINCE_LSB = 29;
+localparam integer CAR_SY_W = 34;
+
+// correlator counts of the next symbol and their largest count and rotation
+localparam integer CAR_SYNC_BEST_W = CAR_SYNC_CNT_W + CAR_INDEX_W;
+localparam integer CAR_CTX_SY_LSB = CAR_ST_W;
+localparam integer CAR_CTX_COUNT_LSB = CAR_CTX_SY_LSB + CAR_SY_W;
+localparam integer CAR_CTX_BEST_LSB = CAR_CTX_COUNT_LSB + CAR_SYNC_COUNTS_W;
+localparam integer CAR_CTX_W = CAR_CTX_BEST_LSB + CAR_SYNC_BEST_W;
 
 // latencies from the on-time input item
 localparam integer CAR_LATENCY = 10;

@@ -11,10 +11,8 @@ module mcd_car_chk #(
     input wire car_st_re_s5,
     input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_st_raddr_s5,
     input wire car_flush_s5,
-    input wire car_count_re_s4,
-    input wire [((NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1)-1:0] car_count_raddr_s4,
-    input wire car_flush_s4,
     input wire [39:0] car_count_wdata_s9,
+    input wire [7:0] car_best_wdata_s9,
     input wire car_vld_s7,
     input wire car_find_s7,
     input wire [2:0] car_rot_s7,
@@ -116,7 +114,7 @@ module mcd_car_chk #(
       car_ontime_s0 && !car_eff_flush_s0 |-> 32'(chk_gap[chk_ch[CHK_AW-1:0]]) >= MCD_MIN_SPACING)
   else $error("mcd_car: on-time items of one channel closer than the loop");
 
-  // loop, status and sync reads meet the last write of the channel
+  // loop and status reads meet the last write of the channel
   reg [CAR_LOOP_WRITE_CYCLE-1:0] chk_loop_vld;
   reg [CHK_AW-1:0] chk_loop_ch[1:CAR_LOOP_WRITE_CYCLE];
   reg [3:0] chk_st_vld;
@@ -157,19 +155,6 @@ module mcd_car_chk #(
       chk_warm && car_st_re_s5 && !car_flush_s5 |-> !chk_st_pending)
   else $error("mcd_car: status context read before the last update of the channel");
 
-  // the count context is read one cycle before the status context
-  reg chk_count_pending;
-  always @(*) begin
-    chk_count_pending = car_st_re_s5 && car_st_raddr_s5 == car_count_raddr_s4;
-    for (k = 6; k <= 9; k = k + 1) begin
-      if (chk_st_vld[k-6] && chk_st_ch[k] == car_count_raddr_s4) chk_count_pending = 1'b1;
-    end
-  end
-
-  assert property (@(posedge clk) disable iff (!rst_n)
-      chk_warm && car_count_re_s4 && !car_flush_s4 |-> !chk_count_pending)
-  else $error("mcd_car: count context read before the last update of the channel");
-
   // every entry of the history matches exactly one rotation
   wire [7:0] chk_count_sum = 8'(car_count_wdata_s9[0+:5]) + 8'(car_count_wdata_s9[5+:5]) +
       8'(car_count_wdata_s9[10+:5]) + 8'(car_count_wdata_s9[15+:5]) +
@@ -178,6 +163,22 @@ module mcd_car_chk #(
 
   assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> chk_count_sum == 8'd31)
   else $error("mcd_car: correlator counts of the next symbol do not cover 31 entries");
+
+  // the largest count is written with the lowest rotation that holds it
+  reg chk_best_ok;
+  integer r;
+  always @(*) begin
+    chk_best_ok = car_count_wdata_s9[car_best_wdata_s9[2:0]*5+:5] == car_best_wdata_s9[7:3];
+    for (r = 0; r < 8; r = r + 1) begin
+      if (car_count_wdata_s9[r*5+:5] > car_best_wdata_s9[7:3]) chk_best_ok = 1'b0;
+      if (r < car_best_wdata_s9[2:0] && car_count_wdata_s9[r*5+:5] == car_best_wdata_s9[7:3]) begin
+        chk_best_ok = 1'b0;
+      end
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n) car_st_we_s9 |-> chk_best_ok)
+  else $error("mcd_car: largest correlator count or its rotation written wrong");
 
   // the lock with the word never stands without the carrier lock
   assert property (@(posedge clk) disable iff (!rst_n) car_vld && car_lock |-> car_carlock)
@@ -351,10 +352,8 @@ bind mcd_car mcd_car_chk #(
     .car_st_re_s5(car_vld_s5),
     .car_st_raddr_s5(car_hdr_s5[MCD_HDR_CH_LSB+:((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)]),
     .car_flush_s5(car_hdr_s5[MCD_HDR_FLUSH]),
-    .car_count_re_s4(car_vld_s4),
-    .car_count_raddr_s4(car_hdr_s4[MCD_HDR_CH_LSB+:((NUM_CHANNELS>1)?$clog2(NUM_CHANNELS) : 1)]),
-    .car_flush_s4(car_hdr_s4[MCD_HDR_FLUSH]),
     .car_count_wdata_s9(car_count_wdata_s9),
+    .car_best_wdata_s9(car_best_wdata_s9),
     .car_vld_s7(car_vld_s7),
     .car_find_s7(car_find_s7),
     .car_rot_s7(car_rot_s7),

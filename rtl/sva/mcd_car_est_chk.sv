@@ -38,7 +38,7 @@ module mcd_car_est_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) !(sum_re && sum_we && sum_raddr == sum_waddr))
   else $error("mcd_car_est: sum read meets a write of the same channel");
 
-  // an angle is read at least four symbols after its write and long before the next one
+  // an angle is read two symbols after its write and before the next write of its slot
   assert property (@(posedge clk) disable iff (!rst_n) !(ang_re && ang_we && ang_raddr == ang_waddr))
   else $error("mcd_car_est: angle read meets a write of the same word");
 
@@ -61,5 +61,5 @@ bind mcd_car_est mcd_car_est_chk #(
     .ang_re(est_ang_re_s6),
     .ang_raddr(est_ang_raddr_s6),
     .ang_we(est_req_q[17]),
-    .ang_waddr({est_kind_q[17], est_ch_q[17]})
+    .ang_waddr({est_slot_q[17], est_ch_q[17]})
 );

@@ -1,5 +1,6 @@
 rtl/mcd_ram_1r1w.v
 rtl/mcd_car_sin_rom.v
+rtl/mcd_mul_booth.v
 rtl/mcd_car_rot.v
 rtl/mcd_car_pd.v
 rtl/mcd_car_cordic.v
