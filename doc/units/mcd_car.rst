@@ -1670,9 +1670,9 @@ item by as little as 2 cycles, because a flushing token that reaches mcd_tim
 just after an on-time strobe becomes the new epoch's first on-time strobe.
 This is harmless. The flushing item replaces every word it reads from the
 loop and status contexts and the correlator history by zeros, and it reads no
-angle word (its count is 0). Each of these contexts is written at a fixed cycle after its
-read, so the writes of the earlier item land first and those of the flushing
-item overwrite them. The estimator contexts are not affected, because they
+angle word (its count is 0). Each of these contexts is written at a fixed
+cycle after its read, so the writes of the earlier item land first and those
+of the flushing item overwrite them. The estimator contexts are not affected, because they
 close their read-modify-write within the 2 cycles between any two items. The
 next on-time item of the channel follows the flushing item by at least 8
 cycles. The spacing rule of 8 cycles therefore binds every on-time item except
@@ -1753,6 +1753,50 @@ since rst_n reads zeros through a valid flag per channel. The valid flags,
 the loop fields of the active set (CAR_ACQ, CAR_TRK and GEAR), the active
 epoch, the pending flags and the restart counts are registers per channel,
 reset by rst_n.
+
+Size
+----
+
+make synth BUILD=small UNIT=mcd_car on 09eb7ac gives 35,181 ASAP7 cells, of
+which 4,250 are flops, and 21 register files (fakeregfile_32x46), with a setup
+slack of +565.3 ps at the slow corner before placement.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Instance
+     - Cells
+     - Flops
+     - Register files
+   * - mcd_car, own logic
+     - 6,007
+     - 926
+     - 0
+   * - u_front (mcd_car_front, mcd_car_rot 4,063, sine table 456)
+     - 6,102
+     - 1,154
+     - 0
+   * - u_detector (mcd_car_pd)
+     - 2,060
+     - 223
+     - 0
+   * - u_sync (mcd_car_sync)
+     - 4,123
+     - 211
+     - 0
+   * - u_lock (mcd_car_lock with mcd_car_slip 598)
+     - 4,462
+     - 799
+     - 0
+   * - u_estimator (mcd_car_est, two CORDICs 4,596, six phasors 2,065,
+       history and sum contexts)
+     - 12,413
+     - 937
+     - 13
+   * - loop, set and status contexts
+     - 14
+     - 0
+     - 8
 
 Verification
 ------------
