@@ -27,6 +27,7 @@ module mcd_mf #(
 
   `include "mcd_defs.vh"
   `include "mcd_mf_defs.vh"
+  `include "mcd_mf_acq_coef.vh"
 
   input wire clk;
   input wire rst_n;
@@ -81,13 +82,17 @@ module mcd_mf #(
   endfunction
 
   localparam integer BANK_W = field_base(PAIRS);
+  localparam integer WORD_W = BANK_W + 1;
   localparam integer QW = W - MF_FRAC;
   localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
   localparam [W-1:0] HALF = 1 << (MF_FRAC - 1);
+  localparam [MCD_ROLLOFF_W-1:0] ACQ_BELOW = MF_ACQ_BELOW[MCD_ROLLOFF_W-1:0];
+  localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MIN = MCD_ROLLOFF_MIN[MCD_ROLLOFF_W-1:0];
 
   // coarse derotator
   wire mf_vld_s5;
   wire [MCD_HDR_W-1:0] mf_hdr_s5;
+  wire mf_acq_s5;
   wire [SW-1:0] mf_crot_i_s6;
   wire [SW-1:0] mf_crot_q_s6;
 
@@ -109,6 +114,7 @@ module mcd_mf #(
       .car_est_freq(car_est_freq),
       .out_vld_s5(mf_vld_s5),
       .out_hdr_s5(mf_hdr_s5),
+      .out_acq_s5(mf_acq_s5),
       .out_i_s6(mf_crot_i_s6),
       .out_q_s6(mf_crot_q_s6)
   );
@@ -148,8 +154,11 @@ module mcd_mf #(
   // the bits above each field are copies of its sign
   /* verilator lint_off UNUSEDSIGNAL */
   wire [COEF_W-1:0] mf_load_coef_l1;
+  wire [COEF_W-1:0] mf_acq_coef = MF_ACQ_COEF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANK_W-1:0] mf_load_bank_l1;
+  wire [BANK_W-1:0] mf_acq_bank;
+  wire mf_load_wide_l1 = (mf_load_rolloff_l1 >= ROLLOFF_MIN) && (mf_load_rolloff_l1 < ACQ_BELOW);
 
   mcd_mf_coef_rom u_rom (
       .rolloff(mf_load_rolloff_l1),
@@ -162,12 +171,13 @@ module mcd_mf #(
       localparam integer BITS = {28'd0, MF_COEF_BITS[pair*4+:4]};
 
       assign mf_load_bank_l1[field_base(pair)+:BITS] = mf_load_coef_l1[pair*CW+:BITS];
+      assign mf_acq_bank[field_base(pair)+:BITS] = mf_acq_coef[pair*CW+:BITS];
     end
   endgenerate
 
   reg mf_load_vld_l2;
   reg [AW:0] mf_load_addr_l2;
-  reg [BANK_W-1:0] mf_load_coef_l2;
+  reg [WORD_W-1:0] mf_load_coef_l2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -180,23 +190,26 @@ module mcd_mf #(
   end
 
   always @(posedge clk) begin
-    mf_load_coef_l2 <= mf_load_bank_l1;
+    mf_load_coef_l2 <= {mf_load_wide_l1, mf_load_bank_l1};
   end
 
   // delay line context
   reg mf_vld_s6;
   reg [MCD_HDR_W-1:0] mf_hdr_s6;
   reg mf_bank_s6;
+  reg mf_acq_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_vld_s6  <= 1'b0;
       mf_hdr_s6  <= {MCD_HDR_W{1'b0}};
       mf_bank_s6 <= 1'b0;
+      mf_acq_s6  <= 1'b0;
     end else begin
       mf_vld_s6  <= mf_vld_s5;
       mf_hdr_s6  <= mf_hdr_s5;
       mf_bank_s6 <= mf_bank_s5;
+      mf_acq_s6  <= mf_acq_s5;
     end
   end
 
@@ -221,10 +234,10 @@ module mcd_mf #(
   );
 
   // coefficient banks, read beside the fold
-  wire [BANK_W-1:0] mf_coef_s7;
+  wire [WORD_W-1:0] mf_word_s7;
 
   mcd_ram_1r1w #(
-      .DW(BANK_W),
+      .DW(WORD_W),
       .DEPTH(2 << AW)
   ) u_coef (
       .clk(clk),
@@ -233,23 +246,30 @@ module mcd_mf #(
       .wdata(mf_load_coef_l2),
       .re(mf_vld_s6),
       .raddr({mf_bank_s6, mf_ch_s6}),
-      .rdata(mf_coef_s7)
+      .rdata(mf_word_s7)
   );
 
   // fold
   reg mf_vld_s7;
   reg [MCD_HDR_W-1:0] mf_hdr_s7;
+  reg mf_acq_s7;
   reg [PAIRS*2*PW-1:0] mf_pre_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       mf_vld_s7 <= 1'b0;
       mf_hdr_s7 <= {MCD_HDR_W{1'b0}};
+      mf_acq_s7 <= 1'b0;
     end else begin
       mf_vld_s7 <= mf_vld_s6;
       mf_hdr_s7 <= mf_hdr_s6;
+      mf_acq_s7 <= mf_acq_s6;
     end
   end
+
+  // acquisition design in place of the bank
+  wire [BANK_W-1:0] mf_coef_s7 = (mf_acq_s7 && mf_word_s7[BANK_W]) ? mf_acq_bank :
+      mf_word_s7[BANK_W-1:0];
 
   genvar part;
   generate

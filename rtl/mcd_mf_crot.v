@@ -16,6 +16,7 @@ module mcd_mf_crot #(
     car_est_freq,
     out_vld_s5,
     out_hdr_s5,
+    out_acq_s5,
     out_i_s6,
     out_q_s6
 );
@@ -45,6 +46,7 @@ module mcd_mf_crot #(
 
   output reg out_vld_s5;
   output reg [MCD_HDR_W-1:0] out_hdr_s5;
+  output reg out_acq_s5;
   output reg [MCD_SW-1:0] out_i_s6;
   output reg [MCD_SW-1:0] out_q_s6;
 
@@ -103,6 +105,7 @@ module mcd_mf_crot #(
   reg [N-1:0] crot_pend_q;
   reg [N*SYM_W-1:0] crot_pend_sym_q;
   reg [N*RW-1:0] crot_pend_rcnt_q;
+  reg [N-1:0] crot_acq_q;
 
   wire [AW-1:0] crot_ch_s0 = crot_hdr_s0[MCD_HDR_CH_LSB+:AW];
   wire crot_tok_s0 = crot_hdr_s0[MCD_HDR_TOK];
@@ -137,6 +140,9 @@ module mcd_mf_crot #(
   wire crot_drop_s0 = crot_hit_s0 && !crot_load_s0;
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // acquisition, from a flush to the item that loads the estimate
+  wire crot_acq_s0 = (crot_flush_s0 || crot_acq_q[crot_ch_s0]) && !crot_load_s0;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       crot_sym_q <= {(N * SYM_W) {1'b0}};
@@ -146,6 +152,7 @@ module mcd_mf_crot #(
       crot_pend_q <= {N{1'b0}};
       crot_pend_sym_q <= {(N * SYM_W) {1'b0}};
       crot_pend_rcnt_q <= {(N * RW) {1'b0}};
+      crot_acq_q <= {N{1'b0}};
     end else begin
       if (crot_est_vld_e0) begin
         crot_pend_q[crot_est_ch_e0] <= 1'b1;
@@ -162,6 +169,7 @@ module mcd_mf_crot #(
         crot_pend_q[crot_ch_s0] <= crot_pend_s0 && !crot_flush_s0 && !crot_hit_s0;
         crot_pend_sym_q[crot_ch_s0*SYM_W+:SYM_W] <= crot_pend_sym_s0;
         crot_pend_rcnt_q[crot_ch_s0*RW+:RW] <= crot_pend_rcnt_s0;
+        crot_acq_q[crot_ch_s0] <= crot_acq_s0;
       end
     end
   end
@@ -185,6 +193,7 @@ module mcd_mf_crot #(
   // phase, word and step context
   reg crot_vld_s1;
   reg [MCD_HDR_W-1:0] crot_hdr_s1;
+  reg crot_acq_s1;
   reg [2*SW-1:0] crot_sample_s1;
   reg crot_arm_s1;
   reg crot_step_s1;
@@ -197,6 +206,7 @@ module mcd_mf_crot #(
     if (!rst_n) begin
       crot_vld_s1 <= 1'b0;
       crot_hdr_s1 <= {MCD_HDR_W{1'b0}};
+      crot_acq_s1 <= 1'b0;
       crot_arm_s1 <= 1'b0;
       crot_step_s1 <= 1'b0;
       crot_load_s1 <= 1'b0;
@@ -204,6 +214,7 @@ module mcd_mf_crot #(
     end else begin
       crot_vld_s1 <= crot_vld_s0;
       crot_hdr_s1 <= crot_hdr_s0;
+      crot_acq_s1 <= crot_acq_s0;
       crot_arm_s1 <= crot_vld_s0 && crot_arm_s0;
       crot_step_s1 <= crot_vld_s0 && crot_step_s0;
       crot_load_s1 <= crot_vld_s0 && crot_load_s0;
@@ -254,6 +265,7 @@ module mcd_mf_crot #(
   // table address
   reg crot_vld_s2;
   reg [MCD_HDR_W-1:0] crot_hdr_s2;
+  reg crot_acq_s2;
   reg [2*SW-1:0] crot_sample_s2;
   reg [MF_SIN_ADDR_W+1:0] crot_theta_s2;
 
@@ -261,9 +273,11 @@ module mcd_mf_crot #(
     if (!rst_n) begin
       crot_vld_s2 <= 1'b0;
       crot_hdr_s2 <= {MCD_HDR_W{1'b0}};
+      crot_acq_s2 <= 1'b0;
     end else begin
       crot_vld_s2 <= crot_vld_s1;
       crot_hdr_s2 <= crot_hdr_s1;
+      crot_acq_s2 <= crot_acq_s1;
     end
   end
 
@@ -289,6 +303,7 @@ module mcd_mf_crot #(
 
   reg crot_vld_s3;
   reg [MCD_HDR_W-1:0] crot_hdr_s3;
+  reg crot_acq_s3;
   reg [2*SW-1:0] crot_sample_s3;
   reg [1:0] crot_quadrant_s3;
   reg [MF_SIN_W-1:0] crot_sin_a_s3;
@@ -298,9 +313,11 @@ module mcd_mf_crot #(
     if (!rst_n) begin
       crot_vld_s3 <= 1'b0;
       crot_hdr_s3 <= {MCD_HDR_W{1'b0}};
+      crot_acq_s3 <= 1'b0;
     end else begin
       crot_vld_s3 <= crot_vld_s2;
       crot_hdr_s3 <= crot_hdr_s2;
+      crot_acq_s3 <= crot_acq_s2;
     end
   end
 
@@ -343,6 +360,7 @@ module mcd_mf_crot #(
 
   reg crot_vld_s4;
   reg [MCD_HDR_W-1:0] crot_hdr_s4;
+  reg crot_acq_s4;
   reg signed [SW-1:0] crot_re_s4;
   reg signed [SW-1:0] crot_im_s4;
   reg signed [SW:0] crot_re_im_s4;
@@ -354,9 +372,11 @@ module mcd_mf_crot #(
     if (!rst_n) begin
       crot_vld_s4 <= 1'b0;
       crot_hdr_s4 <= {MCD_HDR_W{1'b0}};
+      crot_acq_s4 <= 1'b0;
     end else begin
       crot_vld_s4 <= crot_vld_s3;
       crot_hdr_s4 <= crot_hdr_s3;
+      crot_acq_s4 <= crot_acq_s3;
     end
   end
 
@@ -412,9 +432,11 @@ module mcd_mf_crot #(
     if (!rst_n) begin
       out_vld_s5 <= 1'b0;
       out_hdr_s5 <= {MCD_HDR_W{1'b0}};
+      out_acq_s5 <= 1'b0;
     end else begin
       out_vld_s5 <= crot_vld_s4;
       out_hdr_s5 <= crot_hdr_s4;
+      out_acq_s5 <= crot_acq_s4;
     end
   end
 

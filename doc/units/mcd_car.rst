@@ -456,15 +456,23 @@ standard deviations) in 16 of 60,000 acquisitions, and 10 of these ended on a
 wrong candidate with the doubled lags, where a normal distribution predicts
 fewer than 10^-9 per step. The steps of four picked wrong in about one
 acquisition in 250 there, close to the 4 in 1,600 that make lock-sweep found
-with those lags on the fixed-point model. At roll-off 0.05 the matched filter
-cuts so much of the offset signal that even the doubled lags pick a wrong
-candidate in about 3.7% of the acquisitions at a 10% offset.
+with those lags on the fixed-point model. At roll-off 0.05 a matched filter
+centred on zero cuts so much of the offset signal that even the doubled lags
+pick a wrong candidate in about 3.7% of the acquisitions at a 10% offset.
+Below roll-off 0.20 mcd_mf therefore filters with its roll-off 0.35 design
+until the estimate is loaded (the mcd_mf specification, section Acquisition
+design), which takes the angle error at roll-off 0.05 and a 10% offset from
+0.30 to 0.47 rad down to 0.19 to 0.24 rad on the fixed-point model, counted
+over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
 (make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327. At roll-off 0.05
-136 of 160 acquisitions had LOCK by symbol 4,000 (lock_sweep_qpsk_6db_ro05,
-seeds 1 to 16), and the others locked after a restart, so the lock target is
-missed at that roll-off.
+145 of 160 acquisitions had LOCK by symbol 4,000 (lock_sweep_qpsk_6db_ro05,
+seeds 1 to 16), 10 had it later (by symbol 7,679) and 5 had none within 8,000
+symbols, so the lock target is missed at that roll-off. In each of the 15 the
+symbol clock of mcd_tim was at least 200 ppm from nominal when the power sums
+closed, and in 11 of them more than 1,000 ppm, against none of 160 at roll-off
+0.20.
 
 Time table
 ~~~~~~~~~~

@@ -22,7 +22,10 @@ of 0.01. Each channel has two coefficient banks and a bank select that chooses
 the active one. The bank select is not part of the flushed context. It flips on
 every item with tok, and only then. Before each token mcd_ctl loads the idle
 bank with the design of the committed roll-off, so the item with tok and every
-later item of the new epoch use the new design.
+later item of the new epoch use the new design. A channel whose roll-off is
+below 0.20 acquires with the roll-off 0.35 design instead and changes to its
+own design at the item that loads the estimate of mcd_car (see `Acquisition
+design`_).
 
 Ports
 -----
@@ -121,6 +124,9 @@ registers.
    * - load pending, load symbol, load tag, load value
      - 1, 8, 2, 32
      - pending estimate
+   * - A
+     - 1
+     - acquisition flag
 
 Every item of channel c that enters mcd_mf is processed in order as follows.
 All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
@@ -128,7 +134,7 @@ All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
 .. code-block:: text
 
    if flush:  P = 0; W = 0; S = 0; R = R + 1;
-              step armed = 0; load pending = 0
+              step armed = 0; load pending = 0; A = 1
    theta = P                                     phase of this item
    D = 0
    if tok and not flush:
@@ -138,7 +144,7 @@ All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
        else:                step count = step count - 1
    if ontime:
        if load pending and load symbol == S:
-           if load tag == R:  D = D + load value
+           if load tag == R:  D = D + load value; A = 0
            load pending = 0
        S = S + 1
    W = W + D
@@ -280,7 +286,8 @@ Filter
 
 Let x[n] be the n-th derotated sample (y above) of a channel since its last
 flush (n = 0 at the flushing item), with x[n] = 0 for n < 0, and h the design
-of the bank that the item uses. Each part (I and Q) is computed as
+that the item uses (the design of its bank, or the acquisition design). Each
+part (I and Q) is computed as
 
 .. code-block:: text
 
@@ -291,9 +298,9 @@ The taps are 10-bit two's complement in units of 2^-9. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
 folded samples times the taps. The banks keep each tap pair only as wide as
 every design needs (MF_COEF_BITS in ``rtl/include/mcd_mf_defs.vh``, 3 to 9
-bits for the outer pairs and 10 bits for the centre, 95 bits a word in place
-of 170), and each
-multiplier is as wide as its field. The generator and the checker both
+bits for the outer pairs and 10 bits for the centre, 95 bits in place of
+170), and each multiplier is as wide as its field. One more bit of the bank
+word marks a design below roll-off 0.20. The generator and the checker both
 verify that every design fits these widths. The multipliers, and the three of
 the derotator, recode the tap or the table value into radix-4 Booth digits
 (``rtl/mcd_mul_booth.v``). The magnitude of the sum stays below 2^28, so it is
@@ -313,19 +320,97 @@ root-raised-cosine pulse at t = (k - 16)/2 symbols:
    h[16] = 2^9 - sum of h[k] for k != 16
 
 so each design has unity gain at DC and its taps sum to exactly 2^9. The 31
-designs are generated into ``rtl/mcd_mf_coef_rom.v`` and the sine table into
-``rtl/mcd_mf_sin_rom.v``, both by ``scripts/gen_rrc_table.py``. The design
+designs are generated into ``rtl/mcd_mf_coef_rom.v``, the sine table into
+``rtl/mcd_mf_sin_rom.v`` and the acquisition design below into
+``rtl/include/mcd_mf_acq_coef.vh`` as a constant, all by
+``scripts/gen_rrc_table.py``. The design
 table is a one-hot decode of the roll-off with one OR term per output bit,
 because synthesis turns a case table of this size into a memory, and it
 refuses a memory above 4,096 bits. The sine table is a case table of 1,280
 bits.
 
+Acquisition design
+------------------
+
+While mcd_car sums the fourth power of the symbols for its estimate, the
+coarse word is still zero and the filter is centred on zero, not on the
+carrier. A carrier 10% of the symbol rate off reaches 0.625 Rs at roll-off
+0.05, and the design for 0.05 stops at 0.525 Rs. The cut band edge leaves
+intersymbol interference on the on-time symbols, which the fourth power turns
+into phase noise on the lag angles of the estimator. The roll-off 0.35 design
+passes up to 0.675 Rs, which keeps all of a signal 10% off up to roll-off 0.15
+and nearly all of it up to 0.19.
+
+An item is therefore filtered with the roll-off 0.35 design (MF_ACQ_ROLLOFF)
+when both of these hold:
+
+* A is set after the item has been processed (the code above).
+* The bank that the item uses was loaded with a roll-off from 0.05 to 0.19
+  (below MF_ACQ_BELOW, 20 percent).
+
+Every other item uses its bank. A flush sets A, and the load item of an
+estimate with a matching tag clears it, so the load item is the first item
+filtered with the channel's own design. A dropped estimate and a hitless token
+leave A unchanged. Every output item from the load item on is filtered with
+the channel's own design, so the symbols with which mcd_car starts its loop,
+22 symbols after the load item, are filtered with it as well as derotated with
+the new word.
+
+Channels from roll-off 0.20 up keep their own design throughout, because their
+estimate already holds its margin at a 10% offset (make lock-sweep). A restart
+inside mcd_car, on a failed lock check or a lost carrier, does not pass mcd_mf,
+so the estimate that follows it is taken behind the channel's own design.
+
+The table gives the angle error of the fourth-power lags of the estimator and
+the margin of its steps (pi over the spread of the step, as in the mcd_car
+specification, section Margins in simulation) for QPSK at Es/N0 6 dB. The
+acquisitions are those of lock_sweep_qpsk_6db_ro05 (seeds 1 to 16, 5 commit
+points, plus and minus the offset) on the fixed-point model, with the roll-off
+and offset of each row and the angles read from the model outside the make
+targets. Only acquisitions whose symbol clock in mcd_tim was within 200 ppm of
+nominal when the sums closed are counted, because a symbol clock further off
+spreads the angles whatever the filter.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Roll-off, offset
+     - Design while acquiring
+     - Acquisitions counted
+     - Angle error, lags 1 to 16 (rms)
+     - Margin per step
+   * - 0.05, 0
+     - 0.05
+     - 121
+     - 0.15 to 0.19 rad
+     - 7.5 to 9.1
+   * - 0.05, 10% of Rs
+     - 0.05
+     - 117
+     - 0.30 to 0.47 rad
+     - 3.0 to 4.4
+   * - 0.05, 10% of Rs
+     - 0.35
+     - 117
+     - 0.19 to 0.24 rad
+     - 5.9 to 6.7
+   * - 0.20, 10% of Rs
+     - 0.20
+     - 160
+     - 0.15 to 0.20 rad
+     - 7.2 to 8.4
+
+At roll-off 0.05, 145 of the 160 acquisitions of lock_sweep_qpsk_6db_ro05 set
+LOCK by symbol 4,000 with the acquisition design, against 136 with the
+channel's own design. In each of the other 15 the symbol clock was 200 ppm or
+more off nominal when the sums closed.
+
 Flags and flushes
 -----------------
 
 An item with flush clears the channel's delay line and its derotator state
-(P, W, S, the armed step and the pending load) and advances R before it is
-processed. An item with tok flips the channel's bank select before it reads the
+(P, W, S, the armed step and the pending load), sets A and advances R before it
+is processed. An item with tok flips the channel's bank select before it reads the
 coefficients and sets E. A restart without tok (flush and restart set, tok
 clear) clears the same state and keeps the bank select. Every item leaves with
 its own header unchanged, ontime included.
@@ -333,7 +418,8 @@ its own header unchanged, ontime included.
 Reset
 -----
 
-Reset clears every bank select, S, E, R, the armed steps and the pending loads.
+Reset clears every bank select, S, E, R, A, the armed steps and the pending
+loads.
 The coefficient, delay-line and derotator RAMs are not reset, so after a reset
 every channel needs a load and a flushing token before its first item, as after
 enabling.
@@ -356,34 +442,50 @@ Area
 ----
 
 The table gives the cells of the unit in the small build, synthesized for
-ASAP7 with ``make synth BUILD=small UNIT=mcd_mf`` and with the two RAMs of the
-derotator kept as modules (SYNTH_KEEP_MODULES) so that they can be counted
-apart. Setup slack at the slow corner is at least 872 ps on every path.
+ASAP7 with ``make synth BUILD=small UNIT=mcd_mf``, per instance. Setup slack
+at the slow corner before placement is +682.1 ps, on the phase and word update
+of the derotator.
 
 .. list-table::
    :header-rows: 1
 
-   * - Part
+   * - Instance
+     - Part
      - Cells
-   * - filter (fold, 34 multipliers, adder trees, bank select and loads)
-     - 24,278
-   * - coarse derotator without its RAMs, sine tables included
-     - 7,483
-   * - coefficient table
-     - 469
-   * - coefficient banks (mcd_ram_1r1w, flops)
-     - 9,271
-   * - derotator context and estimate values (mcd_ram_1r1w, flops)
-     - 6,212
-   * - delay lines (mcd_ram_1r1w, 26 register-file macros)
+     - Register-file macros
+   * - (top)
+     - fold, 34 multipliers, bank select, loads and the acquisition select
+     - 23,697
+     - 0
+   * - u_crot
+     - coarse derotator with its context and estimate RAMs in flops, sine
+       tables
+     - 11,967
+     - 0
+   * - u_rom
+     - coefficient table
+     - 497
+     - 0
+   * - u_tree_i, u_tree_q
+     - adder trees
+     - 400
+     - 0
+   * - u_coef
+     - coefficient banks
+     - 5
+     - 3
+   * - u_line
+     - delay lines
      - 28
+     - 26
    * - total
-     - 47,741
+     -
+     - 36,594
+     - 29
 
-Without its mcd_ram_1r1w instances the unit is 32,230 cells. The plain run
-gives 45,929 cells, because the small RAMs of the derotator are then merged
-into its logic. The multipliers of the filter are sized by the 10-bit taps and
-the 19-bit folded samples, and they take most of the area.
+The acquisition design adds 16 flops and about 430 cells, against 36,162 cells
+without it in the same run. The multipliers of the filter are sized by the
+10-bit taps and the 19-bit folded samples, and they take most of the area.
 
 Verification
 ------------
@@ -395,12 +497,13 @@ every item leaves after 12 cycles with its header, that a load request of the
 lane is written two cycles later and a request of the other lane never, that
 no RAM read meets a write of the same word, that every coefficient read and
 every delay-line or derotator read without flush hits a word written since
-reset, that no load lands on the bank in use and that every loaded design fits
-the bank widths. For the derotator it checks
+reset, that no load lands on the bank in use and that every loaded design and the
+acquisition design fit the bank widths. For the derotator it checks
 that every estimate with the current restart count of its channel arrives
 before its load symbol has passed. It counts the estimates dropped for their tag
 (``drops``) and the armed steps replaced by a second token (``replaced``),
-which mcd_ctl never causes.
+which mcd_ctl never causes, and it covers an estimate load that ends the
+acquisition flag.
 
 The testbench in ``dv/unit/mf`` runs one instance per lane on a shared load
 port and compares every output, header and cycle included, with a C model
@@ -418,7 +521,8 @@ from the formulas above, not from the generated tables.
        roll-off change, hitless commits with random steps and delays, lane
        moves and restarts, random estimates with right and wrong tags, tokens
        3 to 80 cycles after their load, full-scale samples
-     - bit-exact, at least one saturated output
+     - bit-exact, at least one saturated output, at least one output with the
+       acquisition design and one load that ends it
    * - mf_bank_sequence
      - channel 0: roll-off change, a commit without a roll-off change, a lane
        move, a hitless commit, a restart without tok and a move back
@@ -445,7 +549,8 @@ from the formulas above, not from the generated tables.
      - estimates with a wrong restart count, and hitless tokens between symbol
        k and the load item
      - bit-exact, drop count of the checker equal to the model's, at least one
-       estimate applied behind a hitless token
+       estimate applied behind a hitless token and one dropped while the
+       acquisition design is in use
    * - mf_est_hitless
      - hitless commits only, with estimates in flight across their tokens, the
        step still armed at the load item or already added to W
@@ -469,6 +574,11 @@ from the formulas above, not from the generated tables.
        the cycle in which the move token enters the new lane or the cycle after
      - bit-exact, at least 20 such estimates and 20 discards, no estimate with
        its own tag dropped
+   * - mf_acq_rolloff
+     - channels at roll-off 0.19, 0.20, 0.05 and 0.35 with flushing commits
+       and restarts that keep the roll-off, random estimates with right and
+       wrong tags
+     - bit-exact, at least 20 loads that end the acquisition design
 
 Every test except mf_b2b and mf_est_move sends a channel at most every 4
 cycles with ontime on every second item, so its symbols are at least 8 cycles

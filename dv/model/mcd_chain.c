@@ -592,10 +592,19 @@ static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value) {
   f->load_value = value;
 }
 
+/* channels below roll-off 0.20 acquire with the 0.35 design until the estimate is applied */
+#define MF_ACQ_ROLLOFF 35
+#define MF_ACQ_BELOW 20
+
 static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   mf_state_t *f = &c->mf;
   int fx = FX(c);
-  if (it->tok) mf_design(c, c->committed.rolloff, f->coef);
+  if (it->tok) {
+    int rolloff = c->committed.rolloff;
+    mf_design(c, rolloff, f->coef);
+    mf_design(c, MF_ACQ_ROLLOFF, f->acq_coef);
+    f->wide = rolloff >= 5 && rolloff < MF_ACQ_BELOW;
+  }
   if (it->flush) {
     memset(f->line_re, 0, sizeof(f->line_re));
     memset(f->line_im, 0, sizeof(f->line_im));
@@ -606,6 +615,7 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     f->step_armed = 0;
     f->discarded += f->load_pending;
     f->load_pending = 0;
+    f->acquiring = 1;
   }
 
   /* coarse derotator */
@@ -628,6 +638,7 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     if (f->load_pending && f->load_sym == f->sym) {
       if (f->load_rcnt == f->rcnt) {
         step += f->load_value;
+        f->acquiring = 0;
       } else {
         f->dropped++;
       }
@@ -646,10 +657,11 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
 
   /* matched filter */
   line_push(f->line_re, f->line_im, 33, it->re, it->im);
+  const double *h = f->acquiring && f->wide ? f->acq_coef : f->coef;
   double ar = 0.0, ai = 0.0;
   for (int k = 0; k < 33; k++) {
-    ar += f->coef[k] * f->line_re[k];
-    ai += f->coef[k] * f->line_im[k];
+    ar += h[k] * f->line_re[k];
+    ai += h[k] * f->line_im[k];
   }
   it->re = sat(c, rnd(c, ar, 9), 18);
   it->im = sat(c, rnd(c, ai, 9), 18);

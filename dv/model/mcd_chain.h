@@ -75,6 +75,9 @@ typedef struct {
 
 typedef struct {
   double coef[33];
+  double acq_coef[33];
+  int wide;
+  int acquiring;
   double line_re[33];
   double line_im[33];
   uint32_t phase;

@@ -29,6 +29,11 @@ localparam [MF_PAIRS*4-1:0] MF_COEF_BITS = {
   4'd4
 };
 
+// channels below MF_ACQ_BELOW percent acquire with the design for MF_ACQ_ROLLOFF,
+// which scripts/gen_rrc_table.py writes into mcd_mf_acq_coef.vh
+localparam integer MF_ACQ_ROLLOFF = 35;
+localparam integer MF_ACQ_BELOW = 20;
+
 // coarse derotator, quarter-wave table and product
 localparam integer MF_PHASE_W = 32;
 localparam integer MF_SIN_ADDR_W = 7;

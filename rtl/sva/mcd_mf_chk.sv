@@ -24,6 +24,7 @@ module mcd_mf_chk #(
     input logic [AW:0] coef_raddr,
     input logic rom_vld,
     input logic [ROM_W-1:0] rom_coef,
+    input logic [ROM_W-1:0] acq_coef,
     input logic line_we,
     input logic [AW-1:0] line_waddr,
     input logic line_re,
@@ -43,7 +44,9 @@ module mcd_mf_chk #(
     input logic crot_arm,
     input logic crot_armed,
     input logic crot_flush,
-    input logic crot_pend
+    input logic crot_pend,
+    input logic crot_load,
+    input logic crot_acq
 );
 
   `include "mcd_defs.vh"
@@ -192,6 +195,9 @@ module mcd_mf_chk #(
   a_rom_fits :
   assert property (@(posedge clk) disable iff (!rst_n) rom_vld |-> bank_fits(rom_coef));
 
+  a_acq_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) bank_fits(acq_coef));
+
   // a load lands on the idle bank
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -209,6 +215,9 @@ module mcd_mf_chk #(
 
   c_step_estimate :
   cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_arm && crot_pend);
+
+  c_acquisition_end :
+  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_load && crot_acq);
 
 endmodule
 
@@ -238,6 +247,7 @@ bind mcd_mf mcd_mf_chk #(
     .coef_raddr(u_coef.raddr),
     .rom_vld(mf_load_vld_l1),
     .rom_coef(mf_load_coef_l1),
+    .acq_coef(mf_acq_coef),
     .line_we(u_line.we),
     .line_waddr(u_line.waddr),
     .line_re(u_line.re),
@@ -257,5 +267,7 @@ bind mcd_mf mcd_mf_chk #(
     .crot_arm(u_crot.crot_arm_s0),
     .crot_armed(u_crot.crot_armed_q[u_crot.crot_ch_s0]),
     .crot_flush(u_crot.crot_flush_s0),
-    .crot_pend(u_crot.crot_pend_s0)
+    .crot_pend(u_crot.crot_pend_s0),
+    .crot_load(u_crot.crot_load_s0),
+    .crot_acq(u_crot.crot_acq_q[u_crot.crot_ch_s0])
 );

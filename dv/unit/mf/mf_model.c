@@ -12,6 +12,8 @@ extern "C" {
 #define FRAC 9
 #define EST_DELAY 8
 #define SIN_SIZE 128
+#define ACQ_ROLLOFF 35
+#define ACQ_BELOW 20
 
 typedef struct {
   int written;
@@ -34,6 +36,7 @@ typedef struct {
   int crossed;
   int step_seen;
   uint32_t load_value;
+  int acquiring;
 } crot_t;
 
 typedef struct {
@@ -45,6 +48,7 @@ typedef struct {
 } lane_chan_t;
 
 static lane_chan_t state[MAX_LANES][MAX_CH];
+static bank_t acquisition;
 static int sine[SIN_SIZE];
 static int saturations;
 static int loads_applied[MAX_LANES];
@@ -57,6 +61,9 @@ static int both[MAX_LANES];
 static int carried[MAX_LANES];
 static int carried_pending[MAX_LANES];
 static int carried_applied[MAX_LANES];
+static int acq_outputs[MAX_LANES];
+static int acq_ends[MAX_LANES];
+static int acq_drops[MAX_LANES];
 static double last_double[2];
 
 /* root-raised-cosine pulse, t in symbols */
@@ -113,6 +120,10 @@ void mf_model_reset(void) {
   memset(carried, 0, sizeof(carried));
   memset(carried_pending, 0, sizeof(carried_pending));
   memset(carried_applied, 0, sizeof(carried_applied));
+  memset(acq_outputs, 0, sizeof(acq_outputs));
+  memset(acq_ends, 0, sizeof(acq_ends));
+  memset(acq_drops, 0, sizeof(acq_drops));
+  design(ACQ_ROLLOFF, acquisition.h, acquisition.g);
   saturations = 0;
   for (int i = 0; i < SIN_SIZE; i++) {
     sine[i] = (int)floor(1023.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
@@ -130,6 +141,9 @@ int mf_model_both(int lane) { return both[lane]; }
 int mf_model_carried(int lane) { return carried[lane]; }
 int mf_model_carried_pending(int lane) { return carried_pending[lane]; }
 int mf_model_carried_applied(int lane) { return carried_applied[lane]; }
+int mf_model_acq_outputs(int lane) { return acq_outputs[lane]; }
+int mf_model_acq_ends(int lane) { return acq_ends[lane]; }
+int mf_model_acq_drops(int lane) { return acq_drops[lane]; }
 int mf_model_armed(int lane, int ch) { return state[lane][ch].rot.armed; }
 int mf_model_symbol(int lane, int ch) { return state[lane][ch].rot.sym; }
 int mf_model_word(int lane, int ch) { return (int)state[lane][ch].rot.word; }
@@ -171,6 +185,12 @@ static void rotate(uint32_t theta, int64_t a, int64_t b, int64_t *yi, int64_t *y
   *yq = sat18(asr(k1 + k2 + (1 << 9), 10));
 }
 
+/* below roll-off 0.20 the bank in use is replaced by the 0.35 design while acquiring */
+static int wide(const lane_chan_t *s) {
+  int rolloff = s->bank[s->sel].rolloff;
+  return rolloff >= 5 && rolloff < ACQ_BELOW;
+}
+
 /* one item on lane; returns -1 when it would read a bank never loaded */
 int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, int *out_i,
                   int *out_q) {
@@ -178,6 +198,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
   int tok = hdr & 1, flush = (hdr >> 1) & 1, ontime = (hdr >> 3) & 1;
   lane_chan_t *s = &state[lane][ch];
   crot_t *r = &s->rot;
+  if (tok) s->sel = !s->sel;
 
   /* coarse derotator */
   if (flush) {
@@ -189,6 +210,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
     r->rcnt = (r->rcnt + 1) & 3;
     r->armed = 0;
     r->pending = 0;
+    r->acquiring = 1;
   }
   uint32_t theta = r->phase, delta = 0;
   int stepped = 0;
@@ -215,6 +237,8 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
       if (r->load_rcnt == r->rcnt) {
         delta += r->load_value;
         loads_applied[lane]++;
+        if (r->acquiring && wide(s)) acq_ends[lane]++;
+        r->acquiring = 0;
         if (stepped) both[lane]++;
         /* a hitless token passed while the estimate was in flight */
         if (r->crossed) {
@@ -224,6 +248,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
         }
       } else {
         drops[lane]++;
+        if (r->acquiring && wide(s)) acq_drops[lane]++;
       }
       r->pending = 0;
     }
@@ -236,7 +261,6 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
   rotate(theta, in_i, in_q, &yi, &yq);
 
   /* matched filter */
-  if (tok) s->sel = !s->sel;
   if (flush) {
     memset(s->line, 0, sizeof(s->line));
     memset(s->dline, 0, sizeof(s->dline));
@@ -257,6 +281,11 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
 
   bank_t *b = &s->bank[s->sel];
   if (!b->written) return -1;
+  int rolloff = b->rolloff;
+  if (r->acquiring && wide(s)) {
+    b = &acquisition;
+    acq_outputs[lane]++;
+  }
   int64_t acc_i = 1 << (FRAC - 1), acc_q = 1 << (FRAC - 1);
   last_double[0] = 0.0;
   last_double[1] = 0.0;
@@ -268,7 +297,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
   }
   *out_i = (int)sat18(asr(acc_i, FRAC));
   *out_q = (int)sat18(asr(acc_q, FRAC));
-  return b->rolloff;
+  return rolloff;
 }
 
 #ifdef __cplusplus

@@ -48,6 +48,9 @@ module tb;
   import "DPI-C" function int mf_model_carried(input int lane);
   import "DPI-C" function int mf_model_carried_pending(input int lane);
   import "DPI-C" function int mf_model_carried_applied(input int lane);
+  import "DPI-C" function int mf_model_acq_outputs(input int lane);
+  import "DPI-C" function int mf_model_acq_ends(input int lane);
+  import "DPI-C" function int mf_model_acq_drops(input int lane);
   import "DPI-C" function real mf_model_double_i();
   import "DPI-C" function real mf_model_double_q();
   import "DPI-C" function void mf_gen_init(
@@ -265,6 +268,10 @@ module tb;
   task automatic random_commit(int ch);
     if (test == "mf_est_move") begin
       start_commit(ch, KIND_MOVE, random_range(5, 35), 1 - lane[ch]);
+      return;
+    end
+    if (test == "mf_acq_rolloff") begin
+      start_commit(ch, ($urandom % 2) ? KIND_FLUSH : KIND_RESTART, rolloff[ch], lane[ch]);
       return;
     end
     if ($urandom % 100 < hitless_share) begin
@@ -532,7 +539,10 @@ module tb;
         6: sum += mf_model_both(l);
         7: sum += mf_model_carried(l);
         8: sum += mf_model_carried_pending(l);
-        default: sum += mf_model_carried_applied(l);
+        9: sum += mf_model_carried_applied(l);
+        10: sum += mf_model_acq_outputs(l);
+        11: sum += mf_model_acq_ends(l);
+        default: sum += mf_model_acq_drops(l);
       endcase
     end
     return sum;
@@ -701,6 +711,17 @@ module tb;
         wrong_tag_per_mille = 0;
         for (int c = 0; c < N; c++) gap[c] = 2;
       end
+      "mf_acq_rolloff": begin
+        // channels either side of the acquisition limit of 0.20
+        run_cycles = 40000;
+        commit_per_mille = 20;
+        est_per_mille = 40;
+        for (int c = 0; c < N; c++) active[c] = (c < 4);
+        rolloff[0] = 19;
+        rolloff[1] = 20;
+        rolloff[2] = 5;
+        rolloff[3] = 35;
+      end
       default: fail($sformatf("unknown test %s", test));
     endcase
     watchdog = run_cycles + 1000;
@@ -791,6 +812,8 @@ module tb;
              total(3), total(4), total(5), total(6));
     $display("%0d loads behind a hitless token, %0d with its step pending, %0d after its step",
              total(7), total(8), total(9));
+    $display("%0d outputs of the acquisition design, %0d loads ending it, %0d drops keeping it",
+             total(10), total(11), total(12));
     if (g_lane[0].dut.u_mf_chk.drops + g_lane[1].dut.u_mf_chk.drops != total(1)) begin
       fail($sformatf(
            "checker counted %0d drops, model %0d",
@@ -807,6 +830,7 @@ module tb;
       "mf_random": begin
         if (mf_model_saturations() == 0) fail("no output saturated");
         if (total(0) == 0 || total(1) == 0 || total(3) == 0) fail("no load, drop or step");
+        if (total(10) == 0 || total(11) == 0) fail("acquisition design never used or ended");
       end
       "mf_bank_sequence": begin
         if (sequence_step != 7) fail($sformatf("sequence reached step %0d of 7", sequence_step));
@@ -835,6 +859,7 @@ module tb;
       "mf_est_tag": begin
         if (total(1) < 20) fail("too few drops");
         if (total(7) == 0) fail("no estimate loaded behind a hitless token");
+        if (total(12) == 0) fail("no drop during the acquisition design");
       end
       "mf_est_hitless": begin
         if (total(1) != 0) fail("an estimate of the current restart was dropped");
@@ -851,6 +876,9 @@ module tb;
       "mf_est_move": begin
         if (left_lane_estimates < 20 || total(2) < 20) fail("too few estimates on a left lane");
         if (total(1) != 0) fail("an estimate with its own tag was dropped");
+      end
+      "mf_acq_rolloff": begin
+        if (total(11) < 20) fail("too few loads ending the acquisition design");
       end
       "mf_b2b": begin
         $display("%0d items 2 cycles after the previous item of their channel", back_to_back);
