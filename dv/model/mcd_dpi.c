@@ -33,6 +33,7 @@
 #define OP_POLL_LOCK 22
 #define OP_COMMIT_STEP 23
 #define OP_POLL_CARLOCK 24
+#define OP_HOLD_OUTPUT 25
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -128,6 +129,8 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  uint32_t merge_mask;
+  int merge_commit;
   int latency_test;
   double latency_max;
   int mer_neighbour;
@@ -2405,6 +2408,44 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
+  if (!strcmp(name, "drop_commit_merge")) {
+    /* the channels of drop_restart with tready held low until both are gated, then a retune of channel 1 and a
+       hitless step of channel 2 in one COMMIT write, released 1,000 cycles later, 120,000 samples */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+    };
+    tb.expect_restart = 1;
+    tb.merge_mask = 0x6;
+    tb.merge_commit = 1;
+    bringup_ops(p, 2, 30000);
+
+    /* channel 2 fills its 16 entries in about 1,100 cycles at 64 samples per symbol */
+    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    op(OP_WRITE, MCD_CH_FREQ(1), p[0].freq + plan_step(&p[0], 0.03), 0);
+    op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[0].mod, 25, 0, 0, 0), 0);
+    op(OP_WRITE, MCD_CH_FREQ(2), p[1].freq + plan_step(&p[1], 0.005), 0);
+    op(OP_WRITE, MCD_COMMIT, 0x6, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < 2; k++)
+      op(OP_CHECK, MCD_CH_STATUS(p[k].ch), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED,
+         0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+
+    /* the restart point is recorded as the commit point once the restart item has left the demapper */
+    for (int k = 0; k < 2; k++) {
+      op(OP_POLL_BUSY, (uint32_t)p[k].ch, POLL_LIMIT, 0);
+      op(OP_READ_CMT, (uint32_t)p[k].ch, 0, 0);
+      op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+      op(OP_CHECK, MCD_CH_EVENT(p[k].ch), MCD_EVENT_DROP | MCD_EVENT_EPOCH, MCD_EVENT_DROP | MCD_EVENT_EPOCH);
+    }
+    op(OP_RUN_TO, 0, 120000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
 }
 
@@ -2594,7 +2635,12 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   /* a lane move records the first sample after its 256-sample gate */
   int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
   if (move && expect >= 0) expect += LANE_MOVE_GATE;
-  if (expect != idx) {
+  int merged = ((tb.merge_mask >> ch) & 1) && k == tb.merge_commit;
+  if (merged && idx <= expect) {
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected the restart point after sample %lld, because the "
+             "commit was accepted while the channel was gated", ch, idx, (long long)expect);
+    set_fail(msg);
+  } else if (!merged && expect != idx) {
     snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle max(t + 64, s + 12)%s)",
              ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
@@ -2813,6 +2859,15 @@ static int check_restart(int si, int ch) {
     set_fail(msg);
     return 0;
   }
+  const event_t *merged = NULL;
+  for (int e = 0; e < c->num_events; e++)
+    if (c->ev[e].idx == c->rst_idx) merged = &c->ev[e];
+  if (((tb.merge_mask >> ch) & 1) && !merged) {
+    snprintf(msg, sizeof(msg), "channel %d: RST_IDX %lld is no commit point, the commit was not merged into the "
+             "restart", ch, (long long)c->rst_idx);
+    set_fail(msg);
+    return 0;
+  }
   int ok = 1;
   for (int pass = 0; pass < 2 && ok; pass++) {
     mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
@@ -2824,7 +2879,7 @@ static int check_restart(int si, int ch) {
         mcd_chain_gate(m, 0);
         mcd_chain_token(m, e->commit_kind != MCD_M_COMMIT_HITLESS, 0, 1, &e->cfg, e->epoch);
       }
-      if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, 0, NULL, c->epoch);
+      if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, merged != NULL, merged ? &merged->cfg : NULL, c->epoch);
       int32_t ci, cq;
       mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
       mcd_sym_t sym;

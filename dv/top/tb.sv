@@ -116,6 +116,7 @@ module tb;
   localparam integer OP_POLL_LOCK = 22;
   localparam integer OP_COMMIT_STEP = 23;
   localparam integer OP_POLL_CARLOCK = 24;
+  localparam integer OP_HOLD_OUTPUT = 25;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -542,6 +543,8 @@ module tb;
           repeat (data) @(negedge clk);
           out_stall = 1'b0;
         end
+        // tready low until a later operation releases it, so that writes can meet a full fifo
+        OP_HOLD_OUTPUT: out_stall = data[0];
         OP_REPORT: begin
           apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
           apb_read(12'h100 + 12'(addr * 64) + 12'h38, errs);
