@@ -49,8 +49,9 @@ TEST=<name>``.
        coefficient set picked at commit from the samples per symbol.
      - chflt_aa_response, chflt_hb_response; band_edge_neighbour,
        band_edge_neighbour_wide (a listed failure) and band_edge_offset at the
-       top level, each at 2.5 and 5 samples per symbol. No band-edge test runs
-       at 4 samples per symbol.
+       top level, each at 2.5 and 5 samples per symbol, and band_edge_sps4 at
+       4 samples per symbol (the case of band_edge_offset, and 8PSK beside a
+       neighbour of equal power 1.6 Rs above)
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with

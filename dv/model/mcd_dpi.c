@@ -597,6 +597,19 @@ static int build_commit_acq(void) {
   return 1;
 }
 
+/* channels 0 and 1 beside their neighbours at Es/N0 20 dB, MER read at the end */
+static int car_band_edge_run(const car_plan_t *p, int64_t samples) {
+  tb.mer_test = 1;
+  tb.mer_neighbour = 1;
+  tb.esn0 = 20.0;
+  car_bringup(p, 2);
+  op(OP_RUN_TO, 0, (uint32_t)samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  op(OP_READ_MER, 0, 0, 0);
+  op(OP_READ_MER, 1, 0, 0);
+  return 1;
+}
+
 static int build_car_test(const char *name) {
   memset(&car, 0, sizeof(car));
   car.active = 1;
@@ -946,15 +959,31 @@ static int build_car_test(const char *name) {
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
       car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
     }
-    tb.mer_test = 1;
-    tb.mer_neighbour = 1;
-    tb.esn0 = 20.0;
-    car_bringup(p, 2);
-    op(OP_RUN_TO, 0, 8 * 1024 * 40 + 6000, 0);
-    op(OP_DRAIN, 0, 4000, 0);
-    op(OP_READ_MER, 0, 0, 0);
-    op(OP_READ_MER, 1, 0, 0);
-    return 1;
+    return car_band_edge_run(p, 8 * 1024 * 40 + 6000);
+  }
+  if (!strcmp(name, "band_edge_sps4")) {
+    /* 25 Msym/s at 4 samples per symbol: the case of band_edge_offset through R 4, and 8PSK through R 2 and one
+       halfband beside a neighbour of equal power 1.6 Rs above, which folds into band at the interpolator unless
+       the anti-alias filter stops it; 8 MER blocks */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, k ? MCD_M_MOD_8PSK : MCD_M_MOD_QPSK, k ? 60e6 : -100e6, k ? 0.02 : 0.10, 20.0);
+      p[k].rolloff = k ? 20 : 35;
+      p[k].cic_r = k ? 2 : 4;
+      p[k].hb = k;
+      p[k].sps = 4.0;
+      p[k].power_db = -16.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], NULL);
+      car.ch[k].hold_lock = 1;
+      double rs = car_symrate(&p[k]);
+      double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
+      if (k)
+        car_neighbour(fc + 1.6 * rs, rs, 0.20, -16.0, 103u);
+      else
+        car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u);
+    }
+    return car_band_edge_run(p, 8 * 1024 * 16 + 6000);
   }
   car.active = 0;
   return 0;
