@@ -204,8 +204,10 @@ lock rule) was reviewed in the same way and gave these rows.
      - Every update sent up the lane carries the restart count, and the
        receiver drops a mismatch. A flush discards a pending load.
      - mf_est_tag, mf_est_flush (a flushing commit and a restart between the
-       send and the load), car_tags, eq_fb_tag; commit_while_acquiring at the
-       top level. No test moves a lane between the send and the load.
+       send and the load), car_tags, eq_fb_tag; commit_while_acquiring and
+       lane_move_estimate at the top level (a move to lane 1 and one back to
+       lane 0, each gating the channel between the send and the load, with
+       LOCK within 4,000 symbols after the second)
    * - A2
      - Comparing the coarse estimate with the total frequency passes whatever
        8PSK candidate was picked, so a wrong candidate locks.

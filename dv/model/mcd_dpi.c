@@ -324,6 +324,7 @@ typedef struct {
   int phase_noise;
   int count_turns;
   int est_window;
+  int move_window;
   int lock_rule;
   int carlock_limit;
   int sync_check;
@@ -985,6 +986,46 @@ static int build_car_test(const char *name) {
     }
     return car_band_edge_run(p, 8 * 1024 * 16 + 6000);
   }
+  if (!strcmp(name, "lane_move_estimate")) {
+    /* QPSK at 40 Msym/s, 10 dB and +8% on channel 0, moved to lane 1 and back, each move gating it after the
+       estimate's send and before its load; QPSK at 40 Msym/s on lane 1 throughout */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? -60e6 : 30e6, k ? 0.02 : 0.08, k ? 20.0 : 10.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].sps = k ? 2.5 : 5.0;
+      car_signal(&p[k], NULL);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    car.ch[1].hold_lock = 1;
+    car_ch_t *c = &car.ch[0];
+    c->move_window = car_est_symbol(&p[0]);
+    c->ser_windows = 1;
+
+    /* the enable and both moves write MODE and COMMIT right after their RUN_TO, so every commit point falls the
+       same few samples after its target. Targets spaced by the delivery of symbol k + 4 less half a symbol, plus
+       the 256-sample gate after a move, gate the channel just before that symbol. */
+    int64_t wait = car_symbol_time(&p[0], c->move_window + CAR_EST_MID) - CAR_SYM40 / 2;
+    int chans[1] = {1};
+    car_regs(&p[1], car_freq_word(p[1].freq_hz), p[1].rolloff);
+    op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[1].mod, p[1].rolloff, 1, 0, 0), 0);
+    car_commit(chans, 1);
+    car_regs(&p[0], car_freq_word(p[0].freq_hz), p[0].rolloff);
+    int64_t w = 2000;
+    for (int pass = 0; pass < 3; pass++) {
+      op(OP_RUN_TO, 0, (uint32_t)w, 0);
+      op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p[0].mod, p[0].rolloff, pass & 1, 0, 0), 0);
+      op(OP_WRITE, MCD_COMMIT, 1, 0);
+      op(OP_WAIT, 0, pass ? 400 : 120, 0);
+      op(OP_READ_CMT, 0, 0, 0);
+      op(OP_POLL_BUSY, 0, POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, 0, 0, 0);
+      op(OP_CHECK_LOAD, 0, 0, 0);
+      op(OP_CHECK_LOAD, 1, 0, 0);
+      if (pass < 2) w += wait + (pass ? LANE_MOVE_GATE : 0);
+    }
+    return car_run(w + LANE_MOVE_GATE + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
+  }
   car.active = 0;
   return 0;
 }
@@ -1445,6 +1486,38 @@ static int car_check_estimate(int ch, const chan_t *c, const car_ch_t *cc, const
   return ok;
 }
 
+/* every lane move cut its acquisition after the estimate's send and before its load, so the last symbol on the
+   old lane lies between them */
+static int car_check_move(int ch, const chan_t *c, const car_ch_t *cc, const int *seg_start, int nseg,
+                          const mcd_acq_t *acq) {
+  char msg[256];
+  int ok = 1, moves = 0;
+  for (int g = 0; g + 1 < nseg; g++) {
+    int epoch = (int)(c->beat_user[seg_start[g + 1]] & 15), move = 0;
+    for (int e = 0; e < c->num_events; e++)
+      move |= c->ev[e].epoch == epoch && c->ev[e].commit_kind == MCD_M_COMMIT_MOVE;
+    if (!move) continue;
+    moves++;
+    int last = seg_start[g + 1] - seg_start[g] - 1;
+    printf("channel %d acquisition %d: last symbol on the old lane %d, estimate sent at symbol %d and loaded at %d\n",
+           ch, g, last, cc->move_window, cc->move_window + CAR_EST_LOAD);
+    if (last < cc->move_window || last >= cc->move_window + CAR_EST_LOAD) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: the lane move cut it at symbol %d, outside %d to %d", ch,
+               g, last, cc->move_window, cc->move_window + CAR_EST_LOAD - 1);
+      ok = car_fail(msg);
+    }
+  }
+  printf("channel %d: %d lane moves, model: %d estimates dropped, %d discarded\n", ch, moves, acq->est_dropped,
+         acq->est_discarded);
+  if (moves == 0) ok = car_fail("no lane move between the estimate's send and its load");
+  if (acq->est_discarded < moves) {
+    snprintf(msg, sizeof(msg), "channel %d: %d estimates discarded in the model for %d lane moves", ch,
+             acq->est_discarded, moves);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
 static int car_check_channel(int ch) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -1457,6 +1530,8 @@ static int car_check_channel(int ch) {
   unsigned char *carlock = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
   int next_ev = 0, made = 0;
   for (int64_t n = 0; n < s->n; n++) {
+    for (int e = next_ev; e < c->num_events; e++)
+      if (c->ev[e].gate_idx == n) mcd_chain_gate(m, 1);
     while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
       event_t *e = &c->ev[next_ev++];
       mcd_chain_gate(m, 0);
@@ -1632,6 +1707,7 @@ static int car_check_channel(int ch) {
   }
   car.slips_seen += slips;
   if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
+  if (cc->move_window) ok &= car_check_move(ch, c, cc, seg_start, nseg, &acq);
   if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
     snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
     set_fail(msg);
