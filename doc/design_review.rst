@@ -106,11 +106,12 @@ TEST=<name>``.
      - ctl_restart (a commit merged into a drop restart and a token
        swallowed by the gate, each ending with the committed epoch in
        STATUS); drop_restart at the top level (bit-exact across a restart
-       without a commit) and drop_commit_merge (a flushing and a hitless
+       without a commit), drop_commit_merge (a flushing and a hitless
        commit accepted while the output FIFO is full and the channel gated,
        each merged into its restart, with the restart point in CMT_IDX, the
-       new epoch in STATUS and bit-exact output). The token swallowed by the
-       gate is covered by ctl_restart alone.
+       new epoch in STATUS and bit-exact output) and drop_commit_merge_off
+       (the same with a MODE.OFF commit, a listed failure). The token
+       swallowed by the gate is covered by ctl_restart alone.
    * - 10
      - The small build is about twice its first cell budget.
      - high

@@ -2513,41 +2513,49 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
-  if (!strcmp(name, "drop_commit_merge")) {
-    /* the channels of drop_restart with tready held low until both are gated, then a retune of channel 1 and a
-       hitless step of channel 2 in one COMMIT write, released 1,000 cycles later, 120,000 samples */
-    plan_t p[2] = {
+  if (!strcmp(name, "drop_commit_merge") || !strcmp(name, "drop_commit_merge_off")) {
+    /* tready held low until the channels are gated, then one COMMIT write: a retune of channel 1 and a hitless
+       step of channel 2 beside them in drop_commit_merge, MODE.OFF of channel 3 alone in drop_commit_merge_off;
+       tready released 1,000 cycles later */
+    plan_t all[3] = {
         {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
         {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+        {3, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0},
     };
+    int off = strstr(name, "_off") != NULL, n = off ? 1 : 2;
+    const plan_t *p = off ? &all[2] : all;
     tb.expect_restart = 1;
-    tb.merge_mask = 0x6;
+    tb.merge_mask = off ? 0x8 : 0x6;
     tb.merge_commit = 1;
-    bringup_ops(p, 2, 30000);
+    bringup_ops(p, n, 30000);
 
-    /* channel 2 fills its 16 entries in about 1,100 cycles at 64 samples per symbol */
-    for (int k = 0; k < 2; k++) op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
+    /* the 6.25 Msym/s channels fill their 16 entries in about 1,100 cycles */
+    for (int k = 0; k < n; k++) op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
     op(OP_HOLD_OUTPUT, 0, 1, 0);
     op(OP_RUN, 0, 2000, 0);
-    op(OP_WRITE, MCD_CH_FREQ(1), p[0].freq + plan_step(&p[0], 0.03), 0);
-    op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[0].mod, 25, 0, 0, 0), 0);
-    op(OP_WRITE, MCD_CH_FREQ(2), p[1].freq + plan_step(&p[1], 0.005), 0);
-    op(OP_WRITE, MCD_COMMIT, 0x6, 0);
+    if (off) {
+      write_mode(&p[0], 0, 1);
+    } else {
+      op(OP_WRITE, MCD_CH_FREQ(1), p[0].freq + plan_step(&p[0], 0.03), 0);
+      op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[0].mod, 25, 0, 0, 0), 0);
+      op(OP_WRITE, MCD_CH_FREQ(2), p[1].freq + plan_step(&p[1], 0.005), 0);
+    }
+    op(OP_WRITE, MCD_COMMIT, tb.merge_mask, 0);
     op(OP_WAIT, 0, 120, 0);
-    for (int k = 0; k < 2; k++)
+    for (int k = 0; k < n; k++)
       op(OP_CHECK, MCD_CH_STATUS(p[k].ch), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED,
          0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
     op(OP_RUN, 0, 1000, 0);
     op(OP_HOLD_OUTPUT, 0, 0, 0);
 
-    /* the restart point is recorded as the commit point once the restart item has left the demapper */
-    for (int k = 0; k < 2; k++) {
+    /* CMT_IDX holds the restart point once BUSY has cleared */
+    for (int k = 0; k < n; k++) {
       op(OP_POLL_BUSY, (uint32_t)p[k].ch, POLL_LIMIT, 0);
       op(OP_READ_CMT, (uint32_t)p[k].ch, 0, 0);
       op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
       op(OP_CHECK, MCD_CH_EVENT(p[k].ch), MCD_EVENT_DROP | MCD_EVENT_EPOCH, MCD_EVENT_DROP | MCD_EVENT_EPOCH);
     }
-    op(OP_RUN_TO, 0, 120000, 0);
+    op(OP_RUN_TO, 0, off ? 40000 : 120000, 0);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
@@ -2741,6 +2749,7 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
   if (move && expect >= 0) expect += LANE_MOVE_GATE;
   int merged = ((tb.merge_mask >> ch) & 1) && k == tb.merge_commit;
+  if (merged) printf("channel %d: CMT_IDX %lld, the point at t + 64 was %lld\n", ch, idx, (long long)expect);
   if (merged && idx <= expect) {
     snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected the restart point after sample %lld, because the "
              "commit was accepted while the channel was gated", ch, idx, (long long)expect);
@@ -2959,11 +2968,6 @@ static int check_restart(int si, int ch) {
       marks++;
     }
   }
-  if (marks != 1) {
-    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected one", ch, marks);
-    set_fail(msg);
-    return 0;
-  }
   const event_t *merged = NULL;
   for (int e = 0; e < c->num_events; e++)
     if (c->ev[e].idx == c->rst_idx) merged = &c->ev[e];
@@ -2973,8 +2977,17 @@ static int check_restart(int si, int ch) {
     set_fail(msg);
     return 0;
   }
+
+  /* a merged MODE.OFF commit ends the channel at the restart point with no restart item */
+  int off = merged && merged->commit_kind == MCD_M_COMMIT_OFF;
+  if (marks != !off) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected %d", ch, marks, !off);
+    set_fail(msg);
+    return 0;
+  }
+  if (off) mark = c->nbeats;
   int ok = 1;
-  for (int pass = 0; pass < 2 && ok; pass++) {
+  for (int pass = 0; pass < 2 - off && ok; pass++) {
     mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
     int next_ev = 0, k = pass ? mark : 0, started = !pass;
     int64_t produced = 0;
