@@ -110,8 +110,8 @@ TEST=<name>``.
        commit accepted while the output FIFO is full and the channel gated,
        each merged into its restart, with the restart point in CMT_IDX, the
        new epoch in STATUS and bit-exact output) and drop_commit_merge_off
-       (the same with a MODE.OFF commit, a listed failure). The token
-       swallowed by the gate is covered by ctl_restart alone.
+       (a MODE.OFF commit merged in the same way, a listed failure). The
+       token swallowed by the gate is covered by ctl_restart alone.
    * - 10
      - The small build is about twice its first cell budget.
      - high
