@@ -49,8 +49,9 @@ TEST=<name>``.
        coefficient set picked at commit from the samples per symbol.
      - chflt_aa_response, chflt_hb_response; band_edge_neighbour,
        band_edge_neighbour_wide (a listed failure) and band_edge_offset at the
-       top level, each at 2.5 and 5 samples per symbol. No band-edge test runs
-       at 4 samples per symbol.
+       top level, each at 2.5 and 5 samples per symbol, and band_edge_sps4 at
+       4 samples per symbol (the case of band_edge_offset, and 8PSK beside a
+       neighbour of equal power 1.6 Rs above)
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
@@ -105,7 +106,12 @@ TEST=<name>``.
      - ctl_restart (a commit merged into a drop restart and a token
        swallowed by the gate, each ending with the committed epoch in
        STATUS); drop_restart at the top level (bit-exact across a restart
-       without a commit). No top-level test merges a commit into a restart.
+       without a commit), drop_commit_merge (a flushing and a hitless
+       commit accepted while the output FIFO is full and the channel gated,
+       each merged into its restart, with the restart point in CMT_IDX, the
+       new epoch in STATUS and bit-exact output) and drop_commit_merge_off
+       (a MODE.OFF commit merged in the same way, a listed failure). The
+       token swallowed by the gate is covered by ctl_restart alone.
    * - 10
      - The small build is about twice its first cell budget.
      - high
@@ -199,8 +205,10 @@ lock rule) was reviewed in the same way and gave these rows.
      - Every update sent up the lane carries the restart count, and the
        receiver drops a mismatch. A flush discards a pending load.
      - mf_est_tag, mf_est_flush (a flushing commit and a restart between the
-       send and the load), car_tags, eq_fb_tag; commit_while_acquiring at the
-       top level. No test moves a lane between the send and the load.
+       send and the load), car_tags, eq_fb_tag; commit_while_acquiring and
+       lane_move_estimate at the top level (a move to lane 1 and one back to
+       lane 0, each gating the channel between the send and the load, with
+       LOCK within 4,000 symbols after the second)
    * - A2
      - Comparing the coarse estimate with the total frequency passes whatever
        8PSK candidate was picked, so a wrong candidate locks.

@@ -34,6 +34,7 @@
 #define OP_POLL_LOCK 22
 #define OP_COMMIT_STEP 23
 #define OP_POLL_CARLOCK 24
+#define OP_HOLD_OUTPUT 25
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -145,6 +146,8 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  uint32_t merge_mask;
+  int merge_commit;
   int latency_test;
   double latency_max;
   int mer_neighbour;
@@ -338,6 +341,7 @@ typedef struct {
   int phase_noise;
   int count_turns;
   int est_window;
+  int move_window;
   int lock_rule;
   int carlock_limit;
   int sync_check;
@@ -617,6 +621,19 @@ static int build_commit_acq(void) {
   stall_ops(chans, 1, 1500);
   car_run(stall + 4600 * sps);
   op(OP_CHECK_ADM, 0, 0, 0);
+  return 1;
+}
+
+/* channels 0 and 1 beside their neighbours at Es/N0 20 dB, MER read at the end */
+static int car_band_edge_run(const car_plan_t *p, int64_t samples) {
+  tb.mer_test = 1;
+  tb.mer_neighbour = 1;
+  tb.esn0 = 20.0;
+  car_bringup(p, 2);
+  op(OP_RUN_TO, 0, (uint32_t)samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  op(OP_READ_MER, 0, 0, 0);
+  op(OP_READ_MER, 1, 0, 0);
   return 1;
 }
 
@@ -986,15 +1003,71 @@ static int build_car_test(const char *name) {
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
       car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
     }
-    tb.mer_test = 1;
-    tb.mer_neighbour = 1;
-    tb.esn0 = 20.0;
-    car_bringup(p, 2);
-    op(OP_RUN_TO, 0, 8 * 1024 * 40 + 6000, 0);
-    op(OP_DRAIN, 0, 4000, 0);
-    op(OP_READ_MER, 0, 0, 0);
-    op(OP_READ_MER, 1, 0, 0);
-    return 1;
+    return car_band_edge_run(p, 8 * 1024 * 40 + 6000);
+  }
+  if (!strcmp(name, "band_edge_sps4")) {
+    /* 25 Msym/s at 4 samples per symbol: the case of band_edge_offset through R 4, and 8PSK through R 2 and one
+       halfband beside a neighbour of equal power 1.6 Rs above, which folds into band at the interpolator unless
+       the anti-alias filter stops it; 8 MER blocks */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, k ? MCD_M_MOD_8PSK : MCD_M_MOD_QPSK, k ? 60e6 : -100e6, k ? 0.02 : 0.10, 20.0);
+      p[k].rolloff = k ? 20 : 35;
+      p[k].cic_r = k ? 2 : 4;
+      p[k].hb = k;
+      p[k].sps = 4.0;
+      p[k].power_db = -16.0;
+      p[k].sync_en = 1;
+      car_signal(&p[k], NULL);
+      car.ch[k].hold_lock = 1;
+      double rs = car_symrate(&p[k]);
+      double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
+      if (k)
+        car_neighbour(fc + 1.6 * rs, rs, 0.20, -16.0, 103u);
+      else
+        car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u);
+    }
+    return car_band_edge_run(p, 8 * 1024 * 16 + 6000);
+  }
+  if (!strcmp(name, "lane_move_estimate")) {
+    /* QPSK at 40 Msym/s, 10 dB and +8% on channel 0, moved to lane 1 and back, each move gating it after the
+       estimate's send and before its load; QPSK at 40 Msym/s on lane 1 throughout */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, k ? -60e6 : 30e6, k ? 0.02 : 0.08, k ? 20.0 : 10.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].sps = k ? 2.5 : 5.0;
+      car_signal(&p[k], NULL);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    car.ch[1].hold_lock = 1;
+    car_ch_t *c = &car.ch[0];
+    c->move_window = car_est_symbol(&p[0]);
+    c->ser_windows = 1;
+
+    /* the enable and both moves write MODE and COMMIT right after their RUN_TO, so every commit point falls the
+       same few samples after its target. Targets spaced by the delivery of symbol k + 4 less half a symbol, plus
+       the 256-sample gate after a move, gate the channel just before that symbol. */
+    int64_t wait = car_symbol_time(&p[0], c->move_window + CAR_EST_MID) - CAR_SYM40 / 2;
+    int chans[1] = {1};
+    car_regs(&p[1], car_freq_word(p[1].freq_hz), p[1].rolloff);
+    op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[1].mod, p[1].rolloff, 1, 0, 0), 0);
+    car_commit(chans, 1);
+    car_regs(&p[0], car_freq_word(p[0].freq_hz), p[0].rolloff);
+    int64_t w = 2000;
+    for (int pass = 0; pass < 3; pass++) {
+      op(OP_RUN_TO, 0, (uint32_t)w, 0);
+      op(OP_WRITE, MCD_CH_MODE(0), MCD_MODE_VAL(p[0].mod, p[0].rolloff, pass & 1, 0, 0), 0);
+      op(OP_WRITE, MCD_COMMIT, 1, 0);
+      op(OP_WAIT, 0, pass ? 400 : 120, 0);
+      op(OP_READ_CMT, 0, 0, 0);
+      op(OP_POLL_BUSY, 0, POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, 0, 0, 0);
+      op(OP_CHECK_LOAD, 0, 0, 0);
+      op(OP_CHECK_LOAD, 1, 0, 0);
+      if (pass < 2) w += wait + (pass ? LANE_MOVE_GATE : 0);
+    }
+    return car_run(w + LANE_MOVE_GATE + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
   }
   car.active = 0;
   return 0;
@@ -1456,6 +1529,38 @@ static int car_check_estimate(int ch, const chan_t *c, const car_ch_t *cc, const
   return ok;
 }
 
+/* every lane move cut its acquisition after the estimate's send and before its load, so the last symbol on the
+   old lane lies between them */
+static int car_check_move(int ch, const chan_t *c, const car_ch_t *cc, const int *seg_start, int nseg,
+                          const mcd_acq_t *acq) {
+  char msg[256];
+  int ok = 1, moves = 0;
+  for (int g = 0; g + 1 < nseg; g++) {
+    int epoch = (int)(c->beat_user[seg_start[g + 1]] & 15), move = 0;
+    for (int e = 0; e < c->num_events; e++)
+      move |= c->ev[e].epoch == epoch && c->ev[e].commit_kind == MCD_M_COMMIT_MOVE;
+    if (!move) continue;
+    moves++;
+    int last = seg_start[g + 1] - seg_start[g] - 1;
+    printf("channel %d acquisition %d: last symbol on the old lane %d, estimate sent at symbol %d and loaded at %d\n",
+           ch, g, last, cc->move_window, cc->move_window + CAR_EST_LOAD);
+    if (last < cc->move_window || last >= cc->move_window + CAR_EST_LOAD) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: the lane move cut it at symbol %d, outside %d to %d", ch,
+               g, last, cc->move_window, cc->move_window + CAR_EST_LOAD - 1);
+      ok = car_fail(msg);
+    }
+  }
+  printf("channel %d: %d lane moves, model: %d estimates dropped, %d discarded\n", ch, moves, acq->est_dropped,
+         acq->est_discarded);
+  if (moves == 0) ok = car_fail("no lane move between the estimate's send and its load");
+  if (acq->est_discarded < moves) {
+    snprintf(msg, sizeof(msg), "channel %d: %d estimates discarded in the model for %d lane moves", ch,
+             acq->est_discarded, moves);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
 static int car_check_channel(int ch) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -1468,6 +1573,8 @@ static int car_check_channel(int ch) {
   unsigned char *carlock = (unsigned char *)calloc((size_t)c->nbeats + 1, 1);
   int next_ev = 0, made = 0;
   for (int64_t n = 0; n < s->n; n++) {
+    for (int e = next_ev; e < c->num_events; e++)
+      if (c->ev[e].gate_idx == n) mcd_chain_gate(m, 1);
     while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
       event_t *e = &c->ev[next_ev++];
       mcd_chain_gate(m, 0);
@@ -1643,6 +1750,7 @@ static int car_check_channel(int ch) {
   }
   car.slips_seen += slips;
   if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
+  if (cc->move_window) ok &= car_check_move(ch, c, cc, seg_start, nseg, &acq);
   if (cc->est_events && acq.est_dropped + acq.est_discarded < cc->est_events) {
     snprintf(msg, sizeof(msg), "channel %d: no estimate was dropped or discarded, the flush missed the window", ch);
     set_fail(msg);
@@ -2451,6 +2559,52 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
+  if (!strcmp(name, "drop_commit_merge") || !strcmp(name, "drop_commit_merge_off")) {
+    /* tready held low until the channels are gated, then one COMMIT write: a retune of channel 1 and a hitless
+       step of channel 2 beside them in drop_commit_merge, MODE.OFF of channel 3 alone in drop_commit_merge_off;
+       tready released 1,000 cycles later */
+    plan_t all[3] = {
+        {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 35, 0, 0, 0x30000000u, -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -16.0, 300.0},
+        {3, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0},
+    };
+    int off = strstr(name, "_off") != NULL, n = off ? 1 : 2;
+    const plan_t *p = off ? &all[2] : all;
+    tb.expect_restart = 1;
+    tb.merge_mask = off ? 0x8 : 0x6;
+    tb.merge_commit = 1;
+    bringup_ops(p, n, 30000);
+
+    /* the 6.25 Msym/s channels fill their 16 entries in about 1,100 cycles */
+    for (int k = 0; k < n; k++) op(OP_WRITE, MCD_CH_EVENT(p[k].ch), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    if (off) {
+      write_mode(&p[0], 0, 1);
+    } else {
+      op(OP_WRITE, MCD_CH_FREQ(1), p[0].freq + plan_step(&p[0], 0.03), 0);
+      op(OP_WRITE, MCD_CH_MODE(1), MCD_MODE_VAL(p[0].mod, 25, 0, 0, 0), 0);
+      op(OP_WRITE, MCD_CH_FREQ(2), p[1].freq + plan_step(&p[1], 0.005), 0);
+    }
+    op(OP_WRITE, MCD_COMMIT, tb.merge_mask, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < n; k++)
+      op(OP_CHECK, MCD_CH_STATUS(p[k].ch), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED,
+         0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+
+    /* CMT_IDX holds the restart point once BUSY has cleared */
+    for (int k = 0; k < n; k++) {
+      op(OP_POLL_BUSY, (uint32_t)p[k].ch, POLL_LIMIT, 0);
+      op(OP_READ_CMT, (uint32_t)p[k].ch, 0, 0);
+      op(OP_CHECK_ADM, (uint32_t)p[k].ch, 0, 0);
+      op(OP_CHECK, MCD_CH_EVENT(p[k].ch), MCD_EVENT_DROP | MCD_EVENT_EPOCH, MCD_EVENT_DROP | MCD_EVENT_EPOCH);
+    }
+    op(OP_RUN_TO, 0, off ? 40000 : 120000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
 }
 
@@ -2649,7 +2803,13 @@ void mcd_dpi_cmt_idx(int ch, long long idx) {
   /* a lane move records the first sample after its 256-sample gate */
   int move = c->kind_pending[k] == MCD_M_COMMIT_MOVE;
   if (move && expect >= 0) expect += LANE_MOVE_GATE;
-  if (expect != idx) {
+  int merged = ((tb.merge_mask >> ch) & 1) && k == tb.merge_commit;
+  if (merged) printf("channel %d: CMT_IDX %lld, the point at t + 64 was %lld\n", ch, idx, (long long)expect);
+  if (merged && idx <= expect) {
+    snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected the restart point after sample %lld, because the "
+             "commit was accepted while the channel was gated", ch, idx, (long long)expect);
+    set_fail(msg);
+  } else if (!merged && expect != idx) {
     snprintf(msg, sizeof(msg), "channel %d: CMT_IDX %lld, expected %lld (first sample from cycle max(t + 64, s + 12)%s)",
              ch, idx, (long long)expect, move ? ", then the 256-sample gate" : "");
     set_fail(msg);
@@ -3136,16 +3296,29 @@ static int check_restart(int si, int ch) {
       marks++;
     }
   }
-  if (marks != 1) {
-    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected one", ch, marks);
+  const event_t *merged = NULL;
+  for (int e = 0; e < c->num_events; e++)
+    if (c->ev[e].idx == c->rst_idx) merged = &c->ev[e];
+  if (((tb.merge_mask >> ch) & 1) && !merged) {
+    snprintf(msg, sizeof(msg), "channel %d: RST_IDX %lld is no commit point, the commit was not merged into the "
+             "restart", ch, (long long)c->rst_idx);
     set_fail(msg);
     return 0;
   }
+
+  /* a merged MODE.OFF commit ends the channel at the restart point with no restart item */
+  int off = merged && merged->commit_kind == MCD_M_COMMIT_OFF;
+  if (marks != !off) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected %d", ch, marks, !off);
+    set_fail(msg);
+    return 0;
+  }
+  if (off) mark = c->nbeats;
   int ok = 1;
   c->nemit = 0;
   c->mark = mark;
   c->split = INT_MAX;
-  for (int pass = 0; pass < 2 && ok; pass++) {
+  for (int pass = 0; pass < 2 - off && ok; pass++) {
     if (pass) {
       /* every symbol that left mcd_demap before the restart was delivered or counted in DROPS */
       int made = c->nemit;
@@ -3169,7 +3342,7 @@ static int check_restart(int si, int ch) {
         mcd_chain_gate(m, 0);
         mcd_chain_token(m, e->commit_kind != MCD_M_COMMIT_HITLESS, 0, 1, &e->cfg, e->epoch);
       }
-      if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, 0, NULL, c->epoch);
+      if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, merged != NULL, merged ? &merged->cfg : NULL, c->epoch);
       int32_t ci, cq;
       mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
       mcd_sym_t sym;
