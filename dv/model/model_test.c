@@ -368,6 +368,8 @@ typedef struct {
   int est_right;
   int est_wrong;
   int est_zero;
+  double est_error_sq;
+  double est_error_max;
 } lock_tally_t;
 
 #define SWEEP_POINTS 5
@@ -580,12 +582,16 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     /* a first estimate near zero was put there by the range clamp, not picked as a candidate */
     mcd_acq_t record;
     mcd_chain_acq(chain[p], &record);
-    if (fabs(record.first_freq - sign * sw->offset) < 1.0 / 16.0)
+    double error = fabs(record.first_freq - sign * sw->offset);
+    if (error < 1.0 / 16.0) {
       t->est_right++;
-    else if (fabs(record.first_freq) < 1.0 / 1024.0)
+      t->est_error_sq += error * error;
+      if (error > t->est_error_max) t->est_error_max = error;
+    } else if (fabs(record.first_freq) < 1.0 / 1024.0) {
       t->est_zero++;
-    else
+    } else {
       t->est_wrong++;
+    }
     int ok = locked && carlocked && !a->false_lock && !a->turning && !a->wrong_rotation && a->held;
     t->failed += !ok;
     if (!ok) {
@@ -656,6 +662,9 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double of
     printf("%s: first estimate on the carrier's candidate %d, on another candidate %d, returned to zero by the "
            "range %d; LOCK after symbol %d %d, never %d\n",
            sw.name, t.est_right, t.est_wrong, t.est_zero, sw.lock_limit, t.late, t.acquisitions - t.locked - t.late);
+    if (t.est_right)
+      printf("%s: error of the first estimates on the carrier's candidate %.3f%% of Rs rms, %.3f%% largest\n",
+             sw.name, 100.0 * sqrt(t.est_error_sq / t.est_right), 100.0 * t.est_error_max);
     return t.failed == 0;
   }
   return -1;
