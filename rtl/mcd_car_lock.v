@@ -260,7 +260,7 @@ module mcd_car_lock #(
   wire signed [CAR_AGREE_W-1:0] car_agree_max_s7 = car_8psk_s7 ? CAR_AGREE_8PSK : CAR_AGREE_BQ;
   wire car_agree_now_s7 = (car_agree_sum_s7 < car_agree_max_s7) &&
       (car_agree_sum_s7 > -car_agree_max_s7);
-  wire signed [CAR_AGREE_W-1:0] car_range_s7 = car_8psk_s7 ? CAR_RANGE_8PSK : CAR_RANGE_BQ;
+  wire signed [CAR_AGREE_W-1:0] car_range_s7 = CAR_RANGE;
   wire signed [CAR_AGREE_W-1:0] car_total_s7 = {car_copy_s7[CAR_COPY_W-1], car_copy_s7, 1'b0} +
       car_freq_hi_s7;
   wire car_in_range_s7 = (car_total_s7 <= car_range_s7) && (car_total_s7 >= -car_range_s7);
@@ -280,7 +280,6 @@ module mcd_car_lock #(
 
   reg car_vld_s8;
   reg [MCD_HDR_W-1:0] car_hdr_s8;
-  reg [MCD_MOD_W-1:0] car_mod_s8;
   reg [CAR_ORDER_W-1:0] car_m_s8;
   reg [CAR_GEAR_W-1:0] car_gear_s8;
   reg [2*CAR_CODE_W-1:0] car_codes_s8;
@@ -339,7 +338,6 @@ module mcd_car_lock #(
 
   always @(posedge clk) begin
     car_hdr_s8 <= car_hdr_s7;
-    car_mod_s8 <= car_mod_s7;
     car_m_s8 <= car_m_s7;
     car_gear_s8 <= car_gear_s7;
     car_codes_s8 <= car_codes_s7;
@@ -425,8 +423,6 @@ module mcd_car_lock #(
       .word_coarse(car_send_word_s8)
   );
 
-  wire car_8psk_s8 = (car_mod_s8 != MCD_MOD_BPSK) && (car_mod_s8 != MCD_MOD_QPSK);
-  wire [CAR_AGREE_W-1:0] car_range_s8 = car_8psk_s8 ? CAR_RANGE_8PSK : CAR_RANGE_BQ;
   wire signed [CAR_AGREE_W-1:0] car_send_total_s8 = {
     car_copy_s8[CAR_COPY_W-1], car_copy_s8, 1'b0
   } + {
@@ -435,7 +431,7 @@ module mcd_car_lock #(
   wire [CAR_AGREE_W-1:0] car_send_abs_s8 = car_send_total_s8[CAR_AGREE_W-1] ? -car_send_total_s8 :
       car_send_total_s8;
   wire car_send_s8 = !car_run_s8 && (car_rel_s8 == CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
-  wire car_clamp_s8 = car_send_s8 && (car_send_abs_s8 > car_range_s8);
+  wire car_clamp_s8 = car_send_s8 && (car_send_abs_s8 > CAR_RANGE);
   wire signed [CAR_COPY_W-1:0] car_copy_signed_s8 = car_copy_s8;
   // the shifted copy fits in the 22 bits of f
   /* verilator lint_off UNUSEDSIGNAL */

@@ -756,8 +756,7 @@ it when all of these hold:
 3. The total frequency lies inside the range: abs(2 copy' + F[47:16]) <= R_M,
    formed in 34 bits, with F as in rule 2 and copy' the coarse copy after the
    symbol's updates.
-   R_M is 15 x 2^25 (11.7% of Rs) for BPSK and QPSK and 3 x 2^27 (9.4% of Rs)
-   for 8PSK.
+   R_M is 15 x 2^25 (11.7% of Rs) for every modulation.
 
 These are conditions for setting the carrier lock, never for holding it. A
 channel in carrier lock stays in it through hitless steps, drift and a total
@@ -782,12 +781,37 @@ while A shows the residual, and rule 2 fails. An offset outside the range is
 estimated correctly (or on a wrong candidate, which rule 2 rejects), so rule 3
 fails. A loop that holds a turning or offset constellation fails rule 1.
 
-The pull-in range is plus or minus 10% of Rs for BPSK and QPSK and plus or
-minus 8% of Rs for 8PSK. For 8PSK the limit is the accuracy of A, which must
-lie within Rs/16 of the offset for the first step to pick the right
-candidate. Over 2048 symbols its standard deviation was about 1.5% of Rs at
-Es/N0 from 12 to 20 dB and roll-off 0.05 to 0.35 in the floating-point study,
-so a wrong pick takes a deviation of about 4 sigma.
+Pull-in range
+~~~~~~~~~~~~~
+
+The pull-in range is plus or minus 10% of Rs for every modulation. R_M is
+applied to the estimate at count E + 9 and to the total frequency in rule 3,
+and it must lie between two limits:
+
+* above 10% of Rs by more than the error of the estimate, so that a carrier
+  at the edge of the pull-in range keeps its estimate and passes rule 3,
+* below Rs/8 by more than that error, because the eighth-power estimate of
+  8PSK is unambiguous only up to Rs/8 and a carrier from there on must not set
+  the carrier lock.
+
+15 x 2^25 lies 1.7% of Rs above the pull-in range and 0.8% of Rs below Rs/8.
+On the fixed-point model the first 8PSK estimates at 12 dB from plus and minus
+10% of Rs were 0.040% of Rs off (rms) and at most 0.109%
+(lock_sweep_8psk_12db_10), so each margin is at least 7 times the largest
+error and about 20 times the rms error.
+
+An 8PSK carrier at Rs/8 or further out never sets the carrier lock. The loop
+can hold its constellation still only when the coarse word and F together
+leave a residual of k Rs/8, which maps the constellation onto itself:
+
+* For k = 0 the total frequency of rule 3 is the carrier offset itself, at
+  least 0.8% of Rs past R_M, and rule 3 fails. An estimate of such a carrier
+  on its own candidate lies past R_M at count E + 9 as well, and its word
+  returns to zero.
+* For k not 0, A follows the residual after the coarse word while F leaves
+  k Rs/8 of it, so F + A is k Rs/8 less the pull of A towards zero. That lies
+  outside V = Rs/16 as long as A reads within Rs/16 of the residual, which the
+  first step of the estimate needs as well, and rule 2 fails.
 
 Lock threshold
 ~~~~~~~~~~~~~~
@@ -822,6 +846,16 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
      - 8% of Rs
      - 4,700
      - lock_sweep_8psk_12db
+   * - 8PSK
+     - 12 dB
+     - 9.5% of Rs
+     - 4,700
+     - lock_sweep_8psk_12db_9p5
+   * - 8PSK
+     - 12 dB
+     - 10% of Rs
+     - 4,700
+     - lock_sweep_8psk_12db_10
 
 The lowest Es/N0 at which LOCK is set and held was searched on the
 double-precision model in steps of 0.5 dB (80 acquisitions per step, 8 seeds,
@@ -1848,7 +1882,7 @@ the derotated symbols with the sent points.
      - lock over the last 500 of 5000 symbols, at most 5 symbol errors and an
        RMS phase error under 20 degrees there
    * - car_pullin_8psk
-     - offsets of +8%, -8% and +5% of Rs at 20 dB
+     - offsets of +10% and -10% of Rs (within 0.1%) and +5% at 20 dB
      - lock over the last 500 of 7000 symbols, no wrong decision there
    * - car_lock_qpsk_6db
      - QPSK at 6 dB, offsets of +10% and -10% of Rs, LOOP at its reset value,

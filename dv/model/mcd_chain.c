@@ -930,7 +930,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   int est_end = m == 3 ? 2048 : 1536, block = m == 3 ? 2048 : 1024;
   int hitless = it->tok && !it->flush;
   int a = p->count, run = p->run;
-  double range = m == 3 ? 3.0 * ldexp(1.0, 27) : 15.0 * ldexp(1.0, 25);
+  double range = 15.0 * ldexp(1.0, 25);
 
   /* power sums of the on-time items and the events on the sums */
   if (!run && a >= est_end - 1024 && a <= est_end - 1) {

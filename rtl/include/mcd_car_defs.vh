@@ -91,8 +91,7 @@ localparam integer CAR_CHECK_OFFSET = 4;
 localparam integer CAR_AGREE_W = CAR_FREQ_W - CAR_FREQ_FRAC + 2;
 localparam [CAR_AGREE_W-1:0] CAR_AGREE_BQ = 34'h020000000;
 localparam [CAR_AGREE_W-1:0] CAR_AGREE_8PSK = 34'h010000000;
-localparam [CAR_AGREE_W-1:0] CAR_RANGE_BQ = 34'h01E000000;
-localparam [CAR_AGREE_W-1:0] CAR_RANGE_8PSK = 34'h018000000;
+localparam [CAR_AGREE_W-1:0] CAR_RANGE = 34'h01E000000;
 
 // slip detector on the octant of the short-window phasor
 localparam integer CAR_OCT_W = 3;

@@ -382,7 +382,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   uint32_t copy = c->copy;
   if (tok && !flush) copy += c->fstep;
   if (!run && rel == 17) copy += coarse_word(c->fine, m);
-  int64_t range = big ? (int64_t)3 << 27 : (int64_t)15 << 25;
+  int64_t range = (int64_t)15 << 25;
   if (!run && rel == 9) {
     int64_t st = 2 * ((int64_t)(int32_t)copy + (int64_t)(int32_t)coarse_word(fine, m));
     if (st < 0) st = -st;

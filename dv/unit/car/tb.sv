@@ -505,7 +505,7 @@ module tb;
       expect_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
-        if (mod == 2) freq = (c % 4 == 3) ? 0.05 : 0.08 * ((c % 2) ? -1.0 : 1.0);
+        if (mod == 2 && c % 4 == 3) freq = 0.05;
         else freq = 0.1 * ((c % 2) ? -1.0 : 1.0) - 0.0003 * (c / 2);
         gen_config(c, mod, mod == 2 ? 20.0 : 10.0, gen_rand(360), freq);
         ctl_mod[c*2+:2] = mod[1:0];
