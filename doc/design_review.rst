@@ -66,11 +66,14 @@ TEST=<name>``.
        +8% locks on a residual that maps the constellation onto itself.
      - high
      - The estimator runs on the 2-sps matched-filter stream. LOCK also needs
-       agreement with a modulation-independent estimate and the sync word.
+       agreement with a modulation-independent estimate and the sync word,
+       and a total frequency within 11.7% of Rs, below the Rs/8 at which the
+       8PSK estimate becomes ambiguous.
      - car_pullin_8psk (+8% and -8%), car_8psk_false_lock, car_8psk_low_snr;
-       lock_8psk (+7.8% and -7.8%) and no_false_lock_8psk at the top level.
-       The 8PSK pull-in range is 8% of Rs (mcd_car unit specification,
-       section "Lock detector"), so no test pulls in from 9.5%.
+       pullin_8psk_9p5 (+9.5% and -9.5%), lock_8psk (+7.8% and -7.8%) and
+       no_false_lock_8psk at the top level; lock_sweep_8psk_12db_9p5 and
+       lock_sweep_8psk_12db_10 on the model (+9.5% and +10% of Rs and their
+       negatives, 160 acquisitions each)
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.

@@ -35,18 +35,18 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
   stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
-  10% of Rs for BPSK and QPSK, and for 8PSK from 9.25% but not from 9.5%,
-  short of the required 10% and listed) loaded into the coarse derotator
-  ahead of the matched filter, decision-directed PLL that steps to its
-  tracking gain as its integrator settles, a carrier lock on the coherent
+  10% of Rs for every modulation, except 8PSK at 2.5 samples per symbol, which
+  locks late or not at all from 9.5% and is listed) loaded into the coarse
+  derotator ahead of the matched filter, decision-directed PLL that steps to
+  its tracking gain as its integrator settles, a carrier lock on the coherent
   average of the M-th power (set against a modulation-independent estimate,
-  dropped only when the carrier is lost or slips keep one sign), slips
-  counted with their sign on the turn of the constellation, and a 32-symbol
-  sync-word correlator with a programmable match threshold that resolves the
-  phase ambiguity. A rotation found after the first find turns the channel
-  only when the slip detector saw a turn or the next find confirms it, and a
-  missing word never restarts acquisition. STATUS reports the carrier lock
-  apart from LOCK.
+  dropped only when the carrier is lost or slips keep one sign), slips counted
+  with their sign on the turn of the constellation, and a 32-symbol sync-word
+  correlator with a programmable match threshold that resolves the phase
+  ambiguity. A rotation found after the first find turns the channel only when
+  the slip detector saw a turn or the next find confirms it, and a missing
+  word never restarts acquisition. STATUS reports the carrier lock apart from
+  LOCK.
 - Admission refuses a sync word and threshold whose overlap with itself at
   some shift reaches the threshold.
 - Shadow and committed register sets, commit tokens that switch every stage on
@@ -100,8 +100,9 @@ requirements' figures.
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 136 of 160 by 4,000, the others after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% | pull-in of 10% of Rs, LOCK by symbol 4,700 | 0 of 160 locked at either offset, every first estimate returned to zero by the 8PSK range of 9.4% of Rs (listed) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
-| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels, no LOCK in 6,996 symbols (listed) | `make test TEST=pullin_8psk_9p5` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
+| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,145 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 412 and 417 symbols later with one slip each | `make test TEST=sync_false_find` |
 | a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
