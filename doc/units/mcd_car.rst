@@ -809,9 +809,9 @@ leave a residual of k Rs/8, which maps the constellation onto itself:
   on its own candidate lies past R_M at count E + 9 as well, and its word
   returns to zero.
 * For k not 0, A follows the residual after the coarse word while F leaves
-  k Rs/8 of it, so F + A is k Rs/8 less the pull of A towards zero. That lies
-  outside V = Rs/16 as long as A reads within Rs/16 of the residual, which the
-  first step of the estimate needs as well, and rule 2 fails.
+  k Rs/8 of it, so F + A is k Rs/8 plus the error of A. That lies outside
+  V = Rs/16 as long as A reads within Rs/16 of the residual, which the first
+  step of the estimate needs as well, and rule 2 fails.
 
 Lock threshold
 ~~~~~~~~~~~~~~
