@@ -50,12 +50,13 @@ class Cores:
         self.order = itertools.count()
         self.cond = threading.Condition()
 
-    def take(self, want, priority):
-        """Wait for the turn and at least one free core, then take up to want."""
+    def take(self, want, priority, least=1):
+        """Wait for the turn and least free cores, then take up to want."""
+        least = min(least, self.count)
         with self.cond:
             ticket = (priority, next(self.order))
             heapq.heappush(self.waiting, ticket)
-            while self.waiting[0] != ticket or not self.free:
+            while self.waiting[0] != ticket or self.free < least:
                 self.cond.wait()
             heapq.heappop(self.waiting)
             held = min(want, self.free)
@@ -159,7 +160,9 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority, quick=Fals
         ]
     rc, wall, cpu = 0, 0.0, 0.0
     for want, cmd in steps:
-        held = cores.take(want, priority)
+        # A compile waits for its whole share, because one that starts on the
+        # single core left beside the unit builds keeps make -j1 to the end.
+        held = cores.take(want, priority, want)
         try:
             cmd = [str(held) if word == "JOBS" else word for word in cmd]
             rc, step_wall, step_cpu, expired = execute(cmd, log, BUILD_TIMEOUT, mode="a")
@@ -437,14 +440,15 @@ def main():
                                   (top(key[0]), rank), args.quick_build)
                  for rank, key in enumerate(need)}
 
-        def one(job):
+        def one(index, job):
             bench, name, b, seed = job
             rc, mdir, log, _, _ = built[build_key(bench, b)].result()
             if rc != 0:
                 result = (job, False, f"build failed, see {log}", log, 0.0, 0.0)
             else:
                 rel = bench.relative_to(ROOT).as_posix()
-                held = cores.take(1, (top(bench) + 1, -expected.get((f"{rel}/{name}", b), 0.0)))
+                expect = expected.get((f"{rel}/{name}", b), 0.0)
+                held = cores.take(1, (top(bench) + 1, -expect, index))
                 try:
                     result = (job, *run(bench, mdir, name, seed, args.timeout, args.coverage))
                 finally:
@@ -454,7 +458,7 @@ def main():
                 print(line_of(result, known), flush=True)
             return result
 
-        list(pool.map(one, jobs))
+        list(pool.map(one, range(len(jobs)), jobs))
         builds = {key: fut.result() for key, fut in built.items()}
 
     passed = failed = known_failed = 0
