@@ -17,10 +17,13 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = {"small": (8, 1), "large": (32, 2)}
 MODEL = ROOT / "dv" / "model"
 TOP = ROOT / "dv" / "top"
+# Every split file loads the precompiled header, which is over 100 MB at the
+# top level, so the several hundred files of the large build are compiled in
+# 24 groups. Verilator leaves the smaller builds ungrouped.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb", "-O2",
-    "--output-split", "4000", "--output-split-cfuncs", "1000",
+    "--output-split", "4000", "--output-split-cfuncs", "1000", "--output-groups", "24",
     "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
