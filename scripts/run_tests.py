@@ -27,6 +27,11 @@ VERILATOR_FLAGS = [
     "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
+# Constant functions called from generate blocks fold only when their loops
+# unroll, and packed_index of mcd_ctl_regs loops up to 224 times. Left as
+# loops they ran on every evaluation and took most of the run time of every
+# top-level test.
+TOP_FLAGS = ["--unroll-count", "256"]
 # The top-level tests run for minutes, and -O2 runs them a third faster
 # than -O1 for a tenth more compile time. The unit tests run for seconds,
 # and -O2 doubles the compile time of the ctl bench, so units stay at -O1.
@@ -155,7 +160,8 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority, quick=Fals
         channels, lanes = BUILDS[build_name]
         opt = CXX_OPT_TOP if bench == TOP else CXX_OPT_QUICK if quick else CXX_OPT
         steps = [
-            (1, ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+            (1, ["verilator", *VERILATOR_FLAGS, *(TOP_FLAGS if bench == TOP else []),
+                 *(COVERAGE_FLAGS if coverage else []),
                  "--Mdir", str(mdir), f"-DMCD_NUM_CHANNELS={channels}",
                  f"-DMCD_NUM_LANES={lanes}", "-f", str(bench / "files.f")]),
             (jobs, ["make", "-C", str(mdir), "-f", "Vtb.mk", "-j", "JOBS",
