@@ -18,13 +18,21 @@ ROOT = pathlib.Path(__file__).resolve().parent.parent
 BUILDS = {"small": (8, 1), "large": (32, 2)}
 MODEL = ROOT / "dv" / "model"
 TOP = ROOT / "dv" / "top"
+# Every split file loads the precompiled header, which is over 100 MB at the
+# top level, so the several hundred files of the large build are compiled in
+# 24 groups. Verilator leaves the smaller builds ungrouped.
 VERILATOR_FLAGS = [
     "--cc", "--exe", "--main", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
     "--x-assign", "unique", "--x-initial", "unique", "--top-module", "tb", "-O2",
-    "--output-split", "4000", "--output-split-cfuncs", "1000",
+    "--output-split", "4000", "--output-split-cfuncs", "1000", "--output-groups", "24",
     "-CFLAGS", "-std=gnu11 -Wno-unused-result",
     "-I" + str(ROOT / "rtl" / "include"), "-I" + str(ROOT / "sw"),
 ]
+# Constant functions called from generate blocks fold only when their loops
+# unroll, and packed_index of mcd_ctl_regs loops up to 224 times. Left as
+# loops they ran on every evaluation and took most of the run time of every
+# top-level test.
+TOP_FLAGS = ["--unroll-count", "256"]
 # The top-level tests run for minutes, and -O2 runs them a third faster
 # than -O1 for a tenth more compile time. The unit tests run for seconds,
 # and -O2 doubles the compile time of the ctl bench, so units stay at -O1.
@@ -51,12 +59,13 @@ class Cores:
         self.order = itertools.count()
         self.cond = threading.Condition()
 
-    def take(self, want, priority):
-        """Wait for the turn and at least one free core, then take up to want."""
+    def take(self, want, priority, least=1):
+        """Wait for the turn and least free cores, then take up to want."""
+        least = min(least, self.count)
         with self.cond:
             ticket = (priority, next(self.order))
             heapq.heappush(self.waiting, ticket)
-            while self.waiting[0] != ticket or not self.free:
+            while self.waiting[0] != ticket or self.free < least:
                 self.cond.wait()
             heapq.heappop(self.waiting)
             held = min(want, self.free)
@@ -152,7 +161,8 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority, quick=Fals
         channels, lanes = BUILDS[build_name]
         opt = CXX_OPT_TOP if bench == TOP else CXX_OPT_QUICK if quick else CXX_OPT
         steps = [
-            (1, ["verilator", *VERILATOR_FLAGS, *(COVERAGE_FLAGS if coverage else []),
+            (1, ["verilator", *VERILATOR_FLAGS, *(TOP_FLAGS if bench == TOP else []),
+                 *(COVERAGE_FLAGS if coverage else []),
                  "--Mdir", str(mdir), f"-DMCD_NUM_CHANNELS={channels}",
                  f"-DMCD_NUM_LANES={lanes}", "-f", str(bench / "files.f")]),
             (jobs, ["make", "-C", str(mdir), "-f", "Vtb.mk", "-j", "JOBS",
@@ -160,7 +170,9 @@ def build(bench, build_name, outdir, coverage, cores, jobs, priority, quick=Fals
         ]
     rc, wall, cpu = 0, 0.0, 0.0
     for want, cmd in steps:
-        held = cores.take(want, priority)
+        # A compile waits for its whole share, because one that starts on the
+        # single core left beside the unit builds keeps make -j1 to the end.
+        held = cores.take(want, priority, want)
         try:
             cmd = [str(held) if word == "JOBS" else word for word in cmd]
             rc, step_wall, step_cpu, expired = execute(cmd, log, BUILD_TIMEOUT, mode="a")
@@ -452,14 +464,15 @@ def main():
                                   (top(key[0]), rank), args.quick_build)
                  for rank, key in enumerate(need)}
 
-        def one(job):
+        def one(index, job):
             bench, name, b, seed = job
             rc, mdir, log, _, _ = built[build_key(bench, b)].result()
             if rc != 0:
                 result = (job, False, f"build failed, see {log}", log, 0.0, 0.0)
             else:
                 rel = bench.relative_to(ROOT).as_posix()
-                held = cores.take(1, (top(bench) + 1, -expected.get((f"{rel}/{name}", b), 0.0)))
+                expect = expected.get((f"{rel}/{name}", b), 0.0)
+                held = cores.take(1, (top(bench) + 1, -expect, index))
                 try:
                     result = (job, *run(bench, mdir, name, seed, args.timeout, args.coverage))
                 finally:
@@ -469,7 +482,7 @@ def main():
                 print(line_of(result, known), flush=True)
             return result
 
-        list(pool.map(one, jobs))
+        list(pool.map(one, range(len(jobs)), jobs))
         builds = {key: fut.result() for key, fut in built.items()}
 
     passed = failed = known_failed = 0

@@ -75,11 +75,11 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make gate-reset` | the netlist of `make synth BUILD=small` started from X in Icarus, through reset and an ID read |
 | `make lock-sweep` | the QPSK lock sweep of the fixed-point model over seeds 1 to 160 (1,600 acquisitions) |
 
-The test command is `make test`. CI (`.ci/run`) runs `make lint`, `make
-elab`, `make formal` and the mutants side by side, then the test command as
-`make test COVERAGE=1` (the same as `make coverage`), which builds every bench
-with coverage, runs every test, fails as `make test` does and then checks
-coverage, and it prints the time of each step. The flow needs
+The test command is `make test`. CI (`.ci/run`) starts `make lint`, `make
+elab`, `make formal`, the mutants (at low priority) and the test command as
+`make test COVERAGE=1` (the same as `make coverage`) at once. The last builds
+every bench with coverage, runs every test, fails as `make test` does and then
+checks coverage. CI prints the time of each step. The flow needs
 Verilator 5.052, slang, Yosys with `read_slang` and SymbiYosys on PATH, and
 OpenROAD-flow-scripts in `FLOW_HOME` for synthesis and layout.
 
