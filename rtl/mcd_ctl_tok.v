@@ -234,6 +234,9 @@ module mcd_ctl_tok #(
             sts_epoch_q <= cmt_epoch_q;
             epoch_evt_q <= 1'b1;
             cmt_idx_q <= in_idx;
+            if (wait_off) begin
+              rst_idx_q <= in_idx;
+            end
           end else if (to_move) begin
             st_q  <= MCD_CTL_ST_MOVE;
             cnt_q <= {{(MCD_CTL_CNT_W - 1) {1'b0}}, 1'b1};

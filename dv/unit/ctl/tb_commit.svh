@@ -710,7 +710,50 @@
     check(v == first_idx_from(t + 64), "CMT_IDX of MODE.OFF");
     expect_rd(R_LANE0_LOAD, 0, "load after MODE.OFF");
     cmt_en[ch] = 0;
+    epoch_model[ch]++;
     load_model[0] = 0;
+
+    // MODE.OFF merged into the restart of a drop
+    s.off = 0;
+    commit_one(ch, s, e, t);
+    complete(ch, e);
+    out_half[ch] = 0;
+    pulse_drop(ch, 0);
+    s.off = 1;
+    write_set(ch, s);
+    stb_log.delete();
+    apb_write(R_COMMIT, 1 << ch, 4'hF, t, v[0]);
+    epoch_model[ch]++;
+    idle(150);
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[11] && v[7] && v[6], "STATUS of a MODE.OFF commit waiting in a drop");
+    @(posedge clk);
+    #0.1;
+    out_half[ch] = 1;
+    d = cyc;
+    idle(120);
+    check(stb_log.size() == 0, "token for a merged MODE.OFF");
+    check(ctl_gate[ch], "gate after a merged MODE.OFF");
+    rd(ch_addr(ch, C_STATUS), v);
+    check(v[11] == 0 && v[7] == 0 && v[6] == 0 && v[3:0] == epoch_model[ch],
+          $sformatf("STATUS %08h after a merged MODE.OFF", v));
+    rd(ch_addr(ch, C_RST_LO), v);
+    check(v == first_idx_from(d + 64), $sformatf("RST_IDX %0d of a merged MODE.OFF, expected %0d",
+                                                 v, first_idx_from(d + 64)));
+    expect_rd(ch_addr(ch, C_RST_HI), 0, "RST_IDX_HI of a merged MODE.OFF");
+    rd(ch_addr(ch, C_CMT_LO), v);
+    check(v == first_idx_from(d + 64), "CMT_IDX of a merged MODE.OFF");
+    expect_rd(R_LANE0_LOAD, 0, "load after a merged MODE.OFF");
+    cmt_en[ch] = 0;
+    load_model[0] = 0;
+
+    // the next enable ends the drop as a restart
+    s.off = 0;
+    commit_one(ch, s, e, t);
+    check(e.restart && e.flush, "restart flags of the enable after a merged MODE.OFF");
+    rd(ch_addr(ch, C_RST_LO), v);
+    check(v == e.idx[31:0], "RST_IDX of the enable after a merged MODE.OFF");
+    complete(ch, e);
 
     // lane move
     if (L > 1) begin
