@@ -659,14 +659,16 @@ from the cycle after the event that completes the commit:
      - the token item leaving mcd_demap, together with STATUS.EPOCH
    * - hitless
      - the H-th item of the channel leaving mcd_demap after the token item, with
-       H = floor(G / 2) + 2, by which time mcd_mf has added the step
+       H = floor(G / 2) + 2, by which time mcd_mf has added the step, or
+       a restart point of the channel that comes first (cycle a + 4 as for
+       MODE.OFF)
    * - lane move
      - the token placed after the 256 gated samples leaving the demapper of the
        new lane
    * - MODE.OFF
      - the commit point, so BUSY reads 0 from cycle a + 4, where a is the cycle
        in which the commit-point sample was accepted
-   * - merged into an overflow restart
+   * - merged into a restart
      - the restart item, which carries the committed epoch, leaving mcd_demap,
        or the restart point (cycle a + 4 as above) for a merged MODE.OFF
 
@@ -697,13 +699,44 @@ Overflow and restart
      - none in the datapath
      - OVR_COUNT
 
-A restart is a flush at a restart point, the first sample accepted at least 64
-cycles after the restart decision, recorded in RST_IDX. It resets the tuner and
-every context of the channel, restarts acquisition and keeps the epoch. The first
-symbol after it carries the restart mark in TUSER. A commit accepted while the
-channel is gated, or whose token was swallowed by the gate, is merged into the
-restart, which then carries the committed set and the new epoch and is also
-recorded in CMT_IDX. Other channels are never affected.
+A restart is a flush at a restart point. For a restart decision in cycle d the
+restart point is the first sample accepted in cycle d + 64 or later, here called
+x. The restart resets the tuner and every context of the channel, restarts
+acquisition and keeps the epoch. The first symbol after it carries the restart
+mark in TUSER. Every restart point is recorded in RST_IDX. Other channels are
+never affected.
+
+An accepted commit of the channel (request k, written in cycle t) is merged into
+the restart when both of these hold, where a is the cycle in which x is
+accepted:
+
+1. s_k + 12 is not later than a;
+2. the commit's token item has not left mcd_demap before cycle a + 3, because
+   the token has not been placed yet (its commit point fell while the channel
+   was gated) or because the item is still in the lanes or was lost behind the
+   gate.
+
+The restart point of a merged commit is x, or the commit's own commit point when
+that is later. The restart then carries the committed set and the new epoch,
+always flushes, and is recorded in both CMT_IDX and RST_IDX. A merged commit
+that sets MODE.OFF switches the channel off at the restart point with no token,
+as at the commit point of any MODE.OFF commit, and RST_IDX still records that
+point. A merged lane move gates the channel for 256 samples from the restart
+point and restarts it on the new lane at the next sample, which CMT_IDX and
+RST_IDX both record.
+
+A commit that is not merged is placed at its own commit point. This is the case
+for a commit whose token item left mcd_demap before cycle a + 3, even when its
+symbols were dropped, and for one whose request starts after a - 12, which is
+placed after the restart. A commit made while the channel's output FIFO is full,
+but before the channel has dropped a symbol, is therefore placed at its commit
+point (t + 64 for a request alone) and CMT_IDX shows that point, unless a
+restart follows before its token item leaves mcd_demap.
+
+A channel switched off by a merged commit has had no restart symbol, so the
+output keeps dropping its symbols. The next commit that enables it ends the
+drop. Its first symbol carries the restart mark in TUSER, and its commit point
+is recorded in both CMT_IDX and RST_IDX.
 
 Interrupts
 ----------
@@ -746,8 +779,13 @@ Requests that meet
      - changes the shadow only, the token carries the set latched at acceptance
    * - IC_DC or IC_IQ write after an IC_COMMIT write, before the set is active
      - part of the next IC_COMMIT only, the pending set was latched in cycle t
-   * - commit while the channel's output FIFO is full or it is gated
-     - accepted if admitted, merged into the restart
+   * - commit while the channel is gated for a drop or an overflow
+     - accepted if admitted, merged into the restart or placed after it as
+       `Overflow and restart`_ gives
+   * - commit while the channel's output FIFO is full, before it drops a symbol
+     - accepted if admitted and placed at its commit point, merged into a later
+       restart only when its token item has not left mcd_demap at the restart
+       point
    * - W1C write in the cycle an event sets the same bit
      - the bit stays set
    * - write to a read-only or RC register

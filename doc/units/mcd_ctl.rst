@@ -381,8 +381,8 @@ P >= 10 x 2^16). The coarse step is
    S = sgn(dFREQ) x floor((abs(dFREQ) x P + 2^16) / 2^17)
 
 which fits 26 bits signed for a hitless step and is sign-extended to 32. A
-commit of a channel that is gated for a drop or an overflow always flushes,
-because it is merged into the restart.
+commit merged into a restart flushes whatever its classification (see
+`Overflow and restart`_).
 
 The delay to mcd_mf is computed for every accepted commit:
 
@@ -475,7 +475,8 @@ completes:
   hitless commit. mcd_mf adds the step G items after the token, and a symbol
   leaving mcd_demap is made from lane items at least 2 per symbol later than the
   token item, so by the H-th symbol the step is in the coarse word and a second
-  step cannot overtake it.
+  step cannot overtake it. A restart strobe of the channel before the H-th item
+  ends the count and completes the commit.
 
 A refused request is busy until its decision in cycle s + 4. An accepted one
 stays in flight in mcd_ctl_adm until its classification reaches the token
@@ -521,15 +522,30 @@ channel's symbols until the restart item.
 
 The restart point is the ``in_vld`` of the first sample accepted at least 64
 cycles after the restart decision, which is the first ``in_vld`` from cycle
-d + 67 for a decision in cycle d. A commit that is accepted but not yet placed
-then, or whose token has not yet completed, is merged: the strobe carries
-``ctl_tok_restart``, ``ctl_tok_flush`` and the committed epoch, the point is
-also recorded in CMT_IDX, and the strobe of a merged commit also waits for
-its own commit point. Without a merged commit the strobe carries ``ctl_tok_restart`` and
-``ctl_tok_flush`` with the current epoch, which the tuner does not count as a
-token. A merged commit that sets MODE.OFF ends in OFF at that point with no
-strobe, and a merged lane move passes through MOVE first. The restart point is
-recorded in RST_IDX.
+d + 67 for a decision in cycle d. Whether a commit is merged is decided in the
+cycle of that ``in_vld``. A commit is merged when it is classified and its
+token not yet placed, or when its token is placed but the token item has not
+left mcd_demap in an earlier cycle. A classified commit reaches the token
+control in cycle s + 14 and counts from s + 15, which gives the s_k + 12 rule
+of the interface specification (Overflow and restart). A commit classified
+later is placed at its own commit point after the restart, and a commit whose
+token item has already left mcd_demap keeps its commit point.
+
+The strobe of a merged commit that is not yet placed waits for its own commit
+point as well, so the restart point is the later of the two. A merged strobe
+carries ``ctl_tok_restart``, ``ctl_tok_flush`` and the committed epoch, and the
+point is recorded in CMT_IDX. Without a merged commit the strobe carries
+``ctl_tok_restart`` and ``ctl_tok_flush`` with the current epoch, which the
+tuner does not count as a token. A merged commit that sets MODE.OFF ends in OFF
+at the restart point with no strobe, and a merged lane move passes through MOVE
+first and places its restart strobe on the sample after the 256 gated ones.
+RST_IDX records every restart strobe and the OFF point of a merged MODE.OFF, so
+CMT_IDX and RST_IDX of a merged commit read the same sample.
+
+A merged MODE.OFF leaves mcd_out dropping the channel, because no restart item
+follows. The strobe of the next enabling commit therefore carries
+``ctl_tok_restart`` and ends the drop, and its commit point is recorded in
+RST_IDX as well as CMT_IDX.
 
 A merged token can reach the lanes twice when the original token was still
 inside them. The tuner raises tok only when ``ctl_tok_epoch`` differs from its
