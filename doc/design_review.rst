@@ -113,7 +113,8 @@ TEST=<name>``.
        commit accepted while the output FIFO is full and the channel gated,
        each merged into its restart, with the restart point in CMT_IDX, the
        new epoch in STATUS and bit-exact output) and drop_commit_merge_off
-       (a MODE.OFF commit merged in the same way, a listed failure). The
+       (a MODE.OFF commit merged in the same way, with the restart point in
+       RST_IDX). The
        token swallowed by the gate is covered by ctl_restart alone.
    * - 10
      - The small build is about twice its first cell budget.

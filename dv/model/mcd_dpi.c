@@ -3052,7 +3052,11 @@ static int64_t accepted_cycle(const session_t *s, int64_t idx) {
 static int completion_symbol(const chan_t *c, const event_t *e) {
   for (int j = 0; j < c->nemit; j++) {
     if (c->emit[j] < e->idx || c->emit_epoch[j] != e->epoch) continue;
-    if (e->commit_kind == MCD_M_COMMIT_HITLESS) j += mcd_chain_gdelay(&e->cfg) / 2 + 2;
+    if (e->commit_kind == MCD_M_COMMIT_HITLESS) {
+      /* a restart item before the H-th symbol, or the one a merged commit rides on, ends it there */
+      int h = j + mcd_chain_gdelay(&e->cfg) / 2 + 2;
+      j = c->split >= j && c->split < h ? c->split : h;
+    }
     return j < c->nemit ? j : INT_MAX;
   }
   return INT_MAX;
