@@ -398,7 +398,7 @@ copies the shadow set into the committed set that the datapath will use.
    * - 0x0C
      - LOOP
      - RW
-     - 0x00408684
+     - 0x00408784
      - [3:0] carrier acquisition, [7:4] carrier tracking, [11:8] timing acquisition, [15:12] timing tracking, [23:16] gear-shift tolerance in 1/256 of the next code's hold-in range
    * - 0x10
      - SYNC
@@ -491,7 +491,7 @@ macros. Its value macros fill every field, so the bring-up of the requirements
    * - CH5_MODE
      - 0x1E031402 (8PSK, 20 percent, lane 1, sync word on, T = 30)
    * - CH5_LOOP
-     - 0x00408684 (the reset value)
+     - 0x00408784 (the reset value)
    * - COMMIT
      - 0x00000020
 

@@ -124,7 +124,7 @@
 /* reset values */
 #define MCD_RST_DECIM 0x40000108u
 #define MCD_RST_MODE  0x1E001401u
-#define MCD_RST_LOOP  0x00408684u
+#define MCD_RST_LOOP  0x00408784u
 #define MCD_RST_SYNC  0x1ACFFC1Du
 #define MCD_RST_EQ    0x000000AAu
 #define MCD_RST_AGC   0x00062000u

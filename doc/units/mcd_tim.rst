@@ -303,10 +303,19 @@ Loop codes and gear shift
 
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
-falls as the samples per symbol rise, because the step is in input samples. At
-the reset value (TIM_ACQ = 6, TIM_TRK = 8) the loop locked within 1000 symbols
-at roll-off 0.25 and 0.35 and within 1500 at roll-off 0.05, and follows +-500
-ppm (see Verification).
+falls as the samples per symbol rise, because the step is in input samples.
+
+The damping of the loop does not depend on the code. It grows with the square
+root of the detector gain, which falls with the roll-off while the pattern
+noise of the detector rises. At roll-off 0.05 the loop is therefore
+underdamped, and in noise its integrator swings by hundreds to thousands of ppm
+over thousands of symbols, which spreads the lag angles of the mcd_car
+frequency estimator. The reset acquisition code is 7 for this reason. Code 6
+acquires no faster from +-500 ppm, and at roll-off 0.05 and Es/N0 of 6 dB it
+misses the QPSK lock time of 4,000 symbols in about one acquisition in ten
+(``lock_sweep_qpsk_6db_ro05``). Firmware that sets LOOP for a roll-off of 0.20
+or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
+follows +-500 ppm at every roll-off (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
 flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
@@ -501,7 +510,7 @@ strobe mid and not hosted, next strobe on-time and hosted, next strobe on-time
 and not hosted, step owed, and step landing at the token item.
 
 Measured by ``make test BUILD=small TEST=<test> SEED=1`` at the reset loop
-codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
+codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
 
 .. list-table::
    :header-rows: 1
@@ -514,57 +523,57 @@ codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
      - Residual peak (symbols)
    * - 64/31
      - +500, -500
-     - 750, 750
+     - 500, 500
      - -0.0002, 0.0002
      - 0.0124, 0.0132
-     - 0.043, 0.047
+     - 0.042, 0.047
    * - 2.1
      - +500, -500
-     - 1000, 750
-     - 0.0000, 0.0006
+     - 500, 500
+     - -0.0001, 0.0005
      - 0.0121, 0.0127
      - 0.044, 0.045
    * - 2.5
      - +500, -500
-     - 750, 750
-     - 0.0000, 0.0002
+     - 500, 500
+     - -0.0001, 0.0002
      - 0.0097, 0.0104
-     - 0.038, 0.036
+     - 0.039, 0.036
    * - 4
      - +500, -500
      - 500, 500
-     - -0.0002, 0.0003
+     - -0.0002, 0.0002
      - 0.0061, 0.0068
      - 0.025, 0.026
    * - 5
      - +500, -500
      - 500, 500
-     - -0.0003, -0.0002
+     - -0.0003, -0.0003
      - 0.0049, 0.0051
      - 0.021, 0.021
    * - 4, 26 dB apart
      - +500
      - 500, 500
-     - -0.0003, -0.0002
+     - -0.0004, -0.0003
      - 0.0062, 0.0062
      - 0.023, 0.023
    * - 2.1, roll-off 0.05
      - +500
-     - 1500
+     - 750
      - 0.0008
      - 0.0190
      - 0.076
    * - 2.1, roll-off 0.35
      - -500
-     - 750
+     - 500
      - -0.0002
      - 0.0104
      - 0.040
    * - 5, roll-off 0.05
      - -500
-     - 1500
-     - 0.0012
-     - 0.0091
+     - 1000
+     - 0.0001
+     - 0.0085
      - 0.031
    * - 5, roll-off 0.35
      - +500
@@ -574,7 +583,7 @@ codes (TIM_ACQ = 6, TIM_TRK = 8), roll-off 0.25 unless stated:
      - 0.015
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
-than at 0.35 and its pattern noise higher, so it locks last, at the limit of
-1500 symbols with seed 1. Of seeds 2 to 8 of the same test, seeds 5 and 6
-miss the lock time at 2.1 samples per symbol (lock by symbol 2750 after one
-slip, and by symbol 1750), and the others pass.
+than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 8
+of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
+2.1 samples per symbol by symbol 750 to 1250 and the one at 5 samples per
+symbol by symbol 750 to 1000.

@@ -8,7 +8,7 @@ void mcd_regs_reset(mcd_regs_t *regs) {
   regs->freq = 0;
   regs->decim = 0x40000108u;
   regs->mode = 0x1E001401u;
-  regs->loop = 0x00408684u;
+  regs->loop = 0x00408784u;
   regs->sync = 0x1ACFFC1Du;
   regs->eq = 0x000000AAu;
   regs->agc = 0x00062000u;

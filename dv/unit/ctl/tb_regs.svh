@@ -4,7 +4,7 @@
     case (off)
       C_DECIM: return 32'h4000_0108;
       C_MODE: return 32'h1E00_1401;
-      C_LOOP: return 32'h0040_8684;
+      C_LOOP: return 32'h0040_8784;
       C_SYNC: return 32'h1ACF_FC1D;
       C_EQ: return 32'h0000_00AA;
       C_AGC: return 32'h0006_2000;

@@ -34,8 +34,11 @@ module tb;
   import "DPI-C" function real tim_model_tau(input int ch);
   import "DPI-C" function real tim_model_step(input int ch);
 
+  `include "mcd_regs.vh"
+
   localparam int N = `MCD_NUM_CHANNELS;
   localparam int LAT = 6;
+  localparam int RST_TIM_CODES = MCD_RST_LOOP & 32'h0000_FF00;
   localparam int RING = 16;
   localparam int HOLD_CYCLES = 8;
   localparam int HOLD_MAX_W = 8;
@@ -230,17 +233,17 @@ module tb;
         real sps;
         sps = (test_name == "tim_lock_sps2p1") ? 2.1 : (test_name == "tim_lock_sps2p5") ? 2.5 :
             (test_name == "tim_lock_sps4") ? 4.0 : 5.0;
-        set_channel(0, sps, 500.0, 40000.0, 1, 32'h0000_8600, 0.37 * sps);
-        set_channel(1, sps, -500.0, 40000.0, 1, 32'h0000_8600, 0.81 * sps);
-        set_channel(2, 2.1, 0.0, 30000.0, 0, 32'h0000_8600, 0.5);
-        set_channel(3, 3.3, 100.0, 20000.0, 0, 32'h0000_8600, 1.1);
+        set_channel(0, sps, 500.0, 40000.0, 1, RST_TIM_CODES, 0.37 * sps);
+        set_channel(1, sps, -500.0, 40000.0, 1, RST_TIM_CODES, 0.81 * sps);
+        set_channel(2, 2.1, 0.0, 30000.0, 0, RST_TIM_CODES, 0.5);
+        set_channel(3, 3.3, 100.0, 20000.0, 0, RST_TIM_CODES, 1.1);
         idle_pct   = 5;
         run_cycles = int'(4000.0 * sps * 4.0 * 1.15);
       end
       "tim_lock_40msym": begin
         // two 40 Msym/s channels at 5 samples per symbol, each fed every other cycle
-        set_channel(0, 5.0, 500.0, 40000.0, 1, 32'h0000_8600, 1.9);
-        set_channel(1, 5.0, -500.0, 40000.0, 1, 32'h0000_8600, 3.3);
+        set_channel(0, 5.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.9);
+        set_channel(1, 5.0, -500.0, 40000.0, 1, RST_TIM_CODES, 3.3);
         ch_mask[0] = 8'h55;
         ch_mask[1] = 8'hAA;
         idle_pct   = 0;
@@ -249,10 +252,10 @@ module tb;
       "tim_lock_spsmin": begin
         // the admission limit of 64/31 samples per symbol at the holdoff limit, so
         // on-time strobes can be exactly 8 cycles apart
-        set_channel(0, 135301.0 / 65536.0, 500.0, 40000.0, 1, 32'h0000_8600, 0.7);
-        set_channel(1, 135301.0 / 65536.0, -500.0, 40000.0, 1, 32'h0000_8600, 1.4);
-        set_channel(2, 2.5, 200.0, 20000.0, 0, 32'h0000_8600, 0.1);
-        set_channel(3, 4.0, -100.0, 20000.0, 0, 32'h0000_8600, 0.4);
+        set_channel(0, 135301.0 / 65536.0, 500.0, 40000.0, 1, RST_TIM_CODES, 0.7);
+        set_channel(1, 135301.0 / 65536.0, -500.0, 40000.0, 1, RST_TIM_CODES, 1.4);
+        set_channel(2, 2.5, 200.0, 20000.0, 0, RST_TIM_CODES, 0.1);
+        set_channel(3, 4.0, -100.0, 20000.0, 0, RST_TIM_CODES, 0.4);
         ch_mask[0] = 8'h05;
         ch_mask[1] = 8'h0A;
         ch_mask[2] = 8'h50;
@@ -261,27 +264,27 @@ module tb;
       end
       "tim_lock_rolloff": begin
         // both ends of the roll-off range at the lowest and highest rates
-        set_channel(0, 2.1, 500.0, 40000.0, 1, 32'h0000_8600, 0.9, 0.05);
-        set_channel(1, 2.1, -500.0, 40000.0, 1, 32'h0000_8600, 1.6, 0.35);
-        set_channel(2, 5.0, -500.0, 40000.0, 1, 32'h0000_8600, 0.9, 0.05);
-        set_channel(3, 5.0, 500.0, 40000.0, 1, 32'h0000_8600, 1.6, 0.35);
+        set_channel(0, 2.1, 500.0, 40000.0, 1, RST_TIM_CODES, 0.9, 0.05);
+        set_channel(1, 2.1, -500.0, 40000.0, 1, RST_TIM_CODES, 1.6, 0.35);
+        set_channel(2, 5.0, -500.0, 40000.0, 1, RST_TIM_CODES, 0.9, 0.05);
+        set_channel(3, 5.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.6, 0.35);
         idle_pct   = 0;
         run_cycles = int'(4000.0 * 5.0 * 4.0 * 1.1);
       end
       "tim_power": begin
-        set_channel(0, 4.0, 500.0, 40000.0, 1, 32'h0000_8600, 1.3);
-        set_channel(1, 4.0, 500.0, 40000.0 / 19.95, 1, 32'h0000_8600, 1.3);
-        set_channel(2, 2.5, -300.0, 10000.0, 0, 32'h0000_8600, 0.2);
+        set_channel(0, 4.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.3);
+        set_channel(1, 4.0, 500.0, 40000.0 / 19.95, 1, RST_TIM_CODES, 1.3);
+        set_channel(2, 2.5, -300.0, 10000.0, 0, RST_TIM_CODES, 0.2);
         // identical symbols on both measured channels
         tim_gen_init(1, 4.0, 500.0, 40000.0 / 19.95, 0.25, 1.3, seed * 64);
         idle_pct   = 5;
         run_cycles = 4000 * 4 * 3 + 5000;
       end
       "tim_flush_phases", "tim_hitless_phases": begin
-        set_channel(0, 2.1, 500.0, 40000.0, 0, 32'h0000_8600, 0.3);
-        set_channel(1, 2.5, -500.0, 30000.0, 0, 32'h0000_8600, 0.9);
-        set_channel(2, 4.0, 200.0, 20000.0, 0, 32'h0000_8600, 1.7);
-        set_channel(3, 5.0, 0.0, 10000.0, 0, 32'h0000_8600, 2.2);
+        set_channel(0, 2.1, 500.0, 40000.0, 0, RST_TIM_CODES, 0.3);
+        set_channel(1, 2.5, -500.0, 30000.0, 0, RST_TIM_CODES, 0.9);
+        set_channel(2, 4.0, 200.0, 20000.0, 0, RST_TIM_CODES, 1.7);
+        set_channel(3, 5.0, 0.0, 10000.0, 0, RST_TIM_CODES, 2.2);
         tok_kind   = (test_name == "tim_flush_phases") ? TOK_FLUSH : TOK_HITLESS;
         // dense fixed patterns at the holdoff limit make owed steps common
         ch_mask[2] = 8'h15;

@@ -95,9 +95,9 @@ requirements' figures.
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 9.1e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
-| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,327, no turn, no slip, no drop (330 s of CPU) | `make lock-sweep` |
+| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
 | the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 5,536 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 3,788, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
-| the same at roll-off 0.05 | LOCK by symbol 4,000 | 136 of 160 by 4,000, the others after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
+| the same at roll-off 0.05 | LOCK by symbol 4,000 | 158 of 160 by 4,000, the other two by 5,631 after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% | pull-in of 10% of Rs, LOCK by symbol 4,700 | 0 of 160 locked at either offset, every first estimate returned to zero by the 8PSK range of 9.4% of Rs (listed) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
@@ -179,9 +179,9 @@ Failing tests, missed targets and features not yet built are listed in
   large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
-- At roll-off 0.05 the QPSK lock target is missed in about one acquisition
-  in seven (lock_sweep_qpsk_6db_ro05), because the matched filter cuts the
-  band edge of a signal 10% off while the estimator sums.
+- At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
+  (lock_sweep_qpsk_6db_ro05), in which the symbol clock of mcd_tim is more
+  than 800 ppm off while the carrier estimator sums.
 - At the reset threshold T = 30 a BPSK channel with a long frame can be
   turned by two confirming false finds of the sync word (every 14 minutes at
   40 Msym/s with a frame of 4,096 symbols), so BPSK at high rates should use
