@@ -463,13 +463,15 @@ design), which takes the angle error at roll-off 0.05 and a 10% offset from
 over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
-(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327. At roll-off 0.05
-145 of 160 acquisitions had LOCK by symbol 4,000 (lock_sweep_qpsk_6db_ro05,
-seeds 1 to 16), 10 had it later (by symbol 7,679) and 5 had none within 8,000
-symbols, so the lock target is missed at that roll-off. In each of the 15 the
-symbol clock of mcd_tim was at least 200 ppm from nominal when the power sums
-closed, and in 11 of them more than 1,000 ppm, against none of 160 at roll-off
-0.20.
+(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,583 at the reset LOOP
+value. At roll-off 0.05 158 of 160 acquisitions had LOCK by symbol 4,000
+(lock_sweep_qpsk_6db_ro05, seeds 1 to 16), so the lock target is missed at
+that roll-off. The two others (seed 13, +10%) locked after a restart, by
+symbols 5,375 and 5,631, with the symbol clock of mcd_tim 820 and 1,604 ppm
+from nominal when the power sums closed. With the timing acquisition code at
+6 instead of the reset value of 7, 145 of 160 locked by symbol 4,000, and each
+of the 15 others had the clock at least 200 ppm off (the mcd_tim
+specification gives the damping reason).
 
 Time table
 ~~~~~~~~~~
