@@ -158,14 +158,15 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
+| mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
 The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
-present tree.
+present tree, and that of mcd_eq on 963cac5.
 mcd_demap has gained a 12-stage delay of the carrier lock flag since its
-layout. mcd_ctl, mcd_mf, mcd_eq, mcd_chflt and mcd_car have no finished
-layout on the present RTL, and of the large8 units mcd_ctl is not laid out.
+layout. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
+present RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -175,14 +176,17 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
-  mcd_tim and mcd_out are routed clean alone on the present RTL, mcd_demap
-  on its RTL before the carrier lock forward, and mcd_out and mcd_sched at
-  large8.
+  mcd_tim, mcd_eq and mcd_out are routed clean alone on the present RTL,
+  mcd_demap on its RTL before the carrier lock forward, and mcd_out and
+  mcd_sched at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
   (lock_sweep_qpsk_6db_ro05), in which the symbol clock of mcd_tim is more
   than 800 ppm off while the carrier estimator sums.
+- 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
+  (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
+  half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
 - At the reset threshold T = 30 a BPSK channel with a long frame can be
   turned by two confirming false finds of the sync word (every 14 minutes at
   40 Msym/s with a frame of 4,096 symbols), so BPSK at high rates should use
