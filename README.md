@@ -151,7 +151,7 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mcd_demap | small | 20,188 | +763.4 | +53.6 | +1650.9 | +16.3 | 0 | 0 | 7.0 GB | 80709da | clean |
+| mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
 | mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
@@ -163,9 +163,8 @@ delays of 80709da, taken from the ideal clock edge plus 100 ps.
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
 The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
-present tree, and that of mcd_eq on 963cac5.
-mcd_demap has gained a 12-stage delay of the carrier lock flag since its
-layout. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
+present tree, and so is that of mcd_eq on 963cac5 and of mcd_demap on
+5445e63. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
 present RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
@@ -176,9 +175,8 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
-  mcd_tim, mcd_eq and mcd_out are routed clean alone on the present RTL,
-  mcd_demap on its RTL before the carrier lock forward, and mcd_out and
-  mcd_sched at large8.
+  mcd_tim, mcd_eq, mcd_demap and mcd_out are routed clean alone on the
+  present RTL, and mcd_out and mcd_sched at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
