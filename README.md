@@ -145,9 +145,9 @@ lays out those three, and the other units of the small build stand for both.
 The port delays of a unit are taken from the clock arrival at one of its own
 flops, because its neighbours sit on the same clock tree. The rows of 80709da
 and later are printed by `python3 syn/layout_table.py` from the sign-off
-reports. The rows of earlier commits are the last layout of a unit whose RTL or
-constraints have changed since, and mcd_demap was laid out on the present RTL with the port
-delays of 80709da, taken from the ideal clock edge plus 100 ps.
+reports. The rows of earlier commits are of units whose RTL is the present
+one but whose port delays were then taken from the ideal clock edge plus
+100 ps.
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
