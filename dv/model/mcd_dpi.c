@@ -105,10 +105,16 @@ typedef struct {
   request_t req[MAX_REQUESTS];
   int nreq;
   int reason;
-  int refused_event;
   int drops;
   int mark;
   int split;
+  int64_t clear_cycle[6];
+  int64_t report_clear[6];
+  int reported;
+  uint32_t report_event;
+  int64_t report_cycle;
+  int overflows;
+  int format_bad;
 } chan_t;
 
 typedef struct {
@@ -146,6 +152,7 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  uint32_t restart_mask;
   uint32_t merge_mask;
   int merge_commit;
   int latency_test;
@@ -2708,7 +2715,9 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
-    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED)) s->ch[ch].refused_event = 0;
+    if (off == 0x3C)
+      for (int b = 0; b < 6; b++)
+        if ((d & bytes) >> b & 1) s->ch[ch].clear_cycle[b] = cycle;
     return;
   }
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
@@ -2747,7 +2756,6 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     c->nreq++;
     if (kind == MCD_M_COMMIT_REFUSED) {
-      c->refused_event = 1;
       if (!busy) c->busy_until = start + 5;
       continue;
     }
@@ -2848,6 +2856,33 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
   c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
+
+  /* llr range, and zero bytes past the label of the epoch's modulation */
+  int epoch = tuser & 15, bits = 3;
+  for (int k = c->npend - 1; k >= 0; k--) {
+    if (c->epoch_pending[k] == epoch) {
+      bits = mcd_bits_per_symbol(c->cfg_pending[k].mod);
+      break;
+    }
+  }
+  for (int b = 0; b < 3 && !c->format_bad; b++) {
+    int8_t llr = (int8_t)(((uint32_t)tdata >> (8 * b)) & 0xFFu);
+    if (b < bits ? llr >= -31 && llr <= 31 : llr == 0) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d symbol %d: tdata 0x%06x has %d in the byte of label bit %d "
+             "(%d label bits)", (unsigned long long)tb.seed, tb.test, tdest, c->nbeats - 1,
+             (unsigned)tdata & 0xFFFFFFu, llr, b, bits);
+    set_fail(msg);
+    c->format_bad = 1;
+  }
+}
+
+/* EVENT read by the final report, judged once the model has run */
+void mcd_dpi_event_read(int ch, long long cycle, int event) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  c->reported = 1;
+  c->report_event = (uint32_t)event;
+  c->report_cycle = cycle;
+  memcpy(c->report_clear, c->clear_cycle, sizeof(c->clear_cycle));
 }
 
 void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long long rst_idx) {
@@ -2857,6 +2892,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   chan_t *c = &tb.sess[tb.cur].ch[ch];
   c->rst_idx = rst_idx;
   c->drops = drops;
+  c->overflows = (int)((uint32_t)errs >> 16);
   car_report(ch, (uint32_t)errs);
 
   /* slips: one count per symbol delivered with the slip flag, unless symbols were dropped */
@@ -2875,7 +2911,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
 
   /* restarts: overflows, drops and the restart point */
   errs = (int)((uint32_t)errs & 0xFFFF0000u);
-  if (tb.expect_restart) {
+  if (tb.expect_restart && (!tb.restart_mask || ((tb.restart_mask >> ch) & 1))) {
     if (drops == 0 || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
                drops, rst_idx);
@@ -2907,6 +2943,18 @@ void mcd_dpi_ovr(int value) {
   printf("overrange samples: %u\n", tb.sess[tb.cur].ovr);
 }
 
+/* EVENT.REFUSED at a read in cycle r: a refusal sets it in t + 1 (busy) or s + 4, and an event in the
+   cycle of a clearing write wins over the write */
+static int refused_event_at(const chan_t *c, int64_t r, int64_t cleared) {
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED) continue;
+    int64_t set = q->start < 0 ? q->cycle + 1 : q->start + 4;
+    if (set >= cleared && set < r) return 1;
+  }
+  return 0;
+}
+
 /* status and event of a channel after its commits have settled */
 void mcd_dpi_adm(int ch, int status, int event) {
   session_t *s = &tb.sess[tb.cur];
@@ -2920,9 +2968,9 @@ void mcd_dpi_adm(int ch, int status, int event) {
     snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x, expected 0x%08x under mask 0x%08x", ch, st, expect, mask);
     set_fail(msg);
   }
-  if (((uint32_t)event & 1u) != (uint32_t)c->refused_event) {
-    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u,
-             c->refused_event);
+  int refused = refused_event_at(c, INT64_MAX, c->clear_cycle[0]);
+  if (((uint32_t)event & 1u) != (uint32_t)refused) {
+    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u, refused);
     set_fail(msg);
   }
 }
@@ -3528,11 +3576,88 @@ static int check_channel(int si, int ch, int final) {
   return ok;
 }
 
+/* a source that set an event bit between lo and hi: sure after the last clearing write, possible if hi
+   reaches it */
+static void event_window(unsigned *allow, int64_t lo, int64_t hi, int64_t cleared) {
+  if (lo >= cleared)
+    *allow |= 4u;
+  else if (hi >= cleared)
+    *allow |= 8u;
+}
+
+static unsigned event_allowed(unsigned window) { return window & 4u ? 2u : window & 8u ? 3u : 1u; }
+
+/* EVENT of the final report against the sources the model saw since each bit was last cleared. LOCK is
+   left to the lock checks, and a MODE.OFF commit may or may not set EPOCH. */
+static int check_events(const session_t *s, const chan_t *c, int ch) {
+  static const char *const name[6] = {"REFUSED", "EPOCH", "DROP", "OVERFLOW", "LOCK", "SLIP"};
+  char msg[320];
+  if (!c->reported) return 1;
+  int64_t r = c->report_cycle;
+  unsigned window[6] = {0};
+  unsigned allow[6];
+
+  const int64_t *cleared = c->report_clear;
+  allow[0] = 1u << refused_event_at(c, r, cleared[0]);
+
+  for (int e = 0; e < c->num_events; e++) {
+    const event_t *ev = &c->ev[e];
+    int64_t lo = accepted_cycle(s, ev->idx), hi = r;
+    if (ev->commit_kind == MCD_M_COMMIT_OFF) {
+      if (lo + OFF_SETTLE >= cleared[1]) window[1] |= 8u;
+      continue;
+    }
+    for (int j = 0; j < c->nemit; j++) {
+      if (c->emit_epoch[j] != ev->epoch || c->emit[j] < ev->idx) continue;
+      int b = beat_of(c, j);
+      if (b >= 0) hi = c->beat_cycle[b];
+      break;
+    }
+    event_window(&window[1], lo, hi, cleared[1]);
+  }
+  if (c->npend > c->num_events) window[1] |= 8u;
+  allow[1] = event_allowed(window[1]);
+
+  if (c->drops > 0) {
+    if (c->rst_idx > 0 && c->mark < c->nemit)
+      event_window(&window[2], accepted_cycle(s, c->emit[c->mark]), accepted_cycle(s, c->rst_idx),
+                   cleared[2]);
+    else
+      window[2] |= 8u;
+  }
+  allow[2] = event_allowed(window[2]);
+  allow[3] = c->overflows ? 3u : 1u;
+  allow[4] = 3u;
+
+  if (c->drops > 0 || c->rst_idx > 0) {
+    window[5] |= 8u;
+  } else {
+    for (int k = 0; k < c->nbeats && k < c->nemit; k++)
+      if ((c->beat_user[k] >> 6) & 1)
+        event_window(&window[5], accepted_cycle(s, c->emit[left_index(c, k)]), c->beat_cycle[k], cleared[5]);
+  }
+  allow[5] = event_allowed(window[5]);
+
+  for (int b = 0; b < 6; b++) {
+    unsigned v = (c->report_event >> b) & 1u;
+    if ((allow[b] >> v) & 1u) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: EVENT 0x%02x read in cycle %lld has %s %u, the model "
+             "expects %u (last cleared in cycle %lld)", (unsigned long long)tb.seed, tb.test, ch,
+             (unsigned)c->report_event, (long long)r, name[b], v, v ^ 1u, (long long)cleared[b]);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
+}
+
 /* compare every session, returns 1 on pass, the first failure in msg */
 int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
-    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+    for (int ch = 0; ch < tb.num_channels; ch++) {
+      ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+      ok &= check_events(&tb.sess[si], &tb.sess[si].ch[ch], ch);
+    }
   ok &= car_figures();
   if (tb.replay) ok &= check_untouched();
   static char out[512];

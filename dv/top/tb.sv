@@ -68,6 +68,11 @@ module tb;
     input int event_bits,
     input longint rst_idx
   );
+  import "DPI-C" function void mcd_dpi_event_read(
+    input int ch,
+    input longint cycle,
+    input int event_bits
+  );
   import "DPI-C" function void mcd_dpi_not_busy(
     input int ch,
     input int status,
@@ -191,6 +196,7 @@ module tb;
   bit in_taken = 1'b0;
   bit out_stall = 1'b0;
   logic [34:0] out_prev;
+  longint access_cycle = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -270,6 +276,33 @@ module tb;
     end
   end
 
+  // reserved bits of every mapped register
+  function automatic logic [31:0] reserved_bits(input logic [11:0] addr);
+    logic [11:0] word = {addr[11:2], 2'b00};
+    logic [31:0] channels = NUM_CHANNELS >= 32 ? 32'hFFFF_FFFF : (32'h1 << NUM_CHANNELS) - 1;
+    if (word >= 12'h100) begin
+      case (word[5:0])
+        6'h04: return 32'h0000_0880;
+        6'h08: return ~32'hBF03_3F03;
+        6'h0C: return 32'hFF00_0000;
+        6'h14: return 32'hFFFF_FE00;
+        6'h18: return 32'hFFF0_0000;
+        6'h1C: return 32'hFFFF_C000;
+        6'h20, 6'h28, 6'h30, 6'h34: return 32'hFFFF_0000;
+        6'h3C: return 32'hFFFF_FFC0;
+        default: return 32'h0;
+      endcase
+    end
+    case (word)
+      12'h004: return ~32'h0000_033F;
+      12'h008, 12'h014: return 32'hFFFF_FFFF;
+      12'h00C, 12'h010: return ~channels;
+      12'h020, 12'h024: return 32'hFFFF_FFFE;
+      12'h034, 12'h03C: return 32'hFFFF_0000;
+      default: return 32'h0;
+    endcase
+  endfunction
+
   // apb4 access, setup then access phase
   task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
                      input logic [3:0] strb, output logic [31:0] rdata, output bit slverr);
@@ -277,7 +310,9 @@ module tb;
     psel <= 1'b1;
     penable <= 1'b0;
     pwrite <= write;
-    paddr <= addr;
+    // paddr[1:0] and pprot are ignored by the block, so they are varied on every access
+    paddr <= {addr[11:2], 2'(cycle >> 1)};
+    pprot <= 3'(cycle ^ (cycle >> 2));
     pwdata <= wdata;
     pstrb <= write ? strb : 4'h0;
     @(negedge clk);
@@ -291,7 +326,15 @@ module tb;
     end
     rdata  = prdata;
     slverr = pslverr;
+    access_cycle = cycle;
     if (write && !slverr) mcd_dpi_apb_write(cycle, 32'(addr), wdata, 32'(strb));
+    if (!write && !slverr && (rdata & reserved_bits(addr)) != 0)
+      mcd_dpi_fail($sformatf(
+                   "register 0x%03x read 0x%08x with reserved bits 0x%08x set",
+                   addr,
+                   rdata,
+                   rdata & reserved_bits(addr)
+                   ));
     // every STATUS read goes to the model, which checks every field
     if (!write && !slverr && addr >= 12'h100 && addr[5:0] == 6'h1C)
       mcd_dpi_status(cycle, 32'((addr - 12'h100) >> 6), rdata);
@@ -381,6 +424,75 @@ module tb;
     penable <= 1'b0;
     out_stall = 1'b0;
     reset_block(cycles, 1'b0);
+  endtask
+
+  // every EVENT against IRQ_STATUS and irq, then every event and counter cleared by a write
+  task automatic interrupt_sweep();
+    logic [31:0] status;
+    logic [31:0] enable;
+    logic [31:0] glb_event;
+    logic [31:0] glb_enable;
+    logic [31:0] value;
+    logic [31:0] pending = '0;
+    bit expect_irq;
+
+    repeat (500) @(negedge clk);
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      apb_read(12'h100 + 12'(ch * 64) + 12'h3C, value);
+      pending[ch] = value[5:0] != 0;
+    end
+    apb_read(12'h00C, status);
+    apb_read(12'h010, enable);
+    apb_read(12'h020, glb_event);
+    apb_read(12'h024, glb_enable);
+    if (status != pending)
+      mcd_dpi_fail($sformatf("IRQ_STATUS 0x%08x, the EVENT registers give 0x%08x", status, pending));
+    @(negedge clk);
+    #0.3;
+    expect_irq = (status & enable) != 0 || (glb_event[0] && glb_enable[0]);
+    if (irq !== expect_irq)
+      mcd_dpi_fail($sformatf(
+                   "irq %b with IRQ_STATUS 0x%08x, IRQ_ENABLE 0x%08x, GLB_EVENT %0d, GLB_ENABLE %0d",
+                   irq,
+                   status,
+                   enable,
+                   glb_event[0],
+                   glb_enable[0]
+                   ));
+
+    // every source enabled
+    apb_write(12'h010, 32'hFFFF_FFFF);
+    apb_write(12'h024, 32'h1);
+    @(negedge clk);
+    #0.3;
+    expect_irq = status != 0 || glb_event[0];
+    if (irq !== expect_irq)
+      mcd_dpi_fail($sformatf("irq %b with every source enabled, IRQ_STATUS 0x%08x, GLB_EVENT %0d", irq, status,
+                             glb_event[0]));
+
+    // w1c of every event, rc of every counter, with data that does not matter
+    for (int ch = 0; ch < NUM_CHANNELS; ch++) begin
+      apb_write(12'h100 + 12'(ch * 64) + 12'h3C, 32'h0000_003F);
+      apb_write(12'h100 + 12'(ch * 64) + 12'h34, 32'h0);
+      apb_write(12'h100 + 12'(ch * 64) + 12'h38, 32'hFFFF_FFFF);
+      apb_read(12'h100 + 12'(ch * 64) + 12'h3C, value);
+      if (value != 0) mcd_dpi_fail($sformatf("channel %0d: EVENT 0x%08x after writing ones", ch, value));
+      apb_read(12'h100 + 12'(ch * 64) + 12'h34, value);
+      if (value != 0) mcd_dpi_fail($sformatf("channel %0d: DROPS 0x%08x after a write", ch, value));
+      apb_read(12'h100 + 12'(ch * 64) + 12'h38, value);
+      if (value != 0) mcd_dpi_fail($sformatf("channel %0d: ERRS 0x%08x after a write", ch, value));
+    end
+    apb_write(12'h020, 32'h1);
+    apb_read(12'h00C, status);
+    apb_read(12'h020, glb_event);
+    if (status != 0 || glb_event != 0)
+      mcd_dpi_fail($sformatf("IRQ_STATUS 0x%08x, GLB_EVENT 0x%08x after every event was cleared", status,
+                             glb_event));
+    @(negedge clk);
+    #0.3;
+    if (irq !== 1'b0) mcd_dpi_fail("irq high after every event was cleared");
+    apb_write(12'h010, 32'h0);
+    apb_write(12'h024, 32'h0);
   endtask
 
   initial begin
@@ -561,6 +673,7 @@ module tb;
           apb_read(12'h100 + 12'(addr * 64) + 12'h38, errs);
           apb_read(12'h100 + 12'(addr * 64) + 12'h34, drops);
           apb_read(12'h100 + 12'(addr * 64) + 12'h3C, events);
+          mcd_dpi_event_read(addr, access_cycle, events);
           apb_read(12'h100 + 12'(addr * 64) + 12'h2C, rst_lo);
           apb_read(12'h100 + 12'(addr * 64) + 12'h30, hi);
           mcd_dpi_report(addr, value, errs, drops, events, longint'({hi[15:0], rst_lo}));
@@ -572,6 +685,7 @@ module tb;
     // sample index against the samples the bench saw accepted
     in_enable = 1'b0;
     repeat (8) @(negedge clk);
+    interrupt_sweep();
     apb_read(REG_SAMPLE_IDX_LO, value);
     apb_read(REG_SAMPLE_IDX_HI, hi);
     if ({hi[15:0], value} != 48'(mcd_dpi_accepted()))
@@ -687,6 +801,14 @@ module tb;
   assert property (@(posedge clk) !rst_n || release_edges < 2 |->
       !s_axis_tready && !pready && !m_axis_tvalid && !pslverr && !irq)
   else fail("port active in reset or in the synchronizer cycles");
+
+  bit prdata_reported = 1'b0;
+  a_prdata_idle :
+  assert property (@(posedge clk) disable iff (!rst_n) !psel || pwrite |-> prdata == 32'h0)
+  else if (!prdata_reported) begin
+    prdata_reported = 1'b1;
+    mcd_dpi_fail($sformatf("prdata 0x%08x outside a read access (cycle %0d)", prdata, cycle));
+  end
 
   a_slverr_access :
   assert property (@(posedge clk) disable iff (!rst_n) pslverr |-> psel && penable)
