@@ -35,6 +35,7 @@
 #define OP_COMMIT_STEP 23
 #define OP_POLL_CARLOCK 24
 #define OP_HOLD_OUTPUT 25
+#define OP_READ_TIMED 26
 
 #define MAX_OPS 1024
 #define MAX_EVENTS 16
@@ -110,6 +111,8 @@ typedef struct {
   int split;
   int64_t clear_cycle[6];
   int64_t report_clear[6];
+  int64_t refused_clears[MAX_EVENTS];
+  int nrefused_clears;
   int reported;
   uint32_t report_event;
   int64_t report_cycle;
@@ -132,8 +135,13 @@ typedef struct {
   uint32_t ic_dc, ic_iq;
   int ic_pending;
   int64_t ic_cycle;
-  int64_t ic_idx;
   mcd_ic_t ic_new;
+  int nloads;
+  int64_t load_from[MAX_REQUESTS];
+  uint32_t load_value[MAX_REQUESTS][2];
+  int ic_switches;
+  int64_t ic_switch_idx[MAX_EVENTS];
+  mcd_ic_t ic_switch_set[MAX_EVENTS];
 } session_t;
 
 static struct {
@@ -185,7 +193,6 @@ static void session_init(session_t *s) {
   s->ic.phase = 0;
   s->ic_dc = 0;
   s->ic_iq = 0x4000;
-  s->ic_idx = -1;
 }
 
 static void set_fail(const char *msg) {
@@ -210,6 +217,8 @@ typedef struct {
 
 static void add_signal(const plan_t *p);
 static int build_commit_test(const char *name);
+static int build_gap_test(const char *name);
+static int gap_figures(void);
 static void commit_and_poll(uint32_t mask, uint32_t wait);
 
 static void add_channel(const plan_t *p) {
@@ -2617,7 +2626,432 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
+  return build_gap_test(name);
+}
+
+
+/* interface rules without a test of their own */
+
+#define GAP_WORD_OVERLAP_16 0xE1EA24C4u
+#define GAP_SPS_MIN 135301u
+#define GAP_HITLESS_MAX 1073741u
+
+static struct {
+  mcd_adm_t adm;
+  mcd_regs_t regs[MCD_M_MAX_CH];
+  int race_ch;
+  int kinds[MAX_EVENTS];
+  int nkinds;
+} gap;
+
+static void gap_init(void) {
+  memset(&gap, 0, sizeof(gap));
+  mcd_adm_init(&gap.adm, tb.num_channels, tb.num_lanes);
+  for (int ch = 0; ch < MCD_M_MAX_CH; ch++) mcd_regs_reset(&gap.regs[ch]);
+  gap.race_ch = -1;
+}
+
+static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
+  gap.regs[ch].decim = MCD_DECIM_VAL(cic_r, hb, sps_q16);
+  op(OP_WRITE, MCD_CH_DECIM(ch), gap.regs[ch].decim, 0);
+}
+
+static void gap_mode(int ch, int mod, int rolloff, int sync_en, int sync_t, int off) {
+  gap.regs[ch].mode = MCD_MODE_VAL_T(mod, rolloff, 0, sync_en, sync_t, off);
+  op(OP_WRITE, MCD_CH_MODE(ch), gap.regs[ch].mode, 0);
+}
+
+static void gap_sync(int ch, uint32_t word) {
+  gap.regs[ch].sync = word;
+  op(OP_WRITE, MCD_CH_SYNC(ch), word, 0);
+}
+
+static void gap_freq(int ch, uint32_t freq) {
+  gap.regs[ch].freq = freq;
+  op(OP_WRITE, MCD_CH_FREQ(ch), freq, 0);
+}
+
+/* one COMMIT write whose outcome per channel is the reason the specification gives; the admission model
+   must agree, or the plan no longer tests what it names */
+static void gap_commit(uint32_t mask, const int *reason, int watch) {
+  char msg[192];
+  uint32_t accepted = 0;
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((mask >> ch) & 1)) continue;
+    int got, kind = mcd_adm_commit(&gap.adm, ch, &gap.regs[ch], 0, &got);
+    if (got != reason[ch]) {
+      snprintf(msg, sizeof(msg), "plan %s: channel %d is refused with reason %d in the model, the specification "
+               "gives %d", tb.test, ch, got, reason[ch]);
+      set_fail(msg);
+    }
+    if (kind != MCD_M_COMMIT_REFUSED) {
+      accepted |= 1u << ch;
+      if (gap.nkinds < MAX_EVENTS) gap.kinds[gap.nkinds++] = kind;
+    }
+  }
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  if (watch >= 0)
+    for (int k = 0; k < 40; k++) op(OP_CHECK, MCD_CH_STATUS(watch), 0, 0);
+  op(OP_WAIT, 0, 120, 0);
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((accepted >> ch) & 1)) continue;
+    op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+  }
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if ((mask >> ch) & 1) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+  for (int lane = 0; lane < tb.num_lanes; lane++) op(OP_CHECK_LOAD, (uint32_t)lane, 0, 0);
+}
+
+/* reset values of the global registers and of one channel */
+static void gap_reset_values(int ch) {
+  static const uint32_t zero[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
+                                  MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
+  for (size_t k = 0; k < sizeof(zero) / sizeof(zero[0]); k++) check_reg(zero[k], 0);
+  check_reg(MCD_IC_IQ, MCD_RST_IC_IQ);
+  if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+  check_reg(MCD_CH_FREQ(ch), 0);
+  check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
+  check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
+  check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
+  check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
+  check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
+  check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
+  for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+}
+
+static int build_gap_test(const char *name) {
+  int n = tb.num_channels;
+  if (!strcmp(name, "regs_rules")) {
+    /* full-width fields and reserved bits */
+    static const uint32_t widths[][2] = {{0x04, 0xFFFFF77Fu}, {0x0C, 0x00FFFFFFu}, {0x14, 0x000001FFu},
+                                         {0x18, 0x000FFFFFu}};
+    for (int k = 0; k < 4; k++) {
+      op(OP_WRITE, MCD_CH(1) + widths[k][0], 0xFFFFFFFFu, 0);
+      check_reg(MCD_CH(1) + widths[k][0], widths[k][1]);
+    }
+    op(OP_WRITE, MCD_GLB_ENABLE, 0xFFFFFFFFu, 0);
+    check_reg(MCD_GLB_ENABLE, 1);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 0, 0);
+    op(OP_WRITE, MCD_IC_IQ, 0xFFFFFFFFu, 0);
+    check_reg(MCD_IC_IQ, 0xFFFFFFFFu);
+    op(OP_WRITE, MCD_IC_IQ, MCD_RST_IC_IQ, 0);
+
+    /* writes to read-only registers are ignored without an error */
+    static const uint32_t ro[] = {MCD_BUILD, MCD_IRQ_STATUS, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_SAMPLE_IDX_LO,
+                                  MCD_SAMPLE_IDX_HI, MCD_LANE0_LOAD};
+    for (size_t k = 0; k < sizeof(ro) / sizeof(ro[0]); k++) op(OP_WRITE, ro[k], 0xFFFFFFFFu, 0);
+    if (tb.num_lanes > 1) op(OP_WRITE, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) op(OP_WRITE, MCD_CH(2) + off, 0xFFFFFFFFu, 0);
+    check_reg(MCD_BUILD, (uint32_t)n | ((uint32_t)tb.num_lanes << 8));
+    for (size_t k = 1; k < 4; k++) check_reg(ro[k], 0);
+    check_reg(MCD_LANE0_LOAD, 0);
+    if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) check_reg(MCD_CH(2) + off, 0);
+
+    /* unmapped windows above the build, with no alias onto channel 0 */
+    op(OP_READ_ERR, MCD_CH(32), 0, 0);
+    op(OP_READ_ERR, 0xFFCu, 0, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(n), 0x12345678u, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(32), 0x12345678u, 0);
+    op(OP_WRITE_ERR, 0xFFCu, 0xFFFFFFFFu, 0);
+    if (tb.num_lanes == 1) op(OP_WRITE_ERR, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    check_reg(MCD_CH_FREQ(0), 0);
+
+    /* COMMIT bits above the channels and bits under a low strobe make no request */
+    if (n < 32) op(OP_WRITE, MCD_COMMIT, ~((1u << n) - 1u), 0);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x0000000Fu, 0xE);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x00000F00u, 0x1);
+    op(OP_WAIT, 0, 20, 0);
+    for (int ch = 0; ch < 4; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* EVENT.REFUSED under low strobes, then cleared */
+    int reason[MCD_M_MAX_CH] = {0};
+    reason[3] = MCD_M_REFUSE_RANGE;
+    gap_decim(3, 1, 0, 0x40000);
+    gap_commit(1u << 3, reason, -1);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), 0x3Fu, 0xE);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0xFFFFFFC0u, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0x1);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "event_timing")) {
+    /* a refusal meets an idle admission, so its outcome shows from t + 6, and after a wait of w cycles the
+       next access has its access phase in t + w + 2. EVENT.REFUSED and IRQ_STATUS are read from t + 4 to
+       t + 7, then a clearing write falls in the cycles around the one that sets the bit. */
+    gap_decim(3, 1, 0, 0x40000);
+    for (int wait = 2; wait <= 5; wait++) {
+      for (int k = 0; k < 2; k++) {
+        op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+        op(OP_WAIT, 0, (uint32_t)wait, 0);
+        op(OP_READ_TIMED, k ? MCD_IRQ_STATUS : MCD_CH_EVENT(3), 3, 0);
+        op(OP_WAIT, 0, 20, 0);
+        op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      }
+    }
+    gap.race_ch = 3;
+    for (int wait = 1; wait <= 5; wait++) {
+      op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      op(OP_WAIT, 0, 20, 0);
+      op(OP_CHECK_ADM, 3, 0, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+    }
+
+    /* the load of an accepted request from t + 6 */
+    for (int wait = 2; wait <= 5; wait++) {
+      gap_decim(4, wait & 1 ? 4 : 8, 1, 0x40000);
+      op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_READ_TIMED, MCD_LANE0_LOAD, 4, 0);
+      op(OP_WAIT, 0, 120, 0);
+      op(OP_READ_CMT, 4, 0, 0);
+      op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    }
+
+    /* a busy refusal shows from t + 2 */
+    gap_decim(4, 8, 1, 0x40000);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    for (int k = 0; k < 3; k++) op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_READ_CMT, 4, 0, 0);
+    op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    op(OP_RUN_TO, 0, 8000, 0);
+    op(OP_DRAIN, 0, 2000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "admission_bounds")) {
+    /* each field at its limits, odd CIC ratios whose load rounds up, and a lane filled to exactly 3686 */
+    plan_t carriers[3] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 3, 0, 0x40000, 20, 0, 0, freq_word(-60.0), -16.0, 300.0},
+        {2, MCD_M_MOD_BPSK, 25, 0, 0x40000, 20, 0, 0, freq_word(40.0), -16.0, 300.0},
+    };
+    for (int k = 0; k < 3; k++) {
+      add_signal(&carriers[k]);
+      gap_freq(k, carriers[k].freq);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    int reason[MCD_M_MAX_CH];
+
+    /* 2048 + 1366 + 164 + 108 = 3686 */
+    int first[8] = {0, 0, 0, 0, MCD_M_REFUSE_LOAD, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_LOAD};
+    gap_decim(0, 2, 0, 0x50000);
+    gap_decim(1, 3, 0, 0x40000);
+    gap_mode(1, MCD_M_MOD_8PSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(2, 25, 0, 0x40000);
+    gap_mode(2, MCD_M_MOD_BPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(3, 38, 0, 0x50000);
+    gap_decim(4, 64, 4, 256000);
+    gap_decim(5, 65, 0, 0x40000);
+    gap_decim(6, 8, 1, GAP_SPS_MIN - 1);
+    gap_decim(7, 8, 1, 0x40000);
+    gap_sync(7, SYNC_OVERLAP_WORD);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    memcpy(reason, first, sizeof(first));
+    gap_commit(0xFF, reason, -1);
+    op(OP_RUN_TO, 0, 12000, 0);
+
+    /* channels 0 and 3 off, 1530 left */
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    memset(reason, 0, sizeof(reason));
+    gap_commit(0x09, reason, -1);
+
+    /* the smallest samples per symbol, T = 17, roll-off and symbol rate just outside */
+    reason[5] = reason[6] = reason[7] = MCD_M_REFUSE_RANGE;
+    gap_decim(0, 64, 0, 0x40000);
+    gap_sync(0, GAP_WORD_OVERLAP_16);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 17, 0);
+    gap_decim(3, 16, 0, 0x40000);
+    gap_sync(3, SYNC_OVERLAP_WORD);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    gap_decim(4, 8, 1, GAP_SPS_MIN);
+    gap_decim(5, 8, 1, 0x40000);
+    gap_mode(5, MCD_M_MOD_QPSK, 36, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(6, 8, 1, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 4, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x4FFFF);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_commit(0xF9, reason, -1);
+    op(OP_RUN_TO, 0, 30000, 0);
+
+    /* a request refused for overlap adds no load, so channel 6 fits; T = 16 and samples per symbol or
+       symbol rate just outside */
+    memset(reason, 0, sizeof(reason));
+    reason[5] = MCD_M_REFUSE_OVERLAP;
+    reason[7] = MCD_M_REFUSE_RANGE;
+    reason[0] = MCD_M_REFUSE_RANGE;
+    reason[2] = MCD_M_REFUSE_RANGE;
+    gap_decim(5, 2, 0, 0x50000);
+    gap_sync(5, SYNC_OVERLAP_WORD);
+    gap_mode(5, MCD_M_MOD_QPSK, 20, 1, 28, 0);
+    gap_decim(6, 4, 0, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x50001);
+    gap_decim(2, 64, 4, 256001);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 16, 0);
+    gap_commit(0xE5, reason, -1);
+    return car_run(50000);
+  }
+  if (!strcmp(name, "hitless_bounds")) {
+    /* 10 Msym/s at R 8 and 5 samples per symbol, P = 5 x 2^19, so a step of 1,073,741 is the largest
+       hitless one; 2^29 and 2^31 give products that are multiples of 2^48 */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 0, 0x50000, 20, 0, 0, freq_word(50.0), -14.0, 300.0};
+    static const struct {
+      int64_t step;
+      int kind;
+    } steps[] = {
+        {0, MCD_M_COMMIT_FLUSH},
+        {GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {-(int64_t)GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {GAP_HITLESS_MAX + 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_HITLESS},
+        {1 << 29, MCD_M_COMMIT_FLUSH},
+        {INT64_C(1) << 31, MCD_M_COMMIT_FLUSH},
+        {-(int64_t)GAP_HITLESS_MAX - 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_FLUSH},
+        {0x1800, MCD_M_COMMIT_HITLESS},
+    };
+    add_signal(&p);
+    tb.sess[tb.cur].ch[2].expect_symbols = 1;
+    gap_decim(2, p.cic_r, p.hb, p.sps_q16);
+    uint32_t freq = p.freq;
+    int reason[MCD_M_MAX_CH] = {0};
+    for (size_t k = 0; k < sizeof(steps) / sizeof(steps[0]); k++) {
+      /* a retune to just below the wrap of FREQ, and a hitless step across it */
+      if (k == sizeof(steps) / sizeof(steps[0]) - 2) freq = 0xFFFFF800u;
+      freq += (uint32_t)steps[k].step;
+      gap_freq(2, freq);
+      gap_commit(1u << 2, reason, -1);
+      if (gap.kinds[k] != steps[k].kind) {
+        char msg[160];
+        snprintf(msg, sizeof(msg), "plan hitless_bounds: commit %d is of kind %d in the model, the specification "
+                 "gives %d", (int)k, gap.kinds[k], steps[k].kind);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 4000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(48000);
+  }
+  if (!strcmp(name, "drop_isolated")) {
+    /* a 600-cycle stall fills the FIFO of the 40 Msym/s channel only; its 6.25 Msym/s neighbour makes
+       about ten symbols meanwhile and must neither drop nor restart */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(60.0), -16.0, 300.0},
+    };
+    int chans[2] = {1, 2};
+    tb.expect_restart = 1;
+    tb.restart_mask = 1u << 1;
+    bringup_ops(p, 2, 30000);
+    stall_ops(chans, 2, 600);
+    return car_run(70000);
+  }
+  if (!strcmp(name, "admission_queue")) {
+    /* one write of all 32 bits: 26 refusals for range ahead of six requests that are admitted, so the
+       last six start after t + 52 and are placed at s + 12; STATUS of channel 25 read throughout its
+       evaluation */
+    if (n < 32) return 0;
+    int reason[MCD_M_MAX_CH];
+    for (int ch = 0; ch < 32; ch++) {
+      reason[ch] = ch < 26 ? MCD_M_REFUSE_RANGE : 0;
+      if (ch < 26) gap_decim(ch, 1, 0, 0x40000);
+    }
+    plan_t carrier = {31, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(80.0), -16.0, 300.0};
+    add_signal(&carrier);
+    gap_freq(31, carrier.freq);
+    for (int ch = 26; ch < 32; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 1;
+    gap_commit(0xFFFFFFFFu, reason, 25);
+    return car_run(40000);
+  }
+  if (!strcmp(name, "ic_pending")) {
+    /* a set written after IC_COMMIT waits for the next IC_COMMIT, and a second IC_COMMIT within 64 cycles
+       replaces the pending set and restarts the delay */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0};
+    bringup_ops(&p, 1, 20000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(100, -50), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x4100, 0x0200), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 10, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-300, 200), 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    op(OP_RUN_TO, 0, 40000, 0);
+
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 20, 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3F00, -0x0300), 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(40, 60), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    check_reg(MCD_GLB_EVENT, 0);
+    return car_run(60000);
+  }
+  if (!strcmp(name, "reset_registers")) {
+    /* registers away from their reset values and a refusal pending, then a reset in mid-traffic and
+       every register read back */
+    plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 1, 0x0F000000u, -12.0, 300.0};
+    bringup_ops(&bring, 1, 30000);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 5, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 1, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(10, 20), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3000, 0x100), 0);
+    op(OP_WRITE, MCD_CH_LOOP(5), MCD_LOOP_VAL(5, 7, 6, 8, 0x20), 0);
+    op(OP_WRITE, MCD_CH_EQ(5), MCD_EQ_VAL(3, 4, 1), 0);
+    op(OP_WRITE, MCD_CH_AGC(5), MCD_AGC_VAL(0x1000, 3), 0);
+    op(OP_WRITE, MCD_CH_SYNC(n - 1), 0xCAFEF00Du, 0);
+    op(OP_WRITE, MCD_CH_DECIM(0), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_WRITE, MCD_COMMIT, 1, 0);
+    op(OP_RESET, MCD_CH_FREQ(n - 1), 7, 1);
+    for (int k = 0; k < 3; k++) gap_reset_values(k == 0 ? 0 : k == 1 ? 5 : n - 1);
+    op(OP_READ_OVR, 0, 0, 0);
+    bringup_ops(&bring, 1, 30000);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
+}
+
+/* what a plan had to provoke, judged once the run is over */
+static int gap_figures(void) {
+  char msg[192];
+  if (gap.race_ch < 0) return 1;
+  const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
+  int before = 0, same = 0, after = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED || q->start < 0) continue;
+    for (int w = 0; w < c->nrefused_clears; w++) {
+      int64_t d = c->refused_clears[w] - (q->start + 4);
+      before += d == -1;
+      same += d == 0;
+      after += d == 1;
+    }
+  }
+  printf("channel %d: clearing writes of EVENT.REFUSED one cycle before (%d), in (%d) and after (%d) the cycle of "
+         "the refusal\n", gap.race_ch, before, same, after);
+  if (!before || !same || !after) {
+    snprintf(msg, sizeof(msg), "channel %d: the clearing writes missed the cycle of the refusal (%d before, %d in, "
+             "%d after)", gap.race_ch, before, same, after);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
 }
 
 #ifdef __cplusplus
@@ -2641,6 +3075,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
   tb.cur = 0;
   session_init(&tb.sess[0]);
+  gap_init();
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
   if (!build_test(test) && !build_car_test(test)) return 0;
@@ -2715,9 +3150,12 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
+    chan_t *c = &s->ch[ch];
     if (off == 0x3C)
       for (int b = 0; b < 6; b++)
-        if ((d & bytes) >> b & 1) s->ch[ch].clear_cycle[b] = cycle;
+        if ((d & bytes) >> b & 1) c->clear_cycle[b] = cycle;
+    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED) && c->nrefused_clears < MAX_EVENTS)
+      c->refused_clears[c->nrefused_clears++] = cycle;
     return;
   }
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
@@ -2746,6 +3184,11 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
+    if (!busy && s->nloads < MAX_REQUESTS) {
+      s->load_from[s->nloads] = start + 5;
+      for (int lane = 0; lane < 2; lane++) s->load_value[s->nloads][lane] = mcd_adm_load(&s->adm, lane);
+      s->nloads++;
+    }
     if (c->nreq < MAX_REQUESTS) {
       request_t *q = &c->req[c->nreq];
       q->cycle = cycle;
@@ -2790,8 +3233,11 @@ void mcd_dpi_ic_idx(long long idx) {
     snprintf(msg, sizeof(msg), "IC_IDX %lld, expected %lld (first sample from cycle t + 64)", idx, (long long)expect);
     set_fail(msg);
   }
-  s->ic_idx = idx;
   s->ic_pending = 0;
+  if (s->ic_switches < MAX_EVENTS) {
+    s->ic_switch_idx[s->ic_switches] = idx;
+    s->ic_switch_set[s->ic_switches++] = s->ic_new;
+  }
 }
 
 /* recorded commit point of the oldest unread commit: the first sample accepted in cycle
@@ -2969,10 +3415,40 @@ void mcd_dpi_adm(int ch, int status, int event) {
     set_fail(msg);
   }
   int refused = refused_event_at(c, INT64_MAX, c->clear_cycle[0]);
+
   if (((uint32_t)event & 1u) != (uint32_t)refused) {
     snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u, refused);
     set_fail(msg);
   }
+}
+
+/* EVENT.REFUSED, IRQ_STATUS or LANEx_LOAD read in cycle r while an outcome becomes visible in s + 5 */
+void mcd_dpi_timed_read(long long cycle, int addr, int ch, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  uint32_t a = (uint32_t)addr, got, expect;
+  if (a == MCD_LANE0_LOAD || a == MCD_LANE1_LOAD) {
+    int lane = a == MCD_LANE1_LOAD;
+    got = (uint32_t)value;
+    expect = 0;
+    for (int k = 0; k < s->nloads; k++)
+      if (s->load_from[k] <= cycle) expect = s->load_value[k][lane];
+  } else {
+    got = ((uint32_t)value >> (a == MCD_IRQ_STATUS ? ch : 0)) & 1u;
+    expect = (uint32_t)refused_event_at(c, cycle, c->clear_cycle[0]);
+  }
+  if (got == expect) return;
+  int64_t start = -1, last = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    if (c->req[k].cycle >= cycle) continue;
+    start = c->req[k].start;
+    last = c->req[k].cycle;
+  }
+  snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: register 0x%03x read in cycle %lld (%s + %lld of the last "
+           "request) gives %u, expected %u", (unsigned long long)tb.seed, tb.test, ch, (unsigned)a, cycle,
+           start < 0 ? "t" : "s", (long long)(cycle - (start < 0 ? last : start)), (unsigned)got, (unsigned)expect);
+  set_fail(msg);
 }
 
 void mcd_dpi_load(int lane, int value) {
@@ -3340,6 +3816,14 @@ static int check_status_reads(const session_t *s, const chan_t *c, int ch) {
   return 1;
 }
 
+/* input-correction set in force at sample n */
+static const mcd_ic_t *ic_at(const session_t *s, int64_t n) {
+  const mcd_ic_t *set = &s->ic;
+  for (int k = 0; k < s->ic_switches; k++)
+    if (n >= s->ic_switch_idx[k]) set = &s->ic_switch_set[k];
+  return set;
+}
+
 /* a channel that dropped and restarted: the symbols before the restart mark are a prefix of the
    uninterrupted run, and the symbols from the mark on equal a run restarted at RST_IDX */
 static int check_restart(int si, int ch) {
@@ -3401,7 +3885,7 @@ static int check_restart(int si, int ch) {
       }
       if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, merged != NULL, merged ? &merged->cfg : NULL, c->epoch);
       int32_t ci, cq;
-      mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+      mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
       mcd_sym_t sym;
       if (!mcd_chain_sample(m, ci, cq, &sym, 1)) continue;
       if (pass && !started) {
@@ -3487,7 +3971,7 @@ static int check_channel(int si, int ch, int final) {
       }
     }
     int32_t ci, cq;
-    mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
       record_emit(c, n, &sym);
@@ -3659,6 +4143,7 @@ int mcd_dpi_check(const char **msg) {
       ok &= check_events(&tb.sess[si], &tb.sess[si].ch[ch], ch);
     }
   ok &= car_figures();
+  ok &= gap_figures();
   if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");

@@ -56,6 +56,12 @@ module tb;
     input int status,
     input int event_bits
   );
+  import "DPI-C" function void mcd_dpi_timed_read(
+    input longint cycle,
+    input int addr,
+    input int ch,
+    input int value
+  );
   import "DPI-C" function void mcd_dpi_load(
     input int lane,
     input int value
@@ -122,6 +128,7 @@ module tb;
   localparam integer OP_COMMIT_STEP = 23;
   localparam integer OP_POLL_CARLOCK = 24;
   localparam integer OP_HOLD_OUTPUT = 25;
+  localparam integer OP_READ_TIMED = 26;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -581,6 +588,10 @@ module tb;
           apb_read(12'h100 + 12'(addr * 64) + 12'h1C, value);
           apb_read(12'h100 + 12'(addr * 64) + 12'h3C, events);
           mcd_dpi_adm(addr, value, events);
+        end
+        OP_READ_TIMED: begin
+          apb_read(addr[11:0], value);
+          mcd_dpi_timed_read(access_cycle, addr, data, value);
         end
         OP_CHECK_LOAD: begin
           apb_read(12'h040 + 12'(addr * 4), value);
