@@ -2738,6 +2738,18 @@ static int build_gap_test(const char *name) {
     check_reg(MCD_IC_IQ, 0xFFFFFFFFu);
     op(OP_WRITE, MCD_IC_IQ, MCD_RST_IC_IQ, 0);
 
+    /* byte strobes on the global registers */
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0xFFFFFFFFu, 0x1);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0, 0xE);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0x12345678u, 0x6);
+    check_reg(MCD_IC_DC, 0x00345600u);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0xFFFFFFFFu, 0x9);
+    check_reg(MCD_IC_DC, 0xFF3456FFu);
+    op(OP_WRITE, MCD_IC_DC, 0, 0);
+
     /* writes to read-only registers are ignored without an error */
     static const uint32_t ro[] = {MCD_BUILD, MCD_IRQ_STATUS, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_SAMPLE_IDX_LO,
                                   MCD_SAMPLE_IDX_HI, MCD_LANE0_LOAD};
@@ -2779,6 +2791,19 @@ static int build_gap_test(const char *name) {
     op(OP_WRITE_STRB, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0x1);
     op(OP_CHECK_ADM, 3, 0, 0);
     op(OP_RUN_TO, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "ovr_gaps")) {
+    /* a clipping carrier with tvalid low in 30% of cycles, where the last sample's overrange flag stays
+       on the port */
+    plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
+    add_signal(&loud);
+    tb.gap = 0.3;
+    op(OP_RUN_TO, 0, 20000, 0);
+    op(OP_DRAIN, 0, 64, 0);
+    op(OP_READ_OVR, 0, 0, 0);
+    op(OP_WRITE, MCD_OVR_COUNT, 0xFFFFFFFFu, 0);
+    check_reg(MCD_OVR_COUNT, 0);
     return 1;
   }
   if (!strcmp(name, "event_timing")) {
