@@ -132,6 +132,12 @@ typedef struct {
   mcd_ic_t ic;
   int final;
   uint32_t ovr;
+  unsigned char *ovr_flag;
+  int64_t ovr_clear[MAX_EVENTS];
+  int novr_clears;
+  int64_t ovr_read_cycle[MAX_OPS];
+  uint32_t ovr_read_value[MAX_OPS];
+  int novr_reads;
   uint32_t ic_dc, ic_iq;
   int ic_pending;
   int64_t ic_cycle;
@@ -2799,9 +2805,17 @@ static int build_gap_test(const char *name) {
     plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
     add_signal(&loud);
     tb.gap = 0.3;
+    op(OP_RUN_TO, 0, 2000, 0);
+    for (int k = 0; k < 40; k++) {
+      op(OP_CHECK, MCD_SAMPLE_IDX_LO, 0, 0);
+      op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+      if (k % 4 == 3) op(OP_WRITE, MCD_OVR_COUNT, (uint32_t)k, 0);
+      op(OP_WAIT, 0, (uint32_t)(k % 7), 0);
+    }
+    op(OP_WRITE, MCD_OVR_COUNT, 0, 0);
     op(OP_RUN_TO, 0, 20000, 0);
     op(OP_DRAIN, 0, 64, 0);
-    op(OP_READ_OVR, 0, 0, 0);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
     op(OP_WRITE, MCD_OVR_COUNT, 0xFFFFFFFFu, 0);
     check_reg(MCD_OVR_COUNT, 0);
     return 1;
@@ -3143,7 +3157,9 @@ void mcd_dpi_accept(long long cycle, int tdata, int tuser) {
     s->si = (int16_t *)realloc(s->si, (size_t)s->cap * sizeof(int16_t));
     s->sq = (int16_t *)realloc(s->sq, (size_t)s->cap * sizeof(int16_t));
     s->cycle = (int64_t *)realloc(s->cycle, (size_t)s->cap * sizeof(int64_t));
+    s->ovr_flag = (unsigned char *)realloc(s->ovr_flag, (size_t)s->cap);
   }
+  s->ovr_flag[s->n] = (unsigned char)(tuser & 1);
   s->si[s->n] = (int16_t)(tdata & 0xFFFF);
   s->sq[s->n] = (int16_t)((uint32_t)tdata >> 16);
   s->cycle[s->n] = cycle;
@@ -3183,6 +3199,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       c->refused_clears[c->nrefused_clears++] = cycle;
     return;
   }
+  if (a == MCD_OVR_COUNT && s->novr_clears < MAX_EVENTS) s->ovr_clear[s->novr_clears++] = cycle;
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
   if (a == MCD_IC_IQ) s->ic_iq = (s->ic_iq & ~bytes) | (d & bytes);
   if (a == MCD_IC_COMMIT && (d & bytes & 1u)) {
@@ -3402,6 +3419,68 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
              (unsigned)errs, drops, rst_idx);
     set_fail(msg);
   }
+}
+
+/* a read of SAMPLE_IDX_LO in cycle r: a sample accepted in cycle c reaches the tuners in c + 3, and the
+   register counts those delivered before r or up to r */
+void mcd_dpi_sample_idx(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  char msg[192];
+  int64_t lo = 0, hi = 0;
+  for (int64_t n = 0; n < s->n && s->cycle[n] + 3 <= cycle; n++) {
+    hi = n + 1;
+    if (s->cycle[n] + 3 < cycle) lo = n + 1;
+  }
+  uint32_t got = (uint32_t)value;
+  if (got >= (uint32_t)lo && got <= (uint32_t)hi) return;
+  snprintf(msg, sizeof(msg), "SAMPLE_IDX_LO %u read in cycle %lld, the samples accepted up to 3 cycles before give %lld "
+           "to %lld", (unsigned)got, cycle, (long long)lo, (long long)hi);
+  set_fail(msg);
+}
+
+/* a read of OVR_COUNT in cycle r */
+void mcd_dpi_ovr_read(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  if (s->novr_reads >= MAX_OPS) return;
+  s->ovr_read_cycle[s->novr_reads] = cycle;
+  s->ovr_read_value[s->novr_reads++] = (uint32_t)value;
+}
+
+/* every OVR_COUNT read against one delay k from acceptance to increment: a read in r counts the flags of
+   samples whose increment c + k lies before r and after the last clearing write, and an increment in the
+   cycle of that write is lost with it */
+#define OVR_DELAY_MAX 10
+
+static int check_ovr_reads(const session_t *s) {
+  char msg[256];
+  if (s->novr_reads == 0) return 1;
+  int first_bad = -1, bad_delay = 0;
+  for (int k = 1; k <= OVR_DELAY_MAX; k++) {
+    int read = 0;
+    for (; read < s->novr_reads; read++) {
+      int64_t r = s->ovr_read_cycle[read], cleared = -1;
+      for (int w = 0; w < s->novr_clears; w++)
+        if (s->ovr_clear[w] < r) cleared = s->ovr_clear[w];
+      uint32_t count = 0;
+      for (int64_t n = 0; n < s->n; n++)
+        count += s->ovr_flag[n] && s->cycle[n] + k < r && s->cycle[n] + k > cleared;
+      if (count != s->ovr_read_value[read]) break;
+    }
+    if (read == s->novr_reads) {
+      printf("OVR_COUNT: %d reads and %d clearing writes agree with an increment %d cycles after acceptance\n",
+             s->novr_reads, s->novr_clears, k);
+      return 1;
+    }
+    if (read > first_bad) {
+      first_bad = read;
+      bad_delay = k;
+    }
+  }
+  snprintf(msg, sizeof(msg), "OVR_COUNT: no delay from 1 to %d cycles fits every read; with %d cycles read %d in cycle "
+           "%lld gives %u", OVR_DELAY_MAX, bad_delay, first_bad, (long long)s->ovr_read_cycle[first_bad],
+           (unsigned)s->ovr_read_value[first_bad]);
+  set_fail(msg);
+  return 0;
 }
 
 void mcd_dpi_ovr(int value) {
@@ -4169,6 +4248,7 @@ int mcd_dpi_check(const char **msg) {
     }
   ok &= car_figures();
   ok &= gap_figures();
+  for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
   if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");

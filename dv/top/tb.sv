@@ -50,6 +50,14 @@ module tb;
   );
   import "DPI-C" function void mcd_dpi_reset();
   import "DPI-C" function void mcd_dpi_ovr(input int value);
+  import "DPI-C" function void mcd_dpi_ovr_read(
+    input longint cycle,
+    input int value
+  );
+  import "DPI-C" function void mcd_dpi_sample_idx(
+    input longint cycle,
+    input int value
+  );
   import "DPI-C" function void mcd_dpi_ic_idx(input longint idx);
   import "DPI-C" function void mcd_dpi_adm(
     input int ch,
@@ -335,6 +343,8 @@ module tb;
     slverr = pslverr;
     access_cycle = cycle;
     if (write && !slverr) mcd_dpi_apb_write(cycle, 32'(addr), wdata, 32'(strb));
+    if (!write && !slverr && {addr[11:2], 2'b00} == 12'h028) mcd_dpi_ovr_read(cycle, rdata);
+    if (!write && !slverr && {addr[11:2], 2'b00} == REG_SAMPLE_IDX_LO) mcd_dpi_sample_idx(cycle, rdata);
     if (!write && !slverr && (rdata & reserved_bits(addr)) != 0)
       mcd_dpi_fail($sformatf(
                    "register 0x%03x read 0x%08x with reserved bits 0x%08x set",
