@@ -1,0 +1,255 @@
+module tb;
+
+  `include "mcd_defs.vh"
+  `include "mcd_ctl_defs.vh"
+
+  localparam integer N = `MCD_NUM_CHANNELS;
+  localparam integer L = `MCD_NUM_LANES;
+  localparam integer TUNER = N - 1;
+  localparam integer LOADS = 4;
+  localparam integer FAST_R = 4;
+  localparam integer SLOW_R = 32;
+  localparam integer HOLD = 2;
+  localparam integer RESTART_DELAY = MCD_CTL_ARM_DELAY + 1;
+  localparam integer ATTEMPTS = 60;
+  localparam integer MAX_CYCLES = 100000;
+  localparam integer TAIL_CYCLES = 400;
+
+  localparam integer ST_OFF = 0;
+  localparam integer ST_RUN = 1;
+  localparam integer ST_WAIT = 2;
+
+  reg clk = 1'b0;
+  reg rst_n = 1'b0;
+  always #1 clk = ~clk;
+
+  // highest channel from a real tuner
+  reg tok_stb = 1'b0;
+  reg tok_flush = 1'b0;
+  reg tok_restart = 1'b0;
+  reg [MCD_EPOCH_W-1:0] tok_epoch = '0;
+  reg gate = 1'b1;
+  reg [MCD_CIC_R_W-1:0] cic_r = MCD_CIC_R_W'(FAST_R);
+  reg [MCD_IN_W-1:0] in_i = '0;
+  reg [MCD_IN_W-1:0] in_q = '0;
+
+  wire tuner_vld;
+  wire [MCD_HDR_W-1:0] tuner_hdr;
+  wire [MCD_SW-1:0] tuner_i;
+  wire [MCD_SW-1:0] tuner_q;
+
+  mcd_ddc #(
+      .CH(TUNER)
+  ) u_tuner (
+      .clk(clk),
+      .rst_n(rst_n),
+      .in_vld(1'b1),
+      .in_i(in_i),
+      .in_q(in_q),
+      .ctl_tok_stb(tok_stb),
+      .ctl_tok_flush(tok_flush),
+      .ctl_tok_restart(tok_restart),
+      .ctl_tok_epoch(tok_epoch),
+      .ctl_gate(gate),
+      .ctl_freq(32'h0400_0000),
+      .ctl_cic_r(cic_r),
+      .ddc_vld(tuner_vld),
+      .ddc_hdr(tuner_hdr),
+      .ddc_i(tuner_i),
+      .ddc_q(tuner_q)
+  );
+
+  // four R = 4 channels beside it, above admitted load
+  reg [N-1:0] load_vld = '0;
+  reg [N*MCD_HDR_W-1:0] load_hdr = '0;
+  reg [N*MCD_SW-1:0] load_i = '0;
+  reg [N*MCD_SW-1:0] load_q = '0;
+
+  wire [N-1:0] ddc_vld = {tuner_vld, load_vld[TUNER-1:0]};
+  wire [N*MCD_HDR_W-1:0] ddc_hdr = {tuner_hdr, load_hdr[TUNER*MCD_HDR_W-1:0]};
+  wire [N*MCD_SW-1:0] ddc_i = {tuner_i, load_i[TUNER*MCD_SW-1:0]};
+  wire [N*MCD_SW-1:0] ddc_q = {tuner_q, load_q[TUNER*MCD_SW-1:0]};
+  wire [L-1:0] sched_vld;
+  wire [L*MCD_HDR_W-1:0] sched_hdr;
+  wire [L*MCD_SW-1:0] sched_i;
+  wire [L*MCD_SW-1:0] sched_q;
+  wire [N-1:0] sched_ovf;
+
+  mcd_sched #(
+      .NUM_CHANNELS(N),
+      .NUM_LANES(L)
+  ) dut (
+      .clk(clk),
+      .rst_n(rst_n),
+      .ddc_vld(ddc_vld),
+      .ddc_hdr(ddc_hdr),
+      .ddc_i(ddc_i),
+      .ddc_q(ddc_q),
+      .ctl_lane({N{1'b0}}),
+      .ctl_hold_w({N{3'(HOLD)}}),
+      .sched_vld(sched_vld),
+      .sched_hdr(sched_hdr),
+      .sched_i(sched_i),
+      .sched_q(sched_q),
+      .sched_ovf(sched_ovf)
+  );
+
+  int cyc = 0;
+  int state = ST_OFF;
+  int wait_count = 0;
+  int committed_epoch = 0;
+  int strobe_epoch = 0;
+  int attempts = 0;
+  int restarts = 0;
+  bit first_load[LOADS];
+
+  // scheduler input
+  int offered_tok_epoch = 0;
+  int lane_epoch = -1;
+  bit tok_dropped = 0;
+  int drop_cycle = 0;
+  int dropped_epoch = 0;
+  int toks_accepted = 0;
+
+  function automatic void fail(string why);
+    $display("TEST FAILED: %s (cycle %0d)", why, cyc);
+    $fatal(1, "TEST FAILED");
+  endfunction
+
+  task automatic strobe(bit flush, bit restart, int epoch);
+    tok_stb <= 1'b1;
+    tok_flush <= flush;
+    tok_restart <= restart;
+    tok_epoch <= MCD_EPOCH_W'(epoch);
+  endtask
+
+  task automatic commit(int ratio);
+    committed_epoch = (committed_epoch + 1) % 16;
+    strobe_epoch = committed_epoch;
+    cic_r <= MCD_CIC_R_W'(ratio);
+    strobe(1'b1, 1'b0, committed_epoch);
+  endtask
+
+  // token inputs as mcd_ctl drives them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      cyc <= cyc + 1;
+      tok_stb <= 1'b0;
+      in_i <= MCD_IN_W'($urandom);
+      in_q <= MCD_IN_W'($urandom);
+      case (state)
+        ST_OFF: begin
+          if (cyc == 20) begin
+            commit(FAST_R);
+            gate  <= 1'b0;
+            state <= ST_RUN;
+          end
+        end
+        ST_RUN: begin
+          if (sched_ovf[TUNER]) begin
+            gate <= 1'b1;
+            wait_count <= RESTART_DELAY - 2;
+            state <= ST_WAIT;
+          end else if (!tok_dropped && strobe_epoch == offered_tok_epoch) begin
+            if (cic_r == MCD_CIC_R_W'(SLOW_R)) begin
+              commit(FAST_R);
+            end else if (dut.sched_full[TUNER] && attempts < ATTEMPTS) begin
+              attempts <= attempts + 1;
+              commit(SLOW_R);
+            end
+          end
+        end
+        default: begin
+          if (wait_count == 0) begin
+            strobe(1'b1, 1'b1, committed_epoch);
+            restarts <= restarts + 1;
+            gate <= 1'b0;
+            state <= ST_RUN;
+          end else begin
+            wait_count <= wait_count - 1;
+          end
+        end
+      endcase
+
+      for (int c = 0; c < LOADS; c++) begin
+        bit v;
+        bit [MCD_HDR_W-1:0] hdr;
+        v = ((cyc + c) % FAST_R == 0);
+        hdr = '0;
+        hdr[MCD_HDR_CH_LSB+:MCD_CH_W] = MCD_CH_W'(c);
+        hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] = 4'd1;
+        if (v && !first_load[c]) begin
+          hdr[MCD_HDR_TOK] = 1'b1;
+          hdr[MCD_HDR_FLUSH] = 1'b1;
+          first_load[c] = 1'b1;
+        end
+        load_vld[c] <= v;
+        load_hdr[c*MCD_HDR_W+:MCD_HDR_W] <= hdr;
+        load_i[c*MCD_SW+:MCD_SW] <= MCD_SW'($urandom);
+        load_q[c*MCD_SW+:MCD_SW] <= MCD_SW'($urandom);
+      end
+    end
+  end
+
+  // lane units take a committed set only from an item with tok
+  always @(negedge clk) begin
+    if (rst_n && tuner_vld) begin
+      bit tok;
+      bit full;
+      int epoch;
+      tok   = tuner_hdr[MCD_HDR_TOK];
+      full  = dut.sched_full[TUNER];
+      epoch = int'(tuner_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]);
+      if (tok) offered_tok_epoch = epoch;
+      if (tok && full && !tok_dropped) begin
+        tok_dropped = 1;
+        drop_cycle = cyc;
+        dropped_epoch = epoch;
+        $display("token item of epoch %0d dropped at a full buffer in cycle %0d, attempt %0d",
+                 epoch, cyc, attempts);
+      end
+      if (!tok && lane_epoch >= 0 && epoch != lane_epoch)
+        fail($sformatf(
+             {
+               "channel %0d offers an item of epoch %0d without tok (flush %0d, ",
+               "restart %0d) after the token item of epoch %0d was dropped in cycle ",
+               "%0d, the last token in the lane carried epoch %0d"
+             },
+             TUNER,
+             epoch,
+             tuner_hdr[MCD_HDR_FLUSH],
+             tuner_hdr[MCD_HDR_RESTART],
+             dropped_epoch,
+             drop_cycle,
+             lane_epoch
+             ));
+      if (tok && !full) begin
+        lane_epoch = epoch;
+        toks_accepted++;
+      end
+    end
+  end
+
+  initial begin
+    string test_name;
+    int seed;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "sched_restart_tok";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    void'($urandom(seed));
+    if (test_name != "sched_restart_tok") fail($sformatf("unknown test %s", test_name));
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+
+    while (!tok_dropped && cyc < MAX_CYCLES) @(negedge clk);
+    if (!tok_dropped)
+      fail($sformatf("no token item met a full buffer in %0d attempts, case not reached", attempts
+           ));
+    while (cyc < drop_cycle + RESTART_DELAY + TAIL_CYCLES) @(negedge clk);
+    if (restarts == 0) fail("no restart after the overflow");
+    $display("%s: %0d commits, %0d tokens into the lane, %0d restarts", test_name, attempts,
+             toks_accepted, restarts);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule
