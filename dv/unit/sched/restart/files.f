@@ -11,6 +11,8 @@ rtl/mcd_mul_booth.v
 rtl/mcd_ddc_add.v
 rtl/mcd_ddc_cic.v
 rtl/mcd_ddc.v
+rtl/mcd_out.v
 rtl/sva/mcd_sched_chk.sv
 rtl/sva/mcd_ddc_chk.sv
+rtl/sva/mcd_out_chk.sv
 dv/unit/sched/restart/tb.sv

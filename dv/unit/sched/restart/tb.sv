@@ -2,6 +2,13 @@ module tb;
 
   `include "mcd_defs.vh"
   `include "mcd_ctl_defs.vh"
+  `include "mcd_ddc_defs.vh"
+  `include "mcd_chflt_defs.vh"
+  `include "mcd_tim_defs.vh"
+  `include "mcd_mf_defs.vh"
+  `include "mcd_eq_defs.vh"
+  `include "mcd_car_defs.vh"
+  `include "mcd_demap_defs.vh"
 
   localparam integer N = `MCD_NUM_CHANNELS;
   localparam integer L = `MCD_NUM_LANES;
@@ -11,13 +18,16 @@ module tb;
   localparam integer SLOW_R = 32;
   localparam integer HOLD = 2;
   localparam integer RESTART_DELAY = MCD_CTL_ARM_DELAY + 1;
+  localparam integer LANE_LATENCY = MCD_DDC_GAIN_LATENCY + CHFLT_LATENCY + MCD_TIM_LATENCY +
+      MF_LATENCY + MCD_EQ_LATENCY + CAR_LATENCY + DEMAP_LATENCY;
   localparam integer ATTEMPTS = 60;
-  localparam integer MAX_CYCLES = 100000;
+  localparam integer MAX_CYCLES = 200000;
   localparam integer TAIL_CYCLES = 400;
 
   localparam integer ST_OFF = 0;
   localparam integer ST_RUN = 1;
   localparam integer ST_WAIT = 2;
+  localparam integer ST_DROP = 3;
 
   reg clk = 1'b0;
   reg rst_n = 1'b0;
@@ -94,22 +104,80 @@ module tb;
       .sched_ovf(sched_ovf)
   );
 
+  // lane units as a fixed-latency pipe, the offer number in place of the soft decisions
+  reg [MCD_LLR_WORD_W-1:0] sched_tag = '0;
+  reg lane_vld[LANE_LATENCY];
+  reg [MCD_HDR_W-1:0] lane_hdr[LANE_LATENCY];
+  reg [MCD_LLR_WORD_W-1:0] lane_tag[LANE_LATENCY];
+  wire demap_vld = lane_vld[LANE_LATENCY-1];
+  wire [MCD_HDR_W-1:0] demap_hdr = lane_hdr[LANE_LATENCY-1];
+  reg [N-1:0] ctl_out_drop = '0;
+  wire m_axis_tvalid;
+  wire [MCD_TDATA_W-1:0] m_axis_tdata;
+  wire [MCD_CH_W-1:0] m_axis_tdest;
+  wire [MCD_TUSER_W-1:0] m_axis_tuser;
+  wire [N-1:0] out_drop;
+  wire [N-1:0] out_half;
+
+  always @(posedge clk) begin
+    lane_vld[0] <= rst_n && sched_vld[0];
+    lane_hdr[0] <= sched_hdr[0+:MCD_HDR_W];
+    lane_tag[0] <= sched_tag;
+    for (int k = 1; k < LANE_LATENCY; k++) begin
+      lane_vld[k] <= rst_n && lane_vld[k-1];
+      lane_hdr[k] <= lane_hdr[k-1];
+      lane_tag[k] <= lane_tag[k-1];
+    end
+  end
+
+  mcd_out #(
+      .NUM_CHANNELS(N),
+      .NUM_LANES(L)
+  ) u_out (
+      .clk(clk),
+      .rst_n(rst_n),
+      .demap_vld(demap_vld),
+      .demap_hdr(demap_hdr),
+      .demap_llr(lane_tag[LANE_LATENCY-1]),
+      .demap_lock(1'b0),
+      .demap_slip(1'b0),
+      .ctl_out_drop(ctl_out_drop),
+      .m_axis_tvalid(m_axis_tvalid),
+      .m_axis_tready(1'b1),
+      .m_axis_tdata(m_axis_tdata),
+      .m_axis_tdest(m_axis_tdest),
+      .m_axis_tuser(m_axis_tuser),
+      .out_drop(out_drop),
+      .out_half(out_half)
+  );
+
+  string test_name;
+  bit commits_on;
   int cyc = 0;
   int state = ST_OFF;
   int wait_count = 0;
+  bit restart_fly = 0;
   int committed_epoch = 0;
   int strobe_epoch = 0;
   int attempts = 0;
   int restarts = 0;
   bit first_load[LOADS];
+  bit loads_on = 1;
 
   // scheduler input
+  int offers = 0;
+  int accepted_q[$];
   int offered_tok_epoch = 0;
   int lane_epoch = -1;
   bit tok_dropped = 0;
   int drop_cycle = 0;
   int dropped_epoch = 0;
   int toks_accepted = 0;
+
+  // output port
+  int hole_q[$];
+  int holes = 0;
+  int beats = 0;
 
   function automatic void fail(string why);
     $display("TEST FAILED: %s (cycle %0d)", why, cyc);
@@ -137,6 +205,9 @@ module tb;
       tok_stb <= 1'b0;
       in_i <= MCD_IN_W'($urandom);
       in_q <= MCD_IN_W'($urandom);
+      ctl_out_drop[TUNER] <= sched_ovf[TUNER];
+      if (demap_vld && demap_hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == TUNER && demap_hdr[MCD_HDR_RESTART])
+        restart_fly <= 1'b0;
       case (state)
         ST_OFF: begin
           if (cyc == 20) begin
@@ -147,10 +218,15 @@ module tb;
         end
         ST_RUN: begin
           if (sched_ovf[TUNER]) begin
+            // the load stops after an overflow that meets a restart still in the lane
+            if (!commits_on && restart_fly) loads_on <= 1'b0;
             gate <= 1'b1;
             wait_count <= RESTART_DELAY - 2;
             state <= ST_WAIT;
-          end else if (!tok_dropped && strobe_epoch == offered_tok_epoch) begin
+          end else if (out_drop[TUNER] && !restart_fly) begin
+            gate  <= 1'b1;
+            state <= ST_DROP;
+          end else if (commits_on && !tok_dropped && strobe_epoch == offered_tok_epoch) begin
             if (cic_r == MCD_CIC_R_W'(SLOW_R)) begin
               commit(FAST_R);
             end else if (dut.sched_full[TUNER] && attempts < ATTEMPTS) begin
@@ -159,10 +235,17 @@ module tb;
             end
           end
         end
+        ST_DROP: begin
+          if (out_half[TUNER]) begin
+            wait_count <= RESTART_DELAY - 2;
+            state <= ST_WAIT;
+          end
+        end
         default: begin
           if (wait_count == 0) begin
             strobe(1'b1, 1'b1, committed_epoch);
             restarts <= restarts + 1;
+            restart_fly <= 1'b1;
             gate <= 1'b0;
             state <= ST_RUN;
           end else begin
@@ -174,7 +257,7 @@ module tb;
       for (int c = 0; c < LOADS; c++) begin
         bit v;
         bit [MCD_HDR_W-1:0] hdr;
-        v = ((cyc + c) % FAST_R == 0);
+        v = loads_on && ((cyc + c) % FAST_R == 0);
         hdr = '0;
         hdr[MCD_HDR_CH_LSB+:MCD_CH_W] = MCD_CH_W'(c);
         hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] = 4'd1;
@@ -200,6 +283,12 @@ module tb;
       tok   = tuner_hdr[MCD_HDR_TOK];
       full  = dut.sched_full[TUNER];
       epoch = int'(tuner_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]);
+      offers++;
+      if (!full) accepted_q.push_back(offers);
+      if (full) begin
+        hole_q.push_back(offers);
+        holes++;
+      end
       if (tok) offered_tok_epoch = epoch;
       if (tok && full && !tok_dropped) begin
         tok_dropped = 1;
@@ -230,24 +319,66 @@ module tb;
     end
   end
 
+  // offer number of each item leaving the scheduler
+  always @(negedge clk) begin
+    sched_tag = '0;
+    if (rst_n && sched_vld[0] && sched_hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == TUNER) begin
+      if (accepted_q.size() == 0) fail("tuner item out of the scheduler with none accepted");
+      sched_tag = MCD_LLR_WORD_W'(accepted_q.pop_front());
+    end
+  end
+
+  // no symbol made after a dropped sample leaves before the restart
+  always @(negedge clk) begin
+    if (rst_n && m_axis_tvalid && m_axis_tdest == TUNER) begin
+      int index;
+      bit restart;
+      index   = int'({m_axis_tdata[21:16], m_axis_tdata[13:8], m_axis_tdata[5:0]});
+      restart = m_axis_tuser[MCD_TUSER_RESTART];
+      beats++;
+      if (restart) begin
+        while (hole_q.size() > 0 && hole_q[0] < index) void'(hole_q.pop_front());
+      end else if (hole_q.size() > 0 && hole_q[0] < index) begin
+        fail($sformatf(
+             {
+               "channel %0d delivers the item of offer %0d without the restart ",
+               "mark, after offer %0d was dropped at a full buffer"
+             },
+             TUNER,
+             index,
+             hole_q[0]
+             ));
+      end
+    end
+  end
+
   initial begin
-    string test_name;
     int seed;
     if (!$value$plusargs("test=%s", test_name)) test_name = "sched_restart_tok";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     void'($urandom(seed));
-    if (test_name != "sched_restart_tok") fail($sformatf("unknown test %s", test_name));
+    case (test_name)
+      "sched_restart_tok": commits_on = 1;
+      "sched_restart_hole": commits_on = 0;
+      default: fail($sformatf("unknown test %s", test_name));
+    endcase
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    while (!tok_dropped && cyc < MAX_CYCLES) @(negedge clk);
-    if (!tok_dropped)
-      fail($sformatf("no token item met a full buffer in %0d attempts, case not reached", attempts
-           ));
-    while (cyc < drop_cycle + RESTART_DELAY + TAIL_CYCLES) @(negedge clk);
+    if (commits_on) begin
+      while (!tok_dropped && cyc < MAX_CYCLES) @(negedge clk);
+      if (!tok_dropped)
+        fail($sformatf("no token item met a full buffer in %0d commits, case not reached", attempts
+             ));
+      while (cyc < drop_cycle + RESTART_DELAY + TAIL_CYCLES) @(negedge clk);
+    end else begin
+      while (loads_on && cyc < MAX_CYCLES) @(negedge clk);
+      if (loads_on) fail("no overflow met a restart in the lane, case not reached");
+      repeat (RESTART_DELAY + LANE_LATENCY + TAIL_CYCLES) @(negedge clk);
+    end
     if (restarts == 0) fail("no restart after the overflow");
-    $display("%s: %0d commits, %0d tokens into the lane, %0d restarts", test_name, attempts,
-             toks_accepted, restarts);
+    $display("%s: %0d commits, %0d tokens into the lane, %0d overflows, %0d restarts, %0d beats",
+             test_name, attempts, toks_accepted, holes, restarts, beats);
     $display("TEST PASSED");
     $finish;
   end
