@@ -38,7 +38,7 @@
 #define OP_READ_TIMED 26
 
 #define MAX_OPS 1024
-#define MAX_EVENTS 16
+#define MAX_EVENTS 32
 #define MAX_REQUESTS 256
 #define MAX_SESSIONS 4
 #define POLL_LIMIT 200000
@@ -199,6 +199,14 @@ static void session_init(session_t *s) {
   s->ic.phase = 0;
   s->ic_dc = 0;
   s->ic_iq = 0x4000;
+}
+
+/* input-correction set in force at sample n */
+static const mcd_ic_t *ic_at(const session_t *s, int64_t n) {
+  const mcd_ic_t *set = &s->ic;
+  for (int k = 0; k < s->ic_switches; k++)
+    if (n >= s->ic_switch_idx[k]) set = &s->ic_switch_set[k];
+  return set;
 }
 
 static void set_fail(const char *msg) {
@@ -2648,6 +2656,7 @@ static struct {
   int race_ch;
   int kinds[MAX_EVENTS];
   int nkinds;
+  int ic_saturate;
 } gap;
 
 static void gap_init(void) {
@@ -2798,6 +2807,47 @@ static int build_gap_test(const char *name) {
     op(OP_CHECK_ADM, 3, 0, 0);
     op(OP_RUN_TO, 0, 4000, 0);
     return 1;
+  }
+  if (!strcmp(name, "epoch_wrap")) {
+    /* 19 commits of one channel, flushing and hitless in turn, so the epoch wraps from 15 to 0 */
+    plan_t p = {3, MCD_M_MOD_QPSK, 4, 0, 0x50000, 20, 0, 0, freq_word(-80.0), -14.0, 300.0};
+    int reason[MCD_M_MAX_CH] = {0};
+    add_signal(&p);
+    tb.sess[tb.cur].ch[3].expect_symbols = 1;
+    gap_freq(3, p.freq);
+    gap_decim(3, p.cic_r, p.hb, p.sps_q16);
+    for (int k = 0; k < 19; k++) {
+      if (k & 1)
+        gap_freq(3, gap.regs[3].freq + 1000u);
+      else
+        gap_mode(3, MCD_M_MOD_QPSK, k & 2 ? 25 : 20, 0, MCD_SYNC_T_RESET, 0);
+      gap_commit(1u << 3, reason, -1);
+      if (gap.kinds[k] != (k & 1 ? MCD_M_COMMIT_HITLESS : MCD_M_COMMIT_FLUSH)) {
+        char msg[128];
+        snprintf(msg, sizeof(msg), "plan epoch_wrap: commit %d is of kind %d in the model", k, gap.kinds[k]);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 2000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(44000);
+  }
+  if (!strcmp(name, "ic_saturate")) {
+    /* a carrier near full scale under offsets and gains that saturate I' and Q', and a phase term taken from
+       I - DC_I beyond 16 bits */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -3.0, 300.0};
+    gap.ic_saturate = 1;
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(12000, -12000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x6000, 0x4000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-20000, 20000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x7FFF, -0x8000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    return car_run(60000);
   }
   if (!strcmp(name, "ovr_gaps")) {
     /* a clipping carrier with tvalid low in 30% of cycles, where the last sample's overrange flag stays
@@ -3066,9 +3116,29 @@ static int build_gap_test(const char *name) {
   return 0;
 }
 
+/* samples whose corrected I, corrected Q, or phase term from I - DC_I left 16 bits */
+static int gap_ic_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  int64_t sat_i = 0, sat_q = 0, wide_phase = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    const mcd_ic_t *ic = ic_at(s, n);
+    int64_t di = (int64_t)s->si[n] - ic->dc_i, dq = (int64_t)s->sq[n] - ic->dc_q;
+    int64_t q = (2 * dq * ic->gain + di * ic->phase + (1 << 14)) >> 15;
+    sat_i += di < -32768 || di > 32767;
+    sat_q += q < -32768 || q > 32767;
+    wide_phase += (di < -32768 || di > 32767) && ic->phase != 0;
+  }
+  printf("input correction: I' saturated on %lld samples, Q' on %lld, a phase term beyond 16 bits on %lld\n",
+         (long long)sat_i, (long long)sat_q, (long long)wide_phase);
+  if (sat_i && sat_q && wide_phase) return 1;
+  set_fail("ic_saturate: the band did not drive every saturation of the input correction");
+  return 0;
+}
+
 /* what a plan had to provoke, judged once the run is over */
 static int gap_figures(void) {
   char msg[192];
+  if (gap.ic_saturate) return gap_ic_figures();
   if (gap.race_ch < 0) return 1;
   const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
   int before = 0, same = 0, after = 0;
@@ -3918,14 +3988,6 @@ static int check_status_reads(const session_t *s, const chan_t *c, int ch) {
   printf("channel %d: %d STATUS reads as the model allows, %d of them with one possible EPOCH, LOCK and CARLOCK\n",
          ch, c->nreads, exact);
   return 1;
-}
-
-/* input-correction set in force at sample n */
-static const mcd_ic_t *ic_at(const session_t *s, int64_t n) {
-  const mcd_ic_t *set = &s->ic;
-  for (int k = 0; k < s->ic_switches; k++)
-    if (n >= s->ic_switch_idx[k]) set = &s->ic_switch_set[k];
-  return set;
 }
 
 /* a channel that dropped and restarted: the symbols before the restart mark are a prefix of the
