@@ -2643,12 +2643,13 @@ static int build_commit_test(const char *name) {
   return build_gap_test(name);
 }
 
-
 /* interface rules without a test of their own */
 
 #define GAP_WORD_OVERLAP_16 0xE1EA24C4u
 #define GAP_SPS_MIN 135301u
 #define GAP_HITLESS_MAX 1073741u
+#define GAP_FULL_SAMPLES 9590u
+#define GAP_FULL_MARGIN 128
 
 static struct {
   mcd_adm_t adm;
@@ -2657,6 +2658,7 @@ static struct {
   int kinds[MAX_EVENTS];
   int nkinds;
   int ic_saturate;
+  int full_ch;
 } gap;
 
 static void gap_init(void) {
@@ -2664,6 +2666,7 @@ static void gap_init(void) {
   mcd_adm_init(&gap.adm, tb.num_channels, tb.num_lanes);
   for (int ch = 0; ch < MCD_M_MAX_CH; ch++) mcd_regs_reset(&gap.regs[ch]);
   gap.race_ch = -1;
+  gap.full_ch = -1;
 }
 
 static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
@@ -2705,8 +2708,10 @@ static void gap_commit(uint32_t mask, const int *reason, int watch) {
     }
   }
   op(OP_WRITE, MCD_COMMIT, mask, 0);
-  if (watch >= 0)
-    for (int k = 0; k < 40; k++) op(OP_CHECK, MCD_CH_STATUS(watch), 0, 0);
+  if (watch >= 0) {
+    for (int k = 0; k < 28; k++) op(OP_CHECK, MCD_CH_STATUS(watch), 0, 0);
+    for (int k = 0; k < 14; k++) op(OP_READ_TIMED, MCD_LANE0_LOAD, (uint32_t)(tb.num_channels - 1), 0);
+  }
   op(OP_WAIT, 0, 120, 0);
   for (int ch = 0; ch < tb.num_channels; ch++) {
     if (!((accepted >> ch) & 1)) continue;
@@ -2848,6 +2853,50 @@ static int build_gap_test(const char *name) {
     op(OP_WAIT, 0, 120, 0);
     op(OP_READ_IC, 0, 0, 0);
     return car_run(60000);
+  }
+  if (!strcmp(name, "drop_merge_off_enable")) {
+    /* a MODE.OFF commit merged into the restart of a drop, then a commit that enables the channel again, whose
+       first symbol carries the restart mark and whose commit point is also the restart point */
+    plan_t p = {3, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0};
+    tb.expect_restart = 1;
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p, 0, 1);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 45000, 0);
+    write_mode(&p, 0, 0);
+    commit_and_poll(1u << 3, 120);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    return car_run(90000);
+  }
+  if (!strcmp(name, "commit_fifo_full")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a flushing commit one symbol
+       before the first drop, which is placed at its own commit point and not merged into the restart */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.full_ch = 2;
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN_TO, 0, 40000 + GAP_FULL_SAMPLES, 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_RUN, 0, 3000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    return car_run(160000);
   }
   if (!strcmp(name, "ovr_gaps")) {
     /* a clipping carrier with tvalid low in 30% of cycles, where the last sample's overrange flag stays
@@ -3048,8 +3097,9 @@ static int build_gap_test(const char *name) {
   }
   if (!strcmp(name, "admission_queue")) {
     /* one write of all 32 bits: 26 refusals for range ahead of six requests that are admitted, so the
-       last six start after t + 52 and are placed at s + 12; STATUS of channel 25 read throughout its
-       evaluation */
+       last six start after t + 52 and are placed at s + 12. STATUS of channel 25 is read every other
+       cycle to t + 56, where its refusal shows, and LANE0_LOAD from t + 58, where the load of channel 26
+       shows, to past t + 68, where that of channel 31 shows. */
     if (n < 32) return 0;
     int reason[MCD_M_MAX_CH];
     for (int ch = 0; ch < 32; ch++) {
@@ -3092,10 +3142,13 @@ static int build_gap_test(const char *name) {
     return car_run(60000);
   }
   if (!strcmp(name, "reset_registers")) {
-    /* registers away from their reset values and a refusal pending, then a reset in mid-traffic and
-       every register read back */
+    /* registers away from their reset values, overrange samples counted from a clipping carrier and a
+       refusal pending, then a reset in mid-traffic and every register read back */
     plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 1, 0x0F000000u, -12.0, 300.0};
+    plan_t loud = {1, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xC0000000u, -1.0, 300.0};
+    add_signal(&loud);
     bringup_ops(&bring, 1, 30000);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
     op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 5, 0);
     op(OP_WRITE, MCD_GLB_ENABLE, 1, 0);
     op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(10, 20), 0);
@@ -3108,7 +3161,7 @@ static int build_gap_test(const char *name) {
     op(OP_WRITE, MCD_COMMIT, 1, 0);
     op(OP_RESET, MCD_CH_FREQ(n - 1), 7, 1);
     for (int k = 0; k < 3; k++) gap_reset_values(k == 0 ? 0 : k == 1 ? 5 : n - 1);
-    op(OP_READ_OVR, 0, 0, 0);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
     bringup_ops(&bring, 1, 30000);
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
@@ -3135,10 +3188,32 @@ static int gap_ic_figures(void) {
   return 0;
 }
 
+/* the commit of commit_fifo_full fell after the last symbol that the FIFO took and before the first dropped one */
+static int gap_full_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.full_ch];
+  char msg[256];
+  if (c->mark == INT_MAX || c->mark < 1 || c->mark >= c->nemit || c->nreq < 2) {
+    set_fail("commit_fifo_full: no restart after the held output");
+    return 0;
+  }
+  int64_t stored = s->cycle[c->emit[c->mark - 1]], dropped = s->cycle[c->emit[c->mark]];
+  int64_t t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, the last symbol taken made in cycle %lld, the first dropped in %lld\n",
+         gap.full_ch, (long long)t, (long long)stored, (long long)dropped);
+  if (t >= stored + GAP_FULL_MARGIN && t < dropped) return 1;
+  snprintf(msg, sizeof(msg), "commit_fifo_full: COMMIT in cycle %lld, outside cycles %lld to %lld between the last "
+           "symbol taken and the first dropped", (long long)t, (long long)(stored + GAP_FULL_MARGIN),
+           (long long)dropped);
+  set_fail(msg);
+  return 0;
+}
+
 /* what a plan had to provoke, judged once the run is over */
 static int gap_figures(void) {
   char msg[192];
   if (gap.ic_saturate) return gap_ic_figures();
+  if (gap.full_ch >= 0) return gap_full_figures();
   if (gap.race_ch < 0) return 1;
   const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
   int before = 0, same = 0, after = 0;
