@@ -2743,6 +2743,15 @@ static void gap_reset_values(int ch) {
 static int build_gap_test(const char *name) {
   int n = tb.num_channels;
   if (!strcmp(name, "regs_rules")) {
+    /* the bring-up of the register map from the value macros of the header */
+    if (MCD_DECIM_VAL(8, 1, 0x40000) != 0x40000108u || MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0) != 0x1E031402u) {
+      set_fail("regs_rules: the value macros of sw/mcd_regs.h do not give the bring-up values of the register map");
+      return 0;
+    }
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0), 0);
+    check_reg(MCD_CH_MODE(5), 0x1E031402u);
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_RST_MODE, 0);
+
     /* full-width fields and reserved bits */
     static const uint32_t widths[][2] = {{0x04, 0xFFFFF77Fu}, {0x0C, 0x00FFFFFFu}, {0x14, 0x000001FFu},
                                          {0x18, 0x000FFFFFu}};
