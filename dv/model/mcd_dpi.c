@@ -2659,6 +2659,7 @@ static struct {
   int nkinds;
   int ic_saturate;
   int full_ch;
+  int full_hitless;
 } gap;
 
 static void gap_init(void) {
@@ -2888,16 +2889,22 @@ static int build_gap_test(const char *name) {
     op(OP_CHECK_ADM, 3, 0, 0);
     return car_run(90000);
   }
-  if (!strcmp(name, "commit_fifo_full")) {
-    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a flushing commit one symbol
-       before the first drop, which is placed at its own commit point and not merged into the restart */
+  if (!strcmp(name, "commit_fifo_full") || !strcmp(name, "hitless_fifo_full")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a commit one symbol before the
+       first drop, which is placed at its own commit point and not merged into the restart. The hitless
+       step of hitless_fifo_full has its token symbol dropped and fewer than H symbols behind it before the
+       gate, so its BUSY ends at the restart point. */
     plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
     tb.expect_restart = 1;
     gap.full_ch = 2;
+    gap.full_hitless = name[0] == 'h';
     bringup_ops(&p, 1, 40000);
     op(OP_HOLD_OUTPUT, 0, 1, 0);
     op(OP_RUN_TO, 0, 40000 + GAP_FULL_SAMPLES, 0);
-    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    if (gap.full_hitless)
+      op(OP_WRITE, MCD_CH_FREQ(2), p.freq + plan_step(&p, 0.005), 0);
+    else
+      op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
     op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
     op(OP_WAIT, 0, 120, 0);
     op(OP_READ_CMT, 2, 0, 0);
@@ -3210,7 +3217,18 @@ static int gap_full_figures(void) {
   int64_t t = c->req[1].cycle;
   printf("channel %d: COMMIT in cycle %lld, the last symbol taken made in cycle %lld, the first dropped in %lld\n",
          gap.full_ch, (long long)t, (long long)stored, (long long)dropped);
-  if (t >= stored + GAP_FULL_MARGIN && t < dropped) return 1;
+  if (t >= stored + GAP_FULL_MARGIN && t < dropped) {
+    if (!gap.full_hitless) return 1;
+    const event_t *e = &c->ev[1];
+    int first = c->mark;
+    while (first < c->split && c->emit_epoch[first] != e->epoch) first++;
+    int h = first + mcd_chain_gdelay(&e->cfg) / 2 + 2;
+    printf("channel %d: hitless commit of kind %d, first symbol of its epoch %d, H-th %d, restart after symbol %d\n",
+           gap.full_ch, e->commit_kind, first, h, c->split);
+    if (e->commit_kind == MCD_M_COMMIT_HITLESS && c->split < h) return 1;
+    set_fail("hitless_fifo_full: the hitless commit completed before the restart point");
+    return 0;
+  }
   snprintf(msg, sizeof(msg), "commit_fifo_full: COMMIT in cycle %lld, outside cycles %lld to %lld between the last "
            "symbol taken and the first dropped", (long long)t, (long long)(stored + GAP_FULL_MARGIN),
            (long long)dropped);
