@@ -2650,6 +2650,7 @@ static int build_commit_test(const char *name) {
 #define GAP_HITLESS_MAX 1073741u
 #define GAP_FULL_SAMPLES 9590u
 #define GAP_FULL_MARGIN 128
+#define GAP_AFTER_WAIT 66u
 
 static struct {
   mcd_adm_t adm;
@@ -2660,6 +2661,7 @@ static struct {
   int ic_saturate;
   int full_ch;
   int full_hitless;
+  int after_ch;
 } gap;
 
 static void gap_init(void) {
@@ -2668,6 +2670,7 @@ static void gap_init(void) {
   for (int ch = 0; ch < MCD_M_MAX_CH; ch++) mcd_regs_reset(&gap.regs[ch]);
   gap.race_ch = -1;
   gap.full_ch = -1;
+  gap.after_ch = -1;
 }
 
 static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
@@ -2912,6 +2915,24 @@ static int build_gap_test(const char *name) {
     op(OP_HOLD_OUTPUT, 0, 0, 0);
     op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
     for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "commit_after_restart")) {
+    /* a COMMIT written in the last 12 cycles before the restart point of a drop, so that its request starts
+       after a - 12 and the commit is placed at its own commit point after the restart */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.after_ch = 2;
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 15000, 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_WAIT, 0, GAP_AFTER_WAIT, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
     return car_run(160000);
   }
   if (!strcmp(name, "ovr_gaps")) {
@@ -3236,11 +3257,31 @@ static int gap_full_figures(void) {
   return 0;
 }
 
+/* the COMMIT of commit_after_restart fell within the 12 cycles before the restart point */
+static int gap_after_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.after_ch];
+  char msg[192];
+  if (c->rst_idx <= 0 || c->rst_idx >= s->n || c->nreq < 2) {
+    set_fail("commit_after_restart: no restart after the held output");
+    return 0;
+  }
+  int64_t a = s->cycle[c->rst_idx], t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, restart point accepted in cycle %lld\n", gap.after_ch, (long long)t,
+         (long long)a);
+  if (t > a - 13 && t < a) return 1;
+  snprintf(msg, sizeof(msg), "commit_after_restart: COMMIT in cycle %lld, outside cycles %lld to %lld", (long long)t,
+           (long long)(a - 12), (long long)(a - 1));
+  set_fail(msg);
+  return 0;
+}
+
 /* what a plan had to provoke, judged once the run is over */
 static int gap_figures(void) {
   char msg[192];
   if (gap.ic_saturate) return gap_ic_figures();
   if (gap.full_ch >= 0) return gap_full_figures();
+  if (gap.after_ch >= 0) return gap_after_figures();
   if (gap.race_ch < 0) return 1;
   const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
   int before = 0, same = 0, after = 0;
