@@ -2917,6 +2917,26 @@ static int build_gap_test(const char *name) {
     for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
     return car_run(160000);
   }
+  if (!strcmp(name, "reset_counters")) {
+    /* DROPS, RST_IDX, CMT_IDX and EVENT of a channel that dropped and restarted, read as zero after a reset */
+    plan_t p = {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0};
+    int chans[1] = {1};
+    tb.expect_restart = 1;
+    tb.all_final = 1;
+    bringup_ops(&p, 1, 20000);
+    stall_ops(chans, 1, 600);
+    op(OP_RUN_TO, 0, 40000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_REPORT, 1, 0, 0);
+    op(OP_RESET, 0, 7, 0);
+    session_preamble();
+    gap_reset_values(1);
+    op(OP_RUN, 0, 2000, 0);
+
+    /* the channel was reported before the reset, and the second session has none to report */
+    tb.sess[tb.cur].ch[1].expect_symbols = 0;
+    return 1;
+  }
   if (!strcmp(name, "commit_after_restart")) {
     /* a COMMIT written in the last 12 cycles before the restart point of a drop, so that its request starts
        after a - 12 and the commit is placed at its own commit point after the restart */
