@@ -268,6 +268,17 @@ static void add_signal(const plan_t *p) {
 
 static void check_reg(uint32_t addr, uint32_t value) { op(OP_CHECK, addr, value, 0xFFFFFFFFu); }
 
+static void check_channel_reset(int ch) {
+  check_reg(MCD_CH_FREQ(ch), 0);
+  check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
+  check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
+  check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
+  check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
+  check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
+  check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
+  for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+}
+
 /* events of the channels set, irq raised through IRQ_ENABLE, then cleared by W1C */
 static void channel_events(const int *chans, int n, uint32_t expect_event) {
   uint32_t mask = 0;
@@ -1951,17 +1962,7 @@ static int build_test(const char *name) {
     plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
     add_signal(&loud);
     int chans[2] = {0, n - 1};
-    for (int k = 0; k < 2; k++) {
-      int ch = chans[k];
-      check_reg(MCD_CH_FREQ(ch), 0);
-      check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
-      check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
-      check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
-      check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
-      check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
-      check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
-      for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
-    }
+    for (int k = 0; k < 2; k++) check_channel_reset(chans[k]);
     uint32_t glob[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
                        MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
     for (size_t k = 0; k < sizeof(glob) / sizeof(glob[0]); k++) check_reg(glob[k], 0);
@@ -2734,14 +2735,7 @@ static void gap_reset_values(int ch) {
   for (size_t k = 0; k < sizeof(zero) / sizeof(zero[0]); k++) check_reg(zero[k], 0);
   check_reg(MCD_IC_IQ, MCD_RST_IC_IQ);
   if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
-  check_reg(MCD_CH_FREQ(ch), 0);
-  check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
-  check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
-  check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
-  check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
-  check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
-  check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
-  for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+  check_channel_reset(ch);
 }
 
 static int build_gap_test(const char *name) {
@@ -3020,9 +3014,7 @@ static int build_gap_test(const char *name) {
     op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
     op(OP_READ_CMT, 4, 0, 0);
     op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
-    op(OP_RUN_TO, 0, 8000, 0);
-    op(OP_DRAIN, 0, 2000, 0);
-    return 1;
+    return car_run(8000);
   }
   if (!strcmp(name, "admission_bounds")) {
     /* each field at its limits, odd CIC ratios whose load rounds up, and a lane filled to exactly 3686 */
