@@ -2931,6 +2931,38 @@ static int build_gap_test(const char *name) {
     tb.sess[tb.cur].ch[1].expect_symbols = 0;
     return 1;
   }
+  if (!strcmp(name, "lane_move_merged")) {
+    /* a lane move written while the channel is gated for a drop, merged into the restart, which then gates
+       the channel for 256 samples and restarts it on lane 1; its neighbour on lane 1 drops and restarts
+       as well, because the whole output is held */
+    if (tb.num_lanes < 2) return 0;
+    plan_t p[2] = {
+        {3, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 1, 0, freq_word(130.0), -16.0, 300.0},
+    };
+    tb.expect_restart = 1;
+    tb.restart_mask = (1u << 3) | (1u << 9);
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(p, 2, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p[0], 1, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED, 0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(3), 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u << 12, (1u << 12) | MCD_STATUS_GATED);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_CHECK_LOAD, 1, 0, 0);
+    return car_run(80000);
+  }
   if (!strcmp(name, "commit_after_restart")) {
     /* a COMMIT written in the last 12 cycles before the restart point of a drop, so that its request starts
        after a - 12 and the commit is placed at its own commit point after the restart */
