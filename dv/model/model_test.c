@@ -349,7 +349,10 @@ typedef struct {
   int frame;
   int sync_t;
   int rolloff;
+  double sps;
 } lock_sweep_t;
+
+#define LOCK_KINDS 48
 
 typedef struct {
   int acquisitions;
@@ -370,6 +373,10 @@ typedef struct {
   int est_zero;
   double est_error_sq;
   double est_error_max;
+  int lock_symbol[LOCK_KINDS];
+  int lock_count[LOCK_KINDS];
+  int lock_kinds;
+  int lock_other;
 } lock_tally_t;
 
 #define SWEEP_POINTS 5
@@ -378,10 +385,15 @@ typedef struct {
 #define SWEEP_LAG_LO 48
 #define SWEEP_LAG_HI 8
 
-/* 20 Msym/s at R 4 and 5 samples per symbol, as the top-level carrier plans */
+/* 20 Msym/s at R 4 and 5 samples per symbol, as the top-level carrier plans, or at the R that keeps
+   20 Msym/s for a sweep with its own samples per symbol */
 #define SWEEP_CIC_R 4
 #define SWEEP_SPS 5.0
 #define SWEEP_FREQ_HZ (-120e6)
+
+static double sweep_sps(const lock_sweep_t *sw) { return sw->sps > 0.0 ? sw->sps : SWEEP_SPS; }
+
+static int sweep_cic_r(const lock_sweep_t *sw) { return (int)lround(SWEEP_CIC_R * SWEEP_SPS / sweep_sps(sw)); }
 
 typedef struct {
   int lock_at;
@@ -493,7 +505,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
   regs.freq = (uint32_t)(int64_t)floor(SWEEP_FREQ_HZ / MCD_M_FS * 4294967296.0 + 0.5);
-  regs.decim = MCD_DECIM_VAL(SWEEP_CIC_R, 0, MCD_SPS_Q16(SWEEP_SPS));
+  regs.decim = MCD_DECIM_VAL(sweep_cic_r(sw), 0, MCD_SPS_Q16(sweep_sps(sw)));
   regs.mode = MCD_MODE_VAL_T(sw->mod, sw->rolloff, 0, sw->frame != 0, sw->sync_t, 0);
   mcd_cfg_t cfg;
   mcd_cfg_decode(&regs, &cfg);
@@ -578,6 +590,13 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
     t->dropped += locked && !a->held;
     t->slips += a->slips;
     t->late += a->lock_at >= sw->lock_limit;
+    int kind = 0;
+    while (kind < t->lock_kinds && t->lock_symbol[kind] != a->lock_at) kind++;
+    if (kind == t->lock_kinds && kind < LOCK_KINDS) t->lock_symbol[t->lock_kinds++] = a->lock_at;
+    if (kind < LOCK_KINDS)
+      t->lock_count[kind]++;
+    else
+      t->lock_other++;
 
     /* a first estimate near zero was put there by the range clamp, not picked as a candidate */
     mcd_acq_t record;
@@ -634,6 +653,12 @@ static const lock_sweep_t sweeps[] = {
     {"lock_sweep_qpsk_6db_ro05", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 5},
     {"lock_sweep_8psk_12db_9p5", MCD_M_MOD_8PSK, 12.0, 0.095, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_8psk_12db_10", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
+    {"lock_sweep_8psk_12db_9p5_sps2p5", MCD_M_MOD_8PSK, 12.0, 0.095, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
+     MCD_SYNC_T_RESET, 20, 2.5},
+    {"lock_sweep_8psk_12db_10_sps2p5", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
+     MCD_SYNC_T_RESET, 20, 2.5},
+    {"lock_sweep_qpsk_6db_sps2p5", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
+     20, 2.5},
 };
 
 static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double offset) {
@@ -647,9 +672,10 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double of
     lock_sweep_run(&sw, seed, &t);
     double cpu = (double)(clock() - start) / CLOCKS_PER_SEC;
     printf("%s: %d acquisitions at Es/N0 %.1f dB from +%g%% and -%g%% of Rs, seeds %llu to %llu, "
-           "%d commit points, roll-off 0.%02d, sync word %s\n",
+           "%d commit points, roll-off 0.%02d, sync word %s, %g samples per symbol at R %d\n",
            sw.name, t.acquisitions, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, (unsigned long long)seed,
-           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.rolloff, sw.frame ? "on" : "off");
+           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, sw.rolloff, sw.frame ? "on" : "off",
+           sweep_sps(&sw), sweep_cic_r(&sw));
     if (sw.frame)
       printf("%s: frame of %d symbols, T = %d, carrier lock by symbol %d %d, latest carrier lock symbol %d, "
              "longest wait for the word %d symbols, turned by the word after LOCK %d\n",
@@ -662,6 +688,25 @@ static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double of
     printf("%s: first estimate on the carrier's candidate %d, on another candidate %d, returned to zero by the "
            "range %d; LOCK after symbol %d %d, never %d\n",
            sw.name, t.est_right, t.est_wrong, t.est_zero, sw.lock_limit, t.late, t.acquisitions - t.locked - t.late);
+    /* ascending, with none (-1) last as an unsigned value */
+    for (int k = 1; k < t.lock_kinds; k++) {
+      for (int j = k; j > 0 && (unsigned)t.lock_symbol[j] < (unsigned)t.lock_symbol[j - 1]; j--) {
+        int symbol = t.lock_symbol[j], count = t.lock_count[j];
+        t.lock_symbol[j] = t.lock_symbol[j - 1];
+        t.lock_count[j] = t.lock_count[j - 1];
+        t.lock_symbol[j - 1] = symbol;
+        t.lock_count[j - 1] = count;
+      }
+    }
+    printf("%s: LOCK at symbol (acquisitions)", sw.name);
+    for (int k = 0; k < t.lock_kinds; k++) {
+      if (t.lock_symbol[k] < 0)
+        printf(" none (%d)", t.lock_count[k]);
+      else
+        printf(" %d (%d)", t.lock_symbol[k], t.lock_count[k]);
+    }
+    if (t.lock_other) printf(" at other symbols (%d)", t.lock_other);
+    printf("\n");
     if (t.est_right)
       printf("%s: error of the first estimates on the carrier's candidate %.3f%% of Rs rms, %.3f%% largest\n",
              sw.name, 100.0 * sqrt(t.est_error_sq / t.est_right), 100.0 * t.est_error_max);
@@ -749,10 +794,9 @@ int main(int argc, char **argv) {
     fails += !run_plan(plans[k], seed);
     ran++;
   }
-  if (!ran) {
-    printf("%s: no such case, plan or sweep\n", only);
-    fails++;
-  }
+
+  /* any other top-level plan runs when named, such as pullin_8psk_9p5 */
+  if (!ran) fails += !run_plan(only, seed);
   printf(fails ? "MODEL TEST FAILED: %d case(s)\n" : "MODEL TEST PASSED\n", fails);
   return fails ? 1 : 0;
 }
