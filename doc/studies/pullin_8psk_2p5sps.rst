@@ -133,8 +133,8 @@ candidate and A at the check read the residual of Rs/8.
 
 In pullin_8psk_9p5 the two 2.5-sps channels (channel 1 at -9.5% of Rs and
 12 dB with the sync word, channel 3 at +9.5% and 20 dB without it) set LOCK
-before the 6,148-symbol bound in 9 of 20 runs over seeds 1 to 10, at symbol
-6148 or 6191 in 5 and not within the 6,995 symbols of the plan in 6. The
+before the 6,148-symbol bound in 17 of 40 runs over seeds 1 to 20, at symbol
+6148 to 6191 in 8 and not within the 6,995 symbols of the plan in 15. The
 5-sps channels locked by symbol 4,140 in every run.
 
 The 8PSK sweeps at 2.5 samples per symbol (R 8, 20 Msym/s, otherwise as the
@@ -144,7 +144,11 @@ the channel starts over. With the right estimate, A at the lock check is
 pulled by 0.6 times the offset, so rule 2 fails at the first check and often
 at the next ones. Outside the pull-in range the same pull lets rule 2 pass a
 residual of Rs/8, and about one acquisition in eight sets LOCK on a turning
-constellation (symbol error rate 0.86).
+constellation (symbol error rate 0.86). QPSK at 6 dB and BPSK at 1 dB at 2.5 samples per symbol
+miss the lock target of 4,000 symbols in 1 and 5 of 160 acquisitions, which
+set LOCK at the second lock check (symbol 4100). In the 5 BPSK acquisitions
+(seed 12, -10% of Rs) A read 0.17 to 0.18 of Rs at the first check, past the
+Rs/8 of rule 2 for BPSK.
 
 .. list-table::
    :header-rows: 1
@@ -176,14 +180,17 @@ constellation (symbol error rate 0.86).
    * - QPSK 6 dB, 10% of Rs, 2.5 sps
      - 3071 (145), 3076 (9), 3327 (5), 4100 (1)
      - 0
+   * - BPSK 1 dB, 10% of Rs, 2.5 sps
+     - 3071 (139), 3076 (16), 4100 (5)
+     - 0
 
 Each sweep has 160 acquisitions (seeds 1 to 16, 5 commit points, plus and
 minus the offset), and an acquisition without LOCK runs to 8,700 symbols
 (8,000 for QPSK). The runs are ``model_test 1 lock_sweep_8psk_12db_9p5``,
 ``lock_sweep_8psk_12db_10``, ``lock_sweep_8psk_12db_9p5_sps2p5``,
 ``lock_sweep_8psk_12db_10_sps2p5``, ``lock_sweep_8psk_12db_10_sps2p5 16 12.5``
-(and ``15``), ``lock_sweep_qpsk_6db`` and ``lock_sweep_qpsk_6db_sps2p5`` in the
-model build, and ``model_test N pullin_8psk_9p5`` for N from 1 to 10. The
+(and ``15``), ``lock_sweep_qpsk_6db``, ``lock_sweep_qpsk_6db_sps2p5`` and
+``lock_sweep_bpsk_sps2p5`` in the model build, and ``model_test N pullin_8psk_9p5`` for N from 1 to 20. The
 8PSK sweeps at 2.5 samples per symbol also count 6 (9.5%) and 7 (10%)
 acquisitions as turning after LOCK. These locked late, and their last block
 of symbols before the 8,700-symbol limit is shorter than 500 symbols, so a few
@@ -293,12 +300,12 @@ and +0.005 at +9.5%, and at 2.2 samples per symbol (set 7) from -0.074 to
    * - Run
      - LOCK at symbol (acquisitions), before
      - After
-   * - pullin_8psk_9p5, seeds 1 to 10, channel 1
-     - 4143 to 4144 (3), 6191 (2), none (5)
-     - 4142 to 4144 (9), 4399 (1)
-   * - pullin_8psk_9p5, seeds 1 to 10, channel 3
-     - 4100 (6), 6148 (3), none (1)
-     - 4100 (10)
+   * - pullin_8psk_9p5, seeds 1 to 20, channel 1
+     - 4143 to 4399 (4), 6190 to 6191 (3), none (13)
+     - 4142 to 4144 (16), 4398 to 4400 (4)
+   * - pullin_8psk_9p5, seeds 1 to 20, channel 3
+     - 4100 (13), 6148 (5), none (2)
+     - 4100 (20)
    * - 8PSK 12 dB, 9.5% of Rs, 2.5 sps
      - as above
      - 4100 (158), 4351 (2)
@@ -320,11 +327,15 @@ and +0.005 at +9.5%, and at 2.2 samples per symbol (set 7) from -0.074 to
    * - QPSK 6 dB, 10% of Rs, 2.5 sps
      - as above
      - 3071 (155), 3327 (5)
+   * - BPSK 1 dB, 10% of Rs, 2.5 sps
+     - as above
+     - 3071 (160)
 
 Every first estimate of the 2.5-sps sweeps at 9.5% and 10% landed on the
-carrier's candidate, with an error of 0.034% and 0.037% of Rs (rms). In
-channel 1 of seed 5 the carrier lock was set at symbol 4100 and LOCK waited
-for the next sync word.
+carrier's candidate, with an error of 0.034% and 0.037% of Rs (rms). Where
+channel 1 set LOCK at 4398 to 4400, the carrier lock was set at symbol 4100
+and LOCK waited for the next sync word, 256 symbols on. The
+5-sps channels of the plan locked at the same symbols as before.
 
 The default model tests (``model_test 1``) passed with the change. Only
 channels with hb = 0 moved.
@@ -373,4 +384,4 @@ Channels with hb of 1 or more keep the present sets and a tilt of up to about
 1 dB, and the mean droop of the cubic Farrow (0.004 of Rs in A) is left in
 place. The gain of up to +10.9 dB that the new sets have near the band edge
 was not checked against saturation of the anti-alias output with a strong
-neighbour. BPSK was not run at 2.5 samples per symbol.
+neighbour.

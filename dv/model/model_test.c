@@ -659,6 +659,8 @@ static const lock_sweep_t sweeps[] = {
      MCD_SYNC_T_RESET, 20, 2.5},
     {"lock_sweep_qpsk_6db_sps2p5", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
      20, 2.5},
+    {"lock_sweep_bpsk_sps2p5", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20,
+     2.5},
 };
 
 static int lock_sweep_test(const char *name, uint64_t seed, int seeds, double offset) {
