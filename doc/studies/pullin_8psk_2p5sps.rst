@@ -144,11 +144,7 @@ the channel starts over. With the right estimate, A at the lock check is
 pulled by 0.6 times the offset, so rule 2 fails at the first check and often
 at the next ones. Outside the pull-in range the same pull lets rule 2 pass a
 residual of Rs/8, and about one acquisition in eight sets LOCK on a turning
-constellation (symbol error rate 0.86). QPSK at 6 dB and BPSK at 1 dB at 2.5 samples per symbol
-miss the lock target of 4,000 symbols in 1 and 5 of 160 acquisitions, which
-set LOCK at the second lock check (symbol 4100). In the 5 BPSK acquisitions
-(seed 12, -10% of Rs) A read 0.17 to 0.18 of Rs at the first check, past the
-Rs/8 of rule 2 for BPSK.
+constellation (symbol error rate 0.86).
 
 .. list-table::
    :header-rows: 1
@@ -184,17 +180,26 @@ Rs/8 of rule 2 for BPSK.
      - 3071 (139), 3076 (16), 4100 (5)
      - 0
 
-Each sweep has 160 acquisitions (seeds 1 to 16, 5 commit points, plus and
-minus the offset), and an acquisition without LOCK runs to 8,700 symbols
-(8,000 for QPSK). The runs are ``model_test 1 lock_sweep_8psk_12db_9p5``,
+QPSK at 6 dB and BPSK at 1 dB at 2.5 samples per symbol miss the lock target of
+4,000 symbols in 1 and 5 of 160 acquisitions, which set LOCK at the second lock
+check (symbol 4100). In the 5 BPSK acquisitions (seed 12, -10% of Rs) A read
+0.17 to 0.18 of Rs at the first check, past the Rs/8 of rule 2 for BPSK. Note
+that A of BPSK does not stay near zero on this model. At 1 dB, 5 samples per
+symbol and 10% of Rs it read 0.065 to 0.072 of Rs at count E (fixed point,
+seeds 1 to 8).
+
+Each sweep has 160 acquisitions (seeds 1 to 16, 5 commit points, plus and minus
+the offset), and an acquisition without LOCK runs to 8,700 symbols (8,000 for
+QPSK and BPSK). The runs are ``model_test 1 lock_sweep_8psk_12db_9p5``,
 ``lock_sweep_8psk_12db_10``, ``lock_sweep_8psk_12db_9p5_sps2p5``,
 ``lock_sweep_8psk_12db_10_sps2p5``, ``lock_sweep_8psk_12db_10_sps2p5 16 12.5``
 (and ``15``), ``lock_sweep_qpsk_6db``, ``lock_sweep_qpsk_6db_sps2p5`` and
-``lock_sweep_bpsk_sps2p5`` in the model build, and ``model_test N pullin_8psk_9p5`` for N from 1 to 20. The
-8PSK sweeps at 2.5 samples per symbol also count 6 (9.5%) and 7 (10%)
-acquisitions as turning after LOCK. These locked late, and their last block
-of symbols before the 8,700-symbol limit is shorter than 500 symbols, so a few
-errors exceed the symbol error rate limit there.
+``lock_sweep_bpsk_sps2p5`` in the model build, and
+``model_test N pullin_8psk_9p5`` for N from 1 to 20. The 8PSK sweeps at 2.5
+samples per symbol also count 6 (9.5%) and 7 (10%) acquisitions as turning
+after LOCK. These locked late, and their last block of symbols before the
+8,700-symbol limit is 4 or 52 symbols long, so a few errors exceed the symbol
+error rate limit there.
 
 Proposed change
 ---------------
@@ -334,8 +339,8 @@ and +0.005 at +9.5%, and at 2.2 samples per symbol (set 7) from -0.074 to
 Every first estimate of the 2.5-sps sweeps at 9.5% and 10% landed on the
 carrier's candidate, with an error of 0.034% and 0.037% of Rs (rms). Where
 channel 1 set LOCK at 4398 to 4400, the carrier lock was set at symbol 4100
-and LOCK waited for the next sync word, 256 symbols on. The
-5-sps channels of the plan locked at the same symbols as before.
+and LOCK waited for the next sync word, 256 symbols on. The 5-sps channels of
+the plan locked at the same symbols as before.
 
 The default model tests (``model_test 1``) passed with the change. Only
 channels with hb = 0 moved.
@@ -373,7 +378,7 @@ residual of Rs/8 that rule 2 exists to reject. A correction of A in mcd_car
 would depend on R, hb, samples per symbol and roll-off. Configuring such
 channels with hb = 1 removes most of the droop (A at the lock check 0.017 to
 0.023 of Rs at 2.5 samples per symbol with R 4 and hb = 1, 12 dB) but doubles
-their lane load, and it cannot serve R = 2. A compensating filter after the
+their lane load, and a channel at R = 2 has no such configuration. A compensating filter after the
 CIC in mcd_ddc would work for every hb but is needed once per tuner.
 
 Not examined
@@ -384,4 +389,4 @@ Channels with hb of 1 or more keep the present sets and a tilt of up to about
 1 dB, and the mean droop of the cubic Farrow (0.004 of Rs in A) is left in
 place. The gain of up to +10.9 dB that the new sets have near the band edge
 was not checked against saturation of the anti-alias output with a strong
-neighbour.
+neighbour. Every run used roll-off 0.20 and no clock offset.
