@@ -378,8 +378,9 @@ residual of Rs/8 that rule 2 exists to reject. A correction of A in mcd_car
 would depend on R, hb, samples per symbol and roll-off. Configuring such
 channels with hb = 1 removes most of the droop (A at the lock check 0.017 to
 0.023 of Rs at 2.5 samples per symbol with R 4 and hb = 1, 12 dB) but doubles
-their lane load, and a channel at R = 2 has no such configuration. A compensating filter after the
-CIC in mcd_ddc would work for every hb but is needed once per tuner.
+their lane load, and a channel at R = 2 has no such configuration. A
+compensating filter after the CIC in mcd_ddc would work for every hb but is
+needed once per tuner.
 
 Not examined
 ------------
