@@ -187,10 +187,10 @@ figures come from the model build of the tree.
 
 The pullin_8psk_9p5 plan runs four 8PSK channels at 20 Msym/s with hb = 0.
 Channels 0 and 2 run at 5 samples per symbol (R 4) and channels 1 and 3 at 2.5
-(R 8), and channels 1 and 2 have the sync word on. It requires LOCK within 6,148 symbols and runs
-6,995. A was read with a print added to the copies (model_test N
-pullin_8psk_9p5, N from 1 to 20) and is given in units of Rs (4 A / 4096) as
-mean and standard deviation over the 20 seeds.
+(R 8), and channels 1 and 2 have the sync word on. It requires LOCK within
+6,148 symbols and runs 6,995. A was read with a print added to the copies
+(model_test N pullin_8psk_9p5, N from 1 to 20) and is given in units of Rs
+(4 A / 4096) as mean and standard deviation over the 20 seeds.
 
 .. list-table::
    :header-rows: 1
@@ -239,8 +239,8 @@ after a first estimate on another candidate.
      - 4100 (20)
 
 Channel 1 has the sync word on and sets LOCK at a word after the carrier
-lock, which puts 4 of its runs one frame (256 symbols) later. The top-level test (make test
-TEST=pullin_8psk_9p5) runs seed 1.
+lock, which puts 4 of its runs one frame (256 symbols) later. The top-level
+test (make test TEST=pullin_8psk_9p5) runs seed 1.
 
 The lock sweeps run 160 acquisitions each (seeds 1 to 16, 5 commit points,
 plus and minus the offset) at 20 Msym/s, roll-off 0.20, hb = 0 and sync word
@@ -269,10 +269,10 @@ arguments of model_test in the model build.
        26 first estimates on another candidate
      - 4100 (158), 4351 (2)
    * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
-     - 4351 to 8196 (19, false), none (141)
+     - 19 false locks at 4351 to 8196, none (141)
      - none (160)
    * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
-     - 4351 to 8196 (20, false), none (140)
+     - 20 false locks at 4351 to 8196, none (140)
      - none (160)
    * - 1 lock_sweep_qpsk_6db (5 sps)
      - 3071 (154), 3327 (6)
@@ -295,7 +295,8 @@ every first estimate landed on the carrier's candidate (0.034% and 0.037% of
 Rs rms error). QPSK at 2.5 samples per symbol misses the lock target of 4,000
 symbols in 1 of 160 acquisitions and BPSK in 5, each locking at symbol 4100.
 
-model_test 1 passes with the proposed sets. The figures that moved are these.
+model_test 1 passes with the proposed sets. The MER and BER figures that moved
+are these.
 
 .. list-table::
    :header-rows: 1
