@@ -2663,6 +2663,7 @@ static struct {
   int full_ch;
   int full_hitless;
   int after_ch;
+  int slip_ch;
 } gap;
 
 static void gap_init(void) {
@@ -2672,6 +2673,7 @@ static void gap_init(void) {
   gap.race_ch = -1;
   gap.full_ch = -1;
   gap.after_ch = -1;
+  gap.slip_ch = -1;
 }
 
 static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
@@ -2929,6 +2931,30 @@ static int build_gap_test(const char *name) {
 
     /* the channel was reported before the reset, and the second session has none to report */
     tb.sess[tb.cur].ch[1].expect_symbols = 0;
+    return 1;
+  }
+  if (!strcmp(name, "reset_slips")) {
+    /* a locked BPSK channel turned by a carrier phase jump of 170 degrees, which the sync word corrects
+       with one slip, then ERRS read as zero after a reset */
+    car_plan_t p = car_plan(0, MCD_M_MOD_BPSK, -110e6, 0.02, 20.0);
+    mcd_gen_ch_t jump;
+    memset(&jump, 0, sizeof(jump));
+    p.sync_en = 1;
+    jump.num_jumps = 1;
+    jump.jump_idx[0] = 6000 * 20;
+    jump.jump_rad[0] = 170.0 * M_PI / 180.0;
+    car_signal(&p, &jump);
+    gap.slip_ch = 0;
+    tb.all_final = 1;
+    car_bringup(&p, 1);
+    op(OP_RUN_TO, 0, 8000 * 20, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    op(OP_REPORT, 0, 0, 0);
+    op(OP_RESET, 0, 7, 0);
+    session_preamble();
+    gap_reset_values(0);
+    op(OP_RUN, 0, 2000, 0);
+    tb.sess[tb.cur].ch[0].expect_symbols = 0;
     return 1;
   }
   if (!strcmp(name, "lane_move_merged")) {
@@ -3320,12 +3346,24 @@ static int gap_after_figures(void) {
   return 0;
 }
 
+/* reset_slips had a slip to clear */
+static int gap_slip_figures(void) {
+  const chan_t *c = &tb.sess[0].ch[gap.slip_ch];
+  int flagged = 0;
+  for (int k = 0; k < c->nbeats; k++) flagged += (c->beat_user[k] >> 6) & 1;
+  printf("channel %d: %d symbols with the slip flag before the reset\n", gap.slip_ch, flagged);
+  if (flagged) return 1;
+  set_fail("reset_slips: no slip counted before the reset");
+  return 0;
+}
+
 /* what a plan had to provoke, judged once the run is over */
 static int gap_figures(void) {
   char msg[192];
   if (gap.ic_saturate) return gap_ic_figures();
   if (gap.full_ch >= 0) return gap_full_figures();
   if (gap.after_ch >= 0) return gap_after_figures();
+  if (gap.slip_ch >= 0) return gap_slip_figures();
   if (gap.race_ch < 0) return 1;
   const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
   int before = 0, same = 0, after = 0;
