@@ -2740,6 +2740,20 @@ static void gap_reset_values(int ch) {
   check_channel_reset(ch);
 }
 
+/* run to a sample count, report the channel, reset and read every register back */
+static void gap_report_and_reset(int ch, uint32_t samples) {
+  op(OP_RUN_TO, 0, samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  op(OP_REPORT, (uint32_t)ch, 0, 0);
+  op(OP_RESET, 0, 7, 0);
+  session_preamble();
+  gap_reset_values(ch);
+  op(OP_RUN, 0, 2000, 0);
+
+  /* the channel was reported before the reset, and the second session has none to report */
+  tb.sess[tb.cur].ch[ch].expect_symbols = 0;
+}
+
 static int build_gap_test(const char *name) {
   int n = tb.num_channels;
   if (!strcmp(name, "regs_rules")) {
@@ -2921,16 +2935,7 @@ static int build_gap_test(const char *name) {
     tb.all_final = 1;
     bringup_ops(&p, 1, 20000);
     stall_ops(chans, 1, 600);
-    op(OP_RUN_TO, 0, 40000, 0);
-    op(OP_DRAIN, 0, 4000, 0);
-    op(OP_REPORT, 1, 0, 0);
-    op(OP_RESET, 0, 7, 0);
-    session_preamble();
-    gap_reset_values(1);
-    op(OP_RUN, 0, 2000, 0);
-
-    /* the channel was reported before the reset, and the second session has none to report */
-    tb.sess[tb.cur].ch[1].expect_symbols = 0;
+    gap_report_and_reset(1, 40000);
     return 1;
   }
   if (!strcmp(name, "reset_slips")) {
@@ -2947,14 +2952,7 @@ static int build_gap_test(const char *name) {
     gap.slip_ch = 0;
     tb.all_final = 1;
     car_bringup(&p, 1);
-    op(OP_RUN_TO, 0, 8000 * 20, 0);
-    op(OP_DRAIN, 0, 4000, 0);
-    op(OP_REPORT, 0, 0, 0);
-    op(OP_RESET, 0, 7, 0);
-    session_preamble();
-    gap_reset_values(0);
-    op(OP_RUN, 0, 2000, 0);
-    tb.sess[tb.cur].ch[0].expect_symbols = 0;
+    gap_report_and_reset(0, 8000 * 20);
     return 1;
   }
   if (!strcmp(name, "lane_move_merged")) {
