@@ -2651,6 +2651,8 @@ static int build_commit_test(const char *name) {
 #define GAP_HITLESS_MAX 1073741u
 #define GAP_FULL_SAMPLES 9590u
 #define GAP_FULL_MARGIN 128
+#define GAP_CIC_SAMPLES 9875u
+#define GAP_CIC_MARGIN 8
 #define GAP_AFTER_WAIT 66u
 
 static struct {
@@ -2662,6 +2664,7 @@ static struct {
   int ic_saturate;
   int full_ch;
   int full_hitless;
+  int full_cic;
   int after_ch;
   int slip_ch;
 } gap;
@@ -2924,6 +2927,31 @@ static int build_gap_test(const char *name) {
     op(OP_RUN, 0, 3000, 0);
     op(OP_HOLD_OUTPUT, 0, 0, 0);
     op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "drop_token_in_cic")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel at R 64 is full, then a flushing commit placed
+       after the next symbol, which the FIFO drops, was made and less than one CIC output before that symbol
+       reaches the FIFO, so the channel is gated while the token can still be in the CIC. The token must still
+       complete the commit at its own commit point. */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.full_ch = 2;
+    gap.full_cic = 1;
+    bringup_ops(&p, 1, 40000);
+    op(OP_WRITE, MCD_CH_EVENT(2), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN_TO, 0, 40000 + GAP_CIC_SAMPLES, 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_RUN, 0, 3000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    op(OP_CHECK_ADM, 2, 0, 0);
+    op(OP_CHECK, MCD_CH_EVENT(2), MCD_EVENT_DROP | MCD_EVENT_EPOCH, MCD_EVENT_DROP | MCD_EVENT_EPOCH);
     for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
     return car_run(160000);
   }
@@ -3293,6 +3321,36 @@ static int gap_ic_figures(void) {
   return 0;
 }
 
+/* the token of drop_token_in_cic was placed after the first dropped symbol was made and less than one CIC output
+   before that symbol reached the FIFO, taken as the cycle it was made plus the median latency of the first symbols */
+static int gap_cic_figures(const chan_t *c, int64_t t, int64_t dropped) {
+  const session_t *s = &tb.sess[tb.cur];
+  char msg[256];
+  int64_t lat[64];
+  int n = 0;
+  for (int k = 0; k < c->mark && k < 64; k++) lat[n++] = c->beat_cycle[k] - s->cycle[c->emit[k]];
+  if (n < 16) {
+    set_fail("drop_token_in_cic: too few symbols before the hold to measure the latency");
+    return 0;
+  }
+  for (int a = 1; a < n; a++)
+    for (int b = a; b > 0 && lat[b - 1] > lat[b]; b--) {
+      int64_t x = lat[b];
+      lat[b] = lat[b - 1];
+      lat[b - 1] = x;
+    }
+  int64_t placed = t + 64, full = dropped + lat[n / 2];
+  printf("channel %d: first dropped symbol made in cycle %lld and at the FIFO in about cycle %lld, COMMIT in cycle "
+         "%lld, token placed from cycle %lld\n",
+         gap.full_ch, (long long)dropped, (long long)full, (long long)t, (long long)placed);
+  if (placed > dropped && placed + GAP_CIC_MARGIN < full && placed + 64 > full) return 1;
+  int64_t from = dropped > full - 64 ? dropped + 1 : full - 63;
+  snprintf(msg, sizeof(msg), "drop_token_in_cic: token placed from cycle %lld, outside cycles %lld to %lld",
+           (long long)placed, (long long)from, (long long)(full - GAP_CIC_MARGIN - 1));
+  set_fail(msg);
+  return 0;
+}
+
 /* the commit of commit_fifo_full fell after the last symbol that the FIFO took and before the first dropped one */
 static int gap_full_figures(void) {
   const session_t *s = &tb.sess[tb.cur];
@@ -3304,6 +3362,7 @@ static int gap_full_figures(void) {
   }
   int64_t stored = s->cycle[c->emit[c->mark - 1]], dropped = s->cycle[c->emit[c->mark]];
   int64_t t = c->req[1].cycle;
+  if (gap.full_cic) return gap_cic_figures(c, t, dropped);
   printf("channel %d: COMMIT in cycle %lld, the last symbol taken made in cycle %lld, the first dropped in %lld\n",
          gap.full_ch, (long long)t, (long long)stored, (long long)dropped);
   if (t >= stored + GAP_FULL_MARGIN && t < dropped) {
