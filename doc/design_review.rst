@@ -26,9 +26,12 @@ TEST=<name>``.
      - The tree ranks entries, each channel's head and the entries behind it,
        and a final select replaces granted entries by the next one before it
        applies the holdoff. The arbiter is work-conserving.
-     - sched_r2_alone (both builds), sched_commit_w; rates_*_40m_r2hb1 and
-       rates_*_mix at the top level; make formal (delivery, order and holdoff
-       proved by k-induction, the wait bound bounded to depth 12)
+     - sched_r2_alone (both builds, no elastic growth over 10,000 cycles),
+       sched_commit_w; rates_bpsk_40m_r2hb1, rates_qpsk_40m_r2hb1,
+       rates_8psk_40m_r2hb1, rates_bpsk_mix, rates_qpsk_mix and rates_8psk_mix
+       at the top level; make formal (delivery, order and holdoff proved by
+       k-induction, the wait bound and work conservation bounded to depth 12,
+       a listed miss)
    * - 2
      - A hitless step added to the carrier loop at the token is about 12
        symbols early on the bring-up channel, because the symbols behind the
@@ -37,9 +40,9 @@ TEST=<name>``.
      - high
      - mcd_car adds the converted step G symbols after the token, G being the
        group delay from the mixer to the derotator, computed at commit.
-     - superseded by A3; hitless_step (0.5% step, bit-exact) and
-       hitless_steps (+1% and -1% on locked 8PSK at 20 dB, five 1% steps at
-       roll-off 0.05)
+     - superseded by A3; hitless_step (a 0.5% step, bit-exact) and
+       hitless_steps (+1% and -1% of Rs on locked 8PSK at 20 dB and five 1%
+       steps at roll-off 0.05, with LOCK held, no slip and bit-exact output)
    * - 3
      - Nothing band-limits the signal before the interpolator's change to
        2 sps. An equal-power neighbour 10 MHz above the bring-up channel folds
@@ -47,11 +50,11 @@ TEST=<name>``.
      - high
      - A non-decimating anti-alias low-pass ends mcd_chflt, with a constant
        coefficient set picked at commit from the samples per symbol.
-     - chflt_aa_response, chflt_hb_response; band_edge_neighbour,
-       band_edge_neighbour_wide (a listed failure) and band_edge_offset at the
-       top level, each at 2.5 and 5 samples per symbol, and band_edge_sps4 at
-       4 samples per symbol (the case of band_edge_offset, and 8PSK beside a
-       neighbour of equal power 1.6 Rs above)
+     - chflt_aa_response (every coefficient set), chflt_hb_response;
+       band_edge_neighbour and band_edge_offset at the top level, each at 2.5
+       and 5 samples per symbol, and band_edge_sps4 at 4 samples per symbol
+       (the case of band_edge_offset, and 8PSK beside a neighbour of equal
+       power 1.6 Rs above). band_edge_neighbour_wide fails and is listed.
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with
@@ -60,8 +63,11 @@ TEST=<name>``.
      - The error of symbol k corrects strobe k+1 within 8 cycles, with the mu
        products in parallel and the Gardner difference folded into the
        interpolator adder tree.
-     - mcd_tim checker in every test; tim_lock_sps2p1, tim_lock_sps2p5,
-       tim_lock_sps4, tim_lock_sps5, tim_lock_40msym at +500 and -500 ppm
+     - the mcd_tim checker in every test (the loop closes in 8 cycles and
+       every correction lands before an input that can host the next on-time
+       strobe); tim_lock_40msym (two 40 Msym/s channels at +500 and
+       -500 ppm), tim_lock_sps2p1, tim_lock_sps2p5, tim_lock_sps4 and
+       tim_lock_sps5
    * - 5
      - An eighth-power estimator at 1 sps aliases from 6.25% of Rs, so 8PSK at
        +8% locks on a residual that maps the constellation onto itself.
@@ -70,19 +76,22 @@ TEST=<name>``.
        agreement with a modulation-independent estimate and the sync word,
        and a total frequency within 11.7% of Rs, below the Rs/8 at which the
        8PSK estimate becomes ambiguous.
-     - car_pullin_8psk (+8% and -8%), car_8psk_false_lock, car_8psk_low_snr;
-       pullin_8psk_9p5 (+9.5% and -9.5%), lock_8psk (+7.8% and -7.8%) and
-       no_false_lock_8psk at the top level; lock_sweep_8psk_12db_9p5 and
-       lock_sweep_8psk_12db_10 on the model (+9.5% and +10% of Rs and their
-       negatives, 160 acquisitions each)
+     - car_pullin_8psk (+8% and -8%), car_8psk_false_lock (12.5%, 15% and
+       20% of Rs and their negatives, sync word off and on, no LOCK),
+       car_8psk_low_snr; lock_8psk (+7.8% and -7.8%) and no_false_lock_8psk
+       (15% and 20%, sync word off and on, no LOCK) at the top level;
+       lock_sweep_8psk_12db_9p5 and lock_sweep_8psk_12db_10 on the model
+       (+9.5% and +10% of Rs and their negatives, 160 acquisitions each).
+       pullin_8psk_9p5 (+9.5% and -9.5%) fails at 2.5 samples per symbol and
+       is listed.
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.
      - high
      - A committed set is latched at acceptance and the token delivers it.
      - ctl_shadow; shadow_in_flight at the top level (every shadow register
-       written from t + 2 until the token has left mcd_demap, both epochs
-       bit-exact)
+       of the channel rewritten before, at and after the commit point while
+       its token is in flight, both epochs bit-exact)
    * - 7
      - Realigning the token to the next on-time strobe inside mcd_tim mixes
        epochs on about 3 commits in 4.
@@ -90,8 +99,9 @@ TEST=<name>``.
      - A flushing token restarts the interpolator at the token item. A hitless
        token switches the input side at the token and the output side at the
        next on-time strobe.
-     - epoch assertions in every unit checker; tim_flush_phases,
-       tim_hitless_phases
+     - the epoch assertions of every unit checker in every test;
+       tim_flush_phases and tim_hitless_phases (flushing and hitless tokens
+       at every phase of the strobe pattern)
    * - 8
      - A flush returns the matched-filter bank select to its reset value, which
        may name a bank never written. A lane move reads never-written RAM.
@@ -99,7 +109,11 @@ TEST=<name>``.
      - The bank select is kept outside the flushed context and flips on every
        token. Every accepted commit loads the idle bank of the target lane
        before the token is placed.
-     - mf_bank_sequence (roll-off change, commit without change, lane move)
+     - mf_bank_sequence (roll-off change, commit without change, lane move,
+       each bit-exact); the mcd_mf checker in every test, which fails a read
+       of a coefficient, delay-line, context or estimate word not written
+       since reset, in place of X-propagation, which the two-state simulator
+       lacks
    * - 9
      - A token meets the drop-and-reacquire gate and is lost, so STATUS never
        advances and every later commit is refused as busy.
@@ -108,14 +122,17 @@ TEST=<name>``.
        into the restart, which carries the committed set and epoch.
      - ctl_restart (a commit merged into a drop restart and a token
        swallowed by the gate, each ending with the committed epoch in
-       STATUS); drop_restart at the top level (bit-exact across a restart
-       without a commit), drop_commit_merge (a flushing and a hitless
-       commit accepted while the output FIFO is full and the channel gated,
-       each merged into its restart, with the restart point in CMT_IDX, the
-       new epoch in STATUS and bit-exact output) and drop_commit_merge_off
-       (a MODE.OFF commit merged in the same way, with the restart point in
-       RST_IDX). The
-       token swallowed by the gate is covered by ctl_restart alone.
+       STATUS); at the top level drop_restart (bit-exact across a restart
+       without a commit), drop_commit_merge (a flushing and a hitless commit
+       accepted while the output FIFO is full and the channel gated, each
+       merged into its restart, with the restart point in CMT_IDX, the new
+       epoch in STATUS and bit-exact output), drop_commit_merge_off (a
+       MODE.OFF commit merged in the same way, with the restart point in
+       RST_IDX) and drop_token_in_cic (a flushing commit of an R = 64
+       channel placed less than one CIC output before its full FIFO gates
+       it, completed at its own commit point with the new epoch in STATUS and
+       bit-exact output). A token swallowed by the gate is provoked in
+       ctl_restart only.
    * - 10
      - The small build is about twice its first cell budget.
      - high
@@ -130,7 +147,11 @@ TEST=<name>``.
      - medium
      - Admission requires sps of at least 2/(1-d), so w is 2 or more. The lag
        bound is proved.
-     - sched_fault11; make formal task mix11, bounded to depth 20; ctl_admit
+     - sched_fault11 (every phase of the R = 4 and R = 8 channels against
+       the R = 2 one, within the wait bound) and sched_worst_align; make
+       formal task mix11, bounded to depth 20 (a listed weakness); ctl_admit
+       and admission_bounds (samples per symbol at the admission limit and
+       one step below it)
    * - 12
      - The stages of mcd_chflt can all be busy in one cycle, so one context RAM
        would need four reads and four writes per cycle.
@@ -170,8 +191,8 @@ TEST=<name>``.
        pending in mcd_car and overwrite it.
      - high
      - The channel stays busy until the pending step has been added.
-     - ctl_hitless (busy until the step); hitless_steps and commit_race at the
-       top level
+     - ctl_hitless (busy until the step); hitless_step at the top level (a
+       second COMMIT while the step is pending, refused as busy)
    * - R6
      - Output after an overflow restart depends on when the gate closed, which
        is not recorded, so the model cannot be bit-exact.
@@ -188,7 +209,9 @@ TEST=<name>``.
      - Every unit replaces what it reads for a flush item by reset values and
        writes in pipeline order, so the old symbol's late write never reaches
        the new epoch. The spacing checks exempt flush items and nothing else.
-     - car_flush_short; commit_latency, commit_acquiring
+     - car_flush_short (flushing commits 2 cycles after an on-time item),
+       tim_flush_phases; the spacing assertions of the mcd_eq and mcd_car
+       checkers, which exempt flush items alone, in every test
 
 The frequency-correction amendment (coarse derotator, estimate feedback and the
 lock rule) was reviewed in the same way and gave these rows.
@@ -209,10 +232,12 @@ lock rule) was reviewed in the same way and gave these rows.
      - Every update sent up the lane carries the restart count, and the
        receiver drops a mismatch. A flush discards a pending load.
      - mf_est_tag, mf_est_flush (a flushing commit and a restart between the
-       send and the load), car_tags, eq_fb_tag; commit_while_acquiring and
-       lane_move_estimate at the top level (a move to lane 1 and one back to
-       lane 0, each gating the channel between the send and the load, with
-       LOCK within 4,000 symbols after the second)
+       send and the load), car_tags, eq_fb_tag; at the top level
+       commit_while_acquiring (a flushing commit and a drop restart, each
+       between the send and the load) and lane_move_estimate in the large
+       build (a move to lane 1 and one back to lane 0, each gating the
+       channel between the send and the load), both with LOCK within
+       4,000 symbols of every acquisition and bit-exact output
    * - A2
      - Comparing the coarse estimate with the total frequency passes whatever
        8PSK candidate was picked, so a wrong candidate locks.
@@ -221,7 +246,9 @@ lock rule) was reviewed in the same way and gave these rows.
        the PLL integrator alone, and is held low outside the stated pull-in
        range. An 8PSK hit needs the symbol within about 11.3 degrees of its
        decision, so a turning constellation at low Es/N0 cannot hold tracking.
-     - car_8psk_false_lock, car_8psk_low_snr; no_false_lock_8psk
+     - car_8psk_false_lock, car_8psk_low_snr; no_false_lock_8psk (15% and
+       20% of Rs with the sync word off and on, and 8PSK at 5 dB with the
+       first estimate on the wrong candidate, none locked)
    * - A3
      - Hitless steps bypassed the coarse derotator, so five 1% steps at
        roll-off 0.05 leave the matched filter 5% off the carrier.
@@ -235,7 +262,9 @@ lock rule) was reviewed in the same way and gave these rows.
      - medium
      - Sets resized to pass 0.775 Rs and stop from 1.225 Rs, halfband stages
        likewise.
-     - chflt_aa_response, chflt_hb_response; band_edge_offset
+     - chflt_aa_response (every coefficient set), chflt_hb_response;
+       band_edge_offset (+10% at roll-off 0.35 beside a neighbour 10 dB
+       stronger 1.4 Rs above)
    * - A5
      - 130,000 cells is about twice what routes in 24 GB.
      - high
@@ -270,7 +299,9 @@ the same way and gave these rows.
      - high
      - LOCK drops and the channel restarts when the magnitude of the coherent
        measure stays below 64 of 256 for two windows, so within 767 symbols.
-     - car_gear; carrier_off
+     - car_gear; carrier_off (LOCK low within 767 symbols of the carrier
+       switched off, never set while it is off, and set again within
+       4,000 symbols of its return)
    * - L2
      - A hitless commit during acquisition loses the coarse estimate. The
        token passes mcd_mf between the estimate's send and its load, the epoch
@@ -280,15 +311,19 @@ the same way and gave these rows.
      - high
      - Updates are matched on the restart count, which hitless commits leave
        unchanged, and the estimate is added to the coarse word.
-     - car_tags, mf_est_tag; hitless_during_estimate
+     - car_tags, mf_est_tag; hitless_during_estimate (the token of a 1%
+       step reaches mcd_mf between the estimate's send and its load, the
+       estimate lands, LOCK within 4,000 symbols, bit-exact)
    * - L3
      - The 4,000-symbol QPSK lock at 6 dB holds only if the estimator is good
        enough for the settle rule and the stages fit in the time.
      - medium
      - The unit specification gives the time table of the acquisition stages
        with an estimate 3 standard deviations off (section "Gear shift").
-     - car_lock_qpsk_6db; lock_sweep_qpsk_6db, lock_sweep_bpsk,
-       lock_sweep_8psk_12db; lock_qpsk_6db
+     - car_lock_qpsk_6db; lock_sweep_qpsk_6db (160 QPSK acquisitions at
+       6 dB, every one locked by symbol 4,000), lock_sweep_bpsk and
+       lock_sweep_8psk_12db on the model; lock_qpsk_6db at the top level
+       (seeds 1 to 4)
    * - L4
      - The range check contradicts hitless steps. QPSK locked at +9.5% takes a
        +1% step, the total reads 10.5% and LOCK would go low while the loops
@@ -296,7 +331,8 @@ the same way and gave these rows.
      - medium
      - Frequency agreement and range are conditions for setting LOCK, never
        for holding it.
-     - car_hitless; hitless_steps
+     - car_hitless; hitless_steps (QPSK locked at +9.5% taken to +12.5% by
+       three 1% steps, LOCK held)
    * - L5
      - Random slips make LOCK flap. 8PSK at 20 dB with 7 degrees rms of phase
        noise slips about once per 4,000 symbols, and a rule of 3 slips in
@@ -306,7 +342,8 @@ the same way and gave these rows.
      - Slips are counted with their sign. Only four slips of one sign within
        1,984 symbols of each other, or the loss-of-lock rule, drop LOCK.
        Isolated slips keep it, and the sync word re-resolves the phase.
-     - car_slip, car_slip_sync; slip_detect, phase_noise_8psk
+     - car_slip, car_slip_sync; slip_detect, phase_noise_8psk (8PSK at
+       20 dB with phase noise, slips counted, LOCK held)
 
 Review of the lock-target amendment
 -----------------------------------
