@@ -2905,18 +2905,22 @@ static int build_gap_test(const char *name) {
     op(OP_CHECK_ADM, 3, 0, 0);
     return car_run(90000);
   }
-  if (!strcmp(name, "commit_fifo_full") || !strcmp(name, "hitless_fifo_full")) {
-    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a commit one symbol before the
-       first drop, which is placed at its own commit point and not merged into the restart. The hitless
+  if (!strcmp(name, "commit_fifo_full") || !strcmp(name, "hitless_fifo_full") ||
+      !strcmp(name, "drop_token_in_cic")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel at R 64 is full, then a commit one symbol before
+       the first drop, which is placed at its own commit point and not merged into the restart. The hitless
        step of hitless_fifo_full has its token symbol dropped and fewer than H symbols behind it before the
-       gate, so its BUSY ends at the restart point. */
+       gate, so its BUSY ends at the restart point. drop_token_in_cic commits after the next symbol, which the
+       FIFO drops, was made and less than one CIC output before that symbol reaches the FIFO, so the channel
+       is gated while the token can still be in the CIC, and the token must still complete the commit. */
     plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
     tb.expect_restart = 1;
     gap.full_ch = 2;
     gap.full_hitless = name[0] == 'h';
+    gap.full_cic = name[0] == 'd';
     bringup_ops(&p, 1, 40000);
     op(OP_HOLD_OUTPUT, 0, 1, 0);
-    op(OP_RUN_TO, 0, 40000 + GAP_FULL_SAMPLES, 0);
+    op(OP_RUN_TO, 0, 40000 + (gap.full_cic ? GAP_CIC_SAMPLES : GAP_FULL_SAMPLES), 0);
     if (gap.full_hitless)
       op(OP_WRITE, MCD_CH_FREQ(2), p.freq + plan_step(&p, 0.005), 0);
     else
@@ -2927,31 +2931,6 @@ static int build_gap_test(const char *name) {
     op(OP_RUN, 0, 3000, 0);
     op(OP_HOLD_OUTPUT, 0, 0, 0);
     op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
-    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
-    return car_run(160000);
-  }
-  if (!strcmp(name, "drop_token_in_cic")) {
-    /* the output held until the FIFO of a 0.78 Msym/s channel at R 64 is full, then a flushing commit placed
-       after the next symbol, which the FIFO drops, was made and less than one CIC output before that symbol
-       reaches the FIFO, so the channel is gated while the token can still be in the CIC. The token must still
-       complete the commit at its own commit point. */
-    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
-    tb.expect_restart = 1;
-    gap.full_ch = 2;
-    gap.full_cic = 1;
-    bringup_ops(&p, 1, 40000);
-    op(OP_WRITE, MCD_CH_EVENT(2), 0x3Fu, 0);
-    op(OP_HOLD_OUTPUT, 0, 1, 0);
-    op(OP_RUN_TO, 0, 40000 + GAP_CIC_SAMPLES, 0);
-    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
-    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
-    op(OP_WAIT, 0, 120, 0);
-    op(OP_READ_CMT, 2, 0, 0);
-    op(OP_RUN, 0, 3000, 0);
-    op(OP_HOLD_OUTPUT, 0, 0, 0);
-    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
-    op(OP_CHECK_ADM, 2, 0, 0);
-    op(OP_CHECK, MCD_CH_EVENT(2), MCD_EVENT_DROP | MCD_EVENT_EPOCH, MCD_EVENT_DROP | MCD_EVENT_EPOCH);
     for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
     return car_run(160000);
   }
