@@ -141,8 +141,9 @@ which are listed among the known issues.
      - The budget is restated at 120,000 to 130,000 cells. Widths come from the
        MER budget, complex products use three multipliers and filters fold.
      - make synth BUILD=small (368,003 cells on 80709da, a listed miss) and
-       BUILD=large; make pnr BUILD=small, unit by unit (see the README for
-       what was routed)
+       BUILD=large; make pnr BUILD=small, unit by unit, because the whole
+       build is not laid out (a listed miss, with what was routed and its
+       peak memory in the README)
    * - 11
      - Samples per symbol between 2(1+d) and 2/(1-d) give w = 1, and an
        admitted mix then falls one entry behind every 18 cycles forever.
@@ -273,8 +274,9 @@ lock rule) was reviewed in the same way and gave these rows.
      - The whole-build route is attempted when the build fits, and otherwise
        the blocks are routed unit by unit from one config and SDC.
      - make synth BUILD=small and BUILD=large; make pnr BUILD=small and
-       BUILD=large8, unit by unit (see the README for what was routed and
-       the peak memory)
+       BUILD=large8, unit by unit, because neither whole build is laid out
+       (listed misses, with what was routed and its peak memory in the
+       README)
 
 Review of the lock amendment
 ----------------------------
