@@ -108,9 +108,30 @@ int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *par) {
   return gen->num_ch++;
 }
 
+/* frame length, planted copy and omitted words of a channel that has not drawn a symbol yet */
+int mcd_gen_layout(mcd_gen_t *gen, int ch, const mcd_gen_ch_t *layout) {
+  if (ch < 0 || ch >= gen->num_ch || gen->ch[ch]->next_symbol > 0) return -1;
+  mcd_gen_ch_t *par = &gen->ch[ch]->par;
+  par->frame = layout->frame;
+  par->plant_pos = layout->plant_pos;
+  par->plant_from = layout->plant_from;
+  par->plant_to = layout->plant_to;
+  par->num_omits = layout->num_omits;
+  memcpy(par->omit_from, layout->omit_from, sizeof(par->omit_from));
+  memcpy(par->omit_to, layout->omit_to, sizeof(par->omit_to));
+  return 0;
+}
+
 static int gen_sync_label(int mod, int bit) {
   if (!bit) return 0;
   return mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 3 : 6;
+}
+
+/* a frame that starts inside an omitted range carries random data in place of the word */
+static int gen_omitted(const gen_ch_t *c, int64_t start) {
+  for (int k = 0; k < c->par.num_omits; k++)
+    if (start >= c->par.omit_from[k] && start < c->par.omit_to[k]) return 1;
+  return 0;
 }
 
 /* a planted copy is the word under the rotation pi, which is the word with every bit inverted */
@@ -119,7 +140,7 @@ static int gen_draw_label(gen_ch_t *c, int64_t k) {
   if (c->par.sync_en && c->par.frame > 32) {
     int64_t pos = k % c->par.frame;
     int64_t planted = pos - c->par.plant_pos;
-    if (pos < 32) return gen_sync_label(c->par.mod, (c->par.sync >> (31 - pos)) & 1);
+    if (pos < 32 && !gen_omitted(c, k - pos)) return gen_sync_label(c->par.mod, (c->par.sync >> (31 - pos)) & 1);
     if (c->par.plant_pos >= 32 && planted >= 0 && planted < 32 && k >= c->par.plant_from && k < c->par.plant_to)
       return gen_sync_label(c->par.mod, !((c->par.sync >> (31 - planted)) & 1));
   }

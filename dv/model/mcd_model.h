@@ -115,6 +115,9 @@ typedef struct {
   double jump_rad[MCD_M_MAX_STEPS];
   int num_gates;
   int64_t gate_idx[MCD_M_MAX_STEPS];
+  int num_omits;
+  int64_t omit_from[MCD_M_MAX_STEPS];
+  int64_t omit_to[MCD_M_MAX_STEPS];
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
@@ -122,6 +125,7 @@ typedef struct mcd_gen mcd_gen_t;
 mcd_gen_t *mcd_gen_new(double fs, double floor_db, uint64_t seed);
 void mcd_gen_free(mcd_gen_t *gen);
 int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *ch);
+int mcd_gen_layout(mcd_gen_t *gen, int ch, const mcd_gen_ch_t *layout);
 void mcd_gen_next(mcd_gen_t *gen, int16_t *i, int16_t *q, int *ovr);
 int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k);
 int mcd_gen_clip_count(mcd_gen_t *gen);
