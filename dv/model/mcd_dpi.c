@@ -1566,6 +1566,9 @@ static int car_check_move(int ch, const chan_t *c, const car_ch_t *cc, const int
   return ok;
 }
 
+static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
+                       const unsigned char *carlock);
+
 static int car_check_channel(int ch) {
   session_t *s = &tb.sess[tb.cur];
   chan_t *c = &s->ch[ch];
@@ -1753,6 +1756,7 @@ static int car_check_channel(int ch) {
     if (cc->count_turns) ok &= car_count_turns(ch, c, cc, first_lock, first_lag);
     if (cc->off_sample || cc->step_sample) ok &= car_check_loss(ch, c, cc, first_lag);
   }
+  ok &= frame_check(ch, c, cc, first_lock, first_lag, carlock);
   car.slips_seen += slips;
   if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
   if (cc->move_window) ok &= car_check_move(ch, c, cc, seg_start, nseg, &acq);
@@ -2617,6 +2621,8 @@ static int build_commit_test(const char *name) {
 extern "C" {
 #endif
 
+static int build_frame_test(const char *name);
+
 /* end of run: status and counters of every channel that was brought up */
 static void report_ops(void) {
   for (int ch = 0; ch < tb.num_channels; ch++)
@@ -2636,7 +2642,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   session_init(&tb.sess[0]);
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test) && !build_car_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if ((tb.ops[k].kind == OP_RUN_TO || tb.ops[k].kind == OP_POLL_LOCK) && tb.ops[k].data > tb.input_limit)
@@ -3566,3 +3572,396 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
 #ifdef __cplusplus
 }
 #endif
+
+/* sync-word frame tests */
+
+#define FRAME_SHORT 256
+#define FRAME_MID 512
+#define FRAME_LONG 1024
+#define FRAME_WORD_END 31
+#define FRAME_SETTLE 8
+#define FRAME_T_LOW 26
+#define FRAME_NOISE_TAIL 1e-3
+#define FRAME_HITLESS 0.002
+
+typedef struct {
+  int used;
+  int frame;
+  int lock_words;
+  int early_words;
+  mcd_gen_ch_t layout;
+  int num_jumps;
+  int64_t jump_sample[MCD_M_MAX_STEPS];
+  int jump_sectors[MCD_M_MAX_STEPS];
+  int jump_word[MCD_M_MAX_STEPS];
+} frame_ch_t;
+
+static frame_ch_t frame_ch[MCD_M_MAX_CH];
+
+/* first input sample of symbol s of a carrier, before the generator's delay */
+static int64_t frame_sample(const car_plan_t *p, int64_t s) { return (int64_t)floor(s * MCD_M_FS / car_symrate(p)); }
+
+/* 40 Msym/s at 20 dB, channel 0 at R 2 and 5 samples per symbol, channel 1 at R 4 and 2.5, at -f and +f */
+static car_plan_t frame_plan(int ch, int mod, double freq_hz, double cfo) {
+  car_plan_t p = car_plan(ch, mod, ch ? freq_hz : -freq_hz, ch ? -cfo : cfo, 20.0);
+  p.cic_r = ch ? 4 : 2;
+  p.sps = ch ? 2.5 : 5.0;
+  return p;
+}
+
+/* a carrier with the word every frame symbols; every phase jump of disturb is a whole number of sectors and
+   is counted as one slip by the word that turns it back */
+static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) {
+  int order = 1 << mcd_bits_per_symbol(p->mod);
+  p->sync_en = 1;
+  car_signal(p, disturb);
+  car_ch_t *cc = &car.ch[p->ch];
+  frame_ch_t *f = &frame_ch[p->ch];
+  memset(f, 0, sizeof(*f));
+  f->used = 1;
+  f->frame = frame;
+  f->layout = *disturb;
+  f->layout.frame = frame;
+  if (mcd_gen_layout(tb.gen, cc->gen, &f->layout) < 0) set_fail("generator refused the frame layout");
+  f->num_jumps = disturb->num_jumps;
+  for (int k = 0; k < disturb->num_jumps; k++) {
+    f->jump_sample[k] = disturb->jump_idx[k];
+    f->jump_sectors[k] = (int)lround(disturb->jump_rad[k] * order / (2.0 * M_PI));
+    f->jump_word[k] = 1;
+  }
+  cc->hold_lock = 1;
+  cc->slips = disturb->num_jumps;
+  cc->sync_t = p->sync_t ? p->sync_t : (int)MCD_SYNC_T_RESET;
+  cc->sync = p->sync ? p->sync : MCD_RST_SYNC;
+  cc->carlock_limit = p->mod == MCD_M_MOD_8PSK ? CAR_LOCK_SYMBOLS_8PSK : CAR_LOCK_SYMBOLS;
+  cc->lock_limit = 0;
+  tb.sess[tb.cur].ch[p->ch].expect_symbols = 1;
+}
+
+/* LOCK by the third word after the carrier lock, which also bounds it in symbols */
+static void frame_lock_words(int ch) {
+  frame_ch[ch].lock_words = 1;
+  car.ch[ch].lock_limit = car.ch[ch].carlock_limit + 3 * frame_ch[ch].frame + 1;
+}
+
+/* carrier phase jump by a number of sectors at symbol s of frame f */
+static void frame_jump(const car_plan_t *p, mcd_gen_ch_t *d, int frame, int f, int s, int sectors) {
+  int order = 1 << mcd_bits_per_symbol(p->mod);
+  d->jump_idx[d->num_jumps] = frame_sample(p, (int64_t)f * frame + s);
+  d->jump_rad[d->num_jumps] = sectors * 2.0 * M_PI / order;
+  d->num_jumps++;
+}
+
+static void frame_omit(mcd_gen_ch_t *d, int frame, int first, int count) {
+  d->omit_from[d->num_omits] = (int64_t)first * frame;
+  d->omit_to[d->num_omits] = (int64_t)(first + count) * frame;
+  d->num_omits++;
+}
+
+static int build_frame_test(const char *name) {
+  if (strncmp(name, "sync_frame_", 11)) return 0;
+  memset(&car, 0, sizeof(car));
+  memset(frame_ch, 0, sizeof(frame_ch));
+  car.active = 1;
+  car.pullin_8psk = CAR_PULLIN_8PSK;
+  mcd_gen_ch_t d;
+
+  if (!strcmp(name, "sync_frame_planted")) {
+    /* BPSK at 40 Msym/s and 20 dB, T = 26, the word every 1,024 symbols and its inverse planted at symbol 300
+       or 700 of every frame from frame 8 on, 70 frames */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 80e6, 0.02);
+      p[k].sync_t = FRAME_T_LOW;
+      memset(&d, 0, sizeof(d));
+      d.plant_pos = k ? 700 : 300;
+      d.plant_from = 8 * FRAME_LONG;
+      d.plant_to = 70 * FRAME_LONG;
+      frame_signal(&p[k], &d, FRAME_LONG);
+    }
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 70 * FRAME_LONG));
+  }
+
+  if (!strcmp(name, "sync_frame_early")) {
+    /* 0x0F0F0F0F at T = 32 on BPSK at 40 Msym/s and 20 dB, frame 256, 110 frames. In one frame of 16 the
+       four symbols before the word match it under pi four symbols early */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 60e6, 0.03);
+      p[k].sync = SYNC_OVERLAP_WORD;
+      p[k].sync_t = 32;
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      frame_ch[k].early_words = 1;
+    }
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 110 * FRAME_SHORT));
+  }
+
+  if (!strcmp(name, "sync_frame_missing")) {
+    /* BPSK and QPSK at 40 Msym/s and 20 dB, frame 256, with the word left out of 3, 6 and 4 frames in a row.
+       A jump of one sector just before the first word after each gap is turned back by that word while the
+       frame lock holds, and by the second one after it has ended. A jump a few frames after the last two
+       gaps shows the frame lock regained. */
+    static const int word[5] = {1, 2, 1, 2, 1};
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, k ? MCD_M_MOD_QPSK : MCD_M_MOD_BPSK, 70e6, 0.02);
+      int sign = k ? -1 : 1;
+      memset(&d, 0, sizeof(d));
+      frame_omit(&d, FRAME_SHORT, 20, 3);
+      frame_jump(&p[k], &d, FRAME_SHORT, 22, 156, 1);
+      frame_omit(&d, FRAME_SHORT, 28, 6);
+      frame_jump(&p[k], &d, FRAME_SHORT, 33, 156, sign);
+      frame_jump(&p[k], &d, FRAME_SHORT, 38, 128, 1);
+      frame_omit(&d, FRAME_SHORT, 44, 4);
+      frame_jump(&p[k], &d, FRAME_SHORT, 47, 156, sign);
+      frame_jump(&p[k], &d, FRAME_SHORT, 52, 128, 1);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      for (int j = 0; j < 5; j++) frame_ch[k].jump_word[j] = word[j];
+      frame_lock_words(k);
+    }
+    car_bringup(p, 2);
+    car_run(frame_sample(&p[0], 57 * FRAME_SHORT));
+    int chans[2] = {0, 1};
+    channel_events(chans, 2, MCD_EVENT_SLIP);
+    return 1;
+  }
+
+  if (!strcmp(name, "sync_frame_jump")) {
+    /* a jump of one sector after LOCK and one back eight frames later, each turned back by the next word,
+       on QPSK at 40 Msym/s and 8PSK at 40 and 20 Msym/s, 20 dB, frame 256. A hitless step of 0.2% of Rs two
+       frames before the first jump must keep the frame lock */
+    static const int first[3] = {1, -1, 1};
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, k ? MCD_M_MOD_8PSK : MCD_M_MOD_QPSK, -100e6 + 100e6 * k, k == 1 ? -0.02 : 0.02, 20.0);
+      p[k].cic_r = 2 << k;
+      p[k].sps = k ? 2.5 : 5.0;
+    }
+    int64_t step_at = frame_sample(&p[2], 30 * FRAME_SHORT), end = 0;
+    for (int k = 0; k < 3; k++) {
+      int f = (int)(step_at * car_symrate(&p[k]) / MCD_M_FS) / FRAME_SHORT + 2;
+      memset(&d, 0, sizeof(d));
+      frame_jump(&p[k], &d, FRAME_SHORT, f, 128, first[k]);
+      frame_jump(&p[k], &d, FRAME_SHORT, f + 8, 128, -first[k]);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      frame_lock_words(k);
+      int64_t last = frame_sample(&p[k], (int64_t)(f + 12) * FRAME_SHORT);
+      if (last > end) end = last;
+    }
+    car_bringup(p, 3);
+    op(OP_RUN_TO, 0, (uint32_t)step_at, 0);
+    int chans[3] = {0, 1, 2};
+    for (int k = 0; k < 3; k++) {
+      double hz = p[k].freq_hz + FRAME_HITLESS * car_symrate(&p[k]);
+      op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(hz), 0);
+    }
+    car_commit(chans, 3);
+    car_run(end);
+    channel_events(chans, 3, MCD_EVENT_SLIP);
+    return 1;
+  }
+
+  if (!strcmp(name, "sync_frame_lock")) {
+    /* BPSK, QPSK and 8PSK at 20 dB and a random carrier phase, T = 30, frames of 256 and 512: LOCK on the second
+       or third word after the carrier lock, on the phase of the sent labels */
+    static const int mod[4] = {MCD_M_MOD_BPSK, MCD_M_MOD_QPSK, MCD_M_MOD_8PSK, MCD_M_MOD_QPSK};
+    car_plan_t p[4];
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, mod[k], -120e6 + 80e6 * k, k & 1 ? -0.03 : 0.03, 20.0);
+      p[k].cic_r = k == 3 ? 8 : 4;
+      p[k].sps = k & 1 ? 2.5 : 5.0;
+      p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, k < 2 ? FRAME_SHORT : FRAME_MID);
+      frame_lock_words(k);
+    }
+    car_bringup(p, 4);
+    return car_run(frame_sample(&p[0], 10000));
+  }
+  car.active = 0;
+  return 0;
+}
+
+/* symbol j of the delivered stream ends a word that was sent */
+static int frame_word_end(const frame_ch_t *f, int64_t lag, int j) {
+  int64_t sent = j + lag;
+  if (sent < FRAME_WORD_END || sent % f->frame != FRAME_WORD_END) return 0;
+  for (int k = 0; k < f->layout.num_omits; k++)
+    if (sent - FRAME_WORD_END >= f->layout.omit_from[k] && sent - FRAME_WORD_END < f->layout.omit_to[k]) return 0;
+  return 1;
+}
+
+/* the n-th sent word that ends after symbol j, or -1 */
+static int frame_next_word(const frame_ch_t *f, int64_t lag, int j, int n, int limit) {
+  for (int k = j + 1; k < limit; k++)
+    if (frame_word_end(f, lag, k) && --n == 0) return k;
+  return -1;
+}
+
+/* decision errors that noise exceeds with a probability below FRAME_NOISE_TAIL */
+static int frame_noise_errors(int mod, double esn0, int n) {
+  double mean = n * car_ser_theory(mod, esn0), term = exp(-mean), tail = 1.0 - term;
+  int k = 0;
+  while (tail > FRAME_NOISE_TAIL) {
+    k++;
+    term *= mean / k;
+    tail -= term;
+  }
+  return k;
+}
+
+/* rotation of the window of sent labels ending at symbol j that matches the word in most entries */
+static int frame_sent_best(const car_ch_t *cc, int64_t lag, int j, int *count) {
+  int order = 1 << mcd_bits_per_symbol(cc->mod), best = 0;
+  *count = -1;
+  for (int r = 0; r < order; r++) {
+    int match = 0;
+    for (int e = 0; e < 32; e++) {
+      int tx = mcd_gen_label(tb.gen, cc->gen, j - e + lag);
+      if (tx < 0) return -1;
+      match += car_k_of_label[cc->mod][tx] == (r + (int)((cc->sync >> e) & 1) * order / 2) % order;
+    }
+    if (match > *count) {
+      *count = match;
+      best = r;
+    }
+  }
+  return best;
+}
+
+/* windows after LOCK in which the sent labels reach T under a wrong rotation, by kind */
+static int frame_stimulus(int ch, const chan_t *c, const car_ch_t *cc, const frame_ch_t *f, int lock_at, int64_t lag) {
+  char msg[256];
+  int ok = 1, planted = 0, sent_planted = 0, early = 0, late = 0, other = 0;
+  for (int j = lock_at + FRAME_WORD_END; j < c->nbeats; j++) {
+    int64_t sent = j + lag, pos = sent % f->frame;
+    int is_plant = f->layout.plant_pos && pos == f->layout.plant_pos + FRAME_WORD_END &&
+                   sent - FRAME_WORD_END >= f->layout.plant_from && sent - FRAME_WORD_END < f->layout.plant_to;
+    sent_planted += is_plant;
+    int count, r = frame_sent_best(cc, lag, j, &count);
+    if (r <= 0 || count < cc->sync_t) continue;
+    if (is_plant)
+      planted++;
+    else if (pos < FRAME_WORD_END)
+      early++;
+    else if (pos < 2 * FRAME_WORD_END + 1)
+      late++;
+    else
+      other++;
+  }
+  printf("channel %d: after LOCK the sent labels reach T = %d under a wrong rotation in %d planted copies (of %d), "
+         "%d windows ending inside a word, %d starting inside one and %d windows of random data\n",
+         ch, cc->sync_t, planted, sent_planted, early, late, other);
+  if (planted < sent_planted) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted copies sent", ch, planted, sent_planted);
+    ok = car_fail(msg);
+  }
+  if (f->layout.plant_pos && sent_planted == 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no planted copy after LOCK", ch);
+    ok = car_fail(msg);
+  }
+  if (f->early_words && early == 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no early copy of the word after LOCK, the case is not covered", ch);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
+/* the decisions after LOCK against the sent labels, which turn at each jump and back after its word, and the
+   slip flags on exactly those words */
+static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
+                       const unsigned char *carlock) {
+  const frame_ch_t *f = &frame_ch[ch];
+  char msg[320];
+  int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
+  if (!f->used) return 1;
+  if (lock_at < 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no LOCK, so the decisions cannot be checked", ch);
+    return car_fail(msg);
+  }
+
+  /* LOCK rise against the words after the carrier lock */
+  int rise = 0;
+  while (rise < c->nbeats && !carlock[rise]) rise++;
+  int w1 = frame_next_word(f, lag, rise - 1, 1, c->nbeats);
+  int w2 = w1 < 0 ? -1 : frame_next_word(f, lag, w1, 1, c->nbeats);
+  int w3 = w2 < 0 ? -1 : frame_next_word(f, lag, w2, 1, c->nbeats);
+  printf("channel %d: carrier lock at symbol %d, words end at %d, %d and %d after it, LOCK at %d\n", ch, rise, w1, w2,
+         w3, lock_at);
+  if (f->lock_words && (w3 < 0 || lock_at <= w2 || lock_at > w3 + 1 || !frame_word_end(f, lag, lock_at - 1))) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: LOCK at symbol %d, expected on the symbol after the second or third word after the "
+             "carrier lock at %d (words end at %d, %d and %d)",
+             ch, lock_at, rise, w1, w2, w3);
+    ok = car_fail(msg);
+  }
+
+  /* each jump and the word that turns it back */
+  int at[MCD_M_MAX_STEPS], fix[MCD_M_MAX_STEPS];
+  for (int k = 0; k < f->num_jumps; k++) {
+    at[k] = car_symbol_of(cc, lag, f->jump_sample[k]);
+    fix[k] = frame_next_word(f, lag, at[k] + FRAME_WORD_END + FRAME_SETTLE, f->jump_word[k], c->nbeats);
+    printf("channel %d: jump of %d sectors at symbol %d, turned back by word %d after it, ending at %d\n", ch,
+           f->jump_sectors[k], at[k], f->jump_word[k], fix[k]);
+    if (at[k] <= lock_at || fix[k] < 0) {
+      snprintf(msg, sizeof(msg), "channel %d: jump at symbol %d not between LOCK at %d and the word that turns it back",
+               ch, at[k], lock_at);
+      ok = car_fail(msg);
+      fix[k] = at[k];
+    }
+  }
+
+  /* every decision after LOCK */
+  int wrong = 0, checked = 0, first_wrong = -1, first_sent = 0, first_got = 0, first_rot = 0;
+  for (int j = lock_at; j < c->nbeats; j++) {
+    int rot = 0, near = 0;
+    for (int k = 0; k < f->num_jumps; k++) {
+      if (j >= at[k] && j <= fix[k]) rot += f->jump_sectors[k];
+      near |= abs(j - at[k]) <= FRAME_SETTLE;
+    }
+    int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
+    if (near || tx < 0) continue;
+    rot = (rot % order + order) % order;
+    checked++;
+    int got = car_decided(c->beat_data[j], cc->mod);
+    if (got != car_rotate(cc->mod, tx, rot)) {
+      if (first_wrong < 0) {
+        first_wrong = j;
+        first_sent = tx;
+        first_got = got;
+        first_rot = rot;
+      }
+      wrong++;
+    }
+  }
+  int allowed = frame_noise_errors(cc->mod, cc->esn0, checked);
+  printf("channel %d: %d decisions from LOCK checked against the sent labels, %d wrong (at most %d), the first at "
+         "symbol %d\n",
+         ch, checked, wrong, allowed, first_wrong);
+  if (wrong > allowed) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: %d decisions after LOCK at symbol %d off the sent labels (at most %d), the first at symbol %d: "
+             "label %d decided, label %d sent under rotation %d",
+             ch, wrong, lock_at, allowed, first_wrong, first_got, first_sent, first_rot);
+    ok = car_fail(msg);
+  }
+
+  /* slip flags on the turning words only */
+  int flagged = 0, matched = 0;
+  for (int j = 0; j < c->nbeats; j++) {
+    if (!CAR_SLIPPED(c, j)) continue;
+    flagged++;
+    for (int k = 0; k < f->num_jumps; k++) matched += j == fix[k];
+    printf("channel %d: slip flag at symbol %d\n", ch, j);
+  }
+  if (flagged != f->num_jumps || matched != f->num_jumps) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the slip flag, %d of them on the %d words that turn a jump "
+             "back", ch, flagged, matched, f->num_jumps);
+    ok = car_fail(msg);
+  }
+  ok &= frame_stimulus(ch, c, cc, f, lock_at, lag);
+  return ok;
+}
