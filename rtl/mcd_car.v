@@ -312,6 +312,11 @@ module mcd_car #(
   wire [CAR_SY_W-1:0] car_sy_wdata_s9;
   wire [CAR_SYNC_COUNTS_W-1:0] car_count_wdata_s9;
   wire [CAR_SYNC_BEST_W-1:0] car_best_wdata_s9;
+  wire [CAR_FR_W-1:0] car_frame_new_s9;
+  wire car_keep_s9;
+  wire [CAR_FR_W-1:0] car_frame_wdata_s9 = {
+    car_frame_new_s9[CAR_FR_W-1:CAR_FR_LOCK+1], car_keep_s9 && car_frame_new_s9[CAR_FR_LOCK]
+  };
 
   mcd_ram_1r1w #(
       .DW(CAR_CTX_W),
@@ -320,7 +325,9 @@ module mcd_car #(
       .clk(clk),
       .we(car_st_we_s9),
       .waddr(car_st_waddr_s9),
-      .wdata({car_best_wdata_s9, car_count_wdata_s9, car_sy_wdata_s9, car_st_wdata_s9}),
+      .wdata({
+        car_frame_wdata_s9, car_best_wdata_s9, car_count_wdata_s9, car_sy_wdata_s9, car_st_wdata_s9
+      }),
       .re(car_vld_s5),
       .raddr(car_hdr_s5[MCD_HDR_CH_LSB+:AW]),
       .rdata(car_ctx_rdata_s6)
@@ -447,12 +454,13 @@ module mcd_car #(
   wire [2:0] car_index_s7;
   wire car_find_s7;
   wire [2:0] car_rot_s7;
-  wire car_word_turn_s7;
-  wire car_word_first_s7;
+  wire car_sync_turn_s7;
   wire car_sync_slip_s7;
-  wire car_word_pend_s7;
-  wire [2:0] car_pend_rot_new_s7;
+  wire car_establish_s7;
+  wire car_prev_vld_new_s7;
+  wire [2:0] car_prev_rot_new_s7;
   wire [CAR_SYNC_HIST_W-1:0] car_hist_s7;
+  wire car_rise_s7;
 
   mcd_car_sync u_sync (
       .clk(clk),
@@ -462,22 +470,25 @@ module mcd_car #(
       .sync_mod_s6(car_mod_s6),
       .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
       .sync_full_s6(car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31)),
-      .sync_found_s6(car_st_s6[CAR_ST_FOUND]),
+      .sync_word_lock_s6(car_st_s6[CAR_ST_WORD]),
       .sync_seen_s6(car_st_s6[CAR_ST_SEEN]),
       .sync_lock_s6(car_st_s6[CAR_ST_LOCK]),
-      .sync_pend_vld_s6(car_st_s6[CAR_ST_PEND_VALID]),
-      .sync_pend_rot_s6(car_st_s6[CAR_ST_PEND_LSB+:CAR_INDEX_W]),
+      .sync_prev_vld_s6(car_st_s6[CAR_ST_PREV_VALID]),
+      .sync_prev_rot_s6(car_st_s6[CAR_ST_PREV_LSB+:CAR_INDEX_W]),
+      .sync_frame_s6(car_ctx_s6[CAR_CTX_FRAME_LSB+:CAR_FR_W]),
       .sync_hist_s7(car_hist_s7),
       .sync_index_s7(car_index_s7),
+      .sync_rise_s7(car_rise_s7),
       .sync_find_s7(car_find_s7),
       .sync_rot_s7(car_rot_s7),
-      .sync_turn_s7(car_word_turn_s7),
-      .sync_first_s7(car_word_first_s7),
+      .sync_turn_s7(car_sync_turn_s7),
       .sync_slip_s7(car_sync_slip_s7),
-      .sync_pend_vld_new_s7(car_word_pend_s7),
-      .sync_pend_rot_new_s7(car_pend_rot_new_s7),
+      .sync_establish_s7(car_establish_s7),
+      .sync_prev_vld_new_s7(car_prev_vld_new_s7),
+      .sync_prev_rot_new_s7(car_prev_rot_new_s7),
       .sync_count_new_s9(car_count_wdata_s9),
-      .sync_best_new_s9(car_best_wdata_s9)
+      .sync_best_new_s9(car_best_wdata_s9),
+      .sync_frame_new_s9(car_frame_new_s9)
   );
 
   reg car_vld_s7;
@@ -508,7 +519,7 @@ module mcd_car #(
   reg car_seen_s7;
   reg car_agree_s7;
   reg [CAR_MISS_W-1:0] car_miss_s7;
-  reg car_found_s7;
+  reg car_word_s7;
   reg [4:0] car_fill_s7;
   reg car_sync_en_s7;
   reg [CAR_COPY_W-1:0] car_copy_s7;
@@ -564,7 +575,7 @@ module mcd_car #(
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
     car_miss_s7 <= car_st_s6[CAR_ST_MISS_LSB+:CAR_MISS_W];
-    car_found_s7 <= car_st_s6[CAR_ST_FOUND];
+    car_word_s7 <= car_st_s6[CAR_ST_WORD];
     car_fill_s7 <= car_fill_s6;
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
@@ -640,10 +651,8 @@ module mcd_car #(
     endcase
   end
 
-  // The carrier lock is set in cycle 9, but the turn must enter this cycle's phase
-  // write, so the lock unit forms the rising symbol in cycle 7 beside the hit test.
-  wire car_rise_s7;
-  wire car_sync_turn_s7 = car_word_turn_s7 || (car_rise_s7 && car_word_first_s7);
+  // The carrier lock is set in cycle 9, but the rising symbol decides whether a
+  // find turns this cycle's phase write, so the lock unit forms it in cycle 7.
 
   // loop update, held at zero until the loop runs
   wire [CAR_PHASE_W-1:0] car_e_phase_s7 = {
@@ -708,10 +717,9 @@ module mcd_car #(
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
-  // a find before the rising symbol of the carrier lock is forgotten there
-  wire car_found_before_s7 = car_found_s7 && !car_rise_s7;
-  wire car_found_new_s7 = car_found_before_s7 || car_find_s7;
-  wire car_pend_vld_new_s7 = car_word_pend_s7 && !car_rise_s7;
+  // frame lock found before the rising symbol of the carrier lock is forgotten there
+  wire car_word_before_s7 = car_word_s7 && !car_rise_s7;
+  wire car_word_new_s7 = car_word_before_s7 || car_establish_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   // stages 8 and 9, lock, slip and status update
@@ -740,8 +748,8 @@ module mcd_car #(
       .car_fill_new_s7(car_fill_new_s7),
       .car_fine_new_s7(car_fine_new_s7),
       .car_fine_s7(car_fine_s7),
-      .car_found_before_s7(car_found_before_s7),
-      .car_found_new_s7(car_found_new_s7),
+      .car_word_before_s7(car_word_before_s7),
+      .car_word_new_s7(car_word_new_s7),
       .car_fref_s7(car_fref_s7),
       .car_freq_hi_s7(car_freq_hi_s7),
       .car_freq_new_s7(car_freq_w_s7[CAR_FREQ_W-1:CAR_FREQ_FRAC]),
@@ -757,8 +765,8 @@ module mcd_car #(
       .car_mod_s7(car_mod_s7),
       .car_oct_s7(car_oct_s7),
       .car_oct_valid_s7(car_oct_valid_s7),
-      .car_pend_vld_new_s7(car_pend_vld_new_s7),
-      .car_pend_rot_new_s7(car_pend_rot_new_s7),
+      .car_prev_vld_new_s7(car_prev_vld_new_s7),
+      .car_prev_rot_new_s7(car_prev_rot_new_s7),
       .car_rcnt_s9(car_rcnt_s9),
       .car_rise_s7(car_rise_s7),
       .car_rel_s7(car_rel_s7),
@@ -781,6 +789,7 @@ module mcd_car #(
       .car_xq_s7(car_xq_s7),
       .car_yi_s7(car_yi_s7),
       .car_yq_s7(car_yq_s7),
+      .car_keep_s9(car_keep_s9),
       .car_est_ch(car_est_ch),
       .car_est_freq(car_est_freq),
       .car_est_rcnt(car_est_rcnt),

@@ -23,8 +23,8 @@ module mcd_car_lock #(
     car_fill_new_s7,
     car_fine_new_s7,
     car_fine_s7,
-    car_found_before_s7,
-    car_found_new_s7,
+    car_word_before_s7,
+    car_word_new_s7,
     car_fref_s7,
     car_freq_hi_s7,
     car_freq_new_s7,
@@ -40,8 +40,8 @@ module mcd_car_lock #(
     car_mod_s7,
     car_oct_s7,
     car_oct_valid_s7,
-    car_pend_vld_new_s7,
-    car_pend_rot_new_s7,
+    car_prev_vld_new_s7,
+    car_prev_rot_new_s7,
     car_rcnt_s9,
     car_rise_s7,
     car_rel_s7,
@@ -64,6 +64,7 @@ module mcd_car_lock #(
     car_xq_s7,
     car_yi_s7,
     car_yq_s7,
+    car_keep_s9,
     car_est_ch,
     car_est_freq,
     car_est_rcnt,
@@ -118,8 +119,8 @@ module mcd_car_lock #(
   input wire [CAR_FILL_W-1:0] car_fill_new_s7;
   input wire [CAR_FINE_W-1:0] car_fine_new_s7;
   input wire [CAR_FINE_W-1:0] car_fine_s7;
-  input wire car_found_before_s7;
-  input wire car_found_new_s7;
+  input wire car_word_before_s7;
+  input wire car_word_new_s7;
   input wire [CAR_PHASE_W-1:0] car_fref_s7;
   input signed [CAR_AGREE_W-1:0] car_freq_hi_s7;
   input wire [CAR_PHASE_W-1:0] car_freq_new_s7;
@@ -135,8 +136,8 @@ module mcd_car_lock #(
   input wire [MCD_MOD_W-1:0] car_mod_s7;
   input wire [CAR_OCT_W-1:0] car_oct_s7;
   input wire car_oct_valid_s7;
-  input wire car_pend_vld_new_s7;
-  input wire [CAR_INDEX_W-1:0] car_pend_rot_new_s7;
+  input wire car_prev_vld_new_s7;
+  input wire [CAR_INDEX_W-1:0] car_prev_rot_new_s7;
   input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
   output wire car_rise_s7;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
@@ -161,6 +162,7 @@ module mcd_car_lock #(
   input signed [MCD_SW-1:0] car_yq_s7;
 
   // symbol output, feedback, estimate and status write
+  output wire car_keep_s9;
   output reg [MCD_CH_W-1:0] car_est_ch;
   output reg [MCD_CFREQ_W-1:0] car_est_freq;
   output reg [MCD_RCNT_W-1:0] car_est_rcnt;
@@ -302,8 +304,8 @@ module mcd_car_lock #(
   reg car_seen_s8;
   reg car_agree_s8;
   reg [CAR_MISS_W-1:0] car_miss_s8;
-  reg car_found_s8;
-  reg car_found_before_s8;
+  reg car_word_s8;
+  reg car_word_before_s8;
   reg car_rise_s8;
   reg [CAR_FILL_W-1:0] car_fill_s8;
   reg car_sync_en_s8;
@@ -321,8 +323,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s8;
   reg [CAR_OCT_W-1:0] car_oct_s8;
   reg car_oct_valid_s8;
-  reg car_pend_vld_s8;
-  reg [CAR_INDEX_W-1:0] car_pend_rot_s8;
+  reg car_prev_vld_s8;
+  reg [CAR_INDEX_W-1:0] car_prev_rot_s8;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s8;
   reg [CAR_RUN_W-1:0] car_run_cnt_s8;
   reg car_run_sign_s8;
@@ -360,8 +362,8 @@ module mcd_car_lock #(
     car_seen_s8 <= car_seen_kept_s7;
     car_agree_s8 <= car_agree_new_s7;
     car_miss_s8 <= car_miss_s7;
-    car_found_s8 <= car_found_new_s7;
-    car_found_before_s8 <= car_found_before_s7;
+    car_word_s8 <= car_word_new_s7;
+    car_word_before_s8 <= car_word_before_s7;
     car_rise_s8 <= car_rise_s7;
     car_fill_s8 <= car_fill_new_s7;
     car_sync_en_s8 <= car_sync_en_s7;
@@ -379,8 +381,8 @@ module mcd_car_lock #(
     car_short_s_s8 <= car_short_s_s7;
     car_oct_s8 <= car_oct_s7;
     car_oct_valid_s8 <= car_oct_valid_s7;
-    car_pend_vld_s8 <= car_pend_vld_new_s7;
-    car_pend_rot_s8 <= car_pend_rot_new_s7;
+    car_prev_vld_s8 <= car_prev_vld_new_s7;
+    car_prev_rot_s8 <= car_prev_rot_new_s7;
     car_turn_pos_s8 <= car_turn_pos_s7;
     car_run_cnt_s8 <= car_run_cnt_s7;
     car_run_sign_s8 <= car_run_sign_s7;
@@ -475,8 +477,8 @@ module mcd_car_lock #(
   reg car_seen_s9;
   reg car_agree_s9;
   reg [CAR_MISS_W-1:0] car_miss_s9;
-  reg car_found_s9;
-  reg car_found_before_s9;
+  reg car_word_s9;
+  reg car_word_before_s9;
   reg car_rise_s9;
   reg [CAR_FILL_W-1:0] car_fill_s9;
   reg car_sync_en_s9;
@@ -496,8 +498,8 @@ module mcd_car_lock #(
   reg signed [CAR_SHORT_W-1:0] car_short_s_s9;
   reg [CAR_OCT_W-1:0] car_oct_s9;
   reg car_oct_valid_s9;
-  reg car_pend_vld_s9;
-  reg [CAR_INDEX_W-1:0] car_pend_rot_s9;
+  reg car_prev_vld_s9;
+  reg [CAR_INDEX_W-1:0] car_prev_rot_s9;
   reg signed [CAR_TURN_W-1:0] car_turn_pos_s9;
   reg [CAR_RUN_W-1:0] car_run_cnt_s9;
   reg car_run_sign_s9;
@@ -532,8 +534,8 @@ module mcd_car_lock #(
     car_seen_s9 <= car_seen_s8;
     car_agree_s9 <= car_agree_s8;
     car_miss_s9 <= car_miss_s8;
-    car_found_s9 <= car_found_s8;
-    car_found_before_s9 <= car_found_before_s8;
+    car_word_s9 <= car_word_s8;
+    car_word_before_s9 <= car_word_before_s8;
     car_rise_s9 <= car_rise_s8;
     car_fill_s9 <= car_fill_s8;
     car_sync_en_s9 <= car_sync_en_s8;
@@ -553,8 +555,8 @@ module mcd_car_lock #(
     car_short_s_s9 <= car_short_s_new_s8;
     car_oct_s9 <= car_oct_s8;
     car_oct_valid_s9 <= car_oct_valid_s8;
-    car_pend_vld_s9 <= car_pend_vld_s8;
-    car_pend_rot_s9 <= car_pend_rot_s8;
+    car_prev_vld_s9 <= car_prev_vld_s8;
+    car_prev_rot_s9 <= car_prev_rot_s8;
     car_turn_pos_s9 <= car_turn_pos_s8;
     car_run_cnt_s9 <= car_run_cnt_s8;
     car_run_sign_s9 <= car_run_sign_s8;
@@ -627,7 +629,7 @@ module mcd_car_lock #(
   wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
       car_count_s9 + 1'b1;
   wire car_run_next_s9 = !car_restart_s9 && (car_run_s9 || car_run_set_s9);
-  wire car_keep_s9 = car_run_s9 && !car_restart_s9;
+  assign car_keep_s9 = car_run_s9 && !car_restart_s9;
   wire [CAR_CODE_W-1:0] car_code_next_s9 = car_keep_s9 ? car_code_run_s9 : car_acq_s9;
   wire car_track_next_s9 = car_keep_s9 && car_track_run_s9;
   wire car_slip_new_s9 = car_run_s9 && car_turn_slip_s9;
@@ -649,8 +651,8 @@ module mcd_car_lock #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
-    car_pend_rot_s9,
-    car_keep_s9 && car_pend_vld_s9,
+    car_prev_rot_s9,
+    car_keep_s9 && car_prev_vld_s9,
     car_low_w_s9,
     car_coh_w_s9,
     car_long_s_w_s9,
@@ -662,7 +664,7 @@ module mcd_car_lock #(
     car_fine_s9,
     car_copy_s9,
     car_restart_s9 ? {CAR_FILL_W{1'b0}} : car_fill_s9,
-    !car_restart_s9 && car_found_s9,
+    !car_restart_s9 && car_word_s9,
     car_miss_next_s9,
     !car_restart_s9 && car_agree_s9,
     car_lock_new_s9,
@@ -707,7 +709,7 @@ module mcd_car_lock #(
     car_hdr <= car_hdr_s9;
     car_i <= car_yi_s9;
     car_q <= car_yq_s9;
-    car_lock <= car_lock_new_s9 && (car_found_before_s9 || !car_sync_en_s9);
+    car_lock <= car_lock_new_s9 && (car_word_before_s9 || !car_sync_en_s9);
     car_carlock <= car_lock_new_s9;
     car_track <= car_track_next_s9;
     car_slip <= car_slip_new_s9 || car_sync_slip_s9;

@@ -6,22 +6,25 @@ module mcd_car_sync (
     sync_mod_s6,
     sync_thresh_s6,
     sync_full_s6,
-    sync_found_s6,
+    sync_word_lock_s6,
     sync_seen_s6,
     sync_lock_s6,
-    sync_pend_vld_s6,
-    sync_pend_rot_s6,
+    sync_prev_vld_s6,
+    sync_prev_rot_s6,
+    sync_frame_s6,
     sync_hist_s7,
     sync_index_s7,
+    sync_rise_s7,
     sync_find_s7,
     sync_rot_s7,
     sync_turn_s7,
-    sync_first_s7,
     sync_slip_s7,
-    sync_pend_vld_new_s7,
-    sync_pend_rot_new_s7,
+    sync_establish_s7,
+    sync_prev_vld_new_s7,
+    sync_prev_rot_new_s7,
     sync_count_new_s9,
-    sync_best_new_s9
+    sync_best_new_s9,
+    sync_frame_new_s9
 );
 
   `include "mcd_defs.vh"
@@ -38,27 +41,30 @@ module mcd_car_sync (
   input wire [MCD_MOD_W-1:0] sync_mod_s6;
   input wire [CAR_SYNC_T_W-1:0] sync_thresh_s6;
   input wire sync_full_s6;
-  input wire sync_found_s6;
+  input wire sync_word_lock_s6;
   input wire sync_seen_s6;
   input wire sync_lock_s6;
-  input wire sync_pend_vld_s6;
-  input wire [CAR_INDEX_W-1:0] sync_pend_rot_s6;
+  input wire sync_prev_vld_s6;
+  input wire [CAR_INDEX_W-1:0] sync_prev_rot_s6;
+  input wire [CAR_FR_W-1:0] sync_frame_s6;
 
-  // history before the symbol and decision index of the symbol, cycle 7
+  // history before the symbol, decision index and rising symbol, cycle 7
   input wire [CAR_SYNC_HIST_W-1:0] sync_hist_s7;
   input wire [CAR_INDEX_W-1:0] sync_index_s7;
+  input wire sync_rise_s7;
 
   output wire sync_find_s7;
   output wire [CAR_INDEX_W-1:0] sync_rot_s7;
   output wire sync_turn_s7;
-  output wire sync_first_s7;
   output wire sync_slip_s7;
-  output wire sync_pend_vld_new_s7;
-  output wire [CAR_INDEX_W-1:0] sync_pend_rot_new_s7;
+  output wire sync_establish_s7;
+  output wire sync_prev_vld_new_s7;
+  output wire [CAR_INDEX_W-1:0] sync_prev_rot_new_s7;
 
-  // counts for the next symbol of the channel, cycle 9
+  // counts for the next symbol and the frame state after the symbol, cycle 9
   output reg [CAR_SYNC_COUNTS_W-1:0] sync_count_new_s9;
   output wire [CAR_SYNC_BEST_W-1:0] sync_best_new_s9;
+  output reg [CAR_FR_W-1:0] sync_frame_new_s9;
 
   localparam integer ENTRY_W = CAR_INDEX_W;
   localparam integer ROTATIONS = 1 << CAR_INDEX_W;
@@ -91,22 +97,31 @@ module mcd_car_sync (
   wire [CNT_W-1:0] sync_max_s6 = sync_best_s6[ENTRY_W+:CNT_W];
   wire [ENTRY_W-1:0] sync_max_rot_s6 = sync_best_s6[ENTRY_W-1:0];
 
-  // Outcome of a find for every rotation that entry 0 can take, before the
-  // decision is known. The decision selects one in cycle 7.
+  // frame lock and the window it expects
+  wire sync_frame_lock_s6 = sync_frame_s6[CAR_FR_LOCK];
+  wire [CAR_FRAME_W-1:0] sync_period_s6 = sync_frame_s6[CAR_FR_PERIOD_LSB+:CAR_FRAME_W];
+  wire [CAR_FRAME_W-1:0] sync_dist_s6 = sync_frame_s6[CAR_FR_DIST_LSB+:CAR_FRAME_W];
+  wire sync_expected_s6 = sync_frame_lock_s6 && (sync_dist_s6 == sync_period_s6);
+  wire sync_last_s6 = sync_dist_s6 == {CAR_FRAME_W{1'b1}};
+
+  // Outcome of a full window for every rotation that entry 0 can take, before
+  // the decision is known. The decision selects one in cycle 7, and the rising
+  // symbol of the carrier lock, which reads the frame state as clear, only gates
+  // the selected outcome.
   wire [ENTRY_W-1:0] sync_half_s6 = half_of(sync_mod_s6);
   wire [ENTRY_W-1:0] sync_mask_s6 = mask_of(sync_mod_s6);
   wire [CNT_W:0] sync_max_up_s6 = {1'b0, sync_max_s6} + 1'b1;
-  reg [ROTATIONS-1:0] sync_find_d_s6;
+  reg [ROTATIONS-1:0] sync_reach_d_s6;
   reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s6;
   reg [ROTATIONS-1:0] sync_turn_d_s6;
-  reg [ROTATIONS-1:0] sync_first_d_s6;
   reg [ROTATIONS-1:0] sync_slip_d_s6;
-  reg [ROTATIONS-1:0] sync_hold_d_s6;
+  reg [ROTATIONS-1:0] sync_establish_d_s6;
   reg [ENTRY_W-1:0] sync_own_rot;
   reg [CNT_W-1:0] sync_own_count;
   reg [ENTRY_W-1:0] sync_best_rot;
   reg [CNT_W:0] sync_best_count;
-  reg sync_confirm;
+  reg sync_same;
+  reg sync_nonzero;
   integer own;
 
   always @(*) begin
@@ -123,40 +138,49 @@ module mcd_car_sync (
         sync_best_rot   = sync_max_rot_s6;
         sync_best_count = {1'b0, sync_max_s6};
       end
-      sync_find_d_s6[own] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
+      sync_reach_d_s6[own] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
       sync_rot_d_s6[own*ENTRY_W+:ENTRY_W] = sync_best_rot;
-      sync_confirm = sync_pend_vld_s6 && (sync_pend_rot_s6 == sync_best_rot);
-      sync_first_d_s6[own] = sync_find_d_s6[own] && (sync_best_rot != {ENTRY_W{1'b0}});
-      sync_turn_d_s6[own] = sync_first_d_s6[own] &&
-          (!sync_found_s6 || sync_seen_s6 || sync_confirm);
-      sync_slip_d_s6[own] = sync_find_d_s6[own] && sync_found_s6 &&
-          (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && sync_confirm && sync_lock_s6;
-      sync_hold_d_s6[own] = sync_find_d_s6[own] && sync_found_s6 &&
-          (sync_best_rot != {ENTRY_W{1'b0}}) && !sync_seen_s6 && !sync_confirm;
+      sync_same = sync_prev_vld_s6 && (sync_prev_rot_s6 == sync_best_rot);
+      sync_nonzero = sync_best_rot != {ENTRY_W{1'b0}};
+      sync_establish_d_s6[own] = sync_reach_d_s6[own] && !sync_frame_lock_s6 && sync_same;
+      sync_turn_d_s6[own] = sync_reach_d_s6[own] && sync_nonzero &&
+          (sync_frame_lock_s6 ? sync_expected_s6 : sync_same);
+      sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 &&
+          sync_word_lock_s6;
     end
   end
 
-  reg [ROTATIONS-1:0] sync_find_d_s7;
+  reg [ROTATIONS-1:0] sync_reach_d_s7;
   reg [ROTATIONS*ENTRY_W-1:0] sync_rot_d_s7;
   reg [ROTATIONS-1:0] sync_turn_d_s7;
-  reg [ROTATIONS-1:0] sync_first_d_s7;
   reg [ROTATIONS-1:0] sync_slip_d_s7;
-  reg [ROTATIONS-1:0] sync_hold_d_s7;
-  reg sync_pend_vld_s7;
-  reg [ENTRY_W-1:0] sync_pend_rot_s7;
+  reg [ROTATIONS-1:0] sync_establish_d_s7;
+  reg sync_prev_vld_s7;
+  reg [ENTRY_W-1:0] sync_prev_rot_s7;
+  reg sync_frame_lock_s7;
+  reg sync_expected_s7;
+  reg sync_last_s7;
+  reg [CAR_FRAME_W-1:0] sync_period_s7;
+  reg [CAR_FRAME_W-1:0] sync_dist_s7;
+  reg [CAR_FRAME_MISS_W-1:0] sync_misses_s7;
   reg [CAR_SYNC_WORD_W-1:0] sync_word_s7;
   reg [ENTRY_W-1:0] sync_half_s7;
   reg [ENTRY_W-1:0] sync_mask_s7;
 
   always @(posedge clk) begin
-    sync_find_d_s7 <= sync_find_d_s6;
+    sync_reach_d_s7 <= sync_reach_d_s6;
     sync_rot_d_s7 <= sync_rot_d_s6;
     sync_turn_d_s7 <= sync_turn_d_s6;
-    sync_first_d_s7 <= sync_first_d_s6;
     sync_slip_d_s7 <= sync_slip_d_s6;
-    sync_hold_d_s7 <= sync_hold_d_s6;
-    sync_pend_vld_s7 <= sync_pend_vld_s6;
-    sync_pend_rot_s7 <= sync_pend_rot_s6;
+    sync_establish_d_s7 <= sync_establish_d_s6;
+    sync_prev_vld_s7 <= sync_prev_vld_s6;
+    sync_prev_rot_s7 <= sync_prev_rot_s6;
+    sync_frame_lock_s7 <= sync_frame_lock_s6;
+    sync_expected_s7 <= sync_expected_s6;
+    sync_last_s7 <= sync_last_s6;
+    sync_period_s7 <= sync_period_s6;
+    sync_dist_s7 <= sync_dist_s6;
+    sync_misses_s7 <= sync_frame_s6[CAR_FR_MISS_LSB+:CAR_FRAME_MISS_W];
     sync_word_s7 <= sync_word_s6;
     sync_half_s7 <= sync_half_s6;
     sync_mask_s7 <= sync_mask_s6;
@@ -165,15 +189,44 @@ module mcd_car_sync (
   // outcome of the decision taken, as entry 0 meets bit 0 of the word
   wire [ENTRY_W-1:0] sync_own_rot_s7 = (sync_index_s7 ^
       (sync_word_s7[0] ? sync_half_s7 : {ENTRY_W{1'b0}})) & sync_mask_s7;
+  wire sync_reach_s7 = sync_reach_d_s7[sync_own_rot_s7];
 
-  assign sync_find_s7 = sync_find_d_s7[sync_own_rot_s7];
+  // in frame lock only the expected window is compared
+  wire sync_frame_on_s7 = sync_frame_lock_s7 && !sync_rise_s7;
+  wire sync_expect_s7 = sync_expected_s7 && !sync_rise_s7;
+  wire sync_prev_on_s7 = sync_prev_vld_s7 && !sync_rise_s7;
+
+  assign sync_find_s7 = sync_reach_s7 && (!sync_frame_on_s7 || sync_expect_s7);
   assign sync_rot_s7 = sync_rot_d_s7[sync_own_rot_s7*ENTRY_W+:ENTRY_W];
-  assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7];
-  assign sync_first_s7 = sync_first_d_s7[sync_own_rot_s7];
+  assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7] && !sync_rise_s7;
   assign sync_slip_s7 = sync_slip_d_s7[sync_own_rot_s7];
-  assign sync_pend_vld_new_s7 = sync_hold_d_s7[sync_own_rot_s7] ||
-      (sync_pend_vld_s7 && !sync_find_s7);
-  assign sync_pend_rot_new_s7 = sync_hold_d_s7[sync_own_rot_s7] ? sync_rot_s7 : sync_pend_rot_s7;
+  assign sync_establish_s7 = sync_establish_d_s7[sync_own_rot_s7] && !sync_rise_s7;
+  assign sync_prev_vld_new_s7 = !sync_frame_on_s7 && !sync_establish_s7 &&
+      (sync_find_s7 || (sync_prev_on_s7 && !sync_last_s7));
+  assign sync_prev_rot_new_s7 = sync_find_s7 ? sync_rot_s7 : sync_prev_rot_s7;
+
+  // frame state after the symbol; a miss ends the frame lock at the limit
+  wire sync_miss_s7 = sync_expect_s7 && !sync_find_s7;
+  wire sync_lose_s7 = sync_miss_s7 &&
+      (sync_misses_s7 == CAR_FRAME_MISSES[CAR_FRAME_MISS_W-1:0] - 1'b1);
+  wire sync_restart_dist_s7 = sync_establish_s7 || sync_expect_s7 ||
+      (sync_find_s7 && !sync_frame_on_s7);
+  wire [CAR_FR_W-1:0] sync_frame_new_s7;
+  assign sync_frame_new_s7[CAR_FR_LOCK] = sync_establish_s7 || (sync_frame_on_s7 && !sync_lose_s7);
+  assign sync_frame_new_s7[CAR_FR_PERIOD_LSB+:CAR_FRAME_W] = sync_establish_s7 ? sync_dist_s7 :
+      sync_period_s7;
+  assign sync_frame_new_s7[CAR_FR_DIST_LSB+:CAR_FRAME_W] = sync_restart_dist_s7 ?
+      {{(CAR_FRAME_W - 1) {1'b0}}, 1'b1} : sync_dist_s7 + 1'b1;
+  assign sync_frame_new_s7[CAR_FR_MISS_LSB+:CAR_FRAME_MISS_W] =
+      (sync_establish_s7 || (sync_expect_s7 && sync_find_s7)) ? {CAR_FRAME_MISS_W{1'b0}} :
+      sync_miss_s7 ? sync_misses_s7 + 1'b1 : sync_misses_s7;
+
+  reg [CAR_FR_W-1:0] sync_frame_new_s8;
+
+  always @(posedge clk) begin
+    sync_frame_new_s8 <= sync_frame_new_s7;
+    sync_frame_new_s9 <= sync_frame_new_s8;
+  end
 
   // Entries 0 to 29 of this symbol become entries 2 to 31 of the next one and
   // meet bits 2 to 31 of the word. They are counted in two groups here.

@@ -817,6 +817,10 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
 #define CAR_SEND 9
 #define CAR_START 38
 
+/* misses in a row that end the frame lock, and the longest distance between finds */
+#define CAR_FRAME_MISSES 4
+#define CAR_FRAME_MAX 65535
+
 static double car_phase_mod(double v) {
   v = fmod(v, 4294967296.0);
   return v < 0.0 ? v + 4294967296.0 : v;
@@ -930,7 +934,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
-    p->found = p->fill = p->seen = p->pending = p->pending_rot = 0;
+    p->word_lock = p->fill = p->seen = p->prev = p->prev_rot = 0;
+    p->frame = p->period = p->since = p->misses = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
     p->angle_lag = 0.0;
@@ -1027,12 +1032,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   int dec = m == 1 ? (yr >= 0.0 ? 0 : 1) : m == 2 ? quad
             : sector == 0 ? (yr >= 0.0 ? 0 : 4) : sector == 1 ? (yi >= 0.0 ? 2 : 6) : 2 * quad + 1;
 
-  /* sync-word correlator */
-  int best = 0, best_count = -1, find = 0;
-  if (run && p->sync_en) {
+  /* sync-word correlator, counts of a full window */
+  int sync_on = run && p->sync_en, full = 0, best = 0, best_count = -1;
+  if (sync_on) {
     memmove(p->hist + 1, p->hist, 31 * sizeof(int));
     p->hist[0] = dec;
-    if (p->fill == 31) {
+    full = p->fill == 31;
+    if (full) {
       for (int r = 0; r < order; r++) {
         int count = 0;
         for (int j = 0; j < 32; j++) count += p->hist[j] == (r + (int)((p->sync >> j) & 1) * order / 2) % order;
@@ -1042,10 +1048,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
         }
       }
     }
-    find = best_count >= p->sync_t;
-    p->fill = find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
-  } else {
-    p->fill = 0;
   }
 
   /* agree and range terms, with the integrator before this symbol's update */
@@ -1160,28 +1162,22 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   /* restarts: two low windows, a run of slips of one sign, or the third failed lock check */
   int restart = low_restart || slip_restart || (check && !lock_new && p->miss == 2);
 
-  /* word decision; the rising symbol of the carrier lock forgets an earlier find */
+  /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !lock_before && lock_new && !restart;
-  int found_before = p->found && !rise;
-  int pending = run && p->pending && !rise;
-  int apply = 0, slip_sync = 0;
-  if (find) {
-    if (!found_before || p->seen) {
-      apply = 1;
-    } else if (best != 0 && pending && p->pending_rot == best) {
-      apply = 1;
-      slip_sync = lock_before;
-    }
-    pending = !apply && best != 0;
-    if (pending) p->pending_rot = best;
-  }
-  int turn = apply && best != 0;
+  int frame = run && p->frame && !rise, prev = run && p->prev && !rise, word_before = p->word_lock && !rise;
+  int dist = p->since;
+  int expected = frame && dist == p->period;
+  int find = full && best_count >= p->sync_t && (!frame || expected);
+  int establish = find && !frame && prev && p->prev_rot == best;
+  int turn = find && best != 0 && (frame || establish);
+  int slip_sync = turn && !p->seen && lock_before && word_before;
+  int lose = expected && !find && p->misses == CAR_FRAME_MISSES - 1;
   if (turn && fx) p->phase -= (uint32_t)best << (32 - m);
   if (turn && !fx) p->dphase = car_phase_mod(p->dphase - (double)best * ldexp(1.0, 32 - m));
 
   if (restart) {
     p->count = 0;
-    p->run = p->carlock = p->agree = p->miss = p->found = p->fill = p->seen = p->pending = 0;
+    p->run = p->carlock = p->agree = p->miss = p->word_lock = p->fill = p->seen = p->prev = p->frame = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
@@ -1194,9 +1190,26 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + CAR_START;
     p->carlock = lock_new;
-    p->found = found_before || find;
-    p->pending = pending;
+    p->fill = !sync_on || find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
+    p->word_lock = word_before || establish;
     p->seen = slip_det != 0 || (p->seen && !turn);
+    if (establish) {
+      p->frame = 1;
+      p->period = dist;
+      p->since = 1;
+      p->misses = 0;
+      p->prev = 0;
+    } else if (frame) {
+      p->frame = !lose;
+      p->prev = 0;
+      p->since = expected ? 1 : dist + 1;
+      if (expected) p->misses = find ? 0 : p->misses + 1;
+    } else {
+      p->frame = 0;
+      p->prev = find || (prev && dist != CAR_FRAME_MAX);
+      if (find) p->prev_rot = best;
+      p->since = find ? 1 : (dist + 1) & CAR_FRAME_MAX;
+    }
   }
   int slipped = slip_det != 0 || slip_sync;
   p->slips += slipped;
@@ -1231,7 +1244,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   it->re = yr;
   it->im = yi;
   flags->carlock = lock_new;
-  flags->lock = lock_new && (!p->sync_en || found_before);
+  flags->lock = lock_new && (!p->sync_en || word_before);
   flags->track = p->track;
   flags->slip = slipped;
   return 1;

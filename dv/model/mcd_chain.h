@@ -161,12 +161,16 @@ typedef struct {
   int sum_c, sum_s;
   int short_c, short_s;
 
-  /* correlator */
-  int found;
+  /* correlator and frame flywheel */
+  int word_lock;
   int fill;
   int seen;
-  int pending;
-  int pending_rot;
+  int prev;
+  int prev_rot;
+  int frame;
+  int period;
+  int since;
+  int misses;
   int hist[32];
 
   /* slip detector */

@@ -109,6 +109,11 @@ localparam integer CAR_FILL_W = 5;
 localparam integer CAR_SYNC_CNT_W = 5;
 localparam integer CAR_SYNC_COUNTS_W = CAR_SYNC_CNT_W << CAR_INDEX_W;
 
+// frame flywheel, distances in symbols up to 65,535
+localparam integer CAR_FRAME_W = 16;
+localparam integer CAR_FRAME_MISS_W = 2;
+localparam integer CAR_FRAME_MISSES = 4;
+
 // active loop setting, CAR_ACQ and CAR_TRK below GEAR
 localparam integer CAR_LOOP_GEAR_LSB = 8;
 localparam integer CAR_GEAR_W = 8;
@@ -132,7 +137,7 @@ localparam integer CAR_ST_RUN = 13;
 localparam integer CAR_ST_LOCK = 14;
 localparam integer CAR_ST_AGREE = 15;
 localparam integer CAR_ST_MISS_LSB = 16;
-localparam integer CAR_ST_FOUND = 18;
+localparam integer CAR_ST_WORD = 18;
 localparam integer CAR_ST_FILL_LSB = 19;
 localparam integer CAR_ST_COPY_LSB = 24;
 localparam integer CAR_ST_FINE_LSB = 56;
@@ -144,8 +149,8 @@ localparam integer CAR_ST_LONG_C_LSB = 116;
 localparam integer CAR_ST_LONG_S_LSB = 126;
 localparam integer CAR_ST_COH = 136;
 localparam integer CAR_ST_LOW_LSB = 137;
-localparam integer CAR_ST_PEND_VALID = 139;
-localparam integer CAR_ST_PEND_LSB = 140;
+localparam integer CAR_ST_PREV_VALID = 139;
+localparam integer CAR_ST_PREV_LSB = 140;
 localparam integer CAR_ST_W = 143;
 localparam integer CAR_STATUS_FLAGS_W = 4;
 
@@ -165,7 +170,15 @@ localparam integer CAR_SYNC_BEST_W = CAR_SYNC_CNT_W + CAR_INDEX_W;
 localparam integer CAR_CTX_SY_LSB = CAR_ST_W;
 localparam integer CAR_CTX_COUNT_LSB = CAR_CTX_SY_LSB + CAR_SY_W;
 localparam integer CAR_CTX_BEST_LSB = CAR_CTX_COUNT_LSB + CAR_SYNC_COUNTS_W;
-localparam integer CAR_CTX_W = CAR_CTX_BEST_LSB + CAR_SYNC_BEST_W;
+localparam integer CAR_CTX_FRAME_LSB = CAR_CTX_BEST_LSB + CAR_SYNC_BEST_W;
+
+// frame fields of the status context
+localparam integer CAR_FR_LOCK = 0;
+localparam integer CAR_FR_PERIOD_LSB = 1;
+localparam integer CAR_FR_DIST_LSB = CAR_FR_PERIOD_LSB + CAR_FRAME_W;
+localparam integer CAR_FR_MISS_LSB = CAR_FR_DIST_LSB + CAR_FRAME_W;
+localparam integer CAR_FR_W = CAR_FR_MISS_LSB + CAR_FRAME_MISS_W;
+localparam integer CAR_CTX_W = CAR_CTX_FRAME_LSB + CAR_FR_W;
 
 // latencies from the on-time input item
 localparam integer CAR_LATENCY = 10;

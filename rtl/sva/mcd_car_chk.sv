@@ -16,11 +16,15 @@ module mcd_car_chk #(
     car_vld_s7,
     car_find_s7,
     car_rot_s7,
-    car_found_s7,
+    car_word_s7,
     car_seen_s7,
     car_sync_turn_s7,
     car_sync_slip_s7,
-    car_pend_vld_new_s7,
+    car_establish_s7,
+    car_frame_on_s7,
+    car_expect_s7,
+    car_frame_lose_s7,
+    car_sync_en_s7,
     car_rise_s7,
     car_run_s7,
     car_lock_s7,
@@ -75,11 +79,15 @@ module mcd_car_chk #(
   input wire car_vld_s7;
   input wire car_find_s7;
   input wire [CAR_INDEX_W-1:0] car_rot_s7;
-  input wire car_found_s7;
+  input wire car_word_s7;
   input wire car_seen_s7;
   input wire car_sync_turn_s7;
   input wire car_sync_slip_s7;
-  input wire car_pend_vld_new_s7;
+  input wire car_establish_s7;
+  input wire car_frame_on_s7;
+  input wire car_expect_s7;
+  input wire car_frame_lose_s7;
+  input wire car_sync_en_s7;
   input wire car_rise_s7;
   input wire car_run_s7;
   input wire car_lock_s7;
@@ -349,25 +357,73 @@ module mcd_car_chk #(
   c_slip_locked :
   cover property (@(posedge clk) disable iff (!rst_n) car_vld && car_slip && car_lock);
 
-  // correlator paths after the first find
-  c_sync_pending :
+  // correlator and frame flywheel
+  c_sync_previous :
   cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_find_s7 && car_found_s7 && car_pend_vld_new_s7);
+      car_vld_s7 && car_find_s7 && !car_frame_on_s7 && !car_establish_s7 && car_word_s7);
 
-  c_sync_confirm :
-  cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_sync_slip_s7);
+  c_sync_establish_locked :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_establish_s7 && car_lock_s7 && car_word_s7);
+
+  c_sync_flywheel_slip :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_sync_slip_s7 && car_expect_s7);
 
   c_sync_seen_turn :
   cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_found_s7 && car_seen_s7 && car_sync_turn_s7);
+      car_vld_s7 && car_expect_s7 && car_seen_s7 && car_sync_turn_s7);
+
+  c_sync_frame_lost :
+  cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_frame_lose_s7 && car_lock_s7);
 
   assert property (@(posedge clk) disable iff (!rst_n)
       car_vld_s7 && car_sync_turn_s7 |-> car_find_s7 && car_rot_s7 != 3'd0)
   else $error("mcd_car: correlator turn without a find under a nonzero rotation");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_sync_slip_s7 |-> car_sync_turn_s7 && car_found_s7 && !car_seen_s7)
-  else $error("mcd_car: correlator slip without a confirmed turn");
+      car_vld_s7 && car_sync_turn_s7 |-> car_establish_s7 || car_expect_s7)
+  else $error("mcd_car: correlator turn off the expected window and without a new frame lock");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_frame_on_s7 && car_find_s7 |-> car_expect_s7)
+  else $error("mcd_car: find in frame lock off the expected window");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_establish_s7 |-> !car_frame_on_s7 && !car_rise_s7)
+  else $error("mcd_car: frame lock established in frame lock or on the rising symbol");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_sync_slip_s7 |-> car_sync_turn_s7 && car_lock_s7 && car_word_s7 &&
+      !car_seen_s7)
+  else $error("mcd_car: correlator slip without a turn under LOCK or after a counted slip");
+
+  // With the word on, LOCK rises only on the symbol after a find that
+  // established the frame lock. The flag of each symbol reaches the output
+  // stage 3 cycles after cycle 7.
+  reg [  2:0] chk_est_pipe;
+  reg [  2:0] chk_en_pipe;
+  reg [N-1:0] chk_est_last;
+  reg [N-1:0] chk_lock_last;
+  always @(posedge clk) begin
+    chk_est_pipe <= {chk_est_pipe[1:0], car_establish_s7};
+    chk_en_pipe  <= {chk_en_pipe[1:0], car_sync_en_s7};
+  end
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      chk_est_last  <= {N{1'b0}};
+      chk_lock_last <= {N{1'b0}};
+    end else if (car_vld) begin
+      chk_est_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]]  <= chk_est_pipe[2];
+      chk_lock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] <= car_lock;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_vld && car_lock && chk_en_pipe[2] &&
+      !chk_lock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] |->
+      chk_est_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]])
+  else $error("mcd_car: LOCK rose with the word on without a new frame lock");
 
   // rising symbol of the carrier lock, formed in cycle 7 from C before the symbol
   // and its hit, against the flags written in cycle 9 from C after it
@@ -383,13 +439,8 @@ module mcd_car_chk #(
   ) |-> car_st_flags_s9 == 4'b1111)
   else $error("mcd_car: rising symbol without coherent, tracking, agree and carrier lock written");
 
-  c_sync_find_at_rise :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_rise_s7 && car_sync_turn_s7 && car_found_s7 && !car_seen_s7);
-
   c_sync_forgotten :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_rise_s7 && !car_find_s7 && car_found_s7);
+  cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_rise_s7 && car_word_s7);
 
 endmodule
 
@@ -411,11 +462,15 @@ bind mcd_car mcd_car_chk #(
     .car_vld_s7(car_vld_s7),
     .car_find_s7(car_find_s7),
     .car_rot_s7(car_rot_s7),
-    .car_found_s7(car_found_s7),
+    .car_word_s7(car_word_s7),
     .car_seen_s7(car_seen_s7),
     .car_sync_turn_s7(car_sync_turn_s7),
     .car_sync_slip_s7(car_sync_slip_s7),
-    .car_pend_vld_new_s7(car_pend_vld_new_s7),
+    .car_establish_s7(car_establish_s7),
+    .car_frame_on_s7(u_sync.sync_frame_on_s7),
+    .car_expect_s7(u_sync.sync_expect_s7),
+    .car_frame_lose_s7(u_sync.sync_lose_s7),
+    .car_sync_en_s7(car_sync_en_s7),
     .car_rise_s7(car_rise_s7),
     .car_run_s7(car_run_s7),
     .car_lock_s7(car_lock_s7),

@@ -25,6 +25,8 @@ typedef struct {
   int lead_rot;
   long stray_at;
   int stray_rot;
+  /* sent symbols whose words are replaced by data */
+  long gap_from[2], gap_to[2];
   /* transmit filter and coarse derotator in front of the matched filter */
   double tx_i[GEN_TAPS], tx_q[GEN_TAPS];
   double mf_i[GEN_TAPS], mf_q[GEN_TAPS];
@@ -142,6 +144,12 @@ void gen_set_stray(int ch, int at, int rot) {
   gen_ch[ch].stray_rot = rot;
 }
 
+/* no word in the sent symbols from..to-1, two such spans per channel */
+void gen_set_gap(int ch, int span, int from, int to) {
+  gen_ch[ch].gap_from[span] = from;
+  gen_ch[ch].gap_to[span] = to;
+}
+
 /* the modulation of the symbols sent from the next one on */
 void gen_set_mod(int ch, int mod) { gen_ch[ch].mod = mod; }
 
@@ -171,7 +179,9 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
       long pos = (g->sent_count + g->sync_shift) % g->sync_period;
       long lead_pos = pos - (g->sync_period - 31);
       long stray_pos = g->sent_count - g->stray_at;
-      if (pos < 32) k = ((g->sync >> (31 - pos)) & 1) ? m / 2 : 0;
+      int gap = 0;
+      for (int s = 0; s < 2; s++) gap |= g->sent_count >= g->gap_from[s] && g->sent_count < g->gap_to[s];
+      if (pos < 32 && !gap) k = ((g->sync >> (31 - pos)) & 1) ? m / 2 : 0;
       else if (g->lead && lead_pos >= 0)
         k = ((((g->sync >> (31 - lead_pos)) & 1) ? m / 2 : 0) + g->lead_rot) % m;
       else if (g->stray_at > 0 && stray_pos >= 0 && stray_pos < 32)

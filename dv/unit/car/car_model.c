@@ -11,6 +11,8 @@ extern "C" {
 #define HDR_FLUSH 0x2
 #define HDR_RESTART 0x4
 #define HDR_ONTIME 0x8
+#define FRAME_MISSES 4
+#define FRAME_MAX 65535
 
 typedef struct {
   /* active set */
@@ -26,7 +28,8 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int track, sym, count, run, carlock, agree, miss, found, fill, seen, pend_valid, pend_rot;
+  int track, sym, count, run, carlock, agree, miss, word_lock, fill, seen, prev, prev_rot;
+  int frame, period, dist, misses;
   uint32_t copy;
   int32_t fine;
   int code, valid, lc, ls, coh, low;
@@ -201,8 +204,9 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->track = c->sym = c->count = c->run = 0;
-    c->carlock = c->agree = c->miss = c->found = c->fill = c->seen = 0;
-    c->pend_valid = c->pend_rot = 0;
+    c->carlock = c->agree = c->miss = c->word_lock = c->fill = c->seen = 0;
+    c->prev = c->prev_rot = 0;
+    c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
     c->fine = 0;
     c->code = c->valid = c->lc = c->ls = c->coh = c->low = 0;
@@ -261,10 +265,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   else if (dec == 1) index = pq ? 2 : 6;
   else index = pi && pq ? 1 : !pi && pq ? 3 : !pi && !pq ? 5 : 7;
 
-  /* sync-word correlator */
+  /* sync-word correlator, counts of a full window */
   int sync_on = run && c->sync_en;
-  int find = 0, rot = 0, best = -1;
-  if (sync_on && c->fill == 31) {
+  int full = sync_on && c->fill == 31, rot = 0, best = -1;
+  if (full) {
     int mm = 1 << m, half = mm / 2;
     for (int r = 0; r < mm; r++) {
       int hits = index == ((r + ((c->sync & 1) ? half : 0)) & (mm - 1));
@@ -275,9 +279,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
         rot = r;
       }
     }
-    find = best >= c->sync_t;
   }
-  int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
 
   /* loop filter */
   int acq = c->loop & 15, trk = (c->loop >> 4) & 15, gear = (c->loop >> 16) & 255;
@@ -409,18 +411,21 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int track_new = keep && track_run;
   int loop_slip = run && turn_slip;
 
-  /* word decision; the rising symbol of the carrier lock forgets an earlier find */
+  /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !c->carlock && carlock_new;
-  int found_before = c->found && !rise;
-  int pend_before = c->pend_valid && !rise;
-  int confirm = find && rot != 0 && found_before && !c->seen && pend_before && c->pend_rot == rot;
-  int apply = find && (!found_before || c->seen || confirm);
-  int sync_turn = apply && rot != 0;
+  int frame = c->frame && !rise, prev = c->prev && !rise, word_before = c->word_lock && !rise;
+  int expected = frame && c->dist == c->period;
+  int find = full && best >= c->sync_t && (!frame || expected);
+  int establish = find && !frame && prev && c->prev_rot == rot;
+  int sync_turn = find && rot != 0 && (frame || establish);
   uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
-  int sync_slip = confirm && c->carlock;
-  int found = found_before || find;
-  int pend_valid = run && (find ? !apply && rot != 0 : pend_before);
-  int pend_rot = find && !apply ? rot : c->pend_rot;
+  int sync_slip = sync_turn && !c->seen && c->carlock && word_before;
+  int lose = expected && !find && c->misses == FRAME_MISSES - 1;
+  int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
+  int frame_new = establish || (frame && !lose);
+  int prev_new = !frame && !establish && (find || (prev && c->dist != FRAME_MAX));
+  int dist_new = (establish || expected || (find && !frame)) ? 1 : (c->dist + 1) & FRAME_MAX;
+  int misses_new = establish ? 0 : !expected ? c->misses : find ? 0 : c->misses + 1;
   uint32_t phase_w = run ? c->phase + (uint32_t)freq_hi - (uint32_t)((uint64_t)e << (16 - n)) + turn : 0;
 
   /* outputs */
@@ -432,7 +437,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
   *out_q = (int)yq;
-  *out_lock = carlock_new && (!c->sync_en || found_before);
+  *out_lock = carlock_new && (!c->sync_en || word_before);
   *out_carlock = carlock_new;
   *out_track = track_new;
   *out_slip = loop_slip || sync_slip;
@@ -447,10 +452,14 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->carlock = carlock_new;
   c->agree = !restart && agree;
   c->miss = restart ? 0 : !check ? c->miss : carlock_new ? 0 : c->miss + 1;
-  c->found = !restart && found;
+  c->word_lock = !restart && (word_before || establish);
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
-  c->pend_valid = !restart && pend_valid;
-  c->pend_rot = pend_rot;
+  c->prev = keep && prev_new;
+  if (find) c->prev_rot = rot;
+  c->frame = keep && frame_new;
+  if (establish) c->period = c->dist;
+  c->dist = dist_new;
+  c->misses = misses_new;
   c->fill = restart ? 0 : fill;
   c->copy = copy;
   c->fine = fine;

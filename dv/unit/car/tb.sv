@@ -111,6 +111,12 @@ module tb;
     input int at,
     input int rot
   );
+  import "DPI-C" function void gen_set_gap(
+    input int ch,
+    input int span,
+    input int from,
+    input int to
+  );
 
   reg clk = 1'b0;
   reg rst_n = 1'b1;
@@ -250,6 +256,7 @@ module tb;
   int short_count;
   int phase_step_at[N];
   real phase_step_deg[N];
+  int phase_step2_at[N];
   int ramp_at[N];
   real ramp_cps[N];
   int ramp_len;
@@ -291,6 +298,13 @@ module tb;
   int first_lock[N];
   int lock_by;
   int lock_by_word;
+  int lock_exact;
+  bit hold_lock;
+  int lock_drops[N];
+  // output symbols at which the rules turn a channel and count a slip
+  int slip_expect[4];
+  int slip_expect_count;
+  int slip_sym[N][4];
   int first_carlock[N];
   // with the word on, lock waits for a find after the carrier lock, on unturned decisions
   bit carlock_prev[N];
@@ -305,11 +319,7 @@ module tb;
   int agree_lock[N];
   int total_lock[N];
   real agree_min;
-  bit check_confirm;
   bit check_seen;
-  bit turned[N];
-  int word_ends[N];
-  bit still_turned[N];
   bit slip_seen[N];
   int end_amb[N];
   bit end_slip[N];
@@ -351,6 +361,13 @@ module tb;
     ctl_sync_en[c] = 1'b1;
     ctl_sync_t[c*6+:6] = 6'(t);
     gen_set_sync(c, SYNC_WORD, period);
+  endtask
+
+  // words ending on the long closes, whose carrier lock rises at symbol 3071
+  task automatic word_at_closes(input int c, input int mod, input real esn0);
+    channel_on(c, mod, esn0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8684);
+    word_on(c, 30, 256);
+    gen_set_sync_shift(c, 48);
   endtask
 
   function automatic logic [31:0] random_loop();
@@ -398,9 +415,8 @@ module tb;
       noisy_words[c] = 0;
       agree_lock[c] = 0;
       total_lock[c] = 0;
-      turned[c] = 1'b0;
-      word_ends[c] = 0;
-      still_turned[c] = 1'b0;
+      lock_drops[c] = 0;
+      phase_step2_at[c] = -1;
       slip_seen[c] = 1'b0;
       end_amb[c] = -1;
       end_slip[c] = 1'b0;
@@ -431,9 +447,11 @@ module tb;
     expect_lock = 1'b0;
     lock_by = -1;
     lock_by_word = -1;
+    lock_exact = -1;
+    hold_lock = 1'b0;
+    slip_expect_count = -1;
     noisy_words_min = -1;
     agree_min = -1.0;
-    check_confirm = 1'b0;
     check_seen = 1'b0;
     expect_absolute = 1'b0;
     expect_slips = -1;
@@ -518,10 +536,10 @@ module tb;
       wrong_limit = mod == 2 ? 0 : 5;
     end else if (test == "car_lock_qpsk_6db") begin
       // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols,
-      // and with the word on within the stated 5536
-      run_symbols = 5536;
+      // and with the word on within the stated 6048
+      run_symbols = 6048;
       lock_by = 4000;
-      lock_by_word = 5536;
+      lock_by_word = 6048;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
         freq = 0.1 * ((c % 2) ? -1.0 : 1.0);
@@ -671,13 +689,14 @@ module tb;
       measure_lo[0] = 4800;
       measure_hi[0] = 8000;
       limit_deg = 5.0;
-    end else if (test == "car_sync_confirm") begin
-      // a sector step hides from the loop and the slip detector, the first word after it
-      // leaves the rotation pending and the second one turns and counts
+    end else if (test == "car_sync_sector") begin
+      // a sector step hides from the loop and the slip detector, and the flywheel turns it
+      // back at the first word after it, the word ending at output symbol 6191
       run_symbols = 8000;
       expect_absolute = 1'b1;
-      expect_slips = 1;
-      check_confirm = 1'b1;
+      slip_expect = '{6191, 0, 0, 0};
+      slip_expect_count = 1;
+      hold_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         mod = c % 3;
         channel_on(c, mod, 20.0, 0.02, 32'h0040_8686);
@@ -689,23 +708,72 @@ module tb;
       measure_hi[0] = 8000;
       limit_deg = 5.0;
     end else if (test == "car_sync_rise") begin
-      // words end on long closes, so one ends on the rising symbol of the carrier lock at 3071,
-      // after a sector step that leaves the earlier find on the wrong rotation
+      // Words end on long closes, so one ends on the rising symbol of the carrier lock at
+      // 3071, after a sector step that a frame lock found before the carrier lock would have
+      // turned back there. The rising symbol forgets that frame lock and its find becomes the
+      // previous find, so the word at 3327 sets the frame lock, turns without a slip and sets
+      // the lock at 3328.
       run_symbols = 6000;
       expect_absolute = 1'b1;
       expect_slips = 0;
       lock_by = 4000;
-      lock_by_word = 3073;
+      lock_exact = 3328;
+      hold_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         mod = c % 2;
-        channel_on(c, mod, 20.0, 0.02 * ((c % 2) ? -1.0 : 1.0), 32'h0040_8684);
-        word_on(c, 30, 256);
-        gen_set_sync_shift(c, 48);
+        word_at_closes(c, mod, 20.0);
         phase_step_at[c]  = 2900;
         phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
       end
-      measure_lo[0] = 3200;
+      measure_lo[0] = 3400;
       measure_hi[0] = 6000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_period") begin
+      // A copy of the word ends at 3171, 100 symbols after the find on the rising symbol at
+      // 3071, so the frame lock is set with a period of 100 and the lock at 3172. The four
+      // windows it expects hold data, the frame lock ends at 3571, and the words at 3583 and,
+      // after a sector step, 3839 are single finds. The word at 4095 sets the frame lock
+      // again and turns the step back with a slip, because the lock was kept.
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      lock_by = 4000;
+      lock_exact = 3172;
+      hold_lock = 1'b1;
+      slip_expect = '{4095, 0, 0, 0};
+      slip_expect_count = 1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        word_at_closes(c, mod, 25.0);
+        gen_set_stray(c, 3124, 0);
+        phase_step_at[c]  = 3700;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 4200;
+      measure_hi[0] = 6000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_misses") begin
+      // Words end at 255 modulo 256. After the lock three words are missing, which the
+      // flywheel survives, so a sector step at 4700 is turned back at the next word (4863)
+      // across a hitless token. Then four words are missing, the frame lock ends at 6143 with
+      // the lock held, and a second step at 6250 is turned back only when the second word
+      // after it (6655) sets the frame lock again.
+      run_symbols = 8000;
+      expect_absolute = 1'b1;
+      hold_lock = 1'b1;
+      slip_expect = '{4863, 6655, 0, 0};
+      slip_expect_count = 2;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        word_at_closes(c, mod, 25.0);
+        gen_set_gap(c, 0, 4000, 4700);
+        gen_set_gap(c, 1, 5200, 6200);
+        hitless_at[c] = 4800;
+        phase_step_at[c] = 4700;
+        phase_step2_at[c] = 6250;
+        phase_step_deg[c] = 360.0 / mod_order(mod);
+      end
+      measure_lo[0] = 6700;
+      measure_hi[0] = 8000;
       limit_deg = 5.0;
     end else if (test == "car_sync_seen") begin
       // slips that the detector counts are turned back at the next find without a count
@@ -717,7 +785,7 @@ module tb;
       for (int c = 0; c < N; c++) begin
         mod = 1 + (c % 2);
         channel_on(c, mod, 25.0, 0.01, 32'h0040_8686);
-        ramp_at[c] = 9000;
+        ramp_at[c]  = 9000;
         ramp_cps[c] = ((c / 2) % 2 ? -0.004 : 0.004) / mod_order(mod);
         word_on(c, 30, 300);
       end
@@ -815,6 +883,7 @@ module tb;
     end
     if (ontime && sym_in[c] == noise_at) gen_set_esn0(c, -20.0);
     if (ontime && sym_in[c] == phase_step_at[c]) gen_phase_step(c, phase_step_deg[c]);
+    if (ontime && sym_in[c] == phase_step2_at[c]) gen_phase_step(c, phase_step_deg[c]);
     if (ontime && sym_in[c] == ramp_at[c]) gen_freq_step(c, ramp_cps[c]);
     if (ontime && ramp_at[c] >= 0 && sym_in[c] == ramp_at[c] + ramp_len) begin
       gen_freq_step(c, -ramp_cps[c]);
@@ -865,10 +934,10 @@ module tb;
       exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_rcnt, xi, xq});
       if (e_vld) begin
         exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq});
-        pend_vld[c]   = 1'b1;
-        pend_sym[c]   = (f_sym + EST_DELAY) % 256;
-        pend_rcnt[c]  = f_rcnt;
-        pend_word[c]  = e_freq;
+        pend_vld[c]  = 1'b1;
+        pend_sym[c]  = (f_sym + EST_DELAY) % 256;
+        pend_rcnt[c] = f_rcnt;
+        pend_word[c] = e_freq;
       end
       last_on[c] = cyc;
       sym_in[c]++;
@@ -876,7 +945,7 @@ module tb;
       if (sym_in[c] == hitless_at[c]) want_hitless[c] = 1'b1;
       if (sym_in[c] == restart_at[c]) want_restart[c] = 1'b1;
     end
-    last_item[c] = cyc;
+    last_item[c]   = cyc;
     next_ontime[c] = !ontime;
     if (ontime && short_at[c] >= 0 && sym_in[c] == short_at[c]) begin
       short_flush[c] = 1'b1;
@@ -972,7 +1041,9 @@ module tb;
         if (car_lock) lock_count[c]++;
         if (car_lock && first_lock[c] < 0) first_lock[c] = sym_out[c];
         if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
+        if (car_slip && slip_count[c] < 4) slip_sym[c][slip_count[c]] = sym_out[c];
         if (car_slip) slip_count[c]++;
+        if (!car_lock && first_lock[c] >= 0) lock_drops[c]++;
         if (noise_at >= 0) check_gear(c);
         if (m && track_seen[c] && !car_track) track_lost[c] = 1'b1;
         sym_out[c]++;
@@ -1005,7 +1076,8 @@ module tb;
             int'(car_est_freq) != s.freq) begin
           $display(
               "cycle %0d: estimate got ch %0d rcnt %0d sym %0d freq %h, expected %0d %0d %0d %h",
-              cyc, car_est_ch, car_est_rcnt, car_est_sym, car_est_freq, s.ch, s.rcnt, s.sym, s.freq);
+              cyc, car_est_ch, car_est_rcnt, car_est_sym, car_est_freq, s.ch, s.rcnt, s.sym,
+              s.freq);
           fail("estimate differs from the reference model");
         end
         est_compared++;
@@ -1045,17 +1117,6 @@ module tb;
     if (pos >= 0 && pos < 32 && amb != 0) word_errors[c]++;
     if (pos == 31 && first_lock[c] >= 0 && word_errors[c] >= 1 && word_errors[c] <= 6)
       noisy_words[c]++;
-    if (check_confirm && sym_out[c] >= phase_step_at[c] && amb > 0) turned[c] = 1'b1;
-    if (check_confirm && turned[c]) begin
-      if (pos == 31) begin
-        word_ends[c]++;
-        if (word_ends[c] == 1 && car_slip)
-          fail($sformatf("channel %0d: first word after the step counted a slip", c));
-        if (word_ends[c] == 2 && !car_slip)
-          fail($sformatf("channel %0d: second word after the step counted no slip", c));
-      end
-      if (pos == 32 && word_ends[c] == 1 && amb > 0) still_turned[c] = 1'b1;
-    end
     // a word end that turns the decisions back after a slip of the detector counts nothing
     if (check_seen) begin
       if (car_slip && pos != 31) slip_seen[c] = 1'b1;
@@ -1201,8 +1262,12 @@ module tb;
       if (expect_no_lock && lock_count[c] != 0)
         fail($sformatf("channel %0d: lock declared outside the pull-in range", c));
       if (lock_by >= 0)
-        $display("channel %0d: first carrier lock at symbol %0d, first lock at symbol %0d", c,
-                 first_carlock[c], first_lock[c]);
+        $display(
+            "channel %0d: first carrier lock at symbol %0d, first lock at symbol %0d",
+            c,
+            first_carlock[c],
+            first_lock[c]
+        );
       if (lock_by >= 0 && (first_carlock[c] < 0 || first_carlock[c] >= lock_by))
         fail($sformatf("channel %0d: no carrier lock within %0d symbols", c, lock_by));
       if (lock_by >= 0 && !ctl_sync_en[c] && (first_lock[c] < 0 || first_lock[c] >= lock_by))
@@ -1219,18 +1284,34 @@ module tb;
       end
       if (agree_min >= 0.0 && (total_lock[c] == 0 || agree_lock[c] < agree_min * total_lock[c]))
         fail($sformatf("channel %0d: decisions turned after lock", c));
-      if (check_seen) $display("channel %0d: %0d turns after a slip of the detector", c, seen_turns[c]);
+      if (check_seen)
+        $display("channel %0d: %0d turns after a slip of the detector", c, seen_turns[c]);
       if (check_seen && seen_turns[c] == 0)
         fail($sformatf("channel %0d: no turn after a slip of the detector", c));
-      if (check_confirm && (word_ends[c] < 2 || !still_turned[c]))
-        fail($sformatf("channel %0d: step not held over one word and turned at the next", c));
+      if (lock_exact >= 0 && first_lock[c] != lock_exact)
+        fail($sformatf("channel %0d: lock at symbol %0d, expected %0d", c, first_lock[c], lock_exact
+             ));
+      if (hold_lock && lock_drops[c] != 0)
+        fail($sformatf("channel %0d: lock clear on %0d symbols after it was set", c, lock_drops[c]
+             ));
+      if (slip_expect_count >= 0) begin
+        if (slip_count[c] != slip_expect_count)
+          fail($sformatf("channel %0d: %0d slips, expected %0d", c, slip_count[c], slip_expect_count
+               ));
+        for (int k = 0; k < slip_expect_count; k++) begin
+          $display("channel %0d: slip at symbol %0d, expected at %0d", c, slip_sym[c][k],
+                   slip_expect[k]);
+          if (slip_sym[c][k] != slip_expect[k])
+            fail($sformatf("channel %0d: slip off the word", c));
+        end
+      end
       if (expect_lock && lock_tail[c] != 500)
         fail($sformatf("channel %0d: not locked over the last 500 symbols", c));
       if (expect_slips >= 0 && slip_count[c] != expect_slips)
         fail($sformatf("channel %0d: %0d slips, expected %0d", c, slip_count[c], expect_slips));
       if (slip_count[c] < slips_at_least)
-        fail($sformatf("channel %0d: %0d slips, at least %0d expected", c, slip_count[c],
-                       slips_at_least));
+        fail($sformatf(
+             "channel %0d: %0d slips, at least %0d expected", c, slip_count[c], slips_at_least));
       if (expect_estimates[c] >= 0 && est_count[c] != expect_estimates[c])
         fail($sformatf(
              "channel %0d: %0d estimates, expected %0d", c, est_count[c], expect_estimates[c]));
