@@ -3578,6 +3578,7 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
 #define FRAME_SHORT 256
 #define FRAME_MID 512
 #define FRAME_LONG 1024
+#define FRAME_MAX 65535
 #define FRAME_WORD_END 31
 #define FRAME_SETTLE 8
 #define FRAME_T_LOW 26
@@ -3781,6 +3782,22 @@ static int build_frame_test(const char *name) {
     car_bringup(p, 4);
     return car_run(frame_sample(&p[0], 10000));
   }
+  if (!strcmp(name, "sync_frame_long")) {
+    /* BPSK at 40 Msym/s and 20 dB, T = 32, frames of 65,535 symbols, the longest distance that pairs two finds,
+       and of 65,536, which must never set LOCK, 132,000 symbols */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 50e6, 0.02);
+      p[k].sync_t = 32;
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, FRAME_MAX + k);
+    }
+    frame_lock_words(0);
+    car.ch[1].never_lock = 1;
+    car.ch[1].lock_limit = 0;
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 2 * FRAME_MAX + 1000));
+  }
   car.active = 0;
   return 0;
 }
@@ -3877,7 +3894,7 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   const frame_ch_t *f = &frame_ch[ch];
   char msg[320];
   int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
-  if (!f->used) return 1;
+  if (!f->used || cc->never_lock) return 1;
   if (lock_at < 0) {
     snprintf(msg, sizeof(msg), "channel %d: no LOCK, so the decisions cannot be checked", ch);
     return car_fail(msg);
@@ -3891,7 +3908,8 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   int w3 = w2 < 0 ? -1 : frame_next_word(f, lag, w2, 1, c->nbeats);
   printf("channel %d: carrier lock at symbol %d, words end at %d, %d and %d after it, LOCK at %d\n", ch, rise, w1, w2,
          w3, lock_at);
-  if (f->lock_words && (w3 < 0 || lock_at <= w2 || lock_at > w3 + 1 || !frame_word_end(f, lag, lock_at - 1))) {
+  int latest = w3 < 0 ? w2 + 1 : w3 + 1;
+  if (f->lock_words && (w2 < 0 || lock_at <= w2 || lock_at > latest || !frame_word_end(f, lag, lock_at - 1))) {
     snprintf(msg, sizeof(msg),
              "channel %d: LOCK at symbol %d, expected on the symbol after the second or third word after the "
              "carrier lock at %d (words end at %d, %d and %d)",
