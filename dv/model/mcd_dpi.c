@@ -286,7 +286,7 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
-#define CAR_LOCK_SYMBOLS_SYNC 5536
+#define CAR_LOCK_SYMBOLS_SYNC 6048
 #define CAR_ACQ_SYNC 5700
 #define CAR_PIPE_SYMBOLS 64
 #define CAR_PLAN_SAMPLES 2000
@@ -825,7 +825,7 @@ static int build_car_test(const char *name) {
     /* BPSK at 40 Msym/s and 20 dB with the word every 256 symbols: channel 0 at T = 30 with the inverted
        word planted at symbol 128 of every frame from frame 20 until the jump, channel 1 at T = 27 on
        random data; a carrier phase jump of pi in frame 112 on both, 119 frames. The first planted copy
-       comes well after the carrier lock, because the first find after it sets the phase. */
+       comes after LOCK, when the flywheel compares only the expected windows. */
     car_plan_t p[2];
     int64_t jump = ((int64_t)SYNC_JUMP_FRAME * SYNC_FRAME + 128) * CAR_SYM40 + 50;
     for (int k = 0; k < 2; k++) {
@@ -1297,12 +1297,16 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
   return ok;
 }
 
-/* sync-word rules of mcd_car run on the delivered decisions of a locked channel, from the first true word
-   after LOCK that no window of the 31 symbols before it could have found. Every find is sorted into the
-   true word, a planted copy of the inverted word or a false find, and the rules give the symbols at which
-   the channel must turn and count a slip. The decisions are then held against the sent labels, which
-   turn at the carrier phase jump and back at each predicted turn. */
+/* sync-word rules of mcd_car run on the delivered decisions from the last rising symbol of the carrier lock
+   before LOCK, with the fill count at that symbol taken from the finds of the symbols just before it. The frame
+   flywheel gives the symbol at which LOCK rises and the symbols at which the channel turns and counts a slip.
+   The decisions are then held against the sent labels, which turn at the carrier phase jump and back at each
+   predicted turn. Every window that reaches T is sorted into the true word, a planted copy of the inverted word
+   and random data. */
 #define SYNC_SETTLE 8
+#define SYNC_LEAD 64
+#define SYNC_MISSES 4
+#define SYNC_DIST_MAX 65535
 
 static int sync_position(int64_t lag, int j) { return (int)(((j + lag) % SYNC_FRAME + SYNC_FRAME) % SYNC_FRAME); }
 
@@ -1336,77 +1340,108 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
   int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
   int j_jump = cc->jump_sample ? car_symbol_of(cc, lag, cc->jump_sample) : c->nbeats;
 
-  /* a clean start */
-  int start = -1;
-  for (int j = lock_at + 32; j < c->nbeats && start < 0; j++) {
-    if (sync_position(lag, j) != 31) continue;
-    int clean = 1, count;
-    for (int e = 1; e < 32 && clean; e++) {
-      sync_best(c, cc, j - e, &count);
-      clean = count < cc->sync_t;
-    }
-    if (clean && sync_best(c, cc, j, &count) == 0 && count == 32) start = j;
-  }
-  if (start < 0 || start >= j_jump) {
-    snprintf(msg, sizeof(msg), "channel %d: no clean find of the true word between LOCK and the jump", ch);
+  int rise = -1;
+  for (int j = 1; j <= lock_at && j < c->nbeats; j++)
+    if (carlock[j] && !carlock[j - 1]) rise = j;
+  if (rise < SYNC_LEAD + 31) {
+    snprintf(msg, sizeof(msg), "channel %d: no rising symbol of the carrier lock %d symbols into the run before LOCK",
+             ch, SYNC_LEAD + 31);
     return car_fail(msg);
   }
 
   /* the rules, on the delivered decisions */
-  int fill = 0, pending = -1, finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS];
-  int slip_at[MAX_EVENTS], slips = 0;
-  for (int j = start + 1; j < c->nbeats; j++) {
-    if (fill < 31) {
-      fill++;
+  int fill = 31, frame = 0, prev = 0, prev_rot = 0, period = 0, dist = 0, misses = 0, word = 0, lock_rule = -1;
+  int finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS], slip_at[MAX_EVENTS], slips = 0;
+  for (int j = rise - SYNC_LEAD; j < c->nbeats; j++) {
+    int count = -1, r = 0, full = fill == 31;
+    if (full) r = sync_best(c, cc, j, &count);
+    int reach = full && count >= cc->sync_t;
+    if (j < rise) {
+      fill = reach ? 0 : fill < 31 ? fill + 1 : 31;
       continue;
     }
-    int count, r = sync_best(c, cc, j, &count);
-    if (count < cc->sync_t) continue;
-    fill = 0;
-    int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
-    finds[kind][r]++;
-    if (kind == 2) printf("channel %d: false find under rotation %d at symbol %d, %d of 32 entries\n", ch, r, j, count);
-    if (r == 0) {
-      pending = -1;
-    } else if (pending == r) {
-      pending = -1;
-      if (turns < MAX_EVENTS) {
-        turn_at[turns] = j;
-        turn_r[turns++] = r;
-      }
-      if (carlock[j - 1] && slips < MAX_EVENTS) slip_at[slips++] = j;
+    if (!carlock[j]) {
+      snprintf(msg, sizeof(msg), "channel %d: carrier lock lost at symbol %d, the rules stop there", ch, j);
+      ok = car_fail(msg);
+      break;
+    }
+    int expected = frame && dist == period;
+    int find = reach && (!frame || expected);
+    int establish = find && !frame && prev && prev_rot == r;
+    int turn = find && r != 0 && (frame || establish);
+    if (find) {
+      int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
+      finds[kind][r]++;
+      if (kind) printf("channel %d: find off the word under rotation %d at symbol %d, %d of 32 entries\n", ch, r, j,
+                       count);
+    }
+    if (turn && turns < MAX_EVENTS) {
+      turn_at[turns] = j;
+      turn_r[turns++] = r;
+    }
+    if (turn && j > rise && carlock[j - 1] && word && slips < MAX_EVENTS) slip_at[slips++] = j;
+    if (establish && !word) lock_rule = j + 1;
+    word |= establish;
+    fill = find ? 0 : fill < 31 ? fill + 1 : 31;
+    if (establish) {
+      frame = 1;
+      period = dist;
+      dist = 1;
+      misses = 0;
+      prev = 0;
+    } else if (frame) {
+      misses = !expected ? misses : find ? 0 : misses + 1;
+      frame = misses < SYNC_MISSES;
+      dist = expected ? 1 : dist + 1;
     } else {
-      pending = r;
+      prev = find || (prev && dist != SYNC_DIST_MAX);
+      if (find) prev_rot = r;
+      dist = find ? 1 : (dist + 1) & SYNC_DIST_MAX;
     }
   }
-  printf("channel %d: from symbol %d at T = %d, finds of the true word %d and %d under rotation 0 and pi, of the "
-         "planted word %d and %d, false finds %d and %d; %d turns predicted\n",
-         ch, start, cc->sync_t, finds[0][0], finds[0][order / 2], finds[1][0], finds[1][order / 2], finds[2][0],
-         finds[2][order / 2], turns);
-
-  /* what the test must have provoked */
-  int planted = 0;
-  for (int64_t f = cc->plant_from; cc->plant_pos && f < cc->plant_to; f += SYNC_FRAME) {
-    int64_t end = f + cc->plant_pos + 31 - lag;
-    planted += end > start && end < j_jump;
-  }
-  if (finds[1][order / 2] < planted) {
-    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted inverted words found", ch, finds[1][order / 2], planted);
+  printf("channel %d: carrier lock from symbol %d, LOCK at %d by the rules and %d delivered, finds at T = %d of "
+         "the true word %d and %d under rotation 0 and pi, of the planted word %d and %d, off the word %d and %d; "
+         "%d turns predicted\n",
+         ch, rise, lock_rule, lock_at, cc->sync_t, finds[0][0], finds[0][order / 2], finds[1][0],
+         finds[1][order / 2], finds[2][0], finds[2][order / 2], turns);
+  if (lock_rule != lock_at) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK at symbol %d, the rules set it at %d", ch, lock_at, lock_rule);
     ok = car_fail(msg);
   }
-  if (turns != 1 || turn_at[0] < j_jump || turn_at[0] - j_jump > 2 * SYNC_FRAME) {
-    snprintf(msg, sizeof(msg), "channel %d: %d turns predicted by the rules, the first at symbol %d, expected one "
-             "within two frames of the jump at symbol %d", ch, turns, turns ? turn_at[0] : -1, j_jump);
+
+  /* the planted inverted words must reach T, though the flywheel does not compare them */
+  int planted = 0, reached = 0;
+  for (int64_t f = cc->plant_from; cc->plant_pos && f < cc->plant_to; f += SYNC_FRAME) {
+    int end = (int)(f + cc->plant_pos + 31 - lag), count;
+    if (end <= lock_at || end >= j_jump) continue;
+    planted++;
+    reached += sync_best(c, cc, end, &count) == order / 2 && count >= cc->sync_t;
+  }
+  printf("channel %d: %d of %d planted inverted words reach T\n", ch, reached, planted);
+  if (reached < planted) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted inverted words reach T", ch, reached, planted);
+    ok = car_fail(msg);
+  }
+
+  /* one turn after LOCK, at the first word after the jump */
+  int after = 0, first_after = -1;
+  for (int t = 0; t < turns; t++) {
+    if (turn_at[t] < lock_at) continue;
+    if (!after++) first_after = turn_at[t];
+  }
+  if (after != 1 || first_after < j_jump || first_after - j_jump > SYNC_FRAME) {
+    snprintf(msg, sizeof(msg), "channel %d: %d turns after LOCK predicted by the rules, the first at symbol %d, "
+             "expected one within a frame of the jump at symbol %d", ch, after, first_after, j_jump);
     ok = car_fail(msg);
   }
 
   /* decisions against the sent labels, turned by pi from the jump to the turn */
   int wrong = 0, first_wrong = -1;
-  for (int j = start; j < c->nbeats; j++) {
+  for (int j = lock_at; j < c->nbeats; j++) {
     int rot = j >= j_jump ? order / 2 : 0;
     int near = abs(j - j_jump) <= SYNC_SETTLE;
     for (int t = 0; t < turns; t++)
-      if (j > turn_at[t]) rot = (rot - turn_r[t] + order) % order;
+      if (turn_at[t] >= lock_at && j > turn_at[t]) rot = (rot - turn_r[t] + order) % order;
     int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
     if (near || tx < 0) continue;
     if (car_decided(c->beat_data[j], cc->mod) != car_rotate(cc->mod, tx, rot)) {
@@ -1415,10 +1450,10 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
     }
   }
   printf("channel %d: carrier phase jump at symbol %d, turn back at %d, %d decisions off the sent labels\n", ch,
-         j_jump, turns ? turn_at[0] : -1, wrong);
+         j_jump, first_after, wrong);
   if (wrong) {
     snprintf(msg, sizeof(msg), "channel %d: %d decisions from symbol %d on against the rotation the rules allow, "
-             "the first at symbol %d", ch, wrong, start, first_wrong);
+             "the first at symbol %d", ch, wrong, lock_at, first_wrong);
     ok = car_fail(msg);
   }
 
