@@ -15,7 +15,7 @@ the derotated symbols decides the carrier lock, a slip detector follows the
 turn of the constellation itself, and a 32-symbol sync-word correlator
 resolves the M-fold phase ambiguity. The channel reports the carrier lock
 alone and the lock, which with the sync word enabled also requires that the
-word has been found since the carrier lock was set.
+correlator has found the frame of the word since the carrier lock was set.
 
 The unit contains two pipelines with fixed latencies. The symbol pipeline runs
 on on-time items and holds the loop, the acquisition sequence, the lock
@@ -219,8 +219,8 @@ Restarts
 
 A restart sets the count of the next symbol to 0 and clears run, the carrier
 lock flag, the agree flag, the miss count, the gear state, the coherent
-measure, the found flag, the pending rotation, the correlator fill, the slip
-detector and the seen flag. It keeps the coarse copy, because mcd_mf keeps its
+measure, the word flag, the frame lock, the previous find, the correlator
+fill, the slip detector and the seen flag. It keeps the coarse copy, because mcd_mf keeps its
 word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
@@ -775,13 +775,14 @@ car_carlock is the carrier lock flag after the symbol. The symbol at which
 the carrier lock is set (carrier lock clear before it and set after it) is the
 rising symbol. The lock of the symbol is
 
-   car_lock = carlock' and (found or not sync_en)
+   car_lock = carlock' and (word or not sync_en)
 
-where carlock' is the carrier lock flag after the symbol, found is the found
-flag before the symbol, taken as clear on the rising symbol, and sync_en is
-the active MODE.SYNC_EN. The symbol that completes a find is derotated before
-its turn takes effect, so it still shows car_lock clear and the next symbol is
-the first one with car_lock. The lock checks, the miss count, the slip detector and
+where carlock' is the carrier lock flag after the symbol, word is the word
+flag of the correlator before the symbol (see `Frame flywheel`_), taken as
+clear on the rising symbol, and sync_en is the active MODE.SYNC_EN. The
+symbol that completes the find which sets the frame lock is derotated before
+its turn takes effect, so it still shows car_lock clear and the next symbol
+is the first one with car_lock. The lock checks, the miss count, the slip detector and
 the rules of `Loss of lock`_ use the carrier lock alone. mcd_demap forwards
 car_lock to STATUS.LOCK and TUSER, and car_carlock to STATUS.CARLOCK.
 
@@ -934,89 +935,182 @@ entry 31 the oldest) and a fill count from 0 to 31. The history shifts on
 every symbol. While run is 1 and the active sync enable is set, the fill count
 advances by one per symbol, saturating at 31, and otherwise it is cleared.
 
-On a symbol with run = 1 and the sync enable set whose fill count was 31
-before it, the correlator counts the matching entries under every rotation r
-from 0 to M - 1:
+A window is full on a symbol with run = 1 and the sync enable set whose fill
+count was 31 before it. For a full window the correlator counts the matching
+entries under every rotation r from 0 to M - 1:
 
    c_r = number of j in 0 to 31 with entry_j = (r + S[j] M/2) mod M
 
-r* is the rotation with the largest count, the lower r on a tie, and the
-word is found when c_r* >= T, where T is the active threshold (MODE.T, 17 to
-32). A find clears the fill count. Without a find the fill count stays at 31,
-so the correlator compares every symbol until the word is found.
+r* is the rotation with the largest count, the lower r on a tie. A compared
+window with c_r* >= T is a find, where T is the active threshold (MODE.T, 17
+to 32). Which full windows are compared is decided by the frame flywheel
+below. A find clears the fill count, so the 31 windows after it are never
+full and two finds lie at least 32 symbols apart.
 
-Each channel keeps a found flag (set by a find), the seen flag of the slip detector and a pending rotation (a valid
-flag and a rotation). Found and the pending rotation are cleared on a
-restart, while run is 0 and on the rising symbol of the carrier lock (see
-`Lock detector`_). Before the carrier lock the correlator can find the word
-while the loop still turns the constellation, and the slip detector does not
-run then, so an earlier find says nothing about the phase at lock. On the
-rising symbol the rules below therefore read found and the pending rotation as
-clear. A find on that symbol acts as the first find, and without a find both
-are written clear. A find acts by the first rule that applies:
+Frame flywheel
+~~~~~~~~~~~~~~
+
+The correlator learns the frame period from the word itself. Each channel
+keeps the state below in its status context.
 
 .. list-table::
    :header-rows: 1
 
-   * - Condition
-     - Turn
-     - Slip counted
-     - Pending after the symbol
-   * - found clear
-     - r*
-     - no
-     - clear
-   * - r* = 0
-     - none
-     - no
-     - clear
-   * - seen set
-     - r*
-     - no
-     - clear
-   * - pending valid with the rotation r*
-     - r*
-     - when in carrier lock before the symbol
-     - clear
-   * - otherwise
-     - none
-     - no
-     - r* (valid)
+   * - Field
+     - Bits
+     - Meaning
+   * - frame lock
+     - 1
+     - the flywheel runs
+   * - P
+     - 16
+     - frame period in symbols
+   * - d
+     - 16
+     - symbols from the reference symbol to the present one, written as 1
+       on the reference symbol and advanced by one on every other symbol
+       (modulo 2^16)
+   * - miss count
+     - 2
+     - misses in a row at the expected window
+   * - previous find
+     - 1 + 3
+     - valid flag and rotation of the last find without frame lock
+   * - word
+     - 1
+     - frame lock set since the rising symbol of the carrier lock
 
-A find sets found. A turn by r adds
+The reference symbol is the previous find without frame lock and the last
+expected window in frame lock. Without frame lock the channel is in search.
+On every symbol with run = 1 and the sync enable set, these rules apply:
+
+1. In search every full window is compared. A find under r* whose previous
+   find is valid with the rotation r* sets the frame lock with P = d, turns
+   the channel by r*, clears the previous find and the miss count and sets
+   d to 1. Any other find turns nothing and becomes the previous find (valid,
+   rotation r*, d = 1). A symbol without a find that reads d = 65,535 clears
+   the previous find, so d runs up to 65,535.
+2. In frame lock only the window with d = P is compared (the expected
+   window), and d is set to 1 on it. A find there turns the channel by r*
+   and clears the miss count. With r* = 0 the find is a hit and turns
+   nothing. An expected window without a find is a miss and increments the
+   miss count, and the fourth miss in a row (CAR_FRAME_MISSES) clears the
+   frame lock and the previous find, so the channel returns to search. No
+   other window is compared.
+3. A turn by a nonzero rotation counts a slip when LOCK was set before the
+   symbol and the seen flag of the slip detector is clear.
+4. The word flag is set by the find that sets the frame lock.
+
+The frame lock, the previous find and the word flag are cleared on a
+restart, while run is 0 and by a flush, and the rising symbol of the carrier
+lock reads them as clear. A find on the rising symbol therefore becomes the
+previous find, and a frame lock found before the carrier lock, while the loop
+still turned the constellation, is forgotten. A hitless token leaves the
+state unchanged. Because two finds lie at least 32 symbols apart, P is at
+least 32 and the expected window is always full.
+
+A turn by r adds
 
    J = -(r << (32 - m))  modulo 2^32
 
 to the phase written in the same update, so every symbol from the next one
 on, its LLRs and the decisions behind the equalizer error are turned by
--r 2 pi/M. Without a turn J = 0. The history is not turned, because the fill
-count of 0 after a find keeps a window with decisions from before the turn
-from being compared.
+-r 2 pi/M. Without a turn J = 0. The history is not turned, because turns
+come only with finds, and the fill count of 0 after a find keeps a window
+with decisions from before the turn from being compared.
 
-The first find sets the phase, and the first find after the carrier lock is
-set does so again without counting a slip. After it a find under a nonzero rotation turns
-the channel only when the slip detector has seen a turn since the last turn
-of the correlator, or when the next find confirms the same rotation. A single
-find under a wrong rotation, false or not, is ignored.
-Random BPSK data matches the word under the inverted rotation about once in
-2^32 symbols even at T = 32, and without the confirmation each such match
-would invert the frame of a channel in lock. A real turn of the constellation
-that the slip detector misses is corrected at the second word after it and
-counted as one slip.
+In frame lock no window of random data is compared, so a false or early
+find cannot turn a locked channel. A real turn of the constellation that the
+slip detector misses is corrected at the next expected window and counted as
+one slip. Up to three missed words in a row leave the flywheel in place. In
+search, a single find under a wrong rotation turns nothing. If words are
+missed in search, the period becomes a multiple of the frame. The flywheel
+then stays on the word and compares every k-th word only.
 
 Admission refuses a word and T whose overlap with itself at some shift
 reaches T (refusal reason 5 in the Interface specification, section Channel
 registers), because the word would then be found early under a wrong
 rotation in most frames.
 
-Lock time with the word
-~~~~~~~~~~~~~~~~~~~~~~~
+LOCK with the word
+~~~~~~~~~~~~~~~~~~
 
-With the sync word enabled LOCK is set on the symbol after the first find
-that completes on or after the rising symbol of the carrier lock, so the lock
-time is the carrier lock time plus the frames needed to find the word after
-it. The statistics below give the frames needed, the false and early finds
-and the choice of T.
+With the sync word enabled LOCK rises on the symbol after the find that
+first sets the frame lock on or after the rising symbol of the carrier lock,
+and holds for as long as the carrier lock holds. A frame lock lost by misses
+leaves LOCK set. Setting the frame lock takes two finds after the rising
+symbol, so the lock time is the carrier lock time plus the frames up to the
+second word found. With words found independently with probability P per
+frame (see `Find probability per frame`_) and no false finds, LOCK comes
+more than n frames after the rising symbol with probability
+
+   (1 - P)^n + n P (1 - P)^(n - 1)
+
+At QPSK 6 dB, T = 30 and L = 256, P is 0.823, and LOCK comes more than eight
+frames after the rising symbol with probability 3.7e-5, which gives the bound
+of LOCK by symbol 6,048 (4,000 plus eight frames of 256 symbols). At a symbol
+error rate of 5.3% (the theoretical rate at 5.7 dB) eight frames are exceeded
+with probability 2.9e-4, and at 6.0% with 1.3e-3. The sweep
+lock_sweep_qpsk_6db_sync and the unit test car_lock_qpsk_6db measure the
+bound. In the sweep (make test TEST=lock_sweep_qpsk_6db_sync, fixed-point
+model) all 160 acquisitions set LOCK by symbol 4,300, at most 1,229 symbols
+after the carrier lock. The table gives the frames n at which the probability falls below
+10^-4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0
+     - T = 26
+     - T = 27
+     - T = 28
+     - T = 29
+     - T = 30
+     - T = 31
+     - T = 32
+   * - BPSK
+     - -1.0 dB
+     - 5
+     - 6
+     - 9
+     - 15
+     - 29
+     - 78
+     - 387
+   * - QPSK
+     - 5.0 dB
+     - 4
+     - 4
+     - 6
+     - 9
+     - 15
+     - 33
+     - 132
+   * - QPSK
+     - 6.0 dB
+     - 3
+     - 3
+     - 4
+     - 5
+     - 8
+     - 15
+     - 47
+   * - 8PSK
+     - 11.0 dB
+     - 3
+     - 4
+     - 4
+     - 6
+     - 10
+     - 20
+     - 66
+
+In frame lock four misses in a row end the frame lock, and the search sets it
+again two words later. With the word found in a frame with probability P,
+the expected window ends the frame lock with probability P (1 - P)^4 /
+(1 - (1 - P)^4). At QPSK 6 dB that is 9.2e-6 at T = 29 and 8.1e-4 at T = 30,
+and at BPSK -1 dB 0.079 at T = 30.
 
 False finds on random data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1024,222 +1118,165 @@ False finds on random data
 On random data every entry matches exactly one rotation, so the counts c_0 to
 c_(M-1) of a window follow a multinomial distribution over 32 entries with
 probability 1/M each. Because T is at least 17, no two rotations can reach T
-in the same window, and a window is found under a given rotation with
+in the same window, and a window reaches T under a given rotation with
 probability
 
    p_T = sum over k = T to 32 of C(32, k) (1/M)^k (1 - 1/M)^(32 - k)
 
-A channel in lock therefore finds a window of random data under a nonzero
-rotation with probability (M - 1) p_T, and under any rotation with M p_T.
+In frame lock the expected window holds the word, so random data can turn a
+locked channel only if decision errors make the 32 word symbols match a
+nonzero rotation in T places, which needs at least T errors of one kind in
+one word. No single false turn therefore comes from random data.
 
-With the word every L symbols and found in every frame, a frame holds L - 63
-windows of random data that are compared, because the 31 windows after a find
-are skipped and the 31 windows before the end of the next word contain part
-of it. A single false find under a nonzero rotation only sets the pending
-rotation. A confirmed false turn takes two finds under the same nonzero
-rotation with no other find between them. It turns the channel and counts a
-slip, and the channel stays turned until the true word has been found twice
-under the new rotation, which turns it back and counts a second slip. The
-tables give the probabilities per symbol and the mean time between these
-events at 40 Msym/s, including the finds in the windows that overlap the
-word. The times grow in proportion as the symbol rate falls. For frames well
-above 63 symbols, the time between confirmed false turns also falls in
-proportion as the frame grows, because both finds must fall between two true
-words.
+In search a false find under the word's own rotation next to a found word
+sets a frame lock with a wrong period (a wrong period). It turns nothing,
+and LOCK rises with the right rotation, but the expected windows hold data,
+so four misses end the frame lock after at most 4 P symbols and the search
+sets it again two words later. LOCK is kept throughout. Two finds under the
+same nonzero rotation in a row, false or early, set a frame lock under that
+rotation, turn the channel and set LOCK on the turned decisions (a false
+turn). The frame lock then ends after four misses, and the search turns the
+channel back two words later and counts a slip.
 
-.. list-table:: BPSK
+With every word found, a search ends at the second word after it starts, so
+it compares at most 2L windows. A wrong period needs at least one find under
+the word's rotation off the word end, and a false turn at least two finds
+under nonzero rotations, which gives the bounds
+
+   wrong period per search  <= 2 L p_T + 2 e_0
+   false turn per search    <= (2 L (M - 1) p_T + 2 e_x)^2 / 2
+
+where e_0 and e_x are the early-find probabilities per frame under the true
+rotation and under the other rotations (see `Early finds`_, reset word). A
+search starts at every rising symbol of the carrier lock and after every
+frame lock lost by misses.
+
+.. list-table:: Closed-form figures, reset word, every word found
    :header-rows: 1
 
    * - T
-     - Per symbol, nonzero rotation
-     - Per symbol, any rotation
-     - Single false finds, L = 256
-     - Single false finds, L = 4,096
-     - Confirmed false turns, L = 256
-     - Confirmed false turns, L = 4,096
+     - BPSK, per symbol, any rotation
+     - BPSK, wrong period per search, L = 4,096
+     - BPSK, false turn per search, L = 256
+     - BPSK, false turn per search, L = 4,096
+     - QPSK, false turn per search, L = 4,096
+     - 8PSK, false turn per search, L = 4,096
    * - 26
-     - 2.7e-4
      - 5.4e-4
-     - 0.12 ms
-     - 0.096 ms
-     - 5.9 ms
-     - 0.41 ms
+     - 1
+     - 0.010
+     - 1
+     - 4.6e-13
+     - 4.7e-27
    * - 27
-     - 5.7e-5
      - 1.1e-4
-     - 0.57 ms
-     - 0.45 ms
-     - 0.13 s
-     - 4.9 ms
+     - 0.46
+     - 4.4e-4
+     - 0.11
+     - 2.4e-15
+     - 3.6e-30
    * - 28
-     - 9.7e-6
      - 1.9e-5
-     - 3.3 ms
-     - 2.6 ms
-     - 4.5 s
-     - 0.14 s
+     - 0.079
+     - 1.3e-5
+     - 3.1e-3
+     - 8.3e-18
+     - 2.1e-33
    * - 29
-     - 1.3e-6
      - 2.6e-6
-     - 25 ms
-     - 20 ms
-     - 4.3 min
-     - 7.8 s
+     - 0.010
+     - 2.2e-7
+     - 5.5e-5
+     - 1.7e-20
+     - 8.0e-37
    * - 30 (reset)
-     - 1.2e-7
      - 2.5e-7
-     - 0.26 s
-     - 0.21 s
-     - 8 h
-     - 14 min
+     - 1.0e-3
+     - 2.1e-9
+     - 5.1e-7
+     - 1.9e-23
+     - 1.6e-40
    * - 31
-     - 7.7e-9
      - 1.5e-8
-     - 4.2 s
-     - 3.3 s
-     - 88 days
-     - 2.5 days
+     - 6.3e-5
+     - 7.9e-12
+     - 2.0e-9
+     - 8.4e-27
+     - 1.3e-44
    * - 32
-     - 2.3e-10
      - 4.7e-10
-     - 2.3 min
-     - 1.8 min
-     - 270 years
-     - 7.5 years
+     - 1.9e-6
+     - 7.2e-15
+     - 1.8e-12
+     - 8.9e-31
+     - 2.6e-49
 
-.. list-table:: QPSK
+A bound of 1 carries no information. The QPSK and 8PSK windows reach T on
+random data with probability below 1.5e-10 per symbol from T = 26, and their
+wrong periods per search stay below 4e-7. With every word found a channel in
+frame lock does not search, so after acquisition it sees no false turn at
+all.
+
+The counting rule was simulated for BPSK on decisions free of errors, with the
+search starting at a random place in the frame and 12 frames (L = 256,
+20,000 runs) or 6 frames (L = 4,096, 2,000 runs) per run. The program
+``dv/unit/car/sync_rates.c`` ran it (built with ``cc -O2``, run as
+``sync_rates 0 T L 0 runs frames``).
+
+.. list-table:: Simulated, BPSK, reset word, every word found
    :header-rows: 1
 
    * - T
-     - Per symbol, nonzero rotation
-     - Per symbol, any rotation
-     - Single false finds, L = 256
-     - Single false finds, L = 4,096
-     - Confirmed false turns, L = 256
-     - Confirmed false turns, L = 4,096
+     - L
+     - Wrong period per search
+     - False turn per search
+     - LOCK within two frames of the rising symbol
    * - 26
-     - 1.2e-10
-     - 1.5e-10
-     - 4.3 min
-     - 3.6 min
-     - 1,800 years
-     - 88 years
+     - 256
+     - 0.087
+     - 1.4e-3
+     - 0.951
    * - 27
-     - 8.5e-12
-     - 1.1e-11
-     - 1 h
-     - 50 min
-     - 420,000 years
-     - 17,000 years
+     - 256
+     - 0.018
+     - 5e-5
+     - 0.989
    * - 28
-     - 5.0e-13
-     - 6.6e-13
-     - 17 h
-     - 14 h
-     - over 10^6 years
-     - over 10^6 years
+     - 256
+     - 2.9e-3
+     - none in 20,000
+     - 0.998
    * - 29
-     - 2.3e-14
-     - 3.0e-14
-     - 16 days
-     - 13 days
-     - over 10^6 years
-     - over 10^6 years
-   * - 30 (reset)
-     - 7.4e-16
-     - 9.9e-16
-     - 1.4 years
-     - 1.1 years
-     - over 10^6 years
-     - over 10^6 years
-   * - 31
-     - 1.6e-17
-     - 2.1e-17
-     - 65 years
-     - 51 years
-     - over 10^6 years
-     - over 10^6 years
-   * - 32
-     - 1.6e-19
-     - 2.2e-19
-     - 6,400 years
-     - 4,900 years
-     - over 10^6 years
-     - over 10^6 years
-
-.. list-table:: 8PSK
-   :header-rows: 1
-
-   * - T
-     - Per symbol, nonzero rotation
-     - Per symbol, any rotation
-     - Single false finds, L = 256
-     - Single false finds, L = 4,096
-     - Confirmed false turns, L = 256
-     - Confirmed false turns, L = 4,096
+     - 256
+     - 4.5e-4
+     - none in 20,000
+     - 0.9998
    * - 26
-     - 9.7e-18
-     - 1.1e-17
-     - 20 years
-     - 68 years
-     - over 10^6 years
-     - over 10^6 years
+     - 4,096
+     - 0.91
+     - 0.22
+     - 0.957
    * - 27
-     - 3.1e-19
-     - 3.5e-19
-     - 1,500 years
-     - 2,500 years
-     - over 10^6 years
-     - over 10^6 years
+     - 4,096
+     - 0.34
+     - 0.037
+     - 0.890
    * - 28
-     - 7.8e-21
-     - 8.9e-21
-     - 100,000 years
-     - 100,000 years
-     - over 10^6 years
-     - over 10^6 years
+     - 4,096
+     - 0.056
+     - 1.0e-3
+     - 0.961
    * - 29
-     - 1.5e-22
-     - 1.7e-22
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-   * - 30 (reset)
-     - 2.2e-24
-     - 2.5e-24
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-   * - 31
-     - 2.0e-26
-     - 2.3e-26
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-   * - 32
-     - 8.8e-29
-     - 1.0e-28
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
-     - over 10^6 years
+     - 4,096
+     - 9.0e-3
+     - none in 2,000
+     - 0.996
 
-The tables assume that every true word is found. When the word is found with
-probability P per frame, a pending rotation survives the frames whose word is
-missed, and confirmed false turns come about 2/P - 1 times as often, or
-somewhat more often because the windows after a missed word are compared too.
-Where a confirmed false turn comes more often than once a second, the
-channel is turned for part of the time, and the simulated rate was up to a
-fifth lower than the table.
-
-All figures of this section are closed-form results from the binomial
-distribution of the counts. A simulation of the counting rule, on symbol
-streams with the word every L symbols and with decisions through AWGN where
-the symbol error rate enters, agreed with every figure that it could reach to
-within its statistical error.
+When words are missed, searches come more often and last longer. A search
+then lasts about 2/P frames, which raises the false-turn figure per search by
+about 1/P^2. At BPSK -1 dB (P = 0.341 at T = 30) with L = 4,096 at 40 Msym/s
+the frame lock ends about 770 times a second, and this first-order estimate,
+which was not simulated, gives about one false turn every 5 minutes.
 
 Early finds
 ~~~~~~~~~~~
@@ -1251,17 +1288,14 @@ n_s as in the overlap of refusal reason 5 (Interface specification, section
 "Channel registers"). Any other rotation is matched by random entries alone.
 Admission refuses a word whose overlap reaches T, because without decision
 errors that word reaches T at the shift of its overlap in every frame,
-whatever the random entries. Without the check, 0x0F0F0F0F (n_4 = 28) at
-T = 28 would be found four symbols early under the rotation by pi in 89% of
-QPSK frames and earlier under the true rotation in the rest, and never in its
-place. Two such frames in a row turn a locked channel by pi.
+whatever the random entries.
 
-Below the overlap an early find needs enough random entries to match. The
-table gives the early-find probability per frame of the reset word
-0x1ACFFC1D (overlap 20 at s = 1, accepted for T from 21 to 32) with decisions
-free of errors. An early find under the true rotation costs the word of that
-frame, because the fill count restarts and the window at the end of the word
-is not compared. An early find under another rotation acts as a false find.
+Early windows are compared only in search. An early find under the true
+rotation hides the word of its frame and, next to a found word, gives a
+wrong period of L - s or L + s. An early find under another rotation acts as
+a false find. The table gives the early-find probability per frame of the
+reset word 0x1ACFFC1D (overlap 20 at s = 1, accepted for T from 21 to 32)
+with decisions free of errors.
 
 .. list-table::
    :header-rows: 1
@@ -1322,6 +1356,23 @@ is not compared. An early find under another rotation acts as a false find.
      - 2.2e-19
      - 0
      - 1.0e-28
+
+The word 0x0F0F0F0F (n_4 = 28) is accepted from T = 29. At T = 32 it is
+found under the rotation by pi 4 symbols early with probability q = 1/16 for
+BPSK, 1/256 for QPSK and 1/4096 for 8PSK per frame, and the early find hides
+the word of that frame. In frame lock these windows are not compared. A
+search ends on two true finds or on two early finds in a row, and it ends on
+the early finds with probability
+
+   q^2 (2 - q) / (1 - q + q^2)
+
+which is 8.0e-3 for BPSK, 3.0e-5 for QPSK and 1.2e-7 for 8PSK. The simulated
+BPSK figure is 7.9e-3 (``sync_rates 0 32 256 0 20000 12 0F0F0F0F``). Such a
+search turns the channel by pi and runs the flywheel 4 symbols early, where
+the window after the turn matches in 28 entries plus its 4 random ones. It
+hits in 1/16 of the frames, ends after 4.7 frames on average, and the next
+search turns the channel back with one slip, so the acquisition delivers
+about seven frames turned by pi with LOCK set.
 
 Find probability per frame
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1385,96 +1436,19 @@ lowers P. Early finds of the reset word change these figures by less than
      - 0.470
      - 0.165
 
-Frames needed for the word
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-The words of different frames are found independently, so k frames in a row
-miss the word with probability (1 - P)^k, and LOCK is set within the carrier
-lock time plus k frames except with that probability. At QPSK 6 dB, T = 30
-and L = 256, P is 0.823 and six frames in a row miss with probability
-3.1e-5, which gives the bound of LOCK by symbol 5,536 (4,000 plus six frames
-of 256 symbols). The bound depends on the symbol error rate after the carrier
-lock. At 5.3% (the theoretical rate at 5.7 dB) six frames miss with
-probability 2.0e-4, and at 6.0% with 7.4e-4. The sweep
-lock_sweep_qpsk_6db_sync measures the bound.
-
-The table gives the number of frames k at which (1 - P)^k falls below 10^-4,
-at the same Es/N0 as above.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Modulation
-     - Es/N0
-     - T = 26
-     - T = 27
-     - T = 28
-     - T = 29
-     - T = 30
-     - T = 31
-     - T = 32
-   * - BPSK
-     - -1.0 dB
-     - 3
-     - 5
-     - 7
-     - 11
-     - 23
-     - 61
-     - 303
-   * - QPSK
-     - 5.0 dB
-     - 2
-     - 3
-     - 4
-     - 6
-     - 11
-     - 26
-     - 103
-   * - QPSK
-     - 6.0 dB
-     - 2
-     - 2
-     - 3
-     - 4
-     - 6
-     - 11
-     - 37
-   * - 8PSK
-     - 11.0 dB
-     - 2
-     - 2
-     - 3
-     - 4
-     - 7
-     - 15
-     - 52
-
 Choosing T
 ~~~~~~~~~~
 
 T must exceed the overlap of the word. Above that, a lower T finds the word
-in more frames, and a higher T makes false finds rarer, so the lowest T at
-which confirmed false turns are rare enough for the link gives the shortest
-lock time.
-
-For QPSK and 8PSK, random data matches the word so rarely that T from 26 to
-28 keeps confirmed false turns rarer than once in 80 years at 40 Msym/s with
-frames of up to 4,096 symbols. At T = 28 the word is found in 92% (QPSK) and
-97% (8PSK) of the frames at the Es/N0 of the table above, and at T = 26 in more
-than 99%.
-
-For BPSK, random data sets the lower limit of T. At 40 Msym/s and T = 30 a
-confirmed false turn comes about every 8 hours with frames of 256 symbols and
-every 14 minutes with frames of 4,096, and each one leaves the channel turned
-by pi for up to two frames. T = 31 makes this 88 days with frames of 256,
-and T = 32 makes it 270 years with frames of 256 and 7.5 years with frames of
-4,096. The cost is a low find probability near the BPSK lock floor. At -1 dB
-and T = 32 the word is found in 3% of the frames, so about 300 frames are
-needed for a miss below 10^-4, and P rises to 0.48 at 3 dB and 0.93 at 6 dB.
-
-The reset value of 30 meets the stated QPSK bound and suits 8PSK. A BPSK
-channel at a high symbol rate should be given T = 31 or 32.
+in more frames, which shortens the lock time and makes frame lock losses
+rarer, and a higher T makes wrong periods and false turns in search rarer.
+For QPSK and 8PSK, T from 26 to 28 keeps both below 4e-7 per search with
+frames of up to 4,096 symbols, so the lowest T that the overlap allows gives
+the shortest lock time. For BPSK the false turns per search stay below 10^-4
+from T = 28 with frames of 256 symbols and from T = 29 with frames of 4,096.
+The reset value of 30 suits every modulation at Es/N0 where the word is
+found in most frames. Near the BPSK lock floor a lower T, at the cost of
+more false finds per search, keeps the frame lock from being lost so often.
 
 Slip detector
 -------------
@@ -1533,9 +1507,9 @@ passed three quarters of a sector, or the symbol of a find that counts a slip.
 A slip counted by the correlator does not enter the run count, because its
 sign is ambiguous for r = M/2.
 
-A slip that the detector flags rotates the decisions, and the next find with
-r* not 0 turns them back. That find must not count the same jump again, so
-each channel keeps a seen flag in its status context:
+A slip that the detector flags rotates the decisions, and the next turn of
+the correlator turns them back. That turn must not count the same jump again,
+so each channel keeps a seen flag in its status context:
 
 .. code-block:: text
 
@@ -1543,12 +1517,12 @@ each channel keeps a seen flag in its status context:
    seen' = slip or (seen and not turn)   otherwise
 
 where slip is the flag of the detector for the symbol and turn is a turn of
-the correlator by a nonzero rotation. A find with seen set turns at once and
-counts nothing, so one carrier jump gives exactly one car_slip whether the
-detector, the correlator or both see it. A find with r* = 0 leaves seen set,
-because the detector can flag a slow ramp some symbols before the rotation
-shows in the decisions. A detector flag without a rotation keeps seen set
-until the next find with r* not 0, which then turns without a count.
+the correlator by a nonzero rotation. A turn with seen set counts nothing, so
+one carrier jump gives exactly one car_slip whether the detector, the
+correlator or both see it. A find with r* = 0 leaves seen set, because the
+detector can flag a slow ramp some symbols before the rotation shows in the
+decisions. A detector flag without a rotation keeps seen set until the next
+turn, which then counts nothing.
 
 Double-precision form
 ~~~~~~~~~~~~~~~~~~~~~
@@ -1682,15 +1656,18 @@ largest count and its rotation in cycle 9 and writes all three with the
 status context. The next symbol reads them in cycle 5. In cycle 6, before its
 own decision is known, it forms the outcome of the correlator for each of the
 eight rotations under which entry 0 can match bit 0 of the word: whether the
-word is found, r*, the turn, the slip and the pending rotation. Entry 0 adds
-one to exactly one rotation, so c_r* is the largest count plus one when that
+window reaches T, r*, whether the find sets the frame lock, the turn and the
+slip, together with the expected-window test d = P. Entry 0 adds one to
+exactly one rotation, so c_r* is the largest count plus one when that
 rotation holds it, and the tie rule decides when it comes within one. Cycle 7
-forms the rotation of the decision against bit 0, selects its outcome and
-adds J to the phase.
+forms the rotation of the decision against bit 0, selects its outcome, gates
+it with the rising symbol and adds J to the phase. The frame lock, P, d, the
+miss count and the previous find after the symbol are formed in cycle 7 and
+written with the status context in cycle 9.
 
-The carrier lock is decided in cycle 9, but a find on its rising symbol turns
-the phase written in cycle 7, so the rising symbol is formed in cycle 7 as
-well. The coherent flag can only be set while the tracking flag is already
+The carrier lock is decided in cycle 9, but its rising symbol, which reads
+the frame state as clear, decides whether a find turns the phase written in
+cycle 7, so the rising symbol is formed in cycle 7 as well. The coherent flag can only be set while the tracking flag is already
 set, and C at a long close differs from C before the symbol by the symbol's
 own term, so the hit test of cycle 7 selects between C >= 79 and C >= 81 on
 the value read. The agree and range flags are formed in cycle 7 against both
@@ -1765,12 +1742,14 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 225
-     - track, a, run, carrier lock, agree, miss count, found, fill count,
+     - 260
+     - track, a, run, carrier lock, agree, miss count, word flag, fill count,
        coarse copy, estimate f, seen, gain code n, F_ref, v, C, S, coh, low
-       count, pending valid and rotation, Sc, Ss, o_p, u, P, run count, run
-       sign, w, counts of entries 1 to 31 of the next symbol under rotations
-       0 to 7 (5 bits each), their largest count and its lowest rotation
+       count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
+       slip detector, run count, run sign, w, counts of entries 1 to 31 of
+       the next symbol under rotations 0 to 7 (5 bits each), their largest
+       count and its lowest rotation, frame lock, frame period P, d and the
+       miss count of the flywheel
      - cycle 5, cycle 9
    * - history
      - 300
@@ -1900,7 +1879,7 @@ the derotated symbols with the sent points.
        256 symbols) on the other half
      - car_carlock on every channel within 4000 symbols (the lock-time target
        of the requirements, measured at the unit), car_lock within 4000
-       symbols with the word off and 5536 with it on
+       symbols with the word off and 6048 with it on
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
@@ -1948,13 +1927,12 @@ the derotated symbols with the sent points.
        ending 128 symbols before the next word
      - bit-exact, no slip, no wrong decision and the sent points themselves
        over symbols 4800 to 7999
-   * - car_sync_confirm
+   * - car_sync_sector
      - every modulation at 20 dB, a word every 256 symbols, T = 30, the
        carrier phase stepped by 1 to M - 1 sectors at symbol 6000
-     - bit-exact, the decisions still turned after the first word that
-       follows the step, turned back by the second with car_slip on its last
-       symbol, exactly one slip per channel, the sent points themselves over
-       symbols 7000 to 7999
+     - bit-exact, LOCK held, exactly one slip per channel, on the last
+       symbol of the first word after the step (6191), the sent points
+       themselves over symbols 7000 to 7999
    * - car_sync_seen
      - QPSK and 8PSK at 25 dB, a word every 300 symbols, T = 30, the
        frequency step of car_slip, over 13000 symbols
@@ -1966,9 +1944,26 @@ the derotated symbols with the sent points.
      - BPSK and QPSK at 20 dB, a word every 256 symbols ending on the long
        closes, T = 30, the carrier phase stepped by 1 to M - 1 sectors at
        symbol 2900, after the last find before the carrier lock
-     - bit-exact, car_carlock within 4000 symbols and car_lock by symbol
-       3073 (a find on the rising symbol at 3071 turns at once), no slip, the
-       sent points themselves over symbols 3200 to 5999
+     - bit-exact, car_carlock within 4000 symbols, car_lock first at symbol
+       3328 (the find on the rising symbol at 3071 is a previous find, the
+       word at 3327 sets the frame lock and turns) and held, no slip, the
+       sent points themselves over symbols 3400 to 5999
+   * - car_sync_period
+     - BPSK and QPSK at 25 dB, the words of car_sync_rise, a copy of the word
+       ending at 3171, the carrier phase stepped by 1 to M - 1 sectors at
+       symbol 3700
+     - bit-exact, car_lock first at 3172 (period 100 from the finds at 3071
+       and 3171) and held after the frame lock ends at 3571, exactly one
+       slip, at 4095 (the words at 3583 and 3839 are previous finds), the
+       sent points themselves over symbols 4200 to 5999
+   * - car_sync_misses
+     - BPSK and QPSK at 25 dB, the words of car_sync_rise, no word in the
+       frames ending at 4095 to 4607 and at 5375 to 6143, a hitless token at
+       4800, the carrier phase stepped by one sector at 4700 and at 6250
+     - bit-exact, car_lock held, exactly two slips, at 4863 (the flywheel
+       survives three missed words and the token) and at 6655 (four missed
+       words end the frame lock, and the second word after the step sets it
+       again), the sent points themselves over symbols 6700 to 7999
    * - car_sync_t32
      - every modulation at 25 dB, the reset word at T = 32 every 256
        symbols, the 31 data symbols before each word equal to its first 31
@@ -1987,9 +1982,12 @@ the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
 symbol add up to 31, that the largest count written with them is their
 largest and its rotation the lowest that holds it, that a turn comes only with
-a find under a nonzero
-rotation, that a counted slip of the correlator is a confirmed turn, and that
-car_lock is never set without car_carlock. For the rising symbol it asserts
+a find under a nonzero rotation that sets the frame lock or falls on the
+expected window, that no window off the expected one is found in frame lock,
+that the frame lock is never set in frame lock or on the rising symbol, that
+a counted slip of the correlator comes with a turn under LOCK and seen clear,
+that with the word on car_lock rises only on the symbol after a find that set
+the frame lock, and that car_lock is never set without car_carlock. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a
 rising symbol formed in cycle 7 comes with run set and the carrier lock clear
 before it and writes the coherent, tracking, agree and carrier lock flags in
