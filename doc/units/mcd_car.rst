@@ -1956,6 +1956,12 @@ the derotated symbols with the sent points.
        and 3171) and held after the frame lock ends at 3571, exactly one
        slip, at 4095 (the words at 3583 and 3839 are previous finds), the
        sent points themselves over symbols 4200 to 5999
+   * - car_sync_search
+     - BPSK and QPSK at 25 dB, the words of car_sync_rise, a copy of the word
+       under rotation M/2 ending at 3171
+     - bit-exact, no turn and no slip, car_lock first at 3584 (3171 and 3327
+       only replace the previous find, 3583 sets the frame lock) and held,
+       the sent points themselves over symbols 3600 to 5999
    * - car_sync_misses
      - BPSK and QPSK at 25 dB, the words of car_sync_rise, no word in the
        frames ending at 4095 to 4607 and at 5375 to 6143, a hitless token at

@@ -751,6 +751,24 @@ module tb;
       measure_lo[0] = 4200;
       measure_hi[0] = 6000;
       limit_deg = 5.0;
+    end else if (test == "car_sync_search") begin
+      // A copy of the word under rotation M/2 ends at 3171, after the find on the rising
+      // symbol at 3071. Each find of another rotation only replaces the previous find, so the
+      // words at 3327 and 3583 set the frame lock, without a turn, and the lock at 3584.
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      lock_by = 4000;
+      lock_exact = 3584;
+      hold_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        word_at_closes(c, mod, 25.0);
+        gen_set_stray(c, 3124, mod_order(mod) / 2);
+      end
+      measure_lo[0] = 3600;
+      measure_hi[0] = 6000;
+      limit_deg = 5.0;
     end else if (test == "car_sync_misses") begin
       // Words end at 255 modulo 256. After the lock three words are missing, which the
       // flywheel survives, so a sector step at 4700 is turned back at the next word (4863)
