@@ -1213,64 +1213,79 @@ frame lock lost by misses.
 
 A bound of 1 carries no information. The QPSK and 8PSK windows reach T on
 random data with probability below 1.5e-10 per symbol from T = 26, and their
-wrong periods per search stay below 4e-7. With every word found a channel in
-frame lock does not search, so after acquisition it sees no false turn at
-all.
+wrong periods per search stay below 4e-7. Once the frame lock sits on the
+word, a channel with every word found does not search again, and random data
+cannot turn it. A search starts at the rising symbol of the carrier lock,
+four misses after a frame lock with a wrong period and after four missed
+words. Only the first of these comes before LOCK, so a false turn in the
+others turns a locked channel and counts a slip, which the last column of the
+simulation below measures.
 
 The counting rule was simulated for BPSK on decisions free of errors, with the
 search starting at a random place in the frame and 12 frames (L = 256,
 20,000 runs) or 6 frames (L = 4,096, 2,000 runs) per run. The program
 ``dv/unit/car/sync_rates.c`` ran it (built with ``cc -O2``, run as
-``sync_rates 0 T L 0 runs frames``).
+``sync_rates 0 T L 0 runs frames``). The last column counts the symbols
+from LOCK to the end of the run that were delivered turned, by the first
+search or by the searches that follow a wrong period.
 
 .. list-table:: Simulated, BPSK, reset word, every word found
    :header-rows: 1
 
    * - T
      - L
-     - Wrong period per search
-     - False turn per search
+     - Wrong period, first search
+     - False turn, first search
      - LOCK within two frames of the rising symbol
+     - Symbols delivered turned after LOCK
    * - 26
      - 256
      - 0.087
      - 1.4e-3
      - 0.951
+     - 4.9e-4
    * - 27
      - 256
      - 0.018
      - 5e-5
      - 0.989
+     - 2.5e-5
    * - 28
      - 256
      - 2.9e-3
      - none in 20,000
      - 0.998
+     - none
    * - 29
      - 256
      - 4.5e-4
      - none in 20,000
      - 0.9998
+     - none
    * - 26
      - 4,096
      - 0.91
      - 0.22
      - 0.957
+     - 0.20
    * - 27
      - 4,096
      - 0.34
      - 0.037
      - 0.890
+     - 0.027
    * - 28
      - 4,096
      - 0.056
      - 1.0e-3
      - 0.961
+     - 6.1e-4
    * - 29
      - 4,096
      - 9.0e-3
      - none in 2,000
      - 0.996
+     - none
 
 When words are missed, searches come more often and last longer. A search
 then lasts about 2/P frames, which raises the false-turn figure per search by
@@ -1780,9 +1795,9 @@ reset by rst_n.
 Size
 ----
 
-make synth BUILD=small UNIT=mcd_car on 09eb7ac gives 35,181 ASAP7 cells, of
-which 4,250 are flops, and 21 register files (fakeregfile_32x46), with a setup
-slack of +565.3 ps at the slow corner before placement.
+make synth BUILD=small UNIT=mcd_car on c3bd473 gives 35,390 ASAP7 cells, of
+which 4,348 are flops, and 22 register files (fakeregfile_32x46), with a setup
+slack of +622.9 ps at the slow corner before placement.
 
 .. list-table::
    :header-rows: 1
@@ -1792,11 +1807,11 @@ slack of +565.3 ps at the slow corner before placement.
      - Flops
      - Register files
    * - mcd_car, own logic
-     - 6,007
+     - 6,065
      - 926
      - 0
-   * - u_front (mcd_car_front, mcd_car_rot 4,063, sine table 456)
-     - 6,102
+   * - u_front (mcd_car_front, mcd_car_rot, sine table)
+     - 6,088
      - 1,154
      - 0
    * - u_detector (mcd_car_pd)
@@ -1804,22 +1819,22 @@ slack of +565.3 ps at the slow corner before placement.
      - 223
      - 0
    * - u_sync (mcd_car_sync)
-     - 4,123
-     - 211
+     - 4,412
+     - 310
      - 0
-   * - u_lock (mcd_car_lock with mcd_car_slip 598)
-     - 4,462
-     - 799
+   * - u_lock (mcd_car_lock with mcd_car_slip)
+     - 4,463
+     - 798
      - 0
-   * - u_estimator (mcd_car_est, two CORDICs 4,596, six phasors 2,065,
-       history and sum contexts)
-     - 12,413
+   * - u_estimator (mcd_car_est, two CORDICs, six phasors, history and sum
+       contexts)
+     - 12,287
      - 937
      - 13
    * - loop, set and status contexts
-     - 14
+     - 15
      - 0
-     - 8
+     - 9
 
 Verification
 ------------
