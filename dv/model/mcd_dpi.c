@@ -3645,8 +3645,8 @@ static car_plan_t frame_plan(int ch, int mod, double freq_hz, double cfo) {
   return p;
 }
 
-/* a carrier with the word every frame symbols; every phase jump of disturb is a whole number of sectors and
-   is counted as one slip by the word that turns it back */
+/* a carrier with the word every frame symbols. Each phase jump of disturb is a whole number of sectors, and the
+   word that turns it back counts it as one slip */
 static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) {
   int order = 1 << mcd_bits_per_symbol(p->mod);
   p->sync_en = 1;
