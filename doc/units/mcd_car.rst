@@ -1019,8 +1019,10 @@ on, its LLRs and the decisions behind the equalizer error are turned by
 come only with finds, and the fill count of 0 after a find keeps a window
 with decisions from before the turn from being compared.
 
-In frame lock no window of random data is compared, so a false or early
-find cannot turn a locked channel. A real turn of the constellation that the
+Once the frame lock sits on the word, no window of random data and no early
+window is compared, so a false or early find cannot turn the channel. A frame
+lock with a wrong period compares windows of data and ends after four misses
+(see `False finds on random data`_). A real turn of the constellation that the
 slip detector misses is corrected at the next expected window and counted as
 one slip. Up to three missed words in a row leave the flywheel in place. In
 search, a single find under a wrong rotation turns nothing. If words are
@@ -1131,8 +1133,10 @@ one word. No single false turn therefore comes from random data.
 In search a false find under the word's own rotation next to a found word
 sets a frame lock with a wrong period (a wrong period). It turns nothing,
 and LOCK rises with the right rotation, but the expected windows hold data,
-so four misses end the frame lock after at most 4 P symbols and the search
-sets it again two words later. LOCK is kept throughout. Two finds under the
+so four misses end the frame lock after 4 P symbols and the search sets it
+again two words later. LOCK is kept throughout. Each of those expected
+windows turns the channel with probability (M - 1) p_T, and with p_T it is a
+hit that keeps the wrong period for four more windows. Two finds under the
 same nonzero rotation in a row, false or early, set a frame lock under that
 rotation, turn the channel and set LOCK on the turned decisions (a false
 turn). The frame lock then ends after four misses, and the search turns the
