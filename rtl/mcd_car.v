@@ -457,6 +457,7 @@ module mcd_car #(
   wire car_sync_turn_s7;
   wire car_sync_slip_s7;
   wire car_establish_s7;
+  wire car_hit_s7;
   wire car_prev_vld_new_s7;
   wire [2:0] car_prev_rot_new_s7;
   wire [CAR_SYNC_HIST_W-1:0] car_hist_s7;
@@ -470,7 +471,7 @@ module mcd_car #(
       .sync_mod_s6(car_mod_s6),
       .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
       .sync_full_s6(car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31)),
-      .sync_word_lock_s6(car_st_s6[CAR_ST_WORD]),
+      .sync_trust_s6(car_st_s6[CAR_ST_WORD]),
       .sync_seen_s6(car_st_s6[CAR_ST_SEEN]),
       .sync_lock_s6(car_st_s6[CAR_ST_LOCK]),
       .sync_prev_vld_s6(car_st_s6[CAR_ST_PREV_VALID]),
@@ -484,6 +485,7 @@ module mcd_car #(
       .sync_turn_s7(car_sync_turn_s7),
       .sync_slip_s7(car_sync_slip_s7),
       .sync_establish_s7(car_establish_s7),
+      .sync_hit_s7(car_hit_s7),
       .sync_prev_vld_new_s7(car_prev_vld_new_s7),
       .sync_prev_rot_new_s7(car_prev_rot_new_s7),
       .sync_count_new_s9(car_count_wdata_s9),
@@ -717,9 +719,9 @@ module mcd_car #(
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;
   wire [4:0] car_fill_new_s7 = (!car_sync_on_s7 || car_find_s7) ? 5'd0 :
       (car_fill_s7 == 5'd31) ? 5'd31 : car_fill_s7 + 5'd1;
-  // frame lock found before the rising symbol of the carrier lock is forgotten there
+  // a period trusted before the rising symbol of the carrier lock is forgotten there
   wire car_word_before_s7 = car_word_s7 && !car_rise_s7;
-  wire car_word_new_s7 = car_word_before_s7 || car_establish_s7;
+  wire car_word_new_s7 = car_word_before_s7 || car_hit_s7;
   wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   // stages 8 and 9, lock, slip and status update

@@ -6,7 +6,7 @@ module mcd_car_sync (
     sync_mod_s6,
     sync_thresh_s6,
     sync_full_s6,
-    sync_word_lock_s6,
+    sync_trust_s6,
     sync_seen_s6,
     sync_lock_s6,
     sync_prev_vld_s6,
@@ -20,6 +20,7 @@ module mcd_car_sync (
     sync_turn_s7,
     sync_slip_s7,
     sync_establish_s7,
+    sync_hit_s7,
     sync_prev_vld_new_s7,
     sync_prev_rot_new_s7,
     sync_count_new_s9,
@@ -41,7 +42,7 @@ module mcd_car_sync (
   input wire [MCD_MOD_W-1:0] sync_mod_s6;
   input wire [CAR_SYNC_T_W-1:0] sync_thresh_s6;
   input wire sync_full_s6;
-  input wire sync_word_lock_s6;
+  input wire sync_trust_s6;
   input wire sync_seen_s6;
   input wire sync_lock_s6;
   input wire sync_prev_vld_s6;
@@ -58,6 +59,7 @@ module mcd_car_sync (
   output wire sync_turn_s7;
   output wire sync_slip_s7;
   output wire sync_establish_s7;
+  output wire sync_hit_s7;
   output wire sync_prev_vld_new_s7;
   output wire [CAR_INDEX_W-1:0] sync_prev_rot_new_s7;
 
@@ -101,13 +103,15 @@ module mcd_car_sync (
   wire sync_frame_lock_s6 = sync_frame_s6[CAR_FR_LOCK];
   wire [CAR_FRAME_W-1:0] sync_period_s6 = sync_frame_s6[CAR_FR_PERIOD_LSB+:CAR_FRAME_W];
   wire [CAR_FRAME_W-1:0] sync_dist_s6 = sync_frame_s6[CAR_FR_DIST_LSB+:CAR_FRAME_W];
-  wire sync_expected_s6 = sync_frame_lock_s6 && (sync_dist_s6 == sync_period_s6);
+  wire sync_at_period_s6 = sync_dist_s6 == sync_period_s6;
+  wire sync_expected_s6 = sync_frame_lock_s6 && sync_at_period_s6;
   wire sync_last_s6 = sync_dist_s6 == {CAR_FRAME_W{1'b1}};
 
   // Outcome of a full window for every rotation that entry 0 can take, before
   // the decision is known. The decision selects one in cycle 7, and the rising
   // symbol of the carrier lock, which reads the frame state as clear, only gates
-  // the selected outcome.
+  // the selected outcome. A new frame lock turns the channel only when it
+  // repeats the trusted period.
   wire [ENTRY_W-1:0] sync_half_s6 = half_of(sync_mod_s6);
   wire [ENTRY_W-1:0] sync_mask_s6 = mask_of(sync_mod_s6);
   wire [CNT_W:0] sync_max_up_s6 = {1'b0, sync_max_s6} + 1'b1;
@@ -143,10 +147,9 @@ module mcd_car_sync (
       sync_same = sync_prev_vld_s6 && (sync_prev_rot_s6 == sync_best_rot);
       sync_nonzero = sync_best_rot != {ENTRY_W{1'b0}};
       sync_establish_d_s6[own] = sync_reach_d_s6[own] && !sync_frame_lock_s6 && sync_same;
-      sync_turn_d_s6[own] = sync_reach_d_s6[own] && sync_nonzero &&
-          (sync_frame_lock_s6 ? sync_expected_s6 : sync_same);
-      sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 &&
-          sync_word_lock_s6;
+      sync_turn_d_s6[own] = sync_reach_d_s6[own] && sync_nonzero && (sync_frame_lock_s6 ?
+          sync_expected_s6 : sync_establish_d_s6[own] && sync_trust_s6 && sync_at_period_s6);
+      sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 && sync_trust_s6;
     end
   end
 
@@ -201,6 +204,7 @@ module mcd_car_sync (
   assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7] && !sync_rise_s7;
   assign sync_slip_s7 = sync_slip_d_s7[sync_own_rot_s7];
   assign sync_establish_s7 = sync_establish_d_s7[sync_own_rot_s7] && !sync_rise_s7;
+  assign sync_hit_s7 = sync_find_s7 && sync_expect_s7;
   assign sync_prev_vld_new_s7 = !sync_frame_on_s7 && !sync_establish_s7 &&
       (sync_find_s7 || (sync_prev_on_s7 && !sync_last_s7));
   assign sync_prev_rot_new_s7 = sync_find_s7 ? sync_rot_s7 : sync_prev_rot_s7;

@@ -934,7 +934,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
-    p->word_lock = p->fill = p->seen = p->prev = p->prev_rot = 0;
+    p->trusted = p->fill = p->seen = p->prev = p->prev_rot = 0;
     p->frame = p->period = p->since = p->misses = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
@@ -1164,20 +1164,21 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
 
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !lock_before && lock_new && !restart;
-  int frame = run && p->frame && !rise, prev = run && p->prev && !rise, word_before = p->word_lock && !rise;
+  int frame = run && p->frame && !rise, prev = run && p->prev && !rise, trusted = p->trusted && !rise;
   int dist = p->since;
   int expected = frame && dist == p->period;
   int find = full && best_count >= p->sync_t && (!frame || expected);
+  int hit = find && expected;
   int establish = find && !frame && prev && p->prev_rot == best;
-  int turn = find && best != 0 && (frame || establish);
-  int slip_sync = turn && !p->seen && lock_before && word_before;
+  int turn = find && best != 0 && (frame || (establish && trusted && dist == p->period));
+  int slip_sync = turn && !p->seen && lock_before && trusted;
   int lose = expected && !find && p->misses == CAR_FRAME_MISSES - 1;
   if (turn && fx) p->phase -= (uint32_t)best << (32 - m);
   if (turn && !fx) p->dphase = car_phase_mod(p->dphase - (double)best * ldexp(1.0, 32 - m));
 
   if (restart) {
     p->count = 0;
-    p->run = p->carlock = p->agree = p->miss = p->word_lock = p->fill = p->seen = p->prev = p->frame = 0;
+    p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->prev = p->frame = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
@@ -1191,7 +1192,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->run = run || a == est_end + CAR_START;
     p->carlock = lock_new;
     p->fill = !sync_on || find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
-    p->word_lock = word_before || establish;
+    p->trusted = trusted || hit;
     p->seen = slip_det != 0 || (p->seen && !turn);
     if (establish) {
       p->frame = 1;
@@ -1244,7 +1245,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   it->re = yr;
   it->im = yi;
   flags->carlock = lock_new;
-  flags->lock = lock_new && (!p->sync_en || word_before);
+  flags->lock = lock_new && (!p->sync_en || trusted);
   flags->track = p->track;
   flags->slip = slipped;
   return 1;

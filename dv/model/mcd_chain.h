@@ -162,7 +162,7 @@ typedef struct {
   int short_c, short_s;
 
   /* correlator and frame flywheel */
-  int word_lock;
+  int trusted;
   int fill;
   int seen;
   int prev;

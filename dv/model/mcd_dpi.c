@@ -286,8 +286,8 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
-#define CAR_LOCK_SYMBOLS_SYNC 6048
-#define CAR_ACQ_SYNC 5700
+#define CAR_LOCK_SYMBOLS_SYNC 8864
+#define CAR_ACQ_SYNC 9000
 #define CAR_PIPE_SYMBOLS 64
 #define CAR_PLAN_SAMPLES 2000
 #define SYNC_FRAME 256
@@ -1367,8 +1367,9 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
     }
     int expected = frame && dist == period;
     int find = reach && (!frame || expected);
+    int hit = find && expected;
     int establish = find && !frame && prev && prev_rot == r;
-    int turn = find && r != 0 && (frame || establish);
+    int turn = find && r != 0 && (frame || (establish && word && dist == period));
     if (find) {
       int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
       finds[kind][r]++;
@@ -1380,8 +1381,8 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
       turn_r[turns++] = r;
     }
     if (turn && j > rise && carlock[j - 1] && word && slips < MAX_EVENTS) slip_at[slips++] = j;
-    if (establish && !word) lock_rule = j + 1;
-    word |= establish;
+    if (hit && !word) lock_rule = j + 1;
+    word |= hit;
     fill = find ? 0 : fill < 31 ? fill + 1 : 31;
     if (establish) {
       frame = 1;

@@ -625,10 +625,10 @@ static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tal
   }
 }
 
-/* the bound of LOCK with the word on is the carrier lock bound plus six frames of 256 symbols */
+/* the bound of LOCK with the word on is the carrier lock bound plus 19 frames of 256 symbols */
 static const lock_sweep_t sweeps[] = {
     {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
-    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 6048, 16, MCD_M_KIND_FIXED, 256, 30, 20},
+    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 8864, 16, MCD_M_KIND_FIXED, 256, 30, 20},
     {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_qpsk_6db_ro05", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 5},

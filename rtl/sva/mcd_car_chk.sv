@@ -21,6 +21,8 @@ module mcd_car_chk #(
     car_sync_turn_s7,
     car_sync_slip_s7,
     car_establish_s7,
+    car_hit_s7,
+    car_at_period_s7,
     car_frame_on_s7,
     car_expect_s7,
     car_frame_lose_s7,
@@ -84,6 +86,8 @@ module mcd_car_chk #(
   input wire car_sync_turn_s7;
   input wire car_sync_slip_s7;
   input wire car_establish_s7;
+  input wire car_hit_s7;
+  input wire car_at_period_s7;
   input wire car_frame_on_s7;
   input wire car_expect_s7;
   input wire car_frame_lose_s7;
@@ -377,13 +381,29 @@ module mcd_car_chk #(
   c_sync_frame_lost :
   cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_frame_lose_s7 && car_lock_s7);
 
+  c_sync_tentative_dropped :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_frame_lose_s7 && !car_word_s7);
+
+  c_sync_trusted :
+  cover property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_hit_s7 && !car_word_s7);
+
+  c_sync_period_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_establish_s7 && car_word_s7 && car_at_period_s7);
+
+  c_sync_period_new :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_establish_s7 && car_word_s7 && !car_at_period_s7);
+
   assert property (@(posedge clk) disable iff (!rst_n)
       car_vld_s7 && car_sync_turn_s7 |-> car_find_s7 && car_rot_s7 != 3'd0)
   else $error("mcd_car: correlator turn without a find under a nonzero rotation");
 
   assert property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_sync_turn_s7 |-> car_establish_s7 || car_expect_s7)
-  else $error("mcd_car: correlator turn off the expected window and without a new frame lock");
+      car_vld_s7 && car_sync_turn_s7 |-> car_expect_s7 ||
+      (car_establish_s7 && car_word_s7 && car_at_period_s7))
+  else $error("mcd_car: correlator turn off the expected window and off the trusted period");
 
   assert property (@(posedge clk) disable iff (!rst_n)
       car_vld_s7 && car_frame_on_s7 && car_find_s7 |-> car_expect_s7)
@@ -398,23 +418,23 @@ module mcd_car_chk #(
       !car_seen_s7)
   else $error("mcd_car: correlator slip without a turn under LOCK or after a counted slip");
 
-  // With the word on, LOCK rises only on the symbol after a find that
-  // established the frame lock. The flag of each symbol reaches the output
-  // stage 3 cycles after cycle 7.
-  reg [  2:0] chk_est_pipe;
+  // With the word on, LOCK rises only on the symbol after the first hit of a
+  // frame lock. The flag of each symbol reaches the output stage 3 cycles
+  // after cycle 7.
+  reg [  2:0] chk_hit_pipe;
   reg [  2:0] chk_en_pipe;
-  reg [N-1:0] chk_est_last;
+  reg [N-1:0] chk_hit_last;
   reg [N-1:0] chk_lock_last;
   always @(posedge clk) begin
-    chk_est_pipe <= {chk_est_pipe[1:0], car_establish_s7};
+    chk_hit_pipe <= {chk_hit_pipe[1:0], car_hit_s7};
     chk_en_pipe  <= {chk_en_pipe[1:0], car_sync_en_s7};
   end
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      chk_est_last  <= {N{1'b0}};
+      chk_hit_last  <= {N{1'b0}};
       chk_lock_last <= {N{1'b0}};
     end else if (car_vld) begin
-      chk_est_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]]  <= chk_est_pipe[2];
+      chk_hit_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]]  <= chk_hit_pipe[2];
       chk_lock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] <= car_lock;
     end
   end
@@ -422,8 +442,8 @@ module mcd_car_chk #(
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_warm && car_vld && car_lock && chk_en_pipe[2] &&
       !chk_lock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] |->
-      chk_est_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]])
-  else $error("mcd_car: LOCK rose with the word on without a new frame lock");
+      chk_hit_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]])
+  else $error("mcd_car: LOCK rose with the word on without a hit of the frame lock");
 
   // rising symbol of the carrier lock, formed in cycle 7 from C before the symbol
   // and its hit, against the flags written in cycle 9 from C after it
@@ -467,6 +487,8 @@ bind mcd_car mcd_car_chk #(
     .car_sync_turn_s7(car_sync_turn_s7),
     .car_sync_slip_s7(car_sync_slip_s7),
     .car_establish_s7(car_establish_s7),
+    .car_hit_s7(car_hit_s7),
+    .car_at_period_s7(u_sync.sync_dist_s7 == u_sync.sync_period_s7),
     .car_frame_on_s7(u_sync.sync_frame_on_s7),
     .car_expect_s7(u_sync.sync_expect_s7),
     .car_frame_lose_s7(u_sync.sync_lose_s7),

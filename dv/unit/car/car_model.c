@@ -28,7 +28,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int track, sym, count, run, carlock, agree, miss, word_lock, fill, seen, prev, prev_rot;
+  int track, sym, count, run, carlock, agree, miss, trusted, fill, seen, prev, prev_rot;
   int frame, period, dist, misses;
   uint32_t copy;
   int32_t fine;
@@ -204,7 +204,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->track = c->sym = c->count = c->run = 0;
-    c->carlock = c->agree = c->miss = c->word_lock = c->fill = c->seen = 0;
+    c->carlock = c->agree = c->miss = c->trusted = c->fill = c->seen = 0;
     c->prev = c->prev_rot = 0;
     c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
@@ -413,13 +413,14 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
 
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !c->carlock && carlock_new;
-  int frame = c->frame && !rise, prev = c->prev && !rise, word_before = c->word_lock && !rise;
+  int frame = c->frame && !rise, prev = c->prev && !rise, trusted = c->trusted && !rise;
   int expected = frame && c->dist == c->period;
   int find = full && best >= c->sync_t && (!frame || expected);
+  int hit = find && expected;
   int establish = find && !frame && prev && c->prev_rot == rot;
-  int sync_turn = find && rot != 0 && (frame || establish);
+  int sync_turn = find && rot != 0 && (frame || (establish && trusted && c->dist == c->period));
   uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
-  int sync_slip = sync_turn && !c->seen && c->carlock && word_before;
+  int sync_slip = sync_turn && !c->seen && c->carlock && trusted;
   int lose = expected && !find && c->misses == FRAME_MISSES - 1;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
   int frame_new = establish || (frame && !lose);
@@ -437,7 +438,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   *out_hdr = (hdr & ~7) | (eff & 7);
   *out_i = (int)yi;
   *out_q = (int)yq;
-  *out_lock = carlock_new && (!c->sync_en || word_before);
+  *out_lock = carlock_new && (!c->sync_en || trusted);
   *out_carlock = carlock_new;
   *out_track = track_new;
   *out_slip = loop_slip || sync_slip;
@@ -452,7 +453,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->carlock = carlock_new;
   c->agree = !restart && agree;
   c->miss = restart ? 0 : !check ? c->miss : carlock_new ? 0 : c->miss + 1;
-  c->word_lock = !restart && (word_before || establish);
+  c->trusted = !restart && (trusted || hit);
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
   c->prev = keep && prev_new;
   if (find) c->prev_rot = rot;

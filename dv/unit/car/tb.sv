@@ -536,10 +536,10 @@ module tb;
       wrong_limit = mod == 2 ? 0 : 5;
     end else if (test == "car_lock_qpsk_6db") begin
       // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols,
-      // and with the word on within the stated 6048
-      run_symbols = 6048;
+      // and with the word on within the stated 8864
+      run_symbols = 8864;
       lock_by = 4000;
-      lock_by_word = 6048;
+      lock_by_word = 8864;
       for (int c = 0; c < N; c++) begin
         active[c] = 1'b1;
         freq = 0.1 * ((c % 2) ? -1.0 : 1.0);
@@ -711,50 +711,8 @@ module tb;
       // Words end on long closes, so one ends on the rising symbol of the carrier lock at
       // 3071, after a sector step that a frame lock found before the carrier lock would have
       // turned back there. The rising symbol forgets that frame lock and its find becomes the
-      // previous find, so the word at 3327 sets the frame lock, turns without a slip and sets
-      // the lock at 3328.
-      run_symbols = 6000;
-      expect_absolute = 1'b1;
-      expect_slips = 0;
-      lock_by = 4000;
-      lock_exact = 3328;
-      hold_lock = 1'b1;
-      for (int c = 0; c < N; c++) begin
-        mod = c % 2;
-        word_at_closes(c, mod, 20.0);
-        phase_step_at[c]  = 2900;
-        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
-      end
-      measure_lo[0] = 3400;
-      measure_hi[0] = 6000;
-      limit_deg = 5.0;
-    end else if (test == "car_sync_period") begin
-      // A copy of the word ends at 3171, 100 symbols after the find on the rising symbol at
-      // 3071, so the frame lock is set with a period of 100 and the lock at 3172. The four
-      // windows it expects hold data, the frame lock ends at 3571, and the words at 3583 and,
-      // after a sector step, 3839 are single finds. The word at 4095 sets the frame lock
-      // again and turns the step back with a slip, because the lock was kept.
-      run_symbols = 6000;
-      expect_absolute = 1'b1;
-      lock_by = 4000;
-      lock_exact = 3172;
-      hold_lock = 1'b1;
-      slip_expect = '{4095, 0, 0, 0};
-      slip_expect_count = 1;
-      for (int c = 0; c < N; c++) begin
-        mod = c % 2;
-        word_at_closes(c, mod, 25.0);
-        gen_set_stray(c, 3124, 0);
-        phase_step_at[c]  = 3700;
-        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
-      end
-      measure_lo[0] = 4200;
-      measure_hi[0] = 6000;
-      limit_deg = 5.0;
-    end else if (test == "car_sync_search") begin
-      // A copy of the word under rotation M/2 ends at 3171, after the find on the rising
-      // symbol at 3071. Each find of another rotation only replaces the previous find, so the
-      // words at 3327 and 3583 set the frame lock, without a turn, and the lock at 3584.
+      // previous find. The word at 3327 sets a frame lock without a turn, and the word at
+      // 3583 is its first hit, which turns without a slip and sets the lock at 3584.
       run_symbols = 6000;
       expect_absolute = 1'b1;
       expect_slips = 0;
@@ -763,10 +721,52 @@ module tb;
       hold_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         mod = c % 2;
+        word_at_closes(c, mod, 20.0);
+        phase_step_at[c]  = 2900;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 3600;
+      measure_hi[0] = 6000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_period") begin
+      // A copy of the word ends at 3171, 100 symbols after the find on the rising symbol at
+      // 3071, so a frame lock is set with a period of 100, without a turn or the lock. The
+      // four windows it expects hold data, the frame lock ends at 3571, and the words at 3583
+      // and, after a sector step, 3839 are single finds. The word at 4095 sets the frame lock
+      // again, and its first hit at 4351 turns the step back and sets the lock at 4352
+      // without a slip.
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      lock_by = 4000;
+      lock_exact = 4352;
+      hold_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
+        word_at_closes(c, mod, 25.0);
+        gen_set_stray(c, 3124, 0);
+        phase_step_at[c]  = 3700;
+        phase_step_deg[c] = 360.0 * (1 + c % (mod_order(mod) - 1)) / mod_order(mod);
+      end
+      measure_lo[0] = 4400;
+      measure_hi[0] = 6000;
+      limit_deg = 5.0;
+    end else if (test == "car_sync_search") begin
+      // A copy of the word under rotation M/2 ends at 3171, after the find on the rising
+      // symbol at 3071. Each find of another rotation only replaces the previous find, so the
+      // words at 3327 and 3583 set the frame lock and its hit at 3839 sets the lock at 3840.
+      run_symbols = 6000;
+      expect_absolute = 1'b1;
+      expect_slips = 0;
+      lock_by = 4000;
+      lock_exact = 3840;
+      hold_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = c % 2;
         word_at_closes(c, mod, 25.0);
         gen_set_stray(c, 3124, mod_order(mod) / 2);
       end
-      measure_lo[0] = 3600;
+      measure_lo[0] = 3900;
       measure_hi[0] = 6000;
       limit_deg = 5.0;
     end else if (test == "car_sync_misses") begin
