@@ -227,22 +227,23 @@ shift", "Lock detector" and "Slip detector").
 
 LOCK (TUSER[4] and STATUS.LOCK) is the carrier lock when MODE.SYNC_EN is clear.
 With MODE.SYNC_EN set, LOCK means carrier lock and a frame of the sync word
-found since the carrier lock was set. The correlator finds the frame when two
-finds of the word under the same rotation follow each other, takes their
-distance as the frame period (up to 65,535 symbols) and from then on compares
-only the window that ends one period after the last expected word (frame
-lock). LOCK rises on the symbol after the find that first sets the frame lock
-on or after the symbol that set the carrier lock, and it holds for as long as
-the carrier lock holds. Four missed words in a row end the frame lock, and the
+confirmed since the carrier lock was set. Two finds of the word under the same
+rotation give a tentative frame period, their distance (up to 65,535
+symbols), and from then on the correlator compares only the window that ends
+one period after the last expected word (frame lock). A find in that window
+confirms the period. LOCK rises on the symbol after the first such find on or
+after the symbol that set the carrier lock, and it holds for as long as the
+carrier lock holds. Four missed words in a row end the frame lock, and the
 correlator searches again, with LOCK kept. STATUS.CARLOCK is the carrier lock
 alone. Both STATUS bits are taken from the channel's latest symbol that left
 mcd_demap, in the same cycle. A missing word never fails a lock check and
 never restarts acquisition, because the lock checks, the restarts and the
 loss-of-lock rules all use the carrier lock. With the word enabled the lock
-time is the carrier lock time plus the frames up to the second word found
-after it. At QPSK Es/N0 6 dB, T = 30 and a frame of 256 symbols, LOCK is set
-by symbol 6,048 of an acquisition (mcd_car unit specification, sections
-"Frame flywheel" and "LOCK with the word").
+time is the carrier lock time plus the frames up to the third word found
+after it, or more when a word is missed between them. At QPSK Es/N0 6 dB,
+T = 30 and a frame of 256 symbols, LOCK is set by symbol 8,864 of an
+acquisition (mcd_car unit specification, sections "Frame flywheel" and "LOCK
+with the word").
 
 In AWGN with the reset LOOP value, the carrier lock is set and held down to
 Es/N0 of -1.5 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
@@ -258,9 +259,11 @@ which is the same event that increments ERRS[15:0] and sets EVENT.SLIP. The
 detector counts a turn once it has passed three quarters of a sector, at the
 end of the 64-symbol window in which it did. The correlator turns the channel
 back by the rotation of a find that falls on the expected word in frame lock,
-or of the find that sets the frame lock. Such a turn counts a slip when LOCK
-was set before it, unless the detector has already counted that turn. No other
-find turns the channel. Isolated slips keep the lock. A hitless step of 1% of
+or of a find that restores the frame lock exactly one confirmed period after
+the previous find. Such a turn counts a slip when LOCK was set before it,
+unless the detector has already counted that turn. No other find turns the
+channel, so a frame lock set on a new period turns nothing until its first
+expected word is found. Isolated slips keep the lock. A hitless step of 1% of
 Rs counts no slip.
 
 Registers

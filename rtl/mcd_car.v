@@ -471,7 +471,7 @@ module mcd_car #(
       .sync_mod_s6(car_mod_s6),
       .sync_thresh_s6(car_sync_set_s6[CAR_SYNC_T_LSB+:CAR_SYNC_T_W]),
       .sync_full_s6(car_run_s6 && car_sync_en_s6 && (car_fill_s6 == 5'd31)),
-      .sync_trust_s6(car_st_s6[CAR_ST_WORD]),
+      .sync_word_lock_s6(car_st_s6[CAR_ST_WORD]),
       .sync_seen_s6(car_st_s6[CAR_ST_SEEN]),
       .sync_lock_s6(car_st_s6[CAR_ST_LOCK]),
       .sync_prev_vld_s6(car_st_s6[CAR_ST_PREV_VALID]),

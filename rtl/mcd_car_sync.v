@@ -6,7 +6,7 @@ module mcd_car_sync (
     sync_mod_s6,
     sync_thresh_s6,
     sync_full_s6,
-    sync_trust_s6,
+    sync_word_lock_s6,
     sync_seen_s6,
     sync_lock_s6,
     sync_prev_vld_s6,
@@ -42,7 +42,7 @@ module mcd_car_sync (
   input wire [MCD_MOD_W-1:0] sync_mod_s6;
   input wire [CAR_SYNC_T_W-1:0] sync_thresh_s6;
   input wire sync_full_s6;
-  input wire sync_trust_s6;
+  input wire sync_word_lock_s6;
   input wire sync_seen_s6;
   input wire sync_lock_s6;
   input wire sync_prev_vld_s6;
@@ -103,8 +103,7 @@ module mcd_car_sync (
   wire sync_frame_lock_s6 = sync_frame_s6[CAR_FR_LOCK];
   wire [CAR_FRAME_W-1:0] sync_period_s6 = sync_frame_s6[CAR_FR_PERIOD_LSB+:CAR_FRAME_W];
   wire [CAR_FRAME_W-1:0] sync_dist_s6 = sync_frame_s6[CAR_FR_DIST_LSB+:CAR_FRAME_W];
-  wire sync_at_period_s6 = sync_dist_s6 == sync_period_s6;
-  wire sync_expected_s6 = sync_frame_lock_s6 && sync_at_period_s6;
+  wire sync_expected_s6 = sync_frame_lock_s6 && (sync_dist_s6 == sync_period_s6);
   wire sync_last_s6 = sync_dist_s6 == {CAR_FRAME_W{1'b1}};
 
   // Outcome of a full window for every rotation that entry 0 can take, before
@@ -148,8 +147,10 @@ module mcd_car_sync (
       sync_nonzero = sync_best_rot != {ENTRY_W{1'b0}};
       sync_establish_d_s6[own] = sync_reach_d_s6[own] && !sync_frame_lock_s6 && sync_same;
       sync_turn_d_s6[own] = sync_reach_d_s6[own] && sync_nonzero && (sync_frame_lock_s6 ?
-          sync_expected_s6 : sync_establish_d_s6[own] && sync_trust_s6 && sync_at_period_s6);
-      sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 && sync_trust_s6;
+          sync_expected_s6 : sync_establish_d_s6[own] && sync_word_lock_s6 &&
+          (sync_dist_s6 == sync_period_s6));
+      sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 &&
+          sync_word_lock_s6;
     end
   end
 

@@ -15,7 +15,8 @@ the derotated symbols decides the carrier lock, a slip detector follows the
 turn of the constellation itself, and a 32-symbol sync-word correlator
 resolves the M-fold phase ambiguity. The channel reports the carrier lock
 alone and the lock, which with the sync word enabled also requires that the
-correlator has found the frame of the word since the carrier lock was set.
+correlator has found the word where its frame predicts it since the carrier
+lock was set.
 
 The unit contains two pipelines with fixed latencies. The symbol pipeline runs
 on on-time items and holds the loop, the acquisition sequence, the lock
@@ -950,8 +951,9 @@ full and two finds lie at least 32 symbols apart.
 Frame flywheel
 ~~~~~~~~~~~~~~
 
-The correlator learns the frame period from the word itself. Each channel
-keeps the state below in its status context.
+The correlator learns the frame period from the word itself and trusts a
+period only after the word has been found at its expected place once more.
+Each channel keeps the state below in its status context.
 
 .. list-table::
    :header-rows: 1
@@ -978,35 +980,41 @@ keeps the state below in its status context.
      - valid flag and rotation of the last find without frame lock
    * - word
      - 1
-     - frame lock set since the rising symbol of the carrier lock
+     - a hit since the rising symbol of the carrier lock (P is trusted)
 
 The reference symbol is the previous find without frame lock and the last
 expected window in frame lock. Without frame lock the channel is in search.
 On every symbol with run = 1 and the sync enable set, these rules apply:
 
 1. In search every full window is compared. A find under r* whose previous
-   find is valid with the rotation r* sets the frame lock with P = d, turns
-   the channel by r*, clears the previous find and the miss count and sets
-   d to 1. Any other find turns nothing and becomes the previous find (valid,
-   rotation r*, d = 1). A symbol without a find that reads d = 65,535 clears
-   the previous find, so d runs up to 65,535.
+   find is valid with the rotation r* sets the frame lock with P = d, clears
+   the previous find and the miss count and sets d to 1. It turns the
+   channel by r* only when the word flag is set and d equals the P held
+   before the symbol. Any other find turns nothing and becomes the previous
+   find (valid, rotation r*, d = 1). A symbol without a find that reads
+   d = 65,535 clears the previous find, so d runs up to 65,535.
 2. In frame lock only the window with d = P is compared (the expected
-   window), and d is set to 1 on it. A find there turns the channel by r*
-   and clears the miss count. With r* = 0 the find is a hit and turns
-   nothing. An expected window without a find is a miss and increments the
-   miss count, and the fourth miss in a row (CAR_FRAME_MISSES) clears the
-   frame lock and the previous find, so the channel returns to search. No
-   other window is compared.
+   window), and d is set to 1 on it. A find there is a hit. It turns the
+   channel by r*, clears the miss count and sets the word flag. An
+   expected window without a find is a miss and increments the miss count,
+   and the fourth miss in a row (CAR_FRAME_MISSES) clears the frame lock and
+   the previous find, so the channel returns to search. P and the word flag
+   are kept. No other window is compared.
 3. A turn by a nonzero rotation counts a slip when LOCK was set before the
    symbol and the seen flag of the slip detector is clear.
-4. The word flag is set by the find that sets the frame lock.
+
+A frame lock set in search without the word flag is tentative. It turns
+nothing when it is set, and its first hit sets LOCK. With the word flag set,
+a search that pairs two finds exactly P apart restores the frame lock and
+turns the channel at once, while a pair at any other distance gives a frame
+lock that turns nothing until its first hit, which then trusts the new P.
 
 The frame lock, the previous find and the word flag are cleared on a
 restart, while run is 0 and by a flush, and the rising symbol of the carrier
 lock reads them as clear. A find on the rising symbol therefore becomes the
-previous find, and a frame lock found before the carrier lock, while the loop
-still turned the constellation, is forgotten. A hitless token leaves the
-state unchanged. Because two finds lie at least 32 symbols apart, P is at
+previous find, and a frame lock or word flag found before the carrier lock,
+while the loop still turned the constellation, is forgotten. A hitless token leaves
+the state unchanged. Because two finds lie at least 32 symbols apart, P is at
 least 32 and the expected window is always full.
 
 A turn by r adds
@@ -1019,15 +1027,17 @@ on, its LLRs and the decisions behind the equalizer error are turned by
 come only with finds, and the fill count of 0 after a find keeps a window
 with decisions from before the turn from being compared.
 
-Once the frame lock sits on the word, no window of random data and no early
-window is compared, so a false or early find cannot turn the channel. A frame
-lock with a wrong period compares windows of data and ends after four misses
-(see `False finds on random data`_). A real turn of the constellation that the
-slip detector misses is corrected at the next expected window and counted as
-one slip. Up to three missed words in a row leave the flywheel in place. In
-search, a single find under a wrong rotation turns nothing. If words are
-missed in search, the period becomes a multiple of the frame. The flywheel
-then stays on the word and compares every k-th word only.
+A channel is turned only by a find at the place that a trusted or tentative
+period predicts, so a single false or early find never turns it. Once the
+frame lock sits on the word, no window of random data and no early window is
+compared at all. A tentative frame lock with a wrong period compares windows
+of data and ends after four misses (see `False finds on random data`_). A
+real turn of the constellation that the slip detector misses is corrected at
+the next expected window and counted as one slip. Up to three missed words
+in a row leave the flywheel in place, and after four the second word found
+restores it. If words are missed in search, the period becomes a multiple of
+the frame. The flywheel then stays on the word and compares every k-th word
+only.
 
 Admission refuses a word and T whose overlap with itself at some shift
 reaches T (refusal reason 5 in the Interface specification, section Channel
@@ -1037,27 +1047,31 @@ rotation in most frames.
 LOCK with the word
 ~~~~~~~~~~~~~~~~~~
 
-With the sync word enabled LOCK rises on the symbol after the find that
-first sets the frame lock on or after the rising symbol of the carrier lock,
-and holds for as long as the carrier lock holds. A frame lock lost by misses
-leaves LOCK set. Setting the frame lock takes two finds after the rising
-symbol, so the lock time is the carrier lock time plus the frames up to the
-second word found. With words found independently with probability P per
-frame (see `Find probability per frame`_) and no false finds, LOCK comes
-more than n frames after the rising symbol with probability
+With the sync word enabled LOCK rises on the symbol after the first hit on
+or after the rising symbol of the carrier lock, and holds for as long as the
+carrier lock holds. A frame lock lost by misses leaves LOCK set. The first
+hit needs three finds after the rising symbol (two that set the frame lock
+and one in its expected window), so the lock time is the carrier lock time
+plus the frames up to the third word found, longer when a missed word
+between the first two finds makes P a multiple of the frame or a tentative
+frame lock on such a period misses. With words found independently with
+probability P per frame (see `Find probability per frame`_) and no false
+finds, the probability that LOCK comes more than n frames after the rising
+symbol follows from a Markov chain over the search, the previous find and
+the tentative frame lock, which ``sync_rates tail Ps T`` evaluates exactly
+(``dv/unit/car/sync_rates.c``, built with ``cc -O2``).
 
-   (1 - P)^n + n P (1 - P)^(n - 1)
-
-At QPSK 6 dB, T = 30 and L = 256, P is 0.823, and LOCK comes more than eight
-frames after the rising symbol with probability 3.7e-5, which gives the bound
-of LOCK by symbol 6,048 (4,000 plus eight frames of 256 symbols). At a symbol
-error rate of 5.3% (the theoretical rate at 5.7 dB) eight frames are exceeded
-with probability 2.9e-4, and at 6.0% with 1.3e-3. The sweep
+At QPSK 6 dB, T = 30 and L = 256, P is 0.823, and LOCK comes more than 19
+frames after the rising symbol with probability 8.3e-5, which gives the
+bound of LOCK by symbol 8,864 (4,000 plus 19 frames of 256 symbols). More
+than eight frames have a probability of 0.017. At a symbol error rate of
+5.3% (the theoretical rate at 5.7 dB) 19 frames are exceeded with
+probability 5.4e-4, and at 6.0% with 2.3e-3. The sweep
 lock_sweep_qpsk_6db_sync and the unit test car_lock_qpsk_6db measure the
 bound. In the sweep (make test TEST=lock_sweep_qpsk_6db_sync, fixed-point
-model) all 160 acquisitions set LOCK by symbol 4,300, at most 1,229 symbols
-after the carrier lock. The table gives the frames n at which the probability falls below
-10^-4.
+model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
+after the carrier lock. The table gives the frames n at which the
+probability falls below 10^-4.
 
 .. list-table::
    :header-rows: 1
@@ -1073,40 +1087,40 @@ after the carrier lock. The table gives the frames n at which the probability fa
      - T = 32
    * - BPSK
      - -1.0 dB
-     - 5
-     - 6
      - 9
-     - 15
-     - 29
-     - 78
-     - 387
+     - 13
+     - 25
+     - 51
+     - 145
+     - 772
+     - over 1,000
    * - QPSK
      - 5.0 dB
-     - 4
-     - 4
-     - 6
-     - 9
-     - 15
-     - 33
-     - 132
+     - 7
+     - 8
+     - 13
+     - 21
+     - 51
+     - 180
+     - over 1,000
    * - QPSK
      - 6.0 dB
-     - 3
-     - 3
-     - 4
      - 5
-     - 8
-     - 15
-     - 47
+     - 5
+     - 7
+     - 10
+     - 19
+     - 52
+     - 318
    * - 8PSK
      - 11.0 dB
-     - 3
-     - 4
-     - 4
-     - 6
-     - 10
-     - 20
-     - 66
+     - 5
+     - 7
+     - 8
+     - 13
+     - 26
+     - 77
+     - 575
 
 In frame lock four misses in a row end the frame lock, and the search sets it
 again two words later. With the word found in a frame with probability P,
@@ -1130,172 +1144,197 @@ locked channel only if decision errors make the 32 word symbols match a
 nonzero rotation in T places, which needs at least T errors of one kind in
 one word. No single false turn therefore comes from random data.
 
-In search a false find under the word's own rotation next to a found word
-sets a frame lock with a wrong period (a wrong period). It turns nothing,
-and LOCK rises with the right rotation, but the expected windows hold data,
-so four misses end the frame lock after 4 P symbols and the search sets it
-again two words later. LOCK is kept throughout. Each of those expected
-windows turns the channel with probability (M - 1) p_T, and with p_T it is a
-hit that keeps the wrong period for four more windows. Two finds under the
-same nonzero rotation in a row, false or early, set a frame lock under that
-rotation, turn the channel and set LOCK on the turned decisions (a false
-turn). The frame lock then ends after four misses, and the search turns the
-channel back two words later and counts a slip.
+In search a false find next to a found word, or two false finds of one
+rotation, set a tentative frame lock with a wrong period. It turns nothing
+and leaves LOCK as it was. Its expected windows hold data, so it ends after
+four misses, 4 P symbols later, and the search starts again. One of those
+windows is a find with probability M p_T (a false hit). A false hit trusts
+the wrong period and turns the channel by r*, which leaves it turned unless
+r* is the rotation the channel needed. Before LOCK it sets LOCK on the turned
+decisions (a false LOCK), and with LOCK set it turns a locked channel and
+counts a slip (a false turn). A false find under the word's own rotation
+that pairs with a found word gives a tentative frame lock with the right
+rotation, and a false hit with that rotation sets LOCK with a wrong period
+but the right decisions. That frame lock ends after four misses, and the
+next three words found restore the frame lock on the word with a hit that
+turns nothing.
 
-With every word found, a search ends at the second word after it starts, so
-it compares at most 2L windows. A wrong period needs at least one find under
-the word's rotation off the word end, and a false turn at least two finds
-under nonzero rotations, which gives the bounds
+With LOCK set, a search starts only after a frame lock is lost by misses.
+Two finds under one nonzero rotation exactly P apart then turn the channel
+at once, and a pair at any other distance needs a false hit as well. With
+every word found, the first search sets a frame lock at the second word
+after it starts, so a wrong tentative frame lock needs at least one find off
+the word end among about 2L windows. This gives the first-order bounds
 
-   wrong period per search  <= 2 L p_T + 2 e_0
-   false turn per search    <= (2 L (M - 1) p_T + 2 e_x)^2 / 2
+   wrong tentative frame lock per search  <=  w = 2 L M p_T + 2 (e_0 + e_x)
+   false LOCK per first search            <=  4 w ((M - 1) p_T + e_x)
+   false turn per later search            <=  (2 L (M - 1) p_T + 2 e_x) (p_T + e_x)
+                                               + 4 w ((M - 1) p_T + e_x)
 
 where e_0 and e_x are the early-find probabilities per frame under the true
-rotation and under the other rotations (see `Early finds`_, reset word). A
-search starts at every rising symbol of the carrier lock and after every
-frame lock lost by misses.
+rotation and under the other rotations (see `Early finds`_, reset word).
+They hold while w is small against 1.
 
-.. list-table:: Closed-form figures, reset word, every word found
+.. list-table:: Closed-form bounds, reset word, every word found
    :header-rows: 1
 
    * - T
      - BPSK, per symbol, any rotation
-     - BPSK, wrong period per search, L = 4,096
-     - BPSK, false turn per search, L = 256
-     - BPSK, false turn per search, L = 4,096
-     - QPSK, false turn per search, L = 4,096
-     - 8PSK, false turn per search, L = 4,096
+     - BPSK, w, L = 4,096
+     - BPSK, false LOCK, L = 256
+     - BPSK, false LOCK, L = 4,096
+     - BPSK, false turn per later search, L = 4,096
+     - QPSK, false turn per later search, L = 4,096
+     - 8PSK, false turn per later search, L = 4,096
    * - 26
      - 5.4e-4
      - 1
-     - 0.010
-     - 1
-     - 4.6e-13
-     - 4.7e-27
+     - 2.7e-3
+     - 9.5e-3
+     - 0.015
+     - 1.7e-14
+     - 8.6e-27
    * - 27
      - 1.1e-4
-     - 0.46
-     - 4.4e-4
-     - 0.11
-     - 2.4e-15
-     - 3.6e-30
+     - 0.93
+     - 1.1e-4
+     - 1.7e-3
+     - 1.9e-3
+     - 6.7e-17
+     - 2.3e-30
    * - 28
      - 1.9e-5
-     - 0.079
-     - 1.3e-5
-     - 3.1e-3
-     - 8.3e-18
-     - 2.1e-33
+     - 0.16
+     - 2.9e-6
+     - 4.4e-5
+     - 5.0e-5
+     - 1.8e-19
+     - 3.5e-34
    * - 29
      - 2.6e-6
-     - 0.010
-     - 2.2e-7
-     - 5.5e-5
-     - 1.7e-20
-     - 8.0e-37
+     - 0.021
+     - 4.4e-8
+     - 6.9e-7
+     - 7.7e-7
+     - 3.1e-22
+     - 1.0e-37
    * - 30 (reset)
      - 2.5e-7
-     - 1.0e-3
-     - 2.1e-9
-     - 5.1e-7
-     - 1.9e-23
-     - 1.6e-40
+     - 2.0e-3
+     - 3.4e-10
+     - 5.4e-9
+     - 6.0e-9
+     - 2.7e-25
+     - 1.3e-41
    * - 31
      - 1.5e-8
-     - 6.3e-5
-     - 7.9e-12
-     - 2.0e-9
-     - 8.4e-27
-     - 1.3e-44
+     - 1.3e-4
+     - 1.0e-12
+     - 1.6e-11
+     - 1.9e-11
+     - 7.9e-29
+     - 5.1e-46
    * - 32
      - 4.7e-10
-     - 1.9e-6
-     - 7.2e-15
-     - 1.8e-12
-     - 8.9e-31
-     - 2.6e-49
+     - 3.8e-6
+     - 6.7e-16
+     - 1.1e-14
+     - 1.2e-14
+     - 3.1e-33
+     - 7.0e-52
 
-A bound of 1 carries no information. The QPSK and 8PSK windows reach T on
-random data with probability below 1.5e-10 per symbol from T = 26, and their
-wrong periods per search stay below 4e-7. Once the frame lock sits on the
-word, a channel with every word found does not search again, and random data
-cannot turn it. A search starts at the rising symbol of the carrier lock,
-four misses after a frame lock with a wrong period and after four missed
-words. Only the first of these comes before LOCK, so a false turn in the
-others turns a locked channel and counts a slip, which the last column of the
-simulation below measures.
+A w of 1 carries no information, and the bounds in its row are first-order
+estimates only. The QPSK and 8PSK windows reach T on random data with
+probability below 1.5e-10 per symbol from T = 26, and their false LOCK per
+search stays below 1e-13. Once the frame lock sits on the word, a channel
+with every word found does not search again, and random data cannot turn
+it.
 
-The counting rule was simulated for BPSK on decisions free of errors, with the
+The rules were simulated for BPSK on decisions free of errors, with the
 search starting at a random place in the frame and 12 frames (L = 256,
 20,000 runs) or 6 frames (L = 4,096, 2,000 runs) per run. The program
-``dv/unit/car/sync_rates.c`` ran it (built with ``cc -O2``, run as
+``dv/unit/car/sync_rates.c`` ran them (built with ``cc -O2``, run as
 ``sync_rates 0 T L 0 runs frames``). The last column counts the symbols
-from LOCK to the end of the run that were delivered turned, by the first
-search or by the searches that follow a wrong period.
+from LOCK to the end of the run that were delivered turned, by a false LOCK
+or by a false turn in a later search.
 
 .. list-table:: Simulated, BPSK, reset word, every word found
    :header-rows: 1
 
    * - T
      - L
-     - Wrong period, first search
-     - False turn, first search
-     - LOCK within two frames of the rising symbol
+     - LOCK with a wrong period
+     - False LOCK
+     - No LOCK in the run
+     - LOCK within three frames of the rising symbol
      - Symbols delivered turned after LOCK
    * - 26
      - 256
-     - 0.087
      - 1.4e-3
-     - 0.951
-     - 4.9e-4
+     - 1.5e-4
+     - 4.5e-4
+     - 0.868
+     - 9.0e-5
    * - 27
      - 256
-     - 0.018
-     - 5e-5
-     - 0.989
-     - 2.5e-5
+     - 2e-4
+     - none in 20,000
+     - none
+     - 0.972
+     - none
    * - 28
      - 256
-     - 2.9e-3
      - none in 20,000
-     - 0.998
+     - none in 20,000
+     - none
+     - 0.995
      - none
    * - 29
      - 256
-     - 4.5e-4
      - none in 20,000
-     - 0.9998
+     - none in 20,000
+     - none
+     - 0.9993
      - none
    * - 26
      - 4,096
-     - 0.91
-     - 0.22
-     - 0.957
-     - 0.20
+     - 5e-3
+     - 4e-3
+     - 0.81
+     - 0.084
+     - 0.012
    * - 27
      - 4,096
-     - 0.34
-     - 0.037
-     - 0.890
-     - 0.027
+     - 1.5e-3
+     - none in 2,000
+     - 0.16
+     - 0.58
+     - none
    * - 28
      - 4,096
-     - 0.056
-     - 1.0e-3
-     - 0.961
-     - 6.1e-4
+     - none in 2,000
+     - none in 2,000
+     - 0.021
+     - 0.907
+     - none
    * - 29
      - 4,096
-     - 9.0e-3
      - none in 2,000
-     - 0.996
+     - none in 2,000
+     - 3e-3
+     - 0.987
      - none
 
+At T = 26 and 27 with L = 4,096 random data reaches T about twice and half a
+time per frame, so tentative frame locks with wrong periods keep the search
+busy and LOCK is often not set within six frames. Such a T suits short frames
+only (see `Choosing T`_).
+
 When words are missed, searches come more often and last longer. A search
-then lasts about 2/P frames, which raises the false-turn figure per search by
-about 1/P^2. At BPSK -1 dB (P = 0.341 at T = 30) with L = 4,096 at 40 Msym/s
-the frame lock ends about 770 times a second, and this first-order estimate,
-which was not simulated, gives about one false turn every 5 minutes.
+then lasts about 2/P frames, which raises w by about 1/P. At BPSK -1 dB
+(P = 0.341 at T = 30) with L = 4,096 at 40 Msym/s the frame lock ends about
+770 times a second, and the bounds above then give about one false turn
+every five days (a first-order estimate, not simulated).
 
 Early finds
 ~~~~~~~~~~~
@@ -1379,18 +1418,25 @@ with decisions free of errors.
 The word 0x0F0F0F0F (n_4 = 28) is accepted from T = 29. At T = 32 it is
 found under the rotation by pi 4 symbols early with probability q = 1/16 for
 BPSK, 1/256 for QPSK and 1/4096 for 8PSK per frame, and the early find hides
-the word of that frame. In frame lock these windows are not compared. A
-search ends on two true finds or on two early finds in a row, and it ends on
-the early finds with probability
+the word of that frame. In frame lock on the word these windows are not
+compared. A search sets a tentative frame lock on two true finds or on two
+early finds in a row, and on the early finds with probability
 
-   q^2 (2 - q) / (1 - q + q^2)
+   a = q^2 (2 - q) / (1 - q + q^2)
 
-which is 8.0e-3 for BPSK, 3.0e-5 for QPSK and 1.2e-7 for 8PSK. The simulated
-BPSK figure is 7.9e-3 (``sync_rates 0 32 256 0 20000 12 0F0F0F0F``). Such a
-search turns the channel by pi and runs the flywheel 4 symbols early, where
-the window after the turn matches in 28 entries plus its 4 random ones. It
-hits in 1/16 of the frames, ends after 4.7 frames on average, and the next
-search turns the channel back with one slip, so the acquisition delivers
+which is 8.0e-3 for BPSK, 3.0e-5 for QPSK and 1.2e-7 for 8PSK. The tentative
+frame lock on the early finds expects the early window, which is a find
+again with probability q. Its first hit, within four frames with probability
+h = 1 - (1 - q)^4, turns the channel by pi and sets LOCK on the turned
+decisions, and otherwise the search starts again. The acquisition therefore
+ends in a false LOCK with probability a h / (1 - a (1 - h)), which is
+1.8e-3 for BPSK (0.228 of the tentative frame locks on early finds hit),
+4.7e-7 for QPSK and 1.2e-10 for 8PSK. The simulated BPSK figure is
+SIMFIG (``sync_rates 0 32 256 0 200000 12 0F0F0F0F 7``). After the turn the
+flywheel runs 4 symbols early, where the window matches in 28 entries plus
+its 4 random ones. It hits in 1/16 of the frames and ends after about five
+frames, and the next search turns the channel back with one slip at the
+second word, exactly P after the first, so such an acquisition delivers
 about seven frames turned by pi with LOCK set.
 
 Find probability per frame
@@ -1460,14 +1506,16 @@ Choosing T
 
 T must exceed the overlap of the word. Above that, a lower T finds the word
 in more frames, which shortens the lock time and makes frame lock losses
-rarer, and a higher T makes wrong periods and false turns in search rarer.
-For QPSK and 8PSK, T from 26 to 28 keeps both below 4e-7 per search with
-frames of up to 4,096 symbols, so the lowest T that the overlap allows gives
-the shortest lock time. For BPSK the false turns per search stay below 10^-4
-from T = 28 with frames of 256 symbols and from T = 29 with frames of 4,096.
-The reset value of 30 suits every modulation at Es/N0 where the word is
-found in most frames. Near the BPSK lock floor a lower T, at the cost of
-more false finds per search, keeps the frame lock from being lost so often.
+rarer, and a higher T makes wrong tentative frame locks, false LOCK and false
+turns rarer. For QPSK and 8PSK, T from 26 to 28 keeps false LOCK and false
+turns below 1e-13 per search with frames of up to 4,096 symbols, so the
+lowest T that the overlap allows gives the shortest lock time. For BPSK both
+stay below 10^-4 from T = 28 with frames of 256 symbols and of 4,096, but
+with frames of 4,096 only from T = 29 do wrong tentative frame locks stop
+delaying LOCK (see the simulated table above). The reset value of 30 suits
+every modulation at Es/N0 where the word is found in most frames. Near the
+BPSK lock floor a lower T, at the cost of more false finds per search, sets
+LOCK sooner and keeps the frame lock from being lost so often.
 
 Slip detector
 -------------
@@ -1898,7 +1946,7 @@ the derotated symbols with the sent points.
        256 symbols) on the other half
      - car_carlock on every channel within 4000 symbols (the lock-time target
        of the requirements, measured at the unit), car_lock within 4000
-       symbols with the word off and 6048 with it on
+       symbols with the word off and 8864 with it on
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
@@ -1964,31 +2012,33 @@ the derotated symbols with the sent points.
        closes, T = 30, the carrier phase stepped by 1 to M - 1 sectors at
        symbol 2900, after the last find before the carrier lock
      - bit-exact, car_carlock within 4000 symbols, car_lock first at symbol
-       3328 (the find on the rising symbol at 3071 is a previous find, the
-       word at 3327 sets the frame lock and turns) and held, no slip, the
-       sent points themselves over symbols 3400 to 5999
+       3584 (the find on the rising symbol at 3071 is a previous find, the
+       word at 3327 sets a tentative frame lock, and its hit at 3583 turns)
+       and held, no slip, the sent points themselves over symbols 3600 to
+       5999
    * - car_sync_period
      - BPSK and QPSK at 25 dB, the words of car_sync_rise, a copy of the word
        ending at 3171, the carrier phase stepped by 1 to M - 1 sectors at
        symbol 3700
-     - bit-exact, car_lock first at 3172 (period 100 from the finds at 3071
-       and 3171) and held after the frame lock ends at 3571, exactly one
-       slip, at 4095 (the words at 3583 and 3839 are previous finds), the
-       sent points themselves over symbols 4200 to 5999
+     - bit-exact, no car_lock from the tentative frame lock of period 100
+       (finds at 3071 and 3171), which ends at 3571 without a turn, and
+       none from the words at 3583 and 3839 (previous finds), car_lock first
+       at 4352 after the frame lock set at 4095 hits at 4351 and turns,
+       held, no slip, the sent points themselves over symbols 4400 to 5999
    * - car_sync_search
      - BPSK and QPSK at 25 dB, the words of car_sync_rise, a copy of the word
        under rotation M/2 ending at 3171
-     - bit-exact, no turn and no slip, car_lock first at 3584 (3171 and 3327
-       only replace the previous find, 3583 sets the frame lock) and held,
-       the sent points themselves over symbols 3600 to 5999
+     - bit-exact, no slip, car_lock first at 3840 (3171 and 3327 only
+       replace the previous find, 3583 sets the frame lock and 3839 hits)
+       and held, the sent points themselves over symbols 3900 to 5999
    * - car_sync_misses
      - BPSK and QPSK at 25 dB, the words of car_sync_rise, no word in the
        frames ending at 4095 to 4607 and at 5375 to 6143, a hitless token at
        4800, the carrier phase stepped by one sector at 4700 and at 6250
      - bit-exact, car_lock held, exactly two slips, at 4863 (the flywheel
        survives three missed words and the token) and at 6655 (four missed
-       words end the frame lock, and the second word after the step sets it
-       again), the sent points themselves over symbols 6700 to 7999
+       words end the frame lock, and the second word after the step, exactly
+       P after the first, sets it again and turns), the sent points themselves over symbols 6700 to 7999
    * - car_sync_t32
      - every modulation at 25 dB, the reset word at T = 32 every 256
        symbols, the 31 data symbols before each word equal to its first 31
@@ -2007,12 +2057,13 @@ the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
 symbol add up to 31, that the largest count written with them is their
 largest and its rotation the lowest that holds it, that a turn comes only with
-a find under a nonzero rotation that sets the frame lock or falls on the
-expected window, that no window off the expected one is found in frame lock,
-that the frame lock is never set in frame lock or on the rising symbol, that
-a counted slip of the correlator comes with a turn under LOCK and seen clear,
-that with the word on car_lock rises only on the symbol after a find that set
-the frame lock, and that car_lock is never set without car_carlock. For the rising symbol it asserts
+a find under a nonzero rotation that falls on the expected window or sets the
+frame lock exactly the trusted P after the previous find with the word flag
+set, that no window off the expected one is found in frame lock, that the
+frame lock is never set in frame lock or on the rising symbol, that a counted
+slip of the correlator comes with a turn under LOCK and seen clear, that with
+the word on car_lock rises only on the symbol after a hit, and that car_lock
+is never set without car_carlock. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a
 rising symbol formed in cycle 7 comes with run set and the carrier lock clear
 before it and writes the coherent, tracking, agree and carrier lock flags in
