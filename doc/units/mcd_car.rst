@@ -1432,7 +1432,7 @@ decisions, and otherwise the search starts again. The acquisition therefore
 ends in a false LOCK with probability a h / (1 - a (1 - h)), which is
 1.8e-3 for BPSK (0.228 of the tentative frame locks on early finds hit),
 4.7e-7 for QPSK and 1.2e-10 for 8PSK. The simulated BPSK figure is
-SIMFIG (``sync_rates 0 32 256 0 200000 12 0F0F0F0F 7``). After the turn the
+1.6e-3 (``sync_rates 0 32 256 0 200000 12 0F0F0F0F 7``). After the turn the
 flywheel runs 4 symbols early, where the window matches in 28 entries plus
 its 4 random ones. It hits in 1/16 of the frames and ends after about five
 frames, and the next search turns the channel back with one slip at the
@@ -1847,9 +1847,10 @@ reset by rst_n.
 Size
 ----
 
-make synth BUILD=small UNIT=mcd_car on c3bd473 gives 35,390 ASAP7 cells, of
+make synth BUILD=small UNIT=mcd_car on 39637cb gives 35,330 ASAP7 cells, of
 which 4,348 are flops, and 22 register files (fakeregfile_32x46), with a setup
-slack of +622.9 ps at the slow corner before placement.
+slack of +545.5 ps at the slow corner before placement, on the path from the
+short-window sum of u_lock to the status context write.
 
 .. list-table::
    :header-rows: 1
@@ -1863,7 +1864,7 @@ slack of +622.9 ps at the slow corner before placement.
      - 926
      - 0
    * - u_front (mcd_car_front, mcd_car_rot, sine table)
-     - 6,088
+     - 6,109
      - 1,154
      - 0
    * - u_detector (mcd_car_pd)
@@ -1871,16 +1872,16 @@ slack of +622.9 ps at the slow corner before placement.
      - 223
      - 0
    * - u_sync (mcd_car_sync)
-     - 4,412
+     - 4,321
      - 310
      - 0
    * - u_lock (mcd_car_lock with mcd_car_slip)
-     - 4,463
+     - 4,444
      - 798
      - 0
    * - u_estimator (mcd_car_est, two CORDICs, six phasors, history and sum
        contexts)
-     - 12,287
+     - 12,316
      - 937
      - 13
    * - loop, set and status contexts
