@@ -346,7 +346,7 @@ lock and a found word, was reviewed in the same way and gave these rows.
        STATUS[13] reports the carrier lock alone, and with MODE.SYNC_EN set
        LOCK is the carrier lock and a found word. The lock time with the
        word is the carrier lock time plus the frames needed at T, stated as
-       LOCK by symbol 5,536 at QPSK 6 dB, T = 30 and a frame of 256 symbols.
+       LOCK by symbol 8,864 at QPSK 6 dB, T = 30 and a frame of 256 symbols.
      - lock_sweep_qpsk_6db_sync; lock_qpsk_6db at seeds 1 to 4
    * - S3
      - A false find inverts a locked BPSK channel. Random BPSK data matches
@@ -354,12 +354,14 @@ lock and a found word, was reviewed in the same way and gave these rows.
        symbol at T = 32 and 1.2e-7 at T = 30. Each such find would turn every
        LLR by pi and count a slip until the next word turned the channel back.
      - high
-     - After the first find, a find under a nonzero rotation turns the channel
-       only when the slip detector has seen a turn or the next find confirms
-       the same rotation. Any other find is ignored. The rate of the
-       confirmed false turns that remain is given per modulation, T and frame
-       length in the mcd_car specification, section "Sync-word correlator".
-     - sync_false_find
+     - Two finds of one rotation give a tentative frame period, and only a
+       find where that period places the next word turns the channel or sets
+       LOCK. In frame lock only that window is compared. After the frame lock
+       is lost with LOCK set, two finds exactly the confirmed period apart
+       restore it. The rate of false turns that remain is given per
+       modulation, T and frame length in the mcd_car specification, section
+       "False finds on random data".
+     - sync_false_find, sync_frame_planted, sync_frame_early; car_sync_period
    * - S4
      - The word overlaps itself and is found early. With 0x0F0F0F0F at
        T = 28, all 28 word entries of the window four symbols before the end

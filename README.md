@@ -43,9 +43,10 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   dropped only when the carrier is lost or slips keep one sign), slips counted
   with their sign on the turn of the constellation, and a 32-symbol sync-word
   correlator with a programmable match threshold that resolves the phase
-  ambiguity. A rotation found after the first find turns the channel only when
-  the slip detector saw a turn or the next find confirms it, and a missing
-  word never restarts acquisition. STATUS reports the carrier lock apart from
+  ambiguity. The correlator learns the frame period from two finds of the
+  word and turns the channel or sets LOCK only when the word is found again
+  where that period predicts it, and a missing word never restarts
+  acquisition. STATUS reports the carrier lock apart from
   LOCK.
 - Admission refuses a sync word and threshold whose overlap with itself at
   some shift reaches the threshold.
@@ -96,7 +97,7 @@ requirements' figures.
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
-| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 5,536 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 3,788, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 8,864 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 158 of 160 by 4,000, the other two by 5,631 after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
@@ -185,8 +186,11 @@ Failing tests, missed targets and features not yet built are listed in
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
-- At the reset threshold T = 30 a BPSK channel with a long frame can be
-  turned by two confirming false finds of the sync word (every 14 minutes at
-  40 Msym/s with a frame of 4,096 symbols), so BPSK at high rates should use
-  T = 31 or 32.
+- With the sync word at a low threshold (T = 26 or 27) a BPSK channel is
+  slow to set LOCK, because false finds on random data give tentative frame
+  locks with wrong periods, and copies of the inverted word in every frame
+  keep the search from pairing two words (sync_frame_planted). At the reset
+  T = 30 a locked BPSK channel with a frame of 4,096 symbols whose words are
+  often missed can still be turned by false finds, about once in five days
+  at 40 Msym/s.
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
