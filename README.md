@@ -94,7 +94,7 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 8,864 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
 | the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 8,864 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
@@ -105,7 +105,7 @@ requirements' figures.
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,145 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
-| false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 412 and 417 symbols later with one slip each | `make test TEST=sync_false_find` |
+| false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 156 and 161 symbols later with one slip each | `make test TEST=sync_false_find` |
 | a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
 | 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
 | 8PSK at 15% and 20% of Rs, and at 5 dB with the first estimate on the wrong candidate | no LOCK | no LOCK in 10,000 symbols | `make test TEST=no_false_lock_8psk` |
