@@ -456,7 +456,6 @@ module mcd_car #(
   wire [2:0] car_rot_s7;
   wire car_sync_turn_s7;
   wire car_sync_slip_s7;
-  wire car_establish_s7;
   wire car_hit_s7;
   wire car_prev_vld_new_s7;
   wire [2:0] car_prev_rot_new_s7;
@@ -484,7 +483,6 @@ module mcd_car #(
       .sync_rot_s7(car_rot_s7),
       .sync_turn_s7(car_sync_turn_s7),
       .sync_slip_s7(car_sync_slip_s7),
-      .sync_establish_s7(car_establish_s7),
       .sync_hit_s7(car_hit_s7),
       .sync_prev_vld_new_s7(car_prev_vld_new_s7),
       .sync_prev_rot_new_s7(car_prev_rot_new_s7),

@@ -19,7 +19,6 @@ module mcd_car_sync (
     sync_rot_s7,
     sync_turn_s7,
     sync_slip_s7,
-    sync_establish_s7,
     sync_hit_s7,
     sync_prev_vld_new_s7,
     sync_prev_rot_new_s7,
@@ -58,7 +57,6 @@ module mcd_car_sync (
   output wire [CAR_INDEX_W-1:0] sync_rot_s7;
   output wire sync_turn_s7;
   output wire sync_slip_s7;
-  output wire sync_establish_s7;
   output wire sync_hit_s7;
   output wire sync_prev_vld_new_s7;
   output wire [CAR_INDEX_W-1:0] sync_prev_rot_new_s7;
@@ -201,10 +199,10 @@ module mcd_car_sync (
   wire sync_prev_on_s7 = sync_prev_vld_s7 && !sync_rise_s7;
 
   assign sync_find_s7 = sync_reach_s7 && (!sync_frame_on_s7 || sync_expect_s7);
-  assign sync_rot_s7 = sync_rot_d_s7[sync_own_rot_s7*ENTRY_W+:ENTRY_W];
+  assign sync_rot_s7  = sync_rot_d_s7[sync_own_rot_s7*ENTRY_W+:ENTRY_W];
   assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7] && !sync_rise_s7;
   assign sync_slip_s7 = sync_slip_d_s7[sync_own_rot_s7];
-  assign sync_establish_s7 = sync_establish_d_s7[sync_own_rot_s7] && !sync_rise_s7;
+  wire sync_establish_s7 = sync_establish_d_s7[sync_own_rot_s7] && !sync_rise_s7;
   assign sync_hit_s7 = sync_find_s7 && sync_expect_s7;
   assign sync_prev_vld_new_s7 = !sync_frame_on_s7 && !sync_establish_s7 &&
       (sync_find_s7 || (sync_prev_on_s7 && !sync_last_s7));

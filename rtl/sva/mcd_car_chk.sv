@@ -486,7 +486,7 @@ bind mcd_car mcd_car_chk #(
     .car_seen_s7(car_seen_s7),
     .car_sync_turn_s7(car_sync_turn_s7),
     .car_sync_slip_s7(car_sync_slip_s7),
-    .car_establish_s7(car_establish_s7),
+    .car_establish_s7(u_sync.sync_establish_s7),
     .car_hit_s7(car_hit_s7),
     .car_at_period_s7(u_sync.sync_dist_s7 == u_sync.sync_period_s7),
     .car_frame_on_s7(u_sync.sync_frame_on_s7),
