@@ -51,6 +51,8 @@ AA_COMP_SETS = [
     [3696, 2698, 622, -774, -713, 67, 457, 190, -187, -210, 10, 130, 56, -48, -57, -10, 17],
 ]
 CIC_STAGES = 5
+# samples per symbol times R at 40 Msym/s and hb = 0
+RS_MAX_SPS_R = 10.0
 COMP_ERROR = 0.04
 
 
@@ -123,6 +125,13 @@ def anti_alias(lo, hi, weight):
 
 def droop(freqs):
     return np.sinc(freqs) ** CIC_STAGES
+
+
+def cic(freqs, ratio):
+    """Five-stage CIC of ratio R at its output rate, unity gain at DC."""
+    safe = np.where(freqs == 0, 1, freqs)
+    gain = np.sin(np.pi * safe) / (ratio * np.sin(np.pi * safe / ratio))
+    return np.where(freqs == 0, 1.0, np.abs(gain) ** CIC_STAGES)
 
 
 def booth_digits(value, bits):
@@ -205,8 +214,33 @@ def main():
             stop = 20 * np.log10(response(q, AA_FRAC, np.linspace(edge, 0.5, 1000)).max())
             text += f" stop {edge:.4f} peak {stop:.1f} dB"
             failed |= stop > -AA_STOP_DB
-        print(text)
+        lift = 20 * np.log10((response(q, AA_FRAC, np.linspace(0, 0.5, 1000))
+                              * droop(np.linspace(0, 0.5, 1000))).max())
+        print(text + f" product peak {lift:+.2f} dB")
         sets.append(q)
+
+        # band flatness at every admitted R, symbol rates up to 40 Msym/s
+        hi = AA_SPS_EDGES[index]
+        worst = {}
+        for sps in np.linspace(lo, hi, 8):
+            grid = np.linspace(0, PASS_RS / sps, 200)
+            gain = response(q, AA_FRAC, grid)
+            for ratio in range(2, 65):
+                if sps * ratio >= RS_MAX_SPS_R - 1e-9:
+                    level = np.abs(20 * np.log10(gain * cic(grid, ratio))).max()
+                    key = "R 2" if ratio == 2 else "R 3 to 64"
+                    worst[key] = max(worst.get(key, 0.0), level)
+        for key, level in worst.items():
+            print(f"  {key}: band within {level:.2f} dB")
+
+    # band edges of a carrier 9.5% of rs off at roll-off 0.20, 2.5 sps and R 8
+    edges = np.array([-0.6 + 0.095, 0.6 + 0.095]) / 2.5
+    tilt = 20 * np.log10(cic(np.abs(edges), 8))
+    flat = tilt + 20 * np.log10(response(sets[8], AA_FRAC, np.abs(edges)))
+    print(f"  tilt at R 8, 2.5 sps: cic {tilt[0]:.2f}, {tilt[1]:.2f} dB, with set 8 "
+          f"{flat[0]:.2f}, {flat[1]:.2f} dB")
+    kept = 20 * np.log10(droop(np.abs(edges) * 2.5 / (2 * SPS_MIN)))
+    print(f"  tilt at hb 1, {SPS_MIN:.3f} sps, large R: {kept[0]:.2f}, {kept[1]:.2f} dB")
 
     half = AA_TAPS // 2 + 1
     widths = [max(signed_bits(q[k]) for q in sets) for k in range(half)]

@@ -3,6 +3,8 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "../../model/mcd_chflt_coef.h"
+
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -13,7 +15,6 @@ extern "C" {
 #define AA_TAPS 33
 #define AA_CENTRE 16
 #define AA_FRAC 13
-#define NUM_SETS 14
 #define NUM_BANDS 7
 #define COMP_SET 7
 #define CIC_STAGES 5
@@ -29,23 +30,6 @@ static const int64_t hb_half[NUM_HB][14] = {
     {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
-/* anti-alias sets, a[16] (centre) down to a[0] in 2^-13, sets 7 to 13 for hb = 0 */
-static const int64_t aa_half[NUM_SETS][17] = {
-    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
-    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
-    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
-    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
-    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
-    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
-    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
-    {12824, -1573, -2300, 3053, -2531, 1571, -615, -107, 516, -636, 553, -373, 186, -46, -28, 48, -34},
-    {8294, 1684, -2971, 1165, 625, -1172, 638, 161, -544, 384, 1, -239, 206, -27, -108, 97, 49},
-    {5992, 2697, -1570, -873, 1009, 191, -661, 104, 374, -192, -165, 171, 43, -112, 7, 68, 9},
-    {4960, 2886, -531, -1270, 159, 719, -67, -440, 31, 272, -13, -163, 3, 91, 3, -52, -12},
-    {4284, 2804, 62, -1133, -360, 534, 351, -235, -273, 76, 184, -1, -105, -25, 51, 32, -8},
-    {3904, 2747, 431, -935, -629, 256, 482, 41, -287, -146, 116, 135, -17, -88, -28, 34, 32},
-    {3696, 2698, 622, -774, -713, 67, 457, 190, -187, -210, 10, 130, 56, -48, -57, -10, 17},
-};
 /* booth multiplier width of each anti-alias pair, a[0] first */
 static const int aa_bits[AA_CENTRE + 1] = {7, 8, 8, 8, 9, 10, 11, 11, 11, 10, 11, 12, 13, 13, 13, 13, 15};
 
@@ -131,7 +115,7 @@ static int64_t hb_coef(int stage, int k) {
 
 static int64_t aa_coef(int set, int k) {
   int index = k <= AA_CENTRE ? k : AA_TAPS - 1 - k;
-  return aa_half[set][AA_CENTRE - index];
+  return mcd_chflt_aa_half[set][AA_CENTRE - index];
 }
 
 /* Rows lose their bits below drop, and a constant gives back their mean.
@@ -168,7 +152,7 @@ static int64_t aa_pruning(int set, const int64_t *x) {
   int drop = AA_FRAC - GUARD;
   int64_t total = 0;
   for (int k = 0; k <= AA_CENTRE; k++) {
-    int64_t coef = aa_half[set][AA_CENTRE - k];
+    int64_t coef = mcd_chflt_aa_half[set][AA_CENTRE - k];
     int64_t pre = k == AA_CENTRE ? x[k] : x[k] + x[AA_TAPS - 1 - k];
     int bits = aa_bits[k];
     for (int row = 0; row < (bits + 1) / 2; row++) {
