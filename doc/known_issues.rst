@@ -52,6 +52,295 @@ by symbol 4,000.
 mcd_car
 -------
 
+8PSK pull-in at 2.5 samples per symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The lag-one estimate A of mcd_car is the angle of the lag-one sum of the
+unit-magnitude matched-filter stream (mcd_car specification, section Frequency
+estimator), so it follows the centre of the spectrum of that stream. A is used
+twice. At count E it starts the frequency estimate, which for 8PSK must come
+within Rs/16 of the carrier offset. At every lock check rule 2 compares it
+with the loop frequency against V = Rs/16 (mcd_car specification, section Lock
+detector), and by then the coarse word has moved the carrier to zero.
+
+Every stage ahead of the coarse derotator of mcd_mf is centred on the tuned
+frequency. A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the
+input rate of mcd_tim, and no later stage compensates its droop, so an offset
+carrier reaches mcd_car with one band edge lower than the other. This tilt
+pulls A towards the tuned frequency. At 2.5 samples per symbol it causes the
+late and missing locks from 9.5% and 10% of Rs and the false locks from 12.5%
+and 15% of Rs given below.
+
+The gains below are at the band edges of a carrier at roll-off 0.20 that lies
+9.5% of Rs above the tuned frequency (-0.505 Rs and +0.695 Rs). They are
+computed from the CIC response at its output rate and from the quantized
+anti-alias coefficients.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - 2.5 samples per symbol, R 8, hb 0
+     - 5 samples per symbol, R 4, hb 0
+   * - CIC
+     - -2.91 dB, -5.58 dB
+     - -0.69 dB, -1.30 dB
+   * - anti-alias filter, present set
+     - 0.00 dB, -0.03 dB (set 1)
+     - +0.07 dB, +0.02 dB (set 6)
+   * - CIC and proposed anti-alias set
+     - -0.11 dB, -0.24 dB (set 8)
+     - +0.16 dB, +0.12 dB (set 13)
+
+The matched filter is centred on the carrier once the coarse word is loaded
+and adds no tilt. mcd_eq passes the matched-filter sample to mcd_car after the
+AGC gain alone, so the equalizer cannot move A.
+
+Proposed anti-alias sets
+^^^^^^^^^^^^^^^^^^^^^^^^
+
+The anti-alias filter of mcd_chflt runs at the CIC output rate when hb = 0,
+and its set is already chosen per channel at commit, so the droop can be
+removed there by coefficients alone. Seven sets, 7 to 13, are added, and a
+channel with hb = 0 uses set s + 7 where it now uses set s:
+
+.. code-block:: text
+
+   set = (number of thresholds <= ctl_sps) + (hb == 0 ? 7 : 0)
+
+Set s + 7 has the band edges of set s, and its pass band follows 1/D(f), with
+D(f) = (sin(pi f) / (pi f))^5 the droop of a five-stage CIC at its output rate
+for large R (f in cycles per sample). Set 7 is the compensator alone, with its
+pass band to 0.775 Rs at 64/31 samples per symbol. The sets were designed by
+weighted least squares with Lawson reweighting, the pass-band error weighted
+by D(f), and rounded as the present sets are, with the residue on the centre
+tap. Every set sums to 8192. The pass-band error in the table is that of the
+product with D(f).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Set
+     - a[16], a[15], ..., a[0]
+     - Pass band to, error
+     - Stop band
+     - Largest gain
+   * - 7
+     - 12824, -1573, -2300, 3053, -2531, 1571, -615, -107, 516, -636, 553,
+       -373, 186, -46, -28, 48, -34
+     - 0.3754, 0.0054
+     - none
+     - +10.9 dB
+   * - 8
+     - 8294, 1684, -2971, 1165, 625, -1172, 638, 161, -544, 384, 1, -239,
+       206, -27, -108, 97, 49
+     - 0.3163, 0.0371
+     - -51.6 dB from 0.398
+     - +7.1 dB
+   * - 9
+     - 5992, 2697, -1570, -873, 1009, 191, -661, 104, 374, -192, -165, 171,
+       43, -112, 7, 68, 9
+     - 0.2516, 0.0221
+     - -50.2 dB from 0.335
+     - +4.4 dB
+   * - 10
+     - 4960, 2886, -531, -1270, 159, 719, -67, -440, 31, 272, -13, -163, 3,
+       91, 3, -52, -12
+     - 0.2117, 0.0146
+     - -50.1 dB from 0.296
+     - +3.3 dB
+   * - 11
+     - 4284, 2804, 62, -1133, -360, 534, 351, -235, -273, 76, 184, -1, -105,
+       -25, 51, 32, -8
+     - 0.1872, 0.0126
+     - -50.9 dB from 0.273
+     - +2.4 dB
+   * - 12
+     - 3904, 2747, 431, -935, -629, 256, 482, 41, -287, -146, 116, 135, -17,
+       -88, -28, 34, 32
+     - 0.1726, 0.0079
+     - -52.5 dB from 0.255
+     - +2.1 dB
+   * - 13
+     - 3696, 2698, 622, -774, -713, 67, 457, 190, -187, -210, 10, 130, 56,
+       -48, -57, -10, 17
+     - 0.1611, 0.0129
+     - -50.3 dB from 0.245
+     - +1.9 dB
+
+The pass-band error of set 8 is 0.037 where the present sets keep 0.01,
+because its 33 taps must rise by 7 dB at 0.316 cycles per sample and stop from
+0.398. The Booth widths of the coefficient pairs from a[0] to the centre
+become 7, 8, 8, 8, 9, 10, 11, 11, 11, 10, 11, 12, 13, 13, 13, 13 and 15 bits
+(now 6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13 and 15), and the
+set index needs 4 bits. The droop of the CIC depends slightly on R. With the
+new sets the gain over plus and minus 0.775 Rs stays within 0.45 dB at every
+admitted rate with R of 3 or more. R = 2 with hb = 0 is admitted only at 5
+samples per symbol, where the band edges are 0.53 dB high.
+
+Results on the model
+^^^^^^^^^^^^^^^^^^^^
+
+The proposed sets were tried in a copy of the model, in both its forms, with
+the sets above and the set rule added to the anti-alias filter. The present
+figures come from the model build of the tree.
+
+The pullin_8psk_9p5 plan runs four 8PSK channels at 20 Msym/s with hb = 0.
+Channels 0 and 2 run at 5 samples per symbol (R 4) and channels 1 and 3 at 2.5
+(R 8), and channels 1 and 2 have the sync word on. It requires LOCK within
+6,148 symbols and runs 6,995. A was read with a print added to the copies
+(model_test N pullin_8psk_9p5, N from 1 to 20) and is given in units of Rs
+(4 A / 4096) as mean and standard deviation over the 20 seeds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Channel
+     - A at count E, A at the first lock check, present sets
+     - The same, proposed sets
+   * - 0, +9.5% of Rs, 12 dB, 5 sps
+     - +0.094 (0.018), -0.012 (0.013)
+     - +0.102 (0.017), +0.005 (0.014)
+   * - 1, -9.5% of Rs, 12 dB, 2.5 sps
+     - -0.054 (0.011), +0.050 (0.061)
+     - -0.085 (0.013), +0.009 (0.014)
+   * - 2, -9.5% of Rs, 20 dB, 5 sps
+     - -0.080 (0.016), +0.021 (0.016)
+     - -0.090 (0.016), +0.001 (0.016)
+   * - 3, +9.5% of Rs, 20 dB, 2.5 sps
+     - +0.070 (0.015), -0.060 (0.019)
+     - +0.097 (0.017), -0.003 (0.022)
+
+With the present sets A at 2.5 samples per symbol reads 26% (channel 3) and
+43% (channel 1) of the offset short at count E, and at the first lock check it
+is pulled by about 0.6 of the offset. Rule 2 then held at the first check in 4
+of 20 runs on channel 1 and 13 of 20 on channel 3, and in every run with the
+proposed sets. On channel 1 at seeds 9 to 11 A read -0.08 to -0.10 of Rs at
+the check and the channel turned without LOCK (symbol error rate 0.84), as
+after a first estimate on another candidate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - pullin_8psk_9p5, seeds 1 to 20
+     - LOCK at symbol (runs), present sets
+     - Proposed sets
+   * - channel 0
+     - 4100 (20)
+     - 4100 (20)
+   * - channel 1
+     - 4143 to 4399 (4), 6190 to 6191 (3), none (13)
+     - 4142 to 4144 (16), 4398 to 4400 (4)
+   * - channel 2
+     - 4137 to 4140 (20)
+     - 4137 to 4140 (20)
+   * - channel 3
+     - 4100 (13), 6148 (5), none (2)
+     - 4100 (20)
+
+Channel 1 has the sync word on and sets LOCK at a word after the carrier
+lock, which puts 4 of its runs one frame (256 symbols) later. The top-level
+test (make test TEST=pullin_8psk_9p5) runs seed 1.
+
+The lock sweeps run 160 acquisitions each (seeds 1 to 16, 5 commit points,
+plus and minus the offset) at 20 Msym/s, roll-off 0.20, hb = 0 and sync word
+off, with R 4 at 5 and R 8 at 2.5 samples per symbol. An acquisition without
+LOCK runs to 8,700 symbols (8,000 for QPSK and BPSK). Each row names the
+arguments of model_test in the model build.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - LOCK at symbol (acquisitions), present sets
+     - Proposed sets
+   * - 1 lock_sweep_8psk_12db_9p5 (5 sps)
+     - 4100 (160)
+     - 4100 (160)
+   * - 1 lock_sweep_8psk_12db_10 (5 sps)
+     - 4100 (160)
+     - 4100 (159), 4351 (1)
+   * - 1 lock_sweep_8psk_12db_9p5_sps2p5
+     - 4100 (62), 6148 (25), 6916 (17), 8196 (10), none (46), with 17 first
+       estimates on another candidate
+     - 4100 (158), 4351 (2)
+   * - 1 lock_sweep_8psk_12db_10_sps2p5
+     - 4100 (42), 6148 (20), 6916 (23), 7172 (2), 8196 (9), none (64), with
+       26 first estimates on another candidate
+     - 4100 (158), 4351 (2)
+   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
+     - 19 false locks at 4351 to 8196, none (141)
+     - none (160)
+   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
+     - 20 false locks at 4351 to 8196, none (140)
+     - none (160)
+   * - 1 lock_sweep_qpsk_6db (5 sps)
+     - 3071 (154), 3327 (6)
+     - 3071 (155), 3327 (5)
+   * - 1 lock_sweep_qpsk_6db_sps2p5
+     - 3071 (145), 3076 (9), 3327 (5), 4100 (1)
+     - 3071 (155), 3327 (5)
+   * - 1 lock_sweep_bpsk_sps2p5
+     - 3071 (139), 3076 (16), 4100 (5)
+     - 3071 (160)
+
+With A short at count E, some first estimates land on the next candidate,
+Rs/8 from the carrier, and the channel starts over. With the right estimate,
+the pull at the lock check fails rule 2 at the first check and often at the
+next ones. Outside the pull-in range the same pull lets rule 2 pass a
+residual of Rs/8, so about one acquisition in eight sets LOCK on a turning
+constellation. The 2.5-sps 8PSK sweeps at 9.5% and 10% also count 6 and 7
+acquisitions as turning after LOCK, and none with the proposed sets, where
+every first estimate landed on the carrier's candidate (0.034% and 0.037% of
+Rs rms error). QPSK at 2.5 samples per symbol misses the lock target of 4,000
+symbols in 1 of 160 acquisitions and BPSK in 5, each locking at symbol 4100.
+
+model_test 1 passes with the proposed sets. The MER and BER figures that moved
+are these.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Figure (model_test 1)
+     - Present sets
+     - Proposed sets
+   * - bpsk_40m_r4, MER fixed point, double
+     - 32.19 dB, 32.86 dB
+     - 32.06 dB, 32.98 dB
+   * - 8psk_40m_r2_sps5, MER fixed point, double
+     - 37.37 dB, 40.02 dB
+     - 38.30 dB, 39.83 dB
+   * - ber_8psk channel 1 (roll-off 0.05), BER at 15.28 dB
+     - 8.79e-4
+     - 8.34e-4
+   * - band_edge_offset channel 0, MER fixed point, double
+     - 16.72 dB, 16.77 dB
+     - 16.70 dB, 16.72 dB
+   * - band_edge_offset channel 1, MER double
+     - 19.18 dB
+     - 19.16 dB
+   * - band_edge_sps4 channel 0, MER fixed point, double
+     - 19.89 dB, 19.91 dB
+     - 19.90 dB, 19.93 dB
+
+Alternatives and limits
+^^^^^^^^^^^^^^^^^^^^^^^
+
+A wider V for 8PSK would accept the pulled A, but it would also accept the
+residual of Rs/8 that rule 2 is there to reject. A correction of A in mcd_car
+would depend on R, hb, samples per symbol and roll-off. Configuring such a
+channel with hb = 1 runs the CIC at twice the rate, as in the second column of
+the gain table, but doubles its lane load, and a channel at R = 2 has no such
+configuration. A compensator after the CIC in mcd_ddc would serve every hb but
+is needed once per tuner.
+
+The proposed sets were not made or run in the RTL, and no top-level test ran
+with them. Channels with hb of 1 or more keep the present sets and the
+smaller tilt of a CIC at twice their rate or more. The gain of up to +10.9 dB
+that the new sets have near the band edge was not checked against saturation
+of the anti-alias output beside a strong neighbour. Every run used roll-off
+0.20 and no clock offset.
+
 Lock floor
 ~~~~~~~~~~
 
@@ -168,43 +457,6 @@ At seed 3 both channels were bit-exact with the fixed-point model on every
 symbol (8,587 and 8,566), and channel 2 had lost 13.5 dB to the neighbour. At
 seed 4 the run was again bit-exact, on all 8,573 symbols.
 
-With hb = 0 both channels use the sets that compensate the CIC droop (set 8
-at 2.5 and set 13 at 5 samples per symbol, mcd_chflt specification, section
-Droop compensation). Between the pass band and the stop band they undo the
-droop that attenuated the near side of the neighbour, by up to 7.1 dB in set
-8, and both channels lose about 2 dB more MER beside the neighbour. Over seeds
-1 to 20 except 9 and 19 (make test TEST=band_edge_neighbour SEED=n) the
-figures before and after the change were these.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure
-     - Sets 1 to 6 (69b8cce)
-     - Compensating sets (defd5fe)
-   * - seeds passing
-     - 9 of 18 (1, 2, 3, 6, 7, 8, 11, 15, 17)
-     - 6 of 18 (2, 7, 8, 11, 15, 20)
-   * - channel 1, mean MER of the block and of the double-precision model
-     - 10.21 dB, 10.36 dB
-     - 8.19 dB, 8.15 dB
-   * - channel 1, seeds within 0.3 dB
-     - 14 of 18
-     - 14 of 18
-   * - channel 2, mean MER of the block and of the double-precision model
-     - 14.39 dB, 14.44 dB
-     - 12.81 dB, 12.33 dB
-   * - channel 2, seeds within 0.3 dB
-     - 12 of 18
-     - 6 of 18
-
-At seed 1 channel 1 read 6.62 dB against 7.06 dB in double precision and
-channel 2 16.25 against 16.59 dB. On the model alone over seeds 1 to 49 the
-mean MER of channel 1 fell from 10.57 to 8.36 dB and that of channel 2 from
-14.41 to 14.03 dB, and the seeds on which both channels were within 0.3 dB of
-the double-precision model went from 21 to 18. No output of the anti-alias filter saturated in
-these runs.
-
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
 double-precision model within 1 dB of Es/N0. On the model alone the
 double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
@@ -307,11 +559,6 @@ UNIT=name), with setup slack at the slow corner before placement.
        pipeline registers
      - 35,181, with 4,250 flops and 21 register files
      - +565.3 ps
-   * - mcd_chflt
-     - defd5fe
-     - compensating anti-alias sets, 97 Booth rows per part
-     - 47,995, with 3,658 flops and 57 register files
-     - +1,088.8 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps).

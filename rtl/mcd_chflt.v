@@ -66,13 +66,10 @@ module mcd_chflt #(
   wire [MCD_SPS_W-1:0] chflt_ctl_sps_s0 = ctl_sps[chflt_ch_s0*MCD_SPS_W+:MCD_SPS_W];
   wire [MCD_HB_W-1:0] chflt_new_hb_s0 =
       (chflt_ctl_hb_s0 > CHFLT_NUM_HB[MCD_HB_W-1:0]) ? CHFLT_NUM_HB[MCD_HB_W-1:0] : chflt_ctl_hb_s0;
-  wire [2:0] chflt_band_s0 =
+  wire [CHFLT_SET_W-1:0] chflt_new_set_s0 =
       {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS1} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS2} +
       {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS3} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS4} +
       {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS5} + {2'd0, chflt_ctl_sps_s0 >= CHFLT_AA_SPS6};
-  wire chflt_comp_s0 = (chflt_ctl_hb_s0 == {MCD_HB_W{1'b0}});
-  wire [CHFLT_SET_W-1:0] chflt_new_set_s0 =
-      {1'b0, chflt_band_s0} + (chflt_comp_s0 ? CHFLT_AA_COMP_SET : {CHFLT_SET_W{1'b0}});
 
   // active parameters, switched by tok
   reg [N*CHFLT_CFG_W-1:0] chflt_active_q;

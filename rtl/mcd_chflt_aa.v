@@ -151,10 +151,10 @@ module mcd_chflt_aa #(
     end
   endfunction
 
-  function [CHFLT_AA_WORDS*W-1:0] set_rows(input integer sets);
+  function [8*W-1:0] set_rows(input integer sets);
     integer set;
     begin
-      set_rows = {(CHFLT_AA_WORDS * W) {1'b0}};
+      set_rows = {(8 * W) {1'b0}};
       for (set = 0; set < sets; set = set + 1) begin
         set_rows[set*W+:W] = set_row(set);
       end
@@ -162,13 +162,12 @@ module mcd_chflt_aa #(
   endfunction
 
   // sets in which a row has a digit of one, of two or a negative digit
-  function [CHFLT_AA_WORDS-1:0] digit_sets(input integer pair, input integer row,
-                                           input integer kind);
+  function [7:0] digit_sets(input integer pair, input integer row, input integer kind);
     integer set;
     integer digit;
     begin
-      digit_sets = {CHFLT_AA_WORDS{1'b0}};
-      for (set = 0; set < CHFLT_AA_WORDS; set = set + 1) begin
+      digit_sets = 8'd0;
+      for (set = 0; set < 8; set = set + 1) begin
         digit = booth_digit(set, pair, row);
         if ((kind == 1 && (digit == 1 || digit == -1)) || (kind == 2 && (digit == 2 || digit == -2)) ||
             (kind == 3 && digit < 0)) begin
@@ -179,7 +178,7 @@ module mcd_chflt_aa #(
   endfunction
 
   localparam [(ROWS+1)*16-1:0] ROW_PLACES = row_places(PAIRS);
-  localparam [CHFLT_AA_WORDS*W-1:0] SET_ROWS = set_rows(CHFLT_AA_WORDS);
+  localparam [8*W-1:0] SET_ROWS = set_rows(8);
 
   function [(ROWS+1)*8-1:0] place_field(input integer high);
     integer row;
@@ -294,9 +293,9 @@ module mcd_chflt_aa #(
       for (row = 0; row < booth_rows(pair); row = row + 1) begin : g_row
         localparam integer INDEX = row_index(pair, row);
         localparam integer LOW = (2 * row < DROP) ? DROP - 2 * row : 0;
-        localparam [CHFLT_AA_WORDS-1:0] ONE_SETS = digit_sets(pair, row, 1);
-        localparam [CHFLT_AA_WORDS-1:0] TWO_SETS = digit_sets(pair, row, 2);
-        localparam [CHFLT_AA_WORDS-1:0] NEGATIVE_SETS = digit_sets(pair, row, 3);
+        localparam [7:0] ONE_SETS = digit_sets(pair, row, 1);
+        localparam [7:0] TWO_SETS = digit_sets(pair, row, 2);
+        localparam [7:0] NEGATIVE_SETS = digit_sets(pair, row, 3);
         wire one = ONE_SETS[aa_set_s2];
         wire two = TWO_SETS[aa_set_s2];
         wire negative = NEGATIVE_SETS[aa_set_s2];

@@ -5,8 +5,7 @@ mcd_chflt is the channel filter of a lane. It takes the items of every channel
 on the lane at the CIC output rate, decimates each channel by 2^hb in a cascade
 of halfband stages (hb from 0 to 4) and ends in a non-decimating anti-alias
 low-pass. A channel leaves the unit at 2 to 5 samples per symbol, the rate of
-the mcd_tim input. For a channel with hb = 0 the anti-alias filter also undoes
-the droop of the CIC of mcd_ddc.
+the mcd_tim input.
 
 .. code-block:: text
 
@@ -70,199 +69,80 @@ the old epoch that are still inside the unit finish with the old set. A
 halfband count above 4 is treated as 4. After reset the active parameters are
 hb = 0 and anti-alias set 0.
 
-The anti-alias set is chosen in two steps. The band b is the number of
-thresholds below that are less than or equal to ``ctl_sps``. A channel with a
-halfband count of 1 or more uses set b, and a channel with hb = 0 uses set
-b + 7, which also compensates the CIC droop (Droop compensation below).
+The anti-alias set is the number of thresholds below that are less than or
+equal to ``ctl_sps``.
 
 .. list-table::
    :header-rows: 1
 
-   * - Band
+   * - Set
      - Samples per symbol
      - ctl_sps from
-     - Set, hb 1 to 4
-     - Set, hb 0
      - Pass band to (cycles per sample)
      - Stop band from (cycles per sample)
+     - Measured ripple
+     - Measured stop band
    * - 0
      - below 2.45
      - 0
+     - n/a
+     - none (pass-through)
      - 0
-     - 7
-     - n/a (set 0), 0.3754 (set 7)
-     - none
+     - n/a
    * - 1
      - 2.45 to 3.08
      - 160563
-     - 1
-     - 8
      - 0.3163
      - 0.3977
-   * - 2
-     - 3.08 to 3.66
-     - 201851
-     - 2
-     - 9
-     - 0.2516
-     - 0.3347
-   * - 3
-     - 3.66 to 4.14
-     - 239862
-     - 3
-     - 10
-     - 0.2117
-     - 0.2959
-   * - 4
-     - 4.14 to 4.49
-     - 271319
-     - 4
-     - 11
-     - 0.1872
-     - 0.2728
-   * - 5
-     - 4.49 to 4.81
-     - 294257
-     - 5
-     - 12
-     - 0.1726
-     - 0.2547
-   * - 6
-     - 4.81 to 5.00
-     - 315228
-     - 6
-     - 13
-     - 0.1611
-     - 0.2450
-
-The sets of band b pass up to 0.775 / sps_low(b) cycles per sample and stop
-from 1.225 / sps_high(b), where sps_low and sps_high are the bounds of its
-row, and set 7 passes up to 0.775 / (64/31). In symbol-rate terms every set
-passes 0.775 Rs and stops from 1.225 Rs for every sps of its band. The pass
-band is the widest signal, (1 + 0.35)/2 Rs at roll-off 0.35, moved by a
-carrier offset of 10% of Rs, because the carrier offset is removed only after
-this unit, in mcd_mf. The stop band starts at 2 Rs - 0.775 Rs, because mcd_tim
-folds a frequency f above Rs at its output rate of 2 sps onto 2 Rs - f. Below
-2.45 sps the band above 1.225 Rs lies beyond half the sample rate, so set 0 is
-a pure delay and set 7 has no stop band.
-
-Sets 1 to 6 are Parks-McClellan designs with a stop-band weight of 1.5 (set 1)
-or 2 (sets 2 to 6), scaled to unity DC gain and rounded half up, with the
-rounding residue on the centre tap. Their measured responses are these.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - Pass-band ripple
-     - Stop band
-   * - 1
      - 0.0070
      - -51.4 dB
    * - 2
+     - 3.08 to 3.66
+     - 201851
+     - 0.2516
+     - 0.3347
      - 0.0087
      - -52.0 dB
    * - 3
+     - 3.66 to 4.14
+     - 239862
+     - 0.2117
+     - 0.2959
      - 0.0092
      - -51.8 dB
    * - 4
+     - 4.14 to 4.49
+     - 271319
+     - 0.1872
+     - 0.2728
      - 0.0082
      - -52.2 dB
    * - 5
+     - 4.49 to 4.81
+     - 294257
+     - 0.1726
+     - 0.2547
      - 0.0093
      - -51.2 dB
    * - 6
+     - 4.81 to 5.00
+     - 315228
+     - 0.1611
+     - 0.2450
      - 0.0085
      - -51.9 dB
 
-The figures of every set are those of the quantized coefficients, computed by
-``scripts/gen_chflt_tables.py`` and measured again by the test
-chflt_aa_response.
-
-Droop compensation
-------------------
-
-A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the input rate
-of mcd_tim, and no other stage flattens the CIC response. For large R the
-droop at the CIC output rate is
-
-.. code-block:: text
-
-   D(f) = (sin(pi f) / (pi f))^5,   f in cycles per sample
-
-At 2.5 samples per symbol (R 8) a carrier at roll-off 0.20 that lies 9.5% of
-Rs above the tuned frequency reaches this unit 2.91 dB down at its lower band
-edge (-0.505 Rs) and 5.58 dB down at its upper one (+0.695 Rs). The carrier
-offset is removed only in mcd_mf, so the tilt reaches mcd_car and pulls its
-lag-one frequency estimate towards the tuned frequency (mcd_car specification,
-section Frequency estimator). For 8PSK at 2.5 samples per symbol that pull
-made the estimate miss the carrier's candidate or fail the lock check from
-9.5% of Rs. A channel with hb of 1 or more runs its CIC at twice its output
-rate or more and keeps sets 0 to 6. The same carrier at hb = 1 and 64/31
-samples per symbol reaches this unit 1.07 dB and 2.04 dB down at its band
-edges.
-
-Set b + 7 has the band edges of set b, and its pass band follows 1/D(f), so
-the product of the CIC and the set is flat. With set 8 the carrier above
-reaches mcd_car 0.11 dB and 0.24 dB down at its band edges. Set 7 is the
-compensator alone. The sets were designed by weighted least squares with
-Lawson reweighting, the pass-band error weighted by D(f), and rounded as sets 1
-to 6 with the residue on the centre tap. Every set sums to exactly 8192, so a
-constant passes unchanged. The generator holds their rounded coefficients and
-measures them.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - Error of the product with D(f) over the pass band
-     - Stop band
-     - Largest gain of the set
-   * - 7
-     - 0.0054
-     - none
-     - +10.9 dB
-   * - 8
-     - 0.0371
-     - -51.6 dB
-     - +7.1 dB
-   * - 9
-     - 0.0221
-     - -50.2 dB
-     - +4.4 dB
-   * - 10
-     - 0.0146
-     - -50.1 dB
-     - +3.2 dB
-   * - 11
-     - 0.0126
-     - -50.9 dB
-     - +2.4 dB
-   * - 12
-     - 0.0079
-     - -52.5 dB
-     - +2.1 dB
-   * - 13
-     - 0.0129
-     - -50.3 dB
-     - +1.9 dB
-
-Set 8 keeps an error of 0.037 where the other sets keep 0.022 or less,
-because its 33 taps must rise by 7.1 dB up to 0.316 cycles per sample and stop
-from 0.398. The product of a set with D(f) stays below +0.13 dB at every
-frequency.
-
-The droop depends slightly on R. Over plus and minus 0.775 Rs the CIC and its
-compensating set stay within 0.45 dB of flat for every R from 3 to 64 at every
-samples per symbol of the set's band that a symbol rate of 40 Msym/s or less
-allows. R = 2 with hb = 0 gives 5 samples per symbol at 40 Msym/s, where set
-13 leaves the band within 0.53 dB.
-
-The compensation is placed here because the set of a channel is already chosen
-at commit and the filter runs at the CIC output rate when hb = 0, so it costs
-coefficients and Booth rows only. A compensator in mcd_ddc would serve every
-halfband count but is needed once per tuner, and a correction of the estimate
-in mcd_car would depend on R, hb, samples per symbol and roll-off.
+Set s passes up to 0.775 / sps_low(s) cycles per sample and stops from
+1.225 / sps_high(s), where sps_low and sps_high are the bounds of its row. In
+symbol-rate terms every set passes 0.775 Rs and stops from 1.225 Rs for every
+sps of its row. The pass band is the widest signal, (1 + 0.35)/2 Rs at roll-off
+0.35, moved by a carrier offset of 10% of Rs, because the carrier offset is
+removed only after this unit, in mcd_mf. The stop band starts at 2 Rs - 0.775
+Rs, because mcd_tim folds a frequency f above Rs at its output rate of 2 sps
+onto 2 Rs - f. Below 2.45 sps the band above 1.225 Rs lies beyond half the
+sample rate, so set 0 is a pure delay. The measured figures are those of the
+quantized sets, computed by ``scripts/gen_chflt_tables.py`` and measured again
+by the test chflt_aa_response.
 
 Halfband stages
 ---------------
@@ -358,6 +238,7 @@ correction of the pruned rows. The coefficients are signed integers in units of
 so set 0 passes every sample unchanged. The table below gives a[s][16] (centre)
 down to a[s][0].
 
+
 .. list-table::
    :header-rows: 1
 
@@ -383,35 +264,16 @@ down to a[s][0].
    * - 6
      - 3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39,
        -41, -3, 16
-   * - 7
-     - 12824, -1573, -2300, 3053, -2531, 1571, -615, -107, 516, -636, 553,
-       -373, 186, -46, -28, 48, -34
-   * - 8
-     - 8294, 1684, -2971, 1165, 625, -1172, 638, 161, -544, 384, 1, -239, 206,
-       -27, -108, 97, 49
-   * - 9
-     - 5992, 2697, -1570, -873, 1009, 191, -661, 104, 374, -192, -165, 171, 43,
-       -112, 7, 68, 9
-   * - 10
-     - 4960, 2886, -531, -1270, 159, 719, -67, -440, 31, 272, -13, -163, 3, 91,
-       3, -52, -12
-   * - 11
-     - 4284, 2804, 62, -1133, -360, 534, 351, -235, -273, 76, 184, -1, -105,
-       -25, 51, 32, -8
-   * - 12
-     - 3904, 2747, 431, -935, -629, 256, 482, 41, -287, -146, 116, 135, -17,
-       -88, -28, 34, 32
-   * - 13
-     - 3696, 2698, 622, -774, -713, 67, 457, 190, -187, -210, 10, 130, 56, -48,
-       -57, -10, 17
 
-The table is generated into ``rtl/include/mcd_chflt_aa_coef.vh`` by
-``scripts/gen_chflt_tables.py``, with two words of zeros above set 13.
+The sets are Parks-McClellan designs with a stop-band weight of 1.5 (set 1) or
+2 (sets 2 to 6), scaled to unity DC gain and rounded half up, with the rounding
+residue on the centre tap. The table is generated into
+``rtl/include/mcd_chflt_aa_coef.vh`` by ``scripts/gen_chflt_tables.py``.
 
 The filter folds the symmetric taps and recodes the coefficient of each pair
 into radix-4 Booth digits, one row of the pair sum for every digit. The
 coefficient of a pair is recoded in B bits, the width of its largest
-coefficient over all sets, which gives (B + 1)/2 rows, rounded down, and 97
+coefficient over all sets, which gives (B + 1)/2 rows, rounded down, and 85
 rows in all for each part.
 
 .. list-table::
@@ -420,20 +282,18 @@ rows in all for each part.
    * - Pair
      - a[0]
      - a[1] to a[3]
-     - a[4]
-     - a[5]
-     - a[6] to a[8]
-     - a[9]
-     - a[10]
-     - a[11]
-     - a[12] to a[15]
+     - a[4] to a[6]
+     - a[7], a[8]
+     - a[9] to a[11]
+     - a[12], a[13]
+     - a[14]
+     - a[15]
      - a[16]
    * - B
+     - 6
      - 7
      - 8
      - 9
-     - 10
-     - 11
      - 10
      - 11
      - 12
@@ -448,8 +308,7 @@ registered set. The sign offsets, the ones of the negative digits, the means of
 the pruned bits and the rounding constant depend on the set alone, so they are
 summed into one constant per set when the RTL is elaborated, and that constant
 enters as one more row. All rows of a part are reduced in one carry-save tree,
-with no carry-propagate add before the last one. The set is a 4-bit field of
-the item's parameters.
+with no carry-propagate add before the last one.
 
 
 Widths and budget
@@ -460,29 +319,23 @@ so all implementation noise and distortion together must stay 31.4 dB below the
 signal. The unit takes the following share of it:
 
 * A pass-band ripple of d leaves echoes of about d^2 / 2 of the signal power.
-  Sets 1 to 6 keep d at or below 0.01 over their pass band, which gives
-  -46 dB, and the ripple of the halfband cascade stays below 0.003. For sets 7
-  to 13, d is the error of their product with the CIC droop, at most 0.022
-  (-36 dB) except in set 8, whose 0.037 (-31.6 dB) takes almost the whole
-  budget at 2.45 to 3.08 samples per symbol with hb = 0. Without set 8 the
-  droop of up to 5.6 dB at the band edge was left in place.
+  Every anti-alias set keeps d at or below 0.01 over its pass band, which gives
+  -46 dB, and the ripple of the halfband cascade stays below 0.003.
 * A neighbouring carrier 10 dB above the wanted one, folded through an
   anti-alias stop band 50 dB down, lands 40 dB below the wanted carrier. The
   halfband stages stop at least 60 dB, so a neighbour up to 20 dB above the
   carrier lands at the same level.
 * Every shift-and-add row keeps three guard bits below the output LSB (Pruned
-  rows below), which adds about 0.13 LSB^2 in the anti-alias filter and less
+  rows below), which adds about 0.11 LSB^2 in the anti-alias filter and less
   in each halfband stage.
 * Every stage rounds its output to the 18-bit lane format, which adds noise of
   1/12 of an LSB squared per stage, far below the tuner's own output noise.
 
-The tests check these limits. chflt_aa_response requires a ripple of at most
-0.01 over [0, 0.775 / sps_low] for sets 1 to 6, an error of the product with
-D(f) of at most 0.04 over the same band for sets 7 to 13 (0.775 / (64/31) for
-set 7), and for every set but 7 a stop band at least 50 dB down over
-[1.225 / sps_high, 0.5]. chflt_hb_response requires, for every halfband count,
-a cascade ripple of at most 0.003 over the pass band of HB3 and at least 60 dB
-of rejection in every band that folds onto it.
+The tests check these limits. chflt_aa_response requires, for every anti-alias
+set, a ripple of at most 0.01 over [0, 0.775 / sps_low] and a stop band at least
+50 dB down over [1.225 / sps_high, 0.5]. chflt_hb_response requires, for every
+halfband count, a cascade ripple of at most 0.003 over the pass band of HB3 and
+at least 60 dB of rejection in every band that folds onto it.
 
 The sums are held without loss in two's complement of the widths below. Each
 width holds the largest sum of its stage (the sum of the coefficient magnitudes
@@ -512,35 +365,8 @@ sum fits.
      - 33
    * - anti-alias
      - 19
-     - 7 to 15 bits, 2^-13
-     - 34
-
-Gain and saturation
-~~~~~~~~~~~~~~~~~~~
-
-The largest sum of coefficient magnitudes is that of set 7, 41,164 units or
-5.025. An adverse full-scale input therefore drives the anti-alias sum to 5.025
-times full scale (+14 dB), which the 34-bit sum holds, and the output
-saturates to the 18-bit range. It never wraps. chflt_random drives full-scale
-and saturating samples through every set, so these outputs are checked bit for
-bit. The compensating sets have gains
-of up to +10.9 dB (set 7 at 0.388 cycles per sample, set 8 +7.1 dB at 0.314),
-so a component above -10.9 dBFS at that frequency saturates the output of set
-7. Such a component has passed the CIC droop first, which takes 10.5 dB at
-0.375 cycles per sample, and the product of every set with D(f) stays below
-+0.13 dB. A small R droops less than D(f), by about 0.5 dB in the transition
-band of set 13 at R 2. A carrier or a neighbour in the pass or transition band
-therefore leaves the filter at most about 0.5 dB stronger than it entered the
-CIC, and it saturates here only if it nearly filled the range of the tuner.
-The stop band of the compensating sets is as deep as that of sets 1 to 6, so a
-strong neighbour beyond it is attenuated as before. Between the pass band and
-the stop band a neighbour leaves up to 7.1 dB stronger than with set 1,
-because the droop that used to attenuate it there is undone.
-
-With neighbours 20 dB stronger 1.25 Rs away (band_edge_neighbour, each at
--10 dBFS) the anti-alias output of the 2.5-sps and 5-sps channels peaked at
-18,330 and 23,375 (-17.1 and -15.0 dBFS) and no output saturated, on the model
-alone with a count added to a copy at seeds 1 and 2.
+     - 6 to 15 bits, 2^-13
+     - 32
 
 Pruned rows
 ~~~~~~~~~~~
@@ -574,12 +400,11 @@ least significant digit up. For the anti-alias filter the rows and E depend on
 the item's set.
 
 When the low bits of the pair sums are evenly spread, the pruning adds noise of
-at most 2^-6/12 LSB^2 per row, 0.13 LSB^2 for the 97 anti-alias rows, with a
+at most 2^-6/12 LSB^2 per row, 0.11 LSB^2 for the 85 anti-alias rows, with a
 mean of zero. A pair sum of exactly zero is the exception, because its
 positive rows drop nothing while E is still added. An all-zero delay line
-therefore leaves anti-alias set 1 as +1 LSB and sets 3 and 12 as -1 LSB
-(P = 4173, -6161 and -6100 in units of 2^-13, printed by the generator), and
-every other set and every halfband stage as 0.
+therefore leaves anti-alias set 1 as +1 LSB and set 3 as -1 LSB (P = 4173 and
+-6161 in units of 2^-13), and every other set and every halfband stage as 0.
 
 Flags and flushes
 -----------------
@@ -630,7 +455,7 @@ in the anti-alias filter.
      - context read, pair sums, carry-save levels, add, rounding
    * - anti-alias
      - 6
-     - context read, pair sums, Booth rows and six carry-save levels, five
+     - context read, pair sums, Booth rows and six carry-save levels, four
        carry-save levels, add, rounding
 
 No cycle holds more than one carry-propagate add of the sum width. A
@@ -673,56 +498,40 @@ The output samples of a channel are the input samples at indices 0, 2^hb,
 Area and timing
 ---------------
 
-The figures below are from ``make synth BUILD=small UNIT=mcd_chflt`` for ASAP7
-on defd5fe. Every context RAM is built from register-file macros there.
+The figures below are from ``make synth BUILD=small UNIT=mcd_chflt`` for
+ASAP7. The context RAMs of HB0 to HB2 are still built from flops there, and
+those of HB3 and the anti-alias filter are register-file macros.
 
 .. list-table::
    :header-rows: 1
 
    * - Part
      - Cells
-     - Flops
-     - Register files
-     - Setup slack
+     - Cells without mcd_ram_1r1w
    * - entry and active parameters
-     - 963
-     - 163
-     - 0
-     - +1,339.9 ps
+     - 778
+     - 778
    * - HB0
-     - 2,318
-     - 406
-     - 4
-     - +1,571.0 ps
+     - 10,307
+     - 2,316
    * - HB1
-     - 2,796
-     - 417
-     - 4
-     - +1,483.0 ps
+     - 10,857
+     - 2,866
    * - HB2
-     - 4,150
-     - 591
-     - 7
-     - +1,403.6 ps
+     - 16,861
+     - 4,082
    * - HB3
-     - 8,680
-     - 723
-     - 16
-     - +1,088.8 ps
+     - 8,678
+     - 8,660
    * - anti-alias filter
-     - 29,088
-     - 1,358
-     - 26
-     - +1,208.4 ps
+     - 24,726
+     - 24,698
    * - mcd_chflt
-     - 47,995
-     - 3,658
-     - 57
-     - +1,088.8 ps
+     - 72,207
+     - 43,400
 
-The slack is the setup WNS at the slow corner before placement
-(``synth_timing_wc.rpt``). The worst path of the anti-alias filter runs from
-the registered set through the Booth rows and six carry-save levels.
+The unit has 9,319 flops, and its setup WNS at the slow corner before placement
+is +1,143 ps (``synth_timing_wc.rpt``).
 
 Verification
 ------------
@@ -759,10 +568,8 @@ included, with a C model written from this section.
      - hitless tokens on hb = 4 and hb = 3 channels at every decimation phase
      - bit-exact, tokens absorbed and carried on
    * - chflt_aa_response
-     - a half-scale impulse through sets 7 to 13 at hb = 0, and through sets 1
-       to 6 behind HB3 at hb = 1, one impulse at each input phase, with the
-       nominal HB3 response divided out of theirs
-     - bit-exact, pass band and stop band of every set as in Widths and budget
+     - an impulse through every anti-alias set at hb = 0
+     - bit-exact, ripple and stop band of every set as in Widths and budget
    * - chflt_hb_response
      - for every halfband count from 1 to 4, one impulse at each input phase of
        the decimation through set 0, which together give the cascade's response
@@ -773,9 +580,9 @@ included, with a C model written from this section.
        cycle after reset
      - no output during reset, bit-exact after it
    * - chflt_aa_edges
-     - channels committed with a flushing token at exactly each threshold of
-       the set rule and at one LSB below it, each at hb = 0 and at one of hb =
-       1 to 4
+     - channels committed with a flushing token at exactly the threshold of
+       each anti-alias set from 1 to 6 and at one LSB below it, with halfband
+       counts 0 to 4
      - bit-exact
 
 Every test keeps at least 8 cycles between symbols of a channel (R x w of at

@@ -263,7 +263,16 @@ static const int hb_half[4][14] = {
     {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
-#include "mcd_chflt_coef.h"
+/* centre tap first */
+static const int aa_half[7][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
+};
 
 static const uint32_t aa_threshold[6] = {160563, 201851, 239862, 271319, 294257, 315228};
 
@@ -275,7 +284,7 @@ static double hb_coef(int stage, int k) {
 
 static double aa_coef(int set, int k) {
   int j = k <= 16 ? k : 32 - k;
-  return mcd_chflt_aa_half[set][16 - j];
+  return aa_half[set][16 - j];
 }
 
 /* The fixed-point rows keep their bits from weight 2^(frac - 3) up, and the
@@ -283,7 +292,7 @@ static double aa_coef(int set, int k) {
 #define CHFLT_GUARD 3
 
 /* booth width of the pair of a[k], a[0] first */
-static const int aa_booth_bits[17] = {7, 8, 8, 8, 9, 10, 11, 11, 11, 10, 11, 12, 13, 13, 13, 13, 15};
+static const int aa_booth_bits[17] = {6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13, 15};
 
 /* mean dropped minus dropped, for a row of multiplier m at weight 2^place */
 static long long pruned_row(long long m, int place, int drop, long long mean) {
@@ -315,7 +324,7 @@ static double aa_pruned(int set, const double *x) {
   long long fix = 0;
   for (int j = 0; j <= 16; j++) {
     long long pre = (long long)x[j] + (j == 16 ? 0 : (long long)x[32 - j]);
-    long long coef = mcd_chflt_aa_half[set][16 - j];
+    long long coef = aa_half[set][16 - j];
     int bits = aa_booth_bits[j];
     for (int place = 0; place < 2 * ((bits + 1) / 2); place += 2) {
       int lo = place - 1, mid = place, hi = place + 1;
@@ -346,7 +355,6 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
     f->hb = c->committed.hb > 4 ? 4 : c->committed.hb;
     f->aa_set = 0;
     for (int s = 0; s < 6; s++) f->aa_set += aa_threshold[s] <= c->committed.sps_q16;
-    if (f->hb == 0) f->aa_set += 7;
   }
   for (int s = 4 - f->hb; s < 4; s++) {
     if (it->flush) {

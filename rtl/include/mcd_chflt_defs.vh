@@ -1,10 +1,10 @@
 // mcd_chflt widths, coefficients and anti-alias thresholds
 
 // item parameters carried through the cascade
-localparam integer CHFLT_CFG_W = 7;
+localparam integer CHFLT_CFG_W = 6;
 localparam integer CHFLT_CFG_HB_LSB = 0;
 localparam integer CHFLT_CFG_SET_LSB = 3;
-localparam integer CHFLT_SET_W = 4;
+localparam integer CHFLT_SET_W = 3;
 
 // halfband stages, coefficients from the outer tap inwards, in units of 2^-frac
 localparam integer CHFLT_NUM_HB = 4;
@@ -44,28 +44,27 @@ localparam integer CHFLT_AA_TAPS = 33;
 localparam integer CHFLT_AA_PAIRS = 17;
 localparam integer CHFLT_AA_FIELD_W = 15;
 localparam integer CHFLT_AA_FRAC = 13;
-localparam integer CHFLT_AA_ACC_W = 34;
-localparam integer CHFLT_AA_WORDS = 16;
+localparam integer CHFLT_AA_ACC_W = 32;
 
 // multiplier width of each pair, outermost pair in the low nibble
 localparam [CHFLT_AA_PAIRS*4-1:0] CHFLT_AA_COEF_BITS = {
   4'd15,
   4'd13,
-  4'd13,
-  4'd13,
-  4'd13,
   4'd12,
   4'd11,
-  4'd10,
-  4'd11,
-  4'd11,
   4'd11,
   4'd10,
+  4'd10,
+  4'd10,
+  4'd9,
   4'd9,
   4'd8,
   4'd8,
   4'd8,
-  4'd7
+  4'd7,
+  4'd7,
+  4'd7,
+  4'd6
 };
 
 // lowest ctl_sps of anti-alias sets 1 to 6, q4.16
@@ -75,9 +74,6 @@ localparam [19:0] CHFLT_AA_SPS3 = 20'd239862;
 localparam [19:0] CHFLT_AA_SPS4 = 20'd271319;
 localparam [19:0] CHFLT_AA_SPS5 = 20'd294257;
 localparam [19:0] CHFLT_AA_SPS6 = 20'd315228;
-
-// a channel with hb = 0 takes the set that also undoes the cic droop
-localparam [CHFLT_SET_W-1:0] CHFLT_AA_COMP_SET = 4'd7;
 
 // bits kept below the output lsb in every shift-and-add row
 localparam integer CHFLT_GUARD = 3;

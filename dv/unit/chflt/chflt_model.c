@@ -3,8 +3,6 @@
 #include <stdio.h>
 #include <string.h>
 
-#include "../../model/mcd_chflt_coef.h"
-
 #ifdef __cplusplus
 extern "C" {
 #endif
@@ -15,9 +13,7 @@ extern "C" {
 #define AA_TAPS 33
 #define AA_CENTRE 16
 #define AA_FRAC 13
-#define NUM_BANDS 7
-#define COMP_SET 7
-#define CIC_STAGES 5
+#define NUM_SETS 7
 #define HB_RESP_LEN 640
 
 /* halfband stages, c[0] to the centre tap in 2^-frac */
@@ -30,15 +26,25 @@ static const int64_t hb_half[NUM_HB][14] = {
     {30, 0, -86, 0, 198, 0, -400, 0, 766, 0, -1559, 0, 5153, 8192},
 };
 
+/* anti-alias sets, a[16] (centre) down to a[0] in 2^-13 */
+static const int64_t aa_half[NUM_SETS][17] = {
+    {8192, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0},
+    {5816, 2029, -1232, 341, 269, -436, 261, 13, -175, 164, -49, -51, 81, -40, 0, 33, -20},
+    {4756, 2492, -630, -579, 504, 117, -340, 66, 183, -114, -67, 95, 3, -53, 21, 29, -9},
+    {4146, 2602, -31, -821, 28, 441, -24, -265, 19, 162, -13, -96, 8, 53, -5, -32, -3},
+    {3726, 2556, 339, -747, -301, 339, 245, -151, -182, 53, 121, -5, -70, -11, 37, 19, -9},
+    {3452, 2506, 585, -614, -480, 159, 340, 31, -199, -94, 87, 91, -19, -57, -13, 31, 16},
+    {3316, 2481, 730, -501, -553, 20, 330, 144, -135, -153, 10, 95, 37, -39, -41, -3, 16},
+};
 /* booth multiplier width of each anti-alias pair, a[0] first */
-static const int aa_bits[AA_CENTRE + 1] = {7, 8, 8, 8, 9, 10, 11, 11, 11, 10, 11, 12, 13, 13, 13, 13, 15};
+static const int aa_bits[AA_CENTRE + 1] = {6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13, 15};
 
 /* bits kept below the output lsb in every row */
 #define GUARD 3
 
-static const uint32_t aa_threshold[NUM_BANDS - 1] = {160563, 201851, 239862,
-                                                     271319, 294257, 315228};
-static const double aa_sps_edge[NUM_BANDS + 1] = {0.0, 2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0};
+static const uint32_t aa_threshold[NUM_SETS - 1] = {160563, 201851, 239862,
+                                                    271319, 294257, 315228};
+static const double aa_sps_edge[NUM_SETS + 1] = {0.0, 2.45, 3.08, 3.66, 4.14, 4.49, 4.81, 5.0};
 
 /* band edges in symbol rates and the lowest admitted sps */
 static const double pass_rs = 0.775;
@@ -115,7 +121,7 @@ static int64_t hb_coef(int stage, int k) {
 
 static int64_t aa_coef(int set, int k) {
   int index = k <= AA_CENTRE ? k : AA_TAPS - 1 - k;
-  return mcd_chflt_aa_half[set][AA_CENTRE - index];
+  return aa_half[set][AA_CENTRE - index];
 }
 
 /* Rows lose their bits below drop, and a constant gives back their mean.
@@ -152,7 +158,7 @@ static int64_t aa_pruning(int set, const int64_t *x) {
   int drop = AA_FRAC - GUARD;
   int64_t total = 0;
   for (int k = 0; k <= AA_CENTRE; k++) {
-    int64_t coef = mcd_chflt_aa_half[set][AA_CENTRE - k];
+    int64_t coef = aa_half[set][AA_CENTRE - k];
     int64_t pre = k == AA_CENTRE ? x[k] : x[k] + x[AA_TAPS - 1 - k];
     int bits = aa_bits[k];
     for (int row = 0; row < (bits + 1) / 2; row++) {
@@ -193,9 +199,9 @@ void chflt_model_reset(void) {
   memset(pruned_count, 0, sizeof(pruned_count));
 }
 
-int chflt_model_set_of(int hb, int sps) {
-  int set = hb == 0 ? COMP_SET : 0;
-  for (int k = 0; k < NUM_BANDS - 1; k++) {
+int chflt_model_set_of(int sps) {
+  int set = 0;
+  for (int k = 0; k < NUM_SETS - 1; k++) {
     if ((uint32_t)sps >= aa_threshold[k]) set++;
   }
   return set;
@@ -209,7 +215,7 @@ int chflt_model_item(int hdr, int ctl_hb, int ctl_sps, int in_i, int in_q, int *
   int64_t i = in_i, q = in_q;
   if (hdr & 1) {
     c->hb = ctl_hb > NUM_HB ? NUM_HB : ctl_hb;
-    c->set = chflt_model_set_of(c->hb, ctl_sps);
+    c->set = chflt_model_set_of(ctl_sps);
   }
 
   for (int stage = NUM_HB - c->hb; stage < NUM_HB; stage++) {
@@ -299,53 +305,17 @@ static double peak_db(const double *h, int len, double lo, double hi) {
   return 20.0 * log10(worst + 1e-12);
 }
 
-static double droop(double f) {
-  double x = M_PI * f;
-  return f == 0.0 ? 1.0 : pow(sin(x) / x, CIC_STAGES);
-}
-
-/* returns 0 when a compensating set, measured at hb = 0, meets its pass band
-   in product with the cic droop and its stop band (none for set 7) */
-int chflt_resp_check(int set, double max_error, double min_stop_db) {
-  int band = set - COMP_SET;
-  double lo = band == 0 ? sps_min : aa_sps_edge[band], hi = aa_sps_edge[band + 1];
-  double pass = pass_rs / lo;
-  double stop = band == 0 ? 0.5 : stop_rs / hi;
-  double error = 0.0;
-  for (int n = 0; n <= 1000; n++) {
-    double f = pass * n / 1000.0;
-    double d = fabs(response(measured, AA_TAPS, f) * droop(f) - 1.0);
-    if (d > error) error = d;
-  }
-  double stop_db = band == 0 ? -999.0 : peak_db(measured, AA_TAPS, stop, 0.5);
-  printf("set %d sps %.2f-%.2f pass to %.4f error %.5f stop from %.4f peak %.1f dB\n", set, lo, hi,
-         pass, error, stop, stop_db);
-  if (error > max_error) return 1;
-  if (stop_db > -min_stop_db) return 2;
-  return 0;
-}
-
-/* returns 0 when set 1 to 6, measured behind HB3 at hb = 1 at the input rate,
-   meets its pass and stop bands once the nominal HB3 response is divided out */
-int chflt_aa_cascade_check(int set, int len, double max_ripple, double min_stop_db) {
-  double hb3[MAX_TAPS];
-  for (int k = 0; k < hb_taps[NUM_HB - 1]; k++) {
-    hb3[k] = ldexp((double)hb_coef(NUM_HB - 1, k), -hb_frac[NUM_HB - 1]);
-  }
-  double pass = pass_rs / aa_sps_edge[set];
-  double stop = stop_rs / aa_sps_edge[set + 1];
-  double ripple = 0.0, worst = 0.0;
-  for (int n = 0; n <= 1000; n++) {
-    double f = 0.5 * n / 1000.0;
-    double aa = response(hb_measured, len, 0.5 * f) / response(hb3, hb_taps[NUM_HB - 1], 0.5 * f);
-    if (f <= pass && fabs(aa - 1.0) > ripple) ripple = fabs(aa - 1.0);
-    if (f >= stop && aa > worst) worst = aa;
-  }
-  double stop_db = 20.0 * log10(worst + 1e-12);
-  printf("set %d behind HB3 sps %.2f-%.2f pass to %.4f ripple %.5f stop from %.4f peak %.1f dB\n",
-         set, aa_sps_edge[set], aa_sps_edge[set + 1], pass, ripple, stop, stop_db);
+/* returns 0 when an anti-alias set meets its pass and stop bands */
+int chflt_resp_check(int set, double max_ripple, double min_stop_db) {
+  double lo = aa_sps_edge[set], hi = aa_sps_edge[set + 1];
+  double pass = set == 0 ? 0.5 : pass_rs / lo;
+  double stop = set == 0 ? 0.5 : stop_rs / hi;
+  double ripple = peak_ripple(measured, AA_TAPS, pass);
+  double stop_db = set == 0 ? -999.0 : peak_db(measured, AA_TAPS, stop, 0.5);
+  printf("set %d sps %.2f-%.2f pass to %.4f ripple %.5f stop from %.4f peak %.1f dB\n", set, lo,
+         hi, pass, ripple, stop, stop_db);
   if (ripple > max_ripple) return 1;
-  if (stop_db > -min_stop_db) return 2;
+  if (set != 0 && stop_db > -min_stop_db) return 2;
   return 0;
 }
 

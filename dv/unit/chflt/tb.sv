@@ -5,13 +5,8 @@ module tb;
   localparam integer N = `MCD_NUM_CHANNELS;
   localparam integer LATENCY = 26;
   localparam integer AA_TAPS = 33;
-  localparam integer NUM_BANDS = 7;
-  localparam integer COMP_SET = 7;
+  localparam integer NUM_SETS = 7;
   localparam integer HB_RESP_LEN = 640;
-  localparam integer CASCADE_LEN = 128;
-
-  // sets 7 and 8 have a centre tap above 1, so a full-scale impulse would saturate
-  localparam integer AA_IMPULSE = 65536;
   localparam integer MAX_SKEW = 4;
 
   // commit kinds
@@ -31,10 +26,7 @@ module tb;
     input real max_offset,
     input real max_power
   );
-  import "DPI-C" function int chflt_model_set_of(
-    input int hb,
-    input int sps
-  );
+  import "DPI-C" function int chflt_model_set_of(input int sps);
   import "DPI-C" function int chflt_model_item(
     input  int hdr,
     input  int ctl_hb,
@@ -51,12 +43,6 @@ module tb;
   );
   import "DPI-C" function int chflt_resp_check(
     input int  set,
-    input real max_error,
-    input real min_stop_db
-  );
-  import "DPI-C" function int chflt_aa_cascade_check(
-    input int  set,
-    input int  len,
     input real max_ripple,
     input real min_stop_db
   );
@@ -144,12 +130,11 @@ module tb;
   int resp_phase;
   real hb_taps[HB_RESP_LEN];
 
-  // lowest ctl_sps of each band of sets, then the top of the last band
-  int aa_sps_lo[NUM_BANDS+1] = '{135301, 160563, 201851, 239862, 271319, 294257, 315228, 327681};
+  // lowest ctl_sps of anti-alias sets 0 to 6, then the top of set 6
+  int aa_sps_lo[NUM_SETS+1] = '{135301, 160563, 201851, 239862, 271319, 294257, 315228, 327681};
 
-  // set boundary test, every edge at hb 0 and again at hb 1 to 4
-  localparam integer NUM_BAND_EDGES = 2 * (NUM_BANDS - 1);
-  localparam integer NUM_EDGES = 2 * NUM_BAND_EDGES;
+  // set boundary test
+  localparam integer NUM_EDGES = 2 * (NUM_SETS - 1);
   localparam integer EDGE_ROUND_CYCLES = 2000;
   int edges;
 
@@ -162,8 +147,8 @@ module tb;
     return lo + int'($urandom % (hi - lo + 1));
   endfunction
 
-  function automatic int sps_in_band(int band);
-    return random_range(aa_sps_lo[band], aa_sps_lo[band+1] - 1);
+  function automatic int sps_in_set(int set);
+    return random_range(aa_sps_lo[set], aa_sps_lo[set+1] - 1);
   endfunction
 
   function automatic int random_sample(int kind_of);
@@ -203,21 +188,17 @@ module tb;
     ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W] = sps[MCD_SPS_W-1:0];
   endtask
 
-  // even edges at the lowest ctl_sps of band edge / 2 + 1, odd edges one lsb below it
+  // even k at the lowest ctl_sps of set k / 2 + 1, odd k one lsb below it
   task automatic commit_edge(int ch, int k);
-    int edge_index;
-    int hb;
     int set;
     int sps;
-    edge_index = k % NUM_BAND_EDGES;
-    hb = (k < NUM_BAND_EDGES) ? 0 : 1 + k % 4;
-    set = edge_index / 2 + 1 - edge_index % 2 + ((hb == 0) ? COMP_SET : 0);
-    sps = aa_sps_lo[edge_index/2+1] - edge_index % 2;
-    if (chflt_model_set_of(hb, sps) != set) begin
-      fail($sformatf("model puts ctl_sps %0d at hb %0d in set %0d, not %0d", sps, hb,
-                     chflt_model_set_of(hb, sps), set));
+    set = k / 2 + 1 - k % 2;
+    sps = aa_sps_lo[k/2+1] - k % 2;
+    if (chflt_model_set_of(sps) != set) begin
+      fail($sformatf("model puts ctl_sps %0d in set %0d, not %0d", sps, chflt_model_set_of(sps),
+                     set));
     end
-    commit_config(ch, hb, sps);
+    commit_config(ch, k % 5, sps);
     edges++;
   endtask
 
@@ -225,8 +206,8 @@ module tb;
     kind[ch] = what;
     skew[ch] = random_range(0, MAX_SKEW);
     if (what == KIND_FLUSH) begin
-      commit_config(ch, (ch == 0 && test == "chflt_hb4_b2b") ? 4 : random_range(0, 4), sps_in_band(
-                    random_range(0, NUM_BANDS - 1)));
+      commit_config(ch, (ch == 0 && test == "chflt_hb4_b2b") ? 4 : random_range(0, 4), sps_in_set(
+                    random_range(0, NUM_SETS - 1)));
     end
   endtask
 
@@ -312,7 +293,7 @@ module tb;
   endtask
 
   // one impulse run of channel 0, opened by a flushing token, the impulse at item phase
-  task automatic send_impulse(int hb, int sps, int phase, int height);
+  task automatic send_impulse(int hb, int sps, int phase);
     int flags;
     int value;
     flags = 0;
@@ -321,34 +302,21 @@ module tb;
       epoch[0] = (epoch[0] + 1) % 16;
       flags = 3;
     end
-    value = (resp_index == phase) ? height : 0;
+    value = (resp_index == phase) ? 131071 : 0;
     send(0, flags, value, -value - (value != 0));
     resp_index++;
   endtask
 
-  // impulse responses of sets 7 to 13 at hb 0, then of sets 1 to 6 behind
-  // HB3 at hb 1, one run per input phase
+  // impulse responses of every anti-alias set
   task automatic drive_response();
-    if (resp_set >= 2 * NUM_BANDS - 1 || cycle % 2 != 0) begin
+    if (resp_set >= NUM_SETS || cycle % 2 != 0) begin
       idle();
       return;
     end
-    if (resp_set < NUM_BANDS) begin
-      send_impulse(0, sps_in_band(resp_set), 0, AA_IMPULSE);
-      if (resp_index == AA_TAPS) begin
-        resp_index = 0;
-        resp_set++;
-      end
-    end else begin
-      send_impulse(1, sps_in_band(resp_set - NUM_BANDS + 1), resp_phase, AA_IMPULSE);
-      if (resp_index == CASCADE_LEN) begin
-        resp_index = 0;
-        resp_phase++;
-        if (resp_phase == 2) begin
-          resp_phase = 0;
-          resp_set++;
-        end
-      end
+    send_impulse(0, sps_in_set(resp_set), 0);
+    if (resp_index == AA_TAPS) begin
+      resp_index = 0;
+      resp_set++;
     end
   endtask
 
@@ -359,7 +327,7 @@ module tb;
       idle();
       return;
     end
-    send_impulse(resp_hb, aa_sps_lo[1] - 1, resp_phase, 131071);
+    send_impulse(resp_hb, aa_sps_lo[1] - 1, resp_phase);
     if (resp_index == HB_RESP_LEN) begin
       resp_index = 0;
       resp_phase++;
@@ -382,35 +350,13 @@ module tb;
   endtask
 
   task automatic capture(int value);
-    int tap;
-    if (capture_set < NUM_BANDS) begin
-      resp_taps[capture_index] = value;
-      capture_index++;
-      if (capture_index == AA_TAPS) begin
-        for (int k = 0; k < AA_TAPS; k++) chflt_resp_tap(k, real'(resp_taps[k]) / AA_IMPULSE);
-        judge(chflt_resp_check(capture_set + COMP_SET, 0.04, 50.0), $sformatf(
-              "anti-alias set %0d", capture_set + COMP_SET));
-        capture_index = 0;
-        capture_set++;
-      end
-      return;
-    end
-    if (capture_index == 0 && capture_phase == 0) begin
-      for (int k = 0; k < CASCADE_LEN; k++) hb_taps[k] = 0.0;
-    end
-    tap = 2 * capture_index - capture_phase;
-    if (tap >= 0 && tap < CASCADE_LEN) hb_taps[tap] = real'(value) / AA_IMPULSE;
+    resp_taps[capture_index] = value;
     capture_index++;
-    if (capture_index == CASCADE_LEN / 2) begin
+    if (capture_index == AA_TAPS) begin
+      for (int k = 0; k < AA_TAPS; k++) chflt_resp_tap(k, real'(resp_taps[k]) / 131071.0);
+      judge(chflt_resp_check(capture_set, 0.01, 50.0), $sformatf("anti-alias set %0d", capture_set));
       capture_index = 0;
-      capture_phase++;
-      if (capture_phase == 2) begin
-        for (int k = 0; k < CASCADE_LEN; k++) chflt_hb_resp_tap(k, hb_taps[k]);
-        judge(chflt_aa_cascade_check(capture_set - NUM_BANDS + 1, CASCADE_LEN, 0.01, 50.0),
-              $sformatf("anti-alias set %0d", capture_set - NUM_BANDS + 1));
-        capture_phase = 0;
-        capture_set++;
-      end
+      capture_set++;
     end
   endtask
 
@@ -525,7 +471,7 @@ module tb;
       end
       "chflt_hb4_b2b": begin
         // channel 0 at hb 4 every second cycle, the others fill the gaps
-        commit_config(0, 4, sps_in_band(random_range(0, NUM_BANDS - 1)));
+        commit_config(0, 4, sps_in_set(random_range(0, NUM_SETS - 1)));
         gap[0] = 2;
         sample_kind[0] = SAMPLE_FULL;
         for (int c = 1; c < N; c++) gap[c] = 2 * (N - 1);
@@ -533,7 +479,7 @@ module tb;
         commit_per_mille = 2;
       end
       "chflt_hitless": begin
-        for (int c = 0; c < N; c++) commit_config(c, 4 - (c % 2), sps_in_band(c % NUM_BANDS));
+        for (int c = 0; c < N; c++) commit_config(c, 4 - (c % 2), sps_in_set(c % NUM_SETS));
         commit_per_mille = 0;
       end
       "chflt_reset": begin
@@ -545,7 +491,7 @@ module tb;
       end
       "chflt_aa_response": begin
         active = 1;
-        run_cycles = 2 * (AA_TAPS * NUM_BANDS + 2 * CASCADE_LEN * (NUM_BANDS - 1)) + 4;
+        run_cycles = 2 * AA_TAPS * NUM_SETS + 4;
       end
       "chflt_hb_response": begin
         active = 1;
@@ -614,7 +560,7 @@ module tb;
     if (test == "chflt_random" && chflt_model_pruning_check(0.1, 0.2) != 0) begin
       fail("pruning offset or noise above the spec");
     end
-    if (test == "chflt_aa_response" && capture_set != 2 * NUM_BANDS - 1) begin
+    if (test == "chflt_aa_response" && capture_set != NUM_SETS) begin
       fail("not every anti-alias set measured");
     end
     if (test == "chflt_hb_response" && capture_hb != MCD_HB_MAX + 1) begin

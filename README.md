@@ -29,13 +29,14 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   pipelined max tree, with holdoff rules that keep every symbol-rate loop
   closed.
 - Per lane: up to four halfband stages and an anti-alias low-pass that pass a
-  10% carrier offset and, without halfband stages, undo the CIC droop, cubic Farrow interpolator with Gardner timing loop, coarse
+  10% carrier offset, cubic Farrow interpolator with Gardner timing loop, coarse
   derotator and 33-tap RRC matched filter with run-time roll-off, AGC and 11-tap
   fractionally spaced equalizer, carrier recovery, LLR demapper with MER
   estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
   stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
-  10% of Rs for every modulation) loaded into the coarse
+  10% of Rs for every modulation, except 8PSK at 2.5 samples per symbol, which
+  locks late or not at all from 9.5% and is listed) loaded into the coarse
   derotator ahead of the matched filter, decision-directed PLL that steps to
   its tracking gain as its integrator settles, a carrier lock on the coherent
   average of the M-th power (set against a modulation-independent estimate,
@@ -91,19 +92,17 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.2e-4 (roll-off 0.20) and 8.9e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,114 to 3,371 against the stated 5,536 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
 | the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 5,536 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 3,788, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
-| the same at 2.5 samples per symbol with hb = 0 (R 8) | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_sps2p5` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 158 of 160 by 4,000, the other two by 5,631 after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
-| BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,071 at 5 and at 2.5 samples per symbol, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk`, `model_test 1 lock_sweep_bpsk_sps2p5` in the model build |
+| BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.033% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
-| the same at 2.5 samples per symbol with hb = 0 (R 8), from 9.5% and from 10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset (158 by 4,100), no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.037% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`, `model_test 1 lock_sweep_8psk_12db_9p5_sps2p5` in the model build |
-| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols, at 5 and at 2.5 samples per symbol | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`, and `lock_sweep_8psk_12db_10_sps2p5`) in the model build |
-| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels, LOCK at 4,100 to 4,145 | `make test TEST=pullin_8psk_9p5` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
+| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,145 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 412 and 417 symbols later with one slip each | `make test TEST=sync_false_find` |
 | a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
@@ -183,9 +182,9 @@ Failing tests, missed targets and features not yet built are listed in
 - At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
   (lock_sweep_qpsk_6db_ro05), in which the symbol clock of mcd_tim is more
   than 800 ppm off while the carrier estimator sums.
-- Beside a neighbour 20 dB stronger 1.25 Rs away a 40 Msym/s channel with
-  hb = 0 loses about 2 dB more MER since the anti-alias filter undoes the CIC
-  droop, and band_edge_neighbour fails its 0.3-dB check at seed 1.
+- 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
+  (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
+  half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
 - At the reset threshold T = 30 a BPSK channel with a long frame can be
   turned by two confirming false finds of the sync word (every 14 minutes at
   40 Msym/s with a frame of 4,096 symbols), so BPSK at high rates should use
