@@ -334,12 +334,67 @@ the gain table, but doubles its lane load, and a channel at R = 2 has no such
 configuration. A compensator after the CIC in mcd_ddc would serve every hb but
 is needed once per tuner.
 
-The proposed sets were not made or run in the RTL, and no top-level test ran
-with them. Channels with hb of 1 or more keep the present sets and the
-smaller tilt of a CIC at twice their rate or more. The gain of up to +10.9 dB
-that the new sets have near the band edge was not checked against saturation
-of the anti-alias output beside a strong neighbour. Every run used roll-off
-0.20 and no clock offset.
+Channels with hb of 1 or more keep the present sets and the smaller tilt of a
+CIC at twice their rate or more. Every run used roll-off 0.20 and no clock
+offset.
+
+Results in the RTL
+^^^^^^^^^^^^^^^^^^
+
+The sets were built into the RTL, the model and the unit testbench on
+defd5fe, with the specification of 97fc587, and taken out again because they
+cost MER beside a strong neighbour. In that build the set rides in a 4-bit
+field, the Booth rows grow from 85 to 97 per part and the anti-alias sum from
+32 to 34 bits, so an adverse full-scale input (5.025 times full scale through
+set 7) saturates the output instead of wrapping. The unit testbench passed all
+its tests, bit-exact, and mcd_chflt synthesized to 47,995 cells with 3,658
+flops and 57 register files, +1,088.8 ps at the slow corner before placement
+(make synth BUILD=small UNIT=mcd_chflt). Every lock sweep and the 20 seeds of
+the pullin_8psk_9p5 plan gave exactly the figures of the model copy above, and
+model_test 1 passed. At the top level pullin_8psk_9p5, band_edge_offset,
+band_edge_sps4, mer_8psk_20db, ber_8psk, lock_qpsk_6db (seeds 1 to 4),
+bringup_8psk_lane0 and bringup_8psk_lane1 passed at seed 1. ber_8psk read
+4.24e-4 and 8.94e-4 against 3.94e-4 and 8.49e-4 before.
+
+Between their pass and stop bands the sets undo the droop that attenuated the
+near side of a neighbour, by up to 7.1 dB in set 8. The product of every set
+with D(f) stays below +0.13 dB, so nothing leaves the filter stronger than it
+entered the CIC, and in band_edge_neighbour the anti-alias output peaked at
+-15.0 dBFS with no output saturated (model alone, seeds 1 and 2, with a count
+added to a copy). The MER beside the neighbour fell on both channels, and the
+test failed at seed 1, where it passes without the sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - band_edge_neighbour, seeds 1 to 20 except 9 and 19
+     - Present sets (69b8cce)
+     - Proposed sets (defd5fe)
+   * - seeds passing
+     - 9 of 18 (1, 2, 3, 6, 7, 8, 11, 15, 17)
+     - 6 of 18 (2, 7, 8, 11, 15, 20)
+   * - channel 1 (2.5 sps, set 8), mean MER of the block and of the
+       double-precision model
+     - 10.21 dB, 10.36 dB
+     - 8.19 dB, 8.15 dB
+   * - channel 1, seeds within 0.3 dB
+     - 14 of 18
+     - 14 of 18
+   * - channel 2 (5 sps, set 13), mean MER of the block and of the
+       double-precision model
+     - 14.39 dB, 14.44 dB
+     - 12.81 dB, 12.33 dB
+   * - channel 2, seeds within 0.3 dB
+     - 12 of 18
+     - 6 of 18
+
+At seed 1 channel 1 read 6.62 dB against 7.06 dB in double precision and
+channel 2 16.25 against 16.59 dB (make test TEST=band_edge_neighbour on
+defd5fe). On the model alone over seeds 1 to 49 the mean MER of channel 1 fell
+from 10.57 to 8.36 dB and that of channel 2 from 14.41 to 14.03 dB.
+band_edge_neighbour_wide read 18.06 dB in double precision at seed 1 against
+18.81 dB. Sets whose transition band keeps the droop of the CIC, or a
+neighbour test that admits the loss, would be needed before the sets go in.
 
 Lock floor
 ~~~~~~~~~~
