@@ -393,8 +393,11 @@ channel 2 16.25 against 16.59 dB (make test TEST=band_edge_neighbour on
 defd5fe). On the model alone over seeds 1 to 49 the mean MER of channel 1 fell
 from 10.57 to 8.36 dB and that of channel 2 from 14.41 to 14.03 dB.
 band_edge_neighbour_wide read 18.06 dB in double precision at seed 1 against
-18.81 dB. Sets whose transition band keeps the droop of the CIC, or a
-neighbour test that admits the loss, would be needed before the sets go in.
+18.81 dB. A weighted least-squares design trial that also held the
+transition band of sets 8 and 13 to that of sets 1 and 6 left a pass-band
+error of 0.1 to 1.3 with 33 taps. Keeping the neighbour down would need more
+taps or a narrower compensated band, or else a neighbour test that admits the
+loss.
 
 Lock floor
 ~~~~~~~~~~
