@@ -15,39 +15,106 @@ Acquisition at roll-off 0.05
 
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
 roll-off 0.05 against a lock bound of symbol 1500. At the reset acquisition
-code of 7 it passes at seeds 1 to 8. At the earlier code of 6 seeds 5 and 6
-missed the bound on the 2.1-sps channel, which locked by symbol 2750 after one
-slip and by symbol 1750. Seeds past 8 were not run.
+code of 7 it passes at seeds 1 to 16. The 2.1-sps channel locks by symbol 500
+to 1500 (at the bound itself at seed 13) and the 5-sps channel by symbol 750
+to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
+channel locked by symbol 2500. At the earlier code of 6, also without the
+bound, seeds 5 and 6 missed the bound on the 2.1-sps channel, which locked by
+symbol 2750 after one slip and by symbol 1750.
 
 QPSK lock at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 lock_sweep_qpsk_6db_ro05 runs 160 acquisitions on the fixed-point model
-(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. 158 set
-LOCK by symbol 4,000. The two others are at seed 13 from +10%, with commits
-at samples 3020 and 4037, and set LOCK after a restart by symbols 5,375 and
-5,631. The mcd_tim integrator of these two, read from the model, was 820 and
-1,604 ppm below nominal when the mcd_car estimator closed its sums, which
-spreads the lag angles whatever the filter (mcd_car specification, section
-Margins in simulation).
+(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. With the
+integrator bound of mcd_tim all 160 set LOCK by symbol 4,000, the latest at
+symbol 3,327.
+
+Before the integrator was bounded 158 set LOCK by symbol 4,000. The two others
+were at seed 13 from +10%, with commits at samples 3020 and 4037, and set LOCK
+after a restart by symbols 5,375 and 5,631. The mcd_tim integrator of these
+two, read from the model, was 820 and 1,604 ppm below nominal when the mcd_car
+estimator closed its sums, which spreads the lag angles whatever the filter
+(mcd_car specification, section Margins in simulation).
 
 .. list-table::
    :header-rows: 1
 
    * - TIM_ACQ
-     - Integrator when the sums close
-     - Acquisitions locked after symbol 4,000
+     - Integrator when the sums close, without the bound
+     - Locked after symbol 4,000, without the bound
+     - Locked after symbol 4,000, with the bound
    * - 7 (reset)
      - within 200 ppm of nominal in 153 of 160
      - 2 of 160
+     - none of 160
    * - 6
      - 200 ppm or more off in 43 of 160
      - 15 of 160
+     - none of 160
 
 The damping behind this is given in the mcd_tim specification, section Loop
 codes and gear shift. Over seeds 17 to 48 of the same sweep
-(model_test 17 lock_sweep_qpsk_6db_ro05 32) 313 of 320 acquisitions set LOCK
-by symbol 4,000.
+(model_test 17 lock_sweep_qpsk_6db_ro05 32) all 320 acquisitions set LOCK by
+symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
+it.
+
+Timing beside a strong neighbour
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In band_edge_neighbour the QPSK channel at 5 samples per symbol has a
+neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour below). With
+the neighbours removed from a copy of the plan, 10 log10 W of this channel reads
+about 43 dB at seed 4, and with them 52.5 to 56 dB, so the loop gain is about
+11 dB lower beside the neighbour. Even at seeds where the channel holds its
+clock (1 and 7) a trace of the loop shows the integrator wandering by 200 to
+450 ppm against a clock offset below 50 ppm. Where the phase slips the
+integrator is no longer pulled back, and before the integrator was bounded it
+ended up to 3,174 ppm from nominal.
+
+The table gives the seeds on which the channel reads 12 dB of MER or more in
+the last block, where a channel that holds its clock reads 14 to 18 dB at
+Es/N0 20 dB, and the seeds on which its integrator ends more than 500 ppm from
+nominal. The figures are taken on the model alone (model_test n
+band_edge_neighbour, with a print of the integrator and of LOCK added to a
+copy), in the fixed-point and the double-precision form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Integrator
+     - 12 dB or more, fixed-point / double
+     - Integrator over 500 ppm off, fixed-point / double
+     - 8PSK channel with LOCK at the end, fixed-point / double
+   * - 1 to 30
+     - bounded
+     - 28 / 28
+     - 1 / 1
+     - 16 / 16
+   * - 1 to 30
+     - not bounded
+     - 24 / 24
+     - 4 / 4
+     - 13 / 12
+   * - 1 to 200
+     - bounded
+     - 191 / 191
+     - 4 / 5
+     - 118 / 128
+   * - 1 to 200
+     - not bounded
+     - 166 / 164
+     - 23 / 21
+     - 105 / 106
+
+With the bound the channel stays below 12 dB at seeds 4 and 7 of 1 to 30. At
+seed 4 its timing slips by nearly two symbols over the last 3,000 symbols and
+the integrator ends at +718 ppm (4.93 dB). At seed 7 the channel reads
+11.02 dB with or without the bound. band_edge_neighbour_wide (neighbours
+1.5 Rs away), band_edge_offset and band_edge_sps4 pass and fail at the same
+seeds of 1 to 30 with and without the bound, and beside the wider neighbours
+the integrators end within 260 ppm of nominal.
 
 mcd_car
 -------

@@ -391,6 +391,8 @@ module mcd_tim_loop #(
   reg [IW-1:0] tim_nom30_s8;
   reg [IW-1:0] tim_lo30_s8;
   reg [IW-1:0] tim_hi30_s8;
+  reg [IW-1:0] tim_int_lo30_s8;
+  reg [IW-1:0] tim_int_hi30_s8;
   reg signed [EP_W-1:0] tim_ep_s8;
   reg signed [EP_W-1:0] tim_ei_s8;
   reg [WW-1:0] tim_q_s8;
@@ -413,6 +415,8 @@ module mcd_tim_loop #(
     tim_nom30_s8 <= tim_nom30_s7;
     tim_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
     tim_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
+    tim_int_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_INT_CLAMP_SHIFT);
+    tim_int_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_INT_CLAMP_SHIFT);
     tim_ep_s8 <= tim_ep_n;
     tim_ei_s8 <= tim_ei_n;
     tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
@@ -426,6 +430,8 @@ module mcd_tim_loop #(
   wire signed [IW+1:0] tim_int_sx_s8 = {2'b00, tim_int_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
   wire signed [IW+1:0] tim_hi_sx_s8 = {2'b00, tim_hi30_s8};
+  wire signed [IW+1:0] tim_int_lo_sx_s8 = {2'b00, tim_int_lo30_s8};
+  wire signed [IW+1:0] tim_int_hi_sx_s8 = {2'b00, tim_int_hi30_s8};
   wire signed [IW+1:0] tim_ep_sx_s8 = {{(IW + 2 - EP_W) {tim_ep_s8[EP_W-1]}}, tim_ep_s8};
   wire signed [IW+1:0] tim_ei_sx_s8 = {{(IW + 2 - EP_W) {tim_ei_s8[EP_W-1]}}, tim_ei_s8};
 
@@ -437,8 +443,10 @@ module mcd_tim_loop #(
   // verilator lint_off UNUSEDSIGNAL
   wire signed [IW+1:0] tim_u_s8 = (tim_u_raw_s8 < tim_lo_sx_s8) ? tim_lo_sx_s8 :
       (tim_u_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_u_raw_s8;
-  wire signed [IW+1:0] tim_i_new_s8 = (tim_i_raw_s8 < tim_lo_sx_s8) ? tim_lo_sx_s8 :
-      (tim_i_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_i_raw_s8;
+  // the integrator alone is held within 1/1024 of nominal, because pattern
+  // noise from a strong neighbour otherwise walks it far off as symbols slip
+  wire signed [IW+1:0] tim_i_new_s8 = (tim_i_raw_s8 < tim_int_lo_sx_s8) ? tim_int_lo_sx_s8 :
+      (tim_i_raw_s8 > tim_int_hi_sx_s8) ? tim_int_hi_sx_s8 : tim_i_raw_s8;
   // verilator lint_on UNUSEDSIGNAL
 
   wire signed [WW:0] tim_pw_diff_s8 = $signed({1'b0, tim_q_s8}) - $signed({1'b0, tim_pw_s8});

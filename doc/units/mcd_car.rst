@@ -464,14 +464,14 @@ over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
 (make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,583 at the reset LOOP
-value. At roll-off 0.05 158 of 160 acquisitions had LOCK by symbol 4,000
-(lock_sweep_qpsk_6db_ro05, seeds 1 to 16), so the lock target is missed at
-that roll-off. The two others (seed 13, +10%) locked after a restart, by
-symbols 5,375 and 5,631, with the symbol clock of mcd_tim 820 and 1,604 ppm
-from nominal when the power sums closed. With the timing acquisition code at
-6 instead of the reset value of 7, 145 of 160 locked by symbol 4,000, and each
-of the 15 others had the clock at least 200 ppm off (the mcd_tim
-specification gives the damping reason).
+value. At roll-off 0.05 all 160 acquisitions of lock_sweep_qpsk_6db_ro05
+(seeds 1 to 16) have LOCK by symbol 4,000. Before the integrator of mcd_tim
+was bounded 158 of 160 did. The two others (seed 13, +10%) locked after a
+restart, by symbols 5,375 and 5,631, with the symbol clock of mcd_tim 820 and
+1,604 ppm from nominal when the power sums closed. With the timing
+acquisition code at 6 instead of the reset value of 7, 145 of 160 locked by
+symbol 4,000, and each of the 15 others had the clock at least 200 ppm off
+(the mcd_tim specification gives the damping reason).
 
 Time table
 ~~~~~~~~~~

@@ -74,10 +74,16 @@ derives the nominal step, in input samples per output, and its clamp:
    * - upper bound
      - H30 = N30 + (N30 >> 5)
      - H24 = H30 >> 6
+   * - integrator lower bound
+     - LI30 = N30 - (N30 >> 10)
+     -
+   * - integrator upper bound
+     - HI30 = N30 + (N30 >> 10)
+     -
 
-The bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5. Admission keeps S at or above
-64/31, so L24 is at least 2^24 (one input sample) and one input never owes two
-outputs.
+The step bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5 and the integrator bound of
+N/1024 is MCD_TIM_INT_CLAMP_SHIFT = 10. Admission keeps S at or above 64/31, so
+L24 is at least 2^24 (one input sample) and one input never owes two outputs.
 
 Position NCO
 ------------
@@ -278,12 +284,28 @@ settled on. On on-time strobe k:
 
 .. code-block:: text
 
-   I' = min(max(I + ei, L30), H30)
+   I' = min(max(I + ei, LI30), HI30)
    u  = min(max(I + ep + ei, L30), H30)
    s_k = u >> 6
 
 s_k (Q2.24) is written back to the position NCO. Both sums see I before the
 update.
+
+The integrator is held within N/1024 (977 ppm) of the nominal step, about
+twice the specified clock tolerance of 500 ppm, while the step u keeps the
+full range of the NCO. A clock offset past the integrator bound is followed by
+the proportional path with a static timing error, which is 0.021 symbols at
+1,500 ppm and 4 samples per symbol (see Verification).
+
+The integrator bound is needed beside a strong neighbour. A neighbour 20 dB
+stronger 1.25 Rs away reaches the interpolator about 11 dB above the wanted
+carrier, because the anti-alias filter of mcd_chflt must pass the wanted signal
+with its carrier offset. W rises by the same amount, so the loop gain falls by
+11 dB while the neighbour adds pattern noise to the error. The symbol phase
+then wanders and can slip, and over a slip the error averages out. Without the
+bound nothing pulls the integrator back, and it was seen to end more than
+2,000 ppm from nominal with the channel off its symbol clock (Known issues,
+section "Timing beside a strong neighbour").
 
 Loop codes and gear shift
 -------------------------
@@ -308,13 +330,14 @@ falls as the samples per symbol rise, because the step is in input samples.
 The damping of the loop does not depend on the code. It grows with the square
 root of the detector gain, which falls with the roll-off while the pattern
 noise of the detector rises. At roll-off 0.05 the loop is therefore
-underdamped, and in noise its integrator swings by hundreds to thousands of ppm
-over thousands of symbols, which spreads the lag angles of the mcd_car
-frequency estimator. The reset acquisition code is 7 for this reason. Code 6
-acquires no faster from +-500 ppm, and at roll-off 0.05 and Es/N0 of 6 dB it
-misses the QPSK lock time of 4,000 symbols in about one acquisition in ten
-(``lock_sweep_qpsk_6db_ro05``). Firmware that sets LOOP for a roll-off of 0.20
-or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
+underdamped, and in noise its integrator swings by hundreds of ppm over
+thousands of symbols, which spreads the lag angles of the mcd_car frequency
+estimator. The reset acquisition code is 7 for this reason. Code 6 acquires no
+faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB both codes meet the
+QPSK lock time of 4,000 symbols in all 160 acquisitions of
+``lock_sweep_qpsk_6db_ro05``, which code 7 missed in 2 and code 6 in 15 before
+the integrator was bounded. Firmware that sets LOOP for a roll-off of 0.20 or
+more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
 follows +-500 ppm at every roll-off (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
@@ -464,7 +487,9 @@ interleaved under holdoff rules 1 and 2 of mcd_sched, either at random or in
 fixed patterns at the holdoff limit. A C model written from this section
 predicts every output item, and the testbench compares each one in the cycle it
 is due. The epoch and token rules above are checked a second time on the
-outputs, apart from the model.
+outputs, apart from the model. In every test that keeps the rate of its
+channels, each integrator write is also checked against the integrator bound
+computed from the committed samples per symbol.
 
 For the timing measurements, the error of every on-time strobe is its distance
 to the nearest true symbol centre, in symbols. A channel counts as locked at the
@@ -491,6 +516,12 @@ below 0.1 symbols.
    * - tim_lock_rolloff
      - roll-off 0.05 and 0.35 at 2.1 and 5 samples per symbol, +-500 ppm
      - bit-exact, lock and residual
+   * - tim_clamp
+     - two channels at +500 and -500 ppm, two at +1,500 and -1,500 ppm, all at
+       4 samples per symbol
+     - bit-exact; at +-500 ppm lock, residual and no integrator write at the
+       bound from symbol 1500; at +-1,500 ppm lock, a residual peak below 0.1
+       symbols and at least 100 writes at the bound from symbol 1500
    * - tim_power
      - identical symbols on two channels 26 dB apart
      - residual RMS within 0.005 symbols, integrator within 2e-4 samples, lock
@@ -548,7 +579,7 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 5
      - +500, -500
      - 500, 500
-     - -0.0003, -0.0003
+     - -0.0003, -0.0002
      - 0.0049, 0.0051
      - 0.021, 0.021
    * - 4, 26 dB apart
@@ -572,8 +603,8 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 5, roll-off 0.05
      - -500
      - 1000
-     - 0.0001
-     - 0.0085
+     - 0.0002
+     - 0.0084
      - 0.031
    * - 5, roll-off 0.35
      - +500
@@ -581,9 +612,15 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
      - -0.0001
      - 0.0038
      - 0.015
+   * - 4, past the integrator bound
+     - +1500, -1500
+     - 500, 500
+     - 0.0208, -0.0213
+     - 0.0221, 0.0228
+     - 0.038, 0.054
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
-than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 8
-of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
-2.1 samples per symbol by symbol 750 to 1250 and the one at 5 samples per
-symbol by symbol 750 to 1000.
+than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
+of tim_lock_rolloff both of its channels lock by symbol 1500, the channel at
+2.1 samples per symbol by symbol 500 to 1500 and the one at 5 samples per
+symbol by symbol 750 to 1250.

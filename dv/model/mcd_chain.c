@@ -491,7 +491,8 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
         ei = ldexp(ep, -code);
       }
     }
-    double integ = clampd(t->integ + ei, t->l30, t->h30);
+    double integ_bound = floor(t->n30 / 1024.0);
+    double integ = clampd(t->integ + ei, t->n30 - integ_bound, t->n30 + integ_bound);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
     double q = fx ? floor(yr / 16.0) * floor(yr / 16.0) + floor(yi / 16.0) * floor(yi / 16.0)
                   : (yr * yr + yi * yi) / 256.0;
@@ -528,6 +529,10 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   }
   it->epoch = t->epoch_out;
   return 1;
+}
+
+double mcd_chain_tim_offset_ppm(const mcd_chain_t *c) {
+  return c->tim.n30 > 0.0 ? (c->tim.integ / c->tim.n30 - 1.0) * 1e6 : 0.0;
 }
 
 /* matched filter */

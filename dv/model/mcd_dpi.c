@@ -3496,6 +3496,8 @@ static int check_channel(int si, int ch, int final) {
     printf("mer channel %d: block register %.2f dB, fixed-point model %.2f dB (0x%04x), double model %.2f dB, "
            "es/n0 %.1f dB\n",
            ch, mer_dut, mer_f, reg_f & 0xFFFF, mer_d, tb.esn0);
+    printf("mer channel %d: timing integrator %+.0f ppm from nominal, double model %+.0f ppm\n", ch,
+           mcd_chain_tim_offset_ppm(fixed), mcd_chain_tim_offset_ppm(ideal));
     if (reg_f < 0 || c->mer_reg != reg_f) {
       snprintf(msg, sizeof(msg), "channel %d: MER register 0x%04x, fixed-point model 0x%04x", ch, c->mer_reg,
                reg_f & 0xFFFF);

@@ -155,6 +155,7 @@ void mcd_chain_gate(mcd_chain_t *chain, int gated);
 int mcd_chain_sample(mcd_chain_t *chain, int32_t i, int32_t q, mcd_sym_t *out, int max_out);
 double mcd_chain_mer_db(const mcd_chain_t *chain);
 int mcd_chain_mer_reg(const mcd_chain_t *chain);
+double mcd_chain_tim_offset_ppm(const mcd_chain_t *chain);
 void mcd_chain_trace(FILE *fd);
 
 /* acquisition record of a chain since its creation */

@@ -728,7 +728,8 @@ int main(int argc, char **argv) {
   static const char *const plans[] = {"lock_qpsk_6db", "ber_8psk", "lock_bpsk", "lock_8psk", "no_false_lock_8psk",
                                       "commit_while_acquiring", "hitless_steps", "slips", "slip_detect",
                                       "carrier_off", "phase_noise_8psk", "hitless_during_estimate",
-                                      "band_edge_offset", "band_edge_sps4", "mer_8psk_20db"};
+                                      "band_edge_offset", "band_edge_sps4", "mer_8psk_20db",
+                                      "band_edge_neighbour"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
   /* a sweep takes its seed count and its offset in percent of Rs as optional arguments */

@@ -138,6 +138,8 @@ module tb;
   real win_sq[N];
   int win_n[N];
   int lock_sym[N];
+  int int_at_bound[N];
+  int int_writes[N];
 
   // expected outputs by cycle
   int exp_vld[RING];
@@ -220,6 +222,8 @@ module tb;
       win_sq[c] = 0.0;
       win_n[c] = 0;
       lock_sym[c] = -1;
+      int_at_bound[c] = 0;
+      int_writes[c] = 0;
     end
     idle_pct = 10;
     tok_kind = TOK_NONE;
@@ -270,6 +274,20 @@ module tb;
         set_channel(3, 5.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.6, 0.35);
         idle_pct   = 0;
         run_cycles = int'(4000.0 * 5.0 * 4.0 * 1.1);
+      end
+      "tim_clamp": begin
+        // two clocks at the specified limit and two past the integrator bound,
+        // which lock with a static timing error, so only their peak is judged
+        set_channel(0, 4.0, 500.0, 40000.0, 1, RST_TIM_CODES, 0.6);
+        set_channel(1, 4.0, -500.0, 40000.0, 1, RST_TIM_CODES, 1.7);
+        set_channel(2, 4.0, 1500.0, 30000.0, 2, RST_TIM_CODES, 0.2);
+        set_channel(3, 4.0, -1500.0, 30000.0, 2, RST_TIM_CODES, 2.9);
+        ch_mask[0] = 8'h11;
+        ch_mask[1] = 8'h22;
+        ch_mask[2] = 8'h44;
+        ch_mask[3] = 8'h88;
+        idle_pct   = 0;
+        run_cycles = int'(4000.0 * 4.0 * 4.0 * 1.15);
       end
       "tim_power": begin
         set_channel(0, 4.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.3);
@@ -426,6 +444,20 @@ module tb;
     end
   endtask
 
+  // the acquisition transient may reach the bound, so a measured channel
+  // counts its writes only from the start of the residual
+  task automatic check_integrator(int c, longint value);
+    longint nom, reach;
+    nom   = longint'(ch_sps_reg[c]) << 13;
+    reach = longint'(ch_sps_reg[c]) << 3;
+    if (value < nom - reach || value > nom + reach)
+      fail($sformatf("channel %0d integrator %0d outside %0d +- %0d", c, value, nom, reach));
+    if (!ch_measure[c] || meas_sym[c] >= measure_from) begin
+      int_writes[c]++;
+      if (value == nom - reach || value == nom + reach) int_at_bound[c]++;
+    end
+  endtask
+
   // rules of the unit section applied to the outputs, apart from the model
   task automatic check_tokens(int slot);
     int c, kind, ep, o_tok, o_flush, o_restart, o_ontime, o_epoch;
@@ -525,7 +557,8 @@ module tb;
                meas_max[c], tim_model_step(c));
       if ((lock_sym[c] < 0 || lock_sym[c] > 1500) && why == "")
         why = $sformatf("channel %0d not locked within 1500 symbols", c);
-      if (rms > rms_limit || (mean < 0 ? -mean : mean) > 0.01 || meas_max[c] > 0.1)
+      if ((ch_measure[c] == 1 && (rms > rms_limit || (mean < 0 ? -mean : mean) > 0.01)) ||
+          meas_max[c] > 0.1)
         if (why == "") why = $sformatf("channel %0d residual timing error too large", c);
     end
     if (why != "") fail(why);
@@ -541,6 +574,16 @@ module tb;
         fail($sformatf("loop step differs with power: %0.7f and %0.7f", s0, s1));
       if ((lock_sym[0] > lock_sym[1] ? lock_sym[0] - lock_sym[1] : lock_sym[1] - lock_sym[0]) > 250)
         fail("lock time differs with power");
+    end
+    if (test_name == "tim_clamp") begin
+      for (int c = 0; c < 4; c++) begin
+        $display("channel %0d: %0d of %0d integrator writes at the bound", c, int_at_bound[c],
+                 int_writes[c]);
+      end
+      if (int_at_bound[0] != 0 || int_at_bound[1] != 0)
+        fail("integrator at its bound for a clock within the tolerance");
+      if (int_at_bound[2] < 100 || int_at_bound[3] < 100)
+        fail("integrator bound not reached for a clock past it");
     end
     if (tok_kind == TOK_FLUSH || tok_kind == TOK_HITLESS) begin
       nphase = 0;
@@ -644,6 +687,8 @@ module tb;
       if (dut.tim_vld_s1 && dut.tim_hdr_s1[0]) phase_hits[phase_bin()]++;
       if (dut.tim_vld_s1 && !dut.tim_flush_s1 && dut.tim_hold_s1) owed_items++;
       if (dut.tim_vld_s1 && !dut.tim_flush_s1 && dut.tim_apply_s1) owed_lands++;
+      if (tok_kind >= 0 && dut.u_loop.tim_ontime_s8)
+        check_integrator(int'(dut.u_loop.tim_ch_s8), longint'(dut.u_loop.tim_i_new_s8));
       if (dut.tim_emit_s1 && dut.tim_ontime_s1) begin
         int c;
         c = dut.tim_hdr_s1[12:8];

@@ -85,6 +85,8 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   int64_t nom30 = c->sps << 13;
   int64_t lo30 = nom30 - (nom30 >> 5);
   int64_t hi30 = nom30 + (nom30 >> 5);
+  int64_t int_lo30 = nom30 - (nom30 >> 10);
+  int64_t int_hi30 = nom30 + (nom30 >> 10);
   int64_t nom24 = c->sps << 7;
 
   int64_t rel;
@@ -152,7 +154,7 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
         ei = asr(ep, gear);
       }
       int64_t u = clamp(c->integ + ep + ei, lo30, hi30);
-      c->integ = clamp(c->integ + ei, lo30, hi30);
+      c->integ = clamp(c->integ + ei, int_lo30, int_hi30);
       int64_t q = asr(y[0], 4) * asr(y[0], 4) + asr(y[1], 4) * asr(y[1], 4);
       int h = c->count < 16 ? 2 : 5;
       c->power = c->power + asr(q - c->power, h);
