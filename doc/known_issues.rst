@@ -57,7 +57,10 @@ The damping behind this is given in the mcd_tim specification, section Loop
 codes and gear shift. Over seeds 17 to 48 of the same sweep
 (model_test 17 lock_sweep_qpsk_6db_ro05 32) all 320 acquisitions set LOCK by
 symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
-it.
+it. Over seeds 1 to 160 with the bound (model_test 1 lock_sweep_qpsk_6db_ro05
+80 and model_test 81 lock_sweep_qpsk_6db_ro05 80) 1,599 of 1,600 set LOCK by
+symbol 4,000. The other, at seed 124 from +10% with its commit at sample 4037,
+set carrier lock and LOCK at symbol 5,375 after a restart.
 
 Timing beside a strong neighbour
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -275,6 +278,40 @@ At seed 3 both channels were bit-exact with the fixed-point model on every
 symbol (8,587 and 8,566), and channel 2 had lost 13.5 dB to the neighbour. At
 seed 4 the run was again bit-exact, on all 8,573 symbols.
 
+On d33494a, with the integrator of mcd_tim bounded, seeds 1 to 3 pass and
+seed 4 fails. The integrator is read from both forms of the model at the end
+of the run. Before the bound (c2e1c2d) seed 4 failed on channel 2 with 6.84
+against 6.51 dB, both forms off the symbol clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel 1, block / double
+     - Channel 2, block / double
+     - Channel 2 integrator, fixed-point / double
+     - Check
+   * - 1
+     - 11.09 / 11.14 dB
+     - 16.84 / 17.10 dB
+     - +15 / +14 ppm
+     - pass
+   * - 2
+     - 10.14 / 10.34 dB
+     - 16.57 / 16.65 dB
+     - -1 / -4 ppm
+     - pass
+   * - 3
+     - 8.85 / 8.83 dB
+     - 16.65 / 16.82 dB
+     - -103 / -102 ppm
+     - pass
+   * - 4
+     - 10.76 / 11.31 dB
+     - 4.48 / 16.83 dB
+     - +712 / +269 ppm
+     - fail
+
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
 double-precision model within 1 dB of Es/N0. On the model alone the
 double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
@@ -377,6 +414,12 @@ UNIT=name), with setup slack at the slow corner before placement.
        pipeline registers
      - 35,181, with 4,250 flops and 21 register files
      - +565.3 ps
+   * - mcd_tim
+     - d33494a
+     - integrator bound (41,189 cells and 5,766 flops, +811.9 ps, on c2e1c2d
+       before it)
+     - 41,341, with 5,809 flops
+     - +846.9 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps).

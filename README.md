@@ -162,10 +162,11 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
-The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
-present tree, and so is that of mcd_eq on 963cac5 and of mcd_demap on
-5445e63. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
-present RTL, and of the large8 units mcd_ctl is not laid out.
+The RTL of mcd_out and mcd_sched is the same on b65c071 and the present tree,
+and so is that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. mcd_tim was
+laid out on b65c071, before its integrator bound. mcd_ctl, mcd_mf, mcd_chflt
+and mcd_car have no finished layout on the present RTL, and of the large8
+units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -174,9 +175,9 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
-  mcd_tim, mcd_eq, mcd_demap and mcd_out are routed clean alone on the
-  present RTL, and mcd_out and mcd_sched at large8.
+  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_eq,
+  mcd_demap and mcd_out are routed clean alone on the present RTL, mcd_tim on
+  the RTL before its integrator bound, and mcd_out and mcd_sched at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the timing loop of a
