@@ -71,6 +71,7 @@ module mcd_tim_loop #(
   localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
   localparam integer SQ_W = 2 * YW;
   localparam integer EP_W = MCD_TIM_EP_W;
+  localparam integer OW = IW - MCD_TIM_INT_CLAMP_SHIFT + 1;
 
   localparam [WW-1:0] PW_FLOOR = 1 << MCD_TIM_PW_FLOOR_EXP;
   localparam [KW-1:0] CNT_MAX = {KW{1'b1}};
@@ -82,7 +83,7 @@ module mcd_tim_loop #(
   integer b;
 
   wire [POW_DW-1:0] tim_pow_rdata;
-  wire [IW-1:0] tim_int_rdata;
+  wire [OW-1:0] tim_int_rdata;
 
   // cycle 3, power normalization and gear
   reg tim_ontime_s3;
@@ -391,8 +392,6 @@ module mcd_tim_loop #(
   reg [IW-1:0] tim_nom30_s8;
   reg [IW-1:0] tim_lo30_s8;
   reg [IW-1:0] tim_hi30_s8;
-  reg [IW-1:0] tim_int_lo30_s8;
-  reg [IW-1:0] tim_int_hi30_s8;
   reg signed [EP_W-1:0] tim_ep_s8;
   reg signed [EP_W-1:0] tim_ei_s8;
   reg [WW-1:0] tim_q_s8;
@@ -415,8 +414,6 @@ module mcd_tim_loop #(
     tim_nom30_s8 <= tim_nom30_s7;
     tim_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
     tim_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
-    tim_int_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_INT_CLAMP_SHIFT);
-    tim_int_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_INT_CLAMP_SHIFT);
     tim_ep_s8 <= tim_ep_n;
     tim_ei_s8 <= tim_ei_n;
     tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
@@ -425,29 +422,35 @@ module mcd_tim_loop #(
   end
 
   // cycle 8, pi filter, clamp and loop writes
-  wire [IW-1:0] tim_int_s8 = tim_flush_s8 ? tim_nom30_s8 : tim_int_rdata;
+  // the integrator context holds i - n30, which its bound keeps within
+  // n30 >> 10, below 2^22
+  wire signed [OW-1:0] tim_off_s8 = tim_flush_s8 ? {OW{1'b0}} : tim_int_rdata;
+  wire signed [OW-1:0] tim_reach_s8 = {1'b0, tim_nom30_s8[IW-1:MCD_TIM_INT_CLAMP_SHIFT]};
 
-  wire signed [IW+1:0] tim_int_sx_s8 = {2'b00, tim_int_s8};
+  wire signed [IW+1:0] tim_nom_sx_s8 = {2'b00, tim_nom30_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
   wire signed [IW+1:0] tim_hi_sx_s8 = {2'b00, tim_hi30_s8};
-  wire signed [IW+1:0] tim_int_lo_sx_s8 = {2'b00, tim_int_lo30_s8};
-  wire signed [IW+1:0] tim_int_hi_sx_s8 = {2'b00, tim_int_hi30_s8};
+  wire signed [IW+1:0] tim_off_sx_s8 = {{(IW + 2 - OW) {tim_off_s8[OW-1]}}, tim_off_s8};
   wire signed [IW+1:0] tim_ep_sx_s8 = {{(IW + 2 - EP_W) {tim_ep_s8[EP_W-1]}}, tim_ep_s8};
   wire signed [IW+1:0] tim_ei_sx_s8 = {{(IW + 2 - EP_W) {tim_ei_s8[EP_W-1]}}, tim_ei_s8};
+  wire signed [EP_W:0] tim_off_ex_s8 = {{(EP_W + 1 - OW) {tim_off_s8[OW-1]}}, tim_off_s8};
+  wire signed [EP_W:0] tim_ei_ex_s8 = {tim_ei_s8[EP_W-1], tim_ei_s8};
+  wire signed [EP_W:0] tim_reach_ex_s8 = {{(EP_W + 1 - OW) {1'b0}}, tim_reach_s8};
 
-  // the three-input sum takes one carry-save level ahead of its adder, which
+  // the four-input sum takes two carry-save levels ahead of its adder, which
   // keeps the error sum of cycle 7 free of a second add
-  wire signed [IW+1:0] tim_u_raw_s8 = tim_int_sx_s8 + tim_ep_sx_s8 + tim_ei_sx_s8;
-  wire signed [IW+1:0] tim_i_raw_s8 = tim_int_sx_s8 + tim_ei_sx_s8;
+  wire signed [IW+1:0] tim_u_raw_s8 = tim_nom_sx_s8 + tim_off_sx_s8 + tim_ep_sx_s8 + tim_ei_sx_s8;
+  wire signed [EP_W:0] tim_off_raw_s8 = tim_off_ex_s8 + tim_ei_ex_s8;
   // clamped to the step range, so the top bits are zero
   // verilator lint_off UNUSEDSIGNAL
   wire signed [IW+1:0] tim_u_s8 = (tim_u_raw_s8 < tim_lo_sx_s8) ? tim_lo_sx_s8 :
       (tim_u_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_u_raw_s8;
+  // verilator lint_on UNUSEDSIGNAL
+
   // the integrator alone is held within 1/1024 of nominal, because pattern
   // noise from a strong neighbour otherwise walks it far off as symbols slip
-  wire signed [IW+1:0] tim_i_new_s8 = (tim_i_raw_s8 < tim_int_lo_sx_s8) ? tim_int_lo_sx_s8 :
-      (tim_i_raw_s8 > tim_int_hi_sx_s8) ? tim_int_hi_sx_s8 : tim_i_raw_s8;
-  // verilator lint_on UNUSEDSIGNAL
+  wire signed [OW-1:0] tim_off_new_s8 = (tim_off_raw_s8 < -tim_reach_ex_s8) ? -tim_reach_s8 :
+      (tim_off_raw_s8 > tim_reach_ex_s8) ? tim_reach_s8 : tim_off_raw_s8[OW-1:0];
 
   wire signed [WW:0] tim_pw_diff_s8 = $signed({1'b0, tim_q_s8}) - $signed({1'b0, tim_pw_s8});
   wire signed [WW:0] tim_pw_step_s8 = (tim_cnt_s8 < MCD_TIM_SETTLE[KW-1:0]) ?
@@ -479,13 +482,13 @@ module mcd_tim_loop #(
   );
 
   mcd_ram_1r1w #(
-      .DW(IW),
+      .DW(OW),
       .DEPTH(N)
   ) u_int_ram (
       .clk(clk),
       .we(tim_ontime_s8),
       .waddr(tim_ch_s8),
-      .wdata(tim_i_new_s8[IW-1:0]),
+      .wdata(tim_off_new_s8),
       .re(tim_ontime_s7),
       .raddr(tim_ch_s7),
       .rdata(tim_int_rdata)

@@ -295,7 +295,9 @@ The integrator is held within N/1024 (977 ppm) of the nominal step, about
 twice the specified clock tolerance of 500 ppm, while the step u keeps the
 full range of the NCO. A clock offset past the integrator bound is followed by
 the proportional path with a static timing error, which is 0.021 symbols at
-1,500 ppm and 4 samples per symbol (see Verification).
+1,500 ppm and 4 samples per symbol (see Verification). Because of the bound
+the context keeps I - N30, which fits in 23 bits for every admitted S, and
+cycle 8 adds N30 back into the sum for u.
 
 The integrator bound is needed beside a strong neighbour. A neighbour 20 dB
 stronger 1.25 Rs away reaches the interpolator about 11 dB above the wanted
@@ -381,7 +383,7 @@ Contexts and schedule
      - every strobe, cycle 3
      - mid, cycle 5
    * - integrator
-     - I
+     - I - N30, 23 bits signed
      - on-time, cycle 7
      - on-time, cycle 8
 

@@ -446,15 +446,14 @@ module tb;
 
   // the acquisition transient may reach the bound, so a measured channel
   // counts its writes only from the start of the residual
-  task automatic check_integrator(int c, longint value);
-    longint nom, reach;
-    nom   = longint'(ch_sps_reg[c]) << 13;
+  task automatic check_integrator(int c, longint offset);
+    longint reach;
     reach = longint'(ch_sps_reg[c]) << 3;
-    if (value < nom - reach || value > nom + reach)
-      fail($sformatf("channel %0d integrator %0d outside %0d +- %0d", c, value, nom, reach));
+    if (offset < -reach || offset > reach)
+      fail($sformatf("channel %0d integrator %0d from nominal, bound %0d", c, offset, reach));
     if (!ch_measure[c] || meas_sym[c] >= measure_from) begin
       int_writes[c]++;
-      if (value == nom - reach || value == nom + reach) int_at_bound[c]++;
+      if (offset == -reach || offset == reach) int_at_bound[c]++;
     end
   endtask
 
@@ -688,7 +687,7 @@ module tb;
       if (dut.tim_vld_s1 && !dut.tim_flush_s1 && dut.tim_hold_s1) owed_items++;
       if (dut.tim_vld_s1 && !dut.tim_flush_s1 && dut.tim_apply_s1) owed_lands++;
       if (tok_kind >= 0 && dut.u_loop.tim_ontime_s8)
-        check_integrator(int'(dut.u_loop.tim_ch_s8), longint'(dut.u_loop.tim_i_new_s8));
+        check_integrator(int'(dut.u_loop.tim_ch_s8), longint'(dut.u_loop.tim_off_new_s8));
       if (dut.tim_emit_s1 && dut.tim_ontime_s1) begin
         int c;
         c = dut.tim_hdr_s1[12:8];
