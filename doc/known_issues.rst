@@ -420,6 +420,11 @@ UNIT=name), with setup slack at the slow corner before placement.
        before it)
      - 41,341, with 5,809 flops
      - +846.9 ps
+   * - mcd_tim
+     - d860e71
+     - integrator context kept as its 23-bit offset from the nominal step
+     - 40,983, with 5,685 flops
+     - +790.7 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps).
