@@ -180,9 +180,9 @@ Failing tests, missed targets and features not yet built are listed in
   the RTL before its integrator bound, and mcd_out and mcd_sched at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
-- Beside a neighbour 20 dB stronger 1.25 Rs away the timing loop of a
-  5-sps channel runs about 11 dB below its loop gain and can still slip
-  (band_edge_neighbour fails at seed 4).
+- Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
+  loop of a 5-sps channel falls by about 11 dB and its timing can still
+  slip, so band_edge_neighbour fails at seed 4.
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
