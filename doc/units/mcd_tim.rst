@@ -338,8 +338,9 @@ estimator. The reset acquisition code is 7 for this reason. Code 6 acquires no
 faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB both codes meet the
 QPSK lock time of 4,000 symbols in all 160 acquisitions of
 ``lock_sweep_qpsk_6db_ro05``, which code 7 missed in 2 and code 6 in 15 before
-the integrator was bounded. Firmware that sets LOOP for a roll-off of 0.20 or
-more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
+the integrator was bounded. Over seeds 1 to 160 code 7 still misses it in one
+acquisition of 1,600 (Known issues, section "QPSK lock at roll-off 0.05").
+Firmware that sets LOOP for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
 follows +-500 ppm at every roll-off (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
