@@ -69,9 +69,9 @@ In band_edge_neighbour the QPSK channel at 5 samples per symbol has a
 neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour below). With
 the neighbours removed from a copy of the plan, 10 log10 W of this channel reads
 about 43 dB at seed 4, and with them 52.5 to 56 dB, so the loop gain is about
-11 dB lower beside the neighbour. Even at seeds where the channel holds its
-clock (1 and 7) a trace of the loop shows the integrator wandering by 200 to
-450 ppm against a clock offset below 50 ppm. Where the phase slips the
+11 dB lower beside the neighbour. Even where the channel holds its clock
+(seed 1) a trace of the loop shows the integrator wandering by up to 350 ppm
+against a clock offset below 50 ppm. Where the phase slips the
 integrator is no longer pulled back, and before the integrator was bounded it
 ended up to 3,174 ppm from nominal.
 
@@ -79,7 +79,7 @@ The table gives the seeds on which the channel reads 12 dB of MER or more in
 the last block, where a channel that holds its clock reads 14 to 18 dB at
 Es/N0 20 dB, and the seeds on which its integrator ends more than 500 ppm from
 nominal. The figures are taken on the model alone (model_test n
-band_edge_neighbour, with a print of the integrator and of LOCK added to a
+band_edge_neighbour, with a print of LOCK at the end of the run added to a
 copy), in the fixed-point and the double-precision form.
 
 .. list-table::
