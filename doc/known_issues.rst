@@ -312,6 +312,14 @@ against 6.51 dB, both forms off the symbol clock.
      - +712 / +269 ppm
      - fail
 
+Over seeds 5 to 12 except 9 (make test TEST=band_edge_neighbour SEED=n on
+d860e71, whose arithmetic is that of d33494a) seeds 6, 8 and 11 pass. Seeds 5
+and 7 fail on channel 1 (9.68 against 10.97 dB and 9.64 against 10.31 dB),
+and seeds 10 and 12 on channel 2 (16.35 against 16.65 dB and 12.43 against
+14.65 dB). On c2e1c2d the same seeds failed at 5, 10 and 12 and passed at 7.
+Seed 9 stops at the first clock edge on the reset weakness described in
+section "Reset from random initial state".
+
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
 double-precision model within 1 dB of Es/N0. On the model alone the
 double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
