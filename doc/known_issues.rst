@@ -15,39 +15,109 @@ Acquisition at roll-off 0.05
 
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
 roll-off 0.05 against a lock bound of symbol 1500. At the reset acquisition
-code of 7 it passes at seeds 1 to 8. At the earlier code of 6 seeds 5 and 6
-missed the bound on the 2.1-sps channel, which locked by symbol 2750 after one
-slip and by symbol 1750. Seeds past 8 were not run.
+code of 7 it passes at seeds 1 to 16. The 2.1-sps channel locks by symbol 500
+to 1500 (at the bound itself at seed 13) and the 5-sps channel by symbol 750
+to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
+channel locked by symbol 2500. At the earlier code of 6, also without the
+bound, seeds 5 and 6 missed the bound on the 2.1-sps channel, which locked by
+symbol 2750 after one slip and by symbol 1750.
 
 QPSK lock at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 lock_sweep_qpsk_6db_ro05 runs 160 acquisitions on the fixed-point model
-(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. 158 set
-LOCK by symbol 4,000. The two others are at seed 13 from +10%, with commits
-at samples 3020 and 4037, and set LOCK after a restart by symbols 5,375 and
-5,631. The mcd_tim integrator of these two, read from the model, was 820 and
-1,604 ppm below nominal when the mcd_car estimator closed its sums, which
-spreads the lag angles whatever the filter (mcd_car specification, section
-Margins in simulation).
+(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. With the
+integrator bound of mcd_tim all 160 set LOCK by symbol 4,000, the latest at
+symbol 3,327.
+
+Before the integrator was bounded 158 set LOCK by symbol 4,000. The two others
+were at seed 13 from +10%, with commits at samples 3020 and 4037, and set LOCK
+after a restart by symbols 5,375 and 5,631. The mcd_tim integrator of these
+two, read from the model, was 820 and 1,604 ppm below nominal when the mcd_car
+estimator closed its sums, which spreads the lag angles whatever the filter
+(mcd_car specification, section Margins in simulation).
 
 .. list-table::
    :header-rows: 1
 
    * - TIM_ACQ
-     - Integrator when the sums close
-     - Acquisitions locked after symbol 4,000
+     - Integrator when the sums close, without the bound
+     - Locked after symbol 4,000, without the bound
+     - Locked after symbol 4,000, with the bound
    * - 7 (reset)
      - within 200 ppm of nominal in 153 of 160
      - 2 of 160
+     - none of 160
    * - 6
      - 200 ppm or more off in 43 of 160
      - 15 of 160
+     - none of 160
 
 The damping behind this is given in the mcd_tim specification, section Loop
 codes and gear shift. Over seeds 17 to 48 of the same sweep
-(model_test 17 lock_sweep_qpsk_6db_ro05 32) 313 of 320 acquisitions set LOCK
-by symbol 4,000.
+(model_test 17 lock_sweep_qpsk_6db_ro05 32) all 320 acquisitions set LOCK by
+symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
+it. Over seeds 1 to 160 with the bound (model_test 1 lock_sweep_qpsk_6db_ro05
+80 and model_test 81 lock_sweep_qpsk_6db_ro05 80) 1,599 of 1,600 set LOCK by
+symbol 4,000. The other, at seed 124 from +10% with its commit at sample 4037,
+set carrier lock and LOCK at symbol 5,375 after a restart.
+
+Timing beside a strong neighbour
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In band_edge_neighbour the QPSK channel at 5 samples per symbol has a
+neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour below). With
+the neighbours removed from a copy of the plan, 10 log10 W of this channel reads
+about 43 dB at seed 4, and with them 52.5 to 56 dB, so the loop gain is about
+11 dB lower beside the neighbour. Even where the channel holds its clock
+(seed 1) a trace of the loop shows the integrator wandering by up to 350 ppm
+against a clock offset below 50 ppm. Where the phase slips the
+integrator is no longer pulled back, and before the integrator was bounded it
+ended up to 3,174 ppm from nominal.
+
+The table gives the seeds on which the channel reads 12 dB of MER or more in
+the last block, where a channel that holds its clock reads 14 to 18 dB at
+Es/N0 20 dB, and the seeds on which its integrator ends more than 500 ppm from
+nominal. The figures are taken on the model alone (model_test n
+band_edge_neighbour, with a print of LOCK at the end of the run added to a
+copy), in the fixed-point and the double-precision form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Integrator
+     - 12 dB or more, fixed-point / double
+     - Integrator over 500 ppm off, fixed-point / double
+     - 8PSK channel with LOCK at the end, fixed-point / double
+   * - 1 to 30
+     - bounded
+     - 28 / 28
+     - 1 / 1
+     - 16 / 16
+   * - 1 to 30
+     - not bounded
+     - 24 / 24
+     - 4 / 4
+     - 13 / 12
+   * - 1 to 200
+     - bounded
+     - 191 / 191
+     - 4 / 5
+     - 118 / 128
+   * - 1 to 200
+     - not bounded
+     - 166 / 164
+     - 23 / 21
+     - 105 / 106
+
+With the bound the channel stays below 12 dB at seeds 4 and 7 of 1 to 30. At
+seed 4 its timing slips by nearly two symbols over the last 3,000 symbols and
+the integrator ends at +718 ppm (4.93 dB). At seed 7 the channel reads
+11.02 dB with or without the bound. band_edge_neighbour_wide (neighbours
+1.5 Rs away), band_edge_offset and band_edge_sps4 pass and fail at the same
+seeds of 1 to 30 with and without the bound, and beside the wider neighbours
+the integrators end within 260 ppm of nominal.
 
 mcd_car
 -------
@@ -515,6 +585,48 @@ At seed 3 both channels were bit-exact with the fixed-point model on every
 symbol (8,587 and 8,566), and channel 2 had lost 13.5 dB to the neighbour. At
 seed 4 the run was again bit-exact, on all 8,573 symbols.
 
+On d33494a, with the integrator of mcd_tim bounded, seeds 1 to 3 pass and
+seed 4 fails. The integrator is read from both forms of the model at the end
+of the run. Before the bound (c2e1c2d) seed 4 failed on channel 2 with 6.84
+against 6.51 dB, both forms off the symbol clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel 1, block / double
+     - Channel 2, block / double
+     - Channel 2 integrator, fixed-point / double
+     - Check
+   * - 1
+     - 11.09 / 11.14 dB
+     - 16.84 / 17.10 dB
+     - +15 / +14 ppm
+     - pass
+   * - 2
+     - 10.14 / 10.34 dB
+     - 16.57 / 16.65 dB
+     - -1 / -4 ppm
+     - pass
+   * - 3
+     - 8.85 / 8.83 dB
+     - 16.65 / 16.82 dB
+     - -103 / -102 ppm
+     - pass
+   * - 4
+     - 10.76 / 11.31 dB
+     - 4.48 / 16.83 dB
+     - +712 / +269 ppm
+     - fail
+
+Over seeds 5 to 12 except 9 (make test TEST=band_edge_neighbour SEED=n on
+d860e71, whose arithmetic is that of d33494a) seeds 6, 8 and 11 pass. Seeds 5
+and 7 fail on channel 1 (9.68 against 10.97 dB and 9.64 against 10.31 dB),
+and seeds 10 and 12 on channel 2 (16.35 against 16.65 dB and 12.43 against
+14.65 dB). On c2e1c2d the same seeds failed at 5, 10 and 12 and passed at 7.
+Seed 9 stops at the first clock edge on the reset weakness described in
+section "Reset from random initial state".
+
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
 double-precision model within 1 dB of Es/N0. On the model alone the
 double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
@@ -617,6 +729,17 @@ UNIT=name), with setup slack at the slow corner before placement.
        pipeline registers
      - 35,181, with 4,250 flops and 21 register files
      - +565.3 ps
+   * - mcd_tim
+     - d33494a
+     - integrator bound (41,189 cells and 5,766 flops, +811.9 ps, on c2e1c2d
+       before it)
+     - 41,341, with 5,809 flops
+     - +846.9 ps
+   * - mcd_tim
+     - d860e71
+     - integrator context kept as its 23-bit offset from the nominal step
+     - 40,983, with 5,685 flops
+     - +790.7 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps).

@@ -98,7 +98,7 @@ requirements' figures.
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
 | the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 8,864 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
-| the same at roll-off 0.05 | LOCK by symbol 4,000 | 158 of 160 by 4,000, the other two by 5,631 after a restart (listed) | `make test TEST=lock_sweep_qpsk_6db_ro05` |
+| the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
@@ -120,7 +120,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,186 cells and mcd_mf on 1ea635d, mcd_ctl on 9dad71e, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,186 cells and mcd_mf on 1ea635d, mcd_ctl on 9dad71e, mcd_demap on 3fbe9df, mcd_tim with 40,983 cells on d860e71, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (3,975 of 3,986), 99.3% of branches (1,834 of 1,846), 30 of 30 cover points, 210 lines of 19 constant functions excluded with reasons | `make coverage` on 7ed1bd4 |
@@ -163,10 +163,11 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
-The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
-present tree, and so is that of mcd_eq on 963cac5 and of mcd_demap on
-5445e63. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
-present RTL, and of the large8 units mcd_ctl is not laid out.
+The RTL of mcd_out and mcd_sched is the same on b65c071 and the present tree,
+and so is that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. mcd_tim was
+laid out on b65c071, before its integrator bound. mcd_ctl, mcd_mf, mcd_chflt
+and mcd_car have no finished layout on the present RTL, and of the large8
+units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -175,14 +176,14 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
-  mcd_tim, mcd_eq, mcd_demap and mcd_out are routed clean alone on the
-  present RTL, and mcd_out and mcd_sched at large8.
+  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_eq,
+  mcd_demap and mcd_out are routed clean alone on the present RTL, mcd_tim on
+  the RTL before its integrator bound, and mcd_out and mcd_sched at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
-- At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
-  (lock_sweep_qpsk_6db_ro05), in which the symbol clock of mcd_tim is more
-  than 800 ppm off while the carrier estimator sums.
+- Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
+  loop of a 5-sps channel falls by about 11 dB and its timing can still
+  slip, so band_edge_neighbour fails at seed 4.
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
