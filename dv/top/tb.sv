@@ -818,8 +818,10 @@ module tb;
   else fail("TDEST outside the build");
 
   // no port takes a transfer from the assertion of rst_n to the synchronized release
+  // a synchronizer that powers up asserted resets the flops only at the first
+  // edge, so that edge samples power-up values (the negedge check covers it)
   a_reset_ports :
-  assert property (@(posedge clk) !rst_n || release_edges < 2 |->
+  assert property (@(posedge clk) cycle != 0 && (!rst_n || release_edges < 2) |->
       !s_axis_tready && !pready && !m_axis_tvalid && !pslverr && !irq)
   else fail("port active in reset or in the synchronizer cycles");
 
