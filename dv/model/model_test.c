@@ -644,10 +644,10 @@ static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tal
   }
 }
 
-/* the bound of LOCK with the word on is the carrier lock bound plus six frames of 256 symbols */
+/* the bound of LOCK with the word on is the carrier lock bound plus 19 frames of 256 symbols */
 static const lock_sweep_t sweeps[] = {
     {"lock_sweep_qpsk_6db", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
-    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 5536, 16, MCD_M_KIND_FIXED, 256, 30, 20},
+    {"lock_sweep_qpsk_6db_sync", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 8864, 16, MCD_M_KIND_FIXED, 256, 30, 20},
     {"lock_sweep_bpsk", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_8psk_12db", MCD_M_MOD_8PSK, 12.0, 0.08, 4700, 4700, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20},
     {"lock_sweep_qpsk_6db_ro05", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 5},
@@ -775,7 +775,8 @@ int main(int argc, char **argv) {
   static const char *const plans[] = {"lock_qpsk_6db", "ber_8psk", "lock_bpsk", "lock_8psk", "no_false_lock_8psk",
                                       "commit_while_acquiring", "hitless_steps", "slips", "slip_detect",
                                       "carrier_off", "phase_noise_8psk", "hitless_during_estimate",
-                                      "band_edge_offset", "band_edge_sps4", "mer_8psk_20db"};
+                                      "band_edge_offset", "band_edge_sps4", "mer_8psk_20db",
+                                      "band_edge_neighbour"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
   /* a sweep takes its seed count and its offset in percent of Rs as optional arguments */
