@@ -7,8 +7,8 @@ failing case. A second reading of the plan against the requirements added the
 cases R1 to R6. Each fault below changed the plan as stated, and the last column
 names the test or run that covers it. Tests are named as ``make test
 TEST=<name>``. Every named test passes at seed 1 in the builds its row names,
-or in the small build where none is named, except those named as failing,
-which are listed among the known issues.
+or in the small build where none is named, unless it is listed as failing
+among the known issues.
 
 .. list-table::
    :header-rows: 1
