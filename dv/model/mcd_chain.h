@@ -167,6 +167,9 @@ typedef struct {
   int seen;
   int prev;
   int prev_rot;
+  int earlier;
+  int earlier_rot;
+  int earlier_since;
   int frame;
   int period;
   int since;
