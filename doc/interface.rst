@@ -229,9 +229,7 @@ LOCK (TUSER[4] and STATUS.LOCK) is the carrier lock when MODE.SYNC_EN is clear.
 With MODE.SYNC_EN set, LOCK means carrier lock and a frame of the sync word
 confirmed since the carrier lock was set. Two finds of the word under the same
 rotation give a tentative frame period, their distance (up to 65,535
-symbols). They pair across a find under one other rotation between them (an
-inverted copy of the word, for example), but not across finds under two
-other rotations. From then on the correlator compares only the window that ends
+symbols), and from then on the correlator compares only the window that ends
 one period after the last expected word (frame lock). A find in that window
 confirms the period. LOCK rises on the symbol after the first such find on or
 after the symbol that set the carrier lock, and it holds for as long as the
@@ -262,7 +260,7 @@ detector counts a turn once it has passed three quarters of a sector, at the
 end of the 64-symbol window in which it did. The correlator turns the channel
 back by the rotation of a find that falls on the expected word in frame lock,
 or of a find that restores the frame lock exactly one confirmed period after
-the find it pairs with. Such a turn counts a slip when LOCK was set before it,
+the previous find. Such a turn counts a slip when LOCK was set before it,
 unless the detector has already counted that turn. No other find turns the
 channel, so a frame lock set on a new period turns nothing until its first
 expected word is found. Isolated slips keep the lock. A hitless step of 1% of

@@ -315,10 +315,7 @@ module mcd_car #(
   wire [CAR_FR_W-1:0] car_frame_new_s9;
   wire car_keep_s9;
   wire [CAR_FR_W-1:0] car_frame_wdata_s9 = {
-    car_frame_new_s9[CAR_FR_W-1:CAR_FR_EARLIER+1],
-    car_keep_s9 && car_frame_new_s9[CAR_FR_EARLIER],
-    car_frame_new_s9[CAR_FR_EARLIER-1:CAR_FR_LOCK+1],
-    car_keep_s9 && car_frame_new_s9[CAR_FR_LOCK]
+    car_frame_new_s9[CAR_FR_W-1:CAR_FR_LOCK+1], car_keep_s9 && car_frame_new_s9[CAR_FR_LOCK]
   };
 
   mcd_ram_1r1w #(

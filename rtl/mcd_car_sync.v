@@ -104,18 +104,11 @@ module mcd_car_sync (
   wire sync_expected_s6 = sync_frame_lock_s6 && (sync_dist_s6 == sync_period_s6);
   wire sync_last_s6 = sync_dist_s6 == {CAR_FRAME_W{1'b1}};
 
-  // earlier find, of another rotation than the previous one
-  wire sync_earlier_vld_s6 = sync_frame_s6[CAR_FR_EARLIER];
-  wire [ENTRY_W-1:0] sync_earlier_rot_s6 = sync_frame_s6[CAR_FR_EARLIER_ROT_LSB+:ENTRY_W];
-  wire [CAR_FRAME_W-1:0] sync_earlier_dist_s6 = sync_frame_s6[CAR_FR_EARLIER_DIST_LSB+:CAR_FRAME_W];
-  wire sync_earlier_last_s6 = sync_earlier_dist_s6 == {CAR_FRAME_W{1'b1}};
-
   // Outcome of a full window for every rotation that entry 0 can take, before
   // the decision is known. The decision selects one in cycle 7, and the rising
   // symbol of the carrier lock, which reads the frame state as clear, only gates
-  // the selected outcome. A find pairs with the previous find or, failing that,
-  // the earlier one, and the new frame lock turns the channel only when the
-  // distance of that pair repeats the trusted period.
+  // the selected outcome. A new frame lock turns the channel only when it
+  // repeats the trusted period.
   wire [ENTRY_W-1:0] sync_half_s6 = half_of(sync_mod_s6);
   wire [ENTRY_W-1:0] sync_mask_s6 = mask_of(sync_mod_s6);
   wire [CNT_W:0] sync_max_up_s6 = {1'b0, sync_max_s6} + 1'b1;
@@ -124,14 +117,11 @@ module mcd_car_sync (
   reg [ROTATIONS-1:0] sync_turn_d_s6;
   reg [ROTATIONS-1:0] sync_slip_d_s6;
   reg [ROTATIONS-1:0] sync_establish_d_s6;
-  reg [ROTATIONS-1:0] sync_pair_earlier_d_s6;
   reg [ENTRY_W-1:0] sync_own_rot;
   reg [CNT_W-1:0] sync_own_count;
   reg [ENTRY_W-1:0] sync_best_rot;
   reg [CNT_W:0] sync_best_count;
   reg sync_same;
-  reg sync_same_earlier;
-  reg sync_at_period;
   reg sync_nonzero;
   integer own;
 
@@ -152,15 +142,11 @@ module mcd_car_sync (
       sync_reach_d_s6[own] = sync_full_s6 && (sync_best_count >= sync_thresh_s6);
       sync_rot_d_s6[own*ENTRY_W+:ENTRY_W] = sync_best_rot;
       sync_same = sync_prev_vld_s6 && (sync_prev_rot_s6 == sync_best_rot);
-      sync_same_earlier = sync_earlier_vld_s6 && (sync_earlier_rot_s6 == sync_best_rot);
-      sync_pair_earlier_d_s6[own] = !sync_same;
-      sync_at_period = sync_same ? (sync_dist_s6 == sync_period_s6) :
-          (sync_earlier_dist_s6 == sync_period_s6);
       sync_nonzero = sync_best_rot != {ENTRY_W{1'b0}};
-      sync_establish_d_s6[own] = sync_reach_d_s6[own] && !sync_frame_lock_s6 &&
-          (sync_same || sync_same_earlier);
+      sync_establish_d_s6[own] = sync_reach_d_s6[own] && !sync_frame_lock_s6 && sync_same;
       sync_turn_d_s6[own] = sync_reach_d_s6[own] && sync_nonzero && (sync_frame_lock_s6 ?
-          sync_expected_s6 : sync_establish_d_s6[own] && sync_word_lock_s6 && sync_at_period);
+          sync_expected_s6 : sync_establish_d_s6[own] && sync_word_lock_s6 &&
+          (sync_dist_s6 == sync_period_s6));
       sync_slip_d_s6[own] = sync_turn_d_s6[own] && !sync_seen_s6 && sync_lock_s6 &&
           sync_word_lock_s6;
     end
@@ -171,7 +157,6 @@ module mcd_car_sync (
   reg [ROTATIONS-1:0] sync_turn_d_s7;
   reg [ROTATIONS-1:0] sync_slip_d_s7;
   reg [ROTATIONS-1:0] sync_establish_d_s7;
-  reg [ROTATIONS-1:0] sync_pair_earlier_d_s7;
   reg sync_prev_vld_s7;
   reg [ENTRY_W-1:0] sync_prev_rot_s7;
   reg sync_frame_lock_s7;
@@ -180,10 +165,6 @@ module mcd_car_sync (
   reg [CAR_FRAME_W-1:0] sync_period_s7;
   reg [CAR_FRAME_W-1:0] sync_dist_s7;
   reg [CAR_FRAME_MISS_W-1:0] sync_misses_s7;
-  reg sync_earlier_vld_s7;
-  reg [ENTRY_W-1:0] sync_earlier_rot_s7;
-  reg [CAR_FRAME_W-1:0] sync_earlier_dist_s7;
-  reg sync_earlier_last_s7;
   reg [CAR_SYNC_WORD_W-1:0] sync_word_s7;
   reg [ENTRY_W-1:0] sync_half_s7;
   reg [ENTRY_W-1:0] sync_mask_s7;
@@ -194,7 +175,6 @@ module mcd_car_sync (
     sync_turn_d_s7 <= sync_turn_d_s6;
     sync_slip_d_s7 <= sync_slip_d_s6;
     sync_establish_d_s7 <= sync_establish_d_s6;
-    sync_pair_earlier_d_s7 <= sync_pair_earlier_d_s6;
     sync_prev_vld_s7 <= sync_prev_vld_s6;
     sync_prev_rot_s7 <= sync_prev_rot_s6;
     sync_frame_lock_s7 <= sync_frame_lock_s6;
@@ -203,10 +183,6 @@ module mcd_car_sync (
     sync_period_s7 <= sync_period_s6;
     sync_dist_s7 <= sync_dist_s6;
     sync_misses_s7 <= sync_frame_s6[CAR_FR_MISS_LSB+:CAR_FRAME_MISS_W];
-    sync_earlier_vld_s7 <= sync_earlier_vld_s6;
-    sync_earlier_rot_s7 <= sync_earlier_rot_s6;
-    sync_earlier_dist_s7 <= sync_earlier_dist_s6;
-    sync_earlier_last_s7 <= sync_earlier_last_s6;
     sync_word_s7 <= sync_word_s6;
     sync_half_s7 <= sync_half_s6;
     sync_mask_s7 <= sync_mask_s6;
@@ -221,29 +197,16 @@ module mcd_car_sync (
   wire sync_frame_on_s7 = sync_frame_lock_s7 && !sync_rise_s7;
   wire sync_expect_s7 = sync_expected_s7 && !sync_rise_s7;
   wire sync_prev_on_s7 = sync_prev_vld_s7 && !sync_rise_s7;
-  wire sync_earlier_on_s7 = sync_earlier_vld_s7 && !sync_rise_s7;
 
   assign sync_find_s7 = sync_reach_s7 && (!sync_frame_on_s7 || sync_expect_s7);
   assign sync_rot_s7  = sync_rot_d_s7[sync_own_rot_s7*ENTRY_W+:ENTRY_W];
   assign sync_turn_s7 = sync_turn_d_s7[sync_own_rot_s7] && !sync_rise_s7;
   assign sync_slip_s7 = sync_slip_d_s7[sync_own_rot_s7];
   wire sync_establish_s7 = sync_establish_d_s7[sync_own_rot_s7] && !sync_rise_s7;
-  wire sync_pair_earlier_s7 = sync_pair_earlier_d_s7[sync_own_rot_s7];
-  wire [CAR_FRAME_W-1:0] sync_pair_dist_s7 = sync_pair_earlier_s7 ? sync_earlier_dist_s7 :
-      sync_dist_s7;
   assign sync_hit_s7 = sync_find_s7 && sync_expect_s7;
   assign sync_prev_vld_new_s7 = !sync_frame_on_s7 && !sync_establish_s7 &&
       (sync_find_s7 || (sync_prev_on_s7 && !sync_last_s7));
   assign sync_prev_rot_new_s7 = sync_find_s7 ? sync_rot_s7 : sync_prev_rot_s7;
-
-  // a find that pairs with neither moves the previous find to the earlier one
-  wire sync_shift_s7 = sync_find_s7 && !sync_frame_on_s7 && !sync_establish_s7;
-  wire sync_earlier_vld_new_s7 = !sync_frame_on_s7 && !sync_establish_s7 && (sync_shift_s7 ?
-      sync_prev_on_s7 && !sync_last_s7 : sync_earlier_on_s7 && !sync_earlier_last_s7);
-  wire [ENTRY_W-1:0] sync_earlier_rot_new_s7 = sync_shift_s7 ? sync_prev_rot_s7 :
-      sync_earlier_rot_s7;
-  wire [CAR_FRAME_W-1:0] sync_earlier_dist_new_s7 = (sync_shift_s7 ? sync_dist_s7 :
-      sync_earlier_dist_s7) + 1'b1;
 
   // frame state after the symbol; a miss ends the frame lock at the limit
   wire sync_miss_s7 = sync_expect_s7 && !sync_find_s7;
@@ -253,16 +216,13 @@ module mcd_car_sync (
       (sync_find_s7 && !sync_frame_on_s7);
   wire [CAR_FR_W-1:0] sync_frame_new_s7;
   assign sync_frame_new_s7[CAR_FR_LOCK] = sync_establish_s7 || (sync_frame_on_s7 && !sync_lose_s7);
-  assign sync_frame_new_s7[CAR_FR_PERIOD_LSB+:CAR_FRAME_W] = sync_establish_s7 ?
-      sync_pair_dist_s7 : sync_period_s7;
+  assign sync_frame_new_s7[CAR_FR_PERIOD_LSB+:CAR_FRAME_W] = sync_establish_s7 ? sync_dist_s7 :
+      sync_period_s7;
   assign sync_frame_new_s7[CAR_FR_DIST_LSB+:CAR_FRAME_W] = sync_restart_dist_s7 ?
       {{(CAR_FRAME_W - 1) {1'b0}}, 1'b1} : sync_dist_s7 + 1'b1;
   assign sync_frame_new_s7[CAR_FR_MISS_LSB+:CAR_FRAME_MISS_W] =
       (sync_establish_s7 || (sync_expect_s7 && sync_find_s7)) ? {CAR_FRAME_MISS_W{1'b0}} :
       sync_miss_s7 ? sync_misses_s7 + 1'b1 : sync_misses_s7;
-  assign sync_frame_new_s7[CAR_FR_EARLIER] = sync_earlier_vld_new_s7;
-  assign sync_frame_new_s7[CAR_FR_EARLIER_ROT_LSB+:ENTRY_W] = sync_earlier_rot_new_s7;
-  assign sync_frame_new_s7[CAR_FR_EARLIER_DIST_LSB+:CAR_FRAME_W] = sync_earlier_dist_new_s7;
 
   reg [CAR_FR_W-1:0] sync_frame_new_s8;
 

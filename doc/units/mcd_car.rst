@@ -978,40 +978,27 @@ Each channel keeps the state below in its status context.
    * - previous find
      - 1 + 3
      - valid flag and rotation of the last find without frame lock
-   * - earlier find
-     - 1 + 3 + 16
-     - valid flag, rotation and distance e of the find that the previous
-       find displaced, counted like d
    * - word
      - 1
      - a hit since the rising symbol of the carrier lock (P is trusted)
 
 The reference symbol is the previous find without frame lock and the last
 expected window in frame lock. Without frame lock the channel is in search.
-The search keeps the last finds of two different rotations, so a find pairs
-with an earlier find of its own rotation even when one find of another
-rotation came between them. On every symbol with run = 1 and the sync enable
-set, these rules apply:
+On every symbol with run = 1 and the sync enable set, these rules apply:
 
-1. In search every full window is compared. A find under r* pairs with the
-   previous find when that is valid with the rotation r*, and otherwise with
-   the earlier find when that is valid with the rotation r*. A pair sets the
-   frame lock with P equal to the distance of the paired find (d or e),
-   clears the previous and earlier finds and the miss count and sets d to 1.
-   It turns the channel by r* only when the word flag is set and that
-   distance equals the P held before the symbol. Any other find turns
-   nothing. The previous find moves to the earlier find (with its rotation
-   and e = d + 1), and the find becomes the previous find (valid, rotation
-   r*, d = 1). A previous or earlier find whose distance reads 65,535 is
-   dropped on that symbol unless the find of the symbol pairs with it, so d
-   and e run up to 65,535. e advances by one on every symbol on which it is
-   not written.
+1. In search every full window is compared. A find under r* whose previous
+   find is valid with the rotation r* sets the frame lock with P = d, clears
+   the previous find and the miss count and sets d to 1. It turns the
+   channel by r* only when the word flag is set and d equals the P held
+   before the symbol. Any other find turns nothing and becomes the previous
+   find (valid, rotation r*, d = 1). A symbol without a find that reads
+   d = 65,535 clears the previous find, so d runs up to 65,535.
 2. In frame lock only the window with d = P is compared (the expected
    window), and d is set to 1 on it. A find there is a hit. It turns the
    channel by r*, clears the miss count and sets the word flag. An
    expected window without a find is a miss and increments the miss count,
    and the fourth miss in a row (CAR_FRAME_MISSES) clears the frame lock and
-   the previous and earlier finds, so the channel returns to search. P and the word flag
+   the previous find, so the channel returns to search. P and the word flag
    are kept. No other window is compared.
 3. A turn by a nonzero rotation counts a slip when LOCK was set before the
    symbol and the seen flag of the slip detector is clear.
@@ -1022,8 +1009,8 @@ a search that pairs two finds exactly P apart restores the frame lock and
 turns the channel at once, while a pair at any other distance gives a frame
 lock that turns nothing until its first hit, which then trusts the new P.
 
-The frame lock, the previous and earlier finds and the word flag are cleared
-on a restart, while run is 0 and by a flush, and the rising symbol of the carrier
+The frame lock, the previous find and the word flag are cleared on a
+restart, while run is 0 and by a flush, and the rising symbol of the carrier
 lock reads them as clear. A find on the rising symbol therefore becomes the
 previous find, and a frame lock or word flag found before the carrier lock,
 while the loop still turned the constellation, is forgotten. A hitless token leaves
@@ -1050,9 +1037,7 @@ the next expected window and counted as one slip. Up to three missed words
 in a row leave the flywheel in place, and after four the second word found
 restores it. If words are missed in search, the period becomes a multiple of
 the frame. The flywheel then stays on the word and compares every k-th word
-only. A find of another rotation between two words, such as an inverted copy
-of the word in every frame, does not keep the search from pairing the words.
-Only finds of two other rotations between them can do that.
+only.
 
 Admission refuses a word and T whose overlap with itself at some shift
 reaches T (refusal reason 5 in the Interface specification, section Channel
@@ -1159,9 +1144,8 @@ locked channel only if decision errors make the 32 word symbols match a
 nonzero rotation in T places, which needs at least T errors of one kind in
 one word. No single false turn therefore comes from random data.
 
-In search a false find under the rotation of a found word, or two false
-finds of one rotation, set a tentative frame lock with a wrong period when no
-finds of two other rotations come between them. It turns nothing
+In search a false find next to a found word, or two false finds of one
+rotation, set a tentative frame lock with a wrong period. It turns nothing
 and leaves LOCK as it was. Its expected windows hold data, so it ends after
 four misses, 4 P symbols later, and the search starts again. One of those
 windows is a find with probability M p_T (a false hit). A false hit trusts
@@ -1825,15 +1809,14 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 280
+     - 260
      - track, a, run, carrier lock, agree, miss count, word flag, fill count,
        coarse copy, estimate f, seen, gain code n, F_ref, v, C, S, coh, low
        count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
        slip detector, run count, run sign, w, counts of entries 1 to 31 of
        the next symbol under rotations 0 to 7 (5 bits each), their largest
-       count and its lowest rotation, frame lock, frame period P, d, the
-       miss count and the earlier find (valid, rotation and e) of the
-       flywheel
+       count and its lowest rotation, frame lock, frame period P, d and the
+       miss count of the flywheel
      - cycle 5, cycle 9
    * - history
      - 300

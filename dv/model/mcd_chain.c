@@ -935,7 +935,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
     p->trusted = p->fill = p->seen = p->prev = p->prev_rot = 0;
-    p->earlier = p->earlier_rot = p->earlier_since = 0;
     p->frame = p->period = p->since = p->misses = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
@@ -1166,15 +1165,12 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !lock_before && lock_new && !restart;
   int frame = run && p->frame && !rise, prev = run && p->prev && !rise, trusted = p->trusted && !rise;
-  int earlier = run && p->earlier && !rise;
-  int dist = p->since, earlier_dist = p->earlier_since;
+  int dist = p->since;
   int expected = frame && dist == p->period;
   int find = full && best_count >= p->sync_t && (!frame || expected);
   int hit = find && expected;
-  int same = prev && p->prev_rot == best;
-  int pair_dist = same ? dist : earlier_dist;
-  int establish = find && !frame && (same || (earlier && p->earlier_rot == best));
-  int turn = find && best != 0 && (frame || (establish && trusted && pair_dist == p->period));
+  int establish = find && !frame && prev && p->prev_rot == best;
+  int turn = find && best != 0 && (frame || (establish && trusted && dist == p->period));
   int slip_sync = turn && !p->seen && lock_before && trusted;
   int lose = expected && !find && p->misses == CAR_FRAME_MISSES - 1;
   if (turn && fx) p->phase -= (uint32_t)best << (32 - m);
@@ -1183,7 +1179,6 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   if (restart) {
     p->count = 0;
     p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->prev = p->frame = 0;
-    p->earlier = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
@@ -1199,32 +1194,22 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->fill = !sync_on || find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
     p->trusted = trusted || hit;
     p->seen = slip_det != 0 || (p->seen && !turn);
-    p->earlier_since = (earlier_dist + 1) & CAR_FRAME_MAX;
     if (establish) {
       p->frame = 1;
-      p->period = pair_dist;
+      p->period = dist;
       p->since = 1;
       p->misses = 0;
-      p->prev = p->earlier = 0;
+      p->prev = 0;
     } else if (frame) {
       p->frame = !lose;
-      p->prev = p->earlier = 0;
+      p->prev = 0;
       p->since = expected ? 1 : dist + 1;
       if (expected) p->misses = find ? 0 : p->misses + 1;
-    } else if (find) {
-      /* a find that pairs with neither moves the previous find to the earlier one */
-      p->frame = 0;
-      p->earlier = prev && dist != CAR_FRAME_MAX;
-      p->earlier_rot = p->prev_rot;
-      p->earlier_since = (dist + 1) & CAR_FRAME_MAX;
-      p->prev = 1;
-      p->prev_rot = best;
-      p->since = 1;
     } else {
       p->frame = 0;
-      p->prev = prev && dist != CAR_FRAME_MAX;
-      p->earlier = earlier && earlier_dist != CAR_FRAME_MAX;
-      p->since = (dist + 1) & CAR_FRAME_MAX;
+      p->prev = find || (prev && dist != CAR_FRAME_MAX);
+      if (find) p->prev_rot = best;
+      p->since = find ? 1 : (dist + 1) & CAR_FRAME_MAX;
     }
   }
   int slipped = slip_det != 0 || slip_sync;

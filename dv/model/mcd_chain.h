@@ -167,9 +167,6 @@ typedef struct {
   int seen;
   int prev;
   int prev_rot;
-  int earlier;
-  int earlier_rot;
-  int earlier_since;
   int frame;
   int period;
   int since;

@@ -1392,7 +1392,6 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
 
   /* the rules, on the delivered decisions */
   int fill = 31, frame = 0, prev = 0, prev_rot = 0, period = 0, dist = 0, misses = 0, word = 0, lock_rule = -1;
-  int earlier = 0, earlier_rot = 0, earlier_dist = 0;
   int finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS], slip_at[MAX_EVENTS], slips = 0;
   for (int j = rise - SYNC_LEAD; j < c->nbeats; j++) {
     int count = -1, r = 0, full = fill == 31;
@@ -1410,10 +1409,8 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
     int expected = frame && dist == period;
     int find = reach && (!frame || expected);
     int hit = find && expected;
-    int same = prev && prev_rot == r;
-    int pair_dist = same ? dist : earlier_dist;
-    int establish = find && !frame && (same || (earlier && earlier_rot == r));
-    int turn = find && r != 0 && (frame || (establish && word && pair_dist == period));
+    int establish = find && !frame && prev && prev_rot == r;
+    int turn = find && r != 0 && (frame || (establish && word && dist == period));
     if (find) {
       int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
       finds[kind][r]++;
@@ -1430,26 +1427,18 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
     fill = find ? 0 : fill < 31 ? fill + 1 : 31;
     if (establish) {
       frame = 1;
-      period = pair_dist;
+      period = dist;
       dist = 1;
       misses = 0;
-      prev = earlier = 0;
+      prev = 0;
     } else if (frame) {
       misses = !expected ? misses : find ? 0 : misses + 1;
       frame = misses < SYNC_MISSES;
       dist = expected ? 1 : dist + 1;
-    } else if (find) {
-      earlier = prev && dist != SYNC_DIST_MAX;
-      earlier_rot = prev_rot;
-      earlier_dist = dist + 1;
-      prev = 1;
-      prev_rot = r;
-      dist = 1;
     } else {
-      prev = prev && dist != SYNC_DIST_MAX;
-      earlier = earlier && earlier_dist != SYNC_DIST_MAX;
-      dist = (dist + 1) & SYNC_DIST_MAX;
-      earlier_dist++;
+      prev = find || (prev && dist != SYNC_DIST_MAX);
+      if (find) prev_rot = r;
+      dist = find ? 1 : (dist + 1) & SYNC_DIST_MAX;
     }
   }
   printf("channel %d: carrier lock from symbol %d, LOCK at %d by the rules and %d delivered, finds at T = %d of "

@@ -177,10 +177,7 @@ localparam integer CAR_FR_LOCK = 0;
 localparam integer CAR_FR_PERIOD_LSB = 1;
 localparam integer CAR_FR_DIST_LSB = CAR_FR_PERIOD_LSB + CAR_FRAME_W;
 localparam integer CAR_FR_MISS_LSB = CAR_FR_DIST_LSB + CAR_FRAME_W;
-localparam integer CAR_FR_EARLIER = CAR_FR_MISS_LSB + CAR_FRAME_MISS_W;
-localparam integer CAR_FR_EARLIER_ROT_LSB = CAR_FR_EARLIER + 1;
-localparam integer CAR_FR_EARLIER_DIST_LSB = CAR_FR_EARLIER_ROT_LSB + CAR_INDEX_W;
-localparam integer CAR_FR_W = CAR_FR_EARLIER_DIST_LSB + CAR_FRAME_W;
+localparam integer CAR_FR_W = CAR_FR_MISS_LSB + CAR_FRAME_MISS_W;
 localparam integer CAR_CTX_W = CAR_CTX_FRAME_LSB + CAR_FR_W;
 
 // latencies from the on-time input item

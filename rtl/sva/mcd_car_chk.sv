@@ -23,7 +23,6 @@ module mcd_car_chk #(
     car_establish_s7,
     car_hit_s7,
     car_at_period_s7,
-    car_pair_earlier_s7,
     car_frame_on_s7,
     car_expect_s7,
     car_frame_lose_s7,
@@ -89,7 +88,6 @@ module mcd_car_chk #(
   input wire car_establish_s7;
   input wire car_hit_s7;
   input wire car_at_period_s7;
-  input wire car_pair_earlier_s7;
   input wire car_frame_on_s7;
   input wire car_expect_s7;
   input wire car_frame_lose_s7;
@@ -394,10 +392,6 @@ module mcd_car_chk #(
   cover property (@(posedge clk) disable iff (!rst_n)
       car_vld_s7 && car_establish_s7 && car_word_s7 && car_at_period_s7);
 
-  c_sync_pair_earlier :
-  cover property (@(posedge clk) disable iff (!rst_n)
-      car_vld_s7 && car_establish_s7 && car_pair_earlier_s7);
-
   c_sync_period_new :
   cover property (@(posedge clk) disable iff (!rst_n)
       car_vld_s7 && car_establish_s7 && car_word_s7 && !car_at_period_s7);
@@ -494,8 +488,7 @@ bind mcd_car mcd_car_chk #(
     .car_sync_slip_s7(car_sync_slip_s7),
     .car_establish_s7(u_sync.sync_establish_s7),
     .car_hit_s7(car_hit_s7),
-    .car_at_period_s7(u_sync.sync_pair_dist_s7 == u_sync.sync_period_s7),
-    .car_pair_earlier_s7(u_sync.sync_pair_earlier_s7),
+    .car_at_period_s7(u_sync.sync_dist_s7 == u_sync.sync_period_s7),
     .car_frame_on_s7(u_sync.sync_frame_on_s7),
     .car_expect_s7(u_sync.sync_expect_s7),
     .car_frame_lose_s7(u_sync.sync_lose_s7),

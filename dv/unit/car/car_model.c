@@ -30,7 +30,6 @@ typedef struct {
   /* status */
   int track, sym, count, run, carlock, agree, miss, trusted, fill, seen, prev, prev_rot;
   int frame, period, dist, misses;
-  int earlier, earlier_rot, earlier_dist;
   uint32_t copy;
   int32_t fine;
   int code, valid, lc, ls, coh, low;
@@ -207,7 +206,6 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->track = c->sym = c->count = c->run = 0;
     c->carlock = c->agree = c->miss = c->trusted = c->fill = c->seen = 0;
     c->prev = c->prev_rot = 0;
-    c->earlier = c->earlier_rot = c->earlier_dist = 0;
     c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
     c->fine = 0;
@@ -416,25 +414,17 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !c->carlock && carlock_new;
   int frame = c->frame && !rise, prev = c->prev && !rise, trusted = c->trusted && !rise;
-  int earlier = c->earlier && !rise;
   int expected = frame && c->dist == c->period;
   int find = full && best >= c->sync_t && (!frame || expected);
   int hit = find && expected;
-  int same = prev && c->prev_rot == rot;
-  int pair_dist = same ? c->dist : c->earlier_dist;
-  int establish = find && !frame && (same || (earlier && c->earlier_rot == rot));
-  int sync_turn = find && rot != 0 && (frame || (establish && trusted && pair_dist == c->period));
+  int establish = find && !frame && prev && c->prev_rot == rot;
+  int sync_turn = find && rot != 0 && (frame || (establish && trusted && c->dist == c->period));
   uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
   int sync_slip = sync_turn && !c->seen && c->carlock && trusted;
   int lose = expected && !find && c->misses == FRAME_MISSES - 1;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
   int frame_new = establish || (frame && !lose);
   int prev_new = !frame && !establish && (find || (prev && c->dist != FRAME_MAX));
-  int shift = find && !frame && !establish;
-  int earlier_new = !frame && !establish &&
-                    (shift ? prev && c->dist != FRAME_MAX : earlier && c->earlier_dist != FRAME_MAX);
-  int earlier_rot_new = shift ? c->prev_rot : c->earlier_rot;
-  int earlier_dist_new = ((shift ? c->dist : c->earlier_dist) + 1) & FRAME_MAX;
   int dist_new = (establish || expected || (find && !frame)) ? 1 : (c->dist + 1) & FRAME_MAX;
   int misses_new = establish ? 0 : !expected ? c->misses : find ? 0 : c->misses + 1;
   uint32_t phase_w = run ? c->phase + (uint32_t)freq_hi - (uint32_t)((uint64_t)e << (16 - n)) + turn : 0;
@@ -467,11 +457,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
   c->prev = keep && prev_new;
   if (find) c->prev_rot = rot;
-  c->earlier = keep && earlier_new;
-  c->earlier_rot = earlier_rot_new;
-  c->earlier_dist = earlier_dist_new;
   c->frame = keep && frame_new;
-  if (establish) c->period = pair_dist;
+  if (establish) c->period = c->dist;
   c->dist = dist_new;
   c->misses = misses_new;
   c->fill = restart ? 0 : fill;

@@ -99,8 +99,7 @@ int main(int argc, char **argv) {
   long lock_hist[64] = {0};
   for (long run = 0; run < runs; run++) {
     int hist[32] = {0}, fill = 31, frame = 0, prev = 0, prev_rot = 0, misses = 0, trusted = 0, rot = 0;
-    int earlier = 0, earlier_rot = 0;
-    long period = 0, dist = 0, earlier_dist = 0, lock_at = -1;
+    long period = 0, dist = 0, lock_at = -1;
     long offset = (long)(uniform() * frame_len), length = frames * frame_len;
     for (long j = -64; j < length; j++) {
       long pos = (j + offset) % frame_len;
@@ -130,10 +129,8 @@ int main(int argc, char **argv) {
       int expected = frame && dist == period;
       int find = reach && (!frame || expected);
       int hit = find && expected;
-      int same = prev && prev_rot == best;
-      long pair_dist = same ? dist : earlier_dist;
-      int establish = find && !frame && (same || (earlier && earlier_rot == best));
-      int turn = find && best != 0 && (frame || (establish && trusted && pair_dist == period));
+      int establish = find && !frame && prev && prev_rot == best;
+      int turn = find && best != 0 && (frame || (establish && trusted && dist == period));
       if (turn && trusted) slips++;
       if (turn) rot = (rot - best + order) % order;
       if (hit && !trusted) {
@@ -149,30 +146,22 @@ int main(int argc, char **argv) {
       fill = find ? 0 : fill < 31 ? fill + 1 : 31;
       if (establish) {
         frame = 1;
-        period = pair_dist;
+        period = dist;
         dist = 1;
         misses = 0;
-        prev = earlier = 0;
+        prev = 0;
       } else if (frame) {
         misses = !expected ? misses : find ? 0 : misses + 1;
         if (misses == MISSES) {
           frame = 0;
-          prev = earlier = 0;
+          prev = 0;
           lost++;
         }
         dist = expected ? 1 : dist + 1;
-      } else if (find) {
-        earlier = prev && dist != DIST_MAX;
-        earlier_rot = prev_rot;
-        earlier_dist = dist + 1;
-        prev = 1;
-        prev_rot = best;
-        dist = 1;
       } else {
-        prev = prev && dist != DIST_MAX;
-        earlier = earlier && earlier_dist != DIST_MAX;
-        dist = (dist + 1) & DIST_MAX;
-        earlier_dist++;
+        prev = find || (prev && dist != DIST_MAX);
+        if (find) prev_rot = best;
+        dist = find ? 1 : (dist + 1) & DIST_MAX;
       }
     }
     if (lock_at < 0) {

@@ -753,13 +753,13 @@ module tb;
       limit_deg = 5.0;
     end else if (test == "car_sync_search") begin
       // A copy of the word under rotation M/2 ends at 3171, after the find on the rising
-      // symbol at 3071, and moves that find to the earlier one. The word at 3327 pairs with
-      // it across the copy, so its frame lock hits at 3583 and sets the lock at 3584.
+      // symbol at 3071. Each find of another rotation only replaces the previous find, so the
+      // words at 3327 and 3583 set the frame lock and its hit at 3839 sets the lock at 3840.
       run_symbols = 6000;
       expect_absolute = 1'b1;
       expect_slips = 0;
       lock_by = 4000;
-      lock_exact = 3584;
+      lock_exact = 3840;
       hold_lock = 1'b1;
       for (int c = 0; c < N; c++) begin
         mod = c % 2;
