@@ -4,6 +4,7 @@
 #include <string.h>
 #include <time.h>
 
+#include "mcd_chain.h"
 #include "mcd_model.h"
 #include "../../sw/mcd_regs.h"
 #include "mcd_rng.h"
@@ -403,6 +404,7 @@ typedef struct {
   uint8_t *point;
   uint8_t *lock;
   uint8_t *slip;
+  int32_t *period;
   int64_t commit;
 } acq_t;
 
@@ -442,6 +444,27 @@ static int best_of(const int *hist, int order) {
   return best;
 }
 
+/* lag and rotation of the sent labels that the decisions over [from, to) match best */
+static int64_t fit_lag(mcd_gen_t *gen, int mod, const acq_t *a, double sps_in, double delay, int from, int to,
+                       int *rotation, double *ser) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  double u = ((double)a->commit - delay) / sps_in;
+  int hist[8], tested, best_hits = -1, best_tested = 1;
+  int64_t lag = 0;
+  for (int64_t l = (int64_t)floor(u) - SWEEP_LAG_LO; l <= (int64_t)floor(u) + SWEEP_LAG_HI; l++) {
+    rotations(gen, mod, a, l, from, to, hist, &tested);
+    int r = best_of(hist, order);
+    if (tested > 0 && hist[r] > best_hits) {
+      best_hits = hist[r];
+      best_tested = tested;
+      lag = l;
+      *rotation = r;
+    }
+  }
+  *ser = 1.0 - (double)best_hits / best_tested;
+  return lag;
+}
+
 static void judge(mcd_gen_t *gen, const lock_sweep_t *sw, acq_t *a, double sps_in, double delay) {
   int order = 1 << mcd_bits_per_symbol(sw->mod);
   double limit = lock_sweep_ser_limit(sw->mod, sw->esn0);
@@ -453,21 +476,8 @@ static void judge(mcd_gen_t *gen, const lock_sweep_t *sw, acq_t *a, double sps_i
     a->slips += a->slip[j];
   }
 
-  /* lag and rotation over the whole window */
-  double u = ((double)a->commit - delay) / sps_in;
-  int hist[8], tested, best_hits = -1, best_tested = 1;
-  int64_t lag = 0;
-  for (int64_t l = (int64_t)floor(u) - SWEEP_LAG_LO; l <= (int64_t)floor(u) + SWEEP_LAG_HI; l++) {
-    rotations(gen, sw->mod, a, l, from, to, hist, &tested);
-    int r = best_of(hist, order);
-    if (tested > 0 && hist[r] > best_hits) {
-      best_hits = hist[r];
-      best_tested = tested;
-      lag = l;
-      a->rotation = r;
-    }
-  }
-  a->ser = 1.0 - (double)best_hits / best_tested;
+  int hist[8], tested;
+  int64_t lag = fit_lag(gen, sw->mod, a, sps_in, delay, from, to, &a->rotation, &a->ser);
 
   /* first block with its own rotation, then every block with the window's rotation */
   int first_end = from + SWEEP_BLOCK < to ? from + SWEEP_BLOCK : to;
@@ -488,8 +498,16 @@ static void judge(mcd_gen_t *gen, const lock_sweep_t *sw, acq_t *a, double sps_i
   a->wrong_rotation = sw->frame && a->rotation != 0;
 }
 
-/* one band, one carrier, and a chain started at each commit point */
-static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock_tally_t *t) {
+typedef struct {
+  mcd_gen_t *gen;
+  double sps_in;
+  double delay;
+  mcd_chain_t *chain[SWEEP_POINTS];
+  acq_t acq[SWEEP_POINTS];
+} sweep_band_t;
+
+/* one band, one carrier, and a chain started at each commit point, each run to after symbols past LOCK */
+static void sweep_band(const lock_sweep_t *sw, uint64_t seed, double sign, int after, sweep_band_t *b) {
   mcd_regs_t regs;
   mcd_regs_reset(&regs);
   regs.freq = (uint32_t)(int64_t)floor(SWEEP_FREQ_HZ / MCD_M_FS * 4294967296.0 + 0.5);
@@ -498,7 +516,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
   mcd_cfg_t cfg;
   mcd_cfg_decode(&regs, &cfg);
 
-  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
+  b->gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
   mcd_gen_ch_t ch;
   tuned_carrier(&cfg, &ch);
   ch.sync_en = sw->frame != 0;
@@ -512,57 +530,75 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
   mcd_rng_seed(&rng, ch.seed ^ 0x5357454550ull);
   ch.phase0 = mcd_rng_uniform(&rng) * 2.0 * M_PI;
   ch.delay = 20.0 + mcd_rng_uniform(&rng) * 60.0;
-  mcd_gen_add(gen, &ch);
-  double sps_in = MCD_M_FS / ch.symrate;
+  mcd_gen_add(b->gen, &ch);
+  b->sps_in = MCD_M_FS / ch.symrate;
+  b->delay = ch.delay;
 
   /* commit points spread over the symbol period and the timing phases */
-  mcd_chain_t *chain[SWEEP_POINTS];
-  acq_t acq[SWEEP_POINTS];
-  int limit = sw->lock_limit + SWEEP_AFTER;
+  int limit = sw->lock_limit + after;
   for (int p = 0; p < SWEEP_POINTS; p++) {
-    memset(&acq[p], 0, sizeof(acq[p]));
-    acq[p].commit = 2000 + 1009 * p + (int64_t)(mcd_rng_uniform(&rng) * 20.0);
-    acq[p].lock_at = -1;
-    acq[p].carlock_at = -1;
-    acq[p].cap = limit;
-    acq[p].point = (uint8_t *)malloc((size_t)limit);
-    acq[p].lock = (uint8_t *)malloc((size_t)limit);
-    acq[p].slip = (uint8_t *)malloc((size_t)limit);
-    chain[p] = mcd_chain_new(sw->kind);
+    acq_t *a = &b->acq[p];
+    memset(a, 0, sizeof(*a));
+    a->commit = 2000 + 1009 * p + (int64_t)(mcd_rng_uniform(&rng) * 20.0);
+    a->lock_at = -1;
+    a->carlock_at = -1;
+    a->cap = limit;
+    a->point = (uint8_t *)malloc((size_t)limit);
+    a->lock = (uint8_t *)malloc((size_t)limit);
+    a->slip = (uint8_t *)malloc((size_t)limit);
+    if (sw->frame) a->period = (int32_t *)malloc((size_t)limit * sizeof(int32_t));
+    b->chain[p] = mcd_chain_new(sw->kind);
   }
 
   int running = SWEEP_POINTS;
   for (int64_t n = 0; running > 0; n++) {
     int16_t si, sq;
     int ovr;
-    mcd_gen_next(gen, &si, &sq, &ovr);
+    mcd_gen_next(b->gen, &si, &sq, &ovr);
     for (int p = 0; p < SWEEP_POINTS; p++) {
-      acq_t *a = &acq[p];
+      acq_t *a = &b->acq[p];
       if (a->done || n < a->commit) continue;
       if (n == a->commit) {
-        mcd_chain_token(chain[p], 1, 0, 1, &cfg, 1);
-        mcd_chain_gate(chain[p], 0);
+        mcd_chain_token(b->chain[p], 1, 0, 1, &cfg, 1);
+        mcd_chain_gate(b->chain[p], 0);
       }
       mcd_sym_t s;
-      if (!mcd_chain_sample(chain[p], si, sq, &s, 1)) continue;
+      if (!mcd_chain_sample(b->chain[p], si, sq, &s, 1)) continue;
       a->point[a->n] = (uint8_t)point_of(sw->mod, s.yi, s.yq);
       a->lock[a->n] = (uint8_t)s.lock;
       a->slip[a->n] = (uint8_t)((s.tuser >> 6) & 1);
+      if (a->period) a->period[a->n] = b->chain[p]->car.frame ? b->chain[p]->car.period : 0;
       if (s.lock && a->lock_at < 0) a->lock_at = a->n;
       if (s.carlock && a->carlock_at < 0) a->carlock_at = a->n;
       a->n++;
       /* an acquisition without LOCK runs on to the cap, so a late LOCK is still reported */
-      int over = a->lock_at >= 0 && a->n >= a->lock_at + SWEEP_AFTER;
+      int over = a->lock_at >= 0 && a->n >= a->lock_at + after;
       if (over || a->n >= a->cap) {
         a->done = 1;
         running--;
       }
     }
   }
+}
+
+static void sweep_band_free(sweep_band_t *b) {
+  for (int p = 0; p < SWEEP_POINTS; p++) {
+    free(b->acq[p].point);
+    free(b->acq[p].lock);
+    free(b->acq[p].slip);
+    free(b->acq[p].period);
+    mcd_chain_free(b->chain[p]);
+  }
+  mcd_gen_free(b->gen);
+}
+
+static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock_tally_t *t) {
+  sweep_band_t band;
+  sweep_band(sw, seed, sign, SWEEP_AFTER, &band);
 
   for (int p = 0; p < SWEEP_POINTS; p++) {
-    acq_t *a = &acq[p];
-    judge(gen, sw, a, sps_in, ch.delay);
+    acq_t *a = &band.acq[p];
+    judge(band.gen, sw, a, band.sps_in, band.delay);
     t->acquisitions++;
     int locked = a->lock_at >= 0 && a->lock_at < sw->lock_limit;
     int carlocked = a->carlock_at >= 0 && a->carlock_at < sw->carlock_limit;
@@ -581,7 +617,7 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
 
     /* a first estimate near zero was put there by the range clamp, not picked as a candidate */
     mcd_acq_t record;
-    mcd_chain_acq(chain[p], &record);
+    mcd_chain_acq(band.chain[p], &record);
     double error = fabs(record.first_freq - sign * sw->offset);
     if (error < 1.0 / 16.0) {
       t->est_right++;
@@ -608,12 +644,8 @@ static void sweep_group(const lock_sweep_t *sw, uint64_t seed, double sign, lock
       for (int b = 0; b < a->blocks; b++) printf(" %.3f", a->block[b]);
       printf("\n");
     }
-    free(a->point);
-    free(a->lock);
-    free(a->slip);
-    mcd_chain_free(chain[p]);
   }
-  mcd_gen_free(gen);
+  sweep_band_free(&band);
 }
 
 static void lock_sweep_run(const lock_sweep_t *sw, uint64_t first_seed, lock_tally_t *t) {
@@ -709,6 +741,312 @@ static int lock_floor_test(const char *name, uint64_t seed) {
   return -1;
 }
 
+/* lock sweeps with the sync word on, at every T that admission accepts for the reset word */
+
+#define SYNC_BLOCK 32
+#define SYNC_WORD_END 31
+#define SYNC_TAIL 1e-4
+#define SYNC_FRAMES_AFTER 8
+#define SYNC_T_MIN 17
+
+typedef struct {
+  const char *name;
+  int mod;
+  double esn0;
+  double offset;
+  int frame;
+  int t_first;
+  int t_last;
+  int seeds;
+} sync_sweep_t;
+
+/* BPSK is split where the mcd_car specification puts its false turns per search below 1e-4. A first T of 0 is
+   the lowest that admission accepts for the word */
+static const sync_sweep_t sync_sweeps[] = {
+    {"lock_sweep_sync_bpsk_256", MCD_M_MOD_BPSK, 1.0, 0.10, 256, 28, 32, 2},
+    {"lock_sweep_sync_bpsk_256_low", MCD_M_MOD_BPSK, 1.0, 0.10, 256, 0, 27, 2},
+    {"lock_sweep_sync_bpsk_4096", MCD_M_MOD_BPSK, 1.0, 0.10, 4096, 29, 32, 1},
+    {"lock_sweep_sync_bpsk_4096_low", MCD_M_MOD_BPSK, 1.0, 0.10, 4096, 0, 28, 1},
+    {"lock_sweep_sync_qpsk_256", MCD_M_MOD_QPSK, 6.0, 0.10, 256, 0, 32, 2},
+    {"lock_sweep_sync_qpsk_4096", MCD_M_MOD_QPSK, 6.0, 0.10, 4096, 0, 32, 1},
+    {"lock_sweep_sync_8psk_256", MCD_M_MOD_8PSK, 12.0, 0.08, 256, 0, 32, 2},
+    {"lock_sweep_sync_8psk_4096", MCD_M_MOD_8PSK, 12.0, 0.08, 4096, 0, 32, 1},
+};
+
+typedef struct {
+  int acquisitions;
+  int passed;
+  int late;
+  int never;
+  int latest;
+  int longest_wait;
+  int turned;
+  long turned_symbols;
+  int slips;
+  int dropped;
+  int off_word;
+  int wrong_period;
+  int searches;
+  long words;
+  long words_found;
+  long windows;
+  long own_windows;
+  long wrong_windows;
+  double ser;
+} sync_tally_t;
+
+/* expected values of the rates below are worked out here from the binomial law, apart from the model */
+
+static double binomial_tail(int n, double p, int k) {
+  double sum = 0.0;
+  for (int i = k; i <= n; i++)
+    sum += exp(lgamma(n + 1.0) - lgamma(i + 1.0) - lgamma(n - i + 1.0) + i * log(p) + (n - i) * log1p(-p));
+  return sum;
+}
+
+/* symbol error rate of coherent M-PSK in AWGN, from the integral of Craig's form */
+static double psk_ser(int order, double esn0_db) {
+  double g = pow(10.0, esn0_db / 10.0), s = sin(M_PI / order), top = M_PI * (order - 1) / order, sum = 0.0;
+  int steps = 20000;
+  for (int k = 0; k < steps; k++) {
+    double v = sin((k + 0.5) * top / steps);
+    sum += exp(-g * s * s / (v * v));
+  }
+  return sum * top / steps / M_PI;
+}
+
+static int sync_bit(uint32_t word, int j) { return (int)((word >> j) & 1u); }
+
+/* a_s and n_s of the interface specification, and their largest value over the shifts */
+static int word_overlap(uint32_t word, int *agree, int *differ) {
+  int most = 0;
+  for (int s = 1; s < 32; s++) {
+    agree[s] = 0;
+    for (int j = 0; j + s < 32; j++) agree[s] += sync_bit(word, j + s) == sync_bit(word, j);
+    differ[s] = 32 - s - agree[s];
+    if (agree[s] > most) most = agree[s];
+    if (differ[s] > most) most = differ[s];
+  }
+  return most;
+}
+
+/* windows ending 1 to 31 symbols before the word end, free of decision errors, summed over the shifts */
+static void early_finds(uint32_t word, int order, int t, double *own, double *other) {
+  int agree[32], differ[32];
+  word_overlap(word, agree, differ);
+  *own = *other = 0.0;
+  for (int s = 1; s < 32; s++) {
+    double p = 1.0 / order;
+    *own += binomial_tail(s, p, t - agree[s]);
+    *other += binomial_tail(s, p, t - differ[s]);
+    if (order > 2) *other += (order - 2) * binomial_tail(s, p, t);
+  }
+}
+
+typedef struct {
+  double ser;
+  double find;
+  int frames;
+  int bound;
+  double window;
+  double early_own;
+  double early_other;
+  double wrong_period;
+  double false_turn;
+} sync_theory_t;
+
+static void sync_theory(const sync_sweep_t *sw, int t, sync_theory_t *th) {
+  int order = 1 << mcd_bits_per_symbol(sw->mod);
+  th->ser = psk_ser(order, sw->esn0);
+  th->find = 1.0 - binomial_tail(32, th->ser, 33 - t);
+  double q = 1.0 - th->find;
+  th->frames = 2;
+  while (pow(q, th->frames) + th->frames * th->find * pow(q, th->frames - 1) >= SYNC_TAIL) th->frames++;
+  th->bound = (sw->mod == MCD_M_MOD_8PSK ? 4700 : 4000) + th->frames * sw->frame;
+  th->window = binomial_tail(32, 1.0 / order, t);
+  early_finds(MCD_RST_SYNC, order, t, &th->early_own, &th->early_other);
+  double pair = 2.0 * sw->frame * (order - 1) * th->window + 2.0 * th->early_other;
+  th->wrong_period = fmin(1.0, 2.0 * sw->frame * th->window + 2.0 * th->early_own);
+  th->false_turn = fmin(1.0, pair * pair / 2.0);
+}
+
+/* rotation of decision j against the label sent at j + lag, or -1 */
+static int sent_rotation(mcd_gen_t *gen, int mod, const acq_t *a, int64_t lag, int j) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  int tx = mcd_gen_label(gen, 0, j + lag);
+  if (tx < 0) return -1;
+  double re, im;
+  mcd_label_point(mod, tx, &re, &im);
+  return (a->point[j] - point_of(mod, re, im) + order) % order;
+}
+
+/* first symbol of a turn by r that shows in the block from j: the split of the block and the one before
+   that fits the decisions best */
+static int first_turned(mcd_gen_t *gen, int mod, const acq_t *a, int64_t lag, int from, int j, int end, int r) {
+  int lo = j - SYNC_BLOCK > from ? j - SYNC_BLOCK : from, best = lo, score = 0;
+  for (int k = lo; k < end; k++) score += sent_rotation(gen, mod, a, lag, k) == r;
+  int most = score;
+  for (int s = lo; s < end; s++) {
+    int rot = sent_rotation(gen, mod, a, lag, s);
+    score += (rot == 0) - (rot == r);
+    if (score > most) {
+      most = score;
+      best = s + 1;
+    }
+  }
+  return best;
+}
+
+/* counts of the window ending at j under every rotation, as the correlator forms them */
+static int window_best(const acq_t *a, int order, int j, int *count) {
+  int c[8] = {0}, best = 0;
+  for (int e = 0; e < 32; e++) c[(a->point[j - e] - sync_bit(MCD_RST_SYNC, e) * order / 2 + order) % order]++;
+  for (int r = 1; r < order; r++)
+    if (c[r] > c[best]) best = r;
+  *count = c[best];
+  return best;
+}
+
+static void sync_judge(const sync_sweep_t *sw, int t, const sync_theory_t *th, sweep_band_t *b, int p,
+                       uint64_t seed, double sign, int after, sync_tally_t *tally) {
+  acq_t *a = &b->acq[p];
+  int order = 1 << mcd_bits_per_symbol(sw->mod), frame = sw->frame;
+  int slips = 0, held = 1, turned = 0, first = -1, first_rot = 0;
+  for (int j = 0; j < a->n; j++) slips += a->slip[j];
+  tally->acquisitions++;
+  tally->slips += slips;
+  if (a->lock_at >= 0 && a->lock_at > tally->latest) tally->latest = a->lock_at;
+
+  if (a->lock_at >= 0) {
+    int from = a->lock_at, to = a->lock_at + after < a->n ? a->lock_at + after : a->n;
+    for (int j = from; j < to; j++) held &= a->lock[j];
+    int rotation;
+    double ser;
+    int64_t lag = fit_lag(b->gen, sw->mod, a, b->sps_in, b->delay, from, to, &rotation, &ser);
+    tally->ser += ser;
+
+    /* every block after LOCK on the sent labels */
+    for (int j = from; j < to; j += SYNC_BLOCK) {
+      int end = j + SYNC_BLOCK < to ? j + SYNC_BLOCK : to, hist[8], tested;
+      rotations(b->gen, sw->mod, a, lag, j, end, hist, &tested);
+      int r = best_of(hist, order);
+      if (!tested || r == 0) continue;
+      turned += end - j;
+      if (first < 0) {
+        first = first_turned(b->gen, sw->mod, a, lag, from, j, end, r);
+        first_rot = r;
+      }
+    }
+
+    /* where the frame lock that set LOCK was found, and what the correlator saw after it */
+    int wait = a->carlock_at >= 0 ? (a->lock_at - a->carlock_at + frame - 1) / frame : 0;
+    if (wait > tally->longest_wait) tally->longest_wait = wait;
+    tally->off_word += ((a->lock_at - 1 + lag) % frame + frame) % frame != SYNC_WORD_END;
+    tally->wrong_period += a->lock_at < 1 || a->period[a->lock_at - 1] % frame != 0;
+    for (int j = from + SYNC_WORD_END; j < to; j++) {
+      int pos = (int)(((j + lag) % frame + frame) % frame), count;
+      tally->searches += a->period[j - 1] != 0 && a->period[j] == 0;
+      if (pos == SYNC_WORD_END) {
+        window_best(a, order, j, &count);
+        tally->words++;
+        tally->words_found += count >= t;
+      } else if (pos >= 2 * SYNC_WORD_END + 1) {
+        int r = window_best(a, order, j, &count);
+        tally->windows++;
+        if (count >= t) {
+          tally->own_windows += r == 0;
+          tally->wrong_windows += r != 0;
+        }
+      }
+    }
+  }
+
+  int in_time = a->lock_at >= 0 && a->lock_at < th->bound;
+  tally->late += a->lock_at >= th->bound;
+  tally->never += a->lock_at < 0;
+  tally->turned += turned > 0;
+  tally->turned_symbols += turned;
+  tally->dropped += a->lock_at >= 0 && !held;
+  int ok = in_time && !turned && !slips && held;
+  tally->passed += ok;
+  if (!ok) {
+    printf("%s T %d seed %llu offset %+.1f%% commit %lld:%s%s%s%s carrier lock at %d, LOCK at %d (bound %d), "
+           "%d symbols turned after LOCK, the first at %d by %d, %d slips\n",
+           sw->name, t, (unsigned long long)seed, 100.0 * sign * sw->offset, (long long)a->commit,
+           in_time ? "" : a->lock_at < 0 ? " no LOCK," : " LOCK late,", turned ? " turned," : "",
+           slips ? " slip," : "", held ? "" : " LOCK dropped,", a->carlock_at, a->lock_at, th->bound, turned, first,
+           first_rot, slips);
+  }
+}
+
+/* a count against its expected value, with room for the correlation of neighbouring windows */
+static int rate_agrees(long seen, double expected) { return fabs(seen - expected) <= 5.0 * sqrt(2.0 * expected) + 3.0; }
+
+static int sync_sweep_test(const char *name, uint64_t seed, int seeds, double offset, int only_t) {
+  for (size_t k = 0; k < sizeof(sync_sweeps) / sizeof(sync_sweeps[0]); k++) {
+    sync_sweep_t sw = sync_sweeps[k];
+    if (strcmp(name, sw.name)) continue;
+    if (seeds > 0) sw.seeds = seeds;
+    if (offset > 0.0) sw.offset = offset / 100.0;
+    int order = 1 << mcd_bits_per_symbol(sw.mod), agree[32], differ[32];
+    int overlap = word_overlap(MCD_RST_SYNC, agree, differ), lowest = overlap + 1 > SYNC_T_MIN ? overlap + 1 : SYNC_T_MIN;
+    if (sw.t_first) lowest = sw.t_first;
+    int after = SWEEP_AFTER > SYNC_FRAMES_AFTER * sw.frame ? SWEEP_AFTER : SYNC_FRAMES_AFTER * sw.frame;
+    int ok = overlap == mcd_sync_overlap(MCD_RST_SYNC);
+    printf("%s: Es/N0 %.1f dB from +%g%% and -%g%% of Rs, frame of %d symbols, word 0x%08X (overlap %d, the model "
+           "gives %d), T from %d to %d, seeds %llu to %llu, %d commit points, judged over %d symbols after LOCK\n",
+           sw.name, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, sw.frame, MCD_RST_SYNC, overlap,
+           mcd_sync_overlap(MCD_RST_SYNC), lowest, sw.t_last, (unsigned long long)seed,
+           (unsigned long long)(seed + (uint64_t)sw.seeds - 1), SWEEP_POINTS, after);
+    clock_t start = clock();
+    for (int t = lowest; t <= sw.t_last; t++) {
+      if (only_t && t != only_t) continue;
+      sync_theory_t th;
+      sync_theory(&sw, t, &th);
+      lock_sweep_t run = {sw.name, sw.mod, sw.esn0, sw.offset, 0, th.bound, sw.seeds, MCD_M_KIND_FIXED,
+                          sw.frame, t, 20};
+      sync_tally_t tally;
+      memset(&tally, 0, sizeof(tally));
+      tally.latest = -1;
+      for (int s = 0; s < sw.seeds; s++) {
+        for (int side = 0; side < 2; side++) {
+          double sign = side ? -1.0 : 1.0;
+          sweep_band_t band;
+          sweep_band(&run, seed + (uint64_t)s, sign, after, &band);
+          for (int p = 0; p < SWEEP_POINTS; p++)
+            sync_judge(&sw, t, &th, &band, p, seed + (uint64_t)s, sign, after, &tally);
+          sweep_band_free(&band);
+        }
+      }
+      double frames = (double)tally.windows / (sw.frame - 2 * SYNC_WORD_END - 1);
+      double wrong = tally.windows * (order - 1) * th.window, own = tally.windows * th.window;
+      int rates = rate_agrees(tally.wrong_windows, wrong) && rate_agrees(tally.own_windows, own);
+      ok &= tally.passed == tally.acquisitions && rates;
+      printf("%s T %d: %d acquisitions, %d pass; LOCK by symbol %d (%d frames) %d, late %d, never %d, latest %d, "
+             "longest wait %d frames; turned after LOCK %d (%ld symbols), slips %d, LOCK dropped %d\n",
+             sw.name, t, tally.acquisitions, tally.passed, th.bound, th.frames,
+             tally.acquisitions - tally.late - tally.never, tally.late, tally.never, tally.latest, tally.longest_wait,
+             tally.turned, tally.turned_symbols, tally.slips, tally.dropped);
+      double found = tally.words ? (double)tally.words_found / tally.words : 0.0, locked = tally.acquisitions - tally.never;
+      printf("%s T %d: symbol error rate after LOCK %.4f (theory %.4f), word found in %.4f of the frames (%.4f at "
+             "the theoretical rate), LOCK past %d frames with %.2g at that rate; windows of random data at T per "
+             "frame %.3g under another rotation (%.3g expected) and %.3g under the word's (%.3g)%s\n",
+             sw.name, t, locked ? tally.ser / locked : 0.0, th.ser, found, th.find, th.frames,
+             pow(1.0 - found, th.frames) + th.frames * found * pow(1.0 - found, th.frames - 1),
+             frames > 0 ? tally.wrong_windows / frames : 0.0, frames > 0 ? wrong / frames : 0.0,
+             frames > 0 ? tally.own_windows / frames : 0.0, frames > 0 ? own / frames : 0.0,
+             rates ? "" : ", OFF the binomial law");
+      printf("%s T %d: per search at most %.2g wrong periods and %.2g false turns (early finds %.2g and %.2g per "
+             "frame); frame lock at LOCK with a wrong period %d, LOCK off the word %d, searches after LOCK %d\n",
+             sw.name, t, th.wrong_period, th.false_turn, th.early_own, th.early_other, tally.wrong_period,
+             tally.off_word, tally.searches);
+    }
+    printf("%s: %.1f s of CPU\n", sw.name, (double)(clock() - start) / CLOCKS_PER_SEC);
+    return ok;
+  }
+  return -1;
+}
+
 int main(int argc, char **argv) {
   uint64_t seed = argc > 1 ? strtoull(argv[1], NULL, 0) : 1;
   static const case_t cases[] = {
@@ -731,8 +1069,11 @@ int main(int argc, char **argv) {
                                       "band_edge_offset", "band_edge_sps4", "mer_8psk_20db"};
   int fails = 0;
   const char *only = argc > 2 ? argv[2] : NULL;
-  /* a sweep takes its seed count and its offset in percent of Rs as optional arguments */
+  /* a sweep takes its seed count and its offset in percent of Rs as optional arguments, a sync sweep also one T */
   int sweep = only ? lock_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0, argc > 4 ? atof(argv[4]) : 0.0) : -1;
+  if (sweep < 0 && only)
+    sweep = sync_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0, argc > 4 ? atof(argv[4]) : 0.0,
+                            argc > 5 ? atoi(argv[5]) : 0);
   if (sweep < 0 && only) sweep = lock_floor_test(only, seed);
   if (sweep >= 0) {
     printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
