@@ -3622,7 +3622,7 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
 #define FRAME_HITLESS 0.002
 #define FRAME_RANDOM_CHANNELS 7
 #define FRAME_RANDOM_POWER -20.0
-#define FRAME_RANDOM_T 25
+#define FRAME_RANDOM_T_FIRST 22
 #define FRAME_RANDOM_FIRST 16
 #define FRAME_RANDOM_GAP 16
 #define FRAME_RANDOM_FRAMES 144
@@ -3841,22 +3841,21 @@ static int build_frame_test(const char *name) {
     return car_run(frame_sample(&p[0], 2 * FRAME_MAX + 1000));
   }
   if (!strcmp(name, "sync_frame_random")) {
-    /* BPSK on seven channels at 20 Msym/s and 20 dB, T = 25, frame 256, random data and a random carrier phase.
-       The word is left out of four frames in a row eight times, so the frame lock ends and the search runs on
-       random data while LOCK is set */
+    /* BPSK on seven channels at 20 Msym/s and 20 dB, T = 22 to 28, frame 256, random data and a random carrier
+       phase. The word is left out of four frames in a row eight times, so the frame lock ends and the search
+       runs on random data while LOCK is set. The LOCK bound assumes no false find, so no LOCK time is checked */
     car_plan_t p[FRAME_RANDOM_CHANNELS];
     for (int k = 0; k < FRAME_RANDOM_CHANNELS; k++) {
       p[k] = car_plan(k, MCD_M_MOD_BPSK, -150e6 + 50e6 * k, k & 1 ? -0.02 : 0.02, 20.0);
       p[k].cic_r = 8;
       p[k].sps = 2.5;
       p[k].power_db = FRAME_RANDOM_POWER;
-      p[k].sync_t = FRAME_RANDOM_T;
+      p[k].sync_t = FRAME_RANDOM_T_FIRST + k;
       p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
       memset(&d, 0, sizeof(d));
       for (int g = 0; g < MCD_M_MAX_STEPS; g++)
         frame_omit(&d, FRAME_SHORT, FRAME_RANDOM_FIRST + g * FRAME_RANDOM_GAP, SYNC_MISSES);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      car.ch[k].lock_limit = CAR_LOCK_SYMBOLS + 2 * FRAME_SHORT;
     }
     car_bringup(p, FRAME_RANDOM_CHANNELS);
     car_run(frame_sample(&p[0], (int64_t)FRAME_RANDOM_FRAMES * FRAME_SHORT));

@@ -748,6 +748,12 @@ static int lock_floor_test(const char *name, uint64_t seed) {
 #define SYNC_TAIL 1e-4
 #define SYNC_FRAMES_AFTER 8
 #define SYNC_T_MIN 17
+#define SYNC_MISSES 4
+#define SYNC_DIST_MAX 65535
+#define SYNC_CHAIN_WORDS 2000
+
+/* LOCK bound of lock_sweep_qpsk_6db_sync, which the unit specification gives for QPSK at 6 dB, T = 30, L = 256 */
+#define SYNC_SPEC_BOUND 8864
 
 typedef struct {
   const char *name;
@@ -786,6 +792,7 @@ typedef struct {
   int dropped;
   int off_word;
   int wrong_period;
+  int false_lock;
   int searches;
   long words;
   long words_found;
@@ -843,6 +850,57 @@ static void early_finds(uint32_t word, int order, int t, double *own, double *ot
   }
 }
 
+/* words after the rising symbol by which LOCK has risen with a probability of at least 1 - SYNC_TAIL, with every
+   word found with probability found and no other find. The states are search without a previous find, search
+   g words after one (cleared once d passes 65,535) and a tentative frame lock of period p words with m misses
+   whose expected word is k words ahead; its first hit sets LOCK. late is the probability of no LOCK by word
+   words */
+static int lock_words(double found, int frame, int words, double *late) {
+  int most = SYNC_DIST_MAX / frame, n, bound = 0;
+  size_t side = (size_t)most + 2, size = side * SYNC_MISSES * side;
+  double none = 1.0, *prev = calloc(side, sizeof(double)), *next_prev = calloc(side, sizeof(double));
+  double *tent = calloc(size, sizeof(double)), *next_tent = calloc(size, sizeof(double));
+#define TENT(p, m, k) (((size_t)(p) * SYNC_MISSES + (size_t)(m)) * side + (size_t)(k))
+  for (n = 1; n <= SYNC_CHAIN_WORDS; n++) {
+    double next_none = none * (1.0 - found), left = 0.0;
+    memset(next_prev, 0, side * sizeof(double));
+    memset(next_tent, 0, size * sizeof(double));
+    next_prev[1] = none * found;
+    for (int g = 1; g <= most && g < n; g++) {
+      if (g < most) next_prev[g + 1] += prev[g] * (1.0 - found);
+      else next_none += prev[g] * (1.0 - found);
+      next_tent[TENT(g, 0, g)] += prev[g] * found;
+    }
+    for (int p = 1; p <= most && p < n; p++)
+      for (int m = 0; m < SYNC_MISSES; m++)
+        for (int k = 1; k <= p; k++) {
+          double mass = tent[TENT(p, m, k)];
+          if (k > 1) next_tent[TENT(p, m, k - 1)] += mass;
+          else if (m + 1 == SYNC_MISSES) next_none += mass * (1.0 - found);
+          else next_tent[TENT(p, m + 1, p)] += mass * (1.0 - found);
+        }
+#undef TENT
+    double *swap = prev;
+    prev = next_prev;
+    next_prev = swap;
+    swap = tent;
+    tent = next_tent;
+    next_tent = swap;
+    none = next_none;
+    left = none;
+    for (size_t k = 0; k < side; k++) left += prev[k];
+    for (size_t k = 0; k < size; k++) left += tent[k];
+    if (n == words) *late = left;
+    if (!bound && left < SYNC_TAIL) bound = n;
+    if (bound && n >= words) break;
+  }
+  free(prev);
+  free(next_prev);
+  free(tent);
+  free(next_tent);
+  return bound ? bound : n;
+}
+
 typedef struct {
   double ser;
   double find;
@@ -851,23 +909,28 @@ typedef struct {
   double window;
   double early_own;
   double early_other;
-  double wrong_period;
+  double wrong_lock;
+  double false_lock;
   double false_turn;
 } sync_theory_t;
 
-static void sync_theory(const sync_sweep_t *sw, int t, sync_theory_t *th) {
-  int order = 1 << mcd_bits_per_symbol(sw->mod);
-  th->ser = psk_ser(order, sw->esn0);
+static void sync_theory(int mod, double esn0, int frame, int t, sync_theory_t *th) {
+  int order = 1 << mcd_bits_per_symbol(mod);
+  th->ser = psk_ser(order, esn0);
   th->find = 1.0 - binomial_tail(32, th->ser, 33 - t);
-  double q = 1.0 - th->find;
-  th->frames = 2;
-  while (pow(q, th->frames) + th->frames * th->find * pow(q, th->frames - 1) >= SYNC_TAIL) th->frames++;
-  th->bound = (sw->mod == MCD_M_MOD_8PSK ? 4700 : 4000) + th->frames * sw->frame;
+  double late;
+  th->frames = lock_words(th->find, frame, 0, &late);
+  th->bound = (mod == MCD_M_MOD_8PSK ? 4700 : 4000) + th->frames * frame;
   th->window = binomial_tail(32, 1.0 / order, t);
   early_finds(MCD_RST_SYNC, order, t, &th->early_own, &th->early_other);
-  double pair = 2.0 * sw->frame * (order - 1) * th->window + 2.0 * th->early_other;
-  th->wrong_period = fmin(1.0, 2.0 * sw->frame * th->window + 2.0 * th->early_own);
-  th->false_turn = fmin(1.0, pair * pair / 2.0);
+
+  /* first-order bounds per search, which say little once the wrong tentative frame locks near 1 */
+  double wrong = 2.0 * frame * order * th->window + 2.0 * (th->early_own + th->early_other);
+  double hit = (order - 1) * th->window + th->early_other;
+  th->wrong_lock = fmin(1.0, wrong);
+  th->false_lock = fmin(1.0, 4.0 * wrong * hit);
+  th->false_turn = fmin(1.0, (2.0 * frame * (order - 1) * th->window + 2.0 * th->early_other) *
+                                     (th->window + th->early_other) + 4.0 * wrong * hit);
 }
 
 /* rotation of decision j against the label sent at j + lag, or -1 */
@@ -935,6 +998,7 @@ static void sync_judge(const sync_sweep_t *sw, int t, const sync_theory_t *th, s
       if (first < 0) {
         first = first_turned(b->gen, sw->mod, a, lag, from, j, end, r);
         first_rot = r;
+        tally->false_lock += j == from;
       }
     }
 
@@ -992,7 +1056,11 @@ static int sync_sweep_test(const char *name, uint64_t seed, int seeds, double of
     int overlap = word_overlap(MCD_RST_SYNC, agree, differ), lowest = overlap + 1 > SYNC_T_MIN ? overlap + 1 : SYNC_T_MIN;
     if (sw.t_first) lowest = sw.t_first;
     int after = SWEEP_AFTER > SYNC_FRAMES_AFTER * sw.frame ? SWEEP_AFTER : SYNC_FRAMES_AFTER * sw.frame;
-    int ok = overlap == mcd_sync_overlap(MCD_RST_SYNC);
+    sync_theory_t spec;
+    sync_theory(MCD_M_MOD_QPSK, 6.0, 256, 30, &spec);
+    int ok = overlap == mcd_sync_overlap(MCD_RST_SYNC) && spec.bound == SYNC_SPEC_BOUND;
+    printf("%s: LOCK bound at QPSK 6 dB, T = 30, frame 256 from the chain %d, in the unit specification %d\n", sw.name,
+           spec.bound, SYNC_SPEC_BOUND);
     printf("%s: Es/N0 %.1f dB from +%g%% and -%g%% of Rs, frame of %d symbols, word 0x%08X (overlap %d, the model "
            "gives %d), T from %d to %d, seeds %llu to %llu, %d commit points, judged over %d symbols after LOCK\n",
            sw.name, sw.esn0, 100.0 * sw.offset, 100.0 * sw.offset, sw.frame, MCD_RST_SYNC, overlap,
@@ -1002,7 +1070,7 @@ static int sync_sweep_test(const char *name, uint64_t seed, int seeds, double of
     for (int t = lowest; t <= sw.t_last; t++) {
       if (only_t && t != only_t) continue;
       sync_theory_t th;
-      sync_theory(&sw, t, &th);
+      sync_theory(sw.mod, sw.esn0, sw.frame, t, &th);
       lock_sweep_t run = {sw.name, sw.mod, sw.esn0, sw.offset, 0, th.bound, sw.seeds, MCD_M_KIND_FIXED,
                           sw.frame, t, 20};
       sync_tally_t tally;
@@ -1027,19 +1095,21 @@ static int sync_sweep_test(const char *name, uint64_t seed, int seeds, double of
              sw.name, t, tally.acquisitions, tally.passed, th.bound, th.frames,
              tally.acquisitions - tally.late - tally.never, tally.late, tally.never, tally.latest, tally.longest_wait,
              tally.turned, tally.turned_symbols, tally.slips, tally.dropped);
-      double found = tally.words ? (double)tally.words_found / tally.words : 0.0, locked = tally.acquisitions - tally.never;
+      double found = tally.words ? (double)tally.words_found / tally.words : 0.0, late = 0.0;
+      int locked = tally.acquisitions - tally.never;
+      lock_words(found, sw.frame, th.frames, &late);
       printf("%s T %d: symbol error rate after LOCK %.4f (theory %.4f), word found in %.4f of the frames (%.4f at "
-             "the theoretical rate), LOCK past %d frames with %.2g at that rate; windows of random data at T per "
+             "the theoretical rate), no LOCK in %d frames with %.2g at that rate; windows of random data at T per "
              "frame %.3g under another rotation (%.3g expected) and %.3g under the word's (%.3g)%s\n",
-             sw.name, t, locked ? tally.ser / locked : 0.0, th.ser, found, th.find, th.frames,
-             pow(1.0 - found, th.frames) + th.frames * found * pow(1.0 - found, th.frames - 1),
+             sw.name, t, locked ? tally.ser / locked : 0.0, th.ser, found, th.find, th.frames, late,
              frames > 0 ? tally.wrong_windows / frames : 0.0, frames > 0 ? wrong / frames : 0.0,
              frames > 0 ? tally.own_windows / frames : 0.0, frames > 0 ? own / frames : 0.0,
              rates ? "" : ", OFF the binomial law");
-      printf("%s T %d: per search at most %.2g wrong periods and %.2g false turns (early finds %.2g and %.2g per "
-             "frame); frame lock at LOCK with a wrong period %d, LOCK off the word %d, searches after LOCK %d\n",
-             sw.name, t, th.wrong_period, th.false_turn, th.early_own, th.early_other, tally.wrong_period,
-             tally.off_word, tally.searches);
+      printf("%s T %d: per search at most %.2g wrong tentative frame locks, %.2g false LOCK and %.2g false turns "
+             "(early finds %.2g and %.2g per frame); LOCK with a wrong period %d, off the word %d, on turned "
+             "decisions %d, turned later %d, searches after LOCK %d\n",
+             sw.name, t, th.wrong_lock, th.false_lock, th.false_turn, th.early_own, th.early_other,
+             tally.wrong_period, tally.off_word, tally.false_lock, tally.turned - tally.false_lock, tally.searches);
     }
     printf("%s: %.1f s of CPU\n", sw.name, (double)(clock() - start) / CLOCKS_PER_SEC);
     return ok;
