@@ -35,9 +35,10 @@
 #define OP_COMMIT_STEP 23
 #define OP_POLL_CARLOCK 24
 #define OP_HOLD_OUTPUT 25
+#define OP_READ_TIMED 26
 
 #define MAX_OPS 1024
-#define MAX_EVENTS 16
+#define MAX_EVENTS 32
 #define MAX_REQUESTS 256
 #define MAX_SESSIONS 4
 #define POLL_LIMIT 200000
@@ -105,10 +106,18 @@ typedef struct {
   request_t req[MAX_REQUESTS];
   int nreq;
   int reason;
-  int refused_event;
   int drops;
   int mark;
   int split;
+  int64_t clear_cycle[6];
+  int64_t report_clear[6];
+  int64_t refused_clears[MAX_EVENTS];
+  int nrefused_clears;
+  int reported;
+  uint32_t report_event;
+  int64_t report_cycle;
+  int overflows;
+  int format_bad;
 } chan_t;
 
 typedef struct {
@@ -123,11 +132,22 @@ typedef struct {
   mcd_ic_t ic;
   int final;
   uint32_t ovr;
+  unsigned char *ovr_flag;
+  int64_t ovr_clear[MAX_EVENTS];
+  int novr_clears;
+  int64_t ovr_read_cycle[MAX_OPS];
+  uint32_t ovr_read_value[MAX_OPS];
+  int novr_reads;
   uint32_t ic_dc, ic_iq;
   int ic_pending;
   int64_t ic_cycle;
-  int64_t ic_idx;
   mcd_ic_t ic_new;
+  int nloads;
+  int64_t load_from[MAX_REQUESTS];
+  uint32_t load_value[MAX_REQUESTS][2];
+  int ic_switches;
+  int64_t ic_switch_idx[MAX_EVENTS];
+  mcd_ic_t ic_switch_set[MAX_EVENTS];
 } session_t;
 
 static struct {
@@ -146,6 +166,7 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  uint32_t restart_mask;
   uint32_t merge_mask;
   int merge_commit;
   int latency_test;
@@ -178,7 +199,14 @@ static void session_init(session_t *s) {
   s->ic.phase = 0;
   s->ic_dc = 0;
   s->ic_iq = 0x4000;
-  s->ic_idx = -1;
+}
+
+/* input-correction set in force at sample n */
+static const mcd_ic_t *ic_at(const session_t *s, int64_t n) {
+  const mcd_ic_t *set = &s->ic;
+  for (int k = 0; k < s->ic_switches; k++)
+    if (n >= s->ic_switch_idx[k]) set = &s->ic_switch_set[k];
+  return set;
 }
 
 static void set_fail(const char *msg) {
@@ -203,6 +231,8 @@ typedef struct {
 
 static void add_signal(const plan_t *p);
 static int build_commit_test(const char *name);
+static int build_gap_test(const char *name);
+static int gap_figures(void);
 static void commit_and_poll(uint32_t mask, uint32_t wait);
 
 static void add_channel(const plan_t *p) {
@@ -237,6 +267,17 @@ static void add_signal(const plan_t *p) {
 }
 
 static void check_reg(uint32_t addr, uint32_t value) { op(OP_CHECK, addr, value, 0xFFFFFFFFu); }
+
+static void check_channel_reset(int ch) {
+  check_reg(MCD_CH_FREQ(ch), 0);
+  check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
+  check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
+  check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
+  check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
+  check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
+  check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
+  for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+}
 
 /* events of the channels set, irq raised through IRQ_ENABLE, then cleared by W1C */
 static void channel_events(const int *chans, int n, uint32_t expect_event) {
@@ -1961,17 +2002,7 @@ static int build_test(const char *name) {
     plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
     add_signal(&loud);
     int chans[2] = {0, n - 1};
-    for (int k = 0; k < 2; k++) {
-      int ch = chans[k];
-      check_reg(MCD_CH_FREQ(ch), 0);
-      check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
-      check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
-      check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
-      check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
-      check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
-      check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
-      for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
-    }
+    for (int k = 0; k < 2; k++) check_channel_reset(chans[k]);
     uint32_t glob[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
                        MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
     for (size_t k = 0; k < sizeof(glob) / sizeof(glob[0]); k++) check_reg(glob[k], 0);
@@ -2650,7 +2681,749 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
+  return build_gap_test(name);
+}
+
+/* interface rules without a test of their own */
+
+#define GAP_WORD_OVERLAP_16 0xE1EA24C4u
+#define GAP_SPS_MIN 135301u
+#define GAP_HITLESS_MAX 1073741u
+#define GAP_FULL_SAMPLES 9590u
+#define GAP_FULL_MARGIN 128
+#define GAP_AFTER_WAIT 66u
+
+static struct {
+  mcd_adm_t adm;
+  mcd_regs_t regs[MCD_M_MAX_CH];
+  int race_ch;
+  int kinds[MAX_EVENTS];
+  int nkinds;
+  int ic_saturate;
+  int full_ch;
+  int full_hitless;
+  int after_ch;
+  int slip_ch;
+} gap;
+
+static void gap_init(void) {
+  memset(&gap, 0, sizeof(gap));
+  mcd_adm_init(&gap.adm, tb.num_channels, tb.num_lanes);
+  for (int ch = 0; ch < MCD_M_MAX_CH; ch++) mcd_regs_reset(&gap.regs[ch]);
+  gap.race_ch = -1;
+  gap.full_ch = -1;
+  gap.after_ch = -1;
+  gap.slip_ch = -1;
+}
+
+static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
+  gap.regs[ch].decim = MCD_DECIM_VAL(cic_r, hb, sps_q16);
+  op(OP_WRITE, MCD_CH_DECIM(ch), gap.regs[ch].decim, 0);
+}
+
+static void gap_mode(int ch, int mod, int rolloff, int sync_en, int sync_t, int off) {
+  gap.regs[ch].mode = MCD_MODE_VAL_T(mod, rolloff, 0, sync_en, sync_t, off);
+  op(OP_WRITE, MCD_CH_MODE(ch), gap.regs[ch].mode, 0);
+}
+
+static void gap_sync(int ch, uint32_t word) {
+  gap.regs[ch].sync = word;
+  op(OP_WRITE, MCD_CH_SYNC(ch), word, 0);
+}
+
+static void gap_freq(int ch, uint32_t freq) {
+  gap.regs[ch].freq = freq;
+  op(OP_WRITE, MCD_CH_FREQ(ch), freq, 0);
+}
+
+/* one COMMIT write whose outcome per channel is the reason the specification gives; the admission model
+   must agree, or the plan no longer tests what it names */
+static void gap_commit(uint32_t mask, const int *reason, int watch) {
+  char msg[192];
+  uint32_t accepted = 0;
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((mask >> ch) & 1)) continue;
+    int got, kind = mcd_adm_commit(&gap.adm, ch, &gap.regs[ch], 0, &got);
+    if (got != reason[ch]) {
+      snprintf(msg, sizeof(msg), "plan %s: channel %d is refused with reason %d in the model, the specification "
+               "gives %d", tb.test, ch, got, reason[ch]);
+      set_fail(msg);
+    }
+    if (kind != MCD_M_COMMIT_REFUSED) {
+      accepted |= 1u << ch;
+      if (gap.nkinds < MAX_EVENTS) gap.kinds[gap.nkinds++] = kind;
+    }
+  }
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  if (watch >= 0) {
+    for (int k = 0; k < 28; k++) op(OP_CHECK, MCD_CH_STATUS(watch), 0, 0);
+    for (int k = 0; k < 14; k++) op(OP_READ_TIMED, MCD_LANE0_LOAD, (uint32_t)(tb.num_channels - 1), 0);
+  }
+  op(OP_WAIT, 0, 120, 0);
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((accepted >> ch) & 1)) continue;
+    op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+  }
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if ((mask >> ch) & 1) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+  for (int lane = 0; lane < tb.num_lanes; lane++) op(OP_CHECK_LOAD, (uint32_t)lane, 0, 0);
+}
+
+/* reset values of the global registers and of one channel */
+static void gap_reset_values(int ch) {
+  static const uint32_t zero[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
+                                  MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
+  for (size_t k = 0; k < sizeof(zero) / sizeof(zero[0]); k++) check_reg(zero[k], 0);
+  check_reg(MCD_IC_IQ, MCD_RST_IC_IQ);
+  if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+  check_channel_reset(ch);
+}
+
+/* run to a sample count, report the channel, reset and read every register back */
+static void gap_report_and_reset(int ch, uint32_t samples) {
+  op(OP_RUN_TO, 0, samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  op(OP_REPORT, (uint32_t)ch, 0, 0);
+  op(OP_RESET, 0, 7, 0);
+  session_preamble();
+  gap_reset_values(ch);
+  op(OP_RUN, 0, 2000, 0);
+
+  /* the channel was reported before the reset, and the second session has none to report */
+  tb.sess[tb.cur].ch[ch].expect_symbols = 0;
+}
+
+static int build_gap_test(const char *name) {
+  int n = tb.num_channels;
+  if (!strcmp(name, "regs_rules")) {
+    /* the bring-up of the register map from the value macros of the header */
+    if (MCD_DECIM_VAL(8, 1, 0x40000) != 0x40000108u || MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0) != 0x1E031402u) {
+      set_fail("regs_rules: the value macros of sw/mcd_regs.h do not give the bring-up values of the register map");
+      return 0;
+    }
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0), 0);
+    check_reg(MCD_CH_MODE(5), 0x1E031402u);
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_RST_MODE, 0);
+
+    /* full-width fields and reserved bits */
+    static const uint32_t widths[][2] = {{0x04, 0xFFFFF77Fu}, {0x0C, 0x00FFFFFFu}, {0x14, 0x000001FFu},
+                                         {0x18, 0x000FFFFFu}};
+    for (int k = 0; k < 4; k++) {
+      op(OP_WRITE, MCD_CH(1) + widths[k][0], 0xFFFFFFFFu, 0);
+      check_reg(MCD_CH(1) + widths[k][0], widths[k][1]);
+    }
+    op(OP_WRITE, MCD_GLB_ENABLE, 0xFFFFFFFFu, 0);
+    check_reg(MCD_GLB_ENABLE, 1);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 0, 0);
+    op(OP_WRITE, MCD_IC_IQ, 0xFFFFFFFFu, 0);
+    check_reg(MCD_IC_IQ, 0xFFFFFFFFu);
+    op(OP_WRITE, MCD_IC_IQ, MCD_RST_IC_IQ, 0);
+
+    /* byte strobes on the global registers */
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0xFFFFFFFFu, 0x1);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0, 0xE);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0x12345678u, 0x6);
+    check_reg(MCD_IC_DC, 0x00345600u);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0xFFFFFFFFu, 0x9);
+    check_reg(MCD_IC_DC, 0xFF3456FFu);
+    op(OP_WRITE, MCD_IC_DC, 0, 0);
+
+    /* writes to read-only registers are ignored without an error */
+    static const uint32_t ro[] = {MCD_BUILD, MCD_IRQ_STATUS, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_SAMPLE_IDX_LO,
+                                  MCD_SAMPLE_IDX_HI, MCD_LANE0_LOAD};
+    for (size_t k = 0; k < sizeof(ro) / sizeof(ro[0]); k++) op(OP_WRITE, ro[k], 0xFFFFFFFFu, 0);
+    if (tb.num_lanes > 1) op(OP_WRITE, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) op(OP_WRITE, MCD_CH(2) + off, 0xFFFFFFFFu, 0);
+    check_reg(MCD_BUILD, (uint32_t)n | ((uint32_t)tb.num_lanes << 8));
+    for (size_t k = 1; k < 4; k++) check_reg(ro[k], 0);
+    check_reg(MCD_LANE0_LOAD, 0);
+    if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) check_reg(MCD_CH(2) + off, 0);
+
+    /* unmapped windows above the build, with no alias onto channel 0 */
+    op(OP_READ_ERR, MCD_CH(32), 0, 0);
+    op(OP_READ_ERR, 0xFFCu, 0, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(n), 0x12345678u, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(32), 0x12345678u, 0);
+    op(OP_WRITE_ERR, 0xFFCu, 0xFFFFFFFFu, 0);
+    if (tb.num_lanes == 1) op(OP_WRITE_ERR, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    check_reg(MCD_CH_FREQ(0), 0);
+
+    /* COMMIT bits above the channels and bits under a low strobe make no request */
+    if (n < 32) op(OP_WRITE, MCD_COMMIT, ~((1u << n) - 1u), 0);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x0000000Fu, 0xE);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x00000F00u, 0x1);
+    op(OP_WAIT, 0, 20, 0);
+    for (int ch = 0; ch < 4; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* EVENT.REFUSED under low strobes, then cleared */
+    int reason[MCD_M_MAX_CH] = {0};
+    reason[3] = MCD_M_REFUSE_RANGE;
+    gap_decim(3, 1, 0, 0x40000);
+    gap_commit(1u << 3, reason, -1);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), 0x3Fu, 0xE);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0xFFFFFFC0u, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0x1);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "epoch_wrap")) {
+    /* 19 commits of one channel, flushing and hitless in turn, so the epoch wraps from 15 to 0 */
+    plan_t p = {3, MCD_M_MOD_QPSK, 4, 0, 0x50000, 20, 0, 0, freq_word(-80.0), -14.0, 300.0};
+    int reason[MCD_M_MAX_CH] = {0};
+    add_signal(&p);
+    tb.sess[tb.cur].ch[3].expect_symbols = 1;
+    gap_freq(3, p.freq);
+    gap_decim(3, p.cic_r, p.hb, p.sps_q16);
+    for (int k = 0; k < 19; k++) {
+      if (k & 1)
+        gap_freq(3, gap.regs[3].freq + 1000u);
+      else
+        gap_mode(3, MCD_M_MOD_QPSK, k & 2 ? 25 : 20, 0, MCD_SYNC_T_RESET, 0);
+      gap_commit(1u << 3, reason, -1);
+      if (gap.kinds[k] != (k & 1 ? MCD_M_COMMIT_HITLESS : MCD_M_COMMIT_FLUSH)) {
+        char msg[128];
+        snprintf(msg, sizeof(msg), "plan epoch_wrap: commit %d is of kind %d in the model", k, gap.kinds[k]);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 2000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(44000);
+  }
+  if (!strcmp(name, "ic_saturate")) {
+    /* a carrier near full scale under offsets and gains that saturate I' and Q', and a phase term taken from
+       I - DC_I beyond 16 bits */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -3.0, 300.0};
+    gap.ic_saturate = 1;
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(12000, -12000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x6000, 0x4000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-20000, 20000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x7FFF, -0x8000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    return car_run(60000);
+  }
+  if (!strcmp(name, "drop_merge_off_enable")) {
+    /* a MODE.OFF commit merged into the restart of a drop, then a commit that enables the channel again, whose
+       first symbol carries the restart mark and whose commit point is also the restart point */
+    plan_t p = {3, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0};
+    tb.expect_restart = 1;
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p, 0, 1);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 45000, 0);
+    write_mode(&p, 0, 0);
+    commit_and_poll(1u << 3, 120);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    return car_run(90000);
+  }
+  if (!strcmp(name, "commit_fifo_full") || !strcmp(name, "hitless_fifo_full")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a commit one symbol before the
+       first drop, which is placed at its own commit point and not merged into the restart. The hitless
+       step of hitless_fifo_full has its token symbol dropped and fewer than H symbols behind it before the
+       gate, so its BUSY ends at the restart point. */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.full_ch = 2;
+    gap.full_hitless = name[0] == 'h';
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN_TO, 0, 40000 + GAP_FULL_SAMPLES, 0);
+    if (gap.full_hitless)
+      op(OP_WRITE, MCD_CH_FREQ(2), p.freq + plan_step(&p, 0.005), 0);
+    else
+      op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_RUN, 0, 3000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "reset_counters")) {
+    /* DROPS, RST_IDX, CMT_IDX and EVENT of a channel that dropped and restarted, read as zero after a reset */
+    plan_t p = {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0};
+    int chans[1] = {1};
+    tb.expect_restart = 1;
+    tb.all_final = 1;
+    bringup_ops(&p, 1, 20000);
+    stall_ops(chans, 1, 600);
+    gap_report_and_reset(1, 40000);
+    return 1;
+  }
+  if (!strcmp(name, "reset_slips")) {
+    /* a locked BPSK channel turned by a carrier phase jump of 170 degrees, which the sync word corrects
+       with one slip, then ERRS read as zero after a reset */
+    car_plan_t p = car_plan(0, MCD_M_MOD_BPSK, -110e6, 0.02, 20.0);
+    mcd_gen_ch_t jump;
+    memset(&jump, 0, sizeof(jump));
+    p.sync_en = 1;
+    jump.num_jumps = 1;
+    jump.jump_idx[0] = 6000 * 20;
+    jump.jump_rad[0] = 170.0 * M_PI / 180.0;
+    car_signal(&p, &jump);
+    gap.slip_ch = 0;
+    tb.all_final = 1;
+    car_bringup(&p, 1);
+    gap_report_and_reset(0, 8000 * 20);
+    return 1;
+  }
+  if (!strcmp(name, "lane_move_merged")) {
+    /* a lane move written while the channel is gated for a drop, merged into the restart, which then gates
+       the channel for 256 samples and restarts it on lane 1; its neighbour on lane 1 drops and restarts
+       as well, because the whole output is held */
+    if (tb.num_lanes < 2) return 0;
+    plan_t p[2] = {
+        {3, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 1, 0, freq_word(130.0), -16.0, 300.0},
+    };
+    tb.expect_restart = 1;
+    tb.restart_mask = (1u << 3) | (1u << 9);
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(p, 2, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p[0], 1, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED, 0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(3), 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u << 12, (1u << 12) | MCD_STATUS_GATED);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_CHECK_LOAD, 1, 0, 0);
+    return car_run(80000);
+  }
+  if (!strcmp(name, "commit_after_restart")) {
+    /* a COMMIT written in the last 12 cycles before the restart point of a drop, so that its request starts
+       after a - 12 and the commit is placed at its own commit point after the restart */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.after_ch = 2;
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 15000, 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_WAIT, 0, GAP_AFTER_WAIT, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "ovr_gaps")) {
+    /* a clipping carrier with tvalid low in 30% of cycles, where the last sample's overrange flag stays
+       on the port */
+    plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
+    add_signal(&loud);
+    tb.gap = 0.3;
+    op(OP_RUN_TO, 0, 2000, 0);
+    for (int k = 0; k < 40; k++) {
+      op(OP_CHECK, MCD_SAMPLE_IDX_LO, 0, 0);
+      op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+      if (k % 4 == 3) op(OP_WRITE, MCD_OVR_COUNT, (uint32_t)k, 0);
+      op(OP_WAIT, 0, (uint32_t)(k % 7), 0);
+    }
+    op(OP_WRITE, MCD_OVR_COUNT, 0, 0);
+    op(OP_RUN_TO, 0, 20000, 0);
+    op(OP_DRAIN, 0, 64, 0);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    op(OP_WRITE, MCD_OVR_COUNT, 0xFFFFFFFFu, 0);
+    check_reg(MCD_OVR_COUNT, 0);
+    return 1;
+  }
+  if (!strcmp(name, "event_timing")) {
+    /* a refusal meets an idle admission, so its outcome shows from t + 6, and after a wait of w cycles the
+       next access has its access phase in t + w + 2. EVENT.REFUSED and IRQ_STATUS are read from t + 4 to
+       t + 7, then a clearing write falls in the cycles around the one that sets the bit. */
+    gap_decim(3, 1, 0, 0x40000);
+    for (int wait = 2; wait <= 5; wait++) {
+      for (int k = 0; k < 2; k++) {
+        op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+        op(OP_WAIT, 0, (uint32_t)wait, 0);
+        op(OP_READ_TIMED, k ? MCD_IRQ_STATUS : MCD_CH_EVENT(3), 3, 0);
+        op(OP_WAIT, 0, 20, 0);
+        op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      }
+    }
+    gap.race_ch = 3;
+    for (int wait = 1; wait <= 5; wait++) {
+      op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      op(OP_WAIT, 0, 20, 0);
+      op(OP_CHECK_ADM, 3, 0, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+    }
+
+    /* the load of an accepted request from t + 6 */
+    for (int wait = 2; wait <= 5; wait++) {
+      gap_decim(4, wait & 1 ? 4 : 8, 1, 0x40000);
+      op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_READ_TIMED, MCD_LANE0_LOAD, 4, 0);
+      op(OP_WAIT, 0, 120, 0);
+      op(OP_READ_CMT, 4, 0, 0);
+      op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    }
+
+    /* a busy refusal shows from t + 2 */
+    gap_decim(4, 8, 1, 0x40000);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    for (int k = 0; k < 3; k++) op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_READ_CMT, 4, 0, 0);
+    op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    return car_run(8000);
+  }
+  if (!strcmp(name, "admission_bounds")) {
+    /* each field at its limits, odd CIC ratios whose load rounds up, and a lane filled to exactly 3686 */
+    plan_t carriers[3] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 3, 0, 0x40000, 20, 0, 0, freq_word(-60.0), -16.0, 300.0},
+        {2, MCD_M_MOD_BPSK, 25, 0, 0x40000, 20, 0, 0, freq_word(40.0), -16.0, 300.0},
+    };
+    for (int k = 0; k < 3; k++) {
+      add_signal(&carriers[k]);
+      gap_freq(k, carriers[k].freq);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    int reason[MCD_M_MAX_CH];
+
+    /* 2048 + 1366 + 164 + 108 = 3686 */
+    int first[8] = {0, 0, 0, 0, MCD_M_REFUSE_LOAD, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_LOAD};
+    gap_decim(0, 2, 0, 0x50000);
+    gap_decim(1, 3, 0, 0x40000);
+    gap_mode(1, MCD_M_MOD_8PSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(2, 25, 0, 0x40000);
+    gap_mode(2, MCD_M_MOD_BPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(3, 38, 0, 0x50000);
+    gap_decim(4, 64, 4, 256000);
+    gap_decim(5, 65, 0, 0x40000);
+    gap_decim(6, 8, 1, GAP_SPS_MIN - 1);
+    gap_decim(7, 8, 1, 0x40000);
+    gap_sync(7, SYNC_OVERLAP_WORD);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    memcpy(reason, first, sizeof(first));
+    gap_commit(0xFF, reason, -1);
+    op(OP_RUN_TO, 0, 12000, 0);
+
+    /* channels 0 and 3 off, 1530 left */
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    memset(reason, 0, sizeof(reason));
+    gap_commit(0x09, reason, -1);
+
+    /* the smallest samples per symbol, T = 17, roll-off and symbol rate just outside */
+    reason[5] = reason[6] = reason[7] = MCD_M_REFUSE_RANGE;
+    gap_decim(0, 64, 0, 0x40000);
+    gap_sync(0, GAP_WORD_OVERLAP_16);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 17, 0);
+    gap_decim(3, 16, 0, 0x40000);
+    gap_sync(3, SYNC_OVERLAP_WORD);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    gap_decim(4, 8, 1, GAP_SPS_MIN);
+    gap_decim(5, 8, 1, 0x40000);
+    gap_mode(5, MCD_M_MOD_QPSK, 36, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(6, 8, 1, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 4, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x4FFFF);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_commit(0xF9, reason, -1);
+    op(OP_RUN_TO, 0, 30000, 0);
+
+    /* a request refused for overlap adds no load, so channel 6 fits; T = 16 and samples per symbol or
+       symbol rate just outside */
+    memset(reason, 0, sizeof(reason));
+    reason[5] = MCD_M_REFUSE_OVERLAP;
+    reason[7] = MCD_M_REFUSE_RANGE;
+    reason[0] = MCD_M_REFUSE_RANGE;
+    reason[2] = MCD_M_REFUSE_RANGE;
+    gap_decim(5, 2, 0, 0x50000);
+    gap_sync(5, SYNC_OVERLAP_WORD);
+    gap_mode(5, MCD_M_MOD_QPSK, 20, 1, 28, 0);
+    gap_decim(6, 4, 0, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x50001);
+    gap_decim(2, 64, 4, 256001);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 16, 0);
+    gap_commit(0xE5, reason, -1);
+    return car_run(50000);
+  }
+  if (!strcmp(name, "hitless_bounds")) {
+    /* 10 Msym/s at R 8 and 5 samples per symbol, P = 5 x 2^19, so a step of 1,073,741 is the largest
+       hitless one; 2^29 and 2^31 give products that are multiples of 2^48 */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 0, 0x50000, 20, 0, 0, freq_word(50.0), -14.0, 300.0};
+    static const struct {
+      int64_t step;
+      int kind;
+    } steps[] = {
+        {0, MCD_M_COMMIT_FLUSH},
+        {GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {-(int64_t)GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {GAP_HITLESS_MAX + 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_HITLESS},
+        {1 << 29, MCD_M_COMMIT_FLUSH},
+        {INT64_C(1) << 31, MCD_M_COMMIT_FLUSH},
+        {-(int64_t)GAP_HITLESS_MAX - 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_FLUSH},
+        {0x1800, MCD_M_COMMIT_HITLESS},
+    };
+    add_signal(&p);
+    tb.sess[tb.cur].ch[2].expect_symbols = 1;
+    gap_decim(2, p.cic_r, p.hb, p.sps_q16);
+    uint32_t freq = p.freq;
+    int reason[MCD_M_MAX_CH] = {0};
+    for (size_t k = 0; k < sizeof(steps) / sizeof(steps[0]); k++) {
+      /* a retune to just below the wrap of FREQ, and a hitless step across it */
+      if (k == sizeof(steps) / sizeof(steps[0]) - 2) freq = 0xFFFFF800u;
+      freq += (uint32_t)steps[k].step;
+      gap_freq(2, freq);
+      gap_commit(1u << 2, reason, -1);
+      if (gap.kinds[k] != steps[k].kind) {
+        char msg[160];
+        snprintf(msg, sizeof(msg), "plan hitless_bounds: commit %d is of kind %d in the model, the specification "
+                 "gives %d", (int)k, gap.kinds[k], steps[k].kind);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 4000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(48000);
+  }
+  if (!strcmp(name, "drop_isolated")) {
+    /* a 600-cycle stall fills the FIFO of the 40 Msym/s channel only; its 6.25 Msym/s neighbour makes
+       about ten symbols meanwhile and must neither drop nor restart */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(60.0), -16.0, 300.0},
+    };
+    int chans[2] = {1, 2};
+    tb.expect_restart = 1;
+    tb.restart_mask = 1u << 1;
+    bringup_ops(p, 2, 30000);
+    stall_ops(chans, 2, 600);
+    return car_run(70000);
+  }
+  if (!strcmp(name, "admission_queue")) {
+    /* one write of all 32 bits: 26 refusals for range ahead of six requests that are admitted, so the
+       last six start after t + 52 and are placed at s + 12. STATUS of channel 25 is read every other
+       cycle to t + 56, where its refusal shows, and LANE0_LOAD from t + 58, where the load of channel 26
+       shows, to past t + 68, where that of channel 31 shows. */
+    if (n < 32) return 0;
+    int reason[MCD_M_MAX_CH];
+    for (int ch = 0; ch < 32; ch++) {
+      reason[ch] = ch < 26 ? MCD_M_REFUSE_RANGE : 0;
+      if (ch < 26) gap_decim(ch, 1, 0, 0x40000);
+    }
+    plan_t carrier = {31, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(80.0), -16.0, 300.0};
+    add_signal(&carrier);
+    gap_freq(31, carrier.freq);
+    for (int ch = 26; ch < 32; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 1;
+    gap_commit(0xFFFFFFFFu, reason, 25);
+    return car_run(40000);
+  }
+  if (!strcmp(name, "ic_pending")) {
+    /* a set written after IC_COMMIT waits for the next IC_COMMIT, and a second IC_COMMIT within 64 cycles
+       replaces the pending set and restarts the delay */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0};
+    bringup_ops(&p, 1, 20000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(100, -50), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x4100, 0x0200), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 10, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-300, 200), 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    op(OP_RUN_TO, 0, 40000, 0);
+
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 20, 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3F00, -0x0300), 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(40, 60), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    check_reg(MCD_GLB_EVENT, 0);
+    return car_run(60000);
+  }
+  if (!strcmp(name, "reset_registers")) {
+    /* registers away from their reset values, overrange samples counted from a clipping carrier and a
+       refusal pending, then a reset in mid-traffic and every register read back */
+    plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 1, 0x0F000000u, -12.0, 300.0};
+    plan_t loud = {1, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xC0000000u, -1.0, 300.0};
+    add_signal(&loud);
+    bringup_ops(&bring, 1, 30000);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 5, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 1, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(10, 20), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3000, 0x100), 0);
+    op(OP_WRITE, MCD_CH_LOOP(5), MCD_LOOP_VAL(5, 7, 6, 8, 0x20), 0);
+    op(OP_WRITE, MCD_CH_EQ(5), MCD_EQ_VAL(3, 4, 1), 0);
+    op(OP_WRITE, MCD_CH_AGC(5), MCD_AGC_VAL(0x1000, 3), 0);
+    op(OP_WRITE, MCD_CH_SYNC(n - 1), 0xCAFEF00Du, 0);
+    op(OP_WRITE, MCD_CH_DECIM(0), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_WRITE, MCD_COMMIT, 1, 0);
+    op(OP_RESET, MCD_CH_FREQ(n - 1), 7, 1);
+    for (int k = 0; k < 3; k++) gap_reset_values(k == 0 ? 0 : k == 1 ? 5 : n - 1);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    bringup_ops(&bring, 1, 30000);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
+}
+
+/* samples whose corrected I, corrected Q, or phase term from I - DC_I left 16 bits */
+static int gap_ic_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  int64_t sat_i = 0, sat_q = 0, wide_phase = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    const mcd_ic_t *ic = ic_at(s, n);
+    int64_t di = (int64_t)s->si[n] - ic->dc_i, dq = (int64_t)s->sq[n] - ic->dc_q;
+    int64_t q = (2 * dq * ic->gain + di * ic->phase + (1 << 14)) >> 15;
+    sat_i += di < -32768 || di > 32767;
+    sat_q += q < -32768 || q > 32767;
+    wide_phase += (di < -32768 || di > 32767) && ic->phase != 0;
+  }
+  printf("input correction: I' saturated on %lld samples, Q' on %lld, a phase term beyond 16 bits on %lld\n",
+         (long long)sat_i, (long long)sat_q, (long long)wide_phase);
+  if (sat_i && sat_q && wide_phase) return 1;
+  set_fail("ic_saturate: the band did not drive every saturation of the input correction");
+  return 0;
+}
+
+/* the commit of commit_fifo_full fell after the last symbol that the FIFO took and before the first dropped one */
+static int gap_full_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.full_ch];
+  char msg[256];
+  if (c->mark == INT_MAX || c->mark < 1 || c->mark >= c->nemit || c->nreq < 2) {
+    set_fail("commit_fifo_full: no restart after the held output");
+    return 0;
+  }
+  int64_t stored = s->cycle[c->emit[c->mark - 1]], dropped = s->cycle[c->emit[c->mark]];
+  int64_t t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, the last symbol taken made in cycle %lld, the first dropped in %lld\n",
+         gap.full_ch, (long long)t, (long long)stored, (long long)dropped);
+  if (t >= stored + GAP_FULL_MARGIN && t < dropped) {
+    if (!gap.full_hitless) return 1;
+    const event_t *e = &c->ev[1];
+    int first = c->mark;
+    while (first < c->split && c->emit_epoch[first] != e->epoch) first++;
+    int h = first + mcd_chain_gdelay(&e->cfg) / 2 + 2;
+    printf("channel %d: hitless commit of kind %d, first symbol of its epoch %d, H-th %d, restart after symbol %d\n",
+           gap.full_ch, e->commit_kind, first, h, c->split);
+    if (e->commit_kind == MCD_M_COMMIT_HITLESS && c->split < h) return 1;
+    set_fail("hitless_fifo_full: the hitless commit completed before the restart point");
+    return 0;
+  }
+  snprintf(msg, sizeof(msg), "commit_fifo_full: COMMIT in cycle %lld, outside cycles %lld to %lld between the last "
+           "symbol taken and the first dropped", (long long)t, (long long)(stored + GAP_FULL_MARGIN),
+           (long long)dropped);
+  set_fail(msg);
+  return 0;
+}
+
+/* the COMMIT of commit_after_restart fell within the 12 cycles before the restart point */
+static int gap_after_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.after_ch];
+  char msg[192];
+  if (c->rst_idx <= 0 || c->rst_idx >= s->n || c->nreq < 2) {
+    set_fail("commit_after_restart: no restart after the held output");
+    return 0;
+  }
+  int64_t a = s->cycle[c->rst_idx], t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, restart point accepted in cycle %lld\n", gap.after_ch, (long long)t,
+         (long long)a);
+  if (t > a - 13 && t < a) return 1;
+  snprintf(msg, sizeof(msg), "commit_after_restart: COMMIT in cycle %lld, outside cycles %lld to %lld", (long long)t,
+           (long long)(a - 12), (long long)(a - 1));
+  set_fail(msg);
+  return 0;
+}
+
+/* reset_slips had a slip to clear */
+static int gap_slip_figures(void) {
+  const chan_t *c = &tb.sess[0].ch[gap.slip_ch];
+  int flagged = 0;
+  for (int k = 0; k < c->nbeats; k++) flagged += (c->beat_user[k] >> 6) & 1;
+  printf("channel %d: %d symbols with the slip flag before the reset\n", gap.slip_ch, flagged);
+  if (flagged) return 1;
+  set_fail("reset_slips: no slip counted before the reset");
+  return 0;
+}
+
+/* what a plan had to provoke, judged once the run is over */
+static int gap_figures(void) {
+  char msg[192];
+  if (gap.ic_saturate) return gap_ic_figures();
+  if (gap.full_ch >= 0) return gap_full_figures();
+  if (gap.after_ch >= 0) return gap_after_figures();
+  if (gap.slip_ch >= 0) return gap_slip_figures();
+  if (gap.race_ch < 0) return 1;
+  const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
+  int before = 0, same = 0, after = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED || q->start < 0) continue;
+    for (int w = 0; w < c->nrefused_clears; w++) {
+      int64_t d = c->refused_clears[w] - (q->start + 4);
+      before += d == -1;
+      same += d == 0;
+      after += d == 1;
+    }
+  }
+  printf("channel %d: clearing writes of EVENT.REFUSED one cycle before (%d), in (%d) and after (%d) the cycle of "
+         "the refusal\n", gap.race_ch, before, same, after);
+  if (!before || !same || !after) {
+    snprintf(msg, sizeof(msg), "channel %d: the clearing writes missed the cycle of the refusal (%d before, %d in, "
+             "%d after)", gap.race_ch, before, same, after);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
 }
 
 #ifdef __cplusplus
@@ -2676,6 +3449,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
   tb.cur = 0;
   session_init(&tb.sess[0]);
+  gap_init();
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
   if (!build_test(test) && !build_car_test(test) && !build_frame_test(test)) return 0;
@@ -2718,7 +3492,9 @@ void mcd_dpi_accept(long long cycle, int tdata, int tuser) {
     s->si = (int16_t *)realloc(s->si, (size_t)s->cap * sizeof(int16_t));
     s->sq = (int16_t *)realloc(s->sq, (size_t)s->cap * sizeof(int16_t));
     s->cycle = (int64_t *)realloc(s->cycle, (size_t)s->cap * sizeof(int64_t));
+    s->ovr_flag = (unsigned char *)realloc(s->ovr_flag, (size_t)s->cap);
   }
+  s->ovr_flag[s->n] = (unsigned char)(tuser & 1);
   s->si[s->n] = (int16_t)(tdata & 0xFFFF);
   s->sq[s->n] = (int16_t)((uint32_t)tdata >> 16);
   s->cycle[s->n] = cycle;
@@ -2750,9 +3526,15 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
-    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED)) s->ch[ch].refused_event = 0;
+    chan_t *c = &s->ch[ch];
+    if (off == 0x3C)
+      for (int b = 0; b < 6; b++)
+        if ((d & bytes) >> b & 1) c->clear_cycle[b] = cycle;
+    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED) && c->nrefused_clears < MAX_EVENTS)
+      c->refused_clears[c->nrefused_clears++] = cycle;
     return;
   }
+  if (a == MCD_OVR_COUNT && s->novr_clears < MAX_EVENTS) s->ovr_clear[s->novr_clears++] = cycle;
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
   if (a == MCD_IC_IQ) s->ic_iq = (s->ic_iq & ~bytes) | (d & bytes);
   if (a == MCD_IC_COMMIT && (d & bytes & 1u)) {
@@ -2779,6 +3561,11 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
+    if (!busy && s->nloads < MAX_REQUESTS) {
+      s->load_from[s->nloads] = start + 5;
+      for (int lane = 0; lane < 2; lane++) s->load_value[s->nloads][lane] = mcd_adm_load(&s->adm, lane);
+      s->nloads++;
+    }
     if (c->nreq < MAX_REQUESTS) {
       request_t *q = &c->req[c->nreq];
       q->cycle = cycle;
@@ -2789,7 +3576,6 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     c->nreq++;
     if (kind == MCD_M_COMMIT_REFUSED) {
-      c->refused_event = 1;
       if (!busy) c->busy_until = start + 5;
       continue;
     }
@@ -2824,8 +3610,11 @@ void mcd_dpi_ic_idx(long long idx) {
     snprintf(msg, sizeof(msg), "IC_IDX %lld, expected %lld (first sample from cycle t + 64)", idx, (long long)expect);
     set_fail(msg);
   }
-  s->ic_idx = idx;
   s->ic_pending = 0;
+  if (s->ic_switches < MAX_EVENTS) {
+    s->ic_switch_idx[s->ic_switches] = idx;
+    s->ic_switch_set[s->ic_switches++] = s->ic_new;
+  }
 }
 
 /* recorded commit point of the oldest unread commit: the first sample accepted in cycle
@@ -2890,6 +3679,33 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
   c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
+
+  /* llr range, and zero bytes past the label of the epoch's modulation */
+  int epoch = tuser & 15, bits = 3;
+  for (int k = c->npend - 1; k >= 0; k--) {
+    if (c->epoch_pending[k] == epoch) {
+      bits = mcd_bits_per_symbol(c->cfg_pending[k].mod);
+      break;
+    }
+  }
+  for (int b = 0; b < 3 && !c->format_bad; b++) {
+    int8_t llr = (int8_t)(((uint32_t)tdata >> (8 * b)) & 0xFFu);
+    if (b < bits ? llr >= -31 && llr <= 31 : llr == 0) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d symbol %d: tdata 0x%06x has %d in the byte of label bit %d "
+             "(%d label bits)", (unsigned long long)tb.seed, tb.test, tdest, c->nbeats - 1,
+             (unsigned)tdata & 0xFFFFFFu, llr, b, bits);
+    set_fail(msg);
+    c->format_bad = 1;
+  }
+}
+
+/* EVENT read by the final report, judged once the model has run */
+void mcd_dpi_event_read(int ch, long long cycle, int event) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  c->reported = 1;
+  c->report_event = (uint32_t)event;
+  c->report_cycle = cycle;
+  memcpy(c->report_clear, c->clear_cycle, sizeof(c->clear_cycle));
 }
 
 void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long long rst_idx) {
@@ -2899,6 +3715,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   chan_t *c = &tb.sess[tb.cur].ch[ch];
   c->rst_idx = rst_idx;
   c->drops = drops;
+  c->overflows = (int)((uint32_t)errs >> 16);
   car_report(ch, (uint32_t)errs);
 
   /* slips: one count per symbol delivered with the slip flag, unless symbols were dropped */
@@ -2917,7 +3734,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
 
   /* restarts: overflows, drops and the restart point */
   errs = (int)((uint32_t)errs & 0xFFFF0000u);
-  if (tb.expect_restart) {
+  if (tb.expect_restart && (!tb.restart_mask || ((tb.restart_mask >> ch) & 1))) {
     if (drops == 0 || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
                drops, rst_idx);
@@ -2939,6 +3756,68 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   }
 }
 
+/* a read of SAMPLE_IDX_LO in cycle r: a sample accepted in cycle c reaches the tuners in c + 3, and the
+   register counts those delivered before r or up to r */
+void mcd_dpi_sample_idx(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  char msg[192];
+  int64_t lo = 0, hi = 0;
+  for (int64_t n = 0; n < s->n && s->cycle[n] + 3 <= cycle; n++) {
+    hi = n + 1;
+    if (s->cycle[n] + 3 < cycle) lo = n + 1;
+  }
+  uint32_t got = (uint32_t)value;
+  if (got >= (uint32_t)lo && got <= (uint32_t)hi) return;
+  snprintf(msg, sizeof(msg), "SAMPLE_IDX_LO %u read in cycle %lld, the samples accepted up to 3 cycles before give %lld "
+           "to %lld", (unsigned)got, cycle, (long long)lo, (long long)hi);
+  set_fail(msg);
+}
+
+/* a read of OVR_COUNT in cycle r */
+void mcd_dpi_ovr_read(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  if (s->novr_reads >= MAX_OPS) return;
+  s->ovr_read_cycle[s->novr_reads] = cycle;
+  s->ovr_read_value[s->novr_reads++] = (uint32_t)value;
+}
+
+/* every OVR_COUNT read against one delay k from acceptance to increment: a read in r counts the flags of
+   samples whose increment c + k lies before r and after the last clearing write, and an increment in the
+   cycle of that write is lost with it */
+#define OVR_DELAY_MAX 10
+
+static int check_ovr_reads(const session_t *s) {
+  char msg[256];
+  if (s->novr_reads == 0) return 1;
+  int first_bad = -1, bad_delay = 0;
+  for (int k = 1; k <= OVR_DELAY_MAX; k++) {
+    int read = 0;
+    for (; read < s->novr_reads; read++) {
+      int64_t r = s->ovr_read_cycle[read], cleared = -1;
+      for (int w = 0; w < s->novr_clears; w++)
+        if (s->ovr_clear[w] < r) cleared = s->ovr_clear[w];
+      uint32_t count = 0;
+      for (int64_t n = 0; n < s->n; n++)
+        count += s->ovr_flag[n] && s->cycle[n] + k < r && s->cycle[n] + k > cleared;
+      if (count != s->ovr_read_value[read]) break;
+    }
+    if (read == s->novr_reads) {
+      printf("OVR_COUNT: %d reads and %d clearing writes agree with an increment %d cycles after acceptance\n",
+             s->novr_reads, s->novr_clears, k);
+      return 1;
+    }
+    if (read > first_bad) {
+      first_bad = read;
+      bad_delay = k;
+    }
+  }
+  snprintf(msg, sizeof(msg), "OVR_COUNT: no delay from 1 to %d cycles fits every read; with %d cycles read %d in cycle "
+           "%lld gives %u", OVR_DELAY_MAX, bad_delay, first_bad, (long long)s->ovr_read_cycle[first_bad],
+           (unsigned)s->ovr_read_value[first_bad]);
+  set_fail(msg);
+  return 0;
+}
+
 void mcd_dpi_ovr(int value) {
   char msg[128];
   if ((uint32_t)value != tb.sess[tb.cur].ovr) {
@@ -2947,6 +3826,18 @@ void mcd_dpi_ovr(int value) {
     set_fail(msg);
   }
   printf("overrange samples: %u\n", tb.sess[tb.cur].ovr);
+}
+
+/* EVENT.REFUSED at a read in cycle r: a refusal sets it in t + 1 (busy) or s + 4, and an event in the
+   cycle of a clearing write wins over the write */
+static int refused_event_at(const chan_t *c, int64_t r, int64_t cleared) {
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED) continue;
+    int64_t set = q->start < 0 ? q->cycle + 1 : q->start + 4;
+    if (set >= cleared && set < r) return 1;
+  }
+  return 0;
 }
 
 /* status and event of a channel after its commits have settled */
@@ -2962,11 +3853,41 @@ void mcd_dpi_adm(int ch, int status, int event) {
     snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x, expected 0x%08x under mask 0x%08x", ch, st, expect, mask);
     set_fail(msg);
   }
-  if (((uint32_t)event & 1u) != (uint32_t)c->refused_event) {
-    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u,
-             c->refused_event);
+  int refused = refused_event_at(c, INT64_MAX, c->clear_cycle[0]);
+
+  if (((uint32_t)event & 1u) != (uint32_t)refused) {
+    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u, refused);
     set_fail(msg);
   }
+}
+
+/* EVENT.REFUSED, IRQ_STATUS or LANEx_LOAD read in cycle r while an outcome becomes visible in s + 5 */
+void mcd_dpi_timed_read(long long cycle, int addr, int ch, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  uint32_t a = (uint32_t)addr, got, expect;
+  if (a == MCD_LANE0_LOAD || a == MCD_LANE1_LOAD) {
+    int lane = a == MCD_LANE1_LOAD;
+    got = (uint32_t)value;
+    expect = 0;
+    for (int k = 0; k < s->nloads; k++)
+      if (s->load_from[k] <= cycle) expect = s->load_value[k][lane];
+  } else {
+    got = ((uint32_t)value >> (a == MCD_IRQ_STATUS ? ch : 0)) & 1u;
+    expect = (uint32_t)refused_event_at(c, cycle, c->clear_cycle[0]);
+  }
+  if (got == expect) return;
+  int64_t start = -1, last = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    if (c->req[k].cycle >= cycle) continue;
+    start = c->req[k].start;
+    last = c->req[k].cycle;
+  }
+  snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: register 0x%03x read in cycle %lld (%s + %lld of the last "
+           "request) gives %u, expected %u", (unsigned long long)tb.seed, tb.test, ch, (unsigned)a, cycle,
+           start < 0 ? "t" : "s", (long long)(cycle - (start < 0 ? last : start)), (unsigned)got, (unsigned)expect);
+  set_fail(msg);
 }
 
 void mcd_dpi_load(int lane, int value) {
@@ -3395,7 +4316,7 @@ static int check_restart(int si, int ch) {
       }
       if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, merged != NULL, merged ? &merged->cfg : NULL, c->epoch);
       int32_t ci, cq;
-      mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+      mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
       mcd_sym_t sym;
       if (!mcd_chain_sample(m, ci, cq, &sym, 1)) continue;
       if (pass && !started) {
@@ -3481,7 +4402,7 @@ static int check_channel(int si, int ch, int final) {
       }
     }
     int32_t ci, cq;
-    mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
       record_emit(c, n, &sym);
@@ -3570,12 +4491,91 @@ static int check_channel(int si, int ch, int final) {
   return ok;
 }
 
+/* a source that set an event bit between lo and hi: sure after the last clearing write, possible if hi
+   reaches it */
+static void event_window(unsigned *allow, int64_t lo, int64_t hi, int64_t cleared) {
+  if (lo >= cleared)
+    *allow |= 4u;
+  else if (hi >= cleared)
+    *allow |= 8u;
+}
+
+static unsigned event_allowed(unsigned window) { return window & 4u ? 2u : window & 8u ? 3u : 1u; }
+
+/* EVENT of the final report against the sources the model saw since each bit was last cleared. LOCK is
+   left to the lock checks, and a MODE.OFF commit may or may not set EPOCH. */
+static int check_events(const session_t *s, const chan_t *c, int ch) {
+  static const char *const name[6] = {"REFUSED", "EPOCH", "DROP", "OVERFLOW", "LOCK", "SLIP"};
+  char msg[320];
+  if (!c->reported) return 1;
+  int64_t r = c->report_cycle;
+  unsigned window[6] = {0};
+  unsigned allow[6];
+
+  const int64_t *cleared = c->report_clear;
+  allow[0] = 1u << refused_event_at(c, r, cleared[0]);
+
+  for (int e = 0; e < c->num_events; e++) {
+    const event_t *ev = &c->ev[e];
+    int64_t lo = accepted_cycle(s, ev->idx), hi = r;
+    if (ev->commit_kind == MCD_M_COMMIT_OFF) {
+      if (lo + OFF_SETTLE >= cleared[1]) window[1] |= 8u;
+      continue;
+    }
+    for (int j = 0; j < c->nemit; j++) {
+      if (c->emit_epoch[j] != ev->epoch || c->emit[j] < ev->idx) continue;
+      int b = beat_of(c, j);
+      if (b >= 0) hi = c->beat_cycle[b];
+      break;
+    }
+    event_window(&window[1], lo, hi, cleared[1]);
+  }
+  if (c->npend > c->num_events) window[1] |= 8u;
+  allow[1] = event_allowed(window[1]);
+
+  if (c->drops > 0) {
+    if (c->rst_idx > 0 && c->mark < c->nemit)
+      event_window(&window[2], accepted_cycle(s, c->emit[c->mark]), accepted_cycle(s, c->rst_idx),
+                   cleared[2]);
+    else
+      window[2] |= 8u;
+  }
+  allow[2] = event_allowed(window[2]);
+  allow[3] = c->overflows ? 3u : 1u;
+  allow[4] = 3u;
+
+  if (c->drops > 0 || c->rst_idx > 0) {
+    window[5] |= 8u;
+  } else {
+    for (int k = 0; k < c->nbeats && k < c->nemit; k++)
+      if ((c->beat_user[k] >> 6) & 1)
+        event_window(&window[5], accepted_cycle(s, c->emit[left_index(c, k)]), c->beat_cycle[k], cleared[5]);
+  }
+  allow[5] = event_allowed(window[5]);
+
+  for (int b = 0; b < 6; b++) {
+    unsigned v = (c->report_event >> b) & 1u;
+    if ((allow[b] >> v) & 1u) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: EVENT 0x%02x read in cycle %lld has %s %u, the model "
+             "expects %u (last cleared in cycle %lld)", (unsigned long long)tb.seed, tb.test, ch,
+             (unsigned)c->report_event, (long long)r, name[b], v, v ^ 1u, (long long)cleared[b]);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
+}
+
 /* compare every session, returns 1 on pass, the first failure in msg */
 int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
-    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+    for (int ch = 0; ch < tb.num_channels; ch++) {
+      ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+      ok &= check_events(&tb.sess[si], &tb.sess[si].ch[ch], ch);
+    }
   ok &= car_figures();
+  ok &= gap_figures();
+  for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
   if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
