@@ -65,6 +65,7 @@ module mcd_ctl #(
 
   `include "mcd_defs.vh"
   `include "mcd_regs.vh"
+  `include "mcd_ctl_defs.vh"
 
   input wire clk;
   input wire rst_n;
@@ -146,52 +147,52 @@ module mcd_ctl #(
   localparam integer L = NUM_LANES;
 
   // register file
-  wire [7*32-1:0] reg_req_set;
+  wire [MCD_CTL_SET_W-1:0] reg_req_set;
   wire [N-1:0] reg_commit_mask;
   wire reg_ic_commit_wr;
-  wire [31:0] reg_ic_dc;
-  wire [31:0] reg_ic_iq;
+  wire [MCD_REG_W-1:0] reg_ic_dc;
+  wire [MCD_REG_W-1:0] reg_ic_iq;
   wire [N-1:0] reg_irq_enable;
   wire reg_glb_enable;
-  wire [N*6-1:0] reg_event_clr;
+  wire [N*MCD_EVENT_W-1:0] reg_event_clr;
   wire reg_glb_event_clr;
   wire [N-1:0] reg_drops_clr;
   wire [N-1:0] reg_errs_clr;
   wire reg_ovr_clr;
 
   // register contents
-  wire [N*32-1:0] rd_status;
-  wire [N*16-1:0] rd_mer;
-  wire [N*48-1:0] tok_cmt_idx;
-  wire [N*48-1:0] tok_rst_idx;
-  wire [N*16-1:0] rd_drops;
-  wire [N*32-1:0] rd_errs;
-  wire [N*6-1:0] rd_event;
-  wire rd_glb_event;
-  wire [31:0] rd_ovr_count;
-  wire [47:0] rd_ic_idx;
-  wire [47:0] rd_sample_idx;
-  wire [L*16-1:0] adm_lane_load;
+  wire [N*MCD_REG_W-1:0] stat_status;
+  wire [N*MCD_MER_W-1:0] stat_mer;
+  wire [N*MCD_IDX_W-1:0] tok_cmt_idx;
+  wire [N*MCD_IDX_W-1:0] tok_rst_idx;
+  wire [N*MCD_CTL_DROPS_W-1:0] stat_drops;
+  wire [N*MCD_REG_W-1:0] stat_errs;
+  wire [N*MCD_EVENT_W-1:0] stat_event;
+  wire stat_glb_event;
+  wire [MCD_CTL_OVR_W-1:0] stat_ovr_count;
+  wire [MCD_IDX_W-1:0] stat_ic_idx;
+  wire [MCD_IDX_W-1:0] stat_sample_idx;
+  wire [L*MCD_LOAD_W-1:0] adm_lane_load;
 
   // admission
   wire [N-1:0] adm_start;
   wire reg_bank_busy;
   wire adm_rd_vld;
-  wire [4:0] adm_rd_ch;
+  wire [MCD_CH_W-1:0] adm_rd_ch;
   wire [N-1:0] adm_inflight;
   wire [N-1:0] adm_refuse_evt;
-  wire [N*3-1:0] adm_reason;
+  wire [N*MCD_REFUSE_W-1:0] adm_reason;
   wire adm_cls_vld;
-  wire [4:0] adm_cls_ch;
+  wire [MCD_CH_W-1:0] adm_cls_ch;
   wire adm_cls_off;
   wire adm_cls_lane;
   wire adm_cls_hitless;
-  wire [2:0] adm_cls_hold;
+  wire [MCD_HOLD_W-1:0] adm_cls_hold;
 
   // tokens
   wire [N-1:0] tok_busy;
   wire [N-1:0] tok_epoch_evt;
-  wire [N*4-1:0] tok_sts_epoch;
+  wire [N*MCD_EPOCH_W-1:0] tok_sts_epoch;
   wire [N-1:0] tok_enabled;
   wire [N-1:0] tok_gated;
 
@@ -226,18 +227,18 @@ module mcd_ctl #(
       .reg_drops_clr(reg_drops_clr),
       .reg_errs_clr(reg_errs_clr),
       .reg_ovr_clr(reg_ovr_clr),
-      .rd_status(rd_status),
-      .rd_mer(rd_mer),
-      .rd_cmt_idx(tok_cmt_idx),
-      .rd_rst_idx(tok_rst_idx),
-      .rd_drops(rd_drops),
-      .rd_errs(rd_errs),
-      .rd_event(rd_event),
-      .rd_glb_event(rd_glb_event),
-      .rd_ovr_count(rd_ovr_count),
-      .rd_ic_idx(rd_ic_idx),
-      .rd_sample_idx(rd_sample_idx),
-      .rd_lane_load(adm_lane_load)
+      .stat_status(stat_status),
+      .stat_mer(stat_mer),
+      .tok_cmt_idx(tok_cmt_idx),
+      .tok_rst_idx(tok_rst_idx),
+      .stat_drops(stat_drops),
+      .stat_errs(stat_errs),
+      .stat_event(stat_event),
+      .stat_glb_event(stat_glb_event),
+      .stat_ovr_count(stat_ovr_count),
+      .stat_ic_idx(stat_ic_idx),
+      .stat_sample_idx(stat_sample_idx),
+      .adm_lane_load(adm_lane_load)
   );
 
   mcd_ctl_adm #(
@@ -365,15 +366,15 @@ module mcd_ctl #(
       .demap_mer_vld(demap_mer_vld),
       .demap_mer_ch(demap_mer_ch),
       .demap_mer(demap_mer),
-      .rd_status(rd_status),
-      .rd_mer(rd_mer),
-      .rd_drops(rd_drops),
-      .rd_errs(rd_errs),
-      .rd_event(rd_event),
-      .rd_glb_event(rd_glb_event),
-      .rd_ovr_count(rd_ovr_count),
-      .rd_ic_idx(rd_ic_idx),
-      .rd_sample_idx(rd_sample_idx),
+      .stat_status(stat_status),
+      .stat_mer(stat_mer),
+      .stat_drops(stat_drops),
+      .stat_errs(stat_errs),
+      .stat_event(stat_event),
+      .stat_glb_event(stat_glb_event),
+      .stat_ovr_count(stat_ovr_count),
+      .stat_ic_idx(stat_ic_idx),
+      .stat_sample_idx(stat_sample_idx),
       .irq(irq)
   );
 

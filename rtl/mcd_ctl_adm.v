@@ -108,9 +108,12 @@ module mcd_ctl_adm #(
   localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MIN = MCD_ROLLOFF_MIN[MCD_ROLLOFF_W-1:0];
   localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MAX = MCD_ROLLOFF_MAX[MCD_ROLLOFF_W-1:0];
   localparam [TW-1:0] LOAD_LIMIT = MCD_LOAD_LIMIT[TW-1:0];
-  localparam [17:0] MIN_SPACING = MCD_MIN_SPACING[17:0];
-  localparam [10:0] HOLD_MAX = MCD_CTL_HOLD_MAX[10:0];
+  localparam [MCD_CTL_R_W_W-1:0] MIN_SPACING = MCD_MIN_SPACING[MCD_CTL_R_W_W-1:0];
+  localparam [MCD_CTL_W_W-1:0] HOLD_MAX = MCD_CTL_HOLD_MAX[MCD_CTL_W_W-1:0];
   localparam integer TSW = MCD_MODE_SYNC_T_W;
+  localparam integer WORD_W = MCD_REG_W;
+  localparam integer P_SHIFT_W = MCD_CTL_P0_W + MCD_HB_MAX;
+  localparam integer R_RANGE = 1 << MCD_CIC_R_W;
   localparam [TSW-1:0] SYNC_T_MIN = MCD_SYNC_T_MIN[TSW-1:0];
   localparam [TSW-1:0] SYNC_T_MAX = MCD_SYNC_T_MAX[TSW-1:0];
   localparam [SW-1:0] CMT_RESET = {
@@ -151,92 +154,100 @@ module mcd_ctl_adm #(
   endfunction
 
   // ones in a word, as a balanced adder tree
-  function [5:0] ones;
-    input [31:0] bits;
-    reg [31:0] pair;
-    reg [23:0] quad;
-    reg [15:0] oct;
-    reg [9:0] half;
+  // each level adds pairs of the level below and is one bit wider
+  localparam integer PAIR_W = 2;
+  localparam integer QUAD_W = PAIR_W + 1;
+  localparam integer OCT_W = QUAD_W + 1;
+  localparam integer HALF_W = OCT_W + 1;
+
+  function [TSW-1:0] ones;
+    input [WORD_W-1:0] bits;
+    reg [WORD_W/2*PAIR_W-1:0] pair;
+    reg [WORD_W/4*QUAD_W-1:0] quad;
+    reg [WORD_W/8*OCT_W-1:0] oct;
+    reg [WORD_W/16*HALF_W-1:0] half;
     integer i;
     begin
-      for (i = 0; i < 16; i = i + 1) begin
-        pair[2*i+:2] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
+      for (i = 0; i < WORD_W / 2; i = i + 1) begin
+        pair[PAIR_W*i+:PAIR_W] = {1'b0, bits[2*i]} + {1'b0, bits[2*i+1]};
       end
-      for (i = 0; i < 8; i = i + 1) begin
-        quad[3*i+:3] = {1'b0, pair[4*i+:2]} + {1'b0, pair[4*i+2+:2]};
+      for (i = 0; i < WORD_W / 4; i = i + 1) begin
+        quad[QUAD_W*i+:QUAD_W] = {1'b0, pair[2*PAIR_W*i+:PAIR_W]} +
+            {1'b0, pair[(2*i+1)*PAIR_W+:PAIR_W]};
       end
-      for (i = 0; i < 4; i = i + 1) begin
-        oct[4*i+:4] = {1'b0, quad[6*i+:3]} + {1'b0, quad[6*i+3+:3]};
+      for (i = 0; i < WORD_W / 8; i = i + 1) begin
+        oct[OCT_W*i+:OCT_W] = {1'b0, quad[2*QUAD_W*i+:QUAD_W]} +
+            {1'b0, quad[(2*i+1)*QUAD_W+:QUAD_W]};
       end
-      for (i = 0; i < 2; i = i + 1) begin
-        half[5*i+:5] = {1'b0, oct[8*i+:4]} + {1'b0, oct[8*i+4+:4]};
+      for (i = 0; i < WORD_W / 16; i = i + 1) begin
+        half[HALF_W*i+:HALF_W] = {1'b0, oct[2*OCT_W*i+:OCT_W]} + {1'b0, oct[(2*i+1)*OCT_W+:OCT_W]};
       end
-      ones = {1'b0, half[4:0]} + {1'b0, half[9:5]};
+      ones = {1'b0, half[0+:HALF_W]} + {1'b0, half[HALF_W+:HALF_W]};
     end
   endfunction
 
   // load contribution ceil(4096 / R)
-  wire [CW-1:0] contrib_tab[0:127];
+  wire [CW-1:0] adm_contrib_tab[0:R_RANGE-1];
   genvar r;
   generate
-    for (r = 0; r < 128; r = r + 1) begin : g_contrib
+    for (r = 0; r < R_RANGE; r = r + 1) begin : g_contrib
       localparam integer VALUE = (r < MCD_CIC_R_MIN || r > MCD_CIC_R_MAX) ? 0 :
           (MCD_CTL_LOAD_UNIT + r - 1) / r;
-      assign contrib_tab[r] = VALUE[CW-1:0];
+      assign adm_contrib_tab[r] = VALUE[CW-1:0];
     end
   endgenerate
 
 
   // request capture
-  wire [N-1:0] req_busy = tok_busy | adm_inflight;
-  assign adm_start = reg_commit_mask & ~req_busy;
+  wire [N-1:0] adm_req_busy = tok_busy | adm_inflight;
+  assign adm_start = reg_commit_mask & ~adm_req_busy;
 
-  wire [N*SW-1:0] cmt_flat;
-  reg [N-1:0] bref_q;
+  wire [N*SW-1:0] adm_cmt_flat;
+  reg [N-1:0] adm_busy_refused_q;
 
   // requests in write order, one stamp per write, the bits of one write in
   // ascending channel order, one request started every other cycle
   localparam integer STW = MCD_CTL_STAMP_W;
-  reg [N-1:0] pend_q;
-  reg [STW-1:0] head_q;
-  reg [STW-1:0] tail_q;
-  wire [N-1:0] head_mask;
-  reg s1_vld;
+  reg [N-1:0] adm_pend_q;
+  reg [STW-1:0] adm_head_q;
+  reg [STW-1:0] adm_tail_q;
+  wire [N-1:0] adm_head_mask;
+  reg adm_vld_s1;
 
   genvar q;
   generate
     for (q = 0; q < N; q = q + 1) begin : g_stamp
-      reg [STW-1:0] stamp_q;
+      reg [STW-1:0] adm_stamp_q;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          stamp_q <= {STW{1'b0}};
+          adm_stamp_q <= {STW{1'b0}};
         end else if (adm_start[q]) begin
-          stamp_q <= tail_q;
+          adm_stamp_q <= adm_tail_q;
         end
       end
-      assign head_mask[q] = pend_q[q] && (stamp_q == head_q);
+      assign adm_head_mask[q] = adm_pend_q[q] && (adm_stamp_q == adm_head_q);
     end
   endgenerate
 
-  wire s0_vld = !s1_vld && (head_mask != {N{1'b0}});
-  wire [MCD_CH_W-1:0] s0_ch = lowest_index(head_mask);
-  wire [N-1:0] s0_onehot = {{(N - 1) {1'b0}}, s0_vld} << s0_ch;
-  wire head_done = s0_vld && ((head_mask & ~s0_onehot) == {N{1'b0}});
+  wire adm_vld_s0 = !adm_vld_s1 && (adm_head_mask != {N{1'b0}});
+  wire [MCD_CH_W-1:0] adm_ch_s0 = lowest_index(adm_head_mask);
+  wire [N-1:0] adm_onehot_s0 = {{(N - 1) {1'b0}}, adm_vld_s0} << adm_ch_s0;
+  wire adm_head_done = adm_vld_s0 && ((adm_head_mask & ~adm_onehot_s0) == {N{1'b0}});
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      pend_q <= {N{1'b0}};
-      head_q <= {STW{1'b0}};
-      tail_q <= {STW{1'b0}};
-      bref_q <= {N{1'b0}};
+      adm_pend_q <= {N{1'b0}};
+      adm_head_q <= {STW{1'b0}};
+      adm_tail_q <= {STW{1'b0}};
+      adm_busy_refused_q <= {N{1'b0}};
     end else begin
-      bref_q <= reg_commit_mask & req_busy;
-      pend_q <= (pend_q & ~s0_onehot) | adm_start;
+      adm_busy_refused_q <= reg_commit_mask & adm_req_busy;
+      adm_pend_q <= (adm_pend_q & ~adm_onehot_s0) | adm_start;
       if (adm_start != {N{1'b0}}) begin
-        tail_q <= tail_q + 1'b1;
+        adm_tail_q <= adm_tail_q + 1'b1;
       end
-      if (head_done) begin
-        head_q <= head_q + 1'b1;
+      if (adm_head_done) begin
+        adm_head_q <= adm_head_q + 1'b1;
       end
     end
   end
@@ -244,73 +255,75 @@ module mcd_ctl_adm #(
   // s1: channel selected
   // the request bank is read in s0, or in s1 when the setup phase of a register
   // access holds the read port in s0
-  reg [MCD_CH_W-1:0] s1_ch;
-  reg s1_late;
+  reg [MCD_CH_W-1:0] adm_ch_s1;
+  reg adm_late_s1;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s1_vld  <= 1'b0;
-      s1_ch   <= {MCD_CH_W{1'b0}};
-      s1_late <= 1'b0;
+      adm_vld_s1  <= 1'b0;
+      adm_ch_s1   <= {MCD_CH_W{1'b0}};
+      adm_late_s1 <= 1'b0;
     end else begin
-      s1_vld  <= s0_vld;
-      s1_ch   <= s0_ch;
-      s1_late <= s0_vld & reg_bank_busy;
+      adm_vld_s1  <= adm_vld_s0;
+      adm_ch_s1   <= adm_ch_s0;
+      adm_late_s1 <= adm_vld_s0 & reg_bank_busy;
     end
   end
 
-  assign adm_rd_vld = (s0_vld & ~reg_bank_busy) | (s1_vld & s1_late);
-  assign adm_rd_ch  = s1_vld ? s1_ch : s0_ch;
+  assign adm_rd_vld = (adm_vld_s0 & ~reg_bank_busy) | (adm_vld_s1 & adm_late_s1);
+  assign adm_rd_ch  = adm_vld_s1 ? adm_ch_s1 : adm_ch_s0;
 
   // the mask keeps the reserved bits constant in this module
-  wire [SW-1:0] bank_set = reg_req_set & MCD_CTL_SET_MASK;
-  reg  [SW-1:0] s2_early_set;
+  wire [SW-1:0] adm_bank_set = reg_req_set & MCD_CTL_SET_MASK;
+  reg  [SW-1:0] adm_early_set_s2;
   always @(posedge clk) begin
-    if (s1_vld && !s1_late) begin
-      s2_early_set <= bank_set;
+    if (adm_vld_s1 && !adm_late_s1) begin
+      adm_early_set_s2 <= adm_bank_set;
     end
   end
 
   // s2: fields of the request and the committed set
-  reg s2_vld;
-  reg [MCD_CH_W-1:0] s2_ch;
-  reg s2_late;
+  reg adm_vld_s2;
+  reg [MCD_CH_W-1:0] adm_ch_s2;
+  reg adm_late_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s2_vld  <= 1'b0;
-      s2_ch   <= {MCD_CH_W{1'b0}};
-      s2_late <= 1'b0;
+      adm_vld_s2  <= 1'b0;
+      adm_ch_s2   <= {MCD_CH_W{1'b0}};
+      adm_late_s2 <= 1'b0;
     end else begin
-      s2_vld  <= s1_vld;
-      s2_ch   <= s1_ch;
-      s2_late <= s1_late;
+      adm_vld_s2  <= adm_vld_s1;
+      adm_ch_s2   <= adm_ch_s1;
+      adm_late_s2 <= adm_late_s1;
     end
   end
 
-  wire [SW-1:0] s2_set = s2_late ? bank_set : s2_early_set;
-  wire [SW-1:0] s2_cmt = cmt_flat[s2_ch*SW+:SW];
-  wire [MCD_FREQ_W-1:0] s2_freq = s2_set[MCD_CTL_S_FREQ*32+:32];
-  wire [MCD_CIC_R_W-1:0] s2_r = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
-  wire [MCD_HB_W-1:0] s2_hb = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
-  wire [MCD_SPS_W-1:0] s2_sps = s2_set[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
-  wire [MCD_MOD_W-1:0] s2_mod = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
-  wire [MCD_ROLLOFF_W-1:0] s2_rolloff =
-      s2_set[MCD_CTL_S_MODE*32+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
-  wire s2_lane = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
-  wire s2_off = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
-  wire s2_sync_en = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_EN];
-  wire [TSW-1:0] s2_sync_t = s2_set[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_T_LSB+:TSW];
-  wire [MCD_FREQ_W-1:0] s2_c_freq = s2_cmt[MCD_CTL_S_FREQ*32+:32];
-  wire [MCD_CIC_R_W-1:0] s2_c_r = s2_cmt[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
-  wire s2_c_lane = s2_cmt[MCD_CTL_S_MODE*32+MCD_MODE_LANE];
-  wire s2_c_en = ~s2_cmt[MCD_CTL_S_MODE*32+MCD_MODE_OFF];
-  wire s2_diff = (s2_set[SW-1:32] != s2_cmt[SW-1:32]);
+  wire [SW-1:0] adm_set_s2 = adm_late_s2 ? adm_bank_set : adm_early_set_s2;
+  wire [SW-1:0] adm_cmt_s2 = adm_cmt_flat[adm_ch_s2*SW+:SW];
+  wire [MCD_FREQ_W-1:0] adm_freq_s2 = adm_set_s2[MCD_CTL_S_FREQ*WORD_W+:WORD_W];
+  wire [MCD_CIC_R_W-1:0] adm_r_s2 =
+      adm_set_s2[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+  wire [MCD_HB_W-1:0] adm_hb_s2 = adm_set_s2[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_HB_LSB+:MCD_HB_W];
+  wire [MCD_SPS_W-1:0] adm_sps_s2 = adm_set_s2[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
+  wire [MCD_MOD_W-1:0] adm_mod_s2 = adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_MOD_LSB+:MCD_MOD_W];
+  wire [MCD_ROLLOFF_W-1:0] adm_rolloff_s2 =
+      adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_ROLLOFF_LSB+:MCD_ROLLOFF_W];
+  wire adm_lane_s2 = adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_LANE];
+  wire adm_off_s2 = adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_OFF];
+  wire adm_sync_en_s2 = adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_SYNC_EN];
+  wire [TSW-1:0] adm_sync_t_s2 = adm_set_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_SYNC_T_LSB+:TSW];
+  wire [MCD_FREQ_W-1:0] adm_cmt_freq_s2 = adm_cmt_s2[MCD_CTL_S_FREQ*WORD_W+:WORD_W];
+  wire [MCD_CIC_R_W-1:0] adm_cmt_r_s2 =
+      adm_cmt_s2[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+  wire adm_cmt_lane_s2 = adm_cmt_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_LANE];
+  wire adm_cmt_en_s2 = ~adm_cmt_s2[MCD_CTL_S_MODE*WORD_W+MCD_MODE_OFF];
+  wire adm_diff_s2 = (adm_set_s2[SW-1:WORD_W] != adm_cmt_s2[SW-1:WORD_W]);
 
   // request set for the committed copy, held from s3 to the decision in s4
-  reg [SW-1:0] req_set_q;
+  reg [SW-1:0] adm_req_set_q;
   always @(posedge clk) begin
-    if (s2_vld) begin
-      req_set_q <= s2_set;
+    if (adm_vld_s2) begin
+      adm_req_set_q <= adm_set_s2;
     end
   end
 
@@ -318,174 +331,188 @@ module mcd_ctl_adm #(
   // s2 and s3 never hold requests together, so they share the multiplier and
   // the contribution table
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:0] s2_sps_clamp =
-      {s2_sps, {MCD_TIM_CLAMP_SHIFT{1'b0}}} - {{MCD_TIM_CLAMP_SHIFT{1'b0}}, s2_sps};
+  wire [MCD_SPS_W+MCD_TIM_CLAMP_SHIFT-1:0] adm_sps_clamp_s2 =
+      {adm_sps_s2, {MCD_TIM_CLAMP_SHIFT{1'b0}}} - {{MCD_TIM_CLAMP_SHIFT{1'b0}}, adm_sps_s2};
   /* verilator lint_on UNUSEDSIGNAL */
-  wire s2_lane_ok = (L > 1) || !s2_lane;
-  wire s2_range = (s2_r >= R_MIN) && (s2_r <= R_MAX) && (s2_hb <= HB_MAX) &&
-      (s2_sps >= MCD_SPS_MIN) && (s2_sps <= MCD_SPS_MAX) && (s2_rolloff >= ROLLOFF_MIN) &&
-      (s2_rolloff <= ROLLOFF_MAX) && (s2_mod != 2'd3) && s2_lane_ok &&
-      (!s2_sync_en || ((s2_sync_t >= SYNC_T_MIN) && (s2_sync_t <= SYNC_T_MAX)));
+  wire adm_lane_ok_s2 = (L > 1) || !adm_lane_s2;
+  wire adm_range_s2 = (adm_r_s2 >= R_MIN) && (adm_r_s2 <= R_MAX) && (adm_hb_s2 <= HB_MAX) &&
+      (adm_sps_s2 >= MCD_SPS_MIN) && (adm_sps_s2 <= MCD_SPS_MAX) &&
+      (adm_rolloff_s2 >= ROLLOFF_MIN) &&
+      (adm_rolloff_s2 <= ROLLOFF_MAX) && (adm_mod_s2 <= MCD_MOD_8PSK) && adm_lane_ok_s2 &&
+      (!adm_sync_en_s2 || ((adm_sync_t_s2 >= SYNC_T_MIN) && (adm_sync_t_s2 <= SYNC_T_MAX)));
 
-  reg s3_vld;
-  reg [MCD_CH_W-1:0] s3_ch;
-  reg s3_range;
-  reg [MCD_CTL_P0_W-1:0] s3_p0;
-  reg [MCD_HB_W-1:0] s3_hb;
-  reg [MCD_CIC_R_W-1:0] s3_r;
-  reg [2:0] s3_wbase;
-  reg [CW-1:0] s3_c_new;
-  reg [MCD_CIC_R_W-1:0] s3_c_r;
-  reg s3_lane;
-  reg s3_off;
-  reg s3_c_lane;
-  reg s3_c_en;
-  reg s3_hit_pre;
-  reg [MCD_FREQ_W-1:0] s3_dfreq;
-  reg [MCD_ROLLOFF_W-1:0] s3_rolloff;
-  reg s3_sync_en;
-  reg [TSW-1:0] s3_sync_t;
-  reg [31:0] s3_sync;
+  reg adm_vld_s3;
+  reg [MCD_CH_W-1:0] adm_ch_s3;
+  reg adm_range_s3;
+  reg [MCD_CTL_P0_W-1:0] adm_p0_s3;
+  reg [MCD_HB_W-1:0] adm_hb_s3;
+  reg [MCD_CIC_R_W-1:0] adm_r_s3;
+  reg [MCD_CTL_WBASE_W-1:0] adm_wbase_s3;
+  reg [CW-1:0] adm_contrib_new_s3;
+  reg [MCD_CIC_R_W-1:0] adm_cmt_r_s3;
+  reg adm_lane_s3;
+  reg adm_off_s3;
+  reg adm_cmt_lane_s3;
+  reg adm_cmt_en_s3;
+  reg adm_hit_pre_s3;
+  reg [MCD_FREQ_W-1:0] adm_dfreq_s3;
+  reg [MCD_ROLLOFF_W-1:0] adm_rolloff_s3;
+  reg adm_sync_en_s3;
+  reg [TSW-1:0] adm_sync_t_s3;
+  reg [WORD_W-1:0] adm_sync_s3;
 
-  wire [MCD_CIC_R_W-1:0] mul_r = s3_vld ? s3_r : s2_r;
-  wire [MCD_SPS_W-1:0] mul_b = s3_vld ? {{(MCD_SPS_W - MCD_CTL_GD_TAB_W) {1'b0}}, gd2(
-      s3_hb
-  )} : s2_sps;
-  wire [MCD_CTL_P0_W-1:0] mul_y = mul_r * mul_b;
-  wire [CW-1:0] tab_y = contrib_tab[s3_vld?s3_c_r : s2_r];
+  wire [MCD_CIC_R_W-1:0] adm_mul_r = adm_vld_s3 ? adm_r_s3 : adm_r_s2;
+  wire [MCD_SPS_W-1:0] adm_mul_b = adm_vld_s3 ? {{(MCD_SPS_W - MCD_CTL_GD_TAB_W) {1'b0}}, gd2(
+      adm_hb_s3
+  )} : adm_sps_s2;
+  wire [MCD_CTL_P0_W-1:0] adm_product = adm_mul_r * adm_mul_b;
+  wire [CW-1:0] adm_contrib = adm_contrib_tab[adm_vld_s3?adm_cmt_r_s3 : adm_r_s2];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s3_vld <= 1'b0;
+      adm_vld_s3 <= 1'b0;
     end else begin
-      s3_vld <= s2_vld;
+      adm_vld_s3 <= adm_vld_s2;
     end
   end
 
   always @(posedge clk) begin
-    s3_ch <= s2_ch;
-    s3_range <= s2_range;
-    s3_p0 <= mul_y;
-    s3_hb <= s2_hb;
-    s3_r <= s2_r;
-    s3_wbase <= s2_sps_clamp[MCD_SPS_FRAC+MCD_TIM_CLAMP_SHIFT+:3];
-    s3_c_new <= tab_y;
-    s3_c_r <= s2_c_r;
-    s3_lane <= s2_lane;
-    s3_off <= s2_off;
-    s3_c_lane <= s2_c_lane;
-    s3_c_en <= s2_c_en;
-    s3_hit_pre <= s2_c_en & ~s2_off & (s2_lane == s2_c_lane) & ~s2_diff;
-    s3_dfreq <= s2_freq - s2_c_freq;
-    s3_rolloff <= s2_rolloff;
-    s3_sync_en <= s2_sync_en;
-    s3_sync_t <= s2_sync_t;
-    s3_sync <= s2_set[MCD_CTL_S_SYNC*32+:32];
+    adm_ch_s3 <= adm_ch_s2;
+    adm_range_s3 <= adm_range_s2;
+    adm_p0_s3 <= adm_product;
+    adm_hb_s3 <= adm_hb_s2;
+    adm_r_s3 <= adm_r_s2;
+    adm_wbase_s3 <= adm_sps_clamp_s2[MCD_SPS_FRAC+MCD_TIM_CLAMP_SHIFT+:MCD_CTL_WBASE_W];
+    adm_contrib_new_s3 <= adm_contrib;
+    adm_cmt_r_s3 <= adm_cmt_r_s2;
+    adm_lane_s3 <= adm_lane_s2;
+    adm_off_s3 <= adm_off_s2;
+    adm_cmt_lane_s3 <= adm_cmt_lane_s2;
+    adm_cmt_en_s3 <= adm_cmt_en_s2;
+    adm_hit_pre_s3 <= adm_cmt_en_s2 & ~adm_off_s2 & (adm_lane_s2 == adm_cmt_lane_s2) & ~adm_diff_s2;
+    adm_dfreq_s3 <= adm_freq_s2 - adm_cmt_freq_s2;
+    adm_rolloff_s3 <= adm_rolloff_s2;
+    adm_sync_en_s3 <= adm_sync_en_s2;
+    adm_sync_t_s3 <= adm_sync_t_s2;
+    adm_sync_s3 <= adm_set_s2[MCD_CTL_S_SYNC*WORD_W+:WORD_W];
   end
 
   // s4: symbol rate range, spacing, r x gd2, contribution of the old r, step magnitude
-  wire [MCD_CTL_P0_W+4-1:0] s3_p = {4'd0, s3_p0} << (s3_hb & 3'd7);
-  wire [9:0] s3_rwb = {3'd0, s3_r} * {7'd0, s3_wbase};
-  wire [17:0] s3_rw = {8'd0, s3_rwb} << s3_hb;
-  wire [10:0] s3_w = {8'd0, s3_wbase} << s3_hb;
-  wire s3_neg = s3_dfreq[MCD_FREQ_W-1];
-  wire [MCD_FREQ_W-1:0] s3_dabs = s3_neg ? (~s3_dfreq + 1'b1) : s3_dfreq;
+  wire [P_SHIFT_W-1:0] adm_p_s3 = {{MCD_HB_MAX{1'b0}}, adm_p0_s3} << adm_hb_s3;
+  wire [MCD_CTL_R_WBASE_W-1:0] adm_r_wbase_s3 = {{MCD_CTL_WBASE_W{1'b0}}, adm_r_s3} *
+      {{MCD_CIC_R_W{1'b0}}, adm_wbase_s3};
+  wire [MCD_CTL_R_W_W-1:0] adm_r_w_s3 =
+      {{(MCD_CTL_R_W_W - MCD_CTL_R_WBASE_W) {1'b0}}, adm_r_wbase_s3} << adm_hb_s3;
+  wire [MCD_CTL_W_W-1:0] adm_w_s3 =
+      {{(MCD_CTL_W_W - MCD_CTL_WBASE_W) {1'b0}}, adm_wbase_s3} << adm_hb_s3;
+  wire adm_neg_s3 = adm_dfreq_s3[MCD_FREQ_W-1];
+  wire [MCD_FREQ_W-1:0] adm_dfreq_abs_s3 = adm_neg_s3 ? (~adm_dfreq_s3 + 1'b1) : adm_dfreq_s3;
 
   // sync-word overlap, matching and differing entries at each shift
-  wire [MCD_CTL_OVL_LAST:1] s3_ovl_hit;
+  wire [MCD_CTL_OVL_LAST:1] adm_overlap_hit_s3;
   genvar sh;
   generate
     for (sh = 1; sh <= MCD_CTL_OVL_LAST; sh = sh + 1) begin : g_ovl
-      localparam [5:0] SPAN = 32 - sh;
-      wire [31:0] same = ~((s3_sync >> sh) ^ s3_sync) & (32'hFFFF_FFFF >> sh);
-      wire [ 5:0] agree = ones(same);
-      wire [ 5:0] differ = SPAN - agree;
-      assign s3_ovl_hit[sh] = (agree >= s3_sync_t) || (differ >= s3_sync_t);
+      localparam integer PAIRS = WORD_W - sh;
+      localparam [TSW-1:0] SPAN = PAIRS[TSW-1:0];
+      wire [WORD_W-1:0] adm_same_s3 = ~((adm_sync_s3 >> sh) ^ adm_sync_s3) & ({WORD_W{1'b1}} >> sh);
+      wire [TSW-1:0] adm_agree_s3 = ones(adm_same_s3);
+      wire [TSW-1:0] adm_differ_s3 = SPAN - adm_agree_s3;
+      assign adm_overlap_hit_s3[sh] = (adm_agree_s3 >= adm_sync_t_s3) ||
+          (adm_differ_s3 >= adm_sync_t_s3);
     end
   endgenerate
-  wire s3_overlap = s3_sync_en && (s3_ovl_hit != {MCD_CTL_OVL_LAST{1'b0}});
+  wire adm_overlap_s3 = adm_sync_en_s3 && (adm_overlap_hit_s3 != {MCD_CTL_OVL_LAST{1'b0}});
 
-  reg s4_vld;
-  reg [MCD_CH_W-1:0] s4_ch;
-  reg s4_range;
-  reg s4_spacing;
-  reg s4_overlap;
-  reg [PW-1:0] s4_p;
-  reg [MCD_CIC_R_W-1:0] s4_r;
-  reg [MCD_CTL_GDR_W-1:0] s4_gdr;
-  reg [CW-1:0] s4_c_new;
-  reg [CW-1:0] s4_c_old;
-  reg s4_lane;
-  reg s4_off;
-  reg s4_c_lane;
-  reg s4_c_en;
-  reg s4_hit_pre;
-  reg s4_neg;
-  reg [MCD_CTL_DF_W-1:0] s4_dabs;
-  reg [MCD_ROLLOFF_W-1:0] s4_rolloff;
-  reg [MCD_HOLD_W-1:0] s4_hold;
+  reg adm_vld_s4;
+  reg [MCD_CH_W-1:0] adm_ch_s4;
+  reg adm_range_s4;
+  reg adm_spacing_s4;
+  reg adm_overlap_s4;
+  reg [PW-1:0] adm_p_s4;
+  reg [MCD_CIC_R_W-1:0] adm_r_s4;
+  reg [MCD_CTL_R_GD2_W-1:0] adm_r_gd2_s4;
+  reg [CW-1:0] adm_contrib_new_s4;
+  reg [CW-1:0] adm_contrib_old_s4;
+  reg adm_lane_s4;
+  reg adm_off_s4;
+  reg adm_cmt_lane_s4;
+  reg adm_cmt_en_s4;
+  reg adm_hit_pre_s4;
+  reg adm_neg_s4;
+  reg [MCD_CTL_DF_W-1:0] adm_dfreq_abs_s4;
+  reg [MCD_ROLLOFF_W-1:0] adm_rolloff_s4;
+  reg [MCD_HOLD_W-1:0] adm_hold_s4;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      s4_vld <= 1'b0;
+      adm_vld_s4 <= 1'b0;
     end else begin
-      s4_vld <= s3_vld;
+      adm_vld_s4 <= adm_vld_s3;
     end
   end
 
   always @(posedge clk) begin
-    s4_ch <= s3_ch;
-    s4_range <= s3_range && (s3_p >= {3'd0, MCD_CTL_P_MIN}) && (s3_p <= {3'd0, MCD_CTL_P_MAX});
-    s4_spacing <= (s3_rw >= MIN_SPACING);
-    s4_overlap <= s3_overlap;
-    s4_p <= s3_p[PW-1:0];
-    s4_r <= s3_r;
-    s4_gdr <= mul_y[MCD_CTL_GDR_W-1:0];
-    s4_c_new <= s3_c_new;
-    s4_c_old <= s3_c_en ? tab_y : {CW{1'b0}};
-    s4_lane <= s3_lane;
-    s4_off <= s3_off;
-    s4_c_lane <= s3_c_lane;
-    s4_c_en <= s3_c_en;
-    s4_hit_pre <= s3_hit_pre && (s3_dabs < (32'd1 << MCD_CTL_DF_W));
-    s4_neg <= s3_neg;
-    s4_dabs <= s3_dabs[MCD_CTL_DF_W-1:0];
-    s4_rolloff <= s3_rolloff;
-    s4_hold <= (s3_w > HOLD_MAX) ? HOLD_MAX[MCD_HOLD_W-1:0] : s3_w[MCD_HOLD_W-1:0];
+    adm_ch_s4 <= adm_ch_s3;
+    adm_range_s4 <= adm_range_s3 && 
+        (adm_p_s3 >= {{(P_SHIFT_W - PW) {1'b0}}, MCD_CTL_P_MIN}) &&
+        (adm_p_s3 <= {{(P_SHIFT_W - PW) {1'b0}}, MCD_CTL_P_MAX});
+    adm_spacing_s4 <= (adm_r_w_s3 >= MIN_SPACING);
+    adm_overlap_s4 <= adm_overlap_s3;
+    adm_p_s4 <= adm_p_s3[PW-1:0];
+    adm_r_s4 <= adm_r_s3;
+    adm_r_gd2_s4 <= adm_product[MCD_CTL_R_GD2_W-1:0];
+    adm_contrib_new_s4 <= adm_contrib_new_s3;
+    adm_contrib_old_s4 <= adm_cmt_en_s3 ? adm_contrib : {CW{1'b0}};
+    adm_lane_s4 <= adm_lane_s3;
+    adm_off_s4 <= adm_off_s3;
+    adm_cmt_lane_s4 <= adm_cmt_lane_s3;
+    adm_cmt_en_s4 <= adm_cmt_en_s3;
+    adm_hit_pre_s4 <= adm_hit_pre_s3 && 
+        (adm_dfreq_abs_s3 < ({{(MCD_FREQ_W - 1) {1'b0}}, 1'b1} << MCD_CTL_DF_W));
+    adm_neg_s4 <= adm_neg_s3;
+    adm_dfreq_abs_s4 <= adm_dfreq_abs_s3[MCD_CTL_DF_W-1:0];
+    adm_rolloff_s4 <= adm_rolloff_s3;
+    adm_hold_s4 <= (adm_w_s3 > HOLD_MAX) ? HOLD_MAX[MCD_HOLD_W-1:0] : adm_w_s3[MCD_HOLD_W-1:0];
   end
 
   // load threshold against the loads left by the request before
-  wire [TW-1:0] s4_old_same = (s4_c_en && s4_c_lane == s4_lane) ?
-      {{(TW - CW) {1'b0}}, s4_c_old} : {TW{1'b0}};
-  wire [TW-1:0] s4_thr = LOAD_LIMIT + s4_old_same - {{(TW - CW) {1'b0}}, s4_c_new};
+  wire [TW-1:0] adm_old_same_s4 = (adm_cmt_en_s4 && adm_cmt_lane_s4 == adm_lane_s4) ?
+      {{(TW - CW) {1'b0}}, adm_contrib_old_s4} : {TW{1'b0}};
+  wire [TW-1:0] adm_threshold_s4 =
+      LOAD_LIMIT + adm_old_same_s4 - {{(TW - CW) {1'b0}}, adm_contrib_new_s4};
 
   // decision against the loads left by the previous channel
-  wire [L*MCD_LOAD_W-1:0] load_flat;
-  wire [LANE_IDX_W-1:0] s4_lane_idx = s4_lane;
-  wire [MCD_LOAD_W-1:0] s4_load = load_flat[s4_lane_idx*MCD_LOAD_W+:MCD_LOAD_W];
-  wire s4_load_ok = ({{(TW - MCD_LOAD_W + 2) {1'b0}}, s4_load} <= {2'b00, s4_thr});
-  wire s4_accept = s4_vld & (s4_off | (s4_range & ~s4_overlap & s4_spacing & s4_load_ok));
-  wire s4_refuse = s4_vld & ~s4_accept;
-  wire [2:0] s4_reason = !s4_range ? MCD_REFUSE_RANGE : s4_overlap ? MCD_REFUSE_OVERLAP :
-      !s4_spacing ? MCD_REFUSE_SPACING : MCD_REFUSE_LOAD;
+  wire [L*MCD_LOAD_W-1:0] adm_load_flat;
+  wire [LANE_IDX_W-1:0] adm_lane_idx_s4 = adm_lane_s4;
+  wire [MCD_LOAD_W-1:0] adm_load_s4 = adm_load_flat[adm_lane_idx_s4*MCD_LOAD_W+:MCD_LOAD_W];
+  wire adm_load_ok_s4 =
+      ({{(TW - MCD_LOAD_W + 2) {1'b0}}, adm_load_s4} <= {2'b00, adm_threshold_s4});
+  wire adm_accept_s4 = adm_vld_s4 &
+      (adm_off_s4 | (adm_range_s4 & ~adm_overlap_s4 & adm_spacing_s4 & adm_load_ok_s4));
+  wire adm_refuse_s4 = adm_vld_s4 & ~adm_accept_s4;
+  wire [MCD_REFUSE_W-1:0] adm_reason_s4 =
+      !adm_range_s4 ? MCD_REFUSE_RANGE : adm_overlap_s4 ? MCD_REFUSE_OVERLAP :
+      !adm_spacing_s4 ? MCD_REFUSE_SPACING : MCD_REFUSE_LOAD;
 
   genvar ln;
   generate
     for (ln = 0; ln < L; ln = ln + 1) begin : g_load
-      wire [MCD_LOAD_W-1:0] sub = (s4_accept && s4_c_old != 0 && s4_c_lane == ln) ?
-          {{(MCD_LOAD_W - CW) {1'b0}}, s4_c_old} : {MCD_LOAD_W{1'b0}};
-      wire [MCD_LOAD_W-1:0] add = (s4_accept && !s4_off && s4_lane == ln) ?
-          {{(MCD_LOAD_W - CW) {1'b0}}, s4_c_new} : {MCD_LOAD_W{1'b0}};
-      reg [MCD_LOAD_W-1:0] load_q;
+      wire [MCD_LOAD_W-1:0] adm_load_sub =
+          (adm_accept_s4 && adm_contrib_old_s4 != 0 && adm_cmt_lane_s4 == ln) ?
+          {{(MCD_LOAD_W - CW) {1'b0}}, adm_contrib_old_s4} : {MCD_LOAD_W{1'b0}};
+      wire [MCD_LOAD_W-1:0] adm_load_add = (adm_accept_s4 && !adm_off_s4 && adm_lane_s4 == ln) ?
+          {{(MCD_LOAD_W - CW) {1'b0}}, adm_contrib_new_s4} : {MCD_LOAD_W{1'b0}};
+      reg [MCD_LOAD_W-1:0] adm_load_q;
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          load_q <= {MCD_LOAD_W{1'b0}};
+          adm_load_q <= {MCD_LOAD_W{1'b0}};
         end else begin
-          load_q <= load_q - sub + add;
+          adm_load_q <= adm_load_q - adm_load_sub + adm_load_add;
         end
       end
-      assign load_flat[ln*MCD_LOAD_W+:MCD_LOAD_W] = load_q;
-      assign adm_lane_load[ln*16+:16] = load_q;
+      assign adm_load_flat[ln*MCD_LOAD_W+:MCD_LOAD_W] = adm_load_q;
+      assign adm_lane_load[ln*MCD_LOAD_W+:MCD_LOAD_W] = adm_load_q;
     end
   endgenerate
 
@@ -497,11 +524,11 @@ module mcd_ctl_adm #(
       ctl_mf_load_rolloff <= {MCD_ROLLOFF_W{1'b0}};
       ctl_mf_load_lane <= {MCD_LANE_W{1'b0}};
     end else begin
-      ctl_mf_load_vld <= s4_accept & ~s4_off;
-      if (s4_accept && !s4_off) begin
-        ctl_mf_load_ch <= s4_ch;
-        ctl_mf_load_rolloff <= s4_rolloff;
-        ctl_mf_load_lane <= s4_lane;
+      ctl_mf_load_vld <= adm_accept_s4 & ~adm_off_s4;
+      if (adm_accept_s4 && !adm_off_s4) begin
+        ctl_mf_load_ch <= adm_ch_s4;
+        ctl_mf_load_rolloff <= adm_rolloff_s4;
+        ctl_mf_load_lane <= adm_lane_s4;
       end
     end
   end
@@ -514,27 +541,27 @@ module mcd_ctl_adm #(
   wire cls_hitless;
   wire [MCD_HOLD_W-1:0] cls_hold;
   wire [MCD_CTL_GD_Q_W-1:0] cls_gdelay;
-  wire step_vld;
-  wire [MCD_CH_W-1:0] step_ch;
-  wire [MCD_CTL_MF_STEP_W-1:0] step_mf;
+  wire cls_step_vld;
+  wire [MCD_CH_W-1:0] cls_step_ch;
+  wire [MCD_CTL_MF_STEP_W-1:0] cls_step_mf;
 
   mcd_ctl_cls u_cls (
       .clk(clk),
       .rst_n(rst_n),
-      .acc_vld(s4_accept),
-      .acc_ch(s4_ch),
-      .acc_off(s4_off),
-      .acc_lane(s4_lane),
-      .acc_hit_pre(s4_hit_pre),
-      .acc_neg(s4_neg),
-      .acc_dabs(s4_dabs),
-      .acc_p(s4_p),
-      .acc_r(s4_r),
-      .acc_gdr(s4_gdr),
-      .acc_hold(s4_hold),
-      .step_vld(step_vld),
-      .step_ch(step_ch),
-      .step_mf(step_mf),
+      .adm_acc_vld(adm_accept_s4),
+      .adm_acc_ch(adm_ch_s4),
+      .adm_acc_off(adm_off_s4),
+      .adm_acc_lane(adm_lane_s4),
+      .adm_acc_hit_pre(adm_hit_pre_s4),
+      .adm_acc_neg(adm_neg_s4),
+      .adm_acc_dfreq_abs(adm_dfreq_abs_s4),
+      .adm_acc_p(adm_p_s4),
+      .adm_acc_r(adm_r_s4),
+      .adm_acc_r_gd2(adm_r_gd2_s4),
+      .adm_acc_hold(adm_hold_s4),
+      .cls_step_vld(cls_step_vld),
+      .cls_step_ch(cls_step_ch),
+      .cls_step_mf(cls_step_mf),
       .cls_vld(cls_vld),
       .cls_ch(cls_ch),
       .cls_off(cls_off),
@@ -567,88 +594,92 @@ module mcd_ctl_adm #(
   genvar ch;
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
-      wire s4_hit = s4_vld && (s4_ch == ch);
-      wire step_hit = step_vld && (step_ch == ch);
-      wire cls_hit = cls_vld && (cls_ch == ch);
-      wire done_hit = adm_cls_vld && (adm_cls_ch == ch);
-      reg [SW-1:0] cmt_q;
-      reg [2:0] reason_q;
-      reg busy_late_q;
-      reg undecided_q;
-      reg refuse_q;
-      reg inflight_q;
-      reg [MCD_CTL_MF_STEP_W-1:0] mf_step_q;
-      reg [MCD_CTL_GD_Q_W-1:0] gdelay_q;
+      wire adm_hit_s4 = adm_vld_s4 && (adm_ch_s4 == ch);
+      wire adm_step_hit = cls_step_vld && (cls_step_ch == ch);
+      wire adm_cls_hit = cls_vld && (cls_ch == ch);
+      wire adm_done_hit = adm_cls_vld && (adm_cls_ch == ch);
+      reg [SW-1:0] adm_cmt_q;
+      reg [MCD_REFUSE_W-1:0] adm_reason_q;
+      reg adm_busy_late_q;
+      reg adm_undecided_q;
+      reg adm_refuse_q;
+      reg adm_inflight_q;
+      reg [MCD_CTL_MF_STEP_W-1:0] adm_mf_step_q;
+      reg [MCD_CTL_GD_Q_W-1:0] adm_gdelay_q;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          cmt_q <= CMT_RESET;
-          mf_step_q <= {MCD_CTL_MF_STEP_W{1'b0}};
-          gdelay_q <= {MCD_CTL_GD_Q_W{1'b0}};
-          reason_q <= MCD_REFUSE_NONE;
-          busy_late_q <= 1'b0;
-          undecided_q <= 1'b0;
-          refuse_q <= 1'b0;
-          inflight_q <= 1'b0;
+          adm_cmt_q <= CMT_RESET;
+          adm_mf_step_q <= {MCD_CTL_MF_STEP_W{1'b0}};
+          adm_gdelay_q <= {MCD_CTL_GD_Q_W{1'b0}};
+          adm_reason_q <= MCD_REFUSE_NONE;
+          adm_busy_late_q <= 1'b0;
+          adm_undecided_q <= 1'b0;
+          adm_refuse_q <= 1'b0;
+          adm_inflight_q <= 1'b0;
         end else begin
-          if (s4_hit && s4_accept) begin
-            cmt_q <= req_set_q;
+          if (adm_hit_s4 && adm_accept_s4) begin
+            adm_cmt_q <= adm_req_set_q;
           end
-          if (step_hit) begin
-            mf_step_q <= step_mf;
+          if (adm_step_hit) begin
+            adm_mf_step_q <= cls_step_mf;
           end
-          if (cls_hit) begin
-            gdelay_q <= cls_gdelay;
+          if (adm_cls_hit) begin
+            adm_gdelay_q <= cls_gdelay;
           end
 
           // a busy refusal that overtakes the decision of an earlier request is
           // shown after that decision, so STATUS follows the write order
-          if (bref_q[ch]) begin
-            reason_q <= MCD_REFUSE_BUSY;
-            busy_late_q <= undecided_q && !s4_hit;
-          end else if (s4_hit) begin
-            reason_q <= busy_late_q ? MCD_REFUSE_BUSY : s4_accept ? MCD_REFUSE_NONE : s4_reason;
-            busy_late_q <= 1'b0;
+          if (adm_busy_refused_q[ch]) begin
+            adm_reason_q <= MCD_REFUSE_BUSY;
+            adm_busy_late_q <= adm_undecided_q && !adm_hit_s4;
+          end else if (adm_hit_s4) begin
+            adm_reason_q <= adm_busy_late_q ? MCD_REFUSE_BUSY :
+                adm_accept_s4 ? MCD_REFUSE_NONE : adm_reason_s4;
+            adm_busy_late_q <= 1'b0;
           end
-          refuse_q <= bref_q[ch] | (s4_hit & s4_refuse);
+          adm_refuse_q <= adm_busy_refused_q[ch] | (adm_hit_s4 & adm_refuse_s4);
 
           if (adm_start[ch]) begin
-            undecided_q <= 1'b1;
-          end else if (s4_hit) begin
-            undecided_q <= 1'b0;
+            adm_undecided_q <= 1'b1;
+          end else if (adm_hit_s4) begin
+            adm_undecided_q <= 1'b0;
           end
 
           // an accepted request stays in flight until the token control holds it
           if (adm_start[ch]) begin
-            inflight_q <= 1'b1;
-          end else if ((s4_hit && s4_refuse) || done_hit) begin
-            inflight_q <= 1'b0;
+            adm_inflight_q <= 1'b1;
+          end else if ((adm_hit_s4 && adm_refuse_s4) || adm_done_hit) begin
+            adm_inflight_q <= 1'b0;
           end
         end
       end
 
-      assign cmt_flat[ch*SW+:SW] = cmt_q;
-      assign adm_reason[ch*3+:3] = reason_q;
-      assign adm_refuse_evt[ch] = refuse_q;
-      assign adm_inflight[ch] = inflight_q;
-      assign ctl_freq[ch*MCD_FREQ_W+:MCD_FREQ_W] = cmt_q[MCD_CTL_S_FREQ*32+:32];
+      assign adm_cmt_flat[ch*SW+:SW] = adm_cmt_q;
+      assign adm_reason[ch*MCD_REFUSE_W+:MCD_REFUSE_W] = adm_reason_q;
+      assign adm_refuse_evt[ch] = adm_refuse_q;
+      assign adm_inflight[ch] = adm_inflight_q;
+      assign ctl_freq[ch*MCD_FREQ_W+:MCD_FREQ_W] = adm_cmt_q[MCD_CTL_S_FREQ*WORD_W+:WORD_W];
       assign ctl_cic_r[ch*MCD_CIC_R_W+:MCD_CIC_R_W] =
-          cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
-      assign ctl_hb[ch*MCD_HB_W+:MCD_HB_W] = cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_HB_LSB+:MCD_HB_W];
+          adm_cmt_q[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_CIC_R_LSB+:MCD_CIC_R_W];
+      assign ctl_hb[ch*MCD_HB_W+:MCD_HB_W] =
+          adm_cmt_q[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_HB_LSB+:MCD_HB_W];
       assign ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W] =
-          cmt_q[MCD_CTL_S_DECIM*32+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
+          adm_cmt_q[MCD_CTL_S_DECIM*WORD_W+MCD_DECIM_SPS_LSB+:MCD_SPS_W];
       assign ctl_mod[ch*MCD_MOD_W+:MCD_MOD_W] =
-          cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_MOD_LSB+:MCD_MOD_W];
-      assign ctl_sync_en[ch] = cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_EN];
-      assign ctl_sync_t[ch*TSW+:TSW] = cmt_q[MCD_CTL_S_MODE*32+MCD_MODE_SYNC_T_LSB+:TSW];
-      assign ctl_sync[ch*32+:32] = cmt_q[MCD_CTL_S_SYNC*32+:32];
-      assign ctl_loop[ch*32+:32] = cmt_q[MCD_CTL_S_LOOP*32+:32];
-      assign ctl_eq[ch*32+:32] = cmt_q[MCD_CTL_S_EQ*32+:32];
-      assign ctl_agc[ch*32+:32] = cmt_q[MCD_CTL_S_AGC*32+:32];
-      assign ctl_mf_fstep[ch*32+:32] = {
-        {(32 - MCD_CTL_MF_STEP_W) {mf_step_q[MCD_CTL_MF_STEP_W-1]}}, mf_step_q
+          adm_cmt_q[MCD_CTL_S_MODE*WORD_W+MCD_MODE_MOD_LSB+:MCD_MOD_W];
+      assign ctl_sync_en[ch] = adm_cmt_q[MCD_CTL_S_MODE*WORD_W+MCD_MODE_SYNC_EN];
+      assign ctl_sync_t[ch*TSW+:TSW] = adm_cmt_q[MCD_CTL_S_MODE*WORD_W+MCD_MODE_SYNC_T_LSB+:TSW];
+      assign ctl_sync[ch*WORD_W+:WORD_W] = adm_cmt_q[MCD_CTL_S_SYNC*WORD_W+:WORD_W];
+      assign ctl_loop[ch*WORD_W+:WORD_W] = adm_cmt_q[MCD_CTL_S_LOOP*WORD_W+:WORD_W];
+      assign ctl_eq[ch*WORD_W+:WORD_W] = adm_cmt_q[MCD_CTL_S_EQ*WORD_W+:WORD_W];
+      assign ctl_agc[ch*WORD_W+:WORD_W] = adm_cmt_q[MCD_CTL_S_AGC*WORD_W+:WORD_W];
+      assign ctl_mf_fstep[ch*MCD_CFREQ_W+:MCD_CFREQ_W] = {
+        {(MCD_CFREQ_W - MCD_CTL_MF_STEP_W) {adm_mf_step_q[MCD_CTL_MF_STEP_W-1]}}, adm_mf_step_q
       };
-      assign ctl_mf_gdelay[ch*8+:8] = {{(8 - MCD_CTL_GD_Q_W) {1'b0}}, gdelay_q};
+      assign ctl_mf_gdelay[ch*MCD_GDELAY_W+:MCD_GDELAY_W] = {
+        {(MCD_GDELAY_W - MCD_CTL_GD_Q_W) {1'b0}}, adm_gdelay_q
+      };
     end
   endgenerate
 

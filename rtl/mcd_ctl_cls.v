@@ -1,20 +1,20 @@
 module mcd_ctl_cls (
     clk,
     rst_n,
-    acc_vld,
-    acc_ch,
-    acc_off,
-    acc_lane,
-    acc_hit_pre,
-    acc_neg,
-    acc_dabs,
-    acc_p,
-    acc_r,
-    acc_gdr,
-    acc_hold,
-    step_vld,
-    step_ch,
-    step_mf,
+    adm_acc_vld,
+    adm_acc_ch,
+    adm_acc_off,
+    adm_acc_lane,
+    adm_acc_hit_pre,
+    adm_acc_neg,
+    adm_acc_dfreq_abs,
+    adm_acc_p,
+    adm_acc_r,
+    adm_acc_r_gd2,
+    adm_acc_hold,
+    cls_step_vld,
+    cls_step_ch,
+    cls_step_mf,
     cls_vld,
     cls_ch,
     cls_off,
@@ -31,22 +31,22 @@ module mcd_ctl_cls (
   input wire rst_n;
 
   // accepted commit
-  input wire acc_vld;
-  input wire [MCD_CH_W-1:0] acc_ch;
-  input wire acc_off;
-  input wire acc_lane;
-  input wire acc_hit_pre;
-  input wire acc_neg;
-  input wire [MCD_CTL_DF_W-1:0] acc_dabs;
-  input wire [MCD_CTL_P_W-1:0] acc_p;
-  input wire [MCD_CIC_R_W-1:0] acc_r;
-  input wire [MCD_CTL_GDR_W-1:0] acc_gdr;
-  input wire [MCD_HOLD_W-1:0] acc_hold;
+  input wire adm_acc_vld;
+  input wire [MCD_CH_W-1:0] adm_acc_ch;
+  input wire adm_acc_off;
+  input wire adm_acc_lane;
+  input wire adm_acc_hit_pre;
+  input wire adm_acc_neg;
+  input wire [MCD_CTL_DF_W-1:0] adm_acc_dfreq_abs;
+  input wire [MCD_CTL_P_W-1:0] adm_acc_p;
+  input wire [MCD_CIC_R_W-1:0] adm_acc_r;
+  input wire [MCD_CTL_R_GD2_W-1:0] adm_acc_r_gd2;
+  input wire [MCD_HOLD_W-1:0] adm_acc_hold;
 
   // signed steps, ahead of the classification
-  output reg step_vld;
-  output reg [MCD_CH_W-1:0] step_ch;
-  output reg [MCD_CTL_MF_STEP_W-1:0] step_mf;
+  output reg cls_step_vld;
+  output reg [MCD_CH_W-1:0] cls_step_ch;
+  output reg [MCD_CTL_MF_STEP_W-1:0] cls_step_mf;
 
   // classified commit
   output wire cls_vld;
@@ -64,243 +64,244 @@ module mcd_ctl_cls (
   localparam integer QW = MCD_CTL_GD_Q_W;
   localparam integer D2W = MCD_CTL_D2_W;
   localparam integer MW = DW + HW;
-  localparam [MCD_CTL_PROD_W-1:0] ROUND_HALF = 51'd65536;
+  localparam integer SW = MCD_CTL_MF_STEP_W;
+  localparam [MCD_CTL_PROD_W-1:0] ROUND_HALF = {{(MCD_CTL_PROD_W - 1) {1'b0}}, 1'b1} <<
+      (MCD_CTL_STEP_SHIFT - 1);
 
-  // c1: low partial product, D2
-  // the step multiplier is shared with c1, which never holds a commit in the
+  // s5: low partial product, D2
+  // the step multiplier is shared with s5, which never holds a commit in the
   // cycle the next one is accepted, because requests start two cycles apart
-  reg c1_vld;
-  wire [DW-1:0] mul_a;
-  wire [HW-1:0] mul_b;
-  wire [MW-1:0] mul_y = mul_a * mul_b;
+  reg cls_vld_s5;
+  wire [DW-1:0] cls_mul_a;
+  wire [HW-1:0] cls_mul_b;
+  wire [MW-1:0] cls_product = cls_mul_a * cls_mul_b;
 
-  reg [MCD_CH_W-1:0] c1_ch;
-  reg c1_off;
-  reg c1_lane;
-  reg c1_hit_pre;
-  reg c1_neg;
-  reg [DW-1:0] c1_dabs;
-  reg [PW-1:0] c1_p;
-  reg [MCD_HOLD_W-1:0] c1_hold;
-  reg [MW-1:0] c1_m_lo;
-  reg [D2W-1:0] c1_d2;
+  reg [MCD_CH_W-1:0] cls_ch_s5;
+  reg cls_off_s5;
+  reg cls_lane_s5;
+  reg cls_hit_pre_s5;
+  reg cls_neg_s5;
+  reg [DW-1:0] cls_dfreq_abs_s5;
+  reg [PW-1:0] cls_p_s5;
+  reg [MCD_HOLD_W-1:0] cls_hold_s5;
+  reg [MW-1:0] cls_m_lo_s5;
+  reg [D2W-1:0] cls_d2_s5;
 
-  assign mul_a = c1_vld ? c1_dabs : acc_dabs;
-  assign mul_b = c1_vld ? c1_p[PW-1:HW] : acc_p[HW-1:0];
+  assign cls_mul_a = cls_vld_s5 ? cls_dfreq_abs_s5 : adm_acc_dfreq_abs;
+  assign cls_mul_b = cls_vld_s5 ? cls_p_s5[PW-1:HW] : adm_acc_p[HW-1:0];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c1_vld <= 1'b0;
+      cls_vld_s5 <= 1'b0;
     end else begin
-      c1_vld <= acc_vld;
+      cls_vld_s5 <= adm_acc_vld;
     end
   end
 
   always @(posedge clk) begin
-    c1_ch <= acc_ch;
-    c1_off <= acc_off;
-    c1_lane <= acc_lane;
-    c1_hit_pre <= acc_hit_pre;
-    c1_neg <= acc_neg;
-    c1_dabs <= acc_dabs;
-    c1_p <= acc_p;
-    c1_hold <= acc_hold;
-    c1_m_lo <= mul_y;
-    c1_d2 <= {1'b0, acc_gdr} + ({{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} << 2) +
-        {{(D2W - MCD_CIC_R_W) {1'b0}}, acc_r} - 18'd5;
+    cls_ch_s5 <= adm_acc_ch;
+    cls_off_s5 <= adm_acc_off;
+    cls_lane_s5 <= adm_acc_lane;
+    cls_hit_pre_s5 <= adm_acc_hit_pre;
+    cls_neg_s5 <= adm_acc_neg;
+    cls_dfreq_abs_s5 <= adm_acc_dfreq_abs;
+    cls_p_s5 <= adm_acc_p;
+    cls_hold_s5 <= adm_acc_hold;
+    cls_m_lo_s5 <= cls_product;
+    cls_d2_s5 <= {1'b0, adm_acc_r_gd2} + ({{(D2W - MCD_CIC_R_W) {1'b0}}, adm_acc_r} << 2) +
+        {{(D2W - MCD_CIC_R_W) {1'b0}}, adm_acc_r} - 18'd5;
   end
 
-  // c2: high partial product, numerator of G
-  reg c2_vld;
-  reg [MCD_CH_W-1:0] c2_ch;
-  reg c2_off;
-  reg c2_lane;
-  reg c2_hit_pre;
-  reg c2_neg;
-  reg [PW-1:0] c2_p;
-  reg [MCD_HOLD_W-1:0] c2_hold;
-  reg [MW-1:0] c2_m_lo;
-  reg [MW-1:0] c2_m_hi;
-  reg [NUMW-1:0] c2_num;
+  // s6: high partial product, numerator of G
+  reg cls_vld_s6;
+  reg [MCD_CH_W-1:0] cls_ch_s6;
+  reg cls_off_s6;
+  reg cls_lane_s6;
+  reg cls_hit_pre_s6;
+  reg cls_neg_s6;
+  reg [PW-1:0] cls_p_s6;
+  reg [MCD_HOLD_W-1:0] cls_hold_s6;
+  reg [MW-1:0] cls_m_lo_s6;
+  reg [MW-1:0] cls_m_hi_s6;
+  reg [NUMW-1:0] cls_num_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c2_vld <= 1'b0;
+      cls_vld_s6 <= 1'b0;
     end else begin
-      c2_vld <= c1_vld;
+      cls_vld_s6 <= cls_vld_s5;
     end
   end
 
   always @(posedge clk) begin
-    c2_ch <= c1_ch;
-    c2_off <= c1_off;
-    c2_lane <= c1_lane;
-    c2_hit_pre <= c1_hit_pre;
-    c2_neg <= c1_neg;
-    c2_p <= c1_p;
-    c2_hold <= c1_hold;
-    c2_m_lo <= c1_m_lo;
-    c2_m_hi <= mul_y;
-    c2_num <= ({{(NUMW - D2W) {1'b0}}, c1_d2} << 17) + {{(NUMW - PW) {1'b0}}, c1_p};
+    cls_ch_s6 <= cls_ch_s5;
+    cls_off_s6 <= cls_off_s5;
+    cls_lane_s6 <= cls_lane_s5;
+    cls_hit_pre_s6 <= cls_hit_pre_s5;
+    cls_neg_s6 <= cls_neg_s5;
+    cls_p_s6 <= cls_p_s5;
+    cls_hold_s6 <= cls_hold_s5;
+    cls_m_lo_s6 <= cls_m_lo_s5;
+    cls_m_hi_s6 <= cls_product;
+    cls_num_s6 <= ({{(NUMW - D2W) {1'b0}}, cls_d2_s5} << 17) + {{(NUMW - PW) {1'b0}}, cls_p_s5};
   end
 
-  // c3: product
-  reg c3_vld;
-  reg [MCD_CH_W-1:0] c3_ch;
-  reg c3_off;
-  reg c3_lane;
-  reg c3_hit_pre;
-  reg c3_neg;
-  reg [PW-1:0] c3_p;
-  reg [MCD_HOLD_W-1:0] c3_hold;
-  reg [MCD_CTL_PROD_W-1:0] c3_prod;
-  reg [NUMW-1:0] c3_num;
+  // s7: product
+  reg cls_vld_s7;
+  reg [MCD_CH_W-1:0] cls_ch_s7;
+  reg cls_off_s7;
+  reg cls_lane_s7;
+  reg cls_hit_pre_s7;
+  reg cls_neg_s7;
+  reg [PW-1:0] cls_p_s7;
+  reg [MCD_HOLD_W-1:0] cls_hold_s7;
+  reg [MCD_CTL_PROD_W-1:0] cls_prod_s7;
+  reg [NUMW-1:0] cls_num_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      c3_vld <= 1'b0;
+      cls_vld_s7 <= 1'b0;
     end else begin
-      c3_vld <= c2_vld;
+      cls_vld_s7 <= cls_vld_s6;
     end
   end
 
   always @(posedge clk) begin
-    c3_ch <= c2_ch;
-    c3_off <= c2_off;
-    c3_lane <= c2_lane;
-    c3_hit_pre <= c2_hit_pre;
-    c3_neg <= c2_neg;
-    c3_p <= c2_p;
-    c3_hold <= c2_hold;
-    c3_prod <= ({{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_hi} << HW) +
-        {{(MCD_CTL_PROD_W - MW) {1'b0}}, c2_m_lo};
-    c3_num <= c2_num;
+    cls_ch_s7 <= cls_ch_s6;
+    cls_off_s7 <= cls_off_s6;
+    cls_lane_s7 <= cls_lane_s6;
+    cls_hit_pre_s7 <= cls_hit_pre_s6;
+    cls_neg_s7 <= cls_neg_s6;
+    cls_p_s7 <= cls_p_s6;
+    cls_hold_s7 <= cls_hold_s6;
+    cls_prod_s7 <= ({{(MCD_CTL_PROD_W - MW) {1'b0}}, cls_m_hi_s6} << HW) +
+        {{(MCD_CTL_PROD_W - MW) {1'b0}}, cls_m_lo_s6};
+    cls_num_s7 <= cls_num_s6;
   end
 
-  // c4: hitless decision, rounded step magnitude, division set-up
+  // s8: hitless decision, rounded step magnitude, division set-up
   // a hitless product is at most 0.01 x 2^48, so the magnitude fits its field
-  wire c3_hitless = c3_hit_pre && (c3_prod <= MCD_CTL_HITLESS_LIMIT);
+  wire cls_hitless_s7 = cls_hit_pre_s7 && (cls_prod_s7 <= MCD_CTL_HITLESS_LIMIT);
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [MCD_CTL_PROD_W-1:0] c3_rounded = c3_prod + ROUND_HALF;
+  wire [MCD_CTL_PROD_W-1:0] cls_rounded_s7 = cls_prod_s7 + ROUND_HALF;
   /* verilator lint_on UNUSEDSIGNAL */
-  wire [NUMW-1:0] c3_den = {{(NUMW - PW - 1) {1'b0}}, c3_p, 1'b0};
+  wire [NUMW-1:0] cls_den_s7 = {{(NUMW - PW - 1) {1'b0}}, cls_p_s7, 1'b0};
 
-  reg c4_hitless;
-  reg c4_neg;
-  reg [25:0] c4_mag_mf;
+  reg cls_hitless_s8;
+  reg cls_neg_s8;
+  reg [SW-1:0] cls_step_mag_s8;
 
   always @(posedge clk) begin
-    c4_hitless <= c3_hitless;
-    c4_neg <= c3_neg;
-    c4_mag_mf <= c3_rounded[17+:26];
+    cls_hitless_s8 <= cls_hitless_s7;
+    cls_neg_s8 <= cls_neg_s7;
+    cls_step_mag_s8 <= cls_rounded_s7[MCD_CTL_STEP_SHIFT+:SW];
   end
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      step_vld <= 1'b0;
-      step_ch  <= {MCD_CH_W{1'b0}};
-      step_mf  <= 26'd0;
+      cls_step_vld <= 1'b0;
+      cls_step_ch  <= {MCD_CH_W{1'b0}};
+      cls_step_mf  <= {SW{1'b0}};
     end else begin
-      step_vld <= g_div[0].vld;
-      if (g_div[0].vld) begin
-        step_ch <= g_div[0].ch;
-        step_mf <= !c4_hitless ? 26'd0 : c4_neg ? (~c4_mag_mf + 1'b1) : c4_mag_mf;
+      cls_step_vld <= g_div[0].cls_div_vld;
+      if (g_div[0].cls_div_vld) begin
+        cls_step_ch <= g_div[0].cls_div_ch;
+        cls_step_mf <= !cls_hitless_s8 ? {SW{1'b0}} :
+             cls_neg_s8 ? (~cls_step_mag_s8 + 1'b1) : cls_step_mag_s8;
       end
     end
   end
 
-  // c4 to c9: restoring division of G, one quotient bit per stage
+  // s8 to s13: restoring division of G, one quotient bit per stage
   // neighbouring stages never hold commits together, so each pair of stages
   // shares one subtractor
-  /* verilator lint_off UNUSEDSIGNAL */
   genvar st;
   generate
     for (st = 0; st <= QW; st = st + 1) begin : g_div
-      reg vld;
-      reg [MCD_CH_W-1:0] ch;
-      reg off;
-      reg lane;
-      reg hitless;
-      reg [MCD_HOLD_W-1:0] hold;
-      reg [NUMW-1:0] rem;
-      reg [NUMW-1:0] den;
-      reg [QW-1:0] quot;
-      reg sat;
-
-      // shared subtractor of the stage pair
-      wire [NUMW-1:0] sub_rem;
-      wire [NUMW-1:0] sub_den;
-      wire [NUMW:0] sub_diff = {1'b0, sub_rem} - {1'b0, sub_den};
-      wire sub_take = ~sub_diff[NUMW];
+      reg cls_div_vld;
+      reg [MCD_CH_W-1:0] cls_div_ch;
+      reg cls_div_off;
+      reg cls_div_lane;
+      reg cls_div_hitless;
+      reg [MCD_HOLD_W-1:0] cls_div_hold;
+      // the last stage keeps its remainder and divisor, which nothing reads
+      /* verilator lint_off UNUSEDSIGNAL */
+      reg [NUMW-1:0] cls_div_rem;
+      reg [NUMW-1:0] cls_div_den;
+      /* verilator lint_on UNUSEDSIGNAL */
+      reg [QW-1:0] cls_div_quot;
+      reg cls_div_sat;
 
       if (st == 0) begin : g_setup
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            vld <= 1'b0;
+            cls_div_vld <= 1'b0;
           end else begin
-            vld <= c3_vld;
+            cls_div_vld <= cls_vld_s7;
           end
         end
         always @(posedge clk) begin
-          ch <= c3_ch;
-          off <= c3_off;
-          lane <= c3_lane;
-          hitless <= c3_hitless;
-          hold <= c3_hold;
-          rem <= c3_num;
-          den <= c3_den;
-          quot <= {QW{1'b0}};
-          sat <= (c3_num >= (c3_den << QW));
+          cls_div_ch <= cls_ch_s7;
+          cls_div_off <= cls_off_s7;
+          cls_div_lane <= cls_lane_s7;
+          cls_div_hitless <= cls_hitless_s7;
+          cls_div_hold <= cls_hold_s7;
+          cls_div_rem <= cls_num_s7;
+          cls_div_den <= cls_den_s7;
+          cls_div_quot <= {QW{1'b0}};
+          cls_div_sat <= (cls_num_s7 >= (cls_den_s7 << QW));
         end
       end else begin : g_step
         localparam integer QB = QW - st;
         localparam integer PAIR = (st - 1) / 2;
-        wire take = g_div[2*PAIR].sub_take;
+        wire cls_div_take = g_div[2*PAIR].g_pair.cls_sub_take;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            vld <= 1'b0;
+            cls_div_vld <= 1'b0;
           end else begin
-            vld <= g_div[st-1].vld;
+            cls_div_vld <= g_div[st-1].cls_div_vld;
           end
         end
         always @(posedge clk) begin
-          ch <= g_div[st-1].ch;
-          off <= g_div[st-1].off;
-          lane <= g_div[st-1].lane;
-          hitless <= g_div[st-1].hitless;
-          hold <= g_div[st-1].hold;
-          den <= g_div[st-1].den;
-          sat <= g_div[st-1].sat;
-          rem <= take ? g_div[2*PAIR].sub_diff[NUMW-1:0] : g_div[st-1].rem;
-          quot <= g_div[st-1].quot | ({{(QW - 1) {1'b0}}, take} << QB);
+          cls_div_ch <= g_div[st-1].cls_div_ch;
+          cls_div_off <= g_div[st-1].cls_div_off;
+          cls_div_lane <= g_div[st-1].cls_div_lane;
+          cls_div_hitless <= g_div[st-1].cls_div_hitless;
+          cls_div_hold <= g_div[st-1].cls_div_hold;
+          cls_div_den <= g_div[st-1].cls_div_den;
+          cls_div_sat <= g_div[st-1].cls_div_sat;
+          cls_div_rem <= cls_div_take ? g_div[2*PAIR].g_pair.cls_sub_diff[NUMW-1:0] :
+              g_div[st-1].cls_div_rem;
+          cls_div_quot <= g_div[st-1].cls_div_quot | ({{(QW - 1) {1'b0}}, cls_div_take} << QB);
         end
       end
 
-      // stage 2k computes bit 4 - 2k, stage 2k + 1 bit 3 - 2k
+      // shared subtractor, stage 2k computes bit 4 - 2k, stage 2k + 1 bit 3 - 2k
       if (st % 2 == 0 && st < QW) begin : g_pair
         localparam integer QB_EVEN = QW - 1 - st;
+        wire [NUMW-1:0] cls_sub_rem;
+        wire [NUMW-1:0] cls_sub_den;
+        wire [NUMW:0] cls_sub_diff = {1'b0, cls_sub_rem} - {1'b0, cls_sub_den};
+        wire cls_sub_take = ~cls_sub_diff[NUMW];
         if (st + 1 < QW) begin : g_two
-          wire odd = g_div[st+1].vld;
-          assign sub_rem = odd ? g_div[st+1].rem : rem;
-          assign sub_den = odd ? (g_div[st+1].den << (QB_EVEN - 1)) : (den << QB_EVEN);
+          wire cls_div_odd = g_div[st+1].cls_div_vld;
+          assign cls_sub_rem = cls_div_odd ? g_div[st+1].cls_div_rem : cls_div_rem;
+          assign cls_sub_den = cls_div_odd ? (g_div[st+1].cls_div_den << (QB_EVEN - 1)) :
+              (cls_div_den << QB_EVEN);
         end else begin : g_one
-          assign sub_rem = rem;
-          assign sub_den = den << QB_EVEN;
+          assign cls_sub_rem = cls_div_rem;
+          assign cls_sub_den = cls_div_den << QB_EVEN;
         end
-      end else begin : g_none
-        assign sub_rem = {NUMW{1'b0}};
-        assign sub_den = {NUMW{1'b0}};
       end
     end
   endgenerate
-  /* verilator lint_on UNUSEDSIGNAL */
 
-  assign cls_vld = g_div[QW].vld;
-  assign cls_ch = g_div[QW].ch;
-  assign cls_off = g_div[QW].off;
-  assign cls_lane = g_div[QW].lane;
-  assign cls_hitless = g_div[QW].hitless;
-  assign cls_hold = g_div[QW].hold;
-  assign cls_gdelay = g_div[QW].sat ? {QW{1'b1}} : g_div[QW].quot;
+  assign cls_vld = g_div[QW].cls_div_vld;
+  assign cls_ch = g_div[QW].cls_div_ch;
+  assign cls_off = g_div[QW].cls_div_off;
+  assign cls_lane = g_div[QW].cls_div_lane;
+  assign cls_hitless = g_div[QW].cls_div_hitless;
+  assign cls_hold = g_div[QW].cls_div_hold;
+  assign cls_gdelay = g_div[QW].cls_div_sat ? {QW{1'b1}} : g_div[QW].cls_div_quot;
 
 endmodule

@@ -43,15 +43,15 @@ module mcd_ctl_stat #(
     demap_mer_vld,
     demap_mer_ch,
     demap_mer,
-    rd_status,
-    rd_mer,
-    rd_drops,
-    rd_errs,
-    rd_event,
-    rd_glb_event,
-    rd_ovr_count,
-    rd_ic_idx,
-    rd_sample_idx,
+    stat_status,
+    stat_mer,
+    stat_drops,
+    stat_errs,
+    stat_event,
+    stat_glb_event,
+    stat_ovr_count,
+    stat_ic_idx,
+    stat_sample_idx,
     irq
 );
 
@@ -112,15 +112,15 @@ module mcd_ctl_stat #(
   input wire [NUM_LANES*MCD_MER_W-1:0] demap_mer;
 
   // register contents
-  output wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_status;
-  output wire [NUM_CHANNELS*MCD_MER_W-1:0] rd_mer;
-  output wire [NUM_CHANNELS*MCD_CTL_DROPS_W-1:0] rd_drops;
-  output wire [NUM_CHANNELS*MCD_REG_W-1:0] rd_errs;
-  output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] rd_event;
-  output reg rd_glb_event;
-  output reg [MCD_CTL_OVR_W-1:0] rd_ovr_count;
-  output reg [MCD_IDX_W-1:0] rd_ic_idx;
-  output reg [MCD_IDX_W-1:0] rd_sample_idx;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] stat_status;
+  output wire [NUM_CHANNELS*MCD_MER_W-1:0] stat_mer;
+  output wire [NUM_CHANNELS*MCD_CTL_DROPS_W-1:0] stat_drops;
+  output wire [NUM_CHANNELS*MCD_REG_W-1:0] stat_errs;
+  output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] stat_event;
+  output reg stat_glb_event;
+  output reg [MCD_CTL_OVR_W-1:0] stat_ovr_count;
+  output reg [MCD_IDX_W-1:0] stat_ic_idx;
+  output reg [MCD_IDX_W-1:0] stat_sample_idx;
   output wire irq;
 
   localparam integer N = NUM_CHANNELS;
@@ -128,186 +128,190 @@ module mcd_ctl_stat #(
   localparam [MCD_CTL_DLY_W-1:0] IC_DELAY = MCD_CTL_IC_DELAY[MCD_CTL_DLY_W-1:0];
 
   // input correction commit
-  reg [31:0] ic_dc_q;
-  reg [31:0] ic_iq_q;
-  reg ic_pend_q;
-  reg [MCD_CTL_DLY_W-1:0] ic_cnt_q;
+  reg [MCD_REG_W-1:0] stat_ic_dc_q;
+  reg [MCD_REG_W-1:0] stat_ic_iq_q;
+  reg stat_ic_pending_q;
+  reg [MCD_CTL_DLY_W-1:0] stat_ic_count_q;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ic_dc_q   <= MCD_RST_IC_DC;
-      ic_iq_q   <= MCD_RST_IC_IQ;
-      ic_pend_q <= 1'b0;
-      ic_cnt_q  <= {MCD_CTL_DLY_W{1'b0}};
+      stat_ic_dc_q <= MCD_RST_IC_DC;
+      stat_ic_iq_q <= MCD_RST_IC_IQ;
+      stat_ic_pending_q <= 1'b0;
+      stat_ic_count_q <= {MCD_CTL_DLY_W{1'b0}};
     end else if (reg_ic_commit_wr) begin
-      ic_dc_q   <= reg_ic_dc;
-      ic_iq_q   <= reg_ic_iq;
-      ic_pend_q <= 1'b1;
-      ic_cnt_q  <= IC_DELAY;
-    end else if (ic_pend_q) begin
-      if (ic_cnt_q == {MCD_CTL_DLY_W{1'b0}}) begin
-        ic_pend_q <= 1'b0;
+      stat_ic_dc_q <= reg_ic_dc;
+      stat_ic_iq_q <= reg_ic_iq;
+      stat_ic_pending_q <= 1'b1;
+      stat_ic_count_q <= IC_DELAY;
+    end else if (stat_ic_pending_q) begin
+      if (stat_ic_count_q == {MCD_CTL_DLY_W{1'b0}}) begin
+        stat_ic_pending_q <= 1'b0;
       end else begin
-        ic_cnt_q <= ic_cnt_q - 1'b1;
+        stat_ic_count_q <= stat_ic_count_q - 1'b1;
       end
     end
   end
 
-  assign ctl_ic_dc_i   = ic_dc_q[15:0];
-  assign ctl_ic_dc_q   = ic_dc_q[31:16];
-  assign ctl_ic_gain   = ic_iq_q[15:0];
-  assign ctl_ic_phase  = ic_iq_q[31:16];
-  assign ctl_ic_commit = ic_pend_q & (ic_cnt_q == {MCD_CTL_DLY_W{1'b0}});
+  assign ctl_ic_dc_i   = stat_ic_dc_q[0+:MCD_IN_COEF_W];
+  assign ctl_ic_dc_q   = stat_ic_dc_q[MCD_IN_COEF_W+:MCD_IN_COEF_W];
+  assign ctl_ic_gain   = stat_ic_iq_q[0+:MCD_IN_COEF_W];
+  assign ctl_ic_phase  = stat_ic_iq_q[MCD_IN_COEF_W+:MCD_IN_COEF_W];
+  assign ctl_ic_commit = stat_ic_pending_q & (stat_ic_count_q == {MCD_CTL_DLY_W{1'b0}});
 
   // global statistics
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      rd_glb_event <= 1'b0;
-      rd_ovr_count <= 32'd0;
-      rd_ic_idx <= {MCD_IDX_W{1'b0}};
-      rd_sample_idx <= {MCD_IDX_W{1'b0}};
+      stat_glb_event <= 1'b0;
+      stat_ovr_count <= {MCD_CTL_OVR_W{1'b0}};
+      stat_ic_idx <= {MCD_IDX_W{1'b0}};
+      stat_sample_idx <= {MCD_IDX_W{1'b0}};
     end else begin
-      rd_glb_event <= in_ic_done | (rd_glb_event & ~reg_glb_event_clr);
+      stat_glb_event <= in_ic_done | (stat_glb_event & ~reg_glb_event_clr);
       if (in_ic_done) begin
-        rd_ic_idx <= in_idx;
+        stat_ic_idx <= in_idx;
       end
       if (in_vld) begin
-        rd_sample_idx <= in_idx + 1'b1;
+        stat_sample_idx <= in_idx + 1'b1;
       end
       if (reg_ovr_clr) begin
-        rd_ovr_count <= 32'd0;
-      end else if (in_ovr && rd_ovr_count != 32'hFFFF_FFFF) begin
-        rd_ovr_count <= rd_ovr_count + 1'b1;
+        stat_ovr_count <= {MCD_CTL_OVR_W{1'b0}};
+      end else if (in_ovr && stat_ovr_count != {MCD_CTL_OVR_W{1'b1}}) begin
+        stat_ovr_count <= stat_ovr_count + 1'b1;
       end
     end
   end
 
-  wire [N-1:0] irq_status;
+  wire [N-1:0] stat_irq_status;
 
   genvar ch;
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
 
       // latest demapper item and mer report, the higher lane wins
-      reg item_vld;
-      reg item_lock;
-      reg item_carlock;
-      reg item_track;
-      reg item_slip;
-      reg mer_vld;
-      reg [MCD_MER_W-1:0] mer_value;
+      reg stat_item_vld;
+      reg stat_item_lock;
+      reg stat_item_carlock;
+      reg stat_item_track;
+      reg stat_item_slip;
+      reg stat_mer_vld;
+      reg [MCD_MER_W-1:0] stat_mer_value;
       integer ln;
       always @(*) begin
-        item_vld = 1'b0;
-        item_lock = 1'b0;
-        item_carlock = 1'b0;
-        item_track = 1'b0;
-        item_slip = 1'b0;
-        mer_vld = 1'b0;
-        mer_value = {MCD_MER_W{1'b0}};
+        stat_item_vld = 1'b0;
+        stat_item_lock = 1'b0;
+        stat_item_carlock = 1'b0;
+        stat_item_track = 1'b0;
+        stat_item_slip = 1'b0;
+        stat_mer_vld = 1'b0;
+        stat_mer_value = {MCD_MER_W{1'b0}};
         for (ln = 0; ln < L; ln = ln + 1) begin
           if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
-            item_vld = 1'b1;
-            item_lock = demap_lock[ln];
-            item_carlock = demap_carlock[ln];
-            item_track = demap_track[ln];
-            item_slip = demap_slip[ln];
+            stat_item_vld = 1'b1;
+            stat_item_lock = demap_lock[ln];
+            stat_item_carlock = demap_carlock[ln];
+            stat_item_track = demap_track[ln];
+            stat_item_slip = demap_slip[ln];
           end
           if (demap_mer_vld[ln] && demap_mer_ch[ln*MCD_CH_W+:MCD_CH_W] == ch) begin
-            mer_vld   = 1'b1;
-            mer_value = demap_mer[ln*MCD_MER_W+:MCD_MER_W];
+            stat_mer_vld   = 1'b1;
+            stat_mer_value = demap_mer[ln*MCD_MER_W+:MCD_MER_W];
           end
         end
       end
 
-      reg lock_q;
-      reg carlock_q;
-      reg track_q;
-      reg [MCD_MER_W-1:0] mer_q;
-      reg [MCD_CTL_DROPS_W-1:0] drops_q;
-      reg [MCD_CTL_SLIP_W-1:0] slips_q;
-      reg [MCD_CTL_OVF_W-1:0] ovfs_q;
-      reg [5:0] event_q;
+      reg stat_lock_q;
+      reg stat_carlock_q;
+      reg stat_track_q;
+      reg [MCD_MER_W-1:0] stat_mer_q;
+      reg [MCD_CTL_DROPS_W-1:0] stat_drops_q;
+      reg [MCD_CTL_SLIP_W-1:0] stat_slips_q;
+      reg [MCD_CTL_OVF_W-1:0] stat_overflows_q;
+      reg [MCD_EVENT_W-1:0] stat_event_q;
 
-      wire take = item_vld & tok_enabled[ch];
-      wire lock_change = take & (item_lock != lock_q);
-      wire slip = take & item_slip;
-      wire [5:0] event_set;
-      assign event_set[MCD_EVENT_REFUSED] = adm_refuse_evt[ch];
-      assign event_set[MCD_EVENT_EPOCH] = tok_epoch_evt[ch];
-      assign event_set[MCD_EVENT_DROP] = out_drop[ch];
-      assign event_set[MCD_EVENT_OVERFLOW] = sched_ovf[ch];
-      assign event_set[MCD_EVENT_LOCK] = lock_change;
-      assign event_set[MCD_EVENT_SLIP] = slip;
+      wire stat_take = stat_item_vld & tok_enabled[ch];
+      wire stat_lock_change = stat_take & (stat_item_lock != stat_lock_q);
+      wire stat_slip = stat_take & stat_item_slip;
+      wire [MCD_EVENT_W-1:0] stat_event_set;
+      assign stat_event_set[MCD_EVENT_REFUSED] = adm_refuse_evt[ch];
+      assign stat_event_set[MCD_EVENT_EPOCH] = tok_epoch_evt[ch];
+      assign stat_event_set[MCD_EVENT_DROP] = out_drop[ch];
+      assign stat_event_set[MCD_EVENT_OVERFLOW] = sched_ovf[ch];
+      assign stat_event_set[MCD_EVENT_LOCK] = stat_lock_change;
+      assign stat_event_set[MCD_EVENT_SLIP] = stat_slip;
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          lock_q <= 1'b0;
-          carlock_q <= 1'b0;
-          track_q <= 1'b0;
-          mer_q <= {MCD_MER_W{1'b0}};
-          drops_q <= {MCD_CTL_DROPS_W{1'b0}};
-          slips_q <= {MCD_CTL_SLIP_W{1'b0}};
-          ovfs_q <= {MCD_CTL_OVF_W{1'b0}};
-          event_q <= 6'd0;
+          stat_lock_q <= 1'b0;
+          stat_carlock_q <= 1'b0;
+          stat_track_q <= 1'b0;
+          stat_mer_q <= {MCD_MER_W{1'b0}};
+          stat_drops_q <= {MCD_CTL_DROPS_W{1'b0}};
+          stat_slips_q <= {MCD_CTL_SLIP_W{1'b0}};
+          stat_overflows_q <= {MCD_CTL_OVF_W{1'b0}};
+          stat_event_q <= {MCD_EVENT_W{1'b0}};
         end else begin
           if (!tok_enabled[ch]) begin
-            lock_q <= 1'b0;
-            carlock_q <= 1'b0;
-            track_q <= 1'b0;
-          end else if (take) begin
-            lock_q <= item_lock;
-            carlock_q <= item_carlock;
-            track_q <= item_track;
+            stat_lock_q <= 1'b0;
+            stat_carlock_q <= 1'b0;
+            stat_track_q <= 1'b0;
+          end else if (stat_take) begin
+            stat_lock_q <= stat_item_lock;
+            stat_carlock_q <= stat_item_carlock;
+            stat_track_q <= stat_item_track;
           end
-          if (mer_vld) begin
-            mer_q <= mer_value;
+          if (stat_mer_vld) begin
+            stat_mer_q <= stat_mer_value;
           end
 
           // a clearing write wins over an increment
           if (reg_drops_clr[ch]) begin
-            drops_q <= {MCD_CTL_DROPS_W{1'b0}};
-          end else if (out_drop[ch] && drops_q != {MCD_CTL_DROPS_W{1'b1}}) begin
-            drops_q <= drops_q + 1'b1;
+            stat_drops_q <= {MCD_CTL_DROPS_W{1'b0}};
+          end else if (out_drop[ch] && stat_drops_q != {MCD_CTL_DROPS_W{1'b1}}) begin
+            stat_drops_q <= stat_drops_q + 1'b1;
           end
           if (reg_errs_clr[ch]) begin
-            slips_q <= {MCD_CTL_SLIP_W{1'b0}};
-            ovfs_q  <= {MCD_CTL_OVF_W{1'b0}};
+            stat_slips_q <= {MCD_CTL_SLIP_W{1'b0}};
+            stat_overflows_q <= {MCD_CTL_OVF_W{1'b0}};
           end else begin
-            if (slip && slips_q != {MCD_CTL_SLIP_W{1'b1}}) begin
-              slips_q <= slips_q + 1'b1;
+            if (stat_slip && stat_slips_q != {MCD_CTL_SLIP_W{1'b1}}) begin
+              stat_slips_q <= stat_slips_q + 1'b1;
             end
-            if (sched_ovf[ch] && ovfs_q != {MCD_CTL_OVF_W{1'b1}}) begin
-              ovfs_q <= ovfs_q + 1'b1;
+            if (sched_ovf[ch] && stat_overflows_q != {MCD_CTL_OVF_W{1'b1}}) begin
+              stat_overflows_q <= stat_overflows_q + 1'b1;
             end
           end
 
           // an event wins over a clearing write
-          event_q <= event_set | (event_q & ~reg_event_clr[ch*6+:6]);
+          stat_event_q <= stat_event_set |
+              (stat_event_q & ~reg_event_clr[ch*MCD_EVENT_W+:MCD_EVENT_W]);
         end
       end
 
-      wire [31:0] status;
-      assign status[MCD_STATUS_EPOCH_LSB+:MCD_EPOCH_W] = tok_sts_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W];
-      assign status[MCD_STATUS_LOCK] = lock_q;
-      assign status[MCD_STATUS_TRACK] = track_q;
-      assign status[MCD_STATUS_BUSY] = tok_busy[ch] | adm_inflight[ch];
-      assign status[MCD_STATUS_ENABLED] = tok_enabled[ch];
-      assign status[MCD_STATUS_REFUSE_LSB+:3] = adm_reason[ch*3+:3];
-      assign status[MCD_STATUS_GATED] = tok_gated[ch];
-      assign status[MCD_STATUS_LANE] = ctl_lane[ch];
-      assign status[MCD_STATUS_CARLOCK] = carlock_q;
-      assign status[31:MCD_STATUS_CARLOCK+1] = {(31 - MCD_STATUS_CARLOCK) {1'b0}};
+      wire [MCD_REG_W-1:0] stat_status_word;
+      assign stat_status_word[MCD_STATUS_EPOCH_LSB+:MCD_EPOCH_W] =
+          tok_sts_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W];
+      assign stat_status_word[MCD_STATUS_LOCK] = stat_lock_q;
+      assign stat_status_word[MCD_STATUS_TRACK] = stat_track_q;
+      assign stat_status_word[MCD_STATUS_BUSY] = tok_busy[ch] | adm_inflight[ch];
+      assign stat_status_word[MCD_STATUS_ENABLED] = tok_enabled[ch];
+      assign stat_status_word[MCD_STATUS_REFUSE_LSB+:MCD_REFUSE_W] =
+          adm_reason[ch*MCD_REFUSE_W+:MCD_REFUSE_W];
+      assign stat_status_word[MCD_STATUS_GATED] = tok_gated[ch];
+      assign stat_status_word[MCD_STATUS_LANE] = ctl_lane[ch];
+      assign stat_status_word[MCD_STATUS_CARLOCK] = stat_carlock_q;
+      assign stat_status_word[MCD_REG_W-1:MCD_STATUS_CARLOCK+1] =
+          {(MCD_REG_W - 1 - MCD_STATUS_CARLOCK) {1'b0}};
 
-      assign rd_status[ch*32+:32] = status;
-      assign rd_mer[ch*16+:16] = mer_q;
-      assign rd_drops[ch*16+:16] = drops_q;
-      assign rd_errs[ch*32+:32] = {ovfs_q, slips_q};
-      assign rd_event[ch*6+:6] = event_q;
-      assign irq_status[ch] = |event_q;
+      assign stat_status[ch*MCD_REG_W+:MCD_REG_W] = stat_status_word;
+      assign stat_mer[ch*MCD_MER_W+:MCD_MER_W] = stat_mer_q;
+      assign stat_drops[ch*MCD_CTL_DROPS_W+:MCD_CTL_DROPS_W] = stat_drops_q;
+      assign stat_errs[ch*MCD_REG_W+:MCD_REG_W] = {stat_overflows_q, stat_slips_q};
+      assign stat_event[ch*MCD_EVENT_W+:MCD_EVENT_W] = stat_event_q;
+      assign stat_irq_status[ch] = |stat_event_q;
     end
   endgenerate
 
-  assign irq = (|(irq_status & reg_irq_enable)) | (rd_glb_event & reg_glb_enable);
+  assign irq = (|(stat_irq_status & reg_irq_enable)) | (stat_glb_event & reg_glb_enable);
 
 endmodule

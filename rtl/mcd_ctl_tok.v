@@ -89,244 +89,252 @@ module mcd_ctl_tok #(
   localparam [MCD_CTL_DLY_W-1:0] ARM_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_DLY_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] RST_DELAY = MCD_CTL_ARM_DELAY[MCD_CTL_CNT_W-1:0];
   localparam [MCD_CTL_CNT_W-1:0] MOVE_LAST = MCD_CTL_MOVE_SAMPLES[MCD_CTL_CNT_W-1:0];
+  localparam integer EXTRA_X2 = 2 * MCD_CTL_HITLESS_EXTRA;
+  localparam [MCD_CTL_GD_W:0] EXTRA_ITEMS_X2 = EXTRA_X2[MCD_CTL_GD_W:0];
 
   genvar ch;
   generate
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
 
       // latest demapper item of this channel, the higher lane wins
-      reg item_vld;
-      reg item_restart;
-      reg [MCD_EPOCH_W-1:0] item_epoch;
+      reg tok_item_vld;
+      reg tok_item_restart;
+      reg [MCD_EPOCH_W-1:0] tok_item_epoch;
       integer ln;
       always @(*) begin
-        item_vld = 1'b0;
-        item_restart = 1'b0;
-        item_epoch = {MCD_EPOCH_W{1'b0}};
+        tok_item_vld = 1'b0;
+        tok_item_restart = 1'b0;
+        tok_item_epoch = {MCD_EPOCH_W{1'b0}};
         for (ln = 0; ln < L; ln = ln + 1) begin
           if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
-            item_vld = 1'b1;
-            item_restart = demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART];
-            item_epoch = demap_hdr[ln*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+            tok_item_vld = 1'b1;
+            tok_item_restart = demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART];
+            tok_item_epoch = demap_hdr[ln*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
           end
         end
       end
 
-      reg [MCD_CTL_ST_W-1:0] st_q;
-      reg pend_q;
-      reg pend_off_q;
-      reg pend_lane_q;
-      reg pend_hitless_q;
-      reg [MCD_HOLD_W-1:0] hold_q;
-      reg [MCD_CTL_DLY_W-1:0] dly_q;
-      reg [MCD_CTL_CNT_W-1:0] cnt_q;
-      reg fly_q;
-      reg fly_hitless_q;
-      reg gd_run_q;
-      reg [MCD_CTL_GD_W-1:0] gd_cnt_q;
-      reg rst_fly_q;
-      reg dropping_q;
-      reg [MCD_EPOCH_W-1:0] cmt_epoch_q;
-      reg [MCD_EPOCH_W-1:0] sts_epoch_q;
-      reg lane_q;
-      reg enabled_q;
-      reg [MCD_IDX_W-1:0] cmt_idx_q;
-      reg [MCD_IDX_W-1:0] rst_idx_q;
-      reg out_drop_q;
-      reg epoch_evt_q;
+      reg [MCD_CTL_ST_W-1:0] tok_state_q;
+      reg tok_pending_q;
+      reg tok_pending_off_q;
+      reg tok_pending_lane_q;
+      reg tok_pending_hitless_q;
+      reg [MCD_HOLD_W-1:0] tok_hold_q;
+      reg [MCD_CTL_DLY_W-1:0] tok_delay_q;
+      reg [MCD_CTL_CNT_W-1:0] tok_count_q;
+      reg tok_in_flight_q;
+      reg tok_in_flight_hitless_q;
+      reg tok_gdelay_run_q;
+      reg [MCD_CTL_GD_W-1:0] tok_gdelay_count_q;
+      reg tok_restart_in_flight_q;
+      reg tok_dropping_q;
+      reg [MCD_EPOCH_W-1:0] tok_cmt_epoch_q;
+      reg [MCD_EPOCH_W-1:0] tok_sts_epoch_q;
+      reg tok_lane_q;
+      reg tok_enabled_q;
+      reg [MCD_IDX_W-1:0] tok_cmt_idx_q;
+      reg [MCD_IDX_W-1:0] tok_rst_idx_q;
+      reg tok_out_drop_q;
+      reg tok_epoch_evt_q;
 
       // commit and restart points
-      wire st_off = (st_q == MCD_CTL_ST_OFF);
-      wire st_run = (st_q == MCD_CTL_ST_RUN);
-      wire st_move = (st_q == MCD_CTL_ST_MOVE);
-      wire st_drop = (st_q == MCD_CTL_ST_DROP);
-      wire st_wait = (st_q == MCD_CTL_ST_WAIT);
-      wire armed = pend_q && (dly_q == {MCD_CTL_DLY_W{1'b0}});
-      wire lane_change = (pend_lane_q != lane_q);
+      wire tok_state_off = (tok_state_q == MCD_CTL_ST_OFF);
+      wire tok_state_run = (tok_state_q == MCD_CTL_ST_RUN);
+      wire tok_state_move = (tok_state_q == MCD_CTL_ST_MOVE);
+      wire tok_state_drop = (tok_state_q == MCD_CTL_ST_DROP);
+      wire tok_state_wait = (tok_state_q == MCD_CTL_ST_WAIT);
+      wire tok_armed = tok_pending_q && (tok_delay_q == {MCD_CTL_DLY_W{1'b0}});
+      wire tok_lane_change = (tok_pending_lane_q != tok_lane_q);
 
-      wire run_point = st_run & armed & in_vld;
-      wire run_off = run_point & pend_off_q;
-      wire run_move = run_point & ~pend_off_q & lane_change;
-      wire run_tok = run_point & ~pend_off_q & ~lane_change;
-      wire off_point = st_off & armed & in_vld;
-      wire off_off = off_point & pend_off_q;
-      wire off_tok = off_point & ~pend_off_q;
-      wire move_end = st_move & in_vld & (cnt_q == MOVE_LAST);
-      wire wait_point = st_wait & in_vld & (cnt_q == {MCD_CTL_CNT_W{1'b0}}) & (~pend_q | armed);
-      wire wait_off = wait_point & pend_q & pend_off_q;
-      wire wait_move = wait_point & pend_q & ~pend_off_q & lane_change;
-      wire wait_rst = wait_point & ~wait_off & ~wait_move;
+      wire tok_run_point = tok_state_run & tok_armed & in_vld;
+      wire tok_run_off = tok_run_point & tok_pending_off_q;
+      wire tok_run_move = tok_run_point & ~tok_pending_off_q & tok_lane_change;
+      wire tok_run_token = tok_run_point & ~tok_pending_off_q & ~tok_lane_change;
+      wire tok_off_point = tok_state_off & tok_armed & in_vld;
+      wire tok_off_off = tok_off_point & tok_pending_off_q;
+      wire tok_off_token = tok_off_point & ~tok_pending_off_q;
+      wire tok_move_end = tok_state_move & in_vld & (tok_count_q == MOVE_LAST);
+      wire tok_wait_point = tok_state_wait & in_vld & (tok_count_q == {MCD_CTL_CNT_W{1'b0}}) &
+          (~tok_pending_q | tok_armed);
+      wire tok_wait_off = tok_wait_point & tok_pending_q & tok_pending_off_q;
+      wire tok_wait_move = tok_wait_point & tok_pending_q & ~tok_pending_off_q & tok_lane_change;
+      wire tok_wait_restart = tok_wait_point & ~tok_wait_off & ~tok_wait_move;
 
-      wire stb = run_tok | off_tok | move_end | wait_rst;
-      wire stb_restart = wait_rst | dropping_q;
-      wire stb_flush = ~run_tok | ~pend_hitless_q | dropping_q;
-      wire to_off = run_off | off_off | wait_off;
-      wire to_move = run_move | wait_move;
+      wire tok_strobe = tok_run_token | tok_off_token | tok_move_end | tok_wait_restart;
+      wire tok_strobe_restart = tok_wait_restart | tok_dropping_q;
+      wire tok_strobe_flush = ~tok_run_token | ~tok_pending_hitless_q | tok_dropping_q;
+      wire tok_to_off = tok_run_off | tok_off_off | tok_wait_off;
+      wire tok_to_move = tok_run_move | tok_wait_move;
 
       // completion at the demapper
-      wire done_tok = fly_q & item_vld & (item_epoch == cmt_epoch_q);
+      wire tok_token_done = tok_in_flight_q & tok_item_vld & (tok_item_epoch == tok_cmt_epoch_q);
       // a hitless commit stays busy until mcd_mf has added the step, G items
       // after the token there, which is done by the item H = G / 2 + 2 after it
       /* verilator lint_off UNUSEDSIGNAL */
-      wire [MCD_CTL_GD_W:0] gd_items2 = {1'b0, ctl_mf_gdelay[ch*8+:8]} + 9'd4;
+      wire [MCD_CTL_GD_W:0] tok_gdelay_items_x2 =
+          {1'b0, ctl_mf_gdelay[ch*MCD_GDELAY_W+:MCD_GDELAY_W]} + EXTRA_ITEMS_X2;
       /* verilator lint_on UNUSEDSIGNAL */
-      wire [MCD_CTL_GD_W-1:0] gd_items = gd_items2[MCD_CTL_GD_W:1];
-      wire gd_start = done_tok & fly_hitless_q;
-      wire gd_step = gd_run_q & item_vld & ~done_tok;
-      wire gd_done = gd_step & (gd_cnt_q == {{(MCD_CTL_GD_W - 1) {1'b0}}, 1'b1});
-      wire cls_hit = adm_cls_vld && (adm_cls_ch == ch);
+      wire [MCD_CTL_GD_W-1:0] tok_gdelay_items = tok_gdelay_items_x2[MCD_CTL_GD_W:1];
+      wire tok_gdelay_start = tok_token_done & tok_in_flight_hitless_q;
+      wire tok_gdelay_step = tok_gdelay_run_q & tok_item_vld & ~tok_token_done;
+      wire tok_gdelay_done = tok_gdelay_step &
+          (tok_gdelay_count_q == {{(MCD_CTL_GD_W - 1) {1'b0}}, 1'b1});
+      wire tok_cls_hit = adm_cls_vld && (adm_cls_ch == ch);
 
       // gate events that end a running state
-      wire stays_run = st_run & ~run_off & ~run_move;
-      wire ovf_run = stays_run & sched_ovf[ch];
-      wire drop_run = stays_run & ~sched_ovf[ch] & out_drop[ch] & ~rst_fly_q;
-      wire drop_any = (out_drop[ch] & ~rst_fly_q & ~(stb & stb_restart)) | sched_ovf[ch];
+      wire tok_stays_run = tok_state_run & ~tok_run_off & ~tok_run_move;
+      wire tok_overflow_run = tok_stays_run & sched_ovf[ch];
+      wire tok_drop_run = tok_stays_run & ~sched_ovf[ch] & out_drop[ch] & ~tok_restart_in_flight_q;
+      wire tok_drop_any =
+          (out_drop[ch] & ~tok_restart_in_flight_q & ~(tok_strobe & tok_strobe_restart)) |
+          sched_ovf[ch];
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          st_q <= MCD_CTL_ST_OFF;
-          pend_q <= 1'b0;
-          pend_off_q <= 1'b0;
-          pend_lane_q <= 1'b0;
-          pend_hitless_q <= 1'b0;
-          hold_q <= MCD_CTL_HOLD_RESET[MCD_HOLD_W-1:0];
-          dly_q <= {MCD_CTL_DLY_W{1'b0}};
-          cnt_q <= {MCD_CTL_CNT_W{1'b0}};
-          fly_q <= 1'b0;
-          fly_hitless_q <= 1'b0;
-          gd_run_q <= 1'b0;
-          gd_cnt_q <= {MCD_CTL_GD_W{1'b0}};
-          rst_fly_q <= 1'b0;
-          dropping_q <= 1'b0;
-          cmt_epoch_q <= {MCD_EPOCH_W{1'b0}};
-          sts_epoch_q <= {MCD_EPOCH_W{1'b0}};
-          lane_q <= 1'b0;
-          enabled_q <= 1'b0;
-          cmt_idx_q <= {MCD_IDX_W{1'b0}};
-          rst_idx_q <= {MCD_IDX_W{1'b0}};
-          out_drop_q <= 1'b0;
-          epoch_evt_q <= 1'b0;
+          tok_state_q <= MCD_CTL_ST_OFF;
+          tok_pending_q <= 1'b0;
+          tok_pending_off_q <= 1'b0;
+          tok_pending_lane_q <= 1'b0;
+          tok_pending_hitless_q <= 1'b0;
+          tok_hold_q <= MCD_CTL_HOLD_RESET[MCD_HOLD_W-1:0];
+          tok_delay_q <= {MCD_CTL_DLY_W{1'b0}};
+          tok_count_q <= {MCD_CTL_CNT_W{1'b0}};
+          tok_in_flight_q <= 1'b0;
+          tok_in_flight_hitless_q <= 1'b0;
+          tok_gdelay_run_q <= 1'b0;
+          tok_gdelay_count_q <= {MCD_CTL_GD_W{1'b0}};
+          tok_restart_in_flight_q <= 1'b0;
+          tok_dropping_q <= 1'b0;
+          tok_cmt_epoch_q <= {MCD_EPOCH_W{1'b0}};
+          tok_sts_epoch_q <= {MCD_EPOCH_W{1'b0}};
+          tok_lane_q <= 1'b0;
+          tok_enabled_q <= 1'b0;
+          tok_cmt_idx_q <= {MCD_IDX_W{1'b0}};
+          tok_rst_idx_q <= {MCD_IDX_W{1'b0}};
+          tok_out_drop_q <= 1'b0;
+          tok_epoch_evt_q <= 1'b0;
         end else begin
           // commit delay from the request, the strobe also waits for the classification
           if (adm_start[ch]) begin
-            dly_q <= ARM_DELAY;
-          end else if (dly_q != {MCD_CTL_DLY_W{1'b0}}) begin
-            dly_q <= dly_q - 1'b1;
+            tok_delay_q <= ARM_DELAY;
+          end else if (tok_delay_q != {MCD_CTL_DLY_W{1'b0}}) begin
+            tok_delay_q <= tok_delay_q - 1'b1;
           end
 
           // classified commit
-          if (cls_hit) begin
-            pend_q <= 1'b1;
-            pend_off_q <= adm_cls_off;
-            pend_lane_q <= adm_cls_lane;
-            pend_hitless_q <= adm_cls_hitless;
-            hold_q <= adm_cls_hold;
-            cmt_epoch_q <= cmt_epoch_q + 1'b1;
+          if (tok_cls_hit) begin
+            tok_pending_q <= 1'b1;
+            tok_pending_off_q <= adm_cls_off;
+            tok_pending_lane_q <= adm_cls_lane;
+            tok_pending_hitless_q <= adm_cls_hitless;
+            tok_hold_q <= adm_cls_hold;
+            tok_cmt_epoch_q <= tok_cmt_epoch_q + 1'b1;
           end
 
           // state
-          epoch_evt_q <= 1'b0;
-          out_drop_q  <= 1'b0;
-          if (to_off) begin
-            st_q <= MCD_CTL_ST_OFF;
-            enabled_q <= 1'b0;
-            pend_q <= 1'b0;
-            sts_epoch_q <= cmt_epoch_q;
-            epoch_evt_q <= 1'b1;
-            cmt_idx_q <= in_idx;
-            if (wait_off) begin
-              rst_idx_q <= in_idx;
+          tok_epoch_evt_q <= 1'b0;
+          tok_out_drop_q  <= 1'b0;
+          if (tok_to_off) begin
+            tok_state_q <= MCD_CTL_ST_OFF;
+            tok_enabled_q <= 1'b0;
+            tok_pending_q <= 1'b0;
+            tok_sts_epoch_q <= tok_cmt_epoch_q;
+            tok_epoch_evt_q <= 1'b1;
+            tok_cmt_idx_q <= in_idx;
+            if (tok_wait_off) begin
+              tok_rst_idx_q <= in_idx;
             end
-          end else if (to_move) begin
-            st_q  <= MCD_CTL_ST_MOVE;
-            cnt_q <= {{(MCD_CTL_CNT_W - 1) {1'b0}}, 1'b1};
-          end else if (st_move && in_vld && !move_end) begin
-            cnt_q <= cnt_q + 1'b1;
-          end else if (ovf_run) begin
-            st_q  <= MCD_CTL_ST_WAIT;
-            cnt_q <= RST_DELAY;
-          end else if (drop_run) begin
-            st_q <= MCD_CTL_ST_DROP;
-          end else if (st_drop && out_half[ch]) begin
-            st_q  <= MCD_CTL_ST_WAIT;
-            cnt_q <= RST_DELAY;
-          end else if (st_wait && cnt_q != {MCD_CTL_CNT_W{1'b0}}) begin
-            cnt_q <= cnt_q - 1'b1;
+          end else if (tok_to_move) begin
+            tok_state_q <= MCD_CTL_ST_MOVE;
+            tok_count_q <= {{(MCD_CTL_CNT_W - 1) {1'b0}}, 1'b1};
+          end else if (tok_state_move && in_vld && !tok_move_end) begin
+            tok_count_q <= tok_count_q + 1'b1;
+          end else if (tok_overflow_run) begin
+            tok_state_q <= MCD_CTL_ST_WAIT;
+            tok_count_q <= RST_DELAY;
+          end else if (tok_drop_run) begin
+            tok_state_q <= MCD_CTL_ST_DROP;
+          end else if (tok_state_drop && out_half[ch]) begin
+            tok_state_q <= MCD_CTL_ST_WAIT;
+            tok_count_q <= RST_DELAY;
+          end else if (tok_state_wait && tok_count_q != {MCD_CTL_CNT_W{1'b0}}) begin
+            tok_count_q <= tok_count_q - 1'b1;
           end
 
-          if (off_tok || move_end || wait_rst) begin
-            st_q <= MCD_CTL_ST_RUN;
+          if (tok_off_token || tok_move_end || tok_wait_restart) begin
+            tok_state_q <= MCD_CTL_ST_RUN;
           end
-          if (off_tok || move_end) begin
-            lane_q <= pend_lane_q;
+          if (tok_off_token || tok_move_end) begin
+            tok_lane_q <= tok_pending_lane_q;
           end
-          if (off_tok) begin
-            enabled_q <= 1'b1;
+          if (tok_off_token) begin
+            tok_enabled_q <= 1'b1;
           end
 
           // token placed
-          if (stb) begin
-            if (run_tok || off_tok || move_end || pend_q || fly_q) begin
-              cmt_idx_q <= in_idx;
-              fly_q <= 1'b1;
+          if (tok_strobe) begin
+            if (tok_run_token || tok_off_token || tok_move_end || tok_pending_q ||
+                tok_in_flight_q) begin
+              tok_cmt_idx_q   <= in_idx;
+              tok_in_flight_q <= 1'b1;
             end
-            fly_hitless_q <= run_tok & pend_hitless_q & ~dropping_q;
-            if (!cls_hit) begin
-              pend_q <= 1'b0;
+            tok_in_flight_hitless_q <= tok_run_token & tok_pending_hitless_q & ~tok_dropping_q;
+            if (!tok_cls_hit) begin
+              tok_pending_q <= 1'b0;
             end
-            if (stb_restart) begin
-              rst_idx_q  <= in_idx;
-              rst_fly_q  <= 1'b1;
-              dropping_q <= 1'b0;
+            if (tok_strobe_restart) begin
+              tok_rst_idx_q <= in_idx;
+              tok_restart_in_flight_q <= 1'b1;
+              tok_dropping_q <= 1'b0;
             end
           end
 
           // completion
-          if (done_tok && !stb) begin
-            fly_q <= 1'b0;
+          if (tok_token_done && !tok_strobe) begin
+            tok_in_flight_q <= 1'b0;
           end
-          if (done_tok) begin
-            sts_epoch_q <= cmt_epoch_q;
-            epoch_evt_q <= 1'b1;
+          if (tok_token_done) begin
+            tok_sts_epoch_q <= tok_cmt_epoch_q;
+            tok_epoch_evt_q <= 1'b1;
           end
-          if (gd_start) begin
-            gd_run_q <= 1'b1;
-            gd_cnt_q <= gd_items;
-          end else if (gd_done || (stb && stb_restart)) begin
-            gd_run_q <= 1'b0;
-          end else if (gd_step) begin
-            gd_cnt_q <= gd_cnt_q - 1'b1;
+          if (tok_gdelay_start) begin
+            tok_gdelay_run_q   <= 1'b1;
+            tok_gdelay_count_q <= tok_gdelay_items;
+          end else if (tok_gdelay_done || (tok_strobe && tok_strobe_restart)) begin
+            tok_gdelay_run_q <= 1'b0;
+          end else if (tok_gdelay_step) begin
+            tok_gdelay_count_q <= tok_gdelay_count_q - 1'b1;
           end
-          if (rst_fly_q && item_vld && item_restart) begin
-            rst_fly_q <= 1'b0;
+          if (tok_restart_in_flight_q && tok_item_vld && tok_item_restart) begin
+            tok_restart_in_flight_q <= 1'b0;
           end
 
           // drops and overflows
-          if (drop_any) begin
-            dropping_q <= 1'b1;
+          if (tok_drop_any) begin
+            tok_dropping_q <= 1'b1;
           end
           if (sched_ovf[ch]) begin
-            out_drop_q <= 1'b1;
+            tok_out_drop_q <= 1'b1;
           end
         end
       end
 
-      assign ctl_tok_stb[ch] = stb;
-      assign ctl_tok_flush[ch] = stb_flush;
-      assign ctl_tok_restart[ch] = stb_restart;
-      assign ctl_tok_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W] = cmt_epoch_q;
+      assign ctl_tok_stb[ch] = tok_strobe;
+      assign ctl_tok_flush[ch] = tok_strobe_flush;
+      assign ctl_tok_restart[ch] = tok_strobe_restart;
+      assign ctl_tok_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W] = tok_cmt_epoch_q;
       // the commit-point sample of a lane move or MODE.OFF is gated too
-      assign ctl_gate[ch] = ~st_run | run_off | run_move;
-      assign ctl_lane[ch] = lane_q;
-      assign ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W] = hold_q;
-      assign ctl_out_drop[ch] = out_drop_q;
-      assign tok_busy[ch] = pend_q | fly_q | gd_run_q;
-      assign tok_epoch_evt[ch] = epoch_evt_q;
-      assign tok_sts_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W] = sts_epoch_q;
-      assign tok_enabled[ch] = enabled_q;
-      assign tok_gated[ch] = st_move | st_drop | st_wait;
-      assign tok_cmt_idx[ch*MCD_IDX_W+:MCD_IDX_W] = cmt_idx_q;
-      assign tok_rst_idx[ch*MCD_IDX_W+:MCD_IDX_W] = rst_idx_q;
+      assign ctl_gate[ch] = ~tok_state_run | tok_run_off | tok_run_move;
+      assign ctl_lane[ch] = tok_lane_q;
+      assign ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W] = tok_hold_q;
+      assign ctl_out_drop[ch] = tok_out_drop_q;
+      assign tok_busy[ch] = tok_pending_q | tok_in_flight_q | tok_gdelay_run_q;
+      assign tok_epoch_evt[ch] = tok_epoch_evt_q;
+      assign tok_sts_epoch[ch*MCD_EPOCH_W+:MCD_EPOCH_W] = tok_sts_epoch_q;
+      assign tok_enabled[ch] = tok_enabled_q;
+      assign tok_gated[ch] = tok_state_move | tok_state_drop | tok_state_wait;
+      assign tok_cmt_idx[ch*MCD_IDX_W+:MCD_IDX_W] = tok_cmt_idx_q;
+      assign tok_rst_idx[ch*MCD_IDX_W+:MCD_IDX_W] = tok_rst_idx_q;
     end
   endgenerate
 

@@ -55,6 +55,8 @@ module mcd_out #(
   localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;
   localparam integer RAM_AW = CH_AW + MCD_OUT_AW;
   localparam integer LANE_W = (L > 1) ? $clog2(L) : 1;
+  localparam integer LLRS = MCD_LLR_WORD_W / MCD_LLR_W;
+  localparam integer SLOT_W = MCD_TDATA_W / LLRS;
 
   function [MCD_CH_W-1:0] lowest_index;
     input [N-1:0] mask;
@@ -70,51 +72,53 @@ module mcd_out #(
   endfunction
 
   // output queue and reads in flight
-  reg [MCD_CH_W+EW-1:0] queue_q[0:MCD_OUT_QUEUE-1];
-  reg [MCD_OUT_QPTR_W-1:0] queue_head_q;
-  reg [MCD_OUT_QPTR_W-1:0] queue_tail_q;
-  reg [MCD_OUT_QPTR_W-1:0] queue_count_q;
-  reg rd_vld_q;
-  reg [MCD_CH_W-1:0] rd_ch_q;
-  wire [EW-1:0] rd_data;
+  reg [MCD_CH_W+EW-1:0] out_queue_q[0:MCD_OUT_QUEUE-1];
+  reg [MCD_OUT_QPTR_W-1:0] out_queue_head_q;
+  reg [MCD_OUT_QPTR_W-1:0] out_queue_tail_q;
+  reg [MCD_OUT_QPTR_W-1:0] out_queue_count_q;
+  reg out_rd_vld_q;
+  reg [MCD_CH_W-1:0] out_rd_ch_q;
+  wire [EW-1:0] out_rd_data;
 
   // round robin over non-empty fifos
-  wire [N-1:0] nonempty;
-  reg [MCD_CH_W-1:0] last_q;
-  wire [N-1:0] after_last = ~(({{(N - 1) {1'b0}}, 1'b1} << last_q) |
-      (({{(N - 1) {1'b0}}, 1'b1} << last_q) - 1'b1));
-  wire [N-1:0] upper = nonempty & after_last;
-  wire grant_vld = (|nonempty) &&
-      ({1'b0, queue_count_q} + {{MCD_OUT_QPTR_W{1'b0}}, rd_vld_q} < QUEUE_SIZE);
-  wire [MCD_CH_W-1:0] grant_ch = (|upper) ? lowest_index(upper) : lowest_index(nonempty);
+  wire [N-1:0] out_nonempty;
+  reg [MCD_CH_W-1:0] out_last_q;
+  wire [N-1:0] out_after_last = ~(({{(N - 1) {1'b0}}, 1'b1} << out_last_q) |
+      (({{(N - 1) {1'b0}}, 1'b1} << out_last_q) - 1'b1));
+  wire [N-1:0] out_upper = out_nonempty & out_after_last;
+  wire out_grant_vld = (|out_nonempty) &&
+      ({1'b0, out_queue_count_q} + {{MCD_OUT_QPTR_W{1'b0}}, out_rd_vld_q} < QUEUE_SIZE);
+  wire [MCD_CH_W-1:0] out_upper_ch = lowest_index(out_upper);
+  wire [MCD_CH_W-1:0] out_first_ch = lowest_index(out_nonempty);
+  wire [MCD_CH_W-1:0] out_grant_ch = (|out_upper) ? out_upper_ch : out_first_ch;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      last_q   <= {MCD_CH_W{1'b0}};
-      rd_vld_q <= 1'b0;
-      rd_ch_q  <= {MCD_CH_W{1'b0}};
+      out_last_q   <= {MCD_CH_W{1'b0}};
+      out_rd_vld_q <= 1'b0;
+      out_rd_ch_q  <= {MCD_CH_W{1'b0}};
     end else begin
-      rd_vld_q <= grant_vld;
-      if (grant_vld) begin
-        last_q  <= grant_ch;
-        rd_ch_q <= grant_ch;
+      out_rd_vld_q <= out_grant_vld;
+      if (out_grant_vld) begin
+        out_last_q  <= out_grant_ch;
+        out_rd_ch_q <= out_grant_ch;
       end
     end
   end
 
   // fifo state per channel
-  wire [N-1:0] write_vec;
-  wire [N*PW-1:0] wr_ptr_vec;
-  wire [N*PW-1:0] rd_ptr_vec;
-  wire [N*LANE_W-1:0] item_lane_vec;
+  wire [N-1:0] out_write_vec;
+  wire [N*PW-1:0] out_wr_ptr_vec;
+  wire [N*PW-1:0] out_rd_ptr_vec;
+  wire [N*LANE_W-1:0] out_item_lane_vec;
 
   // observed by the bound checker only
   /* verilator lint_off UNUSEDSIGNAL */
-  wire [N*PW-1:0] fifo_count;
-  wire [N-1:0] fifo_write;
-  wire [N-1:0] fifo_read;
-  wire [N-1:0] fifo_drop_mode;
-  wire [N-1:0] fifo_restart;
+  wire [N*PW-1:0] out_fifo_count;
+  wire [N-1:0] out_fifo_write;
+  wire [N-1:0] out_fifo_read;
+  wire [N-1:0] out_fifo_drop_mode;
+  wire [N-1:0] out_fifo_restart;
   /* verilator lint_on UNUSEDSIGNAL */
 
   genvar ch;
@@ -123,98 +127,101 @@ module mcd_out #(
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
 
       // lane 0 first, a second lane for the same channel is dropped
-      reg item_vld;
-      reg item_extra;
-      reg item_restart;
-      reg [LANE_W-1:0] item_lane;
+      reg out_item_vld;
+      reg out_item_extra;
+      reg out_item_restart;
+      reg [LANE_W-1:0] out_item_lane;
       integer ln;
       always @(*) begin
-        item_vld = 1'b0;
-        item_extra = 1'b0;
-        item_lane = {LANE_W{1'b0}};
-        item_restart = 1'b0;
+        out_item_vld = 1'b0;
+        out_item_extra = 1'b0;
+        out_item_lane = {LANE_W{1'b0}};
+        out_item_restart = 1'b0;
         for (ln = L - 1; ln >= 0; ln = ln - 1) begin
           if (demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch) begin
-            item_extra = item_vld;
-            item_vld = 1'b1;
-            item_restart = demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART];
-            item_lane = ln[LANE_W-1:0];
+            out_item_extra = out_item_vld;
+            out_item_vld = 1'b1;
+            out_item_restart = demap_hdr[ln*MCD_HDR_W+MCD_HDR_RESTART];
+            out_item_lane = ln[LANE_W-1:0];
           end
         end
       end
 
-      reg [PW-1:0] wr_ptr_q;
-      reg [PW-1:0] rd_ptr_q;
-      reg drop_mode_q;
-      reg drop_q;
-      wire [PW-1:0] count = wr_ptr_q - rd_ptr_q;
-      wire full = (count == FULL_COUNT);
-      wire restart = item_restart;
-      wire write = item_vld & ~full & (~drop_mode_q | restart) & ~ctl_out_drop[ch];
-      wire drop = (item_vld & ~write) | item_extra;
-      wire read = grant_vld && (grant_ch == ch);
+      reg [PW-1:0] out_wr_ptr_q;
+      reg [PW-1:0] out_rd_ptr_q;
+      reg out_drop_mode_q;
+      reg out_drop_q;
+      wire [PW-1:0] out_count = out_wr_ptr_q - out_rd_ptr_q;
+      wire out_full = (out_count == FULL_COUNT);
+      wire out_restart = out_item_restart;
+      wire out_write = out_item_vld & ~out_full &
+           (~out_drop_mode_q | out_restart) & ~ctl_out_drop[ch];
+      wire out_drop_now = (out_item_vld & ~out_write) | out_item_extra;
+      wire out_read = out_grant_vld && (out_grant_ch == ch);
 
       always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-          wr_ptr_q <= {PW{1'b0}};
-          rd_ptr_q <= {PW{1'b0}};
-          drop_mode_q <= 1'b0;
-          drop_q <= 1'b0;
+          out_wr_ptr_q <= {PW{1'b0}};
+          out_rd_ptr_q <= {PW{1'b0}};
+          out_drop_mode_q <= 1'b0;
+          out_drop_q <= 1'b0;
         end else begin
-          if (write) begin
-            wr_ptr_q <= wr_ptr_q + 1'b1;
+          if (out_write) begin
+            out_wr_ptr_q <= out_wr_ptr_q + 1'b1;
           end
-          if (read) begin
-            rd_ptr_q <= rd_ptr_q + 1'b1;
+          if (out_read) begin
+            out_rd_ptr_q <= out_rd_ptr_q + 1'b1;
           end
-          if (ctl_out_drop[ch] || (item_vld && full)) begin
-            drop_mode_q <= 1'b1;
-          end else if (write && restart) begin
-            drop_mode_q <= 1'b0;
+          if (ctl_out_drop[ch] || (out_item_vld && out_full)) begin
+            out_drop_mode_q <= 1'b1;
+          end else if (out_write && out_restart) begin
+            out_drop_mode_q <= 1'b0;
           end
-          drop_q <= drop;
+          out_drop_q <= out_drop_now;
         end
       end
 
-      assign write_vec[ch] = write;
-      assign wr_ptr_vec[ch*PW+:PW] = wr_ptr_q;
-      assign rd_ptr_vec[ch*PW+:PW] = rd_ptr_q;
-      assign item_lane_vec[ch*LANE_W+:LANE_W] = item_lane;
-      assign nonempty[ch] = (count != {PW{1'b0}});
-      assign fifo_count[ch*PW+:PW] = count;
-      assign fifo_write[ch] = write;
-      assign fifo_read[ch] = read;
-      assign fifo_drop_mode[ch] = drop_mode_q;
-      assign fifo_restart[ch] = restart;
-      assign out_drop[ch] = drop_q;
-      assign out_half[ch] = (count <= HALF_COUNT);
+      assign out_write_vec[ch] = out_write;
+      assign out_wr_ptr_vec[ch*PW+:PW] = out_wr_ptr_q;
+      assign out_rd_ptr_vec[ch*PW+:PW] = out_rd_ptr_q;
+      assign out_item_lane_vec[ch*LANE_W+:LANE_W] = out_item_lane;
+      assign out_nonempty[ch] = (out_count != {PW{1'b0}});
+      assign out_fifo_count[ch*PW+:PW] = out_count;
+      assign out_fifo_write[ch] = out_write;
+      assign out_fifo_read[ch] = out_read;
+      assign out_fifo_drop_mode[ch] = out_drop_mode_q;
+      assign out_fifo_restart[ch] = out_restart;
+      assign out_drop[ch] = out_drop_q;
+      assign out_half[ch] = (out_count <= HALF_COUNT);
     end
   endgenerate
 
   // one ram per lane holds the fifos of every channel, at channel * DEPTH + pointer
-  wire [RAM_AW-1:0] ram_raddr = {grant_ch[CH_AW-1:0], rd_ptr_vec[grant_ch*PW+:MCD_OUT_AW]};
-  wire [  L*EW-1:0] ram_rdata;
+  wire [RAM_AW-1:0] out_ram_raddr = {
+    out_grant_ch[CH_AW-1:0], out_rd_ptr_vec[out_grant_ch*PW+:MCD_OUT_AW]
+  };
+  wire [L*EW-1:0] out_ram_rdata;
 
   generate
     for (lane = 0; lane < L; lane = lane + 1) begin : g_lane
-      wire [MCD_CH_W-1:0] lane_ch = demap_hdr[lane*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W];
-      reg lane_write;
-      reg [RAM_AW-1:0] lane_waddr;
+      wire [MCD_CH_W-1:0] out_lane_ch = demap_hdr[lane*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W];
+      reg out_lane_write;
+      reg [RAM_AW-1:0] out_lane_waddr;
       integer n;
 
       always @(*) begin
-        lane_write = 1'b0;
-        lane_waddr = {RAM_AW{1'b0}};
+        out_lane_write = 1'b0;
+        out_lane_waddr = {RAM_AW{1'b0}};
         for (n = 0; n < N; n = n + 1) begin
-          if (lane_ch == n[MCD_CH_W-1:0]) begin
-            lane_write = demap_vld[lane] && write_vec[n] &&
-                (item_lane_vec[n*LANE_W+:LANE_W] == lane);
-            lane_waddr = {n[CH_AW-1:0], wr_ptr_vec[n*PW+:MCD_OUT_AW]};
+          if (out_lane_ch == n[MCD_CH_W-1:0]) begin
+            out_lane_write = demap_vld[lane] && out_write_vec[n] &&
+                (out_item_lane_vec[n*LANE_W+:LANE_W] == lane);
+            out_lane_waddr = {n[CH_AW-1:0], out_wr_ptr_vec[n*PW+:MCD_OUT_AW]};
           end
         end
       end
 
-      wire [EW-1:0] lane_entry = {
+      wire [EW-1:0] out_lane_entry = {
         demap_slip[lane],
         demap_hdr[lane*MCD_HDR_W+MCD_HDR_RESTART],
         demap_lock[lane],
@@ -229,81 +236,86 @@ module mcd_out #(
           .DEPTH(N * MCD_OUT_DEPTH)
       ) u_fifo (
           .clk(clk),
-          .we(lane_write),
-          .waddr(lane_waddr),
-          .wdata(lane_entry),
-          .re(grant_vld),
-          .raddr(ram_raddr),
-          .rdata(ram_rdata[lane*EW+:EW])
+          .we(out_lane_write),
+          .waddr(out_lane_waddr),
+          .wdata(out_lane_entry),
+          .re(out_grant_vld),
+          .raddr(out_ram_raddr),
+          .rdata(out_ram_rdata[lane*EW+:EW])
       );
     end
 
     // with two lanes, the lane that wrote each entry picks the ram to read
     if (L > 1) begin : g_loc
-      reg [LANE_W-1:0] loc_q[0:N*MCD_OUT_DEPTH-1];
-      reg [LANE_W-1:0] rd_loc_q;
+      reg [LANE_W-1:0] out_loc_q[0:N*MCD_OUT_DEPTH-1];
+      reg [LANE_W-1:0] out_rd_loc_q;
       integer n;
 
       always @(posedge clk) begin
         for (n = 0; n < N; n = n + 1) begin
-          if (write_vec[n]) begin
-            loc_q[{n[CH_AW-1:0], wr_ptr_vec[n*PW+:MCD_OUT_AW]}] <= item_lane_vec[n*LANE_W+:LANE_W];
+          if (out_write_vec[n]) begin
+            out_loc_q[{
+              n[CH_AW-1:0], out_wr_ptr_vec[n*PW+:MCD_OUT_AW]
+            }] <= out_item_lane_vec[n*LANE_W+:LANE_W];
           end
         end
-        rd_loc_q <= loc_q[ram_raddr];
+        out_rd_loc_q <= out_loc_q[out_ram_raddr];
       end
 
-      assign rd_data = ram_rdata[rd_loc_q*EW+:EW];
+      assign out_rd_data = out_ram_rdata[out_rd_loc_q*EW+:EW];
     end else begin : g_one
-      assign rd_data = ram_rdata;
+      assign out_rd_data = out_ram_rdata;
     end
   endgenerate
 
   // output queue
-  wire pop = m_axis_tvalid & m_axis_tready;
-  wire [MCD_CH_W+EW-1:0] queue_in = {rd_ch_q, rd_data};
+  wire out_pop = m_axis_tvalid & m_axis_tready;
+  wire [MCD_CH_W+EW-1:0] out_queue_in = {out_rd_ch_q, out_rd_data};
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      queue_head_q  <= {MCD_OUT_QPTR_W{1'b0}};
-      queue_tail_q  <= {MCD_OUT_QPTR_W{1'b0}};
-      queue_count_q <= {MCD_OUT_QPTR_W{1'b0}};
+      out_queue_head_q  <= {MCD_OUT_QPTR_W{1'b0}};
+      out_queue_tail_q  <= {MCD_OUT_QPTR_W{1'b0}};
+      out_queue_count_q <= {MCD_OUT_QPTR_W{1'b0}};
     end else begin
-      if (rd_vld_q) begin
-        queue_tail_q <= (queue_tail_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} : queue_tail_q + 1'b1;
+      if (out_rd_vld_q) begin
+        out_queue_tail_q <= (out_queue_tail_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} :
+             out_queue_tail_q + 1'b1;
       end
-      if (pop) begin
-        queue_head_q <= (queue_head_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} : queue_head_q + 1'b1;
+      if (out_pop) begin
+        out_queue_head_q <= (out_queue_head_q == QUEUE_LAST) ? {MCD_OUT_QPTR_W{1'b0}} :
+             out_queue_head_q + 1'b1;
       end
-      queue_count_q <= queue_count_q + {1'b0, rd_vld_q} - {1'b0, pop};
+      out_queue_count_q <= out_queue_count_q + {1'b0, out_rd_vld_q} - {1'b0, out_pop};
     end
   end
 
   always @(posedge clk) begin
-    if (rd_vld_q) begin
-      queue_q[queue_tail_q] <= queue_in;
+    if (out_rd_vld_q) begin
+      out_queue_q[out_queue_tail_q] <= out_queue_in;
     end
   end
 
   // beat fields
-  wire [MCD_CH_W+EW-1:0] head = queue_q[queue_head_q];
-  wire [MCD_LLR_WORD_W-1:0] head_llr = head[MCD_LLR_WORD_W-1:0];
+  wire [MCD_CH_W+EW-1:0] out_head = out_queue_q[out_queue_head_q];
+  wire [MCD_LLR_WORD_W-1:0] out_head_llr = out_head[MCD_LLR_WORD_W-1:0];
 
-  assign m_axis_tvalid = (queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
-  assign m_axis_tdest = head[EW+:MCD_CH_W];
-  assign m_axis_tuser = {
-    head[MCD_OUT_SLIP],
-    head[MCD_OUT_RESTART],
-    head[MCD_OUT_LOCK],
-    head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W]
-  };
-  assign m_axis_tdata = {
-    {2{head_llr[17]}},
-    head_llr[17:12],
-    {2{head_llr[11]}},
-    head_llr[11:6],
-    {2{head_llr[5]}},
-    head_llr[5:0]
-  };
+  assign m_axis_tvalid = (out_queue_count_q != {MCD_OUT_QPTR_W{1'b0}});
+  assign m_axis_tdest = out_head[EW+:MCD_CH_W];
+  assign m_axis_tuser[MCD_TUSER_EPOCH_LSB+:MCD_EPOCH_W] = out_head[MCD_OUT_EPOCH_LSB+:MCD_EPOCH_W];
+  assign m_axis_tuser[MCD_TUSER_LOCK] = out_head[MCD_OUT_LOCK];
+  assign m_axis_tuser[MCD_TUSER_RESTART] = out_head[MCD_OUT_RESTART];
+  assign m_axis_tuser[MCD_TUSER_SLIP] = out_head[MCD_OUT_SLIP];
+
+  // each llr sign-extended to its own byte of tdata
+  genvar llr;
+  generate
+    for (llr = 0; llr < LLRS; llr = llr + 1) begin : g_tdata
+      wire [MCD_LLR_W-1:0] out_llr = out_head_llr[llr*MCD_LLR_W+:MCD_LLR_W];
+      assign m_axis_tdata[llr*SLOT_W+:SLOT_W] = {
+        {(SLOT_W - MCD_LLR_W) {out_llr[MCD_LLR_W-1]}}, out_llr
+      };
+    end
+  endgenerate
 
 endmodule

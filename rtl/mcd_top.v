@@ -72,10 +72,10 @@ module mcd_top #(
   wire in_ic_done;
 
   // control to front end and tuners
-  wire [15:0] ctl_ic_dc_i;
-  wire [15:0] ctl_ic_dc_q;
-  wire [15:0] ctl_ic_gain;
-  wire [15:0] ctl_ic_phase;
+  wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_i;
+  wire [MCD_IN_COEF_W-1:0] ctl_ic_dc_q;
+  wire [MCD_IN_COEF_W-1:0] ctl_ic_gain;
+  wire [MCD_IN_COEF_W-1:0] ctl_ic_phase;
   wire ctl_ic_commit;
   wire [N-1:0] ctl_tok_stb;
   wire [N-1:0] ctl_tok_flush;
@@ -92,13 +92,13 @@ module mcd_top #(
   wire [N-1:0] ctl_lane;
   wire [N-1:0] ctl_sync_en;
   wire [N*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
-  wire [N*32-1:0] ctl_sync;
-  wire [N*32-1:0] ctl_loop;
-  wire [N*32-1:0] ctl_eq;
-  wire [N*32-1:0] ctl_agc;
+  wire [N*MCD_REG_W-1:0] ctl_sync;
+  wire [N*MCD_REG_W-1:0] ctl_loop;
+  wire [N*MCD_REG_W-1:0] ctl_eq;
+  wire [N*MCD_REG_W-1:0] ctl_agc;
   wire [N*MCD_HOLD_W-1:0] ctl_hold_w;
-  wire [N*32-1:0] ctl_mf_fstep;
-  wire [N*8-1:0] ctl_mf_gdelay;
+  wire [N*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  wire [N*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
 
   // matched filter bank loads
   wire ctl_mf_load_vld;
@@ -242,7 +242,7 @@ module mcd_top #(
       wire car_slip;
       wire car_fb_vld;
       wire [MCD_CH_W-1:0] car_fb_ch;
-      wire [7:0] car_fb_sym;
+      wire [MCD_FB_SYM_W-1:0] car_fb_sym;
       wire [MCD_SW-1:0] car_fb_err_i;
       wire [MCD_SW-1:0] car_fb_err_q;
       wire car_fb_track;

@@ -20,7 +20,6 @@ localparam [31:0] MCD_CTL_MASK_LOOP = 32'h00FF_FFFF;
 localparam [31:0] MCD_CTL_MASK_SYNC = 32'hFFFF_FFFF;
 localparam [31:0] MCD_CTL_MASK_EQ = 32'h0000_01FF;
 localparam [31:0] MCD_CTL_MASK_AGC = 32'h000F_FFFF;
-localparam [31:0] MCD_CTL_MASK_IRQ_ENABLE = 32'hFFFF_FFFF;
 localparam [MCD_CTL_SET_W-1:0] MCD_CTL_SET_MASK = {
   MCD_CTL_MASK_AGC,
   MCD_CTL_MASK_EQ,
@@ -30,7 +29,6 @@ localparam [MCD_CTL_SET_W-1:0] MCD_CTL_SET_MASK = {
   MCD_CTL_MASK_DECIM,
   MCD_CTL_MASK_FREQ
 };
-localparam [5:0] MCD_CTL_EVENT_MASK = 6'h3F;
 
 // channel states
 localparam integer MCD_CTL_ST_W = 3;
@@ -58,6 +56,12 @@ localparam [MCD_CTL_P_W-1:0] MCD_CTL_P_MAX = 28'd262144000;
 localparam integer MCD_CTL_HOLD_RESET = 2;
 localparam integer MCD_CTL_HOLD_MAX = 7;
 
+// spacing check, w = 2^hb x floor(sps x 31/32) and R x w
+localparam integer MCD_CTL_WBASE_W = 3;
+localparam integer MCD_CTL_W_W = MCD_CTL_WBASE_W + (1 << MCD_HB_W);
+localparam integer MCD_CTL_R_WBASE_W = MCD_CIC_R_W + MCD_CTL_WBASE_W;
+localparam integer MCD_CTL_R_W_W = MCD_CTL_R_WBASE_W + (1 << MCD_HB_W);
+
 // last shift of the sync-word overlap check. A longer shift compares fewer
 // than 17 entries, so it cannot reach a threshold that passes the range check.
 localparam integer MCD_CTL_OVL_LAST = 15;
@@ -76,16 +80,18 @@ localparam integer MCD_CTL_GD2_2 = 202;
 localparam integer MCD_CTL_GD2_3 = 410;
 localparam integer MCD_CTL_GD2_4 = 826;
 localparam integer MCD_CTL_GD_TAB_W = 10;
-localparam integer MCD_CTL_GDR_W = 17;
+localparam integer MCD_CTL_R_GD2_W = 17;
 localparam integer MCD_CTL_D2_W = 18;
 localparam integer MCD_CTL_GD_NUM_W = 35;
 localparam integer MCD_CTL_GD_Q_W = 5;
 
-// items counted after a hitless token
+// items counted after a hitless token, h = floor(g / 2) + 2
 localparam integer MCD_CTL_GD_W = 8;
+localparam integer MCD_CTL_HITLESS_EXTRA = 2;
 
 // stored step width, the step is below 0.01 x 2^32 in magnitude
 localparam integer MCD_CTL_MF_STEP_W = 26;
+localparam integer MCD_CTL_STEP_SHIFT = 17;
 
 // request order, one stamp per write
 localparam integer MCD_CTL_STAMP_W = 5;

@@ -1,7 +1,6 @@
 // shared widths, lane item format and limits
 
 // channels and lanes
-localparam integer MCD_MAX_CHANNELS = 32;
 localparam integer MCD_CH_W = 5;
 localparam integer MCD_LANE_W = 1;
 localparam integer MCD_EPOCH_W = 4;

@@ -27,7 +27,6 @@ localparam integer DEMAP_K_TWO_LOG2 = 15;
 localparam integer DEMAP_K_SQRT2 = 23170;
 localparam integer DEMAP_K_INV_SQRT2 = 11585;
 localparam integer DEMAP_K_COS = 15137;
-localparam integer DEMAP_K_SIN = 6270;
 localparam integer DEMAP_K_2SIN = 12540;
 localparam integer DEMAP_K_SUM = 21407;
 localparam integer DEMAP_K_DIFF = 8867;

@@ -57,7 +57,6 @@ localparam integer MCD_EQ_AGE_W = 11;
 localparam integer MCD_EQ_HOLD_MAX_LOG2 = 10;
 localparam integer MCD_EQ_HOLD_RATE_OFFSET = 2;
 localparam integer MCD_EQ_LATENCY = 13;
-localparam integer MCD_EQ_GROUP_DELAY = 4;
 
 // active configuration word per channel
 localparam integer MCD_EQ_CFG_TARGET_LSB = 0;

@@ -40,6 +40,5 @@ localparam integer MF_SIN_ADDR_W = 7;
 localparam integer MF_SIN_W = 10;
 localparam integer MF_ROT_FRAC = 10;
 
-// cycles from tim_* to mf_*, and from a load request to its ram write
+// cycles from tim_* to mf_*
 localparam integer MF_LATENCY = 12;
-localparam integer MF_LOAD_CYCLES = 3;

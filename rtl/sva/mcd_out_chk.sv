@@ -121,10 +121,10 @@ bind mcd_out mcd_out_chk #(
     .m_axis_tuser(m_axis_tuser),
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
-    .fifo_count(fifo_count),
-    .fifo_write(fifo_write),
-    .fifo_read(fifo_read),
-    .fifo_drop_mode(fifo_drop_mode),
-    .fifo_restart(fifo_restart),
-    .queue_count_q(queue_count_q)
+    .fifo_count(out_fifo_count),
+    .fifo_write(out_fifo_write),
+    .fifo_read(out_fifo_read),
+    .fifo_drop_mode(out_fifo_drop_mode),
+    .fifo_restart(out_fifo_restart),
+    .queue_count_q(out_queue_count_q)
 );
