@@ -64,12 +64,12 @@ module mcd_ctl_adm #(
   output wire [NUM_CHANNELS*MCD_REFUSE_W-1:0] adm_reason;
 
   // classified commit, one per cycle at most
-  output reg adm_cls_vld;
-  output reg [MCD_CH_W-1:0] adm_cls_ch;
-  output reg adm_cls_off;
-  output reg adm_cls_lane;
-  output reg adm_cls_hitless;
-  output reg [MCD_HOLD_W-1:0] adm_cls_hold;
+  output wire adm_cls_vld;
+  output wire [MCD_CH_W-1:0] adm_cls_ch;
+  output wire adm_cls_off;
+  output wire adm_cls_lane;
+  output wire adm_cls_hitless;
+  output wire [MCD_HOLD_W-1:0] adm_cls_hold;
 
   // committed sets
   output wire [NUM_CHANNELS*MCD_FREQ_W-1:0] ctl_freq;
@@ -87,10 +87,10 @@ module mcd_ctl_adm #(
   output wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
 
   // matched filter bank loads
-  output reg ctl_mf_load_vld;
-  output reg [MCD_CH_W-1:0] ctl_mf_load_ch;
-  output reg [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
-  output reg [MCD_LANE_W-1:0] ctl_mf_load_lane;
+  output wire ctl_mf_load_vld;
+  output wire [MCD_CH_W-1:0] ctl_mf_load_ch;
+  output wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  output wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
 
   // lane loads
   output wire [NUM_LANES*MCD_LOAD_W-1:0] adm_lane_load;
@@ -116,12 +116,15 @@ module mcd_ctl_adm #(
   localparam integer R_RANGE = 1 << MCD_CIC_R_W;
   localparam [TSW-1:0] SYNC_T_MIN = MCD_SYNC_T_MIN[TSW-1:0];
   localparam [TSW-1:0] SYNC_T_MAX = MCD_SYNC_T_MAX[TSW-1:0];
+  localparam [WORD_W-1:0] MODE_OFF = {{(WORD_W - 1) {1'b0}}, 1'b1} << MCD_MODE_OFF;
+
+  // a channel starts disabled whatever the shadow reset value of MODE
   localparam [SW-1:0] CMT_RESET = {
     MCD_RST_AGC,
     MCD_RST_EQ,
     MCD_RST_SYNC,
     MCD_RST_LOOP,
-    MCD_RST_MODE | 32'h8000_0000,
+    MCD_RST_MODE | MODE_OFF,
     MCD_RST_DECIM,
     MCD_RST_FREQ
   };
@@ -196,7 +199,6 @@ module mcd_ctl_adm #(
       assign adm_contrib_tab[r] = VALUE[CW-1:0];
     end
   endgenerate
-
 
   // request capture
   wire [N-1:0] adm_req_busy = tok_busy | adm_inflight;
@@ -454,7 +456,7 @@ module mcd_ctl_adm #(
 
   always @(posedge clk) begin
     adm_ch_s4 <= adm_ch_s3;
-    adm_range_s4 <= adm_range_s3 && 
+    adm_range_s4 <= adm_range_s3 &&
         (adm_p_s3 >= {{(P_SHIFT_W - PW) {1'b0}}, MCD_CTL_P_MIN}) &&
         (adm_p_s3 <= {{(P_SHIFT_W - PW) {1'b0}}, MCD_CTL_P_MAX});
     adm_spacing_s4 <= (adm_r_w_s3 >= MIN_SPACING);
@@ -468,7 +470,7 @@ module mcd_ctl_adm #(
     adm_off_s4 <= adm_off_s3;
     adm_cmt_lane_s4 <= adm_cmt_lane_s3;
     adm_cmt_en_s4 <= adm_cmt_en_s3;
-    adm_hit_pre_s4 <= adm_hit_pre_s3 && 
+    adm_hit_pre_s4 <= adm_hit_pre_s3 &&
         (adm_dfreq_abs_s3 < ({{(MCD_FREQ_W - 1) {1'b0}}, 1'b1} << MCD_CTL_DF_W));
     adm_neg_s4 <= adm_neg_s3;
     adm_dfreq_abs_s4 <= adm_dfreq_abs_s3[MCD_CTL_DF_W-1:0];
@@ -517,18 +519,23 @@ module mcd_ctl_adm #(
   endgenerate
 
   // matched filter load in the cycle after the decision
+  reg adm_mf_load_vld_s5;
+  reg [MCD_CH_W-1:0] adm_mf_load_ch_s5;
+  reg [MCD_ROLLOFF_W-1:0] adm_mf_load_rolloff_s5;
+  reg [MCD_LANE_W-1:0] adm_mf_load_lane_s5;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      ctl_mf_load_vld <= 1'b0;
-      ctl_mf_load_ch <= {MCD_CH_W{1'b0}};
-      ctl_mf_load_rolloff <= {MCD_ROLLOFF_W{1'b0}};
-      ctl_mf_load_lane <= {MCD_LANE_W{1'b0}};
+      adm_mf_load_vld_s5 <= 1'b0;
+      adm_mf_load_ch_s5 <= {MCD_CH_W{1'b0}};
+      adm_mf_load_rolloff_s5 <= {MCD_ROLLOFF_W{1'b0}};
+      adm_mf_load_lane_s5 <= {MCD_LANE_W{1'b0}};
     end else begin
-      ctl_mf_load_vld <= adm_accept_s4 & ~adm_off_s4;
+      adm_mf_load_vld_s5 <= adm_accept_s4 & ~adm_off_s4;
       if (adm_accept_s4 && !adm_off_s4) begin
-        ctl_mf_load_ch <= adm_ch_s4;
-        ctl_mf_load_rolloff <= adm_rolloff_s4;
-        ctl_mf_load_lane <= adm_lane_s4;
+        adm_mf_load_ch_s5 <= adm_ch_s4;
+        adm_mf_load_rolloff_s5 <= adm_rolloff_s4;
+        adm_mf_load_lane_s5 <= adm_lane_s4;
       end
     end
   end
@@ -572,23 +579,41 @@ module mcd_ctl_adm #(
   );
 
   // classified commit
+  reg adm_cls_vld_s14;
+  reg [MCD_CH_W-1:0] adm_cls_ch_s14;
+  reg adm_cls_off_s14;
+  reg adm_cls_lane_s14;
+  reg adm_cls_hitless_s14;
+  reg [MCD_HOLD_W-1:0] adm_cls_hold_s14;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      adm_cls_vld <= 1'b0;
-      adm_cls_ch <= {MCD_CH_W{1'b0}};
-      adm_cls_off <= 1'b0;
-      adm_cls_lane <= 1'b0;
-      adm_cls_hitless <= 1'b0;
-      adm_cls_hold <= {MCD_HOLD_W{1'b0}};
+      adm_cls_vld_s14 <= 1'b0;
+      adm_cls_ch_s14 <= {MCD_CH_W{1'b0}};
+      adm_cls_off_s14 <= 1'b0;
+      adm_cls_lane_s14 <= 1'b0;
+      adm_cls_hitless_s14 <= 1'b0;
+      adm_cls_hold_s14 <= {MCD_HOLD_W{1'b0}};
     end else begin
-      adm_cls_vld <= cls_vld;
-      adm_cls_ch <= cls_ch;
-      adm_cls_off <= cls_off;
-      adm_cls_lane <= cls_lane;
-      adm_cls_hitless <= cls_hitless;
-      adm_cls_hold <= cls_hold;
+      adm_cls_vld_s14 <= cls_vld;
+      adm_cls_ch_s14 <= cls_ch;
+      adm_cls_off_s14 <= cls_off;
+      adm_cls_lane_s14 <= cls_lane;
+      adm_cls_hitless_s14 <= cls_hitless;
+      adm_cls_hold_s14 <= cls_hold;
     end
   end
+
+  assign ctl_mf_load_vld = adm_mf_load_vld_s5;
+  assign ctl_mf_load_ch = adm_mf_load_ch_s5;
+  assign ctl_mf_load_rolloff = adm_mf_load_rolloff_s5;
+  assign ctl_mf_load_lane = adm_mf_load_lane_s5;
+  assign adm_cls_vld = adm_cls_vld_s14;
+  assign adm_cls_ch = adm_cls_ch_s14;
+  assign adm_cls_off = adm_cls_off_s14;
+  assign adm_cls_lane = adm_cls_lane_s14;
+  assign adm_cls_hitless = adm_cls_hitless_s14;
+  assign adm_cls_hold = adm_cls_hold_s14;
 
   // per-channel request, committed set and outcome
   genvar ch;
@@ -597,7 +622,7 @@ module mcd_ctl_adm #(
       wire adm_hit_s4 = adm_vld_s4 && (adm_ch_s4 == ch);
       wire adm_step_hit = cls_step_vld && (cls_step_ch == ch);
       wire adm_cls_hit = cls_vld && (cls_ch == ch);
-      wire adm_done_hit = adm_cls_vld && (adm_cls_ch == ch);
+      wire adm_done_hit = adm_cls_vld_s14 && (adm_cls_ch_s14 == ch);
       reg [SW-1:0] adm_cmt_q;
       reg [MCD_REFUSE_W-1:0] adm_reason_q;
       reg adm_busy_late_q;

@@ -44,9 +44,9 @@ module mcd_ctl_cls (
   input wire [MCD_HOLD_W-1:0] adm_acc_hold;
 
   // signed steps, ahead of the classification
-  output reg cls_step_vld;
-  output reg [MCD_CH_W-1:0] cls_step_ch;
-  output reg [MCD_CTL_MF_STEP_W-1:0] cls_step_mf;
+  output wire cls_step_vld;
+  output wire [MCD_CH_W-1:0] cls_step_ch;
+  output wire [MCD_CTL_MF_STEP_W-1:0] cls_step_mf;
 
   // classified commit
   output wire cls_vld;
@@ -65,6 +65,7 @@ module mcd_ctl_cls (
   localparam integer D2W = MCD_CTL_D2_W;
   localparam integer MW = DW + HW;
   localparam integer SW = MCD_CTL_MF_STEP_W;
+  localparam [D2W-1:0] CIC_STAGES = MCD_CTL_CIC_STAGES[D2W-1:0];
   localparam [MCD_CTL_PROD_W-1:0] ROUND_HALF = {{(MCD_CTL_PROD_W - 1) {1'b0}}, 1'b1} <<
       (MCD_CTL_STEP_SHIFT - 1);
 
@@ -87,6 +88,9 @@ module mcd_ctl_cls (
   reg [MW-1:0] cls_m_lo_s5;
   reg [D2W-1:0] cls_d2_s5;
 
+  // D2 = 5 (R - 1) + R x GD2[hb]
+  wire [D2W-1:0] cls_r_wide = {{(D2W - MCD_CIC_R_W) {1'b0}}, adm_acc_r};
+
   assign cls_mul_a = cls_vld_s5 ? cls_dfreq_abs_s5 : adm_acc_dfreq_abs;
   assign cls_mul_b = cls_vld_s5 ? cls_p_s5[PW-1:HW] : adm_acc_p[HW-1:0];
 
@@ -108,8 +112,7 @@ module mcd_ctl_cls (
     cls_p_s5 <= adm_acc_p;
     cls_hold_s5 <= adm_acc_hold;
     cls_m_lo_s5 <= cls_product;
-    cls_d2_s5 <= {1'b0, adm_acc_r_gd2} + ({{(D2W - MCD_CIC_R_W) {1'b0}}, adm_acc_r} << 2) +
-        {{(D2W - MCD_CIC_R_W) {1'b0}}, adm_acc_r} - 18'd5;
+    cls_d2_s5 <= {1'b0, adm_acc_r_gd2} + (cls_r_wide * CIC_STAGES) - CIC_STAGES;
   end
 
   // s6: high partial product, numerator of G
@@ -143,7 +146,7 @@ module mcd_ctl_cls (
     cls_hold_s6 <= cls_hold_s5;
     cls_m_lo_s6 <= cls_m_lo_s5;
     cls_m_hi_s6 <= cls_product;
-    cls_num_s6 <= ({{(NUMW - D2W) {1'b0}}, cls_d2_s5} << 17) + {{(NUMW - PW) {1'b0}}, cls_p_s5};
+    cls_num_s6 <= ({{(NUMW - D2W) {1'b0}}, cls_d2_s5} << MCD_CTL_GD_SHIFT) + {{(NUMW - PW) {1'b0}}, cls_p_s5};
   end
 
   // s7: product
@@ -197,20 +200,28 @@ module mcd_ctl_cls (
     cls_step_mag_s8 <= cls_rounded_s7[MCD_CTL_STEP_SHIFT+:SW];
   end
 
+  reg cls_step_vld_s9;
+  reg [MCD_CH_W-1:0] cls_step_ch_s9;
+  reg [SW-1:0] cls_step_mf_s9;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      cls_step_vld <= 1'b0;
-      cls_step_ch  <= {MCD_CH_W{1'b0}};
-      cls_step_mf  <= {SW{1'b0}};
+      cls_step_vld_s9 <= 1'b0;
+      cls_step_ch_s9  <= {MCD_CH_W{1'b0}};
+      cls_step_mf_s9  <= {SW{1'b0}};
     end else begin
-      cls_step_vld <= g_div[0].cls_div_vld;
-      if (g_div[0].cls_div_vld) begin
-        cls_step_ch <= g_div[0].cls_div_ch;
-        cls_step_mf <= !cls_hitless_s8 ? {SW{1'b0}} :
+      cls_step_vld_s9 <= g_div[0].cls_div_vld_q;
+      if (g_div[0].cls_div_vld_q) begin
+        cls_step_ch_s9 <= g_div[0].cls_div_ch_q;
+        cls_step_mf_s9 <= !cls_hitless_s8 ? {SW{1'b0}} :
              cls_neg_s8 ? (~cls_step_mag_s8 + 1'b1) : cls_step_mag_s8;
       end
     end
   end
+
+  assign cls_step_vld = cls_step_vld_s9;
+  assign cls_step_ch  = cls_step_ch_s9;
+  assign cls_step_mf  = cls_step_mf_s9;
 
   // s8 to s13: restoring division of G, one quotient bit per stage
   // neighbouring stages never hold commits together, so each pair of stages
@@ -218,38 +229,38 @@ module mcd_ctl_cls (
   genvar st;
   generate
     for (st = 0; st <= QW; st = st + 1) begin : g_div
-      reg cls_div_vld;
-      reg [MCD_CH_W-1:0] cls_div_ch;
-      reg cls_div_off;
-      reg cls_div_lane;
-      reg cls_div_hitless;
-      reg [MCD_HOLD_W-1:0] cls_div_hold;
+      reg cls_div_vld_q;
+      reg [MCD_CH_W-1:0] cls_div_ch_q;
+      reg cls_div_off_q;
+      reg cls_div_lane_q;
+      reg cls_div_hitless_q;
+      reg [MCD_HOLD_W-1:0] cls_div_hold_q;
       // the last stage keeps its remainder and divisor, which nothing reads
       /* verilator lint_off UNUSEDSIGNAL */
-      reg [NUMW-1:0] cls_div_rem;
-      reg [NUMW-1:0] cls_div_den;
+      reg [NUMW-1:0] cls_div_rem_q;
+      reg [NUMW-1:0] cls_div_den_q;
       /* verilator lint_on UNUSEDSIGNAL */
-      reg [QW-1:0] cls_div_quot;
-      reg cls_div_sat;
+      reg [QW-1:0] cls_div_quot_q;
+      reg cls_div_sat_q;
 
       if (st == 0) begin : g_setup
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            cls_div_vld <= 1'b0;
+            cls_div_vld_q <= 1'b0;
           end else begin
-            cls_div_vld <= cls_vld_s7;
+            cls_div_vld_q <= cls_vld_s7;
           end
         end
         always @(posedge clk) begin
-          cls_div_ch <= cls_ch_s7;
-          cls_div_off <= cls_off_s7;
-          cls_div_lane <= cls_lane_s7;
-          cls_div_hitless <= cls_hitless_s7;
-          cls_div_hold <= cls_hold_s7;
-          cls_div_rem <= cls_num_s7;
-          cls_div_den <= cls_den_s7;
-          cls_div_quot <= {QW{1'b0}};
-          cls_div_sat <= (cls_num_s7 >= (cls_den_s7 << QW));
+          cls_div_ch_q <= cls_ch_s7;
+          cls_div_off_q <= cls_off_s7;
+          cls_div_lane_q <= cls_lane_s7;
+          cls_div_hitless_q <= cls_hitless_s7;
+          cls_div_hold_q <= cls_hold_s7;
+          cls_div_rem_q <= cls_num_s7;
+          cls_div_den_q <= cls_den_s7;
+          cls_div_quot_q <= {QW{1'b0}};
+          cls_div_sat_q <= (cls_num_s7 >= (cls_den_s7 << QW));
         end
       end else begin : g_step
         localparam integer QB = QW - st;
@@ -257,22 +268,22 @@ module mcd_ctl_cls (
         wire cls_div_take = g_div[2*PAIR].g_pair.cls_sub_take;
         always @(posedge clk or negedge rst_n) begin
           if (!rst_n) begin
-            cls_div_vld <= 1'b0;
+            cls_div_vld_q <= 1'b0;
           end else begin
-            cls_div_vld <= g_div[st-1].cls_div_vld;
+            cls_div_vld_q <= g_div[st-1].cls_div_vld_q;
           end
         end
         always @(posedge clk) begin
-          cls_div_ch <= g_div[st-1].cls_div_ch;
-          cls_div_off <= g_div[st-1].cls_div_off;
-          cls_div_lane <= g_div[st-1].cls_div_lane;
-          cls_div_hitless <= g_div[st-1].cls_div_hitless;
-          cls_div_hold <= g_div[st-1].cls_div_hold;
-          cls_div_den <= g_div[st-1].cls_div_den;
-          cls_div_sat <= g_div[st-1].cls_div_sat;
-          cls_div_rem <= cls_div_take ? g_div[2*PAIR].g_pair.cls_sub_diff[NUMW-1:0] :
-              g_div[st-1].cls_div_rem;
-          cls_div_quot <= g_div[st-1].cls_div_quot | ({{(QW - 1) {1'b0}}, cls_div_take} << QB);
+          cls_div_ch_q <= g_div[st-1].cls_div_ch_q;
+          cls_div_off_q <= g_div[st-1].cls_div_off_q;
+          cls_div_lane_q <= g_div[st-1].cls_div_lane_q;
+          cls_div_hitless_q <= g_div[st-1].cls_div_hitless_q;
+          cls_div_hold_q <= g_div[st-1].cls_div_hold_q;
+          cls_div_den_q <= g_div[st-1].cls_div_den_q;
+          cls_div_sat_q <= g_div[st-1].cls_div_sat_q;
+          cls_div_rem_q <= cls_div_take ? g_div[2*PAIR].g_pair.cls_sub_diff[NUMW-1:0] :
+              g_div[st-1].cls_div_rem_q;
+          cls_div_quot_q <= g_div[st-1].cls_div_quot_q | ({{(QW - 1) {1'b0}}, cls_div_take} << QB);
         end
       end
 
@@ -284,24 +295,24 @@ module mcd_ctl_cls (
         wire [NUMW:0] cls_sub_diff = {1'b0, cls_sub_rem} - {1'b0, cls_sub_den};
         wire cls_sub_take = ~cls_sub_diff[NUMW];
         if (st + 1 < QW) begin : g_two
-          wire cls_div_odd = g_div[st+1].cls_div_vld;
-          assign cls_sub_rem = cls_div_odd ? g_div[st+1].cls_div_rem : cls_div_rem;
-          assign cls_sub_den = cls_div_odd ? (g_div[st+1].cls_div_den << (QB_EVEN - 1)) :
-              (cls_div_den << QB_EVEN);
+          wire cls_div_odd = g_div[st+1].cls_div_vld_q;
+          assign cls_sub_rem = cls_div_odd ? g_div[st+1].cls_div_rem_q : cls_div_rem_q;
+          assign cls_sub_den = cls_div_odd ? (g_div[st+1].cls_div_den_q << (QB_EVEN - 1)) :
+              (cls_div_den_q << QB_EVEN);
         end else begin : g_one
-          assign cls_sub_rem = cls_div_rem;
-          assign cls_sub_den = cls_div_den << QB_EVEN;
+          assign cls_sub_rem = cls_div_rem_q;
+          assign cls_sub_den = cls_div_den_q << QB_EVEN;
         end
       end
     end
   endgenerate
 
-  assign cls_vld = g_div[QW].cls_div_vld;
-  assign cls_ch = g_div[QW].cls_div_ch;
-  assign cls_off = g_div[QW].cls_div_off;
-  assign cls_lane = g_div[QW].cls_div_lane;
-  assign cls_hitless = g_div[QW].cls_div_hitless;
-  assign cls_hold = g_div[QW].cls_div_hold;
-  assign cls_gdelay = g_div[QW].cls_div_sat ? {QW{1'b1}} : g_div[QW].cls_div_quot;
+  assign cls_vld = g_div[QW].cls_div_vld_q;
+  assign cls_ch = g_div[QW].cls_div_ch_q;
+  assign cls_off = g_div[QW].cls_div_off_q;
+  assign cls_lane = g_div[QW].cls_div_lane_q;
+  assign cls_hitless = g_div[QW].cls_div_hitless_q;
+  assign cls_hold = g_div[QW].cls_div_hold_q;
+  assign cls_gdelay = g_div[QW].cls_div_sat_q ? {QW{1'b1}} : g_div[QW].cls_div_quot_q;
 
 endmodule

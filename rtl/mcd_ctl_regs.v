@@ -71,10 +71,10 @@ module mcd_ctl_regs #(
   // write requests
   output wire [NUM_CHANNELS-1:0] reg_commit_mask;
   output wire reg_ic_commit_wr;
-  output reg [MCD_REG_W-1:0] reg_ic_dc;
-  output reg [MCD_REG_W-1:0] reg_ic_iq;
-  output reg [NUM_CHANNELS-1:0] reg_irq_enable;
-  output reg reg_glb_enable;
+  output wire [MCD_REG_W-1:0] reg_ic_dc;
+  output wire [MCD_REG_W-1:0] reg_ic_iq;
+  output wire [NUM_CHANNELS-1:0] reg_irq_enable;
+  output wire reg_glb_enable;
   output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] reg_event_clr;
   output wire reg_glb_event_clr;
   output wire [NUM_CHANNELS-1:0] reg_drops_clr;
@@ -111,6 +111,11 @@ module mcd_ctl_regs #(
   localparam integer INDEX_W = MCD_CH_STRIDE_LOG2 - ADDR_LSB;
   localparam integer SET_IDX_W = $clog2(MCD_CTL_SET_REGS);
   localparam integer HI_W = MCD_IDX_W - WORD_W;
+  localparam [WORD_W-1:0] BUILD_VALUE =
+      ({{(WORD_W - MCD_BUILD_CHANNELS_W) {1'b0}}, NUM_CHANNELS[MCD_BUILD_CHANNELS_W-1:0]} <<
+       MCD_BUILD_CHANNELS_LSB) |
+      ({{(WORD_W - MCD_BUILD_LANES_W) {1'b0}}, NUM_LANES[MCD_BUILD_LANES_W-1:0]} <<
+       MCD_BUILD_LANES_LSB);
   localparam [SW-1:0] SHADOW_RESET = {
     MCD_RST_AGC, MCD_RST_EQ, MCD_RST_SYNC, MCD_RST_LOOP, MCD_RST_MODE, MCD_RST_DECIM, MCD_RST_FREQ
   };
@@ -191,27 +196,37 @@ module mcd_ctl_regs #(
   assign reg_ovr_clr = reg_global_wr & (reg_addr == MCD_REG_OVR_COUNT);
 
   // global read-write registers
+  reg [MCD_REG_W-1:0] reg_ic_dc_q;
+  reg [MCD_REG_W-1:0] reg_ic_iq_q;
+  reg [N-1:0] reg_irq_enable_q;
+  reg reg_glb_enable_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      reg_ic_dc <= MCD_RST_IC_DC;
-      reg_ic_iq <= MCD_RST_IC_IQ;
-      reg_irq_enable <= {N{1'b0}};
-      reg_glb_enable <= 1'b0;
+      reg_ic_dc_q <= MCD_RST_IC_DC;
+      reg_ic_iq_q <= MCD_RST_IC_IQ;
+      reg_irq_enable_q <= {N{1'b0}};
+      reg_glb_enable_q <= 1'b0;
     end else if (reg_global_wr) begin
       if (reg_addr == MCD_REG_IC_DC) begin
-        reg_ic_dc <= (reg_ic_dc & ~reg_byte_mask) | reg_write_bits;
+        reg_ic_dc_q <= (reg_ic_dc_q & ~reg_byte_mask) | reg_write_bits;
       end
       if (reg_addr == MCD_REG_IC_IQ) begin
-        reg_ic_iq <= (reg_ic_iq & ~reg_byte_mask) | reg_write_bits;
+        reg_ic_iq_q <= (reg_ic_iq_q & ~reg_byte_mask) | reg_write_bits;
       end
       if (reg_addr == MCD_REG_IRQ_ENABLE) begin
-        reg_irq_enable <= (reg_irq_enable & ~reg_byte_mask[N-1:0]) | reg_write_bits[N-1:0];
+        reg_irq_enable_q <= (reg_irq_enable_q & ~reg_byte_mask[N-1:0]) | reg_write_bits[N-1:0];
       end
       if (reg_addr == MCD_REG_GLB_ENABLE && pstrb[0]) begin
-        reg_glb_enable <= pwdata[0];
+        reg_glb_enable_q <= pwdata[0];
       end
     end
   end
+
+  assign reg_ic_dc = reg_ic_dc_q;
+  assign reg_ic_iq = reg_ic_iq_q;
+  assign reg_irq_enable = reg_irq_enable_q;
+  assign reg_glb_enable = reg_glb_enable_q;
 
   // sample index high word, latched by a read of the low word
   reg [HI_W-1:0] reg_sample_idx_hi_q;
@@ -354,10 +369,10 @@ module mcd_ctl_regs #(
   generate
     if (N < WORD_W) begin : g_word
       assign reg_irq_status_word = {{(WORD_W - N) {1'b0}}, reg_irq_status};
-      assign reg_irq_enable_word = {{(WORD_W - N) {1'b0}}, reg_irq_enable};
+      assign reg_irq_enable_word = {{(WORD_W - N) {1'b0}}, reg_irq_enable_q};
     end else begin : g_full
       assign reg_irq_status_word = reg_irq_status;
-      assign reg_irq_enable_word = reg_irq_enable;
+      assign reg_irq_enable_word = reg_irq_enable_q;
     end
   endgenerate
 
@@ -408,13 +423,13 @@ module mcd_ctl_regs #(
   always @(*) begin
     case (reg_addr)
       MCD_REG_ID: reg_global_rdata = MCD_ID_VALUE;
-      MCD_REG_BUILD: reg_global_rdata = {22'd0, NUM_LANES[1:0], 2'd0, NUM_CHANNELS[5:0]};
+      MCD_REG_BUILD: reg_global_rdata = BUILD_VALUE;
       MCD_REG_IRQ_STATUS: reg_global_rdata = reg_irq_status_word;
       MCD_REG_IRQ_ENABLE: reg_global_rdata = reg_irq_enable_word;
-      MCD_REG_IC_DC: reg_global_rdata = reg_ic_dc;
-      MCD_REG_IC_IQ: reg_global_rdata = reg_ic_iq;
+      MCD_REG_IC_DC: reg_global_rdata = reg_ic_dc_q;
+      MCD_REG_IC_IQ: reg_global_rdata = reg_ic_iq_q;
       MCD_REG_GLB_EVENT: reg_global_rdata = {{(WORD_W - 1) {1'b0}}, stat_glb_event};
-      MCD_REG_GLB_ENABLE: reg_global_rdata = {{(WORD_W - 1) {1'b0}}, reg_glb_enable};
+      MCD_REG_GLB_ENABLE: reg_global_rdata = {{(WORD_W - 1) {1'b0}}, reg_glb_enable_q};
       MCD_REG_OVR_COUNT: reg_global_rdata = stat_ovr_count;
       MCD_REG_IC_IDX_LO: reg_global_rdata = stat_ic_idx[0+:WORD_W];
       MCD_REG_IC_IDX_HI: reg_global_rdata = {{(WORD_W - HI_W) {1'b0}}, stat_ic_idx[WORD_W+:HI_W]};

@@ -117,10 +117,10 @@ module mcd_ctl_stat #(
   output wire [NUM_CHANNELS*MCD_CTL_DROPS_W-1:0] stat_drops;
   output wire [NUM_CHANNELS*MCD_REG_W-1:0] stat_errs;
   output wire [NUM_CHANNELS*MCD_EVENT_W-1:0] stat_event;
-  output reg stat_glb_event;
-  output reg [MCD_CTL_OVR_W-1:0] stat_ovr_count;
-  output reg [MCD_IDX_W-1:0] stat_ic_idx;
-  output reg [MCD_IDX_W-1:0] stat_sample_idx;
+  output wire stat_glb_event;
+  output wire [MCD_CTL_OVR_W-1:0] stat_ovr_count;
+  output wire [MCD_IDX_W-1:0] stat_ic_idx;
+  output wire [MCD_IDX_W-1:0] stat_sample_idx;
   output wire irq;
 
   localparam integer N = NUM_CHANNELS;
@@ -160,27 +160,37 @@ module mcd_ctl_stat #(
   assign ctl_ic_commit = stat_ic_pending_q & (stat_ic_count_q == {MCD_CTL_DLY_W{1'b0}});
 
   // global statistics
+  reg stat_glb_event_q;
+  reg [MCD_CTL_OVR_W-1:0] stat_ovr_count_q;
+  reg [MCD_IDX_W-1:0] stat_ic_idx_q;
+  reg [MCD_IDX_W-1:0] stat_sample_idx_q;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      stat_glb_event <= 1'b0;
-      stat_ovr_count <= {MCD_CTL_OVR_W{1'b0}};
-      stat_ic_idx <= {MCD_IDX_W{1'b0}};
-      stat_sample_idx <= {MCD_IDX_W{1'b0}};
+      stat_glb_event_q <= 1'b0;
+      stat_ovr_count_q <= {MCD_CTL_OVR_W{1'b0}};
+      stat_ic_idx_q <= {MCD_IDX_W{1'b0}};
+      stat_sample_idx_q <= {MCD_IDX_W{1'b0}};
     end else begin
-      stat_glb_event <= in_ic_done | (stat_glb_event & ~reg_glb_event_clr);
+      stat_glb_event_q <= in_ic_done | (stat_glb_event_q & ~reg_glb_event_clr);
       if (in_ic_done) begin
-        stat_ic_idx <= in_idx;
+        stat_ic_idx_q <= in_idx;
       end
       if (in_vld) begin
-        stat_sample_idx <= in_idx + 1'b1;
+        stat_sample_idx_q <= in_idx + 1'b1;
       end
       if (reg_ovr_clr) begin
-        stat_ovr_count <= {MCD_CTL_OVR_W{1'b0}};
-      end else if (in_ovr && stat_ovr_count != {MCD_CTL_OVR_W{1'b1}}) begin
-        stat_ovr_count <= stat_ovr_count + 1'b1;
+        stat_ovr_count_q <= {MCD_CTL_OVR_W{1'b0}};
+      end else if (in_ovr && stat_ovr_count_q != {MCD_CTL_OVR_W{1'b1}}) begin
+        stat_ovr_count_q <= stat_ovr_count_q + 1'b1;
       end
     end
   end
+
+  assign stat_glb_event = stat_glb_event_q;
+  assign stat_ovr_count = stat_ovr_count_q;
+  assign stat_ic_idx = stat_ic_idx_q;
+  assign stat_sample_idx = stat_sample_idx_q;
 
   wire [N-1:0] stat_irq_status;
 
@@ -312,6 +322,6 @@ module mcd_ctl_stat #(
     end
   endgenerate
 
-  assign irq = (|(stat_irq_status & reg_irq_enable)) | (stat_glb_event & reg_glb_enable);
+  assign irq = (|(stat_irq_status & reg_irq_enable)) | (stat_glb_event_q & reg_glb_enable);
 
 endmodule

@@ -55,8 +55,8 @@ module mcd_out #(
   localparam integer CH_AW = (N > 1) ? $clog2(N) : 1;
   localparam integer RAM_AW = CH_AW + MCD_OUT_AW;
   localparam integer LANE_W = (L > 1) ? $clog2(L) : 1;
-  localparam integer LLRS = MCD_LLR_WORD_W / MCD_LLR_W;
-  localparam integer SLOT_W = MCD_TDATA_W / LLRS;
+  localparam integer BEAT_LLRS = MCD_LLR_WORD_W / MCD_LLR_W;
+  localparam integer LLR_SLOT_W = MCD_TDATA_W / BEAT_LLRS;
 
   function [MCD_CH_W-1:0] lowest_index;
     input [N-1:0] mask;
@@ -153,9 +153,8 @@ module mcd_out #(
       reg out_drop_q;
       wire [PW-1:0] out_count = out_wr_ptr_q - out_rd_ptr_q;
       wire out_full = (out_count == FULL_COUNT);
-      wire out_restart = out_item_restart;
       wire out_write = out_item_vld & ~out_full &
-           (~out_drop_mode_q | out_restart) & ~ctl_out_drop[ch];
+           (~out_drop_mode_q | out_item_restart) & ~ctl_out_drop[ch];
       wire out_drop_now = (out_item_vld & ~out_write) | out_item_extra;
       wire out_read = out_grant_vld && (out_grant_ch == ch);
 
@@ -174,7 +173,7 @@ module mcd_out #(
           end
           if (ctl_out_drop[ch] || (out_item_vld && out_full)) begin
             out_drop_mode_q <= 1'b1;
-          end else if (out_write && out_restart) begin
+          end else if (out_write && out_item_restart) begin
             out_drop_mode_q <= 1'b0;
           end
           out_drop_q <= out_drop_now;
@@ -190,7 +189,7 @@ module mcd_out #(
       assign out_fifo_write[ch] = out_write;
       assign out_fifo_read[ch] = out_read;
       assign out_fifo_drop_mode[ch] = out_drop_mode_q;
-      assign out_fifo_restart[ch] = out_restart;
+      assign out_fifo_restart[ch] = out_item_restart;
       assign out_drop[ch] = out_drop_q;
       assign out_half[ch] = (out_count <= HALF_COUNT);
     end
@@ -310,10 +309,10 @@ module mcd_out #(
   // each llr sign-extended to its own byte of tdata
   genvar llr;
   generate
-    for (llr = 0; llr < LLRS; llr = llr + 1) begin : g_tdata
+    for (llr = 0; llr < BEAT_LLRS; llr = llr + 1) begin : g_tdata
       wire [MCD_LLR_W-1:0] out_llr = out_head_llr[llr*MCD_LLR_W+:MCD_LLR_W];
-      assign m_axis_tdata[llr*SLOT_W+:SLOT_W] = {
-        {(SLOT_W - MCD_LLR_W) {out_llr[MCD_LLR_W-1]}}, out_llr
+      assign m_axis_tdata[llr*LLR_SLOT_W+:LLR_SLOT_W] = {
+        {(LLR_SLOT_W - MCD_LLR_W) {out_llr[MCD_LLR_W-1]}}, out_llr
       };
     end
   endgenerate

@@ -315,10 +315,10 @@ carry y of that item, the equalized symbol. On the other items they are zero.
 ``eq_mf_i`` and ``eq_mf_q`` carry x of every item, which is the matched-filter
 sample after the AGC and before the equalizer, sign-extended to 18 bits.
 
-The group delay from x to y is MCD_EQ_GROUP_DELAY = 4 items (two symbols) with
-the reference tap. The on-time item of symbol k therefore carries the symbol
-that arrived at the on-time item of symbol k - 2, and the first two symbols
-after a flush are formed from the cleared delay line. ``eq_mf`` is not delayed.
+The group delay from x to y is 4 items (two symbols) with the reference tap.
+The on-time item of symbol k therefore carries the symbol that arrived at the
+on-time item of symbol k - 2, and the first two symbols after a flush are
+formed from the cleared delay line. ``eq_mf`` is not delayed.
 The adaptation can move the effective delay by a fraction of a symbol, but the
 item that carries a symbol does not change.
 

@@ -132,11 +132,10 @@ Reset empties every FIFO, clears every drop mode and the output queue, and
 holds ``m_axis_tvalid`` low. The RAM contents are not reset and are read only
 after they were written.
 
-The entries of the output queue are data and have no reset, only its pointers
-and count do. ``m_axis_tdata``, ``m_axis_tdest`` and ``m_axis_tuser`` are
-therefore undefined while ``m_axis_tvalid`` is low, from reset to the first
-beat and whenever the queue is empty, and a receiver must not use them in those
-cycles.
+The pointers and count of the output queue are reset, but its entries are not.
+``m_axis_tdata``, ``m_axis_tdest`` and ``m_axis_tuser`` are therefore unknown
+while ``m_axis_tvalid`` is low, from reset to the first beat and whenever the
+queue is empty. A receiver must not use them in those cycles.
 
 Assertions
 ----------

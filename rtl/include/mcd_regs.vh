@@ -26,6 +26,12 @@ localparam [11:0] MCD_REG_LANE1_LOAD = 12'h044;
 
 localparam [31:0] MCD_ID_VALUE = 32'h4D43_4401;
 
+// build fields
+localparam integer MCD_BUILD_CHANNELS_LSB = 0;
+localparam integer MCD_BUILD_CHANNELS_W = 6;
+localparam integer MCD_BUILD_LANES_LSB = 8;
+localparam integer MCD_BUILD_LANES_W = 2;
+
 // channel window
 localparam [11:0] MCD_CH_BASE = 12'h100;
 localparam integer MCD_CH_STRIDE_LOG2 = 6;

@@ -1,7 +1,6 @@
 `verilator_config
 
 // the localparam include files are included whole into every module that
-// uses them, and most of their names are unused in any one module. Verilator
-// checks UNUSEDPARAM per module and cannot tell a constant that no module uses
-// from one that another module uses, so the waiver covers the whole files.
+// uses them, and Verilator reports their unused names module by module, so
+// the include folder is waived as a whole
 lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "Parameter is not used: *"

@@ -40,21 +40,21 @@ module mcd_ctl_chk #(
     tok_busy,
     tok_sts_epoch,
     ctl_tok_epoch,
-    rd_status,
+    stat_status,
     ctl_lane,
     demap_vld,
     demap_hdr,
-    adm_s0_vld,
+    adm_vld_s0,
     adm_head,
-    adm_s4_vld,
-    adm_s4_accept,
-    adm_s4_range,
-    adm_s4_spacing,
-    adm_s4_load_ok,
-    adm_s4_off,
-    adm_s4_lane,
-    adm_s4_overlap,
-    adm_s4_ch,
+    adm_vld_s4,
+    adm_accept_s4,
+    adm_range_s4,
+    adm_spacing_s4,
+    adm_load_ok_s4,
+    adm_off_s4,
+    adm_lane_s4,
+    adm_overlap_s4,
+    adm_ch_s4,
     adm_req_set,
     ctl_sync_en,
     ctl_sync_t,
@@ -102,38 +102,40 @@ module mcd_ctl_chk #(
   input logic [NUM_CHANNELS-1:0] tok_busy;
   input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] tok_sts_epoch;
   input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] ctl_tok_epoch;
-  input logic [NUM_CHANNELS*MCD_REG_W-1:0] rd_status;
+  input logic [NUM_CHANNELS*MCD_REG_W-1:0] stat_status;
   input logic [NUM_CHANNELS-1:0] ctl_lane;
   input logic [NUM_LANES-1:0] demap_vld;
   input logic [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
-  input logic adm_s0_vld;
+  input logic adm_vld_s0;
   input logic [MCD_CTL_STAMP_W-1:0] adm_head;
-  input logic adm_s4_vld;
-  input logic adm_s4_accept;
-  input logic adm_s4_range;
-  input logic adm_s4_spacing;
-  input logic adm_s4_load_ok;
-  input logic adm_s4_off;
-  input logic adm_s4_lane;
-  input logic adm_s4_overlap;
-  input logic [MCD_CH_W-1:0] adm_s4_ch;
+  input logic adm_vld_s4;
+  input logic adm_accept_s4;
+  input logic adm_range_s4;
+  input logic adm_spacing_s4;
+  input logic adm_load_ok_s4;
+  input logic adm_off_s4;
+  input logic adm_lane_s4;
+  input logic adm_overlap_s4;
+  input logic [MCD_CH_W-1:0] adm_ch_s4;
   input logic [MCD_CTL_SET_W-1:0] adm_req_set;
   input logic [NUM_CHANNELS-1:0] ctl_sync_en;
   input logic [NUM_CHANNELS*MCD_MODE_SYNC_T_W-1:0] ctl_sync_t;
   input logic [NUM_CHANNELS*MCD_REG_W-1:0] ctl_sync;
 
+  localparam integer SYNC_FIELDS_W = 1 + MCD_MODE_SYNC_T_W + MCD_REG_W;
+
   wire access = psel && penable;
 
   // largest count of equal or of different entry pairs at a shift of 1 to 31
-  function automatic int sync_overlap(input logic [31:0] word);
+  function automatic int sync_overlap(input logic [MCD_REG_W-1:0] word);
     int best;
     best = 0;
-    for (int sh = 1; sh < 32; sh++) begin
+    for (int sh = 1; sh < MCD_REG_W; sh++) begin
       int same;
       same = 0;
-      for (int j = 0; j + sh < 32; j++) same += (word[j+sh] == word[j]) ? 1 : 0;
+      for (int j = 0; j + sh < MCD_REG_W; j++) same += (word[j+sh] == word[j]) ? 1 : 0;
       if (same > best) best = same;
-      if (32 - sh - same > best) best = 32 - sh - same;
+      if (MCD_REG_W - sh - same > best) best = MCD_REG_W - sh - same;
     end
     return best;
   endfunction
@@ -153,11 +155,11 @@ module mcd_ctl_chk #(
   assert property (@(posedge clk) rst_n && $past(rst_n) && $past(rst_n, 2) |-> pready);
 
   a_prdata_idle :
-  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == 32'd0);
+  assert property (@(posedge clk) disable iff (!rst_n) !(access && !pwrite) |-> prdata == '0);
 
   // the shadow banks are read in the setup phase for the access phase
   logic psel_d;
-  logic [11:0] paddr_d;
+  logic [MCD_APB_AW-1:0] paddr_d;
   always_ff @(posedge clk) begin
     psel_d  <= psel;
     paddr_d <= paddr;
@@ -211,32 +213,32 @@ module mcd_ctl_chk #(
 
   // the sync threshold passes the range check only in 17 to 32, and the overlap
   // refusal follows the definition over all 31 shifts
-  wire [31:0] req_mode = adm_req_set[2*32+:32];
-  wire [31:0] req_sync = adm_req_set[4*32+:32];
+  wire [MCD_REG_W-1:0] req_mode = adm_req_set[MCD_CTL_S_MODE*MCD_REG_W+:MCD_REG_W];
+  wire [MCD_REG_W-1:0] req_sync = adm_req_set[MCD_CTL_S_SYNC*MCD_REG_W+:MCD_REG_W];
   wire req_sync_en = req_mode[MCD_MODE_SYNC_EN];
-  wire [5:0] req_sync_t = req_mode[MCD_MODE_SYNC_T_LSB+:6];
+  wire [MCD_MODE_SYNC_T_W-1:0] req_sync_t = req_mode[MCD_MODE_SYNC_T_LSB+:MCD_MODE_SYNC_T_W];
   wire req_t_legal = (req_sync_t >= MCD_SYNC_T_MIN) && (req_sync_t <= MCD_SYNC_T_MAX);
   wire req_overlap = req_sync_en && (sync_overlap(req_sync) >= int'(req_sync_t));
 
   a_sync_t_range :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && adm_s4_range && req_sync_en |-> req_t_legal);
+      adm_vld_s4 && adm_range_s4 && req_sync_en |-> req_t_legal);
 
   a_overlap :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && adm_s4_range |-> adm_s4_overlap == req_overlap);
+      adm_vld_s4 && adm_range_s4 |-> adm_overlap_s4 == req_overlap);
 
   a_overlap_refused :
   assert property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && adm_s4_overlap && !adm_s4_off |-> !adm_s4_accept);
+      adm_vld_s4 && adm_overlap_s4 && !adm_off_s4 |-> !adm_accept_s4);
 
   c_overlap_refusal :
   cover property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && adm_s4_range && adm_s4_overlap && !adm_s4_off);
+      adm_vld_s4 && adm_range_s4 && adm_overlap_s4 && !adm_off_s4);
 
   c_overlap_and_load :
   cover property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && adm_s4_range && adm_s4_overlap && !adm_s4_load_ok && !adm_s4_off);
+      adm_vld_s4 && adm_range_s4 && adm_overlap_s4 && !adm_load_ok_s4 && !adm_off_s4);
 
   // decisions and enables of the cycle before, per channel
   logic out_of_reset_q = 1'b0;
@@ -245,19 +247,23 @@ module mcd_ctl_chk #(
   always_ff @(posedge clk) begin
     out_of_reset_q <= rst_n && reset_seen;
     for (int c = 0; c < NUM_CHANNELS; c++) begin
-      accepted_q[c] <= adm_s4_accept && (adm_s4_ch == c);
-      disabled_q[c] <= !rd_status[c*32+MCD_STATUS_ENABLED];
+      accepted_q[c] <= adm_accept_s4 && (adm_ch_s4 == c);
+      disabled_q[c] <= !stat_status[c*MCD_REG_W+MCD_STATUS_ENABLED];
     end
   end
 
   genvar ch;
   generate
     for (ch = 0; ch < NUM_CHANNELS; ch = ch + 1) begin : g_ch
-      wire  [38:0] sync_fields = {ctl_sync_en[ch], ctl_sync_t[ch*6+:6], ctl_sync[ch*32+:32]};
-      wire  [31:0] status = rd_status[ch*32+:32];
+      wire [SYNC_FIELDS_W-1:0] sync_fields = {
+        ctl_sync_en[ch],
+        ctl_sync_t[ch*MCD_MODE_SYNC_T_W+:MCD_MODE_SYNC_T_W],
+        ctl_sync[ch*MCD_REG_W+:MCD_REG_W]
+      };
+      wire [MCD_REG_W-1:0] status = stat_status[ch*MCD_REG_W+:MCD_REG_W];
 
       // the sync fields reach mcd_car only from an accepted commit of the channel
-      logic [38:0] sync_fields_q;
+      logic [SYNC_FIELDS_W-1:0] sync_fields_q;
       always_ff @(posedge clk) sync_fields_q <= sync_fields;
 
       a_sync_committed :
@@ -282,7 +288,7 @@ module mcd_ctl_chk #(
   generate
     for (ln = 0; ln < NUM_LANES; ln = ln + 1) begin : g_lane
       a_load_limit :
-      assert property (@(posedge clk) disable iff (!rst_n) adm_lane_load[ln*16+:16] <= 16'd3686);
+      assert property (@(posedge clk) disable iff (!rst_n) adm_lane_load[ln*MCD_LOAD_W+:MCD_LOAD_W] <= MCD_LOAD_LIMIT);
     end
   endgenerate
 
@@ -297,29 +303,29 @@ module mcd_ctl_chk #(
       cov_head_q <= '0;
       cov_same_q <= 4'd0;
     end else begin
-      if (adm_s0_vld) begin
+      if (adm_vld_s0) begin
         cov_head_vld_q <= 1'b1;
         cov_head_q <= adm_head;
       end
-      cov_same_q <= {cov_same_q[2:0], adm_s0_vld && cov_head_vld_q && adm_head == cov_head_q};
+      cov_same_q <= {cov_same_q[2:0], adm_vld_s0 && cov_head_vld_q && adm_head == cov_head_q};
     end
   end
 
   c_race_last_capacity :
   cover property (@(posedge clk) disable iff (!rst_n)
-      adm_s4_vld && cov_same_q[3] && !adm_s4_off && adm_s4_range && adm_s4_spacing &&
-      !adm_s4_load_ok && $past(
-      adm_s4_accept && !adm_s4_off, 2
+      adm_vld_s4 && cov_same_q[3] && !adm_off_s4 && adm_range_s4 && adm_spacing_s4 &&
+      !adm_load_ok_s4 && $past(
+      adm_accept_s4 && !adm_off_s4, 2
   ) && $past(
-      adm_s4_lane, 2
-  ) == adm_s4_lane);
+      adm_lane_s4, 2
+  ) == adm_lane_s4);
 
   c_mode_off :
   cover property (@(posedge clk) disable iff (!rst_n) adm_cls_vld && adm_cls_off);
 
   c_commit_gated :
   cover property (@(posedge clk) disable iff (!rst_n)
-      adm_cls_vld && !adm_cls_off && rd_status[adm_cls_ch*32+MCD_STATUS_GATED]);
+      adm_cls_vld && !adm_cls_off && stat_status[adm_cls_ch*MCD_REG_W+MCD_STATUS_GATED]);
 
   c_shadow_in_flight :
   cover property (@(posedge clk) disable iff (!rst_n) bank_we && tok_busy[bank_waddr[BANK_AW-2:0]]);
@@ -327,7 +333,7 @@ module mcd_ctl_chk #(
   genvar cv;
   generate
     for (cv = 0; cv < NUM_CHANNELS; cv = cv + 1) begin : g_cover
-      wire [31:0] status = rd_status[cv*32+:32];
+      wire [MCD_REG_W-1:0] status = stat_status[cv*MCD_REG_W+:MCD_REG_W];
 
       c_commit_acquiring :
       cover property (@(posedge clk) disable iff (!rst_n)
@@ -337,7 +343,7 @@ module mcd_ctl_chk #(
       c_commit_step_pending :
       cover property (@(posedge clk) disable iff (!rst_n)
           reg_commit_mask[cv] && tok_busy[cv] &&
-          tok_sts_epoch[cv*4+:4] == ctl_tok_epoch[cv*4+:4]);
+          tok_sts_epoch[cv*MCD_EPOCH_W+:MCD_EPOCH_W] == ctl_tok_epoch[cv*MCD_EPOCH_W+:MCD_EPOCH_W]);
     end
   endgenerate
 
@@ -356,8 +362,8 @@ module mcd_ctl_chk #(
         wire old_lane = ctl_lane[cv];
         c_move_drain :
         cover property (@(posedge clk) disable iff (!rst_n)
-            rd_status[cv*32+MCD_STATUS_GATED] && cov_lane_q[cv] != old_lane &&
-            demap_vld[old_lane] && demap_hdr[old_lane*13+MCD_HDR_CH_LSB+:5] == cv);
+            stat_status[cv*MCD_REG_W+MCD_STATUS_GATED] && cov_lane_q[cv] != old_lane &&
+            demap_vld[old_lane] && demap_hdr[old_lane*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == cv);
       end
     end
   endgenerate
@@ -405,21 +411,21 @@ bind mcd_ctl mcd_ctl_chk #(
     .tok_busy(tok_busy),
     .tok_sts_epoch(tok_sts_epoch),
     .ctl_tok_epoch(ctl_tok_epoch),
-    .rd_status(stat_status),
+    .stat_status(stat_status),
     .ctl_lane(ctl_lane),
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
-    .adm_s0_vld(u_adm.adm_vld_s0),
+    .adm_vld_s0(u_adm.adm_vld_s0),
     .adm_head(u_adm.adm_head_q),
-    .adm_s4_vld(u_adm.adm_vld_s4),
-    .adm_s4_accept(u_adm.adm_accept_s4),
-    .adm_s4_range(u_adm.adm_range_s4),
-    .adm_s4_spacing(u_adm.adm_spacing_s4),
-    .adm_s4_load_ok(u_adm.adm_load_ok_s4),
-    .adm_s4_off(u_adm.adm_off_s4),
-    .adm_s4_lane(u_adm.adm_lane_s4),
-    .adm_s4_overlap(u_adm.adm_overlap_s4),
-    .adm_s4_ch(u_adm.adm_ch_s4),
+    .adm_vld_s4(u_adm.adm_vld_s4),
+    .adm_accept_s4(u_adm.adm_accept_s4),
+    .adm_range_s4(u_adm.adm_range_s4),
+    .adm_spacing_s4(u_adm.adm_spacing_s4),
+    .adm_load_ok_s4(u_adm.adm_load_ok_s4),
+    .adm_off_s4(u_adm.adm_off_s4),
+    .adm_lane_s4(u_adm.adm_lane_s4),
+    .adm_overlap_s4(u_adm.adm_overlap_s4),
+    .adm_ch_s4(u_adm.adm_ch_s4),
     .adm_req_set(u_adm.adm_req_set_q),
     .ctl_sync_en(ctl_sync_en),
     .ctl_sync_t(ctl_sync_t),

@@ -1,8 +1,6 @@
 module mcd_out_chk #(
     parameter integer NUM_CHANNELS = 8,
-    parameter integer NUM_LANES = 1,
-    parameter integer PTR_W = 5,
-    parameter integer DEPTH = 16
+    parameter integer NUM_LANES = 1
 ) (
     clk,
     rst_n,
@@ -23,6 +21,9 @@ module mcd_out_chk #(
 
   `include "mcd_defs.vh"
   `include "mcd_out_defs.vh"
+
+  localparam integer PTR_W = MCD_OUT_PTR_W;
+  localparam integer DEPTH = MCD_OUT_DEPTH;
 
   input logic clk;
   input logic rst_n;
@@ -63,7 +64,7 @@ module mcd_out_chk #(
   end
 
   a_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= 2'd3);
+  assert property (@(posedge clk) disable iff (!rst_n) queue_count_q <= MCD_OUT_QUEUE);
 
   a_dest :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,7 +92,8 @@ module mcd_out_chk #(
     if (NUM_LANES > 1) begin : g_two
       a_one_lane :
       assert property (@(posedge clk) disable iff (!rst_n)
-          !(demap_vld[0] && demap_vld[1] && demap_hdr[12:8] == demap_hdr[25:21]));
+          !(demap_vld[0] && demap_vld[1] &&
+            demap_hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == demap_hdr[MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W]));
     end
   endgenerate
 
@@ -101,7 +103,7 @@ module mcd_out_chk #(
       for (genvar ln = 0; ln < NUM_LANES; ln = ln + 1) begin : g_lane
         c_full_drop :
         cover property (@(posedge clk) disable iff (!rst_n)
-            demap_vld[ln] && demap_hdr[ln*13+8+:5] == ch && fifo_count[ch*PTR_W+:PTR_W] == DEPTH);
+            demap_vld[ln] && demap_hdr[ln*MCD_HDR_W+MCD_HDR_CH_LSB+:MCD_CH_W] == ch && fifo_count[ch*PTR_W+:PTR_W] == DEPTH);
       end
     end
   endgenerate
