@@ -146,6 +146,8 @@ after that edge the output port accepts transfers. ``s_axis_tready`` and
 ``pready`` are registers that the next edge sets, so they rise one cycle later.
 The first sample therefore waits one cycle, and an APB access in the first
 cycle after reset completes with one wait state.
+``m_axis_tdata``, ``m_axis_tdest`` and ``m_axis_tuser`` are not reset and have
+no defined value while ``m_axis_tvalid`` is low.
 
 Reset returns every register to its reset value, clears the sample index, every
 epoch, every counter and every FIFO, and leaves every channel disabled. The

@@ -133,9 +133,10 @@ holds ``m_axis_tvalid`` low. The RAM contents are not reset and are read only
 after they were written.
 
 The pointers and count of the output queue are reset, but its entries are not.
-``m_axis_tdata``, ``m_axis_tdest`` and ``m_axis_tuser`` are therefore unknown
-while ``m_axis_tvalid`` is low, from reset to the first beat and whenever the
-queue is empty. A receiver must not use them in those cycles.
+``m_axis_tdata``, ``m_axis_tdest`` and ``m_axis_tuser`` therefore have no
+defined value while ``m_axis_tvalid`` is low, and they are X in simulation
+until the head entry has been written. A receiver must not use them in those
+cycles.
 
 Assertions
 ----------
