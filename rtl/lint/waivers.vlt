@@ -1,5 +1,6 @@
 `verilator_config
 
 // the localparam include files are included whole into every module that
-// uses them, so most of their names are unused in any one module
-lint_off -rule UNUSEDPARAM -file "*.vh" -match "Parameter is not used: *"
+// uses them, and Verilator reports their unused names module by module, so
+// the include folder is waived as a whole
+lint_off -rule UNUSEDPARAM -file "*rtl/include/*.vh" -match "Parameter is not used: *"
