@@ -1042,7 +1042,109 @@ only.
 Admission refuses a word and T whose overlap with itself at some shift
 reaches T (refusal reason 5 in the Interface specification, section Channel
 registers), because the word would then be found early under a wrong
-rotation in most frames.
+rotation in most frames. A T just above the overlap is accepted but still
+finds the word early in many frames (see `Early finds`_).
+
+Find probability per frame
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Under its own rotation the count at the end of the word is 32 minus the
+number of decision errors among the 32 word symbols, so the word is found in
+its place with probability
+
+   P = sum over k = 0 to 32 - T of C(32, k) Ps^k (1 - Ps)^(32 - k)
+
+where Ps is the symbol error rate.
+
+The theoretical symbol error rate of coherent M-PSK in AWGN overstates P. In
+the sync-word lock sweeps of the fixed-point model the word was found in
+0.793 of the frames at QPSK 6 dB and T = 30, where the theoretical rate gives
+0.823 (lock_sweep_sync_qpsk_256), and in 0.324 at 8PSK 12 dB and T = 32
+against 0.363 (lock_sweep_sync_8psk_4096). These are the theoretical rates
+0.15 dB and 0.17 dB lower in Es/N0. The phase jitter of the loop and the
+equalizer raise the error rate and correlate the errors. Every find
+probability and LOCK bound of this section is therefore computed at the
+theoretical symbol error rate of Es/N0 less 0.25 dB (the implementation
+margin), with errors independent from symbol to symbol. The
+table gives P near the lowest Es/N0 at which LOCK is set and held (see
+`Lock threshold`_) and at the Es/N0 of the lock sweeps. It is computed by
+``sync_rates bound``. Early finds of the reset word hide the word in a
+further fraction of the frames that is below 0.001 at every T recommended in
+`Choosing T`_.
+
+.. list-table:: Find probability per frame, implementation margin included
+   :header-rows: 1
+
+   * - Modulation
+     - Es/N0
+     - Ps at Es/N0 less 0.25 dB
+     - T = 22
+     - T = 26
+     - T = 28
+     - T = 29
+     - T = 30
+     - T = 31
+     - T = 32
+   * - BPSK
+     - -1.0 dB
+     - 0.1104
+     - 0.9996
+     - 0.944
+     - 0.725
+     - 0.523
+     - 0.299
+     - 0.118
+     - 0.024
+   * - BPSK
+     - 1.0 dB
+     - 0.0616
+     - 1.0000
+     - 0.997
+     - 0.956
+     - 0.868
+     - 0.685
+     - 0.406
+     - 0.131
+   * - QPSK
+     - 5.0 dB
+     - 0.0823
+     - 1.0000
+     - 0.986
+     - 0.882
+     - 0.733
+     - 0.504
+     - 0.248
+     - 0.064
+   * - QPSK
+     - 6.0 dB
+     - 0.0519
+     - 1.0000
+     - 0.999
+     - 0.977
+     - 0.918
+     - 0.770
+     - 0.500
+     - 0.182
+   * - 8PSK
+     - 11.0 dB
+     - 0.0621
+     - 1.0000
+     - 0.997
+     - 0.954
+     - 0.866
+     - 0.681
+     - 0.401
+     - 0.129
+   * - 8PSK
+     - 12.0 dB
+     - 0.0363
+     - 1.0000
+     - 0.9999
+     - 0.994
+     - 0.972
+     - 0.891
+     - 0.675
+     - 0.306
 
 LOCK with the word
 ~~~~~~~~~~~~~~~~~~
@@ -1054,32 +1156,37 @@ hit needs three finds after the rising symbol (two that set the frame lock
 and one in its expected window), so the lock time is the carrier lock time
 plus the frames up to the third word found, longer when a missed word
 between the first two finds makes P a multiple of the frame or a tentative
-frame lock on such a period misses. With words found independently with
-probability P per frame (see `Find probability per frame`_) and no false
-finds, the probability that LOCK comes more than n frames after the rising
-symbol follows from a Markov chain over the search, the previous find and
-the tentative frame lock, which ``sync_rates tail Ps T`` evaluates exactly
-(``dv/unit/car/sync_rates.c``, built with ``cc -O2``).
+frame lock on such a period misses.
 
-At QPSK 6 dB, T = 30 and L = 256, P is 0.823, and LOCK comes more than 19
-frames after the rising symbol with probability 8.3e-5, which gives the
-bound of LOCK by symbol 8,864 (4,000 plus 19 frames of 256 symbols). More
-than eight frames have a probability of 0.017. At a symbol error rate of
-5.3% (the theoretical rate at 5.7 dB) 19 frames are exceeded with
-probability 5.4e-4, and at 6.0% with 2.3e-3. The sweep
-lock_sweep_qpsk_6db_sync and the unit test car_lock_qpsk_6db measure the
-bound. In the sweep (make test TEST=lock_sweep_qpsk_6db_sync, fixed-point
+With words found independently with probability P per frame and no false or
+early finds, the probability that LOCK comes more than n frames after the
+rising symbol follows from a Markov chain over the search, the previous find
+(dropped after 65,535 symbols) and the tentative frame lock. The study
+program ``dv/unit/car/sync_rates.c`` (built with ``cc -O2 ... -lm``)
+evaluates the chain exactly. ``sync_rates bound mod Es/N0 T L 0.25`` gives
+the frames n at which that probability falls below 10^-4 with the
+implementation margin, and the LOCK bound, which is the carrier lock bound
+(4,000 symbols, 4,700 for 8PSK) plus n L.
+
+At QPSK 6 dB, T = 30 and L = 256, P is 0.770 and n is 24, which gives the
+bound of LOCK by symbol 10,144 (4,000 plus 24 frames of 256 symbols). At the
+find rate of the sweeps (0.793) the chain gives n = 21, so the bound keeps
+three frames in hand. The former bound of 8,864 (19 frames, at the
+theoretical rate) is exceeded with a probability of 2.2e-4 at the find rate
+of the sweeps and 4.2e-4 with the margin. More than eight frames have a
+probability of 0.037. In the sweep lock_sweep_qpsk_6db_sync (fixed-point
 model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
-after the carrier lock. The table gives the frames n at which the
-probability falls below 10^-4.
+after the carrier lock. The table gives n for L = 256. With L = 4,096 it is
+the same except where it exceeds 15, because a previous find is dropped
+after 65,535 symbols (BPSK -1 dB at T = 30 needs 173 frames, for example).
 
-.. list-table::
+.. list-table:: Frames from the rising symbol to LOCK, probability 10^-4 left, implementation margin included
    :header-rows: 1
 
    * - Modulation
      - Es/N0
+     - T = 22
      - T = 26
-     - T = 27
      - T = 28
      - T = 29
      - T = 30
@@ -1087,46 +1194,64 @@ probability falls below 10^-4.
      - T = 32
    * - BPSK
      - -1.0 dB
-     - 9
-     - 13
-     - 25
-     - 51
-     - 145
-     - 772
+     - 5
+     - 10
+     - 29
+     - 62
+     - 186
      - over 1,000
+     - over 1,000
+   * - BPSK
+     - 1.0 dB
+     - 3
+     - 5
+     - 10
+     - 16
+     - 33
+     - 104
+     - 892
    * - QPSK
      - 5.0 dB
+     - 3
      - 7
-     - 8
-     - 13
-     - 21
-     - 51
-     - 180
+     - 14
+     - 27
+     - 67
+     - 265
      - over 1,000
    * - QPSK
      - 6.0 dB
-     - 5
+     - 3
      - 5
      - 7
-     - 10
-     - 19
-     - 52
-     - 318
+     - 12
+     - 24
+     - 68
+     - 476
    * - 8PSK
      - 11.0 dB
+     - 3
      - 5
-     - 7
+     - 10
+     - 16
+     - 34
+     - 106
+     - 922
+   * - 8PSK
+     - 12.0 dB
+     - 3
+     - 5
+     - 5
      - 8
      - 13
-     - 26
-     - 77
-     - 575
+     - 35
+     - 178
 
 In frame lock four misses in a row end the frame lock, and the search sets it
 again two words later. With the word found in a frame with probability P,
 the expected window ends the frame lock with probability P (1 - P)^4 /
-(1 - (1 - P)^4). At QPSK 6 dB that is 9.2e-6 at T = 29 and 8.1e-4 at T = 30,
-and at BPSK -1 dB 0.079 at T = 30.
+(1 - (1 - P)^4). At QPSK 6 dB that is 4.2e-5 at T = 29 and 2.1e-3 at T = 30,
+at BPSK 1 dB 6.8e-3 at T = 30, and at BPSK -1 dB 0.095 at T = 30.
 
 False finds on random data
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1165,6 +1290,8 @@ at once, and a pair at any other distance needs a false hit as well. With
 every word found, the first search sets a frame lock at the second word
 after it starts, so a wrong tentative frame lock needs at least one find off
 the word end among about 2L windows. This gives the first-order bounds
+
+.. code-block:: text
 
    wrong tentative frame lock per search  <=  w = 2 L M p_T + 2 (e_0 + e_x)
    false LOCK per first search            <=  4 w ((M - 1) p_T + e_x)
@@ -1245,18 +1372,21 @@ They hold while w is small against 1.
 
 A w of 1 carries no information, and the bounds in its row are first-order
 estimates only. The QPSK and 8PSK windows reach T on random data with
-probability below 1.5e-10 per symbol from T = 26, and their false LOCK per
-search stays below 1e-13. Once the frame lock sits on the word, a channel
-with every word found does not search again, and random data cannot turn
-it.
+probability below 2.5e-7 per rotation and symbol from T = 22 and below
+1.5e-10 from T = 26. With the early finds of the reset word, the false LOCK
+per acquisition and the false turn per search stay below 5.1e-6 for QPSK
+and 2.5e-12 for 8PSK from T = 22 with frames of up to 4,096 symbols, and
+below 1e-13 from T = 26. At T = 21 the early finds of the reset word raise
+them to 4e-3 for QPSK and 2.4e-5 for 8PSK (see `Early finds`_). Once the
+frame lock sits on the word, a channel with every word found does not search
+again, and random data cannot turn it.
 
 The rules were simulated for BPSK on decisions free of errors, with the
 search starting at a random place in the frame and 12 frames (L = 256,
-20,000 runs) or 6 frames (L = 4,096, 2,000 runs) per run. The program
-``dv/unit/car/sync_rates.c`` ran them (built with ``cc -O2``, run as
-``sync_rates 0 T L 0 runs frames``). The last column counts the symbols
-from LOCK to the end of the run that were delivered turned, by a false LOCK
-or by a false turn in a later search.
+20,000 runs) or 6 frames (L = 4,096, 2,000 runs) per run. The study program
+``dv/unit/car/sync_rates.c`` ran them (``sync_rates 0 T L 0 runs frames``).
+The last column counts the symbols from LOCK to the end of the run that were
+delivered turned, by a false LOCK or by a false turn in a later search.
 
 .. list-table:: Simulated, BPSK, reset word, every word found
    :header-rows: 1
@@ -1327,14 +1457,201 @@ or by a false turn in a later search.
 
 At T = 26 and 27 with L = 4,096 random data reaches T about twice and half a
 time per frame, so tentative frame locks with wrong periods keep the search
-busy and LOCK is often not set within six frames. Such a T suits short frames
-only (see `Choosing T`_).
+busy and LOCK is often not set within six frames. In 20,000 runs at L =
+4,096 the false LOCK came in 2.6e-3 of the runs at T = 26 and in 1e-4 at
+T = 27 (``sync_rates 0 T 4096 0 20000 6 1ACFFC1D 11``).
 
-When words are missed, searches come more often and last longer. A search
-then lasts about 2/P frames, which raises w by about 1/P. At BPSK -1 dB
-(P = 0.341 at T = 30) with L = 4,096 at 40 Msym/s the frame lock ends about
-770 times a second, and the bounds above then give about one false turn
-every five days (a first-order estimate, not simulated).
+The same rules with decision errors at the theoretical rate of BPSK at 1 dB
+(``sync_rates 0 T L 0.0563 runs frames 1ACFFC1D 1``) cover every T that
+admission accepts for the reset word. Below T = 26 early finds and finds on
+random data next to the word set LOCK on turned decisions in a large share
+of the runs, and wrong tentative frame locks keep turning the channel after
+it. T = 22 and 23 were not run at L = 4,096.
+
+.. list-table:: Simulated, BPSK at 1 dB, reset word
+   :header-rows: 1
+
+   * - T
+     - L
+     - Runs
+     - LOCK with a wrong period
+     - False LOCK
+     - No LOCK in the run
+     - LOCK within three frames of the rising symbol
+     - Symbols delivered turned after LOCK
+   * - 21
+     - 256
+     - 20,000
+     - 0.995
+     - 0.467
+     - 0.0049
+     - 0.703
+     - 0.472
+   * - 22
+     - 256
+     - 20,000
+     - 0.853
+     - 0.389
+     - 0.147
+     - 0.356
+     - 0.452
+   * - 23
+     - 256
+     - 20,000
+     - 0.424
+     - 0.170
+     - 0.554
+     - 0.130
+     - 0.372
+   * - 24
+     - 256
+     - 20,000
+     - 0.093
+     - 0.028
+     - 0.361
+     - 0.175
+     - 0.041
+   * - 25
+     - 256
+     - 20,000
+     - 1.0e-2
+     - 1.7e-3
+     - 0.021
+     - 0.573
+     - 1.1e-3
+   * - 26
+     - 256
+     - 20,000
+     - 1.2e-3
+     - none
+     - 8e-4
+     - 0.862
+     - none
+   * - 27
+     - 256
+     - 20,000
+     - 2.5e-4
+     - none
+     - 1e-4
+     - 0.946
+     - none
+   * - 28
+     - 256
+     - 20,000
+     - 5e-5
+     - none
+     - none
+     - 0.903
+     - none
+   * - 29
+     - 256
+     - 20,000
+     - none
+     - none
+     - 2e-4
+     - 0.721
+     - none
+   * - 30
+     - 256
+     - 20,000
+     - none
+     - none
+     - 0.012
+     - 0.393
+     - none
+   * - 21
+     - 4,096
+     - 20,000
+     - 1
+     - 0.496
+     - none
+     - 1.000
+     - 0.500
+   * - 24
+     - 4,096
+     - 5,000
+     - 0.467
+     - 0.231
+     - 0.533
+     - 0.264
+     - 0.494
+   * - 25
+     - 4,096
+     - 5,000
+     - 0.074
+     - 0.036
+     - 0.925
+     - 0.037
+     - 0.502
+   * - 26
+     - 4,096
+     - 5,000
+     - 6.6e-3
+     - 2.8e-3
+     - 0.814
+     - 0.077
+     - 0.015
+   * - 27
+     - 4,096
+     - 5,000
+     - 8e-4
+     - 2e-4
+     - 0.176
+     - 0.552
+     - 3.4e-4
+   * - 28
+     - 4,096
+     - 5,000
+     - none
+     - none
+     - 0.027
+     - 0.824
+     - none
+   * - 29
+     - 4,096
+     - 5,000
+     - none
+     - none
+     - 0.023
+     - 0.714
+     - none
+
+The fixed-point model agrees. In the sweeps at 1 dB
+(lock_sweep_sync_bpsk_256_low, 160 acquisitions per T, and
+lock_sweep_sync_bpsk_4096_low, 40 per T) turned decisions after LOCK came
+in 157, 134, 41 and 11 acquisitions at T = 21 to 24 with L = 256, in every
+acquisition at T = 21 to 23 with L = 4,096, and in none from T = 26. None in
+a sweep does not make T = 26 or 27 safe, because their false LOCK rates of
+1e-4 to 2.8e-3 per acquisition lie below what 160 or 40 acquisitions can
+show.
+
+When words are missed, a locked channel loses its frame lock and searches
+again. A search then lasts about 2/P frames, which raises w by about 1/P,
+and each search can end in a false turn with the probability of the
+closed-form bounds. The frame lock ends at the rate given in `LOCK with the
+word`_. The product of the two, which to first order does not depend on L,
+gives the mean time between false turns of a locked BPSK channel at
+40 Msym/s in the table. It is computed with P at the implementation margin
+and the early finds of decisions free of errors, and not simulated.
+
+.. list-table:: Mean time between false turns of a locked BPSK channel at 40 Msym/s, first order
+   :header-rows: 1
+
+   * - Es/N0
+     - T = 28
+     - T = 29
+     - T = 30
+     - T = 31
+   * - 1.0 dB
+     - 140 hours
+     - 120 hours
+     - 470 hours
+     - 11,000 hours
+   * - -1.0 dB
+     - 6 minutes
+     - 40 minutes
+     - 15 hours
+     - 1,000 hours
 
 Early finds
 ~~~~~~~~~~~
@@ -1343,31 +1660,82 @@ The window that ends s symbols before the end of the word contains 32 - s word
 entries and s random ones. Under the rotation of the word its word entries
 give a_s matches, and under the rotation by M/2 they give n_s, with a_s and
 n_s as in the overlap of refusal reason 5 (Interface specification, section
-"Channel registers"). Any other rotation is matched by random entries alone.
-Admission refuses a word whose overlap reaches T, because without decision
-errors that word reaches T at the shift of its overlap in every frame,
-whatever the random entries.
+"Channel registers"). Without decision errors any other rotation is matched
+by random entries alone. Admission refuses a word whose overlap reaches T,
+because without decision errors that word reaches T at the shift of its
+overlap in every frame, whatever the random entries.
 
 Early windows are compared only in search. An early find under the true
 rotation hides the word of its frame and, next to a found word, gives a
 wrong period of L - s or L + s. An early find under another rotation acts as
-a false find. The table gives the early-find probability per frame of the
-reset word 0x1ACFFC1D (overlap 20 at s = 1, accepted for T from 21 to 32)
-with decisions free of errors.
+a false find. The table gives the expected early finds per frame of the
+reset word 0x1ACFFC1D (overlap 20 at s = 1, accepted for T from 21 to 32),
+summed over the 31 early windows. They are computed by ``sync_rates early``
+with decisions free of errors, and for BPSK also with the theoretical error
+rate at 1 dB (Ps = 0.0563).
 
-.. list-table::
+.. list-table:: Early finds per frame, reset word
    :header-rows: 1
 
    * - T
      - BPSK, true rotation
      - BPSK, rotation by pi
+     - BPSK at 1 dB, true rotation
+     - BPSK at 1 dB, rotation by pi
      - QPSK, true rotation
      - QPSK, other rotations
      - 8PSK, true rotation
      - 8PSK, other rotations
+   * - 21
+     - 1.3
+     - 0.92
+     - 1.3
+     - 1.1
+     - 0.25
+     - 1.9e-3
+     - 0.125
+     - 2.4e-5
+   * - 22
+     - 0.36
+     - 0.35
+     - 0.52
+     - 0.42
+     - 1.2e-4
+     - 1.3e-4
+     - 1.4e-8
+     - 4.9e-7
+   * - 23
+     - 0.14
+     - 0.12
+     - 0.18
+     - 0.14
+     - 1.8e-5
+     - 7.6e-6
+     - 7.1e-10
+     - 5.7e-10
+   * - 24
+     - 0.051
+     - 0.036
+     - 0.056
+     - 0.044
+     - 2.3e-6
+     - 6.7e-7
+     - 3.5e-11
+     - 2.0e-11
+   * - 25
+     - 0.015
+     - 9.4e-3
+     - 0.016
+     - 0.011
+     - 2.6e-7
+     - 4.7e-8
+     - 1.6e-12
+     - 5.1e-13
    * - 26
      - 3.9e-3
      - 2.1e-3
+     - 3.9e-3
+     - 2.6e-3
      - 2.4e-8
      - 2.7e-9
      - 6.2e-14
@@ -1375,6 +1743,8 @@ with decisions free of errors.
    * - 27
      - 7.9e-4
      - 4.0e-4
+     - 8.1e-4
+     - 4.8e-4
      - 1.7e-9
      - 1.4e-10
      - 1.9e-15
@@ -1382,6 +1752,8 @@ with decisions free of errors.
    * - 28
      - 1.2e-4
      - 6.0e-5
+     - 1.3e-4
+     - 7.3e-5
      - 9.1e-11
      - 6.4e-12
      - 4.3e-17
@@ -1389,6 +1761,8 @@ with decisions free of errors.
    * - 29
      - 1.3e-5
      - 6.9e-6
+     - 1.6e-5
+     - 8.6e-6
      - 3.5e-12
      - 2.4e-13
      - 6.7e-19
@@ -1396,6 +1770,8 @@ with decisions free of errors.
    * - 30 (reset)
      - 9.4e-7
      - 5.4e-7
+     - 1.4e-6
+     - 7.3e-7
      - 8.2e-14
      - 6.1e-15
      - 6.4e-21
@@ -1403,17 +1779,47 @@ with decisions free of errors.
    * - 31
      - 3.1e-8
      - 2.5e-8
+     - 7.1e-8
+     - 3.9e-8
      - 8.9e-16
      - 8.1e-17
-     - 2.6e-23
+     - 2.7e-23
      - 4.4e-25
    * - 32
      - 0
      - 4.7e-10
+     - 1.5e-9
+     - 9.7e-10
      - 0
      - 2.2e-19
      - 0
      - 1.0e-28
+
+The overlap k counts only the matches of the word entries of an early
+window. Each of its s random entries adds a match with probability 1/M, and
+a decision error in a word entry adds one when it falls on the point that
+the shifted word expects there. For BPSK every error does. For QPSK and 8PSK
+only an error onto the opposite point does, which is rare at the Es/N0 where
+they lock, so their columns are free of errors. At T = k + 1 the window at
+the shift of the overlap reaches T as soon as one random entry matches. The
+reset word has k = 20 at s = 1, so at T = 21 it is found one symbol early
+under its own rotation in 1/M of the frames. The early find hides the word
+of its frame and pairs with a found word into a tentative frame lock of
+period L - 1 or L + 1, which misses four times before the search starts
+again. In lock_sweep_sync_qpsk_256 at T = 21, 39 of 160 acquisitions set
+LOCK after the bound of 4,768 symbols (the latest at 8,139) on the right
+rotation, and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
+
+T must therefore exceed the overlap by a margin, not just by one. At
+T = k + 2 the window at the shift of the overlap also needs a decision
+error, and the early finds of the reset word fall to 2.5e-4 per frame for
+QPSK and 5e-7 for 8PSK. For BPSK the margin must also cover the errors in
+the word: at 1 dB the reset word still gives 0.94 early finds per frame at
+T = 22, and 2e-4 at T = 28, which is the lowest BPSK T against false finds
+on random data anyway (see `Choosing T`_). ``sync_rates early mod T Ps
+word`` computes the early finds of any word, with errors spread evenly over
+the other points. Admission refuses only a T at or below the overlap, so the
+margin is left to the user.
 
 The word 0x0F0F0F0F (n_4 = 28) is accepted from T = 29. At T = 32 it is
 found under the rotation by pi 4 symbols early with probability q = 1/16 for
@@ -1439,83 +1845,91 @@ frames, and the next search turns the channel back with one slip at the
 second word, exactly P after the first, so such an acquisition delivers
 about seven frames turned by pi with LOCK set.
 
-Find probability per frame
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-Under its own rotation the count at the end of the word is 32 minus the
-number of decision errors among the 32 word symbols, so the word is found in
-its place with probability
-
-   P = sum over k = 0 to 32 - T of C(32, k) Ps^k (1 - Ps)^(32 - k)
-
-where Ps is the symbol error rate. The table takes Ps as the theoretical
-symbol error rate of coherent M-PSK in AWGN, with errors independent from
-symbol to symbol. It gives P near the lowest Es/N0 at which LOCK is set and held
-(see `Lock threshold`_, BPSK at -1.0 dB against a floor of -1.5 dB) and at
-QPSK 6 dB. A loop that is still settling, phase
-noise and the equalizer raise the error rate and correlate the errors, which
-lowers P. Early finds of the reset word change these figures by less than
-0.001.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Modulation
-     - Es/N0
-     - Ps
-     - T = 28
-     - T = 29
-     - T = 30
-     - T = 31
-     - T = 32
-   * - BPSK
-     - -1.0 dB
-     - 0.1038
-     - 0.766
-     - 0.572
-     - 0.341
-     - 0.141
-     - 0.030
-   * - QPSK
-     - 5.0 dB
-     - 0.0739
-     - 0.916
-     - 0.791
-     - 0.575
-     - 0.304
-     - 0.086
-   * - QPSK
-     - 6.0 dB
-     - 0.0455
-     - 0.986
-     - 0.944
-     - 0.823
-     - 0.569
-     - 0.225
-   * - 8PSK
-     - 11.0 dB
-     - 0.0548
-     - 0.971
-     - 0.904
-     - 0.745
-     - 0.470
-     - 0.165
-
 Choosing T
 ~~~~~~~~~~
 
-T must exceed the overlap of the word. Above that, a lower T finds the word
-in more frames, which shortens the lock time and makes frame lock losses
-rarer, and a higher T makes wrong tentative frame locks, false LOCK and false
-turns rarer. For QPSK and 8PSK, T from 26 to 28 keeps false LOCK and false
-turns below 1e-13 per search with frames of up to 4,096 symbols, so the
-lowest T that the overlap allows gives the shortest lock time. For BPSK both
-stay below 10^-4 from T = 28 with frames of 256 symbols and of 4,096, but
-with frames of 4,096 only from T = 29 do wrong tentative frame locks stop
-delaying LOCK (see the simulated table above). The reset value of 30 suits
-every modulation at Es/N0 where the word is found in most frames. Near the
-BPSK lock floor a lower T, at the cost of more false finds per search, sets
-LOCK sooner and keeps the frame lock from being lost so often.
+T trades the find probability against false finds. A lower T finds the word
+in more frames, so LOCK comes sooner and a locked channel loses its frame
+lock less often, which matters most near the lock floor. A higher T makes
+early finds and finds on random data rarer, and with them wrong tentative
+frame locks, false LOCK and false turns. T is bounded from below twice. It
+must exceed the overlap of the word by the margin of `Early finds`_, and for
+BPSK it must keep finds on random data rare over the whole frame.
+
+The table gives, per modulation and frame length, the lowest T at which no
+turned decision after LOCK is expected. There the computed false LOCK per
+acquisition and false turn per later search (the closed-form bounds of
+`False finds on random data`_, with the early finds of the reset word) both
+lie below 1e-5. That is ten times below what the LOCK bound leaves, because
+a false LOCK delivers inverted or turned data until the channel searches
+again. The simulated column is from ``sync_rates`` with decision errors at
+the theoretical rate (BPSK 1 dB, QPSK 6 dB, 8PSK 12 dB), and the LOCK bound
+is that of `LOCK with the word`_ at the same Es/N0. For another word, QPSK
+and 8PSK need T of at least its overlap plus 2 as well.
+
+.. list-table:: Lowest T without turned decisions after LOCK, reset word
+   :header-rows: 1
+
+   * - Modulation
+     - Frame L
+     - Lowest T
+     - False LOCK per acquisition, computed
+     - False LOCK, simulated
+     - LOCK bound
+   * - BPSK
+     - up to 256
+     - 28
+     - 2.9e-6
+     - none in 20,000
+     - 6,560 (1 dB)
+   * - BPSK
+     - up to 4,096
+     - 29
+     - 6.9e-7
+     - none in 5,000
+     - 69,536 (1 dB)
+   * - BPSK
+     - up to 16,384
+     - 29
+     - 2.7e-6
+     - not simulated
+     - 233,376 (1 dB)
+   * - BPSK
+     - up to 65,535
+     - 30
+     - 8.6e-8
+     - not simulated
+     - 1,707,910 (1 dB)
+   * - QPSK
+     - up to 4,096
+     - 22
+     - 4.3e-6
+     - none in 21,000
+     - 4,768 (L = 256), 16,288 (L = 4,096)
+   * - 8PSK
+     - up to 4,096
+     - 22
+     - 2.0e-12
+     - none in 21,000
+     - 5,468 (L = 256), 16,988 (L = 4,096)
+
+For QPSK and 8PSK the lowest T is also the fastest. The word is found in
+nearly every frame at T = 22 down to the lock floor (P above 0.9999 at QPSK
+5 dB and 8PSK 11 dB), so LOCK comes three words after the rising symbol, and
+false finds stay rare at any frame length. The reset value of 30 needs 24
+frames at QPSK 6 dB instead.
+
+For BPSK the lowest T of the table is also the one to use from 1 dB up.
+Nearer the lock floor the word is missed often at that T, and a locked
+channel that misses four words in a row searches again, and every search
+risks a false turn. The rate of false turns of a locked channel is therefore
+lowest at a higher T, at the cost of the lock time (table in `False finds
+on random data`_). At -1 dB, T = 30 turns a locked channel about once in
+15 hours at 40 Msym/s and needs up to 186 frames to LOCK, where T = 28
+needs 29 frames and turns it about every 6 minutes. Below T = 26 a BPSK
+channel sets LOCK on inverted decisions in a large share of acquisitions at
+any frame length. At T = 26 and 27 it does so in 1.5e-4 to 2.8e-3 of them,
+too rarely for a sweep of 160 acquisitions to show.
 
 Slip detector
 -------------

@@ -4,14 +4,10 @@
 #include <string.h>
 #include <math.h>
 
-/* The correlator and frame flywheel of mcd_car on decision indices alone. Each run starts at the rising
-   symbol of the carrier lock, at a random place in the frame, with the channel at rotation 0 and decisions
-   wrong with probability ps (uniformly to the other points). It prints the share of runs whose LOCK comes
-   with a period off the frame or with the channel turned, the frames from the rising symbol to LOCK, and
-   after LOCK the frame lock losses, turns and slips per frame and the share of symbols delivered turned.
-
-   "sync_rates tail ps T" instead gives the exact probability that LOCK has not risen n words after the
-   rising symbol, with every word found independently and no find off the word. */
+/* Study program for the sync-word rules of mcd_car. The default mode simulates the correlator and frame
+   flywheel on decision indices alone, from the rising symbol of the carrier lock at a random place in the
+   frame, with decisions wrong with probability ps (uniformly to the other points). The modes tail, bound and
+   early are computed, not simulated. */
 
 #define MISSES 4
 #define DIST_MAX 65535
@@ -34,13 +30,20 @@ static double uniform(void) { return (next() >> 11) * (1.0 / 9007199254740992.0)
 static double search_none, search_prev[TAIL_WORDS + 2], tentative[TAIL_WORDS + 2][MISSES][TAIL_WORDS + 2];
 static double next_prev[TAIL_WORDS + 2], next_tentative[TAIL_WORDS + 2][MISSES][TAIL_WORDS + 2];
 
-static int lock_tail(double ps, int thresh) {
+static double word_found(double ps, int thresh) {
   double found = 0.0, term = 1.0;
   for (int k = 0; k <= 32; k++) {
     if (k) term *= (double)(33 - k) / k;
     if (k <= 32 - thresh) found += term * pow(ps, k) * pow(1.0 - ps, 32 - k);
   }
-  printf("ps %g T %d: word found with probability %.4f\n", ps, thresh, found);
+  return found;
+}
+
+/* words after the rising symbol by which LOCK has risen with a probability of at least 1 - TAIL_LIMIT. A
+   previous find is dropped once it lies more than DIST_MAX symbols back, so with a frame of L symbols the
+   search keeps it for DIST_MAX / L words at most */
+static int lock_tail(double found, int frame_len, int verbose) {
+  int keep = frame_len > 0 && DIST_MAX / frame_len < TAIL_WORDS ? DIST_MAX / frame_len : TAIL_WORDS;
 
   search_none = 1.0;
   for (int n = 1; n <= TAIL_WORDS; n++) {
@@ -49,11 +52,12 @@ static int lock_tail(double ps, int thresh) {
     memset(next_tentative, 0, sizeof(next_tentative));
     next_none += search_none * (1.0 - found);
     next_prev[1] += search_none * found;
-    for (int g = 1; g < n; g++) {
-      next_prev[g + 1] += search_prev[g] * (1.0 - found);
+    for (int g = 1; g < n && g <= keep; g++) {
+      if (g < keep) next_prev[g + 1] += search_prev[g] * (1.0 - found);
+      else next_none += search_prev[g] * (1.0 - found);
       next_tentative[g][0][g] += search_prev[g] * found;
     }
-    for (int p = 1; p < n; p++)
+    for (int p = 1; p < n && p <= keep; p++)
       for (int m = 0; m < MISSES; m++)
         for (int k = 1; k <= p; k++) {
           double mass = tentative[p][m][k];
@@ -74,17 +78,104 @@ static int lock_tail(double ps, int thresh) {
     for (int p = 1; p <= n; p++)
       for (int m = 0; m < MISSES; m++)
         for (int k = 1; k <= p; k++) tail += tentative[p][m][k];
-    if (n <= 16 || tail < TAIL_LIMIT) printf("LOCK later than %d words after the rising symbol: %.3g\n", n, tail);
-    if (tail < TAIL_LIMIT) return 0;
+    if (verbose)
+      printf("LOCK later than %d words after the rising symbol: %.3g\n", n, tail);
+    if (tail < TAIL_LIMIT) return n;
   }
-  printf("above %g after %d words\n", TAIL_LIMIT, TAIL_WORDS);
+  if (verbose) printf("above %g after %d words\n", TAIL_LIMIT, TAIL_WORDS);
+  return TAIL_WORDS + 1;
+}
+
+/* symbol error rate of coherent M-PSK in AWGN, from Craig's integral */
+static double psk_error_rate(int order, double esn0_db) {
+  double snr = pow(10.0, esn0_db / 10.0), s = sin(M_PI / order), top = M_PI * (order - 1) / order, sum = 0.0;
+  const int steps = 20000;
+  for (int k = 0; k < steps; k++) {
+    double v = sin((k + 0.5) * top / steps);
+    sum += exp(-snr * s * s / (v * v));
+  }
+  return sum * top / steps / M_PI;
+}
+
+/* distribution of the number of successes among n trials of probability p, added into dist */
+static void add_trials(double *dist, int n, double p) {
+  for (int t = 0; t < n; t++) {
+    for (int k = 32; k > 0; k--) dist[k] = dist[k] * (1.0 - p) + dist[k - 1] * p;
+    dist[0] *= 1.0 - p;
+  }
+}
+
+static double at_least(int agree, int differ, int random, double keep, double gain, double chance, int thresh) {
+  double dist[33] = {1.0};
+  add_trials(dist, agree, keep);
+  add_trials(dist, differ, gain);
+  add_trials(dist, random, chance);
+  double sum = 0.0;
+  for (int k = thresh; k <= 32; k++) sum += dist[k];
+  return sum;
+}
+
+/* expected finds per frame in the 31 windows that end 1 to 31 symbols before the word end, under the word's
+   own rotation and under all others together. A word entry that matches stays a match unless its decision is
+   wrong, one that does not match becomes a match only by an error onto that exact point */
+static int early_finds(int order, int thresh, double ps, uint32_t word) {
+  double own = 0.0, other = 0.0, worst = 0.0;
+  int worst_shift = 0, overlap = 0;
+  for (int s = 1; s < 32; s++) {
+    int agree = 0;
+    for (int j = 0; j + s < 32; j++) agree += ((word >> (j + s)) & 1) == ((word >> j) & 1);
+    int differ = 32 - s - agree;
+    overlap = agree > overlap ? agree : differ > overlap ? differ : overlap;
+    double wrong = ps / (order - 1), chance = 1.0 / order;
+    double at_own = at_least(agree, differ, s, 1.0 - ps, wrong, chance, thresh);
+    double at_half = at_least(differ, agree, s, 1.0 - ps, wrong, chance, thresh);
+    double at_rest = order > 2 ? (order - 2) * at_least(0, 32 - s, s, 0.0, wrong, chance, thresh) : 0.0;
+    own += at_own;
+    other += at_half + at_rest;
+    if (at_own + at_half + at_rest > worst) {
+      worst = at_own + at_half + at_rest;
+      worst_shift = s;
+    }
+  }
+  printf("M %d T %d ps %g word %08X (overlap %d): early finds per frame %.3g under the word's rotation, %.3g "
+         "under the others, most at %d symbols early\n",
+         order, thresh, ps, word, overlap, own, other, worst_shift);
+  return 0;
+}
+
+/* LOCK bound with the word: the word-find probability at the theoretical symbol error rate of Es/N0 less the
+   margin, and the words by which LOCK has risen with a probability of at least 1 - TAIL_LIMIT */
+static int lock_bound(int mod, double esn0_db, int thresh, int frame_len, double margin_db) {
+  int order = 2 << mod, start = mod == 2 ? 4700 : 4000;
+  double ps = psk_error_rate(order, esn0_db - margin_db), found = word_found(ps, thresh);
+  int words = lock_tail(found, frame_len, 0);
+  printf("M %d Es/N0 %.2f dB less %.2f dB: ps %.4f, T %d, word found %.4f, LOCK within %d words of the rising "
+         "symbol (frame %d): symbol %d\n",
+         order, esn0_db, margin_db, ps, thresh, found, words, frame_len, start + words * frame_len);
   return 0;
 }
 
 int main(int argc, char **argv) {
-  if (argc == 4 && !strcmp(argv[1], "tail")) return lock_tail(atof(argv[2]), atoi(argv[3]));
+  if (argc >= 4 && !strcmp(argv[1], "tail")) {
+    double ps = atof(argv[2]), found = word_found(ps, atoi(argv[3]));
+    printf("ps %g T %d: word found with probability %.4f\n", ps, atoi(argv[3]), found);
+    lock_tail(found, argc > 4 ? atoi(argv[4]) : 0, 1);
+    return 0;
+  }
+  if (argc >= 3 && !strcmp(argv[1], "found")) {
+    lock_tail(atof(argv[2]), argc > 3 ? atoi(argv[3]) : 0, 1);
+    return 0;
+  }
+  if (argc == 7 && !strcmp(argv[1], "bound"))
+    return lock_bound(atoi(argv[2]), atof(argv[3]), atoi(argv[4]), atoi(argv[5]), atof(argv[6]));
+  if (argc >= 5 && !strcmp(argv[1], "early"))
+    return early_finds(2 << atoi(argv[2]), atoi(argv[3]), atof(argv[4]),
+                       argc > 5 ? (uint32_t)strtoul(argv[5], NULL, 16) : 0x1ACFFC1Du);
   if (argc < 7) {
-    fprintf(stderr, "usage: %s mod(0 BPSK, 1 QPSK, 2 8PSK) T frame ps runs frames [word] [seed]\n", argv[0]);
+    fprintf(stderr,
+            "usage: %s mod(0 BPSK, 1 QPSK, 2 8PSK) T frame ps runs frames [word] [seed]\n"
+            "       %s tail ps T [frame] | found P [frame] | bound mod esn0 T frame margin | early mod T ps [word]\n",
+            argv[0], argv[0]);
     return 2;
   }
   int mod = atoi(argv[1]), thresh = atoi(argv[2]), frame_len = atoi(argv[3]);
