@@ -241,9 +241,9 @@ never restarts acquisition, because the lock checks, the restarts and the
 loss-of-lock rules all use the carrier lock. With the word enabled the lock
 time is the carrier lock time plus the frames up to the third word found
 after it, or more when a word is missed between them. At QPSK Es/N0 6 dB,
-T = 30 and a frame of 256 symbols, LOCK is set by symbol 8,864 of an
-acquisition (mcd_car unit specification, sections "Frame flywheel" and "LOCK
-with the word").
+T = 30 and a frame of 256 symbols, LOCK is set by symbol 10,144 of an
+acquisition with a probability of at least 1 - 10^-4 (mcd_car unit
+specification, sections "Frame flywheel" and "LOCK with the word").
 
 In AWGN with the reset LOOP value, the carrier lock is set and held down to
 Es/N0 of -1.5 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
@@ -481,6 +481,15 @@ value is 30. T is checked only while MODE.SYNC_EN is set. Without SYNC_EN any
 value is accepted and delivered to mcd_car, where it has no effect. Like every
 other field, T reaches the datapath only through a commit, so a write of MODE
 alone changes nothing until the next commit is accepted.
+
+With the reset word, T = 22 is recommended for 8PSK and for QPSK with frames
+of up to 4,096 symbols (23 with longer frames, and at least the overlap plus
+2 for another word), and for BPSK T = 28 with frames of up to 256 symbols,
+29 with frames of up to 16,384 and 30 with longer frames. A BPSK
+channel below T = 26 can set LOCK on inverted data, and at T = 26 and 27 it
+still does so in 1e-4 to 3e-3 of its acquisitions with frames of 256 to
+4,096 symbols, and more often with longer frames (mcd_car unit
+specification, section "Choosing T").
 
 The symbol rate of a channel is fs / (R x 2^hb x sps), where fs is the input
 sample rate. The register header ``sw/mcd_regs.h`` gives the offsets and field

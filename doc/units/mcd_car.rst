@@ -1162,7 +1162,7 @@ With words found independently with probability P per frame and no false or
 early finds, the probability that LOCK comes more than n frames after the
 rising symbol follows from a Markov chain over the search, the previous find
 (dropped after 65,535 symbols) and the tentative frame lock. The study
-program ``dv/unit/car/sync_rates.c`` (built with ``cc -O2 ... -lm``)
+program ``dv/unit/car/sync_rates.c`` (built with ``cc -O2`` and ``-lm``)
 evaluates the chain exactly. ``sync_rates bound mod Es/N0 T L 0.25`` gives
 the frames n at which that probability falls below 10^-4 with the
 implementation margin, and the LOCK bound, which is the carrier lock bound
@@ -1171,9 +1171,9 @@ implementation margin, and the LOCK bound, which is the carrier lock bound
 At QPSK 6 dB, T = 30 and L = 256, P is 0.770 and n is 24, which gives the
 bound of LOCK by symbol 10,144 (4,000 plus 24 frames of 256 symbols). At the
 find rate of the sweeps (0.793) the chain gives n = 21, so the bound keeps
-three frames in hand. The former bound of 8,864 (19 frames, at the
-theoretical rate) is exceeded with a probability of 2.2e-4 at the find rate
-of the sweeps and 4.2e-4 with the margin. More than eight frames have a
+three frames in hand. A bound taken at the theoretical rate, 8,864 (19
+frames), would be exceeded with a probability of 2.2e-4 at the find rate of
+the sweeps and 4.2e-4 with the margin. More than eight frames have a
 probability of 0.037. In the sweep lock_sweep_qpsk_6db_sync (fixed-point
 model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
 after the carrier lock. The table gives n for L = 256. With L = 4,096 it is
@@ -1615,6 +1615,14 @@ it. T = 22 and 23 were not run at L = 4,096.
      - 0.023
      - 0.714
      - none
+   * - 30
+     - 4,096
+     - 5,000
+     - none
+     - none
+     - 0.157
+     - 0.381
+     - none
 
 The fixed-point model agrees. In the sweeps at 1 dB
 (lock_sweep_sync_bpsk_256_low, 160 acquisitions per T, and
@@ -1807,7 +1815,7 @@ under its own rotation in 1/M of the frames. The early find hides the word
 of its frame and pairs with a found word into a tentative frame lock of
 period L - 1 or L + 1, which misses four times before the search starts
 again. In lock_sweep_sync_qpsk_256 at T = 21, 39 of 160 acquisitions set
-LOCK after the bound of 4,768 symbols (the latest at 8,139) on the right
+LOCK after the sweep's bound of 4,768 symbols (the latest at 8,139) on the right
 rotation, and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
 
 T must therefore exceed the overlap by a margin, not just by one. At
@@ -1906,18 +1914,26 @@ and 8PSK need T of at least its overlap plus 2 as well.
      - 4.3e-6
      - none in 21,000
      - 4,768 (L = 256), 16,288 (L = 4,096)
+   * - QPSK
+     - up to 65,535
+     - 23
+     - 5.5e-7
+     - not simulated
+     - 200,605 (6 dB)
    * - 8PSK
-     - up to 4,096
+     - up to 65,535
      - 22
-     - 2.0e-12
-     - none in 21,000
+     - 2.5e-12
+     - none in 21,000 (L = 256 and 4,096)
      - 5,468 (L = 256), 16,988 (L = 4,096)
 
 For QPSK and 8PSK the lowest T is also the fastest. The word is found in
-nearly every frame at T = 22 down to the lock floor (P above 0.9999 at QPSK
-5 dB and 8PSK 11 dB), so LOCK comes three words after the rising symbol, and
-false finds stay rare at any frame length. The reset value of 30 needs 24
-frames at QPSK 6 dB instead.
+nearly every frame at T = 22 and 23 down to the lock floor (P above 0.9999
+at QPSK 5 dB and 8PSK 11 dB), so LOCK comes three words after the rising
+symbol. QPSK with frames longer than 4,096 symbols needs T = 23, because
+the early finds of the reset word under the other rotations (1.3e-4 per
+frame at T = 22) pair with finds on random data. The reset value of 30
+needs 24 frames at QPSK 6 dB instead of 3.
 
 For BPSK the lowest T of the table is also the one to use from 1 dB up.
 Nearer the lock floor the word is missed often at that T, and a locked
@@ -1928,8 +1944,9 @@ on random data`_). At -1 dB, T = 30 turns a locked channel about once in
 15 hours at 40 Msym/s and needs up to 186 frames to LOCK, where T = 28
 needs 29 frames and turns it about every 6 minutes. Below T = 26 a BPSK
 channel sets LOCK on inverted decisions in a large share of acquisitions at
-any frame length. At T = 26 and 27 it does so in 1.5e-4 to 2.8e-3 of them,
-too rarely for a sweep of 160 acquisitions to show.
+any frame length. At T = 26 and 27 it does so in 1e-4 to 2.8e-3 of them
+with frames of 256 and 4,096 symbols, too rarely for a sweep of 160
+acquisitions to show, and more often with longer frames.
 
 Slip detector
 -------------

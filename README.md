@@ -94,10 +94,10 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 8,864 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
-| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 8,864 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
@@ -187,11 +187,18 @@ Failing tests, missed targets and features not yet built are listed in
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
-- With the sync word at a low threshold (T = 26 or 27) a BPSK channel is
-  slow to set LOCK, because false finds on random data give tentative frame
-  locks with wrong periods, and copies of the inverted word in every frame
-  keep the search from pairing two words (sync_frame_planted). At the reset
-  T = 30 a locked BPSK channel with a frame of 4,096 symbols whose words are
-  often missed can still be turned by false finds, about once in five days
-  at 40 Msym/s.
+- The sync threshold T must suit the modulation and frame length. With the
+  reset word use T = 22 for 8PSK and for QPSK with frames of up to 4,096
+  symbols (23 beyond), and for BPSK T = 28 with frames of up to 256
+  symbols, 29 up to 16,384 and 30 beyond. A BPSK channel below
+  T = 26 can set LOCK on inverted data (lock_sweep_sync_bpsk_256_low,
+  lock_sweep_sync_bpsk_4096_low and sync_frame_random fail there). At T = 26
+  and 27 it still does so in 1e-4 to 3e-3 of acquisitions and is slow to
+  set LOCK, because false finds on random data give tentative frame locks
+  with wrong periods (sync_frame_planted). At T = 21 the reset word is found
+  one symbol early in a quarter of the QPSK frames, which delays LOCK
+  (lock_sweep_sync_qpsk_256). Near the BPSK lock floor (-1 dB) a locked
+  channel at T = 30 whose words are often missed can still be turned by
+  false finds, about once in 15 hours at 40 Msym/s (a first-order
+  estimate).
 - The scheduler's lag and wait bounds are proved only to a bounded depth.
