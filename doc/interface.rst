@@ -482,13 +482,13 @@ value is accepted and delivered to mcd_car, where it has no effect. Like every
 other field, T reaches the datapath only through a commit, so a write of MODE
 alone changes nothing until the next commit is accepted.
 
-With the reset word, T = 22 is recommended for 8PSK and for QPSK with frames
-of up to 4,096 symbols (23 with longer frames, and at least the overlap plus
-2 for another word), and for BPSK T = 28 with frames of up to 256 symbols,
-29 with frames of up to 16,384 and 30 with longer frames. A BPSK
-channel below T = 26 can set LOCK on inverted data, and at T = 26 and 27 it
-still does so in 1e-4 to 3e-3 of its acquisitions with frames of 256 to
-4,096 symbols, and more often with longer frames (mcd_car unit
+With the reset word, T = 22 is recommended for 8PSK and for QPSK with frames of
+up to 4,096 symbols (23 with longer frames), and for BPSK T = 28 with frames of
+up to 256 symbols, 29 with frames of up to 16,384 and 30 with longer frames.
+Another word needs T above its overlap by a margin that grows with the shift of
+the overlap. A BPSK channel below T = 26 can set LOCK on inverted data, and at
+T = 26 and 27 it still does so in 1e-4 to 3e-3 of its acquisitions with frames
+of 256 to 4,096 symbols, and more often with longer frames (mcd_car unit
 specification, section "Choosing T").
 
 The symbol rate of a channel is fs / (R x 2^hb x sps), where fs is the input

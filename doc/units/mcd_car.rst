@@ -1815,8 +1815,8 @@ under its own rotation in 1/M of the frames. The early find hides the word
 of its frame and pairs with a found word into a tentative frame lock of
 period L - 1 or L + 1, which misses four times before the search starts
 again. In lock_sweep_sync_qpsk_256 at T = 21, 39 of 160 acquisitions set
-LOCK after the sweep's bound of 4,768 symbols (the latest at 8,139) on the right
-rotation, and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
+LOCK on the right rotation but after the sweep's bound of 4,768 symbols (the
+latest at 8,139), and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
 
 T must therefore exceed the overlap by a margin, not just by one. At
 T = k + 2 the window at the shift of the overlap also needs a decision
@@ -1824,10 +1824,14 @@ error, and the early finds of the reset word fall to 2.5e-4 per frame for
 QPSK and 5e-7 for 8PSK. For BPSK the margin must also cover the errors in
 the word: at 1 dB the reset word still gives 0.94 early finds per frame at
 T = 22, and 2e-4 at T = 28, which is the lowest BPSK T against false finds
-on random data anyway (see `Choosing T`_). ``sync_rates early mod T Ps
-word`` computes the early finds of any word, with errors spread evenly over
-the other points. Admission refuses only a T at or below the overlap, so the
-margin is left to the user.
+on random data anyway (see `Choosing T`_).
+
+The margin grows with the shift of the overlap, because the early window at
+shift s holds s random entries. A word is fit for a modulation at a T where
+its early finds stay within those of the reset word at the T of `Choosing
+T`_, about 2.5e-4 per frame. ``sync_rates early mod T Ps word`` computes them
+for any word, with errors spread evenly over the other points. Admission
+refuses only a T at or below the overlap, so the margin is left to the user.
 
 The word 0x0F0F0F0F (n_4 = 28) is accepted from T = 29. At T = 32 it is
 found under the rotation by pi 4 symbols early with probability q = 1/16 for
@@ -1851,7 +1855,8 @@ flywheel runs 4 symbols early, where the window matches in 28 entries plus
 its 4 random ones. It hits in 1/16 of the frames and ends after about five
 frames, and the next search turns the channel back with one slip at the
 second word, exactly P after the first, so such an acquisition delivers
-about seven frames turned by pi with LOCK set.
+about seven frames turned by pi with LOCK set. By the limit above the word
+suits 8PSK at T = 32 only (2.4e-4 early finds per frame).
 
 Choosing T
 ~~~~~~~~~~
@@ -1860,7 +1865,7 @@ T trades the find probability against false finds. A lower T finds the word
 in more frames, so LOCK comes sooner and a locked channel loses its frame
 lock less often, which matters most near the lock floor. A higher T makes
 early finds and finds on random data rarer, and with them wrong tentative
-frame locks, false LOCK and false turns. T is bounded from below twice. It
+frame locks, false LOCK and false turns. Two limits bound T from below. It
 must exceed the overlap of the word by the margin of `Early finds`_, and for
 BPSK it must keep finds on random data rare over the whole frame.
 
@@ -1872,8 +1877,13 @@ lie below 1e-5. That is ten times below what the LOCK bound leaves, because
 a false LOCK delivers inverted or turned data until the channel searches
 again. The simulated column is from ``sync_rates`` with decision errors at
 the theoretical rate (BPSK 1 dB, QPSK 6 dB, 8PSK 12 dB), and the LOCK bound
-is that of `LOCK with the word`_ at the same Es/N0. For another word, QPSK
-and 8PSK need T of at least its overlap plus 2 as well.
+is that of `LOCK with the word`_ at the same Es/N0. Another word must also
+meet the early-find limit of `Early finds`_ at the chosen T. The simulation
+spreads decision errors evenly over the other points, which overstates the
+early finds of QPSK and 8PSK (an error onto the opposite point is far rarer
+than one onto a neighbour). At T = 22 it left 3.6% of the QPSK runs with
+L = 4,096 without LOCK in six frames, while lock_sweep_sync_qpsk_256 set
+LOCK within its bound in all 160 acquisitions at T = 22.
 
 .. list-table:: Lowest T without turned decisions after LOCK, reset word
    :header-rows: 1
@@ -1928,9 +1938,9 @@ and 8PSK need T of at least its overlap plus 2 as well.
      - 5,468 (L = 256), 16,988 (L = 4,096)
 
 For QPSK and 8PSK the lowest T is also the fastest. The word is found in
-nearly every frame at T = 22 and 23 down to the lock floor (P above 0.9999
-at QPSK 5 dB and 8PSK 11 dB), so LOCK comes three words after the rising
-symbol. QPSK with frames longer than 4,096 symbols needs T = 23, because
+nearly every frame at T = 22 and 23 down to the lock floor (P of at least
+0.9998 at QPSK 5 dB and 8PSK 11 dB), so LOCK comes three words after the
+rising symbol. QPSK with frames longer than 4,096 symbols needs T = 23, because
 the early finds of the reset word under the other rotations (1.3e-4 per
 frame at T = 22) pair with finds on random data. The reset value of 30
 needs 24 frames at QPSK 6 dB instead of 3.
