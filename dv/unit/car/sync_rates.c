@@ -4,11 +4,6 @@
 #include <string.h>
 #include <math.h>
 
-/* Study program for the sync-word rules of mcd_car. The default mode simulates the correlator and frame
-   flywheel on decision indices alone, from the rising symbol of the carrier lock at a random place in the
-   frame, with decisions wrong with probability ps (uniformly to the other points). The modes tail, bound and
-   early are computed, not simulated. */
-
 #define MISSES 4
 #define DIST_MAX 65535
 #define TAIL_WORDS 1000
@@ -97,7 +92,7 @@ static double psk_error_rate(int order, double esn0_db) {
   return sum * top / steps / M_PI;
 }
 
-/* distribution of the number of successes among n trials of probability p, added into dist */
+/* n more trials of probability p */
 static void add_trials(double *dist, int n, double p) {
   for (int t = 0; t < n; t++) {
     for (int k = 32; k > 0; k--) dist[k] = dist[k] * (1.0 - p) + dist[k - 1] * p;
@@ -143,8 +138,7 @@ static int early_finds(int order, int thresh, double ps, uint32_t word) {
   return 0;
 }
 
-/* LOCK bound with the word: the word-find probability at the theoretical symbol error rate of Es/N0 less the
-   margin, and the words by which LOCK has risen with a probability of at least 1 - TAIL_LIMIT */
+/* LOCK bound at the theoretical symbol error rate of Es/N0 less the margin */
 static int lock_bound(int mod, double esn0_db, int thresh, int frame_len, double margin_db) {
   int order = 2 << mod, start = mod == 2 ? 4700 : 4000;
   double ps = psk_error_rate(order, esn0_db - margin_db), found = word_found(ps, thresh);
@@ -197,6 +191,8 @@ int main(int argc, char **argv) {
       int sent = (int)(next() % (uint64_t)order);
       if (pos >= frame_len - 32) sent = ((word >> (frame_len - 1 - pos)) & 1) ? order / 2 : 0;
       int dec = (sent + rot) % order;
+
+      /* errors go evenly to the other points, which overstates errors onto the opposite point for QPSK and 8PSK */
       if (uniform() < ps) dec = (dec + 1 + (int)(next() % (uint64_t)(order - 1))) % order;
       for (int e = 31; e > 0; e--) hist[e] = hist[e - 1];
       hist[0] = dec;
