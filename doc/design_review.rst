@@ -346,7 +346,7 @@ lock and a found word, was reviewed in the same way and gave these rows.
        STATUS[13] reports the carrier lock alone, and with MODE.SYNC_EN set
        LOCK is the carrier lock and a found word. The lock time with the
        word is the carrier lock time plus the frames needed at T, stated as
-       LOCK by symbol 8,864 at QPSK 6 dB, T = 30 and a frame of 256 symbols.
+       LOCK by symbol 10,144 at QPSK 6 dB, T = 30 and a frame of 256 symbols.
      - lock_sweep_qpsk_6db_sync; lock_qpsk_6db at seeds 1 to 4
    * - S3
      - A false find inverts a locked BPSK channel. Random BPSK data matches
