@@ -1063,14 +1063,13 @@ the sync-word lock sweeps of the fixed-point model the word was found in
 against 0.363 (lock_sweep_sync_8psk_4096). These are the theoretical rates
 0.15 dB and 0.17 dB lower in Es/N0. The phase jitter of the loop and the
 equalizer raise the error rate and correlate the errors. Every find
-probability and LOCK bound of this section is therefore computed at the
-theoretical symbol error rate of Es/N0 less 0.25 dB (the implementation
-margin), with errors independent from symbol to symbol. The
-table gives P near the lowest Es/N0 at which LOCK is set and held (see
-`Lock threshold`_) and at the Es/N0 of the lock sweeps. It is computed by
-``sync_rates bound``. Early finds of the reset word hide the word in a
-further fraction of the frames that is below 0.001 at every T recommended in
-`Choosing T`_.
+probability and LOCK bound below is therefore computed at the theoretical
+symbol error rate of Es/N0 less 0.25 dB (the implementation margin), with
+errors independent from symbol to symbol. The table gives P near the lowest
+Es/N0 at which LOCK is set and held (see `Lock threshold`_) and at the Es/N0
+of the lock sweeps. It is computed by ``sync_rates bound``. Early finds of
+the reset word hide the word in a further fraction of the frames that is
+below 0.001 at every T recommended in `Choosing T`_.
 
 .. list-table:: Find probability per frame, implementation margin included
    :header-rows: 1
