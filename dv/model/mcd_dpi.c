@@ -1758,10 +1758,8 @@ static int car_check_channel(int ch) {
       set_fail(msg);
       ok = 0;
     }
-    if (g == 0 && lock_at >= 0 && fitted) {
-      first_lag = lag;
-      first_lock = from + lock_at;
-    }
+    if (g == 0 && fitted) first_lag = lag;
+    if (g == 0 && lock_at >= 0 && fitted) first_lock = from + lock_at;
     if (cc->ser_windows && lock_at >= 0 && !fitted) {
       snprintf(msg, sizeof(msg), "channel %d acquisition %d: too few symbols after LOCK to check them", ch, g);
       ok = car_fail(msg);
@@ -4633,6 +4631,7 @@ typedef struct {
   int used;
   int frame;
   int lock_words;
+  int lock_alone;
   int early_words;
   mcd_gen_ch_t layout;
   int num_jumps;
@@ -4683,9 +4682,10 @@ static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) 
   tb.sess[tb.cur].ch[p->ch].expect_symbols = 1;
 }
 
-/* LOCK by the third word after the carrier lock, which also bounds it in symbols */
-static void frame_lock_words(int ch) {
-  frame_ch[ch].lock_words = 1;
+/* LOCK on the second or third word after the carrier lock, or on the third alone, which also bounds it in
+   symbols */
+static void frame_lock_words(int ch, int earliest) {
+  frame_ch[ch].lock_words = earliest;
   car.ch[ch].lock_limit = car.ch[ch].carlock_limit + 3 * frame_ch[ch].frame + 1;
 }
 
@@ -4723,6 +4723,7 @@ static int build_frame_test(const char *name) {
       d.plant_from = 8 * FRAME_LONG;
       d.plant_to = 70 * FRAME_LONG;
       frame_signal(&p[k], &d, FRAME_LONG);
+      frame_ch[k].lock_alone = 1;
     }
     car_bringup(p, 2);
     return car_run(frame_sample(&p[0], 70 * FRAME_LONG));
@@ -4765,7 +4766,7 @@ static int build_frame_test(const char *name) {
       frame_jump(&p[k], &d, FRAME_SHORT, 52, 128, 1);
       frame_signal(&p[k], &d, FRAME_SHORT);
       for (int j = 0; j < 5; j++) frame_ch[k].jump_word[j] = word[j];
-      frame_lock_words(k);
+      frame_lock_words(k, 2);
     }
     car_bringup(p, 2);
     car_run(frame_sample(&p[0], 57 * FRAME_SHORT));
@@ -4792,7 +4793,7 @@ static int build_frame_test(const char *name) {
       frame_jump(&p[k], &d, FRAME_SHORT, f, 128, first[k]);
       frame_jump(&p[k], &d, FRAME_SHORT, f + 8, 128, -first[k]);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      frame_lock_words(k);
+      frame_lock_words(k, 2);
       int64_t last = frame_sample(&p[k], (int64_t)(f + 12) * FRAME_SHORT);
       if (last > end) end = last;
     }
@@ -4821,14 +4822,15 @@ static int build_frame_test(const char *name) {
       p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
       memset(&d, 0, sizeof(d));
       frame_signal(&p[k], &d, k < 2 ? FRAME_SHORT : FRAME_MID);
-      frame_lock_words(k);
+      frame_lock_words(k, 2);
     }
     car_bringup(p, 4);
     return car_run(frame_sample(&p[0], 10000));
   }
   if (!strcmp(name, "sync_frame_long")) {
     /* BPSK at 40 Msym/s and 20 dB, T = 32, frames of 65,535 symbols, the longest distance that pairs two finds,
-       and of 65,536, which must never set LOCK, 132,000 symbols */
+       and of 65,536, which must never set LOCK. The first word after the carrier lock falls in frame 1, so LOCK
+       comes with the word of frame 3, and the run ends at the LOCK bound plus 100 symbols */
     car_plan_t p[2];
     for (int k = 0; k < 2; k++) {
       p[k] = frame_plan(k, MCD_M_MOD_BPSK, 50e6, 0.02);
@@ -4836,11 +4838,11 @@ static int build_frame_test(const char *name) {
       memset(&d, 0, sizeof(d));
       frame_signal(&p[k], &d, FRAME_MAX + k);
     }
-    frame_lock_words(0);
+    frame_lock_words(0, 3);
     car.ch[1].never_lock = 1;
     car.ch[1].lock_limit = 0;
     car_bringup(p, 2);
-    return car_run(frame_sample(&p[0], 2 * FRAME_MAX + 1000));
+    return car_run(frame_sample(&p[0], car.ch[0].lock_limit + 100));
   }
   if (!strcmp(name, "sync_frame_random")) {
     /* BPSK on seven channels at 20 Msym/s and 20 dB, T = 22 to 28, frame 256, random data and a random carrier
@@ -4896,23 +4898,57 @@ static int frame_noise_errors(int mod, double esn0, int n) {
   return k;
 }
 
-/* rotation of the window of sent labels ending at symbol j that matches the word in most entries */
-static int frame_sent_best(const car_ch_t *cc, int64_t lag, int j, int *count) {
+/* rotation under which a window of labels, newest first, matches the word in most entries */
+static int frame_best(const car_ch_t *cc, const int *label, int *count) {
   int order = 1 << mcd_bits_per_symbol(cc->mod), best = 0;
   *count = -1;
   for (int r = 0; r < order; r++) {
     int match = 0;
-    for (int e = 0; e < 32; e++) {
-      int tx = mcd_gen_label(tb.gen, cc->gen, j - e + lag);
-      if (tx < 0) return -1;
-      match += car_k_of_label[cc->mod][tx] == (r + (int)((cc->sync >> e) & 1) * order / 2) % order;
-    }
+    for (int e = 0; e < 32; e++)
+      match += car_k_of_label[cc->mod][label[e]] == (r + (int)((cc->sync >> e) & 1) * order / 2) % order;
     if (match > *count) {
       *count = match;
       best = r;
     }
   }
   return best;
+}
+
+/* the same for the window of sent labels ending at symbol j */
+static int frame_sent_best(const car_ch_t *cc, int64_t lag, int j, int *count) {
+  int label[32];
+  for (int e = 0; e < 32; e++) {
+    label[e] = mcd_gen_label(tb.gen, cc->gen, j - e + lag);
+    if (label[e] < 0) return -1;
+  }
+  return frame_best(cc, label, count);
+}
+
+/* the third word after the carrier lock at symbol rise, if the decisions from rise to its end reach T only at
+   the ends of the three words and no planted copy was sent before it, or else -1. Only then do the rules of
+   the mcd_car specification give LOCK a place */
+static int frame_alone(int ch, const chan_t *c, const car_ch_t *cc, const frame_ch_t *f, int64_t lag, int rise) {
+  int w1 = frame_next_word(f, lag, rise - 1, 1, c->nbeats);
+  int w3 = w1 < 0 ? -1 : frame_next_word(f, lag, w1, 2, c->nbeats);
+  if (w3 < 0 || rise < FRAME_WORD_END || w3 + lag >= f->layout.plant_from + f->layout.plant_pos) {
+    printf("channel %d: carrier lock at symbol %d, the third word after it ends at %d, past the first planted copy\n",
+           ch, rise, w3);
+    return -1;
+  }
+  int label[32], count, finds = 0, others = 0;
+  for (int j = rise; j <= w3; j++) {
+    for (int e = 0; e < 32; e++) label[e] = car_decided(c->beat_data[j - e], cc->mod);
+    frame_best(cc, label, &count);
+    if (count < cc->sync_t) continue;
+    if (frame_word_end(f, lag, j))
+      finds++;
+    else
+      others++;
+  }
+  printf("channel %d: from the carrier lock at symbol %d to the third word after it at %d the decisions reach T in "
+         "%d of the 3 word windows and in %d other windows\n",
+         ch, rise, w3, finds, others);
+  return finds == 3 && others == 0 ? w3 : -1;
 }
 
 /* windows after LOCK in which the sent labels reach T under a wrong rotation, by kind */
@@ -4961,25 +4997,42 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   char msg[320];
   int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
   if (!f->used || cc->never_lock) return 1;
+  int rise = 0;
+  while (rise < c->nbeats && !carlock[rise]) rise++;
+  int alone = f->lock_alone ? frame_alone(ch, c, cc, f, lag, rise) : -1;
+  if (lock_at < 0 && f->lock_alone && alone < 0) {
+    printf("channel %d: no LOCK, and none required, so no decision was delivered with LOCK set\n", ch);
+    return 1;
+  }
+  if (lock_at < 0 && alone >= 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no LOCK, expected at symbol %d after three words alone since the carrier "
+             "lock", ch, alone + 1);
+    return car_fail(msg);
+  }
   if (lock_at < 0) {
     snprintf(msg, sizeof(msg), "channel %d: no LOCK, so the decisions cannot be checked", ch);
     return car_fail(msg);
   }
 
   /* LOCK rise against the words after the carrier lock */
-  int rise = 0;
-  while (rise < c->nbeats && !carlock[rise]) rise++;
   int w1 = frame_next_word(f, lag, rise - 1, 1, c->nbeats);
   int w2 = w1 < 0 ? -1 : frame_next_word(f, lag, w1, 1, c->nbeats);
   int w3 = w2 < 0 ? -1 : frame_next_word(f, lag, w2, 1, c->nbeats);
   printf("channel %d: carrier lock at symbol %d, words end at %d, %d and %d after it, LOCK at %d\n", ch, rise, w1, w2,
          w3, lock_at);
-  int latest = w3 < 0 ? w2 + 1 : w3 + 1;
-  if (f->lock_words && (w2 < 0 || lock_at <= w2 || lock_at > latest || !frame_word_end(f, lag, lock_at - 1))) {
+  int earliest = f->lock_words > 2 ? w3 : w2, latest = w3 < 0 ? w2 + 1 : w3 + 1;
+  int on_word = frame_word_end(f, lag, lock_at - 1);
+  if (f->lock_words && (earliest < 0 || lock_at <= earliest || lock_at > latest || !on_word)) {
     snprintf(msg, sizeof(msg),
-             "channel %d: LOCK at symbol %d, expected on the symbol after the second or third word after the "
-             "carrier lock at %d (words end at %d, %d and %d)",
-             ch, lock_at, rise, w1, w2, w3);
+             "channel %d: LOCK at symbol %d, expected on the symbol after the %s word after the carrier lock at %d "
+             "(words end at %d, %d and %d)",
+             ch, lock_at, f->lock_words > 2 ? "third" : "second or third", rise, w1, w2, w3);
+    ok = car_fail(msg);
+  }
+  if (alone >= 0 && lock_at != alone + 1) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: LOCK at symbol %d, expected at %d after three words alone since the carrier lock", ch,
+             lock_at, alone + 1);
     ok = car_fail(msg);
   }
 
