@@ -4682,8 +4682,8 @@ static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) 
   tb.sess[tb.cur].ch[p->ch].expect_symbols = 1;
 }
 
-/* LOCK on the second or third word after the carrier lock, or on the third alone, which also bounds it in
-   symbols */
+/* LOCK after word earliest (2 or 3) after the carrier lock and no later than after the third, which also bounds
+   it in symbols */
 static void frame_lock_words(int ch, int earliest) {
   frame_ch[ch].lock_words = earliest;
   car.ch[ch].lock_limit = car.ch[ch].carlock_limit + 3 * frame_ch[ch].frame + 1;
