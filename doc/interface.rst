@@ -754,7 +754,11 @@ Interrupts
 ``irq`` is high while any bit of IRQ_STATUS AND IRQ_ENABLE is set, or while
 GLB_EVENT[0] and GLB_ENABLE[0] are both set. Event bits are set by the hardware
 and cleared by writing 1. When an event and a W1C write of the same bit fall in
-one cycle, the event wins and the bit stays set.
+one cycle, the event wins and the bit stays set. A refusal falls in cycle
+s_k + 4, the cycle before its outcome is visible, or in t + 1 for a busy
+refusal. A W1C write of EVENT.REFUSED whose access phase completes in that
+cycle therefore leaves the bit set, and one that completes from s_k + 5 (t + 2)
+on clears it.
 
 Input correction
 ----------------

@@ -627,7 +627,6 @@ module mcd_ctl_adm #(
       reg [MCD_REFUSE_W-1:0] adm_reason_q;
       reg adm_busy_late_q;
       reg adm_undecided_q;
-      reg adm_refuse_q;
       reg adm_inflight_q;
       reg [MCD_CTL_MF_STEP_W-1:0] adm_mf_step_q;
       reg [MCD_CTL_GD_Q_W-1:0] adm_gdelay_q;
@@ -640,7 +639,6 @@ module mcd_ctl_adm #(
           adm_reason_q <= MCD_REFUSE_NONE;
           adm_busy_late_q <= 1'b0;
           adm_undecided_q <= 1'b0;
-          adm_refuse_q <= 1'b0;
           adm_inflight_q <= 1'b0;
         end else begin
           if (adm_hit_s4 && adm_accept_s4) begin
@@ -663,7 +661,6 @@ module mcd_ctl_adm #(
                 adm_accept_s4 ? MCD_REFUSE_NONE : adm_reason_s4;
             adm_busy_late_q <= 1'b0;
           end
-          adm_refuse_q <= adm_busy_refused_q[ch] | (adm_hit_s4 & adm_refuse_s4);
 
           if (adm_start[ch]) begin
             adm_undecided_q <= 1'b1;
@@ -682,7 +679,8 @@ module mcd_ctl_adm #(
 
       assign adm_cmt_flat[ch*SW+:SW] = adm_cmt_q;
       assign adm_reason[ch*MCD_REFUSE_W+:MCD_REFUSE_W] = adm_reason_q;
-      assign adm_refuse_evt[ch] = adm_refuse_q;
+      // the event is set on the edge that writes the reason, not a cycle after it
+      assign adm_refuse_evt[ch] = adm_busy_refused_q[ch] | (adm_hit_s4 & adm_refuse_s4);
       assign adm_inflight[ch] = adm_inflight_q;
       assign ctl_freq[ch*MCD_FREQ_W+:MCD_FREQ_W] = adm_cmt_q[MCD_CTL_S_FREQ*WORD_W+:WORD_W];
       assign ctl_cic_r[ch*MCD_CIC_R_W+:MCD_CIC_R_W] =

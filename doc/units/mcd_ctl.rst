@@ -586,9 +586,11 @@ Status and statistics
 Counters saturate at their maximum. Demapper items of a disabled channel are
 ignored. EVENT bits are set by: a refusal (REFUSED), a completion (EPOCH),
 ``out_drop`` (DROP), ``sched_ovf`` (OVERFLOW), a change of the lock bit (LOCK)
-and ``demap_slip`` (SLIP). A change of CARLOCK alone sets no event. When both
-lanes report one channel in one cycle, the higher lane is taken. ``irq`` is combinational from the event and enable
-registers.
+and ``demap_slip`` (SLIP). A change of CARLOCK alone sets no event.
+EVENT.REFUSED is set by the edge that writes STATUS.REFUSE, at the end of the
+decision cycle s + 4 or, for a busy refusal, of t + 1. When both lanes report
+one channel in one cycle, the higher lane is taken. ``irq`` is combinational
+from the event and enable registers.
 
 Input correction
 ----------------
@@ -619,6 +621,8 @@ Assertions
   low in reset
 * a token strobe comes only with ``in_vld``, and a restart strobe also flushes
 * the lane loads never exceed 3686
+* every refusal reads EVENT.REFUSED and a nonzero STATUS.REFUSE in the cycle
+  after its decision, and a busy refusal reads them, with reason 4, in t + 2
 * a request that passes the range check has a T of 17 to 32 when SYNC_EN is
   set, and its overlap bit equals the overlap over all 31 shifts, computed in
   the checker, compared with T

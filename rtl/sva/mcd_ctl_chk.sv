@@ -41,6 +41,7 @@ module mcd_ctl_chk #(
     tok_sts_epoch,
     ctl_tok_epoch,
     stat_status,
+    stat_event,
     ctl_lane,
     demap_vld,
     demap_hdr,
@@ -103,6 +104,7 @@ module mcd_ctl_chk #(
   input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] tok_sts_epoch;
   input logic [NUM_CHANNELS*MCD_EPOCH_W-1:0] ctl_tok_epoch;
   input logic [NUM_CHANNELS*MCD_REG_W-1:0] stat_status;
+  input logic [NUM_CHANNELS*MCD_EVENT_W-1:0] stat_event;
   input logic [NUM_CHANNELS-1:0] ctl_lane;
   input logic [NUM_LANES-1:0] demap_vld;
   input logic [NUM_LANES*MCD_HDR_W-1:0] demap_hdr;
@@ -261,6 +263,19 @@ module mcd_ctl_chk #(
         ctl_sync[ch*MCD_REG_W+:MCD_REG_W]
       };
       wire [MCD_REG_W-1:0] status = stat_status[ch*MCD_REG_W+:MCD_REG_W];
+      wire [MCD_REFUSE_W-1:0] reason = status[MCD_STATUS_REFUSE_LSB+:MCD_REFUSE_W];
+      wire refused_event = stat_event[ch*MCD_EVENT_W+MCD_EVENT_REFUSED];
+
+      // a refusal sets EVENT.REFUSED in the cycle it writes STATUS.REFUSE
+      a_refused_event :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          adm_vld_s4 && !adm_accept_s4 && adm_ch_s4 == ch |=>
+          refused_event && reason != MCD_REFUSE_NONE);
+
+      a_busy_event :
+      assert property (@(posedge clk) disable iff (!rst_n)
+          reg_commit_mask[ch] && status[MCD_STATUS_BUSY] |=> ##1
+          refused_event && reason == MCD_REFUSE_BUSY);
 
       // the sync fields reach mcd_car only from an accepted commit of the channel
       logic [SYNC_FIELDS_W-1:0] sync_fields_q;
@@ -412,6 +427,7 @@ bind mcd_ctl mcd_ctl_chk #(
     .tok_sts_epoch(tok_sts_epoch),
     .ctl_tok_epoch(ctl_tok_epoch),
     .stat_status(stat_status),
+    .stat_event(stat_event),
     .ctl_lane(ctl_lane),
     .demap_vld(demap_vld),
     .demap_hdr(demap_hdr),
