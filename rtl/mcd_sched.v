@@ -69,6 +69,8 @@ module mcd_sched #(
   reg [AW-1:0] sched_rd_ptr[0:N-1];
   reg [AW-1:0] sched_wr_ptr[0:N-1];
   reg [N-1:0] sched_lane_latch;
+  reg [N-1:0] sched_dropping;
+  reg [N-1:0] sched_dropped_tok;
   reg [MCD_HOLD_W-1:0] sched_w_q[0:N-1];
   reg [N*MCD_HOLD_W-1:0] sched_hold_w_s1;
   reg [HIST-1:0] sched_hist[0:N-1];
@@ -83,6 +85,8 @@ module mcd_sched #(
 
   wire [N-1:0] sched_push;
   wire [N-1:0] sched_full;
+  wire [N-1:0] sched_drop;
+  wire [N-1:0] sched_tok_in;
   wire [N-1:0] sched_pop;
   wire [N-1:0] sched_push_lane;
   wire [N*L-1:0] sched_grant;
@@ -104,6 +108,8 @@ module mcd_sched #(
     for (ch = 0; ch < N; ch = ch + 1) begin : g_ch
       wire [MCD_HDR_W-1:0] hdr = ddc_hdr[ch*MCD_HDR_W+:MCD_HDR_W];
       wire tok = hdr[MCD_HDR_TOK];
+      wire restart = hdr[MCD_HDR_RESTART];
+      wire [MCD_SCHED_HDR_KEEP-1:0] keep_hdr;
       wire new_lane = (L > 1) ? ctl_lane[ch] : 1'b0;
       wire [MCD_HOLD_W-1:0] w_raw = sched_w_act[ch];
       wire [MCD_HOLD_W-1:0] w_eff = (w_raw == {MCD_HOLD_W{1'b0}}) ? W_MIN : w_raw;
@@ -119,9 +125,16 @@ module mcd_sched #(
           {2'b00, hist[4]};
       assign grants_7 = grants_5 + {2'b00, hist[5]} + {2'b00, hist[6]};
 
+      // after a drop every offer up to the channel's next restart item is
+      // dropped too, and that item takes the tok of a dropped token item, so a
+      // lane never sees a gap in a channel's samples without a flush behind it
       assign sched_full[ch] = (sched_cnt[ch] == FULL);
-      assign sched_push[ch] = ddc_vld[ch] && !sched_full[ch];
-      assign sched_push_lane[ch] = tok ? new_lane : sched_lane_latch[ch];
+      assign sched_drop[ch] = ddc_vld[ch] && (sched_full[ch] || (sched_dropping[ch] && !restart));
+      assign sched_push[ch] = ddc_vld[ch] && !sched_drop[ch];
+      assign sched_tok_in[ch] = tok || sched_dropped_tok[ch];
+      assign sched_push_lane[ch] = sched_tok_in[ch] ? new_lane : sched_lane_latch[ch];
+      assign keep_hdr = hdr[MCD_SCHED_HDR_KEEP-1:0] |
+          ({{(MCD_SCHED_HDR_KEEP - 1) {1'b0}}, sched_dropped_tok[ch]} << MCD_HDR_TOK);
 
       for (e = 0; e < D; e = e + 1) begin : g_ent
         assign ent_ts_flat[e*TS_W+:TS_W] = sched_ent_ts[ch*D+e];
@@ -161,6 +174,8 @@ module mcd_sched #(
           sched_rd_ptr[ch] <= {AW{1'b0}};
           sched_wr_ptr[ch] <= {AW{1'b0}};
           sched_lane_latch[ch] <= 1'b0;
+          sched_dropping[ch] <= 1'b0;
+          sched_dropped_tok[ch] <= 1'b0;
           sched_w_q[ch] <= W_MAX;
           sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W] <= W_MAX;
           sched_hist[ch] <= {HIST{1'b0}};
@@ -168,13 +183,20 @@ module mcd_sched #(
         end else begin
           sched_cnt[ch] <= sched_cnt[ch] + {{AW{1'b0}}, sched_push[ch]} - {{AW{1'b0}}, sched_pop[ch]};
           sched_hist[ch] <= {hist[HIST-2:0], sched_pop[ch]};
-          sched_ovf[ch] <= ddc_vld[ch] && sched_full[ch];
+          sched_ovf[ch] <= sched_drop[ch];
           sched_hold_w_s1[ch*MCD_HOLD_W+:MCD_HOLD_W] <= ctl_hold_w[ch*MCD_HOLD_W+:MCD_HOLD_W];
           if (sched_push[ch]) begin
             sched_wr_ptr[ch] <= sched_wr_ptr[ch] + 1'b1;
           end
-          if (sched_push[ch] && tok) begin
+          if (sched_push[ch] && sched_tok_in[ch]) begin
             sched_lane_latch[ch] <= new_lane;
+          end
+          if (sched_drop[ch]) begin
+            sched_dropping[ch] <= 1'b1;
+            sched_dropped_tok[ch] <= sched_tok_in[ch];
+          end else if (sched_push[ch]) begin
+            sched_dropping[ch] <= 1'b0;
+            sched_dropped_tok[ch] <= 1'b0;
           end
           if (sched_pop[ch]) begin
             sched_rd_ptr[ch] <= sched_rd_ptr[ch] + 1'b1;
@@ -193,7 +215,7 @@ module mcd_sched #(
           .clk(clk),
           .we(sched_push[ch]),
           .waddr(sched_wr_ptr[ch]),
-          .wdata({hdr[MCD_SCHED_HDR_KEEP-1:0], ddc_i[ch*MCD_SW+:MCD_SW], ddc_q[ch*MCD_SW+:MCD_SW]}),
+          .wdata({keep_hdr, ddc_i[ch*MCD_SW+:MCD_SW], ddc_q[ch*MCD_SW+:MCD_SW]}),
           .re(sched_pop[ch]),
           .raddr(sched_rd_ptr[ch]),
           .rdata(sched_rdata[ch*PAY_W+:PAY_W])

@@ -78,6 +78,9 @@ module mcd_sched_chk #(
   reg [L*5-1:0] chk_ch_s1;
   reg [L*5-1:0] chk_ch_s2;
   reg [N-1:0] chk_head_tok;
+  reg [N-1:0] chk_dropping;
+  reg [N-1:0] chk_dropped_tok;
+  wire [N-1:0] chk_drop = ddc_vld & ~sched_push;
 
   integer c;
   integer l;
@@ -90,6 +93,8 @@ module mcd_sched_chk #(
         chk_occ[c]   <= 0;
       end
       chk_epoch_seen <= {N{1'b0}};
+      chk_dropping <= {N{1'b0}};
+      chk_dropped_tok <= {N{1'b0}};
       chk_ch_s1 <= 0;
       chk_ch_s2 <= 0;
     end else begin
@@ -97,9 +102,16 @@ module mcd_sched_chk #(
         chk_hist[c] <= {chk_hist[c][5:0], sched_pop[c]};
         chk_occ[c]  <= chk_occ[c] + sched_push[c] - sched_pop[c];
         if (sched_pop[c] && chk_head_tok[c]) chk_w[c] <= ctl_hold_w[c*3+:3];
-        if (sched_push[c] && ddc_hdr[c*13+MCD_HDR_TOK]) begin
+        if (ddc_vld[c] && ddc_hdr[c*13+MCD_HDR_TOK]) begin
           chk_epoch_seen[c] <= 1'b1;
           chk_epoch[c] <= ddc_hdr[c*13+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+        end
+        if (chk_drop[c]) begin
+          chk_dropping[c] <= 1'b1;
+          chk_dropped_tok[c] <= chk_dropped_tok[c] | ddc_hdr[c*13+MCD_HDR_TOK];
+        end else if (sched_push[c]) begin
+          chk_dropping[c] <= 1'b0;
+          chk_dropped_tok[c] <= 1'b0;
         end
       end
       chk_ch_s1 <= sched_grant_ch;
@@ -147,7 +159,10 @@ module mcd_sched_chk #(
     for (c = 0; c < N; c = c + 1) begin
       if (sched_push[c]) begin
         chk_pay[2*c*DEPTH+chk_pay_wr[c]] <= {
-          ddc_hdr[c*13+:8], ddc_i[c*MCD_SW+:MCD_SW], ddc_q[c*MCD_SW+:MCD_SW]
+          ddc_hdr[c*13+1+:7],
+          ddc_hdr[c*13+MCD_HDR_TOK] | chk_dropped_tok[c],
+          ddc_i[c*MCD_SW+:MCD_SW],
+          ddc_q[c*MCD_SW+:MCD_SW]
         };
       end
     end
@@ -271,7 +286,7 @@ module mcd_sched_chk #(
     for (gc = 0; gc < N; gc = gc + 1) begin : g_ch
       wire [12:0] hdr = ddc_hdr[gc*13+:13];
 
-      // items enter with their own channel number and the active epoch
+      // items enter with their own channel number and the epoch of the last token offered
       ap_channel :
       assert property (@(posedge clk) disable iff (!rst_n) ddc_vld[gc] |-> hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == gc);
       ap_epoch :
@@ -279,15 +294,14 @@ module mcd_sched_chk #(
           ddc_vld[gc] && chk_epoch_seen[gc] && !hdr[MCD_HDR_TOK] |->
           hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] == chk_epoch[gc]);
 
-      // buffer bookkeeping
+      // buffer bookkeeping, with every offer after a drop dropped up to a restart item
       ap_push :
-      assert property (@(posedge clk) disable iff (!rst_n) sched_push[gc] == (ddc_vld[gc] && !sched_full[gc]));
+      assert property (@(posedge clk) disable iff (!rst_n)
+          sched_push[gc] == (ddc_vld[gc] && !sched_full[gc] && (!chk_dropping[gc] || hdr[MCD_HDR_RESTART])));
       ap_ovf :
-      assert property (@(posedge clk) disable iff (!rst_n) ddc_vld[gc] && sched_full[gc] |=> sched_ovf[gc]);
+      assert property (@(posedge clk) disable iff (!rst_n) chk_drop[gc] |=> sched_ovf[gc]);
       ap_ovf_only :
-      assert property (@(posedge clk) disable iff (!rst_n) sched_ovf[gc] |-> $past(
-          ddc_vld[gc] && sched_full[gc]
-      ));
+      assert property (@(posedge clk) disable iff (!rst_n) sched_ovf[gc] |-> $past(chk_drop[gc]));
       ap_pop_nonempty :
       assert property (@(posedge clk) disable iff (!rst_n) sched_pop[gc] |-> sched_head_vld[gc]);
       ap_occ :

@@ -2,6 +2,7 @@ module sched_lane_fv (
     input wire clk,
     input wire [3:0] in_vld,
     input wire [3:0] in_tok,
+    input wire [3:0] in_restart,
     input wire [15:0] in_ep,
     input wire [3:0] in_lane,
     input wire [11:0] in_hold_w,
@@ -26,10 +27,13 @@ module sched_lane_fv (
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  // any offer, any token with any new epoch, any lane and w, and the items
-  // numbered in the order they are accepted
+  // any offer, any token with any new epoch, any restart, any lane and w, and
+  // the items numbered in the order they are accepted
   reg [SEQ_W-1:0] fv_seq_in[0:N-1];
   reg [MCD_EPOCH_W-1:0] fv_ep_in[0:N-1];
+  reg [MCD_EPOCH_W-1:0] fv_ep_offer[0:N-1];
+  reg [N-1:0] fv_dropping;
+  reg [N-1:0] fv_dropped_tok;
   wire [N-1:0] ddc_vld = in_vld & {N{rst_n}};
   reg [N*MCD_HDR_W-1:0] ddc_hdr;
   reg [N*MCD_SW-1:0] ddc_i;
@@ -41,8 +45,10 @@ module sched_lane_fv (
     for (c = 0; c < N; c = c + 1) begin
       ddc_hdr[c*MCD_HDR_W+:MCD_HDR_W] = {
         c[MCD_CH_W-1:0],
-        in_tok[c] ? in_ep[c*MCD_EPOCH_W+:MCD_EPOCH_W] : fv_ep_in[c],
-        3'b000,
+        in_tok[c] ? in_ep[c*MCD_EPOCH_W+:MCD_EPOCH_W] : fv_ep_offer[c],
+        1'b0,
+        in_restart[c],
+        1'b0,
         in_tok[c]
       };
       ddc_i[c*MCD_SW+:MCD_SW] = {{(MCD_SW - SEQ_W) {1'b0}}, fv_seq_in[c]};
@@ -53,10 +59,23 @@ module sched_lane_fv (
     for (c = 0; c < N; c = c + 1) begin
       if (!rst_n) begin
         fv_seq_in[c] <= {SEQ_W{1'b0}};
-        fv_ep_in[c]  <= {MCD_EPOCH_W{1'b0}};
-      end else if (dut.sched_push[c]) begin
-        fv_seq_in[c] <= fv_seq_in[c] + 1'b1;
-        fv_ep_in[c]  <= ddc_hdr[c*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+        fv_ep_in[c] <= {MCD_EPOCH_W{1'b0}};
+        fv_ep_offer[c] <= {MCD_EPOCH_W{1'b0}};
+        fv_dropping[c] <= 1'b0;
+        fv_dropped_tok[c] <= 1'b0;
+      end else begin
+        if (ddc_vld[c] && in_tok[c]) begin
+          fv_ep_offer[c] <= in_ep[c*MCD_EPOCH_W+:MCD_EPOCH_W];
+        end
+        if (dut.sched_push[c]) begin
+          fv_seq_in[c] <= fv_seq_in[c] + 1'b1;
+          fv_ep_in[c] <= ddc_hdr[c*MCD_HDR_W+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
+          fv_dropping[c] <= 1'b0;
+          fv_dropped_tok[c] <= 1'b0;
+        end else if (ddc_vld[c]) begin
+          fv_dropping[c] <= 1'b1;
+          fv_dropped_tok[c] <= fv_dropped_tok[c] | in_tok[c];
+        end
       end
     end
   end
@@ -217,10 +236,12 @@ module sched_lane_fv (
   always @(posedge clk) begin
     fv_drop <= ddc_vld & ~dut.sched_push;
     if (rst_n) begin
-      // an offer is either accepted or reported one cycle later
+      // an offer is either accepted or reported one cycle later, and after a
+      // drop only a restart item is accepted
       assert (sched_ovf == fv_drop);
       for (c = 0; c < N; c = c + 1) begin
-        assert (dut.sched_push[c] == (ddc_vld[c] && dut.sched_cnt[c] != DEPTH));
+        assert (dut.sched_push[c] == (ddc_vld[c] && dut.sched_cnt[c] != DEPTH &&
+            (!fv_dropping[c] || in_restart[c])));
         if (out_hit[c]) begin
           // every accepted item once and in order
           assert (!out_two[c]);
@@ -296,7 +317,7 @@ module sched_lane_fv (
           if (sched_vld[m] && hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == gc) begin
             chain_ok = chain_ok && (sched_i[m*MCD_SW+:SEQ_W] == exp_seq) &&
                 (hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] == exp_ep || hdr[MCD_HDR_TOK]) &&
-                (hdr[3:1] == 3'b000);
+                !hdr[MCD_HDR_FLUSH] && !hdr[MCD_HDR_ONTIME];
             exp_seq = exp_seq + 1'b1;
             exp_ep = hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
           end
@@ -314,7 +335,7 @@ module sched_lane_fv (
         if (fly_s1) begin
           chain_ok = chain_ok && (rd_word[MCD_SW+:SEQ_W] == exp_seq) &&
               (rd_word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] == exp_ep || tok_s1) &&
-              (rd_word[PAY_W-8+1+:3] == 3'b000);
+              !rd_word[PAY_W-8+MCD_HDR_FLUSH] && !rd_word[PAY_W-8+MCD_HDR_ONTIME];
           exp_seq = exp_seq + 1'b1;
           exp_ep = rd_word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
         end
@@ -326,7 +347,7 @@ module sched_lane_fv (
           if (j < cnt) begin
             ram_ok = ram_ok && (word[MCD_SW+:SEQ_W] == exp_seq) &&
                 (word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W] == exp_ep || word[PAY_W-8+MCD_HDR_TOK]) &&
-                (word[PAY_W-8+1+:3] == 3'b000);
+                !word[PAY_W-8+MCD_HDR_FLUSH] && !word[PAY_W-8+MCD_HDR_ONTIME];
             exp_seq = exp_seq + 1'b1;
             exp_ep = word[PAY_W-8+MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
           end
@@ -342,6 +363,9 @@ module sched_lane_fv (
           assert (ram_ok);
           assert (exp_seq == fv_seq_in[gc]);
           assert (exp_ep == fv_ep_in[gc]);
+          assert (dut.sched_dropping[gc] == fv_dropping[gc]);
+          assert (dut.sched_dropped_tok[gc] == fv_dropped_tok[gc]);
+          assert (fv_dropped_tok[gc] || fv_ep_offer[gc] == fv_ep_in[gc]);
           assert (!fv_sym_open[gc] || fv_sym_ep[gc] == fv_ep_out[gc]);
           assert (dut.sched_hist[gc][0] == fly_s1);
           assert (dut.sched_hist[gc][1] == sched_hit[gc]);

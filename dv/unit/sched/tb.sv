@@ -106,6 +106,8 @@ module tb;
   // ctl_hold_w as the controller drives it, -1 follows the mix
   int hold_drive[N];
   bit restart_next[N];
+  int restart_after[N];
+  bit token_offers;
 
   real gap_prob;
   bit allow_ovf;
@@ -139,6 +141,8 @@ module tb;
   int n_out;
   int n_drop;
   bit ovf_expect[N];
+  bit model_dropping[N];
+  bit model_dropped_tok[N];
 
   // expected lane outputs, two cycles behind the model grant
   bit exp_vld[3][L];
@@ -265,6 +269,11 @@ module tb;
       bit v = 0;
       bit [MCD_HDR_W-1:0] hdr;
       if (tv && mix.on[c] && ((samp + mix.phase[c]) % mix.r[c] == 0)) v = 1;
+      // restart a few offers after a drop, as the controller does behind its gate
+      if (v && restart_after[c] >= 0) begin
+        if (restart_after[c] == 0) restart_next[c] = 1;
+        restart_after[c]--;
+      end
       ddc_vld[c] <= v;
       hdr = '0;
       hdr[MCD_HDR_CH_LSB+:MCD_CH_W] = c;
@@ -275,6 +284,10 @@ module tb;
       end else if (restart_next[c]) begin
         hdr[MCD_HDR_FLUSH]   = 1'b1;
         hdr[MCD_HDR_RESTART] = 1'b1;
+      end
+      if (first_done[c] && token_offers && $urandom_range(0, 7) == 0) begin
+        hdr[MCD_HDR_TOK]   = 1'b1;
+        hdr[MCD_HDR_FLUSH] = 1'b1;
       end
       if (v) begin
         first_done[c]   = 1;
@@ -290,7 +303,8 @@ module tb;
     if (tv) samp++;
   endfunction
 
-  // take in the items offered in this cycle, as the buffers do
+  // take in the items offered in this cycle, as the buffers do, dropping every
+  // offer after a drop up to a restart item, which takes any dropped tok
   function automatic void model_push();
     for (int c = 0; c < N; c++) begin
       item_t it;
@@ -300,15 +314,20 @@ module tb;
              ));
       ovf_expect[c] = 0;
       if (!ddc_vld[c]) continue;
-      if (occ_start[c] >= DEPTH) begin
+      if (occ_start[c] >= DEPTH || (model_dropping[c] && !hdr[MCD_HDR_RESTART])) begin
         if (!allow_ovf) fail($sformatf("channel %0d buffer overflow under admitted load", c));
         ovf_expect[c] = 1;
         n_drop++;
+        model_dropping[c] = 1;
+        model_dropped_tok[c] |= hdr[MCD_HDR_TOK];
+        if (restart_after[c] < 0 && !restart_next[c]) restart_after[c] = $urandom_range(0, 3);
         continue;
       end
       it.arrival = cyc;
       it.seq = int'(ddc_i[c*MCD_SW+:MCD_SW]);
-      it.tok = hdr[MCD_HDR_TOK];
+      it.tok = hdr[MCD_HDR_TOK] || model_dropped_tok[c];
+      model_dropping[c] = 0;
+      model_dropped_tok[c] = 0;
       it.restart = hdr[MCD_HDR_RESTART];
       it.w = mix.w[c];
       it.q = ddc_q[c*MCD_SW+:MCD_SW];
@@ -368,6 +387,9 @@ module tb;
       expect_seq[c] = 0;
       first_done[c] = 0;
       ovf_expect[c] = 0;
+      model_dropping[c] = 0;
+      model_dropped_tok[c] = 0;
+      restart_after[c] = -1;
     end
     for (int k = 0; k < 3; k++) for (int ln = 0; ln < L; ln++) exp_vld[k][ln] = 0;
     samp = 0;
@@ -378,9 +400,11 @@ module tb;
   task automatic clear_cfg();
     mix.clear();
     for (int c = 0; c < N; c++) begin
-      hold_drive[c]   = -1;
-      restart_next[c] = 0;
+      hold_drive[c]    = -1;
+      restart_next[c]  = 0;
+      restart_after[c] = -1;
     end
+    token_offers = 0;
     gap_prob   = 0.0;
     allow_ovf  = 0;
     check_flat = 0;
@@ -570,9 +594,11 @@ module tb;
         end
       end
       "sched_overflow": begin
-        // more than a lane can take, every drop must be reported
+        // more than a lane can take, every drop must be reported, with tokens
+        // among the offers and a restart a few offers after a drop
         clear_cfg();
         allow_ovf = 1;
+        token_offers = 1;
         // five channels keep every wait below the 128-cycle compare window
         for (int c = 0; c < 5; c++) add_ch(c, 4, 2, 0, c % 4);
         reset_all();

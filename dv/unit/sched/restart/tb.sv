@@ -20,7 +20,7 @@ module tb;
   localparam integer RESTART_DELAY = MCD_CTL_ARM_DELAY + 1;
   localparam integer LANE_LATENCY = MCD_DDC_GAIN_LATENCY + CHFLT_LATENCY + MCD_TIM_LATENCY +
       MF_LATENCY + MCD_EQ_LATENCY + CAR_LATENCY + DEMAP_LATENCY;
-  localparam integer ATTEMPTS = 60;
+  localparam integer ATTEMPTS = 1000;
   localparam integer MAX_CYCLES = 200000;
   localparam integer TAIL_CYCLES = 400;
 
@@ -162,6 +162,7 @@ module tb;
   int attempts = 0;
   int restarts = 0;
   bit first_load[LOADS];
+  bit restart_load[LOADS];
   bit loads_on = 1;
 
   // scheduler input
@@ -173,6 +174,7 @@ module tb;
   int drop_cycle = 0;
   int dropped_epoch = 0;
   int toks_accepted = 0;
+  int toks_dropped = 0;
 
   // output port
   int hole_q[$];
@@ -229,7 +231,7 @@ module tb;
           end else if (commits_on && !tok_dropped && strobe_epoch == offered_tok_epoch) begin
             if (cic_r == MCD_CIC_R_W'(SLOW_R)) begin
               commit(FAST_R);
-            end else if (dut.sched_full[TUNER] && attempts < ATTEMPTS) begin
+            end else if (dut.sched_cnt[TUNER] >= dut.D / 2 && $urandom_range(0, 3) == 0 && attempts < ATTEMPTS) begin
               attempts <= attempts + 1;
               commit(SLOW_R);
             end
@@ -266,6 +268,13 @@ module tb;
           hdr[MCD_HDR_FLUSH] = 1'b1;
           first_load[c] = 1'b1;
         end
+        // a load channel restarts on its next offer, so that it keeps loading the lane
+        if (sched_ovf[c]) restart_load[c] = 1'b1;
+        if (v && restart_load[c]) begin
+          hdr[MCD_HDR_FLUSH] = 1'b1;
+          hdr[MCD_HDR_RESTART] = 1'b1;
+          restart_load[c] = 1'b0;
+        end
         load_vld[c] <= v;
         load_hdr[c*MCD_HDR_W+:MCD_HDR_W] <= hdr;
         load_i[c*MCD_SW+:MCD_SW] <= MCD_SW'($urandom);
@@ -274,57 +283,66 @@ module tb;
     end
   end
 
-  // lane units take a committed set only from an item with tok
+  // offers of the tuner, accepted or dropped
   always @(negedge clk) begin
     if (rst_n && tuner_vld) begin
       bit tok;
       bit full;
+      bit taken;
       int epoch;
       tok   = tuner_hdr[MCD_HDR_TOK];
       full  = dut.sched_full[TUNER];
+      taken = dut.sched_push[TUNER];
       epoch = int'(tuner_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]);
       offers++;
-      if (!full) accepted_q.push_back(offers);
-      if (full) begin
+      if (taken) accepted_q.push_back(offers);
+      if (!taken) begin
         hole_q.push_back(offers);
         holes++;
       end
       if (tok) offered_tok_epoch = epoch;
-      if (tok && full && !tok_dropped) begin
+      // the case sought is a token item that is itself the first offer dropped
+      if (tok && !taken) toks_dropped++;
+      if (tok && full && !dut.sched_dropping[TUNER] && !tok_dropped) begin
         tok_dropped = 1;
         drop_cycle = cyc;
         dropped_epoch = epoch;
         $display("token item of epoch %0d dropped at a full buffer in cycle %0d, attempt %0d",
                  epoch, cyc, attempts);
       end
-      if (!tok && lane_epoch >= 0 && epoch != lane_epoch)
-        fail($sformatf(
-             {
-               "channel %0d offers an item of epoch %0d without tok (flush %0d, ",
-               "restart %0d) after the token item of epoch %0d was dropped in cycle ",
-               "%0d, the last token in the lane carried epoch %0d"
-             },
-             TUNER,
-             epoch,
-             tuner_hdr[MCD_HDR_FLUSH],
-             tuner_hdr[MCD_HDR_RESTART],
-             dropped_epoch,
-             drop_cycle,
-             lane_epoch
-             ));
-      if (tok && !full) begin
-        lane_epoch = epoch;
-        toks_accepted++;
-      end
     end
   end
 
-  // offer number of each item leaving the scheduler
+  // lane units take a committed set only from an item with tok
   always @(negedge clk) begin
     sched_tag = '0;
     if (rst_n && sched_vld[0] && sched_hdr[MCD_HDR_CH_LSB+:MCD_CH_W] == TUNER) begin
+      bit tok;
+      int epoch;
+      tok   = sched_hdr[MCD_HDR_TOK];
+      epoch = int'(sched_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W]);
       if (accepted_q.size() == 0) fail("tuner item out of the scheduler with none accepted");
       sched_tag = MCD_LLR_WORD_W'(accepted_q.pop_front());
+      if (!tok && lane_epoch >= 0 && epoch != lane_epoch)
+        fail($sformatf(
+             {
+               "channel %0d enters the lane with an item of epoch %0d without tok (flush %0d, ",
+               "restart %0d, offer %0d), the last token in the lane carried epoch %0d, ",
+               "the token item of epoch %0d was dropped in cycle %0d"
+             },
+             TUNER,
+             epoch,
+             sched_hdr[MCD_HDR_FLUSH],
+             sched_hdr[MCD_HDR_RESTART],
+             sched_tag,
+             lane_epoch,
+             dropped_epoch,
+             drop_cycle
+             ));
+      if (tok) begin
+        lane_epoch = epoch;
+        toks_accepted++;
+      end
     end
   end
 
@@ -377,8 +395,10 @@ module tb;
       repeat (RESTART_DELAY + LANE_LATENCY + TAIL_CYCLES) @(negedge clk);
     end
     if (restarts == 0) fail("no restart after the overflow");
-    $display("%s: %0d commits, %0d tokens into the lane, %0d overflows, %0d restarts, %0d beats",
-             test_name, attempts, toks_accepted, holes, restarts, beats);
+    $display("%s", $sformatf(
+             {"%s: %0d commits, %0d tokens into the lane, %0d dropped, %0d offers dropped, ",
+              "%0d restarts, %0d beats"}, test_name, attempts, toks_accepted, toks_dropped, holes,
+             restarts, beats));
     $display("TEST PASSED");
     $finish;
   end
