@@ -201,8 +201,8 @@ point opposite it (BPSK label 1, QPSK label 11, 8PSK label 110), first symbol
 from bit 31.
 
 TUSER carries the epoch the symbol was made in, the channel's lock state when
-the symbol left the carrier loop, a restart mark on the first symbol after an
-overflow restart, and the slip flag.
+the symbol left the carrier loop, a restart mark on the first symbol made after
+a restart (see `Overflow and restart`_), and the slip flag.
 
 Lock
 ~~~~
@@ -455,7 +455,8 @@ copies the shadow set into the committed set that the datapath will use.
      - ERRS
      - RC
      - 0
-     - [15:0] cycle slips, [31:16] elastic buffer overflows, saturating, cleared by any write
+     - [15:0] cycle slips, [31:16] items dropped by the elastic buffer, saturating, cleared by
+       any write
    * - 0x3C
      - EVENT
      - W1C
@@ -692,8 +693,9 @@ Overflow and restart
        are dropped until its FIFO has drained to half, then the channel restarts
      - DROPS, EVENT.DROP
    * - elastic buffer of a channel full
-     - the sample is dropped, the channel's input is gated and its symbols are
-       dropped until the restart, which follows at once
+     - the item is dropped together with every later item of the channel up to
+       its restart item, the channel's input is gated, and the restart follows
+       at once
      - ERRS, EVENT.OVERFLOW
    * - input overrange flag
      - none in the datapath
@@ -713,8 +715,8 @@ accepted:
 1. s_k + 12 is not later than a;
 2. the commit's token item has not left mcd_demap before cycle a + 3, because
    the token has not been placed yet (its commit point fell while the channel
-   was gated) or because the item is still in the lanes or was lost behind the
-   gate.
+   was gated) or because the item is still in the lanes, was lost behind the
+   gate or was dropped by the elastic buffer.
 
 The restart point of a merged commit is x, or the commit's own commit point when
 that is later. The restart then carries the committed set and the new epoch,
@@ -737,6 +739,29 @@ A channel switched off by a merged commit has had no restart symbol, so the
 output keeps dropping its symbols. The next commit that enables it ends the
 drop. Its first symbol carries the restart mark in TUSER, and its commit point
 is recorded in both CMT_IDX and RST_IDX.
+
+Elastic buffer overflow
+~~~~~~~~~~~~~~~~~~~~~~~
+
+An item that finds the channel's elastic buffer full is dropped, and every
+later item of that channel is dropped as well until its restart item arrives.
+Because the restart item flushes every context, no symbol is made from samples
+on both sides of the dropped items. Every dropped item is counted in
+ERRS[31:16] and sets EVENT.OVERFLOW. The restart item is dropped too when the
+buffer is still full, and the channel then restarts again.
+
+Symbols made from items accepted before the first dropped one are either
+delivered or dropped. The output drops the channel's symbols from shortly after
+the overflow until the restart item arrives. A restart item of an earlier
+restart that is still in the lanes ends this drop early, and the symbols behind
+it are then delivered without the restart mark. The first symbol made from a
+sample after the first dropped item is the symbol of the restart item, which
+carries the restart mark.
+
+When a dropped item carries the token of a commit, the restart item takes the
+token over. The commit is merged into the restart by the rules above, and the
+symbols from the restart item on are made with the committed set and carry its
+epoch, as STATUS.EPOCH shows.
 
 Interrupts
 ----------

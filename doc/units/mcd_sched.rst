@@ -77,13 +77,14 @@ The parameters are NUM_CHANNELS (N) and NUM_LANES (L).
    * - sched_ovf
      - out
      - N
-     - one-cycle pulse, an item of channel n was dropped at a full buffer
+     - one-cycle pulse, an item of channel n was dropped
 
 Elastic buffers
 ---------------
 
-Every channel has a buffer of MCD_SCHED_DEPTH entries, written in the cycle of
-``ddc_vld`` and visible to the arbiter from the next cycle. An entry holds the
+Every channel has a buffer of MCD_SCHED_DEPTH entries. An accepted item is
+written in the cycle of ``ddc_vld`` and is visible to the arbiter from the next
+cycle. An entry holds the
 item and two fields kept in registers, its arrival time and its lane. The
 payload (header bits [7:0] and the sample, 44 bits) is kept in one
 mcd_ram_1r1w per channel, because it is read only at a grant, at an address
@@ -110,12 +111,6 @@ bounded ``sched_bound`` check asserts a wait below 88 cycles for any input
 wrongly. The order within a channel and the holdoff never depend on the
 ranking, but the choice among eligible channels does, and a ranking that is
 not a strict order can leave the lane idle for a cycle.
-
-An item offered to a full buffer is dropped, and ``sched_ovf[n]`` is high for
-one cycle, in the cycle after the offer. The full test uses the occupancy at
-the start of the cycle, so a grant in the same cycle does not make room. This
-keeps the RAM write and read addresses of one channel apart in every cycle,
-and no bypass is needed.
 
 Buffer depth
 ------------
@@ -245,12 +240,57 @@ is 3 cycles. The output latency from the grant is exactly 2 cycles, so the
 spacing of the grants of a channel is the spacing of its items on the lane,
 and the holdoff rules hold at the lane input.
 
+Drops
+-----
+
+An item offered to a full buffer is dropped. From then on the channel drops
+every offer up to its next item with the restart flag, which is accepted when
+the buffer has room and ends the drop. ``sched_ovf[n]`` is high for one cycle
+in the cycle after every dropped offer. The full test uses the occupancy at the
+start of the cycle, so a grant in the same cycle does not make room. This keeps
+the RAM write and read addresses of one channel apart in every cycle, and no
+bypass is needed.
+
+The drop lasts up to the restart item so that a gap in a channel's samples
+never reaches a lane without a flush behind it. An item accepted after the gap
+could otherwise share a symbol with items from before it, and a restart item of
+an earlier restart that is still in the lanes would end the drop mode of mcd_out
+ahead of such items, which would then leave without the restart mark. mcd_ctl
+answers the first ``sched_ovf`` of a running channel with a restart, and every
+strobe it places after a drop carries the restart flag, so the drop ends at the
+channel's next strobe.
+
+A token item can be among the dropped items. The restart item that ends the
+drop is then stored with tok set. It latches ``ctl_lane`` when it enters and
+the w at its grant, as the token item would have done, and the lane units take
+the committed set from it. The tuner cannot set tok on that item itself,
+because it moved to the committed epoch when it made the token item, and a
+restart that carries the same epoch raises no tok there (mcd_ctl
+specification, section Overflow and restart). An item with restart and tok
+both set is also what a commit merged into a restart looks like, so no stage
+needs a new case.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offer in cycle a
+     - Result
+   * - buffer full
+     - dropped, the channel drops from cycle a + 1, ``sched_ovf`` in a + 1
+   * - channel dropping, no restart flag
+     - dropped, ``sched_ovf`` in a + 1
+   * - channel dropping, restart flag, buffer not full
+     - accepted with tok set when any item dropped since the last accepted one
+       had tok, the drop ends
+   * - otherwise
+     - accepted as offered
+
 Reset
 -----
 
 Reset empties every buffer, clears the grant histories, the lane latches (lane
-0) and the output valids, and sets the latched w of every channel to 7. The
-RAMs are not reset. A word is read only after it was written.
+0), the drop state and the output valids, and sets the latched w of every
+channel to 7. The RAMs are not reset. A word is read only after it was written.
 
 Verification
 ------------
@@ -258,13 +298,23 @@ Verification
 The checker ``mcd_sched_chk`` is bound to every instance. It recomputes the
 eligibility of every channel and the oldest eligible head of every lane in one
 cycle, from its own grant history, and asserts that the arbiter grants exactly
-that channel. It keeps a shadow copy of every buffer and compares every lane
-output with the next item of its channel. The bench in ``dv/unit/sched``
-drives tuner-like streams (one item every R input samples, chosen phases,
-``s_axis_tvalid`` always high or with gaps) and compares every lane output with
-a cycle model of this section. It also checks the order, the holdoff and the
-wait of every item from the outputs alone, each item against the w of its own
-commit.
+that channel. It recomputes the drop rule, keeps a shadow copy of every
+buffer and compares every lane output with the next item of its channel. The
+bench in ``dv/unit/sched`` drives tuner-like streams (one item every R input
+samples, chosen phases, ``s_axis_tvalid`` always high or with gaps) and
+compares every lane output with a cycle model of this section. It also checks
+the order, the holdoff and the wait of every item from the outputs alone, each
+item against the w of its own commit.
+
+The bench in ``dv/unit/sched/restart`` feeds the highest channel from a real
+mcd_ddc, driven as mcd_ctl drives it, beside four R = 4 channels above admitted
+load, and passes the lane through a fixed-latency pipe into mcd_out.
+``sched_restart_tok`` commits until a token item is the first item dropped at
+a full buffer and checks that every item of the channel enters the lane with
+the epoch of the last token there or with tok. ``sched_restart_hole``
+overflows the buffer while the previous restart item is still in the lane and
+checks that no symbol made from an item after a dropped one leaves
+``m_axis`` before the symbol with the restart mark.
 
 Proofs
 ~~~~~~
@@ -305,9 +355,11 @@ simulation of the unit bench and of the top level.
      - abc bmc3
      - no failure to depth 20
 
-"Any input" means that in every cycle ``ddc_vld``, the tok flag, the epoch of
-an item with tok, ``ctl_lane`` and ``ctl_hold_w`` (0 to 7) are free, including
-loads far above admission. The harness numbers the accepted items of every
+"Any input" means that in every cycle ``ddc_vld``, the tok and restart flags,
+the epoch of an item with tok, ``ctl_lane`` and ``ctl_hold_w`` (0 to 7) are
+free, including loads far above admission. An item without tok carries the
+epoch of the last token offered on its channel, accepted or not, as a tuner's
+items do. The harness numbers the accepted items of every
 channel in the sample field.
 
 The ``sched_lane`` tasks prove the following at the ports.
@@ -317,9 +369,10 @@ The ``sched_lane`` tasks prove the following at the ports.
 
    * - Property
      - Checker
-   * - An offer is accepted exactly when its buffer is not full, and
-       ``sched_ovf`` is high in the next cycle exactly for an offer that was
-       not accepted.
+   * - An offer is accepted exactly when its buffer is not full and the
+       channel has not dropped an offer since its last accepted one or the
+       offer has the restart flag. ``sched_ovf`` is high in the next cycle
+       exactly for an offer that was not accepted.
      - ``ap_push``, ``ap_ovf``, ``ap_ovf_only``
    * - Per channel, the lanes deliver every accepted item exactly once and in
        the order of acceptance, and no two lanes carry one channel in a cycle.
@@ -361,7 +414,7 @@ The bound holds because an eligible channel stays eligible until it is
 granted, and in every cycle it is not granted an entry older than its head
 leaves, of which the other buffers hold at most (N - 1) MCD_SCHED_DEPTH.
 
-The harnesses assert the invariants below over the RTL state. The first four
+The harnesses assert the invariants below over the RTL state. The first five
 close the ``sched_lane`` proofs. The others are meant to make the
 ``sched_bound`` properties inductive, and every one of them holds to the depth
 checked, but k-induction (smtbmc with bitwuzla and yices at depths 2 to 6) and
@@ -384,6 +437,10 @@ assertions of the checker.
    * - The grant history of a channel equals its output history, and the
        latched w is the w of the last token out, or of the token in flight.
      - ``ap_hist``, ``ap_w``
+   * - The drop state of a channel and its record of a dropped tok match the
+       harness's own, and without a dropped tok the last token offered carries
+       the epoch of the last accepted item.
+     - none
    * - With two lanes, a channel ranked by one lane is not granted by the
        other before the ranked decision is made.
      - none
@@ -489,6 +546,7 @@ The bench gives these results with seed 1.
      - 4
    * - sched_overflow
      - small
-     - five R = 4 channels on one lane, above admission
+     - five R = 4 channels on one lane, above admission, one offer in eight
+       with tok, and a restart item 0 to 3 offers after every drop
      - 16 (full, every drop reported)
      - 79
