@@ -1,7 +1,23 @@
+`ifdef FV_ARB_ASSUME
+`define ARB_CHECK assume
+`else
+`define ARB_CHECK assert
+`endif
+`ifdef FV_AGE_ASSUME
+`define AGE_CHECK assume
+`else
+`define AGE_CHECK assert
+`endif
+`ifdef FV_PIPE_ASSUME
+`define PIPE_CHECK assume
+`else
+`define PIPE_CHECK `ARB_CHECK
+`endif
 module sched_bound_fv (
     input wire clk,
     input wire [3:0] in_vld,
     input wire [3:0] in_tok,
+    input wire [3:0] in_restart,
     input wire [11:0] in_hold_w
 );
 
@@ -12,26 +28,25 @@ module sched_bound_fv (
   localparam integer AW = 3;
   localparam integer TS_W = 8;
   localparam integer HOLD_SPAN = 8;
+  localparam integer SLOT_W = 1 + MCD_CH_W + TS_W;
 
-  // a head that turns eligible is granted after at most one grant of every
-  // older entry, and an entry waits at most this long
+  // an eligible head is granted after at most one grant of every older entry
+  // of the other channels, and an entry waits at most this long
   localparam integer ELIG_BOUND = (N - 1) * DEPTH;
   localparam integer AGE_BOUND = 1 + HOLD_SPAN * (DEPTH - 1) + (HOLD_SPAN - 1) + ELIG_BOUND;
 
   reg rst_n = 1'b0;
   always @(posedge clk) rst_n <= 1'b1;
 
-  // any offer, token and w
+  // any offer, token, restart and w
   wire [N-1:0] ddc_vld = in_vld & {N{rst_n}};
   reg [N*MCD_HDR_W-1:0] ddc_hdr;
-  integer c;
-  integer d;
-  integer k;
-  integer j;
 
   always @(*) begin
-    for (c = 0; c < N; c = c + 1) begin
-      ddc_hdr[c*MCD_HDR_W+:MCD_HDR_W] = {c[MCD_CH_W-1:0], 4'd0, 3'b000, in_tok[c]};
+    for (int c = 0; c < N; c++) begin
+      ddc_hdr[c*MCD_HDR_W+:MCD_HDR_W] = {
+        c[MCD_CH_W-1:0], 4'd0, 1'b0, in_restart[c], in_restart[c] | in_tok[c], in_tok[c]
+      };
     end
   end
 
@@ -62,64 +77,118 @@ module sched_bound_fv (
 
   wire grant_vld = dut.sched_grant_vld[0];
   wire [MCD_CH_W-1:0] grant_ch = dut.sched_grant_ch[MCD_CH_W-1:0];
+  wire g1_vld = dut.g_lane[0].u_arb.arb_g1_vld;
+  wire [MCD_CH_W-1:0] g1_ch = dut.g_lane[0].u_arb.arb_g1_ch;
+  wire g2_vld = dut.g_lane[0].u_arb.arb_g2_vld;
+  wire [MCD_CH_W-1:0] g2_ch = dut.g_lane[0].u_arb.arb_g2_ch;
+  wire [N-1:0] vis_s1 = dut.g_lane[0].u_arb.arb_vis_s1;
+  wire [N-1:0] vis_s2 = dut.g_lane[0].u_arb.arb_vis_s2;
+  wire [3*SLOT_W-1:0] rank_s1 = dut.g_lane[0].u_arb.arb_rank_s1;
+  wire [2*SLOT_W-1:0] top_s2 = dut.g_lane[0].u_arb.arb_top_s2;
 
-  // age and position of every entry, by channel and buffer slot
+  // arrival order as the arbiter ranks it, ties to the lower channel
+  function automatic older(input [TS_W-1:0] ts_a, input integer ch_a, input [TS_W-1:0] ts_b,
+                           input integer ch_b);
+    reg [TS_W-1:0] diff;
+    begin
+      diff  = ts_b - ts_a;
+      older = (diff != 0 && !diff[TS_W-1]) || (diff == 0 && ch_a < ch_b);
+    end
+  endfunction
+
+  function automatic [2:0] weff_of(input [2:0] w);
+    weff_of = (w <= 3'd1) ? 3'd1 : w;
+  endfunction
+
+  // entries by channel and buffer slot
+  reg [TS_W-1:0] ts[0:N*DEPTH-1];
   reg [TS_W-1:0] age[0:N*DEPTH-1];
   reg [AW-1:0] pos[0:N*DEPTH-1];
   reg [N*DEPTH-1:0] present;
-  reg [N-1:0] head_age_set;
-  reg [TS_W-1:0] head_age[0:N-1];
-
-  // cycles until the holdoff lets a channel go, if it is not granted before
-  reg [2:0] hold_left[0:N-1];
-  reg [6:0] hist_ahead;
-  reg [2:0] grants_ahead;
-  reg [2:0] w_eff;
-  reg [N-1:0] elig;
-
-  // entries of other channels ranked ahead of each entry
   reg [4:0] ahead[0:N*DEPTH-1];
+
+  // head now, and head one cycle ago, which is the entry popped then
+  reg [TS_W-1:0] head_ts[0:N-1];
+  reg [TS_W-1:0] head_age[0:N-1];
   reg [4:0] head_ahead[0:N-1];
+  reg [TS_W-1:0] prev_ts[0:N-1];
+  reg [TS_W-1:0] prev_age[0:N-1];
+  reg [N-1:0] prev_vld;
+
+  // holdoff, now and as the ranking saw it one and two cycles ago
+  reg [2:0] hold_left[0:N-1];
+  reg [N-1:0] elig;
+  reg [N-1:0] free_s1;
+  reg [N-1:0] free_s2;
+  reg [N-1:0] legal_s1;
+  reg [N-1:0] g1_hot;
+  reg [N-1:0] g2_hot;
 
   always @(*) begin
-    for (c = 0; c < N; c = c + 1) begin
-      head_age[c]   = {TS_W{1'b0}};
-      head_ahead[c] = 5'd0;
-      for (k = 0; k < DEPTH; k = k + 1) begin
-        age[c*DEPTH+k] = dut.sched_ts_now - dut.sched_ent_ts[c*DEPTH+k];
+    for (int c = 0; c < N; c++) begin
+      reg [6:0] hist;
+      reg [2:0] w_now;
+      reg [2:0] w_old;
+      reg [2:0] grants;
+      reg [AW-1:0] prev_ptr;
+
+      hist = dut.sched_hist[c];
+      w_now = weff_of(dut.sched_w_act[c]);
+      w_old = weff_of(dut.sched_w_q[c]);
+      g1_hot[c] = g1_vld && g1_ch == c;
+      g2_hot[c] = g2_vld && g2_ch == c;
+
+      for (int k = 0; k < DEPTH; k++) begin
+        ts[c*DEPTH+k] = dut.sched_ent_ts[c*DEPTH+k];
+        age[c*DEPTH+k] = dut.sched_ts_now - ts[c*DEPTH+k];
         pos[c*DEPTH+k] = k[AW-1:0] - dut.sched_rd_ptr[c];
         present[c*DEPTH+k] = ({1'b0, pos[c*DEPTH+k]} < dut.sched_cnt[c]);
       end
 
-      w_eff = (dut.sched_w_act[c] <= 3'd1) ? 3'd1 : dut.sched_w_act[c];
+      head_ts[c] = dut.sched_ent_ts[c*DEPTH+dut.sched_rd_ptr[c]];
+      head_age[c] = dut.sched_ts_now - head_ts[c];
+      prev_ptr = dut.sched_rd_ptr[c] - hist[0];
+      prev_ts[c] = dut.sched_ent_ts[c*DEPTH+prev_ptr];
+      prev_age[c] = dut.sched_ts_now - prev_ts[c];
+      prev_vld[c] = hist[0] || (dut.sched_cnt[c] != 0 && head_age[c] >= 2);
+
+      // cycles until the holdoff lets the channel go, if it is not granted
       hold_left[c] = 3'd7;
-      for (d = HOLD_SPAN - 2; d >= 0; d = d - 1) begin
-        hist_ahead   = dut.sched_hist[c] << d;
-        grants_ahead = 3'd0;
-        for (j = 0; j < 7; j = j + 1) grants_ahead = grants_ahead + hist_ahead[j];
-        if (!hist_ahead[0] && grants_ahead < w_eff) hold_left[c] = d[2:0];
+      for (int d = HOLD_SPAN - 2; d >= 0; d--) begin
+        reg [6:0] shifted;
+        shifted = hist << d;
+        grants = 3'd0;
+        for (int j = 0; j < 7; j++) grants = grants + shifted[j];
+        if (!shifted[0] && grants < w_now) hold_left[c] = d[2:0];
       end
       elig[c] = (dut.sched_cnt[c] != 0) && (hold_left[c] == 3'd0);
+
+      // holdoff rule 2 for the decision two cycles ahead, as tested then
+      grants = 3'd0;
+      for (int j = 1; j < 6; j++) grants = grants + hist[j];
+      free_s1[c] = grants < w_old;
+      grants = 3'd0;
+      for (int j = 2; j < 7; j++) grants = grants + hist[j];
+      free_s2[c] = grants < w_old;
+
+      // the last grant met both holdoff rules with the w then in force
+      grants = 3'd0;
+      for (int j = 1; j < 7; j++) grants = grants + hist[j];
+      legal_s1[c] = !hist[0] || (!hist[1] && grants < w_old);
     end
 
-    for (c = 0; c < N; c = c + 1) begin
-      for (k = 0; k < DEPTH; k = k + 1) begin
+    for (int c = 0; c < N; c++) begin
+      for (int k = 0; k < DEPTH; k++) begin
         ahead[c*DEPTH+k] = 5'd0;
-        for (d = 0; d < N; d = d + 1) begin
-          if (d != c) begin
-            for (j = 0; j < DEPTH; j = j + 1) begin
-              if (present[d*DEPTH+j] && ((age[d*DEPTH+j] > age[c*DEPTH+k]) ||
-                  (age[d*DEPTH+j] == age[c*DEPTH+k] && d < c))) begin
-                ahead[c*DEPTH+k] = ahead[c*DEPTH+k] + 1'b1;
-              end
+        for (int d = 0; d < N; d++) begin
+          for (int j = 0; j < DEPTH; j++) begin
+            if (d != c && present[d*DEPTH+j] && older(ts[d*DEPTH+j], d, ts[c*DEPTH+k], c)) begin
+              ahead[c*DEPTH+k] = ahead[c*DEPTH+k] + 1'b1;
             end
           end
         end
-        if (k[AW-1:0] == dut.sched_rd_ptr[c]) begin
-          head_age[c]   = age[c*DEPTH+k];
-          head_ahead[c] = ahead[c*DEPTH+k];
-        end
       end
+      head_ahead[c] = ahead[c*DEPTH+dut.sched_rd_ptr[c]];
     end
   end
 
@@ -127,7 +196,7 @@ module sched_bound_fv (
   reg [5:0] elig_wait[0:N-1];
 
   always @(posedge clk) begin
-    for (c = 0; c < N; c = c + 1) begin
+    for (int c = 0; c < N; c++) begin
       if (!rst_n || !elig[c] || (grant_vld && grant_ch == c)) begin
         elig_wait[c] <= 6'd0;
       end else begin
@@ -137,246 +206,137 @@ module sched_bound_fv (
   end
 
   // properties
-  always @(posedge clk) begin
+  always @(*) begin
     if (rst_n) begin
-      for (c = 0; c < N; c = c + 1) begin
+      for (int c = 0; c < N; c++) begin
         // granted within the bound, never ahead of the holdoff
-        assert (elig_wait[c] <= ELIG_BOUND);
-        if (grant_vld && grant_ch == c) assert (elig[c]);
+`ifndef FV_NO_BUDGET
+        `AGE_CHECK (elig_wait[c] <= ELIG_BOUND);
+`endif
+        if (grant_vld && grant_ch == c) `ARB_CHECK (elig[c]);
 
         // work conserving and oldest first, ties to the lower channel
         if (elig[c]) begin
-          assert (grant_vld);
-          assert ((head_age[grant_ch] > head_age[c]) ||
+          `ARB_CHECK (grant_vld);
+          `ARB_CHECK ((head_age[grant_ch] > head_age[c]) ||
               (head_age[grant_ch] == head_age[c] && grant_ch <= c));
         end
       end
-      assert (!grant_vld || grant_ch < N);
+      `ARB_CHECK (!grant_vld || grant_ch < N);
     end
   end
 
-  // invariants of the arbiter pipeline
-  localparam integer SLOT_W = 1 + MCD_CH_W + TS_W;
-  wire g1_vld = dut.g_lane[0].u_arb.arb_g1_vld;
-  wire [MCD_CH_W-1:0] g1_ch = dut.g_lane[0].u_arb.arb_g1_ch;
-  wire g2_vld = dut.g_lane[0].u_arb.arb_g2_vld;
-  wire [MCD_CH_W-1:0] g2_ch = dut.g_lane[0].u_arb.arb_g2_ch;
-  wire [3*SLOT_W-1:0] rank_s1 = dut.g_lane[0].u_arb.arb_rank_s1;
-  wire [2*SLOT_W-1:0] top_s2 = dut.g_lane[0].u_arb.arb_top_s2;
-
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (c = 0; c < N; c = c + 1) begin
-        assert (dut.sched_hist[c][0] == (g1_vld && g1_ch == c));
-        assert (dut.sched_hist[c][1] == (g2_vld && g2_ch == c));
-      end
-      for (k = 0; k < 3; k = k + 1) begin
-        if (rank_s1[k*SLOT_W]) assert (rank_s1[k*SLOT_W+1+:MCD_CH_W] < N);
-      end
-      for (k = 0; k < 2; k = k + 1) begin
-        if (top_s2[k*SLOT_W]) assert (top_s2[k*SLOT_W+1+:MCD_CH_W] < N);
-      end
-      // valid slots come first and name different channels
-      assert (!rank_s1[SLOT_W] || rank_s1[0]);
-      assert (!rank_s1[2*SLOT_W] || rank_s1[SLOT_W]);
-      assert (!top_s2[SLOT_W] || top_s2[0]);
-      assert (!rank_s1[SLOT_W] || rank_s1[1+:MCD_CH_W] != rank_s1[SLOT_W+1+:MCD_CH_W]);
-      assert (!rank_s1[2*SLOT_W] || rank_s1[1+:MCD_CH_W] != rank_s1[2*SLOT_W+1+:MCD_CH_W]);
-      assert (!rank_s1[2*SLOT_W] || rank_s1[SLOT_W+1+:MCD_CH_W] != rank_s1[2*SLOT_W+1+:MCD_CH_W]);
-      assert (!top_s2[SLOT_W] || top_s2[1+:MCD_CH_W] != top_s2[SLOT_W+1+:MCD_CH_W]);
-      assert (!g1_vld || g1_ch < N);
-      assert (!(g1_vld && g2_vld && g1_ch == g2_ch));
-      assert (!g2_vld || g2_ch < N);
-    end
-  end
-
-  // the ranked slots hold the oldest heads visible one and two cycles ago,
-  // in order, without the channel granted two cycles ago
-  wire [N-1:0] vis_s1 = dut.g_lane[0].u_arb.arb_vis_s1;
-  wire [N-1:0] vis_s2 = dut.g_lane[0].u_arb.arb_vis_s2;
-  reg [N-1:0] in_rank;
-  reg [N-1:0] in_top;
-  reg [N-1:0] g1_hot;
-  reg [N-1:0] g2_hot;
-  reg [2:0] rank_num;
-  reg [2:0] vis1_num;
-  reg [1:0] top_num;
-  reg [2:0] vis2_num;
-  reg [MCD_CH_W-1:0] slot_ch;
-  reg [TS_W-1:0] slot_age;
-  reg [TS_W-1:0] next_age;
-  reg slot_ok;
-
+  // buffers, ages and the wait budget of every entry
   always @(*) begin
-    in_rank  = {N{1'b0}};
-    in_top   = {N{1'b0}};
-    rank_num = 3'd0;
-    top_num  = 2'd0;
-    vis1_num = 3'd0;
-    vis2_num = 3'd0;
-    for (c = 0; c < N; c = c + 1) begin
-      g1_hot[c] = g1_vld && g1_ch == c;
-      g2_hot[c] = g2_vld && g2_ch == c;
-      vis1_num  = vis1_num + vis_s1[c];
-      vis2_num  = vis2_num + (vis_s2[c] && !g2_hot[c]);
-    end
-    for (k = 0; k < 3; k = k + 1) begin
-      if (rank_s1[k*SLOT_W]) begin
-        in_rank[rank_s1[k*SLOT_W+1+:2]] = 1'b1;
-        rank_num = rank_num + 1'b1;
-      end
-    end
-    for (k = 0; k < 2; k = k + 1) begin
-      if (top_s2[k*SLOT_W]) begin
-        in_top[top_s2[k*SLOT_W+1+:2]] = 1'b1;
-        top_num = top_num + 1'b1;
-      end
-    end
-  end
-
-  // grants in the five cycles of the holdoff window seen from lag cycles ago
-  function [2:0] count_hist;
-    input integer ch;
-    input integer lag;
-    reg [6:0] hist;
-    integer m;
-    begin
-      hist = dut.sched_hist[ch];
-      count_hist = 3'd0;
-      for (m = 0; m < 5; m = m + 1) count_hist = count_hist + hist[m+lag];
-    end
-  endfunction
-
-  function [2:0] weff_of;
-    input integer ch;
-    weff_of = (dut.sched_w_act[ch] <= 3'd1) ? 3'd1 : dut.sched_w_act[ch];
-  endfunction
-
-  function [TS_W-1:0] slot_age_of;
-    input [SLOT_W-1:0] slot;
-    slot_age_of = dut.sched_ts_now - slot[SLOT_W-1-:TS_W];
-  endfunction
-
-  function older;
-    input [TS_W-1:0] age_a;
-    input [MCD_CH_W-1:0] ch_a;
-    input [TS_W-1:0] age_b;
-    input [MCD_CH_W-1:0] ch_b;
-    older = (age_a > age_b) || (age_a == age_b && ch_a < ch_b);
-  endfunction
-
-  always @(posedge clk) begin
     if (rst_n) begin
-      assert ((in_rank & ~vis_s1) == {N{1'b0}});
-      assert ((in_top & ~(vis_s2 & ~g2_hot)) == {N{1'b0}});
-      assert (rank_num == ((vis1_num > 3) ? 3'd3 : vis1_num));
-      assert (top_num == ((vis2_num > 2) ? 2'd2 : vis2_num[1:0]));
-      for (k = 0; k < 3; k = k + 1) begin
-        slot_ch = rank_s1[k*SLOT_W+1+:MCD_CH_W];
-        // a slot keeps the arrival time of its head unless it was granted since
-        if (rank_s1[k*SLOT_W] && !g1_hot[slot_ch[1:0]]) begin
-          assert (rank_s1[k*SLOT_W+1+MCD_CH_W+:TS_W] == dut.sched_ent_ts[slot_ch[1:0]*DEPTH+dut.sched_rd_ptr[slot_ch[1:0]]]);
-        end
-      end
-      for (k = 0; k < 2; k = k + 1) begin
-        slot_ch = top_s2[k*SLOT_W+1+:MCD_CH_W];
-        if (top_s2[k*SLOT_W] && !g1_hot[slot_ch[1:0]]) begin
-          assert (top_s2[k*SLOT_W+1+MCD_CH_W+:TS_W] == dut.sched_ent_ts[slot_ch[1:0]*DEPTH+dut.sched_rd_ptr[slot_ch[1:0]]]);
-        end
-      end
-      // visibility one and two cycles ago against the history now
-      for (c = 0; c < N; c = c + 1) begin
-        if (!g1_hot[c]) begin
-          if (vis_s1[c]) assert (dut.sched_cnt[c] != 0 && count_hist(c, 1) < weff_of(c));
-          if (!vis_s1[c] && dut.sched_cnt[c] != 0 && count_hist(c, 1) < weff_of(c)) begin
-            assert (head_age[c] <= 1);
-          end
-        end
-        if (!g1_hot[c] && !g2_hot[c]) begin
-          if (vis_s2[c]) assert (dut.sched_cnt[c] != 0 && count_hist(c, 2) < weff_of(c));
-          if (!vis_s2[c] && dut.sched_cnt[c] != 0 && count_hist(c, 2) < weff_of(c)) begin
-            assert (head_age[c] <= 2);
-          end
-        end
-      end
-      // every visible head left out is younger than the kept ones
-      for (c = 0; c < N; c = c + 1) begin
-        if (vis_s1[c] && !in_rank[c] && !g1_hot[c] && rank_num == 3'd3) begin
-          for (k = 0; k < 3; k = k + 1) begin
-            slot_ch = rank_s1[k*SLOT_W+1+:MCD_CH_W];
-            if (!g1_hot[slot_ch[1:0]]) begin
-              assert (older(head_age[slot_ch[1:0]], slot_ch, head_age[c], c));
-            end
-          end
-        end
-        if (vis_s2[c] && !g2_hot[c] && !in_top[c] && !g1_hot[c] && top_num == 2'd2) begin
-          for (k = 0; k < 2; k = k + 1) begin
-            slot_ch = top_s2[k*SLOT_W+1+:MCD_CH_W];
-            if (!g1_hot[slot_ch[1:0]]) begin
-              assert (older(head_age[slot_ch[1:0]], slot_ch, head_age[c], c));
-            end
-          end
-        end
-      end
-      // a head is ranked from the cycle after it arrived
-      for (k = 0; k < 3; k = k + 1) begin
-        if (rank_s1[k*SLOT_W]) assert (slot_age_of(rank_s1[k*SLOT_W+:SLOT_W]) >= 2);
-      end
-      for (k = 0; k < 2; k = k + 1) begin
-        if (top_s2[k*SLOT_W]) assert (slot_age_of(top_s2[k*SLOT_W+:SLOT_W]) >= 3);
-      end
-
-      // kept slots in order
-      if (top_s2[SLOT_W]) begin
-        assert (older(
-            slot_age_of(
-                top_s2[0+:SLOT_W]
-            ),
-            top_s2[1+:MCD_CH_W],
-            slot_age_of(
-                top_s2[SLOT_W+:SLOT_W]
-            ),
-            top_s2[SLOT_W+1+:MCD_CH_W]
-        ));
-      end
-      for (k = 0; k < 2; k = k + 1) begin
-        if (rank_s1[(k+1)*SLOT_W]) begin
-          assert (older(
-              slot_age_of(
-                  rank_s1[k*SLOT_W+:SLOT_W]
-              ),
-              rank_s1[k*SLOT_W+1+:MCD_CH_W],
-              slot_age_of(
-                  rank_s1[(k+1)*SLOT_W+:SLOT_W]
-              ),
-              rank_s1[(k+1)*SLOT_W+1+:MCD_CH_W]
-          ));
-        end
-      end
-    end
-  end
-
-  // invariants: every entry's age plus a bound on its remaining wait stays
-  // within the age bound, the remaining wait counting eight cycles for each
-  // entry ahead in its own buffer, the holdoff left and the entries of other
-  // channels ranked ahead of it
-  reg [9:0] budget;
-  always @(posedge clk) begin
-    if (rst_n) begin
-      for (c = 0; c < N; c = c + 1) begin
+      for (int c = 0; c < N; c++) begin
         assert (dut.sched_cnt[c] <= DEPTH);
         assert (dut.sched_wr_ptr[c] == dut.sched_rd_ptr[c] + dut.sched_cnt[c][AW-1:0]);
-        assert (elig_wait[c] == 6'd0 || elig[c]);
-        if (elig[c]) assert (elig_wait[c] + head_ahead[c] <= ELIG_BOUND);
-        for (k = 0; k < DEPTH; k = k + 1) begin
+        assert (dut.sched_hist[c][0] == g1_hot[c]);
+        assert (dut.sched_hist[c][1] == g2_hot[c]);
+        assert (legal_s1[c]);
+        for (int j = 0; j < 6; j++) assert (!(dut.sched_hist[c][j] && dut.sched_hist[c][j+1]));
+        `AGE_CHECK (elig_wait[c] == 6'd0 || elig[c]);
+`ifndef FV_NO_BUDGET
+        if (elig[c]) `AGE_CHECK (elig_wait[c] + head_ahead[c] <= ELIG_BOUND);
+`endif
+        if (dut.sched_hist[c][0]) `AGE_CHECK (prev_age[c] >= 2 && prev_age[c] <= AGE_BOUND + 1);
+        for (int k = 0; k < DEPTH; k++) begin
           if (present[c*DEPTH+k]) begin
-            budget = age[c*DEPTH+k] + HOLD_SPAN * pos[c*DEPTH+k] + hold_left[c] + ahead[c*DEPTH+k];
-            assert (age[c*DEPTH+k] != 0);
-            assert (budget <= AGE_BOUND);
+            `AGE_CHECK (age[c*DEPTH+k] != 0 && age[c*DEPTH+k] <= AGE_BOUND);
+`ifndef FV_NO_BUDGET
+            `AGE_CHECK (age[c*DEPTH+k] + HOLD_SPAN * pos[c*DEPTH+k] + hold_left[c] +
+                ahead[c*DEPTH+k] <= AGE_BOUND);
+`endif
           end
-          // the next slot holds a younger entry
-          if (present[c*DEPTH+k] && present[c*DEPTH+((k+1)%DEPTH)] && pos[c*DEPTH+k] != DEPTH - 1) begin
-            assert (age[c*DEPTH+((k+1)%DEPTH)] < age[c*DEPTH+k]);
+          if (present[c*DEPTH+k] && pos[c*DEPTH+k] != DEPTH - 1 &&
+              present[c*DEPTH+((k+1)%DEPTH)]) begin
+            `AGE_CHECK (age[c*DEPTH+((k+1)%DEPTH)] < age[c*DEPTH+k]);
+          end
+        end
+      end
+    end
+  end
+
+  // the ranking of one and two cycles ago against the buffers now
+  always @(*) begin
+    if (rst_n) begin
+      reg [N-1:0] in_rank;
+      reg [N-1:0] in_top;
+      reg [2:0] rank_num;
+      reg [2:0] vis1_num;
+      reg [1:0] top_num;
+      reg [2:0] vis2_num;
+      reg [MCD_CH_W-1:0] slot_ch;
+      reg [TS_W-1:0] slot_ts;
+
+      `PIPE_CHECK (!g1_vld || g1_ch < N);
+      `PIPE_CHECK (!g2_vld || g2_ch < N);
+      `PIPE_CHECK (!(g1_vld && g2_vld && g1_ch == g2_ch));
+
+      for (int c = 0; c < N; c++) begin
+        `PIPE_CHECK (vis_s1[c] == (prev_vld[c] && free_s1[c]));
+        if (g2_hot[c]) `PIPE_CHECK (vis_s2[c]);
+        else `PIPE_CHECK (vis_s2[c] == (prev_vld[c] && prev_age[c] >= 3 && free_s2[c]));
+      end
+
+      in_rank  = {N{1'b0}};
+      rank_num = 3'd0;
+      vis1_num = 3'd0;
+      for (int c = 0; c < N; c++) vis1_num = vis1_num + vis_s1[c];
+      for (int k = 0; k < 3; k++) begin
+        slot_ch = rank_s1[k*SLOT_W+1+:MCD_CH_W];
+        slot_ts = rank_s1[k*SLOT_W+1+MCD_CH_W+:TS_W];
+        if (rank_s1[k*SLOT_W]) begin
+          rank_num = rank_num + 1'b1;
+          `PIPE_CHECK (slot_ch < N);
+          `PIPE_CHECK (!in_rank[slot_ch[1:0]]);
+          `PIPE_CHECK (vis_s1[slot_ch[1:0]]);
+          `PIPE_CHECK (slot_ts == prev_ts[slot_ch[1:0]]);
+          in_rank[slot_ch[1:0]] = 1'b1;
+        end
+        if (k > 0 && rank_s1[k*SLOT_W]) begin
+          `PIPE_CHECK (rank_s1[(k-1)*SLOT_W]);
+          `PIPE_CHECK (older(rank_s1[(k-1)*SLOT_W+1+MCD_CH_W+:TS_W], rank_s1[(k-1)*SLOT_W+1+:MCD_CH_W],
+                        slot_ts, slot_ch));
+        end
+      end
+      `PIPE_CHECK (rank_num == ((vis1_num > 3) ? 3'd3 : vis1_num));
+      for (int c = 0; c < N; c++) begin
+        if (vis_s1[c] && !in_rank[c]) begin
+          for (int k = 0; k < 3; k++) begin
+            `PIPE_CHECK (older(rank_s1[k*SLOT_W+1+MCD_CH_W+:TS_W], rank_s1[k*SLOT_W+1+:MCD_CH_W],
+                          prev_ts[c], c));
+          end
+        end
+      end
+
+      in_top   = {N{1'b0}};
+      top_num  = 2'd0;
+      vis2_num = 3'd0;
+      for (int c = 0; c < N; c++) vis2_num = vis2_num + (vis_s2[c] && !g2_hot[c]);
+      for (int k = 0; k < 2; k++) begin
+        slot_ch = top_s2[k*SLOT_W+1+:MCD_CH_W];
+        slot_ts = top_s2[k*SLOT_W+1+MCD_CH_W+:TS_W];
+        if (top_s2[k*SLOT_W]) begin
+          top_num = top_num + 1'b1;
+          `PIPE_CHECK (slot_ch < N);
+          `PIPE_CHECK (!in_top[slot_ch[1:0]]);
+          `PIPE_CHECK (vis_s2[slot_ch[1:0]] && !g2_hot[slot_ch[1:0]]);
+          `PIPE_CHECK (slot_ts == prev_ts[slot_ch[1:0]]);
+          in_top[slot_ch[1:0]] = 1'b1;
+        end
+        if (k > 0 && top_s2[k*SLOT_W]) begin
+          `PIPE_CHECK (top_s2[0]);
+          `PIPE_CHECK (older(top_s2[1+MCD_CH_W+:TS_W], top_s2[1+:MCD_CH_W], slot_ts, slot_ch));
+        end
+      end
+      `PIPE_CHECK (top_num == ((vis2_num > 2) ? 2'd2 : vis2_num[1:0]));
+      for (int c = 0; c < N; c++) begin
+        if (vis_s2[c] && !g2_hot[c] && !in_top[c]) begin
+          for (int k = 0; k < 2; k++) begin
+            `PIPE_CHECK (older(top_s2[k*SLOT_W+1+MCD_CH_W+:TS_W], top_s2[k*SLOT_W+1+:MCD_CH_W],
+                          prev_ts[c], c));
           end
         end
       end
