@@ -1,18 +1,3 @@
-`ifdef FV_ARB_ASSUME
-`define ARB_CHECK assume
-`else
-`define ARB_CHECK assert
-`endif
-`ifdef FV_AGE_ASSUME
-`define AGE_CHECK assume
-`else
-`define AGE_CHECK assert
-`endif
-`ifdef FV_PIPE_ASSUME
-`define PIPE_CHECK assume
-`else
-`define PIPE_CHECK `ARB_CHECK
-`endif
 module sched_bound_fv (
     input wire clk,
     input wire [3:0] in_vld,
@@ -157,14 +142,14 @@ module sched_bound_fv (
       for (int d = HOLD_SPAN - 2; d >= 0; d--) begin
         reg [6:0] shifted;
         shifted = hist << d;
-        grants = 3'd0;
+        grants  = 3'd0;
         for (int j = 0; j < 7; j++) grants = grants + shifted[j];
         if (!shifted[0] && grants < w_now) hold_left[c] = d[2:0];
       end
       elig[c] = (dut.sched_cnt[c] != 0) && (hold_left[c] == 3'd0);
 
       // holdoff rule 2 for the decision two cycles ahead, as tested then
-      grants = 3'd0;
+      grants  = 3'd0;
       for (int j = 1; j < 6; j++) grants = grants + hist[j];
       free_s1[c] = grants < w_old;
       grants = 3'd0;
@@ -210,19 +195,17 @@ module sched_bound_fv (
     if (rst_n) begin
       for (int c = 0; c < N; c++) begin
         // granted within the bound, never ahead of the holdoff
-`ifndef FV_NO_BUDGET
-        `AGE_CHECK (elig_wait[c] <= ELIG_BOUND);
-`endif
-        if (grant_vld && grant_ch == c) `ARB_CHECK (elig[c]);
+        assert (elig_wait[c] <= ELIG_BOUND);
+        if (grant_vld && grant_ch == c) assert (elig[c]);
 
         // work conserving and oldest first, ties to the lower channel
         if (elig[c]) begin
-          `ARB_CHECK (grant_vld);
-          `ARB_CHECK ((head_age[grant_ch] > head_age[c]) ||
+          assert (grant_vld);
+          assert ((head_age[grant_ch] > head_age[c]) ||
               (head_age[grant_ch] == head_age[c] && grant_ch <= c));
         end
       end
-      `ARB_CHECK (!grant_vld || grant_ch < N);
+      assert (!grant_vld || grant_ch < N);
     end
   end
 
@@ -236,22 +219,18 @@ module sched_bound_fv (
         assert (dut.sched_hist[c][1] == g2_hot[c]);
         assert (legal_s1[c]);
         for (int j = 0; j < 6; j++) assert (!(dut.sched_hist[c][j] && dut.sched_hist[c][j+1]));
-        `AGE_CHECK (elig_wait[c] == 6'd0 || elig[c]);
-`ifndef FV_NO_BUDGET
-        if (elig[c]) `AGE_CHECK (elig_wait[c] + head_ahead[c] <= ELIG_BOUND);
-`endif
-        if (dut.sched_hist[c][0]) `AGE_CHECK (prev_age[c] >= 2 && prev_age[c] <= AGE_BOUND + 1);
+        assert (elig_wait[c] == 6'd0 || elig[c]);
+        if (elig[c]) assert (elig_wait[c] + head_ahead[c] <= ELIG_BOUND);
+        if (dut.sched_hist[c][0]) assert (prev_age[c] >= 2 && prev_age[c] <= AGE_BOUND + 1);
         for (int k = 0; k < DEPTH; k++) begin
           if (present[c*DEPTH+k]) begin
-            `AGE_CHECK (age[c*DEPTH+k] != 0 && age[c*DEPTH+k] <= AGE_BOUND);
-`ifndef FV_NO_BUDGET
-            `AGE_CHECK (age[c*DEPTH+k] + HOLD_SPAN * pos[c*DEPTH+k] + hold_left[c] +
+            assert (age[c*DEPTH+k] != 0 && age[c*DEPTH+k] <= AGE_BOUND);
+            assert (age[c*DEPTH+k] + HOLD_SPAN * pos[c*DEPTH+k] + hold_left[c] +
                 ahead[c*DEPTH+k] <= AGE_BOUND);
-`endif
           end
           if (present[c*DEPTH+k] && pos[c*DEPTH+k] != DEPTH - 1 &&
               present[c*DEPTH+((k+1)%DEPTH)]) begin
-            `AGE_CHECK (age[c*DEPTH+((k+1)%DEPTH)] < age[c*DEPTH+k]);
+            assert (age[c*DEPTH+((k+1)%DEPTH)] < age[c*DEPTH+k]);
           end
         end
       end
@@ -261,82 +240,64 @@ module sched_bound_fv (
   // the ranking of one and two cycles ago against the buffers now
   always @(*) begin
     if (rst_n) begin
-      reg [N-1:0] in_rank;
-      reg [N-1:0] in_top;
-      reg [2:0] rank_num;
-      reg [2:0] vis1_num;
-      reg [1:0] top_num;
-      reg [2:0] vis2_num;
+      reg [3*SLOT_W-1:0] slots;
+      reg [N-1:0] cand;
+      reg [N-1:0] kept;
+      reg [2:0] slot_num;
+      reg [2:0] kept_num;
+      reg [2:0] cand_num;
       reg [MCD_CH_W-1:0] slot_ch;
       reg [TS_W-1:0] slot_ts;
 
-      `PIPE_CHECK (!g1_vld || g1_ch < N);
-      `PIPE_CHECK (!g2_vld || g2_ch < N);
-      `PIPE_CHECK (!(g1_vld && g2_vld && g1_ch == g2_ch));
+      assert (!g1_vld || g1_ch < N);
+      assert (!g2_vld || g2_ch < N);
+      assert (!(g1_vld && g2_vld && g1_ch == g2_ch));
 
       for (int c = 0; c < N; c++) begin
-        `PIPE_CHECK (vis_s1[c] == (prev_vld[c] && free_s1[c]));
-        if (g2_hot[c]) `PIPE_CHECK (vis_s2[c]);
-        else `PIPE_CHECK (vis_s2[c] == (prev_vld[c] && prev_age[c] >= 3 && free_s2[c]));
+        assert (vis_s1[c] == (prev_vld[c] && free_s1[c]));
+        assert (g2_hot[c] ? vis_s2[c] : (vis_s2[c] == (prev_vld[c] && prev_age[c] >= 3 && free_s2[c])));
       end
 
-      in_rank  = {N{1'b0}};
-      rank_num = 3'd0;
-      vis1_num = 3'd0;
-      for (int c = 0; c < N; c++) vis1_num = vis1_num + vis_s1[c];
-      for (int k = 0; k < 3; k++) begin
-        slot_ch = rank_s1[k*SLOT_W+1+:MCD_CH_W];
-        slot_ts = rank_s1[k*SLOT_W+1+MCD_CH_W+:TS_W];
-        if (rank_s1[k*SLOT_W]) begin
-          rank_num = rank_num + 1'b1;
-          `PIPE_CHECK (slot_ch < N);
-          `PIPE_CHECK (!in_rank[slot_ch[1:0]]);
-          `PIPE_CHECK (vis_s1[slot_ch[1:0]]);
-          `PIPE_CHECK (slot_ts == prev_ts[slot_ch[1:0]]);
-          in_rank[slot_ch[1:0]] = 1'b1;
-        end
-        if (k > 0 && rank_s1[k*SLOT_W]) begin
-          `PIPE_CHECK (rank_s1[(k-1)*SLOT_W]);
-          `PIPE_CHECK (older(rank_s1[(k-1)*SLOT_W+1+MCD_CH_W+:TS_W], rank_s1[(k-1)*SLOT_W+1+:MCD_CH_W],
-                        slot_ts, slot_ch));
-        end
-      end
-      `PIPE_CHECK (rank_num == ((vis1_num > 3) ? 3'd3 : vis1_num));
-      for (int c = 0; c < N; c++) begin
-        if (vis_s1[c] && !in_rank[c]) begin
-          for (int k = 0; k < 3; k++) begin
-            `PIPE_CHECK (older(rank_s1[k*SLOT_W+1+MCD_CH_W+:TS_W], rank_s1[k*SLOT_W+1+:MCD_CH_W],
-                          prev_ts[c], c));
+      // three slots ranked one cycle ago, two kept of those two cycles ago
+      for (int stage = 0; stage < 2; stage++) begin
+        slots = (stage == 0) ? rank_s1 : {{SLOT_W{1'b0}}, top_s2};
+        cand = (stage == 0) ? vis_s1 : (vis_s2 & ~g2_hot);
+        slot_num = (stage == 0) ? 3'd3 : 3'd2;
+        kept = {N{1'b0}};
+        kept_num = 3'd0;
+        cand_num = 3'd0;
+        for (int c = 0; c < N; c++) cand_num = cand_num + cand[c];
+        for (int k = 0; k < 3; k++) begin
+          slot_ch = slots[k*SLOT_W+1+:MCD_CH_W];
+          slot_ts = slots[k*SLOT_W+1+MCD_CH_W+:TS_W];
+          if (slots[k*SLOT_W]) begin
+            kept_num = kept_num + 1'b1;
+            assert (k < slot_num);
+            assert (slot_ch < N);
+            assert (!kept[slot_ch[1:0]]);
+            assert (cand[slot_ch[1:0]]);
+            assert (slot_ts == prev_ts[slot_ch[1:0]]);
+            kept[slot_ch[1:0]] = 1'b1;
+          end
+          if (k > 0 && slots[k*SLOT_W]) begin
+            assert (slots[(k-1)*SLOT_W]);
+            assert (older(
+                slots[(k-1)*SLOT_W+1+MCD_CH_W+:TS_W],
+                slots[(k-1)*SLOT_W+1+:MCD_CH_W],
+                slot_ts,
+                slot_ch
+            ));
           end
         end
-      end
-
-      in_top   = {N{1'b0}};
-      top_num  = 2'd0;
-      vis2_num = 3'd0;
-      for (int c = 0; c < N; c++) vis2_num = vis2_num + (vis_s2[c] && !g2_hot[c]);
-      for (int k = 0; k < 2; k++) begin
-        slot_ch = top_s2[k*SLOT_W+1+:MCD_CH_W];
-        slot_ts = top_s2[k*SLOT_W+1+MCD_CH_W+:TS_W];
-        if (top_s2[k*SLOT_W]) begin
-          top_num = top_num + 1'b1;
-          `PIPE_CHECK (slot_ch < N);
-          `PIPE_CHECK (!in_top[slot_ch[1:0]]);
-          `PIPE_CHECK (vis_s2[slot_ch[1:0]] && !g2_hot[slot_ch[1:0]]);
-          `PIPE_CHECK (slot_ts == prev_ts[slot_ch[1:0]]);
-          in_top[slot_ch[1:0]] = 1'b1;
-        end
-        if (k > 0 && top_s2[k*SLOT_W]) begin
-          `PIPE_CHECK (top_s2[0]);
-          `PIPE_CHECK (older(top_s2[1+MCD_CH_W+:TS_W], top_s2[1+:MCD_CH_W], slot_ts, slot_ch));
-        end
-      end
-      `PIPE_CHECK (top_num == ((vis2_num > 2) ? 2'd2 : vis2_num[1:0]));
-      for (int c = 0; c < N; c++) begin
-        if (vis_s2[c] && !g2_hot[c] && !in_top[c]) begin
-          for (int k = 0; k < 2; k++) begin
-            `PIPE_CHECK (older(top_s2[k*SLOT_W+1+MCD_CH_W+:TS_W], top_s2[k*SLOT_W+1+:MCD_CH_W],
-                          prev_ts[c], c));
+        assert (kept_num == ((cand_num > slot_num) ? slot_num : cand_num));
+        for (int c = 0; c < N; c++) begin
+          if (cand[c] && !kept[c]) begin
+            for (int k = 0; k < 3; k++) begin
+              if (k < slot_num) begin
+                assert (older(slots[k*SLOT_W+1+MCD_CH_W+:TS_W], slots[k*SLOT_W+1+:MCD_CH_W],
+                              prev_ts[c], c));
+              end
+            end
           end
         end
       end
