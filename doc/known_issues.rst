@@ -310,9 +310,22 @@ UNIT=name), with setup slack at the slow corner before placement.
        pipeline registers
      - 35,181, with 4,250 flops and 21 register files
      - +565.3 ps
+   * - mcd_sched
+     - c2e1c2d
+     - none, the RTL before the drop rule, for comparison
+     - 8,777, with 1,418 flops and 8 register files
+     - +929.4 ps
+   * - mcd_sched
+     - b9a9260
+     - every offer after a drop dropped up to the restart item, dropped tok
+       taken over
+     - 8,703, with 1,434 flops and 8 register files
+     - +944.7 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
-BUILD=small UNIT=mcd_ctl, +849.5 ps).
+BUILD=small UNIT=mcd_ctl, +849.5 ps). At 32 channels and two lanes mcd_sched
+takes 70,921 cells, with 11,128 flops and 32 register files, and +478.1 ps on
+b9a9260 (make synth BUILD=large UNIT=mcd_sched).
 
 Layout
 ------

@@ -444,11 +444,13 @@ assertions of the checker.
    * - With two lanes, a channel ranked by one lane is not granted by the
        other before the ranked decision is made.
      - none
-   * - The grant registers of the arbiter match the grant history. The slots
-       ranked one and two cycles ago name channels that were visible then and
-       not granted since, in age order, at least 2 and 3 cycles after their
-       arrival, and every visible head left out is younger than the kept
-       ones.
+   * - The grant registers of the arbiter match the grant history, and the
+       history never holds grants in two consecutive cycles. The visibility
+       flags of one and two cycles ago equal the eligibility that the history
+       and the arrival time of the head gave then. The ranked slots hold the
+       arrival times of those heads, of different visible channels in age
+       order, as many as the slots take, and every visible head left out is
+       younger than the kept ones.
      - none
    * - Arrival times are nonzero ages that decrease from head to tail.
      - ``ap_age``

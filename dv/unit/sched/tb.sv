@@ -405,8 +405,8 @@ module tb;
       restart_after[c] = -1;
     end
     token_offers = 0;
-    gap_prob   = 0.0;
-    allow_ovf  = 0;
+    gap_prob = 0.0;
+    allow_ovf = 0;
     check_flat = 0;
   endtask
 

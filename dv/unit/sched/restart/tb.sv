@@ -231,7 +231,9 @@ module tb;
           end else if (commits_on && !tok_dropped && strobe_epoch == offered_tok_epoch) begin
             if (cic_r == MCD_CIC_R_W'(SLOW_R)) begin
               commit(FAST_R);
-            end else if (dut.sched_cnt[TUNER] >= dut.D / 2 && $urandom_range(0, 3) == 0 && attempts < ATTEMPTS) begin
+            end else if (dut.sched_cnt[TUNER] >= dut.D / 2 && $urandom_range(
+                    0, 3
+                ) == 0 && attempts < ATTEMPTS) begin
               attempts <= attempts + 1;
               commit(SLOW_R);
             end
@@ -395,10 +397,11 @@ module tb;
       repeat (RESTART_DELAY + LANE_LATENCY + TAIL_CYCLES) @(negedge clk);
     end
     if (restarts == 0) fail("no restart after the overflow");
-    $display("%s", $sformatf(
-             {"%s: %0d commits, %0d tokens into the lane, %0d dropped, %0d offers dropped, ",
-              "%0d restarts, %0d beats"}, test_name, attempts, toks_accepted, toks_dropped, holes,
-             restarts, beats));
+    $display("%s",
+             $sformatf(
+                 {"%s: %0d commits, %0d tokens into the lane, %0d dropped, %0d offers dropped, ",
+                  "%0d restarts, %0d beats"}, test_name, attempts, toks_accepted, toks_dropped,
+                   holes, restarts, beats));
     $display("TEST PASSED");
     $finish;
   end
