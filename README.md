@@ -162,11 +162,12 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
-The RTL of mcd_tim, mcd_out and mcd_sched is the same on b65c071 and the
-present tree, and so is that of mcd_eq on 963cac5 and of mcd_demap on
-5445e63. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished layout on the
-present RTL, and of the large8 units mcd_ctl is not laid out.
-The known issues give the reasons.
+The RTL of mcd_tim and mcd_out is the same on b65c071 and the present tree,
+and so is that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. The large8
+row of mcd_sched is of its RTL before the drop rule, which adds 16 flops at
+8 channels and has not been laid out at large8. mcd_ctl, mcd_mf, mcd_chflt
+and mcd_car have no finished layout on the present RTL, and of the large8
+units mcd_ctl is not laid out. The known issues give the reasons.
 
 ## Known issues
 
@@ -176,7 +177,7 @@ Failing tests, missed targets and features not yet built are listed in
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
   mcd_tim, mcd_eq, mcd_demap and mcd_out are routed clean alone on the
-  present RTL, and mcd_out and mcd_sched at large8.
+  present RTL, and mcd_out at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - At roll-off 0.05 the QPSK lock target is missed in 2 of 160 acquisitions
