@@ -418,8 +418,10 @@ The harnesses assert the invariants below over the RTL state. The first five
 close the ``sched_lane`` proofs. The others are meant to make the
 ``sched_bound`` properties inductive, and every one of them holds to the depth
 checked, but k-induction (smtbmc with bitwuzla and yices at depths 2 to 6) and
-abc pdr each stayed undecided for 5 to 15 minutes, so ``sched_bound`` stays a
-bounded check. The invariants that do not depend on the size are also
+abc pdr each stayed undecided for 5 to 15 minutes. With the arbiter invariants
+in their present form, k-induction (smtbmc bitwuzla, depth 4) was still
+undecided after 25 minutes and abc pdr after 30 minutes, so ``sched_bound``
+stays a bounded check. The invariants that do not depend on the size are also
 assertions of the checker.
 
 .. list-table::
