@@ -35,9 +35,10 @@
 #define OP_COMMIT_STEP 23
 #define OP_POLL_CARLOCK 24
 #define OP_HOLD_OUTPUT 25
+#define OP_READ_TIMED 26
 
 #define MAX_OPS 1024
-#define MAX_EVENTS 16
+#define MAX_EVENTS 32
 #define MAX_REQUESTS 256
 #define MAX_SESSIONS 4
 #define POLL_LIMIT 200000
@@ -105,10 +106,18 @@ typedef struct {
   request_t req[MAX_REQUESTS];
   int nreq;
   int reason;
-  int refused_event;
   int drops;
   int mark;
   int split;
+  int64_t clear_cycle[6];
+  int64_t report_clear[6];
+  int64_t refused_clears[MAX_EVENTS];
+  int nrefused_clears;
+  int reported;
+  uint32_t report_event;
+  int64_t report_cycle;
+  int overflows;
+  int format_bad;
 } chan_t;
 
 typedef struct {
@@ -123,11 +132,22 @@ typedef struct {
   mcd_ic_t ic;
   int final;
   uint32_t ovr;
+  unsigned char *ovr_flag;
+  int64_t ovr_clear[MAX_EVENTS];
+  int novr_clears;
+  int64_t ovr_read_cycle[MAX_OPS];
+  uint32_t ovr_read_value[MAX_OPS];
+  int novr_reads;
   uint32_t ic_dc, ic_iq;
   int ic_pending;
   int64_t ic_cycle;
-  int64_t ic_idx;
   mcd_ic_t ic_new;
+  int nloads;
+  int64_t load_from[MAX_REQUESTS];
+  uint32_t load_value[MAX_REQUESTS][2];
+  int ic_switches;
+  int64_t ic_switch_idx[MAX_EVENTS];
+  mcd_ic_t ic_switch_set[MAX_EVENTS];
 } session_t;
 
 static struct {
@@ -146,6 +166,7 @@ static struct {
   int mer_test;
   double esn0;
   int expect_restart;
+  uint32_t restart_mask;
   uint32_t merge_mask;
   int merge_commit;
   int latency_test;
@@ -178,7 +199,14 @@ static void session_init(session_t *s) {
   s->ic.phase = 0;
   s->ic_dc = 0;
   s->ic_iq = 0x4000;
-  s->ic_idx = -1;
+}
+
+/* input-correction set in force at sample n */
+static const mcd_ic_t *ic_at(const session_t *s, int64_t n) {
+  const mcd_ic_t *set = &s->ic;
+  for (int k = 0; k < s->ic_switches; k++)
+    if (n >= s->ic_switch_idx[k]) set = &s->ic_switch_set[k];
+  return set;
 }
 
 static void set_fail(const char *msg) {
@@ -203,6 +231,8 @@ typedef struct {
 
 static void add_signal(const plan_t *p);
 static int build_commit_test(const char *name);
+static int build_gap_test(const char *name);
+static int gap_figures(void);
 static void commit_and_poll(uint32_t mask, uint32_t wait);
 
 static void add_channel(const plan_t *p) {
@@ -237,6 +267,17 @@ static void add_signal(const plan_t *p) {
 }
 
 static void check_reg(uint32_t addr, uint32_t value) { op(OP_CHECK, addr, value, 0xFFFFFFFFu); }
+
+static void check_channel_reset(int ch) {
+  check_reg(MCD_CH_FREQ(ch), 0);
+  check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
+  check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
+  check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
+  check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
+  check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
+  check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
+  for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
+}
 
 /* events of the channels set, irq raised through IRQ_ENABLE, then cleared by W1C */
 static void channel_events(const int *chans, int n, uint32_t expect_event) {
@@ -286,8 +327,8 @@ static int plan_mod(const char *name) {
 #define CAR_BER_TARGET 1e-3
 #define CAR_BER_MARGIN_DB 0.5
 #define CAR_LOCK_SYMBOLS 4000
-#define CAR_LOCK_SYMBOLS_SYNC 5536
-#define CAR_ACQ_SYNC 5700
+#define CAR_LOCK_SYMBOLS_SYNC 8864
+#define CAR_ACQ_SYNC 9000
 #define CAR_PIPE_SYMBOLS 64
 #define CAR_PLAN_SAMPLES 2000
 #define SYNC_FRAME 256
@@ -825,7 +866,7 @@ static int build_car_test(const char *name) {
     /* BPSK at 40 Msym/s and 20 dB with the word every 256 symbols: channel 0 at T = 30 with the inverted
        word planted at symbol 128 of every frame from frame 20 until the jump, channel 1 at T = 27 on
        random data; a carrier phase jump of pi in frame 112 on both, 119 frames. The first planted copy
-       comes well after the carrier lock, because the first find after it sets the phase. */
+       comes after LOCK, when the flywheel compares only the expected windows. */
     car_plan_t p[2];
     int64_t jump = ((int64_t)SYNC_JUMP_FRAME * SYNC_FRAME + 128) * CAR_SYM40 + 50;
     for (int k = 0; k < 2; k++) {
@@ -1297,12 +1338,16 @@ static int car_count_turns(int ch, const chan_t *c, const car_ch_t *cc, int from
   return ok;
 }
 
-/* sync-word rules of mcd_car run on the delivered decisions of a locked channel, from the first true word
-   after LOCK that no window of the 31 symbols before it could have found. Every find is sorted into the
-   true word, a planted copy of the inverted word or a false find, and the rules give the symbols at which
-   the channel must turn and count a slip. The decisions are then held against the sent labels, which
-   turn at the carrier phase jump and back at each predicted turn. */
+/* sync-word rules of mcd_car run on the delivered decisions from the last rising symbol of the carrier lock
+   before LOCK, with the fill count at that symbol taken from the finds of the symbols just before it. The frame
+   flywheel gives the symbol at which LOCK rises and the symbols at which the channel turns and counts a slip.
+   The decisions are then held against the sent labels, which turn at the carrier phase jump and back at each
+   predicted turn. Every window that reaches T is sorted into the true word, a planted copy of the inverted word
+   and random data. */
 #define SYNC_SETTLE 8
+#define SYNC_LEAD 64
+#define SYNC_MISSES 4
+#define SYNC_DIST_MAX 65535
 
 static int sync_position(int64_t lag, int j) { return (int)(((j + lag) % SYNC_FRAME + SYNC_FRAME) % SYNC_FRAME); }
 
@@ -1336,77 +1381,109 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
   int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
   int j_jump = cc->jump_sample ? car_symbol_of(cc, lag, cc->jump_sample) : c->nbeats;
 
-  /* a clean start */
-  int start = -1;
-  for (int j = lock_at + 32; j < c->nbeats && start < 0; j++) {
-    if (sync_position(lag, j) != 31) continue;
-    int clean = 1, count;
-    for (int e = 1; e < 32 && clean; e++) {
-      sync_best(c, cc, j - e, &count);
-      clean = count < cc->sync_t;
-    }
-    if (clean && sync_best(c, cc, j, &count) == 0 && count == 32) start = j;
-  }
-  if (start < 0 || start >= j_jump) {
-    snprintf(msg, sizeof(msg), "channel %d: no clean find of the true word between LOCK and the jump", ch);
+  int rise = -1;
+  for (int j = 1; j <= lock_at && j < c->nbeats; j++)
+    if (carlock[j] && !carlock[j - 1]) rise = j;
+  if (rise < SYNC_LEAD + 31) {
+    snprintf(msg, sizeof(msg), "channel %d: no rising symbol of the carrier lock %d symbols into the run before LOCK",
+             ch, SYNC_LEAD + 31);
     return car_fail(msg);
   }
 
   /* the rules, on the delivered decisions */
-  int fill = 0, pending = -1, finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS];
-  int slip_at[MAX_EVENTS], slips = 0;
-  for (int j = start + 1; j < c->nbeats; j++) {
-    if (fill < 31) {
-      fill++;
+  int fill = 31, frame = 0, prev = 0, prev_rot = 0, period = 0, dist = 0, misses = 0, word = 0, lock_rule = -1;
+  int finds[3][8] = {{0}}, turns = 0, turn_at[MAX_EVENTS], turn_r[MAX_EVENTS], slip_at[MAX_EVENTS], slips = 0;
+  for (int j = rise - SYNC_LEAD; j < c->nbeats; j++) {
+    int count = -1, r = 0, full = fill == 31;
+    if (full) r = sync_best(c, cc, j, &count);
+    int reach = full && count >= cc->sync_t;
+    if (j < rise) {
+      fill = reach ? 0 : fill < 31 ? fill + 1 : 31;
       continue;
     }
-    int count, r = sync_best(c, cc, j, &count);
-    if (count < cc->sync_t) continue;
-    fill = 0;
-    int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
-    finds[kind][r]++;
-    if (kind == 2) printf("channel %d: false find under rotation %d at symbol %d, %d of 32 entries\n", ch, r, j, count);
-    if (r == 0) {
-      pending = -1;
-    } else if (pending == r) {
-      pending = -1;
-      if (turns < MAX_EVENTS) {
-        turn_at[turns] = j;
-        turn_r[turns++] = r;
-      }
-      if (carlock[j - 1] && slips < MAX_EVENTS) slip_at[slips++] = j;
+    if (!carlock[j]) {
+      snprintf(msg, sizeof(msg), "channel %d: carrier lock lost at symbol %d, the rules stop there", ch, j);
+      ok = car_fail(msg);
+      break;
+    }
+    int expected = frame && dist == period;
+    int find = reach && (!frame || expected);
+    int hit = find && expected;
+    int establish = find && !frame && prev && prev_rot == r;
+    int turn = find && r != 0 && (frame || (establish && word && dist == period));
+    if (find) {
+      int kind = sync_position(lag, j) == 31 ? 0 : sync_planted(cc, lag, j) ? 1 : 2;
+      finds[kind][r]++;
+      if (kind) printf("channel %d: find off the word under rotation %d at symbol %d, %d of 32 entries\n", ch, r, j,
+                       count);
+    }
+    if (turn && turns < MAX_EVENTS) {
+      turn_at[turns] = j;
+      turn_r[turns++] = r;
+    }
+    if (turn && j > rise && carlock[j - 1] && word && slips < MAX_EVENTS) slip_at[slips++] = j;
+    if (hit && !word) lock_rule = j + 1;
+    word |= hit;
+    fill = find ? 0 : fill < 31 ? fill + 1 : 31;
+    if (establish) {
+      frame = 1;
+      period = dist;
+      dist = 1;
+      misses = 0;
+      prev = 0;
+    } else if (frame) {
+      misses = !expected ? misses : find ? 0 : misses + 1;
+      frame = misses < SYNC_MISSES;
+      dist = expected ? 1 : dist + 1;
     } else {
-      pending = r;
+      prev = find || (prev && dist != SYNC_DIST_MAX);
+      if (find) prev_rot = r;
+      dist = find ? 1 : (dist + 1) & SYNC_DIST_MAX;
     }
   }
-  printf("channel %d: from symbol %d at T = %d, finds of the true word %d and %d under rotation 0 and pi, of the "
-         "planted word %d and %d, false finds %d and %d; %d turns predicted\n",
-         ch, start, cc->sync_t, finds[0][0], finds[0][order / 2], finds[1][0], finds[1][order / 2], finds[2][0],
-         finds[2][order / 2], turns);
-
-  /* what the test must have provoked */
-  int planted = 0;
-  for (int64_t f = cc->plant_from; cc->plant_pos && f < cc->plant_to; f += SYNC_FRAME) {
-    int64_t end = f + cc->plant_pos + 31 - lag;
-    planted += end > start && end < j_jump;
-  }
-  if (finds[1][order / 2] < planted) {
-    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted inverted words found", ch, finds[1][order / 2], planted);
+  printf("channel %d: carrier lock from symbol %d, LOCK at %d by the rules and %d delivered, finds at T = %d of "
+         "the true word %d and %d under rotation 0 and pi, of the planted word %d and %d, off the word %d and %d; "
+         "%d turns predicted\n",
+         ch, rise, lock_rule, lock_at, cc->sync_t, finds[0][0], finds[0][order / 2], finds[1][0],
+         finds[1][order / 2], finds[2][0], finds[2][order / 2], turns);
+  if (lock_rule != lock_at) {
+    snprintf(msg, sizeof(msg), "channel %d: LOCK at symbol %d, the rules set it at %d", ch, lock_at, lock_rule);
     ok = car_fail(msg);
   }
-  if (turns != 1 || turn_at[0] < j_jump || turn_at[0] - j_jump > 2 * SYNC_FRAME) {
-    snprintf(msg, sizeof(msg), "channel %d: %d turns predicted by the rules, the first at symbol %d, expected one "
-             "within two frames of the jump at symbol %d", ch, turns, turns ? turn_at[0] : -1, j_jump);
+
+  /* the planted inverted words must reach T, though the flywheel does not compare them */
+  int planted = 0, reached = 0;
+  for (int64_t f = cc->plant_from; cc->plant_pos && f < cc->plant_to; f += SYNC_FRAME) {
+    int end = (int)(f + cc->plant_pos + 31 - lag), count;
+    if (end <= lock_at || end >= j_jump) continue;
+    planted++;
+    reached += sync_best(c, cc, end, &count) == order / 2 && count >= cc->sync_t;
+  }
+  printf("channel %d: %d of %d planted inverted words reach T\n", ch, reached, planted);
+  if (reached < planted) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted inverted words reach T", ch, reached, planted);
+    ok = car_fail(msg);
+  }
+
+  /* one turn after LOCK, at the first word after the jump */
+  int after = 0, first_after = -1;
+  for (int t = 0; t < turns; t++) {
+    if (turn_at[t] < lock_at) continue;
+    if (!after++) first_after = turn_at[t];
+  }
+  if (after != 1 || first_after < j_jump || first_after - j_jump > SYNC_FRAME) {
+    snprintf(msg, sizeof(msg), "channel %d: %d turns after LOCK predicted by the rules, the first at symbol %d, "
+             "expected one within a frame of the jump at symbol %d", ch, after, first_after, j_jump);
     ok = car_fail(msg);
   }
 
   /* decisions against the sent labels, turned by pi from the jump to the turn */
   int wrong = 0, first_wrong = -1;
-  for (int j = start; j < c->nbeats; j++) {
+  for (int j = lock_at; j < c->nbeats; j++) {
     int rot = j >= j_jump ? order / 2 : 0;
     int near = abs(j - j_jump) <= SYNC_SETTLE;
     for (int t = 0; t < turns; t++)
-      if (j > turn_at[t]) rot = (rot - turn_r[t] + order) % order;
+      if (turn_at[t] >= lock_at && j > turn_at[t]) rot = (rot - turn_r[t] + order) % order;
     int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
     if (near || tx < 0) continue;
     if (car_decided(c->beat_data[j], cc->mod) != car_rotate(cc->mod, tx, rot)) {
@@ -1415,10 +1492,10 @@ static int car_check_sync(int ch, const chan_t *c, const car_ch_t *cc, int lock_
     }
   }
   printf("channel %d: carrier phase jump at symbol %d, turn back at %d, %d decisions off the sent labels\n", ch,
-         j_jump, turns ? turn_at[0] : -1, wrong);
+         j_jump, first_after, wrong);
   if (wrong) {
     snprintf(msg, sizeof(msg), "channel %d: %d decisions from symbol %d on against the rotation the rules allow, "
-             "the first at symbol %d", ch, wrong, start, first_wrong);
+             "the first at symbol %d", ch, wrong, lock_at, first_wrong);
     ok = car_fail(msg);
   }
 
@@ -1565,6 +1642,9 @@ static int car_check_move(int ch, const chan_t *c, const car_ch_t *cc, const int
   }
   return ok;
 }
+
+static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
+                       const unsigned char *carlock);
 
 static int car_check_channel(int ch) {
   session_t *s = &tb.sess[tb.cur];
@@ -1753,6 +1833,7 @@ static int car_check_channel(int ch) {
     if (cc->count_turns) ok &= car_count_turns(ch, c, cc, first_lock, first_lag);
     if (cc->off_sample || cc->step_sample) ok &= car_check_loss(ch, c, cc, first_lag);
   }
+  ok &= frame_check(ch, c, cc, first_lock, first_lag, carlock);
   car.slips_seen += slips;
   if (cc->est_window) ok &= car_check_estimate(ch, c, cc, &acq);
   if (cc->move_window) ok &= car_check_move(ch, c, cc, seg_start, nseg, &acq);
@@ -1921,17 +2002,7 @@ static int build_test(const char *name) {
     plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
     add_signal(&loud);
     int chans[2] = {0, n - 1};
-    for (int k = 0; k < 2; k++) {
-      int ch = chans[k];
-      check_reg(MCD_CH_FREQ(ch), 0);
-      check_reg(MCD_CH_DECIM(ch), MCD_RST_DECIM);
-      check_reg(MCD_CH_MODE(ch), MCD_RST_MODE);
-      check_reg(MCD_CH_LOOP(ch), MCD_RST_LOOP);
-      check_reg(MCD_CH_SYNC(ch), MCD_RST_SYNC);
-      check_reg(MCD_CH_EQ(ch), MCD_RST_EQ);
-      check_reg(MCD_CH_AGC(ch), MCD_RST_AGC);
-      for (uint32_t off = 0x1C; off <= 0x3C; off += 4) check_reg(MCD_CH(ch) + off, 0);
-    }
+    for (int k = 0; k < 2; k++) check_channel_reset(chans[k]);
     uint32_t glob[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
                        MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
     for (size_t k = 0; k < sizeof(glob) / sizeof(glob[0]); k++) check_reg(glob[k], 0);
@@ -2610,12 +2681,756 @@ static int build_commit_test(const char *name) {
     op(OP_DRAIN, 0, 4000, 0);
     return 1;
   }
+  return build_gap_test(name);
+}
+
+/* interface rules without a test of their own */
+
+#define GAP_WORD_OVERLAP_16 0xE1EA24C4u
+#define GAP_SPS_MIN 135301u
+#define GAP_HITLESS_MAX 1073741u
+#define GAP_FULL_SAMPLES 9590u
+#define GAP_FULL_MARGIN 128
+#define GAP_AFTER_WAIT 66u
+
+static struct {
+  mcd_adm_t adm;
+  mcd_regs_t regs[MCD_M_MAX_CH];
+  int race_ch;
+  int kinds[MAX_EVENTS];
+  int nkinds;
+  int ic_saturate;
+  int full_ch;
+  int full_hitless;
+  int after_ch;
+  int slip_ch;
+} gap;
+
+static void gap_init(void) {
+  memset(&gap, 0, sizeof(gap));
+  mcd_adm_init(&gap.adm, tb.num_channels, tb.num_lanes);
+  for (int ch = 0; ch < MCD_M_MAX_CH; ch++) mcd_regs_reset(&gap.regs[ch]);
+  gap.race_ch = -1;
+  gap.full_ch = -1;
+  gap.after_ch = -1;
+  gap.slip_ch = -1;
+}
+
+static void gap_decim(int ch, int cic_r, int hb, uint32_t sps_q16) {
+  gap.regs[ch].decim = MCD_DECIM_VAL(cic_r, hb, sps_q16);
+  op(OP_WRITE, MCD_CH_DECIM(ch), gap.regs[ch].decim, 0);
+}
+
+static void gap_mode(int ch, int mod, int rolloff, int sync_en, int sync_t, int off) {
+  gap.regs[ch].mode = MCD_MODE_VAL_T(mod, rolloff, 0, sync_en, sync_t, off);
+  op(OP_WRITE, MCD_CH_MODE(ch), gap.regs[ch].mode, 0);
+}
+
+static void gap_sync(int ch, uint32_t word) {
+  gap.regs[ch].sync = word;
+  op(OP_WRITE, MCD_CH_SYNC(ch), word, 0);
+}
+
+static void gap_freq(int ch, uint32_t freq) {
+  gap.regs[ch].freq = freq;
+  op(OP_WRITE, MCD_CH_FREQ(ch), freq, 0);
+}
+
+/* one COMMIT write whose outcome per channel is the reason the specification gives; the admission model
+   must agree, or the plan no longer tests what it names */
+static void gap_commit(uint32_t mask, const int *reason, int watch) {
+  char msg[192];
+  uint32_t accepted = 0;
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((mask >> ch) & 1)) continue;
+    int got, kind = mcd_adm_commit(&gap.adm, ch, &gap.regs[ch], 0, &got);
+    if (got != reason[ch]) {
+      snprintf(msg, sizeof(msg), "plan %s: channel %d is refused with reason %d in the model, the specification "
+               "gives %d", tb.test, ch, got, reason[ch]);
+      set_fail(msg);
+    }
+    if (kind != MCD_M_COMMIT_REFUSED) {
+      accepted |= 1u << ch;
+      if (gap.nkinds < MAX_EVENTS) gap.kinds[gap.nkinds++] = kind;
+    }
+  }
+  op(OP_WRITE, MCD_COMMIT, mask, 0);
+  if (watch >= 0) {
+    for (int k = 0; k < 28; k++) op(OP_CHECK, MCD_CH_STATUS(watch), 0, 0);
+    for (int k = 0; k < 14; k++) op(OP_READ_TIMED, MCD_LANE0_LOAD, (uint32_t)(tb.num_channels - 1), 0);
+  }
+  op(OP_WAIT, 0, 120, 0);
+  for (int ch = 0; ch < tb.num_channels; ch++) {
+    if (!((accepted >> ch) & 1)) continue;
+    op(OP_READ_CMT, (uint32_t)ch, 0, 0);
+    op(OP_POLL_BUSY, (uint32_t)ch, POLL_LIMIT, 0);
+  }
+  for (int ch = 0; ch < tb.num_channels; ch++)
+    if ((mask >> ch) & 1) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+  for (int lane = 0; lane < tb.num_lanes; lane++) op(OP_CHECK_LOAD, (uint32_t)lane, 0, 0);
+}
+
+/* reset values of the global registers and of one channel */
+static void gap_reset_values(int ch) {
+  static const uint32_t zero[] = {MCD_COMMIT, MCD_IRQ_STATUS, MCD_IRQ_ENABLE, MCD_IC_COMMIT, MCD_IC_DC, MCD_GLB_EVENT,
+                                  MCD_GLB_ENABLE, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_LANE0_LOAD};
+  for (size_t k = 0; k < sizeof(zero) / sizeof(zero[0]); k++) check_reg(zero[k], 0);
+  check_reg(MCD_IC_IQ, MCD_RST_IC_IQ);
+  if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+  check_channel_reset(ch);
+}
+
+/* run to a sample count, report the channel, reset and read every register back */
+static void gap_report_and_reset(int ch, uint32_t samples) {
+  op(OP_RUN_TO, 0, samples, 0);
+  op(OP_DRAIN, 0, 4000, 0);
+  op(OP_REPORT, (uint32_t)ch, 0, 0);
+  op(OP_RESET, 0, 7, 0);
+  session_preamble();
+  gap_reset_values(ch);
+  op(OP_RUN, 0, 2000, 0);
+
+  /* the channel was reported before the reset, and the second session has none to report */
+  tb.sess[tb.cur].ch[ch].expect_symbols = 0;
+}
+
+static int build_gap_test(const char *name) {
+  int n = tb.num_channels;
+  if (!strcmp(name, "regs_rules")) {
+    /* the bring-up of the register map from the value macros of the header */
+    if (MCD_DECIM_VAL(8, 1, 0x40000) != 0x40000108u || MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0) != 0x1E031402u) {
+      set_fail("regs_rules: the value macros of sw/mcd_regs.h do not give the bring-up values of the register map");
+      return 0;
+    }
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_MODE_VAL(MCD_M_MOD_8PSK, 20, 1, 1, 0), 0);
+    check_reg(MCD_CH_MODE(5), 0x1E031402u);
+    op(OP_WRITE, MCD_CH_MODE(5), MCD_RST_MODE, 0);
+
+    /* full-width fields and reserved bits */
+    static const uint32_t widths[][2] = {{0x04, 0xFFFFF77Fu}, {0x0C, 0x00FFFFFFu}, {0x14, 0x000001FFu},
+                                         {0x18, 0x000FFFFFu}};
+    for (int k = 0; k < 4; k++) {
+      op(OP_WRITE, MCD_CH(1) + widths[k][0], 0xFFFFFFFFu, 0);
+      check_reg(MCD_CH(1) + widths[k][0], widths[k][1]);
+    }
+    op(OP_WRITE, MCD_GLB_ENABLE, 0xFFFFFFFFu, 0);
+    check_reg(MCD_GLB_ENABLE, 1);
+    op(OP_CHECK_IRQ, 0, 0, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 0, 0);
+    op(OP_WRITE, MCD_IC_IQ, 0xFFFFFFFFu, 0);
+    check_reg(MCD_IC_IQ, 0xFFFFFFFFu);
+    op(OP_WRITE, MCD_IC_IQ, MCD_RST_IC_IQ, 0);
+
+    /* byte strobes on the global registers */
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0xFFFFFFFFu, 0x1);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE_STRB, MCD_IRQ_ENABLE, 0, 0xE);
+    check_reg(MCD_IRQ_ENABLE, 0xFFu);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0x12345678u, 0x6);
+    check_reg(MCD_IC_DC, 0x00345600u);
+    op(OP_WRITE_STRB, MCD_IC_DC, 0xFFFFFFFFu, 0x9);
+    check_reg(MCD_IC_DC, 0xFF3456FFu);
+    op(OP_WRITE, MCD_IC_DC, 0, 0);
+
+    /* writes to read-only registers are ignored without an error */
+    static const uint32_t ro[] = {MCD_BUILD, MCD_IRQ_STATUS, MCD_IC_IDX_LO, MCD_IC_IDX_HI, MCD_SAMPLE_IDX_LO,
+                                  MCD_SAMPLE_IDX_HI, MCD_LANE0_LOAD};
+    for (size_t k = 0; k < sizeof(ro) / sizeof(ro[0]); k++) op(OP_WRITE, ro[k], 0xFFFFFFFFu, 0);
+    if (tb.num_lanes > 1) op(OP_WRITE, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) op(OP_WRITE, MCD_CH(2) + off, 0xFFFFFFFFu, 0);
+    check_reg(MCD_BUILD, (uint32_t)n | ((uint32_t)tb.num_lanes << 8));
+    for (size_t k = 1; k < 4; k++) check_reg(ro[k], 0);
+    check_reg(MCD_LANE0_LOAD, 0);
+    if (tb.num_lanes > 1) check_reg(MCD_LANE1_LOAD, 0);
+    for (uint32_t off = 0x1C; off <= 0x30; off += 4) check_reg(MCD_CH(2) + off, 0);
+
+    /* unmapped windows above the build, with no alias onto channel 0 */
+    op(OP_READ_ERR, MCD_CH(32), 0, 0);
+    op(OP_READ_ERR, 0xFFCu, 0, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(n), 0x12345678u, 0);
+    op(OP_WRITE_ERR, MCD_CH_FREQ(32), 0x12345678u, 0);
+    op(OP_WRITE_ERR, 0xFFCu, 0xFFFFFFFFu, 0);
+    if (tb.num_lanes == 1) op(OP_WRITE_ERR, MCD_LANE1_LOAD, 0xFFFFFFFFu, 0);
+    check_reg(MCD_CH_FREQ(0), 0);
+
+    /* COMMIT bits above the channels and bits under a low strobe make no request */
+    if (n < 32) op(OP_WRITE, MCD_COMMIT, ~((1u << n) - 1u), 0);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x0000000Fu, 0xE);
+    op(OP_WRITE_STRB, MCD_COMMIT, 0x00000F00u, 0x1);
+    op(OP_WAIT, 0, 20, 0);
+    for (int ch = 0; ch < 4; ch++) op(OP_CHECK_ADM, (uint32_t)ch, 0, 0);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* EVENT.REFUSED under low strobes, then cleared */
+    int reason[MCD_M_MAX_CH] = {0};
+    reason[3] = MCD_M_REFUSE_RANGE;
+    gap_decim(3, 1, 0, 0x40000);
+    gap_commit(1u << 3, reason, -1);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), 0x3Fu, 0xE);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0xFFFFFFC0u, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_WRITE_STRB, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0x1);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 4000, 0);
+    return 1;
+  }
+  if (!strcmp(name, "epoch_wrap")) {
+    /* 19 commits of one channel, flushing and hitless in turn, so the epoch wraps from 15 to 0 */
+    plan_t p = {3, MCD_M_MOD_QPSK, 4, 0, 0x50000, 20, 0, 0, freq_word(-80.0), -14.0, 300.0};
+    int reason[MCD_M_MAX_CH] = {0};
+    add_signal(&p);
+    tb.sess[tb.cur].ch[3].expect_symbols = 1;
+    gap_freq(3, p.freq);
+    gap_decim(3, p.cic_r, p.hb, p.sps_q16);
+    for (int k = 0; k < 19; k++) {
+      if (k & 1)
+        gap_freq(3, gap.regs[3].freq + 1000u);
+      else
+        gap_mode(3, MCD_M_MOD_QPSK, k & 2 ? 25 : 20, 0, MCD_SYNC_T_RESET, 0);
+      gap_commit(1u << 3, reason, -1);
+      if (gap.kinds[k] != (k & 1 ? MCD_M_COMMIT_HITLESS : MCD_M_COMMIT_FLUSH)) {
+        char msg[128];
+        snprintf(msg, sizeof(msg), "plan epoch_wrap: commit %d is of kind %d in the model", k, gap.kinds[k]);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 2000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(44000);
+  }
+  if (!strcmp(name, "ic_saturate")) {
+    /* a carrier near full scale under offsets and gains that saturate I' and Q', and a phase term taken from
+       I - DC_I beyond 16 bits */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -3.0, 300.0};
+    gap.ic_saturate = 1;
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(12000, -12000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x6000, 0x4000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-20000, 20000), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x7FFF, -0x8000), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    return car_run(60000);
+  }
+  if (!strcmp(name, "drop_merge_off_enable")) {
+    /* a MODE.OFF commit merged into the restart of a drop, then a commit that enables the channel again, whose
+       first symbol carries the restart mark and whose commit point is also the restart point */
+    plan_t p = {3, MCD_M_MOD_BPSK, 16, 0, 0x40000, 30, 0, 0, 0x60000000u, -16.0, 300.0};
+    tb.expect_restart = 1;
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(&p, 1, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p, 0, 1);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_RUN_TO, 0, 45000, 0);
+    write_mode(&p, 0, 0);
+    commit_and_poll(1u << 3, 120);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    return car_run(90000);
+  }
+  if (!strcmp(name, "commit_fifo_full") || !strcmp(name, "hitless_fifo_full")) {
+    /* the output held until the FIFO of a 0.78 Msym/s channel is full, then a commit one symbol before the
+       first drop, which is placed at its own commit point and not merged into the restart. The hitless
+       step of hitless_fifo_full has its token symbol dropped and fewer than H symbols behind it before the
+       gate, so its BUSY ends at the restart point. */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.full_ch = 2;
+    gap.full_hitless = name[0] == 'h';
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN_TO, 0, 40000 + GAP_FULL_SAMPLES, 0);
+    if (gap.full_hitless)
+      op(OP_WRITE, MCD_CH_FREQ(2), p.freq + plan_step(&p, 0.005), 0);
+    else
+      op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_RUN, 0, 3000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "reset_counters")) {
+    /* DROPS, RST_IDX, CMT_IDX and EVENT of a channel that dropped and restarted, read as zero after a reset */
+    plan_t p = {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0};
+    int chans[1] = {1};
+    tb.expect_restart = 1;
+    tb.all_final = 1;
+    bringup_ops(&p, 1, 20000);
+    stall_ops(chans, 1, 600);
+    gap_report_and_reset(1, 40000);
+    return 1;
+  }
+  if (!strcmp(name, "reset_slips")) {
+    /* a locked BPSK channel turned by a carrier phase jump of 170 degrees, which the sync word corrects
+       with one slip, then ERRS read as zero after a reset */
+    car_plan_t p = car_plan(0, MCD_M_MOD_BPSK, -110e6, 0.02, 20.0);
+    mcd_gen_ch_t jump;
+    memset(&jump, 0, sizeof(jump));
+    p.sync_en = 1;
+    jump.num_jumps = 1;
+    jump.jump_idx[0] = 6000 * 20;
+    jump.jump_rad[0] = 170.0 * M_PI / 180.0;
+    car_signal(&p, &jump);
+    gap.slip_ch = 0;
+    tb.all_final = 1;
+    car_bringup(&p, 1);
+    gap_report_and_reset(0, 8000 * 20);
+    return 1;
+  }
+  if (!strcmp(name, "lane_move_merged")) {
+    /* a lane move written while the channel is gated for a drop, merged into the restart, which then gates
+       the channel for 256 samples and restarts it on lane 1; its neighbour on lane 1 drops and restarts
+       as well, because the whole output is held */
+    if (tb.num_lanes < 2) return 0;
+    plan_t p[2] = {
+        {3, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(-62.5), -16.0, 300.0},
+        {9, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 1, 0, freq_word(130.0), -16.0, 300.0},
+    };
+    tb.expect_restart = 1;
+    tb.restart_mask = (1u << 3) | (1u << 9);
+    tb.merge_mask = 1u << 3;
+    tb.merge_commit = 1;
+    bringup_ops(p, 2, 30000);
+    op(OP_WRITE, MCD_CH_EVENT(3), 0x3Fu, 0);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 2000, 0);
+    write_mode(&p[0], 1, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u | MCD_STATUS_BUSY | MCD_STATUS_GATED, 0xFu | MCD_STATUS_BUSY | MCD_STATUS_GATED);
+    op(OP_RUN, 0, 1000, 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(3), 0, 0);
+    op(OP_POLL_BUSY, 3, POLL_LIMIT, 0);
+    op(OP_READ_CMT, 3, 0, 0);
+    op(OP_CHECK_ADM, 3, 0, 0);
+    op(OP_CHECK, MCD_CH_STATUS(3), 1u << 12, (1u << 12) | MCD_STATUS_GATED);
+    op(OP_CHECK_LOAD, 0, 0, 0);
+    op(OP_CHECK_LOAD, 1, 0, 0);
+    return car_run(80000);
+  }
+  if (!strcmp(name, "commit_after_restart")) {
+    /* a COMMIT written in the last 12 cycles before the restart point of a drop, so that its request starts
+       after a - 12 and the commit is placed at its own commit point after the restart */
+    plan_t p = {2, MCD_M_MOD_QPSK, 64, 1, 0x40000, 20, 0, 0, freq_word(-40.0), -16.0, 300.0};
+    tb.expect_restart = 1;
+    gap.after_ch = 2;
+    bringup_ops(&p, 1, 40000);
+    op(OP_HOLD_OUTPUT, 0, 1, 0);
+    op(OP_RUN, 0, 15000, 0);
+    op(OP_WRITE, MCD_CH_AGC(2), MCD_AGC_VAL(0x2400, 5), 0);
+    op(OP_HOLD_OUTPUT, 0, 0, 0);
+    op(OP_WAIT, 0, GAP_AFTER_WAIT, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 2, 0);
+    for (int k = 0; k < 48; k++) op(OP_CHECK, MCD_CH_STATUS(2), 0, 0);
+    op(OP_READ_CMT, 2, 0, 0);
+    op(OP_POLL_BUSY, 2, POLL_LIMIT, 0);
+    return car_run(160000);
+  }
+  if (!strcmp(name, "ovr_gaps")) {
+    /* a clipping carrier with tvalid low in 30% of cycles, where the last sample's overrange flag stays
+       on the port */
+    plan_t loud = {0, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0x20000000u, -1.0, 300.0};
+    add_signal(&loud);
+    tb.gap = 0.3;
+    op(OP_RUN_TO, 0, 2000, 0);
+    for (int k = 0; k < 40; k++) {
+      op(OP_CHECK, MCD_SAMPLE_IDX_LO, 0, 0);
+      op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+      if (k % 4 == 3) op(OP_WRITE, MCD_OVR_COUNT, (uint32_t)k, 0);
+      op(OP_WAIT, 0, (uint32_t)(k % 7), 0);
+    }
+    op(OP_WRITE, MCD_OVR_COUNT, 0, 0);
+    op(OP_RUN_TO, 0, 20000, 0);
+    op(OP_DRAIN, 0, 64, 0);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    op(OP_WRITE, MCD_OVR_COUNT, 0xFFFFFFFFu, 0);
+    check_reg(MCD_OVR_COUNT, 0);
+    return 1;
+  }
+  if (!strcmp(name, "event_timing")) {
+    /* a refusal meets an idle admission, so its outcome shows from t + 6, and after a wait of w cycles the
+       next access has its access phase in t + w + 2. EVENT.REFUSED and IRQ_STATUS are read from t + 4 to
+       t + 7, then a clearing write falls in the cycles around the one that sets the bit. */
+    gap_decim(3, 1, 0, 0x40000);
+    for (int wait = 2; wait <= 5; wait++) {
+      for (int k = 0; k < 2; k++) {
+        op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+        op(OP_WAIT, 0, (uint32_t)wait, 0);
+        op(OP_READ_TIMED, k ? MCD_IRQ_STATUS : MCD_CH_EVENT(3), 3, 0);
+        op(OP_WAIT, 0, 20, 0);
+        op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      }
+    }
+    gap.race_ch = 3;
+    for (int wait = 1; wait <= 5; wait++) {
+      op(OP_WRITE, MCD_COMMIT, 1u << 3, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+      op(OP_WAIT, 0, 20, 0);
+      op(OP_CHECK_ADM, 3, 0, 0);
+      op(OP_WRITE, MCD_CH_EVENT(3), MCD_EVENT_REFUSED, 0);
+    }
+
+    /* the load of an accepted request from t + 6 */
+    for (int wait = 2; wait <= 5; wait++) {
+      gap_decim(4, wait & 1 ? 4 : 8, 1, 0x40000);
+      op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+      op(OP_WAIT, 0, (uint32_t)wait, 0);
+      op(OP_READ_TIMED, MCD_LANE0_LOAD, 4, 0);
+      op(OP_WAIT, 0, 120, 0);
+      op(OP_READ_CMT, 4, 0, 0);
+      op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    }
+
+    /* a busy refusal shows from t + 2 */
+    gap_decim(4, 8, 1, 0x40000);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    op(OP_WRITE, MCD_COMMIT, 1u << 4, 0);
+    for (int k = 0; k < 3; k++) op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_TIMED, MCD_CH_EVENT(4), 4, 0);
+    op(OP_READ_CMT, 4, 0, 0);
+    op(OP_POLL_BUSY, 4, POLL_LIMIT, 0);
+    return car_run(8000);
+  }
+  if (!strcmp(name, "admission_bounds")) {
+    /* each field at its limits, odd CIC ratios whose load rounds up, and a lane filled to exactly 3686 */
+    plan_t carriers[3] = {
+        {0, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-150.0), -16.0, 300.0},
+        {1, MCD_M_MOD_8PSK, 3, 0, 0x40000, 20, 0, 0, freq_word(-60.0), -16.0, 300.0},
+        {2, MCD_M_MOD_BPSK, 25, 0, 0x40000, 20, 0, 0, freq_word(40.0), -16.0, 300.0},
+    };
+    for (int k = 0; k < 3; k++) {
+      add_signal(&carriers[k]);
+      gap_freq(k, carriers[k].freq);
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+    }
+    int reason[MCD_M_MAX_CH];
+
+    /* 2048 + 1366 + 164 + 108 = 3686 */
+    int first[8] = {0, 0, 0, 0, MCD_M_REFUSE_LOAD, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_RANGE, MCD_M_REFUSE_LOAD};
+    gap_decim(0, 2, 0, 0x50000);
+    gap_decim(1, 3, 0, 0x40000);
+    gap_mode(1, MCD_M_MOD_8PSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(2, 25, 0, 0x40000);
+    gap_mode(2, MCD_M_MOD_BPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(3, 38, 0, 0x50000);
+    gap_decim(4, 64, 4, 256000);
+    gap_decim(5, 65, 0, 0x40000);
+    gap_decim(6, 8, 1, GAP_SPS_MIN - 1);
+    gap_decim(7, 8, 1, 0x40000);
+    gap_sync(7, SYNC_OVERLAP_WORD);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    memcpy(reason, first, sizeof(first));
+    gap_commit(0xFF, reason, -1);
+    op(OP_RUN_TO, 0, 12000, 0);
+
+    /* channels 0 and 3 off, 1530 left */
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 1);
+    memset(reason, 0, sizeof(reason));
+    gap_commit(0x09, reason, -1);
+
+    /* the smallest samples per symbol, T = 17, roll-off and symbol rate just outside */
+    reason[5] = reason[6] = reason[7] = MCD_M_REFUSE_RANGE;
+    gap_decim(0, 64, 0, 0x40000);
+    gap_sync(0, GAP_WORD_OVERLAP_16);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 17, 0);
+    gap_decim(3, 16, 0, 0x40000);
+    gap_sync(3, SYNC_OVERLAP_WORD);
+    gap_mode(3, MCD_M_MOD_QPSK, 20, 1, 29, 0);
+    gap_decim(4, 8, 1, GAP_SPS_MIN);
+    gap_decim(5, 8, 1, 0x40000);
+    gap_mode(5, MCD_M_MOD_QPSK, 36, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(6, 8, 1, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 4, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x4FFFF);
+    gap_mode(7, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_commit(0xF9, reason, -1);
+    op(OP_RUN_TO, 0, 30000, 0);
+
+    /* a request refused for overlap adds no load, so channel 6 fits; T = 16 and samples per symbol or
+       symbol rate just outside */
+    memset(reason, 0, sizeof(reason));
+    reason[5] = MCD_M_REFUSE_OVERLAP;
+    reason[7] = MCD_M_REFUSE_RANGE;
+    reason[0] = MCD_M_REFUSE_RANGE;
+    reason[2] = MCD_M_REFUSE_RANGE;
+    gap_decim(5, 2, 0, 0x50000);
+    gap_sync(5, SYNC_OVERLAP_WORD);
+    gap_mode(5, MCD_M_MOD_QPSK, 20, 1, 28, 0);
+    gap_decim(6, 4, 0, 0x40000);
+    gap_mode(6, MCD_M_MOD_QPSK, 20, 0, MCD_SYNC_T_RESET, 0);
+    gap_decim(7, 2, 0, 0x50001);
+    gap_decim(2, 64, 4, 256001);
+    gap_mode(0, MCD_M_MOD_QPSK, 20, 1, 16, 0);
+    gap_commit(0xE5, reason, -1);
+    return car_run(50000);
+  }
+  if (!strcmp(name, "hitless_bounds")) {
+    /* 10 Msym/s at R 8 and 5 samples per symbol, P = 5 x 2^19, so a step of 1,073,741 is the largest
+       hitless one; 2^29 and 2^31 give products that are multiples of 2^48 */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 0, 0x50000, 20, 0, 0, freq_word(50.0), -14.0, 300.0};
+    static const struct {
+      int64_t step;
+      int kind;
+    } steps[] = {
+        {0, MCD_M_COMMIT_FLUSH},
+        {GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {-(int64_t)GAP_HITLESS_MAX, MCD_M_COMMIT_HITLESS},
+        {GAP_HITLESS_MAX + 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_HITLESS},
+        {1 << 29, MCD_M_COMMIT_FLUSH},
+        {INT64_C(1) << 31, MCD_M_COMMIT_FLUSH},
+        {-(int64_t)GAP_HITLESS_MAX - 1, MCD_M_COMMIT_FLUSH},
+        {0, MCD_M_COMMIT_FLUSH},
+        {0x1800, MCD_M_COMMIT_HITLESS},
+    };
+    add_signal(&p);
+    tb.sess[tb.cur].ch[2].expect_symbols = 1;
+    gap_decim(2, p.cic_r, p.hb, p.sps_q16);
+    uint32_t freq = p.freq;
+    int reason[MCD_M_MAX_CH] = {0};
+    for (size_t k = 0; k < sizeof(steps) / sizeof(steps[0]); k++) {
+      /* a retune to just below the wrap of FREQ, and a hitless step across it */
+      if (k == sizeof(steps) / sizeof(steps[0]) - 2) freq = 0xFFFFF800u;
+      freq += (uint32_t)steps[k].step;
+      gap_freq(2, freq);
+      gap_commit(1u << 2, reason, -1);
+      if (gap.kinds[k] != steps[k].kind) {
+        char msg[160];
+        snprintf(msg, sizeof(msg), "plan hitless_bounds: commit %d is of kind %d in the model, the specification "
+                 "gives %d", (int)k, gap.kinds[k], steps[k].kind);
+        set_fail(msg);
+      }
+      op(OP_RUN_TO, 0, 4000 * (uint32_t)(k + 1), 0);
+    }
+    return car_run(48000);
+  }
+  if (!strcmp(name, "drop_isolated")) {
+    /* a 600-cycle stall fills the FIFO of the 40 Msym/s channel only; its 6.25 Msym/s neighbour makes
+       about ten symbols meanwhile and must neither drop nor restart */
+    plan_t p[2] = {
+        {1, MCD_M_MOD_QPSK, 2, 0, 0x50000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 0, freq_word(60.0), -16.0, 300.0},
+    };
+    int chans[2] = {1, 2};
+    tb.expect_restart = 1;
+    tb.restart_mask = 1u << 1;
+    bringup_ops(p, 2, 30000);
+    stall_ops(chans, 2, 600);
+    return car_run(70000);
+  }
+  if (!strcmp(name, "admission_queue")) {
+    /* one write of all 32 bits: 26 refusals for range ahead of six requests that are admitted, so the
+       last six start after t + 52 and are placed at s + 12. STATUS of channel 25 is read every other
+       cycle to t + 56, where its refusal shows, and LANE0_LOAD from t + 58, where the load of channel 26
+       shows, to past t + 68, where that of channel 31 shows. */
+    if (n < 32) return 0;
+    int reason[MCD_M_MAX_CH];
+    for (int ch = 0; ch < 32; ch++) {
+      reason[ch] = ch < 26 ? MCD_M_REFUSE_RANGE : 0;
+      if (ch < 26) gap_decim(ch, 1, 0, 0x40000);
+    }
+    plan_t carrier = {31, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, freq_word(80.0), -16.0, 300.0};
+    add_signal(&carrier);
+    gap_freq(31, carrier.freq);
+    for (int ch = 26; ch < 32; ch++) tb.sess[tb.cur].ch[ch].expect_symbols = 1;
+    gap_commit(0xFFFFFFFFu, reason, 25);
+    return car_run(40000);
+  }
+  if (!strcmp(name, "ic_pending")) {
+    /* a set written after IC_COMMIT waits for the next IC_COMMIT, and a second IC_COMMIT within 64 cycles
+       replaces the pending set and restarts the delay */
+    plan_t p = {2, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xD8000000u, -14.0, 300.0};
+    bringup_ops(&p, 1, 20000);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(100, -50), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x4100, 0x0200), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 10, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(-300, 200), 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    op(OP_RUN_TO, 0, 40000, 0);
+
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 20, 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3F00, -0x0300), 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(40, 60), 0);
+    op(OP_WRITE, MCD_IC_COMMIT, 1, 0);
+    op(OP_WAIT, 0, 120, 0);
+    op(OP_READ_IC, 0, 0, 0);
+    check_reg(MCD_GLB_EVENT, 1);
+    op(OP_WRITE, MCD_GLB_EVENT, 1, 0);
+    check_reg(MCD_GLB_EVENT, 0);
+    return car_run(60000);
+  }
+  if (!strcmp(name, "reset_registers")) {
+    /* registers away from their reset values, overrange samples counted from a clipping carrier and a
+       refusal pending, then a reset in mid-traffic and every register read back */
+    plan_t bring = {5, MCD_M_MOD_8PSK, 8, 1, 0x40000, 20, 0, 1, 0x0F000000u, -12.0, 300.0};
+    plan_t loud = {1, MCD_M_MOD_QPSK, 8, 1, 0x40000, 20, 0, 0, 0xC0000000u, -1.0, 300.0};
+    add_signal(&loud);
+    bringup_ops(&bring, 1, 30000);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    op(OP_WRITE, MCD_IRQ_ENABLE, 1u << 5, 0);
+    op(OP_WRITE, MCD_GLB_ENABLE, 1, 0);
+    op(OP_WRITE, MCD_IC_DC, MCD_IC_DC_VAL(10, 20), 0);
+    op(OP_WRITE, MCD_IC_IQ, MCD_IC_IQ_VAL(0x3000, 0x100), 0);
+    op(OP_WRITE, MCD_CH_LOOP(5), MCD_LOOP_VAL(5, 7, 6, 8, 0x20), 0);
+    op(OP_WRITE, MCD_CH_EQ(5), MCD_EQ_VAL(3, 4, 1), 0);
+    op(OP_WRITE, MCD_CH_AGC(5), MCD_AGC_VAL(0x1000, 3), 0);
+    op(OP_WRITE, MCD_CH_SYNC(n - 1), 0xCAFEF00Du, 0);
+    op(OP_WRITE, MCD_CH_DECIM(0), MCD_DECIM_VAL(1, 0, 0x40000), 0);
+    op(OP_WRITE, MCD_COMMIT, 1, 0);
+    op(OP_RESET, MCD_CH_FREQ(n - 1), 7, 1);
+    for (int k = 0; k < 3; k++) gap_reset_values(k == 0 ? 0 : k == 1 ? 5 : n - 1);
+    op(OP_CHECK, MCD_OVR_COUNT, 0, 0);
+    bringup_ops(&bring, 1, 30000);
+    op(OP_DRAIN, 0, 4000, 0);
+    return 1;
+  }
   return 0;
+}
+
+/* samples whose corrected I, corrected Q, or phase term from I - DC_I left 16 bits */
+static int gap_ic_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  int64_t sat_i = 0, sat_q = 0, wide_phase = 0;
+  for (int64_t n = 0; n < s->n; n++) {
+    const mcd_ic_t *ic = ic_at(s, n);
+    int64_t di = (int64_t)s->si[n] - ic->dc_i, dq = (int64_t)s->sq[n] - ic->dc_q;
+    int64_t q = (2 * dq * ic->gain + di * ic->phase + (1 << 14)) >> 15;
+    sat_i += di < -32768 || di > 32767;
+    sat_q += q < -32768 || q > 32767;
+    wide_phase += (di < -32768 || di > 32767) && ic->phase != 0;
+  }
+  printf("input correction: I' saturated on %lld samples, Q' on %lld, a phase term beyond 16 bits on %lld\n",
+         (long long)sat_i, (long long)sat_q, (long long)wide_phase);
+  if (sat_i && sat_q && wide_phase) return 1;
+  set_fail("ic_saturate: the band did not drive every saturation of the input correction");
+  return 0;
+}
+
+/* the commit of commit_fifo_full fell after the last symbol that the FIFO took and before the first dropped one */
+static int gap_full_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.full_ch];
+  char msg[256];
+  if (c->mark == INT_MAX || c->mark < 1 || c->mark >= c->nemit || c->nreq < 2) {
+    set_fail("commit_fifo_full: no restart after the held output");
+    return 0;
+  }
+  int64_t stored = s->cycle[c->emit[c->mark - 1]], dropped = s->cycle[c->emit[c->mark]];
+  int64_t t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, the last symbol taken made in cycle %lld, the first dropped in %lld\n",
+         gap.full_ch, (long long)t, (long long)stored, (long long)dropped);
+  if (t >= stored + GAP_FULL_MARGIN && t < dropped) {
+    if (!gap.full_hitless) return 1;
+    const event_t *e = &c->ev[1];
+    int first = c->mark;
+    while (first < c->split && c->emit_epoch[first] != e->epoch) first++;
+    int h = first + mcd_chain_gdelay(&e->cfg) / 2 + 2;
+    printf("channel %d: hitless commit of kind %d, first symbol of its epoch %d, H-th %d, restart after symbol %d\n",
+           gap.full_ch, e->commit_kind, first, h, c->split);
+    if (e->commit_kind == MCD_M_COMMIT_HITLESS && c->split < h) return 1;
+    set_fail("hitless_fifo_full: the hitless commit completed before the restart point");
+    return 0;
+  }
+  snprintf(msg, sizeof(msg), "commit_fifo_full: COMMIT in cycle %lld, outside cycles %lld to %lld between the last "
+           "symbol taken and the first dropped", (long long)t, (long long)(stored + GAP_FULL_MARGIN),
+           (long long)dropped);
+  set_fail(msg);
+  return 0;
+}
+
+/* the COMMIT of commit_after_restart fell within the 12 cycles before the restart point */
+static int gap_after_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  const chan_t *c = &s->ch[gap.after_ch];
+  char msg[192];
+  if (c->rst_idx <= 0 || c->rst_idx >= s->n || c->nreq < 2) {
+    set_fail("commit_after_restart: no restart after the held output");
+    return 0;
+  }
+  int64_t a = s->cycle[c->rst_idx], t = c->req[1].cycle;
+  printf("channel %d: COMMIT in cycle %lld, restart point accepted in cycle %lld\n", gap.after_ch, (long long)t,
+         (long long)a);
+  if (t > a - 13 && t < a) return 1;
+  snprintf(msg, sizeof(msg), "commit_after_restart: COMMIT in cycle %lld, outside cycles %lld to %lld", (long long)t,
+           (long long)(a - 12), (long long)(a - 1));
+  set_fail(msg);
+  return 0;
+}
+
+/* reset_slips had a slip to clear */
+static int gap_slip_figures(void) {
+  const chan_t *c = &tb.sess[0].ch[gap.slip_ch];
+  int flagged = 0;
+  for (int k = 0; k < c->nbeats; k++) flagged += (c->beat_user[k] >> 6) & 1;
+  printf("channel %d: %d symbols with the slip flag before the reset\n", gap.slip_ch, flagged);
+  if (flagged) return 1;
+  set_fail("reset_slips: no slip counted before the reset");
+  return 0;
+}
+
+/* what a plan had to provoke, judged once the run is over */
+static int gap_figures(void) {
+  char msg[192];
+  if (gap.ic_saturate) return gap_ic_figures();
+  if (gap.full_ch >= 0) return gap_full_figures();
+  if (gap.after_ch >= 0) return gap_after_figures();
+  if (gap.slip_ch >= 0) return gap_slip_figures();
+  if (gap.race_ch < 0) return 1;
+  const chan_t *c = &tb.sess[tb.cur].ch[gap.race_ch];
+  int before = 0, same = 0, after = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED || q->start < 0) continue;
+    for (int w = 0; w < c->nrefused_clears; w++) {
+      int64_t d = c->refused_clears[w] - (q->start + 4);
+      before += d == -1;
+      same += d == 0;
+      after += d == 1;
+    }
+  }
+  printf("channel %d: clearing writes of EVENT.REFUSED one cycle before (%d), in (%d) and after (%d) the cycle of "
+         "the refusal\n", gap.race_ch, before, same, after);
+  if (!before || !same || !after) {
+    snprintf(msg, sizeof(msg), "channel %d: the clearing writes missed the cycle of the refusal (%d before, %d in, "
+             "%d after)", gap.race_ch, before, same, after);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
 }
 
 #ifdef __cplusplus
 extern "C" {
 #endif
+
+static int build_frame_test(const char *name);
 
 /* end of run: status and counters of every channel that was brought up */
 static void report_ops(void) {
@@ -2634,9 +3449,10 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   tb.gen = mcd_gen_new(MCD_M_FS, -300.0, tb.seed);
   tb.cur = 0;
   session_init(&tb.sess[0]);
+  gap_init();
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test) && !build_car_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if ((tb.ops[k].kind == OP_RUN_TO || tb.ops[k].kind == OP_POLL_LOCK) && tb.ops[k].data > tb.input_limit)
@@ -2676,7 +3492,9 @@ void mcd_dpi_accept(long long cycle, int tdata, int tuser) {
     s->si = (int16_t *)realloc(s->si, (size_t)s->cap * sizeof(int16_t));
     s->sq = (int16_t *)realloc(s->sq, (size_t)s->cap * sizeof(int16_t));
     s->cycle = (int64_t *)realloc(s->cycle, (size_t)s->cap * sizeof(int64_t));
+    s->ovr_flag = (unsigned char *)realloc(s->ovr_flag, (size_t)s->cap);
   }
+  s->ovr_flag[s->n] = (unsigned char)(tuser & 1);
   s->si[s->n] = (int16_t)(tdata & 0xFFFF);
   s->sq[s->n] = (int16_t)((uint32_t)tdata >> 16);
   s->cycle[s->n] = cycle;
@@ -2708,9 +3526,15 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
       default: break;
     }
     if (reg) *reg = (*reg & ~bytes) | (d & bytes);
-    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED)) s->ch[ch].refused_event = 0;
+    chan_t *c = &s->ch[ch];
+    if (off == 0x3C)
+      for (int b = 0; b < 6; b++)
+        if ((d & bytes) >> b & 1) c->clear_cycle[b] = cycle;
+    if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED) && c->nrefused_clears < MAX_EVENTS)
+      c->refused_clears[c->nrefused_clears++] = cycle;
     return;
   }
+  if (a == MCD_OVR_COUNT && s->novr_clears < MAX_EVENTS) s->ovr_clear[s->novr_clears++] = cycle;
   if (a == MCD_IC_DC) s->ic_dc = (s->ic_dc & ~bytes) | (d & bytes);
   if (a == MCD_IC_IQ) s->ic_iq = (s->ic_iq & ~bytes) | (d & bytes);
   if (a == MCD_IC_COMMIT && (d & bytes & 1u)) {
@@ -2737,6 +3561,11 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     int kind = mcd_adm_commit(&s->adm, ch, &s->shadow[ch], busy, &reason);
     c->reason = reason;
+    if (!busy && s->nloads < MAX_REQUESTS) {
+      s->load_from[s->nloads] = start + 5;
+      for (int lane = 0; lane < 2; lane++) s->load_value[s->nloads][lane] = mcd_adm_load(&s->adm, lane);
+      s->nloads++;
+    }
     if (c->nreq < MAX_REQUESTS) {
       request_t *q = &c->req[c->nreq];
       q->cycle = cycle;
@@ -2747,7 +3576,6 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
     }
     c->nreq++;
     if (kind == MCD_M_COMMIT_REFUSED) {
-      c->refused_event = 1;
       if (!busy) c->busy_until = start + 5;
       continue;
     }
@@ -2782,8 +3610,11 @@ void mcd_dpi_ic_idx(long long idx) {
     snprintf(msg, sizeof(msg), "IC_IDX %lld, expected %lld (first sample from cycle t + 64)", idx, (long long)expect);
     set_fail(msg);
   }
-  s->ic_idx = idx;
   s->ic_pending = 0;
+  if (s->ic_switches < MAX_EVENTS) {
+    s->ic_switch_idx[s->ic_switches] = idx;
+    s->ic_switch_set[s->ic_switches++] = s->ic_new;
+  }
 }
 
 /* recorded commit point of the oldest unread commit: the first sample accepted in cycle
@@ -2848,6 +3679,33 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser) {
   c->beat_user[c->nbeats] = (uint32_t)tuser & 0x7Fu;
   c->beat_cycle[c->nbeats] = cycle;
   c->nbeats++;
+
+  /* llr range, and zero bytes past the label of the epoch's modulation */
+  int epoch = tuser & 15, bits = 3;
+  for (int k = c->npend - 1; k >= 0; k--) {
+    if (c->epoch_pending[k] == epoch) {
+      bits = mcd_bits_per_symbol(c->cfg_pending[k].mod);
+      break;
+    }
+  }
+  for (int b = 0; b < 3 && !c->format_bad; b++) {
+    int8_t llr = (int8_t)(((uint32_t)tdata >> (8 * b)) & 0xFFu);
+    if (b < bits ? llr >= -31 && llr <= 31 : llr == 0) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d symbol %d: tdata 0x%06x has %d in the byte of label bit %d "
+             "(%d label bits)", (unsigned long long)tb.seed, tb.test, tdest, c->nbeats - 1,
+             (unsigned)tdata & 0xFFFFFFu, llr, b, bits);
+    set_fail(msg);
+    c->format_bad = 1;
+  }
+}
+
+/* EVENT read by the final report, judged once the model has run */
+void mcd_dpi_event_read(int ch, long long cycle, int event) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  c->reported = 1;
+  c->report_event = (uint32_t)event;
+  c->report_cycle = cycle;
+  memcpy(c->report_clear, c->clear_cycle, sizeof(c->clear_cycle));
 }
 
 void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long long rst_idx) {
@@ -2857,6 +3715,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   chan_t *c = &tb.sess[tb.cur].ch[ch];
   c->rst_idx = rst_idx;
   c->drops = drops;
+  c->overflows = (int)((uint32_t)errs >> 16);
   car_report(ch, (uint32_t)errs);
 
   /* slips: one count per symbol delivered with the slip flag, unless symbols were dropped */
@@ -2875,7 +3734,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
 
   /* restarts: overflows, drops and the restart point */
   errs = (int)((uint32_t)errs & 0xFFFF0000u);
-  if (tb.expect_restart) {
+  if (tb.expect_restart && (!tb.restart_mask || ((tb.restart_mask >> ch) & 1))) {
     if (drops == 0 || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
                drops, rst_idx);
@@ -2897,6 +3756,68 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   }
 }
 
+/* a read of SAMPLE_IDX_LO in cycle r: a sample accepted in cycle c reaches the tuners in c + 3, and the
+   register counts those delivered before r or up to r */
+void mcd_dpi_sample_idx(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  char msg[192];
+  int64_t lo = 0, hi = 0;
+  for (int64_t n = 0; n < s->n && s->cycle[n] + 3 <= cycle; n++) {
+    hi = n + 1;
+    if (s->cycle[n] + 3 < cycle) lo = n + 1;
+  }
+  uint32_t got = (uint32_t)value;
+  if (got >= (uint32_t)lo && got <= (uint32_t)hi) return;
+  snprintf(msg, sizeof(msg), "SAMPLE_IDX_LO %u read in cycle %lld, the samples accepted up to 3 cycles before give %lld "
+           "to %lld", (unsigned)got, cycle, (long long)lo, (long long)hi);
+  set_fail(msg);
+}
+
+/* a read of OVR_COUNT in cycle r */
+void mcd_dpi_ovr_read(long long cycle, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  if (s->novr_reads >= MAX_OPS) return;
+  s->ovr_read_cycle[s->novr_reads] = cycle;
+  s->ovr_read_value[s->novr_reads++] = (uint32_t)value;
+}
+
+/* every OVR_COUNT read against one delay k from acceptance to increment: a read in r counts the flags of
+   samples whose increment c + k lies before r and after the last clearing write, and an increment in the
+   cycle of that write is lost with it */
+#define OVR_DELAY_MAX 10
+
+static int check_ovr_reads(const session_t *s) {
+  char msg[256];
+  if (s->novr_reads == 0) return 1;
+  int first_bad = -1, bad_delay = 0;
+  for (int k = 1; k <= OVR_DELAY_MAX; k++) {
+    int read = 0;
+    for (; read < s->novr_reads; read++) {
+      int64_t r = s->ovr_read_cycle[read], cleared = -1;
+      for (int w = 0; w < s->novr_clears; w++)
+        if (s->ovr_clear[w] < r) cleared = s->ovr_clear[w];
+      uint32_t count = 0;
+      for (int64_t n = 0; n < s->n; n++)
+        count += s->ovr_flag[n] && s->cycle[n] + k < r && s->cycle[n] + k > cleared;
+      if (count != s->ovr_read_value[read]) break;
+    }
+    if (read == s->novr_reads) {
+      printf("OVR_COUNT: %d reads and %d clearing writes agree with an increment %d cycles after acceptance\n",
+             s->novr_reads, s->novr_clears, k);
+      return 1;
+    }
+    if (read > first_bad) {
+      first_bad = read;
+      bad_delay = k;
+    }
+  }
+  snprintf(msg, sizeof(msg), "OVR_COUNT: no delay from 1 to %d cycles fits every read; with %d cycles read %d in cycle "
+           "%lld gives %u", OVR_DELAY_MAX, bad_delay, first_bad, (long long)s->ovr_read_cycle[first_bad],
+           (unsigned)s->ovr_read_value[first_bad]);
+  set_fail(msg);
+  return 0;
+}
+
 void mcd_dpi_ovr(int value) {
   char msg[128];
   if ((uint32_t)value != tb.sess[tb.cur].ovr) {
@@ -2905,6 +3826,18 @@ void mcd_dpi_ovr(int value) {
     set_fail(msg);
   }
   printf("overrange samples: %u\n", tb.sess[tb.cur].ovr);
+}
+
+/* EVENT.REFUSED at a read in cycle r: a refusal sets it in t + 1 (busy) or s + 4, and an event in the
+   cycle of a clearing write wins over the write */
+static int refused_event_at(const chan_t *c, int64_t r, int64_t cleared) {
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    const request_t *q = &c->req[k];
+    if (q->kind != MCD_M_COMMIT_REFUSED) continue;
+    int64_t set = q->start < 0 ? q->cycle + 1 : q->start + 4;
+    if (set >= cleared && set < r) return 1;
+  }
+  return 0;
 }
 
 /* status and event of a channel after its commits have settled */
@@ -2920,11 +3853,41 @@ void mcd_dpi_adm(int ch, int status, int event) {
     snprintf(msg, sizeof(msg), "channel %d: STATUS 0x%08x, expected 0x%08x under mask 0x%08x", ch, st, expect, mask);
     set_fail(msg);
   }
-  if (((uint32_t)event & 1u) != (uint32_t)c->refused_event) {
-    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u,
-             c->refused_event);
+  int refused = refused_event_at(c, INT64_MAX, c->clear_cycle[0]);
+
+  if (((uint32_t)event & 1u) != (uint32_t)refused) {
+    snprintf(msg, sizeof(msg), "channel %d: EVENT.REFUSED %u, expected %d", ch, (unsigned)event & 1u, refused);
     set_fail(msg);
   }
+}
+
+/* EVENT.REFUSED, IRQ_STATUS or LANEx_LOAD read in cycle r while an outcome becomes visible in s + 5 */
+void mcd_dpi_timed_read(long long cycle, int addr, int ch, int value) {
+  session_t *s = &tb.sess[tb.cur];
+  chan_t *c = &s->ch[ch];
+  char msg[256];
+  uint32_t a = (uint32_t)addr, got, expect;
+  if (a == MCD_LANE0_LOAD || a == MCD_LANE1_LOAD) {
+    int lane = a == MCD_LANE1_LOAD;
+    got = (uint32_t)value;
+    expect = 0;
+    for (int k = 0; k < s->nloads; k++)
+      if (s->load_from[k] <= cycle) expect = s->load_value[k][lane];
+  } else {
+    got = ((uint32_t)value >> (a == MCD_IRQ_STATUS ? ch : 0)) & 1u;
+    expect = (uint32_t)refused_event_at(c, cycle, c->clear_cycle[0]);
+  }
+  if (got == expect) return;
+  int64_t start = -1, last = 0;
+  for (int k = 0; k < c->nreq && k < MAX_REQUESTS; k++) {
+    if (c->req[k].cycle >= cycle) continue;
+    start = c->req[k].start;
+    last = c->req[k].cycle;
+  }
+  snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: register 0x%03x read in cycle %lld (%s + %lld of the last "
+           "request) gives %u, expected %u", (unsigned long long)tb.seed, tb.test, ch, (unsigned)a, cycle,
+           start < 0 ? "t" : "s", (long long)(cycle - (start < 0 ? last : start)), (unsigned)got, (unsigned)expect);
+  set_fail(msg);
 }
 
 void mcd_dpi_load(int lane, int value) {
@@ -3353,7 +4316,7 @@ static int check_restart(int si, int ch) {
       }
       if (pass && n == c->rst_idx) mcd_chain_token(m, 1, 1, merged != NULL, merged ? &merged->cfg : NULL, c->epoch);
       int32_t ci, cq;
-      mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+      mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
       mcd_sym_t sym;
       if (!mcd_chain_sample(m, ci, cq, &sym, 1)) continue;
       if (pass && !started) {
@@ -3439,7 +4402,7 @@ static int check_channel(int si, int ch, int final) {
       }
     }
     int32_t ci, cq;
-    mcd_ic_apply(n >= s->ic_idx && s->ic_idx >= 0 ? &s->ic_new : &s->ic, s->si[n], s->sq[n], &ci, &cq);
+    mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
       record_emit(c, n, &sym);
@@ -3496,6 +4459,8 @@ static int check_channel(int si, int ch, int final) {
     printf("mer channel %d: block register %.2f dB, fixed-point model %.2f dB (0x%04x), double model %.2f dB, "
            "es/n0 %.1f dB\n",
            ch, mer_dut, mer_f, reg_f & 0xFFFF, mer_d, tb.esn0);
+    printf("mer channel %d: timing integrator %+.0f ppm from nominal, double model %+.0f ppm\n", ch,
+           mcd_chain_tim_offset_ppm(fixed), mcd_chain_tim_offset_ppm(ideal));
     if (reg_f < 0 || c->mer_reg != reg_f) {
       snprintf(msg, sizeof(msg), "channel %d: MER register 0x%04x, fixed-point model 0x%04x", ch, c->mer_reg,
                reg_f & 0xFFFF);
@@ -3528,12 +4493,91 @@ static int check_channel(int si, int ch, int final) {
   return ok;
 }
 
+/* a source that set an event bit between lo and hi: sure after the last clearing write, possible if hi
+   reaches it */
+static void event_window(unsigned *allow, int64_t lo, int64_t hi, int64_t cleared) {
+  if (lo >= cleared)
+    *allow |= 4u;
+  else if (hi >= cleared)
+    *allow |= 8u;
+}
+
+static unsigned event_allowed(unsigned window) { return window & 4u ? 2u : window & 8u ? 3u : 1u; }
+
+/* EVENT of the final report against the sources the model saw since each bit was last cleared. LOCK is
+   left to the lock checks, and a MODE.OFF commit may or may not set EPOCH. */
+static int check_events(const session_t *s, const chan_t *c, int ch) {
+  static const char *const name[6] = {"REFUSED", "EPOCH", "DROP", "OVERFLOW", "LOCK", "SLIP"};
+  char msg[320];
+  if (!c->reported) return 1;
+  int64_t r = c->report_cycle;
+  unsigned window[6] = {0};
+  unsigned allow[6];
+
+  const int64_t *cleared = c->report_clear;
+  allow[0] = 1u << refused_event_at(c, r, cleared[0]);
+
+  for (int e = 0; e < c->num_events; e++) {
+    const event_t *ev = &c->ev[e];
+    int64_t lo = accepted_cycle(s, ev->idx), hi = r;
+    if (ev->commit_kind == MCD_M_COMMIT_OFF) {
+      if (lo + OFF_SETTLE >= cleared[1]) window[1] |= 8u;
+      continue;
+    }
+    for (int j = 0; j < c->nemit; j++) {
+      if (c->emit_epoch[j] != ev->epoch || c->emit[j] < ev->idx) continue;
+      int b = beat_of(c, j);
+      if (b >= 0) hi = c->beat_cycle[b];
+      break;
+    }
+    event_window(&window[1], lo, hi, cleared[1]);
+  }
+  if (c->npend > c->num_events) window[1] |= 8u;
+  allow[1] = event_allowed(window[1]);
+
+  if (c->drops > 0) {
+    if (c->rst_idx > 0 && c->mark < c->nemit)
+      event_window(&window[2], accepted_cycle(s, c->emit[c->mark]), accepted_cycle(s, c->rst_idx),
+                   cleared[2]);
+    else
+      window[2] |= 8u;
+  }
+  allow[2] = event_allowed(window[2]);
+  allow[3] = c->overflows ? 3u : 1u;
+  allow[4] = 3u;
+
+  if (c->drops > 0 || c->rst_idx > 0) {
+    window[5] |= 8u;
+  } else {
+    for (int k = 0; k < c->nbeats && k < c->nemit; k++)
+      if ((c->beat_user[k] >> 6) & 1)
+        event_window(&window[5], accepted_cycle(s, c->emit[left_index(c, k)]), c->beat_cycle[k], cleared[5]);
+  }
+  allow[5] = event_allowed(window[5]);
+
+  for (int b = 0; b < 6; b++) {
+    unsigned v = (c->report_event >> b) & 1u;
+    if ((allow[b] >> v) & 1u) continue;
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: EVENT 0x%02x read in cycle %lld has %s %u, the model "
+             "expects %u (last cleared in cycle %lld)", (unsigned long long)tb.seed, tb.test, ch,
+             (unsigned)c->report_event, (long long)r, name[b], v, v ^ 1u, (long long)cleared[b]);
+    set_fail(msg);
+    return 0;
+  }
+  return 1;
+}
+
 /* compare every session, returns 1 on pass, the first failure in msg */
 int mcd_dpi_check(const char **msg) {
   int ok = !tb.fail[0];
   for (int si = 0; si <= tb.cur; si++)
-    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+    for (int ch = 0; ch < tb.num_channels; ch++) {
+      ok &= check_channel(si, ch, si == tb.cur || tb.all_final);
+      ok &= check_events(&tb.sess[si], &tb.sess[si].ch[ch], ch);
+    }
   ok &= car_figures();
+  ok &= gap_figures();
+  for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
   if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");
@@ -3566,3 +4610,442 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
 #ifdef __cplusplus
 }
 #endif
+
+/* sync-word frame tests */
+
+#define FRAME_SHORT 256
+#define FRAME_MID 512
+#define FRAME_LONG 1024
+#define FRAME_MAX 65535
+#define FRAME_WORD_END 31
+#define FRAME_SETTLE 8
+#define FRAME_T_LOW 26
+#define FRAME_NOISE_TAIL 1e-3
+#define FRAME_HITLESS 0.002
+#define FRAME_RANDOM_CHANNELS 7
+#define FRAME_RANDOM_POWER -20.0
+#define FRAME_RANDOM_T_FIRST 22
+#define FRAME_RANDOM_FIRST 16
+#define FRAME_RANDOM_GAP 16
+#define FRAME_RANDOM_FRAMES 144
+
+typedef struct {
+  int used;
+  int frame;
+  int lock_words;
+  int early_words;
+  mcd_gen_ch_t layout;
+  int num_jumps;
+  int64_t jump_sample[MCD_M_MAX_STEPS];
+  int jump_sectors[MCD_M_MAX_STEPS];
+  int jump_word[MCD_M_MAX_STEPS];
+} frame_ch_t;
+
+static frame_ch_t frame_ch[MCD_M_MAX_CH];
+
+/* first input sample of symbol s of a carrier, before the generator's delay */
+static int64_t frame_sample(const car_plan_t *p, int64_t s) { return (int64_t)floor(s * MCD_M_FS / car_symrate(p)); }
+
+/* 40 Msym/s at 20 dB, channel 0 at R 2 and 5 samples per symbol, channel 1 at R 4 and 2.5, at -f and +f */
+static car_plan_t frame_plan(int ch, int mod, double freq_hz, double cfo) {
+  car_plan_t p = car_plan(ch, mod, ch ? freq_hz : -freq_hz, ch ? -cfo : cfo, 20.0);
+  p.cic_r = ch ? 4 : 2;
+  p.sps = ch ? 2.5 : 5.0;
+  return p;
+}
+
+/* a carrier with the word every frame symbols. Each phase jump of disturb is a whole number of sectors, and the
+   word that turns it back counts it as one slip */
+static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) {
+  int order = 1 << mcd_bits_per_symbol(p->mod);
+  p->sync_en = 1;
+  car_signal(p, disturb);
+  car_ch_t *cc = &car.ch[p->ch];
+  frame_ch_t *f = &frame_ch[p->ch];
+  memset(f, 0, sizeof(*f));
+  f->used = 1;
+  f->frame = frame;
+  f->layout = *disturb;
+  f->layout.frame = frame;
+  if (mcd_gen_layout(tb.gen, cc->gen, &f->layout) < 0) set_fail("generator refused the frame layout");
+  f->num_jumps = disturb->num_jumps;
+  for (int k = 0; k < disturb->num_jumps; k++) {
+    f->jump_sample[k] = disturb->jump_idx[k];
+    f->jump_sectors[k] = (int)lround(disturb->jump_rad[k] * order / (2.0 * M_PI));
+    f->jump_word[k] = 1;
+  }
+  cc->hold_lock = 1;
+  cc->slips = disturb->num_jumps;
+  cc->sync_t = p->sync_t ? p->sync_t : (int)MCD_SYNC_T_RESET;
+  cc->sync = p->sync ? p->sync : MCD_RST_SYNC;
+  cc->carlock_limit = p->mod == MCD_M_MOD_8PSK ? CAR_LOCK_SYMBOLS_8PSK : CAR_LOCK_SYMBOLS;
+  cc->lock_limit = 0;
+  tb.sess[tb.cur].ch[p->ch].expect_symbols = 1;
+}
+
+/* LOCK by the third word after the carrier lock, which also bounds it in symbols */
+static void frame_lock_words(int ch) {
+  frame_ch[ch].lock_words = 1;
+  car.ch[ch].lock_limit = car.ch[ch].carlock_limit + 3 * frame_ch[ch].frame + 1;
+}
+
+/* carrier phase jump by a number of sectors at symbol s of frame f */
+static void frame_jump(const car_plan_t *p, mcd_gen_ch_t *d, int frame, int f, int s, int sectors) {
+  int order = 1 << mcd_bits_per_symbol(p->mod);
+  d->jump_idx[d->num_jumps] = frame_sample(p, (int64_t)f * frame + s);
+  d->jump_rad[d->num_jumps] = sectors * 2.0 * M_PI / order;
+  d->num_jumps++;
+}
+
+static void frame_omit(mcd_gen_ch_t *d, int frame, int first, int count) {
+  d->omit_from[d->num_omits] = (int64_t)first * frame;
+  d->omit_to[d->num_omits] = (int64_t)(first + count) * frame;
+  d->num_omits++;
+}
+
+static int build_frame_test(const char *name) {
+  if (strncmp(name, "sync_frame_", 11)) return 0;
+  memset(&car, 0, sizeof(car));
+  memset(frame_ch, 0, sizeof(frame_ch));
+  car.active = 1;
+  car.pullin_8psk = CAR_PULLIN_8PSK;
+  mcd_gen_ch_t d;
+
+  if (!strcmp(name, "sync_frame_planted")) {
+    /* BPSK at 40 Msym/s and 20 dB, T = 26, the word every 1,024 symbols and its inverse planted at symbol 300
+       or 700 of every frame from frame 8 on, 70 frames */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 80e6, 0.02);
+      p[k].sync_t = FRAME_T_LOW;
+      memset(&d, 0, sizeof(d));
+      d.plant_pos = k ? 700 : 300;
+      d.plant_from = 8 * FRAME_LONG;
+      d.plant_to = 70 * FRAME_LONG;
+      frame_signal(&p[k], &d, FRAME_LONG);
+    }
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 70 * FRAME_LONG));
+  }
+
+  if (!strcmp(name, "sync_frame_early")) {
+    /* 0x0F0F0F0F at T = 32 on BPSK at 40 Msym/s and 20 dB, frame 256, 110 frames. In one frame of 16 the
+       four symbols before the word match it under pi four symbols early */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 60e6, 0.03);
+      p[k].sync = SYNC_OVERLAP_WORD;
+      p[k].sync_t = 32;
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      frame_ch[k].early_words = 1;
+    }
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 110 * FRAME_SHORT));
+  }
+
+  if (!strcmp(name, "sync_frame_missing")) {
+    /* BPSK and QPSK at 40 Msym/s and 20 dB, frame 256, with the word left out of 3, 6 and 4 frames in a row.
+       A jump of one sector just before the first word after each gap is turned back by that word while the
+       frame lock holds, and by the second one after it has ended. A jump a few frames after the last two
+       gaps shows the frame lock regained. */
+    static const int word[5] = {1, 2, 1, 2, 1};
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, k ? MCD_M_MOD_QPSK : MCD_M_MOD_BPSK, 70e6, 0.02);
+      int sign = k ? -1 : 1;
+      memset(&d, 0, sizeof(d));
+      frame_omit(&d, FRAME_SHORT, 20, 3);
+      frame_jump(&p[k], &d, FRAME_SHORT, 22, 156, 1);
+      frame_omit(&d, FRAME_SHORT, 28, 6);
+      frame_jump(&p[k], &d, FRAME_SHORT, 33, 156, sign);
+      frame_jump(&p[k], &d, FRAME_SHORT, 38, 128, 1);
+      frame_omit(&d, FRAME_SHORT, 44, 4);
+      frame_jump(&p[k], &d, FRAME_SHORT, 47, 156, sign);
+      frame_jump(&p[k], &d, FRAME_SHORT, 52, 128, 1);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      for (int j = 0; j < 5; j++) frame_ch[k].jump_word[j] = word[j];
+      frame_lock_words(k);
+    }
+    car_bringup(p, 2);
+    car_run(frame_sample(&p[0], 57 * FRAME_SHORT));
+    int chans[2] = {0, 1};
+    channel_events(chans, 2, MCD_EVENT_SLIP);
+    return 1;
+  }
+
+  if (!strcmp(name, "sync_frame_jump")) {
+    /* a jump of one sector after LOCK and one back eight frames later, each turned back by the next word,
+       on QPSK at 40 Msym/s and 8PSK at 40 and 20 Msym/s, 20 dB, frame 256. A hitless step of 0.2% of Rs two
+       frames before the first jump must keep the frame lock */
+    static const int first[3] = {1, -1, 1};
+    car_plan_t p[3];
+    for (int k = 0; k < 3; k++) {
+      p[k] = car_plan(k, k ? MCD_M_MOD_8PSK : MCD_M_MOD_QPSK, -100e6 + 100e6 * k, k == 1 ? -0.02 : 0.02, 20.0);
+      p[k].cic_r = 2 << k;
+      p[k].sps = k ? 2.5 : 5.0;
+    }
+    int64_t step_at = frame_sample(&p[2], 30 * FRAME_SHORT), end = 0;
+    for (int k = 0; k < 3; k++) {
+      int f = (int)(step_at * car_symrate(&p[k]) / MCD_M_FS) / FRAME_SHORT + 2;
+      memset(&d, 0, sizeof(d));
+      frame_jump(&p[k], &d, FRAME_SHORT, f, 128, first[k]);
+      frame_jump(&p[k], &d, FRAME_SHORT, f + 8, 128, -first[k]);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      frame_lock_words(k);
+      int64_t last = frame_sample(&p[k], (int64_t)(f + 12) * FRAME_SHORT);
+      if (last > end) end = last;
+    }
+    car_bringup(p, 3);
+    op(OP_RUN_TO, 0, (uint32_t)step_at, 0);
+    int chans[3] = {0, 1, 2};
+    for (int k = 0; k < 3; k++) {
+      double hz = p[k].freq_hz + FRAME_HITLESS * car_symrate(&p[k]);
+      op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(hz), 0);
+    }
+    car_commit(chans, 3);
+    car_run(end);
+    channel_events(chans, 3, MCD_EVENT_SLIP);
+    return 1;
+  }
+
+  if (!strcmp(name, "sync_frame_lock")) {
+    /* BPSK, QPSK and 8PSK at 20 dB and a random carrier phase, T = 30, frames of 256 and 512: LOCK on the second
+       or third word after the carrier lock, on the phase of the sent labels */
+    static const int mod[4] = {MCD_M_MOD_BPSK, MCD_M_MOD_QPSK, MCD_M_MOD_8PSK, MCD_M_MOD_QPSK};
+    car_plan_t p[4];
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, mod[k], -120e6 + 80e6 * k, k & 1 ? -0.03 : 0.03, 20.0);
+      p[k].cic_r = k == 3 ? 8 : 4;
+      p[k].sps = k & 1 ? 2.5 : 5.0;
+      p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, k < 2 ? FRAME_SHORT : FRAME_MID);
+      frame_lock_words(k);
+    }
+    car_bringup(p, 4);
+    return car_run(frame_sample(&p[0], 10000));
+  }
+  if (!strcmp(name, "sync_frame_long")) {
+    /* BPSK at 40 Msym/s and 20 dB, T = 32, frames of 65,535 symbols, the longest distance that pairs two finds,
+       and of 65,536, which must never set LOCK, 132,000 symbols */
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, MCD_M_MOD_BPSK, 50e6, 0.02);
+      p[k].sync_t = 32;
+      memset(&d, 0, sizeof(d));
+      frame_signal(&p[k], &d, FRAME_MAX + k);
+    }
+    frame_lock_words(0);
+    car.ch[1].never_lock = 1;
+    car.ch[1].lock_limit = 0;
+    car_bringup(p, 2);
+    return car_run(frame_sample(&p[0], 2 * FRAME_MAX + 1000));
+  }
+  if (!strcmp(name, "sync_frame_random")) {
+    /* BPSK on seven channels at 20 Msym/s and 20 dB, T = 22 to 28, frame 256, random data and a random carrier
+       phase. The word is left out of four frames in a row eight times, so the frame lock ends and the search
+       runs on random data while LOCK is set. The LOCK bound assumes no false find, so no LOCK time is checked */
+    car_plan_t p[FRAME_RANDOM_CHANNELS];
+    for (int k = 0; k < FRAME_RANDOM_CHANNELS; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_BPSK, -150e6 + 50e6 * k, k & 1 ? -0.02 : 0.02, 20.0);
+      p[k].cic_r = 8;
+      p[k].sps = 2.5;
+      p[k].power_db = FRAME_RANDOM_POWER;
+      p[k].sync_t = FRAME_RANDOM_T_FIRST + k;
+      p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
+      memset(&d, 0, sizeof(d));
+      for (int g = 0; g < MCD_M_MAX_STEPS; g++)
+        frame_omit(&d, FRAME_SHORT, FRAME_RANDOM_FIRST + g * FRAME_RANDOM_GAP, SYNC_MISSES);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+    }
+    car_bringup(p, FRAME_RANDOM_CHANNELS);
+    car_run(frame_sample(&p[0], (int64_t)FRAME_RANDOM_FRAMES * FRAME_SHORT));
+    for (int k = 0; k < FRAME_RANDOM_CHANNELS; k++) op(OP_CHECK, MCD_CH_EVENT(k), 0, MCD_EVENT_SLIP);
+    return 1;
+  }
+  car.active = 0;
+  return 0;
+}
+
+/* symbol j of the delivered stream ends a word that was sent */
+static int frame_word_end(const frame_ch_t *f, int64_t lag, int j) {
+  int64_t sent = j + lag;
+  if (sent < FRAME_WORD_END || sent % f->frame != FRAME_WORD_END) return 0;
+  for (int k = 0; k < f->layout.num_omits; k++)
+    if (sent - FRAME_WORD_END >= f->layout.omit_from[k] && sent - FRAME_WORD_END < f->layout.omit_to[k]) return 0;
+  return 1;
+}
+
+/* the n-th sent word that ends after symbol j, or -1 */
+static int frame_next_word(const frame_ch_t *f, int64_t lag, int j, int n, int limit) {
+  for (int k = j + 1; k < limit; k++)
+    if (frame_word_end(f, lag, k) && --n == 0) return k;
+  return -1;
+}
+
+/* decision errors that noise exceeds with a probability below FRAME_NOISE_TAIL */
+static int frame_noise_errors(int mod, double esn0, int n) {
+  double mean = n * car_ser_theory(mod, esn0), term = exp(-mean), tail = 1.0 - term;
+  int k = 0;
+  while (tail > FRAME_NOISE_TAIL) {
+    k++;
+    term *= mean / k;
+    tail -= term;
+  }
+  return k;
+}
+
+/* rotation of the window of sent labels ending at symbol j that matches the word in most entries */
+static int frame_sent_best(const car_ch_t *cc, int64_t lag, int j, int *count) {
+  int order = 1 << mcd_bits_per_symbol(cc->mod), best = 0;
+  *count = -1;
+  for (int r = 0; r < order; r++) {
+    int match = 0;
+    for (int e = 0; e < 32; e++) {
+      int tx = mcd_gen_label(tb.gen, cc->gen, j - e + lag);
+      if (tx < 0) return -1;
+      match += car_k_of_label[cc->mod][tx] == (r + (int)((cc->sync >> e) & 1) * order / 2) % order;
+    }
+    if (match > *count) {
+      *count = match;
+      best = r;
+    }
+  }
+  return best;
+}
+
+/* windows after LOCK in which the sent labels reach T under a wrong rotation, by kind */
+static int frame_stimulus(int ch, const chan_t *c, const car_ch_t *cc, const frame_ch_t *f, int lock_at, int64_t lag) {
+  char msg[256];
+  int ok = 1, planted = 0, sent_planted = 0, early = 0, late = 0, other = 0;
+  for (int j = lock_at + FRAME_WORD_END; j < c->nbeats; j++) {
+    int64_t sent = j + lag, pos = sent % f->frame;
+    int is_plant = f->layout.plant_pos && pos == f->layout.plant_pos + FRAME_WORD_END &&
+                   sent - FRAME_WORD_END >= f->layout.plant_from && sent - FRAME_WORD_END < f->layout.plant_to;
+    sent_planted += is_plant;
+    int count, r = frame_sent_best(cc, lag, j, &count);
+    if (r <= 0 || count < cc->sync_t) continue;
+    if (is_plant)
+      planted++;
+    else if (pos < FRAME_WORD_END)
+      early++;
+    else if (pos < 2 * FRAME_WORD_END + 1)
+      late++;
+    else
+      other++;
+  }
+  printf("channel %d: after LOCK the sent labels reach T = %d under a wrong rotation in %d planted copies (of %d), "
+         "%d windows ending inside a word, %d starting inside one and %d windows of random data\n",
+         ch, cc->sync_t, planted, sent_planted, early, late, other);
+  if (planted < sent_planted) {
+    snprintf(msg, sizeof(msg), "channel %d: %d of %d planted copies sent", ch, planted, sent_planted);
+    ok = car_fail(msg);
+  }
+  if (f->layout.plant_pos && sent_planted == 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no planted copy after LOCK", ch);
+    ok = car_fail(msg);
+  }
+  if (f->early_words && early == 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no early copy of the word after LOCK, the case is not covered", ch);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
+/* the decisions after LOCK against the sent labels, which turn at each jump and back after its word, and the
+   slip flags on exactly those words */
+static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
+                       const unsigned char *carlock) {
+  const frame_ch_t *f = &frame_ch[ch];
+  char msg[320];
+  int ok = 1, order = 1 << mcd_bits_per_symbol(cc->mod);
+  if (!f->used || cc->never_lock) return 1;
+  if (lock_at < 0) {
+    snprintf(msg, sizeof(msg), "channel %d: no LOCK, so the decisions cannot be checked", ch);
+    return car_fail(msg);
+  }
+
+  /* LOCK rise against the words after the carrier lock */
+  int rise = 0;
+  while (rise < c->nbeats && !carlock[rise]) rise++;
+  int w1 = frame_next_word(f, lag, rise - 1, 1, c->nbeats);
+  int w2 = w1 < 0 ? -1 : frame_next_word(f, lag, w1, 1, c->nbeats);
+  int w3 = w2 < 0 ? -1 : frame_next_word(f, lag, w2, 1, c->nbeats);
+  printf("channel %d: carrier lock at symbol %d, words end at %d, %d and %d after it, LOCK at %d\n", ch, rise, w1, w2,
+         w3, lock_at);
+  int latest = w3 < 0 ? w2 + 1 : w3 + 1;
+  if (f->lock_words && (w2 < 0 || lock_at <= w2 || lock_at > latest || !frame_word_end(f, lag, lock_at - 1))) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: LOCK at symbol %d, expected on the symbol after the second or third word after the "
+             "carrier lock at %d (words end at %d, %d and %d)",
+             ch, lock_at, rise, w1, w2, w3);
+    ok = car_fail(msg);
+  }
+
+  /* each jump and the word that turns it back */
+  int at[MCD_M_MAX_STEPS], fix[MCD_M_MAX_STEPS];
+  for (int k = 0; k < f->num_jumps; k++) {
+    at[k] = car_symbol_of(cc, lag, f->jump_sample[k]);
+    fix[k] = frame_next_word(f, lag, at[k] + FRAME_WORD_END + FRAME_SETTLE, f->jump_word[k], c->nbeats);
+    printf("channel %d: jump of %d sectors at symbol %d, turned back by word %d after it, ending at %d\n", ch,
+           f->jump_sectors[k], at[k], f->jump_word[k], fix[k]);
+    if (at[k] <= lock_at || fix[k] < 0) {
+      snprintf(msg, sizeof(msg), "channel %d: jump at symbol %d not between LOCK at %d and the word that turns it back",
+               ch, at[k], lock_at);
+      ok = car_fail(msg);
+      fix[k] = at[k];
+    }
+  }
+
+  /* every decision after LOCK */
+  int wrong = 0, checked = 0, first_wrong = -1, first_sent = 0, first_got = 0, first_rot = 0;
+  for (int j = lock_at; j < c->nbeats; j++) {
+    int rot = 0, near = 0;
+    for (int k = 0; k < f->num_jumps; k++) {
+      if (j >= at[k] && j <= fix[k]) rot += f->jump_sectors[k];
+      near |= abs(j - at[k]) <= FRAME_SETTLE;
+    }
+    int tx = mcd_gen_label(tb.gen, cc->gen, j + lag);
+    if (near || tx < 0) continue;
+    rot = (rot % order + order) % order;
+    checked++;
+    int got = car_decided(c->beat_data[j], cc->mod);
+    if (got != car_rotate(cc->mod, tx, rot)) {
+      if (first_wrong < 0) {
+        first_wrong = j;
+        first_sent = tx;
+        first_got = got;
+        first_rot = rot;
+      }
+      wrong++;
+    }
+  }
+  int allowed = frame_noise_errors(cc->mod, cc->esn0, checked);
+  printf("channel %d: %d decisions from LOCK checked against the sent labels, %d wrong (at most %d), the first at "
+         "symbol %d\n",
+         ch, checked, wrong, allowed, first_wrong);
+  if (wrong > allowed) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: %d decisions after LOCK at symbol %d off the sent labels (at most %d), the first at symbol %d: "
+             "label %d decided, label %d sent under rotation %d",
+             ch, wrong, lock_at, allowed, first_wrong, first_got, first_sent, first_rot);
+    ok = car_fail(msg);
+  }
+
+  /* slip flags on the turning words only */
+  int flagged = 0, matched = 0;
+  for (int j = 0; j < c->nbeats; j++) {
+    if (!CAR_SLIPPED(c, j)) continue;
+    flagged++;
+    for (int k = 0; k < f->num_jumps; k++) matched += j == fix[k];
+    printf("channel %d: slip flag at symbol %d\n", ch, j);
+  }
+  if (flagged != f->num_jumps || matched != f->num_jumps) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the slip flag, %d of them on the %d words that turn a jump "
+             "back", ch, flagged, matched, f->num_jumps);
+    ok = car_fail(msg);
+  }
+  ok &= frame_stimulus(ch, c, cc, f, lock_at, lag);
+  return ok;
+}

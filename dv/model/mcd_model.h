@@ -115,6 +115,9 @@ typedef struct {
   double jump_rad[MCD_M_MAX_STEPS];
   int num_gates;
   int64_t gate_idx[MCD_M_MAX_STEPS];
+  int num_omits;
+  int64_t omit_from[MCD_M_MAX_STEPS];
+  int64_t omit_to[MCD_M_MAX_STEPS];
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
@@ -122,6 +125,7 @@ typedef struct mcd_gen mcd_gen_t;
 mcd_gen_t *mcd_gen_new(double fs, double floor_db, uint64_t seed);
 void mcd_gen_free(mcd_gen_t *gen);
 int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *ch);
+int mcd_gen_layout(mcd_gen_t *gen, int ch, const mcd_gen_ch_t *layout);
 void mcd_gen_next(mcd_gen_t *gen, int16_t *i, int16_t *q, int *ovr);
 int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k);
 int mcd_gen_clip_count(mcd_gen_t *gen);
@@ -155,6 +159,7 @@ void mcd_chain_gate(mcd_chain_t *chain, int gated);
 int mcd_chain_sample(mcd_chain_t *chain, int32_t i, int32_t q, mcd_sym_t *out, int max_out);
 double mcd_chain_mer_db(const mcd_chain_t *chain);
 int mcd_chain_mer_reg(const mcd_chain_t *chain);
+double mcd_chain_tim_offset_ppm(const mcd_chain_t *chain);
 void mcd_chain_trace(FILE *fd);
 
 /* acquisition record of a chain since its creation */
