@@ -155,7 +155,7 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
-| mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
+| mcd_sched | small | 11,253 | +465.8 | +29.8 | +1522.6 | +17.9 | 0 | 0 | 4.4 GB | b9a9260 | clean |
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
