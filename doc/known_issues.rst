@@ -740,9 +740,18 @@ UNIT=name), with setup slack at the slow corner before placement.
      - integrator context kept as its 23-bit offset from the nominal step
      - 40,983, with 5,685 flops
      - +790.7 ps
+   * - mcd_sched
+     - b9a9260
+     - every offer after a drop dropped up to the restart item, which takes
+       over a dropped tok (8,777 cells and 1,418 flops, +929.4 ps, on c2e1c2d
+       before it)
+     - 8,703, with 1,434 flops and 8 register files
+     - +944.7 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
-BUILD=small UNIT=mcd_ctl, +849.5 ps).
+BUILD=small UNIT=mcd_ctl, +849.5 ps). At 32 channels and two lanes mcd_sched
+takes 70,921 cells, with 11,128 flops and 32 register files, and +478.1 ps on
+b9a9260 (make synth BUILD=large UNIT=mcd_sched).
 
 Layout
 ------

@@ -156,7 +156,7 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
 | mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
-| mcd_sched | small | 10,820 | +542.4 | +25.4 | +1528.2 | +13.0 | 0 | 0 | 5.1 GB | dbfab33 | clean |
+| mcd_sched | small | 11,253 | +465.8 | +29.8 | +1522.6 | +17.9 | 0 | 0 | 4.4 GB | b9a9260 | clean |
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
@@ -164,11 +164,12 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
 
-The RTL of mcd_out and mcd_sched is the same on b65c071 and the present tree,
-and so is that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. mcd_tim was
-laid out on b65c071, before its integrator bound. mcd_ctl, mcd_mf, mcd_chflt
-and mcd_car have no finished layout on the present RTL, and of the large8
-units mcd_ctl is not laid out.
+The RTL of mcd_out is the same on b65c071 and the present tree, and so is
+that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. mcd_tim was laid out on
+b65c071, before its integrator bound. The large8 row of mcd_sched is of its
+RTL before the drop rule, which adds 16 flops at 8 channels and has not been
+laid out at large8. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished
+layout on the present RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -179,7 +180,7 @@ Failing tests, missed targets and features not yet built are listed in
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_eq,
   mcd_demap and mcd_out are routed clean alone on the present RTL, mcd_tim on
-  the RTL before its integrator bound, and mcd_out and mcd_sched at large8.
+  the RTL before its integrator bound, and mcd_out at large8.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
