@@ -218,30 +218,45 @@ def coverage_file(mdir, name, seed):
     return mdir / f"{name}.seed{seed}.dat"
 
 
-def read_exclusions():
+def blank_comments(text):
+    """Replace comments by spaces, keeping every newline where it was."""
+    def blank(match):
+        return re.sub(r"[^\n]", " ", match.group(0))
+    return re.sub(r"//[^\n]*|/\*.*?\*/", blank, text, flags=re.S)
+
+
+def read_exclusions(rtl):
     """Map each exclusion, a function of an RTL file, to the lines it spans."""
     if not EXCLUSIONS.exists():
-        return None, [f"{EXCLUSIONS.relative_to(ROOT)} is missing"]
+        return {}, [f"{EXCLUSIONS.relative_to(ROOT)} is missing"]
     excluded, errors = {}, []
     for number, line in enumerate(EXCLUSIONS.read_text().splitlines(), 1):
         if not line.strip() or line.startswith("#"):
             continue
+        where = f"{EXCLUSIONS.name}:{number}"
         parts = line.split(None, 2)
         if len(parts) < 3:
-            errors.append(f"{EXCLUSIONS.name}:{number}: expected file, function and reason")
+            errors.append(f"{where}: expected file, function and reason")
             continue
-        path, start, numbers = ROOT / parts[0], None, set()
-        source = path.read_text().splitlines() if path.is_file() else []
-        for index, code in enumerate(source, 1):
-            if re.match(rf"\s*function\b[^;]*?\b{re.escape(parts[1])}\s*[(;]", code):
-                start = index
-            elif start and re.match(r"\s*endfunction\b", code):
-                numbers.update(range(start, index + 1))
-                start = None
-        if not numbers:
-            errors.append(f"{EXCLUSIONS.name}:{number}: no function {parts[1]} in {parts[0]}")
+        key = tuple(parts[:2])
+        if key in excluded:
+            errors.append(f"{where}: {key[1]} of {key[0]} is excluded twice")
             continue
-        excluded[tuple(parts[:2])] = numbers
+        if key[0] not in rtl:
+            errors.append(f"{where}: {key[0]} is not a file of rtl/mcd.f")
+            continue
+
+        # A declaration may be wrapped over several lines, so the whole file
+        # is searched with its comments blanked.
+        text = blank_comments((ROOT / key[0]).read_text())
+        found = re.search(rf"\bfunction\b[^;]*?\b{re.escape(key[1])}\s*[(;]", text)
+        close = found and re.compile(r"\bendfunction\b").search(text, found.end())
+        if not close:
+            errors.append(f"{where}: no function {key[1]} in {key[0]}")
+            continue
+        first = text.count("\n", 0, found.start()) + 1
+        last = text.count("\n", 0, close.start()) + 1
+        excluded[key] = set(range(first, last + 1))
     return excluded, errors
 
 
@@ -275,56 +290,44 @@ def unit_of(path, units):
     return stem
 
 
-def coverage_report(results, outdir, known):
-    failures = []
-    data, no_data = [], []
-    for (bench, name, b, seed), ok, why, log, *_ in results:
-        if bench == MODEL:
-            continue
-        path = coverage_file(log.parent, name, seed)
-        if path.exists() and path.stat().st_size > 0:
-            data.append(path)
-        elif not ok and (name, b) in known:
-            no_data.append(f"{name} {b}")
-        else:
-            failures.append(f"no coverage data from {name} ({path})")
-    excluded, errors = read_exclusions()
-    failures += errors
-    if not data:
-        failures.append("no coverage data at all")
-        return failures
-
-    # merge and annotate with the tool
-    merged = outdir / "merged.dat"
-    annotated = outdir / "annotated"
-    for cmd in (["verilator_coverage", "--write", str(merged), *map(str, data)],
-                ["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
-                 str(merged)]):
+def merge(data, merged, annotated=None):
+    """Merge data files with the tool; return the points, or the error."""
+    cmds = [["verilator_coverage", "--write", str(merged), *map(str, data)]]
+    if annotated:
+        cmds.append(["verilator_coverage", "--annotate", str(annotated), "--annotate-min", "1",
+                     str(merged)])
+    for cmd in cmds:
         proc = subprocess.run(cmd, cwd=ROOT, capture_output=True, text=True)
         if proc.returncode != 0 or not pathlib.Path(cmd[2]).exists():
-            failures.append(f"{' '.join(cmd[:2])} failed: {proc.stderr.strip()[:300]}")
-            return failures
-    points = read_points(merged)
+            return None, f"{' '.join(cmd[:2])} failed: {proc.stderr.strip()[:300]}"
+    return read_points(merged), None
 
+
+def measure(points, rtl, owner):
+    """Count lines, branches and cover points, leaving out excluded lines."""
     # Instances and benches are merged by dropping the hierarchy, so a point
     # counts as hit when any instance in any test reached it. Case items are
     # line points in Verilator and are counted as branches here as well.
-    rtl = [f for f in (ROOT / "rtl" / "mcd.f").read_text().split() if f.endswith(".v")]
-    units = sorted((p.stem for p in (ROOT / "doc" / "units").glob("mcd_*.rst")),
-                   key=len, reverse=True)
-    owner = {(key[0], number): key for key, numbers in (excluded or {}).items()
-             for number in numbers}
     used, reached, skipped = set(), set(), set()
-    lines, branches = {}, {}
+    lines, branches, covers = {}, {}, {}
     for fields, count in points:
+        kind = fields.get("t")
+        if kind == "user":
+            label = f"{fields['f']}:{fields['l']} {fields.get('o', '')}"
+            covers[label] = covers.get(label, 0) + count
+            continue
+        if kind == "covergroup":
+            label = f"{fields['f']}:{fields['l']} {fields.get('h', '')}"
+            covers[label] = covers.get(label, 0) + count
+            continue
         source = fields.get("f", "")
-        if source not in rtl or fields.get("t") not in ("line", "branch"):
+        if source not in rtl or kind not in ("line", "branch"):
             continue
         numbers = span(fields)
         for number in numbers:
             if (source, number) not in owner:
                 lines[(source, number)] = lines.get((source, number), 0) + count
-        if fields["t"] == "branch" or fields.get("o") == "case":
+        if kind == "branch" or fields.get("o") == "case":
             number = int(fields.get("l", 0))
             numbers.add(number)
             if (source, number) not in owner:
@@ -336,10 +339,67 @@ def coverage_report(results, outdir, known):
                 used.add(owner[(source, number)])
                 if count:
                     reached.add(owner[(source, number)])
+    return lines, branches, covers, used, reached, skipped
+
+
+def percent(hit, total):
+    return 100.0 * hit / total if total else 100.0
+
+
+def cells(hit, total):
+    figure = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
+    return f"{hit:>7}/{total:<7} {figure}"
+
+
+def totals(lines, branches, covers):
+    return [sum(c > 0 for c in lines.values()), len(lines),
+            sum(c > 0 for c in branches.values()), len(branches),
+            sum(c > 0 for c in covers.values()), len(covers)]
+
+
+def coverage_report(results, outdir, known):
+    failures = []
+    data, no_data = {}, []
+    for (bench, name, b, seed), ok, why, log, *_ in results:
+        if bench == MODEL:
+            continue
+        path = coverage_file(log.parent, name, seed)
+        if path.exists() and path.stat().st_size > 0:
+            data.setdefault(b, []).append(path)
+        elif not ok and (name, b) in known:
+            no_data.append(f"{name} {b}")
+        else:
+            failures.append(f"no coverage data from {name} ({path})")
+    rtl = [f for f in (ROOT / "rtl" / "mcd.f").read_text().split() if f.endswith(".v")]
+    excluded, errors = read_exclusions(rtl)
+    failures += errors
+    if not data:
+        failures.append("no coverage data at all")
+        return failures
+    owner = {(key[0], number): key for key, numbers in excluded.items() for number in numbers}
+
+    # each build alone, then every build merged
+    summary = []
+    for b in sorted(data, reverse=True):
+        points, error = merge(data[b], outdir / f"{b}.dat")
+        if error:
+            failures.append(error)
+            return failures
+        summary.append((f"{b} build", totals(*measure(points, rtl, owner)[:3])))
+    files = [path for b in data for path in data[b]]
+    annotated = outdir / "annotated"
+    points, error = merge(files, outdir / "merged.dat", annotated)
+    if error:
+        failures.append(error)
+        return failures
+    lines, branches, covers, used, reached, skipped = measure(points, rtl, owner)
+    label = " and ".join(sorted(data, reverse=True))
+    label += " builds merged" if len(data) > 1 else " build"
+    summary.append((label, totals(lines, branches, covers)))
 
     # an exclusion must cover points, and only points that were never reached
     sources = {fields.get("f") for fields, _ in points}
-    for key in sorted(excluded or {}):
+    for key in sorted(excluded):
         if key in reached:
             failures.append(f"exclusion {key[0]} {key[1]} covers a point that was hit")
         elif key[0] not in sources:
@@ -347,55 +407,42 @@ def coverage_report(results, outdir, known):
         elif key not in used:
             failures.append(f"exclusion {key[0]} {key[1]} covers no coverage point")
 
+    # per unit
+    units = sorted((p.stem for p in (ROOT / "doc" / "units").glob("mcd_*.rst")),
+                   key=len, reverse=True)
     table = {unit_of(source, units): [0, 0, 0, 0] for source in rtl}
     for column, counts in ((0, lines), (2, branches)):
         for key, count in counts.items():
             row = table[unit_of(key[0], units)]
             row[column] += count > 0
             row[column + 1] += 1
-
-    def percent(hit, total):
-        return 100.0 * hit / total if total else 100.0
-
-    def cells(hit, total):
-        figure = f"{percent(hit, total):6.1f}" if total else f"{'-':>6}"
-        return f"{hit:>7}/{total:<7} {figure}"
-
-    builds = sorted({b for (bench, _, b, _), *_ in results if bench != MODEL}, reverse=True)
-    label = " and ".join(builds) + (" builds merged" if len(builds) > 1 else " build")
-    print(f"\ncoverage of the {label}, {len(data)} data files, {len(skipped)} lines "
+    print(f"\ncoverage of the {label}, {len(files)} data files, {len(skipped)} lines "
           f"of {len(used)} functions excluded ({EXCLUSIONS.relative_to(ROOT)})")
     print(f"{'unit':<16} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6}")
-    total = [0, 0, 0, 0]
     for unit, row in sorted(table.items()):
-        total = [a + b for a, b in zip(total, row)]
         print(f"{unit:<16} {cells(row[0], row[1])} {cells(row[2], row[3])}")
-    print(f"{'design':<16} {cells(total[0], total[1])} {cells(total[2], total[3])}")
+    total = summary[-1][1]
+    print(f"{'design':<16} {cells(*total[0:2])} {cells(*total[2:4])}")
     print(f"annotated sources in {annotated}")
     if no_data:
         print("no data from known-issue tests that stopped: " + ", ".join(sorted(no_data)))
-    for name, hit, count in (("line", *total[:2]), ("branch", *total[2:])):
+
+    # cover points
+    print(f"\ncover points: {total[4]} of {total[5]} hit")
+    for name, count in sorted(covers.items()):
+        print(f"  {'hit ' if count else 'MISS'} {count:>10}  {name}")
+        if not count:
+            failures.append(f"cover point missed: {name}")
+    if not covers:
+        failures.append("no cover point in the coverage data")
+
+    print(f"\n{'data':<22} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'cover points':>15}")
+    for name, row in summary:
+        print(f"{name:<22} {cells(*row[0:2])} {cells(*row[2:4])} {row[4]:>7}/{row[5]:<7}")
+    for name, hit, count in (("line", *total[0:2]), ("branch", *total[2:4])):
         if percent(hit, count) < COVERAGE_TARGET or not count:
             failures.append(f"{name} coverage {percent(hit, count):.1f}% is below "
                             f"{COVERAGE_TARGET:.0f}%")
-
-    # cover points
-    covers = {}
-    for fields, count in points:
-        if fields.get("t") == "user":
-            label = f"{fields['f']}:{fields['l']} {fields.get('o', '')}"
-        elif fields.get("t") == "covergroup":
-            label = f"{fields['f']}:{fields['l']} {fields.get('h', '')}"
-        else:
-            continue
-        covers[label] = covers.get(label, 0) + count
-    print(f"\ncover points: {sum(c > 0 for c in covers.values())} of {len(covers)} hit")
-    for label, count in sorted(covers.items()):
-        print(f"  {'hit ' if count else 'MISS'} {count:>10}  {label}")
-        if not count:
-            failures.append(f"cover point missed: {label}")
-    if not covers:
-        failures.append("no cover point in the coverage data")
     return failures
 
 
