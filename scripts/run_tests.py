@@ -436,9 +436,11 @@ def coverage_report(results, outdir, known):
     if not covers:
         failures.append("no cover point in the coverage data")
 
-    print(f"\n{'data':<22} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} {'cover points':>15}")
+    width = max(len(name) for name, _ in summary)
+    print(f"\n{'data':<{width}} {'lines':>15} {'%':>6} {'branches':>15} {'%':>6} "
+          f"{'cover points':>15}")
     for name, row in summary:
-        print(f"{name:<22} {cells(*row[0:2])} {cells(*row[2:4])} {row[4]:>7}/{row[5]:<7}")
+        print(f"{name:<{width}} {cells(*row[0:2])} {cells(*row[2:4])} {row[4]:>7}/{row[5]:<7}")
     for name, hit, count in (("line", *total[0:2]), ("branch", *total[2:4])):
         if percent(hit, count) < COVERAGE_TARGET or not count:
             failures.append(f"{name} coverage {percent(hit, count):.1f}% is below "
