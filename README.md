@@ -67,7 +67,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels, every file at once; fails on any failed or undecided task |
-| `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
+| `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of each build and of both merged, the merged figures against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one, `BUILD=large8` lays out the units that change with the lane count |
 | `make gate-test UNIT=name` | one top-level test (bringup_8psk_lane0, seed 1) with that unit's synthesized netlist in place of its RTL, in Verilator; `TEST=name SEED=n` pick another |
