@@ -15,39 +15,109 @@ Acquisition at roll-off 0.05
 
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
 roll-off 0.05 against a lock bound of symbol 1500. At the reset acquisition
-code of 7 it passes at seeds 1 to 8. At the earlier code of 6 seeds 5 and 6
-missed the bound on the 2.1-sps channel, which locked by symbol 2750 after one
-slip and by symbol 1750. Seeds past 8 were not run.
+code of 7 it passes at seeds 1 to 16. The 2.1-sps channel locks by symbol 500
+to 1500 (at the bound itself at seed 13) and the 5-sps channel by symbol 750
+to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
+channel locked by symbol 2500. At the earlier code of 6, also without the
+bound, seeds 5 and 6 missed the bound on the 2.1-sps channel, which locked by
+symbol 2750 after one slip and by symbol 1750.
 
 QPSK lock at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 lock_sweep_qpsk_6db_ro05 runs 160 acquisitions on the fixed-point model
-(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. 158 set
-LOCK by symbol 4,000. The two others are at seed 13 from +10%, with commits
-at samples 3020 and 4037, and set LOCK after a restart by symbols 5,375 and
-5,631. The mcd_tim integrator of these two, read from the model, was 820 and
-1,604 ppm below nominal when the mcd_car estimator closed its sums, which
-spreads the lag angles whatever the filter (mcd_car specification, section
-Margins in simulation).
+(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. With the
+integrator bound of mcd_tim all 160 set LOCK by symbol 4,000, the latest at
+symbol 3,327.
+
+Before the integrator was bounded 158 set LOCK by symbol 4,000. The two others
+were at seed 13 from +10%, with commits at samples 3020 and 4037, and set LOCK
+after a restart by symbols 5,375 and 5,631. The mcd_tim integrator of these
+two, read from the model, was 820 and 1,604 ppm below nominal when the mcd_car
+estimator closed its sums, which spreads the lag angles whatever the filter
+(mcd_car specification, section Margins in simulation).
 
 .. list-table::
    :header-rows: 1
 
    * - TIM_ACQ
-     - Integrator when the sums close
-     - Acquisitions locked after symbol 4,000
+     - Integrator when the sums close, without the bound
+     - Locked after symbol 4,000, without the bound
+     - Locked after symbol 4,000, with the bound
    * - 7 (reset)
      - within 200 ppm of nominal in 153 of 160
      - 2 of 160
+     - none of 160
    * - 6
      - 200 ppm or more off in 43 of 160
      - 15 of 160
+     - none of 160
 
 The damping behind this is given in the mcd_tim specification, section Loop
 codes and gear shift. Over seeds 17 to 48 of the same sweep
-(model_test 17 lock_sweep_qpsk_6db_ro05 32) 313 of 320 acquisitions set LOCK
-by symbol 4,000.
+(model_test 17 lock_sweep_qpsk_6db_ro05 32) all 320 acquisitions set LOCK by
+symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
+it. Over seeds 1 to 160 with the bound (model_test 1 lock_sweep_qpsk_6db_ro05
+80 and model_test 81 lock_sweep_qpsk_6db_ro05 80) 1,599 of 1,600 set LOCK by
+symbol 4,000. The other, at seed 124 from +10% with its commit at sample 4037,
+set carrier lock and LOCK at symbol 5,375 after a restart.
+
+Timing beside a strong neighbour
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In band_edge_neighbour the QPSK channel at 5 samples per symbol has a
+neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour below). With
+the neighbours removed from a copy of the plan, 10 log10 W of this channel reads
+about 43 dB at seed 4, and with them 52.5 to 56 dB, so the loop gain is about
+11 dB lower beside the neighbour. Even where the channel holds its clock
+(seed 1) a trace of the loop shows the integrator wandering by up to 350 ppm
+against a clock offset below 50 ppm. Where the phase slips the
+integrator is no longer pulled back, and before the integrator was bounded it
+ended up to 3,174 ppm from nominal.
+
+The table gives the seeds on which the channel reads 12 dB of MER or more in
+the last block, where a channel that holds its clock reads 14 to 18 dB at
+Es/N0 20 dB, and the seeds on which its integrator ends more than 500 ppm from
+nominal. The figures are taken on the model alone (model_test n
+band_edge_neighbour, with a print of LOCK at the end of the run added to a
+copy), in the fixed-point and the double-precision form.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seeds
+     - Integrator
+     - 12 dB or more, fixed-point / double
+     - Integrator over 500 ppm off, fixed-point / double
+     - 8PSK channel with LOCK at the end, fixed-point / double
+   * - 1 to 30
+     - bounded
+     - 28 / 28
+     - 1 / 1
+     - 16 / 16
+   * - 1 to 30
+     - not bounded
+     - 24 / 24
+     - 4 / 4
+     - 13 / 12
+   * - 1 to 200
+     - bounded
+     - 191 / 191
+     - 4 / 5
+     - 118 / 128
+   * - 1 to 200
+     - not bounded
+     - 166 / 164
+     - 23 / 21
+     - 105 / 106
+
+With the bound the channel stays below 12 dB at seeds 4 and 7 of 1 to 30. At
+seed 4 its timing slips by nearly two symbols over the last 3,000 symbols and
+the integrator ends at +718 ppm (4.93 dB). At seed 7 the channel reads
+11.02 dB with or without the bound. band_edge_neighbour_wide (neighbours
+1.5 Rs away), band_edge_offset and band_edge_sps4 pass and fail at the same
+seeds of 1 to 30 with and without the bound, and beside the wider neighbours
+the integrators end within 260 ppm of nominal.
 
 mcd_car
 -------
@@ -334,12 +404,70 @@ the gain table, but doubles its lane load, and a channel at R = 2 has no such
 configuration. A compensator after the CIC in mcd_ddc would serve every hb but
 is needed once per tuner.
 
-The proposed sets were not made or run in the RTL, and no top-level test ran
-with them. Channels with hb of 1 or more keep the present sets and the
-smaller tilt of a CIC at twice their rate or more. The gain of up to +10.9 dB
-that the new sets have near the band edge was not checked against saturation
-of the anti-alias output beside a strong neighbour. Every run used roll-off
-0.20 and no clock offset.
+Channels with hb of 1 or more keep the present sets and the smaller tilt of a
+CIC at twice their rate or more. Every run used roll-off 0.20 and no clock
+offset.
+
+Results in the RTL
+^^^^^^^^^^^^^^^^^^
+
+The sets were built into the RTL, the model and the unit testbench on
+defd5fe, with the specification of 97fc587, and taken out again because they
+cost MER beside a strong neighbour. In that build the set rides in a 4-bit
+field, the Booth rows grow from 85 to 97 per part and the anti-alias sum from
+32 to 34 bits, so an adverse full-scale input (5.025 times full scale through
+set 7) saturates the output instead of wrapping. The unit testbench passed all
+its tests, bit-exact, and mcd_chflt synthesized to 47,995 cells with 3,658
+flops and 57 register files, +1,088.8 ps at the slow corner before placement
+(make synth BUILD=small UNIT=mcd_chflt). Every lock sweep and the 20 seeds of
+the pullin_8psk_9p5 plan gave exactly the figures of the model copy above, and
+model_test 1 passed. At the top level pullin_8psk_9p5, band_edge_offset,
+band_edge_sps4, mer_8psk_20db, ber_8psk, lock_qpsk_6db (seeds 1 to 4),
+bringup_8psk_lane0 and bringup_8psk_lane1 passed at seed 1. ber_8psk read
+4.24e-4 and 8.94e-4 against 3.94e-4 and 8.49e-4 before.
+
+Between their pass and stop bands the sets undo the droop that attenuated the
+near side of a neighbour, by up to 7.1 dB in set 8. The product of every set
+with D(f) stays below +0.13 dB, so nothing leaves the filter stronger than it
+entered the CIC, and in band_edge_neighbour the anti-alias output peaked at
+-15.0 dBFS with no output saturated (model alone, seeds 1 and 2, with a count
+added to a copy). The MER beside the neighbour fell on both channels, and the
+test failed at seed 1, where it passes without the sets.
+
+.. list-table::
+   :header-rows: 1
+
+   * - band_edge_neighbour, seeds 1 to 20 except 9 and 19
+     - Present sets (69b8cce)
+     - Proposed sets (defd5fe)
+   * - seeds passing
+     - 9 of 18 (1, 2, 3, 6, 7, 8, 11, 15, 17)
+     - 6 of 18 (2, 7, 8, 11, 15, 20)
+   * - channel 1 (2.5 sps, set 8), mean MER of the block and of the
+       double-precision model
+     - 10.21 dB, 10.36 dB
+     - 8.19 dB, 8.15 dB
+   * - channel 1, seeds within 0.3 dB
+     - 14 of 18
+     - 14 of 18
+   * - channel 2 (5 sps, set 13), mean MER of the block and of the
+       double-precision model
+     - 14.39 dB, 14.44 dB
+     - 12.81 dB, 12.33 dB
+   * - channel 2, seeds within 0.3 dB
+     - 12 of 18
+     - 6 of 18
+
+At seed 1 channel 1 read 6.62 dB against 7.06 dB in double precision and
+channel 2 16.25 against 16.59 dB (make test TEST=band_edge_neighbour on
+defd5fe). On the model alone over seeds 1 to 49 the mean MER of channel 1 fell
+from 10.57 to 8.36 dB and that of channel 2 from 14.41 to 14.03 dB.
+band_edge_neighbour_wide read 18.06 dB in double precision at seed 1 against
+18.81 dB. A weighted least-squares design trial that also held the
+transition band of sets 8 and 13 to that of sets 1 and 6 left a pass-band
+error of 0.1 to 1.3 with 33 taps. Keeping the neighbour down would need more
+taps or a narrower compensated band, or else a neighbour test that admits the
+loss.
 
 Lock floor
 ~~~~~~~~~~
@@ -457,6 +585,48 @@ At seed 3 both channels were bit-exact with the fixed-point model on every
 symbol (8,587 and 8,566), and channel 2 had lost 13.5 dB to the neighbour. At
 seed 4 the run was again bit-exact, on all 8,573 symbols.
 
+On d33494a, with the integrator of mcd_tim bounded, seeds 1 to 3 pass and
+seed 4 fails. The integrator is read from both forms of the model at the end
+of the run. Before the bound (c2e1c2d) seed 4 failed on channel 2 with 6.84
+against 6.51 dB, both forms off the symbol clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel 1, block / double
+     - Channel 2, block / double
+     - Channel 2 integrator, fixed-point / double
+     - Check
+   * - 1
+     - 11.09 / 11.14 dB
+     - 16.84 / 17.10 dB
+     - +15 / +14 ppm
+     - pass
+   * - 2
+     - 10.14 / 10.34 dB
+     - 16.57 / 16.65 dB
+     - -1 / -4 ppm
+     - pass
+   * - 3
+     - 8.85 / 8.83 dB
+     - 16.65 / 16.82 dB
+     - -103 / -102 ppm
+     - pass
+   * - 4
+     - 10.76 / 11.31 dB
+     - 4.48 / 16.83 dB
+     - +712 / +269 ppm
+     - fail
+
+Over seeds 5 to 12 except 9 (make test TEST=band_edge_neighbour SEED=n on
+d860e71, whose arithmetic is that of d33494a) seeds 6, 8 and 11 pass. Seeds 5
+and 7 fail on channel 1 (9.68 against 10.97 dB and 9.64 against 10.31 dB),
+and seeds 10 and 12 on channel 2 (16.35 against 16.65 dB and 12.43 against
+14.65 dB). On c2e1c2d the same seeds failed at 5, 10 and 12 and passed at 7.
+Seed 9 stops at the first clock edge on the reset weakness described in
+section "Reset from random initial state".
+
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
 double-precision model within 1 dB of Es/N0. On the model alone the
 double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
@@ -559,6 +729,17 @@ UNIT=name), with setup slack at the slow corner before placement.
        pipeline registers
      - 35,181, with 4,250 flops and 21 register files
      - +565.3 ps
+   * - mcd_tim
+     - d33494a
+     - integrator bound (41,189 cells and 5,766 flops, +811.9 ps, on c2e1c2d
+       before it)
+     - 41,341, with 5,809 flops
+     - +846.9 ps
+   * - mcd_tim
+     - d860e71
+     - integrator context kept as its 23-bit offset from the nominal step
+     - 40,983, with 5,685 flops
+     - +790.7 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps).
