@@ -121,7 +121,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,186 cells and mcd_mf on 1ea635d, mcd_ctl on 9dad71e, mcd_demap on 3fbe9df, mcd_tim with 40,983 cells on d860e71, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,010 of 4,022), 99.3% of branches (1,841 of 1,854), 34 of 35 cover points (c_sync_period_new of mcd_car missed, listed), 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 33 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 0122d69 |
