@@ -68,7 +68,7 @@ arithmetic in `doc/units/`, and `sw/mcd_regs.h` is the register header.
 | `make mutants` | the mutant table of `dv/mutants/mutants.tsv` against the tests |
 | `make -C dv/mutants/equiv` | SymbiYosys proofs that the surviving mutants listed there are equivalent |
 | `make formal` | SymbiYosys proofs of the scheduler at 4 channels, every file at once; fails on any failed or undecided task |
-| `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of both builds merged, against 90% |
+| `make coverage` | every test of `make test`, built with coverage, then line, branch and cover-point coverage of each build and of both merged, the merged figures against 90% |
 | `make synth BUILD=large` | ASAP7 synthesis with OpenROAD-flow-scripts |
 | `make pnr BUILD=small` | ASAP7 place and route, unit by unit; `UNIT=name` picks one, `BUILD=large8` lays out the units that change with the lane count |
 | `make gate-test UNIT=name` | one top-level test (bringup_8psk_lane0, seed 1) with that unit's synthesized netlist in place of its RTL, in Verilator; `TEST=name SEED=n` pick another |
@@ -121,10 +121,10 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,186 cells and mcd_mf on 1ea635d, mcd_ctl on 9dad71e, mcd_demap on 3fbe9df, mcd_tim with 40,983 cells on d860e71, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
-| coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (3,975 of 3,986), 99.3% of branches (1,834 of 1,846), 30 of 30 cover points, 210 lines of 19 constant functions excluded with reasons | `make coverage` on 7ed1bd4 |
+| coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,010 of 4,022), 99.3% of branches (1,841 of 1,854), 34 of 35 cover points (c_sync_period_new of mcd_car missed, listed), 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 33 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 0122d69 |
 | CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,060 s wall, 7,820 CPU-s, all six checks pass, with every step started at once (tests with coverage 1,060 s, formal 889 s, mutants 704 s at low priority, lint 194 s, elab 149 s) and a layout at the lowest priority beside it; about 65 minutes of CPU on 2 cores | `.ci/run` on 7ed1bd4 |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
