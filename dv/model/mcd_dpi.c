@@ -4775,6 +4775,32 @@ static int build_frame_test(const char *name) {
     return 1;
   }
 
+  if (!strcmp(name, "sync_frame_regap")) {
+    /* BPSK and QPSK at 40 Msym/s and 20 dB, frame 256. Four missing words end the frame lock, and the search
+       then pairs the words of frames 22 and 24 at twice the trusted period. That frame lock turns nothing, so
+       a jump of one sector just before word 22 is turned back only by the hit on word 26. A jump before word
+       27 is turned back by word 28, which shows the new period held */
+    static const int word[2] = {4, 2};
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, k ? MCD_M_MOD_QPSK : MCD_M_MOD_BPSK, 90e6, 0.02);
+      int sign = k ? -1 : 1;
+      memset(&d, 0, sizeof(d));
+      frame_omit(&d, FRAME_SHORT, 18, SYNC_MISSES);
+      frame_jump(&p[k], &d, FRAME_SHORT, 21, 156, sign);
+      frame_omit(&d, FRAME_SHORT, 23, 1);
+      frame_jump(&p[k], &d, FRAME_SHORT, 26, 128, 1);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      for (int j = 0; j < 2; j++) frame_ch[k].jump_word[j] = word[j];
+      frame_lock_words(k, 2);
+    }
+    car_bringup(p, 2);
+    car_run(frame_sample(&p[0], 31 * FRAME_SHORT));
+    int chans[2] = {0, 1};
+    channel_events(chans, 2, MCD_EVENT_SLIP);
+    return 1;
+  }
+
   if (!strcmp(name, "sync_frame_jump")) {
     /* a jump of one sector after LOCK and one back eight frames later, each turned back by the next word,
        on QPSK at 40 Msym/s and 8PSK at 40 and 20 Msym/s, 20 dB, frame 256. A hitless step of 0.2% of Rs two
