@@ -4703,6 +4703,21 @@ static void frame_omit(mcd_gen_ch_t *d, int frame, int first, int count) {
   d->num_omits++;
 }
 
+/* the sent word after each jump that turns it back, and LOCK on the second or third word */
+static void frame_turn_words(int ch, const int *word, int n) {
+  for (int j = 0; j < n; j++) frame_ch[ch].jump_word[j] = word[j];
+  frame_lock_words(ch, 2);
+}
+
+static int frame_run_slips(car_plan_t *p, int n, int frames) {
+  int chans[MCD_M_MAX_CH];
+  for (int k = 0; k < n; k++) chans[k] = k;
+  car_bringup(p, n);
+  car_run(frame_sample(&p[0], (int64_t)frames * FRAME_SHORT));
+  channel_events(chans, n, MCD_EVENT_SLIP);
+  return 1;
+}
+
 static int build_frame_test(const char *name) {
   if (strncmp(name, "sync_frame_", 11)) return 0;
   memset(&car, 0, sizeof(car));
@@ -4765,14 +4780,9 @@ static int build_frame_test(const char *name) {
       frame_jump(&p[k], &d, FRAME_SHORT, 47, 156, sign);
       frame_jump(&p[k], &d, FRAME_SHORT, 52, 128, 1);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      for (int j = 0; j < 5; j++) frame_ch[k].jump_word[j] = word[j];
-      frame_lock_words(k, 2);
+      frame_turn_words(k, word, 5);
     }
-    car_bringup(p, 2);
-    car_run(frame_sample(&p[0], 57 * FRAME_SHORT));
-    int chans[2] = {0, 1};
-    channel_events(chans, 2, MCD_EVENT_SLIP);
-    return 1;
+    return frame_run_slips(p, 2, 57);
   }
 
   if (!strcmp(name, "sync_frame_regap")) {
@@ -4791,14 +4801,9 @@ static int build_frame_test(const char *name) {
       frame_omit(&d, FRAME_SHORT, 23, 1);
       frame_jump(&p[k], &d, FRAME_SHORT, 26, 128, 1);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      for (int j = 0; j < 2; j++) frame_ch[k].jump_word[j] = word[j];
-      frame_lock_words(k, 2);
+      frame_turn_words(k, word, 2);
     }
-    car_bringup(p, 2);
-    car_run(frame_sample(&p[0], 31 * FRAME_SHORT));
-    int chans[2] = {0, 1};
-    channel_events(chans, 2, MCD_EVENT_SLIP);
-    return 1;
+    return frame_run_slips(p, 2, 31);
   }
 
   if (!strcmp(name, "sync_frame_jump")) {
