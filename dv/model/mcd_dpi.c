@@ -4741,6 +4741,21 @@ static void frame_omit(mcd_gen_ch_t *d, int frame, int first, int count) {
   d->num_omits++;
 }
 
+/* the sent word after each jump that turns it back, and LOCK on the second or third word */
+static void frame_turn_words(int ch, const int *word, int n) {
+  for (int j = 0; j < n; j++) frame_ch[ch].jump_word[j] = word[j];
+  frame_lock_words(ch, 2);
+}
+
+static int frame_run_slips(car_plan_t *p, int n, int frames) {
+  int chans[MCD_M_MAX_CH];
+  for (int k = 0; k < n; k++) chans[k] = k;
+  car_bringup(p, n);
+  car_run(frame_sample(&p[0], (int64_t)frames * FRAME_SHORT));
+  channel_events(chans, n, MCD_EVENT_SLIP);
+  return 1;
+}
+
 static int build_frame_test(const char *name) {
   if (strncmp(name, "sync_frame_", 11)) return 0;
   memset(&car, 0, sizeof(car));
@@ -4803,14 +4818,30 @@ static int build_frame_test(const char *name) {
       frame_jump(&p[k], &d, FRAME_SHORT, 47, 156, sign);
       frame_jump(&p[k], &d, FRAME_SHORT, 52, 128, 1);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      for (int j = 0; j < 5; j++) frame_ch[k].jump_word[j] = word[j];
-      frame_lock_words(k, 2);
+      frame_turn_words(k, word, 5);
     }
-    car_bringup(p, 2);
-    car_run(frame_sample(&p[0], 57 * FRAME_SHORT));
-    int chans[2] = {0, 1};
-    channel_events(chans, 2, MCD_EVENT_SLIP);
-    return 1;
+    return frame_run_slips(p, 2, 57);
+  }
+
+  if (!strcmp(name, "sync_frame_regap")) {
+    /* BPSK and QPSK at 40 Msym/s and 20 dB, frame 256. Four missing words end the frame lock, and the search
+       then pairs the words of frames 22 and 24 at twice the trusted period. That frame lock turns nothing, so
+       a jump of one sector just before word 22 is turned back only by the hit on word 26. A jump before word
+       27 is turned back by word 28, which shows the new period held */
+    static const int word[2] = {4, 2};
+    car_plan_t p[2];
+    for (int k = 0; k < 2; k++) {
+      p[k] = frame_plan(k, k ? MCD_M_MOD_QPSK : MCD_M_MOD_BPSK, 90e6, 0.02);
+      int sign = k ? -1 : 1;
+      memset(&d, 0, sizeof(d));
+      frame_omit(&d, FRAME_SHORT, 18, SYNC_MISSES);
+      frame_jump(&p[k], &d, FRAME_SHORT, 21, 156, sign);
+      frame_omit(&d, FRAME_SHORT, 23, 1);
+      frame_jump(&p[k], &d, FRAME_SHORT, 26, 128, 1);
+      frame_signal(&p[k], &d, FRAME_SHORT);
+      frame_turn_words(k, word, 2);
+    }
+    return frame_run_slips(p, 2, 31);
   }
 
   if (!strcmp(name, "sync_frame_jump")) {
