@@ -160,6 +160,7 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
+| mcd_mf | small | 39,987 | +449.2 | +23.4 | +1458.8 | +14.4 | 0 | 0 | 15.6 GB | c2e1c2d | clean |
 | mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
 | mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
