@@ -4668,7 +4668,7 @@ void mcd_dpi_sched_stats(int depth, int occupancy, long long wait_cycles) {
 typedef struct {
   int used;
   int frame;
-  int lock_words;
+  int lock_third;
   int lock_alone;
   int early_words;
   mcd_gen_ch_t layout;
@@ -4720,10 +4720,11 @@ static void frame_signal(car_plan_t *p, const mcd_gen_ch_t *disturb, int frame) 
   tb.sess[tb.cur].ch[p->ch].expect_symbols = 1;
 }
 
-/* LOCK after word earliest (2 or 3) after the carrier lock and no later than after the third, which also bounds
-   it in symbols */
-static void frame_lock_words(int ch, int earliest) {
-  frame_ch[ch].lock_words = earliest;
+/* LOCK on the symbol after the third word after the carrier lock, which also bounds it in symbols. With alone set
+   that place is required only where the word came alone */
+static void frame_lock_words(int ch, int alone) {
+  frame_ch[ch].lock_third = 1;
+  frame_ch[ch].lock_alone = alone;
   car.ch[ch].lock_limit = car.ch[ch].carlock_limit + 3 * frame_ch[ch].frame + 1;
 }
 
@@ -4741,10 +4742,10 @@ static void frame_omit(mcd_gen_ch_t *d, int frame, int first, int count) {
   d->num_omits++;
 }
 
-/* the sent word after each jump that turns it back, and LOCK on the second or third word */
+/* the sent word after each jump that turns it back */
 static void frame_turn_words(int ch, const int *word, int n) {
   for (int j = 0; j < n; j++) frame_ch[ch].jump_word[j] = word[j];
-  frame_lock_words(ch, 2);
+  frame_lock_words(ch, 1);
 }
 
 static int frame_run_slips(car_plan_t *p, int n, int frames) {
@@ -4862,7 +4863,7 @@ static int build_frame_test(const char *name) {
       frame_jump(&p[k], &d, FRAME_SHORT, f, 128, first[k]);
       frame_jump(&p[k], &d, FRAME_SHORT, f + 8, 128, -first[k]);
       frame_signal(&p[k], &d, FRAME_SHORT);
-      frame_lock_words(k, 2);
+      frame_lock_words(k, 1);
       int64_t last = frame_sample(&p[k], (int64_t)(f + 12) * FRAME_SHORT);
       if (last > end) end = last;
     }
@@ -4880,8 +4881,8 @@ static int build_frame_test(const char *name) {
   }
 
   if (!strcmp(name, "sync_frame_lock")) {
-    /* BPSK, QPSK and 8PSK at 20 dB and a random carrier phase, T = 30, frames of 256 and 512: LOCK on the second
-       or third word after the carrier lock, on the phase of the sent labels */
+    /* BPSK, QPSK and 8PSK at 20 dB and a random carrier phase, T = 30, frames of 256 and 512: LOCK on the third
+       word after the carrier lock, on the phase of the sent labels */
     static const int mod[4] = {MCD_M_MOD_BPSK, MCD_M_MOD_QPSK, MCD_M_MOD_8PSK, MCD_M_MOD_QPSK};
     car_plan_t p[4];
     for (int k = 0; k < 4; k++) {
@@ -4891,7 +4892,7 @@ static int build_frame_test(const char *name) {
       p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
       memset(&d, 0, sizeof(d));
       frame_signal(&p[k], &d, k < 2 ? FRAME_SHORT : FRAME_MID);
-      frame_lock_words(k, 2);
+      frame_lock_words(k, 1);
     }
     car_bringup(p, 4);
     return car_run(frame_sample(&p[0], 10000));
@@ -4907,7 +4908,7 @@ static int build_frame_test(const char *name) {
       memset(&d, 0, sizeof(d));
       frame_signal(&p[k], &d, FRAME_MAX + k);
     }
-    frame_lock_words(0, 3);
+    frame_lock_words(0, 0);
     car.ch[1].never_lock = 1;
     car.ch[1].lock_limit = 0;
     car_bringup(p, 2);
@@ -4999,9 +5000,10 @@ static int frame_sent_best(const car_ch_t *cc, int64_t lag, int j, int *count) {
 static int frame_alone(int ch, const chan_t *c, const car_ch_t *cc, const frame_ch_t *f, int64_t lag, int rise) {
   int w1 = frame_next_word(f, lag, rise - 1, 1, c->nbeats);
   int w3 = w1 < 0 ? -1 : frame_next_word(f, lag, w1, 2, c->nbeats);
-  if (w3 < 0 || rise < FRAME_WORD_END || w3 + lag >= f->layout.plant_from + f->layout.plant_pos) {
-    printf("channel %d: carrier lock at symbol %d, the third word after it ends at %d, past the first planted copy\n",
-           ch, rise, w3);
+  int planted = f->layout.plant_pos && w3 + lag >= f->layout.plant_from + f->layout.plant_pos;
+  if (w3 < 0 || rise < FRAME_WORD_END || planted) {
+    printf("channel %d: carrier lock at symbol %d, the third word after it ends at %d, outside the run or past the "
+           "first planted copy\n", ch, rise, w3);
     return -1;
   }
   int label[32], count, finds = 0, others = 0;
@@ -5069,7 +5071,7 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   int rise = 0;
   while (rise < c->nbeats && !carlock[rise]) rise++;
   int alone = f->lock_alone ? frame_alone(ch, c, cc, f, lag, rise) : -1;
-  if (lock_at < 0 && f->lock_alone && alone < 0) {
+  if (lock_at < 0 && f->lock_alone && alone < 0 && !f->lock_third) {
     printf("channel %d: no LOCK, and none required, so no decision was delivered with LOCK set\n", ch);
     return 1;
   }
@@ -5089,15 +5091,15 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   int w3 = w2 < 0 ? -1 : frame_next_word(f, lag, w2, 1, c->nbeats);
   printf("channel %d: carrier lock at symbol %d, words end at %d, %d and %d after it, LOCK at %d\n", ch, rise, w1, w2,
          w3, lock_at);
-  int earliest = f->lock_words > 2 ? w3 : w2, latest = w3 < 0 ? w2 + 1 : w3 + 1;
-  int on_word = frame_word_end(f, lag, lock_at - 1);
-  if (f->lock_words && (earliest < 0 || lock_at <= earliest || lock_at > latest || !on_word)) {
+  if (f->lock_third && !f->lock_alone && (w3 < 0 || lock_at != w3 + 1)) {
     snprintf(msg, sizeof(msg),
-             "channel %d: LOCK at symbol %d, expected on the symbol after the %s word after the carrier lock at %d "
+             "channel %d: LOCK at symbol %d, expected on the symbol after the third word after the carrier lock at %d "
              "(words end at %d, %d and %d)",
-             ch, lock_at, f->lock_words > 2 ? "third" : "second or third", rise, w1, w2, w3);
+             ch, lock_at, rise, w1, w2, w3);
     ok = car_fail(msg);
   }
+  if (f->lock_third && f->lock_alone && alone < 0)
+    printf("channel %d: another window reached T before the third word, so LOCK is held only to its bound\n", ch);
   if (alone >= 0 && lock_at != alone + 1) {
     snprintf(msg, sizeof(msg),
              "channel %d: LOCK at symbol %d, expected at %d after three words alone since the carrier lock", ch,
