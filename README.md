@@ -163,14 +163,14 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_mf | small | 39,987 | +449.2 | +23.4 | +1458.8 | +14.4 | 0 | 0 | 15.6 GB | c2e1c2d | clean |
 | mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
 | mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
-| mcd_sched | large8 | 14,402 | +382.9 | +20.9 | +1491.0 | +18.7 | 0 | 0 | 5.5 GB | b65c071 | clean |
+| mcd_sched | large8 | 14,666 | +416.8 | +31.8 | +1516.7 | +16.9 | 0 | 0 | 6.9 GB | bf30963 | clean |
 
-The RTL of mcd_out is the same on b65c071 and the present tree, and so is
-that of mcd_eq on 963cac5 and of mcd_demap on 5445e63. mcd_tim was laid out on
-b65c071, before its integrator bound. The large8 row of mcd_sched is of its
-RTL before the drop rule, which adds 16 flops at 8 channels and has not been
-laid out at large8. mcd_ctl, mcd_mf, mcd_chflt and mcd_car have no finished
-layout on the present RTL, and of the large8 units mcd_ctl is not laid out.
+The RTL of mcd_out on 16405d6 and b65c071 differs from the present one in
+names only (proved equivalent at 8 channels and one lane, 8 and two, and 32
+and two), that of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on
+c2e1c2d is the present one. mcd_tim was laid out on b65c071, before its
+integrator bound. mcd_ctl, mcd_chflt and mcd_car have no finished layout on
+the present RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -179,9 +179,11 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_eq,
-  mcd_demap and mcd_out are routed clean alone on the present RTL, mcd_tim on
-  the RTL before its integrator bound, and mcd_out at large8.
+  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_mf,
+  mcd_eq, mcd_demap and mcd_out are routed clean alone on the present RTL
+  (mcd_out in names before its cleanup), mcd_tim on the RTL before its
+  integrator bound, and mcd_sched and mcd_out at large8. mcd_chflt, mcd_car
+  and mcd_ctl are not laid out on the present RTL.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
