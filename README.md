@@ -181,7 +181,7 @@ Failing tests, missed targets and features not yet built are listed in
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_mf,
   mcd_eq, mcd_demap and mcd_out are routed clean alone on the present RTL
-  (mcd_out in names before its cleanup), mcd_tim on the RTL before its
+  (mcd_out on RTL that differs in names only), mcd_tim on the RTL before its
   integrator bound, and mcd_sched and mcd_out at large8. mcd_chflt, mcd_car
   and mcd_ctl are not laid out on the present RTL.
 - The netlist test runs one unit's netlist at a time, because the whole
