@@ -118,8 +118,8 @@ requirements' figures.
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
-| ASAP7 cells, small build | 130,000 or fewer | 368,003 and 132 register-file macros | `make synth BUILD=small` on 80709da |
-| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +618.6 ps, no failing endpoint | `make synth BUILD=small` on 80709da |
+| ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros | `make synth BUILD=small` on 7f2235f |
+| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
 | synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
@@ -139,7 +139,7 @@ and `make gate-reset` run outside CI.
 
 ### Layout
 
-The whole small build (368,003 cells) and the large build at 8 channels are
+The whole small build (368,211 cells) and the large build at 8 channels are
 far past the about 60,000 cells that ASAP7 routes in 24 GB, so `make pnr` lays
 out every unit alone from one config and SDC. At 8 channels only mcd_sched,
 mcd_out and mcd_ctl differ between the builds, so `make pnr BUILD=large8`
@@ -155,22 +155,20 @@ one but whose port delays were then taken from the ideal clock edge plus
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
 | mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
-| mcd_out | small | 1,573 | +1362.1 | +29.5 | +1674.8 | +12.7 | 0 | 0 | 2.1 GB | 16405d6 | clean |
+| mcd_out | small | 1,543 | +1397.1 | +31.3 | +1680.1 | +12.0 | 0 | 0 | 2.6 GB | bf30963 | clean |
 | mcd_sched | small | 11,253 | +465.8 | +29.8 | +1522.6 | +17.9 | 0 | 0 | 4.4 GB | b9a9260 | clean |
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
 | mcd_mf | small | 39,987 | +449.2 | +23.4 | +1458.8 | +14.4 | 0 | 0 | 15.6 GB | c2e1c2d | clean |
 | mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
-| mcd_out | large8 | 2,767 | +971.6 | +34.3 | +1597.8 | +25.0 | 0 | 0 | 2.0 GB | b65c071 | clean |
+| mcd_out | large8 | 2,753 | +1029.8 | +42.8 | +1591.7 | +25.9 | 0 | 0 | 3.2 GB | bf30963 | clean |
 | mcd_sched | large8 | 14,666 | +416.8 | +31.8 | +1516.7 | +16.9 | 0 | 0 | 6.9 GB | bf30963 | clean |
 
-The RTL of mcd_out on 16405d6 and b65c071 differs from the present one in
-names only (proved equivalent at 8 channels and one lane, 8 and two, and 32
-and two), that of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on
-c2e1c2d is the present one. mcd_tim was laid out on b65c071, before its
-integrator bound. mcd_ctl, mcd_chflt and mcd_car have no finished layout on
-the present RTL, and of the large8 units mcd_ctl is not laid out.
+The RTL of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on c2e1c2d is
+the present one. mcd_tim was laid out on b65c071, before its integrator
+bound. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
+RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
 ## Known issues
@@ -180,10 +178,10 @@ Failing tests, missed targets and features not yet built are listed in
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
   build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_mf,
-  mcd_eq, mcd_demap and mcd_out are routed clean alone on the present RTL
-  (mcd_out on RTL that differs in names only), mcd_tim on the RTL before its
-  integrator bound, and mcd_sched and mcd_out at large8. mcd_chflt, mcd_car
-  and mcd_ctl are not laid out on the present RTL.
+  mcd_eq, mcd_demap and mcd_out are routed clean alone on the present RTL,
+  mcd_tim on the RTL before its integrator bound, and mcd_sched and mcd_out
+  at large8. mcd_chflt, mcd_car and mcd_ctl are not laid out on the present
+  RTL.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
