@@ -21,8 +21,6 @@ module mcd_rst_sync (
     end
   end
 
-  // the input gates the output so that assertion reaches every flop at once,
-  // whatever state the synchronizer powered up in
-  assign rst_n_out = rst_sync_q & rst_n_in;
+  assign rst_n_out = rst_sync_q;
 
 endmodule

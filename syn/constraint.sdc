@@ -1,9 +1,12 @@
-# times in ps
+# times in ps, loads in fF
 set clk_period 2500
 set in_max 500
 set in_min 50
 set out_max 500
 set out_min 50
+# port environment of the interface specification
+set in_cell BUFx2_ASAP7_75t_R
+set out_load 4.0
 
 create_clock -name clk -period $clk_period [get_ports clk]
 # Cycle jitter does not enter a hold check, which launches and captures on the
@@ -25,9 +28,12 @@ set_input_delay -min $in_min -clock clk -reference_pin $reference $data_inputs
 set_output_delay -max $out_max -clock clk -reference_pin $reference [all_outputs]
 set_output_delay -min $out_min -clock clk -reference_pin $reference [all_outputs]
 
+set_driving_cell -lib_cell $in_cell -pin Y $data_inputs
+set_load $out_load [all_outputs]
+
 # In mcd_top, rst_n drives only the asynchronous pins of the reset
-# synchronizer, whose release is resynchronized to clk, so no path from it is
-# timed. A unit laid out alone gets the synchronized reset on rst_n, which is
+# synchronizer, and the logic takes its reset from the second synchronizer
+# flop alone, so no path from rst_n is timed. A unit laid out alone gets the synchronized reset on rst_n, which is
 # timed like a data input.
 if { [current_design] == "mcd_top" } {
   set_false_path -from [get_ports rst_n]
