@@ -749,9 +749,10 @@ RST_IDX both record.
 A commit that is not merged is placed at its own commit point. This is the case
 for a commit whose token item left mcd_demap before cycle a + 3, even when its
 symbols were dropped, and for one whose request starts after a - 12, which is
-placed after the restart. A commit made while the channel's output FIFO is full,
-but before the channel has dropped a symbol, is therefore placed at its commit
-point (t + 64 for a request alone) and CMT_IDX shows that point, unless a
+placed after the restart. A restart that is not merged runs on the channel's
+active set and keeps its epoch. A commit made while the channel's output FIFO is
+full, but before the channel has dropped a symbol, is therefore placed at its
+commit point (t + 64 for a request alone) and CMT_IDX shows that point, unless a
 restart follows before its token item leaves mcd_demap.
 
 A channel switched off by a merged commit has had no restart symbol, so the

@@ -150,9 +150,10 @@ acceptance (``in_vld``, ``in_i``, ``in_q``, ``in_idx``). mcd_ctl raises
 ``ctl_tok_stb[n]`` with ``ctl_tok_flush``, ``ctl_tok_restart`` and
 ``ctl_tok_epoch`` in the cycle of ``in_vld`` for the commit or restart point,
 and records ``in_idx`` of that cycle. The tuner takes its new FREQ and R from
-the committed set on that sample. ``ctl_gate[n]`` high makes the tuner ignore
-input samples, except the one with ``ctl_tok_stb``, which is always taken. A
-disabled channel is gated.
+the committed set on that sample when it sets tok, and a restart without tok
+keeps the active set. ``ctl_gate[n]`` high makes the tuner ignore input samples,
+except the one with ``ctl_tok_stb``, which is always taken. A disabled channel
+is gated.
 
 Matched-filter banks
 --------------------

@@ -72,9 +72,11 @@ module mcd_ddc #(
       .data (ddc_rom_shift)
   );
 
-  wire [MCD_FREQ_W-1:0] ddc_freq_new = ddc_stb ? ctl_freq : ddc_freq_q;
-  wire [MCD_CIC_R_W-1:0] ddc_r_new = ddc_stb ? ctl_cic_r : ddc_r_q;
-  wire [MCD_DDC_SHIFT_W-1:0] ddc_shift_new = ddc_stb ? ddc_rom_shift : ddc_shift_q;
+  // A restart without tok keeps the active set. The committed set can already
+  // hold a commit that is decided but placed after the restart.
+  wire [MCD_FREQ_W-1:0] ddc_freq_new = ddc_tok ? ctl_freq : ddc_freq_q;
+  wire [MCD_CIC_R_W-1:0] ddc_r_new = ddc_tok ? ctl_cic_r : ddc_r_q;
+  wire [MCD_DDC_SHIFT_W-1:0] ddc_shift_new = ddc_tok ? ddc_rom_shift : ddc_shift_q;
   wire [MCD_EPOCH_W-1:0] ddc_epoch_new = ddc_tok ? ctl_tok_epoch : ddc_epoch_q;
   wire [MCD_DDC_PHASE_W-1:0] ddc_theta = ddc_flush ? {MCD_DDC_PHASE_W{1'b0}} : ddc_acc_q;
   wire [MCD_CIC_R_W-1:0] ddc_dphase = ddc_flush ? {MCD_CIC_R_W{1'b0}} : ddc_dphase_q;

@@ -536,11 +536,14 @@ point as well, so the restart point is the later of the two. A merged strobe
 carries ``ctl_tok_restart``, ``ctl_tok_flush`` and the committed epoch, and the
 point is recorded in CMT_IDX. Without a merged commit the strobe carries
 ``ctl_tok_restart`` and ``ctl_tok_flush`` with the current epoch, which the
-tuner does not count as a token. A merged commit that sets MODE.OFF ends in OFF
-at the restart point with no strobe, and a merged lane move passes through MOVE
-first and places its restart strobe on the sample after the 256 gated ones.
-RST_IDX records every restart strobe and the OFF point of a merged MODE.OFF, so
-CMT_IDX and RST_IDX of a merged commit read the same sample.
+tuner does not count as a token. The committed vectors can already hold a commit
+that is accepted but not merged, so at such a restart every unit keeps its
+active set and takes committed fields only on an item with tok. A merged commit
+that sets MODE.OFF ends in OFF at the restart point with no strobe, and a merged
+lane move passes through MOVE first and places its restart strobe on the sample
+after the 256 gated ones. RST_IDX records every restart strobe and the OFF point
+of a merged MODE.OFF, so CMT_IDX and RST_IDX of a merged commit read the same
+sample.
 
 A merged MODE.OFF leaves mcd_out dropping the channel, because no restart item
 follows. The strobe of the next enabling commit therefore carries

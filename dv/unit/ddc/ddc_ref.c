@@ -116,12 +116,12 @@ int ddc_ref_step(int vld, int in_i, int in_q, int stb, int flush, int restart, i
   int tok_stb = stb;
   int is_flush = tok_stb && flush;
   int tok = tok_stb && (!restart || epoch != t->epoch);
-  if (tok_stb) {
+  if (tok) {
     t->freq = freq;
     t->r = r;
     t->shift = ddc_ref_shift(r);
+    t->epoch = epoch;
   }
-  if (tok) t->epoch = epoch;
   uint32_t theta = is_flush ? 0 : t->acc;
   t->acc = theta + t->freq;
   int p = is_flush ? 0 : t->dphase;

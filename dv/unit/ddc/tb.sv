@@ -30,6 +30,7 @@ module tb;
     output int c,
     output int s
   );
+  import "DPI-C" function int ddc_ref_shift(input int r);
   import "DPI-C" function void ddc_ref_gain_reset();
   import "DPI-C" function void ddc_ref_gain_item(
     input  int ch,
@@ -462,6 +463,78 @@ module tb;
              tok_items, hitless_items, flush_items, restart_items);
   endtask
 
+  // tuner set against the set the test made active
+  task automatic check_active(int unsigned freq, int r, string where);
+    if (u_ddc.ddc_freq_q != freq || int'(u_ddc.ddc_r_q) != r ||
+        int'(u_ddc.ddc_shift_q) != ddc_ref_shift(r))
+      fail($sformatf(
+           "%s: FREQ %h R %0d shift %0d, expected FREQ %h R %0d shift %0d",
+           where,
+           u_ddc.ddc_freq_q,
+           u_ddc.ddc_r_q,
+           u_ddc.ddc_shift_q,
+           freq,
+           r,
+           ddc_ref_shift(r)
+           ));
+  endtask
+
+  // A commit is decided while the channel is gated, and the restart that ends
+  // the gate comes before the commit point. The restart keeps the epoch and the
+  // active set, and the commit's own flushing token loads the new set.
+  task automatic restart_keep_test(int rounds);
+    int ratios[12] = '{44, 11, 44, 5, 2, 5, 64, 3, 2, 64, 7, 8};
+    int unsigned act_freq;
+    int act_r = ratios[0];
+    chain_on = 1;
+    gate = 1'b1;
+    idle(10);
+    act_freq = rnd_freq();
+    chain_r = act_r;
+    gain_cic_r[CH*7+:7] = 7'(act_r);
+    commit(act_freq, act_r, 1);
+    run(rnd_range(20, 60) * act_r);
+    for (int k = 0; k < rounds; k++) begin
+      int new_r = k + 1 < 12 ? ratios[k+1] : rnd_ratio(1);
+      int unsigned new_freq = act_freq + 32'(rnd_range(-(1 << 27), 1 << 27));
+      data_mode   = rnd_range(0, 3);
+      vld_percent = chance(30) ? 100 : rnd_range(20, 95);
+
+      // decision during the gate
+      gate = 1'b1;
+      run(rnd_range(1, 200));
+      ctl_freq = new_freq;
+      ctl_r = 7'(new_r);
+      chain_r = new_r;
+      gain_cic_r[CH*7+:7] = 7'(new_r);
+      run(rnd_range(0, 100));
+
+      // restart segment on the old set
+      restart(0, 0, 0);
+      idle(1);
+      check_active(act_freq, act_r, "after the restart");
+      run(rnd_range(2, 60) * act_r);
+      check_active(act_freq, act_r, "before the commit point");
+
+      // commit point
+      commit(new_freq, new_r, 1);
+      idle(1);
+      check_active(new_freq, new_r, "after the commit point");
+      act_freq = new_freq;
+      act_r = new_r;
+      run(rnd_range(20, 60) * act_r);
+    end
+    idle(GAIN_LATENCY + 2);
+    drain();
+    chain_on = 0;
+    chain_i.delete();
+    chain_q.delete();
+    if (restart_items < rounds || flush_items < 2 * rounds + 1)
+      fail($sformatf("flags not covered: flush %0d restart %0d", flush_items, restart_items));
+    $display("%0d restarts before a decided commit, %0d tuner and %0d gain items checked", rounds,
+             ddc_items, gain_items);
+  endtask
+
   // nco spurs over coherent frequencies FREQ = k 2^32 / n
   task automatic spur_test();
     int ks[8] = '{1, 77, 2731, 8191, 4096, 6144, 2560, 448};
@@ -674,6 +747,7 @@ module tb;
       "ddc_nco_table": table_test();
       "ddc_dc_gain": dc_gain_test();
       "ddc_gain": gain_test(40000);
+      "ddc_restart_keep": restart_keep_test(40);
       default: fail($sformatf("unknown test '%s'", test_name));
     endcase
     $display("TEST PASSED");
