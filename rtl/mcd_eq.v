@@ -87,6 +87,7 @@ module mcd_eq #(
   // header fields
   wire [CH_AW-1:0] eq_idx_s0 = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_ontime_s0 = mf_hdr[MCD_HDR_ONTIME];
+  wire eq_tok_s0 = mf_hdr[MCD_HDR_TOK];
 
   // committed configuration of the item's channel, used when it carries tok
   wire [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s0 = {
@@ -150,15 +151,17 @@ module mcd_eq #(
   wire eq_flush_s1 = eq_hdr_s1[MCD_HDR_FLUSH];
   wire eq_tok_s1 = eq_hdr_s1[MCD_HDR_TOK];
   wire eq_ontime_s3 = eq_hdr_s3[MCD_HDR_ONTIME];
+  wire eq_flush_s3 = eq_hdr_s3[MCD_HDR_FLUSH];
   wire eq_ontime_s4 = eq_hdr_s4[MCD_HDR_ONTIME];
   wire eq_flush_s4 = eq_hdr_s4[MCD_HDR_FLUSH];
   wire eq_ontime_s5 = eq_hdr_s5[MCD_HDR_ONTIME];
 
-  // gain context and agc error banks
+  // gain context and agc error banks, not read where a flush replaces the word
   wire [GCTX_W-1:0] eq_gctx_rdata_s1;
   wire [GCTX_W-1:0] eq_gctx_wdata_s1;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_rdata_s1;
-  wire eq_agc_err_re_s0 = mf_vld & eq_ontime_s0;
+  wire eq_gctx_re_s0 = mf_vld & ~(eq_flush_s0 & eq_tok_s0);
+  wire eq_agc_err_re_s0 = mf_vld & eq_ontime_s0 & ~eq_flush_s0;
   wire eq_agc_err_we_s5;
   wire [MCD_EQ_AGC_ERR_W-1:0] eq_agc_err_wdata_s5;
 
@@ -170,7 +173,7 @@ module mcd_eq #(
       .we(eq_vld_s1),
       .waddr(eq_idx_s1),
       .wdata(eq_gctx_wdata_s1),
-      .re(mf_vld),
+      .re(eq_gctx_re_s0),
       .raddr(eq_idx_s0),
       .rdata(eq_gctx_rdata_s1)
   );
@@ -326,10 +329,10 @@ module mcd_eq #(
       .sat_out(eq_x_q_s3)
   );
 
-  // slot banks
+  // slot banks, read only for the items that judge a feedback word
   wire [MCD_EQ_FB_W-1:0] eq_fb_rdata_s4;
   wire [MCD_EQ_ECODE_W-1:0] eq_cma_rdata_s4;
-  wire eq_slot_re_s3 = eq_vld_s3 & eq_ontime_s3;
+  wire eq_slot_re_s3 = eq_vld_s3 & eq_ontime_s3 & ~eq_flush_s3 & eq_due_s3;
   wire [SLOT_AW-1:0] eq_slot_raddr_s3 = {eq_idx_s3, eq_sym_s3[MCD_EQ_SLOT_W-1:0]};
 
   reg eq_fb_vld_r;
@@ -528,6 +531,7 @@ module mcd_eq #(
   wire [MCD_HDR_W-1:0] eq_hdr_s7 = eq_hdr_pipe[6*MCD_HDR_W+:MCD_HDR_W];
   wire [MCD_HDR_W-1:0] eq_hdr_s8 = eq_hdr_pipe[7*MCD_HDR_W+:MCD_HDR_W];
   wire [CH_AW-1:0] eq_idx_s6 = eq_hdr_pipe[5*MCD_HDR_W+MCD_HDR_CH_LSB+:CH_AW];
+  wire eq_flush_s6 = eq_hdr_pipe[5*MCD_HDR_W+MCD_HDR_FLUSH];
   wire [CH_AW-1:0] eq_idx_s8 = eq_hdr_s8[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_flush_s7 = eq_hdr_s7[MCD_HDR_FLUSH];
   wire eq_ontime_s7 = eq_hdr_s7[MCD_HDR_ONTIME];
@@ -542,7 +546,7 @@ module mcd_eq #(
   // the next item of a channel can read in the cycle of the write, so that
   // read is suppressed and the written word is forwarded
   wire eq_ctx_hit_s6 = eq_vld_s8 && (eq_idx_s8 == eq_idx_s6);
-  wire eq_ctx_re_s6 = eq_vld_s6 & ~eq_ctx_hit_s6;
+  wire eq_ctx_re_s6 = eq_vld_s6 & ~eq_flush_s6 & ~eq_ctx_hit_s6;
   reg eq_ctx_hit_s7;
   reg [CTX_W-1:0] eq_ctx_fwd_s7;
 
@@ -756,8 +760,9 @@ module mcd_eq #(
   wire [CH_AW-1:0] eq_idx_s11 = eq_hdr_s11[MCD_HDR_CH_LSB+:CH_AW];
   wire eq_ontime_s10 = eq_hdr_s10[MCD_HDR_ONTIME];
   wire eq_ontime_s11 = eq_hdr_s11[MCD_HDR_ONTIME];
+  wire eq_flush_s10 = eq_hdr_s10[MCD_HDR_FLUSH];
   wire eq_flush_s11 = eq_hdr_s11[MCD_HDR_FLUSH];
-  wire eq_kept_re_s10 = eq_vld_s10 & eq_ontime_s10;
+  wire eq_kept_re_s10 = eq_vld_s10 & eq_ontime_s10 & ~eq_flush_s10;
   wire eq_kept_we_s11 = eq_vld_s11 & ~eq_ontime_s11;
   wire [KEPT_W-1:0] eq_kept_rdata_s11;
   wire [KEPT_W-1:0] eq_kept_s11 = eq_flush_s11 ? {KEPT_W{1'b0}} : eq_kept_rdata_s11;

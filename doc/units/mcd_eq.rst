@@ -278,11 +278,12 @@ mcd_car returns, for every on-time item it receives, one feedback word with the
 symbol index k modulo 256, the error, the mode, and the restart count of that
 symbol in mcd_car. mcd_eq keeps the last four words of every channel in
 slots indexed by k modulo 4, and its own CMA errors likewise, and reads slot k
-modulo 4 at the on-time item of symbol k for the update, which then holds the
-word of symbol k - 4. The feedback of symbol k must arrive with ``car_fb_vld``
-at most 20 cycles after the cycle in which the on-time item of symbol k leaves
-mcd_eq with ``eq_vld``. Because the on-time items of a channel are at least 8
-cycles apart, that is early enough for the on-time item of symbol k + 4.
+modulo 4 at the on-time item of every symbol k >= 4 for the update, which then
+holds the word of symbol k - 4. The feedback of symbol k must arrive with
+``car_fb_vld`` at most 20 cycles after the cycle in which the on-time item of
+symbol k leaves mcd_eq with ``eq_vld``. Because the on-time items of a channel
+are at least 8 cycles apart, that is early enough for the on-time item of
+symbol k + 4.
 
 mcd_eq keeps a restart count R of 2 bits per channel. It is 0 after reset and
 advances by one, modulo 4, on every item with flush as the item enters the
@@ -300,11 +301,12 @@ item has entered:
 3. Otherwise the word is applied, subject to FREEZE and the hold.
 
 A hitless commit advances the epoch but not R, and the taps keep their state, so
-the words sent before the token reached mcd_car are applied as usual. After a
-flush no word is read
-before symbol 4, by which time the slots hold the words of the new symbols 0 to
-3. A flush does not clear the slots. The AGC and the output are never affected
-by a drop or a fault.
+the words sent before the token reached mcd_car are applied as usual. A flush
+does not clear the slots. Neither slot bank is read at the flushing item or at
+symbols 1 to 3 after it, because no word is judged there, and the feedback and
+CMA error of the last symbols before the flush can still be written to their
+slots in those cycles. By symbol 4 the slots hold the words of the new symbols
+0 to 3. The AGC and the output are never affected by a drop or a fault.
 
 Outputs
 -------
@@ -364,7 +366,7 @@ the pending half update.
    * - 2
      - gain multiply
    * - 3
-     - gain shift and saturation, read error slots
+     - gain shift and saturation, read error slots from symbol 4 on
    * - 4
      - rounding to v, detector magnitudes, judge the feedback word, quantize e
    * - 5
@@ -419,6 +421,14 @@ a power of two. Its two terms are aligned to the smaller of the two powers, so
 each tap part takes one shift that applies that power and the step together, and
 the rounding of the step is done by the tap adder as floor((2 W + 1 + z) / 2),
 where z is the unrounded step at twice its weight, truncated to an integer.
+
+A bank is read only for items that can use its word. With the holdoff rules and
+the forwarding of the channel context, this keeps every read apart from a write
+to the same word. A flushing item replaces the AGC error, the channel context
+and the kept sum with reset values and reads none of them, and with tok it does
+not read the gain context either. The AGC error would otherwise be read in the
+cycle of a write, because a flushing item can enter exactly 5 cycles after the
+last on-time item of its channel, when that item writes its AGC error.
 
 Area
 ----
@@ -505,3 +515,11 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
        same structure with unquantized errors and its own carrier stand-in
      - bit-exact, MER over symbols 3,000 to 6,000 at most 0.3 dB below the
        double-precision MER
+   * - eq_flush_random
+     - one QPSK channel at 11.25 cycles a symbol with 80 flushing commits,
+       FREEZE 0 and 1, feedback 0 to 20 cycles after the output. Every other
+       commit comes 14 to 21 cycles after a last symbol whose index is a
+       multiple of 4, the rest 2 to 45 cycles after a random symbol
+     - bit-exact, and at least one feedback or CMA error written to the slot
+       of one of symbols 0 to 3 after a flush in the cycle in which that
+       symbol is at stage 3

@@ -274,15 +274,14 @@ module mcd_eq_chk #(
     if (rst_n && due_pipe[3] && fb_match_s4 === 1'b0) fb_drops++;
   end
 
-  // context banks, a read meeting a write returns x. A flushing strobe can
-  // follow the channel's last strobe within the spacing, and its reads are
-  // replaced by reset values, so it is exempt.
+  // A read that meets a write to its word returns x. Reads are made only for
+  // items that can use the word, so every such meeting is a fault.
   a_gctx_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(gctx_we && gctx_re && gctx_waddr == gctx_raddr));
   a_agc_err_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
-      !(agc_err_we && agc_err_re && !in_flush && agc_err_waddr == agc_err_raddr));
+      !(agc_err_we && agc_err_re && agc_err_waddr == agc_err_raddr));
   a_ctx_bank :
   assert property (@(posedge clk) disable iff (!rst_n)
       !(ctx_we && ctx_re && ctx_waddr == ctx_raddr));
@@ -321,7 +320,7 @@ bind mcd_eq mcd_eq_chk #(
     .fb_rcnt_s4(eq_fb_rcnt_s4),
     .gctx_we(eq_vld_s1),
     .gctx_waddr(eq_idx_s1),
-    .gctx_re(mf_vld),
+    .gctx_re(eq_gctx_re_s0),
     .gctx_raddr(eq_idx_s0),
     .agc_err_we(eq_agc_err_we_s5),
     .agc_err_waddr(eq_idx_s5),

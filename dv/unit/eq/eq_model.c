@@ -31,10 +31,14 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
-enum { T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_MER, T_COUNT };
+enum {
+  T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_MER, T_FLUSHRND,
+  T_COUNT
+};
 static const char *test_names[T_COUNT] = {
     "eq_bitexact",   "eq_cma_converge", "eq_lms_track",  "eq_agc_levels",  "eq_flush_midrun",
-    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun", "eq_mer_20db"};
+    "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun", "eq_mer_20db",
+    "eq_flush_random"};
 
 /* random */
 
@@ -448,6 +452,16 @@ typedef struct {
   long fresh_mismatch;
   long twin_of;
   int id;
+  /* fixed symbol period, with flushing commits at chosen moments */
+  double period;
+  double clock;
+  long next_at;
+  long commit_at;
+  long commit_syms;
+  long since_flush;
+  int commit_next;
+  int commits;
+  int commits_done;
   /* double-precision reference run */
   deq_t ref;
   car_t ref_car;
@@ -459,6 +473,7 @@ static int num_ch;
 static int sched_busy = -1;
 static int sched_gap = -1;
 static long reset_cycle = -1;
+static int fb_delay_max = -1;
 static int test_id;
 static long tag_faults_planned;
 static long drops_planned;
@@ -532,6 +547,7 @@ int eqm_init(const char *name, int seed, int channels) {
   sched_busy = -1;
   sched_gap = -1;
   reset_cycle = -1;
+  fb_delay_max = -1;
 
   switch (test_id) {
     case T_BITEXACT:
@@ -700,6 +716,24 @@ int eqm_init(const char *name, int seed, int channels) {
         chans[k].ref_car = chans[k].car;
       }
       break;
+    case T_FLUSHRND:
+      /* QPSK at 2.25 samples per symbol after a CIC ratio of 5, 11.25 cycles a symbol */
+      num_ch = 1;
+      sched_busy = 100;
+      sched_gap = 2;
+      fb_delay_max = 20;
+      cfg.target = 8192;
+      cfg.rate = 2;
+      cfg.cma = 8;
+      cfg.lms = 8;
+      cfg.freeze = 0;
+      mp_random(mi, mq, &len, 0.3);
+      chan_init(&chans[0], 4, 5000.0, 25.0, mi, mq, len, &cfg, rng_range(8, 40), 1000000);
+      chans[0].period = 11.25;
+      chans[0].next_at = 10;
+      chans[0].commits = 80;
+      chans[0].commit_syms = 4 * rng_range(1, 12) + 1;
+      break;
     case T_FBTAG:
       num_ch = channels < 2 ? channels : 2;
       for (int k = 0; k < num_ch; k++) {
@@ -737,6 +771,7 @@ int eqm_init(const char *name, int seed, int channels) {
 int eqm_sched_busy(void) { return sched_busy; }
 int eqm_sched_gap(void) { return sched_gap; }
 int eqm_reset_cycle(void) { return (int)reset_cycle; }
+int eqm_fb_delay_max(void) { return fb_delay_max; }
 int eqm_id(int ch) { return chans[ch].id; }
 int eqm_symbols(int ch) { return (int)chans[ch].syms; }
 
@@ -770,6 +805,9 @@ int eqm_active(int ch) { return ch < num_ch && chans[ch].active && chans[ch].sym
 
 int eqm_next_ontime(int ch) { return (chans[ch].items & 1) == 0; }
 
+/* cycle in which the next item of a paced channel enters, or -1 */
+int eqm_next_cycle(int ch) { return chans[ch].period > 0 ? (int)chans[ch].next_at : -1; }
+
 int eqm_tag_faults_planned(void) { return (int)tag_faults_planned; }
 
 static void stats_symbol(chan_t *c, long k, int64_t x_i, int64_t x_q, int64_t y_i, int64_t y_q,
@@ -791,6 +829,51 @@ static void stats_symbol(chan_t *c, long k, int64_t x_i, int64_t x_q, int64_t y_
 }
 
 /*
+ * entry cycle of the next item of a paced channel. Even commits come 14 to 21
+ * cycles after a last symbol whose index is a multiple of 4, so the flushing
+ * item addresses that symbol's slot, odd ones 2 to 45 cycles after a random
+ * symbol. A flushing item too close to the half item takes its place.
+ */
+static void pace(chan_t *c, int hdr) {
+  long now = c->next_at;
+  if (!(hdr & HDR_ONTIME)) {
+    if (c->commit_next) {
+      c->next_at = c->commit_at;
+    } else {
+      c->clock += c->period;
+      c->next_at = (long)floor(c->clock);
+    }
+    return;
+  }
+  if (hdr & HDR_FLUSH) {
+    c->clock = (double)now;
+    c->since_flush = 0;
+  }
+  c->since_flush++;
+  long half_at = (long)floor(c->clock + c->period / 2);
+  if (c->commits_done == c->commits || c->since_flush != c->commit_syms) {
+    c->next_at = half_at;
+    return;
+  }
+
+  int k = c->commits_done++;
+  int gap = (k & 1) ? rng_range(2, 45) : 14 + (k >> 1) % 8;
+  c->committed.freeze = (k >> 4) & 1;
+  c->commit_syms = ((k + 1) & 1) ? rng_range(1, 60) : 4 * rng_range(1, 12) + 1;
+  c->commit_at = now + gap;
+  c->commit_next = 1;
+  if (c->commits_done == c->commits) c->sym_total = c->syms + 41;
+  if (half_at + 2 <= c->commit_at) {
+    c->next_at = half_at;
+  } else {
+    int64_t a, b;
+    gen_sample(&c->gen, &a, &b);
+    c->items++;
+    c->next_at = c->commit_at;
+  }
+}
+
+/*
  * next item of a channel: header, matched-filter sample, expected outputs and
  * the feedback that the carrier stand-in returns for an on-time item
  */
@@ -805,6 +888,10 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     /* the committed set changes a few items ahead of its token */
     if (s + 2 == c->flush_at) c->committed = c->flush_cfg;
     if (s + 2 == c->hitless_at) c->committed = c->hitless_cfg;
+    if (c->commit_next) {
+      c->pending_hdr = HDR_TOK | HDR_FLUSH;
+      c->commit_next = 0;
+    }
     if (s == c->flush_at) {
       c->pending_hdr = HDR_TOK | HDR_FLUSH;
     } else if (s == c->restart_at) {
@@ -818,6 +905,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
   }
   h |= (c->epoch << HDR_EPOCH_LSB) | (c->id << HDR_CH_LSB);
   if (h & HDR_FLUSH) c->car.rcnt = (c->car.rcnt + 1) & 3;
+  if ((h & HDR_FLUSH) && c->period > 0) c->car.track_from = c->syms + rng_range(8, 40);
 
   int64_t s_i, s_q;
   gen_sample(&c->gen, &s_i, &s_q);
@@ -908,6 +996,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     c->syms++;
   }
   c->items++;
+  if (c->period > 0) pace(c, h);
 }
 
 static double mer_db(chan_t *c, int w) {
@@ -975,6 +1064,13 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
         if (c->fresh_mismatch) {
           snprintf(m, 512, "channel %d: %ld items after the flush differ from a fresh start", k,
                    c->fresh_mismatch);
+          ok = 0;
+        }
+        break;
+      case T_FLUSHRND:
+        printf("channel %d: %d flushing commits\n", k, c->commits_done);
+        if (c->commits_done != c->commits) {
+          snprintf(m, 512, "channel %d made %d of %d commits", k, c->commits_done, c->commits);
           ok = 0;
         }
         break;

@@ -44,6 +44,8 @@ module tb;
   import "DPI-C" function int eqm_sched_busy();
   import "DPI-C" function int eqm_sched_gap();
   import "DPI-C" function int eqm_reset_cycle();
+  import "DPI-C" function int eqm_fb_delay_max();
+  import "DPI-C" function int eqm_next_cycle(input int ch);
   import "DPI-C" function void eqm_reset();
   import "DPI-C" function int eqm_id(input int ch);
   import "DPI-C" function int eqm_symbols(input int ch);
@@ -148,6 +150,14 @@ module tb;
   int gap[N];
   int busy_percent;
   bit fb_late;
+  int fb_delay_max;
+
+  // slot of symbols 0 to 3 at stage 3, slot writes and flushes, by clock edge
+  int early_slot[longint];
+  int fb_write_slot[longint];
+  int cma_write_slot[longint];
+  int agc_write_edge[longint];
+  int flush_edge[longint];
 
   task automatic fail(input string why);
     $display("TEST FAILED: %s", why);
@@ -181,6 +191,13 @@ module tb;
       foreach (order[k]) begin
         int c = order[k];
         if (c >= channels || eqm_active(c) == 0) continue;
+        if (eqm_next_cycle(c) >= 0) begin
+          if (cycle + 1 > eqm_next_cycle(c))
+            fail($sformatf("channel %0d missed its entry cycle %0d", c, eqm_next_cycle(c)));
+          if (cycle + 1 < eqm_next_cycle(c)) continue;
+          pick = c;
+          break;
+        end
         if (cycle + 1 - last_item[c] < gap[c]) continue;
         if (eqm_next_ontime(c) != 0 && cycle + 1 - last_ontime[c] < MIN_SPACING) continue;
         pick = c;
@@ -210,6 +227,12 @@ module tb;
       mf_q = 18'(in_q);
       last_item[pick] = cycle + 1;
       if (hdr[3]) last_ontime[pick] = cycle + 1;
+      if (e.fb_valid != 0) begin
+        if (e.fb_sym < 4) early_slot[cycle+4] = e.fb_sym;
+        cma_write_slot[cycle+18] = e.fb_sym & 3;
+        agc_write_edge[cycle+6]  = 1;
+      end
+      if (hdr[1]) flush_edge[cycle+1] = 1;
       items_in++;
     end
   endtask
@@ -234,6 +257,7 @@ module tb;
       car_fb_err_q = 18'(f.err_q);
       car_fb_track = 1'(f.track);
       car_fb_rcnt = 2'(f.rcnt);
+      fb_write_slot[cycle+2] = f.sym & 3;
       fb_sent++;
     end
   endtask
@@ -279,7 +303,8 @@ module tb;
         ontime_out++;
         if (e.fb_send != 0) begin
           fb_t f;
-          f.due = fb_late ? cycle + FB_DEADLINE : cycle + $urandom_range(0, 12);
+          if (fb_delay_max >= 0) f.due = cycle + $urandom_range(0, fb_delay_max);
+          else f.due = fb_late ? cycle + FB_DEADLINE : cycle + $urandom_range(0, 12);
           f.deadline = cycle + FB_DEADLINE;
           f.ch = ch;
           f.sym = e.fb_sym;
@@ -353,6 +378,7 @@ module tb;
     if (test_name == "eq_fb_tag") u_dut.u_mcd_eq_chk.fb_tag_fatal = 1'b0;
     busy_percent = eqm_sched_busy() >= 0 ? eqm_sched_busy() : $urandom_range(75, 100);
     fb_late = 1'($urandom_range(0, 1));
+    fb_delay_max = eqm_fb_delay_max();
     for (int c = 0; c < N; c++) begin
       last_item[c] = -100;
       last_ontime[c] = -100;
@@ -419,6 +445,18 @@ module tb;
     if (test_name == "eq_bitexact" && channels > 5 && twin_checked == 0)
       fail("twin channels not compared");
     if (eqm_reset_cycle() > 0 && !reset_done) fail("reset not exercised");
+    if (test_name == "eq_flush_random") begin
+      int fb_met = 0, cma_met = 0, agc_met = 0;
+      foreach (early_slot[t]) begin
+        if (fb_write_slot.exists(t) && fb_write_slot[t] == early_slot[t]) fb_met++;
+        if (cma_write_slot.exists(t) && cma_write_slot[t] == early_slot[t]) cma_met++;
+      end
+      foreach (flush_edge[t]) if (agc_write_edge.exists(t)) agc_met++;
+      $display("symbols 0 to 3 whose slot is written at their stage 3: feedback %0d, cma %0d",
+               fb_met, cma_met);
+      $display("flushing items that enter in the cycle of an agc error write: %0d", agc_met);
+      if (fb_met + cma_met == 0) fail("no slot write met symbols 0 to 3 at stage 3");
+    end
     $display("TEST PASSED");
     $finish;
   end
