@@ -579,11 +579,13 @@ def main():
 
 
 def listed(result, known):
-    """A listed test counts as a known failure only when it ran and failed its own check."""
+    """A listed test counts as a known failure only when it ran and failed its own check
+    or an assertion bound to the design."""
     (_, name, b, _), ok, _, log, *_ = result
     if ok or (name, b) not in known or not log.is_file():
         return False
-    return "TEST FAILED" in log.read_text(errors="replace")
+    text = log.read_text(errors="replace")
+    return "TEST FAILED" in text or re.search(r"Assertion failed in tb\.dut\.", text) is not None
 
 
 def line_of(result, known):
