@@ -37,10 +37,10 @@
 #define OP_HOLD_OUTPUT 25
 #define OP_READ_TIMED 26
 
-#define MAX_OPS 1024
-#define MAX_EVENTS 32
+#define MAX_OPS 2048
+#define MAX_EVENTS 96
 #define MAX_REQUESTS 256
-#define MAX_SESSIONS 4
+#define MAX_SESSIONS 10
 #define POLL_LIMIT 200000
 #define LANE_MOVE_GATE 256
 
@@ -235,12 +235,16 @@ static int build_gap_test(const char *name);
 static int gap_figures(void);
 static void commit_and_poll(uint32_t mask, uint32_t wait);
 
-static void add_channel(const plan_t *p) {
-  add_signal(p);
+static void write_plan(const plan_t *p) {
   op(OP_WRITE, MCD_CH_FREQ(p->ch), p->freq, 0);
   op(OP_WRITE, MCD_CH_DECIM(p->ch), MCD_DECIM_VAL(p->cic_r, p->hb, p->sps_q16), 0);
   op(OP_WRITE, MCD_CH_MODE(p->ch), MCD_MODE_VAL(p->mod, p->rolloff, p->lane, p->sync_en, 0), 0);
   op(OP_WRITE, MCD_CH_LOOP(p->ch), MCD_RST_LOOP, 0);
+}
+
+static void add_channel(const plan_t *p) {
+  add_signal(p);
+  write_plan(p);
 }
 
 static void add_signal(const plan_t *p) {
@@ -299,10 +303,10 @@ static void channel_events(const int *chans, int n, uint32_t expect_event) {
   op(OP_WRITE, MCD_IRQ_ENABLE, 0, 0);
 }
 
-static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
+/* one COMMIT write that enables the channels of plans, whose registers are written */
+static void bringup_commit(const plan_t *plans, int n, int64_t run_samples) {
   uint32_t mask = 0;
   for (int k = 0; k < n; k++) {
-    add_channel(&plans[k]);
     mask |= 1u << plans[k].ch;
     tb.sess[tb.cur].ch[plans[k].ch].expect_symbols = 1;
   }
@@ -314,6 +318,11 @@ static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
     op(OP_CHECK, MCD_CH_STATUS(plans[k].ch), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
   }
   op(OP_RUN_TO, 0, (uint32_t)run_samples, 0);
+}
+
+static void bringup_ops(const plan_t *plans, int n, int64_t run_samples) {
+  for (int k = 0; k < n; k++) add_channel(&plans[k]);
+  bringup_commit(plans, n, run_samples);
 }
 
 static int plan_mod(const char *name) {
@@ -3467,6 +3476,8 @@ extern "C" {
 #endif
 
 static int build_frame_test(const char *name);
+static int build_race_test(const char *name);
+static int race_figures(void);
 
 /* end of run: status and counters of every channel that was brought up */
 static void report_ops(void) {
@@ -3488,7 +3499,7 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   gap_init();
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test) && !build_race_test(test)) return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if ((tb.ops[k].kind == OP_RUN_TO || tb.ops[k].kind == OP_POLL_LOCK) && tb.ops[k].data > tb.input_limit)
@@ -4613,6 +4624,7 @@ int mcd_dpi_check(const char **msg) {
     }
   ok &= car_figures();
   ok &= gap_figures();
+  ok &= race_figures();
   for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
   if (tb.replay) ok &= check_untouched();
   static char out[512];
@@ -5172,4 +5184,228 @@ static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at,
   }
   ok &= frame_stimulus(ch, c, cc, f, lock_at, lag);
   return ok;
+}
+
+/* commits that meet a restart or a symbol boundary */
+
+#define RACE_ROUNDS 10
+#define RACE_CH 1
+#define RACE_SLOW_CH 6
+#define RACE_HOLD_SYMBOLS 20
+#define RACE_HOLD_MARGIN 300
+#define RACE_GATED_MARGIN 100
+
+/* The restart decision follows the drain of the full FIFO to half, which takes longer when the slow channel
+   has a symbol waiting. The hold therefore starts after its second symbol and ends before its third, and a
+   COMMIT written 59 cycles after the release then starts its request 11 cycles before the restart point. */
+#define RACE_FILL 4000
+#define RACE_FIRST_WAIT 59
+#define RACE_EARLY 11
+#define RACE_LATE 2
+#define RACE_AFTER_SYMBOLS 100
+#define RACE_ROUND_SAMPLES 30000
+#define FLUSH_COMMITS 80
+#define FLUSH_CHANNELS 2
+#define FLUSH_COMMIT_SPREAD 400
+#define FLUSH_PAUSE 1500
+#define FLUSH_TAIL 20000
+#define FLUSH_MIN_PHASES 8
+
+typedef struct {
+  int cic_r;
+  uint32_t sps_q16;
+  double freq_mhz;
+} race_set_t;
+
+/* R 44 and 11 at 2.3 samples per symbol, R 5 at 2.25 and R 2 at 5.0, each pair 12 MHz apart */
+static const race_set_t race_sets[4] = {
+    {44, 150733u, 50.0},
+    {11, 150733u, 62.0},
+    {5, 147456u, -100.0},
+    {2, 327680u, -88.0},
+};
+
+static struct {
+  int rounds;
+  int from[RACE_ROUNDS];
+  int to[RACE_ROUNDS];
+  int aim[RACE_ROUNDS];
+  int flush_test;
+  int flush_ch[FLUSH_CHANNELS];
+} race;
+
+static plan_t race_plan(int ch, const race_set_t *set) {
+  plan_t p = {ch, MCD_M_MOD_QPSK, set->cic_r, 0, set->sps_q16, 20, 0, 0, freq_word(set->freq_mhz), -16.0, 300.0};
+  return p;
+}
+
+/* a channel brought up again after a reset keeps the carrier added for it in the first round */
+static void race_bringup(const plan_t *p, int n, uint32_t fill) {
+  for (int k = 0; k < n; k++) write_plan(&p[k]);
+  bringup_commit(p, n, fill);
+}
+
+/* a request from a - 11 to a - 2 is decided before the restart strobe and placed after it */
+static void race_round(int round, const plan_t *slow) {
+  const race_set_t *from = &race_sets[race.from[round]], *to = &race_sets[race.to[round]];
+  plan_t p[2] = {race_plan(RACE_CH, from), *slow};
+  plan_t next = race_plan(RACE_CH, to);
+  race_bringup(p, 2, RACE_FILL);
+
+  /* hold until gated */
+  op(OP_HOLD_OUTPUT, 0, 1, 0);
+  op(OP_RUN, 0, (uint32_t)(RACE_HOLD_SYMBOLS * plan_ns(&p[0])) + RACE_HOLD_MARGIN, 0);
+  op(OP_CHECK, MCD_CH_STATUS(RACE_CH), MCD_STATUS_GATED, MCD_STATUS_GATED);
+  op(OP_WRITE, MCD_CH_FREQ(RACE_CH), next.freq, 0);
+  op(OP_WRITE, MCD_CH_DECIM(RACE_CH), MCD_DECIM_VAL(next.cic_r, next.hb, next.sps_q16), 0);
+  op(OP_RUN, 0, RACE_GATED_MARGIN, 0);
+
+  /* release and race */
+  op(OP_HOLD_OUTPUT, 0, 0, 0);
+  op(OP_WAIT, 0, (uint32_t)(RACE_FIRST_WAIT + round), 0);
+  op(OP_WRITE, MCD_COMMIT, 1u << RACE_CH, 0);
+  op(OP_WAIT, 0, 120, 0);
+  op(OP_READ_CMT, RACE_CH, 0, 0);
+  op(OP_POLL_BUSY, RACE_CH, POLL_LIMIT, 0);
+  op(OP_RUN, 0, (uint32_t)(RACE_AFTER_SYMBOLS * plan_ns(&next)), 0);
+  op(OP_DRAIN, 0, 4000, 0);
+}
+
+static int build_race_test(const char *name) {
+  if (!strcmp(name, "restart_commit_race")) {
+    plan_t slow = {RACE_SLOW_CH, MCD_M_MOD_QPSK, 64, 4, 256000u, 20, 0, 0, freq_word(150.0), -16.0, 300.0};
+    plan_t wide = race_plan(RACE_CH, &race_sets[0]), fast = race_plan(RACE_CH, &race_sets[2]);
+    add_signal(&wide);
+    add_signal(&fast);
+    add_signal(&slow);
+    tb.expect_restart = 1;
+    tb.restart_mask = 1u << RACE_CH;
+    tb.all_final = 1;
+    tb.input_limit = RACE_ROUNDS * RACE_ROUND_SAMPLES;
+    race.rounds = RACE_ROUNDS;
+
+    /* 44 to 11, 11 to 44, 5 to 2 and 2 to 5 in turn */
+    for (int k = 0; k < RACE_ROUNDS; k++) {
+      int pair = (k >> 1) & 1, back = k & 1;
+      race.from[k] = 2 * pair + back;
+      race.to[k] = 2 * pair + !back;
+      race.aim[k] = k - RACE_EARLY;
+      if (k) {
+        op(OP_RESET, 0, 7, 0);
+        session_preamble();
+      }
+      race_round(k, &slow);
+      if (k + 1 < RACE_ROUNDS) {
+        op(OP_REPORT, RACE_CH, 0, 0);
+        op(OP_REPORT, RACE_SLOW_CH, 0, 0);
+      }
+    }
+    return 1;
+  }
+  if (!strcmp(name, "flush_commits_random")) {
+    /* two QPSK channels at R 5 and 2.25 samples per symbol, the second with frozen taps, each retuned by
+       another FREQ 80 times at random cycles */
+    plan_t p[FLUSH_CHANNELS] = {
+        {1, MCD_M_MOD_QPSK, 5, 0, 147456u, 20, 0, 0, freq_word(60.0), -16.0, 300.0},
+        {2, MCD_M_MOD_QPSK, 5, 0, 147456u, 20, 0, 0, freq_word(-90.0), -16.0, 300.0},
+    };
+    race.flush_test = 1;
+    tb.input_limit = 400000;
+    op(OP_WRITE, MCD_CH_EQ(p[1].ch), MCD_EQ_VAL(10, 10, 1), 0);
+    bringup_ops(p, FLUSH_CHANNELS, 20000);
+    for (int j = 0; j < FLUSH_CHANNELS; j++) race.flush_ch[j] = p[j].ch;
+    for (int k = 0; k < FLUSH_COMMITS; k++) {
+      /* 2% to 8% of the symbol rate on alternate sides of the carrier, so every step flushes */
+      for (int j = 0; j < FLUSH_CHANNELS; j++) {
+        double step = (0.02 + 0.06 * mcd_rng_uniform(&tb.rng)) * (k & 1 ? -1.0 : 1.0);
+        op(OP_WRITE, MCD_CH_FREQ(p[j].ch), p[j].freq + plan_step(&p[j], step), 0);
+      }
+      for (int j = 0; j < FLUSH_CHANNELS; j++) {
+        op(OP_WAIT, 0, mcd_rng_below(&tb.rng, FLUSH_COMMIT_SPREAD), 0);
+        op(OP_WRITE, MCD_COMMIT, 1u << p[j].ch, 0);
+      }
+      op(OP_WAIT, 0, 120, 0);
+      for (int j = 0; j < FLUSH_CHANNELS; j++) op(OP_READ_CMT, (uint32_t)p[j].ch, 0, 0);
+      for (int j = 0; j < FLUSH_CHANNELS; j++) op(OP_POLL_BUSY, (uint32_t)p[j].ch, POLL_LIMIT, 0);
+      op(OP_WAIT, 0, mcd_rng_below(&tb.rng, FLUSH_PAUSE), 0);
+    }
+    op(OP_RUN, 0, FLUSH_TAIL, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    for (int j = 0; j < FLUSH_CHANNELS; j++) op(OP_CHECK_ADM, (uint32_t)p[j].ch, 0, 0);
+    return 1;
+  }
+  return 0;
+}
+
+/* every request of restart_commit_race started inside the race window of its own round */
+static int race_round_figures(void) {
+  char msg[256];
+  int ok = 1;
+  if (tb.cur + 1 < race.rounds) {
+    snprintf(msg, sizeof(msg), "restart_commit_race: %d of %d rounds ran", tb.cur + 1, race.rounds);
+    set_fail(msg);
+    return 0;
+  }
+  for (int k = 0; k < race.rounds; k++) {
+    const session_t *s = &tb.sess[k];
+    const chan_t *c = &s->ch[RACE_CH];
+    const race_set_t *from = &race_sets[race.from[k]], *to = &race_sets[race.to[k]];
+    if (c->rst_idx <= 0 || c->rst_idx >= s->n || c->nreq < 2 || c->num_events < 2) {
+      snprintf(msg, sizeof(msg), "restart_commit_race: round %d has no restart or no commit after it", k);
+      set_fail(msg);
+      ok = 0;
+      continue;
+    }
+    int64_t a = s->cycle[c->rst_idx], start = c->req[1].start;
+    if (c->overflows) {
+      /* the report has failed the round, and RST_IDX holds the restart after the overflow */
+      printf("round %d: R %d to %d, %d items dropped by the elastic buffer, restart of the race not known\n", k,
+             from->cic_r, to->cic_r, c->overflows);
+      continue;
+    }
+    printf("round %d: R %d to %d, request started in a %+lld (aimed at a %+d), commit point %lld samples after the "
+           "restart point\n",
+           k, from->cic_r, to->cic_r, (long long)(start - a), race.aim[k], (long long)(c->ev[1].idx - c->rst_idx));
+    if (start - a < -RACE_EARLY || start - a > -RACE_LATE) {
+      snprintf(msg, sizeof(msg), "restart_commit_race: round %d request started in a %+lld, outside a - %d to a - %d",
+               k, (long long)(start - a), RACE_EARLY, RACE_LATE);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+/* every commit of flush_commits_random flushed, and the commit points spread over the symbol period */
+static int race_flush_figures(void) {
+  const session_t *s = &tb.sess[tb.cur];
+  char msg[256];
+  int ok = 1;
+  for (int j = 0; j < FLUSH_CHANNELS; j++) {
+    const chan_t *c = &s->ch[race.flush_ch[j]];
+    int flushed = 0, phases = 0, seen[64] = {0};
+    for (int e = 1; e < c->num_events; e++) {
+      flushed += c->ev[e].commit_kind == MCD_M_COMMIT_FLUSH;
+      int last = -1;
+      for (int m = 0; m < c->nemit && c->emit[m] < c->ev[e].idx; m++) last = m;
+      if (last < 0) continue;
+      int64_t phase = c->ev[e].idx - c->emit[last];
+      if (phase >= 0 && phase < 64 && !seen[phase]++) phases++;
+    }
+    printf("channel %d: %d flushing commits of %d, commit points at %d distinct samples after a symbol\n",
+           race.flush_ch[j], flushed, FLUSH_COMMITS, phases);
+    if (flushed != FLUSH_COMMITS || c->num_events != FLUSH_COMMITS + 1 || phases < FLUSH_MIN_PHASES) {
+      snprintf(msg, sizeof(msg), "flush_commits_random: channel %d has %d flushing commits of %d and %d distinct "
+               "commit phases (at least %d)", race.flush_ch[j], flushed, FLUSH_COMMITS, phases, FLUSH_MIN_PHASES);
+      set_fail(msg);
+      ok = 0;
+    }
+  }
+  return ok;
+}
+
+static int race_figures(void) {
+  if (race.rounds) return race_round_figures();
+  if (race.flush_test) return race_flush_figures();
+  return 1;
 }
