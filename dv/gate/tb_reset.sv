@@ -7,7 +7,7 @@ module tb_reset;
   localparam [31:0] ID_VALUE = 32'h4D43_4401;
 
   reg clk = 1'b0;
-  reg rst_n;
+  reg rst_n = 1'b1;
 
   reg s_axis_tvalid = 1'b0;
   reg [31:0] s_axis_tdata = 32'h0;
@@ -43,9 +43,12 @@ module tb_reset;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  // control outputs, from the first edge of rst_n on
+  reg reset_seen = 1'b0;
+  always @(negedge rst_n) reset_seen <= 1'b1;
+
+  // control outputs, from the first assertion of rst_n on
   always @(negedge clk) begin
-    if (rst_n !== 1'bx || checked > 0) begin
+    if (reset_seen) begin
       checked = checked + 1;
       if (^{s_axis_tready, m_axis_tvalid, pready, pslverr, irq} === 1'bx ||
           (m_axis_tvalid === 1'b1 && ^{m_axis_tdest, m_axis_tuser} === 1'bx)) begin
@@ -66,7 +69,7 @@ module tb_reset;
   end
 
   initial begin
-    // an edge on rst_n, so that every asynchronous reset acts
+    // rst_n falls after time zero, so that the synchronizer flops see an edge
     #0.5 rst_n = 1'b0;
     repeat (RESET_CYCLES) @(posedge clk);
     #0.5 rst_n = 1'b1;

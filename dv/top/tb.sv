@@ -528,7 +528,9 @@ module tb;
 
     if (!$value$plusargs("test=%s", test_name)) test_name = "bringup_8psk_lane0";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    // an edge on rst_n, so that every asynchronous reset acts from the start
+    // rst_n starts high and falls after time zero, because the synchronizer flops
+    // clear only on a falling edge, and a pair that powered up high would keep the
+    // logic out of reset up to the first clock edge
     #0.5 rst_n = 1'b0;
     if (mcd_dpi_setup(test_name, seed, NUM_CHANNELS, NUM_LANES) == 0) fail("unknown test");
     watchdog_limit = 64'(mcd_dpi_input_limit()) * 3 + 200000;

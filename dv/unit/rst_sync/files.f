@@ -1,0 +1,2 @@
+rtl/mcd_rst_sync.v
+dv/unit/rst_sync/tb.sv
