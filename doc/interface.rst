@@ -134,13 +134,38 @@ output delay in the constraints.
      - 1
      - level interrupt, see `Interrupts`_
 
+Port timing
+~~~~~~~~~~~
+
+The block is signed off with the port environment below. Port delays are
+measured from the clock arrival at the block's flops. ``rst_n`` is not timed in
+``mcd_top``, because it reaches only the asynchronous pins of the reset
+synchronizer.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Value
+   * - clock period
+     - 2.5 ns
+   * - input delay, max and min
+     - 500 ps and 50 ps
+   * - output delay, max and min
+     - 500 ps and 50 ps
+   * - driving cell of every input except ``clk``
+     - BUFx2_ASAP7_75t_R
+   * - load on every output
+     - 4 fF
+
 Clock and reset
 ---------------
 
 The block has one clock domain. ``rst_n`` asserts asynchronously and its release
-passes a two-stage synchronizer, so the logic leaves reset on the second rising
-edge of ``clk`` after ``rst_n`` rises. From the assertion of ``rst_n`` until
-that edge, ``s_axis_tready``, ``pready``, ``m_axis_tvalid``, ``pslverr`` and
+passes a two-stage synchronizer. The logic takes its reset from the second
+synchronizer flop alone, so it always leaves reset on a clock edge, the second
+rising edge of ``clk`` after ``rst_n`` rises. From the assertion of ``rst_n``
+until that edge, ``s_axis_tready``, ``pready``, ``m_axis_tvalid``, ``pslverr`` and
 ``irq`` are low, and no transfer is accepted on any port. In the first cycle
 after that edge the output port accepts transfers. ``s_axis_tready`` and
 ``pready`` are registers that the next edge sets, so they rise one cycle later.
@@ -357,8 +382,8 @@ Global registers
      - SAMPLE_IDX_LO
      - RO
      - 0
-     - index of the next sample to be delivered to the tuners, which lags the input
-       port by 3 cycles, [31:0]; a read latches [47:32]
+     - number of samples accepted up to cycle c - 4, where c is the cycle in which
+       the read's access phase completes, [31:0]; a read latches [47:32]
    * - 0x03C
      - SAMPLE_IDX_HI
      - RO
@@ -611,10 +636,10 @@ request starts after t + 52, which takes at least 26 requests ahead of it in
 admission (for example bits 26 to 31 of a write that sets all 32). The commit
 point is recorded in CMT_IDX. The token rides that sample, and
 every stage switches to the committed set as the token passes it. When the
-token leaves the demapper, STATUS.EPOCH shows the new epoch and EVENT.EPOCH is
-set. Output symbols made from samples before the token carry the old epoch and
-those after it the new one, and no symbol is made from samples of both epochs
-unless the commit is hitless.
+token leaves the demapper, STATUS.EPOCH shows the new epoch, and EVENT.EPOCH is
+set in the next cycle. Output symbols made from samples before the token carry
+the old epoch and those after it the new one, and no symbol is made from
+samples of both epochs unless the commit is hitless.
 
 A commit is hitless when the channel stays enabled on the same lane and only
 FREQ changes, by at most 1% of the symbol rate, which is
@@ -653,12 +678,15 @@ A hitless commit made while the channel acquires keeps its coarse estimate. An
 estimate that is on its way back to mcd_mf when the token passes is still
 applied, and both it and the step are added to the word.
 
-A commit that sets MODE.OFF gates the channel's input from the commit point. Its
-epoch and STATUS.ENABLED change at the commit point, and the symbols already in
-the lanes are delivered with the old epoch. A commit that moves a channel to
-the other lane gates its input for 256 samples from the commit point, so that
-the old lane drains, and restarts it on the new lane with a flush at the first
-sample after that. That sample is recorded as the commit point.
+A commit that sets MODE.OFF gates the channel's input from the commit point.
+STATUS.EPOCH and STATUS.ENABLED change together with BUSY, from cycle a + 4,
+where a is the cycle in which the commit-point sample was accepted, and
+EVENT.EPOCH is set in the next cycle. The symbols already in the lanes are
+delivered with the old epoch. A commit that moves a channel to the other lane
+gates its input for 256 samples from the commit point, so that the old lane
+drains, and restarts it on the new lane with a flush at the first sample after
+that. That sample is recorded as the commit point. CMT_IDX changes once, to
+that sample.
 
 Busy
 ~~~~
@@ -686,8 +714,7 @@ from the cycle after the event that completes the commit:
      - the token placed after the 256 gated samples leaving the demapper of the
        new lane
    * - MODE.OFF
-     - the commit point, so BUSY reads 0 from cycle a + 4, where a is the cycle
-       in which the commit-point sample was accepted
+     - the commit point, so BUSY reads 0 from cycle a + 4
    * - merged into a restart
      - the restart item, which carries the committed epoch, leaving mcd_demap,
        or the restart point (cycle a + 4 as above) for a merged MODE.OFF
@@ -792,7 +819,9 @@ one cycle, the event wins and the bit stays set. A refusal falls in cycle
 s_k + 4, the cycle before its outcome is visible, or in t + 1 for a busy
 refusal. A W1C write of EVENT.REFUSED whose access phase completes in that
 cycle therefore leaves the bit set, and one that completes from s_k + 5 (t + 2)
-on clears it.
+on clears it. The event of a completed commit falls in the first cycle in which
+STATUS shows the new epoch, so a W1C write of EVENT.EPOCH whose access phase
+completes in that cycle leaves the bit set.
 
 Input correction
 ----------------

@@ -188,10 +188,10 @@ lane whose strobe is low are written as zero. An RC counter is cleared by any
 write access, whatever ``pstrb`` is, and a clear wins over an increment in the
 same cycle. A write to a RO register is ignored without an error.
 
-SAMPLE_IDX_LO returns the index of the next sample that mcd_in will deliver,
-which is ``in_idx`` + 1 of the last ``in_vld``. Because mcd_in delivers a sample
-MCD_IN_LATENCY cycles after acceptance, this value lags the input port by up to
-3 accepted samples.
+SAMPLE_IDX_LO returns ``in_idx`` + 1 of the last ``in_vld`` before the cycle
+of the access phase. mcd_in delivers a sample MCD_IN_LATENCY (3) cycles after
+acceptance, so a read whose access phase completes in cycle c returns the
+number of samples accepted up to cycle c - 4.
 
 Commit requests
 ---------------
@@ -482,9 +482,10 @@ A refused request is busy until its decision in cycle s + 4. An accepted one
 stays in flight in mcd_ctl_adm until its classification reaches the token
 control, which holds it from the next cycle on, so BUSY has no gap. The first
 item with the committed epoch is the token item, or the restart item when the
-token was lost behind a gate. STATUS.EPOCH takes the committed epoch and
-EVENT.EPOCH is set at that item, also for a hitless commit. A refused request
-does not change busy for a commit already in flight.
+token was lost behind a gate. STATUS.EPOCH takes the committed epoch from the
+cycle after that item, also for a hitless commit, and EVENT.EPOCH is set one
+cycle later. A refused request does not change busy for a commit already in
+flight.
 
 Overflow and restart
 --------------------

@@ -788,6 +788,80 @@ static int lock_floor_test(const char *name, uint64_t seed) {
   return -1;
 }
 
+/* double-precision MER of 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set of mcd_chflt,
+   each with hb = 0 and hb = 1 at the lowest R that admission accepts and with R = 8, hb = 1 */
+#define MER_SWEEP_BLOCKS 8
+#define MER_SWEEP_BLOCK 1024
+
+static const uint32_t mer_sweep_sps[] = {135301, 160562, 160563, 201850, 201851, 239861, 239862,
+                                         271318, 271319, 294256, 294257, 315227, 315228, 327680};
+
+static double mer_sweep_run(int cic_r, int hb, uint32_t sps_q16, uint64_t seed) {
+  mcd_regs_t regs;
+  mcd_regs_reset(&regs);
+  regs.freq = 0x0F000000u;
+  regs.decim = MCD_DECIM_VAL(cic_r, hb, sps_q16);
+  regs.mode = MCD_MODE_VAL(MCD_MOD_8PSK, 20, 0, 0, 0);
+  mcd_cfg_t cfg;
+  mcd_cfg_decode(&regs, &cfg);
+
+  mcd_gen_t *gen = mcd_gen_new(MCD_M_FS, 300.0, seed);
+  mcd_gen_ch_t ch;
+  tuned_carrier(&cfg, &ch);
+  ch.power_db = -12.0;
+  ch.esn0_db = 20.0;
+  ch.delay = 37.3;
+  ch.phase0 = 0.7;
+  ch.seed = seed * 7919 + 1;
+  mcd_gen_add(gen, &ch);
+
+  mcd_chain_t *ideal = mcd_chain_new(MCD_M_KIND_DOUBLE);
+  mcd_chain_token(ideal, 1, 0, 1, &cfg, 1);
+  mcd_chain_gate(ideal, 0);
+  int symbols = 0;
+  mcd_ic_t ic = {0, 0, 0x4000, 0};
+  mcd_sym_t out;
+  while (symbols < MER_SWEEP_BLOCKS * MER_SWEEP_BLOCK + 8) {
+    int16_t i, q;
+    int ovr;
+    int32_t ci, cq;
+    mcd_gen_next(gen, &i, &q, &ovr);
+    mcd_ic_apply(&ic, i, q, &ci, &cq);
+    symbols += mcd_chain_sample(ideal, ci, cq, &out, 1);
+  }
+  double mer = mcd_chain_mer_db(ideal);
+  mcd_chain_free(ideal);
+  mcd_gen_free(gen);
+  return mer;
+}
+
+static int mer_sweep_test(const char *name, uint64_t seed, int seeds) {
+  if (strcmp(name, "mer_sps_8psk_20db")) return -1;
+  if (seeds <= 0) seeds = 4;
+  double lowest = 1e9, lowest_mean = 1e9;
+  for (size_t k = 0; k < sizeof(mer_sweep_sps) / sizeof(mer_sweep_sps[0]); k++) {
+    double sps = mer_sweep_sps[k] / 65536.0;
+    int decim[3][2] = {{(int)ceil(10.0 / sps), 0}, {(int)ceil(5.0 / sps), 1}, {8, 1}};
+    if (decim[1][0] < 2) decim[1][0] = 2;
+    for (int c = 0; c < 3; c++) {
+      double low = 1e9, sum = 0.0;
+      for (int n = 0; n < seeds; n++) {
+        double mer = mer_sweep_run(decim[c][0], decim[c][1], mer_sweep_sps[k], seed + (uint64_t)n);
+        sum += mer;
+        if (mer < low) low = mer;
+      }
+      if (low < lowest) lowest = low;
+      if (sum / seeds < lowest_mean) lowest_mean = sum / seeds;
+      printf("%s: sps %.5f R %d hb %d, %.2f Msym/s, MER of block %d lowest %.2f dB, mean %.2f dB over %d seeds\n",
+             name, sps, decim[c][0], decim[c][1], MCD_M_FS / (decim[c][0] * (1 << decim[c][1]) * sps) / 1e6,
+             MER_SWEEP_BLOCKS, low, sum / seeds, seeds);
+    }
+  }
+  /* as in mer_8psk_20db, the algorithm may lose 1 dB of Es/N0 */
+  printf("%s: lowest block %.2f dB, lowest mean %.2f dB\n", name, lowest, lowest_mean);
+  return lowest_mean >= 19.0;
+}
+
 /* lock sweeps with the sync word on, at every T that admission accepts for the reset word */
 
 #define SYNC_BLOCK 32
@@ -1193,6 +1267,7 @@ int main(int argc, char **argv) {
     sweep = sync_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0, argc > 4 ? atof(argv[4]) : 0.0,
                             argc > 5 ? atoi(argv[5]) : 0);
   if (sweep < 0 && only) sweep = lock_floor_test(only, seed);
+  if (sweep < 0 && only) sweep = mer_sweep_test(only, seed, argc > 3 ? atoi(argv[3]) : 0);
   if (sweep >= 0) {
     printf(sweep ? "MODEL TEST PASSED\n" : "MODEL TEST FAILED\n");
     return sweep ? 0 : 1;

@@ -93,6 +93,7 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
+| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.19 to 19.74 dB from 2.06 to 2.45 samples per symbol (lowest block 19.01 dB), 19.85 to 19.90 dB from 3.66 to 4.14 (lowest 19.55 dB) and 19.92 to 19.93 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.19 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
