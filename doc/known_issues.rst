@@ -790,8 +790,9 @@ Reset from random initial state
 -------------------------------
 
 From random initial state the reset synchronizer can power up asserted
-(bringup_8psk_lane0 at seeds 9 and 19), and its output then has no falling
-edge before the first clock edge. Verilator's --x-initial-edge gives such a
-reset a falling edge at time zero, as a four-state simulator does, but it
-changes time zero for every process of the testbenches, and it has been tried
-only on a two-flop example.
+(bringup_8psk_lane0 at 9 of seeds 1 to 24, among them 1, 9 and 19), and its
+output then has no falling edge before the first clock edge. The seeds at
+which this happens change when the RTL changes. Verilator's --x-initial-edge
+gives such a reset a falling edge at time zero, as a four-state simulator does,
+but it changes time zero for every process of the testbenches, and it has been
+tried only on a two-flop example.
