@@ -84,8 +84,9 @@ among the known issues.
        (15% and 20%, sync word off and on, no LOCK) at the top level;
        lock_sweep_8psk_12db_9p5 and lock_sweep_8psk_12db_10 on the model
        (+9.5% and +10% of Rs and their negatives, 160 acquisitions each).
-       pullin_8psk_9p5 (+9.5% and -9.5%) fails at 2.5 samples per symbol and
-       is listed.
+       pullin_8psk_9p5 (+9.5% and -9.5%, 5 and 2.5 samples per symbol) at the
+       top level. lock_sweep_8psk_12db_10_sps2p5 misses the pull-in at 2.5
+       samples per symbol and is listed.
    * - 6
      - A shadow write while a token is in flight leaks into the new epoch,
        because stages would load from the shadow as the token passes.

@@ -137,9 +137,44 @@ Every stage ahead of the coarse derotator of mcd_mf is centred on the tuned
 frequency. A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the
 input rate of mcd_tim, and no later stage compensates its droop, so an offset
 carrier reaches mcd_car with one band edge lower than the other. This tilt
-pulls A towards the tuned frequency. At 2.5 samples per symbol it causes the
-late and missing locks from 9.5% and 10% of Rs and the false locks from 12.5%
-and 15% of Rs given below.
+pulls A towards the tuned frequency. mcd_car now scales A and subtracts a
+part of the coarse frequency for such a channel below 4 samples per symbol
+(mcd_car specification, section Droop correction). Without that correction
+the tilt caused the late and missing locks from 9.5% and 10% of Rs and the
+false locks from 12.5% and 15% of Rs at 2.5 samples per symbol given in the
+tables of this section, which were all measured without it.
+
+With the correction the sweeps below give these results (model build,
+seeds 1 to 16, 160 acquisitions each).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep
+     - LOCK at symbol (acquisitions), droop correction
+   * - 1 lock_sweep_8psk_12db_9p5_sps2p5
+     - 4100 (124), 4351 (2), 6916 (31), none (3), with 11 first estimates on
+       another candidate or returned to zero
+   * - 1 lock_sweep_8psk_12db_10_sps2p5
+     - 4100 (109), 4351 (1), 6148 (1), 6916 (43), 7428 (1), none (5), with
+       22 first estimates on another candidate or returned to zero
+   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
+     - none (160)
+   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
+     - none (160)
+   * - 1 lock_sweep_qpsk_6db_sps2p5
+     - 3071 (154), 3327 (6)
+   * - 1 lock_sweep_qpsk_6db_sps2p25
+     - 3071 (153), 3076 (2), 3327 (5)
+   * - 1 lock_sweep_bpsk_sps2p5
+     - 3071 (160)
+
+The lock checks now pass, and an 8PSK acquisition at 2.5 samples per symbol
+that locks late has a first estimate on another candidate or one that a
+later lag moved by up to 6.2% of Rs. The loop does not pull that in, its
+coherent measure stays low for two windows and acquisition restarts at count
+2,815. The first estimates on the carrier's candidate at 10% are 1.3% of Rs
+off (rms) against 0.040% at 5 samples per symbol.
 
 The gains below are at the band edges of a carrier at roll-off 0.20 that lies
 9.5% of Rs above the tuned frequency (-0.505 Rs and +0.695 Rs). They are
@@ -397,8 +432,9 @@ Alternatives and limits
 ^^^^^^^^^^^^^^^^^^^^^^^
 
 A wider V for 8PSK would accept the pulled A, but it would also accept the
-residual of Rs/8 that rule 2 is there to reject. A correction of A in mcd_car
-would depend on R, hb, samples per symbol and roll-off. Configuring such a
+residual of Rs/8 that rule 2 is there to reject. The correction of A in
+mcd_car takes hb and samples per symbol and leaves out the smaller effects of
+R and roll-off. Configuring such a
 channel with hb = 1 runs the CIC at twice the rate, as in the second column of
 the gain table, but doubles its lane load, and a channel at R = 2 has no such
 configuration. A compensator after the CIC in mcd_ddc would serve every hb but

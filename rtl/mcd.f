@@ -4,6 +4,7 @@ rtl/mcd_car_lock.v
 rtl/mcd_car_slip.v
 rtl/mcd_car.v
 rtl/mcd_car_est_rom.v
+rtl/mcd_car_droop_rom.v
 rtl/mcd_car_sync.v
 rtl/mcd_car_phasor.v
 rtl/mcd_car_quad.v

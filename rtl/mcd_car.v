@@ -15,6 +15,8 @@ module mcd_car #(
     ctl_sync_en,
     ctl_sync_t,
     ctl_mf_fstep,
+    ctl_hb,
+    ctl_sps,
     car_vld,
     car_hdr,
     car_i,
@@ -59,6 +61,8 @@ module mcd_car #(
   input wire [NUM_CHANNELS-1:0] ctl_sync_en;
   input wire [NUM_CHANNELS*CAR_SYNC_T_W-1:0] ctl_sync_t;
   input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
+  input wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
 
   // symbol output
   output wire car_vld;
@@ -90,6 +94,8 @@ module mcd_car #(
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
   localparam integer CAR_ROT_LSB = CAR_PHASE_W - CAR_INDEX_W;
   localparam integer CAR_SET_W = CAR_SYNC_SET_W + MCD_MOD_W;
+  localparam integer SPS_INT_LSB = MCD_SPS_W - 3;
+  localparam integer SPS_BIN_LSB = SPS_INT_LSB - CAR_DROOP_BIN_W;
 
   // input item, the channel bits above the build's channel count are zero
   /* verilator lint_off UNUSEDSIGNAL */
@@ -110,6 +116,7 @@ module mcd_car #(
   reg [N-1:0] car_pend_tok_q;
   reg [N-1:0] car_pend_flush_q;
   reg [N-1:0] car_pend_restart_q;
+  reg [N*CAR_DROOP_W-1:0] car_act_droop_q;
 
   wire [CAR_SYNC_SET_W-1:0] car_sync_new_s0 = {
     ctl_sync_t[car_idx_s0*CAR_SYNC_T_W+:CAR_SYNC_T_W],
@@ -118,17 +125,35 @@ module mcd_car #(
   };
   wire [CAR_SET_W-1:0] car_set_new_s0 = {ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W], car_sync_new_s0};
 
+  // droop correction of the committed set, unity gain and no term unless hb = 0
+  // and 2 <= SPS < 4
+  wire [MCD_HB_W-1:0] car_hb_new_s0 = ctl_hb[car_idx_s0*MCD_HB_W+:MCD_HB_W];
+  wire [2:0] car_sps_int_s0 = ctl_sps[car_idx_s0*MCD_SPS_W+SPS_INT_LSB+:3];
+  wire [CAR_DROOP_BIN_W-1:0] car_bin_s0 = ctl_sps[car_idx_s0*MCD_SPS_W+SPS_BIN_LSB+:CAR_DROOP_BIN_W];
+  wire car_droop_on_s0 = (car_hb_new_s0 == {MCD_HB_W{1'b0}}) && (car_sps_int_s0 == 3'd1);
+  wire [CAR_DROOP_W-1:0] car_droop_rom_s0;
+
+  mcd_car_droop_rom u_droop_rom (
+      .addr({ctl_mod[car_idx_s0*MCD_MOD_W+:MCD_MOD_W], car_bin_s0}),
+      .data(car_droop_rom_s0)
+  );
+
+  wire [CAR_DROOP_W-1:0] car_droop_new_s0 = car_droop_on_s0 ? car_droop_rom_s0 :
+      {CAR_DROOP_UNITY, {CAR_DROOP_TERM_W{1'b0}}};
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       car_act_vld_q   <= {N{1'b0}};
       car_act_loop_q  <= {N * CAR_LOOP_ACT_W{1'b0}};
       car_act_epoch_q <= {N * MCD_EPOCH_W{1'b0}};
+      car_act_droop_q <= {N * CAR_DROOP_W{1'b0}};
     end else if (car_tok_s0) begin
       car_act_vld_q[car_idx_s0] <= 1'b1;
       car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W] <= {
         ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
       };
       car_act_epoch_q[car_idx_s0*MCD_EPOCH_W+:MCD_EPOCH_W] <= car_epoch_s0;
+      car_act_droop_q[car_idx_s0*CAR_DROOP_W+:CAR_DROOP_W] <= car_droop_new_s0;
     end
   end
 
@@ -206,6 +231,8 @@ module mcd_car #(
     ctl_loop[car_idx_s0*32+MCD_LOOP_GEAR_LSB+:8], ctl_loop[car_idx_s0*32+:8]
   } : car_act_loop_q[car_idx_s0*CAR_LOOP_ACT_W+:CAR_LOOP_ACT_W];
 
+  wire [CAR_DROOP_W-1:0] car_droop_s0 = eq_hdr[MCD_HDR_TOK] ? car_droop_new_s0 :
+      car_act_droop_q[car_idx_s0*CAR_DROOP_W+:CAR_DROOP_W];
   wire signed [MCD_SW:0] car_xsum_s0 = $signed(
       {eq_i[MCD_SW-1], eq_i}
   ) + $signed(
@@ -239,6 +266,18 @@ module mcd_car #(
   end
 
   wire [MCD_RCNT_W-1:0] car_rcnt_s9 = car_rcnt_pipe[9];
+
+  // droop gain for the estimator and droop term for the status stages
+  reg [CAR_DROOP_GAIN_W-1:0] car_gain_s1;
+  reg [CAR_DROOP_TERM_W-1:0] car_term_pipe[1:6];
+
+  always @(posedge clk) begin
+    car_gain_s1 <= car_droop_s0[CAR_DROOP_TERM_W+:CAR_DROOP_GAIN_W];
+    car_term_pipe[1] <= car_droop_s0[CAR_DROOP_TERM_W-1:0];
+    for (stage = 2; stage <= 6; stage = stage + 1) begin
+      car_term_pipe[stage] <= car_term_pipe[stage-1];
+    end
+  end
 
   // loop context
   wire [CAR_LOOP_CTX_W-1:0] car_loop_rdata_s1;
@@ -444,6 +483,15 @@ module mcd_car #(
   wire [CAR_COPY_W-1:0] car_copy_step_s6 = car_copy_s6 +
       ((car_tok_s6 && !car_flush_s6) ? car_fstep_s6 : {CAR_COPY_W{1'b0}});
 
+  // droop term of the coarse copy before the hitless step, in 2^-32 cycles per symbol
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CAR_COPY_W+CAR_DROOP_TERM_W:0] car_droop_prod_s6 = $signed(
+      car_copy_s6
+  ) * $signed(
+      {1'b0, car_term_pipe[6]}
+  );
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // gain code of the gear shift, CAR_ACQ while the loop is held
   wire [CAR_CODE_W-1:0] car_code_s6 = car_run_s6 ? car_st_s6[CAR_ST_CODE_LSB+:CAR_CODE_W] :
       car_loop_s6[MCD_LOOP_CAR_ACQ_LSB+:CAR_CODE_W];
@@ -523,6 +571,7 @@ module mcd_car #(
   reg [4:0] car_fill_s7;
   reg car_sync_en_s7;
   reg [CAR_COPY_W-1:0] car_copy_s7;
+  reg signed [CAR_AGREE_W-1:0] car_droop_s7;
   reg [CAR_FINE_W-1:0] car_fine_s7;
   reg [CAR_PHASE_W-1:0] car_fref_s7;
   reg car_valid_s7;
@@ -579,6 +628,7 @@ module mcd_car #(
     car_fill_s7 <= car_fill_s6;
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
+    car_droop_s7 <= car_droop_prod_s6[CAR_DROOP_SHIFT+:CAR_AGREE_W];
     car_fine_s7 <= car_fine_s6;
     car_fref_s7 <= car_st_s6[CAR_ST_FREF_LSB+:CAR_PHASE_W];
     car_valid_s7 <= car_st_s6[CAR_ST_VALID];
@@ -612,6 +662,7 @@ module mcd_car #(
       .eq_mf_i(eq_mf_i),
       .eq_mf_q(eq_mf_q),
       .est_mod_s1(car_mod_s1),
+      .est_gain_s1(car_gain_s1),
       .est_count_s7(car_count_s7),
       .est_run_s7(car_run_s7),
       .est_sync_hist_new_s7(car_hist_next_s7),
@@ -691,8 +742,12 @@ module mcd_car #(
   wire signed [CAR_FINE_W-1:0] car_pick_s7 = ((car_fine_cur_s7 >>> car_step_shift_s7) -
       car_angle_ext_s7 + 22'sd2048) >>> 12;
   wire [CAR_FINE_W-1:0] car_cand_s7 = car_angle_ext_s7 + (car_pick_s7 <<< 12);
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [CAR_AGREE_W-1:0] car_droop_fine_s7 = car_droop_s7 >>> (5'd16 - {3'd0, car_m_s7});
+  /* verilator lint_on UNUSEDSIGNAL */
   wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
-      (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) : (car_cand_s7 << car_step_shift_s7);
+      ((car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) - car_droop_fine_s7[CAR_FINE_W-1:0]) :
+      (car_cand_s7 << car_step_shift_s7);
 
   // coarse word of an estimate into the copy at count E + 17
   wire [CAR_COPY_W-1:0] car_est_word_s7;
@@ -707,11 +762,13 @@ module mcd_car #(
   wire [CAR_COPY_W-1:0] car_copy_new_s7 = car_copy_s7 +
       (car_copy_add_s7 ? car_est_word_s7 : {CAR_COPY_W{1'b0}});
 
-  // agreement of the lag-one estimate with the integrator alone
+  // agreement of the droop-corrected lag-one estimate with the integrator alone
   wire signed [33:0] car_freq_hi_s7 = {
     {2{car_freq_s7[CAR_FREQ_W-1]}}, car_freq_s7[CAR_FREQ_W-1:CAR_FREQ_FRAC]
   };
-  wire signed [33:0] car_agree_sum_s7 = car_freq_hi_s7 + $signed({car_angle_s7, 22'd0});
+  wire signed [33:0] car_agree_sum_s7 = car_freq_hi_s7 + $signed(
+      {car_angle_s7, 22'd0}
+  ) - car_droop_s7;
 
   // correlator fill and flags
   wire car_sync_on_s7 = car_run_s7 && car_sync_en_s7;

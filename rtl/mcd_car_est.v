@@ -9,6 +9,7 @@ module mcd_car_est #(
     eq_mf_i,
     eq_mf_q,
     est_mod_s1,
+    est_gain_s1,
     est_count_s7,
     est_run_s7,
     est_sync_hist_new_s7,
@@ -30,6 +31,7 @@ module mcd_car_est #(
   input wire [MCD_SW-1:0] eq_mf_i;
   input wire [MCD_SW-1:0] eq_mf_q;
   input wire [MCD_MOD_W-1:0] est_mod_s1;
+  input wire [CAR_DROOP_GAIN_W-1:0] est_gain_s1;
 
   // count and run of an on-time item from the symbol pipeline
   input wire [CAR_COUNT_W-1:0] est_count_s7;
@@ -55,12 +57,13 @@ module mcd_car_est #(
   localparam integer LAST_STAGE = CAR_EST_WRITE_CYCLE;
 
   // header pipeline from cycle 0 to the angle write
-  reg              est_vld_q  [1:LAST_STAGE];
-  reg              est_ot_q   [1:LAST_STAGE];
-  reg              est_flush_q[1:LAST_STAGE];
-  reg     [AW-1:0] est_ch_q   [1:LAST_STAGE];
-  reg     [   1:0] est_mod_q  [         2:9];
-  integer          stage;
+  reg                            est_vld_q  [1:LAST_STAGE];
+  reg                            est_ot_q   [1:LAST_STAGE];
+  reg                            est_flush_q[1:LAST_STAGE];
+  reg     [              AW-1:0] est_ch_q   [1:LAST_STAGE];
+  reg     [                 1:0] est_mod_q  [         2:9];
+  reg     [CAR_DROOP_GAIN_W-1:0] est_gain_q [2:LAST_STAGE];
+  integer                        stage;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -80,10 +83,14 @@ module mcd_car_est #(
     est_flush_q[1] <= eq_hdr[MCD_HDR_FLUSH];
     est_ch_q[1] <= eq_hdr[MCD_HDR_CH_LSB+:AW];
     est_mod_q[2] <= est_mod_s1;
+    est_gain_q[2] <= est_gain_s1;
     for (stage = 2; stage <= LAST_STAGE; stage = stage + 1) begin
       est_ot_q[stage] <= est_ot_q[stage-1];
       est_flush_q[stage] <= est_flush_q[stage-1];
       est_ch_q[stage] <= est_ch_q[stage-1];
+    end
+    for (stage = 3; stage <= LAST_STAGE; stage = stage + 1) begin
+      est_gain_q[stage] <= est_gain_q[stage-1];
     end
     for (stage = 3; stage <= 9; stage = stage + 1) begin
       est_mod_q[stage] <= est_mod_q[stage-1];
@@ -263,6 +270,7 @@ module mcd_car_est #(
   // closed sum to the second angle computation, at most one per item
   reg est_req_s10;
   reg est_slot_s10;
+  reg est_lag_s10;
   reg [2*S_W-1:0] est_req_sum_s10;
   reg est_slot_s9;
   reg [2*S_W-1:0] est_req_sum_s9;
@@ -289,6 +297,7 @@ module mcd_car_est #(
 
   always @(posedge clk) begin
     est_slot_s10 <= est_slot_s9;
+    est_lag_s10 <= est_close_l_s9 && !(|est_close_p_s9);
     est_req_sum_s10 <= est_req_sum_s9;
   end
 
@@ -305,6 +314,7 @@ module mcd_car_est #(
 
   reg est_req_q [11:17];
   reg est_slot_q[11:17];
+  reg est_lag_q [11:17];
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -321,10 +331,29 @@ module mcd_car_est #(
 
   always @(posedge clk) begin
     est_slot_q[11] <= est_slot_s10;
+    est_lag_q[11]  <= est_lag_s10;
     for (stage = 12; stage <= 17; stage = stage + 1) begin
       est_slot_q[stage] <= est_slot_q[stage-1];
+      est_lag_q[stage]  <= est_lag_q[stage-1];
     end
   end
+
+  // lag-one angle times the droop gain, rounded and saturated
+  localparam integer GAINED_W = A_W + CAR_DROOP_GAIN_W - CAR_DROOP_SHIFT + 1;
+  /* verilator lint_off UNUSEDSIGNAL */
+  wire signed [A_W+CAR_DROOP_GAIN_W:0] est_scaled_s17 = $signed(
+      est_angle_s17
+  ) * $signed(
+      {1'b0, est_gain_q[17]}
+  ) + 32;
+  /* verilator lint_on UNUSEDSIGNAL */
+  wire [GAINED_W-1:0] est_gained_s17 = est_scaled_s17[CAR_DROOP_SHIFT+:GAINED_W];
+  wire [GAINED_W-A_W:0] est_top_s17 = est_gained_s17[GAINED_W-1:A_W-1];
+  wire est_fits_s17 = (est_top_s17 == {(GAINED_W - A_W + 1) {1'b0}}) ||
+      (est_top_s17 == {(GAINED_W - A_W + 1) {1'b1}});
+  wire [A_W-1:0] est_sat_s17 = est_fits_s17 ? est_gained_s17[A_W-1:0] :
+      {est_gained_s17[GAINED_W-1], {(A_W - 1) {~est_gained_s17[GAINED_W-1]}}};
+  wire [A_W-1:0] est_angle_w_s17 = est_lag_q[17] ? est_sat_s17 : est_angle_s17;
 
   // Two angle words per channel, A, P2 and P8 in slot 0 and P1, P4 and P16 in
   // slot 1. Each angle is read before the next one of its slot is written.
@@ -336,7 +365,7 @@ module mcd_car_est #(
       .clk(clk),
       .we(est_req_q[17]),
       .waddr({est_slot_q[17], est_ch_q[17]}),
-      .wdata(est_angle_s17),
+      .wdata(est_angle_w_s17),
       .re(est_ang_re_s6),
       .raddr(est_ang_raddr_s6),
       .rdata(est_ang_rdata_s7)

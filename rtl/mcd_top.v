@@ -373,6 +373,8 @@ module mcd_top #(
           .ctl_sync_en(ctl_sync_en),
           .ctl_sync_t(ctl_sync_t),
           .ctl_mf_fstep(ctl_mf_fstep),
+          .ctl_hb(ctl_hb),
+          .ctl_sps(ctl_sps),
           .car_vld(car_vld),
           .car_hdr(car_hdr),
           .car_i(car_i),

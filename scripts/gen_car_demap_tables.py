@@ -40,6 +40,20 @@ def rom(name, defs, addr_msb, data_msb, addr_w, data_w, values):
     (RTL / f"{name}.v").write_text("\n".join(lines))
 
 
+# droop correction of the lag-one angle per modulation and bin of 1/8 sample per symbol from 2 to 4,
+# addressed by {mod, bin}, data {gain, term}
+DROOP_KAPPA = (5.8, 4.3, 3.8)
+
+
+def droop(mod, b):
+    m = min(mod, 2)
+    q = 2.0 + (2.0 * b + 1.0) / 16.0
+    pull = 0.0 if m == 0 else 2.3 / (q * q) - 0.104
+    gain = rnd(64.0 / (1.0 - pull))
+    term = rnd(2.0 * gain * DROOP_KAPPA[m] / (q * q))
+    return (gain << 8) | term
+
+
 def main():
     sine = [rnd(2047 * math.sin(math.pi * (2 * i + 1) / 1024)) for i in range(256)]
     sine_pair = [(sine[i] << 11) | sine[255 - i] for i in range(128)]
@@ -50,6 +64,8 @@ def main():
     demap = "mcd_demap_defs.vh"
     rom("mcd_car_sin_rom", car, "CAR_TAB_ADDR_W-2", "2*CAR_TAB_W-1", 7, 22, sine_pair)
     rom("mcd_car_est_rom", car, "CAR_PHASOR_AW-1", "CAR_PHASOR_TAB_W-1", 6, 9, phasor)
+    rom("mcd_car_droop_rom", car, "CAR_DROOP_AW-1", "CAR_DROOP_W-1", 6, 15,
+        [droop(a >> 4, a & 15) for a in range(64)])
     rom("mcd_demap_log_rom", demap, "DEMAP_TAB_ADDR_W-1", "DEMAP_LOG_W-1", 6, 10, log2)
     rom("mcd_demap_recip_rom", demap, "DEMAP_TAB_ADDR_W-1", "DEMAP_SCALE_M_W-1", 6, 10, recip)
 

@@ -890,6 +890,19 @@ typedef struct {
   int slip;
 } car_flags_t;
 
+/* droop correction of the lag-one angle for a channel whose CIC output has fewer than 4 samples per symbol */
+static void car_droop(int mod, const mcd_cfg_t *cfg, int *gain, int *term) {
+  static const double kappa[3] = {5.8, 4.3, 3.8};
+  *gain = 64;
+  *term = 0;
+  if (cfg->hb != 0 || (cfg->sps_q16 >> 17) != 1) return;
+  int bin = (int)((cfg->sps_q16 >> 13) & 15), m = mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 2 : 3;
+  double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
+  double pull = m == 1 ? 0.0 : 2.3 / (q * q) - 0.104;
+  *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
+  *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
+}
+
 static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   car_state_t *p = &c->car;
   int fx = FX(c);
@@ -901,6 +914,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->sync_t = c->committed.sync_t;
     p->sync = c->committed.sync;
     p->epoch = it->epoch;
+    car_droop(p->mod, &c->committed, &p->droop_gain, &p->droop_term);
   }
   if (it->flush) p->rcnt = (p->rcnt + 1) & 3;
 
@@ -953,6 +967,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   int hitless = it->tok && !it->flush;
   int a = p->count, run = p->run;
   double range = 15.0 * ldexp(1.0, 25);
+  double droop = shr(c, p->copy * p->droop_term, 6);
 
   /* power sums of the on-time items and the events on the sums */
   if (!run && a >= est_end - 1024 && a <= est_end - 1) {
@@ -968,7 +983,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   if (!run && a == 0) {
     p->lag_re = p->lag_im = 0.0;
   } else if ((!run && a == est_end) || (run && a % block == 0)) {
-    p->angle_lag = car_angle(c, p->lag_re, p->lag_im, 22);
+    p->angle_lag = sat(c, rnd(c, p->droop_gain * car_angle(c, p->lag_re, p->lag_im, 22), 6), 12);
     p->lag_re = p->lag_im = 0.0;
   }
   if (!run && a == est_end - 1025) {
@@ -985,7 +1000,8 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   }
 
   /* lag-one angle refined by the nearest candidates of lags 1 to 16 */
-  if (!run && a == est_end + 4) p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6), 22);
+  if (!run && a == est_end + 4)
+    p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6) - shr(c, droop, 16 - m), 22);
   for (int d = 0; d < CAR_LAGS; d++) {
     if (!run && a == est_end + 5 + d) {
       int s = 4 - d;
@@ -1059,7 +1075,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   double f32 = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
   int check = run && a % block == 4;
   if (check) {
-    double resid = car_wrap(c, f32 + p->angle_lag * ldexp(1.0, 22), 34);
+    double resid = car_wrap(c, f32 + p->angle_lag * ldexp(1.0, 22) - droop, 34);
     p->agree = fabs(resid) < ldexp(1.0, m == 3 ? 28 : 29);
   }
   double total = car_wrap(c, 2.0 * p->copy + f32, 34);

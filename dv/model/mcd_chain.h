@@ -132,6 +132,8 @@ typedef struct {
   int pend_tok, pend_flush, pend_restart;
   int epoch;
   int rcnt;
+  int droop_gain;
+  int droop_term;
 
   /* loop */
   uint32_t phase;

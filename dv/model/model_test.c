@@ -351,6 +351,7 @@ typedef struct {
   int sync_t;
   int rolloff;
   double sps;
+  int cic_r;
 } lock_sweep_t;
 
 #define LOCK_KINDS 48
@@ -387,14 +388,16 @@ typedef struct {
 #define SWEEP_LAG_HI 8
 
 /* 20 Msym/s at R 4 and 5 samples per symbol, as the top-level carrier plans, or at the R that keeps
-   20 Msym/s for a sweep with its own samples per symbol */
+   20 Msym/s for a sweep with its own samples per symbol, unless the sweep gives its own R */
 #define SWEEP_CIC_R 4
 #define SWEEP_SPS 5.0
 #define SWEEP_FREQ_HZ (-120e6)
 
 static double sweep_sps(const lock_sweep_t *sw) { return sw->sps > 0.0 ? sw->sps : SWEEP_SPS; }
 
-static int sweep_cic_r(const lock_sweep_t *sw) { return (int)lround(SWEEP_CIC_R * SWEEP_SPS / sweep_sps(sw)); }
+static int sweep_cic_r(const lock_sweep_t *sw) {
+  return sw->cic_r ? sw->cic_r : (int)lround(SWEEP_CIC_R * SWEEP_SPS / sweep_sps(sw));
+}
 
 typedef struct {
   int lock_at;
@@ -691,6 +694,8 @@ static const lock_sweep_t sweeps[] = {
      MCD_SYNC_T_RESET, 20, 2.5},
     {"lock_sweep_qpsk_6db_sps2p5", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
      20, 2.5},
+    {"lock_sweep_qpsk_6db_sps2p25", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
+     20, 2.25, 5},
     {"lock_sweep_bpsk_sps2p5", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20,
      2.5},
 };

@@ -79,6 +79,15 @@ localparam integer CAR_ANG_SLOTS = 2;
 localparam integer CAR_CLOSE_P1 = 3;
 localparam integer CAR_FINE_W = 22;
 
+// droop correction of the lag-one angle, gain in 1/64 and term in 1/128
+localparam integer CAR_DROOP_AW = 6;
+localparam integer CAR_DROOP_BIN_W = 4;
+localparam integer CAR_DROOP_GAIN_W = 7;
+localparam integer CAR_DROOP_TERM_W = 8;
+localparam integer CAR_DROOP_W = CAR_DROOP_GAIN_W + CAR_DROOP_TERM_W;
+localparam integer CAR_DROOP_SHIFT = 6;
+localparam [CAR_DROOP_GAIN_W-1:0] CAR_DROOP_UNITY = 7'd64;
+
 // acquisition counts after the estimate close
 localparam integer CAR_COUNT_W = 12;
 localparam integer CAR_STEP_FIRST = 4;

@@ -22,6 +22,7 @@ typedef struct {
   int sync_en;
   int sync_t;
   uint32_t fstep;
+  int gain, term;
   int pend;
   int rcnt;
   /* loop */
@@ -112,6 +113,19 @@ static int car_m(int mod) { return mod == 0 ? 1 : mod == 1 ? 2 : 3; }
 static int car_close(int mod) { return (mod == 0 || mod == 1) ? 1536 : 2048; }
 static int car_block_mask(int mod) { return (mod == 0 || mod == 1) ? 1023 : 2047; }
 
+/* droop gain and term of the committed DECIM, from the table of the specification */
+static void car_droop(int mod, int hb, int sps, int *gain, int *term) {
+  static const double kappa[3] = {5.8, 4.3, 3.8};
+  *gain = 64;
+  *term = 0;
+  if (hb != 0 || (sps >> 17) != 1) return;
+  int bin = (sps >> 13) & 15, m = car_m(mod);
+  double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
+  double pull = m == 1 ? 0.0 : 2.3 / (q * q) - 0.104;
+  *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
+  *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
+}
+
 static uint32_t coarse_word(int32_t fine, int m) {
   return (uint32_t)(-(int64_t)((uint64_t)(int64_t)fine << (15 - m)));
 }
@@ -158,7 +172,10 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
     next[p] = c->sum[p];
     if (p < 2 || add_q) next[p] = wrapn(c->sum[p] + term[p], 22);
   }
-  if (close_l) c->angle[0] = car_angle(next[0], next[1], 22);
+  if (close_l) {
+    int scaled = (c->gain * car_angle(next[0], next[1], 22) + 32) >> 6;
+    c->angle[0] = scaled > 2047 ? 2047 : scaled < -2048 ? -2048 : scaled;
+  }
   for (int d = 0; d < 5; d++)
     if (close_p[d]) c->angle[1 + d] = car_angle(next[2 + 2 * d], next[3 + 2 * d], 22);
   for (int p = 0; p < 12; p++) c->sum[p] = next[p];
@@ -174,7 +191,8 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
 
 /* one lane item; returns 1 when an output symbol is produced */
 int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod, int ctl_loop,
-                   int ctl_sync, int ctl_sync_en, int ctl_sync_t, int ctl_fstep, int *out_hdr,
+                   int ctl_sync, int ctl_sync_en, int ctl_sync_t, int ctl_fstep, int ctl_hb,
+                   int ctl_sps, int *out_hdr,
                    int *out_i, int *out_q, int *out_lock, int *out_carlock, int *out_track,
                    int *out_slip, int *fb_sym,
                    int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_rcnt,
@@ -189,6 +207,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->sync_en = ctl_sync_en & 1;
     c->sync_t = ctl_sync_t & 63;
     c->fstep = (uint32_t)ctl_fstep;
+    car_droop(c->mod, ctl_hb & 7, ctl_sps & 0xFFFFF, &c->gain, &c->term);
   }
   if (hdr & HDR_FLUSH) c->rcnt = (c->rcnt + 1) & 3;
   if (!(hdr & HDR_ONTIME)) {
@@ -372,9 +391,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
 
   /* estimate refinement and coarse copy */
   int32_t fine = c->fine;
+  int64_t droop = ((int64_t)(int32_t)c->copy * c->term) >> 6;
   if (step) {
     if (rel == 4) {
-      fine = (int32_t)wrapn((int64_t)angle << (m + 6), 22);
+      fine = (int32_t)wrapn(((int64_t)angle << (m + 6)) - (droop >> (16 - m)), 22);
     } else {
       int sh = 9 - rel;
       int64_t k = (((int64_t)fine >> sh) - angle + 2048) >> 12;
@@ -396,7 +416,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* lock detector */
   int agree = c->agree;
   if (check) {
-    int64_t sa = freq_hi + ((int64_t)angle << 22);
+    int64_t sa = wrapn(freq_hi + ((int64_t)angle << 22) - droop, 34);
     if (sa < 0) sa = -sa;
     agree = sa < (big ? ((int64_t)1 << 28) : ((int64_t)1 << 29));
   }

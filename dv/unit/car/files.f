@@ -9,6 +9,7 @@ rtl/mcd_car_phasor.v
 rtl/mcd_car_quad.v
 rtl/mcd_car_sync.v
 rtl/mcd_car_est_rom.v
+rtl/mcd_car_droop_rom.v
 rtl/mcd_car_word.v
 rtl/mcd_car_front.v
 rtl/mcd_car_lock.v

@@ -27,6 +27,8 @@ module tb;
     input  int sync_en,
     input  int sync_t,
     input  int fstep,
+    input  int hb,
+    input  int sps,
     output int out_hdr,
     output int out_i,
     output int out_q,
@@ -135,6 +137,8 @@ module tb;
   reg [N-1:0] ctl_sync_en;
   reg [N*6-1:0] ctl_sync_t;
   reg [N*32-1:0] ctl_mf_fstep;
+  reg [N*3-1:0] ctl_hb;
+  reg [N*20-1:0] ctl_sps;
   wire car_vld;
   wire [12:0] car_hdr;
   wire [17:0] car_i;
@@ -173,6 +177,8 @@ module tb;
       .ctl_sync_en(ctl_sync_en),
       .ctl_sync_t(ctl_sync_t),
       .ctl_mf_fstep(ctl_mf_fstep),
+      .ctl_hb(ctl_hb),
+      .ctl_sps(ctl_sps),
       .car_vld(car_vld),
       .car_hdr(car_hdr),
       .car_i(car_i),
@@ -374,6 +380,12 @@ module tb;
     return {8'd0, 8'(16 + gen_rand(96)), 8'd0, 4'(7 + gen_rand(3)), 4'(4 + gen_rand(3))};
   endfunction
 
+  // hb and SPS over the admitted range by channel and epoch, about a third with the droop
+  // correction on. They draw nothing from the generator, so the other draws stay as they were.
+  function automatic logic [22:0] spread_decim(input int c, input int e);
+    return {3'((c + e) % 2), 20'(135301 + ((37 * c + 101 * e) * 1013) % 192380)};
+  endfunction
+
   // channel set-up per test
   task automatic setup();
     int  mod;
@@ -464,6 +476,8 @@ module tb;
     ctl_sync_en = '0;
     ctl_sync_t = {N{6'd32}};
     ctl_mf_fstep = '0;
+    ctl_hb = {N{3'd1}};
+    ctl_sps = {N{20'd262144}};
 
     if (test == "car_bitexact" || test == "car_reset" || test == "car_flush_short") begin
       if (test == "car_reset") reset_at = 15000 + gen_rand(10000);
@@ -477,6 +491,7 @@ module tb;
         ctl_mod[c*2+:2] = mod[1:0];
         ctl_loop[c*32+:32] = random_loop();
         ctl_mf_fstep[c*32+:32] = 32'(gen_rand(42949673) - 21474836);
+        {ctl_hb[c*3+:3], ctl_sps[c*20+:20]} = spread_decim(c, 0);
         ctl_sync[c*32+:32] = SYNC_WORD;
         ctl_sync_en[c] = 1'(gen_rand(2));
         ctl_sync_t[c*6+:6] = 6'(21 + gen_rand(12));
@@ -843,12 +858,14 @@ module tb;
     int new_mod;
     logic [31:0] new_loop;
     logic [31:0] new_fstep;
+    logic [22:0] new_decim;
     bit hitless;
     bit flush;
     ontime = next_ontime[c];
     new_mod = int'(ctl_mod[c*2+:2]);
     new_loop = ctl_loop[c*32+:32];
     new_fstep = ctl_mf_fstep[c*32+:32];
+    new_decim = {ctl_hb[c*3+:3], ctl_sps[c*20+:20]};
     hitless = 1'b0;
     flush = 1'b0;
     hdr = (c << 8) | (ontime << HDR_ONTIME);
@@ -862,6 +879,10 @@ module tb;
       new_loop = random_loop();
       ctl_mod[c*2+:2] <= new_mod[1:0];
       ctl_loop[c*32+:32] <= new_loop;
+      if (random_events) begin
+        new_decim = spread_decim(c, epoch[c] + 1);
+        {ctl_hb[c*3+:3], ctl_sps[c*20+:20]} <= new_decim;
+      end
       gen_set_mod(c, new_mod);
     end else if (ontime && random_events && sym_in[c] > 0 && gen_rand(2500) == 0) begin
       want_restart[c] = 1'b1;
@@ -931,6 +952,8 @@ module tb;
         int'(ctl_sync_en[c]),
         int'(ctl_sync_t[c*6+:6]),
         int'(new_fstep),
+        int'(new_decim[22:20]),
+        int'(new_decim[19:0]),
         o_hdr,
         o_i,
         o_q,

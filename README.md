@@ -34,9 +34,11 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   fractionally spaced equalizer, carrier recovery, LLR demapper with MER
   estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
-  stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
-  10% of Rs for every modulation, except 8PSK at 2.5 samples per symbol, which
-  locks late or not at all from 9.5% and is listed) loaded into the coarse
+  stream with its lag doubled at every step from 1 to 16 symbols and a
+  lag-one estimate corrected for the CIC droop below 4 samples per symbol
+  (pull-in of 10% of Rs for every modulation, except 8PSK at 2.5 samples per
+  symbol, which locks late in about a third of acquisitions from 10% and is
+  listed) loaded into the coarse
   derotator ahead of the matched filter, decision-directed PLL that steps to
   its tracking gain as its integrator settles, a carrier lock on the coherent
   average of the M-th power (set against a modulation-independent estimate,
@@ -99,12 +101,13 @@ requirements' figures.
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
 | the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_ro05` |
+| the same at 2.5 samples per symbol (R = 8) and at 2.25 (R = 5), hb = 0 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327 at each rate, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_sps2p5`, `TEST=lock_sweep_qpsk_6db_sps2p25` |
 | sync-word LOCK on the fixed-point model at every T from 21 to 32: BPSK at Es/N0 1 dB and QPSK at 6 dB from +10% and -10% of Rs, 8PSK at 12 dB from +8% and -8%, frames of 256 and 4,096, 20 and 10 acquisitions per T, judged over 4,000 symbols or eight frames after LOCK | LOCK within the carrier lock target plus the frames past which LOCK comes later with a probability below 1e-4 at the theoretical symbol error rate (the unit specification allows 0.25 dB more), no turn, slip or drop after it | 620 of 620 pass in the five plans below (BPSK from T = 28 with frames of 256 and from 29 with 4,096); at T = 30 the latest LOCK is at 5,068, 36,812, 20,428, 4,866 and 20,428 against 11,168, 118,688, 81,824, 7,516 and 49,756. lock_sweep_sync_bpsk_256_low, lock_sweep_sync_bpsk_4096_low and lock_sweep_sync_qpsk_256 fail as listed | `make test TEST=lock_sweep_sync_bpsk_256`, `TEST=lock_sweep_sync_bpsk_4096`, `TEST=lock_sweep_sync_qpsk_4096`, `TEST=lock_sweep_sync_8psk_256`, `TEST=lock_sweep_sync_8psk_4096` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (from 10% in about 97% of acquisitions and the rest by 6,917, unit specification) | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
-| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,145 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
+| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 156 and 161 symbols later with one slip each | `make test TEST=sync_false_find` |
 | a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
@@ -187,9 +190,10 @@ Failing tests, missed targets and features not yet built are listed in
 - Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
   loop of a 5-sps channel falls by about 11 dB and its timing can still
   slip, so band_edge_neighbour fails at seed 4.
-- 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
-  (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
-  half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
+- 8PSK at 2.5 samples per symbol locks late in about a third of
+  acquisitions from 10% of Rs (lock_sweep_8psk_12db_10_sps2p5), because its
+  first frequency estimate spreads too far for the loop to pull in. At 5
+  samples per symbol 8PSK pulls in from 10%.
 - The sync threshold T must suit the modulation and frame length. With the
   reset word use T = 22 for 8PSK and for QPSK with frames of up to 4,096
   symbols (23 beyond), and for BPSK T = 28 with frames of up to 256
