@@ -165,7 +165,7 @@ seeds 1 to 16, 160 acquisitions each).
    * - 1 lock_sweep_qpsk_6db_sps2p5
      - 3071 (154), 3327 (6)
    * - 1 lock_sweep_qpsk_6db_sps2p25
-     - 3071 (153), 3076 (2), 3327 (5)
+     - 3071 (155), 3327 (5)
    * - 1 lock_sweep_bpsk_sps2p5
      - 3071 (160)
 

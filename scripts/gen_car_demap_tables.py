@@ -48,7 +48,7 @@ DROOP_KAPPA = (5.8, 4.3, 3.8)
 def droop(mod, b):
     m = min(mod, 2)
     q = 2.0 + (2.0 * b + 1.0) / 16.0
-    pull = 0.0 if m == 0 else 2.3 / (q * q) - 0.104
+    pull = 2.3 / (q * q) - 0.104 if m == 2 else 0.0
     gain = rnd(64.0 / (1.0 - pull))
     term = rnd(2.0 * gain * DROOP_KAPPA[m] / (q * q))
     return (gain << 8) | term

@@ -898,7 +898,7 @@ static void car_droop(int mod, const mcd_cfg_t *cfg, int *gain, int *term) {
   if (cfg->hb != 0 || (cfg->sps_q16 >> 17) != 1) return;
   int bin = (int)((cfg->sps_q16 >> 13) & 15), m = mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 2 : 3;
   double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
-  double pull = m == 1 ? 0.0 : 2.3 / (q * q) - 0.104;
+  double pull = m == 3 ? 2.3 / (q * q) - 0.104 : 0.0;
   *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
   *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
 }

@@ -121,7 +121,7 @@ static void car_droop(int mod, int hb, int sps, int *gain, int *term) {
   if (hb != 0 || (sps >> 17) != 1) return;
   int bin = (sps >> 13) & 15, m = car_m(mod);
   double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
-  double pull = m == 1 ? 0.0 : 2.3 / (q * q) - 0.104;
+  double pull = m == 3 ? 2.3 / (q * q) - 0.104 : 0.0;
   *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
   *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
 }
