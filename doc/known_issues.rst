@@ -636,39 +636,127 @@ average (standard deviation 0.03 dB).
 8PSK BER at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ber_8psk runs one channel at roll-off 0.05 (channel 1, 8PSK at -5% of Rs and
--200 ppm) and one at 0.20, at Es/N0 15.28 dB, 0.5 dB above the theoretical
-14.78 dB for BER 1e-3. The figures below are of 46202bf, before the timing
-acquisition code became 7. At seed 2 the block was bit-exact with the
-fixed-point model on all 29,991 symbols, so the loss belongs to the algorithm.
+ber_8psk_white runs one 8PSK channel at 40 Msym/s (R = 2, hb = 0, 5 samples
+per symbol), roll-off 0.05, -5% of Rs and -200 ppm, with the sync word on at
+T = 22 and LOOP, AGC and EQ at their reset values. The noise is white over the
+band at the density that gives Es/N0 15.28 dB in the channel, 0.5 dB above the
+theoretical 14.78 dB for BER 1e-3, and the transmit pulse spans +-64 symbols,
+so its own intersymbol interference is -69.6 dB. The block misses the target
+at every seed, bit-exact with the fixed-point model (make test
+TEST=ber_8psk_white SEED=n). The same plan on the model alone reads 1.58e-3 to
+2.85e-3.
 
 .. list-table::
    :header-rows: 1
 
    * - Seed
-     - BER at roll-off 0.05
-     - Loss
-     - Check
-   * - 1
-     - 9.1e-4
-     - 0.42 dB
-     - pass
-   * - 2
-     - 1.03e-3 (68 errors in 65,973 bits over 21,991 symbols)
-     - 0.53 dB
-     - fail
-   * - 3
-     - 8.3e-4
-     - 0.34 dB
-     - pass
-   * - 4
-     - 1.0004e-3 (66 errors in 65,973 bits)
-     - one error past the limit
-     - fail
+     - 1
+     - 2
+     - 3
+     - 4
+     - 5
+     - 6
+     - 7
+     - 8
+   * - BER
+     - 2.32e-3
+     - 1.70e-3
+     - 1.96e-3
+     - 2.02e-3
+     - 1.64e-3
+     - 2.56e-3
+     - 1.65e-3
+     - 2.87e-3
 
-The roll-off 0.20 channel read 5.5e-4 to 7.3e-4 at seeds 2 to 4. With about
-66 errors expected at 1e-3 the figure of one seed varies by about 12%, so the
-loss at roll-off 0.05 is close to the limit rather than known to exceed it.
+ber_8psk adds its noise to the symbols before the pulse, so the noise has the
+spectrum of the signal, and its pulse spans +-10 symbols (intersymbol
+interference -31.3 dB at roll-off 0.05). Its roll-off 0.05 channel reads
+9.1e-4, 1.03e-3, 7.9e-4, 1.03e-3, 1.06e-3, 9.4e-4, 1.12e-3 and 1.0005e-3 at
+seeds 1 to 8 on the fixed-point model (model_test n ber_8psk), and the
+roll-off 0.20 channel reads 3.9e-4 to 7.3e-4. The short pulse costs about
+0.2 dB at roll-off 0.05. On the model alone, with shaped noise over seeds 1
+to 6, a channel set up like that of ber_8psk_white (but at 100 MHz and
+-12 dBFS) reads 1.01e-3 with a pulse of +-10 symbols and 8.2e-4 with one of
++-64.
+
+The loss was split on the model alone, on the same channel, over seeds 1 to 8
+(176,000 symbols from symbol 8,000 of each run). The timing loop can be frozen
+only without a clock offset, so those rows are at 0 ppm. Frozen means that
+from on-time strobe 6,000 the loop keeps its phase and the nominal step.
+Jitter is the rms of the strobe phase of mcd_tim about its linear trend. The
+161-tap filter is the root-raised-cosine design over +-40 symbols with
+unrounded taps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Noise, clock, variant
+     - BER
+     - Loss
+     - Jitter (symbols)
+   * - white, -200 ppm, fixed point as built
+     - 2.69e-3
+     - 1.48 dB
+     - 0.053
+   * - white, -200 ppm, double precision
+     - 2.59e-3
+     - 1.44 dB
+     - 0.053
+   * - white, -200 ppm, 161-tap matched filter
+     - 2.38e-3
+     - 1.35 dB
+     - 0.053
+   * - white, -200 ppm, equalizer frozen
+     - 1.40e-2
+     - 3.78 dB
+     - 0.053
+   * - white, 0 ppm, as built
+     - 1.83e-3
+     - 1.08 dB
+     - 0.045
+   * - white, 0 ppm, timing frozen
+     - 7.22e-4
+     - 0.21 dB
+     - 0
+   * - white, 0 ppm, timing frozen, 161-tap matched filter
+     - 6.42e-4
+     - 0.12 dB
+     - 0
+   * - shaped, -200 ppm, as built
+     - 7.84e-4
+     - 0.28 dB
+     - 0.012
+   * - white, -200 ppm, roll-off 0.20, as built
+     - 7.48e-4
+     - 0.24 dB
+     - 0.020
+
+The split at 0 ppm is therefore 0.87 dB for the timing jitter, 0.09 dB for the
+33-tap span of the matched filter and 0.12 dB for the rest (equalizer, carrier
+loop and the timing phase that the frozen loop kept). Fixed point adds 0.04 dB
+to the double-precision algorithm. The clock offset adds about 0.4 dB and
+raises the jitter from 0.045 to 0.053 symbols.
+
+The jitter comes from the Gardner detector of mcd_tim. It runs before the
+matched filter, behind the band-edge prefilter w[i] = z[i] - z[i - 2], whose
+pass band is centred on Rs/2 and reaches from near zero to near Rs. The timing
+information lies in the excess band of the signal, which at roll-off 0.05 is
+only 0.05 Rs wide, while white noise fills the whole pass band of the
+prefilter. With noise shaped with the pulse there is no noise outside the
+signal band, which is why ber_8psk does not show this loss. A jitter of 0.05
+symbols puts the intersymbol interference of the on-time samples near -21 dB.
+The equalizer cannot follow it, because it changes from symbol to symbol.
+
+Two changes were tried on the model alone. Raising the tracking code of the
+timing loop by 2 from strobe 6,000 gave 8.8e-4 to 9.7e-4 at -200 ppm over
+seeds 1 to 4, with a jitter of 0.024 to 0.034 symbols, inside the target with
+almost no margin. A 33-tap design for roll-off 0.05 solved by least squares
+for the least intersymbol interference plus noise against a long pulse brings
+the interference of the span from -29.3 to -39.5 dB. Over seeds 1 to 8 it
+reads 6.55e-4 with the timing frozen at 0 ppm, but 2.43e-3 with the loop
+running at -200 ppm, because it leaves the jitter as it is. The mend belongs
+in the timing detector of mcd_tim, which must keep its jitter at roll-off 0.05
+with white noise near that with noise shaped with the pulse.
 
 Synthesis
 ---------

@@ -329,6 +329,16 @@ because synthesis turns a case table of this size into a memory, and it
 refuses a memory above 4,096 bits. The sine table is a case table of 1,280
 bits.
 
+The 33 taps cover +-8 symbols. Against a long root-raised-cosine transmit
+pulse the rounded designs leave intersymbol interference of -29.3 dB at
+roll-off 0.05, -41.0 dB at 0.10 and -48.6 dB at 0.20 (a numerical check of the
+formulas above). At roll-off 0.05 and Es/N0 15.28 dB this costs 8PSK about
+0.09 dB at BER 1e-3 against a 161-tap design, measured with the timing loop of
+mcd_tim frozen on the model alone (Known issues, section "8PSK BER at roll-off
+0.05"). The designs are kept as truncated pulses, because at this roll-off the
+timing jitter of mcd_tim costs about ten times as much, and a design fitted to
+the span does not reduce it.
+
 Acquisition design
 ------------------
 

@@ -421,6 +421,8 @@ typedef struct {
   uint32_t sync;
   int sync_t;
   int pinned;
+  int white;
+  int span;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -445,7 +447,8 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   double delay = 20.0 + mcd_rng_uniform(&tb.rng) * 60.0;
   g.delay = p->pinned ? 60.0 : delay;
   g.power_db = p->power_db;
-  g.esn0_db = p->esn0;
+  g.esn0_db = p->white ? 300.0 : p->esn0;
+  g.span = p->span;
   g.sync_en = p->sync_en;
   g.sync = p->sync ? p->sync : MCD_RST_SYNC;
   g.frame = 256;
@@ -483,9 +486,9 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   c->esn0 = p->esn0;
   c->lock_limit = p->mod == MCD_M_MOD_8PSK ? CAR_LOCK_SYMBOLS_8PSK : CAR_LOCK_SYMBOLS;
   printf("carrier of channel %d: %.6g Msym/s at %.6g MHz, offset %.2f%% of Rs, clock %.0f ppm, roll-off %.2f, "
-         "%.1f dBFS, Es/N0 %.2f dB, sync word %s\n",
-         p->ch, g.symrate * 1e-6, g.fc * 1e-6, 100.0 * p->cfo, g.ppm, g.rolloff, g.power_db, g.esn0_db,
-         p->sync_en ? "on" : "off");
+         "%.1f dBFS, Es/N0 %.2f dB%s, sync word %s\n",
+         p->ch, g.symrate * 1e-6, g.fc * 1e-6, 100.0 * p->cfo, g.ppm, g.rolloff, g.power_db, p->esn0,
+         p->white ? " from the band floor" : "", p->sync_en ? "on" : "off");
 }
 
 /* a carrier in the band that no channel is tuned to */
@@ -735,6 +738,28 @@ static int build_car_test(const char *name) {
     car_bringup(p, 2);
     /* 30,000 symbols, 22,000 of them counted */
     return car_run(30000 * sym);
+  }
+  if (!strcmp(name, "ber_8psk_white")) {
+    /* the roll-off 0.05 channel of ber_8psk at 40 Msym/s (R 2, 5 samples per symbol), with white noise over
+       the band in place of noise shaped with the pulse, and a pulse of +-64 symbols (ISI -69.6 dB) */
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    car_plan_t p = car_plan(0, MCD_M_MOD_8PSK, 90e6, -0.05, isfinite(esn0) ? car.ber_esn0 : 20.0);
+    p.cic_r = 2;
+    p.rolloff = 5;
+    p.ppm = -200.0;
+    p.sync_en = 1;
+    p.sync_t = 22;
+    p.white = 1;
+    p.span = 64;
+
+    /* the floor is set so that the noise density gives the same Es/N0 in the channel */
+    mcd_gen_free(tb.gen);
+    tb.gen = mcd_gen_new(MCD_M_FS, p.power_db + 10.0 * log10(MCD_M_FS / car_symrate(&p)) - p.esn0, tb.seed);
+    car_signal(&p, NULL);
+    car.ch[0].ber_from = 8000;
+    car_bringup(&p, 1);
+    return car_run(30000 * 10);
   }
   if (!strcmp(name, "lock_bpsk") || !strcmp(name, "lock_8psk")) {
     int mod = plan_mod(name);

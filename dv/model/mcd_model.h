@@ -118,6 +118,7 @@ typedef struct {
   int num_omits;
   int64_t omit_from[MCD_M_MAX_STEPS];
   int64_t omit_to[MCD_M_MAX_STEPS];
+  int span;
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
