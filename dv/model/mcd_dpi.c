@@ -356,6 +356,18 @@ static int plan_mod(const char *name) {
 #define CAR_SLIP_LOCK_DELAY 0
 #define CAR_ONE_SIGN_SPAN 1984
 
+/* stimulus seeds at which seed 1 shows a case that only some draws give */
+#define NEIGHBOUR_SLIP_SEED 38
+#define SPS2P25_SEED 10
+#define BER_RO05_SEED 3
+
+#define NEIGHBOUR_SLIP_SYMBOLS 40000
+#define SPS2P25_ACQ 16
+#define SPS2P25_SPAN 4400
+#define BER_RO05_PULSE 64
+#define BER_RO05_ISI_DB (-59.0)
+#define BER_RO05_SYMBOLS 22000
+
 typedef struct {
   int used;
   int gen;
@@ -392,6 +404,8 @@ typedef struct {
   int64_t plant_from;
   int64_t plant_to;
   int64_t jump_sample;
+  int ber_span;
+  int sent_check;
 } car_ch_t;
 
 static struct {
@@ -421,6 +435,7 @@ typedef struct {
   uint32_t sync;
   int sync_t;
   int pinned;
+  int span;
 } car_plan_t;
 
 static uint32_t car_freq_word(double hz) {
@@ -449,6 +464,7 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
   g.sync_en = p->sync_en;
   g.sync = p->sync ? p->sync : MCD_RST_SYNC;
   g.frame = 256;
+  g.span = p->span;
   /* a pinned carrier sends the same symbols, noise and delay at every seed, because the case it stands for
      holds only for that draw; the delay is drawn all the same, so that the other carriers keep theirs */
   g.seed = (p->pinned ? 1u : tb.seed) * 1000003u + (uint64_t)p->ch * 7777u + 29u + (uint64_t)p->salt;
@@ -489,10 +505,10 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
 }
 
 /* a carrier in the band that no channel is tuned to */
-static void car_neighbour(double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
+static void car_neighbour(int mod, double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
   mcd_gen_ch_t g;
   memset(&g, 0, sizeof(g));
-  g.mod = MCD_M_MOD_QPSK;
+  g.mod = mod;
   g.symrate = symrate;
   g.rolloff = rolloff;
   g.fc = fc;
@@ -502,6 +518,23 @@ static void car_neighbour(double fc, double symrate, double rolloff, double powe
   g.seed = tb.seed * 31u + seed;
   mcd_gen_add(tb.gen, &g);
   printf("neighbour: %.6g Msym/s at %.6g MHz, %.1f dBFS\n", symrate * 1e-6, fc * 1e-6, power_db);
+}
+
+/* draws of the plan from stimulus seed seed + first - 1, the bench keeping its own seed */
+static uint64_t car_saved_seed;
+static mcd_rng_t car_saved_rng;
+
+static void car_stimulus_begin(uint64_t first) {
+  car_saved_seed = tb.seed;
+  car_saved_rng = tb.rng;
+  tb.seed += first - 1;
+  mcd_rng_seed(&tb.rng, tb.seed * 0x2545F4914F6CDD1Dull + 1);
+  printf("stimulus seed %llu\n", (unsigned long long)tb.seed);
+}
+
+static void car_stimulus_end(void) {
+  tb.seed = car_saved_seed;
+  tb.rng = car_saved_rng;
 }
 
 static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
@@ -1047,7 +1080,7 @@ static int build_car_test(const char *name) {
       car.ch[k].hold_lock = 1;
       double rs = car_symrate(&p[k]);
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
-      car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
+      car_neighbour(MCD_M_MOD_QPSK, fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u + (uint64_t)k);
     }
     return car_band_edge_run(p, 8 * 1024 * 40 + 6000);
   }
@@ -1069,9 +1102,9 @@ static int build_car_test(const char *name) {
       double rs = car_symrate(&p[k]);
       double fc = (int32_t)car_freq_word(p[k].freq_hz) / 4294967296.0 * MCD_M_FS;
       if (k)
-        car_neighbour(fc + 1.6 * rs, rs, 0.20, -16.0, 103u);
+        car_neighbour(MCD_M_MOD_QPSK, fc + 1.6 * rs, rs, 0.20, -16.0, 103u);
       else
-        car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u);
+        car_neighbour(MCD_M_MOD_QPSK, fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u);
     }
     return car_band_edge_run(p, 8 * 1024 * 16 + 6000);
   }
@@ -1114,6 +1147,94 @@ static int build_car_test(const char *name) {
       if (pass < 2) w += wait + (pass ? LANE_MOVE_GATE : 0);
     }
     return car_run(w + LANE_MOVE_GATE + (CAR_LOCK_SYMBOLS + 1100) * CAR_SYM40);
+  }
+  if (!strcmp(name, "neighbour_slip")) {
+    /* QPSK at 40 Msym/s (R 2, 5 samples per symbol) at +175 MHz, +2% of Rs and 20 dB, beside 8PSK 20 dB
+       stronger 1.25 Rs towards the centre, sync word off */
+    car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, 175e6, 0.02, 20.0);
+    p.cic_r = 2;
+    p.power_db = -30.0;
+    car_stimulus_begin(NEIGHBOUR_SLIP_SEED);
+    car_signal(&p, NULL);
+    car_neighbour(MCD_M_MOD_8PSK, 125e6, 40e6, 0.20, -10.0, 105u);
+    car_stimulus_end();
+    car.ch[0].sent_check = 1;
+    car.ch[0].lock_limit = 0;
+    car_bringup(&p, 1);
+    return car_run((int64_t)NEIGHBOUR_SLIP_SYMBOLS * CAR_SYM40);
+  }
+  if (!strcmp(name, "lock_qpsk_sps2p25")) {
+    /* QPSK at 6 dB, committed in one write: 20 Msym/s (R 4, 5 samples per symbol) at -10% and +10% of Rs,
+       35.6 Msym/s (R 5, 2.25 samples per symbol) at -10%, and at +10% on channel 3, which is refused for
+       lane load and leaves its carrier in the band. Every acquisition after the first flips the sign of
+       the offsets with FREQ and restarts the three channels in one write. */
+    static const double cfo[4] = {-0.10, 0.10, -0.10, 0.10};
+    car_plan_t p[4];
+    car_stimulus_begin(SPS2P25_SEED);
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_QPSK, -120e6 + 80e6 * k, cfo[k], 6.0);
+      p[k].cic_r = k < 2 ? 4 : 5;
+      p[k].sps = k < 2 ? 5.0 : 2.25;
+      car_signal(&p[k], NULL);
+      car.ch[k].ser_windows = 1;
+      car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+    }
+    car_stimulus_end();
+    car.ch[3].used = 0;
+    for (int k = 0; k < 3; k++) tb.sess[tb.cur].ch[k].expect_symbols = 1;
+
+    int64_t span = (int64_t)SPS2P25_SPAN * sym;
+    for (int a = 0; a < SPS2P25_ACQ; a++) {
+      if (a > 0) {
+        op(OP_RUN_TO, 0, (uint32_t)(a * span), 0);
+        for (int k = 0; k < 3; k++) {
+          double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * car_symrate(&p[k]) : 0.0);
+          op(OP_WRITE, MCD_CH_FREQ(k), car_freq_word(f), 0);
+        }
+      }
+      op(OP_WRITE, MCD_COMMIT, a ? 0x7u : 0xFu, 0);
+      op(OP_WAIT, 0, 120, 0);
+      for (int k = 0; k < 3; k++) {
+        op(OP_READ_CMT, (uint32_t)k, 0, 0);
+        op(OP_POLL_BUSY, (uint32_t)k, POLL_LIMIT, 0);
+      }
+      if (a == 0) {
+        for (int k = 0; k < 4; k++) op(OP_CHECK_ADM, (uint32_t)k, 0, 0);
+        op(OP_CHECK, MCD_CH_STATUS(3), MCD_REFUSE_LOAD << 8, 7u << 8);
+      }
+    }
+    return car_run(SPS2P25_ACQ * span);
+  }
+  if (!strcmp(name, "ber_8psk_ro05")) {
+    /* 8PSK at roll-off 0.05, 0.5 dB above the theoretical Es/N0 for BER 1e-3, sync word at T = 22: 40 Msym/s
+       (R 2) at +5% and +200 ppm, 20 Msym/s (R 4) at -5% and -200 ppm */
+    char msg[160];
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    double isi = mcd_gen_isi_db(0.05, BER_RO05_PULSE);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    printf("transmit pulse of %d symbols each side, isi %.1f dB against the ideal matched filter\n", BER_RO05_PULSE,
+           isi);
+    if (!(isi < BER_RO05_ISI_DB)) {
+      snprintf(msg, sizeof(msg), "isi of the transmit pulse %.1f dB, it must stay below %.0f dB", isi,
+               BER_RO05_ISI_DB);
+      set_fail(msg);
+    }
+    car_plan_t p[2];
+    car_stimulus_begin(BER_RO05_SEED);
+    for (int k = 0; k < 2; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, k ? 90e6 : -90e6, k ? -0.05 : 0.05, isfinite(esn0) ? car.ber_esn0 : 20.0);
+      p[k].cic_r = k ? 4 : 2;
+      p[k].rolloff = 5;
+      p[k].ppm = k ? -200.0 : 200.0;
+      p[k].sync_en = 1;
+      p[k].sync_t = 22;
+      p[k].span = BER_RO05_PULSE;
+      car_signal(&p[k], NULL);
+      car.ch[k].ber_span = BER_RO05_SYMBOLS;
+    }
+    car_stimulus_end();
+    car_bringup(p, 2);
+    return car_run((CAR_LOCK_SYMBOLS_8PSK + BER_RO05_SYMBOLS + 1000) * sym);
   }
   car.active = 0;
   return 0;
@@ -1643,6 +1764,74 @@ static int car_check_move(int ch, const chan_t *c, const car_ch_t *cc, const int
   return ok;
 }
 
+/* wrong decisions allowed among n at the theoretical symbol error rate, exceeded with a probability below 1e-3 */
+static int car_poisson_limit(double mean) {
+  double term = exp(-mean), sum = term;
+  int k = 0;
+  while (1.0 - sum >= 1e-3 && k < 1000000) {
+    k++;
+    term *= mean / k;
+    sum += term;
+  }
+  return k;
+}
+
+/* every decision with LOCK set against the sent symbol. Each run of LOCK takes the lag that its first
+   window fits best, and every window of the run is held at that lag with its own best rotation, so a carrier
+   slip costs only the window it falls in. A window that fits another lag better is a timing slip. */
+static int car_check_sent(int ch, const chan_t *c, const car_ch_t *cc, int from, int to, int64_t lag) {
+  char msg[320];
+  const int w = CAR_TURN_WINDOW;
+  int checked = 0, wrong = 0, first = -1, slips = 0, ok = 1;
+  for (int a = from; a < to;) {
+    if (!CAR_LOCKED(c, a)) {
+      a++;
+      continue;
+    }
+    int b = a;
+    while (b < to && CAR_LOCKED(c, b)) b++;
+    int64_t held = lag, l;
+    int r;
+    double ser;
+    if (car_fit(c, cc, a, a + 4 * w < b ? a + 4 * w : b, lag - 8, lag + 8, &l, &r, &ser)) held = l;
+    for (int j = a; j < b; j += w) {
+      int end = j + w < b ? j + w : b;
+      if (!car_fit(c, cc, j, end, held, held, &l, &r, &ser)) continue;
+      for (int k = j; k < end; k++) {
+        int tx = mcd_gen_label(tb.gen, cc->gen, k + held);
+        if (tx < 0) continue;
+        checked++;
+        if (car_decided(c->beat_data[k], cc->mod) == car_rotate(cc->mod, tx, r)) continue;
+        wrong++;
+        if (first < 0) first = k;
+      }
+      int64_t moved;
+      double moved_ser;
+      if (ser > 0.25 && car_fit(c, cc, j, end, held - 4, held + 4, &moved, &r, &moved_ser) && moved != held &&
+          moved_ser < ser / 2) {
+        printf("channel %d: symbols %d to %d with LOCK set fit the sent ones at lag %+lld from the lag of the run "
+               "(symbol error rate %.3f there, %.3f at the lag of the run), cycle %lld\n",
+               ch, j, end, (long long)(moved - held), moved_ser, ser, (long long)c->beat_cycle[j]);
+        slips++;
+        held = moved;
+      }
+    }
+    a = b;
+  }
+  int limit = car_poisson_limit(checked * car_ser_theory(cc->mod, cc->esn0));
+  printf("channel %d: %d of %d decisions with LOCK set differ from the sent symbols (at most %d at Es/N0 %.1f dB), "
+         "first at symbol %d, %d timing slips\n",
+         ch, wrong, checked, limit, cc->esn0, first, slips);
+  if (wrong > limit) {
+    snprintf(msg, sizeof(msg),
+             "channel %d: %d of %d decisions with LOCK set differ from the sent symbols, the first at symbol %d "
+             "(cycle %lld), at most %d at Es/N0 %.1f dB; %d timing slips with LOCK set",
+             ch, wrong, checked, first, (long long)c->beat_cycle[first], limit, cc->esn0, slips);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
 static int frame_check(int ch, const chan_t *c, const car_ch_t *cc, int lock_at, int64_t lag,
                        const unsigned char *carlock);
 
@@ -1766,6 +1955,7 @@ static int car_check_channel(int ch) {
     }
     if (cc->ser_windows && lock_at >= 0 && fitted && !cc->off_sample && !cc->step_sample)
       ok &= car_ser_windows(ch, c, cc, from + lock_at, to, lag, -1, -1);
+    if (cc->sent_check && lock_at >= 0 && fitted) ok &= car_check_sent(ch, c, cc, from + lock_at, to, lag);
     double ser_limit = 2.0 * car_ser_theory(cc->mod, cc->esn0) + 0.01;
     if (lock_at >= 0 && fitted && ser > ser_limit && !cc->phase_noise) {
       snprintf(msg, sizeof(msg), "channel %d acquisition %d: symbol error rate %.3f after LOCK, at most %.3f expected",
@@ -1792,22 +1982,27 @@ static int car_check_channel(int ch) {
         ok = 0;
       }
     }
-    if (cc->ber_from && g == nseg - 1) {
+    if ((cc->ber_from || cc->ber_span) && g == nseg - 1) {
+      /* from a fixed symbol, or over a fixed count from LOCK */
+      int ber_at = cc->ber_span ? (lock_at < 0 ? to : from + lock_at) : from + cc->ber_from;
+      int ber_to = cc->ber_span && ber_at + cc->ber_span < to ? ber_at + cc->ber_span : to;
+      int least = cc->ber_span ? cc->ber_span : 20000;
       int64_t bits;
-      int err = car_bit_errors(c, cc, from + cc->ber_from, to, lag, rot, &bits);
+      int err = car_bit_errors(c, cc, ber_at, ber_to, lag, rot, &bits);
       double ber = bits ? (double)err / bits : 1.0;
       printf("ber channel %d: %d errors in %lld bits over %d symbols, BER %.3g at Es/N0 %.2f dB, target %.0e "
              "(0.5 dB above the theoretical %.2f dB)\n",
-             ch, err, (long long)bits, to - from - cc->ber_from, ber, car.ber_esn0, CAR_BER_TARGET,
+             ch, err, (long long)bits, ber_to - ber_at, ber, car.ber_esn0, CAR_BER_TARGET,
              car.ber_esn0 - CAR_BER_MARGIN_DB);
-      if (to - from - cc->ber_from < 20000 || ber > CAR_BER_TARGET) {
-        snprintf(msg, sizeof(msg), "channel %d: BER %.3g over %d symbols, target %.0e over at least 20,000", ch,
-                 ber, to - from - cc->ber_from, CAR_BER_TARGET);
-        set_fail(msg);
-        ok = 0;
-      } else if (err > 0) {
+      if (err > 0) {
         double at = car_theory_esn0(8, ber);
         printf("ber channel %d: implementation loss %.2f dB at BER %.3g\n", ch, car.ber_esn0 - at, ber);
+      }
+      if (ber_to - ber_at < least || ber > CAR_BER_TARGET) {
+        snprintf(msg, sizeof(msg), "channel %d: BER %.3g over %d symbols, target %.0e over at least %d", ch, ber,
+                 ber_to - ber_at, CAR_BER_TARGET, least);
+        set_fail(msg);
+        ok = 0;
       }
     }
   }

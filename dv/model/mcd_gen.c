@@ -6,14 +6,16 @@
 #include "mcd_rng.h"
 
 #define GEN_SPAN 10
+#define GEN_SPAN_MAX 100
 #define GEN_OVERSAMPLE 512
-#define GEN_TABLE (2 * GEN_SPAN * GEN_OVERSAMPLE + 2)
-#define GEN_RING 64
+#define GEN_RING 256
 
 typedef struct {
   mcd_gen_ch_t par;
   mcd_rng_t rng;
-  double table[GEN_TABLE];
+  int span;
+  int table_size;
+  double *table;
   double samples_per_symbol;
   double amplitude;
   double noise_std;
@@ -82,6 +84,7 @@ void mcd_gen_free(mcd_gen_t *gen) {
   if (!gen) return;
   for (int c = 0; c < gen->num_ch; c++) {
     free(gen->ch[c]->labels);
+    free(gen->ch[c]->table);
     free(gen->ch[c]);
   }
   free(gen);
@@ -92,8 +95,11 @@ int mcd_gen_add(mcd_gen_t *gen, const mcd_gen_ch_t *par) {
   gen_ch_t *c = (gen_ch_t *)calloc(1, sizeof(*c));
   c->par = *par;
   mcd_rng_seed(&c->rng, par->seed);
-  for (int i = 0; i < GEN_TABLE; i++) {
-    c->table[i] = rrc((double)(i - GEN_SPAN * GEN_OVERSAMPLE) / GEN_OVERSAMPLE, par->rolloff);
+  c->span = par->span > 0 ? (par->span < GEN_SPAN_MAX ? par->span : GEN_SPAN_MAX) : GEN_SPAN;
+  c->table_size = 2 * c->span * GEN_OVERSAMPLE + 2;
+  c->table = (double *)malloc(sizeof(double) * (size_t)c->table_size);
+  for (int i = 0; i < c->table_size; i++) {
+    c->table[i] = rrc((double)(i - c->span * GEN_OVERSAMPLE) / GEN_OVERSAMPLE, par->rolloff);
   }
   c->samples_per_symbol = gen->fs / par->symrate;
   c->amplitude = 32767.0 * pow(10.0, par->power_db / 20.0);
@@ -180,8 +186,8 @@ static void gen_fill(gen_ch_t *c, int64_t k) {
 
 static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, double *out_im) {
   double u = ((double)n - c->par.delay) * (1.0 + c->par.ppm * 1e-6) / c->samples_per_symbol;
-  int64_t k_hi = (int64_t)floor(u + GEN_SPAN);
-  int64_t k_lo = (int64_t)ceil(u - GEN_SPAN);
+  int64_t k_hi = (int64_t)floor(u + c->span);
+  int64_t k_lo = (int64_t)ceil(u - c->span);
   if (k_hi < 0) {
     *out_re = *out_im = 0.0;
     return;
@@ -190,9 +196,9 @@ static void gen_channel(gen_ch_t *c, int64_t n, double fs, double *out_re, doubl
   gen_fill(c, k_hi);
   double sr = 0.0, si = 0.0, wr = 0.0, wi = 0.0;
   for (int64_t k = k_lo; k <= k_hi; k++) {
-    double x = (u - (double)k + GEN_SPAN) * GEN_OVERSAMPLE;
+    double x = (u - (double)k + c->span) * GEN_OVERSAMPLE;
     int idx = (int)floor(x);
-    if (idx < 0 || idx >= GEN_TABLE - 1) continue;
+    if (idx < 0 || idx >= c->table_size - 1) continue;
     double f = x - idx;
     double h = c->table[idx] + f * (c->table[idx + 1] - c->table[idx]);
     sr += h * c->ring_re[k % GEN_RING];
@@ -269,3 +275,23 @@ int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k) {
 }
 
 int mcd_gen_clip_count(mcd_gen_t *gen) { return gen->clips; }
+
+/* isi of a pulse cut at span symbols against the ideal matched filter, in dB of the main tap */
+double mcd_gen_isi_db(double rolloff, int span) {
+  const int steps = 64, reach = 400;
+  double main = 0.0, isi = 0.0;
+  for (int k = -(span + reach); k <= span + reach; k++) {
+    double g = 0.0;
+    for (int i = -span * steps; i <= span * steps; i++) {
+      double t = (double)i / steps;
+      double w = i == -span * steps || i == span * steps ? 0.5 : 1.0;
+      g += w * rrc(t, rolloff) * rrc(t - k, rolloff);
+    }
+    g /= steps;
+    if (k == 0)
+      main = g * g;
+    else
+      isi += g * g;
+  }
+  return 10.0 * log10(isi / main);
+}

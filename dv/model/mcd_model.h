@@ -118,6 +118,7 @@ typedef struct {
   int num_omits;
   int64_t omit_from[MCD_M_MAX_STEPS];
   int64_t omit_to[MCD_M_MAX_STEPS];
+  int span; /* half-length of the pulse in symbols, 10 when 0 */
 } mcd_gen_ch_t;
 
 typedef struct mcd_gen mcd_gen_t;
@@ -129,6 +130,7 @@ int mcd_gen_layout(mcd_gen_t *gen, int ch, const mcd_gen_ch_t *layout);
 void mcd_gen_next(mcd_gen_t *gen, int16_t *i, int16_t *q, int *ovr);
 int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k);
 int mcd_gen_clip_count(mcd_gen_t *gen);
+double mcd_gen_isi_db(double rolloff, int span);
 void mcd_label_point(int mod, int label, double *re, double *im);
 
 /* one output symbol of a channel */
