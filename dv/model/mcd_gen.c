@@ -275,3 +275,23 @@ int mcd_gen_label(mcd_gen_t *gen, int ch, int64_t k) {
 }
 
 int mcd_gen_clip_count(mcd_gen_t *gen) { return gen->clips; }
+
+/* isi of a pulse cut at span symbols against the ideal matched filter, in dB of the main tap */
+double mcd_gen_isi_db(double rolloff, int span) {
+  const int steps = 64, reach = 400;
+  double main = 0.0, isi = 0.0;
+  for (int k = -(span + reach); k <= span + reach; k++) {
+    double g = 0.0;
+    for (int i = -span * steps; i <= span * steps; i++) {
+      double t = (double)i / steps;
+      double w = i == -span * steps || i == span * steps ? 0.5 : 1.0;
+      g += w * rrc(t, rolloff) * rrc(t - k, rolloff);
+    }
+    g /= steps;
+    if (k == 0)
+      main = g * g;
+    else
+      isi += g * g;
+  }
+  return 10.0 * log10(isi / main);
+}
