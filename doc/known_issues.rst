@@ -14,10 +14,14 @@ Acquisition at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
-roll-off 0.05 against a lock bound of symbol 1500. At the reset acquisition
-code of 7 it passes at seeds 1 to 16. The 2.1-sps channel locks by symbol 500
-to 1500 (at the bound itself at seed 13) and the 5-sps channel by symbol 750
-to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
+roll-off 0.05 against a lock bound of symbol 1500. With the band-edge prefilter
+at the reset acquisition code of 7 both channels lock within the bound at seeds
+1 to 16, the 2.1-sps channel by symbol 500 to 1000 and the 5-sps channel by
+symbol 750 to 1250, and the test fails at seeds 3, 6 and 12 on the residual
+peak of the 2.1-sps channel (see Timing beside a strong neighbour). With the
+first difference it passed at seeds 1 to 16, the 2.1-sps channel locking by
+symbol 500 to 1500 (at the bound itself at seed 13) and the 5-sps channel by
+symbol 750 to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
 channel locked by symbol 2500. At the earlier code of 6, also without the
 bound, seeds 5 and 6 missed the bound on the 2.1-sps channel, which locked by
 symbol 2750 after one slip and by symbol 1750.
@@ -28,7 +32,8 @@ QPSK lock at roll-off 0.05
 lock_sweep_qpsk_6db_ro05 runs 160 acquisitions on the fixed-point model
 (seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. With the
 integrator bound of mcd_tim all 160 set LOCK by symbol 4,000, the latest at
-symbol 3,327.
+symbol 3,327, with the first-difference prefilter and with the present one
+alike (make test TEST=lock_sweep_qpsk_6db_ro05).
 
 Before the integrator was bounded 158 set LOCK by symbol 4,000. The two others
 were at seed 13 from +10%, with commits at samples 3020 and 4037, and set LOCK
@@ -60,64 +65,100 @@ symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
 it. Over seeds 1 to 160 with the bound (model_test 1 lock_sweep_qpsk_6db_ro05
 80 and model_test 81 lock_sweep_qpsk_6db_ro05 80) 1,599 of 1,600 set LOCK by
 symbol 4,000. The other, at seed 124 from +10% with its commit at sample 4037,
-set carrier lock and LOCK at symbol 5,375 after a restart.
+set carrier lock and LOCK at symbol 5,375 after a restart. With the present
+prefilter 1,597 of the 1,600 set LOCK by symbol 4,000, the latest of them at
+symbol 3,583, and three set it at symbol 5,375 after a restart: seed 33 from
+-10% with its commit at sample 6050, and seed 47 from +10% with commits at
+samples 3019 and 5038.
 
 Timing beside a strong neighbour
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-In band_edge_neighbour the QPSK channel at 5 samples per symbol has a
-neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour below). With
-the neighbours removed from a copy of the plan, 10 log10 W of this channel reads
-about 43 dB at seed 4, and with them 52.5 to 56 dB, so the loop gain is about
-11 dB lower beside the neighbour. Even where the channel holds its clock
-(seed 1) a trace of the loop shows the integrator wandering by up to 350 ppm
-against a clock offset below 50 ppm. Where the phase slips the
-integrator is no longer pulled back, and before the integrator was bounded it
-ended up to 3,174 ppm from nominal.
+In band_edge_neighbour and band_edge_slip a QPSK channel at 5 samples per
+symbol has a neighbour 20 dB stronger 1.25 Rs away (see Band-edge neighbour
+below). The anti-alias filter of mcd_chflt passes the near part of that
+neighbour with the wanted carrier, so it reaches mcd_tim about 11 dB above the
+wanted carrier, between about 0.65 Rs and Rs at the output rate.
 
-The table gives the seeds on which the channel reads 12 dB of MER or more in
-the last block, where a channel that holds its clock reads 14 to 18 dB at
-Es/N0 20 dB, and the seeds on which its integrator ends more than 500 ppm from
-nominal. The figures are taken on the model alone (model_test n
-band_edge_neighbour, with a print of LOCK at the end of the run added to a
-copy), in the fixed-point and the double-precision form.
+Before the present prefilter and power estimate, the detector used a first
+difference z[i] - z[i - 2], which takes only 3 dB off the neighbour at 0.75 Rs,
+and W was the power of y. With the neighbours removed from a copy of the plan,
+10 log10 W of this channel read about 43 dB at seed 4, and with them 52.5 to
+56 dB, so the loop gain fell by about 11 dB while the neighbour added pattern
+noise to the error, and the loop acquired slowly and underdamped.
+
+Each half of the present design is needed. The prefilter alone, with W still
+taken on y, left band_edge_slip failing at 3 of seeds 1 to 100 (50, 74 and 93)
+with the timing slipping just after the first LOCK. In a trace of that design
+at seed 93 the integrator swung to 630 ppm below nominal by symbol 300 against
+no clock offset and the symbol phase moved by half a symbol over 1,200
+symbols, while the same channel without the neighbour held its phase within
+0.02 symbols from symbol 300 on. The power estimate on the low-passed stream
+alone, with the first difference, restored the loop gain with the neighbour's
+pattern noise still in the error, and every one of seeds 1 to 60 slipped.
+
+The tables compare the first-difference design of 42bdcb8 and the present one
+on the model alone in fixed point. band_edge_slip draws its carrier and neighbour per seed
+here, through a copy of the plan with the pinned draw lifted.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seeds
-     - Integrator
-     - 12 dB or more, fixed-point / double
-     - Integrator over 500 ppm off, fixed-point / double
-     - 8PSK channel with LOCK at the end, fixed-point / double
-   * - 1 to 30
-     - bounded
-     - 28 / 28
-     - 1 / 1
-     - 16 / 16
-   * - 1 to 30
-     - not bounded
-     - 24 / 24
-     - 4 / 4
-     - 13 / 12
-   * - 1 to 200
-     - bounded
-     - 191 / 191
-     - 4 / 5
-     - 118 / 128
-   * - 1 to 200
-     - not bounded
-     - 166 / 164
-     - 23 / 21
-     - 105 / 106
+   * - band_edge_slip, seeds 1 to 100
+     - First difference
+     - Present
+   * - runs with wrong symbols under LOCK or with LOCK dropped
+     - 8 (seeds 8, 26, 75, 77, 82, 93, 95, 97)
+     - 0
+   * - the pinned draw of the test
+     - LOCK at symbol 3583, symbol error rate 0.23 under LOCK from symbol
+       4583, LOCK dropped at 5375 and set again one symbol off from 10,951
+     - LOCK at symbol 3071, no error under LOCK
 
-With the bound the channel stays below 12 dB at seeds 4 and 7 of 1 to 30. At
-seed 4 its timing slips by nearly two symbols over the last 3,000 symbols and
-the integrator ends at +718 ppm (4.93 dB). At seed 7 the channel reads
-11.02 dB with or without the bound. band_edge_neighbour_wide (neighbours
-1.5 Rs away), band_edge_offset and band_edge_sps4 pass and fail at the same
-seeds of 1 to 30 with and without the bound, and beside the wider neighbours
-the integrators end within 260 ppm of nominal.
+.. list-table::
+   :header-rows: 1
+
+   * - band_edge_neighbour
+     - First difference, seeds 1 to 100
+     - Present, seeds 1 to 100
+     - Present, seeds 101 to 200
+   * - channel 2 below 12 dB of MER, fixed point / double
+     - 5 / 4 (4, 7, 37, 40, 77)
+     - 0 / 0
+     - 0 / 0
+   * - mean MER of channel 1 (8PSK, 2.5 sps), fixed point / double
+     - 10.80 / 10.85 dB
+     - 12.21 / 12.22 dB
+     - 12.21 / 12.23 dB
+   * - mean MER of channel 2 (QPSK, 5 sps), fixed point / double
+     - 15.98 / 16.23 dB
+     - 17.27 / 17.44 dB
+     - 17.28 / 17.43 dB
+   * - largest integrator offset at the end, channel 1 / channel 2
+     - 883 / 718 ppm
+     - 274 / 384 ppm
+     - 347 / 403 ppm
+   * - fixed point more than 0.3 dB from double, channel 1 / channel 2
+     - 15 / 36
+     - 0 / 17
+     - 0 / 24
+
+Channel 2 reads on average 0.16 dB lower in fixed point than in double
+precision, with and without the present design (0.25 dB before), and that
+offset, not the timing, makes most of its misses of the 0.3 dB check. Its
+cause has not been traced.
+
+The prefilter puts the error of symbol k on symbol k - 2, one symbol later
+than the first difference, and at 2.1 samples per symbol, where the loop
+gain per symbol is highest, that delay raises the timing jitter at roll-off
+0.05. The table of the present design was measured with the reciprocal table
+scaled by 7/8. At the full scale (the shift E - 5 alone) tim_lock_rolloff failed
+at 10 of seeds 1 to 16 on the residual peak of its 2.1-sps channel, and at 3/4
+of it the 5-sps channel at roll-off 0.05 locked at symbol 1500 on 16 seeds of a
+stand-alone run of the unit model, at the bound itself. With 7/8 it fails at
+seeds 3, 6 and 12 (peaks of 0.101, 0.107 and 0.103 symbols, RMS 0.019 to 0.021,
+make test TEST=tim_lock_rolloff SEED=n), where the first difference passed at
+seeds 1 to 16 with an RMS of about 0.019.
 
 mcd_car
 -------
@@ -624,14 +665,78 @@ d860e71, whose arithmetic is that of d33494a) seeds 6, 8 and 11 pass. Seeds 5
 and 7 fail on channel 1 (9.68 against 10.97 dB and 9.64 against 10.31 dB),
 and seeds 10 and 12 on channel 2 (16.35 against 16.65 dB and 12.43 against
 14.65 dB). On c2e1c2d the same seeds failed at 5, 10 and 12 and passed at 7.
-Seed 9 stops at the first clock edge on the reset weakness described in
+Seed 9 stopped at the first clock edge on the reset weakness described in
 section "Reset from random initial state".
 
+With the band-edge prefilter and the low-passed power estimate of mcd_tim every
+one of seeds 1 to 12 passes, bit-exact, including seed 9
+(make test TEST=band_edge_neighbour SEED=n).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Seed
+     - Channel 1, block / double
+     - Channel 2, block / double
+     - Channel 2 integrator, fixed-point / double
+   * - 1
+     - 11.78 / 11.81 dB
+     - 17.18 / 17.35 dB
+     - +57 / +54 ppm
+   * - 2
+     - 12.12 / 12.14 dB
+     - 17.36 / 17.60 dB
+     - +75 / +70 ppm
+   * - 3
+     - 12.36 / 12.35 dB
+     - 17.32 / 17.25 dB
+     - -103 / -100 ppm
+   * - 4
+     - 12.24 / 12.27 dB
+     - 17.59 / 17.61 dB
+     - +148 / +150 ppm
+   * - 5
+     - 12.24 / 12.28 dB
+     - 17.25 / 17.23 dB
+     - +66 / +64 ppm
+   * - 6
+     - 12.04 / 12.07 dB
+     - 17.05 / 17.25 dB
+     - +81 / +83 ppm
+   * - 7
+     - 12.04 / 12.08 dB
+     - 17.02 / 17.07 dB
+     - -70 / -65 ppm
+   * - 8
+     - 11.86 / 11.86 dB
+     - 17.45 / 17.72 dB
+     - +71 / +73 ppm
+   * - 9
+     - 12.36 / 12.40 dB
+     - 17.04 / 17.32 dB
+     - +116 / +114 ppm
+   * - 10
+     - 12.00 / 12.00 dB
+     - 17.88 / 17.91 dB
+     - -72 / -71 ppm
+   * - 11
+     - 11.85 / 11.85 dB
+     - 17.10 / 17.16 dB
+     - -22 / -20 ppm
+   * - 12
+     - 11.96 / 11.94 dB
+     - 17.04 / 17.32 dB
+     - -69 / -70 ppm
+
 band_edge_neighbour_wide moves the neighbours to 1.5 Rs and also requires the
-double-precision model within 1 dB of Es/N0. On the model alone the
-double-precision figure of channel 1 is below 19.0 dB on 38 of seeds 1 to
-100 (mean 19.07 dB), while the fixed-point block stays within 0.06 dB of it on
-average (standard deviation 0.03 dB).
+double-precision model within 1 dB of Es/N0. On the model alone with the
+first-difference prefilter of mcd_tim the double-precision figure of channel 1
+was below 19.0 dB on 38 of seeds 1 to 100 (mean 19.07 dB), and the test failed
+at seed 1 with 18.80 dB. With the present prefilter it is below 19.0 dB on none
+of seeds 1 to 100 (mean 19.30 dB), the fixed-point block is 0.05 dB below it
+on average (standard deviation 0.04 dB), and the test passes at seed 1 with
+19.11 dB in the block and 19.14 dB in double precision
+(make test TEST=band_edge_neighbour_wide).
 
 8PSK BER at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~

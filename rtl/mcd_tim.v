@@ -55,8 +55,9 @@ module mcd_tim #(
   localparam integer LINE_DW = 6 * XW;
   localparam integer STEP_DW = SW;
   localparam integer DW = MCD_TIM_D_W;
-  localparam integer EDGE_DW = 2 * XW + 2 * DW;
-  localparam integer MID_DW = 2 * XW + 2 * DW;
+  localparam integer HIST_W = 3 * XW;
+  localparam integer EDGE_DW = 2 * HIST_W + 2 * DW;
+  localparam integer MID_DW = 2 * HIST_W + 2 * DW;
 
   localparam signed [PW-1:0] POS_ONE = 1 <<< MCD_TIM_POS_FRAC;
   localparam integer TRK_OFF = MCD_LOOP_TIM_TRK_LSB - MCD_LOOP_TIM_ACQ_LSB;
@@ -384,24 +385,38 @@ module mcd_tim #(
   wire [MID_DW-1:0] tim_mid_s4 = tim_flush_s4 ? {MID_DW{1'b0}} :
       tim_mid_byp_s4 ? tim_mid_bypd_s4 : tim_mid_rdata;
 
-  wire [XW-1:0] tim_yp_i_s4 = tim_edge_s4[0*XW+:XW];
-  wire [XW-1:0] tim_yp_q_s4 = tim_edge_s4[1*XW+:XW];
-  wire [DW-1:0] tim_ed_i_s4 = tim_edge_s4[2*XW+:DW];
-  wire [DW-1:0] tim_ed_q_s4 = tim_edge_s4[2*XW+DW+:DW];
-  wire [XW-1:0] tim_m_i_s4 = tim_mid_s4[0*XW+:XW];
-  wire [XW-1:0] tim_m_q_s4 = tim_mid_s4[1*XW+:XW];
+  // each context keeps the last three strobes of its kind, newest first, per rail
+  wire [HIST_W-1:0] tim_oh_i_s4 = tim_edge_s4[0+:HIST_W];
+  wire [HIST_W-1:0] tim_oh_q_s4 = tim_edge_s4[HIST_W+:HIST_W];
+  wire [DW-1:0] tim_ed_i_s4 = tim_edge_s4[2*HIST_W+:DW];
+  wire [DW-1:0] tim_ed_q_s4 = tim_edge_s4[2*HIST_W+DW+:DW];
+  wire [HIST_W-1:0] tim_mh_i_s4 = tim_mid_s4[0+:HIST_W];
+  wire [HIST_W-1:0] tim_mh_q_s4 = tim_mid_s4[HIST_W+:HIST_W];
 
-  wire [DW-1:0] tim_p_i_s4 = tim_ontime_s4 ? tim_ed_i_s4 :
-      {{(DW - XW) {tim_m_i_s4[XW-1]}}, tim_m_i_s4};
-  wire [DW-1:0] tim_p_q_s4 = tim_ontime_s4 ? tim_ed_q_s4 :
-      {{(DW - XW) {tim_m_q_s4[XW-1]}}, tim_m_q_s4};
+  // mid edge value 2 m1 - 2 m2 + m3
+  wire signed [DW-1:0] tim_m1_i_s4 = {{(DW - XW) {tim_mh_i_s4[XW-1]}}, tim_mh_i_s4[0+:XW]};
+  wire signed [DW-1:0] tim_m2_i_s4 = {{(DW - XW) {tim_mh_i_s4[2*XW-1]}}, tim_mh_i_s4[XW+:XW]};
+  wire signed [DW-1:0] tim_m3_i_s4 = {{(DW - XW) {tim_mh_i_s4[3*XW-1]}}, tim_mh_i_s4[2*XW+:XW]};
+  wire signed [DW-1:0] tim_m1_q_s4 = {{(DW - XW) {tim_mh_q_s4[XW-1]}}, tim_mh_q_s4[0+:XW]};
+  wire signed [DW-1:0] tim_m2_q_s4 = {{(DW - XW) {tim_mh_q_s4[2*XW-1]}}, tim_mh_q_s4[XW+:XW]};
+  wire signed [DW-1:0] tim_m3_q_s4 = {{(DW - XW) {tim_mh_q_s4[3*XW-1]}}, tim_mh_q_s4[2*XW+:XW]};
+  wire signed [DW-1:0] tim_me_i_s4 = (tim_m1_i_s4 <<< 1) - (tim_m2_i_s4 <<< 1) + tim_m3_i_s4;
+  wire signed [DW-1:0] tim_me_q_s4 = (tim_m1_q_s4 <<< 1) - (tim_m2_q_s4 <<< 1) + tim_m3_q_s4;
+
+  wire [DW-1:0] tim_p_i_s4 = tim_ontime_s4 ? tim_ed_i_s4 : tim_me_i_s4;
+  wire [DW-1:0] tim_p_q_s4 = tim_ontime_s4 ? tim_ed_q_s4 : tim_me_q_s4;
 
   // cycle 5
   reg tim_emit_s5;
   reg tim_ontime_s5;
   reg tim_flush_s5;
   reg [HW-1:0] tim_out_hdr_s5;
-  reg [2*XW-1:0] tim_yp_s5;
+  reg [2*XW-1:0] tim_oh_i_s5;
+  reg [2*XW-1:0] tim_oh_q_s5;
+  reg signed [DW-1:0] tim_oh3_i_s5;
+  reg signed [DW-1:0] tim_oh3_q_s5;
+  reg [2*XW-1:0] tim_mh_i_s5;
+  reg [2*XW-1:0] tim_mh_q_s5;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -418,7 +433,12 @@ module mcd_tim #(
   always @(posedge clk) begin
     tim_ch_s5 <= tim_ch_s4;
     tim_out_hdr_s5 <= tim_out_hdr_s4;
-    tim_yp_s5 <= {tim_yp_q_s4, tim_yp_i_s4};
+    tim_oh_i_s5 <= tim_oh_i_s4[0+:2*XW];
+    tim_oh_q_s5 <= tim_oh_q_s4[0+:2*XW];
+    tim_oh3_i_s5 <= {{(DW - XW) {tim_oh_i_s4[3*XW-1]}}, tim_oh_i_s4[2*XW+:XW]};
+    tim_oh3_q_s5 <= {{(DW - XW) {tim_oh_q_s4[3*XW-1]}}, tim_oh_q_s4[2*XW+:XW]};
+    tim_mh_i_s5 <= tim_mh_i_s4[0+:2*XW];
+    tim_mh_q_s5 <= tim_mh_q_s4[0+:2*XW];
   end
 
   // interpolators
@@ -498,22 +518,50 @@ module mcd_tim #(
   // band-edge values, a flushing strobe clears the mid values of its channel
   assign tim_mid_we_s5 = tim_emit_s5 && (!tim_ontime_s5 || tim_flush_s5);
   assign tim_mid_wdata_s5 = tim_flush_s5 ? {MID_DW{1'b0}} :
-      {tim_d_q_s5, tim_d_i_s5, tim_y_q_s5, tim_y_i_s5};
+      {tim_d_q_s5, tim_d_i_s5, tim_mh_q_s5, tim_y_q_s5, tim_mh_i_s5, tim_y_i_s5};
 
-  reg [  AW-1:0] tim_ch_s6;
-  reg [2*XW-1:0] tim_yp_s6;
+  // on-time history term 3 y2 - 4 y1 - y3 of the next edge value
+  wire signed [DW-1:0] tim_oh1_i_s5 = {{(DW - XW) {tim_oh_i_s5[XW-1]}}, tim_oh_i_s5[0+:XW]};
+  wire signed [DW-1:0] tim_oh2_i_s5 = {{(DW - XW) {tim_oh_i_s5[2*XW-1]}}, tim_oh_i_s5[XW+:XW]};
+  wire signed [DW-1:0] tim_oh1_q_s5 = {{(DW - XW) {tim_oh_q_s5[XW-1]}}, tim_oh_q_s5[0+:XW]};
+  wire signed [DW-1:0] tim_oh2_q_s5 = {{(DW - XW) {tim_oh_q_s5[2*XW-1]}}, tim_oh_q_s5[XW+:XW]};
+
+  // low-passed sample m2 + 2 y1 + m1 for the power estimate, a [1 2 1] filter
+  // around the last on-time strobe
+  localparam integer PVW = MCD_TIM_PV_W;
+
+  wire signed [PVW-1:0] tim_pvy_i_s5 = {{(PVW - XW) {tim_oh_i_s5[XW-1]}}, tim_oh_i_s5[0+:XW]};
+  wire signed [PVW-1:0] tim_pvm1_i_s5 = {{(PVW - XW) {tim_mh_i_s5[XW-1]}}, tim_mh_i_s5[0+:XW]};
+  wire signed [PVW-1:0] tim_pvm2_i_s5 = {{(PVW - XW) {tim_mh_i_s5[2*XW-1]}}, tim_mh_i_s5[XW+:XW]};
+  wire signed [PVW-1:0] tim_pvy_q_s5 = {{(PVW - XW) {tim_oh_q_s5[XW-1]}}, tim_oh_q_s5[0+:XW]};
+  wire signed [PVW-1:0] tim_pvm1_q_s5 = {{(PVW - XW) {tim_mh_q_s5[XW-1]}}, tim_mh_q_s5[0+:XW]};
+  wire signed [PVW-1:0] tim_pvm2_q_s5 = {{(PVW - XW) {tim_mh_q_s5[2*XW-1]}}, tim_mh_q_s5[XW+:XW]};
+
+  reg [AW-1:0] tim_ch_s6;
+  reg [2*XW-1:0] tim_oh_i_s6;
+  reg [2*XW-1:0] tim_oh_q_s6;
+  reg signed [DW-1:0] tim_eh_i_s6;
+  reg signed [DW-1:0] tim_eh_q_s6;
+  reg [PVW-1:0] tim_pv_i_s6;
+  reg [PVW-1:0] tim_pv_q_s6;
 
   always @(posedge clk) begin
-    tim_ch_s6 <= tim_ch_s5;
-    tim_yp_s6 <= tim_yp_s5;
+    tim_ch_s6   <= tim_ch_s5;
+    tim_oh_i_s6 <= tim_oh_i_s5;
+    tim_oh_q_s6 <= tim_oh_q_s5;
+    tim_eh_i_s6 <= (tim_oh2_i_s5 <<< 1) + tim_oh2_i_s5 - (tim_oh1_i_s5 <<< 2) - tim_oh3_i_s5;
+    tim_eh_q_s6 <= (tim_oh2_q_s5 <<< 1) + tim_oh2_q_s5 - (tim_oh1_q_s5 <<< 2) - tim_oh3_q_s5;
+    tim_pv_i_s6 <= tim_pvm2_i_s5 + (tim_pvy_i_s5 <<< 1) + tim_pvm1_i_s5;
+    tim_pv_q_s6 <= tim_pvm2_q_s5 + (tim_pvy_q_s5 <<< 1) + tim_pvm1_q_s5;
   end
 
   wire signed [DW-1:0] tim_y_sx_i_s6 = {{(DW - XW) {tim_y_i_s6[XW-1]}}, tim_y_i_s6};
   wire signed [DW-1:0] tim_y_sx_q_s6 = {{(DW - XW) {tim_y_q_s6[XW-1]}}, tim_y_q_s6};
-  wire signed [DW-1:0] tim_yp_sx_i_s6 = {{(DW - XW) {tim_yp_s6[XW-1]}}, tim_yp_s6[0+:XW]};
-  wire signed [DW-1:0] tim_yp_sx_q_s6 = {{(DW - XW) {tim_yp_s6[2*XW-1]}}, tim_yp_s6[XW+:XW]};
-  wire signed [DW-1:0] tim_ed_new_i_s6 = (tim_y_sx_i_s6 <<< 1) - tim_yp_sx_i_s6;
-  wire signed [DW-1:0] tim_ed_new_q_s6 = (tim_y_sx_q_s6 <<< 1) - tim_yp_sx_q_s6;
+  wire signed [DW-1:0] tim_ed_new_i_s6 = (tim_y_sx_i_s6 <<< 1) + tim_y_sx_i_s6 + tim_eh_i_s6;
+  wire signed [DW-1:0] tim_ed_new_q_s6 = (tim_y_sx_q_s6 <<< 1) + tim_y_sx_q_s6 + tim_eh_q_s6;
+  wire [EDGE_DW-1:0] tim_edge_wdata_s6 = {
+    tim_ed_new_q_s6, tim_ed_new_i_s6, tim_oh_q_s6, tim_y_q_s6, tim_oh_i_s6, tim_y_i_s6
+  };
 
   // timing loop
   mcd_tim_loop #(
@@ -529,9 +577,9 @@ module mcd_tim #(
       .acq_s2(tim_acq_s2),
       .trk_s2(tim_trk_s2),
       .tag_s2(tim_tag_w_s2),
-      .mid_n_s4(tim_mid_s4[2*XW+:2*DW]),
-      .y_i_s6(tim_y_i_s6),
-      .y_q_s6(tim_y_q_s6),
+      .mid_n_s4(tim_mid_s4[2*HIST_W+:2*DW]),
+      .pv_i_s6(tim_pv_i_s6),
+      .pv_q_s6(tim_pv_q_s6),
       .d_i_s6(tim_d_i_s6),
       .d_q_s6(tim_d_q_s6),
       .step_we_s8(tim_step_we),
@@ -600,7 +648,7 @@ module mcd_tim #(
       .clk(clk),
       .we(tim_ontime_s6),
       .waddr(tim_ch_s6),
-      .wdata({tim_ed_new_q_s6, tim_ed_new_i_s6, tim_y_q_s6, tim_y_i_s6}),
+      .wdata(tim_edge_wdata_s6),
       .re(tim_ontime_s3),
       .raddr(tim_ch_s3),
       .rdata(tim_edge_rdata)

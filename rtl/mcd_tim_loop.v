@@ -12,8 +12,8 @@ module mcd_tim_loop #(
     trk_s2,
     tag_s2,
     mid_n_s4,
-    y_i_s6,
-    y_q_s6,
+    pv_i_s6,
+    pv_q_s6,
     d_i_s6,
     d_q_s6,
     step_we_s8,
@@ -40,11 +40,11 @@ module mcd_tim_loop #(
   // mid difference n of the last mid strobe, cycle 4
   input wire [2*MCD_TIM_D_W-1:0] mid_n_s4;
 
-  // on-time output and gardner difference, cycle 6, the low bits of y only
-  // below the power estimate
+  // low-passed sample for the power estimate and gardner difference, cycle 6,
+  // the low bits of the sample unused
   // verilator lint_off UNUSEDSIGNAL
-  input wire [MCD_SW-1:0] y_i_s6;
-  input wire [MCD_SW-1:0] y_q_s6;
+  input wire [MCD_TIM_PV_W-1:0] pv_i_s6;
+  input wire [MCD_TIM_PV_W-1:0] pv_q_s6;
   // verilator lint_on UNUSEDSIGNAL
   input wire [MCD_TIM_D_W-1:0] d_i_s6;
   input wire [MCD_TIM_D_W-1:0] d_q_s6;
@@ -61,13 +61,12 @@ module mcd_tim_loop #(
   localparam integer WW = MCD_TIM_PW_W;
   localparam integer KW = MCD_TIM_CNT_W;
   localparam integer CW = MCD_TIM_CODE_W;
-  localparam integer XW = MCD_SW;
   localparam integer POW_DW = WW + KW;
   localparam integer DW = MCD_TIM_D_W;
   localparam integer RW = MCD_TIM_RECIP_W + 2;
   localparam integer MP_W = DW + RW;
   localparam integer MR_W = MP_W + MCD_TIM_RECIP_SCALE;
-  localparam integer YW = XW - MCD_TIM_SQ_DROP;
+  localparam integer YW = MCD_TIM_PV_W - MCD_TIM_SQ_DROP;
   localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
   localparam integer SQ_W = 2 * YW;
   localparam integer EP_W = MCD_TIM_EP_W;
@@ -281,8 +280,8 @@ module mcd_tim_loop #(
   end
 
   // cycle 6, gardner products and output power from the top bits of y
-  wire signed [YW-1:0] tim_y_i_top_s6 = y_i_s6[XW-1:MCD_TIM_SQ_DROP];
-  wire signed [YW-1:0] tim_y_q_top_s6 = y_q_s6[XW-1:MCD_TIM_SQ_DROP];
+  wire signed [YW-1:0] tim_y_i_top_s6 = pv_i_s6[MCD_TIM_PV_W-1:MCD_TIM_SQ_DROP];
+  wire signed [YW-1:0] tim_y_q_top_s6 = pv_q_s6[MCD_TIM_PV_W-1:MCD_TIM_SQ_DROP];
 
   reg tim_ontime_s7;
   reg tim_flush_s7;
@@ -373,9 +372,10 @@ module mcd_tim_loop #(
       (tim_err_s7 > EP_MAX) ? EP_MAX[EP_W-1:0] :
       (tim_err_s7 < EP_MIN) ? EP_MIN[EP_W-1:0] : tim_err_s7[EP_W-1:0];
   wire signed [EP_W-1:0] tim_ei_n = tim_ep_n >>> tim_gear_s7;
-  // the power of the top 14 bits stays below 2^27
+  // one and a half times the power of the top 14 bits stays below 3 * 2^26
   // verilator lint_off UNUSEDSIGNAL
-  wire [SQ_W:0] tim_sq_sum_s7 = tim_sq_i_s7 + tim_sq_q_s7;
+  wire [SQ_W:0] tim_sq_sum_s7 = tim_sq_i_s7 + tim_sq_q_s7 + {1'b0, tim_sq_i_s7[SQ_W-1:1]} +
+      {1'b0, tim_sq_q_s7[SQ_W-1:1]};
   // verilator lint_on UNUSEDSIGNAL
 
   // step bounds

@@ -464,7 +464,7 @@ design), which takes the angle error at roll-off 0.05 and a 10% offset from
 over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
-(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,583 at the reset LOOP
+(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327 at the reset LOOP
 value. At roll-off 0.05 all 160 acquisitions of lock_sweep_qpsk_6db_ro05
 (seeds 1 to 16) have LOCK by symbol 4,000. Before the integrator of mcd_tim
 was bounded 158 of 160 did. The two others (seed 13, +10%) locked after a
@@ -1174,7 +1174,7 @@ three frames in hand. A bound taken at the theoretical rate, 8,864 (19
 frames), would be exceeded with a probability of 2.2e-4 at the find rate of
 the sweeps and 4.2e-4 with the margin. More than eight frames have a
 probability of 0.037. In the sweep lock_sweep_qpsk_6db_sync (fixed-point
-model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
+model) all 160 acquisitions set LOCK by symbol 4,762, at most 1,691 symbols
 after the carrier lock. The table gives n for L = 256. With L = 4,096 it is
 the same except where it exceeds 15, because a previous find is dropped
 after 65,535 symbols (BPSK -1 dB at T = 30 needs 173 frames, for example).

@@ -161,63 +161,100 @@ recodes its narrower operand into radix-4 Booth digits (``rtl/mcd_mul_booth.v``)
 Gardner detector
 ----------------
 
-The detector works on the interpolated stream after a band-edge prefilter
-w[i] = z[i] - z[i - 2], where z is the 2-sps sequence of strobes. The timing
-information of a band-limited signal lies in the excess band around Rs/2, and
-the prefilter attenuates the rest of the spectrum, which in a signal that has
-not been through the matched filter only adds pattern noise to the error.
-Without it the pattern noise, fed back through the proportional path, biases
-the loop in proportion to its gain, by about 0.013 symbols at roll-off 0.05 and
-TIM_TRK = 8.
+The detector works on the interpolated stream after a band-edge prefilter that
+combines on-time strobes only with on-time strobes and mid strobes only with mid
+strobes:
+
+.. code-block:: text
+
+   w[i] = z[i] - 2 z[i - 2] + 2 z[i - 4] - z[i - 6]
+
+where z is the 2-sps sequence of strobes. At the output rate of 2 Rs the
+prefilter has its nulls at 0, Rs/6, 5 Rs/6 and Rs and its largest gain, 6, at
+Rs/2. The timing information of a band-limited signal lies in the excess band
+around Rs/2. The rest of the wanted spectrum only adds pattern noise to the
+error of a signal that has not been through the matched filter, and so does a
+neighbour that the anti-alias filter of mcd_chflt passes with the wanted
+carrier, which reaches the detector between about 0.65 Rs and Rs. From 0.75 Rs
+up the prefilter is at least 12.5 dB below its gain at Rs/2, where a first
+difference z[i] - z[i - 2] is 3 dB below. Because the two kinds of strobe are
+filtered apart, the response repeats every Rs and treats f and Rs - f alike, so
+the error keeps its zero at the symbol centre.
 
 Every strobe also forms a difference in the same adder tree as yu, against a
 stored value p:
 
 .. code-block:: text
 
-   d = sat_20(((p - x1) * 2^7 + 63 - t) >>> 7)
+   d = sat_22(((p - x1) * 2^7 + 63 - t) >>> 7)
 
-which equals sat_20(p - yu) exactly. Each channel keeps, per rail:
+which equals p - yu exactly. |p| is at most 11 * 2^17, so d never saturates.
+Each channel keeps, per rail:
 
-* the output y of its last on-time strobe, yp,
-* the edge value D = 2 y - yp, formed by each on-time strobe from its own y and
-  the yp it read, 20 bits,
-* the output m of its last mid strobe,
-* the mid difference n = d formed by that mid strobe.
+* the outputs y1, y2 and y3 of its last three on-time strobes, newest first,
+* the edge value D = 3 y - 4 y1 + 3 y2 - y3, formed by each on-time strobe from
+  its own y and the y1, y2 and y3 it read, 22 bits,
+* the outputs m1, m2 and m3 of its last three mid strobes, newest first,
+* the mid difference n = d formed by the last mid strobe, 22 bits.
 
-An on-time strobe uses p = D and a mid strobe uses p = m, and each then stores
-its own values. A flush clears all four before the flushing strobe uses them.
-So for on-time strobe k, d = D(k - 1) - yu(k) = 2 y(k-1) - y(k-2) - yu(k), and
-the mid strobe k - 1/2 stored n = m(k-3/2) - yu(k-1/2). The error of symbol k
-is
+An on-time strobe uses p = D and a mid strobe uses p = E = 2 m1 - 2 m2 + m3, and
+each then stores its own values. A flush clears all of them before the flushing
+strobe uses them. So for on-time strobe k
+
+.. code-block:: text
+
+   d = D(k-1) - yu(k) = w(k-1) - w(k)
+   w(k) = y(k) - 2 y(k-1) + 2 y(k-2) - y(k-3)
+
+and the mid strobe k - 1/2 stored n = E - yu(k-1/2) = -w(k-1/2). The error of
+symbol k is
 
 .. code-block:: text
 
    e = Re{-n conj(d)} = -(n_I d_I + n_Q d_Q)
 
 which is the Gardner error of the prefiltered stream, w(k-1/2) (w(k-1) - w(k)).
-A positive error means the strobes are early.
+The prefilter delays the stream by 1.5 symbols, so this error is centred on
+symbol k - 2. A positive error means the strobes are early.
 
 Error normalization
 -------------------
 
 The unit sits before the AGC, and carriers in one band can differ by 26 dB in
 power, so the error is divided by a per-channel power estimate before the loop
-filter. The estimate W (28 bits, unsigned) is updated on every on-time strobe:
+filter. The estimate is taken on the stream low-passed by [1 2 1] around the
+last on-time strobe. On-time strobe k forms, per rail, from the values it read,
 
 .. code-block:: text
 
-   q  = (y_I >>> 4)^2 + (y_Q >>> 4)^2
-   W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 5
+   v = m2 + 2 y1 + m1
 
-W only sets the loop gain, so the squares use the top 14 bits of each sample.
-That changes the loop gain by under 2% for samples above 2^11 and by under 10%
-for the weakest samples above the floor of W.
+with y1 = y(k-1), m1 = m(k-1/2) and m2 = m(k-3/2). The low-pass has its null
+at Rs, so a neighbour near the top of the band adds little to the estimate and
+the loop keeps its gain beside it. The estimate W (28 bits, unsigned) is updated
+on every on-time strobe:
+
+.. code-block:: text
+
+   a  = (v_I >>> 6)^2,  b = (v_Q >>> 6)^2
+   q  = a + b + (a >> 1) + (b >> 1)
+   W' = W + ((q - W) >>> h),  h = 2 for the first 16 on-time strobes, else 7
+
+v has 20 bits and W only sets the loop gain, so the squares use its top 14
+bits. That changes the loop gain by under 2% for samples above 2^11 and by
+under 10% for the weakest samples above the floor of W. The low-pass raises the
+power of a lone carrier by 10.9, 10.2 and 9.6 at roll-off 0.05, 0.20 and 0.35,
+and the factor 1.5 in q brings W to 1.02, 0.96 and 0.90 times the mean of
+(y_I >>> 4)^2 + (y_Q >>> 4)^2 over its on-time samples. The estimate follows
+128 symbols (h = 7), because a faster one follows the symbol pattern behind the
+error and biases the timing, by about 0.004 symbols at roll-off 0.05 with
+h = 5.
 
 The division uses a shift and a 16-entry table. Let Wc = max(W, 1024), let E be
 the index of its leading one (10 to 27) and let j = (Wc >> (E - 4)) & 15. Then
-1/W is about R[j] 2^-(15 + E), with R[j] = 2^7 round(2^13 / (33 + 2j)). The
-reciprocal only sets the loop gain, so 8 significant bits are enough:
+7/(8 W) is about R[j] 2^-(15 + E), with R[j] = 2^7 round(7 * 2^10 / (33 + 2j)).
+The reciprocal only sets the loop gain, so 7 to 8 significant bits are
+enough:
 
 .. list-table::
    :header-rows: 1
@@ -227,37 +264,37 @@ reciprocal only sets the loop gain, so 8 significant bits are enough:
      - j
      - R[j]
    * - 0
-     - 31744
+     - 27776
      - 8
-     - 21376
+     - 18688
    * - 1
-     - 29952
+     - 26240
      - 9
-     - 20608
+     - 18048
    * - 2
-     - 28288
+     - 24832
      - 10
-     - 19840
+     - 17280
    * - 3
-     - 26880
+     - 23552
      - 11
-     - 19072
-   * - 4
-     - 25600
-     - 12
-     - 18432
-   * - 5
-     - 24448
-     - 13
-     - 17792
-   * - 6
-     - 23296
-     - 14
-     - 17152
-   * - 7
-     - 22272
-     - 15
      - 16640
+   * - 4
+     - 22400
+     - 12
+     - 16128
+   * - 5
+     - 21376
+     - 13
+     - 15488
+   * - 6
+     - 20352
+     - 14
+     - 15104
+   * - 7
+     - 19584
+     - 15
+     - 14592
 
 The scale is applied to the stored mid difference together with the
 proportional gain, so that only one multiplier per part sits between d and the
@@ -265,15 +302,16 @@ loop filter. With c the loop code in use (see below):
 
 .. code-block:: text
 
-   ms = sat_20((-n * R[j]) >>> (E - 8 + c))       for I and Q
+   ms = sat_20((-n * R[j]) >>> (E - 5 + c))       for I and Q
    ep = sat_31(ms_I * d_I + ms_Q * d_Q)
    ei = ep >>> c
 
 ep is the proportional term and ei the integral term, both in Q2.30 input
-samples. In real terms the proportional gain is 2^(1 - c) input samples per unit
-of normalized error e / (2^8 W), and the integral gain is 2^(1 - 2c). The
-prefilter has a gain of 2 at the band edge, so it raises the detector gain by
-about 4, which the shift of E - 8 takes back. W is taken at its value before
+samples. In real terms the proportional gain is (7/8) 2^(1 - c) input samples
+per unit of normalized error e / (2^11 W), and the integral gain is
+(7/8) 2^(1 - 2c). The prefilter has a gain of 6 at Rs/2, so it raises the
+detector gain by up to 36 against a plain Gardner detector, which the shift of
+E - 5 and the factor 7/8 take back to within 2%. W is taken at its value before
 this strobe's update.
 
 PI loop
@@ -294,19 +332,17 @@ update.
 The integrator is held within N/1024 (977 ppm) of the nominal step, about
 twice the specified clock tolerance of 500 ppm, while the step u keeps the
 full range of the NCO. A clock offset past the integrator bound is followed by
-the proportional path with a static timing error, which is 0.021 symbols at
-1,500 ppm and 4 samples per symbol (see Verification). Because of the bound
+the proportional path with a static timing error, which is about 0.02 symbols
+at 1,500 ppm and 4 samples per symbol (see Verification). Because of the bound
 the context keeps I - N30, which fits in 23 bits for every admitted S, and
 cycle 8 adds N30 back into the sum for u.
 
-The integrator bound is needed beside a strong neighbour. A neighbour 20 dB
-stronger 1.25 Rs away reaches the interpolator about 11 dB above the wanted
-carrier, because the anti-alias filter of mcd_chflt must pass the wanted signal
-with its carrier offset. W rises by the same amount, so the loop gain falls by
-11 dB while the neighbour adds pattern noise to the error. The symbol phase
-then wanders and can slip, and over a slip the error averages out. Without the
-bound nothing pulls the integrator back, and it was seen to end more than
-2,000 ppm from nominal with the channel off its symbol clock (Known issues,
+A neighbour 20 dB stronger 1.25 Rs away reaches the interpolator about 11 dB
+above the wanted carrier, because the anti-alias filter of mcd_chflt must pass
+the wanted signal with its carrier offset. The prefilter keeps most of it out of
+the error and the low-pass keeps it out of W, so the loop keeps its gain and its
+damping. Should the symbol phase still slip, the error averages out over the
+slip and only the integrator bound pulls the integrator back (Known issues,
 section "Timing beside a strong neighbour").
 
 Loop codes and gear shift
@@ -335,11 +371,12 @@ noise of the detector rises. At roll-off 0.05 the loop is therefore
 underdamped, and in noise its integrator swings by hundreds of ppm over
 thousands of symbols, which spreads the lag angles of the mcd_car frequency
 estimator. The reset acquisition code is 7 for this reason. Code 6 acquires no
-faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB both codes meet the
+faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB code 7 meets the
 QPSK lock time of 4,000 symbols in all 160 acquisitions of
-``lock_sweep_qpsk_6db_ro05``, which code 7 missed in 2 and code 6 in 15 before
-the integrator was bounded. Over seeds 1 to 160 code 7 still misses it in one
-acquisition of 1,600 (Known issues, section "QPSK lock at roll-off 0.05").
+``lock_sweep_qpsk_6db_ro05``, as code 6 did with the first-difference
+prefilter, and code 7 missed it in 2 and code 6 in 15 before the integrator was
+bounded. Over seeds 1 to 160 code 7 misses it in 3 acquisitions of 1,600
+(Known issues, section "QPSK lock at roll-off 0.05").
 Firmware that sets LOOP for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
 follows +-500 ppm at every roll-off (see Verification).
 
@@ -376,11 +413,11 @@ Contexts and schedule
      - on-time, cycle 2
      - on-time, cycle 8
    * - on-time sample
-     - yp, D
+     - y1, y2, y3, D
      - on-time, cycle 3
      - on-time, cycle 6
    * - mid sample
-     - m, n
+     - m1, m2, m3, n
      - every strobe, cycle 3
      - mid, cycle 5
    * - integrator
@@ -414,11 +451,12 @@ sample written in the cycle it is read is forwarded from the write.
    * - 3
      - mu3, t1, t2, leading-one and table of W, sample reads
    * - 4
-     - t3, partial sum of yu, n times R[j]
+     - t3, partial sum of yu, n times R[j], mid edge value E
    * - 5
-     - yu and d, shift of ms, mid sample written
+     - yu and d, shift of ms, mid sample written, v, the terms of D from y1,
+       y2 and y3
    * - 6
-     - output item, ms times d, squares for W, on-time sample written
+     - output item, ms times d, squares of v, on-time sample written
    * - 7
      - ep and ei, step bounds, integrator read
    * - 8
@@ -558,72 +596,75 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 64/31
      - +500, -500
      - 500, 500
-     - -0.0002, 0.0002
-     - 0.0124, 0.0132
-     - 0.042, 0.047
+     - 0.0002, 0.0009
+     - 0.0112, 0.0126
+     - 0.047, 0.049
    * - 2.1
      - +500, -500
      - 500, 500
-     - -0.0001, 0.0005
-     - 0.0121, 0.0127
-     - 0.044, 0.045
+     - 0.0006, 0.0010
+     - 0.0108, 0.0116
+     - 0.046, 0.046
    * - 2.5
      - +500, -500
      - 500, 500
-     - -0.0001, 0.0002
-     - 0.0097, 0.0104
-     - 0.039, 0.036
+     - 0.0006, 0.0009
+     - 0.0087, 0.0095
+     - 0.039, 0.034
    * - 4
      - +500, -500
      - 500, 500
-     - -0.0002, 0.0002
-     - 0.0061, 0.0068
-     - 0.025, 0.026
+     - 0.0006, 0.0011
+     - 0.0056, 0.0064
+     - 0.025, 0.024
    * - 5
      - +500, -500
      - 500, 500
-     - -0.0003, -0.0002
-     - 0.0049, 0.0051
-     - 0.021, 0.021
+     - 0.0005, 0.0007
+     - 0.0045, 0.0047
+     - 0.021, 0.019
    * - 4, 26 dB apart
      - +500
      - 500, 500
-     - -0.0004, -0.0003
-     - 0.0062, 0.0062
-     - 0.023, 0.023
+     - 0.0005, 0.0004
+     - 0.0056, 0.0056
+     - 0.024, 0.024
    * - 2.1, roll-off 0.05
      - +500
      - 750
-     - 0.0008
-     - 0.0190
-     - 0.076
+     - -0.0014
+     - 0.0178
+     - 0.071
    * - 2.1, roll-off 0.35
      - -500
      - 500
-     - -0.0002
-     - 0.0104
-     - 0.040
+     - 0.0003
+     - 0.0096
+     - 0.039
    * - 5, roll-off 0.05
      - -500
-     - 1000
-     - 0.0002
-     - 0.0084
-     - 0.031
+     - 750
+     - 0.0003
+     - 0.0078
+     - 0.030
    * - 5, roll-off 0.35
      - +500
      - 500
-     - -0.0001
-     - 0.0038
-     - 0.015
+     - 0.0006
+     - 0.0035
+     - 0.013
    * - 4, past the integrator bound
      - +1500, -1500
      - 500, 500
-     - 0.0208, -0.0213
-     - 0.0221, 0.0228
-     - 0.038, 0.054
+     - 0.0219, -0.0206
+     - 0.0231, 0.0222
+     - 0.039, 0.052
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
 of tim_lock_rolloff both of its channels lock by symbol 1500, the channel at
-2.1 samples per symbol by symbol 500 to 1500 and the one at 5 samples per
-symbol by symbol 750 to 1250.
+2.1 samples per symbol by symbol 500 to 1000 and the one at 5 samples per
+symbol by symbol 750 to 1250. The residual peak of the channel at 2.1 samples
+per symbol exceeds 0.1 symbols at seeds 3, 6 and 12 (0.101, 0.107 and 0.103
+symbols, with an RMS of 0.019 to 0.021), so the test fails there (Known
+issues, section "Timing beside a strong neighbour").

@@ -407,8 +407,8 @@ static int chflt_stage(mcd_chain_t *c, mcd_item_t *it) {
 
 /* timing recovery */
 
-static const int tim_recip[16] = {31744, 29952, 28288, 26880, 25600, 24448, 23296, 22272,
-                                  21376, 20608, 19840, 19072, 18432, 17792, 17152, 16640};
+static const int tim_recip[16] = {27776, 26240, 24832, 23552, 22400, 21376, 20352, 19584,
+                                  18688, 18048, 17280, 16640, 16128, 15488, 15104, 14592};
 
 #define TIM_ONE 16777216.0
 
@@ -436,8 +436,11 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->step = t->n24;
     t->power = 0.0;
     t->count = 0;
-    t->yp_re = t->yp_im = t->m_re = t->m_im = 0.0;
-    t->edge_re = t->edge_im = t->n_re = t->n_im = 0.0;
+    memset(t->y_re, 0, sizeof(t->y_re));
+    memset(t->y_im, 0, sizeof(t->y_im));
+    memset(t->m_re, 0, sizeof(t->m_re));
+    memset(t->m_im, 0, sizeof(t->m_im));
+    t->edge_re = t->edge_im = t->medge_re = t->medge_im = t->n_re = t->n_im = 0.0;
   } else {
     pos_rel = t->pos - TIM_ONE;
   }
@@ -467,12 +470,12 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   double yui = shr(c, x1i * 128.0 + (fx ? 64.0 : 0.0) + ti, 7);
   double yr = sat(c, yur, 18), yi = sat(c, yui, 18);
 
-  /* difference against the stored edge value on an on-time strobe, the last mid output on a mid
-     strobe, which is the prefiltered Gardner pair */
+  /* difference against the stored edge value of the strobe's own kind, which gives the Gardner pair of
+     the prefiltered stream */
   int ontime = t->next_ontime;
   t->next_ontime = !ontime;
-  double pr = ontime ? t->edge_re : t->m_re, pi = ontime ? t->edge_im : t->m_im;
-  double dr = sat(c, pr - yur, 20), di = sat(c, pi - yui, 20);
+  double pr = ontime ? t->edge_re : t->medge_re, pi = ontime ? t->edge_im : t->medge_im;
+  double dr = pr - yur, di = pi - yui;
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
@@ -482,32 +485,48 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
       if (fx) {
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
-        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 8 + code))), 20);
-        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 8 + code))), 20);
+        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 5 + code))), 20);
+        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 5 + code))), 20);
         ep = sat(c, msr * dr + msi * di, 31);
         ei = floor(ldexp(ep, -code));
       } else {
-        ep = ldexp(-(t->n_re * dr + t->n_im * di), 23 - code) / wc;
+        ep = 0.875 * ldexp(-(t->n_re * dr + t->n_im * di), 20 - code) / wc;
         ei = ldexp(ep, -code);
       }
     }
     double integ_bound = floor(t->n30 / 1024.0);
     double integ = clampd(t->integ + ei, t->n30 - integ_bound, t->n30 + integ_bound);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
-    double q = fx ? floor(yr / 16.0) * floor(yr / 16.0) + floor(yi / 16.0) * floor(yi / 16.0)
-                  : (yr * yr + yi * yi) / 256.0;
-    t->power += shr(c, q - t->power, k < 16 ? 2 : 5);
+    /* power of the low-passed stream at the last on-time strobe, which a neighbour near the top of the
+       band barely reaches */
+    double vr = t->m_re[1] + 2.0 * t->y_re[0] + t->m_re[0], vi = t->m_im[1] + 2.0 * t->y_im[0] + t->m_im[0];
+    double q;
+    if (fx) {
+      double a = floor(vr / 64.0) * floor(vr / 64.0), b = floor(vi / 64.0) * floor(vi / 64.0);
+      q = a + b + floor(a / 2.0) + floor(b / 2.0);
+    } else {
+      q = 1.5 * (vr * vr + vi * vi) / 4096.0;
+    }
+    t->power += shr(c, q - t->power, k < 16 ? 2 : 7);
     t->count = k < 1023 ? k + 1 : 1023;
     t->integ = integ;
-    t->edge_re = 2.0 * yr - t->yp_re;
-    t->edge_im = 2.0 * yi - t->yp_im;
-    t->yp_re = yr;
-    t->yp_im = yi;
+    t->edge_re = 3.0 * yr - 4.0 * t->y_re[0] + 3.0 * t->y_re[1] - t->y_re[2];
+    t->edge_im = 3.0 * yi - 4.0 * t->y_im[0] + 3.0 * t->y_im[1] - t->y_im[2];
+    t->y_re[2] = t->y_re[1];
+    t->y_im[2] = t->y_im[1];
+    t->y_re[1] = t->y_re[0];
+    t->y_im[1] = t->y_im[0];
+    t->y_re[0] = yr;
+    t->y_im[0] = yi;
     t->pos = pos_rel + t->step;
     t->step = shr(c, u, 6);
   } else {
-    t->m_re = yr;
-    t->m_im = yi;
+    t->medge_re = 2.0 * yr - 2.0 * t->m_re[0] + t->m_re[1];
+    t->medge_im = 2.0 * yi - 2.0 * t->m_im[0] + t->m_im[1];
+    t->m_re[1] = t->m_re[0];
+    t->m_im[1] = t->m_im[0];
+    t->m_re[0] = yr;
+    t->m_im[0] = yi;
     t->n_re = dr;
     t->n_im = di;
     t->pos = pos_rel + t->step;

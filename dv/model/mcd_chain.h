@@ -65,9 +65,10 @@ typedef struct {
   double integ;
   double power;
   int count;
-  double yp_re, yp_im;
+  double y_re[3], y_im[3];
   double edge_re, edge_im;
-  double m_re, m_im;
+  double m_re[2], m_im[2];
+  double medge_re, medge_im;
   double n_re, n_im;
   int epoch_out;
   int pend_tok;

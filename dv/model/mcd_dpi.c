@@ -331,6 +331,7 @@ static int plan_mod(const char *name) {
 #define CAR_ACQ_SYNC 9000
 #define CAR_PIPE_SYMBOLS 64
 #define CAR_PLAN_SAMPLES 2000
+#define BAND_EDGE_SLIP_SYMBOLS 20000
 #define SYNC_FRAME 256
 #define SYNC_PLANT_FRAME 20
 #define SYNC_JUMP_FRAME 112
@@ -489,19 +490,24 @@ static void car_signal(const car_plan_t *p, const mcd_gen_ch_t *disturb) {
 }
 
 /* a carrier in the band that no channel is tuned to */
-static void car_neighbour(double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
+static void car_neighbour_mod(int mod, double fc, double symrate, double rolloff, double power_db, uint64_t seed,
+                              int pinned) {
   mcd_gen_ch_t g;
   memset(&g, 0, sizeof(g));
-  g.mod = MCD_M_MOD_QPSK;
+  g.mod = mod;
   g.symrate = symrate;
   g.rolloff = rolloff;
   g.fc = fc;
   g.power_db = power_db;
   g.esn0_db = 300.0;
   g.delay = 11.0;
-  g.seed = tb.seed * 31u + seed;
+  g.seed = (pinned ? 1u : tb.seed) * 31u + seed;
   mcd_gen_add(tb.gen, &g);
   printf("neighbour: %.6g Msym/s at %.6g MHz, %.1f dBFS\n", symrate * 1e-6, fc * 1e-6, power_db);
+}
+
+static void car_neighbour(double fc, double symrate, double rolloff, double power_db, uint64_t seed) {
+  car_neighbour_mod(MCD_M_MOD_QPSK, fc, symrate, rolloff, power_db, seed, 0);
 }
 
 static void car_regs(const car_plan_t *p, uint32_t freq, int rolloff) {
@@ -1074,6 +1080,27 @@ static int build_car_test(const char *name) {
         car_neighbour(fc + (p[k].cfo + 1.4) * rs, rs, 0.35, -6.0, 101u);
     }
     return car_band_edge_run(p, 8 * 1024 * 16 + 6000);
+  }
+  if (!strcmp(name, "band_edge_slip")) {
+    /* QPSK at 40 Msym/s and 5 samples per symbol at +175 MHz, +2% of Rs, Es/N0 20 dB, sync word off, beside an
+       8PSK carrier 20 dB stronger 1.25 Rs towards the centre. Every window of locked symbols must carry the sent
+       labels at the lag of the first lock. Both carriers are pinned to one draw, because a slip within 20,000
+       symbols is rare, and on this draw a loop that the neighbour can pull does slip. */
+    car_plan_t p = car_plan(0, MCD_M_MOD_QPSK, 175e6, 0.02, 20.0);
+    p.cic_r = 2;
+    p.sps = 5.0;
+    p.power_db = -30.0;
+    p.pinned = 1;
+    p.salt = 7;
+    car_signal(&p, NULL);
+    car.ch[0].lock_limit = 0;
+    car.ch[0].hold_lock = 1;
+    car.ch[0].ser_windows = 1;
+    double rs = car_symrate(&p);
+    double fc = (int32_t)car_freq_word(p.freq_hz) / 4294967296.0 * MCD_M_FS;
+    car_neighbour_mod(MCD_M_MOD_8PSK, fc - 1.25 * rs, rs, 0.20, -10.0, 107u + (uint64_t)p.salt, 1);
+    car_bringup(&p, 1);
+    return car_run(BAND_EDGE_SLIP_SYMBOLS * 10);
   }
   if (!strcmp(name, "lane_move_estimate")) {
     /* QPSK at 40 Msym/s, 10 dB and +8% on channel 0, moved to lane 1 and back, each move gating it after the

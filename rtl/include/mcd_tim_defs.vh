@@ -18,18 +18,19 @@ localparam integer MCD_TIM_NOM30_SHIFT = 13;
 localparam integer MCD_TIM_SUM_FRAC = 7;
 localparam integer MCD_TIM_PROD_DROP = 4;
 localparam integer MCD_TIM_SUM_W = 30;
-localparam integer MCD_TIM_D_W = 20;
+localparam integer MCD_TIM_D_W = 22;
 
 // error normalization and loop filter
 localparam integer MCD_TIM_PW_W = 28;
-localparam integer MCD_TIM_SQ_DROP = 4;
+localparam integer MCD_TIM_PV_W = 20;
+localparam integer MCD_TIM_SQ_DROP = 6;
 localparam integer MCD_TIM_PW_FLOOR_EXP = 10;
 localparam integer MCD_TIM_PW_SHIFT_FAST = 2;
-localparam integer MCD_TIM_PW_SHIFT_SLOW = 5;
+localparam integer MCD_TIM_PW_SHIFT_SLOW = 7;
 localparam integer MCD_TIM_EXP_W = 5;
 localparam integer MCD_TIM_RECIP_W = 8;
 localparam integer MCD_TIM_RECIP_SCALE = 7;
-localparam integer MCD_TIM_MS_SHIFT_BASE = 8;
+localparam integer MCD_TIM_MS_SHIFT_BASE = 5;
 localparam integer MCD_TIM_MS_W = 20;
 localparam integer MCD_TIM_EP_W = 31;
 localparam integer MCD_TIM_CNT_W = 10;
@@ -37,10 +38,10 @@ localparam integer MCD_TIM_SETTLE = 16;
 localparam integer MCD_TIM_ACQ_SYMBOLS = 512;
 localparam integer MCD_TIM_CODE_W = 4;
 
-// recip table r[j] = round(2^13 / (33 + 2j)), entry j at bits [8j +: 8], used as 2^7 r[j]
+// recip table r[j] = round(7 * 2^10 / (33 + 2j)), entry j at bits [8j +: 8], used as 2^7 r[j]
 localparam [16*MCD_TIM_RECIP_W-1:0] MCD_TIM_RECIP_TABLE = {
-  8'd130, 8'd134, 8'd139, 8'd144, 8'd149, 8'd155, 8'd161, 8'd167,
-  8'd174, 8'd182, 8'd191, 8'd200, 8'd210, 8'd221, 8'd234, 8'd248
+  8'd114, 8'd118, 8'd121, 8'd126, 8'd130, 8'd135, 8'd141, 8'd146,
+  8'd153, 8'd159, 8'd167, 8'd175, 8'd184, 8'd194, 8'd205, 8'd217
 };
 
 // pipeline

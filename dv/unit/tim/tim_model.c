@@ -19,9 +19,9 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
-static const int64_t recip_table[16] = {31744, 29952, 28288, 26880, 25600, 24448,
-                                        23296, 22272, 21376, 20608, 19840, 19072,
-                                        18432, 17792, 17152, 16640};
+static const int64_t recip_table[16] = {27776, 26240, 24832, 23552, 22400, 21376,
+                                        20352, 19584, 18688, 18048, 17280, 16640,
+                                        16128, 15488, 15104, 14592};
 
 typedef struct {
   int64_t sps;
@@ -33,10 +33,10 @@ typedef struct {
   int64_t integ;
   int64_t power;
   int count;
-  int64_t prev[2];
+  int64_t ontime_hist[3][2];
   int64_t edge[2];
-  int64_t mid[2];
-  int64_t mid_edge[2];
+  int64_t mid_hist[3][2];
+  int64_t mid_diff[2];
   int64_t line[3][2];
   int epoch_in;
   int epoch_out;
@@ -93,10 +93,10 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   int ontime;
   if (flush) {
     memset(c->line, 0, sizeof(c->line));
-    memset(c->prev, 0, sizeof(c->prev));
+    memset(c->ontime_hist, 0, sizeof(c->ontime_hist));
     memset(c->edge, 0, sizeof(c->edge));
-    memset(c->mid, 0, sizeof(c->mid));
-    memset(c->mid_edge, 0, sizeof(c->mid_edge));
+    memset(c->mid_hist, 0, sizeof(c->mid_hist));
+    memset(c->mid_diff, 0, sizeof(c->mid_diff));
     rel = 0;
     ontime = 1;
     c->step = nom24;
@@ -124,10 +124,11 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
       int64_t c3 = 3 * (x1 - x2) + xn - x0;
       int64_t t = asr(c1 * mu, 4) + asr(c2 * mu2, 4) + asr(c3 * mu3, 4);
       int64_t yu = asr(x1 * 128 + 64 + t, 7);
-      /* band-edge difference against the edge sample or the previous mid */
-      int64_t p = ontime ? c->edge[k] : c->mid[k];
+      /* difference against the edge value of the strobe's own kind */
+      int64_t mid_edge = 2 * c->mid_hist[0][k] - 2 * c->mid_hist[1][k] + c->mid_hist[2][k];
+      int64_t p = ontime ? c->edge[k] : mid_edge;
       y[k] = sat(yu, 18);
-      d[k] = sat(asr((p - x1) * 128 + 63 - t, 7), 20);
+      d[k] = sat(asr((p - x1) * 128 + 63 - t, 7), 22);
     }
   }
   c->line[0][0] = c->line[1][0];
@@ -149,27 +150,35 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)((wc >> (e - 4)) & 15);
         int64_t ms[2];
-        for (int k = 0; k < 2; k++) ms[k] = sat(asr(-c->mid_edge[k] * recip_table[j], e - 8 + gear), 20);
+        for (int k = 0; k < 2; k++) ms[k] = sat(asr(-c->mid_diff[k] * recip_table[j], e - 5 + gear), 20);
         ep = sat(ms[0] * d[0] + ms[1] * d[1], 31);
         ei = asr(ep, gear);
       }
       int64_t u = clamp(c->integ + ep + ei, lo30, hi30);
       c->integ = clamp(c->integ + ei, int_lo30, int_hi30);
-      int64_t q = asr(y[0], 4) * asr(y[0], 4) + asr(y[1], 4) * asr(y[1], 4);
-      int h = c->count < 16 ? 2 : 5;
+      int64_t q = 0;
+      for (int k = 0; k < 2; k++) {
+        int64_t v = asr(c->mid_hist[1][k] + 2 * c->ontime_hist[0][k] + c->mid_hist[0][k], 6);
+        q += v * v + ((v * v) >> 1);
+      }
+      int h = c->count < 16 ? 2 : 7;
       c->power = c->power + asr(q - c->power, h);
       if (c->count < 1023) c->count++;
       c->pos = rel + c->step;
       c->step = u >> 6;
       for (int k = 0; k < 2; k++) {
-        c->edge[k] = 2 * y[k] - c->prev[k];
-        c->prev[k] = y[k];
+        c->edge[k] = 3 * y[k] - 4 * c->ontime_hist[0][k] + 3 * c->ontime_hist[1][k] - c->ontime_hist[2][k];
+        c->ontime_hist[2][k] = c->ontime_hist[1][k];
+        c->ontime_hist[1][k] = c->ontime_hist[0][k];
+        c->ontime_hist[0][k] = y[k];
       }
       c->tau = (double)(c->inputs - 2) + (double)rel / (double)ONE24;
     } else {
       for (int k = 0; k < 2; k++) {
-        c->mid_edge[k] = d[k];
-        c->mid[k] = y[k];
+        c->mid_diff[k] = d[k];
+        c->mid_hist[2][k] = c->mid_hist[1][k];
+        c->mid_hist[1][k] = c->mid_hist[0][k];
+        c->mid_hist[0][k] = y[k];
       }
       c->pos = rel + c->step;
     }

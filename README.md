@@ -92,19 +92,19 @@ requirements' figures.
 | figure | target | measured | run |
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
-| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.5e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
+| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
-| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
-| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,327, no turn, no slip, no drop (334 s of CPU) | `make lock-sweep` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,327, LOCK 160 of 160 by 4,762, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | sync-word LOCK on the fixed-point model at every T from 21 to 32: BPSK at Es/N0 1 dB and QPSK at 6 dB from +10% and -10% of Rs, 8PSK at 12 dB from +8% and -8%, frames of 256 and 4,096, 20 and 10 acquisitions per T, judged over 4,000 symbols or eight frames after LOCK | LOCK within the carrier lock target plus the frames past which LOCK comes later with a probability below 1e-4 at the theoretical symbol error rate (the unit specification allows 0.25 dB more), no turn, slip or drop after it | 620 of 620 pass in the five plans below (BPSK from T = 28 with frames of 256 and from 29 with 4,096); at T = 30 the latest LOCK is at 5,068, 36,812, 20,428, 4,866 and 20,428 against 11,168, 118,688, 81,824, 7,516 and 49,756. lock_sweep_sync_bpsk_256_low, lock_sweep_sync_bpsk_4096_low and lock_sweep_sync_qpsk_256 fail as listed | `make test TEST=lock_sweep_sync_bpsk_256`, `TEST=lock_sweep_sync_bpsk_4096`, `TEST=lock_sweep_sync_qpsk_4096`, `TEST=lock_sweep_sync_8psk_256`, `TEST=lock_sweep_sync_8psk_4096` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
-| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,145 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
+| 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 to 4,657 on three, at 6,148 on the 2.5-sps channel at 20 dB (listed) | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 156 and 161 symbols later with one slip each | `make test TEST=sync_false_find` |
 | a sync word that overlaps itself (0x0F0F0F0F at T = 28) | refused with reason 5 | refused with reason 5, STATUS, EVENT and irq as specified; accepted and locked at T = 32 | `make test TEST=sync_overlap` |
@@ -121,7 +121,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros | `make synth BUILD=small` on 7f2235f |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL but mcd_tim, whose band-edge prefilter came later) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,016 of 4,028), 99.3% of branches (1,843 of 1,856), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 34 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 75faf3d |
@@ -167,7 +167,7 @@ one but whose port delays were then taken from the ideal clock edge plus
 
 The RTL of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on c2e1c2d is
 the present one. mcd_tim was laid out on b65c071, before its integrator
-bound. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
+bound and its band-edge prefilter. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
 RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
@@ -184,9 +184,14 @@ Failing tests, missed targets and features not yet built are listed in
   RTL.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
-- Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
-  loop of a 5-sps channel falls by about 11 dB and its timing can still
-  slip, so band_edge_neighbour fails at seed 4.
+- Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
+  5-sps QPSK channel reads on average 0.16 dB less MER than the
+  double-precision form, more than the 0.3 dB allowed on about one seed in
+  five of the model alone, though band_edge_neighbour passes at seeds 1 to
+  12. The timing of such a channel holds on every seed tried, but a slip
+  that did occur would not drop LOCK.
+- tim_lock_rolloff fails at 3 of seeds 1 to 16 on the residual peak of its
+  2.1-sps channel at roll-off 0.05 (0.101 to 0.107 symbols against 0.1).
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
