@@ -93,13 +93,15 @@ with the timing slipping just after the first LOCK. In a trace of that design
 at seed 93 the integrator swung to 630 ppm below nominal by symbol 300 against
 no clock offset and the symbol phase moved by half a symbol over 1,200
 symbols, while the same channel without the neighbour held its phase within
-0.02 symbols from symbol 300 on. The power estimate on the low-passed stream
-alone, with the first difference, restored the loop gain with the neighbour's
-pattern noise still in the error, and every one of seeds 1 to 60 slipped.
+0.02 symbols from symbol 300 on. A power estimate on the low-passed stream
+(around the mid strobe, over 32 symbols) with the first difference restored
+the loop gain with the neighbour's pattern noise still in the error, and every
+one of seeds 1 to 60 slipped.
 
 The tables compare the first-difference design of 42bdcb8 and the present one
-on the model alone in fixed point. band_edge_slip draws its carrier and neighbour per seed
-here, through a copy of the plan with the pinned draw lifted.
+on the model alone in fixed point. band_edge_slip draws its carrier and
+neighbour per seed here, through a copy of the plan with the pinned draw
+lifted.
 
 .. list-table::
    :header-rows: 1
@@ -111,9 +113,9 @@ here, through a copy of the plan with the pinned draw lifted.
      - 8 (seeds 8, 26, 75, 77, 82, 93, 95, 97)
      - 0
    * - the pinned draw of the test
-     - LOCK at symbol 3583, symbol error rate 0.23 under LOCK from symbol
-       4583, LOCK dropped at 5375 and set again one symbol off from 10,951
-     - LOCK at symbol 3071, no error under LOCK
+     - LOCK at symbol 3,583, symbol error rate 0.23 under LOCK from symbol
+       4,583, LOCK dropped at 5,375 and set again one symbol off from 10,951
+     - LOCK at symbol 3,071, no error under LOCK
 
 .. list-table::
    :header-rows: 1
@@ -144,21 +146,21 @@ here, through a copy of the plan with the pinned draw lifted.
      - 0 / 24
 
 Channel 2 reads on average 0.16 dB lower in fixed point than in double
-precision, with and without the present design (0.25 dB before), and that
-offset, not the timing, makes most of its misses of the 0.3 dB check. Its
-cause has not been traced.
+precision (0.25 dB with the first difference), and that offset, not the
+timing, makes most of its misses of the 0.3 dB check. Its cause has not been
+traced.
 
 The prefilter puts the error of symbol k on symbol k - 2, one symbol later
 than the first difference, and at 2.1 samples per symbol, where the loop
 gain per symbol is highest, that delay raises the timing jitter at roll-off
 0.05. The table of the present design was measured with the reciprocal table
-scaled by 7/8. At the full scale (the shift E - 5 alone) tim_lock_rolloff failed
-at 10 of seeds 1 to 16 on the residual peak of its 2.1-sps channel, and at 3/4
-of it the 5-sps channel at roll-off 0.05 locked at symbol 1500 on 16 seeds of a
-stand-alone run of the unit model, at the bound itself. With 7/8 it fails at
-seeds 3, 6 and 12 (peaks of 0.101, 0.107 and 0.103 symbols, RMS 0.019 to 0.021,
-make test TEST=tim_lock_rolloff SEED=n), where the first difference passed at
-seeds 1 to 16 with an RMS of about 0.019.
+scaled by 7/8. At the full scale (the shift E - 5 alone) tim_lock_rolloff
+failed at 10 of seeds 1 to 16 on the residual peak of its 2.1-sps channel, and
+at 3/4 of it the 5-sps channel at roll-off 0.05 locked at symbol 1500, the
+bound itself, on 16 seeds of a stand-alone run of the unit model. With 7/8 the
+test fails at seeds 3, 6 and 12 (peaks of 0.101, 0.107 and 0.103 symbols, RMS
+0.019 to 0.021, make test TEST=tim_lock_rolloff SEED=n), where the first
+difference passed at seeds 1 to 16 with an RMS of about 0.019.
 
 mcd_car
 -------

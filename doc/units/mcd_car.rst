@@ -1626,7 +1626,7 @@ it. T = 22 and 23 were not run at L = 4,096.
 The fixed-point model agrees. In the sweeps at 1 dB
 (lock_sweep_sync_bpsk_256_low, 160 acquisitions per T, and
 lock_sweep_sync_bpsk_4096_low, 40 per T) turned decisions after LOCK came
-in 157, 134, 41 and 11 acquisitions at T = 21 to 24 with L = 256, in every
+in 160, 133, 50 and 14 acquisitions at T = 21 to 24 with L = 256, in every
 acquisition at T = 21 to 23 with L = 4,096, and in none from T = 26. None in
 a sweep does not make T = 26 or 27 safe, because their false LOCK rates of
 1e-4 to 2.8e-3 per acquisition lie below what 160 or 40 acquisitions can
@@ -1813,9 +1813,9 @@ reset word has k = 20 at s = 1, so at T = 21 it is found one symbol early
 under its own rotation in 1/M of the frames. The early find hides the word
 of its frame and pairs with a found word into a tentative frame lock of
 period L - 1 or L + 1, which misses four times before the search starts
-again. In lock_sweep_sync_qpsk_256 at T = 21, 39 of 160 acquisitions set
+again. In lock_sweep_sync_qpsk_256 at T = 21, 41 of 160 acquisitions set
 LOCK on the right rotation but after the sweep's bound of 4,768 symbols (the
-latest at 8,139), and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
+latest at 8,139), and 8PSK was late in 13 of 160 (lock_sweep_sync_8psk_256).
 
 T must therefore exceed the overlap by a margin, not just by one. At
 T = k + 2 the window at the shift of the overlap also needs a decision
