@@ -188,10 +188,14 @@ Failing tests, missed targets and features not yet built are listed in
   5-sps QPSK channel reads on average 0.16 dB less MER than the
   double-precision form, more than the 0.3 dB allowed on about one seed in
   five of the model alone, though band_edge_neighbour passes at seeds 1 to
-  12. The timing of such a channel holds on every seed tried, but a slip
-  that did occur would not drop LOCK.
+  12. The timing of such a channel holds on every seed tried, but the
+  carrier lock does not see a timing slip, so LOCK would stay set over one
+  until the coherent lock measure drops it.
 - tim_lock_rolloff fails at 3 of seeds 1 to 16 on the residual peak of its
   2.1-sps channel at roll-off 0.05 (0.101 to 0.107 symbols against 0.1).
+- lock_bpsk fails at seed 1, where one BPSK acquisition at the edge of the
+  pull-in range (-9.8% of Rs) sets no LOCK. Such acquisitions miss on some
+  draws (seeds 5, 7 and 11 as well).
 - 8PSK at 2.5 samples per symbol locks late or not at all from 9.5% of Rs
   (pullin_8psk_9p5), because the lag-one estimate of mcd_car reads about
   half the offset there. At 5 samples per symbol 8PSK pulls in from 10%.
