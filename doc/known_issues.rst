@@ -112,10 +112,19 @@ lifted.
    * - runs with wrong symbols under LOCK or with LOCK dropped
      - 8 (seeds 8, 26, 75, 77, 82, 93, 95, 97)
      - 0
-   * - the pinned draw of the test
-     - LOCK at symbol 3,583, symbol error rate 0.23 under LOCK from symbol
-       4,583, LOCK dropped at 5,375 and set again one symbol off from 10,951
+   * - the pinned draw of the test, on the model alone
+     - LOCK at symbol 3,071, symbol error rate 0.044 under LOCK over symbols
+       3,271 to 4,071
      - LOCK at symbol 3,071, no error under LOCK
+
+The pinned draw of band_edge_slip at the top level (make test
+TEST=band_edge_slip, with mcd_tim and the model of 42bdcb8 in a copy) sets LOCK
+at symbol 3,839 and holds it to the end of the run, while the symbol error
+rate under LOCK is 0.31 from symbol 4,039 and 0.72 to 0.74 in each of the 19
+later windows of 800 symbols. With the present design the same run sets LOCK
+at symbol 3,071 and delivers every locked symbol without an error. Of the
+draws 0 to 14 that the plan can pin, the copy of 42bdcb8 failed at the top
+level on 0 and 11 and the present design on none.
 
 .. list-table::
    :header-rows: 1

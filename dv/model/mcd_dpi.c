@@ -1091,7 +1091,7 @@ static int build_car_test(const char *name) {
     p.sps = 5.0;
     p.power_db = -30.0;
     p.pinned = 1;
-    p.salt = 7;
+    p.salt = 11;
     car_signal(&p, NULL);
     car.ch[0].lock_limit = 0;
     car.ch[0].hold_lock = 1;

@@ -189,8 +189,7 @@ Failing tests, missed targets and features not yet built are listed in
   double-precision form, more than the 0.3 dB allowed on about one seed in
   five of the model alone, though band_edge_neighbour passes at seeds 1 to
   12. The timing of such a channel holds on every seed tried, but the
-  carrier lock does not see a timing slip, so LOCK would stay set over one
-  until the coherent lock measure drops it.
+  carrier lock does not see a timing slip, so LOCK can stay set over one.
 - tim_lock_rolloff fails at 3 of seeds 1 to 16 on the residual peak of its
   2.1-sps channel at roll-off 0.05 (0.101 to 0.107 symbols against 0.1).
 - lock_bpsk fails at seed 1, where one BPSK acquisition at the edge of the
