@@ -537,7 +537,7 @@ design), which takes the angle error at roll-off 0.05 and a 10% offset from
 over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
-(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,583 at the reset LOOP
+(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327 at the reset LOOP
 value. At roll-off 0.05 all 160 acquisitions of lock_sweep_qpsk_6db_ro05
 (seeds 1 to 16) have LOCK by symbol 4,000. Before the integrator of mcd_tim
 was bounded 158 of 160 did. The two others (seed 13, +10%) locked after a
@@ -1269,7 +1269,7 @@ three frames in hand. A bound taken at the theoretical rate, 8,864 (19
 frames), would be exceeded with a probability of 2.2e-4 at the find rate of
 the sweeps and 4.2e-4 with the margin. More than eight frames have a
 probability of 0.037. In the sweep lock_sweep_qpsk_6db_sync (fixed-point
-model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
+model) all 160 acquisitions set LOCK by symbol 4,762, at most 1,691 symbols
 after the carrier lock. The table gives n for L = 256. With L = 4,096 it is
 the same except where it exceeds 15, because a previous find is dropped
 after 65,535 symbols (BPSK -1 dB at T = 30 needs 173 frames, for example).
@@ -1721,7 +1721,7 @@ it. T = 22 and 23 were not run at L = 4,096.
 The fixed-point model agrees. In the sweeps at 1 dB
 (lock_sweep_sync_bpsk_256_low, 160 acquisitions per T, and
 lock_sweep_sync_bpsk_4096_low, 40 per T) turned decisions after LOCK came
-in 157, 134, 41 and 11 acquisitions at T = 21 to 24 with L = 256, in every
+in 160, 133, 50 and 14 acquisitions at T = 21 to 24 with L = 256, in every
 acquisition at T = 21 to 23 with L = 4,096, and in none from T = 26. None in
 a sweep does not make T = 26 or 27 safe, because their false LOCK rates of
 1e-4 to 2.8e-3 per acquisition lie below what 160 or 40 acquisitions can
@@ -1908,9 +1908,9 @@ reset word has k = 20 at s = 1, so at T = 21 it is found one symbol early
 under its own rotation in 1/M of the frames. The early find hides the word
 of its frame and pairs with a found word into a tentative frame lock of
 period L - 1 or L + 1, which misses four times before the search starts
-again. In lock_sweep_sync_qpsk_256 at T = 21, 39 of 160 acquisitions set
+again. In lock_sweep_sync_qpsk_256 at T = 21, 41 of 160 acquisitions set
 LOCK on the right rotation but after the sweep's bound of 4,768 symbols (the
-latest at 8,139), and 8PSK was late in 12 of 160 (lock_sweep_sync_8psk_256).
+latest at 8,139), and 8PSK was late in 13 of 160 (lock_sweep_sync_8psk_256).
 
 T must therefore exceed the overlap by a margin, not just by one. At
 T = k + 2 the window at the shift of the overlap also needs a decision

@@ -94,20 +94,20 @@ requirements' figures.
 | figure | target | measured | run |
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
-| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.60 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
+| MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.19 to 19.74 dB from 2.06 to 2.45 samples per symbol (lowest block 19.01 dB), 19.85 to 19.90 dB from 3.66 to 4.14 (lowest 19.55 dB) and 19.92 to 19.93 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.19 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 3.9e-4 (roll-off 0.20) and 8.3e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 2.32e-3 at 15.28 dB, missed (1.64e-3 to 2.87e-3 at seeds 1 to 8) | `make test TEST=ber_8psk_white` |
-| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in 23 of 24 acquisitions of seeds 1 to 4 and at 3,327 once, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
+| QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
-| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (267 s of CPU) | `make lock-sweep` |
-| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,071, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,327, no turn, no slip, no drop (334 s of CPU) | `make lock-sweep` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,327, LOCK 160 of 160 by 4,762, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_ro05` |
 | the same at roll-off 0.20, 2.5 samples per symbol (R = 8) and 2.25 (R = 5), hb = 0 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327 at each rate, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_sps2p5`, `TEST=lock_sweep_qpsk_6db_sps2p25` |
 | sync-word LOCK on the fixed-point model at every T from 21 to 32: BPSK at Es/N0 1 dB and QPSK at 6 dB from +10% and -10% of Rs, 8PSK at 12 dB from +8% and -8%, frames of 256 and 4,096, 20 and 10 acquisitions per T, judged over 4,000 symbols or eight frames after LOCK | LOCK within the carrier lock target plus the frames past which LOCK comes later with a probability below 1e-4 at the theoretical symbol error rate (the unit specification allows 0.25 dB more), no turn, slip or drop after it | 620 of 620 pass in the five plans below (BPSK from T = 28 with frames of 256 and from 29 with 4,096); at T = 30 the latest LOCK is at 5,068, 36,812, 20,428, 4,866 and 20,428 against 11,168, 118,688, 81,824, 7,516 and 49,756. lock_sweep_sync_bpsk_256_low, lock_sweep_sync_bpsk_4096_low and lock_sweep_sync_qpsk_256 fail as listed | `make test TEST=lock_sweep_sync_bpsk_256`, `TEST=lock_sweep_sync_bpsk_4096`, `TEST=lock_sweep_sync_qpsk_4096`, `TEST=lock_sweep_sync_8psk_256`, `TEST=lock_sweep_sync_8psk_4096` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (from 10% in about 97% of acquisitions and the rest by 6,917, unit specification) | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 | 160 of 160 by symbol 4,351 at each offset, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.040% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
@@ -126,7 +126,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros | `make synth BUILD=small` on 7f2235f |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL) | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL but mcd_tim, whose band-edge prefilter came later) | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,016 of 4,028), 99.3% of branches (1,843 of 1,856), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 34 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 75faf3d |
@@ -172,7 +172,7 @@ one but whose port delays were then taken from the ideal clock edge plus
 
 The RTL of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on c2e1c2d is
 the present one. mcd_tim was laid out on b65c071, before its integrator
-bound. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
+bound and its band-edge prefilter. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
 RTL, and of the large8 units mcd_ctl is not laid out.
 The known issues give the reasons.
 
@@ -189,9 +189,17 @@ Failing tests, missed targets and features not yet built are listed in
   RTL.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
-- Beside a neighbour 20 dB stronger 1.25 Rs away the gain of the timing
-  loop of a 5-sps channel falls by about 11 dB and its timing can still
-  slip, so band_edge_neighbour fails at seed 4.
+- Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
+  5-sps QPSK channel reads on average 0.16 dB less MER than the
+  double-precision form, more than the 0.3 dB allowed on about one seed in
+  five of the model alone, though band_edge_neighbour passes at seeds 1 to
+  12. The timing of such a channel holds on every seed tried, but the
+  carrier lock does not see a timing slip, so LOCK can stay set over one.
+- tim_lock_rolloff fails at 3 of seeds 1 to 16 on the residual peak of its
+  2.1-sps channel at roll-off 0.05 (0.101 to 0.107 symbols against 0.1).
+- lock_bpsk fails at seed 1, where one BPSK acquisition at the edge of the
+  pull-in range (-9.8% of Rs) sets no LOCK. Such acquisitions miss on some
+  draws (seeds 5, 7 and 11 as well).
 - 8PSK BER at roll-off 0.05 misses the target by about 1 dB when the noise
   is white over the band (ber_8psk_white), because the Gardner detector of
   mcd_tim passes the noise outside the narrow excess band and the timing
