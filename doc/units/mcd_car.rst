@@ -953,16 +953,15 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
    * - 8PSK
      - 12 dB
      - 10% of Rs
-     - 4,700 in about 97% of acquisitions, the rest by 6,917
+     - 4,700, or 6,917 after one restart
      - lock_sweep_8psk_12db_10
 
 The sweeps run at 5 samples per symbol (R = 4, hb = 0) where no rate is
 given. From 10% of Rs a few 8PSK acquisitions at 12 dB restart once: the
 loop's coherent measure stays below 64 of 256 for two windows after the first
 estimate, acquisition restarts at count 2,815 and the second acquisition sets
-LOCK at symbol 6,917. The sweep (seeds 1 to 16) shows none of them, and
-top-level runs with the carrier alone at 1,500 and 6,500 LSB rms showed 3 of
-96. The requirements give no 8PSK lock time.
+LOCK at symbol 6,917. The sweep (seeds 1 to 16) shows none of them, so their
+share is not measured. The requirements give no 8PSK lock time.
 
 The lowest Es/N0 at which LOCK is set and held was searched on the
 double-precision model in steps of 0.5 dB (80 acquisitions per step, 8 seeds,
