@@ -97,7 +97,8 @@ requirements' figures.
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.19 to 19.74 dB from 2.06 to 2.45 samples per symbol (lowest block 19.01 dB), 19.85 to 19.90 dB from 3.66 to 4.14 (lowest 19.55 dB) and 19.92 to 19.93 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.19 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
-| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 2.32e-3 at 15.28 dB, missed (1.64e-3 to 2.87e-3 at seeds 1 to 8) | `make test TEST=ber_8psk_white` |
+| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 1.65e-3 at 15.28 dB, missed | `make test TEST=ber_8psk_white` |
+| the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 9.85e-4 and 7.1e-4 at 15.28 dB | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,327, no turn, no slip, no drop (334 s of CPU) | `make lock-sweep` |
@@ -116,6 +117,10 @@ requirements' figures.
 | 8PSK outside pull-in (12.5%, 15%, 20% of Rs, sync word on and off) | no LOCK | no LOCK in 9,000 symbols | `make test TEST=car_8psk_false_lock` |
 | 8PSK at 15% and 20% of Rs, and at 5 dB with the first estimate on the wrong candidate | no LOCK | no LOCK in 10,000 symbols | `make test TEST=no_false_lock_8psk` |
 | untouched channels across a commit | bit-identical | bit-identical beat for beat | `make test TEST=untouched_identical` |
+| a restart that meets a commit decided before it but placed after it, R from 44 to 11 and back and from 5 to 2 and back, ten rounds | the restart segment made with the active set and epoch, no overflow | bit-exact in every round, ERRS[31:16] zero | `make test TEST=restart_commit_race` (seeds 1 to 3) |
+| 80 flushing commits of each of two channels at random moments, QPSK at 2.25 samples per symbol | every checker holds, bit-exact | pass | `make test TEST=flush_commits_random` (seeds 1 to 3) |
+| QPSK at 40 Msym/s and 5 samples per symbol beside an 8PSK carrier 20 dB stronger 1.25 Rs away, 40,000 symbols | no wrong decision with LOCK set | 0 of 36,922 decisions with LOCK set wrong, no timing slip | `make test TEST=neighbour_slip`, `TEST=band_edge_slip` |
+| QPSK at 6 dB from +10% and -10% of Rs, 2.25 and 5 samples per symbol, four carriers committed in one write, 16 acquisitions of each admitted channel | LOCK by symbol 4,000 | 48 of 48 by symbol 3,327 | `make test TEST=lock_qpsk_sps2p25` |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
 | bit-exact output against the fixed-point model | every test | every top-level test that reaches its end (see known issues) | `make test` (dv/top) |
@@ -202,8 +207,8 @@ Failing tests, missed targets and features not yet built are listed in
   draws (seeds 5, 7 and 11 as well).
 - 8PSK BER at roll-off 0.05 misses the target by about 1 dB when the noise
   is white over the band (ber_8psk_white), because the Gardner detector of
-  mcd_tim passes the noise outside the narrow excess band and the timing
-  jitter reaches about 0.05 symbols rms.
+  mcd_tim passes the noise outside the narrow excess band, and the timing
+  jitter costs most of the loss.
 - 8PSK at 2.5 samples per symbol locks late in about a third of
   acquisitions from 10% of Rs (lock_sweep_8psk_12db_10_sps2p5), because its
   first frequency estimate spreads too far for the loop to pull in. At 5
