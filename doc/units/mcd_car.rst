@@ -2384,13 +2384,10 @@ item uses the values of the set it entered with.
 Size
 ----
 
-make synth BUILD=small UNIT=mcd_car on 39637cb gives 35,330 ASAP7 cells, of
-which 4,348 are flops, and 22 register files (fakeregfile_32x46), with a setup
-slack of +545.5 ps at the slow corner before placement, on the path from the
-short-window sum of u_lock to the status context write. The droop
-correction came later (a 15-bit register and a table read per channel, a
-32 by 8 product in cycle 6 and a 12 by 7 product in cycle 17) and has not
-been synthesized.
+make synth BUILD=small UNIT=mcd_car on de39bcc gives 38,797 ASAP7 cells, of
+which 4,679 are flops, and 22 register files (fakeregfile_32x46), with a setup
+slack of +402.9 ps at the slow corner before placement, on the path from the
+integrator to the frame register of u_sync.
 
 .. list-table::
    :header-rows: 1
@@ -2399,30 +2396,30 @@ been synthesized.
      - Cells
      - Flops
      - Register files
-   * - mcd_car, own logic
-     - 6,065
-     - 926
+   * - mcd_car, own logic with the droop correction
+     - 8,790
+     - 1,135
      - 0
    * - u_front (mcd_car_front, mcd_car_rot, sine table)
-     - 6,109
+     - 6,028
      - 1,154
      - 0
    * - u_detector (mcd_car_pd)
-     - 2,060
-     - 223
+     - 2,074
+     - 225
      - 0
    * - u_sync (mcd_car_sync)
-     - 4,321
+     - 4,352
      - 310
      - 0
    * - u_lock (mcd_car_lock with mcd_car_slip)
-     - 4,444
+     - 4,554
      - 798
      - 0
    * - u_estimator (mcd_car_est, two CORDICs, six phasors, history and sum
        contexts)
-     - 12,316
-     - 937
+     - 12,984
+     - 1,057
      - 13
    * - loop, set and status contexts
      - 15
