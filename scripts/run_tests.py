@@ -579,13 +579,11 @@ def main():
 
 
 def listed(result, known):
-    """A listed test counts as a known failure only when it ran and failed its own check
-    or an assertion bound to the design."""
+    """A listed test counts as a known failure only when it ran and failed its own check."""
     (_, name, b, _), ok, _, log, *_ = result
     if ok or (name, b) not in known or not log.is_file():
         return False
-    text = log.read_text(errors="replace")
-    return "TEST FAILED" in text or re.search(r"Assertion failed in tb\.dut\.", text) is not None
+    return "TEST FAILED" in log.read_text(errors="replace")
 
 
 def line_of(result, known):
