@@ -56,7 +56,7 @@ among the known issues.
        band_edge_neighbour and band_edge_offset at the top level, each at 2.5
        and 5 samples per symbol, and band_edge_sps4 at 4 samples per symbol
        (the case of band_edge_offset, and 8PSK beside a neighbour of equal
-       power 1.6 Rs above). band_edge_neighbour_wide fails and is listed.
+       power 1.6 Rs above), and band_edge_neighbour_wide.
    * - 4
      - The timing loop as first budgeted applies the error of symbol k before
        strobe k+2, two symbols where one is allowed, and a Horner Farrow with

@@ -33,8 +33,8 @@ set_load $out_load [all_outputs]
 
 # In mcd_top, rst_n drives only the asynchronous pins of the reset
 # synchronizer, and the logic takes its reset from the second synchronizer
-# flop alone, so no path from rst_n is timed. A unit laid out alone gets the synchronized reset on rst_n, which is
-# timed like a data input.
+# flop alone, so no path from rst_n is timed. A unit laid out alone gets the
+# synchronized reset on rst_n, which is timed like a data input.
 if { [current_design] == "mcd_top" } {
   set_false_path -from [get_ports rst_n]
 }

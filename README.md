@@ -96,7 +96,7 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.19 to 19.74 dB from 2.06 to 2.45 samples per symbol (lowest block 19.01 dB), 19.85 to 19.90 dB from 3.66 to 4.14 (lowest 19.55 dB) and 19.92 to 19.93 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.19 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB | `make test TEST=ber_8psk` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel misses at seeds 2, 4, 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 1.65e-3 at 15.28 dB, missed | `make test TEST=ber_8psk_white` |
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 9.85e-4 and 7.1e-4 at 15.28 dB | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
@@ -128,7 +128,7 @@ requirements' figures.
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
-| ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros | `make synth BUILD=small` on 7f2235f |
+| ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros, before the band-edge prefilter of mcd_tim and the droop correction of mcd_car, which add 10,336 and 3,467 cells in unit synthesis | `make synth BUILD=small` on 7f2235f |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
 | synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL but mcd_tim, whose band-edge prefilter came later) | `make gate-test UNIT=name` for every unit |
