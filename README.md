@@ -155,17 +155,27 @@ out every unit alone from one config and SDC. At 8 channels only mcd_sched,
 mcd_out and mcd_ctl differ between the builds, so `make pnr BUILD=large8`
 lays out those three, and the other units of the small build stand for both.
 The port delays of a unit are taken from the clock arrival at one of its own
-flops, because its neighbours sit on the same clock tree. The rows of 80709da
-and later are printed by `python3 syn/layout_table.py` from the sign-off
-reports. The rows of earlier commits are of units whose RTL is the present
-one but whose port delays were then taken from the ideal clock edge plus
+flops, because its neighbours sit on the same clock tree.
+
+The rows below are printed by `python3 syn/layout_table.py` from the sign-off
+reports. They are signed off with the port environment of the interface
+specification (section Port timing): every data input driven by
+BUFx2_ASAP7_75t_R and every output loaded with 4 fF.
+
+| unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
+|---|---|---|---|---|---|---|---|---|---|---|---|
+| mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
+| mcd_in | small | 3,700 | +972.6 | +26.4 | +1551.7 | +18.9 | 0 | 0 | 3.4 GB | 42bdcb8 | clean |
+| mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
+
+The RTL of these units on 42bdcb8 is the present one. The rows below were
+signed off earlier with ideal drivers and no output load, and those of
+commits before 80709da with port delays taken from the ideal clock edge plus
 100 ps.
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
 | mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
-| mcd_in | small | 3,700 | +972.6 | +17.8 | +1555.9 | +18.9 | 0 | 0 | 3.6 GB | dbfab33 | clean |
-| mcd_out | small | 1,543 | +1397.1 | +31.3 | +1680.1 | +12.0 | 0 | 0 | 2.6 GB | bf30963 | clean |
 | mcd_sched | small | 11,253 | +465.8 | +29.8 | +1522.6 | +17.9 | 0 | 0 | 4.4 GB | b9a9260 | clean |
 | mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
 | mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
@@ -175,11 +185,11 @@ one but whose port delays were then taken from the ideal clock edge plus
 | mcd_out | large8 | 2,753 | +1029.8 | +42.8 | +1591.7 | +25.9 | 0 | 0 | 3.2 GB | bf30963 | clean |
 | mcd_sched | large8 | 14,666 | +416.8 | +31.8 | +1516.7 | +16.9 | 0 | 0 | 6.9 GB | bf30963 | clean |
 
-The RTL of mcd_eq on 963cac5, mcd_demap on 5445e63 and mcd_mf on c2e1c2d is
-the present one. mcd_tim was laid out on b65c071, before its integrator
-bound and its band-edge prefilter. mcd_ctl, mcd_chflt and mcd_car have no finished layout on the present
-RTL, and of the large8 units mcd_ctl is not laid out.
-The known issues give the reasons.
+Of these, the RTL of mcd_demap, mcd_sched, mcd_ddc_gain and mcd_mf is the
+present one. mcd_ddc latches its set only on a token, mcd_eq gates its bank
+reads, and mcd_tim has its band-edge prefilter since they were laid out.
+mcd_chflt and mcd_car have no layout on the present RTL, and of the large8
+units mcd_ctl is not laid out. The known issues give the reasons.
 
 ## Known issues
 
@@ -187,11 +197,12 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched, mcd_mf,
-  mcd_eq, mcd_demap and mcd_out are routed clean alone on the present RTL,
-  mcd_tim on the RTL before its integrator bound, and mcd_sched and mcd_out
-  at large8. mcd_chflt, mcd_car and mcd_ctl are not laid out on the present
-  RTL.
+  build is laid out whole. mcd_ctl, mcd_in and mcd_out are routed clean alone
+  on the present RTL with the port environment of the interface
+  specification. mcd_ddc_gain, mcd_sched, mcd_mf and mcd_demap, and mcd_sched
+  and mcd_out at large8, are routed clean on the present RTL without it.
+  mcd_ddc, mcd_eq and mcd_tim were routed clean before their present RTL,
+  and mcd_chflt, mcd_car and mcd_ctl at large8 have no layout.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
