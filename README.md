@@ -131,8 +131,8 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros, before the band-edge prefilter of mcd_tim and the droop correction of mcd_car, which add 10,336 and 3,467 cells in unit synthesis | `make synth BUILD=small` on 7f2235f |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 35,344 cells on e01d982, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_tim with 40,983 on d860e71, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, each with the present RTL but mcd_tim, whose band-edge prefilter came later) | `make gate-test UNIT=name` for every unit |
-| synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 38,797 cells on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, mcd_tim with 40,983 cells on d860e71). The RTL of each is the present one except mcd_tim, mcd_eq and mcd_ddc, whose netlists were tested before their present RTL | `make gate-test UNIT=name` for every unit |
+| synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da, before the reset synchronizer took its output from its second flop alone (not rerun since) |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,016 of 4,028), 99.3% of branches (1,843 of 1,856), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 34 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 75faf3d |
 | CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 932 s wall, 5,890 CPU-s, all six checks pass, with every step started at once (tests with coverage 932 s, formal 679 s, mutants 509 s at low priority, lint 157 s, elab 115 s) and a layout at the lowest priority beside it; about 50 minutes of CPU on 2 cores | `.ci/run` on 75faf3d |
