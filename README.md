@@ -131,11 +131,11 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros, before the band-edge prefilter of mcd_tim and the droop correction of mcd_car, which add 10,336 and 3,467 cells in unit synthesis | `make synth BUILD=small` on 7f2235f |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact (mcd_car with 38,797 cells on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4, mcd_tim with 40,983 cells on d860e71). The RTL of each is the present one except mcd_tim, mcd_eq and mcd_ddc, whose netlists were tested before their present RTL | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact, on the present RTL: mcd_car (38,797 cells), mcd_tim (51,319), mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da, before the reset synchronizer took its output from its second flop alone (not rerun since) |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
-| coverage of both builds merged | 90% of lines and branches, every cover point | 99.7% of lines (4,016 of 4,028), 99.3% of branches (1,843 of 1,856), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.6%, 99.1%, 34 of 34, large 98.2%, 96.4%, 22 of 35) | `make coverage` on 75faf3d |
-| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 932 s wall, 5,890 CPU-s, all six checks pass, with every step started at once (tests with coverage 932 s, formal 679 s, mutants 509 s at low priority, lint 157 s, elab 115 s) and a layout at the lowest priority beside it; about 50 minutes of CPU on 2 cores | `.ci/run` on 75faf3d |
+| coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,102 of 4,125), 98.8% of branches (1,906 of 1,929), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 34 of 34, large 96.9%, 93.8%, 22 of 35) | `make coverage` on 4df0e49 |
+| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,776 s wall, 10,693 CPU-s with layouts and netlist tests running beside it (tests with coverage 1,775 s, formal 1,244 s, mutants 871 s, lint 209 s, elab 144 s). Lint, elab, formal and mutants passed; the tests failed only on sync_frame_jump, which is listed since | `.ci/run` on 4df0e49 |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
@@ -160,36 +160,35 @@ flops, because its neighbours sit on the same clock tree.
 The rows below are printed by `python3 syn/layout_table.py` from the sign-off
 reports. They are signed off with the port environment of the interface
 specification (section Port timing): every data input driven by
-BUFx2_ASAP7_75t_R and every output loaded with 4 fF.
+BUFx2_ASAP7_75t_R and every output loaded with 4 fF. The RTL of each unit on
+the commit named is the present one.
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
 | mcd_in | small | 3,700 | +972.6 | +26.4 | +1551.7 | +18.9 | 0 | 0 | 3.4 GB | 42bdcb8 | clean |
+| mcd_ddc | small | 12,424 | +660.6 | +18.3 | +1363.3 | +18.3 | 0 | 0 | 4.4 GB | 179a37f | clean |
+| mcd_ddc_gain | small | 4,403 | +915.0 | +20.2 | +1717.5 | +21.8 | 0 | 0 | 2.5 GB | 42bdcb8 | clean |
+| mcd_sched | small | 11,112 | +480.5 | +21.5 | +1533.8 | +17.9 | 0 | 0 | 4.7 GB | 42bdcb8 | clean |
+| mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 42bdcb8 | clean |
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
+| mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
+| mcd_sched | large8 | 14,468 | +473.6 | +26.8 | +1541.3 | +16.5 | 0 | 0 | 5.5 GB | 42bdcb8 | clean |
+| mcd_out | large8 | 2,751 | +1032.2 | +43.7 | +1585.6 | +21.7 | 0 | 0 | 3.8 GB | 42bdcb8 | clean |
+| mcd_ctl | large8 | 43,117 | +420.4 | +32.6 | +940.6 | +18.0 | 0 | 0 | 15.0 GB | 42bdcb8 | clean |
 
-The RTL of these units on 42bdcb8 is the present one. The rows below were
-signed off earlier with ideal drivers and no output load, and those of
-commits before 80709da with port delays taken from the ideal clock edge plus
-100 ps.
+The rows below were signed off earlier with ideal input drivers and no output
+load.
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
-| mcd_demap | small | 20,110 | +785.8 | +20.7 | +1682.3 | +18.1 | 0 | 0 | 7.1 GB | 5445e63 | clean |
-| mcd_sched | small | 11,253 | +465.8 | +29.8 | +1522.6 | +17.9 | 0 | 0 | 4.4 GB | b9a9260 | clean |
-| mcd_ddc | small | 12,394 | +646.2 | +34.2 | +1343.9 | +17.0 | 0 | 0 | 4.5 GB | 4b992e0 | clean |
-| mcd_ddc_gain | small | 4,425 | +915.6 | +18.8 | +1720.3 | +21.8 | 0 | 0 | 2.1 GB | 4b992e0 | clean |
 | mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
 | mcd_mf | small | 39,987 | +449.2 | +23.4 | +1458.8 | +14.4 | 0 | 0 | 15.6 GB | c2e1c2d | clean |
 | mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
-| mcd_out | large8 | 2,753 | +1029.8 | +42.8 | +1591.7 | +25.9 | 0 | 0 | 3.2 GB | bf30963 | clean |
-| mcd_sched | large8 | 14,666 | +416.8 | +31.8 | +1516.7 | +16.9 | 0 | 0 | 6.9 GB | bf30963 | clean |
 
-Of these, the RTL of mcd_demap, mcd_sched, mcd_ddc_gain and mcd_mf is the
-present one. mcd_ddc latches its set only on a token, mcd_eq gates its bank
-reads, and mcd_tim has its band-edge prefilter since they were laid out.
-mcd_chflt and mcd_car have no layout on the present RTL, and of the large8
-units mcd_ctl is not laid out. The known issues give the reasons.
+Of these, the RTL of mcd_mf is the present one. mcd_eq gates its bank reads
+and mcd_tim has its band-edge prefilter since they were laid out. mcd_chflt
+and mcd_car have no layout on the present RTL. The known issues give the
+reasons.
 
 ## Known issues
 
@@ -197,12 +196,16 @@ Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
 - The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_ctl, mcd_in and mcd_out are routed clean alone
-  on the present RTL with the port environment of the interface
-  specification. mcd_ddc_gain, mcd_sched, mcd_mf and mcd_demap, and mcd_sched
-  and mcd_out at large8, are routed clean on the present RTL without it.
-  mcd_ddc, mcd_eq and mcd_tim were routed clean before their present RTL,
-  and mcd_chflt, mcd_car and mcd_ctl at large8 have no layout.
+  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
+  mcd_demap, mcd_out and mcd_ctl, and mcd_sched, mcd_out and mcd_ctl at
+  large8, are routed clean alone on the present RTL with the port environment
+  of the interface specification. mcd_mf is routed clean on its present RTL
+  without it, mcd_eq and mcd_tim before their present RTL, and mcd_chflt and
+  mcd_car have no layout.
+- sync_frame_jump fails at seed 1: the 8PSK channel at 2.5 samples per
+  symbol sets the carrier lock at symbol 6,148 on a wrong lock point and
+  never sets LOCK, because the droop gain of mcd_car scales its lag-one
+  estimate too far on that draw.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
