@@ -45,6 +45,13 @@ typedef struct {
   /* sector and frame position of the last symbol checked, -1 when unknown */
   int last_amb;
   int last_pos;
+  /* phase of the output against the sent points, unwrapped, with the turns of the
+     correlator taken out, and the sector jumps it has made */
+  int residual_on;
+  double last_ang;
+  double residual;
+  int sector;
+  int jumps;
 } gen_ch_t;
 
 static gen_ch_t gen_ch[GEN_MAX_CH];
@@ -250,6 +257,21 @@ void gen_check(int ch, int yi, int yq, int measure, int flush) {
   int amb = (int)lround(remainder(ang, 2.0 * M_PI) / step);
   amb = ((amb % m) + m) % m;
   g->last_amb = amb;
+  if (g->residual_on) {
+    /* a correlator turn moves the phase by whole sectors from one symbol to the next, a
+       slip moves it slowly, so a step above half a sector is a turn */
+    double d = remainder(ang - g->last_ang, 2.0 * M_PI);
+    if (g->residual_on == 2 && fabs(d) < 0.5 * step) g->residual += d;
+    g->residual_on = 2;
+    g->last_ang = ang;
+    if (g->residual > (g->sector + 0.75) * step) {
+      g->sector++;
+      g->jumps++;
+    } else if (g->residual < (g->sector - 0.75) * step) {
+      g->sector--;
+      g->jumps++;
+    }
+  }
   if (g->sync_period > 0) g->last_pos = (int)((src + g->sync_shift) % g->sync_period);
   if (!measure) {
     g->ambiguity_known = 0;
@@ -271,6 +293,15 @@ double gen_rms_deg(int ch) {
 }
 int gen_wrong(int ch) { return (int)gen_ch[ch].wrong; }
 int gen_measured(int ch) { return (int)gen_ch[ch].measured; }
+/* starts the count of sector jumps at the next symbol checked */
+void gen_track_jumps(int ch) {
+  gen_ch_t *g = &gen_ch[ch];
+  g->residual_on = 1;
+  g->residual = 0.0;
+  g->sector = 0;
+  g->jumps = 0;
+}
+int gen_jumps(int ch) { return gen_ch[ch].jumps; }
 int gen_last_amb(int ch) { return gen_ch[ch].last_amb; }
 int gen_last_pos(int ch) { return gen_ch[ch].last_pos; }
 int gen_frame(int ch) { return gen_ch[ch].sync_period; }

@@ -100,6 +100,8 @@ module tb;
   import "DPI-C" function int gen_frame(input int ch);
   import "DPI-C" function int gen_last_amb(input int ch);
   import "DPI-C" function int gen_last_pos(input int ch);
+  import "DPI-C" function void gen_track_jumps(input int ch);
+  import "DPI-C" function int gen_jumps(input int ch);
   import "DPI-C" function void gen_set_sync_shift(
     input int ch,
     input int shift
@@ -326,6 +328,7 @@ module tb;
   int total_lock[N];
   real agree_min;
   bit check_seen;
+  bit check_jumps;
   bit slip_seen[N];
   int end_amb[N];
   bit end_slip[N];
@@ -465,6 +468,7 @@ module tb;
     noisy_words_min = -1;
     agree_min = -1.0;
     check_seen = 1'b0;
+    check_jumps = 1'b0;
     expect_absolute = 1'b0;
     expect_slips = -1;
     slips_at_least = 0;
@@ -808,13 +812,16 @@ module tb;
       measure_lo[0] = 6700;
       measure_hi[0] = 8000;
       limit_deg = 5.0;
-    end else if (test == "car_sync_seen") begin
-      // slips that the detector counts are turned back at the next find without a count
+    end else if (test == "car_sync_seen" || test == "car_slip_once") begin
+      // Slips that the detector counts are turned back at the next find without a count. A
+      // word can also turn the decisions back before the detector has counted the turn, and
+      // car_slip_once then requires one slip per sector jump of the carrier phase.
       run_symbols = 13000;
       ramp_len = 600;
       slips_at_least = 1;
       expect_absolute = 1'b1;
-      check_seen = 1'b1;
+      check_seen = test == "car_sync_seen";
+      check_jumps = test == "car_slip_once";
       for (int c = 0; c < N; c++) begin
         mod = 1 + (c % 2);
         channel_on(c, mod, 25.0, 0.01, 32'h0040_8686);
@@ -1133,7 +1140,10 @@ module tb;
     int pos;
     amb = gen_last_amb(c);
     pos = gen_last_pos(c);
-    if (car_carlock && first_carlock[c] < 0) first_carlock[c] = sym_out[c];
+    if (car_carlock && first_carlock[c] < 0) begin
+      first_carlock[c] = sym_out[c];
+      if (check_jumps) gen_track_jumps(c);
+    end
     if (ctl_sync_en[c] && car_lock && !carlock_prev[c])
       fail($sformatf("channel %0d: lock on the rising symbol of the carrier lock", c));
     carlock_prev[c] = car_carlock;
@@ -1327,6 +1337,13 @@ module tb;
         fail($sformatf("channel %0d: decisions turned after lock", c));
       if (check_seen)
         $display("channel %0d: %0d turns after a slip of the detector", c, seen_turns[c]);
+      if (check_jumps) begin
+        $display("channel %0d: %0d sector jumps, slips at symbols %0d %0d %0d %0d", c, gen_jumps(c),
+                 slip_sym[c][0], slip_sym[c][1], slip_sym[c][2], slip_sym[c][3]);
+        if (slip_count[c] != gen_jumps(c))
+          fail($sformatf("channel %0d: %0d slips for %0d sector jumps", c, slip_count[c],
+                         gen_jumps(c)));
+      end
       if (check_seen && seen_turns[c] == 0)
         fail($sformatf("channel %0d: no turn after a slip of the detector", c));
       if (lock_exact >= 0 && first_lock[c] != lock_exact)
