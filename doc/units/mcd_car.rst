@@ -2548,10 +2548,12 @@ the derotated symbols with the sent points.
        without car_slip on its last symbol, the sent points themselves over
        symbols 12000 to 12999
    * - car_slip_once
-     - as car_sync_seen
-     - bit-exact, on every channel as many slips as the carrier phase made
-       sector jumps (counted by the testbench from the output symbols against
-       the sent points, with the turns of the correlator taken out)
+     - as car_sync_seen, and the carrier phase stepped by one sector at symbol
+       11500
+     - bit-exact, on every channel as many slips during the ramp as the
+       carrier phase made sector jumps (counted by the testbench from the
+       output symbols against the sent points, with the turns of the
+       correlator taken out), and one slip for the step
    * - car_sync_rise
      - BPSK and QPSK at 20 dB, a word every 256 symbols ending on the long
        closes, T = 30, the carrier phase stepped by 1 to M - 1 sectors at

@@ -334,6 +334,7 @@ module tb;
   bit end_slip[N];
   int seen_turns[N];
   int slip_count[N];
+  int slips_before_step[N];
   int est_count[N];
   int idle_pct;
   // the matched filter in front: pending estimate per channel
@@ -437,6 +438,7 @@ module tb;
       end_slip[c] = 1'b0;
       seen_turns[c] = 0;
       slip_count[c] = 0;
+      slips_before_step[c] = 0;
       est_count[c] = 0;
       expect_estimates[c] = -1;
       track_at_noise[c] = 0;
@@ -814,8 +816,9 @@ module tb;
       limit_deg = 5.0;
     end else if (test == "car_sync_seen" || test == "car_slip_once") begin
       // Slips that the detector counts are turned back at the next find without a count. A
-      // word can also turn the decisions back before the detector has counted the turn, and
-      // car_slip_once then requires one slip per sector jump of the carrier phase.
+      // word can also turn the decisions back before the detector has counted the turn.
+      // car_slip_once then requires one slip per sector jump of the carrier phase during the
+      // ramp, and one for a step of a sector at 11500, which only the word can see.
       run_symbols = 13000;
       ramp_len = 600;
       slips_at_least = 1;
@@ -828,6 +831,10 @@ module tb;
         ramp_at[c]  = 9000;
         ramp_cps[c] = ((c / 2) % 2 ? -0.004 : 0.004) / mod_order(mod);
         word_on(c, 30, 300);
+        if (check_jumps) begin
+          phase_step_at[c]  = 11500;
+          phase_step_deg[c] = 360.0 / mod_order(mod);
+        end
       end
       measure_lo[0] = 12000;
       measure_hi[0] = 13000;
@@ -1091,6 +1098,7 @@ module tb;
         if (car_lock && sym_out[c] >= run_symbols - 500) lock_tail[c]++;
         if (car_slip && slip_count[c] < 4) slip_sym[c][slip_count[c]] = sym_out[c];
         if (car_slip) slip_count[c]++;
+        if (car_slip && sym_out[c] < phase_step_at[c]) slips_before_step[c]++;
         if (!car_lock && first_lock[c] >= 0) lock_drops[c]++;
         if (noise_at >= 0) check_gear(c);
         if (m && track_seen[c] && !car_track) track_lost[c] = 1'b1;
@@ -1285,6 +1293,7 @@ module tb;
   // end of run and physical criteria
   task automatic finish_checks();
     int expected;
+    string jump_fault;
     expected = 0;
     for (int c = 0; c < N; c++) if (active[c]) expected += run_symbols;
     if (compared + lost_out != expected)
@@ -1338,11 +1347,13 @@ module tb;
       if (check_seen)
         $display("channel %0d: %0d turns after a slip of the detector", c, seen_turns[c]);
       if (check_jumps) begin
-        $display("channel %0d: %0d sector jumps, slips at symbols %0d %0d %0d %0d", c, gen_jumps(c),
-                 slip_sym[c][0], slip_sym[c][1], slip_sym[c][2], slip_sym[c][3]);
-        if (slip_count[c] != gen_jumps(c))
-          fail($sformatf("channel %0d: %0d slips for %0d sector jumps", c, slip_count[c],
-                         gen_jumps(c)));
+        $display("channel %0d: %0d sector jumps in the ramp, slips at symbols %0d %0d %0d %0d", c,
+                 gen_jumps(c), slip_sym[c][0], slip_sym[c][1], slip_sym[c][2], slip_sym[c][3]);
+        if (jump_fault == "" && (slips_before_step[c] != gen_jumps(c) ||
+                                 slip_count[c] - slips_before_step[c] != 1))
+          jump_fault = $sformatf(
+              "channel %0d: %0d slips for %0d sector jumps in the ramp, %0d for the sector step",
+              c, slips_before_step[c], gen_jumps(c), slip_count[c] - slips_before_step[c]);
       end
       if (check_seen && seen_turns[c] == 0)
         fail($sformatf("channel %0d: no turn after a slip of the detector", c));
@@ -1374,6 +1385,7 @@ module tb;
         fail($sformatf(
              "channel %0d: %0d estimates, expected %0d", c, est_count[c], expect_estimates[c]));
     end
+    if (jump_fault != "") fail(jump_fault);
     if (measure_lo[0] >= 0) begin
       for (int c = 0; c < N; c++) begin
         if (!active[c]) continue;
