@@ -156,6 +156,7 @@ void mcd_dpi_beat(long long cycle, int tdest, int tdata, int tuser);
 void mcd_dpi_mer_read(int ch, int value);
 void mcd_dpi_report(int ch, int status, int errs, int drops, int event_bits, long long rst_idx);
 void mcd_dpi_not_busy(int ch, int status, int polls);
+void mcd_dpi_reset(void);
 int mcd_dpi_check(const char **msg);
 int mcd_dpi_event(int ch, int k, long long *idx, int *kind, int *epoch, mcd_cfg_t *cfg);
 int mcd_dpi_restart_epoch(int ch);
@@ -251,6 +252,19 @@ static void bench_channel(int ch, int *mer, int *slips, int *drops, long long *r
   mcd_chain_free(m);
 }
 
+/* the channels of a session through the model, then the MER reads and reports the plan asked for in it */
+static void bench_session(const int *mer_ch, int nmer, const int *report_ch, int nreport) {
+  int mer[BENCH_CH], slips[BENCH_CH], drops[BENCH_CH];
+  long long rst[BENCH_CH];
+  for (int ch = 0; ch < BENCH_CH; ch++) bench_channel(ch, &mer[ch], &slips[ch], &drops[ch], &rst[ch]);
+  for (int k = 0; k < nmer; k++) mcd_dpi_mer_read(mer_ch[k], mer[mer_ch[k]]);
+  for (int k = 0; k < nreport; k++) {
+    int ch = report_ch[k];
+    uint32_t event = (drops[ch] ? MCD_EVENT_DROP : 0u) | (slips[ch] ? MCD_EVENT_SLIP : 0u);
+    mcd_dpi_report(ch, 0, slips[ch], drops[ch], (int)event, rst[ch]);
+  }
+}
+
 static int run_plan(const char *test, uint64_t seed) {
   memset(&bench, 0, sizeof(bench));
   if (!mcd_dpi_setup(test, (int)seed, BENCH_CH, 1)) {
@@ -274,6 +288,16 @@ static int run_plan(const char *test, uint64_t seed) {
       case 1: /* wait */
       case 5:
         bench_cycles(data, input);
+        break;
+      case 4: /* reset ends the session, whose samples start again from index 0 */
+        bench_session(mer_ch, nmer, report_ch, nreport);
+        nmer = nreport = 0;
+        mcd_dpi_reset();
+        bench.n = bench.stalls = 0;
+        memset(bench.cmt_w, 0, sizeof(bench.cmt_w));
+        memset(bench.cmt_r, 0, sizeof(bench.cmt_r));
+        bench_cycles(data, 0);
+        input = 1;
         break;
       case 2: { /* commit point, the first sample from cycle t + 64 */
         bench_cycles(6, input);
@@ -318,15 +342,7 @@ static int run_plan(const char *test, uint64_t seed) {
         break;
     }
   }
-  int mer[BENCH_CH], slips[BENCH_CH], drops[BENCH_CH];
-  long long rst[BENCH_CH];
-  for (int ch = 0; ch < BENCH_CH; ch++) bench_channel(ch, &mer[ch], &slips[ch], &drops[ch], &rst[ch]);
-  for (int k = 0; k < nmer; k++) mcd_dpi_mer_read(mer_ch[k], mer[mer_ch[k]]);
-  for (int k = 0; k < nreport; k++) {
-    int ch = report_ch[k];
-    uint32_t event = (drops[ch] ? MCD_EVENT_DROP : 0u) | (slips[ch] ? MCD_EVENT_SLIP : 0u);
-    mcd_dpi_report(ch, 0, slips[ch], drops[ch], (int)event, rst[ch]);
-  }
+  bench_session(mer_ch, nmer, report_ch, nreport);
   const char *msg;
   int ok = mcd_dpi_check(&msg);
   printf("plan %s seed=%llu on the model: %s%s\n", test, (unsigned long long)seed, ok ? "ok" : "FAIL: ", ok ? "" : msg);
