@@ -4,6 +4,7 @@
 #include <stdlib.h>
 #include <string.h>
 
+#include "mcd_chain.h"
 #include "mcd_model.h"
 #include "../../sw/mcd_regs.h"
 #include "mcd_rng.h"
@@ -125,6 +126,7 @@ typedef struct {
   int16_t *sq;
   int64_t *cycle;
   int64_t n, cap;
+  int64_t gen_first;
   chan_t ch[MCD_M_MAX_CH];
   mcd_adm_t adm;
   int64_t adm_start;
@@ -2478,8 +2480,10 @@ static void replay_band(void) {
 #define EMIT_LOCK 1
 #define EMIT_CARLOCK 2
 #define EMIT_TRACK 4
+#define EMIT_START 8
 
-static void record_emit(chan_t *c, int64_t n, const mcd_sym_t *sym) {
+/* m is the chain that made sym, whose acquisition count has just been advanced past it */
+static void record_emit(chan_t *c, const mcd_chain_t *m, int64_t n, const mcd_sym_t *sym) {
   if (c->nemit == c->emit_cap) {
     c->emit_cap = c->emit_cap ? 2 * c->emit_cap : 4096;
     c->emit = (int64_t *)realloc(c->emit, (size_t)c->emit_cap * sizeof(int64_t));
@@ -2489,7 +2493,8 @@ static void record_emit(chan_t *c, int64_t n, const mcd_sym_t *sym) {
   c->emit[c->nemit] = n;
   c->emit_epoch[c->nemit] = sym->epoch;
   c->emit_lock[c->nemit] =
-      (unsigned char)((sym->lock ? EMIT_LOCK : 0) | (sym->carlock ? EMIT_CARLOCK : 0) | (sym->track ? EMIT_TRACK : 0));
+      (unsigned char)((sym->lock ? EMIT_LOCK : 0) | (sym->carlock ? EMIT_CARLOCK : 0) | (sym->track ? EMIT_TRACK : 0) |
+                      (m->car.count == 1 && !m->car.run ? EMIT_START : 0));
   c->nemit++;
 }
 
@@ -3724,6 +3729,8 @@ extern "C" {
 static int build_frame_test(const char *name);
 static int build_race_test(const char *name);
 static int race_figures(void);
+static int build_reacq_test(const char *name);
+static int reacq_figures(void);
 
 /* end of run: status and counters of every channel that was brought up */
 static void report_ops(void) {
@@ -3745,7 +3752,9 @@ int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   gap_init();
   op(OP_CHECK, MCD_ID, MCD_ID_VALUE, 0xFFFFFFFFu);
   op(OP_CHECK, MCD_BUILD, (uint32_t)num_channels | ((uint32_t)num_lanes << 8), 0x33Fu);
-  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test) && !build_race_test(test)) return 0;
+  if (!build_test(test) && !build_car_test(test) && !build_frame_test(test) && !build_race_test(test) &&
+      !build_reacq_test(test))
+    return 0;
   report_ops();
   for (int k = 0; k < tb.num_ops; k++)
     if ((tb.ops[k].kind == OP_RUN_TO || tb.ops[k].kind == OP_POLL_LOCK) && tb.ops[k].data > tb.input_limit)
@@ -3787,6 +3796,7 @@ void mcd_dpi_accept(long long cycle, int tdata, int tuser) {
     s->cycle = (int64_t *)realloc(s->cycle, (size_t)s->cap * sizeof(int64_t));
     s->ovr_flag = (unsigned char *)realloc(s->ovr_flag, (size_t)s->cap);
   }
+  if (s->n == 0) s->gen_first = tb.generated - 1;
   s->ovr_flag[s->n] = (unsigned char)(tuser & 1);
   s->si[s->n] = (int16_t)(tdata & 0xFFFF);
   s->sq[s->n] = (int16_t)((uint32_t)tdata >> 16);
@@ -4617,7 +4627,7 @@ static int check_restart(int si, int ch) {
         started = 1;
       }
       if (pass || n < c->rst_idx) {
-        record_emit(c, n, &sym);
+        record_emit(c, m, n, &sym);
         if (!model_lock_rule(c, &sym, next_ev)) {
           snprintf(msg, sizeof(msg), "channel %d: the model has LOCK %d and carrier lock %d at sample %lld", ch,
                    sym.lock, sym.carlock, (long long)n);
@@ -4698,7 +4708,7 @@ static int check_channel(int si, int ch, int final) {
     mcd_ic_apply(ic_at(s, n), s->si[n], s->sq[n], &ci, &cq);
     mcd_sym_t sym;
     if (mcd_chain_sample(fixed, ci, cq, &sym, 1)) {
-      record_emit(c, n, &sym);
+      record_emit(c, fixed, n, &sym);
       if (lock_rule_ok && !model_lock_rule(c, &sym, next_ev)) {
         snprintf(msg, sizeof(msg), "channel %d symbol %lld: the model has LOCK %d and carrier lock %d", ch,
                  (long long)expected, sym.lock, sym.carlock);
@@ -4871,6 +4881,7 @@ int mcd_dpi_check(const char **msg) {
   ok &= car_figures();
   ok &= gap_figures();
   ok &= race_figures();
+  ok &= reacq_figures();
   for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
   if (tb.replay) ok &= check_untouched();
   static char out[512];
@@ -5654,4 +5665,479 @@ static int race_figures(void) {
   if (race.rounds) return race_round_figures();
   if (race.flush_test) return race_flush_figures();
   return 1;
+}
+
+/* repeated acquisitions of the same channels */
+
+#define REACQ_CHANNELS 4
+#define REACQ_SESSIONS 2
+#define REACQ_SESSION_SAMPLES 1050000
+#define REACQ_STALL 1000
+#define REACQ_STALL_GUARD 3000
+#define REACQ_RESTART_SETTLE 3000
+#define REACQ_MAX_GAPS 4
+#define REACQ_MAX_EVENTS 128
+#define REACQ_MAX_CAUSES 64
+#define REACQ_LAG_SPAN 80
+#define REACQ_FIT 800
+#define REACQ_TURN_WINDOW 64
+#define REACQ_SER_WINDOW 800
+#define REACQ_OFF_EDGE 16
+#define REACQ_OFF_DROP 1279
+
+enum { REACQ_COMMIT, REACQ_RESTART, REACQ_GAP };
+
+typedef struct {
+  int mod;
+  int cic_r;
+  double sps;
+  int sync_en;
+  int sync_t;
+  double carrier_hz;
+  double esn0;
+  double pullin;
+  int bound;
+  int noise_acq;
+  int last_check;
+} reacq_set_t;
+
+/* LOCK bound: the carrier lock bound plus the frames of 256 symbols that take the word to LOCK at T.
+   noise_acq is the length of an acquisition on noise, last_check the third lock check. */
+static const reacq_set_t reacq_sets[REACQ_CHANNELS] = {
+    {MCD_M_MOD_BPSK, 4, 2.5, 1, 28, -150e6, 1.25, 0.10, 4000 + 10 * 256, 2304, 4100},
+    {MCD_M_MOD_QPSK, 5, 2.25, 1, 22, -60e6, 6.25, 0.10, 4000 + 3 * 256, 2304, 4100},
+    {MCD_M_MOD_8PSK, 4, 5.0, 1, 22, 40e6, 12.25, 0.095, 4700 + 3 * 256, 2816, 8196},
+    {MCD_M_MOD_8PSK, 8, 2.5, 0, 0, 130e6, 12.25, 0.095, 4700, 2816, 8196},
+};
+
+static const char *const reacq_cause_name[3] = {"a flushing retune", "a restart after the output overflow",
+                                                 "the return of the carrier"};
+
+typedef struct {
+  int64_t sample;
+  int kind;
+  int ch;
+  uint32_t freq;
+} reacq_event_t;
+
+static struct {
+  int active;
+  int ngaps[REACQ_CHANNELS];
+  int64_t gap_off[REACQ_CHANNELS][REACQ_MAX_GAPS];
+  int64_t gap_on[REACQ_CHANNELS][REACQ_MAX_GAPS];
+  int acquisitions[3];
+  int judged[3];
+  int cut[3];
+  int latest[REACQ_CHANNELS];
+  int internal[REACQ_CHANNELS];
+  double worst_ser[REACQ_CHANNELS];
+} reacq;
+
+static double reacq_sps_in(const reacq_set_t *set) { return set->cic_r * set->sps; }
+
+/* a new offset inside the pull-in range, at least 2% of Rs from the last, so that every retune flushes */
+static double reacq_offset(const reacq_set_t *set, double last) {
+  double off;
+  do off = (2.0 * mcd_rng_uniform(&tb.rng) - 1.0) * set->pullin;
+  while (fabs(off - last) < 0.02);
+  return off;
+}
+
+static uint32_t reacq_freq(const reacq_set_t *set, double carrier, double off) {
+  return car_freq_word(carrier - off * MCD_M_FS / reacq_sps_in(set));
+}
+
+static int reacq_event_order(const void *a, const void *b) {
+  const reacq_event_t *x = (const reacq_event_t *)a, *y = (const reacq_event_t *)b;
+  return x->sample < y->sample ? -1 : x->sample > y->sample ? 1 : x->ch - y->ch;
+}
+
+/* causes of one channel in one session, in samples of the session: retunes, the stall and at most one gap */
+static int reacq_schedule(int ch, int64_t stall, int64_t first_gen, double carrier, double *off,
+                          reacq_event_t *ev, int n) {
+  const reacq_set_t *set = &reacq_sets[ch];
+  const double sym = reacq_sps_in(set);
+  const int64_t end = REACQ_SESSION_SAMPLES;
+  int64_t t = 0;
+  int kind = REACQ_COMMIT, stalled = 0, gapped = 0;
+  while (n < REACQ_MAX_EVENTS) {
+    int64_t base = t + (kind == REACQ_GAP ? (int64_t)(set->noise_acq * sym) : 0);
+    int gap = !gapped && reacq.ngaps[ch] < REACQ_MAX_GAPS && mcd_rng_uniform(&tb.rng) < 0.4;
+    int64_t next, on = 0, reach;
+    if (gap) {
+      next = base + (int64_t)(set->bound * (0.25 + mcd_rng_uniform(&tb.rng)) * sym);
+      on = next + (int64_t)((1300 + mcd_rng_below(&tb.rng, 1300)) * sym);
+      reach = on + (int64_t)((set->noise_acq + set->bound) * sym);
+    } else {
+      next = base + (int64_t)((set->bound + 200 + mcd_rng_below(&tb.rng, 1200)) * sym);
+      reach = next;
+    }
+
+    /* the stall cuts the acquisition wherever it has got to */
+    if (!stalled && reach >= stall - REACQ_STALL_GUARD) {
+      stalled = 1;
+      kind = REACQ_RESTART;
+      t = stall + REACQ_STALL + REACQ_RESTART_SETTLE;
+      continue;
+    }
+    if (reach + (int64_t)((set->noise_acq + set->bound + 300) * sym) > end) break;
+    if (gap) {
+      int g = reacq.ngaps[ch]++;
+      reacq.gap_off[ch][g] = first_gen + next;
+      reacq.gap_on[ch][g] = first_gen + on;
+      gapped = 1;
+      kind = REACQ_GAP;
+      t = on;
+      continue;
+    }
+    *off = reacq_offset(set, *off);
+    ev[n].sample = next;
+    ev[n].kind = REACQ_COMMIT;
+    ev[n].ch = ch;
+    ev[n].freq = reacq_freq(set, carrier, *off);
+    n++;
+    kind = REACQ_COMMIT;
+    t = next;
+  }
+  return n;
+}
+
+static int build_reacq_test(const char *name) {
+  if (strcmp(name, "reacquire_sync")) return 0;
+  memset(&reacq, 0, sizeof(reacq));
+  reacq.active = 1;
+  tb.expect_restart = 1;
+  tb.restart_mask = (1u << REACQ_CHANNELS) - 1;
+  tb.all_final = 1;
+  tb.input_limit = (int64_t)REACQ_SESSIONS * REACQ_SESSION_SAMPLES;
+
+  car_plan_t p[REACQ_CHANNELS];
+  double carrier[REACQ_CHANNELS], off[REACQ_CHANNELS];
+  int chans[REACQ_CHANNELS];
+  static reacq_event_t ev[REACQ_SESSIONS][REACQ_MAX_EVENTS];
+  int nev[REACQ_SESSIONS];
+  uint32_t bring[REACQ_SESSIONS][REACQ_CHANNELS];
+  for (int k = 0; k < REACQ_CHANNELS; k++) {
+    chans[k] = k;
+    carrier[k] = (int32_t)car_freq_word(reacq_sets[k].carrier_hz) / 4294967296.0 * MCD_M_FS;
+    off[k] = 0.0;
+  }
+
+  /* the whole schedule first, because the gaps belong to the carriers */
+  for (int si = 0; si < REACQ_SESSIONS; si++) {
+    int64_t stall = (int64_t)((0.35 + 0.3 * mcd_rng_uniform(&tb.rng)) * REACQ_SESSION_SAMPLES);
+    nev[si] = 0;
+    ev[si][nev[si]++] = (reacq_event_t){stall, REACQ_RESTART, -1, 0};
+    for (int k = 0; k < REACQ_CHANNELS; k++) {
+      off[k] = reacq_offset(&reacq_sets[k], off[k]);
+      bring[si][k] = reacq_freq(&reacq_sets[k], carrier[k], off[k]);
+      nev[si] = reacq_schedule(k, stall, (int64_t)si * REACQ_SESSION_SAMPLES, carrier[k], &off[k], ev[si], nev[si]);
+    }
+    qsort(ev[si], (size_t)nev[si], sizeof(reacq_event_t), reacq_event_order);
+  }
+  for (int k = 0; k < REACQ_CHANNELS; k++) {
+    const reacq_set_t *set = &reacq_sets[k];
+    p[k] = car_plan(k, set->mod, reacq_sets[k].carrier_hz, 0.0, set->esn0);
+    p[k].cic_r = set->cic_r;
+    p[k].sps = set->sps;
+    p[k].sync_en = set->sync_en;
+    p[k].sync_t = set->sync_t;
+    p[k].phase0 = 2.0 * M_PI * mcd_rng_uniform(&tb.rng);
+    mcd_gen_ch_t d;
+    memset(&d, 0, sizeof(d));
+    d.num_gates = 2 * reacq.ngaps[k];
+    for (int g = 0; g < reacq.ngaps[k]; g++) {
+      d.gate_idx[2 * g] = reacq.gap_off[k][g];
+      d.gate_idx[2 * g + 1] = reacq.gap_on[k][g];
+      printf("channel %d: carrier off from sample %lld to %lld of the band\n", k, (long long)reacq.gap_off[k][g],
+             (long long)reacq.gap_on[k][g]);
+    }
+    car_signal(&p[k], &d);
+    tb.sess[tb.cur].ch[k].expect_symbols = 1;
+  }
+
+  for (int si = 0; si < REACQ_SESSIONS; si++) {
+    if (si) {
+      op(OP_RESET, 0, 7, 0);
+      session_preamble();
+    }
+    for (int k = 0; k < REACQ_CHANNELS; k++) car_regs(&p[k], bring[si][k], p[k].rolloff);
+    car_commit(chans, REACQ_CHANNELS);
+    for (int e = 0; e < nev[si]; e++) {
+      op(OP_RUN_TO, 0, (uint32_t)ev[si][e].sample, 0);
+      if (ev[si][e].kind == REACQ_RESTART) {
+        stall_ops(chans, REACQ_CHANNELS, REACQ_STALL);
+        continue;
+      }
+      op(OP_WRITE, MCD_CH_FREQ(ev[si][e].ch), ev[si][e].freq, 0);
+      car_commit(&ev[si][e].ch, 1);
+    }
+    op(OP_RUN_TO, 0, REACQ_SESSION_SAMPLES, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    if (si + 1 < REACQ_SESSIONS)
+      for (int k = 0; k < REACQ_CHANNELS; k++) op(OP_REPORT, (uint32_t)k, 0, 0);
+  }
+  return 1;
+}
+
+typedef struct {
+  int beat;
+  int kind;
+  int on;
+  int gap;
+} reacq_cause_t;
+
+typedef struct {
+  int si;
+  int ch;
+  const session_t *s;
+  const chan_t *c;
+  const car_ch_t *cc;
+  const reacq_set_t *set;
+  double limit;
+} reacq_ctx_t;
+
+static int64_t reacq_emit(const chan_t *c, int j) {
+  int m = left_index(c, j);
+  return m >= 0 && m < c->nemit ? c->emit[m] : -1;
+}
+
+static int reacq_started(const chan_t *c, int j) {
+  int m = left_index(c, j);
+  return m >= 0 && m < c->nemit && (c->emit_lock[m] & EMIT_START);
+}
+
+/* first delivered symbol made from the session sample n or a later one */
+static int reacq_beat_at(const chan_t *c, int64_t n) {
+  for (int j = 0; j < c->nbeats; j++)
+    if (reacq_emit(c, j) >= n) return j;
+  return c->nbeats;
+}
+
+/* the symbol sent last before the delivered symbol j was made, less j, bounds the lag from above */
+static int64_t reacq_lag_top(const reacq_ctx_t *x, int j) {
+  double u = ((double)(reacq_emit(x->c, j) + x->s->gen_first) - x->cc->delay) * (1.0 + x->cc->ppm * 1e-6) /
+             x->cc->sps_in;
+  return (int64_t)floor(u) - j + 2;
+}
+
+/* carrier offset in Rs under the committed set of the delivered symbol j */
+static double reacq_offset_at(const reacq_ctx_t *x, int j) {
+  int64_t n = reacq_emit(x->c, j);
+  const event_t *last = NULL;
+  for (int e = 0; e < x->c->num_events; e++)
+    if (x->c->ev[e].idx <= n) last = &x->c->ev[e];
+  if (!last) return 0.0;
+  double carrier = (int32_t)car_freq_word(x->set->carrier_hz) / 4294967296.0 * MCD_M_FS;
+  double tuned = (int32_t)last->cfg.freq / 4294967296.0 * MCD_M_FS;
+  return (carrier - tuned) * reacq_sps_in(x->set) / MCD_M_FS;
+}
+
+static int reacq_fail(const reacq_ctx_t *x, const reacq_cause_t *cause, int from, const char *what) {
+  char msg[512];
+  snprintf(msg, sizeof(msg), "seed %llu test %s session %d channel %d: %s, in the acquisition started by %s at symbol %d "
+           "(offset %+.2f%% of Rs)", (unsigned long long)tb.seed, tb.test, x->si, x->ch, what,
+           reacq_cause_name[cause->kind], from, 100.0 * reacq_offset_at(x, from));
+  return car_fail(msg);
+}
+
+/* decisions of one run of LOCK against the sent symbols: one lag and rotation fitted on its start, rotation zero
+   with the word on, the same rotation in every short window and the symbol error rate in every long one */
+static int reacq_decisions(const reacq_ctx_t *x, const reacq_cause_t *cause, int from, int a, int b, int64_t *lag) {
+  char what[320];
+  int64_t top = reacq_lag_top(x, a), l;
+  int rot, r, ok = 1;
+  double ser;
+  if (!car_fit(x->c, x->cc, a, a + REACQ_FIT < b ? a + REACQ_FIT : b, top - REACQ_LAG_SPAN, top, lag, &rot, &ser)) {
+    snprintf(what, sizeof(what), "no sent symbols for the decisions with LOCK set from symbol %d", a - from);
+    return reacq_fail(x, cause, from, what);
+  }
+  if (x->set->sync_en && rot != 0) {
+    snprintf(what, sizeof(what), "LOCK set on decisions turned by %d of %d sectors from symbol %d of the acquisition",
+             rot, 1 << mcd_bits_per_symbol(x->set->mod), a - from);
+    ok = reacq_fail(x, cause, from, what);
+  }
+
+  for (int w = a; ok && w + REACQ_TURN_WINDOW / 2 <= b; w += REACQ_TURN_WINDOW) {
+    int end = w + REACQ_TURN_WINDOW < b ? w + REACQ_TURN_WINDOW : b;
+    if (!car_fit(x->c, x->cc, w, end, *lag, *lag, &l, &r, &ser) || r == rot) continue;
+    snprintf(what, sizeof(what), "decisions turned by %d sectors with LOCK set from symbol %d of the acquisition "
+             "(symbol error rate %.3f there)", (r - rot + 8) % 8, w - from, ser);
+    ok = reacq_fail(x, cause, from, what);
+  }
+
+  /* a run shorter than one long window is judged on its turns alone, because noise spreads its error rate too far */
+  for (int w = a; ok && w + REACQ_SER_WINDOW <= b; w += REACQ_SER_WINDOW) {
+    int end = w + 2 * REACQ_SER_WINDOW <= b ? w + REACQ_SER_WINDOW : b, wrong = 0, tested = 0, first = -1;
+    for (int j = w; j < end; j++) {
+      int tx = mcd_gen_label(tb.gen, x->cc->gen, j + *lag);
+      if (tx < 0) continue;
+      tested++;
+      if (car_decided(x->c->beat_data[j], x->set->mod) == car_rotate(x->set->mod, tx, rot)) continue;
+      wrong++;
+      if (first < 0) first = j;
+    }
+    ser = tested ? (double)wrong / tested : 0.0;
+    if (ser > reacq.worst_ser[x->ch]) reacq.worst_ser[x->ch] = ser;
+    if (ser > x->limit) {
+      snprintf(what, sizeof(what), "symbol error rate %.3f over symbols %d to %d with LOCK set, at most %.3f, "
+               "first wrong symbol %d", ser, w - from, end - from, x->limit, first - from);
+      ok = reacq_fail(x, cause, from, what);
+    }
+    w = end - REACQ_SER_WINDOW;
+  }
+
+  for (int j = a + 1; j < b; j++) {
+    if (!CAR_SLIPPED(x->c, j)) continue;
+    snprintf(what, sizeof(what), "slip flag at symbol %d of the acquisition, after LOCK", j - from);
+    ok = reacq_fail(x, cause, from, what);
+    break;
+  }
+  return ok;
+}
+
+/* one acquisition, from its cause to the next one */
+static int reacq_judge(const reacq_ctx_t *x, const reacq_cause_t *cause, int end, int next_kind, int64_t *lag) {
+  const chan_t *c = x->c;
+  char what[320];
+  int ok = 1, from = cause->beat, look = from, ref = from;
+
+  /* a carrier that vanished must drop LOCK in time and never set it while it is away */
+  if (cause->kind == REACQ_GAP) {
+    look = car_next_lock(c, cause->on, 0);
+    if (look < 0) look = end;
+    int low = car_next_lock(c, from, 0);
+    printf("session %d channel %d: carrier off at symbol %d, LOCK %s at %d\n", x->si, x->ch, from,
+           CAR_LOCKED(c, from) ? "cleared" : "already clear", low);
+    for (int j = from + REACQ_OFF_DROP; j < cause->on && j < end; j++) {
+      if (!CAR_LOCKED(c, j)) continue;
+      snprintf(what, sizeof(what), "LOCK set at symbol %d after the carrier went off, %d symbols before it returned",
+               j - from, cause->on - j);
+      ok = reacq_fail(x, cause, from, what);
+      break;
+    }
+  }
+  int lock_at = car_next_lock(c, look, 1);
+  if (lock_at >= end) lock_at = -1;
+
+  /* after a gap the bound runs from the first acquisition that starts once the carrier is back, unless the one
+     under way locks first */
+  if (cause->kind == REACQ_GAP) {
+    ref = -1;
+    for (int j = cause->on; j < end && ref < 0 && (lock_at < 0 || j < lock_at); j++)
+      if (reacq_started(c, j)) ref = j;
+    if (ref < 0) ref = lock_at >= 0 ? cause->on : cause->on + x->set->last_check;
+  }
+  int deadline = ref + x->set->bound;
+  int timed = lock_at >= 0 && lock_at < deadline;
+  int judged = timed || end >= deadline;
+  reacq.acquisitions[cause->kind]++;
+  reacq.judged[cause->kind] += judged;
+  reacq.cut[cause->kind] += !judged;
+  int internal = 0;
+  for (int j = look + 1; j < end; j++) internal += reacq_started(c, j);
+  reacq.internal[x->ch] += internal;
+
+  printf("session %d channel %d: %s at symbol %d", x->si, x->ch, reacq_cause_name[cause->kind], from);
+  if (cause->kind == REACQ_GAP) printf(" (carrier off, back at %d)", cause->on);
+  printf(", offset %+.2f%% of Rs, acquisition from symbol %d, LOCK at %d (bound %d), %d restarts inside, %d symbols to "
+         "the next cause%s\n", 100.0 * reacq_offset_at(x, from), ref, lock_at < 0 ? -1 : lock_at - ref, x->set->bound,
+         internal, end - from, judged ? "" : ", cut before the bound");
+  if (judged && !timed) {
+    snprintf(what, sizeof(what), "missed lock, no LOCK by symbol %d of the acquisition (bound %d from symbol %d)",
+             deadline - from, x->set->bound, ref - from);
+    ok = reacq_fail(x, cause, from, what);
+  }
+  if (lock_at < 0) return ok;
+  if (lock_at - ref > reacq.latest[x->ch]) reacq.latest[x->ch] = lock_at - ref;
+
+  /* held to the next cause, and right while held */
+  int drop = car_next_lock(c, lock_at, 0);
+  int b = drop >= 0 && drop < end ? drop : end;
+  if (b < end) {
+    snprintf(what, sizeof(what), "LOCK dropped at symbol %d of the acquisition, with the carrier steady", b - from);
+    ok = reacq_fail(x, cause, from, what);
+  }
+  if (next_kind == REACQ_GAP && b == end) b = end - REACQ_OFF_EDGE;
+  if (b - lock_at >= REACQ_TURN_WINDOW) ok &= reacq_decisions(x, cause, from, lock_at, b, lag);
+  return ok;
+}
+
+static int reacq_channel(int si, int ch) {
+  reacq_ctx_t x = {si, ch, &tb.sess[si], &tb.sess[si].ch[ch], &car.ch[ch], &reacq_sets[ch], 0.0};
+  const chan_t *c = x.c;
+  reacq_cause_t cause[REACQ_MAX_CAUSES];
+  int n = 0, ok = 1;
+  x.limit = 2.0 * car_ser_theory(x.set->mod, x.set->esn0) + 0.01;
+  if (c->nbeats == 0 || c->nemit == 0) {
+    char msg[160];
+    snprintf(msg, sizeof(msg), "session %d channel %d: no symbols to judge", si, ch);
+    return car_fail(msg);
+  }
+
+  /* retunes and the restart from the delivered symbols, gaps from the band */
+  for (int j = 0; j < c->nbeats && n < REACQ_MAX_CAUSES; j++) {
+    int restart = (c->beat_user[j] >> 5) & 1;
+    int commit = j == 0 || (c->beat_user[j] & 15) != (c->beat_user[j - 1] & 15);
+    if (!restart && !commit) continue;
+    cause[n++] = (reacq_cause_t){j, restart ? REACQ_RESTART : REACQ_COMMIT, 0, 0};
+    if (!reacq_started(c, j)) {
+      char msg[160];
+      snprintf(msg, sizeof(msg), "session %d channel %d: the model starts no acquisition at the cause at symbol %d", si,
+               ch, j);
+      ok = car_fail(msg);
+    }
+  }
+  for (int g = 0; g < reacq.ngaps[ch] && n < REACQ_MAX_CAUSES; g++) {
+    int64_t off = reacq.gap_off[ch][g] - x.s->gen_first, on = reacq.gap_on[ch][g] - x.s->gen_first;
+    if (off < 0 || on >= x.s->n) continue;
+    cause[n++] = (reacq_cause_t){reacq_beat_at(c, off), REACQ_GAP, reacq_beat_at(c, on), g};
+  }
+  for (int i = 1; i < n; i++)
+    for (int k = i; k > 0 && cause[k].beat < cause[k - 1].beat; k--) {
+      reacq_cause_t t = cause[k];
+      cause[k] = cause[k - 1];
+      cause[k - 1] = t;
+    }
+
+  /* a gap maps to symbols by the lag of the run before it */
+  int64_t lag = INT64_MIN;
+  for (int i = 0; i < n; i++) {
+    if (cause[i].kind != REACQ_GAP) lag = INT64_MIN;
+    if (cause[i].kind == REACQ_GAP && lag != INT64_MIN) {
+      cause[i].beat = car_symbol_of(x.cc, lag, reacq.gap_off[ch][cause[i].gap]);
+      cause[i].on = car_symbol_of(x.cc, lag, reacq.gap_on[ch][cause[i].gap]);
+    }
+    int end = i + 1 < n ? cause[i + 1].beat : c->nbeats;
+    ok &= reacq_judge(&x, &cause[i], end, i + 1 < n ? cause[i + 1].kind : -1, &lag);
+  }
+
+  if (si == tb.cur && !CAR_LOCKED(c, c->nbeats - 1)) {
+    char msg[160];
+    snprintf(msg, sizeof(msg), "seed %llu test %s channel %d: no LOCK at the end of the run", (unsigned long long)tb.seed,
+             tb.test, ch);
+    ok = car_fail(msg);
+  }
+  return ok;
+}
+
+static int reacq_figures(void) {
+  if (!reacq.active) return 1;
+  int ok = 1;
+  for (int si = 0; si <= tb.cur; si++)
+    for (int ch = 0; ch < REACQ_CHANNELS; ch++) ok &= reacq_channel(si, ch);
+  for (int k = 0; k < 3; k++)
+    printf("acquisitions started by %s: %d, %d judged against the LOCK bound, %d cut by the next cause before it\n",
+           reacq_cause_name[k], reacq.acquisitions[k], reacq.judged[k], reacq.cut[k]);
+  for (int ch = 0; ch < REACQ_CHANNELS; ch++)
+    printf("channel %d: latest LOCK at symbol %d against %d, %d restarts inside acquisitions, worst symbol error rate "
+           "%.4f with LOCK set (at most %.4f)\n",
+           ch, reacq.latest[ch], reacq_sets[ch].bound, reacq.internal[ch], reacq.worst_ser[ch],
+           2.0 * car_ser_theory(reacq_sets[ch].mod, reacq_sets[ch].esn0) + 0.01);
+  if (tb.cur + 1 < REACQ_SESSIONS) {
+    char msg[128];
+    snprintf(msg, sizeof(msg), "reacquire_sync: %d of %d sessions ran", tb.cur + 1, REACQ_SESSIONS);
+    ok = car_fail(msg);
+  }
+  return ok;
 }
