@@ -14,17 +14,58 @@ Acquisition at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
-roll-off 0.05 against a lock bound of symbol 1500. With the band-edge prefilter
-at the reset acquisition code of 7 both channels lock within the bound at seeds
-1 to 16, the 2.1-sps channel by symbol 500 to 1000 and the 5-sps channel by
-symbol 750 to 1250, and the test fails at seeds 3, 6 and 12 on the residual
-peak of the 2.1-sps channel (see Timing beside a strong neighbour). With the
-first difference it passed at seeds 1 to 16, the 2.1-sps channel locking by
-symbol 500 to 1500 (at the bound itself at seed 13) and the 5-sps channel by
-symbol 750 to 1250. Before the integrator was bounded seed 11 failed, with the 5-sps
-channel locked by symbol 2500. At the earlier code of 6, also without the
-bound, seeds 5 and 6 missed the bound on the 2.1-sps channel, which locked by
-symbol 2750 after one slip and by symbol 1750.
+roll-off 0.05 against a lock bound of symbol 1500 and a residual peak of 0.1
+symbols. At the reset acquisition code of 7 both channels lock within the bound
+at seeds 1 to 16, the 2.1-sps channel by symbol 750 to 1000 with a residual RMS
+of 0.0083 to 0.0097 and a peak of at most 0.052 symbols, and the 5-sps channel
+by symbol 750 to 1250 with a peak of at most 0.044 symbols (make test
+TEST=tim_lock_rolloff SEED=n).
+
+The 2.1-sps channel has 2.4 times the loop gain per symbol of the 5-sps one,
+and its proportional path carries the pattern noise of roll-off 0.05 into the
+strobes. With the band-edge prefilter at the full gain the test failed at seeds
+3, 6 and 12 on that channel's residual peak (0.101, 0.107 and 0.103 symbols,
+RMS 0.019 to 0.021), so both gains are now halved below 2.5 samples per symbol
+(mcd_tim specification, section Loop codes and gear shift). The table gives the
+ways tried on a stand-alone run of the unit model with the stimulus and item
+count of that channel, seeds 1 to 16. Over seeds 1 to 64 of the same run the
+design locks by symbol 1500 with a peak of at most 0.052 symbols.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Below 2.5 samples per symbol
+     - Latest lock (symbol)
+     - Largest RMS (symbols)
+     - Largest peak (symbols)
+   * - full gain
+     - 1000
+     - 0.0208
+     - 0.107
+   * - both gains halved (the design)
+     - 1000
+     - 0.0097
+     - 0.052
+   * - proportional gain halved
+     - 1000
+     - 0.0108
+     - 0.058
+   * - one more code step (proportional gain halved, integral gain quartered)
+     - 1500
+     - 0.0093
+     - 0.051
+   * - one more tracking code step
+     - 1750
+     - 0.0093
+     - 0.050
+
+At 2.5 samples per symbol, which keeps the full gain, the same stand-alone run
+at roll-off 0.05 peaks at 0.094 symbols over seeds 1 to 16 (RMS up to 0.0173),
+and no test runs that rate at roll-off 0.05. With the first-difference
+prefilter the test passed at seeds 1 to 16. Before the integrator was bounded
+seed 11 failed, with the 5-sps channel locked by symbol 2500. At the earlier
+code of 6, also without the bound, seeds 5 and 6 missed the bound on the
+2.1-sps channel, which locked by symbol 2750 after one slip and by symbol 1750.
 
 QPSK lock at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -167,9 +208,8 @@ scaled by 7/8. At the full scale (the shift E - 5 alone) tim_lock_rolloff
 failed at 10 of seeds 1 to 16 on the residual peak of its 2.1-sps channel, and
 at 3/4 of it the 5-sps channel at roll-off 0.05 locked at symbol 1500, the
 bound itself, on 16 seeds of a stand-alone run of the unit model. With 7/8 the
-test fails at seeds 3, 6 and 12 (peaks of 0.101, 0.107 and 0.103 symbols, RMS
-0.019 to 0.021, make test TEST=tim_lock_rolloff SEED=n), where the first
-difference passed at seeds 1 to 16 with an RMS of about 0.019.
+2.1-sps channel still needs its gains halved (see Acquisition at roll-off
+0.05).
 
 mcd_car
 -------
@@ -609,6 +649,7 @@ failures were these.
 In both the long windows that close at symbols 9215 and 9471 read below 64,
 the carrier lock dropped at symbol 9471 with no slip counted, and the channel
 had not locked again by symbol 13,000.
+
 
 Whole channel
 -------------

@@ -142,6 +142,7 @@ module mcd_tim_loop #(
   reg [TW-1:0] tim_tag_s4;
   reg [MCD_SPS_W-1:0] tim_sps_s4;
   reg [CW-1:0] tim_gear_s4;
+  reg tim_low_s4;
   reg tim_freeze_s4;
   reg [MCD_TIM_EXP_W-1:0] tim_exp_s4;
   reg [MCD_TIM_RECIP_W-1:0] tim_recip_s4;
@@ -163,6 +164,7 @@ module mcd_tim_loop #(
     tim_tag_s4 <= tim_tag_s3;
     tim_sps_s4 <= tim_sps_s3;
     tim_gear_s4 <= tim_gear_s3;
+    tim_low_s4 <= (tim_sps_s3 < MCD_TIM_LOW_SPS[MCD_SPS_W-1:0]);
     tim_freeze_s4 <= (tim_cnt_s3 < MCD_TIM_SETTLE[KW-1:0]);
     tim_exp_s4 <= tim_exp_s3;
     tim_recip_s4 <= tim_recip_s3;
@@ -227,7 +229,11 @@ module mcd_tim_loop #(
     tim_sps_s5 <= tim_sps_s4;
     tim_gear_s5 <= tim_gear_s4;
     tim_freeze_s5 <= tim_freeze_s4;
-    tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_MS_SHIFT_BASE[5:0] + {2'b00, tim_gear_s4};
+    // one more bit below 2.5 samples per symbol halves both gains, because
+    // the gain per symbol is highest there and lets the pattern noise of a
+    // low roll-off through to the strobes
+    tim_shamt_s5 <= {1'b0, tim_exp_s4} - MCD_TIM_MS_SHIFT_BASE[5:0] + {2'b00, tim_gear_s4} +
+        {5'd0, tim_low_s4};
     tim_mp_i_s5 <= tim_mp_i_s4;
     tim_mp_q_s5 <= tim_mp_q_s4;
     tim_pw_s5 <= tim_pw_s4;

@@ -82,7 +82,9 @@ derives the nominal step, in input samples per output, and its clamp:
      -
 
 The step bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5 and the integrator bound of
-N/1024 is MCD_TIM_INT_CLAMP_SHIFT = 10. Admission keeps S at or above 64/31, so
+N/1024 is MCD_TIM_INT_CLAMP_SHIFT = 10. The set also gives the low-rate flag
+l = 1 when S < 163840 (2.5 samples per symbol, MCD_TIM_LOW_SPS) and l = 0
+otherwise. Admission keeps S at or above 64/31, so
 L24 is at least 2^24 (one input sample) and one input never owes two outputs.
 
 Position NCO
@@ -302,14 +304,14 @@ loop filter. With c the loop code in use (see below):
 
 .. code-block:: text
 
-   ms = sat_20((-n * R[j]) >>> (E - 5 + c))       for I and Q
+   ms = sat_20((-n * R[j]) >>> (E - 5 + c + l))   for I and Q
    ep = sat_31(ms_I * d_I + ms_Q * d_Q)
    ei = ep >>> c
 
 ep is the proportional term and ei the integral term, both in Q2.30 input
-samples. In real terms the proportional gain is (7/8) 2^(1 - c) input samples
-per unit of normalized error e / (2^11 W), and the integral gain is
-(7/8) 2^(1 - 2c). The prefilter has a gain of 6 at Rs/2, so it raises the
+samples. In real terms the proportional gain is (7/8) 2^(1 - c - l) input
+samples per unit of normalized error e / (2^11 W), and the integral gain is
+(7/8) 2^(1 - 2c - l). The prefilter has a gain of 6 at Rs/2, so it raises the
 detector gain by up to 36 against a plain Gardner detector, which the shift of
 E - 5 and the factor 7/8 take back to within 2%. W is taken at its value before
 this strobe's update.
@@ -364,19 +366,24 @@ Loop codes and gear shift
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
 falls as the samples per symbol rise, because the step is in input samples.
+Below 2.5 samples per symbol the flag l halves both gains. This keeps the gain
+per symbol within a factor of two from 64/31 to 5 samples per symbol, and it
+keeps the pattern noise of roll-off 0.05 from driving the strobes of the lowest
+rates (see Verification).
 
-The damping of the loop does not depend on the code. It grows with the square
-root of the detector gain, which falls with the roll-off while the pattern
-noise of the detector rises. At roll-off 0.05 the loop is therefore
-underdamped, and in noise its integrator swings by hundreds of ppm over
-thousands of symbols, which spreads the lag angles of the mcd_car frequency
+The damping of the loop does not depend on the code, and the flag l gives a
+channel below 2.5 samples per symbol the damping of one at twice its rate. It
+grows with the square root of the detector gain, which falls with the roll-off
+while the pattern noise of the detector rises. At roll-off 0.05 the loop is
+therefore underdamped, and in noise its integrator swings by hundreds of ppm
+over thousands of symbols, which spreads the lag angles of the mcd_car frequency
 estimator. The reset acquisition code is 7 for this reason. Code 6 acquires no
-faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB code 7 meets the
-QPSK lock time of 4,000 symbols in all 160 acquisitions of
-``lock_sweep_qpsk_6db_ro05``, as code 6 did with the first-difference
-prefilter, and code 7 missed it in 2 and code 6 in 15 before the integrator was
-bounded. Over seeds 1 to 160 code 7 misses it in 3 acquisitions of 1,600
-(Known issues, section "QPSK lock at roll-off 0.05").
+faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB code 7 meets the QPSK
+lock time of 4,000 symbols in all 160 acquisitions of
+``lock_sweep_qpsk_6db_ro05``, as code 6 did with the first-difference prefilter,
+and code 7 missed it in 2 and code 6 in 15 before the integrator was bounded.
+Over seeds 1 to 160 code 7 misses it in 3 acquisitions of 1,600 (Known issues,
+section "QPSK lock at roll-off 0.05").
 Firmware that sets LOOP for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
 follows +-500 ppm at every roll-off (see Verification).
 
@@ -596,15 +603,15 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 64/31
      - +500, -500
      - 500, 500
-     - 0.0002, 0.0009
-     - 0.0112, 0.0126
-     - 0.047, 0.049
+     - 0.0002, 0.0006
+     - 0.0057, 0.0063
+     - 0.024, 0.024
    * - 2.1
      - +500, -500
      - 500, 500
-     - 0.0006, 0.0010
-     - 0.0108, 0.0116
-     - 0.046, 0.046
+     - 0.0005, 0.0007
+     - 0.0055, 0.0057
+     - 0.023, 0.023
    * - 2.5
      - +500, -500
      - 500, 500
@@ -632,15 +639,15 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 2.1, roll-off 0.05
      - +500
      - 750
-     - -0.0014
-     - 0.0178
-     - 0.071
+     - 0.0003
+     - 0.0084
+     - 0.038
    * - 2.1, roll-off 0.35
      - -500
      - 500
-     - 0.0003
-     - 0.0096
-     - 0.039
+     - 0.0002
+     - 0.0051
+     - 0.022
    * - 5, roll-off 0.05
      - -500
      - 750
@@ -662,9 +669,7 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
-of tim_lock_rolloff both of its channels lock by symbol 1500, the channel at
-2.1 samples per symbol by symbol 500 to 1000 and the one at 5 samples per
-symbol by symbol 750 to 1250. The residual peak of the channel at 2.1 samples
-per symbol exceeds 0.1 symbols at seeds 3, 6 and 12 (0.101, 0.107 and 0.103
-symbols, with an RMS of 0.019 to 0.021), so the test fails there (Known
-issues, section "Timing beside a strong neighbour").
+of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
+2.1 samples per symbol by symbol 750 to 1000 with a residual RMS of 0.0083 to
+0.0097 and a peak of at most 0.052 symbols, and the one at 5 samples per symbol
+by symbol 750 to 1250 with a peak of at most 0.044 symbols.

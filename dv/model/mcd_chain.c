@@ -411,6 +411,7 @@ static const int tim_recip[16] = {27776, 26240, 24832, 23552, 22400, 21376, 2035
                                   18688, 18048, 17280, 16640, 16128, 15488, 15104, 14592};
 
 #define TIM_ONE 16777216.0
+#define TIM_LOW_SPS 163840u
 
 static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   tim_state_t *t = &c->tim;
@@ -479,18 +480,19 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
+    int low = t->sps < TIM_LOW_SPS;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {
       double wc = t->power < 1024.0 ? 1024.0 : t->power;
       if (fx) {
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)(((uint64_t)wc >> (e - 4)) & 15);
-        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 5 + code))), 20);
-        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 5 + code))), 20);
+        double msr = sat(c, floor(ldexp(-t->n_re * tim_recip[j], -(e - 5 + code + low))), 20);
+        double msi = sat(c, floor(ldexp(-t->n_im * tim_recip[j], -(e - 5 + code + low))), 20);
         ep = sat(c, msr * dr + msi * di, 31);
         ei = floor(ldexp(ep, -code));
       } else {
-        ep = 0.875 * ldexp(-(t->n_re * dr + t->n_im * di), 20 - code) / wc;
+        ep = 0.875 * ldexp(-(t->n_re * dr + t->n_im * di), 20 - code - low) / wc;
         ei = ldexp(ep, -code);
       }
     }

@@ -31,6 +31,8 @@ localparam integer MCD_TIM_EXP_W = 5;
 localparam integer MCD_TIM_RECIP_W = 8;
 localparam integer MCD_TIM_RECIP_SCALE = 7;
 localparam integer MCD_TIM_MS_SHIFT_BASE = 5;
+// 2.5 samples per symbol in q4.16, below which both loop gains are halved
+localparam integer MCD_TIM_LOW_SPS = 163840;
 localparam integer MCD_TIM_MS_W = 20;
 localparam integer MCD_TIM_EP_W = 31;
 localparam integer MCD_TIM_CNT_W = 10;

@@ -144,13 +144,14 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   if (emit) {
     if (ontime) {
       int gear = c->count < 512 ? c->acq : c->trk;
+      int low = c->sps < 163840;
       int64_t ep = 0, ei = 0;
       if (c->count >= 16) {
         int64_t wc = c->power < 1024 ? 1024 : c->power;
         int e = 63 - __builtin_clzll((uint64_t)wc);
         int j = (int)((wc >> (e - 4)) & 15);
         int64_t ms[2];
-        for (int k = 0; k < 2; k++) ms[k] = sat(asr(-c->mid_diff[k] * recip_table[j], e - 5 + gear), 20);
+        for (int k = 0; k < 2; k++) ms[k] = sat(asr(-c->mid_diff[k] * recip_table[j], e - 5 + gear + low), 20);
         ep = sat(ms[0] * d[0] + ms[1] * d[1], 31);
         ei = asr(ep, gear);
       }

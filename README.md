@@ -95,7 +95,7 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
-| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.19 to 19.74 dB from 2.06 to 2.45 samples per symbol (lowest block 19.01 dB), 19.85 to 19.90 dB from 3.66 to 4.14 (lowest 19.55 dB) and 19.92 to 19.93 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.19 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
+| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.29 to 19.85 dB from 2.06 to 2.45 samples per symbol (lowest block 19.07 dB), 19.81 to 19.93 dB from 3.08 to 4.49 (lowest 19.49 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.29 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel misses at seeds 2, 4, 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 1.65e-3 at 15.28 dB, missed | `make test TEST=ber_8psk_white` |
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 9.85e-4 and 7.1e-4 at 15.28 dB | `make test TEST=ber_8psk_ro05` |
@@ -214,8 +214,6 @@ Failing tests, missed targets and features not yet built are listed in
   five of the model alone, though band_edge_neighbour passes at seeds 1 to
   12. The timing of such a channel holds on every seed tried, but the
   carrier lock does not see a timing slip, so LOCK can stay set over one.
-- tim_lock_rolloff fails at 3 of seeds 1 to 16 on the residual peak of its
-  2.1-sps channel at roll-off 0.05 (0.101 to 0.107 symbols against 0.1).
 - lock_bpsk fails at seed 1, where one BPSK acquisition at the edge of the
   pull-in range (-9.8% of Rs) sets no LOCK. Such acquisitions miss on some
   draws (seeds 5, 7 and 11 as well).
