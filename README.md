@@ -216,7 +216,9 @@ Failing tests, missed targets and features not yet built are listed in
   carrier lock does not see a timing slip, so LOCK can stay set over one.
 - lock_bpsk fails at seed 1, where one BPSK acquisition at the edge of the
   pull-in range (-9.8% of Rs) sets no LOCK. Such acquisitions miss on some
-  draws (seeds 5, 7 and 11 as well).
+  draws (seeds 5, 7, 11 and 15 as well), because the lag-one angle that
+  starts the BPSK frequency estimate of mcd_car points against the offset
+  and now and then picks the candidate Rs/2 away.
 - 8PSK BER at roll-off 0.05 misses the target by about 1 dB when the noise
   is white over the band (ber_8psk_white), because the Gardner detector of
   mcd_tim passes the noise outside the narrow excess band, and the timing
