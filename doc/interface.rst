@@ -239,11 +239,14 @@ its decisions. It is set on a symbol when the loop has stepped to its tracking
 gain, the last 256-symbol window spent in tracking had a coherent measure of at
 least 80 of 256, the loop frequency agrees with the modulation-independent
 estimate and the total frequency lies in the pull-in range. These conditions
-set the carrier lock and never hold it, so a locked channel keeps it through
-hitless steps, also past the edge of the pull-in range. The carrier lock is
-cleared only when the magnitude of the coherent measure stays below 64 of 256
-for two windows in a row (the carrier is gone or buried) or when four slips of
-one sign follow each other within 1,984 symbols, and the channel then restarts
+set the carrier lock. In carrier lock only the frequency agreement is checked
+again, against a bound 5/4 as wide, so a locked channel keeps the carrier lock
+through hitless steps, also past the edge of the pull-in range. The carrier
+lock is cleared only when the magnitude of the coherent measure stays below 64
+of 256 for two windows in a row (the carrier is gone or buried), when four
+slips of one sign follow each other within 1,984 symbols, or when the
+frequency agreement fails at four lock checks in a row (a loop held on another
+candidate of the frequency estimate), and the channel then restarts
 acquisition. After the carrier disappears at symbol k, the carrier lock is
 clear from symbol k + 767 on, unless noise passes the threshold, which happens
 in about one window in 100. A channel without carrier lock also restarts after

@@ -267,6 +267,9 @@ module mcd_car_lock #(
       car_freq_hi_s7;
   wire car_in_range_s7 = (car_total_s7 <= car_range_s7) && (car_total_s7 >= -car_range_s7);
   wire car_agree_new_s7 = car_check_s7 ? car_agree_now_s7 : car_agree_s7;
+  wire signed [CAR_AGREE_W-1:0] car_hold_max_s7 = car_8psk_s7 ? CAR_HOLD_8PSK : CAR_HOLD_BQ;
+  wire car_hold_s7 = !car_check_s7 ||
+      ((car_agree_sum_s7 < car_hold_max_s7) && (car_agree_sum_s7 > -car_hold_max_s7));
 
   // Rising symbol of the carrier lock. The coherent flag can only be set with the
   // tracking flag already set, and C of the long close includes this symbol's term,
@@ -303,6 +306,7 @@ module mcd_car_lock #(
   reg car_lock_s8;
   reg car_seen_s8;
   reg car_agree_s8;
+  reg car_hold_s8;
   reg [CAR_MISS_W-1:0] car_miss_s8;
   reg car_word_s8;
   reg car_word_before_s8;
@@ -361,6 +365,7 @@ module mcd_car_lock #(
     car_lock_s8 <= car_lock_s7;
     car_seen_s8 <= car_seen_kept_s7;
     car_agree_s8 <= car_agree_new_s7;
+    car_hold_s8 <= car_hold_s7;
     car_miss_s8 <= car_miss_s7;
     car_word_s8 <= car_word_new_s7;
     car_word_before_s8 <= car_word_before_s7;
@@ -476,6 +481,7 @@ module mcd_car_lock #(
   reg car_lock_s9;
   reg car_seen_s9;
   reg car_agree_s9;
+  reg car_hold_s9;
   reg [CAR_MISS_W-1:0] car_miss_s9;
   reg car_word_s9;
   reg car_word_before_s9;
@@ -533,6 +539,7 @@ module mcd_car_lock #(
     car_lock_s9 <= car_lock_s8;
     car_seen_s9 <= car_seen_s8;
     car_agree_s9 <= car_agree_s8;
+    car_hold_s9 <= car_hold_s8;
     car_miss_s9 <= car_miss_s8;
     car_word_s9 <= car_word_s8;
     car_word_before_s9 <= car_word_before_s8;
@@ -616,15 +623,22 @@ module mcd_car_lock #(
   );
 
   // carrier lock is set on the rising symbol and held until a drop
-  wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && car_turn_drop_s9);
+  wire car_hold_drop_s9 = car_check_s9 && !car_hold_s9 &&
+      (car_miss_s9 == CAR_HOLD_LIMIT[CAR_MISS_W-1:0]);
+  wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && (car_turn_drop_s9 || car_hold_drop_s9));
   wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_rise_s9;
 
   // restart on a drop or at the third failed lock check
   wire car_check_restart_s9 = car_check_s9 && !car_lock_new_s9 &&
       (car_miss_s9 == CAR_MISS_LIMIT[CAR_MISS_W-1:0]);
   wire car_restart_s9 = car_drop_s9 || car_check_restart_s9;
-  wire [CAR_MISS_W-1:0] car_miss_next_s9 = car_restart_s9 ? {CAR_MISS_W{1'b0}} :
-      !car_check_s9 ? car_miss_s9 : car_lock_new_s9 ? {CAR_MISS_W{1'b0}} : car_miss_s9 + 1'b1;
+
+  // in carrier lock the miss count counts checks past the hold bound
+  wire car_check_pass_s9 = car_lock_s9 ? car_hold_s9 : car_lock_new_s9;
+  wire car_miss_clear_s9 = car_restart_s9 || (!car_lock_s9 && car_lock_new_s9) ||
+      (car_check_s9 && car_check_pass_s9);
+  wire [CAR_MISS_W-1:0] car_miss_next_s9 = car_miss_clear_s9 ? {CAR_MISS_W{1'b0}} :
+      car_check_s9 ? car_miss_s9 + 1'b1 : car_miss_s9;
   wire car_run_set_s9 = !car_run_s9 && (car_rel_s9 == CAR_RUN_OFFSET[CAR_COUNT_W-1:0]);
   wire [CAR_COUNT_W-1:0] car_count_next_s9 = car_restart_s9 ? {CAR_COUNT_W{1'b0}} :
       car_count_s9 + 1'b1;

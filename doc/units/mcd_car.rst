@@ -231,10 +231,12 @@ word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
 lock check (run = 1, a mod B = 4) that leaves the carrier lock clear while the
-miss count is 2. Every lock check sets the miss count to 0 when the channel is
-in carrier lock after the symbol and increments it otherwise, so a channel
-whose carrier has not locked by its third lock check starts over (count 4100
-for BPSK and QPSK, 8196 for 8PSK). Nothing else restarts a channel. In
+miss count is 2. Before the carrier lock every lock check sets the miss count
+to 0 when the channel is in carrier lock after the symbol and increments it
+otherwise, so a channel whose carrier has not locked by its third lock check
+starts over (count 4100 for BPSK and QPSK, 8196 for 8PSK). The rising symbol
+of the carrier lock sets the miss count to 0, and in carrier lock the count
+follows the hold rule of `Lock detector`_. Nothing else restarts a channel. In
 particular a sync word that is not found never fails a lock check and never
 restarts acquisition, so a channel in carrier lock waits for the word for as
 long as the carrier lock holds.
@@ -845,9 +847,10 @@ it when all of these hold:
    symbol's updates.
    R_M is 15 x 2^25 (11.7% of Rs) for every modulation.
 
-These are conditions for setting the carrier lock, never for holding it. A
-channel in carrier lock stays in it through hitless steps, drift and a total
-frequency past the range until one of the rules of `Loss of lock`_ drops it.
+Rules 1 to 3 set the carrier lock. In carrier lock only rule 2 is checked
+again, against a wider bound (see `Hold rule`_), so a channel in carrier lock
+stays in it through hitless steps, drift and a total frequency past the range
+until the hold rule or a rule of `Loss of lock`_ drops it.
 car_carlock is the carrier lock flag after the symbol. The symbol at which
 the carrier lock is set (carrier lock clear before it and set after it) is the
 rising symbol. The lock of the symbol is
@@ -865,9 +868,85 @@ car_lock to STATUS.LOCK and TUSER, and car_carlock to STATUS.CARLOCK.
 
 A wrong 8PSK candidate leaves a residual of a multiple of Rs/8 that maps the
 constellation onto itself, so the loop tracks coherently with F near zero
-while A shows the residual, and rule 2 fails. An offset outside the range is
-estimated correctly (or on a wrong candidate, which rule 2 rejects), so rule 3
-fails. A loop that holds a turning or offset constellation fails rule 1.
+while A shows the residual, and rule 2 fails in most checks. An offset outside
+the range is estimated correctly (or on a wrong candidate, which rule 2
+rejects), so rule 3 fails. A loop that holds a turning or offset
+constellation fails rule 1.
+
+Hold rule
+~~~~~~~~~
+
+At every lock check with the carrier lock set before the symbol, the check
+passes when
+
+   abs(F[47:16] + (A << 22) - D) < 5V/4
+
+with the terms and the 34-bit sum of rule 2 (5V/4 is 5 x 2^27 for 8PSK and
+5 x 2^28 for BPSK and QPSK). A passing check sets the miss count to 0 and a
+failing one increments it. The fourth failing check in a row drops the carrier
+lock and restarts the channel on that symbol, as a rule of `Loss of lock`_
+does. The agree flag plays no part in carrier lock.
+
+Rule 2 alone cannot keep a wrong candidate out, because A spreads by about
+Rs/42 rms over one block and V lies only Rs/16 from both the carrier's
+candidate and the next one. The sync word adds a bias. Its symbols take two
+points M/2 apart, and for such a BPSK-valued stream the lag-one angle turns
+against the offset (the fixed-point model reads -1.3 to -2.3 times the offset
+for BPSK at 20 dB at 5 and 2.5 samples per symbol). With frames of 256
+symbols this pulls A of an 8PSK channel at 2.5 samples per symbol towards
+zero, on average by 0.9% of Rs at count E from an offset of 2% of Rs (20 dB)
+and by 1.4% from 10% (12 dB), 320 acquisitions each, and by 2.1% at the lock
+checks on the next candidate (20 dB). The table gives the residual of rule 2
+at the checks of a coherent loop on the next candidate (the first estimate
+moved by Rs/8 in a copy of the fixed-point model that printed the residual,
+R = 8, hb = 0, 160 acquisitions at 20 dB and 80 at 12 dB) and of true locks
+in the same copy (200,000 symbols after LOCK, 80 acquisitions for each
+Es/N0 and rate).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lock point, 8PSK
+     - Checks
+     - Mean abs residual
+     - Below V
+     - Below 5V/4
+   * - next candidate, 20 dB, +2% and -2% of Rs, word every 256 symbols
+     - 1,590
+     - 0.094 of Rs
+     - 7.4%
+     - 24%
+   * - next candidate, 20 dB, +2% and -2% of Rs, word off
+     - 1,536
+     - 0.115 of Rs
+     - 0.85%
+     - 4.6%
+   * - next candidate, 12 dB, +10% and -10% of Rs, word every 256 symbols
+     - 2,693
+     - 0.101 of Rs
+     - 1.9%
+     - 11%
+   * - carrier's candidate, 11 and 12 dB, 2.5 and 5 samples per symbol
+     - 30,857
+     - 0.019 of Rs
+     - 99.5%
+     - 99.96%
+
+Rule 2 is kept at V, because 0.7% of the checks of a true lock at 12 dB and
+2.5 samples per symbol already fail it, and the lock times of `Lock
+threshold`_ depend on the first check passing. In carrier lock four checks in
+a row past 5V/4 are needed, which a wrong candidate gives after 4.5 to 8.3
+checks on average by the rates above. Of the 30,857 checks of true 8PSK
+locks 11 failed 5V/4, never two in a row, and the largest residual was 0.086
+of Rs. QPSK at 5 dB (5 and 2.25 samples per symbol) and BPSK at -1 dB (5 and
+2.5 samples per symbol), 15,600 to 15,670 checks each, and 8PSK at 20 dB with
+the word (7,776 checks, one past 5V/4) dropped no lock either. At one failure
+in 1,000 checks, four in a row come once in 10^12 checks, about once in 1.6
+years for an 8PSK channel at 40 Msym/s, if the checks are independent. The
+mean residual of an acquisition varies by 0.013 of Rs rms, which raises the
+rate for some acquisitions. These runs were made outside the make targets.
+lock_sweep_sync_8psk_12db_10_sps2p5 and the unit test car_hold check the
+rule (see `Verification`_ and `Lock threshold`_).
 
 Pull-in range
 ~~~~~~~~~~~~~
@@ -955,6 +1034,12 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
      - 10% of Rs
      - 4,700, or 6,917 after one restart
      - lock_sweep_8psk_12db_10
+   * - 8PSK, 2.5 samples per symbol (R = 8), the word every 256 symbols at
+       T = 30
+     - 12 dB
+     - 10% of Rs
+     - 30,000
+     - lock_sweep_sync_8psk_12db_10_sps2p5
 
 The sweeps run at 5 samples per symbol (R = 4, hb = 0) where no rate is
 given. From 10% of Rs a few 8PSK acquisitions at 12 dB restart once: the
@@ -962,6 +1047,14 @@ loop's coherent measure stays below 64 of 256 for two windows after the first
 estimate, acquisition restarts at count 2,815 and the second acquisition sets
 LOCK at symbol 6,917. The sweep (seeds 1 to 16) shows none of them, so their
 share is not measured. The requirements give no 8PSK lock time.
+
+The sweep with the word at 2.5 samples per symbol checks that no acquisition
+stays on another candidate. Its bound leaves room for a carrier lock on the
+next candidate, four failing checks of the hold rule and a new acquisition.
+Over seeds 1 to 64 (640 acquisitions) the latest LOCK came at symbol 28,880,
+where a carrier lock set on the next candidate at symbol 8,964 was dropped at
+21,252. Without the hold rule that acquisition (seed 7, -10% of Rs) keeps the
+carrier lock on the next candidate and never sets LOCK.
 
 The lowest Es/N0 at which LOCK is set and held was searched on the
 double-precision model in steps of 0.5 dB (80 acquisitions per step, 8 seeds,
@@ -1004,15 +1097,16 @@ restarts on a symbol when
 * the low count after the symbol is 2 (two long windows in a row below the
   lower threshold), or
 * the slip detector counts the fourth slip of a run of one sign (a residual
-  frequency that the loop does not hold), and the channel is in carrier lock.
+  frequency that the loop does not hold), and the channel is in carrier lock,
+  or
+* the hold rule of `Lock detector`_ fails at the fourth lock check in a row.
 
 The first rule applies whether or not the channel is in carrier lock, so an
 acquisition on noise, or on a coarse word that the loop cannot pull in,
 starts over after two windows of the loop instead of waiting for the third
 lock check. A channel in carrier lock that restarts drops the carrier lock
 and the lock on that symbol, which is the first symbol with car_carlock and
-car_lock clear. Nothing else clears the carrier lock, so a channel whose
-coherent magnitude stays above 64 never drops it. After
+car_lock clear. Nothing else clears the carrier lock. After
 the carrier is lost at symbol k, the long window that contains k may still
 pass and the next two fail, so the lock is dropped by symbol k + 767. On
 noise alone abs(C) + abs(S) stays below 64 with a probability of about 0.99
@@ -2272,8 +2366,8 @@ the frame state as clear, decides whether a find turns the phase written in
 cycle 7, so the rising symbol is formed in cycle 7 as well. The coherent flag can only be set while the tracking flag is already
 set, and C at a long close differs from C before the symbol by the symbol's
 own term, so the hit test of cycle 7 selects between C >= 79 and C >= 81 on
-the value read. The agree and range flags are formed in cycle 7 against both
-bounds, without an absolute value. J only changes the top m bits of the
+the value read. The agree, hold and range flags are formed in cycle 7 against
+both bounds, without an absolute value. J only changes the top m bits of the
 phase, so the late select reaches a 3-bit sum at the end of the update. The counts are formed with the word, T and modulation of the
 symbol that writes them. A token without flush leaves all three unchanged,
 because a commit that changes any of them flushes, and a flush zeroes the
@@ -2491,6 +2585,13 @@ the derotated symbols with the sent points.
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on
      - car_lock never set in 9000 symbols
+   * - car_hold
+     - 8PSK at 25 dB and +5% or -5% of Rs, a carrier step of exactly -Rs/8 or
+       +Rs/8 at symbol 6000, which keeps the constellation coherent on the
+       next candidate, over 24000 symbols
+     - bit-exact, car_carlock cleared at least once after it was set, lock
+       over the last 500 symbols, no wrong decision up to a rotation over
+       symbols 23000 to 23999
    * - car_8psk_low_snr
      - 8PSK at 5 dB with offsets of plus and minus 7% to 7.75% of Rs, signal
        and noise scaled to the AGC power of mcd_eq

@@ -1092,10 +1092,12 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
 
   /* agree and range terms, with the integrator before this symbol's update */
   double f32 = fx ? (double)(p->freq >> 16) : p->dfreq / 65536.0;
-  int check = run && a % block == 4;
+  int check = run && a % block == 4, hold = 1;
   if (check) {
     double resid = car_wrap(c, f32 + p->angle_lag * ldexp(1.0, 22) - droop, 34);
-    p->agree = fabs(resid) < ldexp(1.0, m == 3 ? 28 : 29);
+    double bound = ldexp(1.0, m == 3 ? 28 : 29);
+    p->agree = fabs(resid) < bound;
+    hold = fabs(resid) < 1.25 * bound;
   }
   double total = car_wrap(c, 2.0 * p->copy + f32, 34);
   int in_range = fabs(total) <= range;
@@ -1196,11 +1198,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     }
   }
 
-  /* carrier lock; the conditions set it and never hold it, and the word plays no part */
+  /* carrier lock; the word plays no part */
   int lock_new = lock_before || (run && p->track && p->coh && p->agree && in_range);
 
-  /* restarts: two low windows, a run of slips of one sign, or the third failed lock check */
-  int restart = low_restart || slip_restart || (check && !lock_new && p->miss == 2);
+  /* restarts: two low windows, a run of slips of one sign, the third failed lock check, or in carrier lock the
+     fourth check in a row past the hold bound */
+  int hold_restart = lock_before && check && !hold && p->miss == 3;
+  int restart = low_restart || slip_restart || hold_restart || (check && !lock_new && p->miss == 2);
 
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !lock_before && lock_new && !restart;
@@ -1227,7 +1231,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->windows = 31;
     lock_new = 0;
   } else {
-    if (check) p->miss = lock_new ? 0 : p->miss + 1;
+    if (check || rise) p->miss = (lock_before ? hold : lock_new) ? 0 : p->miss + 1;
     p->count = (a + 1) & 4095;
     p->run = run || a == est_end + CAR_START;
     p->carlock = lock_new;

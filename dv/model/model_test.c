@@ -696,6 +696,8 @@ static const lock_sweep_t sweeps[] = {
      20, 2.5},
     {"lock_sweep_qpsk_6db_sps2p25", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
      20, 2.25, 5},
+    {"lock_sweep_sync_8psk_12db_10_sps2p5", MCD_M_MOD_8PSK, 12.0, 0.10, 30000, 30000, 16, MCD_M_KIND_FIXED, 256, 30, 20,
+     2.5},
     {"lock_sweep_bpsk_sps2p5", MCD_M_MOD_BPSK, 1.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET, 20,
      2.5},
 };

@@ -102,6 +102,10 @@ localparam [CAR_AGREE_W-1:0] CAR_AGREE_BQ = 34'h020000000;
 localparam [CAR_AGREE_W-1:0] CAR_AGREE_8PSK = 34'h010000000;
 localparam [CAR_AGREE_W-1:0] CAR_RANGE = 34'h01E000000;
 
+// hold bound, 5/4 of the agree bound, checked in carrier lock
+localparam [CAR_AGREE_W-1:0] CAR_HOLD_BQ = 34'h028000000;
+localparam [CAR_AGREE_W-1:0] CAR_HOLD_8PSK = 34'h014000000;
+
 // slip detector on the octant of the short-window phasor
 localparam integer CAR_OCT_W = 3;
 localparam integer CAR_TURN_W = 5;
@@ -134,6 +138,7 @@ localparam integer CAR_TOL_BASE = 23;
 localparam integer CAR_TOL_W = CAR_GEAR_W + CAR_TOL_BASE;
 localparam integer CAR_MISS_W = 2;
 localparam integer CAR_MISS_LIMIT = 2;
+localparam integer CAR_HOLD_LIMIT = 3;
 
 // loop context word
 localparam integer CAR_LOOP_SYM_LSB = CAR_PHASE_W + CAR_FREQ_W;

@@ -414,17 +414,21 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   }
 
   /* lock detector */
-  int agree = c->agree;
+  int agree = c->agree, hold = 1;
   if (check) {
     int64_t sa = wrapn(freq_hi + ((int64_t)angle << 22) - droop, 34);
+    int64_t bound = big ? ((int64_t)1 << 28) : ((int64_t)1 << 29);
     if (sa < 0) sa = -sa;
-    agree = sa < (big ? ((int64_t)1 << 28) : ((int64_t)1 << 29));
+    agree = sa < bound;
+    hold = sa < bound + (bound >> 2);
   }
   int64_t total = 2 * (int64_t)(int32_t)copy + freq_hi;
   if (total < 0) total = -total;
   int in_range = total <= range;
   int carlock_set = run && track_run && coh_run && agree && in_range;
-  int drop = low_drop || (c->carlock && turn_drop);
+  int hold_drop = check && !hold && c->miss == 3;
+  int check_pass = c->carlock ? hold : carlock_set;
+  int drop = low_drop || (c->carlock && (turn_drop || hold_drop));
   int carlock_new = c->carlock ? !drop : carlock_set;
   int restart = drop || (check && !carlock_new && c->miss == 2);
   int keep = run && !restart;
@@ -472,7 +476,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->run = !restart && (run || (!run && rel == 38));
   c->carlock = carlock_new;
   c->agree = !restart && agree;
-  c->miss = restart ? 0 : !check ? c->miss : carlock_new ? 0 : c->miss + 1;
+  c->miss = (restart || rise || (check && check_pass)) ? 0 : check ? c->miss + 1 : c->miss;
   c->trusted = !restart && (trusted || hit);
   c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
   c->prev = keep && prev_new;

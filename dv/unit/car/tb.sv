@@ -280,6 +280,7 @@ module tb;
   bit expect_absolute;
   int expect_slips;
   int slips_at_least;
+  bit expect_drop;
   int expect_estimates[N];
   longint reset_at;
   int noise_at;
@@ -468,6 +469,7 @@ module tb;
     expect_absolute = 1'b0;
     expect_slips = -1;
     slips_at_least = 0;
+    expect_drop = 1'b0;
     reset_at = -1;
     noise_at = -1;
     force_issue = 1'b0;
@@ -644,6 +646,25 @@ module tb;
         measure_hi[0] = 13000;
         limit_deg = 5.0;
       end
+    end else if (test == "car_hold") begin
+      // a carrier step of exactly Rs/8 after the lock keeps 8PSK coherent on another
+      // candidate, which the lock checks must reject and the next acquisition must correct
+      run_symbols = 24000;
+      ramp_len = 1 << 30;
+      expect_drop = 1'b1;
+      expect_lock = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = (c % 2) ? -0.05 : 0.05;
+        gen_config(c, 2, 25.0, gen_rand(360), freq);
+        ctl_mod[c*2+:2] = 2'd2;
+        ctl_loop[c*32+:32] = 32'h0040_8686;
+        ramp_at[c] = 6000;
+        ramp_cps[c] = (c % 2) ? 0.125 : -0.125;
+      end
+      measure_lo[0] = run_symbols - 1000;
+      measure_hi[0] = run_symbols;
+      limit_deg = 5.0;
     end else if (test == "car_sync") begin
       // a sector step hides from the loop, the sync word finds and removes it
       run_symbols = 8000;
@@ -1332,6 +1353,8 @@ module tb;
       if (lock_exact >= 0 && first_lock[c] != lock_exact)
         fail($sformatf("channel %0d: lock at symbol %0d, expected %0d", c, first_lock[c], lock_exact
              ));
+      if (expect_drop && lock_drops[c] == 0)
+        fail($sformatf("channel %0d: carrier lock held on another candidate", c));
       if (hold_lock && lock_drops[c] != 0)
         fail($sformatf("channel %0d: lock clear on %0d symbols after it was set", c, lock_drops[c]
              ));
