@@ -110,6 +110,7 @@ requirements' figures.
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (from 10%, 6,917 after one restart, unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
+| 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 28,880, the latest after a carrier lock on the next candidate was dropped by the hold rule, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -0.5 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 156 and 161 symbols later with one slip each | `make test TEST=sync_false_find` |
@@ -202,10 +203,11 @@ Failing tests, missed targets and features not yet built are listed in
   of the interface specification. mcd_mf is routed clean on its present RTL
   without it, mcd_eq and mcd_tim before their present RTL, and mcd_chflt and
   mcd_car have no layout.
-- sync_frame_jump fails at seed 1: the 8PSK channel at 2.5 samples per
-  symbol sets the carrier lock at symbol 6,148 on a wrong lock point and
-  never sets LOCK, because the droop gain of mcd_car scales its lag-one
-  estimate too far on that draw.
+- sync_frame_jump fails at seed 1: the first frequency estimate of the 8PSK
+  channel at 2.5 samples per symbol lands Rs/8 off and the carrier lock is
+  set there at symbol 6,148. The hold rule of mcd_car drops it at symbol
+  14,340, after the run ends, and the channel then locks on the right
+  candidate, too late for the test.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
