@@ -881,8 +881,8 @@ passes when
 
    abs(F[47:16] + (A << 22) - D) < 5V/4
 
-with the terms and the 34-bit sum of rule 2 (5V/4 is 5 x 2^27 for 8PSK and
-5 x 2^28 for BPSK and QPSK). A passing check sets the miss count to 0 and a
+with the terms and the 34-bit sum of rule 2 (5V/4 is 5 x 2^26 for 8PSK and
+5 x 2^27 for BPSK and QPSK). A passing check sets the miss count to 0 and a
 failing one increments it. The fourth failing check in a row drops the carrier
 lock and restarts the channel on that symbol, as a rule of `Loss of lock`_
 does. The agree flag plays no part in carrier lock.
