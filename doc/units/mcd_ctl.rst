@@ -639,6 +639,28 @@ Assertions
   admission read of a shadow bank
 * ``in_ic_done`` implies ``in_vld``, and ``ctl_ic_commit`` is one cycle long
 
+Verification
+------------
+
+The bench in ``dv/unit/ctl`` drives mcd_ctl alone. A model of mcd_in delivers
+the accepted samples with random gaps, and the bench stands in for the lanes
+and mcd_out, so it sends demapper items and pulses ``sched_ovf``, ``out_drop``
+and ``in_ovr`` as a test needs them. Expected values come from the bench's own
+arithmetic, written from the interface specification.
+
+``ctl_counters`` brings up three neighbouring channels and drives the slip
+items, ``sched_ovf`` and ``out_drop`` of the middle one, one per cycle each,
+started 1,000 cycles apart so that the three counts reach 65,535 in turn.
+ERRS and DROPS are read after every step and must equal the counts exactly,
+from two below saturation one count at a time to one past it, and after
+1,000 more. A write with every strobe low then clears the saturated ERRS, a
+write whose access phase meets a drop clears the saturated DROPS, and writes
+that meet a slip and an overflow clear ERRS below saturation. Each neighbour
+gets one slip item in between and must read exactly that count, with its
+gate low throughout and no token strobe or ``ctl_out_drop`` of its own.
+OVR_COUNT is not taken to saturation, because that needs 2^32 - 1 overrange
+samples.
+
 Area
 ----
 

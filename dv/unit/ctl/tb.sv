@@ -629,6 +629,7 @@ module tb;
   `include "tb_commit.svh"
   `include "tb_busy.svh"
   `include "tb_sync.svh"
+  `include "tb_counters.svh"
 
   // Each test runs in a process of its own, which Verilator emits as a
   // function of its own. With every test in one process gcc spent over 18
@@ -678,6 +679,7 @@ module tb;
   `TB_TEST("ctl_overlap_order", test_overlap_order)
   `TB_TEST("ctl_sync_commit", test_sync_commit)
   `TB_TEST("ctl_carlock", test_carlock)
+  `TB_TEST("ctl_counters", test_counters)
 
   initial begin
     if (!$value$plusargs("test=%s", test_name)) test_name = "ctl_regs";
@@ -685,7 +687,7 @@ module tb;
                             "ctl_commit_queue", "ctl_hitless", "ctl_busy", "ctl_race",
                             "ctl_commit_wide", "ctl_shadow", "ctl_restart", "ctl_ic",
                             "ctl_sync_threshold", "ctl_overlap", "ctl_overlap_order",
-                            "ctl_sync_commit", "ctl_carlock"}))
+                            "ctl_sync_commit", "ctl_carlock", "ctl_counters"}))
       fail({"unknown test ", test_name});
   end
 
