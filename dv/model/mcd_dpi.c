@@ -36,6 +36,7 @@
 #define OP_POLL_CARLOCK 24
 #define OP_HOLD_OUTPUT 25
 #define OP_READ_TIMED 26
+#define OP_CHURN 27
 
 #define MAX_OPS 2048
 #define MAX_EVENTS 96
@@ -118,6 +119,11 @@ typedef struct {
   int64_t report_cycle;
   int overflows;
   int format_bad;
+  int64_t *drops_cycle;
+  uint32_t *drops_value;
+  int ndrops_reads, drops_cap;
+  int64_t drops_clear[MAX_EVENTS];
+  int ndrops_clears;
 } chan_t;
 
 typedef struct {
@@ -175,6 +181,9 @@ static struct {
   int replay;
   int replay_ch;
   int all_final;
+  int churn_ch;
+  int clear_ch;
+  int clear_met;
   session_t sess[MAX_SESSIONS];
   int cur;
   char fail[512];
@@ -2947,6 +2956,20 @@ static int build_commit_test(const char *name) {
 #define GAP_CIC_SAMPLES 9875u
 #define GAP_CIC_MARGIN 8
 #define GAP_AFTER_WAIT 66u
+#define DROPS_SPS 10
+#define DROPS_LATENCY 2000
+#define DROPS_HELD 24
+#define DROPS_PAST 100
+#define DROPS_QUIET 160u
+#define DROPS_LIMIT 360u
+#define DROPS_RELEASE 12u
+#define DROPS_PERIODS 6075u
+#define DROPS_AFTER_CLEAR 20u
+#define DROPS_FIT_MAX 2000
+#define CLEAR_ROUNDS 6
+#define CLEAR_WRITES 20
+#define CLEAR_READS 4
+#define CLEAR_LEAD 140u
 
 static struct {
   mcd_adm_t adm;
@@ -3500,6 +3523,63 @@ static int build_gap_test(const char *name) {
     stall_ops(chans, 2, 600);
     return car_run(70000);
   }
+  if (!strcmp(name, "drops_saturate")) {
+    /* the output held in every period until the 40 Msym/s channel drops the symbols in flight, then let go
+       until it restarts, over about 6,000 restarts to saturation and past it. Its neighbours at 0.78 and
+       0.1 Msym/s never fill their FIFOs. A write then clears the saturated counter, which counts again from
+       zero. */
+    plan_t p[3] = {
+        {3, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-100.0), -16.0, 300.0},
+        {2, MCD_M_MOD_8PSK, 64, 1, 0x40000, 20, 0, 0, freq_word(60.0), -16.0, 300.0},
+        {4, MCD_M_MOD_BPSK, 64, 4, 256000, 20, 0, 0, freq_word(150.0), -16.0, 300.0},
+    };
+    uint32_t shape = DROPS_QUIET | DROPS_LIMIT << 12 | DROPS_RELEASE << 24;
+    tb.expect_restart = 1;
+    tb.restart_mask = 1u << 3;
+    tb.churn_ch = 3;
+    bringup_ops(p, 3, 20000);
+    op(OP_CHURN, 3, DROPS_PERIODS, shape);
+    op(OP_RUN, 0, 4000, 0);
+    check_reg(MCD_CH_DROPS(3), 0xFFFFu);
+    op(OP_WRITE_STRB, MCD_CH_DROPS(3), 0xFFFFFFFFu, 0);
+    check_reg(MCD_CH_DROPS(3), 0);
+    op(OP_CHURN, 3, DROPS_AFTER_CLEAR, shape);
+    op(OP_RUN, 0, 20000, 0);
+    op(OP_DRAIN, 0, 4000, 0);
+    tb.input_limit = 20000 + (int64_t)(DROPS_PERIODS + DROPS_AFTER_CLEAR) * (DROPS_LIMIT + DROPS_RELEASE + 8) + 30000;
+    return 1;
+  }
+  if (!strcmp(name, "drops_clear_race")) {
+    /* the output held until a 40 Msym/s channel drops the symbols in flight, with a clearing write of DROPS
+       every 8 to 11 cycles and reads every 2 cycles between them over the drops, in rounds that each end
+       with a reset */
+    plan_t p = {1, MCD_M_MOD_QPSK, 4, 0, 0x28000, 20, 0, 0, freq_word(-70.0), -16.0, 300.0};
+    add_signal(&p);
+    tb.expect_restart = 1;
+    tb.all_final = 1;
+    tb.clear_ch = 1;
+    for (int round = 0; round < CLEAR_ROUNDS; round++) {
+      if (round) {
+        op(OP_RESET, 0, 7, 0);
+        session_preamble();
+      }
+      write_plan(&p);
+      bringup_commit(&p, 1, 12000 + 37 * (uint32_t)round);
+      op(OP_HOLD_OUTPUT, 0, 1, 0);
+      op(OP_WAIT, 0, CLEAR_LEAD, 0);
+      for (int k = 0; k < CLEAR_WRITES; k++) {
+        op(OP_WRITE, MCD_CH_DROPS(1), (uint32_t)mcd_rng_u64(&tb.rng), 0);
+        for (int j = 0; j < CLEAR_READS; j++) op(OP_CHECK, MCD_CH_DROPS(1), 0, 0);
+        op(OP_WAIT, 0, (uint32_t)((k + round) % 4), 0);
+      }
+      op(OP_HOLD_OUTPUT, 0, 0, 0);
+      op(OP_RUN, 0, 6000, 0);
+      op(OP_DRAIN, 0, 4000, 0);
+      if (round + 1 < CLEAR_ROUNDS) op(OP_REPORT, 1, 0, 0);
+    }
+    tb.input_limit = CLEAR_ROUNDS * 30000;
+    return 1;
+  }
   if (!strcmp(name, "admission_queue")) {
     /* one write of all 32 bits: 26 refusals for range ahead of six requests that are admitted, so the
        last six start after t + 52 and are placed at s + 12. STATUS of channel 25 is read every other
@@ -3733,6 +3813,8 @@ static void report_ops(void) {
 
 int mcd_dpi_setup(const char *test, int seed, int num_channels, int num_lanes) {
   memset(&tb, 0, sizeof(tb));
+  tb.churn_ch = -1;
+  tb.clear_ch = -1;
   snprintf(tb.test, sizeof(tb.test), "%s", test);
   tb.seed = (uint64_t)(uint32_t)seed;
   tb.num_channels = num_channels;
@@ -3825,6 +3907,7 @@ void mcd_dpi_apb_write(long long cycle, int addr, int data, int strb) {
         if ((d & bytes) >> b & 1) c->clear_cycle[b] = cycle;
     if (off == 0x3C && (d & bytes & MCD_EVENT_REFUSED) && c->nrefused_clears < MAX_EVENTS)
       c->refused_clears[c->nrefused_clears++] = cycle;
+    if (off == 0x34 && c->ndrops_clears < MAX_EVENTS) c->drops_clear[c->ndrops_clears++] = cycle;
     return;
   }
   if (a == MCD_OVR_COUNT && s->novr_clears < MAX_EVENTS) s->ovr_clear[s->novr_clears++] = cycle;
@@ -4028,7 +4111,7 @@ void mcd_dpi_report(int ch, int status, int errs, int drops, int event, long lon
   /* restarts: overflows, drops and the restart point */
   errs = (int)((uint32_t)errs & 0xFFFF0000u);
   if (tb.expect_restart && (!tb.restart_mask || ((tb.restart_mask >> ch) & 1))) {
-    if (drops == 0 || rst_idx == 0) {
+    if ((drops == 0 && ch != tb.clear_ch) || rst_idx == 0) {
       snprintf(msg, sizeof(msg), "channel %d: no drop and restart after the output stall (DROPS %d, RST_IDX %lld)", ch,
                drops, rst_idx);
       set_fail(msg);
@@ -4109,6 +4192,124 @@ static int check_ovr_reads(const session_t *s) {
            (unsigned)s->ovr_read_value[first_bad]);
   set_fail(msg);
   return 0;
+}
+
+/* DROPS as read at the port, with the cycle of the access phase */
+void mcd_dpi_drops_read(long long cycle, int ch, int value) {
+  chan_t *c = &tb.sess[tb.cur].ch[ch];
+  if (c->ndrops_reads == c->drops_cap) {
+    c->drops_cap = c->drops_cap ? 2 * c->drops_cap : 1024;
+    c->drops_cycle = (int64_t *)realloc(c->drops_cycle, (size_t)c->drops_cap * sizeof(int64_t));
+    c->drops_value = (uint32_t *)realloc(c->drops_value, (size_t)c->drops_cap * sizeof(uint32_t));
+  }
+  c->drops_cycle[c->ndrops_reads] = cycle;
+  c->drops_value[c->ndrops_reads++] = (uint32_t)value;
+}
+
+/* entries of a sorted cycle array before cycle x */
+static int64_t count_before(const int64_t *cycles, int64_t n, int64_t x) {
+  int64_t lo = 0, hi = n;
+  while (lo < hi) {
+    int64_t mid = (lo + hi) / 2;
+    if (cycles[mid] < x)
+      lo = mid + 1;
+    else
+      hi = mid;
+  }
+  return lo;
+}
+
+/* No DROPS read falls below the read before it without a write between them. The churned channel also
+   gains one drop or more per restart mark, less two for the restarts under way at the reads, stays within
+   the symbols its samples can make, and reaches 0xFFFF and keeps it over DROPS_PAST restarts. */
+static int check_drops_reads(const session_t *s, int ch) {
+  const chan_t *c = &s->ch[ch];
+  char msg[256];
+  int churn = ch == tb.churn_ch;
+  if (c->ndrops_reads == 0) return 1;
+
+  int64_t *restarts = (int64_t *)malloc(sizeof(int64_t) * (size_t)(c->nbeats + 1));
+  int64_t nrestarts = 0;
+  for (int j = 0; j < c->nbeats; j++)
+    if ((c->beat_user[j] >> 5) & 1) restarts[nrestarts++] = c->beat_cycle[j];
+
+  int ok = 1, clear = -1, prev = -1, saturations = 0;
+  int64_t from = INT64_MIN / 2, sat_cycle = -1;
+  for (int k = 0; k < c->ndrops_reads && ok; k++) {
+    int64_t r = c->drops_cycle[k];
+    uint32_t v = c->drops_value[k];
+    int last = clear;
+    while (last + 1 < c->ndrops_clears && c->drops_clear[last + 1] < r) last++;
+
+    /* a clearing write ends the run of reads, and the restarts after saturation are counted up to it */
+    if (last != clear) {
+      int64_t w = c->drops_clear[last];
+      if (churn && sat_cycle >= 0) {
+        int64_t past = count_before(restarts, nrestarts, w) - count_before(restarts, nrestarts, sat_cycle);
+        printf("channel %d: DROPS held 0xFFFF from cycle %lld over %lld restarts up to the write in cycle %lld\n", ch,
+               (long long)sat_cycle, (long long)past, (long long)w);
+        if (past < DROPS_PAST) {
+          snprintf(msg, sizeof(msg), "channel %d: DROPS saturated in cycle %lld, but only %lld restarts followed "
+                   "before the write in cycle %lld", ch, (long long)sat_cycle, (long long)past, (long long)w);
+          set_fail(msg);
+          ok = 0;
+        }
+      }
+      clear = last;
+      from = w;
+      prev = -1;
+      sat_cycle = -1;
+    }
+    if (prev >= 0 && v < (uint32_t)c->drops_value[prev]) {
+      snprintf(msg, sizeof(msg), "channel %d: DROPS read %u in cycle %lld after %u in cycle %lld, with no write "
+               "between", ch, (unsigned)v, (long long)r, (unsigned)c->drops_value[prev],
+               (long long)c->drops_cycle[prev]);
+      set_fail(msg);
+      ok = 0;
+    }
+    if (churn && ok) {
+      int64_t delivered = count_before(c->beat_cycle, c->nbeats, r) - count_before(c->beat_cycle, c->nbeats, from + 1);
+      int64_t samples = count_before(s->cycle, s->n, r) - count_before(s->cycle, s->n, from - DROPS_LATENCY);
+      int64_t made = samples / DROPS_SPS + samples / 1000 + 1;
+      int64_t upper = made + DROPS_HELD - delivered;
+      int64_t lower = 0;
+      if (prev >= 0) {
+        int64_t between = count_before(restarts, nrestarts, r) -
+                          count_before(restarts, nrestarts, c->drops_cycle[prev] + 1);
+        lower = (int64_t)c->drops_value[prev] + (between > 2 ? between - 2 : 0);
+        if (lower > 0xFFFF) lower = 0xFFFF;
+      }
+      if ((int64_t)v > upper || (int64_t)v < lower) {
+        snprintf(msg, sizeof(msg), "channel %d: DROPS read %u in cycle %lld, expected %lld to %lld (%lld symbols "
+                 "delivered since cycle %lld)", ch, (unsigned)v, (long long)r, (long long)lower, (long long)upper,
+                 (long long)delivered, (long long)from);
+        set_fail(msg);
+        ok = 0;
+      }
+      if (v == 0xFFFFu && sat_cycle < 0) {
+        sat_cycle = r;
+        saturations++;
+        printf("channel %d: DROPS read 0xFFFF in cycle %lld, %u in the read before\n", ch, (long long)r,
+               prev >= 0 ? (unsigned)c->drops_value[prev] : 0u);
+      }
+    }
+    prev = k;
+  }
+  if (ok && churn && sat_cycle >= 0) {
+    int64_t past = nrestarts - count_before(restarts, nrestarts, sat_cycle);
+    printf("channel %d: DROPS held 0xFFFF from cycle %lld over %lld restarts to the end\n", ch, (long long)sat_cycle,
+           (long long)past);
+  }
+  if (ok && churn && saturations == 0) {
+    snprintf(msg, sizeof(msg), "channel %d: DROPS never read 0xFFFF in %d reads", ch, c->ndrops_reads);
+    set_fail(msg);
+    ok = 0;
+  }
+  if (churn)
+    printf("channel %d: %d DROPS reads and %d clearing writes, %lld restarts\n", ch, c->ndrops_reads,
+           c->ndrops_clears, (long long)nrestarts);
+  free(restarts);
+  return ok;
 }
 
 void mcd_dpi_ovr(int value) {
@@ -4548,19 +4749,88 @@ static int check_status_reads(const session_t *s, const chan_t *c, int ch) {
   return 1;
 }
 
+/* DROPS reads against d dropped symbols from the first one not delivered. The symbol made from the
+   sample accepted in cycle a counts in cycle a + k, and a read in cycle r after the last write in cycle w
+   sees the counts from w + 1 to r - 1, so a count in the cycle of the write is lost. keep tries the rule
+   in which the count survives the write. */
+static int drops_fit(const session_t *s, const chan_t *c, const int64_t *cleared, int mark, int d, int k, int keep) {
+  for (int n = 0; n < c->ndrops_reads; n++) {
+    int64_t r = c->drops_cycle[n], w = cleared[n];
+    uint32_t count = 0;
+    for (int j = mark; j < mark + d; j++) {
+      int64_t at = s->cycle[c->emit[j]] + k;
+      count += at < r && (at > w || (keep && at == w));
+    }
+    if (count != c->drops_value[n]) return 0;
+  }
+  return 1;
+}
+
+static int fit_drops_clears(const session_t *s, chan_t *c, int ch, int mark, int made) {
+  char msg[256];
+  int fits = 0, kept = 0, k_lo = 0, k_hi = 0, d_lo = 0, d_hi = 0, met = INT_MAX;
+  int64_t *cleared = (int64_t *)malloc(sizeof(int64_t) * (size_t)(c->ndrops_reads + 1));
+  for (int n = 0; n < c->ndrops_reads; n++) {
+    cleared[n] = INT64_MIN / 2;
+    for (int i = 0; i < c->ndrops_clears; i++)
+      if (c->drops_clear[i] < c->drops_cycle[n]) cleared[n] = c->drops_clear[i];
+  }
+  for (int k = 1; k <= DROPS_FIT_MAX; k++) {
+    for (int d = 1; mark + d <= made; d++) {
+      kept += drops_fit(s, c, cleared, mark, d, k, 1);
+      if (!drops_fit(s, c, cleared, mark, d, k, 0)) continue;
+      if (!fits) {
+        k_lo = k;
+        d_lo = d_hi = d;
+      }
+      k_hi = k;
+      d_lo = d < d_lo ? d : d_lo;
+      d_hi = d > d_hi ? d : d_hi;
+      fits++;
+
+      /* clearing writes in the cycle of a count */
+      int here = 0;
+      for (int i = 0; i < c->ndrops_clears; i++)
+        for (int j = mark; j < mark + d; j++) here += s->cycle[c->emit[j]] + k == c->drops_clear[i];
+      met = here < met ? here : met;
+    }
+  }
+  free(cleared);
+
+  /* a session decides the rule only when every fit has a write in the cycle of a count */
+  if (!fits || (met > 0 && kept)) {
+    snprintf(msg, sizeof(msg), "channel %d: %d DROPS reads and %d clearing writes: %d fits of the count delay, %d "
+             "with the count kept", ch, c->ndrops_reads, c->ndrops_clears, fits, kept);
+    set_fail(msg);
+    return 0;
+  }
+  printf("channel %d: %d DROPS reads and %d clearing writes fit a count %d to %d cycles after acceptance with %d to %d "
+         "symbols dropped, %d clearing writes in the cycle of a count, %s\n", ch, c->ndrops_reads,
+         c->ndrops_clears, k_lo, k_hi, d_lo, d_hi, met, kept ? "the rule that keeps the count fits as well"
+         : "no fit with the count kept");
+  tb.clear_met += met;
+  c->drops = d_hi;
+  return 1;
+}
+
 /* a channel that dropped and restarted: the symbols before the restart mark are a prefix of the
    uninterrupted run, and the symbols from the mark on equal a run restarted at RST_IDX */
 static int check_restart(int si, int ch) {
   session_t *s = &tb.sess[si];
   chan_t *c = &s->ch[ch];
   char msg[512];
-  int mark = -1, marks = 0;
+  int mark = -1, marks = 0, resume = -1;
   for (int k = 0; k < c->nbeats; k++) {
     if ((c->beat_user[k] >> 5) & 1) {
       if (mark < 0) mark = k;
+      resume = k;
       marks++;
     }
   }
+
+  /* a channel taken through many drops is compared before its first restart and after its last one */
+  int churn = ch == tb.churn_ch;
+  if (!churn) resume = mark;
   const event_t *merged = NULL;
   for (int e = 0; e < c->num_events; e++)
     if (c->ev[e].idx == c->rst_idx) merged = &c->ev[e];
@@ -4573,33 +4843,36 @@ static int check_restart(int si, int ch) {
 
   /* a merged MODE.OFF commit ends the channel at the restart point with no restart item */
   int off = merged && merged->commit_kind == MCD_M_COMMIT_OFF;
-  if (marks != !off) {
-    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected %d", ch, marks, !off);
+  if (churn ? marks < 2 || off : marks != !off) {
+    snprintf(msg, sizeof(msg), "channel %d: %d symbols with the restart mark, expected %s", ch, marks,
+             churn ? "two or more" : off ? "none" : "one");
     set_fail(msg);
     return 0;
   }
-  if (off) mark = c->nbeats;
+  if (off) mark = resume = c->nbeats;
   int ok = 1;
   c->nemit = 0;
-  c->mark = mark;
+  c->mark = resume;
   c->split = INT_MAX;
   for (int pass = 0; pass < 2 - off && ok; pass++) {
     if (pass) {
       /* every symbol that left mcd_demap before the restart was delivered or counted in DROPS */
       int made = c->nemit;
-      printf("channel %d: %d symbols delivered and %d dropped before the restart, the model made %d before RST_IDX\n",
-             ch, mark, c->drops, made);
-      if (mark + (c->drops & 0xFFFF) > made) {
+      if (ch == tb.clear_ch && !fit_drops_clears(s, c, ch, mark, made)) return 0;
+      if (!churn)
+        printf("channel %d: %d symbols delivered and %d dropped before the restart, the model made %d before RST_IDX\n",
+               ch, mark, c->drops, made);
+      if (!churn && mark + (c->drops & 0xFFFF) > made) {
         snprintf(msg, sizeof(msg), "channel %d: %d symbols delivered and DROPS %d before the restart, the model made "
                  "only %d", ch, mark, c->drops, made);
         set_fail(msg);
         return 0;
       }
-      if (c->drops < 0xFFFF) c->nemit = mark + c->drops;
+      if (c->drops < 0xFFFF && !churn) c->nemit = mark + c->drops;
       c->split = c->nemit;
     }
     mcd_chain_t *m = mcd_chain_new(MCD_M_KIND_FIXED);
-    int next_ev = 0, k = pass ? mark : 0, started = !pass;
+    int next_ev = 0, k = pass ? resume : 0, started = !pass;
     int64_t produced = 0;
     for (int64_t n = 0; n < s->n && ok; n++) {
       while (next_ev < c->num_events && c->ev[next_ev].idx == n) {
@@ -4640,16 +4913,20 @@ static int check_restart(int si, int ch) {
         k++;
       }
     }
-    if (ok && pass && produced != c->nbeats - mark) {
+    if (ok && pass && produced != c->nbeats - resume) {
       snprintf(msg, sizeof(msg), "channel %d: %lld symbols expected after the restart, %d received", ch,
-               (long long)produced, c->nbeats - mark);
+               (long long)produced, c->nbeats - resume);
       set_fail(msg);
       ok = 0;
     }
     mcd_chain_free(m);
   }
-  printf("channel %d: restart at sample %lld, %d symbols before it and %d after, %s\n", ch, (long long)c->rst_idx,
-         mark, c->nbeats - mark, ok ? "bit-exact" : "mismatch");
+  if (churn)
+    printf("channel %d: %d restarts, %d symbols before the first, %d after the last at sample %lld, %s\n", ch, marks,
+           mark, c->nbeats - resume, (long long)c->rst_idx, ok ? "bit-exact" : "mismatch");
+  else
+    printf("channel %d: restart at sample %lld, %d symbols before it and %d after, %s\n", ch, (long long)c->rst_idx,
+           mark, c->nbeats - mark, ok ? "bit-exact" : "mismatch");
   return ok && check_status_reads(s, c, ch);
 }
 
@@ -4871,7 +5148,14 @@ int mcd_dpi_check(const char **msg) {
   ok &= car_figures();
   ok &= gap_figures();
   ok &= race_figures();
-  for (int si = 0; si <= tb.cur; si++) ok &= check_ovr_reads(&tb.sess[si]);
+  if (tb.clear_ch >= 0 && tb.clear_met == 0) {
+    set_fail("no clearing write of DROPS fell in the cycle of a count");
+    ok = 0;
+  }
+  for (int si = 0; si <= tb.cur; si++) {
+    ok &= check_ovr_reads(&tb.sess[si]);
+    for (int ch = 0; ch < tb.num_channels; ch++) ok &= check_drops_reads(&tb.sess[si], ch);
+  }
   if (tb.replay) ok &= check_untouched();
   static char out[512];
   snprintf(out, sizeof(out), "%s", tb.fail[0] ? tb.fail : "");

@@ -102,6 +102,11 @@ module tb;
     input int ch,
     input int value
   );
+  import "DPI-C" function void mcd_dpi_drops_read(
+    input longint cycle,
+    input int ch,
+    input int value
+  );
   import "DPI-C" function int mcd_dpi_input_limit();
   import "DPI-C" function int mcd_dpi_check(output string msg);
   import "DPI-C" function void mcd_dpi_fail(input string why);
@@ -137,6 +142,7 @@ module tb;
   localparam integer OP_POLL_CARLOCK = 24;
   localparam integer OP_HOLD_OUTPUT = 25;
   localparam integer OP_READ_TIMED = 26;
+  localparam integer OP_CHURN = 27;
 
   localparam [11:0] REG_ID = 12'h000;
   localparam [11:0] REG_SAMPLE_IDX_LO = 12'h038;
@@ -345,6 +351,8 @@ module tb;
     if (write && !slverr) mcd_dpi_apb_write(cycle, 32'(addr), wdata, 32'(strb));
     if (!write && !slverr && {addr[11:2], 2'b00} == 12'h028) mcd_dpi_ovr_read(cycle, rdata);
     if (!write && !slverr && {addr[11:2], 2'b00} == REG_SAMPLE_IDX_LO) mcd_dpi_sample_idx(cycle, rdata);
+    if (!write && !slverr && addr >= 12'h100 && addr[5:2] == 4'hD)
+      mcd_dpi_drops_read(cycle, 32'((addr - 12'h100) >> 6), rdata);
     if (!write && !slverr && (rdata & reserved_bits(addr)) != 0)
       mcd_dpi_fail($sformatf(
                    "register 0x%03x read 0x%08x with reserved bits 0x%08x set",
@@ -688,6 +696,24 @@ module tb;
             while (cycle < stall_end) @(negedge clk);
           end
           out_stall = 1'b0;
+        end
+        OP_CHURN: begin
+          // tready low until DROPS of the channel moves after the quiet time or the limit runs out, then
+          // high long enough for its FIFO to drain to half, so that it restarts once per period
+          automatic int quiet = mask & 12'hFFF;
+          automatic int limit = (mask >>> 12) & 12'hFFF;
+          automatic int drain = (mask >>> 24) & 8'hFF;
+          for (int period = 0; period < data; period++) begin
+            automatic longint start = cycle;
+            automatic logic [31:0] settled;
+            out_stall = 1'b1;
+            while (cycle < start + longint'(quiet)) @(negedge clk);
+            apb_read(12'h100 + 12'(addr * 64) + 12'h34, settled);
+            do apb_read(12'h100 + 12'(addr * 64) + 12'h34, value);
+            while (value == settled && cycle < start + longint'(limit));
+            out_stall = 1'b0;
+            repeat (drain) @(negedge clk);
+          end
         end
         // tready low until a later operation releases it, so that writes can meet a full fifo
         OP_HOLD_OUTPUT: out_stall = data[0];
