@@ -182,6 +182,7 @@ static struct {
   int replay_ch;
   int all_final;
   int churn_ch;
+  double churn_ns;
   int clear_ch;
   int clear_met;
   session_t sess[MAX_SESSIONS];
@@ -2956,7 +2957,6 @@ static int build_commit_test(const char *name) {
 #define GAP_CIC_SAMPLES 9875u
 #define GAP_CIC_MARGIN 8
 #define GAP_AFTER_WAIT 66u
-#define DROPS_SPS 10
 #define DROPS_LATENCY 2000
 #define DROPS_HELD 24
 #define DROPS_PAST 100
@@ -3537,6 +3537,7 @@ static int build_gap_test(const char *name) {
     tb.expect_restart = 1;
     tb.restart_mask = 1u << 3;
     tb.churn_ch = 3;
+    tb.churn_ns = plan_ns(&p[0]);
     bringup_ops(p, 3, 20000);
     op(OP_CHURN, 3, DROPS_PERIODS, shape);
     op(OP_RUN, 0, 4000, 0);
@@ -4270,7 +4271,7 @@ static int check_drops_reads(const session_t *s, int ch) {
     if (churn && ok) {
       int64_t delivered = count_before(c->beat_cycle, c->nbeats, r) - count_before(c->beat_cycle, c->nbeats, from + 1);
       int64_t samples = count_before(s->cycle, s->n, r) - count_before(s->cycle, s->n, from - DROPS_LATENCY);
-      int64_t made = samples / DROPS_SPS + samples / 1000 + 1;
+      int64_t made = (int64_t)(samples / tb.churn_ns) + samples / 1000 + 1;
       int64_t upper = made + DROPS_HELD - delivered;
       int64_t lower = 0;
       if (prev >= 0) {
