@@ -300,7 +300,8 @@ Registers
 ---------
 
 Every register is 32 bits wide. A write honours ``pstrb``, so a byte lane whose
-strobe is low keeps its value (or writes zeros to W1 and W1C bits). Reserved
+strobe is low keeps its value (or writes zeros to W1 and W1C bits). An RC
+register is cleared by any write, whatever ``pstrb`` holds. Reserved
 bits read as zero. An access to an address that is not listed, or to the window
 of a channel at or above NUM_CHANNELS, or to LANE1_LOAD in a build with one
 lane, completes with ``pslverr`` high, returns zero and changes nothing.
