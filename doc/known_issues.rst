@@ -71,6 +71,102 @@ symbol 3,583, and three set it at symbol 5,375 after a restart: seed 33 from
 -10% with its commit at sample 6050, and seed 47 from +10% with commits at
 samples 3019 and 5038.
 
+In each of these three the first estimate of mcd_car fell on a wrong candidate,
+0.126 Rs (seed 33), 0.125 Rs and 0.064 Rs (seed 47) from the offset, while its
+lag-one angle was within 0.016 Rs of it. The estimate left the carrier's
+candidate at the lag-2 step of seed 33 and of seed 47 at sample 3019, and at the
+lag-4 step of seed 47 at sample 5038. The estimate after the restart was within
+0.001 Rs of the offset in all three, and the loop locked on it. The power sums
+of these estimates were taken while the timing loop of mcd_tim was still
+pulling in. The sweep has no clock offset, but the mcd_tim integrator was 756
+to 936 ppm from nominal when the sums opened at count 512, reached 952 to 964
+ppm (the bound is 977 ppm) within the window and was still 101 to 345 ppm off
+when the estimate was sent. The table sorts the first estimates of all 1,600
+acquisitions by the largest integrator offset read at the starts of the eight
+128-symbol blocks of the power window, on the model alone. A close step is one
+whose angle disagrees with the estimate before it by more than 0.35 of the
+candidate spacing, where 0.5 picks a wrong candidate.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Largest integrator offset in the window
+     - Acquisitions
+     - First estimate on a wrong candidate
+     - With a close step, wrong ones included
+   * - below 800 ppm
+     - 1,483
+     - 0
+     - 3
+   * - 800 to 950 ppm
+     - 84
+     - 0
+     - 5
+   * - 950 ppm or more
+     - 33
+     - 3
+     - 8
+
+The acquisition design of mcd_mf is not the cause. With the roll-off 0.20,
+0.25, 0.30 or 0.35 design during acquisition all three first estimates fall on
+a wrong candidate, and with the channel's own 0.05 design two of them do.
+
+Two changes of mcd_tim were measured in a copy of the tree, each applied to
+the RTL, the mcd_tim unit model and the fixed-point model. The table gives the
+acquisitions of each sweep over seeds 1 to 160 that set LOCK by symbol 4,000
+(model_test 1 name 80 and model_test 81 name 80), and the passing seeds of
+tim_lock_rolloff from 1 to 16 (make test TEST=tim_lock_rolloff SEED=n). The
+8PSK sweep sets the same 1,576 in all three (see the mcd_car lines of the
+known-issues list).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sweep or test
+     - Present design
+     - Integrator bound of 3N/4096 (733 ppm)
+     - Tracking code from on-time strobe 1023
+   * - lock_sweep_qpsk_6db_ro05
+     - 1,597, latest 3,583
+     - 1,600, latest 3,327
+     - 1,600, latest 3,327
+   * - lock_sweep_qpsk_6db
+     - 1,600, latest 3,327
+     - 1,600, latest 3,583
+     - 1,600, latest 3,327
+   * - lock_sweep_qpsk_6db_sps2p5
+     - 1,600, latest 3,327
+     - 1,600, latest 3,327
+     - 1,600, latest 3,327
+   * - lock_sweep_qpsk_6db_sps2p25
+     - 1,600, latest 3,583
+     - 1,600, latest 3,583
+     - 1,600, latest 3,583
+   * - lock_sweep_bpsk
+     - 1,600, latest 3,327
+     - 1,600, latest 3,327
+     - 1,600, latest 3,327
+   * - lock_sweep_8psk_12db_10 (by symbol 4,700)
+     - 1,576
+     - 1,576
+     - 1,576
+   * - tim_lock_rolloff
+     - 13 (3, 6 and 12 fail)
+     - 14 (3 and 12 fail)
+     - 12 (3, 6, 12 and 16 fail)
+
+The tracking code from strobe 1023 keeps the acquisition bandwidth over the
+first half of the power window. It delays the timing lock of the 2.1-sps
+channel at roll-off 0.05 in tim_lock_rolloff at seed 16 from symbol 750 to
+1,750, past the bound of 1,500. The integrator bound of 3N/4096 still lies 233 ppm above the
+specified clock tolerance of 500 ppm. With it every other tim_lock test,
+tim_power and tim_random pass at seeds 1 to 16 as before. tim_clamp passes at
+seeds 1 to 16 once its bench expects the bound at 3N/4096, with no integrator
+write at the bound on the two channels at 500 ppm. On the model alone the
+bound leaves LOCK of lock_qpsk_6db at seeds 1 to 4 unchanged, and the BER of
+ber_8psk and ber_8psk_ro05 at seeds 1 to 4 within a few errors of the present
+design.
+
 Timing beside a strong neighbour
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
