@@ -16,8 +16,8 @@ Acquisition at roll-off 0.05
 tim_lock_rolloff runs one channel at 2.1 and one at 5 samples per symbol at
 roll-off 0.05 against a lock bound of symbol 1500 and a residual peak of 0.1
 symbols. At the reset acquisition code of 7 both channels lock within the bound
-at seeds 1 to 16, the 2.1-sps channel by symbol 750 to 1000 with a residual RMS
-of 0.0083 to 0.0097 and a peak of at most 0.052 symbols, and the 5-sps channel
+at seeds 1 to 16, the 2.1-sps channel by symbol 500 to 1000 with a residual RMS
+of 0.0082 to 0.0097 and a peak of at most 0.051 symbols, and the 5-sps channel
 by symbol 750 to 1250 with a peak of at most 0.044 symbols (make test
 TEST=tim_lock_rolloff SEED=n).
 
@@ -29,7 +29,9 @@ RMS 0.019 to 0.021), so both gains are now halved below 2.5 samples per symbol
 (mcd_tim specification, section Loop codes and gear shift). The table gives the
 ways tried on a stand-alone run of the unit model with the stimulus and item
 count of that channel, seeds 1 to 16. Over seeds 1 to 64 of the same run the
-design locks by symbol 1500 with a peak of at most 0.052 symbols.
+design locks by symbol 1500 with a peak of at most 0.052 symbols. These
+stand-alone runs used the integrator bound of N/1024 and have not been repeated
+with 3N/4096.
 
 .. list-table::
    :header-rows: 1
@@ -71,59 +73,30 @@ QPSK lock at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 lock_sweep_qpsk_6db_ro05 runs 160 acquisitions on the fixed-point model
-(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB. With the
-integrator bound of mcd_tim all 160 set LOCK by symbol 4,000, the latest at
-symbol 3,327, with the first-difference prefilter and with the present one
-alike (make test TEST=lock_sweep_qpsk_6db_ro05).
+(seeds 1 to 16, 5 commit points, +10% and -10% of Rs) at Es/N0 6 dB with no
+clock offset. With the integrator bound of 3N/4096 (733 ppm) all 160 set LOCK
+by symbol 3,327 (make test TEST=lock_sweep_qpsk_6db_ro05), and so do all 1,600
+over seeds 1 to 160 (model_test 1 lock_sweep_qpsk_6db_ro05 80 and model_test 81
+lock_sweep_qpsk_6db_ro05 80).
 
-Before the integrator was bounded 158 set LOCK by symbol 4,000. The two others
-were at seed 13 from +10%, with commits at samples 3020 and 4037, and set LOCK
-after a restart by symbols 5,375 and 5,631. The mcd_tim integrator of these
-two, read from the model, was 820 and 1,604 ppm below nominal when the mcd_car
-estimator closed its sums, which spreads the lag angles whatever the filter
-(mcd_car specification, section Margins in simulation).
+The bound is set by this sweep. At roll-off 0.05 the timing loop is
+underdamped, and its integrator swings while mcd_car takes its power sums for
+the first frequency estimate. With the earlier bound of N/1024 (977 ppm) 1,597
+of the 1,600 set LOCK by symbol 4,000, and three set it at symbol 5,375 after a
+restart: seed 33 from -10% with its commit at sample 6050, and seed 47 from
++10% with commits at samples 3019 and 5038. In each of these three the first
+estimate fell on a wrong candidate, 0.126 Rs (seed 33), 0.125 Rs and 0.064 Rs
+(seed 47) from the offset, while its lag-one angle was within 0.016 Rs of it.
+The mcd_tim integrator was 756 to 936 ppm from nominal when the sums opened at
+count 512 and reached 952 to 964 ppm within the window. The estimate after the
+restart was within 0.001 Rs of the offset in all three, and the loop locked on
+it. Without any integrator bound, 2 of the 160 acquisitions of seeds 1 to 16
+set LOCK after symbol 4,000 at the reset acquisition code of 7 and 15 at code
+6, each of those 15 with the integrator 200 ppm or more off when the sums
+closed, which is why the reset code is 7.
 
-.. list-table::
-   :header-rows: 1
-
-   * - TIM_ACQ
-     - Integrator when the sums close, without the bound
-     - Locked after symbol 4,000, without the bound
-     - Locked after symbol 4,000, with the bound
-   * - 7 (reset)
-     - within 200 ppm of nominal in 153 of 160
-     - 2 of 160
-     - none of 160
-   * - 6
-     - 200 ppm or more off in 43 of 160
-     - 15 of 160
-     - none of 160
-
-The damping behind this is given in the mcd_tim specification, section Loop
-codes and gear shift. Over seeds 17 to 48 of the same sweep
-(model_test 17 lock_sweep_qpsk_6db_ro05 32) all 320 acquisitions set LOCK by
-symbol 4,000 with the bound, the latest at symbol 3,583, and 313 did without
-it. Over seeds 1 to 160 with the bound (model_test 1 lock_sweep_qpsk_6db_ro05
-80 and model_test 81 lock_sweep_qpsk_6db_ro05 80) 1,599 of 1,600 set LOCK by
-symbol 4,000. The other, at seed 124 from +10% with its commit at sample 4037,
-set carrier lock and LOCK at symbol 5,375 after a restart. With the present
-prefilter 1,597 of the 1,600 set LOCK by symbol 4,000, the latest of them at
-symbol 3,583, and three set it at symbol 5,375 after a restart: seed 33 from
--10% with its commit at sample 6050, and seed 47 from +10% with commits at
-samples 3019 and 5038.
-
-In each of these three the first estimate of mcd_car fell on a wrong candidate,
-0.126 Rs (seed 33), 0.125 Rs and 0.064 Rs (seed 47) from the offset, while its
-lag-one angle was within 0.016 Rs of it. The estimate left the carrier's
-candidate at the lag-2 step of seed 33 and of seed 47 at sample 3019, and at the
-lag-4 step of seed 47 at sample 5038. The estimate after the restart was within
-0.001 Rs of the offset in all three, and the loop locked on it. The power sums
-of these estimates were taken while the timing loop of mcd_tim was still
-pulling in. The sweep has no clock offset, but the mcd_tim integrator was 756
-to 936 ppm from nominal when the sums opened at count 512, reached 952 to 964
-ppm (the bound is 977 ppm) within the window and was still 101 to 345 ppm off
-when the estimate was sent. The table sorts the first estimates of all 1,600
-acquisitions by the largest integrator offset read at the starts of the eight
+The table sorts the first estimates of all 1,600 acquisitions with the bound of
+N/1024 by the largest integrator offset read at the starts of the eight
 128-symbol blocks of the power window, on the model alone. A close step is one
 whose angle disagrees with the estimate before it by more than 0.35 of the
 candidate spacing, where 0.5 picks a wrong candidate.
@@ -152,61 +125,44 @@ The acquisition design of mcd_mf is not the cause. With the roll-off 0.20,
 0.25, 0.30 or 0.35 design during acquisition all three first estimates fall on
 a wrong candidate, and with the channel's own 0.05 design two of them do.
 
-Two changes of mcd_tim were measured in a copy of the tree, each applied to
-the RTL, the mcd_tim unit model and the fixed-point model. The table gives the
-acquisitions of each sweep over seeds 1 to 160 that set LOCK by symbol 4,000
-(model_test 1 name 80 and model_test 81 name 80), and the passing seeds of
-tim_lock_rolloff from 1 to 16 (make test TEST=tim_lock_rolloff SEED=n). The
-8PSK sweep sets the same 1,576 in all three (see the mcd_car lines of the
-known-issues list).
+The table gives the acquisitions of each sweep over seeds 1 to 160 that set
+LOCK by symbol 4,000 (model_test 1 name 80 and model_test 81 name 80) with
+both bounds, on the present design otherwise.
 
 .. list-table::
    :header-rows: 1
 
-   * - Sweep or test
-     - Present design
-     - Integrator bound of 3N/4096 (733 ppm)
-     - Tracking code from on-time strobe 1023
+   * - Sweep
+     - Bound N/1024 (977 ppm)
+     - Bound 3N/4096 (733 ppm)
    * - lock_sweep_qpsk_6db_ro05
      - 1,597, latest 3,583
-     - 1,600, latest 3,327
      - 1,600, latest 3,327
    * - lock_sweep_qpsk_6db
      - 1,600, latest 3,327
      - 1,600, latest 3,583
-     - 1,600, latest 3,327
    * - lock_sweep_qpsk_6db_sps2p5
-     - 1,600, latest 3,327
      - 1,600, latest 3,327
      - 1,600, latest 3,327
    * - lock_sweep_qpsk_6db_sps2p25
      - 1,600, latest 3,583
      - 1,600, latest 3,583
-     - 1,600, latest 3,583
    * - lock_sweep_bpsk
-     - 1,600, latest 3,327
      - 1,600, latest 3,327
      - 1,600, latest 3,327
    * - lock_sweep_8psk_12db_10 (by symbol 4,700)
      - 1,576
      - 1,576
-     - 1,576
-   * - tim_lock_rolloff
-     - 13 (3, 6 and 12 fail)
-     - 14 (3 and 12 fail)
-     - 12 (3, 6, 12 and 16 fail)
 
-The tracking code from strobe 1023 keeps the acquisition bandwidth over the
-first half of the power window. It delays the timing lock of the 2.1-sps
-channel at roll-off 0.05 in tim_lock_rolloff at seed 16 from symbol 750 to
-1,750, past the bound of 1,500. The integrator bound of 3N/4096 still lies 233 ppm above the
-specified clock tolerance of 500 ppm. With it every other tim_lock test,
-tim_power and tim_random pass at seeds 1 to 16 as before. tim_clamp passes at
-seeds 1 to 16 once its bench expects the bound at 3N/4096, with no integrator
-write at the bound on the two channels at 500 ppm. On the model alone the
-bound leaves LOCK of lock_qpsk_6db at seeds 1 to 4 unchanged, and the BER of
-ber_8psk and ber_8psk_ro05 at seeds 1 to 4 within a few errors of the present
-design.
+The bound still lies 233 ppm above the specified clock tolerance of 500 ppm.
+With it every test of the mcd_tim testbench passes at seeds 1 to 16, and in
+tim_clamp the two channels at +500 and -500 ppm make no integrator write at the
+bound from symbol 1500. In a copy of the tree before both loop gains were
+halved below 2.5 samples per symbol, keeping the acquisition code until on-time
+strobe 1023 with the bound of N/1024 also set LOCK in all 1,600 acquisitions of
+lock_sweep_qpsk_6db_ro05, but it delayed the timing lock of the 2.1-sps channel
+of tim_lock_rolloff at seed 16 from symbol 750 to 1,750, past the bound of
+1,500.
 
 Timing beside a strong neighbour
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -1002,10 +958,10 @@ per symbol), roll-off 0.05, -5% of Rs and -200 ppm, with the sync word on at
 T = 22 and LOOP, AGC and EQ at their reset values. The noise is white over the
 band at the density that gives Es/N0 15.28 dB in the channel, 0.5 dB above the
 theoretical 14.78 dB for BER 1e-3, and the transmit pulse spans +-64 symbols,
-so its own intersymbol interference is -69.6 dB. The block misses the target
-at every seed, bit-exact with the fixed-point model (make test
-TEST=ber_8psk_white SEED=n). The same plan on the model alone reads 1.58e-3 to
-2.85e-3.
+so its own intersymbol interference is -69.6 dB. The block reads 1.59e-3 at
+seed 1, bit-exact with the fixed-point model (make test TEST=ber_8psk_white),
+and the fixed-point model misses the target at every one of seeds 1 to 8
+(model_test n ber_8psk_white).
 
 .. list-table::
    :header-rows: 1
@@ -1020,21 +976,21 @@ TEST=ber_8psk_white SEED=n). The same plan on the model alone reads 1.58e-3 to
      - 7
      - 8
    * - BER
-     - 2.32e-3
-     - 1.70e-3
-     - 1.96e-3
-     - 2.02e-3
-     - 1.64e-3
-     - 2.56e-3
-     - 1.65e-3
-     - 2.87e-3
+     - 1.59e-3
+     - 1.32e-3
+     - 1.49e-3
+     - 1.35e-3
+     - 1.11e-3
+     - 1.62e-3
+     - 1.38e-3
+     - 2.38e-3
 
 ber_8psk adds its noise to the symbols before the pulse, so the noise has the
 spectrum of the signal, and its pulse spans +-10 symbols (intersymbol
 interference -31.3 dB at roll-off 0.05). Its roll-off 0.05 channel reads
-9.1e-4, 1.03e-3, 7.9e-4, 1.03e-3, 1.06e-3, 9.4e-4, 1.12e-3 and 1.0005e-3 at
+8.5e-4, 1.03e-3, 9.1e-4, 1.03e-3, 1.09e-3, 9.1e-4, 1.06e-3 and 1.08e-3 at
 seeds 1 to 8 on the fixed-point model (model_test n ber_8psk), and the
-roll-off 0.20 channel reads 3.9e-4 to 7.3e-4. The short pulse costs about
+roll-off 0.20 channel reads 4.2e-4 to 7.3e-4. The short pulse costs about
 0.2 dB at roll-off 0.05. On the model alone, with shaped noise over seeds 1
 to 6, a channel set up like that of ber_8psk_white (but at 100 MHz and
 -12 dBFS) reads 1.01e-3 with a pulse of +-10 symbols and 8.2e-4 with one of

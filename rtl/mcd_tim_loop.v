@@ -70,7 +70,7 @@ module mcd_tim_loop #(
   localparam integer P_W = MCD_TIM_MS_W + MCD_TIM_D_W;
   localparam integer SQ_W = 2 * YW;
   localparam integer EP_W = MCD_TIM_EP_W;
-  localparam integer OW = IW - MCD_TIM_INT_CLAMP_SHIFT + 1;
+  localparam integer OW = IW - MCD_TIM_INT_CLAMP_SHIFT + 2;
 
   localparam [WW-1:0] PW_FLOOR = 1 << MCD_TIM_PW_FLOOR_EXP;
   localparam [KW-1:0] CNT_MAX = {KW{1'b1}};
@@ -390,6 +390,11 @@ module mcd_tim_loop #(
   wire [IW:0] tim_nom30_full_s7 = {tim_sps_s7, {MCD_TIM_NOM30_SHIFT{1'b0}}};
   // verilator lint_on UNUSEDSIGNAL
   wire [IW-1:0] tim_nom30_s7 = tim_nom30_full_s7[IW-1:0];
+  // integrator bound, 3N/4096, below 2^22
+  // verilator lint_off UNUSEDSIGNAL
+  wire [IW-1:0] tim_reach_n = (tim_nom30_s7 >> MCD_TIM_INT_CLAMP_SHIFT) +
+      (tim_nom30_s7 >> (MCD_TIM_INT_CLAMP_SHIFT + 1));
+  // verilator lint_on UNUSEDSIGNAL
 
   reg tim_ontime_s8;
   reg tim_flush_s8;
@@ -398,6 +403,7 @@ module mcd_tim_loop #(
   reg [IW-1:0] tim_nom30_s8;
   reg [IW-1:0] tim_lo30_s8;
   reg [IW-1:0] tim_hi30_s8;
+  reg signed [OW-1:0] tim_reach_s8;
   reg signed [EP_W-1:0] tim_ep_s8;
   reg signed [EP_W-1:0] tim_ei_s8;
   reg [WW-1:0] tim_q_s8;
@@ -420,6 +426,7 @@ module mcd_tim_loop #(
     tim_nom30_s8 <= tim_nom30_s7;
     tim_lo30_s8 <= tim_nom30_s7 - (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
     tim_hi30_s8 <= tim_nom30_s7 + (tim_nom30_s7 >> MCD_TIM_CLAMP_SHIFT);
+    tim_reach_s8 <= {1'b0, tim_reach_n[OW-2:0]};
     tim_ep_s8 <= tim_ep_n;
     tim_ei_s8 <= tim_ei_n;
     tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
@@ -428,10 +435,8 @@ module mcd_tim_loop #(
   end
 
   // cycle 8, pi filter, clamp and loop writes
-  // the integrator context holds i - n30, which its bound keeps within
-  // n30 >> 10, below 2^22
+  // the integrator context holds i - n30, which its bound keeps below 2^22
   wire signed [OW-1:0] tim_off_s8 = tim_flush_s8 ? {OW{1'b0}} : tim_int_rdata;
-  wire signed [OW-1:0] tim_reach_s8 = {1'b0, tim_nom30_s8[IW-1:MCD_TIM_INT_CLAMP_SHIFT]};
 
   wire signed [IW+1:0] tim_nom_sx_s8 = {2'b00, tim_nom30_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
@@ -453,7 +458,7 @@ module mcd_tim_loop #(
       (tim_u_raw_s8 > tim_hi_sx_s8) ? tim_hi_sx_s8 : tim_u_raw_s8;
   // verilator lint_on UNUSEDSIGNAL
 
-  // the integrator alone is held within 1/1024 of nominal, because pattern
+  // the integrator alone is held within 3/4096 of nominal, because pattern
   // noise from a strong neighbour otherwise walks it far off as symbols slip
   wire signed [OW-1:0] tim_off_new_s8 = (tim_off_raw_s8 < -tim_reach_ex_s8) ? -tim_reach_s8 :
       (tim_off_raw_s8 > tim_reach_ex_s8) ? tim_reach_s8 : tim_off_raw_s8[OW-1:0];

@@ -74,17 +74,20 @@ derives the nominal step, in input samples per output, and its clamp:
    * - upper bound
      - H30 = N30 + (N30 >> 5)
      - H24 = H30 >> 6
+   * - integrator bound
+     - B30 = (N30 >> 11) + (N30 >> 12)
+     -
    * - integrator lower bound
-     - LI30 = N30 - (N30 >> 10)
+     - LI30 = N30 - B30
      -
    * - integrator upper bound
-     - HI30 = N30 + (N30 >> 10)
+     - HI30 = N30 + B30
      -
 
-The step bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5 and the integrator bound of
-N/1024 is MCD_TIM_INT_CLAMP_SHIFT = 10. The set also gives the low-rate flag
-l = 1 when S < 163840 (2.5 samples per symbol, MCD_TIM_LOW_SPS) and l = 0
-otherwise. Admission keeps S at or above 64/31, so
+The step bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5, and the integrator bound of
+3N/4096 takes its first shift from MCD_TIM_INT_CLAMP_SHIFT = 11. The set also
+gives the low-rate flag l = 1 when S < 163840 (2.5 samples per symbol,
+MCD_TIM_LOW_SPS) and l = 0 otherwise. Admission keeps S at or above 64/31, so
 L24 is at least 2^24 (one input sample) and one input never owes two outputs.
 
 Position NCO
@@ -331,10 +334,10 @@ settled on. On on-time strobe k:
 s_k (Q2.24) is written back to the position NCO. Both sums see I before the
 update.
 
-The integrator is held within N/1024 (977 ppm) of the nominal step, about
-twice the specified clock tolerance of 500 ppm, while the step u keeps the
+The integrator is held within 3N/4096 (733 ppm) of the nominal step, 233 ppm
+above the specified clock tolerance of 500 ppm, while the step u keeps the
 full range of the NCO. A clock offset past the integrator bound is followed by
-the proportional path with a static timing error, which is about 0.02 symbols
+the proportional path with a static timing error, which is about 0.03 symbols
 at 1,500 ppm and 4 samples per symbol (see Verification). Because of the bound
 the context keeps I - N30, which fits in 23 bits for every admitted S, and
 cycle 8 adds N30 back into the sum for u.
@@ -377,15 +380,15 @@ grows with the square root of the detector gain, which falls with the roll-off
 while the pattern noise of the detector rises. At roll-off 0.05 the loop is
 therefore underdamped, and in noise its integrator swings by hundreds of ppm
 over thousands of symbols, which spreads the lag angles of the mcd_car frequency
-estimator. The reset acquisition code is 7 for this reason. Code 6 acquires no
-faster from +-500 ppm. At roll-off 0.05 and Es/N0 of 6 dB code 7 meets the QPSK
-lock time of 4,000 symbols in all 160 acquisitions of
-``lock_sweep_qpsk_6db_ro05``, as code 6 did with the first-difference prefilter,
-and code 7 missed it in 2 and code 6 in 15 before the integrator was bounded.
-Over seeds 1 to 160 code 7 misses it in 3 acquisitions of 1,600 (Known issues,
-section "QPSK lock at roll-off 0.05").
-Firmware that sets LOOP for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7, TIM_TRK = 8) the loop
-follows +-500 ppm at every roll-off (see Verification).
+estimator. The reset acquisition code is 7 for this reason. The integrator bound
+limits the swing while mcd_car takes its power sums, because an integrator
+950 ppm or more from nominal in that window can put the first frequency
+estimate on a wrong candidate. Code 6 acquires no faster from +-500 ppm. At
+roll-off 0.05 and Es/N0 of 6 dB code 7 meets the QPSK lock time of 4,000 symbols
+in all 1,600 acquisitions of ``lock_sweep_qpsk_6db_ro05`` over seeds 1 to 160
+(Known issues, section "QPSK lock at roll-off 0.05"). Firmware that sets LOOP
+for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7,
+TIM_TRK = 8) the loop follows +-500 ppm at every roll-off (see Verification).
 
 A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
 flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
@@ -465,7 +468,7 @@ sample written in the cycle it is read is forwarded from the write.
    * - 6
      - output item, ms times d, squares of v, on-time sample written
    * - 7
-     - ep and ei, step bounds, integrator read
+     - ep and ei, step and integrator bounds, integrator read
    * - 8
      - I + ep + ei in one carry-save sum, I', s_k and W' written
 
@@ -603,25 +606,25 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 64/31
      - +500, -500
      - 500, 500
-     - 0.0002, 0.0006
+     - 0.0003, 0.0007
      - 0.0057, 0.0063
      - 0.024, 0.024
    * - 2.1
      - +500, -500
      - 500, 500
-     - 0.0005, 0.0007
+     - 0.0005, 0.0008
      - 0.0055, 0.0057
      - 0.023, 0.023
    * - 2.5
      - +500, -500
      - 500, 500
      - 0.0006, 0.0009
-     - 0.0087, 0.0095
+     - 0.0087, 0.0094
      - 0.039, 0.034
    * - 4
      - +500, -500
      - 500, 500
-     - 0.0006, 0.0011
+     - 0.0006, 0.0010
      - 0.0056, 0.0064
      - 0.025, 0.024
    * - 5
@@ -651,7 +654,7 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 5, roll-off 0.05
      - -500
      - 750
-     - 0.0003
+     - 0.0001
      - 0.0078
      - 0.030
    * - 5, roll-off 0.35
@@ -663,13 +666,13 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 4, past the integrator bound
      - +1500, -1500
      - 500, 500
-     - 0.0219, -0.0206
-     - 0.0231, 0.0222
-     - 0.039, 0.052
+     - 0.0311, -0.0302
+     - 0.0324, 0.0320
+     - 0.054, 0.069
 
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
 of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
-2.1 samples per symbol by symbol 750 to 1000 with a residual RMS of 0.0083 to
-0.0097 and a peak of at most 0.052 symbols, and the one at 5 samples per symbol
+2.1 samples per symbol by symbol 500 to 1000 with a residual RMS of 0.0082 to
+0.0097 and a peak of at most 0.051 symbols, and the one at 5 samples per symbol
 by symbol 750 to 1250 with a peak of at most 0.044 symbols.

@@ -496,7 +496,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
         ei = ldexp(ep, -code);
       }
     }
-    double integ_bound = floor(t->n30 / 1024.0);
+    double integ_bound = floor(t->n30 / 2048.0) + floor(t->n30 / 4096.0);
     double integ = clampd(t->integ + ei, t->n30 - integ_bound, t->n30 + integ_bound);
     double u = clampd(t->integ + ep + ei, t->l30, t->h30);
     /* power of the low-passed stream at the last on-time strobe, which a neighbour near the top of the

@@ -10,7 +10,8 @@ localparam integer MCD_TIM_TAG_W = 2;
 localparam integer MCD_TIM_STEP_W = 26;
 localparam integer MCD_TIM_INT_W = 32;
 localparam integer MCD_TIM_LOOP_SHIFT = 6;
-localparam integer MCD_TIM_INT_CLAMP_SHIFT = 10;
+// integrator bound (n30 >> 11) + (n30 >> 12)
+localparam integer MCD_TIM_INT_CLAMP_SHIFT = 11;
 localparam integer MCD_TIM_NOM24_SHIFT = 7;
 localparam integer MCD_TIM_NOM30_SHIFT = 13;
 

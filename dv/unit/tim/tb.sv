@@ -448,7 +448,7 @@ module tb;
   // counts its writes only from the start of the residual
   task automatic check_integrator(int c, longint offset);
     longint reach;
-    reach = longint'(ch_sps_reg[c]) << 3;
+    reach = (longint'(ch_sps_reg[c]) << 2) + (longint'(ch_sps_reg[c]) << 1);
     if (offset < -reach || offset > reach)
       fail($sformatf("channel %0d integrator %0d from nominal, bound %0d", c, offset, reach));
     if (!ch_measure[c] || meas_sym[c] >= measure_from) begin

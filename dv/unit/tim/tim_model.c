@@ -85,8 +85,8 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   int64_t nom30 = c->sps << 13;
   int64_t lo30 = nom30 - (nom30 >> 5);
   int64_t hi30 = nom30 + (nom30 >> 5);
-  int64_t int_lo30 = nom30 - (nom30 >> 10);
-  int64_t int_hi30 = nom30 + (nom30 >> 10);
+  int64_t int_lo30 = nom30 - ((nom30 >> 11) + (nom30 >> 12));
+  int64_t int_hi30 = nom30 + ((nom30 >> 11) + (nom30 >> 12));
   int64_t nom24 = c->sps << 7;
 
   int64_t rel;
