@@ -518,7 +518,8 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
 * that the first item of a channel after reset is a flushing token,
 * the epoch of each input item against the input side, or tok set,
 * the epoch of each output item against the output side, or tok set,
-* that items of one channel are never in consecutive cycles,
+* that items of one channel are never in consecutive cycles, where an item
+  left on the input during reset does not count,
 * that an item that arrives while a step is owed cannot host the on-time strobe
   for any step in range, and that no strobe is ever passed over (P_rel >= 0),
 * that every on-time strobe finds the step of the previous one consumed,

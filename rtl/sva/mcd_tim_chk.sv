@@ -92,12 +92,22 @@ module mcd_tim_chk #(
       chflt_vld && !seen_in[in_ch] |-> in_tok && chflt_hdr[MCD_HDR_FLUSH])
   else $error("mcd_tim: first item of channel %0d is not a flushing token", in_ch);
 
+  // an item left on the input in a reset cycle is no transfer, so the last
+  // item is taken from a flop that reset clears rather than from $past
+  logic last_vld;
+  logic [AW-1:0] last_ch;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      last_vld <= 1'b0;
+    end else begin
+      last_vld <= chflt_vld;
+      last_ch  <= in_ch;
+    end
+  end
+
   a_in_spacing :
-  assert property (@(posedge clk) disable iff (!rst_n) chflt_vld && $past(
-      chflt_vld
-  ) |-> in_ch != $past(
-      in_ch
-  ))
+  assert property (@(posedge clk) disable iff (!rst_n) chflt_vld && last_vld |-> in_ch != last_ch)
   else $error("mcd_tim: channel %0d items in consecutive cycles", in_ch);
 
   // output side

@@ -643,6 +643,8 @@ module tb;
       // reset in mid-traffic, after which every channel restarts with a flush
       // because the context memories keep their contents
       if (resets_done < 3 && cyc == reset_at[resets_done]) begin
+        // the item of the last cycle stays on the input through the first
+        // reset cycle, where mcd_tim must not take it
         rst_n = 1'b0;
         #0.1;
         reset_left = rnd_range(1, 4);
