@@ -277,7 +277,7 @@ specification, sections "Frame flywheel" and "LOCK with the word").
 
 In AWGN with the reset LOOP value, the carrier lock is set and held down to
 Es/N0 of -1.5 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
-acquisition of the search locked within 4,000 symbols down to -0.5 dB for BPSK
+acquisition of the search locked within 4,000 symbols down to -1.0 dB for BPSK
 and 5.5 dB for QPSK, and within 4,700 symbols down to 11.5 dB for 8PSK (the
 lock floor runs of the double-precision model at roll-off 0.20 with the sync
 word off, mcd_car unit specification, section "Lock threshold").

@@ -650,79 +650,6 @@ In both the long windows that close at symbols 9215 and 9471 read below 64,
 the carrier lock dropped at symbol 9471 with no slip counted, and the channel
 had not locked again by symbol 13,000.
 
-BPSK pull-in at 9.8% of Rs
-~~~~~~~~~~~~~~~~~~~~~~~~~~
-
-lock_bpsk runs two BPSK channels at the edges of the pull-in range, +9.8% and
--9.8% of Rs swapped at every acquisition, at 5 samples per symbol and Es/N0 of
-14 dB. The first estimate of mcd_car starts from the lag-one angle A and takes
-the candidate of the lag-one squared sum P1 nearest to 8 A (mcd_car
-specification, section Frequency estimator). For BPSK the candidates of P1 lie
-Rs/2 apart and P1 reads about 803 at 9.8% of Rs, so the carrier's candidate
-is taken while A lies between -155 and 356 angle units on the side of the
-offset.
-
-For BPSK A points the other way. The table gives every estimate of seeds 1 to
-16 on the model, with the present prefilter of mcd_tim and with the first
-difference restored in a copy. A is given on the side away from the offset,
-where the carrier's candidate is lost from 156 on.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Channel
-     - Prefilter
-     - Estimates
-     - Mean of A
-     - Standard deviation
-     - Largest
-     - Past 155
-   * - 1 (-110 MHz)
-     - band-edge
-     - 133
-     - 113.5
-     - 22.8
-     - 173
-     - 6
-   * - 1 (-110 MHz)
-     - first difference
-     - 132
-     - 111.6
-     - 22.4
-     - 171
-     - 4
-   * - 2 (+110 MHz)
-     - band-edge
-     - 128
-     - 98.1
-     - 18.9
-     - 155
-     - 0
-   * - 2 (+110 MHz)
-     - first difference
-     - 128
-     - 96.4
-     - 18.7
-     - 153
-     - 0
-
-Every estimate past 155 came at -9.8% of Rs on channel 1. The estimate then
-lies Rs/2 away from the carrier, outside the range of the coarse word, so the
-word returns to zero, the loop never becomes coherent and acquisition restarts
-on the low count at count 2,303. The acquisitions that missed LOCK were those of
-seeds 1, 5, 7, 11 and 15 with the band-edge prefilter and of seeds 5, 7, 11
-and 15 with the first difference. At seed 1 A read 159 and, after the
-restart, 163. The prefilter changes only which draws reach the tail.
-
-Because P1 alone resolves BPSK offsets up to Rs/4, an estimate that starts from
-zero for BPSK (the A term of the starting value taken as zero, the droop term
-kept) does not need A. In a copy of the model this passes lock_bpsk at seeds 1
-to 16 with either prefilter and leaves lock_sweep_bpsk (seeds 1, 17 and 33),
-lock_sweep_bpsk_sps2p5, lock_sweep_sync_bpsk_256, lock_sweep_sync_bpsk_4096
-and lock_floor_bpsk unchanged. With the same change in a copy of mcd_car and
-of the car unit model, lock_bpsk passes at seed 1 on the block, bit-exact, and
-the car unit bench passes at seed 1 and at the listed seeds of its tests.
-
 Whole channel
 -------------
 

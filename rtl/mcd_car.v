@@ -745,9 +745,11 @@ module mcd_car #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [CAR_AGREE_W-1:0] car_droop_fine_s7 = car_droop_s7 >>> (5'd16 - {3'd0, car_m_s7});
   /* verilator lint_on UNUSEDSIGNAL */
+  // bpsk starts from zero, because its lag-one angle turns against the offset
+  wire [CAR_FINE_W-1:0] car_start_s7 = (car_m_s7 == 2'd1) ? {CAR_FINE_W{1'b0}} :
+      (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6));
   wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
-      ((car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) - car_droop_fine_s7[CAR_FINE_W-1:0]) :
-      (car_cand_s7 << car_step_shift_s7);
+      (car_start_s7 - car_droop_fine_s7[CAR_FINE_W-1:0]) : (car_cand_s7 << car_step_shift_s7);
 
   // coarse word of an estimate into the copy at count E + 17
   wire [CAR_COPY_W-1:0] car_est_word_s7;

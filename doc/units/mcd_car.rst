@@ -320,9 +320,13 @@ one item. Behind a matched filter centred on zero the spectrum of the signal
 is symmetric about half the offset, so the angle A of L is half the offset in
 cycles per item and 4 A / 4096 is the offset in cycles per symbol. Noise, whose
 spectrum is centred on zero, pulls A towards zero (by about 20% at 6 dB Es/N0).
-For BPSK the phase of the items near the zero crossings carries no
-information and A stays near zero for any offset. The first refinement step
-below only needs A within Rs/(2M) of the offset, which BPSK meets up to Rs/4.
+For BPSK the lag-one angle turns against the offset instead, because the
+phase of the items near the zero crossings carries no information. At 1 dB
+Es/N0 and 9.8% of Rs the fixed-point model reads A at 1.0 to 1.1 times the
+offset on the wrong side, with a spread of about 0.2 times the offset. The
+first refinement step below needs its starting value within Rs/(2M) of the
+offset. QPSK and 8PSK start from A, and BPSK starts from zero, which lies
+within Rs/4 of every offset inside the pull-in range.
 
 Droop correction
 ~~~~~~~~~~~~~~~~
@@ -401,7 +405,8 @@ that is nearest the estimate so far:
 
 .. code-block:: text
 
-   count E + 4:  f = (A << (m + 6)) - (D >>> (16 - m))
+   count E + 4:  f = (A << (m + 6)) - (D >>> (16 - m))    QPSK and 8PSK
+                 f = -(D >>> (16 - m))                   BPSK
    count E + 5:  f = step(f, P1, 4)
    count E + 6:  f = step(f, P2, 3)
    count E + 7:  f = step(f, P4, 2)
@@ -836,12 +841,12 @@ it when all of these hold:
    symbol's update, and the sum is formed in 34 bits. (A << 22) - D is the
    residual seen after the coarse derotator in 2^-32 cycles per symbol.
    V is 2^29 (Rs/8) for BPSK and QPSK and 2^28 (Rs/16) for 8PSK.
-   For BPSK A stays near zero at any offset (see the lag-one sum), so the
-   rule is computed as written but in effect checks abs(F[47:16] - D) < 2^29
-   (D is 0 from 4 samples per symbol at the CIC output on), that the loop has
-   not moved more than Rs/8 from the coarse word. BPSK
-   needs no more, because P1 alone is unambiguous to Rs/4 and the estimate
-   has no wrong candidate within the pull-in range.
+   For BPSK A turns against the residual (see `Sums`_), so with F at minus
+   the residual the sum is about 2 to 3.3 times the residual with its sign
+   reversed. The rule is computed as written and then checks that the loop
+   has not moved more than Rs/16 to Rs/26 from the coarse word. BPSK needs no
+   more, because its estimate starts from zero and P1 alone is unambiguous
+   to Rs/4, so the estimate has no wrong candidate within the pull-in range.
 3. The total frequency lies inside the range: abs(2 copy' + F[47:16]) <= R_M,
    formed in 34 bits, with F as in rule 2 and copy' the coarse copy after the
    symbol's updates.
@@ -1072,7 +1077,7 @@ rotation at the symbol error rate above over the 4,000 symbols after it.
      - Run
    * - BPSK
      - -1.5 dB
-     - -0.5 dB
+     - -1.0 dB
      - model_test 1 lock_floor_bpsk
    * - QPSK
      - 5.0 dB

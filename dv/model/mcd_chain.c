@@ -1020,9 +1020,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     }
   }
 
-  /* lag-one angle refined by the nearest candidates of lags 1 to 16 */
+  /* lag-one angle (zero for BPSK) refined by the nearest candidates of lags 1 to 16 */
   if (!run && a == est_end + 4)
-    p->est = car_wrap(c, p->angle_lag * ldexp(1.0, m + 6) - shr(c, droop, 16 - m), 22);
+    p->est = car_wrap(c, (m == 1 ? 0.0 : p->angle_lag * ldexp(1.0, m + 6)) - shr(c, droop, 16 - m), 22);
   for (int d = 0; d < CAR_LAGS; d++) {
     if (!run && a == est_end + 5 + d) {
       int s = 4 - d;

@@ -394,7 +394,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int64_t droop = ((int64_t)(int32_t)c->copy * c->term) >> 6;
   if (step) {
     if (rel == 4) {
-      fine = (int32_t)wrapn(((int64_t)angle << (m + 6)) - (droop >> (16 - m)), 22);
+      fine = (int32_t)wrapn((m == 1 ? 0 : (int64_t)angle << (m + 6)) - (droop >> (16 - m)), 22);
     } else {
       int sh = 9 - rel;
       int64_t k = (((int64_t)fine >> sh) - angle + 2048) >> 12;
