@@ -290,10 +290,13 @@ detector counts a turn once it has passed three quarters of a sector, at the
 end of the 64-symbol window in which it did. The correlator turns the channel
 back by the rotation of a find that falls on the expected word in frame lock,
 or of a find that restores the frame lock exactly one confirmed period after
-the previous find. Such a turn counts a slip when LOCK was set before it,
-unless the detector has already counted that turn. No other find turns the
-channel, so a frame lock set on a new period turns nothing until its first
-expected word is found. Isolated slips keep the lock. A hitless step of 1% of
+the previous find. Such a turn counts a slip when LOCK was set before it. A
+carrier jump counts exactly one slip whichever of the two sees it first. A
+turn counts nothing when the detector has already counted that jump, and the
+detector counts nothing when a turn in its direction has counted it within the
+last 1,984 symbols (mcd_car unit specification, section "Slip detector"). No
+other find turns the channel, so a frame lock set on a new period turns
+nothing until its first expected word is found. Isolated slips keep the lock. A hitless step of 1% of
 Rs counts no slip.
 
 Registers

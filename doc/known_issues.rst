@@ -640,11 +640,11 @@ failures were these.
    * - 6
      - 7
      - -0.05% of Rs
-     - car_slip_sync, car_sync_seen
+     - car_slip_sync, car_sync_seen, car_slip_once
    * - 16
      - 1
      - +0.05% of Rs
-     - car_slip, car_slip_sync, car_sync_seen
+     - car_slip, car_slip_sync, car_sync_seen, car_slip_once
 
 In both the long windows that close at symbols 9215 and 9471 read below 64,
 the carrier lock dropped at symbol 9471 with no slip counted, and the channel

@@ -565,6 +565,7 @@ module mcd_car #(
   reg car_check_s7;
   reg car_lock_s7;
   reg car_seen_s7;
+  reg [CAR_NOTE_W-1:0] car_note_s7;
   reg car_agree_s7;
   reg [CAR_MISS_W-1:0] car_miss_s7;
   reg car_word_s7;
@@ -644,6 +645,7 @@ module mcd_car #(
     car_run_cnt_s7 <= car_sy_s6[CAR_SY_RUN_LSB+:CAR_RUN_W];
     car_run_sign_s7 <= car_sy_s6[CAR_SY_RUN_SIGN];
     car_since_s7 <= car_sy_s6[CAR_SY_SINCE_LSB+:CAR_SINCE_W];
+    car_note_s7 <= car_sy_s6[CAR_SY_NOTE_LSB+:CAR_NOTE_W];
   end
 
   // correlator history, kept in the history context of the estimator
@@ -779,7 +781,6 @@ module mcd_car #(
   // a period trusted before the rising symbol of the carrier lock is forgotten there
   wire car_word_before_s7 = car_word_s7 && !car_rise_s7;
   wire car_word_new_s7 = car_word_before_s7 || car_hit_s7;
-  wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   // stages 8 and 9, lock, slip and status update
   mcd_car_lock #(
@@ -832,7 +833,11 @@ module mcd_car #(
       .car_run_s7(car_run_s7),
       .car_run_cnt_s7(car_run_cnt_s7),
       .car_run_sign_s7(car_run_sign_s7),
-      .car_seen_kept_s7(car_seen_kept_s7),
+      .car_seen_s7(car_seen_s7),
+      .car_note_s7(car_note_s7),
+      .car_sync_hit_s7(car_hit_s7),
+      .car_sync_rot_s7(car_rot_s7),
+      .car_sync_turn_s7(car_sync_turn_s7),
       .car_short_c_s7(car_short_c_s7),
       .car_short_s_s7(car_short_s_s7),
       .car_since_s7(car_since_s7),

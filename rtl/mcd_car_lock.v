@@ -48,7 +48,8 @@ module mcd_car_lock #(
     car_run_s7,
     car_run_cnt_s7,
     car_run_sign_s7,
-    car_seen_kept_s7,
+    car_seen_s7,
+    car_note_s7,
     car_short_c_s7,
     car_short_s_s7,
     car_since_s7,
@@ -56,6 +57,9 @@ module mcd_car_lock #(
     car_sym_s7,
     car_sync_en_s7,
     car_sync_slip_s7,
+    car_sync_hit_s7,
+    car_sync_rot_s7,
+    car_sync_turn_s7,
     car_track_s7,
     car_turn_pos_s7,
     car_valid_s7,
@@ -144,7 +148,8 @@ module mcd_car_lock #(
   input wire car_run_s7;
   input wire [CAR_RUN_W-1:0] car_run_cnt_s7;
   input wire car_run_sign_s7;
-  input wire car_seen_kept_s7;
+  input wire car_seen_s7;
+  input wire [CAR_NOTE_W-1:0] car_note_s7;
   input wire [CAR_SHORT_W-1:0] car_short_c_s7;
   input wire [CAR_SHORT_W-1:0] car_short_s_s7;
   input wire [CAR_SINCE_W-1:0] car_since_s7;
@@ -152,6 +157,9 @@ module mcd_car_lock #(
   input wire [CAR_SYM_W-1:0] car_sym_s7;
   input wire car_sync_en_s7;
   input wire car_sync_slip_s7;
+  input wire car_sync_hit_s7;
+  input wire [CAR_INDEX_W-1:0] car_sync_rot_s7;
+  input wire car_sync_turn_s7;
   input wire car_track_s7;
   input wire [CAR_TURN_W-1:0] car_turn_pos_s7;
   input wire car_valid_s7;
@@ -305,6 +313,10 @@ module mcd_car_lock #(
   reg car_check_s8;
   reg car_lock_s8;
   reg car_seen_s8;
+  reg [CAR_NOTE_W-1:0] car_note_s8;
+  reg car_sync_turn_s8;
+  reg car_sync_zero_s8;
+  reg [CAR_INDEX_W-1:0] car_sync_rot_s8;
   reg car_agree_s8;
   reg car_hold_s8;
   reg [CAR_MISS_W-1:0] car_miss_s8;
@@ -363,7 +375,11 @@ module mcd_car_lock #(
     car_run_s8 <= car_run_s7;
     car_check_s8 <= car_check_s7;
     car_lock_s8 <= car_lock_s7;
-    car_seen_s8 <= car_seen_kept_s7;
+    car_seen_s8 <= car_seen_s7;
+    car_note_s8 <= car_note_s7;
+    car_sync_turn_s8 <= car_sync_turn_s7;
+    car_sync_zero_s8 <= car_sync_hit_s7 && (car_sync_rot_s7 == {CAR_INDEX_W{1'b0}});
+    car_sync_rot_s8 <= car_sync_rot_s7;
     car_agree_s8 <= car_agree_new_s7;
     car_hold_s8 <= car_hold_s7;
     car_miss_s8 <= car_miss_s7;
@@ -405,6 +421,9 @@ module mcd_car_lock #(
   wire signed [CAR_SHORT_W-1:0] car_short_s_new_s8 = car_short_s_s8 + car_side_short_s8;
   wire car_long_close_s8 = car_run_s8 && (car_count_s8[CAR_LONG_LOG-1:0] == {CAR_LONG_LOG{1'b1}});
   wire car_short_close_s8 = car_run_s8 && (car_count_s8[CAR_SHORT_LOG-1:0] == {CAR_SHORT_LOG{1'b1}});
+
+  // a turn by up to M/2 undoes an upward jump, one by M/2 or more a downward one
+  wire [CAR_INDEX_W-1:0] car_half_s8 = 3'd1 << (car_m_s8 - 2'd1);
 
   // drift of the integrator over the window against the next code's tolerance
   wire [CAR_CODE_W-1:0] car_acq_s8 = car_codes_s8[MCD_LOOP_CAR_ACQ_LSB+:CAR_CODE_W];
@@ -480,6 +499,11 @@ module mcd_car_lock #(
   reg car_check_s9;
   reg car_lock_s9;
   reg car_seen_s9;
+  reg [CAR_NOTE_W-1:0] car_note_s9;
+  reg car_sync_turn_s9;
+  reg car_sync_zero_s9;
+  reg car_turn_up_s9;
+  reg car_turn_down_s9;
   reg car_agree_s9;
   reg car_hold_s9;
   reg [CAR_MISS_W-1:0] car_miss_s9;
@@ -538,6 +562,11 @@ module mcd_car_lock #(
     car_check_s9 <= car_check_s8;
     car_lock_s9 <= car_lock_s8;
     car_seen_s9 <= car_seen_s8;
+    car_note_s9 <= car_note_s8;
+    car_sync_turn_s9 <= car_sync_turn_s8;
+    car_sync_zero_s9 <= car_sync_zero_s8;
+    car_turn_up_s9 <= car_sync_rot_s8 <= car_half_s8;
+    car_turn_down_s9 <= car_sync_rot_s8 >= car_half_s8;
     car_agree_s9 <= car_agree_s8;
     car_hold_s9 <= car_hold_s8;
     car_miss_s9 <= car_miss_s8;
@@ -648,6 +677,32 @@ module mcd_car_lock #(
   wire car_track_next_s9 = car_keep_s9 && car_track_run_s9;
   wire car_slip_new_s9 = car_run_s9 && car_turn_slip_s9;
 
+  // one slip per carrier jump, whichever of the detector and the word sees it first
+  wire car_aged_s9 = car_note_s9[CAR_NOTE_AGED];
+  wire [CAR_OWED_W-1:0] car_owed_s9 = car_note_s9[CAR_NOTE_OWED_LSB+:CAR_OWED_W];
+  wire car_owed_live_s9 = car_owed_s9 != {CAR_OWED_W{1'b0}};
+  wire car_owned_s9 = car_slip_new_s9 && car_owed_live_s9 &&
+      (car_run_sign_new_s9 ? car_note_s9[CAR_NOTE_DOWN] : car_note_s9[CAR_NOTE_UP]);
+  wire car_counted_s9 = car_slip_new_s9 && !car_owned_s9;
+  wire car_det_first_s9 = car_counted_s9 && !car_sync_slip_s9;
+  wire car_word_first_s9 = car_sync_slip_s9 && !car_counted_s9;
+  wire car_zero_seen_s9 = car_sync_zero_s9 && car_seen_s9;
+  wire car_seen_next_s9 = !car_restart_s9 && (car_det_first_s9 ||
+      (!car_sync_turn_s9 && car_seen_s9 && !(car_zero_seen_s9 && car_aged_s9)));
+  wire car_aged_next_s9 = !car_restart_s9 && !car_det_first_s9 && !car_sync_turn_s9 &&
+      (car_zero_seen_s9 ? !car_aged_s9 : car_aged_s9);
+  wire car_owed_clear_s9 = car_restart_s9 || (car_sync_slip_s9 ? car_counted_s9 : car_owned_s9);
+  wire [CAR_OWED_W-1:0] car_owed_next_s9 = car_owed_clear_s9 ? {CAR_OWED_W{1'b0}} :
+      car_sync_slip_s9 ? CAR_OWED_WINDOWS[CAR_OWED_W-1:0] :
+      (car_short_close_s9 && car_owed_live_s9) ? car_owed_s9 - 1'b1 : car_owed_s9;
+  wire car_owed_next_live_s9 = car_owed_next_s9 != {CAR_OWED_W{1'b0}};
+  wire [CAR_NOTE_W-1:0] car_note_next_s9 = {
+    car_owed_next_s9,
+    car_owed_next_live_s9 && (car_word_first_s9 ? car_turn_down_s9 : car_note_s9[CAR_NOTE_DOWN]),
+    car_owed_next_live_s9 && (car_word_first_s9 ? car_turn_up_s9 : car_note_s9[CAR_NOTE_UP]),
+    car_aged_next_s9
+  };
+
   // sums and flags written back, cleared at a close and while the loop is held
   wire signed [CAR_LONG_W-1:0] car_long_c_w_s9 = (car_keep_s9 && !car_long_close_s9) ?
       car_long_c_s9 : {CAR_LONG_W{1'b0}};
@@ -674,7 +729,7 @@ module mcd_car_lock #(
     car_valid_w_s9,
     car_fref_w_s9,
     car_code_next_s9,
-    !car_restart_s9 && (car_seen_s9 || car_slip_new_s9),
+    car_seen_next_s9,
     car_fine_s9,
     car_copy_s9,
     car_restart_s9 ? {CAR_FILL_W{1'b0}} : car_fill_s9,
@@ -687,6 +742,7 @@ module mcd_car_lock #(
     car_track_next_s9
   };
   assign car_sy_wdata_s9 = {
+    car_note_next_s9,
     car_since_new_s9,
     car_run_sign_new_s9,
     car_run_cnt_new_s9,
@@ -726,7 +782,7 @@ module mcd_car_lock #(
     car_lock <= car_lock_new_s9 && (car_word_before_s9 || !car_sync_en_s9);
     car_carlock <= car_lock_new_s9;
     car_track <= car_track_next_s9;
-    car_slip <= car_slip_new_s9 || car_sync_slip_s9;
+    car_slip <= car_counted_s9 || car_sync_slip_s9;
     car_fb_ch <= car_hdr_s9[MCD_HDR_CH_LSB+:MCD_CH_W];
     car_fb_sym <= car_sym_s9;
     car_fb_err_i <= car_fb_err_i_s9;

@@ -226,7 +226,7 @@ Restarts
 A restart sets the count of the next symbol to 0 and clears run, the carrier
 lock flag, the agree flag, the miss count, the gear state, the coherent
 measure, the word flag, the frame lock, the previous find, the correlator
-fill, the slip detector and the seen flag. It keeps the coarse copy, because mcd_mf keeps its
+fill, the slip detector, the seen flag and the owed note. It keeps the coarse copy, because mcd_mf keeps its
 word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
@@ -2207,22 +2207,50 @@ passed three quarters of a sector, or the symbol of a find that counts a slip.
 A slip counted by the correlator does not enter the run count, because its
 sign is ambiguous for r = M/2.
 
-A slip that the detector flags rotates the decisions, and the next turn of
-the correlator turns them back. That turn must not count the same jump again,
-so each channel keeps a seen flag in its status context:
+One carrier jump must give exactly one car_slip, although both the detector
+and the correlator can see it. The decisions turn once the constellation has
+passed half a sector, and the detector counts at three quarters, so either can
+come first. A word that ends before the detector has counted is found under
+the new rotation and turns the channel back, and a word that ends after it
+turns back a slip the detector has already flagged. Each channel therefore
+keeps two notes in its status context. The seen flag (with its aged bit)
+records a slip that the detector counted, and the next turn of the correlator
+counts nothing. The owed note records a slip that a turn counted, with the
+direction of its rotation r (up for 1 <= r <= M/2, down for
+M/2 <= r <= M - 1) and a count of short windows, and the next detector slip in
+that direction within the count counts nothing. On every symbol, with det the
+slip of the detector (+1, -1 or 0), word the slip of a turn (rule 3 of
+`Frame flywheel`_), turn a turn by a nonzero rotation and hit0 a hit under
+r* = 0:
 
 .. code-block:: text
 
-   seen' = 0                             on a restart
-   seen' = slip or (seen and not turn)   otherwise
+   owned   = det != 0 and owed > 0 and the direction of det is owed
+   counted = det != 0 and not owned
+   car_slip = counted or word
 
-where slip is the flag of the detector for the symbol and turn is a turn of
-the correlator by a nonzero rotation. A turn with seen set counts nothing, so
-one carrier jump gives exactly one car_slip whether the detector, the
-correlator or both see it. A find with r* = 0 leaves seen set, because the
-detector can flag a slow ramp some symbols before the rotation shows in the
-decisions. A detector flag without a rotation keeps seen set until the next
-turn, which then counts nothing.
+   on a restart:              seen = 0, aged = 0, owed = 0
+   otherwise
+     counted and not word:    seen = 1, aged = 0
+     else turn:               seen = 0, aged = 0
+     else hit0 and seen:      seen = not aged, aged = not aged
+     word and not counted:    owed = 31, directions of r
+     else word or owned:      owed = 0
+     else short close:        owed = owed - 1 if owed > 0
+
+where an owed count of 0 clears both directions. An owned slip still enters
+the run count, because the constellation did turn.
+
+Both notes are bounded. The seen flag survives one hit under r* = 0, because
+the detector can flag a slow ramp some symbols before the rotation shows in a
+whole word, and the second such hit clears it, because two words found in
+place show that the decisions are not turned. A detector slip that the
+decisions never showed, or a pair of slips that cancel, therefore hides no
+later jump for more than two frames in frame lock. The owed note lasts 31
+short windows (1,984 symbols), after which a turn that the detector never
+follows, such as a carrier phase step, leaves nothing behind. A second jump
+in the same direction within that time that only the detector sees is
+counted by the next turn instead, because an owned slip leaves seen clear.
 
 Double-precision form
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2443,9 +2471,9 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 260
+     - 268
      - track, a, run, carrier lock, agree, miss count, word flag, fill count,
-       coarse copy, estimate f, seen, gain code n, F_ref, v, C, S, coh, low
+       coarse copy, estimate f, seen, aged, owed note, gain code n, F_ref, v, C, S, coh, low
        count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
        slip detector, run count, run sign, w, counts of entries 1 to 31 of
        the next symbol under rotations 0 to 7 (5 bits each), their largest

@@ -846,6 +846,7 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
 /* misses in a row that end the frame lock, and the longest distance between finds */
 #define CAR_FRAME_MISSES 4
 #define CAR_FRAME_MAX 65535
+#define CAR_OWED_WINDOWS 31
 
 static double car_phase_mod(double v) {
   v = fmod(v, 4294967296.0);
@@ -924,6 +925,33 @@ static void car_droop(int mod, const mcd_cfg_t *cfg, int *gain, int *term) {
   *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
 }
 
+/* Notes that keep one carrier jump to one slip. seen: the detector counted it
+   and the next turn counts nothing. owed: a turn counted it, and the detector's
+   next slip in that direction within 31 short windows counts nothing. */
+static void slip_note(car_state_t *p, int owned, int counted, int slip_sync, int turn, int zero_hit,
+                      int close_short, int rot, int order) {
+  if (counted && !slip_sync) {
+    p->seen = 1;
+    p->aged = 0;
+  } else if (turn) {
+    p->seen = p->aged = 0;
+  } else if (zero_hit && p->seen) {
+    p->seen = !p->aged;
+    p->aged = !p->aged;
+  }
+
+  if (slip_sync && !counted) {
+    p->owed = CAR_OWED_WINDOWS;
+    p->owed_up = rot <= order / 2;
+    p->owed_down = rot >= order / 2;
+  } else if (slip_sync || owned) {
+    p->owed = 0;
+  } else if (close_short && p->owed) {
+    p->owed--;
+  }
+  if (!p->owed) p->owed_up = p->owed_down = 0;
+}
+
 static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   car_state_t *p = &c->car;
   int fx = FX(c);
@@ -974,10 +1002,11 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
-    p->trusted = p->fill = p->seen = p->prev = p->prev_rot = 0;
+    p->trusted = p->fill = p->seen = p->aged = p->prev = p->prev_rot = 0;
     p->frame = p->period = p->since = p->misses = 0;
     memset(p->hist, 0, sizeof(p->hist));
     p->octant = p->octant_valid = p->turn = p->slip_run = p->slip_sign = p->windows = 0;
+    p->owed = p->owed_up = p->owed_down = 0;
     p->angle_lag = 0.0;
     memset(p->angle_pow, 0, sizeof(p->angle_pow));
   }
@@ -1219,12 +1248,17 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   int turn = find && best != 0 && (frame || (establish && trusted && dist == p->period));
   int slip_sync = turn && !p->seen && lock_before && trusted;
   int lose = expected && !find && p->misses == CAR_FRAME_MISSES - 1;
+
+  /* a jump seen by the detector and by the word counts once */
+  int owned = slip_det != 0 && p->owed && (slip_det < 0 ? p->owed_down : p->owed_up);
+  int counted = slip_det != 0 && !owned;
   if (turn && fx) p->phase -= (uint32_t)best << (32 - m);
   if (turn && !fx) p->dphase = car_phase_mod(p->dphase - (double)best * ldexp(1.0, 32 - m));
 
   if (restart) {
     p->count = 0;
-    p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->prev = p->frame = 0;
+    p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->aged = p->prev = p->frame = 0;
+    p->owed = p->owed_up = p->owed_down = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
@@ -1239,7 +1273,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->carlock = lock_new;
     p->fill = !sync_on || find ? 0 : p->fill < 31 ? p->fill + 1 : 31;
     p->trusted = trusted || hit;
-    p->seen = slip_det != 0 || (p->seen && !turn);
+    slip_note(p, owned, counted, slip_sync, turn, hit && best == 0, close_short, best, order);
     if (establish) {
       p->frame = 1;
       p->period = dist;
@@ -1258,7 +1292,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
       p->since = find ? 1 : (dist + 1) & CAR_FRAME_MAX;
     }
   }
-  int slipped = slip_det != 0 || slip_sync;
+  int slipped = counted || slip_sync;
   p->slips += slipped;
 
   /* decided point turned back, minus the input */

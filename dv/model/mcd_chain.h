@@ -168,6 +168,7 @@ typedef struct {
   int trusted;
   int fill;
   int seen;
+  int aged;
   int prev;
   int prev_rot;
   int frame;
@@ -183,6 +184,7 @@ typedef struct {
   int slip_run;
   int slip_sign;
   int windows;
+  int owed, owed_up, owed_down;
 
   /* estimator */
   double last_angle;

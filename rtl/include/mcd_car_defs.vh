@@ -115,6 +115,15 @@ localparam integer CAR_RUN_W = 3;
 localparam integer CAR_RUN_DROP = 4;
 localparam integer CAR_SINCE_W = 5;
 
+// notes that keep one carrier jump to one slip, seen apart in the status word
+localparam integer CAR_OWED_W = 5;
+localparam integer CAR_OWED_WINDOWS = 31;
+localparam integer CAR_NOTE_AGED = 0;
+localparam integer CAR_NOTE_UP = 1;
+localparam integer CAR_NOTE_DOWN = 2;
+localparam integer CAR_NOTE_OWED_LSB = 3;
+localparam integer CAR_NOTE_W = CAR_NOTE_OWED_LSB + CAR_OWED_W;
+
 // sync-word correlator, one point index per symbol
 localparam integer CAR_INDEX_W = 3;
 localparam integer CAR_SYNC_HIST_W = CAR_SYNC_WORD_W * CAR_INDEX_W;
@@ -177,7 +186,8 @@ localparam integer CAR_SY_TURN_LSB = 20;
 localparam integer CAR_SY_RUN_LSB = 25;
 localparam integer CAR_SY_RUN_SIGN = 28;
 localparam integer CAR_SY_SINCE_LSB = 29;
-localparam integer CAR_SY_W = 34;
+localparam integer CAR_SY_NOTE_LSB = 34;
+localparam integer CAR_SY_W = CAR_SY_NOTE_LSB + CAR_NOTE_W;
 
 // correlator counts of the next symbol and their largest count and rotation
 localparam integer CAR_SYNC_BEST_W = CAR_SYNC_CNT_W + CAR_INDEX_W;

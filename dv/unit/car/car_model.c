@@ -12,6 +12,7 @@ extern "C" {
 #define HDR_RESTART 0x4
 #define HDR_ONTIME 0x8
 #define FRAME_MISSES 4
+#define OWED_WINDOWS 31
 #define FRAME_MAX 65535
 
 typedef struct {
@@ -29,7 +30,7 @@ typedef struct {
   uint32_t phase;
   int64_t freq;
   /* status */
-  int track, sym, count, run, carlock, agree, miss, trusted, fill, seen, prev, prev_rot;
+  int track, sym, count, run, carlock, agree, miss, trusted, fill, seen, aged, prev, prev_rot;
   int frame, period, dist, misses;
   uint32_t copy;
   int32_t fine;
@@ -38,6 +39,7 @@ typedef struct {
   /* sync and slip detector */
   int hist[32];
   int sc, ss, oct, ovalid, turnpos, runc, rsign, since;
+  int owed, owed_up, owed_down;
   /* estimator */
   int h, g[16];
   int64_t sum[12];
@@ -223,7 +225,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->phase = 0;
     c->freq = 0;
     c->track = c->sym = c->count = c->run = 0;
-    c->carlock = c->agree = c->miss = c->trusted = c->fill = c->seen = 0;
+    c->carlock = c->agree = c->miss = c->trusted = c->fill = c->seen = c->aged = 0;
     c->prev = c->prev_rot = 0;
     c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
@@ -232,6 +234,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->fref = 0;
     memset(c->hist, 0, sizeof(c->hist));
     c->sc = c->ss = c->oct = c->ovalid = c->turnpos = c->runc = c->rsign = c->since = 0;
+    c->owed = c->owed_up = c->owed_down = 0;
   }
   int mod = c->mod, m = car_m(mod), big = mod >= 2;
   int e_close = car_close(mod);
@@ -446,6 +449,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   uint32_t turn = sync_turn ? (uint32_t)(-(int64_t)((uint64_t)rot << (32 - m))) : 0;
   int sync_slip = sync_turn && !c->seen && c->carlock && trusted;
   int lose = expected && !find && c->misses == FRAME_MISSES - 1;
+
+  /* one slip per carrier jump, whichever of the detector and the word sees it first */
+  int owned = loop_slip && c->owed && (rsign ? c->owed_down : c->owed_up);
+  int counted = loop_slip && !owned;
   int fill = (!sync_on || find) ? 0 : (c->fill == 31 ? 31 : c->fill + 1);
   int frame_new = establish || (frame && !lose);
   int prev_new = !frame && !establish && (find || (prev && c->dist != FRAME_MAX));
@@ -465,7 +472,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   *out_lock = carlock_new && (!c->sync_en || trusted);
   *out_carlock = carlock_new;
   *out_track = track_new;
-  *out_slip = loop_slip || sync_slip;
+  *out_slip = counted || sync_slip;
 
   /* state update */
   c->phase = phase_w;
@@ -478,7 +485,21 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->agree = !restart && agree;
   c->miss = (restart || rise || (check && check_pass)) ? 0 : check ? c->miss + 1 : c->miss;
   c->trusted = !restart && (trusted || hit);
-  c->seen = !restart && (loop_slip || (c->seen && !sync_turn));
+  int zero_hit = hit && rot == 0;
+  int seen = (counted && !sync_slip) || (!sync_turn && c->seen && !(zero_hit && c->aged));
+  int aged = !(counted && !sync_slip) && !sync_turn && (zero_hit && c->seen ? !c->aged : c->aged);
+  c->seen = !restart && seen;
+  c->aged = !restart && aged;
+  if (restart || (sync_slip && counted) || (!sync_slip && owned)) {
+    c->owed = 0;
+  } else if (sync_slip) {
+    c->owed = OWED_WINDOWS;
+    c->owed_up = rot <= (1 << m) / 2;
+    c->owed_down = rot >= (1 << m) / 2;
+  } else if (sclose && c->owed) {
+    c->owed--;
+  }
+  if (!c->owed) c->owed_up = c->owed_down = 0;
   c->prev = keep && prev_new;
   if (find) c->prev_rot = rot;
   c->frame = keep && frame_new;
