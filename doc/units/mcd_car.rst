@@ -226,7 +226,11 @@ Restarts
 A restart sets the count of the next symbol to 0 and clears run, the carrier
 lock flag, the agree flag, the miss count, the gear state, the coherent
 measure, the word flag, the frame lock, the previous find, the correlator
-fill, the slip detector, the seen flag and the owed note. It keeps the coarse copy, because mcd_mf keeps its
+fill, the seen flag and the owed note. The short sums and the slip detector
+are written unchanged by the restarting symbol and cleared by the next one,
+which has run and the carrier lock flag clear. The correlator history keeps
+shifting, and the cleared fill keeps it out of every window until 31 new
+entries have come. A restart keeps the coarse copy, because mcd_mf keeps its
 word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
@@ -2733,6 +2737,9 @@ The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
 item reads the loop and status contexts only after the last write of
 its channel, the loop write in cycle 7 to the channel read in cycle 0, the
+status write in cycle 9 to the channel read in cycle 5 (which keeps the writes
+of a flushing item after those of the item it follows), the phase and F of 0
+written while run is 0, the
 read-modify-write closure of the history and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
@@ -2743,8 +2750,15 @@ frame lock exactly the trusted P after the previous find with the word flag
 set, that no window off the expected one is found in frame lock, that the
 frame lock is never set in frame lock or on the rising symbol, that a counted
 slip of the correlator comes with a turn under LOCK and seen clear, that with
-the word on car_lock rises only on the symbol after a hit, and that car_lock
-is never set without car_carlock. For the rising symbol it asserts
+the word on car_lock rises only on the symbol after a hit and is clear on the
+rising symbol of car_carlock, and that car_lock is never set without
+car_carlock. It also asserts that a frame lock has P of at least 32, that the
+expected window is full, that two finds lie at least 32 symbols apart, that
+the seen flag, its aged bit and the owed note are written by the rules of
+`Slip detector`_ and car_slip is the OR of the counted detector slip and the
+correlator slip, that a restarting symbol writes every field that
+`Restarts`_ clears as cleared (the gain code as CAR_ACQ), and that the carrier
+lock is cleared only on a restart. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a
 rising symbol formed in cycle 7 comes with run set and the carrier lock clear
 before it and writes the coherent, tracking, agree and carrier lock flags in

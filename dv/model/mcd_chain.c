@@ -1105,9 +1105,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
 
   /* sync-word correlator, counts of a full window */
   int sync_on = run && p->sync_en, full = 0, best = 0, best_count = -1;
+  memmove(p->hist + 1, p->hist, 31 * sizeof(int));
+  p->hist[0] = dec;
   if (sync_on) {
-    memmove(p->hist + 1, p->hist, 31 * sizeof(int));
-    p->hist[0] = dec;
     full = p->fill == 31;
     if (full) {
       for (int r = 0; r < order; r++) {
@@ -1262,9 +1262,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;
     p->ref_freq = 0.0;
-    p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
-    p->octant_valid = p->turn = p->slip_run = 0;
-    p->windows = 31;
+    p->sum_c = p->sum_s = 0;
     lock_new = 0;
   } else {
     if (check || rise) p->miss = (lock_before ? hold : lock_new) ? 0 : p->miss + 1;

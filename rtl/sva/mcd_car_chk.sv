@@ -32,6 +32,21 @@ module mcd_car_chk #(
     car_lock_s7,
     car_track_s7,
     car_coh_s7,
+    car_fill_s7,
+    car_mod_s7,
+    car_note_s7,
+    car_frame_lock_s7,
+    car_period_s7,
+    car_loop_state_s7,
+    car_restart_s9,
+    car_lock_s9,
+    car_acq_s9,
+    car_det_s9,
+    car_det_down_s9,
+    car_short_close_s9,
+    car_st_wdata_s9,
+    car_note_w_s9,
+    car_frame_lock_w_s9,
     car_st_flags_s9,
     car_st_waddr_s9,
     car_loop_we_s7,
@@ -97,6 +112,21 @@ module mcd_car_chk #(
   input wire car_lock_s7;
   input wire car_track_s7;
   input wire car_coh_s7;
+  input wire [CAR_FILL_W-1:0] car_fill_s7;
+  input wire [MCD_MOD_W-1:0] car_mod_s7;
+  input wire [CAR_NOTE_W-1:0] car_note_s7;
+  input wire car_frame_lock_s7;
+  input wire [CAR_FRAME_W-1:0] car_period_s7;
+  input wire [CAR_PHASE_W+CAR_FREQ_W-1:0] car_loop_state_s7;
+  input wire car_restart_s9;
+  input wire car_lock_s9;
+  input wire [CAR_CODE_W-1:0] car_acq_s9;
+  input wire car_det_s9;
+  input wire car_det_down_s9;
+  input wire car_short_close_s9;
+  input wire [CAR_ST_W-1:0] car_st_wdata_s9;
+  input wire [CAR_NOTE_W-1:0] car_note_w_s9;
+  input wire car_frame_lock_w_s9;
   input wire [CAR_STATUS_FLAGS_W-1:0] car_st_flags_s9;
   input wire [CHK_AW-1:0] car_st_waddr_s9;
   input wire car_loop_we_s7;
@@ -250,10 +280,14 @@ module mcd_car_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) car_vld && car_lock |-> car_carlock)
   else $error("mcd_car: lock without carrier lock");
 
-  // the writes of a flushing item land after those of the item it follows
+  // every status read is written back 4 cycles later to its own channel, so
+  // writes land in read order and those of a flushing item come last
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm |-> car_st_we_s9 == chk_st_vld[3])
+  else $error("mcd_car: status write not 4 cycles after its read");
+
   assert property (@(posedge clk) disable iff (!rst_n)
       chk_warm && car_st_we_s9 |-> car_st_waddr_s9 == chk_st_ch[9])
-  else $error("mcd_car: status write out of order");
+  else $error("mcd_car: status write to another channel than its read");
 
   // the loop closes in 8 cycles because the update is written 7 cycles after the
   // read and the next read of the channel comes at least 8 cycles after the last
@@ -445,6 +479,131 @@ module mcd_car_chk #(
       chk_hit_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]])
   else $error("mcd_car: LOCK rose with the word on without a hit of the frame lock");
 
+  // frame lock needs a period of 32 or more and meets a full window
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_frame_lock_s7 |-> car_period_s7 >= CAR_FRAME_W'(32))
+  else $error("mcd_car: frame lock with a period below 32");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_expect_s7 |-> car_run_s7 && car_sync_en_s7 && car_fill_s7 == 5'd31)
+  else $error("mcd_car: expected window not full");
+
+  // symbols since the last find per channel, saturating at 31
+  reg [4:0] chk_since_find[0:N-1];
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (n = 0; n < N; n = n + 1) chk_since_find[n] <= 5'd31;
+    end else if (car_vld_s7) begin
+      chk_since_find[car_loop_waddr_s7] <= car_find_s7 ? 5'd0 :
+          (chk_since_find[car_loop_waddr_s7] == 5'd31) ? 5'd31 :
+          chk_since_find[car_loop_waddr_s7] + 5'd1;
+    end
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_vld_s7 && car_find_s7 |-> chk_since_find[car_loop_waddr_s7] == 5'd31)
+  else $error("mcd_car: two finds less than 32 symbols apart");
+
+  // the held loop writes phase 0 and F = 0
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_loop_we_s7 && !car_run_s7 |-> car_loop_state_s7 == '0)
+  else $error("mcd_car: held loop written with a nonzero phase or frequency");
+
+  // restart writes the cleared acquisition, lock, gear, frame and slip state
+  wire chk_restart_clear = car_st_wdata_s9[CAR_ST_COUNT_LSB+:CAR_COUNT_W] == '0 &&
+      !car_st_wdata_s9[CAR_ST_RUN] && !car_st_wdata_s9[CAR_ST_LOCK] &&
+      !car_st_wdata_s9[CAR_ST_AGREE] && car_st_wdata_s9[CAR_ST_MISS_LSB+:CAR_MISS_W] == '0 &&
+      !car_st_wdata_s9[CAR_ST_TRACK] &&
+      car_st_wdata_s9[CAR_ST_CODE_LSB+:CAR_CODE_W] == car_acq_s9 &&
+      car_st_wdata_s9[CAR_ST_FREF_LSB+:CAR_PHASE_W] == '0 && !car_st_wdata_s9[CAR_ST_VALID] &&
+      car_st_wdata_s9[CAR_ST_LONG_C_LSB+:CAR_LONG_W] == '0 &&
+      car_st_wdata_s9[CAR_ST_LONG_S_LSB+:CAR_LONG_W] == '0 && !car_st_wdata_s9[CAR_ST_COH] &&
+      car_st_wdata_s9[CAR_ST_LOW_LSB+:CAR_LOW_W] == '0 && !car_st_wdata_s9[CAR_ST_WORD] &&
+      !car_frame_lock_w_s9 && !car_st_wdata_s9[CAR_ST_PREV_VALID] &&
+      car_st_wdata_s9[CAR_ST_FILL_LSB+:CAR_FILL_W] == '0 && !car_st_wdata_s9[CAR_ST_SEEN] &&
+      car_note_w_s9 == '0;
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_st_we_s9 && car_restart_s9 |-> chk_restart_clear)
+  else $error("mcd_car: restart left state uncleared");
+
+  // the carrier lock falls only on a restart
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_st_we_s9 && car_lock_s9 && !car_st_wdata_s9[CAR_ST_LOCK] |-> car_restart_s9)
+  else $error("mcd_car: carrier lock cleared without a restart");
+
+  // seen and owed notes, from the cycle 7 view of the same symbol
+  reg [1:0] chk_seen_pipe;
+  reg [1:0] chk_turn_pipe;
+  reg [1:0] chk_word_pipe;
+  reg [1:0] chk_hit0_pipe;
+  reg [1:0] chk_up_pipe;
+  reg [1:0] chk_down_pipe;
+  reg [CAR_NOTE_W-1:0] chk_note_pipe[0:1];
+  wire [CAR_INDEX_W-1:0] chk_half_s7 = (car_mod_s7 == MCD_MOD_BPSK) ? 3'd1 :
+      (car_mod_s7 == MCD_MOD_QPSK) ? 3'd2 : 3'd4;
+  always @(posedge clk) begin
+    chk_seen_pipe <= {chk_seen_pipe[0], car_seen_s7};
+    chk_turn_pipe <= {chk_turn_pipe[0], car_sync_turn_s7};
+    chk_word_pipe <= {chk_word_pipe[0], car_sync_slip_s7};
+    chk_hit0_pipe <= {chk_hit0_pipe[0], car_hit_s7 && car_rot_s7 == 3'd0};
+    chk_up_pipe <= {chk_up_pipe[0], car_rot_s7 <= chk_half_s7};
+    chk_down_pipe <= {chk_down_pipe[0], car_rot_s7 >= chk_half_s7};
+    chk_note_pipe[0] <= car_note_s7;
+    chk_note_pipe[1] <= chk_note_pipe[0];
+  end
+
+  wire chk_seen = chk_seen_pipe[1];
+  wire chk_turn = chk_turn_pipe[1];
+  wire chk_word = chk_word_pipe[1];
+  wire chk_hit0 = chk_hit0_pipe[1];
+  wire [CAR_NOTE_W-1:0] chk_note = chk_note_pipe[1];
+  wire chk_aged = chk_note[CAR_NOTE_AGED];
+  wire [CAR_OWED_W-1:0] chk_owed = chk_note[CAR_NOTE_OWED_LSB+:CAR_OWED_W];
+  wire chk_owned = car_det_s9 && chk_owed != '0 &&
+      (car_det_down_s9 ? chk_note[CAR_NOTE_DOWN] : chk_note[CAR_NOTE_UP]);
+  wire chk_counted = car_det_s9 && !chk_owned;
+  wire chk_det_first = chk_counted && !chk_word;
+  wire chk_word_first = chk_word && !chk_counted;
+
+  wire chk_seen_exp = !car_restart_s9 &&
+      (chk_det_first || (!chk_turn && chk_seen && !(chk_hit0 && chk_aged)));
+  wire chk_aged_exp = !car_restart_s9 && !chk_det_first && !chk_turn &&
+      ((chk_hit0 && chk_seen) ? !chk_aged : chk_aged);
+  wire [CAR_OWED_W-1:0] chk_owed_exp = (car_restart_s9 || (chk_word && chk_counted) ||
+      (!chk_word && chk_owned)) ? '0 : chk_word ? CAR_OWED_W'(CAR_OWED_WINDOWS) :
+      (car_short_close_s9 && chk_owed != '0) ? chk_owed - 1'b1 : chk_owed;
+  wire chk_up_exp = chk_owed_exp != '0 && (chk_word_first ? chk_up_pipe[1] : chk_note[CAR_NOTE_UP]);
+  wire chk_down_exp = chk_owed_exp != '0 &&
+      (chk_word_first ? chk_down_pipe[1] : chk_note[CAR_NOTE_DOWN]);
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_st_we_s9 |-> car_st_wdata_s9[CAR_ST_SEEN] == chk_seen_exp &&
+      car_note_w_s9[CAR_NOTE_AGED] == chk_aged_exp)
+  else $error("mcd_car: seen flag written off its rule");
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_st_we_s9 |-> car_note_w_s9[CAR_NOTE_OWED_LSB+:CAR_OWED_W] == chk_owed_exp &&
+      car_note_w_s9[CAR_NOTE_UP] == chk_up_exp && car_note_w_s9[CAR_NOTE_DOWN] == chk_down_exp)
+  else $error("mcd_car: owed note written off its rule");
+
+  assert property (@(posedge clk) disable iff (!rst_n) chk_warm && car_vld |-> car_slip == $past(
+      chk_counted || chk_word
+  ))
+  else $error("mcd_car: slip flag off the detector and correlator counts");
+
+  // with the word on, LOCK is clear on the rising symbol of the carrier lock
+  reg [N-1:0] chk_carlock_last;
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) chk_carlock_last <= {N{1'b0}};
+    else if (car_vld) chk_carlock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] <= car_carlock;
+  end
+
+  assert property (@(posedge clk) disable iff (!rst_n)
+      chk_warm && car_vld && car_carlock && chk_en_pipe[2] &&
+      !chk_carlock_last[car_hdr[MCD_HDR_CH_LSB+:CHK_AW]] |-> !car_lock)
+  else $error("mcd_car: LOCK set on the rising symbol of the carrier lock");
+
   // rising symbol of the carrier lock, formed in cycle 7 from C before the symbol
   // and its hit, against the flags written in cycle 9 from C after it
   assert property (@(posedge clk) disable iff (!rst_n) car_vld_s7 && car_coh_s7 |-> car_track_s7)
@@ -498,6 +657,21 @@ bind mcd_car mcd_car_chk #(
     .car_lock_s7(car_lock_s7),
     .car_track_s7(car_track_s7),
     .car_coh_s7(car_coh_s7),
+    .car_fill_s7(car_fill_s7),
+    .car_mod_s7(car_mod_s7),
+    .car_note_s7(car_note_s7),
+    .car_frame_lock_s7(u_sync.sync_frame_lock_s7),
+    .car_period_s7(u_sync.sync_period_s7),
+    .car_loop_state_s7(car_loop_wdata_s7[CAR_PHASE_W+CAR_FREQ_W-1:0]),
+    .car_restart_s9(u_lock.car_restart_s9),
+    .car_lock_s9(u_lock.car_lock_s9),
+    .car_acq_s9(u_lock.car_acq_s9),
+    .car_det_s9(u_lock.car_slip_new_s9),
+    .car_det_down_s9(u_lock.car_run_sign_new_s9),
+    .car_short_close_s9(u_lock.car_short_close_s9),
+    .car_st_wdata_s9(car_st_wdata_s9),
+    .car_note_w_s9(car_sy_wdata_s9[CAR_SY_NOTE_LSB+:CAR_NOTE_W]),
+    .car_frame_lock_w_s9(car_frame_wdata_s9[CAR_FR_LOCK]),
     .car_st_flags_s9({
       car_st_wdata_s9[CAR_ST_COH],
       car_st_wdata_s9[CAR_ST_TRACK],
