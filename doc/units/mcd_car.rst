@@ -2520,6 +2520,13 @@ which 4,679 are flops, and 22 register files (fakeregfile_32x46), with a setup
 slack of +402.9 ps at the slow corner before placement, on the path from the
 integrator to the frame register of u_sync.
 
+The zero start of the BPSK estimate and the slip notes came after that run.
+The start adds a 22-bit select in cycle 7, off the loop. The notes add 8 bits
+to the status context, which still fits its six register files, and their
+rules sit in cycles 8 and 9 of mcd_car_lock. A generic Yosys synthesis of
+mcd_car_lock alone (synth -flatten, not the ASAP7 flow) grows from 4,578 to
+4,696 cells and from 800 to 825 flops with them.
+
 .. list-table::
    :header-rows: 1
 
