@@ -277,7 +277,7 @@ specification, sections "Frame flywheel" and "LOCK with the word").
 
 In AWGN with the reset LOOP value, the carrier lock is set and held down to
 Es/N0 of -1.5 dB for BPSK, 5.0 dB for QPSK and 11.0 dB for 8PSK, and every
-acquisition of the search locked within 4,000 symbols down to -0.5 dB for BPSK
+acquisition of the search locked within 4,000 symbols down to -1.0 dB for BPSK
 and 5.5 dB for QPSK, and within 4,700 symbols down to 11.5 dB for 8PSK (the
 lock floor runs of the double-precision model at roll-off 0.20 with the sync
 word off, mcd_car unit specification, section "Lock threshold").
@@ -290,10 +290,13 @@ detector counts a turn once it has passed three quarters of a sector, at the
 end of the 64-symbol window in which it did. The correlator turns the channel
 back by the rotation of a find that falls on the expected word in frame lock,
 or of a find that restores the frame lock exactly one confirmed period after
-the previous find. Such a turn counts a slip when LOCK was set before it,
-unless the detector has already counted that turn. No other find turns the
-channel, so a frame lock set on a new period turns nothing until its first
-expected word is found. Isolated slips keep the lock. A hitless step of 1% of
+the previous find. Such a turn counts a slip when LOCK was set before it. A
+carrier jump counts exactly one slip whichever of the two sees it first. A
+turn counts nothing when the detector has already counted that jump, and the
+detector counts nothing when a turn in its direction has counted it within the
+last 1,984 symbols (mcd_car unit specification, section "Slip detector"). No
+other find turns the channel, so a frame lock set on a new period turns
+nothing until its first expected word is found. Isolated slips keep the lock. A hitless step of 1% of
 Rs counts no slip.
 
 Registers

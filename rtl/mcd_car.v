@@ -565,6 +565,7 @@ module mcd_car #(
   reg car_check_s7;
   reg car_lock_s7;
   reg car_seen_s7;
+  reg [CAR_NOTE_W-1:0] car_note_s7;
   reg car_agree_s7;
   reg [CAR_MISS_W-1:0] car_miss_s7;
   reg car_word_s7;
@@ -644,6 +645,7 @@ module mcd_car #(
     car_run_cnt_s7 <= car_sy_s6[CAR_SY_RUN_LSB+:CAR_RUN_W];
     car_run_sign_s7 <= car_sy_s6[CAR_SY_RUN_SIGN];
     car_since_s7 <= car_sy_s6[CAR_SY_SINCE_LSB+:CAR_SINCE_W];
+    car_note_s7 <= car_sy_s6[CAR_SY_NOTE_LSB+:CAR_NOTE_W];
   end
 
   // correlator history, kept in the history context of the estimator
@@ -745,9 +747,11 @@ module mcd_car #(
   /* verilator lint_off UNUSEDSIGNAL */
   wire signed [CAR_AGREE_W-1:0] car_droop_fine_s7 = car_droop_s7 >>> (5'd16 - {3'd0, car_m_s7});
   /* verilator lint_on UNUSEDSIGNAL */
+  // bpsk starts from zero, because its lag-one angle turns against the offset
+  wire [CAR_FINE_W-1:0] car_start_s7 = (car_m_s7 == 2'd1) ? {CAR_FINE_W{1'b0}} :
+      (car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6));
   wire [CAR_FINE_W-1:0] car_fine_new_s7 = (car_kind_s7 == CAR_ANG_A) ?
-      ((car_angle_ext_s7 <<< ({2'd0, car_m_s7} + 4'd6)) - car_droop_fine_s7[CAR_FINE_W-1:0]) :
-      (car_cand_s7 << car_step_shift_s7);
+      (car_start_s7 - car_droop_fine_s7[CAR_FINE_W-1:0]) : (car_cand_s7 << car_step_shift_s7);
 
   // coarse word of an estimate into the copy at count E + 17
   wire [CAR_COPY_W-1:0] car_est_word_s7;
@@ -777,7 +781,6 @@ module mcd_car #(
   // a period trusted before the rising symbol of the carrier lock is forgotten there
   wire car_word_before_s7 = car_word_s7 && !car_rise_s7;
   wire car_word_new_s7 = car_word_before_s7 || car_hit_s7;
-  wire car_seen_kept_s7 = car_seen_s7 && !car_sync_turn_s7;
 
   // stages 8 and 9, lock, slip and status update
   mcd_car_lock #(
@@ -830,7 +833,11 @@ module mcd_car #(
       .car_run_s7(car_run_s7),
       .car_run_cnt_s7(car_run_cnt_s7),
       .car_run_sign_s7(car_run_sign_s7),
-      .car_seen_kept_s7(car_seen_kept_s7),
+      .car_seen_s7(car_seen_s7),
+      .car_note_s7(car_note_s7),
+      .car_sync_hit_s7(car_hit_s7),
+      .car_sync_rot_s7(car_rot_s7),
+      .car_sync_turn_s7(car_sync_turn_s7),
       .car_short_c_s7(car_short_c_s7),
       .car_short_s_s7(car_short_s_s7),
       .car_since_s7(car_since_s7),

@@ -226,7 +226,11 @@ Restarts
 A restart sets the count of the next symbol to 0 and clears run, the carrier
 lock flag, the agree flag, the miss count, the gear state, the coherent
 measure, the word flag, the frame lock, the previous find, the correlator
-fill, the slip detector and the seen flag. It keeps the coarse copy, because mcd_mf keeps its
+fill, the seen flag and the owed note. The short sums and the slip detector
+are written unchanged by the restarting symbol and cleared by the next one,
+which has run and the carrier lock flag clear. The correlator history keeps
+shifting, and the cleared fill keeps it out of every window until 31 new
+entries have come. A restart keeps the coarse copy, because mcd_mf keeps its
 word, and the next estimate measures the residual after it.
 
 A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
@@ -320,9 +324,13 @@ one item. Behind a matched filter centred on zero the spectrum of the signal
 is symmetric about half the offset, so the angle A of L is half the offset in
 cycles per item and 4 A / 4096 is the offset in cycles per symbol. Noise, whose
 spectrum is centred on zero, pulls A towards zero (by about 20% at 6 dB Es/N0).
-For BPSK the phase of the items near the zero crossings carries no
-information and A stays near zero for any offset. The first refinement step
-below only needs A within Rs/(2M) of the offset, which BPSK meets up to Rs/4.
+For BPSK the lag-one angle turns against the offset instead, because the
+phase of the items near the zero crossings carries no information. At 1 dB
+Es/N0 and 9.8% of Rs the fixed-point model reads A at 1.0 to 1.1 times the
+offset on the wrong side, with a spread of about 0.2 times the offset. The
+first refinement step below needs its starting value within Rs/(2M) of the
+offset. QPSK and 8PSK start from A, and BPSK starts from zero, which lies
+within Rs/4 of every offset inside the pull-in range.
 
 Droop correction
 ~~~~~~~~~~~~~~~~
@@ -401,7 +409,8 @@ that is nearest the estimate so far:
 
 .. code-block:: text
 
-   count E + 4:  f = (A << (m + 6)) - (D >>> (16 - m))
+   count E + 4:  f = (A << (m + 6)) - (D >>> (16 - m))    QPSK and 8PSK
+                 f = -(D >>> (16 - m))                   BPSK
    count E + 5:  f = step(f, P1, 4)
    count E + 6:  f = step(f, P2, 3)
    count E + 7:  f = step(f, P4, 2)
@@ -836,12 +845,12 @@ it when all of these hold:
    symbol's update, and the sum is formed in 34 bits. (A << 22) - D is the
    residual seen after the coarse derotator in 2^-32 cycles per symbol.
    V is 2^29 (Rs/8) for BPSK and QPSK and 2^28 (Rs/16) for 8PSK.
-   For BPSK A stays near zero at any offset (see the lag-one sum), so the
-   rule is computed as written but in effect checks abs(F[47:16] - D) < 2^29
-   (D is 0 from 4 samples per symbol at the CIC output on), that the loop has
-   not moved more than Rs/8 from the coarse word. BPSK
-   needs no more, because P1 alone is unambiguous to Rs/4 and the estimate
-   has no wrong candidate within the pull-in range.
+   For BPSK A turns against the residual (see `Sums`_), so with F at minus
+   the residual the sum is about 2 to 3.3 times the residual with its sign
+   reversed. The rule is computed as written and then checks that the loop
+   has not moved more than Rs/16 to Rs/26 from the coarse word. BPSK needs no
+   more, because its estimate starts from zero and P1 alone is unambiguous
+   to Rs/4, so the estimate has no wrong candidate within the pull-in range.
 3. The total frequency lies inside the range: abs(2 copy' + F[47:16]) <= R_M,
    formed in 34 bits, with F as in rule 2 and copy' the coarse copy after the
    symbol's updates.
@@ -1072,7 +1081,7 @@ rotation at the symbol error rate above over the 4,000 symbols after it.
      - Run
    * - BPSK
      - -1.5 dB
-     - -0.5 dB
+     - -1.0 dB
      - model_test 1 lock_floor_bpsk
    * - QPSK
      - 5.0 dB
@@ -2202,22 +2211,50 @@ passed three quarters of a sector, or the symbol of a find that counts a slip.
 A slip counted by the correlator does not enter the run count, because its
 sign is ambiguous for r = M/2.
 
-A slip that the detector flags rotates the decisions, and the next turn of
-the correlator turns them back. That turn must not count the same jump again,
-so each channel keeps a seen flag in its status context:
+One carrier jump must give exactly one car_slip, although both the detector
+and the correlator can see it. The decisions turn once the constellation has
+passed half a sector, and the detector counts at three quarters, so either can
+come first. A word that ends before the detector has counted is found under
+the new rotation and turns the channel back, and a word that ends after it
+turns back a slip the detector has already flagged. Each channel therefore
+keeps two notes in its status context. The seen flag (with its aged bit)
+records a slip that the detector counted, and the next turn of the correlator
+counts nothing. The owed note records a slip that a turn counted, with the
+direction of its rotation r (up for 1 <= r <= M/2, down for
+M/2 <= r <= M - 1) and a count of short windows, and the next detector slip in
+that direction within the count counts nothing. On every symbol, with det the
+slip of the detector (+1, -1 or 0), word the slip of a turn (rule 3 of
+`Frame flywheel`_), turn a turn by a nonzero rotation and hit0 a hit under
+r* = 0:
 
 .. code-block:: text
 
-   seen' = 0                             on a restart
-   seen' = slip or (seen and not turn)   otherwise
+   owned   = det != 0 and owed > 0 and the direction of det is owed
+   counted = det != 0 and not owned
+   car_slip = counted or word
 
-where slip is the flag of the detector for the symbol and turn is a turn of
-the correlator by a nonzero rotation. A turn with seen set counts nothing, so
-one carrier jump gives exactly one car_slip whether the detector, the
-correlator or both see it. A find with r* = 0 leaves seen set, because the
-detector can flag a slow ramp some symbols before the rotation shows in the
-decisions. A detector flag without a rotation keeps seen set until the next
-turn, which then counts nothing.
+   on a restart:              seen = 0, aged = 0, owed = 0
+   otherwise
+     counted and not word:    seen = 1, aged = 0
+     else turn:               seen = 0, aged = 0
+     else hit0 and seen:      seen = not aged, aged = not aged
+     word and not counted:    owed = 31, directions of r
+     else word or owned:      owed = 0
+     else short close:        owed = owed - 1 if owed > 0
+
+where an owed count of 0 clears both directions. An owned slip still enters
+the run count, because the constellation did turn.
+
+Both notes are bounded. The seen flag survives one hit under r* = 0, because
+the detector can flag a slow ramp some symbols before the rotation shows in a
+whole word, and the second such hit clears it, because two words found in
+place show that the decisions are not turned. A detector slip that the
+decisions never showed, or a pair of slips that cancel, therefore hides no
+later jump for more than two frames in frame lock. The owed note lasts 31
+short windows (1,984 symbols), after which a turn that the detector never
+follows, such as a carrier phase step, leaves nothing behind. A second jump
+in the same direction within that time that only the detector sees is
+counted by the next turn instead, because an owned slip leaves seen clear.
 
 Double-precision form
 ~~~~~~~~~~~~~~~~~~~~~
@@ -2438,9 +2475,9 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 260
+     - 268
      - track, a, run, carrier lock, agree, miss count, word flag, fill count,
-       coarse copy, estimate f, seen, gain code n, F_ref, v, C, S, coh, low
+       coarse copy, estimate f, seen, aged, owed note, gain code n, F_ref, v, C, S, coh, low
        count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
        slip detector, run count, run sign, w, counts of entries 1 to 31 of
        the next symbol under rotations 0 to 7 (5 bits each), their largest
@@ -2482,6 +2519,13 @@ make synth BUILD=small UNIT=mcd_car on de39bcc gives 38,797 ASAP7 cells, of
 which 4,679 are flops, and 22 register files (fakeregfile_32x46), with a setup
 slack of +402.9 ps at the slow corner before placement, on the path from the
 integrator to the frame register of u_sync.
+
+The zero start of the BPSK estimate and the slip notes came after that run.
+The start adds a 22-bit select in cycle 7, off the loop. The notes add 8 bits
+to the status context, which still fits its six register files, and their
+rules sit in cycles 8 and 9 of mcd_car_lock. A generic Yosys synthesis of
+mcd_car_lock alone (synth -flatten, not the ASAP7 flow) grows from 4,578 to
+4,696 cells and from 800 to 825 flops with them.
 
 .. list-table::
    :header-rows: 1
@@ -2700,6 +2744,9 @@ The checker (``mcd_car_chk``) asserts in every test the epoch rule, the
 channel spacing of on-time items without an effective flush, that such an
 item reads the loop and status contexts only after the last write of
 its channel, the loop write in cycle 7 to the channel read in cycle 0, the
+status write in cycle 9 to the channel read in cycle 5 (which keeps the writes
+of a flushing item after those of the item it follows), the phase and F of 0
+written while run is 0, the
 read-modify-write closure of the history and sum contexts within 2 cycles,
 the output, feedback and estimate latencies, the window sum ranges and known
 outputs. For the correlator it asserts that the counts written for the next
@@ -2710,8 +2757,15 @@ frame lock exactly the trusted P after the previous find with the word flag
 set, that no window off the expected one is found in frame lock, that the
 frame lock is never set in frame lock or on the rising symbol, that a counted
 slip of the correlator comes with a turn under LOCK and seen clear, that with
-the word on car_lock rises only on the symbol after a hit, and that car_lock
-is never set without car_carlock. For the rising symbol it asserts
+the word on car_lock rises only on the symbol after a hit and is clear on the
+rising symbol of car_carlock, and that car_lock is never set without
+car_carlock. It also asserts that a frame lock has P of at least 32, that the
+expected window is full, that two finds lie at least 32 symbols apart, that
+the seen flag, its aged bit and the owed note are written by the rules of
+`Slip detector`_ and car_slip is the OR of the counted detector slip and the
+correlator slip, that a restarting symbol writes every field that
+`Restarts`_ clears as cleared (the gain code as CAR_ACQ), and that the carrier
+lock is cleared only on a restart. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a
 rising symbol formed in cycle 7 comes with run set and the carrier lock clear
 before it and writes the coherent, tracking, agree and carrier lock flags in
