@@ -69,4 +69,14 @@ export PLACE_DENSITY = 0.55
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
 # which left flop-to-flop paths a few picoseconds short at the fast corner, so
 # hold repair aims 20 ps past zero.
-export HOLD_SLACK_MARGIN = 20
+export HOLD_SLACK_MARGIN = $(if $(filter mcd_chflt,$(UNIT)),100,20)
+
+# The half-band lines of mcd_chflt place 57 register files in rows, and with
+# four macro clock pins per leaf up to 50 um apart the extracted clock reached
+# some write clocks 350 ps after the flops feeding them, which failed hold at
+# the fast corner. Leaves of two pins at most 20 um apart, and a wider hold
+# margin for the extraction error, are used for that unit.
+ifeq ($(UNIT),mcd_chflt)
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets \
+  -macro_clustering_size 2 -macro_clustering_max_diameter 20
+endif
