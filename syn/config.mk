@@ -69,7 +69,7 @@ export PLACE_DENSITY = 0.55
 # Hold is repaired on estimated parasitics and signed off on extracted ones,
 # which left flop-to-flop paths a few picoseconds short at the fast corner, so
 # hold repair aims 20 ps past zero.
-export HOLD_SLACK_MARGIN = $(if $(filter mcd_chflt,$(UNIT)),100,20)
+export HOLD_SLACK_MARGIN = $(if $(filter mcd_chflt,$(UNIT)),50,20)
 
 # The half-band lines of mcd_chflt place 57 register files in rows, and with
 # four macro clock pins per leaf up to 50 um apart the extracted clock reached
