@@ -129,11 +129,11 @@ requirements' figures.
 | carrier loop, derotator input to NCO update | 8 cycles or fewer | 8 cycles, asserted in every test | `make test TEST=car_loop8` |
 | R = 2 channel alone for 10,000 cycles | no elastic growth | occupancy 1 | `make test TEST=sched_r2_alone` |
 | scheduler at 4 channels: every sample once and in order, one epoch per symbol, holdoff | proved | proved by k-induction (sched_lane); grant within a bound bounded to depth 12 | `make formal` |
-| ASAP7 cells, small build | 130,000 or fewer | 368,211 and 140 register-file macros, before the band-edge prefilter of mcd_tim and the droop correction of mcd_car, which add 10,336 and 3,467 cells in unit synthesis | `make synth BUILD=small` on 7f2235f |
-| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +654.4 ps, no failing endpoint | `make synth BUILD=small` on 7f2235f |
+| ASAP7 cells, small build | 130,000 or fewer | 382,762 and 140 register-file macros (missed, listed) | `make synth BUILD=small` on e8aa388 |
+| setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +406.5 ps, no failing endpoint | `make synth BUILD=small` on e8aa388 |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact, on the present RTL: mcd_car (38,797 cells), mcd_tim (51,319), mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
-| synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of 80709da, before the reset synchronizer took its output from its second flop alone (not rerun since) |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and 4,133 symbols bit-exact, on the present RTL: mcd_car (38,600 cells) and mcd_tim (51,445) on e8aa388, mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
+| synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,102 of 4,125), 98.8% of branches (1,906 of 1,929), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 34 of 34, large 96.9%, 93.8%, 22 of 35) | `make coverage` on 4df0e49 |
 | CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,776 s wall, 10,693 CPU-s with layouts and netlist tests running beside it (tests with coverage 1,775 s, formal 1,244 s, mutants 871 s, lint 209 s, elab 144 s). Lint, elab, formal and mutants passed; the tests failed only on sync_frame_jump, which is listed since | `.ci/run` on 4df0e49 |
@@ -150,7 +150,7 @@ and `make gate-reset` run outside CI.
 
 ### Layout
 
-The whole small build (368,211 cells) and the large build at 8 channels are
+The whole small build (382,762 cells) and the large build at 8 channels are
 far past the about 60,000 cells that ASAP7 routes in 24 GB, so `make pnr` lays
 out every unit alone from one config and SDC. At 8 channels only mcd_sched,
 mcd_out and mcd_ctl differ between the builds, so `make pnr BUILD=large8`
