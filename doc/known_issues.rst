@@ -1005,9 +1005,10 @@ with white noise near that with noise shaped with the pulse.
 Synthesis
 ---------
 
-The small build came to 368,003 cells on 80709da (make synth BUILD=small)
-after three rounds of cuts, before which it had come to 838,043 and then
-547,549 cells. The units of that netlist are these.
+The small build comes to 382,762 cells and 140 register files on e8aa388
+(make synth BUILD=small). After three rounds of cuts it had come to 368,003
+cells on 80709da, before which it had come to 838,043 and then 547,549 cells.
+The units of the present netlist are these.
 
 .. list-table::
    :header-rows: 1
@@ -1015,29 +1016,29 @@ after three rounds of cuts, before which it had come to 838,043 and then
    * - Unit
      - Cells
    * - mcd_ddc, each of eight tuners
-     - 12,106 to 12,113 (about 5,500 budgeted)
-   * - mcd_chflt
-     - 43,506
+     - 12,020 to 12,027 (about 5,500 budgeted)
    * - mcd_tim
-     - 40,791
+     - 51,310
+   * - mcd_chflt
+     - 43,515
    * - mcd_mf
-     - 39,315
-   * - mcd_eq
-     - 37,941
+     - 39,987
    * - mcd_car
-     - 37,351
+     - 38,637
+   * - mcd_eq
+     - 38,067
    * - mcd_ctl
-     - 34,826
+     - 37,377
    * - mcd_demap
-     - 19,500
+     - 19,563
    * - mcd_sched
-     - 8,773
+     - 8,883
    * - mcd_ddc_gain
-     - 4,430
+     - 4,542
    * - mcd_in
-     - 3,451
+     - 3,494
    * - mcd_out
-     - 1,222
+     - 1,209
 
 Later changes were synthesized unit by unit (make synth BUILD=small
 UNIT=name), with setup slack at the slow corner before placement.
