@@ -173,36 +173,28 @@ the commit named is the present one.
 | mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 42bdcb8 | clean |
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
+| mcd_car | small | 43,880 | +121.7 | +21.3 | +1253.5 | +11.8 | 0 | 0 | 15.7 GB | e8aa388 | clean |
+| mcd_mf | small | 39,945 | +443.6 | +23.4 | +1466.3 | +13.1 | 0 | 0 | 15.9 GB | a8d9c01 | clean |
+| mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
+| mcd_eq | small | 41,225 | +396.0 | +22.8 | +1463.5 | +17.3 | 0 | 0 | 15.8 GB | 910c6d2 | clean |
 | mcd_sched | large8 | 14,468 | +473.6 | +26.8 | +1541.3 | +16.5 | 0 | 0 | 5.5 GB | 42bdcb8 | clean |
 | mcd_out | large8 | 2,751 | +1032.2 | +43.7 | +1585.6 | +21.7 | 0 | 0 | 3.8 GB | 42bdcb8 | clean |
 | mcd_ctl | large8 | 43,117 | +420.4 | +32.6 | +940.6 | +18.0 | 0 | 0 | 15.0 GB | 42bdcb8 | clean |
 
-The rows below were signed off earlier with ideal input drivers and no output
-load.
-
-| unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
-|---|---|---|---|---|---|---|---|---|---|---|---|
-| mcd_tim | small | 41,323 | +467.5 | +28.2 | +1519.5 | +18.3 | 0 | 0 | 14.3 GB | b65c071 | clean |
-| mcd_mf | small | 39,987 | +449.2 | +23.4 | +1458.8 | +14.4 | 0 | 0 | 15.6 GB | c2e1c2d | clean |
-| mcd_eq | small | 41,555 | +282.9 | +11.6 | +1408.7 | +16.7 | 0 | 0 | 16.5 GB | 963cac5 | clean |
-
-Of these, the RTL of mcd_mf is the present one. mcd_eq gates its bank reads
-and mcd_tim has its band-edge prefilter since they were laid out. mcd_chflt
-and mcd_car have no layout on the present RTL. The known issues give the
-reasons.
+The layout of mcd_tim on the present RTL has not been run. Its last layout,
+on b65c071 before its band-edge prefilter and with ideal input drivers and no
+output load, was clean at +467.5 ps (WC setup) and +18.3 ps (BC hold).
 
 ## Known issues
 
 Failing tests, missed targets and features not yet built are listed in
 `dv/known_issues.txt`, one line each with the reason. The main ones:
 
-- The small build is about 2.8 times its 130,000-cell budget, so neither
-  build is laid out whole. mcd_in, mcd_ddc, mcd_ddc_gain, mcd_sched,
-  mcd_demap, mcd_out and mcd_ctl, and mcd_sched, mcd_out and mcd_ctl at
-  large8, are routed clean alone on the present RTL with the port environment
-  of the interface specification. mcd_mf is routed clean on its present RTL
-  without it, mcd_eq and mcd_tim before their present RTL, and mcd_chflt and
-  mcd_car have no layout.
+- The small build is about 2.9 times its 130,000-cell budget, so neither
+  build is laid out whole. Every unit but mcd_tim, and mcd_sched, mcd_out
+  and mcd_ctl at large8, is routed clean alone on its present RTL with the
+  port environment of the interface specification. mcd_tim has no layout on
+  its present RTL.
 - sync_frame_jump fails at seed 1: the first frequency estimate of the 8PSK
   channel at 2.5 samples per symbol lands Rs/8 off and the carrier lock is
   set there at symbol 6,148. The hold rule of mcd_car drops it at symbol
@@ -221,9 +213,12 @@ Failing tests, missed targets and features not yet built are listed in
   mcd_tim passes the noise outside the narrow excess band, and the timing
   jitter costs most of the loss.
 - 8PSK at 2.5 samples per symbol locks late in about a third of
-  acquisitions from 10% of Rs (lock_sweep_8psk_12db_10_sps2p5), because its
-  first frequency estimate spreads too far for the loop to pull in. At 5
-  samples per symbol 8PSK pulls in from 10%.
+  acquisitions from 10% of Rs (lock_sweep_8psk_12db_10_sps2p5), and in a
+  few acquisitions from smaller offsets (reacquire_sync fails at seed 1),
+  because its first frequency estimate spreads too far for the loop to pull
+  in. At 5 samples per symbol 1,576 of 1,600 acquisitions from 10% of Rs
+  lock by symbol 4,700 on the model, 21 later and 3 not within 8,700
+  symbols.
 - The sync threshold T must suit the modulation and frame length. With the
   reset word use T = 22 for 8PSK and for QPSK with frames of up to 4,096
   symbols (23 beyond), and for BPSK T = 28 with frames of up to 256
