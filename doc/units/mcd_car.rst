@@ -2515,17 +2515,18 @@ item uses the values of the set it entered with.
 Size
 ----
 
-make synth BUILD=small UNIT=mcd_car on de39bcc gives 38,797 ASAP7 cells, of
-which 4,679 are flops, and 22 register files (fakeregfile_32x46), with a setup
-slack of +402.9 ps at the slow corner before placement, on the path from the
-integrator to the frame register of u_sync.
+make synth BUILD=small on e8aa388 gives mcd_car 38,637 ASAP7 cells, of which
+4,712 are flops, and 22 register files (fakeregfile_32x46), with a setup slack
+of +607.5 ps at the slow corner before placement. make pnr BUILD=small
+UNIT=mcd_car on the same commit routes it clean with 43,880 cells, +121.7 ps
+of setup slack at the slow corner and +11.8 ps of hold slack at the fast
+corner.
 
-The zero start of the BPSK estimate and the slip notes came after that run.
-The start adds a 22-bit select in cycle 7, off the loop. The notes add 8 bits
-to the status context, which still fits its six register files, and their
-rules sit in cycles 8 and 9 of mcd_car_lock. A generic Yosys synthesis of
-mcd_car_lock alone (synth -flatten, not the ASAP7 flow) grows from 4,578 to
-4,696 cells and from 800 to 825 flops with them.
+The instances below come from make synth BUILD=small UNIT=mcd_car on
+de39bcc, before the zero start of the BPSK estimate and the slip notes. Those
+add a 22-bit select in cycle 7 and 8 bits of status context with their rules
+in cycles 8 and 9 of mcd_car_lock, which grows from 4,578 to 4,696 cells and
+from 800 to 825 flops in a generic Yosys synthesis of that module alone.
 
 .. list-table::
    :header-rows: 1
