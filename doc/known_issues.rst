@@ -1089,8 +1089,10 @@ b9a9260 (make synth BUILD=large UNIT=mcd_sched).
 Layout
 ------
 
-A layout of about 40,000 cells takes two to three hours and up to 16.5 GB
-(mcd_eq, 41,555 cells, 2 hours 35 minutes). These attempts did not finish.
+A layout of about 40,000 to 55,000 cells takes one to two hours and up to
+21.2 GB (mcd_chflt, 54,409 cells), most of it in detailed routing, so only
+one such layout runs at a time on a 24 GB machine. These attempts did not
+finish.
 
 .. list-table::
    :header-rows: 1
@@ -1114,10 +1116,18 @@ A layout of about 40,000 cells takes two to three hours and up to 16.5 GB
      - clock tree synthesis, global routing with no overflow
      - at 60% of the first detailed routing pass with 2,445 violations, past
        12 GB and an hour
+   * - mcd_chflt
+     - 910c6d2
+     - every step, routed with no DRC violation
+     - hold at the fast corner failed by 63.7 ps on the write data of the
+       half-band line register files, whose write clocks the extracted clock
+       tree reached up to 350 ps after the flops feeding them, from leaves of
+       four macro clock pins up to 50 um apart
 
 The mcd_sched attempt is the reason why the port delays of a unit now follow
 the clock tree. mcd_car has since moved its sync-word logic and contexts into
-register files.
+register files, and mcd_chflt is laid out with clock leaves of at most two
+macro pins 20 um apart and a hold margin of 50 ps (syn/config.mk).
 
 Reset from random initial state
 -------------------------------
