@@ -101,8 +101,8 @@ requirements' figures.
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 1.0e-3 (66 errors in 66,000 bits) and 7.1e-4 at 15.28 dB | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
-| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (95 s of CPU) | `make lock-sweep` |
-| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,327, LOCK 160 of 160 by 4,762, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
+| the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (106 s of CPU) | `make lock-sweep` |
+| the same with the sync word every 256 symbols at T = 30 | carrier lock by 4,000, LOCK by 10,144 (unit specification) | carrier lock 160 of 160 by 3,327, LOCK 160 of 160 by 4,812, no turn by the word after LOCK | `make test TEST=lock_sweep_qpsk_6db_sync` |
 | the same at roll-off 0.05 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held; over seeds 1 to 160 1,600 of 1,600 by symbol 3,327 | `make test TEST=lock_sweep_qpsk_6db_ro05`; `model_test 1 lock_sweep_qpsk_6db_ro05 80` and `model_test 81 lock_sweep_qpsk_6db_ro05 80` in the model build |
 | the same at roll-off 0.20, 2.5 samples per symbol (R = 8) and 2.25 (R = 5), hb = 0 | LOCK by symbol 4,000 | 160 of 160 by symbol 3,327 at each rate, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db_sps2p5`, `TEST=lock_sweep_qpsk_6db_sps2p25` |
 | sync-word LOCK on the fixed-point model at every T from 21 to 32: BPSK at Es/N0 1 dB and QPSK at 6 dB from +10% and -10% of Rs, 8PSK at 12 dB from +8% and -8%, frames of 256 and 4,096, 20 and 10 acquisitions per T, judged over 4,000 symbols or eight frames after LOCK | LOCK within the carrier lock target plus the frames past which LOCK comes later with a probability below 1e-4 at the theoretical symbol error rate (the unit specification allows 0.25 dB more), no turn, slip or drop after it | 620 of 620 pass in the five plans below (BPSK from T = 28 with frames of 256 and from 29 with 4,096); at T = 30 the latest LOCK is at 5,068, 36,812, 20,428, 4,866 and 20,428 against 11,168, 118,688, 81,824, 7,516 and 49,756. lock_sweep_sync_bpsk_256_low, lock_sweep_sync_bpsk_4096_low and lock_sweep_sync_qpsk_256 fail as listed | `make test TEST=lock_sweep_sync_bpsk_256`, `TEST=lock_sweep_sync_bpsk_4096`, `TEST=lock_sweep_sync_qpsk_4096`, `TEST=lock_sweep_sync_8psk_256`, `TEST=lock_sweep_sync_8psk_4096` |
