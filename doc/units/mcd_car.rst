@@ -548,15 +548,12 @@ design), which takes the angle error at roll-off 0.05 and a 10% offset from
 over the acquisitions whose symbol clock had settled.
 
 On the fixed-point model every one of 1,600 acquisitions at roll-off 0.20
-(make lock-sweep, seeds 1 to 160) had LOCK by symbol 3,327 at the reset LOOP
-value. At roll-off 0.05 all 160 acquisitions of lock_sweep_qpsk_6db_ro05
-(seeds 1 to 16) have LOCK by symbol 4,000. Before the integrator of mcd_tim
-was bounded 158 of 160 did. The two others (seed 13, +10%) locked after a
-restart, by symbols 5,375 and 5,631, with the symbol clock of mcd_tim 820 and
-1,604 ppm from nominal when the power sums closed. With the timing
-acquisition code at 6 instead of the reset value of 7, 145 of 160 locked by
-symbol 4,000, and each of the 15 others had the clock at least 200 ppm off
-(the mcd_tim specification gives the damping reason).
+(make lock-sweep, seeds 1 to 160) has LOCK by symbol 3,583 at the reset LOOP
+value, and every one of 1,600 at roll-off 0.05 (lock_sweep_qpsk_6db_ro05,
+seeds 1 to 160) has it by symbol 3,327. At roll-off 0.05 the estimate also
+needs the symbol clock near nominal while the power sums are taken, which the
+reset acquisition code of 7 and the integrator bound of mcd_tim provide (the
+mcd_tim specification, section Loop codes and gear shift, gives the reasons).
 
 Time table
 ~~~~~~~~~~
@@ -972,7 +969,7 @@ and it must lie between two limits:
 
 15 x 2^25 lies 1.7% of Rs above the pull-in range and 0.8% of Rs below Rs/8.
 On the fixed-point model the first 8PSK estimates at 12 dB from plus and minus
-10% of Rs were 0.040% of Rs off (rms) and at most 0.109%
+10% of Rs were 0.039% of Rs off (rms) and at most 0.107%
 (lock_sweep_8psk_12db_10), so each margin is at least 7 times the largest
 error and about 20 times the rms error.
 
@@ -1371,7 +1368,7 @@ three frames in hand. A bound taken at the theoretical rate, 8,864 (19
 frames), would be exceeded with a probability of 2.2e-4 at the find rate of
 the sweeps and 4.2e-4 with the margin. More than eight frames have a
 probability of 0.037. In the sweep lock_sweep_qpsk_6db_sync (fixed-point
-model) all 160 acquisitions set LOCK by symbol 4,762, at most 1,691 symbols
+model) all 160 acquisitions set LOCK by symbol 4,812, at most 1,741 symbols
 after the carrier lock. The table gives n for L = 256. With L = 4,096 it is
 the same except where it exceeds 15, because a previous find is dropped
 after 65,535 symbols (BPSK -1 dB at T = 30 needs 173 frames, for example).

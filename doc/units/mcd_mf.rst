@@ -412,12 +412,14 @@ spreads the angles whatever the filter.
 
 Over seeds 1 to 160 of lock_sweep_qpsk_6db_ro05 (model_test 1
 lock_sweep_qpsk_6db_ro05 80 and model_test 81 lock_sweep_qpsk_6db_ro05 80),
-1,597 of the 1,600 acquisitions set LOCK by symbol 4,000 with the acquisition
-design, against 1,524 with the channel's own design throughout (on the model
-alone). The acquisition design cannot rescue an estimate whose power sums are
-taken while mcd_tim is still pulling in. The three late acquisitions keep
-their first estimate on a wrong candidate with every design from roll-off 0.20
-to 0.35 (Known issues, section "QPSK lock at roll-off 0.05").
+all 1,600 acquisitions set LOCK by symbol 3,327 with the acquisition design
+and the integrator bound of mcd_tim (3N/4096). With the bound of N/1024, 1,597
+set LOCK by symbol 4,000 with the acquisition design, against 1,524 with the
+channel's own design throughout (on the model alone). The acquisition design
+cannot rescue an estimate whose power sums are taken while mcd_tim is still
+pulling in. The three late acquisitions of that bound keep their first
+estimate on a wrong candidate with every design from roll-off 0.20 to 0.35
+(Known issues, section "QPSK lock at roll-off 0.05").
 
 Flags and flushes
 -----------------
