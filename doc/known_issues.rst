@@ -297,19 +297,19 @@ seeds 1 to 16, 160 acquisitions each).
    * - Sweep
      - LOCK at symbol (acquisitions), droop correction
    * - 1 lock_sweep_8psk_12db_9p5_sps2p5
-     - 4100 (124), 4351 (2), 6916 (31), none (3), with 11 first estimates on
-       another candidate or returned to zero
+     - 4100 (124), 4351 (1), 6916 (32), 7428 (1), none (2), with 13 first
+       estimates on another candidate or returned to zero
    * - 1 lock_sweep_8psk_12db_10_sps2p5
-     - 4100 (109), 4351 (1), 6148 (1), 6916 (43), 7428 (1), none (5), with
-       22 first estimates on another candidate or returned to zero
+     - 4100 (111), 6148 (1), 6916 (38), 7172 (2), 7428 (2), none (6), with
+       24 first estimates on another candidate or returned to zero
    * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
      - none (160)
    * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
      - none (160)
    * - 1 lock_sweep_qpsk_6db_sps2p5
-     - 3071 (154), 3327 (6)
-   * - 1 lock_sweep_qpsk_6db_sps2p25
      - 3071 (155), 3327 (5)
+   * - 1 lock_sweep_qpsk_6db_sps2p25
+     - 3071 (156), 3327 (4)
    * - 1 lock_sweep_bpsk_sps2p5
      - 3071 (160)
 
@@ -318,7 +318,7 @@ that locks late has a first estimate on another candidate or one that a
 later lag moved by up to 6.2% of Rs. The loop does not pull that in, its
 coherent measure stays low for two windows and acquisition restarts at count
 2,815. The first estimates on the carrier's candidate at 10% are 1.3% of Rs
-off (rms) against 0.040% at 5 samples per symbol.
+off (rms) against 0.039% at 5 samples per symbol.
 
 The gains below are at the band edges of a carrier at roll-off 0.20 that lies
 9.5% of Rs above the tuned frequency (-0.505 Rs and +0.695 Rs). They are
@@ -663,10 +663,10 @@ threshold. One step below the lowest passing Es/N0 the failures were these.
      - Failing acquisitions of 80
    * - BPSK
      - -2.0 dB
-     - 3 set no carrier lock
+     - 2 set no carrier lock, 1 turned and dropped LOCK
    * - QPSK
      - 4.5 dB
-     - 5 turned and dropped LOCK
+     - 4 turned and dropped LOCK
    * - 8PSK
      - 10.5 dB
      - 5 turned and dropped LOCK
@@ -820,48 +820,48 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - Channel 2 integrator, fixed-point / double
    * - 1
      - 11.78 / 11.81 dB
-     - 17.18 / 17.35 dB
-     - +57 / +54 ppm
+     - 17.16 / 17.35 dB
+     - +58 / +54 ppm
    * - 2
-     - 12.12 / 12.14 dB
-     - 17.36 / 17.60 dB
-     - +75 / +70 ppm
+     - 12.16 / 12.15 dB
+     - 17.44 / 17.60 dB
+     - +76 / +70 ppm
    * - 3
-     - 12.36 / 12.35 dB
+     - 12.32 / 12.35 dB
      - 17.32 / 17.25 dB
      - -103 / -100 ppm
    * - 4
      - 12.24 / 12.27 dB
      - 17.59 / 17.61 dB
-     - +148 / +150 ppm
+     - +149 / +150 ppm
    * - 5
      - 12.24 / 12.28 dB
      - 17.25 / 17.23 dB
-     - +66 / +64 ppm
+     - +64 / +64 ppm
    * - 6
      - 12.04 / 12.07 dB
      - 17.05 / 17.25 dB
-     - +81 / +83 ppm
+     - +80 / +83 ppm
    * - 7
      - 12.04 / 12.08 dB
      - 17.02 / 17.07 dB
-     - -70 / -65 ppm
+     - -71 / -65 ppm
    * - 8
-     - 11.86 / 11.86 dB
+     - 11.82 / 11.86 dB
      - 17.45 / 17.72 dB
      - +71 / +73 ppm
    * - 9
      - 12.36 / 12.40 dB
      - 17.04 / 17.32 dB
-     - +116 / +114 ppm
+     - +112 / +114 ppm
    * - 10
      - 12.00 / 12.00 dB
      - 17.88 / 17.91 dB
      - -72 / -71 ppm
    * - 11
-     - 11.85 / 11.85 dB
+     - 11.85 / 11.86 dB
      - 17.10 / 17.16 dB
-     - -22 / -20 ppm
+     - -21 / -20 ppm
    * - 12
      - 11.96 / 11.94 dB
      - 17.04 / 17.32 dB
