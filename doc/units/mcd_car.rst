@@ -603,8 +603,8 @@ checks or tracking windows fail. A fourth failure moves it to the close at
 4095, past the target but before the third lock check at 4100, so the channel
 does not restart. For 8PSK (E = 2048, B = 2048) the same stages
 end with the first lock check at 4100, so the carrier lock is set from count
-4100 on and, at 12 dB, before count 4700 in every acquisition that does not
-restart (see `Lock threshold`_ for 10% of Rs). The lock time with the sync word
+4100 on, and at 12 dB the 8PSK rows of `Lock threshold`_ give the
+share of acquisitions that set it by count 4700. The lock time with the sync word
 enabled is given in `Sync-word correlator`_.
 
 Derotator and NCO
@@ -1038,7 +1038,8 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
    * - 8PSK
      - 12 dB
      - 10% of Rs
-     - 4,700, or 6,917 after one restart
+     - 4,700, missed: 1,576 of 1,600 by 4,700, 9 at 6,148, 12 at 6,916
+       after one restart, 3 with no LOCK within 8,700
      - lock_sweep_8psk_12db_10
    * - 8PSK, 2.5 samples per symbol (R = 8), the word every 256 symbols at
        T = 30
@@ -1048,11 +1049,14 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
      - lock_sweep_sync_8psk_12db_10_sps2p5
 
 The sweeps run at 5 samples per symbol (R = 4, hb = 0) where no rate is
-given. From 10% of Rs a few 8PSK acquisitions at 12 dB restart once: the
-loop's coherent measure stays below 64 of 256 for two windows after the first
-estimate, acquisition restarts at count 2,815 and the second acquisition sets
-LOCK at symbol 6,917. The sweep (seeds 1 to 16) shows none of them, so their
-share is not measured. The requirements give no 8PSK lock time.
+given. The shares of the 8PSK row at 10% of Rs are taken over seeds 1 to 160
+(``model_test 1 lock_sweep_8psk_12db_10 80`` and ``model_test 81
+lock_sweep_8psk_12db_10 80`` in the model build), where
+``make test TEST=lock_sweep_8psk_12db_10`` runs seeds 1 to 16. An acquisition
+locks at symbol 6,148 when its carrier lock comes at the second lock check. It
+locks at 6,916 when the loop's coherent measure stays below 64 of 256 for two
+windows after the first estimate, so that acquisition restarts at count 2,815.
+The requirements give no 8PSK lock time.
 
 The sweep with the word at 2.5 samples per symbol checks that no acquisition
 stays on another candidate. Its bound leaves room for a carrier lock on the

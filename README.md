@@ -108,7 +108,7 @@ requirements' figures.
 | sync-word LOCK on the fixed-point model at every T from 21 to 32: BPSK at Es/N0 1 dB and QPSK at 6 dB from +10% and -10% of Rs, 8PSK at 12 dB from +8% and -8%, frames of 256 and 4,096, 20 and 10 acquisitions per T, judged over 4,000 symbols or eight frames after LOCK | LOCK within the carrier lock target plus the frames past which LOCK comes later with a probability below 1e-4 at the theoretical symbol error rate (the unit specification allows 0.25 dB more), no turn, slip or drop after it | 620 of 620 pass in the five plans below (BPSK from T = 28 with frames of 256 and from 29 with 4,096); at T = 30 the latest LOCK is at 5,068, 36,812, 20,428, 4,866 and 20,428 against 11,168, 118,688, 81,824, 7,516 and 49,756. lock_sweep_sync_bpsk_256_low, lock_sweep_sync_bpsk_4096_low and lock_sweep_sync_qpsk_256 fail as listed | `make test TEST=lock_sweep_sync_bpsk_256`, `TEST=lock_sweep_sync_bpsk_4096`, `TEST=lock_sweep_sync_qpsk_4096`, `TEST=lock_sweep_sync_8psk_256`, `TEST=lock_sweep_sync_8psk_4096` |
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
-| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (from 10%, 6,917 after one restart, unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10% | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
+| the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10%; over seeds 1 to 160 of the model 1,576 of 1,600 by 4,700 from 10%, missed and listed (`model_test 1 lock_sweep_8psk_12db_10 80`, `model_test 81 lock_sweep_8psk_12db_10 80`) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
 | 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 28,880, the latest after a carrier lock on the next candidate was dropped by the hold rule, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
