@@ -170,7 +170,7 @@ the commit named is the present one.
 | mcd_ddc | small | 12,424 | +660.6 | +18.3 | +1363.3 | +18.3 | 0 | 0 | 4.4 GB | 179a37f | clean |
 | mcd_ddc_gain | small | 4,403 | +915.0 | +20.2 | +1717.5 | +21.8 | 0 | 0 | 2.5 GB | 42bdcb8 | clean |
 | mcd_sched | small | 11,112 | +480.5 | +21.5 | +1533.8 | +17.9 | 0 | 0 | 4.7 GB | 42bdcb8 | clean |
-| mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 42bdcb8 | clean |
+| mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 26bf98d | clean |
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
 | mcd_car | small | 43,880 | +121.7 | +21.3 | +1253.5 | +11.8 | 0 | 0 | 15.7 GB | e8aa388 | clean |
