@@ -1,5 +1,6 @@
 module mcd_tim #(
-    parameter integer NUM_CHANNELS = 8
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer LANE = 0
 ) (
     clk,
     rst_n,
@@ -9,6 +10,10 @@ module mcd_tim #(
     chflt_q,
     ctl_sps,
     ctl_loop,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
     tim_vld,
     tim_hdr,
     tim_i,
@@ -31,6 +36,15 @@ module mcd_tim #(
   // committed configuration
   input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+
+  // matched-filter bank loads, of which only the roll-off class is kept
+  input wire ctl_mf_load_vld;
+  // channel bits above the build's channel count are not used
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_CH_W-1:0] ctl_mf_load_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  input wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
 
   // items at two samples per symbol
   output reg tim_vld;
@@ -60,6 +74,8 @@ module mcd_tim #(
   localparam integer MID_DW = 2 * HIST_W + 2 * DW;
 
   localparam signed [PW-1:0] POS_ONE = 1 <<< MCD_TIM_POS_FRAC;
+  localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
+  localparam [MCD_ROLLOFF_W-1:0] NARROW_BELOW = MCD_TIM_NARROW_BELOW[MCD_ROLLOFF_W-1:0];
   localparam integer TRK_OFF = MCD_LOOP_TIM_TRK_LSB - MCD_LOOP_TIM_ACQ_LSB;
 
   integer k;
@@ -116,6 +132,8 @@ module mcd_tim #(
   reg [EW-1:0] tim_epoch_in[0:N-1];
   reg [EW-1:0] tim_epoch_out[0:N-1];
   reg [N-1:0] tim_pend_tok;
+  reg [N-1:0] tim_narrow_pend;
+  reg [N-1:0] tim_narrow_act;
 
   // The step tags are registers with a reset, not context words, so that the
   // first flush of a channel never computes its tag from an unwritten word.
@@ -133,6 +151,16 @@ module mcd_tim #(
   wire [MCD_SPS_W-1:0] tim_sps_s1 = tim_tok_s1 ? tim_ctl_sps_s1 : tim_sps_act[tim_ch_s1];
   wire [CW-1:0] tim_acq_s1 = tim_tok_s1 ? tim_ctl_loop_s1[0+:CW] : tim_acq_act[tim_ch_s1];
   wire [CW-1:0] tim_trk_s1 = tim_tok_s1 ? tim_ctl_loop_s1[TRK_OFF+:CW] : tim_trk_act[tim_ch_s1];
+  wire tim_narrow_s1 = tim_tok_s1 ? tim_narrow_pend[tim_ch_s1] : tim_narrow_act[tim_ch_s1];
+
+  // roll-off class of the next token, from the load of the channel's commit
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      tim_narrow_pend <= {N{1'b0}};
+    end else if (ctl_mf_load_vld && (ctl_mf_load_lane == LANE_ID)) begin
+      tim_narrow_pend[ctl_mf_load_ch[AW-1:0]] <= (ctl_mf_load_rolloff < NARROW_BELOW);
+    end
+  end
 
   // nominal step
   // sps stays below 2^19, so the top bit is zero
@@ -238,13 +266,15 @@ module mcd_tim #(
         tim_epoch_out[k] <= {EW{1'b0}};
         tim_ctx_tag[k]   <= {TW{1'b0}};
       end
-      tim_pend_tok <= {N{1'b0}};
+      tim_pend_tok   <= {N{1'b0}};
+      tim_narrow_act <= {N{1'b0}};
     end else if (tim_vld_s1) begin
       tim_ctx_tag[tim_ch_s1] <= tim_tag_new_s1;
       if (tim_tok_s1) begin
-        tim_sps_act[tim_ch_s1]  <= tim_ctl_sps_s1;
-        tim_acq_act[tim_ch_s1]  <= tim_acq_s1;
-        tim_trk_act[tim_ch_s1]  <= tim_trk_s1;
+        tim_sps_act[tim_ch_s1] <= tim_ctl_sps_s1;
+        tim_acq_act[tim_ch_s1] <= tim_acq_s1;
+        tim_trk_act[tim_ch_s1] <= tim_trk_s1;
+        tim_narrow_act[tim_ch_s1] <= tim_narrow_s1;
         tim_epoch_in[tim_ch_s1] <= tim_item_epoch_s1;
       end
       if (tim_emit_s1 && (tim_flush_s1 || tim_out_tok_s1)) begin
@@ -266,6 +296,7 @@ module mcd_tim #(
   reg [MCD_SPS_W-1:0] tim_sps_s2;
   reg [CW-1:0] tim_acq_s2;
   reg [CW-1:0] tim_trk_s2;
+  reg tim_narrow_s2;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -287,6 +318,7 @@ module mcd_tim #(
     tim_sps_s2 <= tim_sps_s1;
     tim_acq_s2 <= tim_acq_s1;
     tim_trk_s2 <= tim_trk_s1;
+    tim_narrow_s2 <= tim_narrow_s1;
   end
 
   // mu2 and mu3 keep the upper half of the product
@@ -576,6 +608,7 @@ module mcd_tim #(
       .sps_s2(tim_sps_s2),
       .acq_s2(tim_acq_s2),
       .trk_s2(tim_trk_s2),
+      .narrow_s2(tim_narrow_s2),
       .tag_s2(tim_tag_w_s2),
       .mid_n_s4(tim_mid_s4[2*HIST_W+:2*DW]),
       .pv_i_s6(tim_pv_i_s6),

@@ -10,6 +10,7 @@ module mcd_tim_loop #(
     sps_s2,
     acq_s2,
     trk_s2,
+    narrow_s2,
     tag_s2,
     mid_n_s4,
     pv_i_s6,
@@ -35,6 +36,7 @@ module mcd_tim_loop #(
   input wire [MCD_SPS_W-1:0] sps_s2;
   input wire [MCD_TIM_CODE_W-1:0] acq_s2;
   input wire [MCD_TIM_CODE_W-1:0] trk_s2;
+  input wire narrow_s2;
   input wire [MCD_TIM_TAG_W-1:0] tag_s2;
 
   // mid difference n of the last mid strobe, cycle 4
@@ -92,6 +94,7 @@ module mcd_tim_loop #(
   reg [MCD_SPS_W-1:0] tim_sps_s3;
   reg [CW-1:0] tim_acq_s3;
   reg [CW-1:0] tim_trk_s3;
+  reg tim_narrow_s3;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -104,11 +107,12 @@ module mcd_tim_loop #(
   end
 
   always @(posedge clk) begin
-    tim_ch_s3  <= ch_s2;
+    tim_ch_s3 <= ch_s2;
     tim_tag_s3 <= tag_s2;
     tim_sps_s3 <= sps_s2;
     tim_acq_s3 <= acq_s2;
     tim_trk_s3 <= trk_s2;
+    tim_narrow_s3 <= narrow_s2;
   end
 
   wire [WW-1:0] tim_pw_s3 = tim_flush_s3 ? {WW{1'b0}} : tim_pow_rdata[WW-1:0];
@@ -133,8 +137,13 @@ module mcd_tim_loop #(
   wire [3:0] tim_recip_idx_s3 = tim_pw_top_s3[3:0];
   wire [MCD_TIM_RECIP_W-1:0] tim_recip_s3 =
       MCD_TIM_RECIP_TABLE[tim_recip_idx_s3*MCD_TIM_RECIP_W+:MCD_TIM_RECIP_W];
+  // third gear, tracking code plus two capped at 15, for a narrow roll-off
   wire tim_track_s3 = (tim_cnt_s3 >= MCD_TIM_ACQ_SYMBOLS[KW-1:0]);
-  wire [CW-1:0] tim_gear_s3 = tim_track_s3 ? tim_trk_s3 : tim_acq_s3;
+  wire tim_fine_s3 = tim_narrow_s3 && (tim_cnt_s3 >= MCD_TIM_FINE_SYMBOLS[KW-1:0]);
+  wire [CW:0] tim_trk_up_s3 = {1'b0, tim_trk_s3} + MCD_TIM_FINE_STEP[CW:0];
+  wire [CW-1:0] tim_trk_fine_s3 = tim_trk_up_s3[CW] ? {CW{1'b1}} : tim_trk_up_s3[CW-1:0];
+  wire [CW-1:0] tim_gear_s3 = tim_fine_s3 ? tim_trk_fine_s3 :
+      tim_track_s3 ? tim_trk_s3 : tim_acq_s3;
 
   reg tim_ontime_s4;
   reg tim_flush_s4;

@@ -287,7 +287,8 @@ module mcd_top #(
       );
 
       mcd_tim #(
-          .NUM_CHANNELS(N)
+          .NUM_CHANNELS(N),
+          .LANE(ln)
       ) u_tim (
           .clk(clk),
           .rst_n(rst_sync_n),
@@ -297,6 +298,10 @@ module mcd_top #(
           .chflt_q(chflt_q),
           .ctl_sps(ctl_sps),
           .ctl_loop(ctl_loop),
+          .ctl_mf_load_vld(ctl_mf_load_vld),
+          .ctl_mf_load_ch(ctl_mf_load_ch),
+          .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
+          .ctl_mf_load_lane(ctl_mf_load_lane),
           .tim_vld(tim_vld),
           .tim_hdr(tim_hdr),
           .tim_i(tim_i),

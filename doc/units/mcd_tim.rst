@@ -39,14 +39,19 @@ Ports
      - in
      - 32 per channel
      - committed LOOP register, bits [15:8] used here
+   * - ctl_mf_load_vld, ctl_mf_load_ch, ctl_mf_load_rolloff, ctl_mf_load_lane
+     - in
+     - 1, 5, 6, 1
+     - matched-filter bank load from mcd_ctl, of which only the roll-off class
+       is kept
    * - tim_vld, tim_hdr, tim_i, tim_q
      - out
      - 1, 13, 18, 18
      - lane item at 2 samples per symbol
 
-The unit has one parameter, NUM_CHANNELS. An input item produces at most one
-output item, exactly 6 cycles after it (``tim_vld`` in cycle t + 6 for
-``chflt_vld`` in cycle t). Items of one channel must be at least 2 cycles apart,
+The unit has two parameters, NUM_CHANNELS and LANE, the lane whose bank loads
+it takes. An input item produces at most one output item, exactly 6 cycles
+after it (``tim_vld`` in cycle t + 6 for ``chflt_vld`` in cycle t). Items of one channel must be at least 2 cycles apart,
 and an input that hosts an on-time strobe must come at least 8 cycles after the
 input that hosted the previous one. Holdoff rules 1 and 2 of mcd_sched
 guarantee both.
@@ -54,9 +59,10 @@ guarantee both.
 Active parameters
 -----------------
 
-Every item with tok latches the channel's active set from the committed vectors:
-S = ctl_sps (Q4.16), the acquisition code A = LOOP[11:8] and the tracking code
-T = LOOP[15:12]. The item itself already uses the new set. From S the unit
+Every item with tok latches the channel's active set: S = ctl_sps (Q4.16), the
+acquisition code A = LOOP[11:8] and the tracking code T = LOOP[15:12] from the
+committed vectors, and the narrow flag r from the pending flag of the channel
+(see Roll-off class). The item itself already uses the new set. From S the unit
 derives the nominal step, in input samples per output, and its clamp:
 
 .. list-table::
@@ -89,6 +95,30 @@ The step bound of N/32 is MCD_TIM_CLAMP_SHIFT = 5, and the integrator bound of
 gives the low-rate flag l = 1 when S < 163840 (2.5 samples per symbol,
 MCD_TIM_LOW_SPS) and l = 0 otherwise. Admission keeps S at or above 64/31, so
 L24 is at least 2^24 (one input sample) and one input never owes two outputs.
+
+Roll-off class
+--------------
+
+The roll-off reaches the unit through the same bank loads that mcd_ctl sends to
+mcd_mf. A load with ``ctl_mf_load_vld`` high in cycle t and
+``ctl_mf_load_lane`` equal to LANE sets the pending flag of channel
+``ctl_mf_load_ch`` to 1 when ``ctl_mf_load_rolloff`` is below 20
+(MCD_TIM_NARROW_BELOW) and clears it otherwise. A token item that enters in
+cycle t or later sees this load. Every item with tok, flushing or hitless,
+copies the pending flag into r. The pending flag and r are flip-flops, one each
+per channel, and reset clears both.
+
+The unit relies on two rules of the mcd_ctl specification (sections
+Matched-filter bank loads and Busy). Every accepted commit that does not set
+MODE.OFF issues its load at least 10 cycles before its token strobe, and the
+token then passes mcd_ddc, mcd_sched and mcd_chflt before it reaches the unit.
+The channel stays busy until the commit completes, after its token item has
+left mcd_demap, so the load of a later commit cannot overtake the token. Every
+item with tok therefore finds the roll-off of its own commit. A restart strobe
+without a merged commit carries no tok and leaves r unchanged. Should an item
+with tok arrive without a load of its own, the pending flag still holds the
+roll-off of the last commit that loaded, which is the committed roll-off of an
+enabled channel.
 
 Position NCO
 ------------
@@ -364,7 +394,7 @@ Loop codes and gear shift
      - code c for the first 512 on-time strobes after a flush
    * - LOOP[15:12]
      - TIM_TRK
-     - code c from on-time strobe 512 on
+     - code c from on-time strobe 512 on, up to strobe 2,047 when r = 1
 
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
@@ -390,11 +420,27 @@ in all 1,600 acquisitions of ``lock_sweep_qpsk_6db_ro05`` over seeds 1 to 160
 for a roll-off of 0.20 or more can use code 6. At the reset value (TIM_ACQ = 7,
 TIM_TRK = 8) the loop follows +-500 ppm at every roll-off (see Verification).
 
-A counter K (10 bits, saturating at 1023) counts the on-time strobes since the
+A counter K (12 bits, saturating at 4095) counts the on-time strobes since the
 flush. The strobe at which K = 0 is the flushing item itself. Every strobe uses
 the K value before its own increment. While K < 16 the loop is frozen (ep = 0,
 ei = 0) so that the power estimate can settle, and the estimate uses h = 2. From
 K = 512 on the tracking code applies. A hitless commit keeps K, W and I.
+
+A channel below roll-off 0.20 (r = 1) shifts into a third gear at K = 2048 and
+uses c = min(T + 2, 15) from then on. Every other channel keeps c = T. At
+roll-off 0.05 the detector passes the white noise outside the narrow excess
+band, and in tracking the timing jitter that it leaves is the largest loss of
+8PSK at BER 1e-3. The third gear quarters the loop bandwidth, which roughly
+halves that jitter. It starts after the power sums of mcd_car have closed for
+every modulation (count 1,535 for BPSK and QPSK, 2,047 for 8PSK), so the sums
+and the first frequency estimate are taken with the loop of the second gear.
+The gear is not used from roll-off 0.20 up, because past the integrator bound
+the proportional path alone carries the clock, with a static timing error that
+doubles with each step of the code (tim_clamp at +-1,500 ppm).
+
+With the third gear, 8PSK at roll-off 0.05, Es/N0 15.28 dB and white noise reads
+a BER of 7.1e-4 to 1.21e-3 over seeds 1 to 8, 8.2e-4 on average
+(``model_test n ber_8psk_white``). The worst seed reads above 1e-3.
 
 Contexts and schedule
 ---------------------
@@ -419,7 +465,7 @@ Contexts and schedule
      - every item, cycle 0
      - on-time, cycle 8
    * - power
-     - W, K
+     - W, K (12 bits)
      - on-time, cycle 2
      - on-time, cycle 8
    * - on-time sample
@@ -527,7 +573,9 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
 * that no mid-context write of a channel falls in the cycle after a read of
   that channel, where it would not be forwarded,
 * that output items of a channel alternate between on-time and mid, a flush
-  starting again with on-time, and that tok leaves only on an on-time item.
+  starting again with on-time, and that tok leaves only on an on-time item,
+* that every on-time strobe uses the code of section Loop codes and gear shift,
+  from a strobe count and roll-off flags that the checker keeps itself.
 
 Verification
 ------------
@@ -536,10 +584,13 @@ The unit testbench (``dv/unit/tim``) feeds mcd_tim as mcd_chflt would. Each
 channel carries RRC-shaped random QPSK (roll-off 0.25, no noise) generated in C
 at its samples per symbol with a symbol-clock offset, and the channels are
 interleaved under holdoff rules 1 and 2 of mcd_sched, either at random or in
-fixed patterns at the holdoff limit. A C model written from this section
-predicts every output item, and the testbench compares each one in the cycle it
-is due. The epoch and token rules above are checked a second time on the
-outputs, apart from the model. In every test that keeps the rate of its
+fixed patterns at the holdoff limit. Before every token the testbench issues a
+bank load with the channel's roll-off, at most one per cycle, as mcd_ctl does.
+A C model written from this section predicts every output item, and the
+testbench compares each one in the cycle it is due. The loop code of every
+on-time strobe is checked in cycle 3 against the testbench's own count of
+strobes and roll-off flags. The epoch and token rules above are checked a
+second time on the outputs, apart from the model. In every test that keeps the rate of its
 channels, each integrator write is also checked against the integrator bound
 computed from the committed samples per symbol.
 
@@ -574,6 +625,12 @@ below 0.1 symbols.
      - bit-exact; at +-500 ppm lock, residual and no integrator write at the
        bound from symbol 1500; at +-1,500 ppm lock, a residual peak below 0.1
        symbols and at least 100 writes at the bound from symbol 1500
+   * - tim_gear
+     - roll-off 0.05 and 0.20 at 4 samples per symbol and +-200 ppm, a third
+       channel at roll-off 0.10 with TIM_TRK = 14, and a hitless commit on each
+       at strobe 3,000 that changes its roll-off class
+     - bit-exact, lock and residual, the code of every strobe, at least 500
+       strobes at the third gear on each narrow channel and none on a wide one
    * - tim_power
      - identical symbols on two channels 26 dB apart
      - residual RMS within 0.005 symbols, integrator within 2e-4 samples, lock
@@ -643,9 +700,9 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 2.1, roll-off 0.05
      - +500
      - 750
-     - 0.0003
-     - 0.0084
-     - 0.038
+     - 0.0020
+     - 0.0034
+     - 0.032
    * - 2.1, roll-off 0.35
      - -500
      - 500
@@ -655,8 +712,8 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 5, roll-off 0.05
      - -500
      - 750
-     - 0.0001
-     - 0.0078
+     - -0.0099
+     - 0.0114
      - 0.030
    * - 5, roll-off 0.35
      - +500
@@ -674,6 +731,10 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
 of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
-2.1 samples per symbol by symbol 500 to 1000 with a residual RMS of 0.0082 to
-0.0097 and a peak of at most 0.051 symbols, and the one at 5 samples per symbol
-by symbol 750 to 1250 with a peak of at most 0.044 symbols.
+2.1 samples per symbol by symbol 500 to 1000 with a residual RMS of 0.0029 to
+0.0112 symbols, and the one at 5 samples per symbol by symbol 750 to 1250. Both
+peak at 0.038 symbols or less. The channel at 5 samples per symbol has the
+lowest loop gain per symbol, and in the third gear it wanders slowly about the
+symbol centre on this noise-free signal. Its residual mean reads -0.0115 to
+0.0178 symbols and its RMS 0.0042 to 0.0206, so it exceeds the mean bound of
+0.01 at seeds 6, 8, 10, 13, 15 and 16.

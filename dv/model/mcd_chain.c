@@ -412,6 +412,9 @@ static const int tim_recip[16] = {27776, 26240, 24832, 23552, 22400, 21376, 2035
 
 #define TIM_ONE 16777216.0
 #define TIM_LOW_SPS 163840u
+#define TIM_NARROW_BELOW 20
+#define TIM_FINE_SYMBOLS 2048
+#define TIM_COUNT_MAX 4095
 
 static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   tim_state_t *t = &c->tim;
@@ -420,6 +423,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->sps = c->committed.sps_q16;
     t->code_acq = c->committed.tim_acq;
     t->code_trk = c->committed.tim_trk;
+    t->narrow = c->committed.rolloff < TIM_NARROW_BELOW;
     t->n30 = ldexp((double)t->sps, 13);
     t->l30 = t->n30 - floor(t->n30 / 32.0);
     t->h30 = t->n30 + floor(t->n30 / 32.0);
@@ -480,6 +484,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
   if (ontime) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
+    if (t->narrow && k >= TIM_FINE_SYMBOLS) code = t->code_trk + 2 > 15 ? 15 : t->code_trk + 2;
     int low = t->sps < TIM_LOW_SPS;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {
@@ -510,7 +515,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
       q = 1.5 * (vr * vr + vi * vi) / 4096.0;
     }
     t->power += shr(c, q - t->power, k < 16 ? 2 : 7);
-    t->count = k < 1023 ? k + 1 : 1023;
+    t->count = k < TIM_COUNT_MAX ? k + 1 : TIM_COUNT_MAX;
     t->integ = integ;
     t->edge_re = 3.0 * yr - 4.0 * t->y_re[0] + 3.0 * t->y_re[1] - t->y_re[2];
     t->edge_im = 3.0 * yi - 4.0 * t->y_im[0] + 3.0 * t->y_im[1] - t->y_im[2];

@@ -56,6 +56,7 @@ typedef struct {
   uint32_t sps;
   int code_acq;
   int code_trk;
+  int narrow;
   double n30, l30, h30, n24;
   double pos;
   double x_re[3];

@@ -36,10 +36,14 @@ localparam integer MCD_TIM_MS_SHIFT_BASE = 5;
 localparam integer MCD_TIM_LOW_SPS = 163840;
 localparam integer MCD_TIM_MS_W = 20;
 localparam integer MCD_TIM_EP_W = 31;
-localparam integer MCD_TIM_CNT_W = 10;
+localparam integer MCD_TIM_CNT_W = 12;
 localparam integer MCD_TIM_SETTLE = 16;
 localparam integer MCD_TIM_ACQ_SYMBOLS = 512;
 localparam integer MCD_TIM_CODE_W = 4;
+// below roll-off 0.20 the tracking code rises by 2 from on-time strobe 2048
+localparam integer MCD_TIM_NARROW_BELOW = 20;
+localparam integer MCD_TIM_FINE_SYMBOLS = 2048;
+localparam integer MCD_TIM_FINE_STEP = 2;
 
 // recip table r[j] = round(7 * 2^10 / (33 + 2j)), entry j at bits [8j +: 8], used as 2^7 r[j]
 localparam [16*MCD_TIM_RECIP_W-1:0] MCD_TIM_RECIP_TABLE = {

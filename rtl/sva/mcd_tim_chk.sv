@@ -1,15 +1,21 @@
 module mcd_tim_chk #(
     parameter integer NUM_CHANNELS = 8,
+    parameter integer LANE = 0,
     parameter integer AW = (NUM_CHANNELS > 1) ? $clog2(NUM_CHANNELS) : 1
 ) (
     clk,
     rst_n,
     chflt_vld,
     chflt_hdr,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
     tim_vld,
     tim_hdr,
     tim_vld_s1,
     tim_ch_s1,
+    tim_tok_s1,
     tim_flush_s1,
     tim_emit_s1,
     tim_ontime_s1,
@@ -19,6 +25,10 @@ module mcd_tim_chk #(
     tim_sps_s1,
     tim_ltag_s1,
     tim_tag_s1,
+    tim_acq_s1,
+    tim_trk_s1,
+    tim_ontime_s3,
+    tim_gear_s3,
     tim_step_we,
     tim_step_waddr,
     tim_emit_s3,
@@ -34,10 +44,15 @@ module mcd_tim_chk #(
   input logic rst_n;
   input logic chflt_vld;
   input logic [MCD_HDR_W-1:0] chflt_hdr;
+  input logic ctl_mf_load_vld;
+  input logic [MCD_CH_W-1:0] ctl_mf_load_ch;
+  input logic [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  input logic [MCD_LANE_W-1:0] ctl_mf_load_lane;
   input logic tim_vld;
   input logic [MCD_HDR_W-1:0] tim_hdr;
   input logic tim_vld_s1;
   input logic [AW-1:0] tim_ch_s1;
+  input logic tim_tok_s1;
   input logic tim_flush_s1;
   input logic tim_emit_s1;
   input logic tim_ontime_s1;
@@ -47,6 +62,10 @@ module mcd_tim_chk #(
   input logic [MCD_SPS_W-1:0] tim_sps_s1;
   input logic [MCD_TIM_TAG_W-1:0] tim_ltag_s1;
   input logic [MCD_TIM_TAG_W-1:0] tim_tag_s1;
+  input logic [MCD_TIM_CODE_W-1:0] tim_acq_s1;
+  input logic [MCD_TIM_CODE_W-1:0] tim_trk_s1;
+  input logic tim_ontime_s3;
+  input logic [MCD_TIM_CODE_W-1:0] tim_gear_s3;
   input logic tim_step_we;
   input logic [AW-1:0] tim_step_waddr;
   input logic tim_emit_s3;
@@ -223,19 +242,61 @@ module mcd_tim_chk #(
   ) == tim_ch_s5))
   else $error("mcd_tim: channel %0d mid context written a cycle after its read", tim_ch_s5);
 
+  // loop code of each on-time strobe, from the checker's own strobe count and
+  // roll-off class
+  logic [N-1:0] narrow_pend;
+  logic [N-1:0] narrow_act;
+  int unsigned ontime_count[N];
+  logic [MCD_TIM_CODE_W-1:0] gear_exp_s2;
+  logic [MCD_TIM_CODE_W-1:0] gear_exp_s3;
+
+  wire narrow_s1 = tim_tok_s1 ? narrow_pend[s1_ch] : narrow_act[s1_ch];
+  wire [31:0] count_s1 = tim_flush_s1 ? 0 : ontime_count[s1_ch];
+  wire [MCD_TIM_CODE_W:0] trk_up_s1 = tim_trk_s1 + 2;
+  wire fine_s1 = narrow_s1 && count_s1 >= MCD_TIM_FINE_SYMBOLS;
+  wire [MCD_TIM_CODE_W-1:0] gear_s1 = fine_s1 ? (trk_up_s1 > 15 ? 4'd15 : trk_up_s1[3:0]) :
+      count_s1 >= MCD_TIM_ACQ_SYMBOLS ? tim_trk_s1 : tim_acq_s1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      narrow_pend <= '0;
+      narrow_act  <= '0;
+    end else begin
+      if (ctl_mf_load_vld && ctl_mf_load_lane == LANE)
+        narrow_pend[ctl_mf_load_ch[AW-1:0]] <= ctl_mf_load_rolloff < MCD_TIM_NARROW_BELOW;
+      if (tim_vld_s1 && tim_tok_s1) narrow_act[s1_ch] <= narrow_s1;
+      if (tim_emit_s1 && tim_ontime_s1) ontime_count[s1_ch] <= count_s1 + 1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    gear_exp_s2 <= gear_s1;
+    gear_exp_s3 <= gear_exp_s2;
+  end
+
+  a_gear :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ontime_s3 |-> tim_gear_s3 == gear_exp_s3)
+  else $error("mcd_tim: loop code %0d, expected %0d", tim_gear_s3, gear_exp_s3);
+
 endmodule
 
 bind mcd_tim mcd_tim_chk #(
-    .NUM_CHANNELS(NUM_CHANNELS)
+    .NUM_CHANNELS(NUM_CHANNELS),
+    .LANE(LANE)
 ) u_tim_chk (
     .clk(clk),
     .rst_n(rst_n),
     .chflt_vld(chflt_vld),
     .chflt_hdr(chflt_hdr),
+    .ctl_mf_load_vld(ctl_mf_load_vld),
+    .ctl_mf_load_ch(ctl_mf_load_ch),
+    .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
+    .ctl_mf_load_lane(ctl_mf_load_lane),
     .tim_vld(tim_vld),
     .tim_hdr(tim_hdr),
     .tim_vld_s1(tim_vld_s1),
     .tim_ch_s1(tim_ch_s1),
+    .tim_tok_s1(tim_tok_s1),
     .tim_flush_s1(tim_flush_s1),
     .tim_emit_s1(tim_emit_s1),
     .tim_ontime_s1(tim_ontime_s1),
@@ -245,6 +306,10 @@ bind mcd_tim mcd_tim_chk #(
     .tim_sps_s1(tim_sps_s1),
     .tim_ltag_s1(tim_ltag_s1),
     .tim_tag_s1(tim_tag_s1),
+    .tim_acq_s1(tim_acq_s1),
+    .tim_trk_s1(tim_trk_s1),
+    .tim_ontime_s3(u_loop.tim_ontime_s3),
+    .tim_gear_s3(u_loop.tim_gear_s3),
     .tim_step_we(tim_step_we),
     .tim_step_waddr(tim_step_waddr),
     .tim_emit_s3(tim_emit_s3),

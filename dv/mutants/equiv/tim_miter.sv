@@ -5,7 +5,11 @@ module tim_miter (
     input logic [17:0] in_i,
     input logic [17:0] in_q,
     input logic [159:0] sps,
-    input logic [255:0] loop
+    input logic [255:0] loop,
+    input logic load_vld,
+    input logic [4:0] load_ch,
+    input logic [5:0] load_rolloff,
+    input logic load_lane
 );
 
   // reset in the first cycle only
@@ -45,6 +49,10 @@ module tim_miter (
       .chflt_q(in_q),
       .ctl_sps(sps),
       .ctl_loop(loop),
+      .ctl_mf_load_vld(load_vld),
+      .ctl_mf_load_ch(load_ch),
+      .ctl_mf_load_rolloff(load_rolloff),
+      .ctl_mf_load_lane(load_lane),
       .tim_vld(gold_vld),
       .tim_hdr(gold_hdr),
       .tim_i(gold_i),
@@ -62,6 +70,10 @@ module tim_miter (
       .chflt_q(in_q),
       .ctl_sps(sps),
       .ctl_loop(loop),
+      .ctl_mf_load_vld(load_vld),
+      .ctl_mf_load_ch(load_ch),
+      .ctl_mf_load_rolloff(load_rolloff),
+      .ctl_mf_load_lane(load_lane),
       .tim_vld(gate_vld),
       .tim_hdr(gate_hdr),
       .tim_i(gate_i),

@@ -3,6 +3,10 @@
 module tb;
 
   import "DPI-C" function void tim_model_reset();
+  import "DPI-C" function void tim_model_load(
+    input int ch,
+    input int rolloff
+  );
   import "DPI-C" function int tim_model_item(
     input  int hdr,
     input  int xi,
@@ -42,6 +46,8 @@ module tb;
   localparam int RING = 16;
   localparam int HOLD_CYCLES = 8;
   localparam int HOLD_MAX_W = 8;
+  localparam int FINE_FROM = 2048;
+  localparam int GEAR_SWAP_AT = 3000;
 
   // token kinds
   localparam int TOK_NONE = 0;
@@ -66,6 +72,10 @@ module tb;
   logic [17:0] chflt_q;
   logic [N*20-1:0] ctl_sps;
   logic [N*32-1:0] ctl_loop;
+  logic ctl_mf_load_vld;
+  logic [4:0] ctl_mf_load_ch;
+  logic [5:0] ctl_mf_load_rolloff;
+  logic ctl_mf_load_lane;
   logic tim_vld;
   logic [12:0] tim_hdr;
   logic [17:0] tim_i;
@@ -82,6 +92,10 @@ module tb;
       .chflt_q(chflt_q),
       .ctl_sps(ctl_sps),
       .ctl_loop(ctl_loop),
+      .ctl_mf_load_vld(ctl_mf_load_vld),
+      .ctl_mf_load_ch(ctl_mf_load_ch),
+      .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
+      .ctl_mf_load_lane(ctl_mf_load_lane),
       .tim_vld(tim_vld),
       .tim_hdr(tim_hdr),
       .tim_i(tim_i),
@@ -110,6 +124,7 @@ module tb;
   int ch_measure[N];
   int ch_sps_reg[N];
   int ch_loop_reg[N];
+  int ch_rolloff_reg[N];
   int ch_epoch[N];
   int ch_w[N];
   int ch_started[N];
@@ -121,6 +136,18 @@ module tb;
   int ch_mask[N];
   int grant_ring[N][HOLD_MAX_W];
   int grant_count[N];
+
+  // loop code expected on every on-time strobe
+  int gear_pend_narrow[N];
+  int gear_narrow[N];
+  int gear_loop[N];
+  int gear_count[N];
+  int gear_exp[RING];
+  int gear_vld[RING];
+  int fine_before[N];
+  int fine_after[N];
+  int swapped[N];
+  int load_used;
 
   // independent epoch and token check state
   int chk_out_epoch[N];
@@ -197,6 +224,7 @@ module tb;
     ch_w[c] = (ch_sps_reg[c] * 31 / 32) / 65536;
     ch_tok_span[c] = 2 * int'($ceil(sps)) + 4;
     ch_rolloff[c] = rolloff;
+    ch_rolloff_reg[c] = int'($floor(rolloff * 100.0 + 0.5));
     tim_gen_init(c, sps, ppm, amp, rolloff, t0, seed * 64 + c);
   endtask
 
@@ -224,6 +252,11 @@ module tb;
       lock_sym[c] = -1;
       int_at_bound[c] = 0;
       int_writes[c] = 0;
+      gear_pend_narrow[c] = 0;
+      gear_count[c] = 0;
+      fine_before[c] = 0;
+      fine_after[c] = 0;
+      swapped[c] = 0;
     end
     idle_pct = 10;
     tok_kind = TOK_NONE;
@@ -289,6 +322,19 @@ module tb;
         idle_pct   = 0;
         run_cycles = int'(4000.0 * 4.0 * 4.0 * 1.15);
       end
+      "tim_gear": begin
+        // narrow and wide roll-off side by side past the third gear, then a
+        // hitless commit on each that swaps their classes, and a narrow channel
+        // whose tracking code caps at 15
+        set_channel(0, 4.0, 200.0, 40000.0, 1, RST_TIM_CODES, 0.6, 0.05);
+        set_channel(1, 4.0, -200.0, 40000.0, 1, RST_TIM_CODES, 1.7, 0.20);
+        set_channel(2, 2.5, 0.0, 20000.0, 0, (7 << 8) | (14 << 12), 0.3, 0.10);
+        ch_mask[0] = 8'h11;
+        ch_mask[1] = 8'h22;
+        ch_mask[2] = 8'h44;
+        idle_pct   = 0;
+        run_cycles = 5500 * 16;
+      end
       "tim_power": begin
         set_channel(0, 4.0, 500.0, 40000.0, 1, RST_TIM_CODES, 1.3);
         set_channel(1, 4.0, 500.0, 40000.0 / 19.95, 1, RST_TIM_CODES, 1.3);
@@ -337,6 +383,7 @@ module tb;
   function automatic int eligible(int c);
     if (!ch_on[c]) return 0;
     if (c == last_ch) return 0;
+    if (!ch_started[c] && load_used) return 0;
     if (grant_count[c] >= ch_w[c]) begin
       if (cyc - grant_ring[c][(grant_count[c]-ch_w[c])%HOLD_MAX_W] < HOLD_CYCLES) return 0;
     end
@@ -350,10 +397,27 @@ module tb;
     return dut.tim_in_unit_s1 ? PH_ON_HOST : PH_ON_WAIT;
   endfunction
 
+  // one bank load per cycle, as mcd_ctl issues them
+  task automatic drive_load(int c);
+    ctl_mf_load_vld = 1'b1;
+    ctl_mf_load_ch = c[4:0];
+    ctl_mf_load_rolloff = ch_rolloff_reg[c][5:0];
+    ctl_mf_load_lane = 1'b0;
+    tim_model_load(c, ch_rolloff_reg[c]);
+    gear_pend_narrow[c] = ch_rolloff_reg[c] < 20;
+    load_used = 1;
+  endtask
+
   task automatic request_tokens(int c);
     int kind;
-    if (ch_tok_req[c] != TOK_NONE || !ch_started[c]) return;
-    if (tok_kind == TOK_FLUSH || tok_kind == TOK_HITLESS) begin
+    if (ch_tok_req[c] != TOK_NONE || !ch_started[c] || load_used) return;
+    if (test_name == "tim_gear") begin
+      if (!swapped[c] && gear_count[c] >= GEAR_SWAP_AT) begin
+        ch_tok_req[c] = TOK_HITLESS;
+        ch_rolloff_reg[c] = (c == 0) ? 20 : (c == 1) ? 10 : 35;
+        swapped[c] = 1;
+      end
+    end else if (tok_kind == TOK_FLUSH || tok_kind == TOK_HITLESS) begin
       // hitless commits are at least a symbol apart, as the busy rule keeps them,
       // and every other flush waits until the loop has left its settling phase
       if (ch_items_since[c] + 1 >= ch_tok_target[c] + 3 +
@@ -375,8 +439,10 @@ module tb;
         ch_loop_reg[c] = (rnd_range(4, 9) << 8) | (rnd_range(6, 11) << 12);
         if (rnd_range(0, 1)) ch_sps_reg[c] = rnd_range(135301, 327680);
       end
+      if (tok_kind < 0) ch_rolloff_reg[c] = rnd_range(5, 35);
       ctl_sps[c*20+:20]  = ch_sps_reg[c][19:0];
       ctl_loop[c*32+:32] = ch_loop_reg[c];
+      drive_load(c);
     end
   endtask
 
@@ -387,6 +453,7 @@ module tb;
       ch_epoch[c] = 1;
       ctl_sps[c*20+:20] = ch_sps_reg[c][19:0];
       ctl_loop[c*32+:32] = ch_loop_reg[c];
+      drive_load(c);
     end
     ch_started[c] = 1;
     tim_gen_next(c, xi, xq);
@@ -422,7 +489,44 @@ module tb;
     grant_ring[c][grant_count[c]%HOLD_MAX_W] = cyc;
     grant_count[c]++;
     items++;
+    expect_gear(c, kind, emit && ((ohdr >> 3) & 1));
     if (emit && ((ohdr >> 3) & 1) && ch_measure[c]) measure(c);
+  endtask
+
+  // code of the on-time strobe hosted by an item, from the rules of the unit
+  // section, due at the loop's cycle 3
+  task automatic expect_gear(int c, int kind, int ontime);
+    int acq, trk, code;
+    if (kind == TOK_FLUSH || kind == TOK_HITLESS) begin
+      gear_narrow[c] = gear_pend_narrow[c];
+      gear_loop[c]   = ch_loop_reg[c];
+    end
+    if (kind == TOK_FLUSH || kind == TOK_RESTART) gear_count[c] = 0;
+    if (!ontime) return;
+    acq  = (gear_loop[c] >> 8) & 15;
+    trk  = (gear_loop[c] >> 12) & 15;
+    code = (gear_count[c] < 512) ? acq : trk;
+    if (gear_narrow[c] && gear_count[c] >= FINE_FROM) begin
+      code = (trk + 2 > 15) ? 15 : trk + 2;
+      if (swapped[c]) fine_after[c]++;
+      else fine_before[c]++;
+    end
+    gear_exp[(cyc+3)%RING] = code;
+    gear_vld[(cyc+3)%RING] = 1;
+    gear_count[c]++;
+  endtask
+
+  task automatic check_gear(int slot);
+    if (dut.u_loop.tim_ontime_s3 !== gear_vld[slot][0])
+      fail($sformatf(
+           "cycle %0d: on-time strobe in loop cycle 3 %b, expected %0d",
+           cyc,
+           dut.u_loop.tim_ontime_s3,
+           gear_vld[slot]
+           ));
+    if (gear_vld[slot] && dut.u_loop.tim_gear_s3 !== gear_exp[slot][3:0])
+      fail($sformatf(
+           "cycle %0d: loop code %0d, expected %0d", cyc, dut.u_loop.tim_gear_s3, gear_exp[slot]));
   endtask
 
   task automatic measure(int c);
@@ -574,6 +678,20 @@ module tb;
       if ((lock_sym[0] > lock_sym[1] ? lock_sym[0] - lock_sym[1] : lock_sym[1] - lock_sym[0]) > 250)
         fail("lock time differs with power");
     end
+    if (test_name == "tim_gear") begin
+      for (int c = 0; c < 3; c++)
+      $display(
+          "channel %0d: %0d strobes at the third gear before the hitless commit, %0d after",
+          c,
+          fine_before[c],
+          fine_after[c]
+      );
+      if (!swapped[0] || !swapped[1] || !swapped[2]) fail("hitless commit not placed");
+      if (fine_before[0] < 500 || fine_before[2] < 500 || fine_after[1] < 500)
+        fail("too few strobes at the third gear");
+      if (fine_after[0] != 0 || fine_before[1] != 0 || fine_after[2] != 0)
+        fail("third gear on a wide roll-off");
+    end
     if (test_name == "tim_clamp") begin
       for (int c = 0; c < 4; c++) begin
         $display("channel %0d: %0d of %0d integrator writes at the bound", c, int_at_bound[c],
@@ -609,15 +727,21 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng_state = 64'h2545F4914F6CDD1D ^ longint'(seed);
     tim_model_reset();
-    ctl_sps   = '0;
-    ctl_loop  = '0;
+    ctl_sps = '0;
+    ctl_loop = '0;
+    ctl_mf_load_vld = 1'b0;
+    ctl_mf_load_ch = '0;
+    ctl_mf_load_rolloff = '0;
+    ctl_mf_load_lane = 1'b0;
+    load_used = 0;
     chflt_vld = 1'b0;
     chflt_hdr = '0;
-    chflt_i   = '0;
-    chflt_q   = '0;
+    chflt_i = '0;
+    chflt_q = '0;
     for (int s = 0; s < RING; s++) begin
       exp_vld[s]  = 0;
       sent_vld[s] = 0;
+      gear_vld[s] = 0;
     end
     for (int b = 0; b < PH_BINS; b++) phase_hits[b] = 0;
     owed_items = 0;
@@ -639,6 +763,8 @@ module tb;
     forever begin
       @(negedge clk);
       cyc++;
+      ctl_mf_load_vld = 1'b0;
+      load_used = 0;
 
       // reset in mid-traffic, after which every channel restarts with a flush
       // because the context memories keep their contents
@@ -653,9 +779,11 @@ module tb;
         for (int s = 0; s < RING; s++) begin
           exp_vld[s]  = 0;
           sent_vld[s] = 0;
+          gear_vld[s] = 0;
         end
         for (int c = 0; c < N; c++) begin
           ch_started[c] = 0;
+          gear_pend_narrow[c] = 0;
           ch_tok_req[c] = TOK_NONE;
           chk_seen[c] = 0;
           chk_pend[c] = 0;
@@ -681,8 +809,10 @@ module tb;
       // outputs of this cycle
       check_output(cyc % RING);
       check_tokens(cyc % RING);
+      check_gear(cyc % RING);
       exp_vld[cyc%RING]  = 0;
       sent_vld[cyc%RING] = 0;
+      gear_vld[cyc%RING] = 0;
 
       // phase of a token item now in cycle 1, and items that meet an owed step
       if (dut.tim_vld_s1 && dut.tim_hdr_s1[0]) phase_hits[phase_bin()]++;

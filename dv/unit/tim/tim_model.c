@@ -10,6 +10,9 @@ extern "C" {
 
 #define TIM_MAX_CH 32
 #define ONE24 (1LL << 24)
+#define COUNT_MAX 4095
+#define NARROW_BELOW 20
+#define FINE_FROM 2048
 
 /* lane header fields */
 #define HDR_TOK 0
@@ -27,6 +30,8 @@ typedef struct {
   int64_t sps;
   int acq;
   int trk;
+  int narrow;
+  int narrow_pend;
   int64_t pos;
   int ontime_next;
   int64_t step;
@@ -65,6 +70,9 @@ static int64_t asr(int64_t v, int sh) {
 
 void tim_model_reset(void) { memset(model, 0, sizeof(model)); }
 
+/* matched-filter bank load of the channel's next commit */
+void tim_model_load(int ch, int rolloff) { model[ch & 31].narrow_pend = rolloff < NARROW_BELOW; }
+
 /* one input item; returns 1 and fills the output item when a strobe is emitted */
 int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int *out_i,
                    int *out_q) {
@@ -80,6 +88,7 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
     c->sps = sps;
     c->acq = (loop >> 8) & 15;
     c->trk = (loop >> 12) & 15;
+    c->narrow = c->narrow_pend;
     c->epoch_in = epoch;
   }
   int64_t nom30 = c->sps << 13;
@@ -144,6 +153,7 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
   if (emit) {
     if (ontime) {
       int gear = c->count < 512 ? c->acq : c->trk;
+      if (c->narrow && c->count >= FINE_FROM) gear = c->trk + 2 > 15 ? 15 : c->trk + 2;
       int low = c->sps < 163840;
       int64_t ep = 0, ei = 0;
       if (c->count >= 16) {
@@ -164,7 +174,7 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
       }
       int h = c->count < 16 ? 2 : 7;
       c->power = c->power + asr(q - c->power, h);
-      if (c->count < 1023) c->count++;
+      if (c->count < COUNT_MAX) c->count++;
       c->pos = rel + c->step;
       c->step = u >> 6;
       for (int k = 0; k < 2; k++) {
