@@ -382,6 +382,7 @@ static int plan_mod(const char *name) {
 #define NEIGHBOUR_SLIP_SEED 38
 #define SPS2P25_SEED 10
 #define BER_RO05_SEED 3
+#define LOCK_BAND_SEED 189
 
 #define NEIGHBOUR_SLIP_SYMBOLS 40000
 #define SPS2P25_ACQ 16
@@ -389,6 +390,13 @@ static int plan_mod(const char *name) {
 #define BER_RO05_PULSE 64
 #define BER_RO05_ISI_DB (-59.0)
 #define BER_RO05_SYMBOLS 22000
+#define LOCK_BAND_ACQ 8
+#define LOCK_BAND_SPAN 4400
+#define LOCK_BAND_FLOOR_DB (-16.0)
+#define BER_SYNC_PULSE 40
+#define BER_SYNC_SYMBOLS 60000
+#define BER_ROLLOFF_POWER_DB (-17.0)
+#define BER_ROLLOFF_SYMBOLS 20000
 
 typedef struct {
   int used;
@@ -611,6 +619,32 @@ static double car_theory_esn0(int order, double ber) {
     set_fail(msg);
   }
   return v;
+}
+
+/* white noise over the band at floor_db in place of the noise of each carrier */
+static void car_band_floor(double floor_db) {
+  mcd_gen_free(tb.gen);
+  tb.gen = mcd_gen_new(MCD_M_FS, floor_db, tb.seed);
+  printf("white noise floor %.2f dBFS over the band\n", floor_db);
+}
+
+/* carrier power that gives the plan's Es/N0 against the floor, so amplitude goes with the root of Rs */
+static void car_white(car_plan_t *p, double floor_db) {
+  p->white = 1;
+  p->power_db = floor_db + p->esn0 + 10.0 * log10(car_symrate(p) / MCD_M_FS);
+}
+
+/* isi of a transmit pulse against the ideal matched filter, which must stay below BER_RO05_ISI_DB */
+static void car_pulse_isi(double rolloff, int span) {
+  char msg[160];
+  double isi = mcd_gen_isi_db(rolloff, span);
+  printf("transmit pulse of %d symbols each side at roll-off %.2f, isi %.1f dB against the ideal matched filter\n",
+         span, rolloff, isi);
+  if (!(isi < BER_RO05_ISI_DB)) {
+    snprintf(msg, sizeof(msg), "isi of the transmit pulse %.1f dB at roll-off %.2f, it must stay below %.0f dB", isi,
+             rolloff, BER_RO05_ISI_DB);
+    set_fail(msg);
+  }
 }
 
 static car_plan_t car_plan(int ch, int mod, double freq_hz, double cfo, double esn0) {
@@ -1307,6 +1341,104 @@ static int build_car_test(const char *name) {
     car_stimulus_end();
     car_bringup(p, 2);
     return car_run((CAR_LOCK_SYMBOLS_8PSK + BER_RO05_SYMBOLS + 1000) * sym);
+  }
+  if (!strcmp(name, "lock_qpsk_band")) {
+    /* QPSK at 6 dB against one white floor, pulse of +-8 symbols, committed in one write: R 4 at 5 samples per
+       symbol on channels 0 (hb 0, -10% of Rs) and 2 (hb 1, +10%), R 5 at 2.25 on channels 4 (hb 0, -10%) and
+       6 (hb 1, +10%). Channel 6 is refused for lane load and leaves its carrier in the band. Every acquisition
+       after the first flips the sign of the offsets with FREQ and restarts the three channels in one write. */
+    static const int chans[4] = {0, 2, 4, 6};
+    static const double cfo[4] = {-0.10, 0.10, -0.10, 0.10};
+    car_plan_t p[4];
+    car_stimulus_begin(LOCK_BAND_SEED);
+    car_band_floor(LOCK_BAND_FLOOR_DB);
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(chans[k], MCD_M_MOD_QPSK, -120e6 + 80e6 * k, cfo[k], 6.0);
+      p[k].cic_r = k < 2 ? 4 : 5;
+      p[k].hb = k & 1;
+      p[k].sps = k < 2 ? 5.0 : 2.25;
+      p[k].span = 8;
+      car_white(&p[k], LOCK_BAND_FLOOR_DB);
+      car_signal(&p[k], NULL);
+      car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+    }
+    car_stimulus_end();
+    car.ch[6].used = 0;
+    for (int k = 0; k < 3; k++) tb.sess[tb.cur].ch[chans[k]].expect_symbols = 1;
+
+    /* each acquisition runs 4,400 symbols of the slowest channel */
+    int64_t span = (int64_t)LOCK_BAND_SPAN * (int64_t)llround(MCD_M_FS / car_symrate(&p[1]));
+    for (int a = 0; a < LOCK_BAND_ACQ; a++) {
+      if (a > 0) {
+        op(OP_RUN_TO, 0, (uint32_t)(a * span), 0);
+        for (int k = 0; k < 3; k++) {
+          double f = p[k].freq_hz + ((a & 1) ? 2.0 * p[k].cfo * car_symrate(&p[k]) : 0.0);
+          op(OP_WRITE, MCD_CH_FREQ(chans[k]), car_freq_word(f), 0);
+        }
+      }
+      op(OP_WRITE, MCD_COMMIT, a ? 0x15u : 0x55u, 0);
+      op(OP_WAIT, 0, 120, 0);
+      for (int k = 0; k < 3; k++) {
+        op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
+        op(OP_POLL_BUSY, (uint32_t)chans[k], POLL_LIMIT, 0);
+      }
+      if (a == 0) {
+        for (int k = 0; k < 4; k++) op(OP_CHECK_ADM, (uint32_t)chans[k], 0, 0);
+        op(OP_CHECK, MCD_CH_STATUS(6), MCD_REFUSE_LOAD << 8, 7u << 8);
+      }
+    }
+    return car_run(LOCK_BAND_ACQ * span);
+  }
+  if (!strcmp(name, "ber_8psk_white_sync")) {
+    /* 8PSK at 40 Msym/s (R 2, 5 samples per symbol) at +49.2 MHz, roll-off 0.05, +5% of Rs, +200 ppm, white
+       noise over the band, sync word at T = 22 with frames of 256 symbols, BER over 60,000 symbols from LOCK */
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    car_pulse_isi(0.05, BER_SYNC_PULSE);
+    car_plan_t p = car_plan(0, MCD_M_MOD_8PSK, 49.2e6, 0.05, isfinite(esn0) ? car.ber_esn0 : 20.0);
+    p.cic_r = 2;
+    p.rolloff = 5;
+    p.ppm = 200.0;
+    p.sync_en = 1;
+    p.sync_t = 22;
+    p.span = BER_SYNC_PULSE;
+    double floor_db = p.power_db + 10.0 * log10(MCD_M_FS / car_symrate(&p)) - p.esn0;
+    car_band_floor(floor_db);
+    car_white(&p, floor_db);
+    car_signal(&p, NULL);
+    car.ch[0].ber_span = BER_SYNC_SYMBOLS;
+    car_bringup(&p, 1);
+    return car_run((int64_t)(CAR_LOCK_SYMBOLS_8PSK + BER_SYNC_SYMBOLS + 1000) * CAR_SYM40);
+  }
+  if (!strcmp(name, "ber_8psk_white_rolloff")) {
+    /* 8PSK at roll-off 0.05 and 0.10 (20 Msym/s, R 4) and 0.20 and 0.35 (10 Msym/s, R 8), 5 samples per
+       symbol, +-5% of Rs and +-200 ppm in mixed signs, each at the same Es/N0 against one white floor, sync
+       word at T = 22, BER over 20,000 symbols from LOCK on every channel */
+    static const int rolloffs[4] = {5, 10, 20, 35};
+    static const double cfo[4] = {0.05, -0.05, 0.05, -0.05};
+    static const double ppm[4] = {200.0, -200.0, -200.0, 200.0};
+    double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+    car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+    car_pulse_isi(0.05, BER_SYNC_PULSE);
+    car_plan_t p[4];
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, -120e6 + 80e6 * k, cfo[k], isfinite(esn0) ? car.ber_esn0 : 20.0);
+      p[k].cic_r = k < 2 ? 4 : 8;
+      p[k].rolloff = rolloffs[k];
+      p[k].ppm = ppm[k];
+      p[k].sync_en = 1;
+      p[k].sync_t = 22;
+      p[k].span = BER_SYNC_PULSE;
+    }
+    double floor_db = BER_ROLLOFF_POWER_DB + 10.0 * log10(MCD_M_FS / car_symrate(&p[0])) - p[0].esn0;
+    car_band_floor(floor_db);
+    for (int k = 0; k < 4; k++) {
+      car_white(&p[k], floor_db);
+      car_signal(&p[k], NULL);
+      car.ch[k].ber_span = BER_ROLLOFF_SYMBOLS;
+    }
+    car_bringup(p, 4);
+    return car_run((int64_t)(CAR_LOCK_SYMBOLS_8PSK + BER_ROLLOFF_SYMBOLS + 1000) * 2 * sym);
   }
   car.active = 0;
   return 0;
