@@ -177,7 +177,7 @@ the commit named is the present one.
 | mcd_mf | small | 39,945 | +443.6 | +23.4 | +1466.3 | +13.1 | 0 | 0 | 15.9 GB | a8d9c01 | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
 | mcd_eq | small | 41,225 | +396.0 | +22.8 | +1463.5 | +17.3 | 0 | 0 | 15.8 GB | 910c6d2 | clean |
-| mcd_tim | small | 51,360 | +490.6 | +26.3 | +1530.2 | +17.6 | 0 | 0 | 17.3 GB | e8aa388 | clean |
+| mcd_tim | small | 51,653 | +442.9 | +24.7 | +1505.7 | +16.9 | 0 | 0 | 16.5 GB | f611763 | clean |
 | mcd_sched | large8 | 14,468 | +473.6 | +26.8 | +1541.3 | +16.5 | 0 | 0 | 5.5 GB | 42bdcb8 | clean |
 | mcd_out | large8 | 2,751 | +1032.2 | +43.7 | +1585.6 | +21.7 | 0 | 0 | 3.8 GB | 42bdcb8 | clean |
 | mcd_ctl | large8 | 43,117 | +420.4 | +32.6 | +940.6 | +18.0 | 0 | 0 | 15.0 GB | 42bdcb8 | clean |
