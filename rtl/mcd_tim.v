@@ -10,6 +10,7 @@ module mcd_tim #(
     chflt_q,
     ctl_sps,
     ctl_loop,
+    ctl_mod,
     ctl_mf_load_vld,
     ctl_mf_load_ch,
     ctl_mf_load_rolloff,
@@ -36,6 +37,7 @@ module mcd_tim #(
   // committed configuration
   input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_loop;
+  input wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
 
   // matched-filter bank loads, of which only the roll-off class is kept
   input wire ctl_mf_load_vld;
@@ -151,7 +153,9 @@ module mcd_tim #(
   wire [MCD_SPS_W-1:0] tim_sps_s1 = tim_tok_s1 ? tim_ctl_sps_s1 : tim_sps_act[tim_ch_s1];
   wire [CW-1:0] tim_acq_s1 = tim_tok_s1 ? tim_ctl_loop_s1[0+:CW] : tim_acq_act[tim_ch_s1];
   wire [CW-1:0] tim_trk_s1 = tim_tok_s1 ? tim_ctl_loop_s1[TRK_OFF+:CW] : tim_trk_act[tim_ch_s1];
-  wire tim_narrow_s1 = tim_tok_s1 ? tim_narrow_pend[tim_ch_s1] : tim_narrow_act[tim_ch_s1];
+  wire [MCD_MOD_W-1:0] tim_ctl_mod_s1 = ctl_mod[tim_ch_s1*MCD_MOD_W+:MCD_MOD_W];
+  wire tim_narrow_new_s1 = tim_narrow_pend[tim_ch_s1] && (tim_ctl_mod_s1 == MCD_MOD_8PSK);
+  wire tim_narrow_s1 = tim_tok_s1 ? tim_narrow_new_s1 : tim_narrow_act[tim_ch_s1];
 
   // roll-off class of the next token, from the load of the channel's commit
   always @(posedge clk or negedge rst_n) begin

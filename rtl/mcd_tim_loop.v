@@ -137,7 +137,7 @@ module mcd_tim_loop #(
   wire [3:0] tim_recip_idx_s3 = tim_pw_top_s3[3:0];
   wire [MCD_TIM_RECIP_W-1:0] tim_recip_s3 =
       MCD_TIM_RECIP_TABLE[tim_recip_idx_s3*MCD_TIM_RECIP_W+:MCD_TIM_RECIP_W];
-  // third gear, tracking code plus two capped at 15, for a narrow roll-off
+  // third gear of narrow 8PSK, tracking code plus two capped at 15
   wire tim_track_s3 = (tim_cnt_s3 >= MCD_TIM_ACQ_SYMBOLS[KW-1:0]);
   wire tim_fine_s3 = tim_narrow_s3 && (tim_cnt_s3 >= MCD_TIM_FINE_SYMBOLS[KW-1:0]);
   wire [CW:0] tim_trk_up_s3 = {1'b0, tim_trk_s3} + MCD_TIM_FINE_STEP[CW:0];

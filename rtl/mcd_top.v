@@ -298,6 +298,7 @@ module mcd_top #(
           .chflt_q(chflt_q),
           .ctl_sps(ctl_sps),
           .ctl_loop(ctl_loop),
+          .ctl_mod(ctl_mod),
           .ctl_mf_load_vld(ctl_mf_load_vld),
           .ctl_mf_load_ch(ctl_mf_load_ch),
           .ctl_mf_load_rolloff(ctl_mf_load_rolloff),

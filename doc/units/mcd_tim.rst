@@ -39,6 +39,10 @@ Ports
      - in
      - 32 per channel
      - committed LOOP register, bits [15:8] used here
+   * - ctl_mod
+     - in
+     - 2 per channel
+     - committed modulation
    * - ctl_mf_load_vld, ctl_mf_load_ch, ctl_mf_load_rolloff, ctl_mf_load_lane
      - in
      - 1, 5, 6, 1
@@ -61,9 +65,9 @@ Active parameters
 
 Every item with tok latches the channel's active set: S = ctl_sps (Q4.16), the
 acquisition code A = LOOP[11:8] and the tracking code T = LOOP[15:12] from the
-committed vectors, and the narrow flag r from the pending flag of the channel
-(see Roll-off class). The item itself already uses the new set. From S the unit
-derives the nominal step, in input samples per output, and its clamp:
+committed vectors, and the narrow flag r (see Roll-off class). The item itself
+already uses the new set. From S the unit derives the nominal step, in input
+samples per output, and its clamp:
 
 .. list-table::
    :header-rows: 1
@@ -99,14 +103,20 @@ L24 is at least 2^24 (one input sample) and one input never owes two outputs.
 Roll-off class
 --------------
 
+The narrow flag r is 1 for an 8PSK channel below roll-off 0.20 and 0 for every
+other channel. It selects the third gear of the loop (see Loop codes and gear
+shift).
+
 The roll-off reaches the unit through the same bank loads that mcd_ctl sends to
 mcd_mf. A load with ``ctl_mf_load_vld`` high in cycle t and
 ``ctl_mf_load_lane`` equal to LANE sets the pending flag of channel
 ``ctl_mf_load_ch`` to 1 when ``ctl_mf_load_rolloff`` is below 20
 (MCD_TIM_NARROW_BELOW) and clears it otherwise. A token item that enters in
 cycle t or later sees this load. Every item with tok, flushing or hitless,
-copies the pending flag into r. The pending flag and r are flip-flops, one each
-per channel, and reset clears both.
+sets r to 1 when the pending flag is 1 and ``ctl_mod`` of the channel is 8PSK
+(code 2), and clears r otherwise. Like ``ctl_sps``, ``ctl_mod`` holds the
+committed value until the token has passed the unit. The pending flag and r are
+flip-flops, one each per channel, and reset clears both.
 
 The unit relies on two rules of the mcd_ctl specification (sections
 Matched-filter bank loads and Busy). Every accepted commit that does not set
@@ -426,17 +436,23 @@ the K value before its own increment. While K < 16 the loop is frozen (ep = 0,
 ei = 0) so that the power estimate can settle, and the estimate uses h = 2. From
 K = 512 on the tracking code applies. A hitless commit keeps K, W and I.
 
-A channel below roll-off 0.20 (r = 1) shifts into a third gear at K = 2048 and
-uses c = min(T + 2, 15) from then on. Every other channel keeps c = T. At
-roll-off 0.05 the detector passes the white noise outside the narrow excess
-band, and in tracking the timing jitter that it leaves is the largest loss of
-8PSK at BER 1e-3. The third gear quarters the loop bandwidth, which roughly
-halves that jitter. It starts after the power sums of mcd_car have closed for
-every modulation (count 1,535 for BPSK and QPSK, 2,047 for 8PSK), so the sums
-and the first frequency estimate are taken with the loop of the second gear.
-The gear is not used from roll-off 0.20 up, because past the integrator bound
-the proportional path alone carries the clock, with a static timing error that
-doubles with each step of the code (tim_clamp at +-1,500 ppm).
+An 8PSK channel below roll-off 0.20 (r = 1) shifts into a third gear at
+K = 2048 and uses c = min(T + 2, 15) from then on. Every other channel keeps
+c = T. At roll-off 0.05 the detector passes the white noise outside the narrow
+excess band, and in tracking the timing jitter that it leaves is the largest
+loss of 8PSK at BER 1e-3. The third gear quarters the loop bandwidth, which
+roughly halves that jitter. It starts after the power sums of mcd_car for 8PSK
+have closed at count 2,047, so the sums and the first frequency estimate are
+taken with the loop of the second gear.
+
+Only 8PSK needs the lower jitter for its BER target. BPSK and QPSK work at an
+Es/N0 where the narrowed loop loses the clock, because at 6 dB it cannot follow
+the wander of its own integrator. With the third gear also applied to QPSK, 4 of
+the 1,600 acquisitions of ``model_test n lock_sweep_qpsk_6db_ro05 20`` over
+seeds 1 to 160 miss the lock requirement with a false lock or a late carrier
+lock. The gear is not used from roll-off 0.20 up either, because past the
+integrator bound the proportional path alone carries the clock, with a static
+timing error that doubles with each step of the code (tim_clamp at +-1,500 ppm).
 
 With the third gear, 8PSK at roll-off 0.05, Es/N0 15.28 dB and white noise reads
 a BER of 7.1e-4 to 1.21e-3 over seeds 1 to 8, 8.2e-4 on average
@@ -575,22 +591,24 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
 * that output items of a channel alternate between on-time and mid, a flush
   starting again with on-time, and that tok leaves only on an on-time item,
 * that every on-time strobe uses the code of section Loop codes and gear shift,
-  from a strobe count and roll-off flags that the checker keeps itself.
+  from a strobe count and narrow flags that the checker keeps itself from the
+  bank loads and ``ctl_mod``.
 
 Verification
 ------------
 
 The unit testbench (``dv/unit/tim``) feeds mcd_tim as mcd_chflt would. Each
-channel carries RRC-shaped random QPSK (roll-off 0.25, no noise) generated in C
-at its samples per symbol with a symbol-clock offset, and the channels are
-interleaved under holdoff rules 1 and 2 of mcd_sched, either at random or in
-fixed patterns at the holdoff limit. Before every token the testbench issues a
-bank load with the channel's roll-off, at most one per cycle, as mcd_ctl does.
-A C model written from this section predicts every output item, and the
-testbench compares each one in the cycle it is due. The loop code of every
-on-time strobe is checked in cycle 3 against the testbench's own count of
-strobes and roll-off flags. The epoch and token rules above are checked a
-second time on the outputs, apart from the model. In every test that keeps the rate of its
+channel carries RRC-shaped random symbols (roll-off 0.25, no noise) generated in
+C at its samples per symbol with a symbol-clock offset, QPSK unless the channel
+is set up as 8PSK, and the channels are interleaved under holdoff rules 1 and 2
+of mcd_sched, either at random or in fixed patterns at the holdoff limit. Before
+every token the testbench sets the committed ``ctl_mod`` and issues a bank load
+with the channel's roll-off, at most one per cycle, as mcd_ctl does. A C model
+written from this section predicts every output item, and the testbench compares
+each one in the cycle it is due. The loop code of every on-time strobe is
+checked in cycle 3 against the testbench's own count of strobes, roll-off flags
+and modulations. The epoch and token rules above are checked a second time on
+the outputs, apart from the model. In every test that keeps the rate of its
 channels, each integrator write is also checked against the integrator bound
 computed from the committed samples per symbol.
 
@@ -617,7 +635,8 @@ below 0.1 symbols.
      - two channels at 64/31 samples per symbol at the holdoff limit
      - bit-exact, lock and residual, on-time strobes exactly 8 cycles apart
    * - tim_lock_rolloff
-     - roll-off 0.05 and 0.35 at 2.1 and 5 samples per symbol, +-500 ppm
+     - QPSK at roll-off 0.05 and 0.35 at 2.1 and 5 samples per symbol,
+       +-500 ppm
      - bit-exact, lock and residual
    * - tim_clamp
      - two channels at +500 and -500 ppm, two at +1,500 and -1,500 ppm, all at
@@ -626,11 +645,13 @@ below 0.1 symbols.
        bound from symbol 1500; at +-1,500 ppm lock, a residual peak below 0.1
        symbols and at least 100 writes at the bound from symbol 1500
    * - tim_gear
-     - roll-off 0.05 and 0.20 at 4 samples per symbol and +-200 ppm, a third
-       channel at roll-off 0.10 with TIM_TRK = 14, and a hitless commit on each
-       at strobe 3,000 that changes its roll-off class
-     - bit-exact, lock and residual, the code of every strobe, at least 500
-       strobes at the third gear on each narrow channel and none on a wide one
+     - 8PSK at roll-off 0.05 and 0.20 at 4 samples per symbol and +-200 ppm,
+       QPSK at roll-off 0.05, 8PSK at roll-off 0.10 with TIM_TRK = 14, and a
+       hitless commit on each at strobe 3,000 that changes the modulation of
+       the roll-off 0.05 channels and the roll-off class of the others
+     - bit-exact, lock and residual at 4 samples per symbol, the code of every
+       strobe, at least 500 strobes at the third gear on each channel with
+       r = 1 and none on the others
    * - tim_power
      - identical symbols on two channels 26 dB apart
      - residual RMS within 0.005 symbols, integrator within 2e-4 samples, lock
@@ -639,7 +660,8 @@ below 0.1 symbols.
      - tokens stepped through every phase of the strobe pattern
      - bit-exact, epochs and tokens, all six token phases hit
    * - tim_random
-     - all channels, random rates, offsets, powers, loop codes and tokens
+     - all channels, random rates, offsets, powers, loop codes, roll-offs,
+       modulations and tokens
      - bit-exact, epochs and tokens
    * - tim_reset
      - as tim_random with three resets in mid-traffic
@@ -700,9 +722,9 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 2.1, roll-off 0.05
      - +500
      - 750
-     - 0.0020
-     - 0.0034
-     - 0.032
+     - 0.0003
+     - 0.0084
+     - 0.038
    * - 2.1, roll-off 0.35
      - -500
      - 500
@@ -712,8 +734,8 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
    * - 5, roll-off 0.05
      - -500
      - 750
-     - -0.0099
-     - 0.0114
+     - 0.0001
+     - 0.0078
      - 0.030
    * - 5, roll-off 0.35
      - +500
@@ -731,10 +753,17 @@ codes (TIM_ACQ = 7, TIM_TRK = 8), roll-off 0.25 unless stated:
 Roll-off 0.05 is the hardest case. Its detector gain is several times lower
 than at 0.35 and its pattern noise higher, so it locks last. With seeds 1 to 16
 of tim_lock_rolloff both of its channels lock by symbol 1250, the channel at
-2.1 samples per symbol by symbol 500 to 1000 with a residual RMS of 0.0029 to
-0.0112 symbols, and the one at 5 samples per symbol by symbol 750 to 1250. Both
-peak at 0.038 symbols or less. The channel at 5 samples per symbol has the
-lowest loop gain per symbol, and in the third gear it wanders slowly about the
-symbol centre on this noise-free signal. Its residual mean reads -0.0115 to
-0.0178 symbols and its RMS 0.0042 to 0.0206, so it exceeds the mean bound of
-0.01 at seeds 6, 8, 10, 13, 15 and 16.
+2.1 samples per symbol by symbol 500 to 1000 with a residual RMS of 0.0082 to
+0.0097 symbols and a peak of at most 0.051, and the one at 5 samples per symbol
+by symbol 750 to 1250 with an RMS of 0.0071 to 0.0096 and a peak of at most
+0.044. Their residual means lie between -0.0008 and 0.0037 symbols.
+
+The third gear lowers the loop gain further, and an 8PSK channel at roll-off
+0.05 and 5 samples per symbol, which has the lowest loop gain per symbol, then
+wanders slowly about the symbol centre on a noise-free signal. With both
+roll-off 0.05 channels of tim_lock_rolloff set up as 8PSK in a copy of the
+testbench, the 5-sps channel reads a residual mean of -0.0143 to 0.0106 symbols
+and an RMS of 0.0033 to 0.0197 over seeds 1 to 16, so it exceeds the mean bound
+of 0.01 at seeds 2, 8, 10 and 16. The 2.1-sps channel stays within a mean of
++-0.0047 and an RMS of 0.0110. No test of the suite runs the third gear at 5
+samples per symbol.

@@ -423,7 +423,7 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     t->sps = c->committed.sps_q16;
     t->code_acq = c->committed.tim_acq;
     t->code_trk = c->committed.tim_trk;
-    t->narrow = c->committed.rolloff < TIM_NARROW_BELOW;
+    t->narrow = c->committed.rolloff < TIM_NARROW_BELOW && c->committed.mod == MCD_M_MOD_8PSK;
     t->n30 = ldexp((double)t->sps, 13);
     t->l30 = t->n30 - floor(t->n30 / 32.0);
     t->h30 = t->n30 + floor(t->n30 / 32.0);

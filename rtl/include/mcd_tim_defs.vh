@@ -40,7 +40,7 @@ localparam integer MCD_TIM_CNT_W = 12;
 localparam integer MCD_TIM_SETTLE = 16;
 localparam integer MCD_TIM_ACQ_SYMBOLS = 512;
 localparam integer MCD_TIM_CODE_W = 4;
-// below roll-off 0.20 the tracking code rises by 2 from on-time strobe 2048
+// 8PSK below roll-off 0.20 raises the tracking code by 2 from on-time strobe 2048
 localparam integer MCD_TIM_NARROW_BELOW = 20;
 localparam integer MCD_TIM_FINE_SYMBOLS = 2048;
 localparam integer MCD_TIM_FINE_STEP = 2;

@@ -7,6 +7,7 @@ module mcd_tim_chk #(
     rst_n,
     chflt_vld,
     chflt_hdr,
+    ctl_mod,
     ctl_mf_load_vld,
     ctl_mf_load_ch,
     ctl_mf_load_rolloff,
@@ -44,6 +45,7 @@ module mcd_tim_chk #(
   input logic rst_n;
   input logic chflt_vld;
   input logic [MCD_HDR_W-1:0] chflt_hdr;
+  input logic [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
   input logic ctl_mf_load_vld;
   input logic [MCD_CH_W-1:0] ctl_mf_load_ch;
   input logic [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
@@ -242,15 +244,16 @@ module mcd_tim_chk #(
   ) == tim_ch_s5))
   else $error("mcd_tim: channel %0d mid context written a cycle after its read", tim_ch_s5);
 
-  // loop code of each on-time strobe, from the checker's own strobe count and
-  // roll-off class
+  // loop code of each on-time strobe, from the checker's own strobe count,
+  // roll-off class and modulation
   logic [N-1:0] narrow_pend;
   logic [N-1:0] narrow_act;
   int unsigned ontime_count[N];
   logic [MCD_TIM_CODE_W-1:0] gear_exp_s2;
   logic [MCD_TIM_CODE_W-1:0] gear_exp_s3;
 
-  wire narrow_s1 = tim_tok_s1 ? narrow_pend[s1_ch] : narrow_act[s1_ch];
+  wire [MCD_MOD_W-1:0] mod_s1 = ctl_mod[s1_ch*MCD_MOD_W+:MCD_MOD_W];
+  wire narrow_s1 = tim_tok_s1 ? narrow_pend[s1_ch] && mod_s1 == MCD_MOD_8PSK : narrow_act[s1_ch];
   wire [31:0] count_s1 = tim_flush_s1 ? 0 : ontime_count[s1_ch];
   wire [MCD_TIM_CODE_W:0] trk_up_s1 = tim_trk_s1 + 2;
   wire fine_s1 = narrow_s1 && count_s1 >= MCD_TIM_FINE_SYMBOLS;
@@ -288,6 +291,7 @@ bind mcd_tim mcd_tim_chk #(
     .rst_n(rst_n),
     .chflt_vld(chflt_vld),
     .chflt_hdr(chflt_hdr),
+    .ctl_mod(ctl_mod),
     .ctl_mf_load_vld(ctl_mf_load_vld),
     .ctl_mf_load_ch(ctl_mf_load_ch),
     .ctl_mf_load_rolloff(ctl_mf_load_rolloff),

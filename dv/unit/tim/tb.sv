@@ -13,6 +13,7 @@ module tb;
     input  int xq,
     input  int sps,
     input  int loop,
+    input  int mod,
     output int out_hdr,
     output int out_i,
     output int out_q
@@ -24,6 +25,7 @@ module tb;
     input real amp,
     input real rolloff,
     input real t0,
+    input int  mod,
     input int  seed
   );
   import "DPI-C" function void tim_gen_next(
@@ -48,6 +50,8 @@ module tb;
   localparam int HOLD_MAX_W = 8;
   localparam int FINE_FROM = 2048;
   localparam int GEAR_SWAP_AT = 3000;
+  localparam int MOD_QPSK = 1;
+  localparam int MOD_8PSK = 2;
 
   // token kinds
   localparam int TOK_NONE = 0;
@@ -72,6 +76,7 @@ module tb;
   logic [17:0] chflt_q;
   logic [N*20-1:0] ctl_sps;
   logic [N*32-1:0] ctl_loop;
+  logic [N*2-1:0] ctl_mod;
   logic ctl_mf_load_vld;
   logic [4:0] ctl_mf_load_ch;
   logic [5:0] ctl_mf_load_rolloff;
@@ -92,6 +97,7 @@ module tb;
       .chflt_q(chflt_q),
       .ctl_sps(ctl_sps),
       .ctl_loop(ctl_loop),
+      .ctl_mod(ctl_mod),
       .ctl_mf_load_vld(ctl_mf_load_vld),
       .ctl_mf_load_ch(ctl_mf_load_ch),
       .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
@@ -125,6 +131,7 @@ module tb;
   int ch_sps_reg[N];
   int ch_loop_reg[N];
   int ch_rolloff_reg[N];
+  int ch_mod_reg[N];
   int ch_epoch[N];
   int ch_w[N];
   int ch_started[N];
@@ -212,7 +219,7 @@ module tb;
   endtask
 
   task automatic set_channel(int c, real sps, real ppm, real amp, int measure, int loop, real t0,
-                             real rolloff = 0.25);
+                             real rolloff = 0.25, int mod = MOD_QPSK);
     ch_on[c] = 1;
     ch_sps[c] = sps;
     ch_ppm[c] = ppm;
@@ -225,7 +232,8 @@ module tb;
     ch_tok_span[c] = 2 * int'($ceil(sps)) + 4;
     ch_rolloff[c] = rolloff;
     ch_rolloff_reg[c] = int'($floor(rolloff * 100.0 + 0.5));
-    tim_gen_init(c, sps, ppm, amp, rolloff, t0, seed * 64 + c);
+    ch_mod_reg[c] = mod;
+    tim_gen_init(c, sps, ppm, amp, rolloff, t0, mod, seed * 64 + c);
   endtask
 
   task automatic configure();
@@ -323,15 +331,17 @@ module tb;
         run_cycles = int'(4000.0 * 4.0 * 4.0 * 1.15);
       end
       "tim_gear": begin
-        // narrow and wide roll-off side by side past the third gear, then a
-        // hitless commit on each that swaps their classes, and a narrow channel
-        // whose tracking code caps at 15
-        set_channel(0, 4.0, 200.0, 40000.0, 1, RST_TIM_CODES, 0.6, 0.05);
-        set_channel(1, 4.0, -200.0, 40000.0, 1, RST_TIM_CODES, 1.7, 0.20);
-        set_channel(2, 2.5, 0.0, 20000.0, 0, (7 << 8) | (14 << 12), 0.3, 0.10);
+        // 8PSK and QPSK at roll-off 0.05 and 8PSK at 0.20 past the third gear,
+        // then a hitless commit on each that swaps its class by modulation or
+        // roll-off, and a narrow channel whose tracking code caps at 15
+        set_channel(0, 4.0, 200.0, 40000.0, 1, RST_TIM_CODES, 0.6, 0.05, MOD_8PSK);
+        set_channel(1, 5.0, -300.0, 30000.0, 0, RST_TIM_CODES, 2.2, 0.05, MOD_QPSK);
+        set_channel(2, 2.5, 0.0, 20000.0, 0, (7 << 8) | (14 << 12), 0.3, 0.10, MOD_8PSK);
+        set_channel(3, 4.0, -200.0, 40000.0, 1, RST_TIM_CODES, 1.7, 0.20, MOD_8PSK);
         ch_mask[0] = 8'h11;
         ch_mask[1] = 8'h22;
         ch_mask[2] = 8'h44;
+        ch_mask[3] = 8'h88;
         idle_pct   = 0;
         run_cycles = 5500 * 16;
       end
@@ -340,7 +350,7 @@ module tb;
         set_channel(1, 4.0, 500.0, 40000.0 / 19.95, 1, RST_TIM_CODES, 1.3);
         set_channel(2, 2.5, -300.0, 10000.0, 0, RST_TIM_CODES, 0.2);
         // identical symbols on both measured channels
-        tim_gen_init(1, 4.0, 500.0, 40000.0 / 19.95, 0.25, 1.3, seed * 64);
+        tim_gen_init(1, 4.0, 500.0, 40000.0 / 19.95, 0.25, 1.3, MOD_QPSK, seed * 64);
         idle_pct   = 5;
         run_cycles = 4000 * 4 * 3 + 5000;
       end
@@ -362,6 +372,7 @@ module tb;
           sps = 135301.0 / 65536.0 + (5.0 - 135301.0 / 65536.0) * real'(rnd() % 1000) / 999.0;
           set_channel(c, sps, real'(rnd_range(-500, 500)), real'(rnd_range(2000, 60000)), 0,
                       (rnd_range(4, 9) << 8) | (rnd_range(6, 11) << 12), real'(rnd() % 100) / 20.0);
+          ch_mod_reg[c] = rnd_range(0, 2);
         end
         tok_kind = -1;
         tok_pct = 2;
@@ -414,7 +425,12 @@ module tb;
     if (test_name == "tim_gear") begin
       if (!swapped[c] && gear_count[c] >= GEAR_SWAP_AT) begin
         ch_tok_req[c] = TOK_HITLESS;
-        ch_rolloff_reg[c] = (c == 0) ? 20 : (c == 1) ? 10 : 35;
+        case (c)
+          0: ch_mod_reg[c] = MOD_QPSK;
+          1: ch_mod_reg[c] = MOD_8PSK;
+          2: ch_rolloff_reg[c] = 35;
+          default: ch_rolloff_reg[c] = 5;
+        endcase
         swapped[c] = 1;
       end
     end else if (tok_kind == TOK_FLUSH || tok_kind == TOK_HITLESS) begin
@@ -439,9 +455,13 @@ module tb;
         ch_loop_reg[c] = (rnd_range(4, 9) << 8) | (rnd_range(6, 11) << 12);
         if (rnd_range(0, 1)) ch_sps_reg[c] = rnd_range(135301, 327680);
       end
-      if (tok_kind < 0) ch_rolloff_reg[c] = rnd_range(5, 35);
-      ctl_sps[c*20+:20]  = ch_sps_reg[c][19:0];
+      if (tok_kind < 0) begin
+        ch_rolloff_reg[c] = rnd_range(5, 35);
+        ch_mod_reg[c] = rnd_range(0, 2);
+      end
+      ctl_sps[c*20+:20] = ch_sps_reg[c][19:0];
       ctl_loop[c*32+:32] = ch_loop_reg[c];
+      ctl_mod[c*2+:2] = ch_mod_reg[c][1:0];
       drive_load(c);
     end
   endtask
@@ -453,6 +473,7 @@ module tb;
       ch_epoch[c] = 1;
       ctl_sps[c*20+:20] = ch_sps_reg[c][19:0];
       ctl_loop[c*32+:32] = ch_loop_reg[c];
+      ctl_mod[c*2+:2] = ch_mod_reg[c][1:0];
       drive_load(c);
     end
     ch_started[c] = 1;
@@ -468,7 +489,7 @@ module tb;
     chflt_hdr = hdr[12:0];
     chflt_i = xi[17:0];
     chflt_q = xq[17:0];
-    emit = tim_model_item(hdr, xi, xq, ch_sps_reg[c], ch_loop_reg[c], ohdr, oi, oq);
+    emit = tim_model_item(hdr, xi, xq, ch_sps_reg[c], ch_loop_reg[c], ch_mod_reg[c], ohdr, oi, oq);
     exp_vld[slot] = emit;
     exp_hdr[slot] = ohdr;
     exp_i[slot] = oi & 18'h3ffff;
@@ -498,7 +519,7 @@ module tb;
   task automatic expect_gear(int c, int kind, int ontime);
     int acq, trk, code;
     if (kind == TOK_FLUSH || kind == TOK_HITLESS) begin
-      gear_narrow[c] = gear_pend_narrow[c];
+      gear_narrow[c] = gear_pend_narrow[c] && ch_mod_reg[c] == MOD_8PSK;
       gear_loop[c]   = ch_loop_reg[c];
     end
     if (kind == TOK_FLUSH || kind == TOK_RESTART) gear_count[c] = 0;
@@ -679,18 +700,19 @@ module tb;
         fail("lock time differs with power");
     end
     if (test_name == "tim_gear") begin
-      for (int c = 0; c < 3; c++)
+      for (int c = 0; c < 4; c++)
       $display(
           "channel %0d: %0d strobes at the third gear before the hitless commit, %0d after",
           c,
           fine_before[c],
           fine_after[c]
       );
-      if (!swapped[0] || !swapped[1] || !swapped[2]) fail("hitless commit not placed");
-      if (fine_before[0] < 500 || fine_before[2] < 500 || fine_after[1] < 500)
+      if (!swapped[0] || !swapped[1] || !swapped[2] || !swapped[3])
+        fail("hitless commit not placed");
+      if (fine_before[0] < 500 || fine_after[1] < 500 || fine_before[2] < 500 || fine_after[3] < 500)
         fail("too few strobes at the third gear");
-      if (fine_after[0] != 0 || fine_before[1] != 0 || fine_after[2] != 0)
-        fail("third gear on a wide roll-off");
+      if (fine_after[0] != 0 || fine_before[1] != 0 || fine_after[2] != 0 || fine_before[3] != 0)
+        fail("third gear outside 8PSK below roll-off 0.20");
     end
     if (test_name == "tim_clamp") begin
       for (int c = 0; c < 4; c++) begin
@@ -729,6 +751,7 @@ module tb;
     tim_model_reset();
     ctl_sps = '0;
     ctl_loop = '0;
+    ctl_mod = '0;
     ctl_mf_load_vld = 1'b0;
     ctl_mf_load_ch = '0;
     ctl_mf_load_rolloff = '0;

@@ -13,6 +13,7 @@ extern "C" {
 #define COUNT_MAX 4095
 #define NARROW_BELOW 20
 #define FINE_FROM 2048
+#define MOD_8PSK 2
 
 /* lane header fields */
 #define HDR_TOK 0
@@ -74,8 +75,8 @@ void tim_model_reset(void) { memset(model, 0, sizeof(model)); }
 void tim_model_load(int ch, int rolloff) { model[ch & 31].narrow_pend = rolloff < NARROW_BELOW; }
 
 /* one input item; returns 1 and fills the output item when a strobe is emitted */
-int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int *out_i,
-                   int *out_q) {
+int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int mod, int *out_hdr,
+                   int *out_i, int *out_q) {
   int ch = (hdr >> HDR_CH_LSB) & 31;
   int tok = (hdr >> HDR_TOK) & 1;
   int flush = (hdr >> HDR_FLUSH) & 1;
@@ -88,7 +89,7 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int *out_hdr, int
     c->sps = sps;
     c->acq = (loop >> 8) & 15;
     c->trk = (loop >> 12) & 15;
-    c->narrow = c->narrow_pend;
+    c->narrow = c->narrow_pend && mod == MOD_8PSK;
     c->epoch_in = epoch;
   }
   int64_t nom30 = c->sps << 13;
@@ -225,7 +226,7 @@ double tim_model_tau(int ch) { return model[ch].tau; }
 /* integrator of a channel in input samples per output */
 double tim_model_step(int ch) { return (double)model[ch].integ / (double)(1LL << 30); }
 
-/* stimulus: rrc-shaped random qpsk with a symbol clock offset */
+/* stimulus: rrc-shaped random qpsk or 8psk with a symbol clock offset */
 
 #define GEN_SPAN 8
 #define GEN_HIST (2 * GEN_SPAN + 4)
@@ -235,6 +236,7 @@ typedef struct {
   double t0;
   double amp;
   double rolloff;
+  int psk8;
   int64_t next_sample;
   int64_t first_sym;
   double sym[GEN_HIST][2];
@@ -264,18 +266,26 @@ static double rrc(double t, double a) {
 
 static void gen_draw(tim_gen_t *g, int slot) {
   uint64_t r = gen_rand(&g->rng);
+  if (g->psk8) {
+    double angle = (double)(r & 7) * 0.78539816339744831;
+    g->sym[slot][0] = cos(angle);
+    g->sym[slot][1] = sin(angle);
+    return;
+  }
   g->sym[slot][0] = (r & 1) ? 0.70710678 : -0.70710678;
   g->sym[slot][1] = (r & 2) ? 0.70710678 : -0.70710678;
 }
 
 /* period in samples per symbol including the offset, t0 the instant of symbol 0 */
-void tim_gen_init(int ch, double sps, double ppm, double amp, double rolloff, double t0, int seed) {
+void tim_gen_init(int ch, double sps, double ppm, double amp, double rolloff, double t0, int mod,
+                  int seed) {
   tim_gen_t *g = &gen[ch];
   memset(g, 0, sizeof(*g));
   g->period = sps / (1.0 + ppm * 1e-6);
   g->t0 = t0;
   g->amp = amp;
   g->rolloff = rolloff;
+  g->psk8 = mod == MOD_8PSK;
   g->rng = 0x9E3779B97F4A7C15ULL ^ ((uint64_t)(seed + 1) * 0x100000001B3ULL);
   if (!g->rng) g->rng = 1;
   g->first_sym = -GEN_SPAN - 2;
