@@ -14,6 +14,8 @@ module mcd_mf #(
     ctl_mf_load_lane,
     ctl_mf_fstep,
     ctl_mf_gdelay,
+    ctl_hb,
+    ctl_sps,
     car_est_vld,
     car_est_ch,
     car_est_rcnt,
@@ -47,6 +49,11 @@ module mcd_mf #(
 
   input wire [NUM_CHANNELS*MCD_CFREQ_W-1:0] ctl_mf_fstep;
   input wire [NUM_CHANNELS*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+  input wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  // only the integer part and the top fraction bits of SPS select a design
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  /* verilator lint_on UNUSEDSIGNAL */
   input wire car_est_vld;
   input wire [MCD_CH_W-1:0] car_est_ch;
   input wire [MCD_RCNT_W-1:0] car_est_rcnt;
@@ -88,6 +95,9 @@ module mcd_mf #(
   localparam [W-1:0] HALF = 1 << (MF_FRAC - 1);
   localparam [MCD_ROLLOFF_W-1:0] ACQ_BELOW = MF_ACQ_BELOW[MCD_ROLLOFF_W-1:0];
   localparam [MCD_ROLLOFF_W-1:0] ROLLOFF_MIN = MCD_ROLLOFF_MIN[MCD_ROLLOFF_W-1:0];
+  localparam integer BIN_W = MF_DROOP_BIN_W;
+  localparam integer SPS_INT_LSB = MCD_SPS_W - 3;
+  localparam integer SPS_BIN_LSB = SPS_INT_LSB - BIN_W;
 
   // coarse derotator
   wire mf_vld_s5;
@@ -151,13 +161,36 @@ module mcd_mf #(
     end
   end
 
+  // droop flag and SPS bin, taken from the committed set by tok
+  reg [N-1:0] mf_droop_q;
+  reg [N*BIN_W-1:0] mf_bin_q;
+
+  wire [MCD_HB_W-1:0] mf_ctl_hb_s5 = ctl_hb[mf_ch_s5*MCD_HB_W+:MCD_HB_W];
+  wire [2:0] mf_ctl_sps_int_s5 = ctl_sps[mf_ch_s5*MCD_SPS_W+SPS_INT_LSB+:3];
+  wire [BIN_W-1:0] mf_ctl_bin_s5 = ctl_sps[mf_ch_s5*MCD_SPS_W+SPS_BIN_LSB+:BIN_W];
+  wire mf_ctl_droop_s5 = (mf_ctl_hb_s5 == {MCD_HB_W{1'b0}}) && (mf_ctl_sps_int_s5 == 3'd1);
+  wire mf_droop_s5 = mf_tok_s5 ? mf_ctl_droop_s5 : mf_droop_q[mf_ch_s5];
+  wire [BIN_W-1:0] mf_bin_s5 = mf_tok_s5 ? mf_ctl_bin_s5 : mf_bin_q[mf_ch_s5*BIN_W+:BIN_W];
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      mf_droop_q <= {N{1'b0}};
+      mf_bin_q   <= {(N * BIN_W) {1'b0}};
+    end else if (mf_vld_s5 && mf_tok_s5) begin
+      mf_droop_q[mf_ch_s5] <= mf_ctl_droop_s5;
+      mf_bin_q[mf_ch_s5*BIN_W+:BIN_W] <= mf_ctl_bin_s5;
+    end
+  end
+
   // the bits above each field are copies of its sign
   /* verilator lint_off UNUSEDSIGNAL */
   wire [COEF_W-1:0] mf_load_coef_l1;
   wire [COEF_W-1:0] mf_acq_coef = MF_ACQ_COEF;
+  wire [MF_DROOP_BINS*COEF_W-1:0] mf_droop_table = MF_ACQ_DROOP_COEF;
   /* verilator lint_on UNUSEDSIGNAL */
   wire [BANK_W-1:0] mf_load_bank_l1;
   wire [BANK_W-1:0] mf_acq_bank;
+  wire [MF_DROOP_BINS*BANK_W-1:0] mf_droop_banks;
   wire mf_load_wide_l1 = (mf_load_rolloff_l1 >= ROLLOFF_MIN) && (mf_load_rolloff_l1 < ACQ_BELOW);
 
   mcd_mf_coef_rom u_rom (
@@ -172,6 +205,19 @@ module mcd_mf #(
 
       assign mf_load_bank_l1[field_base(pair)+:BITS] = mf_load_coef_l1[pair*CW+:BITS];
       assign mf_acq_bank[field_base(pair)+:BITS] = mf_acq_coef[pair*CW+:BITS];
+    end
+  endgenerate
+
+  genvar bin;
+  generate
+    for (bin = 0; bin < MF_DROOP_BINS; bin = bin + 1) begin : g_droop
+      for (pair = 0; pair < PAIRS; pair = pair + 1) begin : g_pack
+        localparam integer BITS = {28'd0, MF_COEF_BITS[pair*4+:4]};
+
+        assign mf_droop_banks[bin*BANK_W+field_base(
+            pair
+        )+:BITS] = mf_droop_table[bin*COEF_W+pair*CW+:BITS];
+      end
     end
   endgenerate
 
@@ -198,18 +244,24 @@ module mcd_mf #(
   reg [MCD_HDR_W-1:0] mf_hdr_s6;
   reg mf_bank_s6;
   reg mf_acq_s6;
+  reg mf_droop_s6;
+  reg [BIN_W-1:0] mf_bin_s6;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_vld_s6  <= 1'b0;
-      mf_hdr_s6  <= {MCD_HDR_W{1'b0}};
-      mf_bank_s6 <= 1'b0;
-      mf_acq_s6  <= 1'b0;
+      mf_vld_s6   <= 1'b0;
+      mf_hdr_s6   <= {MCD_HDR_W{1'b0}};
+      mf_bank_s6  <= 1'b0;
+      mf_acq_s6   <= 1'b0;
+      mf_droop_s6 <= 1'b0;
+      mf_bin_s6   <= {BIN_W{1'b0}};
     end else begin
-      mf_vld_s6  <= mf_vld_s5;
-      mf_hdr_s6  <= mf_hdr_s5;
-      mf_bank_s6 <= mf_bank_s5;
-      mf_acq_s6  <= mf_acq_s5;
+      mf_vld_s6   <= mf_vld_s5;
+      mf_hdr_s6   <= mf_hdr_s5;
+      mf_bank_s6  <= mf_bank_s5;
+      mf_acq_s6   <= mf_acq_s5;
+      mf_droop_s6 <= mf_droop_s5;
+      mf_bin_s6   <= mf_bin_s5;
     end
   end
 
@@ -253,23 +305,31 @@ module mcd_mf #(
   reg mf_vld_s7;
   reg [MCD_HDR_W-1:0] mf_hdr_s7;
   reg mf_acq_s7;
+  reg mf_droop_s7;
+  reg [BIN_W-1:0] mf_bin_s7;
   reg [PAIRS*2*PW-1:0] mf_pre_s7;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      mf_vld_s7 <= 1'b0;
-      mf_hdr_s7 <= {MCD_HDR_W{1'b0}};
-      mf_acq_s7 <= 1'b0;
+      mf_vld_s7   <= 1'b0;
+      mf_hdr_s7   <= {MCD_HDR_W{1'b0}};
+      mf_acq_s7   <= 1'b0;
+      mf_droop_s7 <= 1'b0;
+      mf_bin_s7   <= {BIN_W{1'b0}};
     end else begin
-      mf_vld_s7 <= mf_vld_s6;
-      mf_hdr_s7 <= mf_hdr_s6;
-      mf_acq_s7 <= mf_acq_s6;
+      mf_vld_s7   <= mf_vld_s6;
+      mf_hdr_s7   <= mf_hdr_s6;
+      mf_acq_s7   <= mf_acq_s6;
+      mf_droop_s7 <= mf_droop_s6;
+      mf_bin_s7   <= mf_bin_s6;
     end
   end
 
   // acquisition design in place of the bank
-  wire [BANK_W-1:0] mf_coef_s7 = (mf_acq_s7 && mf_word_s7[BANK_W]) ? mf_acq_bank :
-      mf_word_s7[BANK_W-1:0];
+  wire [BANK_W-1:0] mf_droop_bank_s7 = mf_droop_banks[mf_bin_s7*BANK_W+:BANK_W];
+  wire [BANK_W-1:0] mf_acq_design_s7 = mf_droop_s7 ? mf_droop_bank_s7 : mf_acq_bank;
+  wire mf_use_acq_s7 = mf_acq_s7 && (mf_droop_s7 || mf_word_s7[BANK_W]);
+  wire [BANK_W-1:0] mf_coef_s7 = mf_use_acq_s7 ? mf_acq_design_s7 : mf_word_s7[BANK_W-1:0];
 
   genvar part;
   generate

@@ -324,6 +324,8 @@ module mcd_top #(
           .ctl_mf_load_lane(ctl_mf_load_lane),
           .ctl_mf_fstep(ctl_mf_fstep),
           .ctl_mf_gdelay(ctl_mf_gdelay),
+          .ctl_hb(ctl_hb),
+          .ctl_sps(ctl_sps),
           .car_est_vld(car_est_vld),
           .car_est_ch(car_est_ch),
           .car_est_rcnt(car_est_rcnt),

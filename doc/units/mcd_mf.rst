@@ -23,9 +23,10 @@ the active one. The bank select is not part of the flushed context. It flips on
 every item with tok, and only then. Before each token mcd_ctl loads the idle
 bank with the design of the committed roll-off, so the item with tok and every
 later item of the new epoch use the new design. A channel whose roll-off is
-below 0.20 acquires with the roll-off 0.35 design instead and changes to its
-own design at the item that loads the estimate of mcd_car (see `Acquisition
-design`_).
+below 0.20 acquires with the roll-off 0.35 design instead, and a channel with
+hb = 0 below 4 samples per symbol acquires with a roll-off 0.35 design
+compensated for the droop of the CIC. Both change to their own design at the
+item that loads the estimate of mcd_car (see `Acquisition design`_).
 
 Ports
 -----
@@ -71,6 +72,10 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
      - in
      - 8 per channel
      - G, the group delay in items from the mixer to mcd_mf, unsigned
+   * - ctl_hb, ctl_sps
+     - in
+     - 3, 20 per channel
+     - committed DECIM.HB and DECIM.SPS, read on items with tok
    * - car_est_vld, car_est_ch
      - in
      - 1, 5
@@ -91,7 +96,11 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
 An item enters mcd_mf in the cycle in which it is on ``tim_*`` with
 ``tim_vld`` high. Items of one channel must be at least 2 cycles apart.
 ctl_mf_fstep and ctl_mf_gdelay must hold their values from before a hitless
-token enters until the cycle after it.
+token enters until the cycle after it. ctl_hb and ctl_sps of a channel must
+hold their values from the cycle in which an item with tok of the channel
+enters until 6 cycles later, when the unit reads them. mcd_ctl meets both
+rules because the committed set of a channel does not change while its commit
+is in flight.
 
 Coarse derotator
 ----------------
@@ -297,15 +306,16 @@ part (I and Q) is computed as
 The taps are 10-bit two's complement in units of 2^-9. The filter folds the
 symmetric taps (h[32 - k] = h[k]), so 17 multipliers per part form 19-bit
 folded samples times the taps. The banks keep each tap pair only as wide as
-every design needs (MF_COEF_BITS in ``rtl/include/mcd_mf_defs.vh``, 3 to 9
-bits for the outer pairs and 10 bits for the centre, 95 bits in place of
-170), and each multiplier is as wide as its field. One more bit of the bank
-word marks a design below roll-off 0.20. The generator and the checker both
-verify that every design fits these widths. The multipliers, and the three of
+every design needs, the acquisition designs included (MF_COEF_BITS in
+``rtl/include/mcd_mf_defs.vh``, 3 to 9 bits for the outer pairs and 10 bits
+for the centre, 99 bits in place of 170), and each multiplier is as wide as
+its field. One more bit of the bank word marks a design below roll-off 0.20.
+The generator and the checker both verify that every design fits these
+widths. The multipliers, and the three of
 the derotator, recode the tap or the table value into radix-4 Booth digits
-(``rtl/mcd_mul_booth.v``). The magnitude of the sum stays below 2^28, so it is
-kept in 29 bits, with the rounding constant entered as an 18th term of the
-adder tree.
+(``rtl/mcd_mul_booth.v``). The taps of every design add up to at most 1,072
+in magnitude, so the magnitude of the sum stays below 2^28 and is kept in 29
+bits, with the rounding constant entered as an 18th term of the adder tree.
 
 The design for roll-off p percent (beta = p / 100) samples the
 root-raised-cosine pulse at t = (k - 16)/2 symbols:
@@ -321,8 +331,8 @@ root-raised-cosine pulse at t = (k - 16)/2 symbols:
 
 so each design has unity gain at DC and its taps sum to exactly 2^9. The 31
 designs are generated into ``rtl/mcd_mf_coef_rom.v``, the sine table into
-``rtl/mcd_mf_sin_rom.v`` and the acquisition design below into
-``rtl/include/mcd_mf_acq_coef.vh`` as a constant, all by
+``rtl/mcd_mf_sin_rom.v`` and the acquisition designs below into
+``rtl/include/mcd_mf_acq_coef.vh`` as constants, all by
 ``scripts/gen_rrc_table.py``. The design
 table is a one-hot decode of the roll-off with one OR term per output bit,
 because synthesis turns a case table of this size into a memory, and it
@@ -351,12 +361,21 @@ into phase noise on the lag angles of the estimator. The roll-off 0.35 design
 passes up to 0.675 Rs, which keeps all of a signal 10% off up to roll-off 0.15
 and nearly all of it up to 0.19.
 
-An item is therefore filtered with the roll-off 0.35 design (MF_ACQ_ROLLOFF)
-when both of these hold:
+A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the input rate
+of mcd_tim, and no later stage compensates the droop. Below 4 samples per
+symbol the droop tilts the band of an offset carrier, which spreads the lag
+angles of the fourth-power sums and pulls the lag-one angle of mcd_car. Such a
+channel is called a droop channel here. It has hb = 0 and 2 <= SPS < 4 (bits
+19 to 17 of the SPS field equal to 1), and its bin b is bits 16 to 13 of the
+SPS field.
 
-* A is set after the item has been processed (the code above).
-* The bank that the item uses was loaded with a roll-off from 0.05 to 0.19
-  (below MF_ACQ_BELOW, 20 percent).
+An item is filtered with an acquisition design when A is set after the item
+has been processed (the code above). The design is
+
+* the compensated design of bin b for a droop channel, at every roll-off,
+* the roll-off 0.35 design (MF_ACQ_ROLLOFF) for any other channel whose bank
+  was loaded with a roll-off from 0.05 to 0.19 (below MF_ACQ_BELOW, 20
+  percent).
 
 Every other item uses its bank. A flush sets A, and the load item of an
 estimate with a matching tag clears it, so the load item is the first item
@@ -366,10 +385,40 @@ the channel's own design, so the symbols with which mcd_car starts its loop,
 22 symbols after the load item, are filtered with it as well as derotated with
 the new word.
 
-Channels from roll-off 0.20 up keep their own design throughout, because their
-estimate already holds its margin at a 10% offset (make lock-sweep). A restart
-inside mcd_car, on a failed lock check or a lost carrier, does not pass mcd_mf,
-so the estimate that follows it is taken behind the channel's own design.
+Other channels from roll-off 0.20 up keep their own design throughout,
+because their estimate already holds its margin at a 10% offset (make
+lock-sweep). A restart inside mcd_car, on a failed lock check or a lost
+carrier, does not pass mcd_mf, so the estimate that follows it is taken behind
+the channel's own design.
+
+The droop flag and the bin are taken from ctl_hb and ctl_sps by every item
+with tok and kept per channel until the next one. The compensated design of
+bin b divides the spectrum of the roll-off 0.35 design by the response of the
+CIC at R = 5 and at the centre of the bin, q = 2 + (2b + 1)/16 samples per
+symbol, with frequencies nu in units of the symbol rate:
+
+.. code-block:: text
+
+   beta  = 0.35
+   S(nu) = 1                                                   |nu| <= (1 - beta)/2
+           sqrt((1 + cos(pi/beta (|nu| - (1 - beta)/2))) / 2)  (1 - beta)/2 < |nu| < (1 + beta)/2
+           0                                                   |nu| >= (1 + beta)/2
+   C(nu) = (sin(pi nu / q) / (5 sin(pi nu / (5 q))))^5,   C(0) = 1
+   nu_i  = 0.7 i / 2000,   i = -2000 to 2000
+   g(t)  = sum over i of S(nu_i) / C(nu_i) cos(2 pi nu_i t)
+
+g is sampled at t = (k - 16)/2 and rounded to h[k] as in `Filter`_, so the
+taps of each design sum to 2^9. No rounded value lies within 10^-6 of a half,
+which the generator asserts, so a model in double precision gets the same
+taps. The compensated designs need two more bits than the channel designs in
+the tap pairs two and four taps from the centre (taps 12 and 20, 14 and 18).
+The designs ignore R. At the band edge of the design (0.675 Rs) the droop
+changes by at most 0.85 dB between R = 3 and R = 64 at one SPS (a numerical
+check of C).
+
+The droop stays in the stream once the channel's own design takes over, and
+mcd_car corrects what it does to the lag-one angle in tracking (mcd_car
+specification, section Droop correction).
 
 The table gives the angle error of the fourth-power lags of the estimator and
 the margin of its steps (pi over the spread of the step, as in the mcd_car
@@ -426,16 +475,16 @@ Flags and flushes
 
 An item with flush clears the channel's delay line and its derotator state
 (P, W, S, the armed step and the pending load), sets A and advances R before it
-is processed. An item with tok flips the channel's bank select before it reads the
-coefficients and sets E. A restart without tok (flush and restart set, tok
+is processed. An item with tok flips the channel's bank select and takes the
+droop flag and bin before it reads the coefficients, and sets E. A restart without tok (flush and restart set, tok
 clear) clears the same state and keeps the bank select. Every item leaves with
 its own header unchanged, ontime included.
 
 Reset
 -----
 
-Reset clears every bank select, S, E, R, A, the armed steps and the pending
-loads.
+Reset clears every bank select, droop flag and bin, S, E, R, A, the armed
+steps and the pending loads.
 The coefficient, delay-line and derotator RAMs are not reset, so after a reset
 every channel needs a load and a flushing token before its first item, as after
 enabling.
@@ -503,6 +552,11 @@ The acquisition design adds 16 flops and about 430 cells, against 36,162 cells
 without it in the same run. The multipliers of the filter are sized by the
 10-bit taps and the 19-bit folded samples, and they take most of the area.
 
+The droop-compensated designs have not been synthesized and are not in the
+table. They add 5 flops per channel and 10 pipeline flops, 4 bits to each bank
+word, 2 bits to the taps of two multipliers per part and a 16-way select of
+constant designs.
+
 Verification
 ------------
 
@@ -513,18 +567,25 @@ every item leaves after 12 cycles with its header, that a load request of the
 lane is written two cycles later and a request of the other lane never, that
 no RAM read meets a write of the same word, that every coefficient read and
 every delay-line or derotator read without flush hits a word written since
-reset, that no load lands on the bank in use and that every loaded design and the
-acquisition design fit the bank widths. For the derotator it checks
-that every estimate with the current restart count of its channel arrives
-before its load symbol has passed. It counts the estimates dropped for their tag
-(``drops``) and the armed steps replaced by a second token (``replaced``),
-which mcd_ctl never causes, and it covers an estimate load that ends the
-acquisition flag.
+reset, that no load lands on the bank in use and that every loaded design and
+every acquisition design fit the bank widths. It also checks that ctl_hb and
+ctl_sps of a channel hold from the entry of an item with tok until the unit
+reads them, that an item with A clear is filtered with its bank, and that an
+acquiring droop channel is filtered with the compensated design of its bin.
+For the derotator it checks that every estimate with the current restart count
+of its channel arrives before its load symbol has passed. It counts the
+estimates dropped for their tag (``drops``) and the armed steps replaced by a
+second token (``replaced``), which mcd_ctl never causes. It covers an estimate
+load that ends the acquisition flag, one that ends it on a droop channel, and
+an acquiring droop channel whose bank is below roll-off 0.20.
 
 The testbench in ``dv/unit/mf`` runs one instance per lane on a shared load
 port and compares every output, header and cycle included, with a C model
 written from this document. The model computes the designs and the sine table
-from the formulas above, not from the generated tables.
+from the formulas above, not from the generated tables. Every commit that
+flushes draws hb and SPS for its channel unless the test fixes them. hb is 0
+in half of the draws. SPS is 64/31 (the lowest admitted), 4 - 2^-16, 4 or 5
+in half of the draws and uniform between the limits in the others.
 
 .. list-table::
    :header-rows: 1
@@ -595,6 +656,15 @@ from the formulas above, not from the generated tables.
        and restarts that keep the roll-off, random estimates with right and
        wrong tags
      - bit-exact, at least 20 loads that end the acquisition design
+   * - mf_acq_droop
+     - channel 0 with hb = 0 and SPS in the next bin from 2 to 4 at every
+       flushing commit, at random roll-offs, beside droop channels at
+       SPS 2.25 (roll-off 0.20), 2.5 (0.05) and 4 - 2^-16 (0.35) and
+       channels outside at SPS 4 with hb = 0 and SPS 2.25 with hb = 1;
+       flushing, hitless and restarting commits, random estimates with right
+       and wrong tags
+     - bit-exact, at least 20 loads that end a compensated design, an output
+       with the compensated design of every bin
 
 Every test except mf_b2b and mf_est_move sends a channel at most every 4
 cycles with ontime on every second item, so its symbols are at least 8 cycles

@@ -573,17 +573,17 @@ static double rrc_pulse(double t, double beta) {
          (M_PI * t * (1.0 - 16.0 * beta * beta * t * t));
 }
 
-static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
-  if (rolloff < 5 || rolloff > 35) {
-    memset(h, 0, 33 * sizeof(double));
-    return;
-  }
-  double beta = rolloff / 100.0, g[33], sum = 0.0;
-  for (int k = 0; k < 33; k++) {
-    g[k] = rrc_pulse((k - 16) / 2.0, beta);
-    sum += g[k];
-  }
-  double rest = 0.0;
+static double rrc_spectrum(double nu, double beta) {
+  double a = fabs(nu);
+  if (a <= (1.0 - beta) / 2.0) return 1.0;
+  if (a >= (1.0 + beta) / 2.0) return 0.0;
+  return sqrt(0.5 * (1.0 + cos(M_PI / beta * (a - (1.0 - beta) / 2.0))));
+}
+
+/* unity DC gain, rounded half up in the fixed-point model with the residue in the centre tap */
+static void mf_quantize(mcd_chain_t *c, const double *g, double *h) {
+  double sum = 0.0, rest = 0.0;
+  for (int k = 0; k < 33; k++) sum += g[k];
   for (int k = 0; k < 33; k++) {
     if (k == 16) continue;
     h[k] = FX(c) ? floor(512.0 * g[k] / sum + 0.5) : 512.0 * g[k] / sum;
@@ -591,6 +591,54 @@ static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
   }
   h[16] = 512.0 - rest;
 }
+
+static void mf_design(mcd_chain_t *c, int rolloff, double *h) {
+  if (rolloff < 5 || rolloff > 35) {
+    memset(h, 0, 33 * sizeof(double));
+    return;
+  }
+  double beta = rolloff / 100.0, g[33];
+  for (int k = 0; k < 33; k++) g[k] = rrc_pulse((k - 16) / 2.0, beta);
+  mf_quantize(c, g, h);
+}
+
+/* channels below roll-off 0.20 acquire with the 0.35 design until the estimate is applied */
+#define MF_ACQ_ROLLOFF 35
+#define MF_ACQ_BELOW 20
+
+/* an hb = 0 channel below 4 samples per symbol acquires at every roll-off with the 0.35 design
+   divided by the five-stage CIC response at R = 5 and the centre of its SPS bin */
+#define MF_DROOP_BINS 16
+#define MF_DROOP_POINTS 2000
+#define MF_DROOP_SPAN 0.7
+
+static double mf_droop_pulse[MF_DROOP_BINS][33];
+static int mf_droop_ready;
+
+static void mf_droop_design(mcd_chain_t *c, int bin, double *h) {
+  if (!mf_droop_ready) {
+    double beta = MF_ACQ_ROLLOFF / 100.0;
+    for (int b = 0; b < MF_DROOP_BINS; b++) {
+      double sps = 2.0 + (2.0 * b + 1.0) / 16.0, weight[2 * MF_DROOP_POINTS + 1];
+      for (int i = -MF_DROOP_POINTS; i <= MF_DROOP_POINTS; i++) {
+        double nu = MF_DROOP_SPAN * i / MF_DROOP_POINTS, x = M_PI * nu / sps;
+        double cic = fabs(nu) < 1e-9 ? 1.0 : pow(sin(x) / (5.0 * sin(x / 5.0)), 5);
+        weight[i + MF_DROOP_POINTS] = rrc_spectrum(nu, beta) / cic;
+      }
+      for (int k = 0; k < 33; k++) {
+        double t = (k - 16) / 2.0, acc = 0.0;
+        for (int i = -MF_DROOP_POINTS; i <= MF_DROOP_POINTS; i++) {
+          acc += weight[i + MF_DROOP_POINTS] * cos(2.0 * M_PI * (MF_DROOP_SPAN * i / MF_DROOP_POINTS) * t);
+        }
+        mf_droop_pulse[b][k] = acc;
+      }
+    }
+    mf_droop_ready = 1;
+  }
+  mf_quantize(c, mf_droop_pulse[bin], h);
+}
+
+static int mf_droop_channel(const mcd_cfg_t *cfg) { return cfg->hb == 0 && (cfg->sps_q16 >> 17) == 1; }
 
 static int32_t mf_table[128];
 static int mf_table_ready;
@@ -629,18 +677,19 @@ static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value) {
   f->load_value = value;
 }
 
-/* channels below roll-off 0.20 acquire with the 0.35 design until the estimate is applied */
-#define MF_ACQ_ROLLOFF 35
-#define MF_ACQ_BELOW 20
-
 static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
   mf_state_t *f = &c->mf;
   int fx = FX(c);
   if (it->tok) {
     int rolloff = c->committed.rolloff;
     mf_design(c, rolloff, f->coef);
-    mf_design(c, MF_ACQ_ROLLOFF, f->acq_coef);
     f->wide = rolloff >= 5 && rolloff < MF_ACQ_BELOW;
+    if (mf_droop_channel(&c->committed)) {
+      mf_droop_design(c, (int)((c->committed.sps_q16 >> 13) & 15), f->acq_coef);
+      f->wide = 1;
+    } else {
+      mf_design(c, MF_ACQ_ROLLOFF, f->acq_coef);
+    }
   }
   if (it->flush) {
     memset(f->line_re, 0, sizeof(f->line_re));
@@ -926,8 +975,9 @@ static void car_droop(int mod, const mcd_cfg_t *cfg, int *gain, int *term) {
   int bin = (int)((cfg->sps_q16 >> 13) & 15), m = mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 2 : 3;
   double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
   double pull = m == 3 ? 2.3 / (q * q) - 0.104 : 0.0;
-  *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
-  *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
+  /* the term was fitted with the angle scaled by 1/(1 - pull), and keeps that scale */
+  int scale = (int)floor(64.0 / (1.0 - pull) + 0.5);
+  *term = (int)floor(2.0 * scale * kappa[m - 1] / (q * q) + 0.5);
 }
 
 /* Notes that keep one carrier jump to one slip. seen: the detector counted it

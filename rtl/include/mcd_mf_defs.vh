@@ -12,9 +12,9 @@ localparam integer MF_ACC_W = 29;
 localparam [MF_PAIRS*4-1:0] MF_COEF_BITS = {
   4'd10,
   4'd9,
-  4'd6,
+  4'd8,
   4'd7,
-  4'd5,
+  4'd7,
   4'd7,
   4'd5,
   4'd6,
@@ -33,6 +33,11 @@ localparam [MF_PAIRS*4-1:0] MF_COEF_BITS = {
 // which scripts/gen_rrc_table.py writes into mcd_mf_acq_coef.vh
 localparam integer MF_ACQ_ROLLOFF = 35;
 localparam integer MF_ACQ_BELOW = 20;
+
+// a channel with hb = 0 below 4 samples per symbol acquires at every roll-off with
+// the MF_ACQ_ROLLOFF design compensated for the CIC droop at the centre of its SPS bin
+localparam integer MF_DROOP_BINS = 16;
+localparam integer MF_DROOP_BIN_W = 4;
 
 // coarse derotator, quarter-wave table and product
 localparam integer MF_PHASE_W = 32;

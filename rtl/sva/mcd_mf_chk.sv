@@ -2,7 +2,8 @@ module mcd_mf_chk #(
     parameter integer NUM_CHANNELS = 8,
     parameter integer AW = 3,
     parameter integer LANE = 0,
-    parameter integer ROM_W = 170
+    parameter integer ROM_W = 170,
+    parameter integer BANK_W = 99
 ) (
     clk,
     rst_n,
@@ -25,6 +26,17 @@ module mcd_mf_chk #(
     rom_vld,
     rom_coef,
     acq_coef,
+    droop_coef,
+    ctl_hb,
+    ctl_sps,
+    item_vld,
+    item_acq,
+    item_droop,
+    item_bin,
+    item_word,
+    item_coef,
+    droop_banks,
+    droop_q,
     line_we,
     line_waddr,
     line_re,
@@ -46,7 +58,8 @@ module mcd_mf_chk #(
     crot_flush,
     crot_pend,
     crot_load,
-    crot_acq
+    crot_acq,
+    crot_ch
 );
 
   `include "mcd_defs.vh"
@@ -73,6 +86,17 @@ module mcd_mf_chk #(
   input logic rom_vld;
   input logic [ROM_W-1:0] rom_coef;
   input logic [ROM_W-1:0] acq_coef;
+  input logic [MF_DROOP_BINS*ROM_W-1:0] droop_coef;
+  input logic [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  input logic [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  input logic item_vld;
+  input logic item_acq;
+  input logic item_droop;
+  input logic [MF_DROOP_BIN_W-1:0] item_bin;
+  input logic [BANK_W:0] item_word;
+  input logic [BANK_W-1:0] item_coef;
+  input logic [MF_DROOP_BINS*BANK_W-1:0] droop_banks;
+  input logic [NUM_CHANNELS-1:0] droop_q;
   input logic line_we;
   input logic [AW-1:0] line_waddr;
   input logic line_re;
@@ -95,6 +119,7 @@ module mcd_mf_chk #(
   input logic crot_pend;
   input logic crot_load;
   input logic crot_acq;
+  input logic [AW-1:0] crot_ch;
 
   localparam integer N = NUM_CHANNELS;
 
@@ -242,6 +267,61 @@ module mcd_mf_chk #(
   a_acq_fits :
   assert property (@(posedge clk) disable iff (!rst_n) bank_fits(acq_coef));
 
+  function automatic logic droop_fits(input logic [MF_DROOP_BINS*ROM_W-1:0] table_in);
+    droop_fits = 1'b1;
+    for (int b = 0; b < MF_DROOP_BINS; b++) begin
+      if (!bank_fits(table_in[b*ROM_W+:ROM_W])) droop_fits = 1'b0;
+    end
+  endfunction
+
+  a_droop_fits :
+  assert property (@(posedge clk) disable iff (!rst_n) droop_fits(droop_coef));
+
+  // the committed DECIM of a channel holds while its token is taken
+  logic [MF_DROOP_BIN_W:0] decim_s[6];
+  logic [5:0] decim_tok;
+  logic [AW-1:0] decim_ch[6];
+
+  function automatic logic [MF_DROOP_BIN_W:0] decim_of(input logic [AW-1:0] ch);
+    logic [MCD_SPS_W-1:0] sps;
+    sps = ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W];
+    return {
+      ctl_hb[ch*MCD_HB_W+:MCD_HB_W] == '0 && sps[MCD_SPS_W-1-:3] == 3'd1,
+      sps[MCD_SPS_W-4-:MF_DROOP_BIN_W]
+    };
+  endfunction
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      decim_tok <= '0;
+    end else begin
+      decim_tok <= {decim_tok[4:0], tim_vld && tim_hdr[0]};
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    decim_ch[0] <= in_ch[AW-1:0];
+    decim_s[0]  <= decim_of(in_ch[AW-1:0]);
+    for (int s = 1; s < 6; s++) begin
+      decim_ch[s] <= decim_ch[s-1];
+      decim_s[s]  <= decim_s[s-1];
+    end
+  end
+
+  a_decim_stable :
+  assert property (@(posedge clk) disable iff (!rst_n) decim_tok[5] |-> decim_of(
+      decim_ch[5]
+  ) == decim_s[5]);
+
+  // an item uses its bank once the estimate is loaded, and a droop channel its bin
+  a_design_bank :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_vld && !item_acq |-> item_coef == item_word[BANK_W-1:0]);
+
+  a_design_droop :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      item_vld && item_acq && item_droop |-> item_coef == droop_banks[item_bin*BANK_W+:BANK_W]);
+
   // a load lands on the idle bank
   a_load_idle :
   assert property (@(posedge clk) disable iff (!rst_n)
@@ -263,13 +343,22 @@ module mcd_mf_chk #(
   c_acquisition_end :
   cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_load && crot_acq);
 
+  c_droop_end :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      crot_vld && crot_load && crot_acq && droop_q[crot_ch]);
+
+  c_droop_narrow :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      item_vld && item_acq && item_droop && item_word[BANK_W]);
+
 endmodule
 
 bind mcd_mf mcd_mf_chk #(
     .NUM_CHANNELS(NUM_CHANNELS),
     .AW(AW),
     .LANE(LANE),
-    .ROM_W(COEF_W)
+    .ROM_W(COEF_W),
+    .BANK_W(BANK_W)
 ) u_mf_chk (
     .clk(clk),
     .rst_n(rst_n),
@@ -292,6 +381,17 @@ bind mcd_mf mcd_mf_chk #(
     .rom_vld(mf_load_vld_l1),
     .rom_coef(mf_load_coef_l1),
     .acq_coef(mf_acq_coef),
+    .droop_coef(mf_droop_table),
+    .ctl_hb(ctl_hb),
+    .ctl_sps(ctl_sps),
+    .item_vld(mf_vld_s7),
+    .item_acq(mf_acq_s7),
+    .item_droop(mf_droop_s7),
+    .item_bin(mf_bin_s7),
+    .item_word(mf_word_s7),
+    .item_coef(mf_coef_s7),
+    .droop_banks(mf_droop_banks),
+    .droop_q(mf_droop_q),
     .line_we(u_line.we),
     .line_waddr(u_line.waddr),
     .line_re(u_line.re),
@@ -313,5 +413,6 @@ bind mcd_mf mcd_mf_chk #(
     .crot_flush(u_crot.crot_flush_s0),
     .crot_pend(u_crot.crot_pend_s0),
     .crot_load(u_crot.crot_load_s0),
-    .crot_acq(u_crot.crot_acq_q[u_crot.crot_ch_s0])
+    .crot_acq(u_crot.crot_acq_q[u_crot.crot_ch_s0]),
+    .crot_ch(u_crot.crot_ch_s0)
 );

@@ -14,6 +14,10 @@ extern "C" {
 #define SIN_SIZE 128
 #define ACQ_ROLLOFF 35
 #define ACQ_BELOW 20
+#define DROOP_BINS 16
+#define DROOP_R 5
+#define DROOP_POINTS 2000
+#define DROOP_SPAN 0.7
 
 typedef struct {
   int written;
@@ -42,6 +46,8 @@ typedef struct {
 typedef struct {
   bank_t bank[2];
   int sel;
+  int droop;
+  int bin;
   int64_t line[2][TAPS];
   double dline[2][TAPS];
   crot_t rot;
@@ -49,6 +55,7 @@ typedef struct {
 
 static lane_chan_t state[MAX_LANES][MAX_CH];
 static bank_t acquisition;
+static bank_t droop_design[DROOP_BINS];
 static int sine[SIN_SIZE];
 static int saturations;
 static int loads_applied[MAX_LANES];
@@ -64,6 +71,8 @@ static int carried_applied[MAX_LANES];
 static int acq_outputs[MAX_LANES];
 static int acq_ends[MAX_LANES];
 static int acq_drops[MAX_LANES];
+static int droop_outputs[MAX_LANES][DROOP_BINS];
+static int droop_ends[MAX_LANES];
 static double last_double[2];
 
 /* root-raised-cosine pulse, t in symbols */
@@ -78,17 +87,24 @@ static double rrc(double t, double beta) {
   return num / (M_PI * t * (1.0 - (4.0 * beta * t) * (4.0 * beta * t)));
 }
 
-static void design(int rolloff, int64_t *h, double *g) {
-  if (rolloff < 5 || rolloff > 35) {
-    memset(h, 0, sizeof(int64_t) * TAPS);
-    memset(g, 0, sizeof(double) * TAPS);
-    return;
-  }
-  double beta = rolloff / 100.0, total = 0.0;
-  for (int k = 0; k < TAPS; k++) {
-    g[k] = rrc((k - TAPS / 2) / 2.0, beta);
-    total += g[k];
-  }
+static double rrc_spectrum(double nu, double beta) {
+  double a = fabs(nu);
+  if (a <= (1.0 - beta) / 2.0) return 1.0;
+  if (a >= (1.0 + beta) / 2.0) return 0.0;
+  return sqrt(0.5 * (1.0 + cos(M_PI / beta * (a - (1.0 - beta) / 2.0))));
+}
+
+/* five-stage CIC at R = 5, nu in symbol rates, sps samples per symbol at its output */
+static double cic_response(double nu, double sps) {
+  if (fabs(nu) < 1e-9) return 1.0;
+  double x = M_PI * nu / sps;
+  return pow(sin(x) / (DROOP_R * sin(x / DROOP_R)), 5);
+}
+
+/* unity DC gain, rounded half up, the residue in the centre tap */
+static void quantize(int64_t *h, double *g) {
+  double total = 0.0;
+  for (int k = 0; k < TAPS; k++) total += g[k];
   int64_t others = 0;
   for (int k = 0; k < TAPS; k++) {
     g[k] /= total;
@@ -96,6 +112,35 @@ static void design(int rolloff, int64_t *h, double *g) {
     if (k != TAPS / 2) others += h[k];
   }
   h[TAPS / 2] = (1 << FRAC) - others;
+}
+
+static void design(int rolloff, int64_t *h, double *g) {
+  if (rolloff < 5 || rolloff > 35) {
+    memset(h, 0, sizeof(int64_t) * TAPS);
+    memset(g, 0, sizeof(double) * TAPS);
+    return;
+  }
+  double beta = rolloff / 100.0;
+  for (int k = 0; k < TAPS; k++) g[k] = rrc((k - TAPS / 2) / 2.0, beta);
+  quantize(h, g);
+}
+
+/* acquisition design of an hb = 0 channel in SPS bin b, compensated for the CIC droop */
+static void compensated(int b, int64_t *h, double *g) {
+  double beta = ACQ_ROLLOFF / 100.0, sps = 2.0 + (2.0 * b + 1.0) / 16.0;
+  double weight[2 * DROOP_POINTS + 1];
+  for (int i = -DROOP_POINTS; i <= DROOP_POINTS; i++) {
+    double nu = DROOP_SPAN * i / DROOP_POINTS;
+    weight[i + DROOP_POINTS] = rrc_spectrum(nu, beta) / cic_response(nu, sps);
+  }
+  for (int k = 0; k < TAPS; k++) {
+    double t = (k - TAPS / 2) / 2.0;
+    g[k] = 0.0;
+    for (int i = -DROOP_POINTS; i <= DROOP_POINTS; i++) {
+      g[k] += weight[i + DROOP_POINTS] * cos(2.0 * M_PI * (DROOP_SPAN * i / DROOP_POINTS) * t);
+    }
+  }
+  quantize(h, g);
 }
 
 static int64_t sat18(int64_t v) {
@@ -123,7 +168,14 @@ void mf_model_reset(void) {
   memset(acq_outputs, 0, sizeof(acq_outputs));
   memset(acq_ends, 0, sizeof(acq_ends));
   memset(acq_drops, 0, sizeof(acq_drops));
+  memset(droop_outputs, 0, sizeof(droop_outputs));
+  memset(droop_ends, 0, sizeof(droop_ends));
   design(ACQ_ROLLOFF, acquisition.h, acquisition.g);
+  static int compensated_ready;
+  if (!compensated_ready) {
+    for (int b = 0; b < DROOP_BINS; b++) compensated(b, droop_design[b].h, droop_design[b].g);
+    compensated_ready = 1;
+  }
   saturations = 0;
   for (int i = 0; i < SIN_SIZE; i++) {
     sine[i] = (int)floor(1023.0 * sin(M_PI * (2 * i + 1) / (4.0 * SIN_SIZE)) + 0.5);
@@ -144,6 +196,8 @@ int mf_model_carried_applied(int lane) { return carried_applied[lane]; }
 int mf_model_acq_outputs(int lane) { return acq_outputs[lane]; }
 int mf_model_acq_ends(int lane) { return acq_ends[lane]; }
 int mf_model_acq_drops(int lane) { return acq_drops[lane]; }
+int mf_model_droop_outputs(int lane, int bin) { return droop_outputs[lane][bin]; }
+int mf_model_droop_ends(int lane) { return droop_ends[lane]; }
 int mf_model_armed(int lane, int ch) { return state[lane][ch].rot.armed; }
 int mf_model_symbol(int lane, int ch) { return state[lane][ch].rot.sym; }
 int mf_model_word(int lane, int ch) { return (int)state[lane][ch].rot.word; }
@@ -185,20 +239,25 @@ static void rotate(uint32_t theta, int64_t a, int64_t b, int64_t *yi, int64_t *y
   *yq = sat18(asr(k1 + k2 + (1 << 9), 10));
 }
 
-/* below roll-off 0.20 the bank in use is replaced by the 0.35 design while acquiring */
+/* while acquiring, an hb = 0 channel below 4 samples per symbol uses the compensated design
+   and a channel below roll-off 0.20 the 0.35 design */
 static int wide(const lane_chan_t *s) {
   int rolloff = s->bank[s->sel].rolloff;
-  return rolloff >= 5 && rolloff < ACQ_BELOW;
+  return s->droop || (rolloff >= 5 && rolloff < ACQ_BELOW);
 }
 
 /* one item on lane; returns -1 when it would read a bank never loaded */
-int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, int *out_i,
-                  int *out_q) {
+int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, int hb, int sps,
+                  int *out_i, int *out_q) {
   int ch = (hdr >> 8) & 31;
   int tok = hdr & 1, flush = (hdr >> 1) & 1, ontime = (hdr >> 3) & 1;
   lane_chan_t *s = &state[lane][ch];
   crot_t *r = &s->rot;
-  if (tok) s->sel = !s->sel;
+  if (tok) {
+    s->sel = !s->sel;
+    s->droop = hb == 0 && sps >= 2 * 65536 && sps < 4 * 65536;
+    s->bin = (sps >> 13) & (DROOP_BINS - 1);
+  }
 
   /* coarse derotator */
   if (flush) {
@@ -238,6 +297,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
         delta += r->load_value;
         loads_applied[lane]++;
         if (r->acquiring && wide(s)) acq_ends[lane]++;
+        if (r->acquiring && s->droop) droop_ends[lane]++;
         r->acquiring = 0;
         if (stepped) both[lane]++;
         /* a hitless token passed while the estimate was in flight */
@@ -283,8 +343,9 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
   if (!b->written) return -1;
   int rolloff = b->rolloff;
   if (r->acquiring && wide(s)) {
-    b = &acquisition;
+    b = s->droop ? &droop_design[s->bin] : &acquisition;
     acq_outputs[lane]++;
+    if (s->droop) droop_outputs[lane][s->bin]++;
   }
   int64_t acc_i = 1 << (FRAC - 1), acc_q = 1 << (FRAC - 1);
   last_double[0] = 0.0;

@@ -35,6 +35,8 @@ module tb;
     input  int in_q,
     input  int fstep,
     input  int gdelay,
+    input  int hb,
+    input  int sps,
     output int out_i,
     output int out_q
   );
@@ -51,6 +53,11 @@ module tb;
   import "DPI-C" function int mf_model_acq_outputs(input int lane);
   import "DPI-C" function int mf_model_acq_ends(input int lane);
   import "DPI-C" function int mf_model_acq_drops(input int lane);
+  import "DPI-C" function int mf_model_droop_outputs(
+    input int lane,
+    input int bin
+  );
+  import "DPI-C" function int mf_model_droop_ends(input int lane);
   import "DPI-C" function real mf_model_double_i();
   import "DPI-C" function real mf_model_double_q();
   import "DPI-C" function void mf_gen_init(
@@ -90,6 +97,8 @@ module tb;
   reg [MCD_LANE_W-1:0] ctl_mf_load_lane;
   reg [N*MCD_CFREQ_W-1:0] ctl_mf_fstep;
   reg [N*MCD_GDELAY_W-1:0] ctl_mf_gdelay;
+  reg [N*MCD_HB_W-1:0] ctl_hb;
+  reg [N*MCD_SPS_W-1:0] ctl_sps;
   reg [LANES-1:0] car_est_vld;
   reg [LANES*MCD_CH_W-1:0] car_est_ch;
   reg [LANES*MCD_RCNT_W-1:0] car_est_rcnt;
@@ -119,6 +128,8 @@ module tb;
           .ctl_mf_load_lane(ctl_mf_load_lane),
           .ctl_mf_fstep(ctl_mf_fstep),
           .ctl_mf_gdelay(ctl_mf_gdelay),
+          .ctl_hb(ctl_hb),
+          .ctl_sps(ctl_sps),
           .car_est_vld(car_est_vld[ln]),
           .car_est_ch(car_est_ch[ln*MCD_CH_W+:MCD_CH_W]),
           .car_est_rcnt(car_est_rcnt[ln*MCD_RCNT_W+:MCD_RCNT_W]),
@@ -198,6 +209,9 @@ module tb;
   int gen_id[N];
   int fstep[N];
   int gdelay[N];
+  int hb[N];
+  int sps[N];
+  int next_bin;
   bit plan_vld[N];
   int plan_sym[N];
   int plan_freq[N];
@@ -229,6 +243,28 @@ module tb;
     return random_range(-214748365, 214748365);
   endfunction
 
+  // committed DECIM, drawn for every commit that flushes and held until the next commit
+  task automatic draw_decim(int ch);
+    if (test == "mf_acq_droop") begin
+      if (ch != 0) return;
+      // channel 0 walks through every bin of hb = 0 below 4 samples per symbol
+      hb[ch]   = 0;
+      sps[ch]  = 131072 + next_bin * 8192 + random_range(0, 8191);
+      next_bin = (next_bin + 1) % 16;
+    end else begin
+      hb[ch] = ($urandom % 2) ? 0 : random_range(1, 4);
+      case ($urandom % 8)
+        0: sps[ch] = MCD_SPS_MIN;
+        1: sps[ch] = 262143;
+        2: sps[ch] = 262144;
+        3: sps[ch] = MCD_SPS_MAX;
+        default: sps[ch] = random_range(MCD_SPS_MIN, MCD_SPS_MAX);
+      endcase
+    end
+    ctl_hb[ch*MCD_HB_W+:MCD_HB_W] <= hb[ch][MCD_HB_W-1:0];
+    ctl_sps[ch*MCD_SPS_W+:MCD_SPS_W] <= sps[ch][MCD_SPS_W-1:0];
+  endtask
+
   task automatic fail(string why);
     $display("TEST FAILED: %s", why);
     $fatal(1, "%s", why);
@@ -257,6 +293,7 @@ module tb;
       ctl_mf_fstep[ch*MCD_CFREQ_W+:MCD_CFREQ_W] <= fstep[ch];
       ctl_mf_gdelay[ch*MCD_GDELAY_W+:MCD_GDELAY_W] <= gdelay[ch][MCD_GDELAY_W-1:0];
     end
+    if (what == KIND_FLUSH || what == KIND_MOVE) draw_decim(ch);
     if (what == KIND_RESTART) begin
       tok_ready[ch] = cycle;
       load_done[ch] = 1'b1;
@@ -272,6 +309,14 @@ module tb;
     end
     if (test == "mf_acq_rolloff") begin
       start_commit(ch, ($urandom % 2) ? KIND_FLUSH : KIND_RESTART, rolloff[ch], lane[ch]);
+      return;
+    end
+    if (test == "mf_acq_droop") begin
+      case ($urandom % 4)
+        0: start_commit(ch, KIND_RESTART, rolloff[ch], lane[ch]);
+        1: start_commit(ch, KIND_HITLESS, rolloff[ch], lane[ch]);
+        default: start_commit(ch, KIND_FLUSH, (ch == 0) ? random_range(5, 35) : rolloff[ch], lane[ch]);
+      endcase
       return;
     end
     if ($urandom % 100 < hitless_share) begin
@@ -475,7 +520,9 @@ module tb;
     tim_q[l*MCD_SW+:MCD_SW] <= sample_q[MCD_SW-1:0];
     last[ch]   = cycle;
     prev_ch[l] = ch;
-    if (mf_model_item(l, hdr, sample_i, sample_q, fstep[ch], gdelay[ch], out_i, out_q) < 0) begin
+    if (mf_model_item(
+            l, hdr, sample_i, sample_q, fstep[ch], gdelay[ch], hb[ch], sps[ch], out_i, out_q
+        ) < 0) begin
       fail($sformatf("stimulus error, channel %0d reads a bank never loaded", ch));
     end
     expected[l].push_back('{cycle + LATENCY + 1, hdr, out_i, out_q, gen_id[ch], items[ch],
@@ -519,7 +566,8 @@ module tb;
       for (int l = 0; l < LANES; l++) drive_lane(l);
       if (cycle < run_cycles - 2000 && int'($urandom % 1000) < commit_per_mille) begin
         automatic int ch = random_range(test == "mf_bank_sequence" ? 1 : 0, N - 1);
-        if (active[ch] && kind[ch] == KIND_NONE && cycle - last_tok[ch] > 4) random_commit(ch);
+        // DECIM is read 6 cycles after the token enters and must hold until then
+        if (active[ch] && kind[ch] == KIND_NONE && cycle - last_tok[ch] > 8) random_commit(ch);
       end
       cycle++;
       if (cycle > watchdog) fail("watchdog");
@@ -542,6 +590,7 @@ module tb;
         9: sum += mf_model_carried_applied(l);
         10: sum += mf_model_acq_outputs(l);
         11: sum += mf_model_acq_ends(l);
+        13: sum += mf_model_droop_ends(l);
         default: sum += mf_model_acq_drops(l);
       endcase
     end
@@ -569,6 +618,9 @@ module tb;
     ctl_mf_load_lane = '0;
     ctl_mf_fstep = '0;
     ctl_mf_gdelay = '0;
+    ctl_hb = '0;
+    ctl_sps = '0;
+    next_bin = 0;
     car_est_ch = '0;
     car_est_rcnt = '0;
     car_est_sym = '0;
@@ -617,6 +669,8 @@ module tb;
       gen_id[c] = -1;
       fstep[c] = 0;
       gdelay[c] = 0;
+      hb[c] = 0;
+      sps[c] = 0;
       plan_vld[c] = 1'b0;
       count_lane[c] = -1;
     end
@@ -721,6 +775,30 @@ module tb;
         rolloff[1] = 20;
         rolloff[2] = 5;
         rolloff[3] = 35;
+      end
+      "mf_acq_droop": begin
+        // hb = 0 below 4 samples per symbol at several roll-offs, beside channels just outside
+        run_cycles = 60000;
+        commit_per_mille = 30;
+        est_per_mille = 60;
+        wrong_tag_per_mille = 50;
+        for (int c = 0; c < N; c++) active[c] = (c < 6);
+        rolloff[0] = 20;
+        rolloff[1] = 20;
+        rolloff[2] = 5;
+        rolloff[3] = 5;
+        rolloff[4] = 20;
+        rolloff[5] = 35;
+        sps[1] = 147456;
+        sps[2] = 163840;
+        sps[3] = 262144;
+        sps[4] = 147456;
+        sps[5] = 262143;
+        hb[4] = 1;
+        for (int c = 1; c < 6; c++) begin
+          ctl_hb[c*MCD_HB_W+:MCD_HB_W] = hb[c][MCD_HB_W-1:0];
+          ctl_sps[c*MCD_SPS_W+:MCD_SPS_W] = sps[c][MCD_SPS_W-1:0];
+        end
       end
       default: fail($sformatf("unknown test %s", test));
     endcase
@@ -879,6 +957,14 @@ module tb;
       end
       "mf_acq_rolloff": begin
         if (total(11) < 20) fail("too few loads ending the acquisition design");
+      end
+      "mf_acq_droop": begin
+        $display("%0d loads ending a compensated design", total(13));
+        if (total(13) < 20) fail("too few loads ending a compensated design");
+        for (int b = 0; b < 16; b++) begin
+          if (mf_model_droop_outputs(0, b) + mf_model_droop_outputs(1, b) == 0)
+            fail($sformatf("no output with the compensated design of bin %0d", b));
+        end
       end
       "mf_b2b": begin
         $display("%0d items 2 cycles after the previous item of their channel", back_to_back);
