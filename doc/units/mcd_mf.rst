@@ -391,35 +391,6 @@ lock-sweep). A restart inside mcd_car, on a failed lock check or a lost
 carrier, does not pass mcd_mf, so the estimate that follows it is taken behind
 the channel's own design.
 
-The droop flag and the bin are taken from ctl_hb and ctl_sps by every item
-with tok and kept per channel until the next one. The compensated design of
-bin b divides the spectrum of the roll-off 0.35 design by the response of the
-CIC at R = 5 and at the centre of the bin, q = 2 + (2b + 1)/16 samples per
-symbol, with frequencies nu in units of the symbol rate:
-
-.. code-block:: text
-
-   beta  = 0.35
-   S(nu) = 1                                                   |nu| <= (1 - beta)/2
-           sqrt((1 + cos(pi/beta (|nu| - (1 - beta)/2))) / 2)  (1 - beta)/2 < |nu| < (1 + beta)/2
-           0                                                   |nu| >= (1 + beta)/2
-   C(nu) = (sin(pi nu / q) / (5 sin(pi nu / (5 q))))^5,   C(0) = 1
-   nu_i  = 0.7 i / 2000,   i = -2000 to 2000
-   g(t)  = sum over i of S(nu_i) / C(nu_i) cos(2 pi nu_i t)
-
-g is sampled at t = (k - 16)/2 and rounded to h[k] as in `Filter`_, so the
-taps of each design sum to 2^9. No rounded value lies within 10^-6 of a half,
-which the generator asserts, so a model in double precision gets the same
-taps. The compensated designs need two more bits than the channel designs in
-the tap pairs two and four taps from the centre (taps 12 and 20, 14 and 18).
-The designs ignore R. At the band edge of the design (0.675 Rs) the droop
-changes by at most 0.85 dB between R = 3 and R = 64 at one SPS (a numerical
-check of C).
-
-The droop stays in the stream once the channel's own design takes over, and
-mcd_car corrects what it does to the lag-one angle in tracking (mcd_car
-specification, section Droop correction).
-
 The table gives the angle error of the fourth-power lags of the estimator and
 the margin of its steps (pi over the spread of the step, as in the mcd_car
 specification, section Margins in simulation) for QPSK at Es/N0 6 dB. The
@@ -470,15 +441,80 @@ pulling in. The three late acquisitions of that bound keep their first
 estimate on a wrong candidate with every design from roll-off 0.20 to 0.35
 (Known issues, section "QPSK lock at roll-off 0.05").
 
+Droop-compensated design
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The droop flag and the bin are taken from ctl_hb and ctl_sps by every item
+with tok and kept per channel until the next one. The compensated design of
+bin b divides the spectrum of the roll-off 0.35 design by the response of the
+CIC at R = 5 and at the centre of the bin, q = 2 + (2b + 1)/16 samples per
+symbol, with frequencies nu in units of the symbol rate:
+
+.. code-block:: text
+
+   beta  = 0.35
+   S(nu) = 1                                                   |nu| <= (1 - beta)/2
+           sqrt((1 + cos(pi/beta (|nu| - (1 - beta)/2))) / 2)  (1 - beta)/2 < |nu| < (1 + beta)/2
+           0                                                   |nu| >= (1 + beta)/2
+   C(nu) = (sin(pi nu / q) / (5 sin(pi nu / (5 q))))^5,   C(0) = 1
+   nu_i  = 0.7 i / 2000,   i = -2000 to 2000
+   g(t)  = sum over i of S(nu_i) / C(nu_i) cos(2 pi nu_i t)
+
+g is sampled at t = (k - 16)/2 and rounded to h[k] as in `Filter`_, so the
+taps of each design sum to 2^9. No rounded value lies within 10^-6 of a half,
+which the generator asserts, so a model in double precision gets the same
+taps. The compensated designs need two more bits than the channel designs in
+the tap pairs two and four taps from the centre (taps 12 and 20, 14 and 18).
+The designs ignore R. At the band edge of the design (0.675 Rs) the droop
+changes by at most 0.85 dB between R = 3 and R = 64 at one SPS (a numerical
+check of C).
+
+The droop stays in the stream once the channel's own design takes over, and
+mcd_car corrects what it does to the lag-one angle in tracking (mcd_car
+specification, section Droop correction).
+
+The table gives the results of the fixed-point model for droop channels at
+Es/N0 6 dB (QPSK) and 12 dB (8PSK), roll-off 0.20, from plus and minus 10% of
+Rs. The figures in parentheses are those of the same QPSK runs with the
+channel's own design while it acquires.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Acquisitions
+     - LOCK
+     - First estimate error (rms)
+   * - ``model_test n lock_qpsk_band``, n = 1 to 100, channel 4 (2.25
+       samples per symbol, R = 5)
+     - 800
+     - all by symbol 3,583 (10 after symbol 4,000)
+     -
+   * - ``model_test n lock_sweep_qpsk_6db_sps2p25 20`` for n = 1, 21, ...,
+       141 (seeds 1 to 160)
+     - 1,600
+     - all by symbol 3,583
+     - 0.043% of Rs (0.061%)
+   * - ``model_test n lock_sweep_qpsk_6db_sps2p5 20`` for n = 1, 21, ...,
+       141 (seeds 1 to 160)
+     - 1,600
+     - all by symbol 3,327
+     - 0.042% of Rs (0.057%)
+   * - ``model_test 1 lock_sweep_8psk_12db_10_sps2p5 16``
+     - 160
+     - all by symbol 4,100
+     - 0.029% of Rs
+
 Flags and flushes
 -----------------
 
 An item with flush clears the channel's delay line and its derotator state
 (P, W, S, the armed step and the pending load), sets A and advances R before it
 is processed. An item with tok flips the channel's bank select and takes the
-droop flag and bin before it reads the coefficients, and sets E. A restart without tok (flush and restart set, tok
-clear) clears the same state and keeps the bank select. Every item leaves with
-its own header unchanged, ontime included.
+droop flag and bin before it reads the coefficients, and sets E. A restart
+without tok (flush and restart set, tok clear) clears the same state and keeps
+the bank select, the droop flag and the bin. Every item leaves with its own
+header unchanged, ontime included.
 
 Reset
 -----
