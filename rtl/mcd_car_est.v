@@ -180,6 +180,7 @@ module mcd_car_est #(
   reg [CAR_LAGS*A_W-1:0] est_pow_s8;
   reg est_clear_l_s8;
   reg est_close_l_s8;
+  reg est_check_s8;
   reg est_add_q_s8;
   reg est_clear_q_s8;
   reg [CAR_LAGS-1:0] est_close_p_s8;
@@ -189,6 +190,7 @@ module mcd_car_est #(
     est_pow_s8 <= est_pow_s7;
     est_clear_l_s8 <= est_clear_l_s7;
     est_close_l_s8 <= est_close_l_s7;
+    est_check_s8 <= est_run_s7;
     est_add_q_s8 <= est_add_q_s7;
     est_clear_q_s8 <= est_clear_q_s7;
     est_close_p_s8 <= est_close_p_s7;
@@ -211,6 +213,7 @@ module mcd_car_est #(
   reg [TERMS_W-1:0] est_terms_s9;
   reg est_clear_l_s9;
   reg est_close_l_s9;
+  reg est_check_s9;
   reg est_add_q_s9;
   reg est_clear_q_s9;
   reg [CAR_LAGS-1:0] est_close_p_s9;
@@ -219,6 +222,7 @@ module mcd_car_est #(
     est_terms_s9   <= est_terms_s8;
     est_clear_l_s9 <= est_clear_l_s8;
     est_close_l_s9 <= est_close_l_s8;
+    est_check_s9   <= est_check_s8;
     est_add_q_s9   <= est_add_q_s8;
     est_clear_q_s9 <= est_clear_q_s8;
     est_close_p_s9 <= est_close_p_s8;
@@ -297,7 +301,9 @@ module mcd_car_est #(
 
   always @(posedge clk) begin
     est_slot_s10 <= est_slot_s9;
-    est_lag_s10 <= est_close_l_s9 && !(|est_close_p_s9);
+    // the droop gain scales the lag-one angle of a lock check only, because
+    // mcd_mf takes the first estimate behind a droop-compensated design
+    est_lag_s10 <= est_close_l_s9 && est_check_s9 && !(|est_close_p_s9);
     est_req_sum_s10 <= est_req_sum_s9;
   end
 

@@ -975,9 +975,8 @@ static void car_droop(int mod, const mcd_cfg_t *cfg, int *gain, int *term) {
   int bin = (int)((cfg->sps_q16 >> 13) & 15), m = mod == MCD_M_MOD_BPSK ? 1 : mod == MCD_M_MOD_QPSK ? 2 : 3;
   double q = 2.0 + (2.0 * bin + 1.0) / 16.0;
   double pull = m == 3 ? 2.3 / (q * q) - 0.104 : 0.0;
-  /* the term was fitted with the angle scaled by 1/(1 - pull), and keeps that scale */
-  int scale = (int)floor(64.0 / (1.0 - pull) + 0.5);
-  *term = (int)floor(2.0 * scale * kappa[m - 1] / (q * q) + 0.5);
+  *gain = (int)floor(64.0 / (1.0 - pull) + 0.5);
+  *term = (int)floor(2.0 * *gain * kappa[m - 1] / (q * q) + 0.5);
 }
 
 /* Notes that keep one carrier jump to one slip. seen: the detector counted it
@@ -1088,7 +1087,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   if (!run && a == 0) {
     p->lag_re = p->lag_im = 0.0;
   } else if ((!run && a == est_end) || (run && a % block == 0)) {
-    p->angle_lag = sat(c, rnd(c, p->droop_gain * car_angle(c, p->lag_re, p->lag_im, 22), 6), 12);
+    /* the first estimate is taken behind the droop-compensated design of mcd_mf */
+    double gain = run ? p->droop_gain : 64.0;
+    p->angle_lag = sat(c, rnd(c, gain * car_angle(c, p->lag_re, p->lag_im, 22), 6), 12);
     p->lag_re = p->lag_im = 0.0;
   }
   if (!run && a == est_end - 1025) {

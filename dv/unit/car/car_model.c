@@ -175,7 +175,7 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
     if (p < 2 || add_q) next[p] = wrapn(c->sum[p] + term[p], 22);
   }
   if (close_l) {
-    int scaled = (c->gain * car_angle(next[0], next[1], 22) + 32) >> 6;
+    int scaled = ((run ? c->gain : 64) * car_angle(next[0], next[1], 22) + 32) >> 6;
     c->angle[0] = scaled > 2047 ? 2047 : scaled < -2048 ? -2048 : scaled;
   }
   for (int d = 0; d < 5; d++)
