@@ -400,9 +400,9 @@ by about p.
 
 The gain is applied to 8PSK alone, whose rule 2 needs A within Rs/16 of the
 residual. With the compensated design and the lock-check gain,
-lock_sweep_8psk_12db_10_sps2p5 sets LOCK by symbol 4,100 in 160 of 160
-acquisitions from 10% of Rs, against 111 of 160 without the compensated
-design.
+lock_sweep_8psk_12db_10_sps2p5 sets LOCK by symbol 4,100 in 159 of 160
+acquisitions from 10% of Rs and at 6,148 in the last, against 111 of 160 by
+4,700 without the compensated design.
 
 Estimate word
 ~~~~~~~~~~~~~
