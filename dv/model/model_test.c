@@ -708,6 +708,13 @@ static const lock_sweep_t sweeps[] = {
      MCD_SYNC_T_RESET, 20, 2.5},
     {"lock_sweep_8psk_12db_10_sps2p5", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
      MCD_SYNC_T_RESET, 20, 2.5},
+    {"lock_sweep_8psk_12db_10_sps2p25", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
+     MCD_SYNC_T_RESET, 20, 2.25, 5},
+    /* the lowest admitted SPS field, because 64/31 itself rounds below it */
+    {"lock_sweep_8psk_12db_10_sps2p06", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
+     MCD_SYNC_T_RESET, 20, 135301.0 / 65536.0, 6},
+    {"lock_sweep_8psk_12db_10_sps3", MCD_M_MOD_8PSK, 12.0, 0.10, 4700, 4700, 16, MCD_M_KIND_FIXED, 0,
+     MCD_SYNC_T_RESET, 20, 3.0, 5},
     {"lock_sweep_qpsk_6db_sps2p5", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
      20, 2.5},
     {"lock_sweep_qpsk_6db_sps2p25", MCD_M_MOD_QPSK, 6.0, 0.10, 4000, 4000, 16, MCD_M_KIND_FIXED, 0, MCD_SYNC_T_RESET,
