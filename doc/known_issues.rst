@@ -240,12 +240,12 @@ level on 0 and 11 and the present design on none.
      - 17.28 / 17.43 dB
    * - largest integrator offset at the end, channel 1 / channel 2
      - 883 / 718 ppm
-     - 274 / 384 ppm
-     - 347 / 403 ppm
+     - 274 / 385 ppm
+     - 347 / 404 ppm
    * - fixed point more than 0.3 dB from double, channel 1 / channel 2
      - 15 / 36
      - 0 / 17
-     - 0 / 24
+     - 0 / 21
 
 Channel 2 reads on average 0.16 dB lower in fixed point than in double
 precision (0.25 dB with the first difference), and that offset, not the
@@ -266,388 +266,71 @@ bound itself, on 16 seeds of a stand-alone run of the unit model. With 7/8 the
 mcd_car
 -------
 
-8PSK pull-in at 2.5 samples per symbol
-~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+8PSK outside pull-in below 4 samples per symbol
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The lag-one estimate A of mcd_car is the angle of the lag-one sum of the
-unit-magnitude matched-filter stream (mcd_car specification, section Frequency
-estimator), so it follows the centre of the spectrum of that stream. A is used
-twice. At count E it starts the frequency estimate, which for 8PSK must come
-within Rs/16 of the carrier offset. At every lock check rule 2 compares it
-with the loop frequency against V = Rs/16 (mcd_car specification, section Lock
-detector), and by then the coarse word has moved the carrier to zero.
+A channel with hb = 0 below 4 samples per symbol takes its first estimate
+behind the droop-compensated design of mcd_mf (mcd_mf specification, section
+Acquisition design). After the load the channel's own design leaves the droop
+of the CIC in the stream, and rule 2 of the lock detector reads the lag-one
+angle A scaled by G/64 and less the droop term (mcd_car specification, section
+Droop correction).
 
-Every stage ahead of the coarse derotator of mcd_mf is centred on the tuned
-frequency. A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the
-input rate of mcd_tim, and no later stage compensates its droop, so an offset
-carrier reaches mcd_car with one band edge lower than the other. This tilt
-pulls A towards the tuned frequency. mcd_car now scales A and subtracts a
-part of the coarse frequency for such a channel below 4 samples per symbol
-(mcd_car specification, section Droop correction). Without that correction
-the tilt caused the late and missing locks from 9.5% and 10% of Rs and the
-false locks from 12.5% and 15% of Rs at 2.5 samples per symbol given in the
-tables of this section, which were all measured without it.
-
-With the correction the sweeps below give these results (model build,
-seeds 1 to 16, 160 acquisitions each).
+The sweeps run 160 acquisitions each on the fixed-point model (seeds 1 to 16,
+5 commit points, plus and minus the offset) of 8PSK at Es/N0 12 dB, roll-off
+0.20, hb = 0 and sync word off. An acquisition without LOCK runs to 8,700
+symbols. The runs are ``model_test 1 name 16`` from 10% of Rs and
+``model_test 1 name 16 12.5`` from 12.5% in the model build.
 
 .. list-table::
    :header-rows: 1
 
    * - Sweep
-     - LOCK at symbol (acquisitions), droop correction
-   * - 1 lock_sweep_8psk_12db_9p5_sps2p5
-     - 4100 (124), 4351 (1), 6916 (32), 7428 (1), none (2), with 13 first
-       estimates on another candidate or returned to zero
-   * - 1 lock_sweep_8psk_12db_10_sps2p5
-     - 4100 (111), 6148 (1), 6916 (38), 7172 (2), 7428 (2), none (6), with
-       24 first estimates on another candidate or returned to zero
-   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
-     - none (160)
-   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
-     - none (160)
-   * - 1 lock_sweep_qpsk_6db_sps2p5
-     - 3071 (155), 3327 (5)
-   * - 1 lock_sweep_qpsk_6db_sps2p25
-     - 3071 (156), 3327 (4)
-   * - 1 lock_sweep_bpsk_sps2p5
-     - 3071 (160)
-
-The lock checks now pass, and an 8PSK acquisition at 2.5 samples per symbol
-that locks late has a first estimate on another candidate or one that a
-later lag moved by up to 6.2% of Rs. The loop does not pull that in, its
-coherent measure stays low for two windows and acquisition restarts at count
-2,815. The first estimates on the carrier's candidate at 10% are 1.3% of Rs
-off (rms) against 0.039% at 5 samples per symbol.
-
-The gains below are at the band edges of a carrier at roll-off 0.20 that lies
-9.5% of Rs above the tuned frequency (-0.505 Rs and +0.695 Rs). They are
-computed from the CIC response at its output rate and from the quantized
-anti-alias coefficients.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Stage
-     - 2.5 samples per symbol, R 8, hb 0
-     - 5 samples per symbol, R 4, hb 0
-   * - CIC
-     - -2.91 dB, -5.58 dB
-     - -0.69 dB, -1.30 dB
-   * - anti-alias filter, present set
-     - 0.00 dB, -0.03 dB (set 1)
-     - +0.07 dB, +0.02 dB (set 6)
-   * - CIC and proposed anti-alias set
-     - -0.11 dB, -0.24 dB (set 8)
-     - +0.16 dB, +0.12 dB (set 13)
-
-The matched filter is centred on the carrier once the coarse word is loaded
-and adds no tilt. mcd_eq passes the matched-filter sample to mcd_car after the
-AGC gain alone, so the equalizer cannot move A.
-
-Proposed anti-alias sets
-^^^^^^^^^^^^^^^^^^^^^^^^
-
-The anti-alias filter of mcd_chflt runs at the CIC output rate when hb = 0,
-and its set is already chosen per channel at commit, so the droop can be
-removed there by coefficients alone. Seven sets, 7 to 13, are added, and a
-channel with hb = 0 uses set s + 7 where it now uses set s:
-
-.. code-block:: text
-
-   set = (number of thresholds <= ctl_sps) + (hb == 0 ? 7 : 0)
-
-Set s + 7 has the band edges of set s, and its pass band follows 1/D(f), with
-D(f) = (sin(pi f) / (pi f))^5 the droop of a five-stage CIC at its output rate
-for large R (f in cycles per sample). Set 7 is the compensator alone, with its
-pass band to 0.775 Rs at 64/31 samples per symbol. The sets were designed by
-weighted least squares with Lawson reweighting, the pass-band error weighted
-by D(f), and rounded as the present sets are, with the residue on the centre
-tap. Every set sums to 8192. The pass-band error in the table is that of the
-product with D(f).
-
-.. list-table::
-   :header-rows: 1
-
-   * - Set
-     - a[16], a[15], ..., a[0]
-     - Pass band to, error
-     - Stop band
-     - Largest gain
-   * - 7
-     - 12824, -1573, -2300, 3053, -2531, 1571, -615, -107, 516, -636, 553,
-       -373, 186, -46, -28, 48, -34
-     - 0.3754, 0.0054
+     - Samples per symbol, R
+     - LOCK from 10% of Rs
+     - LOCK from 12.5% of Rs
+   * - lock_sweep_8psk_12db_10_sps2p06
+     - 2.06 (the lowest admitted), 6
+     - 153 at symbol 4,100, 6 at 4,351, 1 none
+     - 2
+   * - lock_sweep_8psk_12db_10_sps2p25
+     - 2.25, 5
+     - 160 at symbol 4,100
+     - 3
+   * - lock_sweep_8psk_12db_10_sps2p5
+     - 2.5, 8
+     - 159 at symbol 4,100, 1 at 6,148
+     - 1
+   * - lock_sweep_8psk_12db_10_sps3
+     - 3, 5
+     - 159 at symbol 4,100, 1 at 4,351
+     - 1
+   * - lock_sweep_8psk_12db_10
+     - 5, 4
+     - 159 at symbol 4,100, 1 at 4,351
      - none
-     - +10.9 dB
-   * - 8
-     - 8294, 1684, -2971, 1165, 625, -1172, 638, 161, -544, 384, 1, -239,
-       206, -27, -108, 97, 49
-     - 0.3163, 0.0371
-     - -51.6 dB from 0.398
-     - +7.1 dB
-   * - 9
-     - 5992, 2697, -1570, -873, 1009, 191, -661, 104, 374, -192, -165, 171,
-       43, -112, 7, 68, 9
-     - 0.2516, 0.0221
-     - -50.2 dB from 0.335
-     - +4.4 dB
-   * - 10
-     - 4960, 2886, -531, -1270, 159, 719, -67, -440, 31, 272, -13, -163, 3,
-       91, 3, -52, -12
-     - 0.2117, 0.0146
-     - -50.1 dB from 0.296
-     - +3.3 dB
-   * - 11
-     - 4284, 2804, 62, -1133, -360, 534, 351, -235, -273, 76, 184, -1, -105,
-       -25, 51, 32, -8
-     - 0.1872, 0.0126
-     - -50.9 dB from 0.273
-     - +2.4 dB
-   * - 12
-     - 3904, 2747, 431, -935, -629, 256, 482, 41, -287, -146, 116, 135, -17,
-       -88, -28, 34, 32
-     - 0.1726, 0.0079
-     - -52.5 dB from 0.255
-     - +2.1 dB
-   * - 13
-     - 3696, 2698, 622, -774, -713, 67, 457, 190, -187, -210, 10, 130, 56,
-       -48, -57, -10, 17
-     - 0.1611, 0.0129
-     - -50.3 dB from 0.245
-     - +1.9 dB
 
-The pass-band error of set 8 is 0.037 where the present sets keep 0.01,
-because its 33 taps must rise by 7 dB at 0.316 cycles per sample and stop from
-0.398. The Booth widths of the coefficient pairs from a[0] to the centre
-become 7, 8, 8, 8, 9, 10, 11, 11, 11, 10, 11, 12, 13, 13, 13, 13 and 15 bits
-(now 6, 7, 7, 7, 8, 8, 8, 9, 9, 10, 10, 10, 11, 11, 12, 13 and 15), and the
-set index needs 4 bits. The droop of the CIC depends slightly on R. With the
-new sets the gain over plus and minus 0.775 Rs stays within 0.45 dB at every
-admitted rate with R of 3 or more. R = 2 with hb = 0 is admitted only at 5
-samples per symbol, where the band edges are 0.53 dB high.
+From 10% of Rs every first estimate lies on the carrier's candidate, 0.026%
+to 0.029% of Rs off (rms) below 4 samples per symbol. lock_sweep_8psk_12db_10_sps2p5 fails on its one
+acquisition at symbol 6,148, past the 4,700 of the mcd_car specification. The
+acquisition of lock_sweep_8psk_12db_10_sps2p06 without LOCK (seed 16 from
++10% of Rs, commit at sample 4033) set no carrier lock within the run.
 
-Results on the model
-^^^^^^^^^^^^^^^^^^^^
+From 12.5% of Rs every first estimate returns to zero by the range rule, and
+the loop then holds a residual of Rs/8, at which the eighth power stands still
+and the constellation maps onto itself. Only rule 2 keeps the carrier lock off
+there, and only while A reads within Rs/16 of the residual. G corrects the
+mean pull of the droop on A, not its spread. In each acquisition counted in
+the last column rule 2 passed at the second lock check, and LOCK was set at
+symbol 6,148 on decisions turned by a sector per symbol (symbol error rate
+0.85). All of them come from one draw, seed 14 from -12.5% of Rs, at one to
+three of its commit points. From 15% of Rs no acquisition sets LOCK at 2.5
+samples per symbol, and at 5 samples per symbol none does from 12.5% or 15%
+(``model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`` and
+``model_test 1 lock_sweep_8psk_12db_10 16 12.5``, and 15).
 
-The proposed sets were tried in a copy of the model, in both its forms, with
-the sets above and the set rule added to the anti-alias filter. The present
-figures come from the model build of the tree.
-
-The pullin_8psk_9p5 plan runs four 8PSK channels at 20 Msym/s with hb = 0.
-Channels 0 and 2 run at 5 samples per symbol (R 4) and channels 1 and 3 at 2.5
-(R 8), and channels 1 and 2 have the sync word on. It requires LOCK within
-6,148 symbols and runs 6,995. A was read with a print added to the copies
-(model_test N pullin_8psk_9p5, N from 1 to 20) and is given in units of Rs
-(4 A / 4096) as mean and standard deviation over the 20 seeds.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Channel
-     - A at count E, A at the first lock check, present sets
-     - The same, proposed sets
-   * - 0, +9.5% of Rs, 12 dB, 5 sps
-     - +0.094 (0.018), -0.012 (0.013)
-     - +0.102 (0.017), +0.005 (0.014)
-   * - 1, -9.5% of Rs, 12 dB, 2.5 sps
-     - -0.054 (0.011), +0.050 (0.061)
-     - -0.085 (0.013), +0.009 (0.014)
-   * - 2, -9.5% of Rs, 20 dB, 5 sps
-     - -0.080 (0.016), +0.021 (0.016)
-     - -0.090 (0.016), +0.001 (0.016)
-   * - 3, +9.5% of Rs, 20 dB, 2.5 sps
-     - +0.070 (0.015), -0.060 (0.019)
-     - +0.097 (0.017), -0.003 (0.022)
-
-With the present sets A at 2.5 samples per symbol reads 26% (channel 3) and
-43% (channel 1) of the offset short at count E, and at the first lock check it
-is pulled by about 0.6 of the offset. Rule 2 then held at the first check in 4
-of 20 runs on channel 1 and 13 of 20 on channel 3, and in every run with the
-proposed sets. On channel 1 at seeds 9 to 11 A read -0.08 to -0.10 of Rs at
-the check and the channel turned without LOCK (symbol error rate 0.84), as
-after a first estimate on another candidate.
-
-.. list-table::
-   :header-rows: 1
-
-   * - pullin_8psk_9p5, seeds 1 to 20
-     - LOCK at symbol (runs), present sets
-     - Proposed sets
-   * - channel 0
-     - 4100 (20)
-     - 4100 (20)
-   * - channel 1
-     - 4143 to 4399 (4), 6190 to 6191 (3), none (13)
-     - 4142 to 4144 (16), 4398 to 4400 (4)
-   * - channel 2
-     - 4137 to 4140 (20)
-     - 4137 to 4140 (20)
-   * - channel 3
-     - 4100 (13), 6148 (5), none (2)
-     - 4100 (20)
-
-Channel 1 has the sync word on and sets LOCK at a word after the carrier
-lock, which puts 4 of its runs one frame (256 symbols) later. The top-level
-test (make test TEST=pullin_8psk_9p5) runs seed 1.
-
-The lock sweeps run 160 acquisitions each (seeds 1 to 16, 5 commit points,
-plus and minus the offset) at 20 Msym/s, roll-off 0.20, hb = 0 and sync word
-off, with R 4 at 5 and R 8 at 2.5 samples per symbol. An acquisition without
-LOCK runs to 8,700 symbols (8,000 for QPSK and BPSK). Each row names the
-arguments of model_test in the model build.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Sweep
-     - LOCK at symbol (acquisitions), present sets
-     - Proposed sets
-   * - 1 lock_sweep_8psk_12db_9p5 (5 sps)
-     - 4100 (160)
-     - 4100 (160)
-   * - 1 lock_sweep_8psk_12db_10 (5 sps)
-     - 4100 (160)
-     - 4100 (159), 4351 (1)
-   * - 1 lock_sweep_8psk_12db_9p5_sps2p5
-     - 4100 (62), 6148 (25), 6916 (17), 8196 (10), none (46), with 17 first
-       estimates on another candidate
-     - 4100 (158), 4351 (2)
-   * - 1 lock_sweep_8psk_12db_10_sps2p5
-     - 4100 (42), 6148 (20), 6916 (23), 7172 (2), 8196 (9), none (64), with
-       26 first estimates on another candidate
-     - 4100 (158), 4351 (2)
-   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5
-     - 19 false locks at 4351 to 8196, none (141)
-     - none (160)
-   * - 1 lock_sweep_8psk_12db_10_sps2p5 16 15
-     - 20 false locks at 4351 to 8196, none (140)
-     - none (160)
-   * - 1 lock_sweep_qpsk_6db (5 sps)
-     - 3071 (154), 3327 (6)
-     - 3071 (155), 3327 (5)
-   * - 1 lock_sweep_qpsk_6db_sps2p5
-     - 3071 (145), 3076 (9), 3327 (5), 4100 (1)
-     - 3071 (155), 3327 (5)
-   * - 1 lock_sweep_bpsk_sps2p5
-     - 3071 (139), 3076 (16), 4100 (5)
-     - 3071 (160)
-
-With A short at count E, some first estimates land on the next candidate,
-Rs/8 from the carrier, and the channel starts over. With the right estimate,
-the pull at the lock check fails rule 2 at the first check and often at the
-next ones. Outside the pull-in range the same pull lets rule 2 pass a
-residual of Rs/8, so about one acquisition in eight sets LOCK on a turning
-constellation. The 2.5-sps 8PSK sweeps at 9.5% and 10% also count 6 and 7
-acquisitions as turning after LOCK, and none with the proposed sets, where
-every first estimate landed on the carrier's candidate (0.034% and 0.037% of
-Rs rms error). QPSK at 2.5 samples per symbol misses the lock target of 4,000
-symbols in 1 of 160 acquisitions and BPSK in 5, each locking at symbol 4100.
-
-model_test 1 passes with the proposed sets. The MER and BER figures that moved
-are these.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Figure (model_test 1)
-     - Present sets
-     - Proposed sets
-   * - bpsk_40m_r4, MER fixed point, double
-     - 32.19 dB, 32.86 dB
-     - 32.06 dB, 32.98 dB
-   * - 8psk_40m_r2_sps5, MER fixed point, double
-     - 37.37 dB, 40.02 dB
-     - 38.30 dB, 39.83 dB
-   * - ber_8psk channel 1 (roll-off 0.05), BER at 15.28 dB
-     - 8.79e-4
-     - 8.34e-4
-   * - band_edge_offset channel 0, MER fixed point, double
-     - 16.72 dB, 16.77 dB
-     - 16.70 dB, 16.72 dB
-   * - band_edge_offset channel 1, MER double
-     - 19.18 dB
-     - 19.16 dB
-   * - band_edge_sps4 channel 0, MER fixed point, double
-     - 19.89 dB, 19.91 dB
-     - 19.90 dB, 19.93 dB
-
-Alternatives and limits
-^^^^^^^^^^^^^^^^^^^^^^^
-
-A wider V for 8PSK would accept the pulled A, but it would also accept the
-residual of Rs/8 that rule 2 is there to reject. The correction of A in
-mcd_car takes hb and samples per symbol and leaves out the smaller effects of
-R and roll-off. Configuring such a
-channel with hb = 1 runs the CIC at twice the rate, as in the second column of
-the gain table, but doubles its lane load, and a channel at R = 2 has no such
-configuration. A compensator after the CIC in mcd_ddc would serve every hb but
-is needed once per tuner.
-
-Channels with hb of 1 or more keep the present sets and the smaller tilt of a
-CIC at twice their rate or more. Every run used roll-off 0.20 and no clock
-offset.
-
-Results in the RTL
-^^^^^^^^^^^^^^^^^^
-
-The sets were built into the RTL, the model and the unit testbench on
-defd5fe, with the specification of 97fc587, and taken out again because they
-cost MER beside a strong neighbour. In that build the set rides in a 4-bit
-field, the Booth rows grow from 85 to 97 per part and the anti-alias sum from
-32 to 34 bits, so an adverse full-scale input (5.025 times full scale through
-set 7) saturates the output instead of wrapping. The unit testbench passed all
-its tests, bit-exact, and mcd_chflt synthesized to 47,995 cells with 3,658
-flops and 57 register files, +1,088.8 ps at the slow corner before placement
-(make synth BUILD=small UNIT=mcd_chflt). Every lock sweep and the 20 seeds of
-the pullin_8psk_9p5 plan gave exactly the figures of the model copy above, and
-model_test 1 passed. At the top level pullin_8psk_9p5, band_edge_offset,
-band_edge_sps4, mer_8psk_20db, ber_8psk, lock_qpsk_6db (seeds 1 to 4),
-bringup_8psk_lane0 and bringup_8psk_lane1 passed at seed 1. ber_8psk read
-4.24e-4 and 8.94e-4 against 3.94e-4 and 8.49e-4 before.
-
-Between their pass and stop bands the sets undo the droop that attenuated the
-near side of a neighbour, by up to 7.1 dB in set 8. The product of every set
-with D(f) stays below +0.13 dB, so nothing leaves the filter stronger than it
-entered the CIC, and in band_edge_neighbour the anti-alias output peaked at
--15.0 dBFS with no output saturated (model alone, seeds 1 and 2, with a count
-added to a copy). The MER beside the neighbour fell on both channels, and the
-test failed at seed 1, where it passes without the sets.
-
-.. list-table::
-   :header-rows: 1
-
-   * - band_edge_neighbour, seeds 1 to 20 except 9 and 19
-     - Present sets (69b8cce)
-     - Proposed sets (defd5fe)
-   * - seeds passing
-     - 9 of 18 (1, 2, 3, 6, 7, 8, 11, 15, 17)
-     - 6 of 18 (2, 7, 8, 11, 15, 20)
-   * - channel 1 (2.5 sps, set 8), mean MER of the block and of the
-       double-precision model
-     - 10.21 dB, 10.36 dB
-     - 8.19 dB, 8.15 dB
-   * - channel 1, seeds within 0.3 dB
-     - 14 of 18
-     - 14 of 18
-   * - channel 2 (5 sps, set 13), mean MER of the block and of the
-       double-precision model
-     - 14.39 dB, 14.44 dB
-     - 12.81 dB, 12.33 dB
-   * - channel 2, seeds within 0.3 dB
-     - 12 of 18
-     - 6 of 18
-
-At seed 1 channel 1 read 6.62 dB against 7.06 dB in double precision and
-channel 2 16.25 against 16.59 dB (make test TEST=band_edge_neighbour on
-defd5fe). On the model alone over seeds 1 to 49 the mean MER of channel 1 fell
-from 10.57 to 8.36 dB and that of channel 2 from 14.41 to 14.03 dB.
-band_edge_neighbour_wide read 18.06 dB in double precision at seed 1 against
-18.81 dB. A weighted least-squares design trial that also held the
-transition band of sets 8 and 13 to that of sets 1 and 6 left a pass-band
-error of 0.1 to 1.3 with 33 taps. Keeping the neighbour down would need more
-taps or a narrower compensated band, or else a neighbour test that admits the
-loss.
+This misses the requirement that an 8PSK offset outside the pull-in range
+sets no LOCK.
 
 Lock floor
 ~~~~~~~~~~
@@ -819,15 +502,15 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - Channel 2, block / double
      - Channel 2 integrator, fixed-point / double
    * - 1
-     - 11.78 / 11.81 dB
+     - 11.82 / 11.82 dB
      - 17.16 / 17.35 dB
      - +58 / +54 ppm
    * - 2
-     - 12.16 / 12.15 dB
+     - 12.16 / 12.14 dB
      - 17.44 / 17.60 dB
      - +76 / +70 ppm
    * - 3
-     - 12.32 / 12.35 dB
+     - 12.36 / 12.35 dB
      - 17.32 / 17.25 dB
      - -103 / -100 ppm
    * - 4
@@ -835,7 +518,7 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - 17.59 / 17.61 dB
      - +149 / +150 ppm
    * - 5
-     - 12.24 / 12.28 dB
+     - 12.28 / 12.28 dB
      - 17.25 / 17.23 dB
      - +64 / +64 ppm
    * - 6
@@ -843,7 +526,7 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - 17.05 / 17.25 dB
      - +80 / +83 ppm
    * - 7
-     - 12.04 / 12.08 dB
+     - 12.08 / 12.08 dB
      - 17.02 / 17.07 dB
      - -71 / -65 ppm
    * - 8
@@ -851,7 +534,7 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - 17.45 / 17.72 dB
      - +71 / +73 ppm
    * - 9
-     - 12.36 / 12.40 dB
+     - 12.40 / 12.39 dB
      - 17.04 / 17.32 dB
      - +112 / +114 ppm
    * - 10
@@ -859,11 +542,11 @@ one of seeds 1 to 12 passes, bit-exact, including seed 9
      - 17.88 / 17.91 dB
      - -72 / -71 ppm
    * - 11
-     - 11.85 / 11.86 dB
+     - 11.89 / 11.86 dB
      - 17.10 / 17.16 dB
      - -21 / -20 ppm
    * - 12
-     - 11.96 / 11.94 dB
+     - 11.93 / 11.94 dB
      - 17.04 / 17.32 dB
      - -69 / -70 ppm
 
@@ -873,134 +556,69 @@ first-difference prefilter of mcd_tim the double-precision figure of channel 1
 was below 19.0 dB on 38 of seeds 1 to 100 (mean 19.07 dB), and the test failed
 at seed 1 with 18.80 dB. With the present prefilter it is below 19.0 dB on none
 of seeds 1 to 100 (mean 19.30 dB), the fixed-point block is 0.05 dB below it
-on average (standard deviation 0.04 dB), and the test passes at seed 1 with
-19.11 dB in the block and 19.14 dB in double precision
+on average (standard deviation 0.03 dB), and the test passes at seed 1 with
+19.09 dB in the block and 19.15 dB in double precision
 (make test TEST=band_edge_neighbour_wide).
 
 8PSK BER at roll-off 0.05
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-ber_8psk_white runs one 8PSK channel at 40 Msym/s (R = 2, hb = 0, 5 samples
-per symbol), roll-off 0.05, -5% of Rs and -200 ppm, with the sync word on at
-T = 22 and LOOP, AGC and EQ at their reset values. The noise is white over the
-band at the density that gives Es/N0 15.28 dB in the channel, 0.5 dB above the
-theoretical 14.78 dB for BER 1e-3, and the transmit pulse spans +-64 symbols,
-so its own intersymbol interference is -69.6 dB. The block reads 1.59e-3 at
-seed 1, bit-exact with the fixed-point model (make test TEST=ber_8psk_white),
-and the fixed-point model misses the target at every one of seeds 1 to 8
-(model_test n ber_8psk_white).
+The Gardner detector of mcd_tim runs before the matched filter, behind the
+band-edge prefilter, and at roll-off 0.05 it passes the white noise outside
+the narrow excess band of the signal. The timing jitter that this leaves is
+the largest loss of 8PSK at BER 1e-3, so an 8PSK channel below roll-off 0.20
+tracks in the third gear of the loop (mcd_tim specification, section Loop
+codes and gear shift). The tests below run 8PSK with a carrier offset of 5%
+of Rs and a clock offset of 200 ppm at Es/N0 15.28 dB, 0.5 dB above the
+theoretical 14.78 dB for BER 1e-3. ber_8psk adds the noise before its pulse
+of +-10 symbols, so the noise has the spectrum of the signal. The others add
+white noise over the band, except ber_8psk_ro05, which shapes it with a pulse
+of +-64 symbols.
 
 .. list-table::
    :header-rows: 1
 
-   * - Seed
-     - 1
-     - 2
-     - 3
-     - 4
-     - 5
-     - 6
-     - 7
-     - 8
-   * - BER
-     - 1.59e-3
-     - 1.32e-3
-     - 1.49e-3
-     - 1.35e-3
-     - 1.11e-3
-     - 1.62e-3
-     - 1.38e-3
-     - 2.38e-3
+   * - Test, channel
+     - Symbols counted
+     - Seed 1 (make test TEST=name)
+     - Fixed-point model, seeds 1 to 8 (model_test n name)
+   * - ber_8psk_white
+     - 22,000 from symbol 8,000
+     - 8.19e-4
+     - 7.1e-4 to 1.21e-3, mean 8.2e-4, seed 6 above 1e-3
+   * - ber_8psk_white_sync
+     - 60,000 from LOCK
+     - 7.72e-4
+     - 7.6e-4 to 8.5e-4
+   * - ber_8psk_white_rolloff, roll-off 0.05
+     - 20,000 from LOCK
+     - 9.17e-4
+     - 6.5e-4 to 1.1e-3, seed 7 above 1e-3
+   * - ber_8psk_white_rolloff, roll-off 0.10, 0.20 and 0.35
+     - 20,000 from LOCK
+     - 5.67e-4, 7.33e-4 and 5.67e-4
+     - at or below 1e-3 on every seed
+   * - ber_8psk, roll-off 0.05
+     - 22,000 from symbol 8,000
+     - 8.19e-4
+     - 7.6e-4 to 1.06e-3, mean 9.3e-4, seeds 5 and 7 above 1e-3
+   * - ber_8psk_ro05, 40 and 20 Msym/s
+     - 22,000 from LOCK
+     - 8.48e-4 and 7.58e-4
+     - mean 7.5e-4 on both, at most 9.1e-4
 
-ber_8psk adds its noise to the symbols before the pulse, so the noise has the
-spectrum of the signal, and its pulse spans +-10 symbols (intersymbol
-interference -31.3 dB at roll-off 0.05). Its roll-off 0.05 channel reads
-8.5e-4, 1.03e-3, 9.1e-4, 1.03e-3, 1.09e-3, 9.1e-4, 1.06e-3 and 1.08e-3 at
-seeds 1 to 8 on the fixed-point model (model_test n ber_8psk), and the
-roll-off 0.20 channel reads 4.2e-4 to 7.3e-4. The short pulse costs about
-0.2 dB at roll-off 0.05. On the model alone, with shaped noise over seeds 1
-to 6, a channel set up like that of ber_8psk_white (but at 100 MHz and
--12 dBFS) reads 1.01e-3 with a pulse of +-10 symbols and 8.2e-4 with one of
-+-64.
+At seed 6 of ber_8psk_white the same draw with the timing loop frozen in a
+copy of the model reads 1.15e-3, so the excess there is the spread of a count
+over 22,000 symbols and not the timing loop. The roll-off 0.05 channel of
+ber_8psk_white_rolloff also fails its check of the symbol error rate just
+after LOCK at seed 5 (0.014 against at most 0.013).
 
-The loss was split on the model alone, on the same channel, over seeds 1 to 8
-(176,000 symbols from symbol 8,000 of each run). The timing loop can be frozen
-only without a clock offset, so those rows are at 0 ppm. Frozen means that
-from on-time strobe 6,000 the loop keeps its phase and the nominal step.
-Jitter is the rms of the strobe phase of mcd_tim about its linear trend. The
-161-tap filter is the root-raised-cosine design over +-40 symbols with
-unrounded taps.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Noise, clock, variant
-     - BER
-     - Loss
-     - Jitter (symbols)
-   * - white, -200 ppm, fixed point as built
-     - 2.69e-3
-     - 1.48 dB
-     - 0.053
-   * - white, -200 ppm, double precision
-     - 2.59e-3
-     - 1.44 dB
-     - 0.053
-   * - white, -200 ppm, 161-tap matched filter
-     - 2.38e-3
-     - 1.35 dB
-     - 0.053
-   * - white, -200 ppm, equalizer frozen
-     - 1.40e-2
-     - 3.78 dB
-     - 0.053
-   * - white, 0 ppm, as built
-     - 1.83e-3
-     - 1.08 dB
-     - 0.045
-   * - white, 0 ppm, timing frozen
-     - 7.22e-4
-     - 0.21 dB
-     - 0
-   * - white, 0 ppm, timing frozen, 161-tap matched filter
-     - 6.42e-4
-     - 0.12 dB
-     - 0
-   * - shaped, -200 ppm, as built
-     - 7.84e-4
-     - 0.28 dB
-     - 0.012
-   * - white, -200 ppm, roll-off 0.20, as built
-     - 7.48e-4
-     - 0.24 dB
-     - 0.020
-
-The split at 0 ppm is therefore 0.87 dB for the timing jitter, 0.09 dB for the
-33-tap span of the matched filter and 0.12 dB for the rest (equalizer, carrier
-loop and the timing phase that the frozen loop kept). Fixed point adds 0.04 dB
-to the double-precision algorithm. The clock offset adds about 0.4 dB and
-raises the jitter from 0.045 to 0.053 symbols.
-
-The jitter comes from the Gardner detector of mcd_tim. It runs before the
-matched filter, behind the band-edge prefilter w[i] = z[i] - z[i - 2], whose
-pass band is centred on Rs/2 and reaches from near zero to near Rs. The timing
-information lies in the excess band of the signal, which at roll-off 0.05 is
-only 0.05 Rs wide, while white noise fills the whole pass band of the
-prefilter. With noise shaped with the pulse there is no noise outside the
-signal band, which is why ber_8psk does not show this loss. A jitter of 0.05
-symbols puts the intersymbol interference of the on-time samples near -21 dB.
-The equalizer cannot follow it, because it changes from symbol to symbol.
-
-Two changes were tried on the model alone. Raising the tracking code of the
-timing loop by 2 from strobe 6,000 gave 8.8e-4 to 9.7e-4 at -200 ppm over
-seeds 1 to 4, with a jitter of 0.024 to 0.034 symbols, inside the target with
-almost no margin. A 33-tap design for roll-off 0.05 solved by least squares
-for the least intersymbol interference plus noise against a long pulse brings
-the interference of the span from -29.3 to -39.5 dB. Over seeds 1 to 8 it
-reads 6.55e-4 with the timing frozen at 0 ppm, but 2.43e-3 with the loop
-running at -200 ppm, because it leaves the jitter as it is. The mend belongs
-in the timing detector of mcd_tim, which must keep its jitter at roll-off 0.05
-with white noise near that with noise shaped with the pulse.
+The 33 taps of the matched filter cost about 0.09 dB at roll-off 0.05. On the
+model alone with white noise, no clock offset and the timing loop frozen from
+on-time strobe 6,000 (seeds 1 to 8, 176,000 symbols from symbol 8,000), the
+channel of ber_8psk_white reads 7.22e-4 (a loss of 0.21 dB) with the 33-tap
+design and 6.42e-4 (0.12 dB) with the root-raised-cosine design over +-40
+symbols with unrounded taps.
 
 Synthesis
 ---------
