@@ -29,20 +29,20 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   pipelined max tree, with holdoff rules that keep every symbol-rate loop
   closed.
 - Per lane: up to four halfband stages and an anti-alias low-pass that pass a
-  10% carrier offset, cubic Farrow interpolator with Gardner timing loop, coarse
-  derotator and 33-tap RRC matched filter with run-time roll-off, AGC and 11-tap
-  fractionally spaced equalizer, carrier recovery, LLR demapper with MER
-  estimate.
+  10% carrier offset, cubic Farrow interpolator with Gardner timing loop (a
+  third, narrower gear for 8PSK below roll-off 0.20), coarse derotator and
+  33-tap RRC matched filter with run-time roll-off and its own acquisition
+  designs, AGC and 11-tap fractionally spaced equalizer, carrier recovery, LLR
+  demapper with MER estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
-  stream with its lag doubled at every step from 1 to 16 symbols and a
-  lag-one estimate corrected for the CIC droop below 4 samples per symbol
-  (pull-in of 10% of Rs for every modulation, except 8PSK at 2.5 samples per
-  symbol, which locks late in about a third of acquisitions from 10% and is
-  listed) loaded into the coarse
+  stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
+  10% of Rs for every modulation), taken behind a droop-compensated matched
+  filter for hb = 0 below 4 samples per symbol and loaded into the coarse
   derotator ahead of the matched filter, decision-directed PLL that steps to
   its tracking gain as its integrator settles, a carrier lock on the coherent
-  average of the M-th power (set against a modulation-independent estimate,
-  dropped only when the carrier is lost or slips keep one sign), slips counted
+  average of the M-th power (set against a modulation-independent estimate
+  corrected for the CIC droop below 4 samples per symbol, dropped only when
+  the carrier is lost or slips keep one sign), slips counted
   with their sign on the turn of the constellation, and a 32-symbol sync-word
   correlator with a programmable match threshold that resolves the phase
   ambiguity. The correlator learns the frame period from two finds of the
@@ -95,10 +95,12 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
-| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.29 to 19.85 dB from 2.06 to 2.45 samples per symbol (lowest block 19.07 dB), 19.81 to 19.93 dB from 3.08 to 4.49 (lowest 19.49 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.29 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.3e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel misses at seeds 2, 4, 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
-| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 1.59e-3 at 15.28 dB, missed | `make test TEST=ber_8psk_white` |
-| the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 1.0e-3 (66 errors in 66,000 bits) and 7.1e-4 at 15.28 dB | `make test TEST=ber_8psk_ro05` |
+| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.28 to 19.85 dB from 2.06 to 2.45 samples per symbol (lowest block 19.07 dB), 19.81 to 19.93 dB from 3.08 to 4.49 (lowest 19.47 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.28 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.3e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5 and 7 (listed) | `make test TEST=ber_8psk` |
+| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.2e-4 at 15.28 dB; on the model alone 8.2e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
+| the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.7e-4 (139 errors in 180,000 bits) at 15.28 dB; on the model alone 7.6e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
+| the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 9.2e-4, 5.7e-4, 7.3e-4 and 5.7e-4 at 15.28 dB; on the model alone the roll-off 0.05 channel fails at seeds 5 and 7 of 1 to 8 (listed) | `make test TEST=ber_8psk_white_rolloff` |
+| the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.6e-4 at 15.28 dB; on the model alone at most 9.1e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (106 s of CPU) | `make lock-sweep` |
@@ -110,7 +112,9 @@ requirements' figures.
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10%; over seeds 1 to 160 of the model 1,576 of 1,600 by 4,700 from 10%, missed and listed (`model_test 1 lock_sweep_8psk_12db_10 80`, `model_test 81 lock_sweep_8psk_12db_10 80`) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
-| 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 28,880, the latest after a carrier lock on the next candidate was dropped by the hold rule, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
+| 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,100 at 2.25 and by 4,351 at 3; 159 of 160 by 4,351 at 2.06 and one without LOCK; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
+| the same from +12.5% and -12.5% of Rs, and from +15% and -15% at 2.5 samples per symbol | no LOCK | from 12.5% 2, 3, 1 and 1 of 160 set LOCK at 2.06, 2.25, 2.5 and 3 samples per symbol (missed, listed); from 15% none of 160 | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5` (and `15`, and the other three sweeps with `12.5`) in the model build |
+| 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 6,814, every first estimate on the carrier's candidate and every carrier lock by symbol 6,148, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -1.0 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
 | false finds of the sync word on a locked BPSK channel at 20 dB (92 planted inverted words at T = 30, random data at T = 27), then a carrier phase jump of pi | no turn, slip or inverted LLR from a false find; the jump corrected within two frames with one slip | every false find ignored; the jump corrected 156 and 161 symbols later with one slip each | `make test TEST=sync_false_find` |
@@ -122,6 +126,7 @@ requirements' figures.
 | 80 flushing commits of each of two channels at random moments, QPSK at 2.25 samples per symbol | every checker holds, bit-exact | pass | `make test TEST=flush_commits_random` (seeds 1 to 3) |
 | QPSK at 40 Msym/s and 5 samples per symbol beside an 8PSK carrier 20 dB stronger 1.25 Rs away, 40,000 symbols | no wrong decision with LOCK set | 0 of 36,922 decisions with LOCK set wrong, no timing slip | `make test TEST=neighbour_slip`, `TEST=band_edge_slip` |
 | QPSK at 6 dB from +10% and -10% of Rs, 2.25 and 5 samples per symbol, four carriers committed in one write, 16 acquisitions of each admitted channel | LOCK by symbol 4,000 | 48 of 48 by symbol 3,327 | `make test TEST=lock_qpsk_sps2p25` |
+| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 100 2,399 of 2,400 by symbol 3,583 and one without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 100, in the model build |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
 | bit-exact output against the fixed-point model | every test | every top-level test that reaches its end (see known issues) | `make test` (dv/top) |
@@ -191,11 +196,6 @@ Failing tests, missed targets and features not yet built are listed in
   build is laid out whole. Every unit, and mcd_sched, mcd_out and mcd_ctl at
   large8, is routed clean alone on its present RTL with the port environment
   of the interface specification.
-- sync_frame_jump fails at seed 1: the first frequency estimate of the 8PSK
-  channel at 2.5 samples per symbol lands Rs/8 off and the carrier lock is
-  set there at symbol 6,148. The hold rule of mcd_car drops it at symbol
-  14,340, after the run ends, and the channel then locks on the right
-  candidate, too late for the test.
 - The netlist test runs one unit's netlist at a time, because the whole
   small-build netlist does not build in Verilator within an hour.
 - Beside a neighbour 20 dB stronger 1.25 Rs away the fixed-point form of a
@@ -204,17 +204,22 @@ Failing tests, missed targets and features not yet built are listed in
   five of the model alone, though band_edge_neighbour passes at seeds 1 to
   12. The timing of such a channel holds on every seed tried, but the
   carrier lock does not see a timing slip, so LOCK can stay set over one.
-- 8PSK BER at roll-off 0.05 misses the target by about 1 dB when the noise
-  is white over the band (ber_8psk_white), because the Gardner detector of
-  mcd_tim passes the noise outside the narrow excess band, and the timing
-  jitter costs most of the loss.
-- 8PSK at 2.5 samples per symbol locks late in about a third of
-  acquisitions from 10% of Rs (lock_sweep_8psk_12db_10_sps2p5), and in a
-  few acquisitions from smaller offsets (reacquire_sync fails at seed 1),
-  because its first frequency estimate spreads too far for the loop to pull
-  in. At 5 samples per symbol 1,576 of 1,600 acquisitions from 10% of Rs
-  lock by symbol 4,700 on the model, 21 later and 3 not within 8,700
-  symbols.
+- 8PSK BER at roll-off 0.05 and 15.28 dB is below 1e-3 on average and over
+  60,000 symbols, but a count over 20,000 to 22,000 symbols exceeds it on a
+  few seeds of the model (ber_8psk_white at seed 6, ber_8psk at seeds 5 and
+  7, ber_8psk_white_rolloff at seed 7).
+- An 8PSK carrier 12.5% of Rs off sets LOCK in 1 to 3 of 160 acquisitions at
+  12 dB on a channel with hb = 0 below 4 samples per symbol, where the
+  requirements ask for no LOCK outside the pull-in range. From 10% of Rs one
+  acquisition of 160 sets no LOCK at 2.06 samples per symbol, and one at 2.5
+  sets it at symbol 6,148, after the 4,700 of the unit specification
+  (lock_sweep_8psk_12db_10_sps2p5 fails). At 5 samples per symbol 1,576 of
+  1,600 acquisitions from 10% of Rs lock by symbol 4,700 on the model, 21
+  later and 3 not within 8,700 symbols.
+- QPSK at 6 dB from 10% of Rs in a white-noise band beside other carriers
+  sets no LOCK within 4,000 symbols in 1 of 2,400 acquisitions of the model
+  (lock_qpsk_band over seeds 1 to 100), because the steps of the
+  fourth-power estimate keep only a thin margin in white noise.
 - The sync threshold T must suit the modulation and frame length. With the
   reset word use T = 22 for 8PSK and for QPSK with frames of up to 4,096
   symbols (23 beyond), and for BPSK T = 28 with frames of up to 256
