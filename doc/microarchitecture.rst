@@ -112,15 +112,15 @@ registers there.
    * - ctl_hb
      - 3
      - halfband count
-     - mcd_chflt
+     - mcd_chflt, mcd_mf, mcd_car
    * - ctl_sps
      - 20
      - samples per symbol at the mcd_tim input, Q4.16
-     - mcd_chflt, mcd_tim
+     - mcd_chflt, mcd_tim, mcd_mf, mcd_car
    * - ctl_mod
      - 2
      - modulation
-     - mcd_car, mcd_demap
+     - mcd_tim, mcd_car, mcd_demap
    * - ctl_lane
      - 1
      - lane
@@ -164,6 +164,19 @@ For every accepted commit that does not set MODE.OFF mcd_ctl issues one load (``
 channel, roll-off and lane), at most one per cycle and finished before the token
 is placed. The mcd_mf of that lane writes the idle bank of the channel with the
 design for that roll-off. The write completes within 3 cycles of the request.
+
+The mcd_tim of the lane takes the same loads and keeps per channel whether the
+roll-off is below 0.20. An item with tok combines that flag with ctl_mod, and
+an 8PSK channel below roll-off 0.20 tracks in the third gear of the timing
+loop (mcd_tim specification, section Loop codes and gear shift).
+
+From a flush until the load of its first frequency estimate, mcd_mf filters a
+channel with an acquisition design in place of its bank. A channel with hb = 0
+below 4 samples per symbol uses the droop-compensated design of its SPS bin,
+which an item with tok takes from ctl_hb and ctl_sps, and any other channel
+below roll-off 0.20 uses the roll-off 0.35 design (mcd_mf specification,
+section Acquisition design). A restart inside mcd_car does not pass mcd_mf,
+so an estimate after it is taken behind the bank.
 
 Feedback up the lane
 --------------------
