@@ -1065,10 +1065,9 @@ The requirements give no 8PSK lock time.
 The sweep with the word at 2.5 samples per symbol checks that no acquisition
 stays on another candidate. Its bound leaves room for a carrier lock on the
 next candidate, four failing checks of the hold rule and a new acquisition.
-Over seeds 1 to 64 (640 acquisitions) the latest LOCK came at symbol 28,880,
-where a carrier lock set on the next candidate at symbol 8,964 was dropped at
-21,252. Without the hold rule that acquisition (seed 7, -10% of Rs) keeps the
-carrier lock on the next candidate and never sets LOCK.
+Over seeds 1 to 64 (640 acquisitions, ``model_test 1
+lock_sweep_sync_8psk_12db_10_sps2p5 64``) every first estimate lands on the
+carrier's candidate and the latest LOCK comes at symbol 7,276.
 
 The lowest Es/N0 at which LOCK is set and held was searched on the
 double-precision model in steps of 0.5 dB (80 acquisitions per step, 8 seeds,

@@ -345,9 +345,9 @@ roll-off 0.05, -41.0 dB at 0.10 and -48.6 dB at 0.20 (a numerical check of the
 formulas above). At roll-off 0.05 and Es/N0 15.28 dB this costs 8PSK about
 0.09 dB at BER 1e-3 against a 161-tap design, measured with the timing loop of
 mcd_tim frozen on the model alone (Known issues, section "8PSK BER at roll-off
-0.05"). The designs are kept as truncated pulses, because at this roll-off the
-timing jitter of mcd_tim costs about ten times as much, and a design fitted to
-the span does not reduce it.
+0.05"). The designs are kept as truncated pulses, because a design fitted to
+the span was measured to leave the jitter of the timing loop, which costs
+more at this roll-off, as it is.
 
 Acquisition design
 ------------------
@@ -488,21 +488,21 @@ channel's own design while it acquires.
    * - ``model_test n lock_qpsk_band``, n = 1 to 100, channel 4 (2.25
        samples per symbol, R = 5)
      - 800
-     - all by symbol 3,583 (10 after symbol 4,000)
+     - all by symbol 3,583
      -
    * - ``model_test n lock_sweep_qpsk_6db_sps2p25 20`` for n = 1, 21, ...,
        141 (seeds 1 to 160)
      - 1,600
      - all by symbol 3,583
-     - 0.043% of Rs (0.061%)
+     - 0.043% of Rs
    * - ``model_test n lock_sweep_qpsk_6db_sps2p5 20`` for n = 1, 21, ...,
        141 (seeds 1 to 160)
      - 1,600
      - all by symbol 3,327
-     - 0.042% of Rs (0.057%)
+     - 0.042% of Rs
    * - ``model_test 1 lock_sweep_8psk_12db_10_sps2p5 16``
      - 160
-     - all by symbol 4,100
+     - 159 by symbol 4,100, one at 6,148
      - 0.029% of Rs
 
 Flags and flushes
