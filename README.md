@@ -137,7 +137,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 382,762 and 140 register-file macros (missed, listed) | `make synth BUILD=small` on e8aa388 |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +406.5 ps, no failing endpoint | `make synth BUILD=small` on e8aa388 |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (38,600 cells) and mcd_tim (51,445) on e8aa388, mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_mf on 1ea635d, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (38,622 cells), mcd_tim (51,698) and mcd_mf (39,173) on 15fb5c9, mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,123 of 4,146), 98.8% of branches (1,916 of 1,939), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 34 of 34, large 97.0%, 93.8%, 22 of 35) | `make coverage` on f65ef44 |
@@ -179,10 +179,10 @@ the commit named is the present one.
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
 | mcd_car | small | 43,880 | +121.7 | +21.3 | +1253.5 | +11.8 | 0 | 0 | 15.7 GB | e8aa388 | clean |
-| mcd_mf | small | 39,945 | +443.6 | +23.4 | +1466.3 | +13.1 | 0 | 0 | 15.9 GB | a8d9c01 | clean |
+| mcd_mf | small | 42,760 | +550.2 | +17.9 | +1412.1 | +6.6 | 0 | 0 | 15.9 GB | 5978551 | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
 | mcd_eq | small | 41,225 | +396.0 | +22.8 | +1463.5 | +17.3 | 0 | 0 | 15.8 GB | 910c6d2 | clean |
-| mcd_tim | small | 51,653 | +442.9 | +24.7 | +1505.7 | +16.9 | 0 | 0 | 16.5 GB | f611763 | clean |
+| mcd_tim | small | 51,598 | +408.1 | +27.0 | +1533.5 | +15.1 | 0 | 0 | 16.7 GB | 9b945e2 | clean |
 | mcd_sched | large8 | 14,468 | +473.6 | +26.8 | +1541.3 | +16.5 | 0 | 0 | 5.5 GB | 42bdcb8 | clean |
 | mcd_out | large8 | 2,751 | +1032.2 | +43.7 | +1585.6 | +21.7 | 0 | 0 | 3.8 GB | 42bdcb8 | clean |
 | mcd_ctl | large8 | 43,117 | +420.4 | +32.6 | +940.6 | +18.0 | 0 | 0 | 15.0 GB | 42bdcb8 | clean |
