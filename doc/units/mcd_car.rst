@@ -2522,9 +2522,9 @@ Size
 make synth BUILD=small on e8aa388 gives mcd_car 38,637 ASAP7 cells, of which
 4,712 are flops, and 22 register files (fakeregfile_32x46), with a setup slack
 of +607.5 ps at the slow corner before placement. make pnr BUILD=small
-UNIT=mcd_car on the same commit routes it clean with 43,880 cells, +121.7 ps
-of setup slack at the slow corner and +11.8 ps of hold slack at the fast
-corner.
+UNIT=mcd_car on 15fb5c9, with the droop gain confined to the lock checks,
+routes it clean with 43,298 cells, +133.3 ps of setup slack at the slow corner
+and +14.0 ps of hold slack at the fast corner.
 
 The instances below come from make synth BUILD=small UNIT=mcd_car on
 de39bcc, before the zero start of the BPSK estimate and the slip notes. Those
