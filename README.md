@@ -140,8 +140,8 @@ requirements' figures.
 | synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (38,622 cells), mcd_tim (51,698) and mcd_mf (39,173) on 15fb5c9, mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
-| coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,123 of 4,146), 98.8% of branches (1,916 of 1,939), 35 of 35 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 34 of 34, large 97.0%, 93.8%, 22 of 35) | `make coverage` on f65ef44 |
-| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 988 s wall, 6,868 CPU-s, with two-job test runs beside it (tests with coverage 987 s, formal 715 s, mutants 526 s, lint 113 s, elab 69 s, run partly in parallel). Every check passed, the tests with 309 passing and 10 failing as listed | `.ci/run` on f65ef44 |
+| coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,154 of 4,177), 98.8% of branches (1,932 of 1,955), 37 of 37 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 36 of 36, large 97.0%, 93.8%, 24 of 37) | `make coverage` on eaa3de8 |
+| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 911 s wall, 6,643 CPU-s (tests with coverage 911 s, formal 646 s, mutants 470 s, lint 116 s, elab 82 s, run partly in parallel). Every check passed, the tests with 323 passing and 5 failing as listed | `.ci/run` on eaa3de8 |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
