@@ -395,6 +395,14 @@ static int plan_mod(const char *name) {
 #define LOCK_BAND_FLOOR_DB (-16.0)
 #define BER_SYNC_PULSE 40
 #define BER_SYNC_SYMBOLS 60000
+#define BER_LOCK_SEED 20
+#define BER_LOCK_BAND_SEED 16
+#define BER_LOCK_SYMBOLS 20000
+#define BER_LOCK_HEAD 4000
+#define BER_LOCK_RUN 40000
+/* LOCK bound with the word at T = 22, three frames of 256 symbols past the 8PSK carrier lock bound */
+#define BER_LOCK_CARLOCK 4700
+#define BER_LOCK_BOUND (BER_LOCK_CARLOCK + 3 * 256)
 #define BER_ROLLOFF_POWER_DB (-17.0)
 #define BER_ROLLOFF_SYMBOLS 20000
 
@@ -665,6 +673,39 @@ static int car_run(int64_t samples) {
   op(OP_RUN_TO, 0, (uint32_t)samples, 0);
   op(OP_DRAIN, 0, 4000, 0);
   return 1;
+}
+
+/* 8PSK at roll-off 0.05, 0.5 dB above the theoretical Es/N0 for BER 1e-3 against one white floor, reset word at
+   T = 22. The run goes on far past the LOCK bound, so that a late LOCK still has its BER counted. */
+static int ber_lock_run(car_plan_t *p, int n, double power_db, uint64_t seed) {
+  double esn0 = car_theory_esn0(8, CAR_BER_TARGET);
+  car.ber_esn0 = esn0 + CAR_BER_MARGIN_DB;
+  car_pulse_isi(0.05, BER_SYNC_PULSE);
+  double slowest = 0.0;
+  for (int k = 0; k < n; k++) {
+    p[k].esn0 = isfinite(esn0) ? car.ber_esn0 : 20.0;
+    p[k].rolloff = 5;
+    p[k].sync_en = 1;
+    p[k].sync_t = 22;
+    p[k].span = BER_SYNC_PULSE;
+    if (MCD_M_FS / car_symrate(&p[k]) > slowest) slowest = MCD_M_FS / car_symrate(&p[k]);
+  }
+
+  car_stimulus_begin(seed);
+  double floor_db = power_db + 10.0 * log10(MCD_M_FS / car_symrate(&p[0])) - p[0].esn0;
+  car_band_floor(floor_db);
+  for (int k = 0; k < n; k++) {
+    car_white(&p[k], floor_db);
+    car_signal(&p[k], NULL);
+    car_ch_t *c = &car.ch[p[k].ch];
+    c->ber_span = BER_LOCK_SYMBOLS;
+    c->carlock_limit = BER_LOCK_CARLOCK;
+    c->lock_limit = BER_LOCK_BOUND;
+  }
+  car_stimulus_end();
+
+  car_bringup(p, n);
+  return car_run((int64_t)ceil(BER_LOCK_RUN * slowest));
 }
 
 /* input sample at which the model delivers symbol j of an acquisition started at sample 0 */
@@ -1409,6 +1450,27 @@ static int build_car_test(const char *name) {
     car.ch[0].ber_span = BER_SYNC_SYMBOLS;
     car_bringup(&p, 1);
     return car_run((int64_t)(CAR_LOCK_SYMBOLS_8PSK + BER_SYNC_SYMBOLS + 1000) * CAR_SYM40);
+  }
+  if (!strcmp(name, "ber_8psk_sync_from_lock")) {
+    /* the carrier of ber_8psk_white_sync */
+    car_plan_t p = car_plan(0, MCD_M_MOD_8PSK, 49.2e6, 0.05, 0.0);
+    p.cic_r = 2;
+    p.ppm = 200.0;
+    return ber_lock_run(&p, 1, p.power_db, BER_LOCK_SEED);
+  }
+  if (!strcmp(name, "ber_8psk_band_from_lock")) {
+    /* two carriers at 2.1 samples per symbol (R 5, 38.1 Msym/s) and two at 2.5 (R 8, 20 Msym/s), every pair of
+       signs of the carrier and clock offsets once */
+    static const double cfo[4] = {0.05, -0.05, -0.05, 0.05};
+    static const double ppm[4] = {200.0, -200.0, 200.0, -200.0};
+    car_plan_t p[4];
+    for (int k = 0; k < 4; k++) {
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, 49.2e6 + 90e6 * (k - 2), cfo[k], 0.0);
+      p[k].cic_r = k < 2 ? 5 : 8;
+      p[k].sps = k < 2 ? 2.1 : 2.5;
+      p[k].ppm = ppm[k];
+    }
+    return ber_lock_run(p, 4, BER_ROLLOFF_POWER_DB, BER_LOCK_BAND_SEED);
   }
   if (!strcmp(name, "ber_8psk_white_rolloff")) {
     /* 8PSK at roll-off 0.05 and 0.10 (20 Msym/s, R 4) and 0.20 and 0.35 (10 Msym/s, R 8), 5 samples per
@@ -2198,6 +2260,13 @@ static int car_check_channel(int ch) {
              "(0.5 dB above the theoretical %.2f dB)\n",
              ch, err, (long long)bits, ber_to - ber_at, ber, car.ber_esn0, CAR_BER_TARGET,
              car.ber_esn0 - CAR_BER_MARGIN_DB);
+      if (cc->ber_span) {
+        int head_to = ber_at + BER_LOCK_HEAD < ber_to ? ber_at + BER_LOCK_HEAD : ber_to;
+        int64_t head_bits;
+        int head = car_bit_errors(c, cc, ber_at, head_to, lag, rot, &head_bits);
+        printf("ber channel %d: %d errors in %lld bits over the first %d symbols from LOCK, BER %.3g\n", ch, head,
+               (long long)head_bits, head_to - ber_at, head_bits ? (double)head / head_bits : 1.0);
+      }
       if (err > 0) {
         double at = car_theory_esn0(8, ber);
         printf("ber channel %d: implementation loss %.2f dB at BER %.3g\n", ch, car.ber_esn0 - at, ber);

@@ -99,6 +99,8 @@ requirements' figures.
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.3e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5 and 7 (listed) | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.2e-4 at 15.28 dB; on the model alone 8.2e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
 | the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.7e-4 (139 errors in 180,000 bits) at 15.28 dB; on the model alone 7.6e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
+| the same at 40 Msym/s, 20,000 symbols from LOCK | BER 1e-3 or less, LOCK by symbol 5,468 (carrier lock bound plus three frames at T = 22) | 2.18e-3, 85 of 131 errors in the first 4,000 symbols, LOCK at 4,907 (missed, listed); on the model alone 4 of 16 draws fail, one with LOCK at 10,537 | `make test TEST=ber_8psk_sync_from_lock`; `model_test n ber_8psk_sync_from_lock`, n = 1 to 16, in the model build |
+| the same with four carriers in one band, two at 2.1 samples per symbol (R = 5, 38.1 Msym/s) and two at 2.5 (R = 8, 20 Msym/s), +-5% of Rs and +-200 ppm in mixed signs | BER 1e-3 or less on every channel, LOCK by symbol 5,468 | 1.03e-3, 9.5e-4, 9.3e-4 and 8.5e-4, every LOCK by 4,656 (missed, listed); on the model alone every one of 16 draws fails, 1.21e-3 on average at 2.1 and 9.4e-4 at 2.5 samples per symbol, with LOCK past the bound on 5 of 32 channels at 2.1 | `make test TEST=ber_8psk_band_from_lock`; `model_test n ber_8psk_band_from_lock`, n = 1 to 16, in the model build |
 | the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 9.2e-4, 5.7e-4, 7.3e-4 and 5.7e-4 at 15.28 dB; on the model alone the roll-off 0.05 channel fails at seeds 5 and 7 of 1 to 8 (listed) | `make test TEST=ber_8psk_white_rolloff` |
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.6e-4 at 15.28 dB; on the model alone at most 9.1e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
@@ -205,9 +207,13 @@ Failing tests, missed targets and features not yet built are listed in
   12. The timing of such a channel holds on every seed tried, but the
   carrier lock does not see a timing slip, so LOCK can stay set over one.
 - 8PSK BER at roll-off 0.05 and 15.28 dB is below 1e-3 on average and over
-  60,000 symbols, but a count over 20,000 to 22,000 symbols exceeds it on a
-  few seeds of the model (ber_8psk_white at seed 6, ber_8psk at seeds 5 and
-  7, ber_8psk_white_rolloff at seed 7).
+  60,000 symbols at 5 samples per symbol, but a count over 20,000 to 22,000
+  symbols exceeds it on a few seeds of the model (ber_8psk_white at seed 6,
+  ber_8psk at seeds 5 and 7, ber_8psk_white_rolloff at seed 7, and
+  ber_8psk_sync_from_lock on 4 of 16 draws counted from LOCK). At 2.1
+  samples per symbol the 20,000 symbols from LOCK read 1.21e-3 on average,
+  and LOCK comes after the bound of the sync word in 5 of 32 acquisitions
+  (ber_8psk_band_from_lock).
 - An 8PSK carrier 12.5% of Rs off sets LOCK in 1 to 3 of 160 acquisitions at
   12 dB on a channel with hb = 0 below 4 samples per symbol, where the
   requirements ask for no LOCK outside the pull-in range. From 10% of Rs one
