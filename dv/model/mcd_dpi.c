@@ -378,6 +378,15 @@ static int plan_mod(const char *name) {
 #define CAR_SLIP_LOCK_DELAY 0
 #define CAR_ONE_SIGN_SPAN 1984
 
+/* hb 0 band outside pull-in, its stimulus pinned at a draw that sets LOCK */
+#define FALSE_LOCK_HB0_SEED 143
+#define FALSE_LOCK_HB0_15_SEED 413
+#define FALSE_LOCK_HB0_OFFSET 0.125
+#define FALSE_LOCK_HB0_15_OFFSET 0.15
+#define FALSE_LOCK_HB0_SYMBOLS 11730
+#define FALSE_LOCK_HB0_FLOOR_DB (-22.0)
+#define FALSE_LOCK_HB0_POLL 1000
+
 /* stimulus seeds at which seed 1 shows a case that only some draws give */
 #define NEIGHBOUR_SLIP_SEED 38
 #define SPS2P25_SEED 10
@@ -409,6 +418,8 @@ typedef struct {
   double ppm;
   int lock_limit;
   int never_lock;
+  int never_carlock;
+  int least_symbols;
   int hold_lock;
   int slips;
   int ber_from;
@@ -924,6 +935,57 @@ static int build_car_test(const char *name) {
     }
     car_bringup(p, 5);
     return car_run(10000 * 40);
+  }
+  if (!strcmp(name, "no_false_lock_8psk_hb0") || !strcmp(name, "no_false_lock_8psk_hb0_15")) {
+    /* 8PSK at 12 dB against one white floor, roll-off 0.20, hb 0: 2.06 samples per symbol (R 6, the lowest admitted
+       SPS field) at -120 MHz, 2.25 (R 5) at -40 MHz, 2.5 (R 8) at +40 MHz and 3.0 (R 5) at +120 MHz, each at +12.5%
+       or -12.5% of its Rs as drawn (15% for the _15 plan), committed in one write. The lane load is 2,835 of
+       3,686. */
+    static const int cic_r[4] = {6, 5, 8, 5};
+    static const double sps[4] = {135301.0 / 65536.0, 2.25, 2.5, 3.0};
+    int wide = strstr(name, "_15") != NULL;
+    double offset = wide ? FALSE_LOCK_HB0_15_OFFSET : FALSE_LOCK_HB0_OFFSET;
+    car_plan_t p[4];
+    double slowest = 0.0;
+    car_stimulus_begin(wide ? FALSE_LOCK_HB0_15_SEED : FALSE_LOCK_HB0_SEED);
+    car_band_floor(FALSE_LOCK_HB0_FLOOR_DB);
+    for (int k = 0; k < 4; k++) {
+      double sign = mcd_rng_uniform(&tb.rng) < 0.5 ? -1.0 : 1.0;
+      p[k] = car_plan(k, MCD_M_MOD_8PSK, -120e6 + 80e6 * k, sign * offset, 12.0);
+      p[k].cic_r = cic_r[k];
+      p[k].sps = sps[k];
+      car_white(&p[k], FALSE_LOCK_HB0_FLOOR_DB);
+      car_signal(&p[k], NULL);
+      car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+      car_ch_t *c = &car.ch[k];
+      c->never_lock = 1;
+      c->never_carlock = 1;
+      c->least_symbols = FALSE_LOCK_HB0_SYMBOLS;
+      c->lock_limit = 0;
+      c->slips = -1;
+      tb.sess[tb.cur].ch[k].expect_symbols = 1;
+      if (MCD_M_FS / car_symrate(&p[k]) > slowest) slowest = MCD_M_FS / car_symrate(&p[k]);
+    }
+    car_stimulus_end();
+
+    /* all four accepted */
+    op(OP_WRITE, MCD_COMMIT, 0xFu, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < 4; k++) {
+      op(OP_READ_CMT, (uint32_t)k, 0, 0);
+      op(OP_POLL_BUSY, (uint32_t)k, POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, (uint32_t)k, 0, 0);
+      op(OP_CHECK, MCD_CH_STATUS(k), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
+    }
+    op(OP_CHECK_LOAD, 0, 0, 0);
+
+    /* neither LOCK nor CARLOCK on any STATUS read */
+    int64_t run = (int64_t)ceil((FALSE_LOCK_HB0_SYMBOLS + CAR_PIPE_SYMBOLS) * slowest) + CAR_PLAN_SAMPLES;
+    for (int64_t at = FALSE_LOCK_HB0_POLL; at < run; at += FALSE_LOCK_HB0_POLL) {
+      op(OP_RUN_TO, 0, (uint32_t)at, 0);
+      for (int k = 0; k < 4; k++) op(OP_CHECK, MCD_CH_STATUS(k), 0, MCD_STATUS_LOCK | MCD_STATUS_CARLOCK);
+    }
+    return car_run(run);
   }
   if (!strcmp(name, "commit_while_acquiring")) {
     return build_commit_acq();
@@ -2137,6 +2199,19 @@ static int car_check_channel(int ch) {
       set_fail(msg);
       ok = 0;
     }
+    if (cc->never_carlock) {
+      printf("channel %d acquisition %d: carrier lock at symbol %d (model), none allowed\n", ch, g, carlock_at);
+      if (carlock_at >= 0) {
+        snprintf(msg, sizeof(msg), "channel %d: carrier lock set at symbol %d of acquisition %d, which must never lock",
+                 ch, carlock_at, g);
+        ok = car_fail(msg);
+      }
+    }
+    if (cc->least_symbols && to - from < cc->least_symbols) {
+      snprintf(msg, sizeof(msg), "channel %d acquisition %d: %d symbols delivered, at least %d must be judged", ch, g,
+               to - from, cc->least_symbols);
+      ok = car_fail(msg);
+    }
     int long_enough = to - from > cc->lock_limit || g == nseg - 1;
     if (cc->lock_limit && long_enough && (lock_at < 0 || lock_at >= cc->lock_limit)) {
       snprintf(msg, sizeof(msg), "channel %d acquisition %d: LOCK at symbol %d, the target is within %d", ch, g,
@@ -2260,9 +2335,10 @@ static int car_check_channel(int ch) {
     }
   }
   free(carlock);
+  if (cc->wrong_candidate || cc->never_carlock)
+    printf("channel %d: first estimate of the model %.4f of Rs, carrier at %.4f\n", ch, acq.first_freq, cc->cfo);
   if (cc->wrong_candidate) {
     double miss = fabs(acq.first_freq - cc->cfo);
-    printf("channel %d: first estimate of the model %.4f of Rs, carrier at %.4f\n", ch, acq.first_freq, cc->cfo);
     if (miss < 1.0 / 16.0) {
       snprintf(msg, sizeof(msg), "channel %d: the model picked the right 8PSK candidate, the case is not covered",
                ch);
