@@ -383,6 +383,8 @@ static int plan_mod(const char *name) {
 #define SPS2P25_SEED 10
 #define BER_RO05_SEED 3
 #define LOCK_BAND_SEED 189
+#define LOCK_WHITE_SEED 2993
+#define LOCK_WHITE_LATE_SEED 1547
 
 #define NEIGHBOUR_SLIP_SYMBOLS 40000
 #define SPS2P25_ACQ 16
@@ -393,6 +395,7 @@ static int plan_mod(const char *name) {
 #define LOCK_BAND_ACQ 8
 #define LOCK_BAND_SPAN 4400
 #define LOCK_BAND_FLOOR_DB (-16.0)
+#define LOCK_WHITE_SPAN 8000
 #define BER_SYNC_PULSE 40
 #define BER_SYNC_SYMBOLS 60000
 #define BER_ROLLOFF_POWER_DB (-17.0)
@@ -1388,6 +1391,50 @@ static int build_car_test(const char *name) {
       }
     }
     return car_run(LOCK_BAND_ACQ * span);
+  }
+  if (!strcmp(name, "lock_qpsk_band_white") || !strcmp(name, "lock_qpsk_band_white_late")) {
+    /* QPSK at 6 dB against one white floor, pulse of +-8 symbols, no clock offset, each carrier at +10% or -10%
+       of its Rs and at roll-off 0.20 or 0.35 as drawn: R 4 with hb 1 at 5 samples per symbol on channels 0 and 2,
+       R 5 at 2.25 on channel 4 and R 8 at 2.5 on channel 6, all four accepted from one COMMIT write */
+    static const int chans[4] = {0, 2, 4, 6};
+    static const int cic_r[4] = {4, 4, 5, 8};
+    static const double sps[4] = {5.0, 5.0, 2.25, 2.5};
+    car_plan_t p[4];
+
+    /* in the draw of LOCK_WHITE_SEED the range rule returns the first estimate of channel 2 to zero, and in that
+       of LOCK_WHITE_LATE_SEED the estimate is right but the loop stays below the coherent threshold until symbol
+       4,095 */
+    car_stimulus_begin(strcmp(name, "lock_qpsk_band_white") ? LOCK_WHITE_LATE_SEED : LOCK_WHITE_SEED);
+    car_band_floor(LOCK_BAND_FLOOR_DB);
+    for (int k = 0; k < 4; k++) {
+      double cfo = mcd_rng_uniform(&tb.rng) < 0.5 ? -0.10 : 0.10;
+      p[k] = car_plan(chans[k], MCD_M_MOD_QPSK, -120e6 + 80e6 * k, cfo, 6.0);
+      p[k].cic_r = cic_r[k];
+      p[k].hb = k < 2;
+      p[k].sps = sps[k];
+      p[k].rolloff = mcd_rng_uniform(&tb.rng) < 0.5 ? 20 : 35;
+      p[k].span = 8;
+      car_white(&p[k], LOCK_BAND_FLOOR_DB);
+      car_signal(&p[k], NULL);
+      car.ch[chans[k]].hold_lock = 1;
+      car.ch[chans[k]].count_turns = 1;
+      car_regs(&p[k], car_freq_word(p[k].freq_hz), p[k].rolloff);
+      tb.sess[tb.cur].ch[chans[k]].expect_symbols = 1;
+    }
+    car_stimulus_end();
+
+    op(OP_WRITE, MCD_COMMIT, 0x55u, 0);
+    op(OP_WAIT, 0, 120, 0);
+    for (int k = 0; k < 4; k++) {
+      op(OP_READ_CMT, (uint32_t)chans[k], 0, 0);
+      op(OP_POLL_BUSY, (uint32_t)chans[k], POLL_LIMIT, 0);
+      op(OP_CHECK_ADM, (uint32_t)chans[k], 0, 0);
+      op(OP_CHECK, MCD_CH_STATUS(chans[k]), MCD_STATUS_ENABLED, MCD_STATUS_ENABLED | (7u << 8));
+    }
+
+    /* one acquisition of 8,000 symbols of the 10 Msym/s channels, because the turn check keeps the lag of the
+       first acquisition */
+    return car_run((int64_t)LOCK_WHITE_SPAN * llround(MCD_M_FS / car_symrate(&p[0])));
   }
   if (!strcmp(name, "ber_8psk_white_sync")) {
     /* 8PSK at 40 Msym/s (R 2, 5 samples per symbol) at +49.2 MHz, roll-off 0.05, +5% of Rs, +200 ppm, white
