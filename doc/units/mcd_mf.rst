@@ -543,9 +543,9 @@ Area
 ----
 
 The table gives the cells of the unit in the small build, synthesized for
-ASAP7 with ``make synth BUILD=small UNIT=mcd_mf``, per instance. Setup slack
-at the slow corner before placement is +682.1 ps, on the phase and word update
-of the derotator.
+ASAP7 with ``make synth BUILD=small UNIT=mcd_mf`` on b17580f, per instance.
+Setup slack at the slow corner before placement is +841.7 ps, on the bin
+select of the acquisition design. The unit has 4,175 flops.
 
 .. list-table::
    :header-rows: 1
@@ -555,8 +555,9 @@ of the derotator.
      - Cells
      - Register-file macros
    * - (top)
-     - fold, 34 multipliers, bank select, loads and the acquisition select
-     - 23,697
+     - fold, 34 multipliers, bank select, loads, the acquisition select and
+       the 16 droop-compensated designs
+     - 26,282
      - 0
    * - u_crot
      - coarse derotator with its context and estimate RAMs in flops, sine
@@ -565,7 +566,7 @@ of the derotator.
      - 0
    * - u_rom
      - coefficient table
-     - 497
+     - 491
      - 0
    * - u_tree_i, u_tree_q
      - adder trees
@@ -581,17 +582,16 @@ of the derotator.
      - 26
    * - total
      -
-     - 36,594
+     - 39,173
      - 29
 
-The acquisition design adds 16 flops and about 430 cells, against 36,162 cells
-without it in the same run. The multipliers of the filter are sized by the
-10-bit taps and the 19-bit folded samples, and they take most of the area.
-
-The droop-compensated designs have not been synthesized and are not in the
-table. They add 5 flops per channel and 10 pipeline flops, 4 bits to each bank
-word, 2 bits to the taps of two multipliers per part and a 16-way select of
-constant designs.
+The multipliers of the filter are sized by the 10-bit taps and the 19-bit
+folded samples, and they take most of the area. The droop-compensated designs
+add 5 flops per channel, 10 pipeline flops, 4 bits to each bank word and 2
+bits to the taps of two multipliers per part, and they select one of 16
+constant designs. The layout of the same commit (``make pnr BUILD=small
+UNIT=mcd_mf``) has 42,760 cells and is clean at both corners, with +550.2 ps
+of setup slack at the slow corner (README, section Layout).
 
 Verification
 ------------

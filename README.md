@@ -184,7 +184,7 @@ the commit named is the present one.
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
 | mcd_car | small | 43,298 | +133.3 | +39.0 | +1259.6 | +14.0 | 0 | 0 | 14.7 GB | 15fb5c9 | clean |
-| mcd_mf | small | 42,760 | +550.2 | +17.9 | +1412.1 | +6.6 | 0 | 0 | 15.9 GB | 5978551 | clean |
+| mcd_mf | small | 42,760 | +550.2 | +17.9 | +1412.1 | +6.6 | 0 | 0 | 16.0 GB | b17580f | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
 | mcd_eq | small | 41,225 | +396.0 | +22.8 | +1463.5 | +17.3 | 0 | 0 | 15.8 GB | 910c6d2 | clean |
 | mcd_tim | small | 51,598 | +408.1 | +27.0 | +1533.5 | +15.1 | 0 | 0 | 16.7 GB | 9b945e2 | clean |
