@@ -584,34 +584,39 @@ of +-64 symbols.
      - Fixed-point model, seeds 1 to 8 (model_test n name)
    * - ber_8psk_white
      - 22,000 from symbol 8,000
-     - 8.19e-4
-     - 7.1e-4 to 1.21e-3, mean 8.2e-4, seed 6 above 1e-3
+     - 8.49e-4
+     - 6.7e-4 to 1.17e-3, mean 8.0e-4, seed 6 above 1e-3
    * - ber_8psk_white_sync
      - 60,000 from LOCK
-     - 7.72e-4
-     - 7.6e-4 to 8.5e-4
+     - 7.33e-4
+     - 7.1e-4 to 8.5e-4
    * - ber_8psk_white_rolloff, roll-off 0.05
      - 20,000 from LOCK
-     - 9.17e-4
-     - 6.5e-4 to 1.1e-3, seed 7 above 1e-3
+     - 1.02e-3
+     - 6.3e-4 to 1.08e-3, mean 8.6e-4, seed 7 above 1e-3
    * - ber_8psk_white_rolloff, roll-off 0.10, 0.20 and 0.35
      - 20,000 from LOCK
-     - 5.67e-4, 7.33e-4 and 5.67e-4
+     - 5.83e-4, 7.33e-4 and 5.67e-4
      - at or below 1e-3 on every seed
    * - ber_8psk, roll-off 0.05
      - 22,000 from symbol 8,000
      - 8.19e-4
-     - 7.6e-4 to 1.06e-3, mean 9.3e-4, seeds 5 and 7 above 1e-3
+     - 7.6e-4 to 1.05e-3, mean 9.4e-4, seeds 5, 7 and 8 above 1e-3
    * - ber_8psk_ro05, 40 and 20 Msym/s
      - 22,000 from LOCK
-     - 8.48e-4 and 7.58e-4
-     - mean 7.5e-4 on both, at most 9.1e-4
+     - 8.48e-4 and 7.12e-4
+     - mean 7.4e-4 and 7.5e-4, at most 8.9e-4
 
 At seed 6 of ber_8psk_white the same draw with the timing loop frozen in a
 copy of the model reads 1.15e-3, so the excess there is the spread of a count
-over 22,000 symbols and not the timing loop. The roll-off 0.05 channel of
-ber_8psk_white_rolloff also fails its check of the symbol error rate just
-after LOCK at seed 5 (0.014 against at most 0.013).
+over 22,000 symbols and not the timing loop.
+
+The third gear starts from the mean of the integrator over the second gear
+(mcd_tim specification, section Loop codes and gear shift), so a count from
+LOCK does not carry the pull-in of a wrong integrator. The roll-off 0.05
+channel of ber_8psk_white_rolloff makes 61 errors in 60,000 bits at seed 1, at
+the target, because the channel reads 8.6e-4 on average and a count over
+20,000 symbols about such a mean exceeds 1e-3 on some draws.
 
 The 33 taps of the matched filter cost about 0.09 dB at roll-off 0.05. On the
 model alone with white noise, no clock offset and the timing loop frozen from

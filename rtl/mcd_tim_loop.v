@@ -73,6 +73,9 @@ module mcd_tim_loop #(
   localparam integer SQ_W = 2 * YW;
   localparam integer EP_W = MCD_TIM_EP_W;
   localparam integer OW = IW - MCD_TIM_INT_CLAMP_SHIFT + 2;
+  localparam integer MW = MCD_TIM_MEAN_LOG;
+  localparam integer SUMW = OW + MW;
+  localparam integer SUM_FROM = MCD_TIM_FINE_SYMBOLS - (1 << MW);
 
   localparam [WW-1:0] PW_FLOOR = 1 << MCD_TIM_PW_FLOOR_EXP;
   localparam [KW-1:0] CNT_MAX = {KW{1'b1}};
@@ -85,6 +88,7 @@ module mcd_tim_loop #(
 
   wire [POW_DW-1:0] tim_pow_rdata;
   wire [OW-1:0] tim_int_rdata;
+  wire [SUMW-1:0] tim_sum_rdata;
 
   // cycle 3, power normalization and gear
   reg tim_ontime_s3;
@@ -144,6 +148,7 @@ module mcd_tim_loop #(
   wire [CW-1:0] tim_trk_fine_s3 = tim_trk_up_s3[CW] ? {CW{1'b1}} : tim_trk_up_s3[CW-1:0];
   wire [CW-1:0] tim_gear_s3 = tim_fine_s3 ? tim_trk_fine_s3 :
       tim_track_s3 ? tim_trk_s3 : tim_acq_s3;
+  wire tim_load_s3 = tim_fine_s3 && (tim_cnt_s3 == MCD_TIM_FINE_SYMBOLS[KW-1:0]);
 
   reg tim_ontime_s4;
   reg tim_flush_s4;
@@ -151,6 +156,7 @@ module mcd_tim_loop #(
   reg [TW-1:0] tim_tag_s4;
   reg [MCD_SPS_W-1:0] tim_sps_s4;
   reg [CW-1:0] tim_gear_s4;
+  reg tim_load_s4;
   reg tim_low_s4;
   reg tim_freeze_s4;
   reg [MCD_TIM_EXP_W-1:0] tim_exp_s4;
@@ -173,6 +179,7 @@ module mcd_tim_loop #(
     tim_tag_s4 <= tim_tag_s3;
     tim_sps_s4 <= tim_sps_s3;
     tim_gear_s4 <= tim_gear_s3;
+    tim_load_s4 <= tim_load_s3;
     tim_low_s4 <= (tim_sps_s3 < MCD_TIM_LOW_SPS[MCD_SPS_W-1:0]);
     tim_freeze_s4 <= (tim_cnt_s3 < MCD_TIM_SETTLE[KW-1:0]);
     tim_exp_s4 <= tim_exp_s3;
@@ -192,6 +199,7 @@ module mcd_tim_loop #(
   reg [TW-1:0] tim_tag_s5;
   reg [MCD_SPS_W-1:0] tim_sps_s5;
   reg [CW-1:0] tim_gear_s5;
+  reg tim_load_s5;
   reg tim_freeze_s5;
   reg [5:0] tim_shamt_s5;
   reg signed [MP_W-1:0] tim_mp_i_s5;
@@ -237,6 +245,7 @@ module mcd_tim_loop #(
     tim_tag_s5 <= tim_tag_s4;
     tim_sps_s5 <= tim_sps_s4;
     tim_gear_s5 <= tim_gear_s4;
+    tim_load_s5 <= tim_load_s4;
     tim_freeze_s5 <= tim_freeze_s4;
     // one more bit below 2.5 samples per symbol halves both gains, because
     // the gain per symbol is highest there and lets the pattern noise of a
@@ -266,6 +275,7 @@ module mcd_tim_loop #(
   reg [TW-1:0] tim_tag_s6;
   reg [MCD_SPS_W-1:0] tim_sps_s6;
   reg [CW-1:0] tim_gear_s6;
+  reg tim_load_s6;
   reg tim_freeze_s6;
   reg signed [MCD_TIM_MS_W-1:0] tim_ms_i_s6;
   reg signed [MCD_TIM_MS_W-1:0] tim_ms_q_s6;
@@ -287,6 +297,7 @@ module mcd_tim_loop #(
     tim_tag_s6 <= tim_tag_s5;
     tim_sps_s6 <= tim_sps_s5;
     tim_gear_s6 <= tim_gear_s5;
+    tim_load_s6 <= tim_load_s5;
     tim_freeze_s6 <= tim_freeze_s5;
     tim_ms_i_s6 <= tim_ms_i_n;
     tim_ms_q_s6 <= tim_ms_q_n;
@@ -304,6 +315,7 @@ module mcd_tim_loop #(
   reg [TW-1:0] tim_tag_s7;
   reg [MCD_SPS_W-1:0] tim_sps_s7;
   reg [CW-1:0] tim_gear_s7;
+  reg tim_load_s7;
   reg tim_freeze_s7;
   reg signed [P_W-1:0] tim_prod_i_s7;
   reg signed [P_W-1:0] tim_prod_q_s7;
@@ -372,6 +384,7 @@ module mcd_tim_loop #(
     tim_tag_s7 <= tim_tag_s6;
     tim_sps_s7 <= tim_sps_s6;
     tim_gear_s7 <= tim_gear_s6;
+    tim_load_s7 <= tim_load_s6;
     tim_freeze_s7 <= tim_freeze_s6;
     tim_prod_i_s7 <= tim_prod_i_s6;
     tim_prod_q_s7 <= tim_prod_q_s6;
@@ -418,6 +431,9 @@ module mcd_tim_loop #(
   reg [WW-1:0] tim_q_s8;
   reg [WW-1:0] tim_pw_s8;
   reg [KW-1:0] tim_cnt_s8;
+  reg tim_load_s8;
+  reg tim_sum_on_s8;
+  reg tim_sum_first_s8;
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -441,11 +457,22 @@ module mcd_tim_loop #(
     tim_q_s8 <= tim_sq_sum_s7[WW-1:0];
     tim_pw_s8 <= tim_pw_s7;
     tim_cnt_s8 <= tim_cnt_s7;
+    tim_load_s8 <= tim_load_s7;
+    tim_sum_on_s8 <= (tim_cnt_s7 >= SUM_FROM[KW-1:0]) &&
+        (tim_cnt_s7 < MCD_TIM_FINE_SYMBOLS[KW-1:0]);
+    tim_sum_first_s8 <= (tim_cnt_s7 == SUM_FROM[KW-1:0]);
   end
 
   // cycle 8, pi filter, clamp and loop writes
   // the integrator context holds i - n30, which its bound keeps below 2^22
-  wire signed [OW-1:0] tim_off_s8 = tim_flush_s8 ? {OW{1'b0}} : tim_int_rdata;
+  wire signed [OW-1:0] tim_mean_s8 = tim_sum_rdata[MW+:OW];
+  wire signed [OW-1:0] tim_off_s8 = tim_flush_s8 ? {OW{1'b0}} :
+      tim_load_s8 ? tim_mean_s8 : tim_int_rdata;
+
+  // sum of the integrator as read by the strobes before the shift
+  wire signed [SUMW-1:0] tim_sum_base_s8 = tim_sum_first_s8 ? {SUMW{1'b0}} : tim_sum_rdata;
+  wire signed [SUMW-1:0] tim_sum_new_s8 = tim_sum_base_s8 +
+      {{MW{tim_int_rdata[OW-1]}}, tim_int_rdata};
 
   wire signed [IW+1:0] tim_nom_sx_s8 = {2'b00, tim_nom30_s8};
   wire signed [IW+1:0] tim_lo_sx_s8 = {2'b00, tim_lo30_s8};
@@ -512,6 +539,19 @@ module mcd_tim_loop #(
       .re(tim_ontime_s7),
       .raddr(tim_ch_s7),
       .rdata(tim_int_rdata)
+  );
+
+  mcd_ram_1r1w #(
+      .DW(SUMW),
+      .DEPTH(N)
+  ) u_sum_ram (
+      .clk(clk),
+      .we(tim_ontime_s8 && tim_sum_on_s8),
+      .waddr(tim_ch_s8),
+      .wdata(tim_sum_new_s8),
+      .re(tim_ontime_s7),
+      .raddr(tim_ch_s7),
+      .rdata(tim_sum_rdata)
   );
 
 endmodule

@@ -404,7 +404,7 @@ Loop codes and gear shift
      - code c for the first 512 on-time strobes after a flush
    * - LOOP[15:12]
      - TIM_TRK
-     - code c from on-time strobe 512 on, up to strobe 2,047 when r = 1
+     - code c from on-time strobe 512 on, up to strobe 2,559 when r = 1
 
 Each step of the code halves the proportional gain and quarters the integral
 gain, which roughly halves the loop bandwidth. The loop gain per symbol also
@@ -437,13 +437,35 @@ ei = 0) so that the power estimate can settle, and the estimate uses h = 2. From
 K = 512 on the tracking code applies. A hitless commit keeps K, W and I.
 
 An 8PSK channel below roll-off 0.20 (r = 1) shifts into a third gear at
-K = 2048 and uses c = min(T + 2, 15) from then on. Every other channel keeps
+K = 2560 and uses c = min(T + 2, 15) from then on. Every other channel keeps
 c = T. At roll-off 0.05 the detector passes the white noise outside the narrow
 excess band, and in tracking the timing jitter that it leaves is the largest
 loss of 8PSK at BER 1e-3. The third gear quarters the loop bandwidth, which
 roughly halves that jitter. It starts after the power sums of mcd_car for 8PSK
 have closed at count 2,047, so the sums and the first frequency estimate are
 taken with the loop of the second gear.
+
+The shifting strobe does not take the integrator from its context. It takes the
+mean of the integrator over the 2,048 on-time strobes before it, each counted
+as it was read:
+
+.. code-block:: text
+
+   Isum = sum of (I - N30) over the strobes with 512 <= K <= 2559
+   I = N30 + (Isum >>> 11)        for the strobe with K = 2560 when r = 1
+
+At roll-off 0.05 the integrator of the second gear swings by several hundred
+ppm about the clock within a thousand symbols, and the third gear, with a
+sixteenth of the integral gain, needs 4,000 to 6,000 symbols to bring a wrong
+integrator back. Until it does, the static timing error raises the symbol
+errors and can keep the carrier loop of mcd_car incoherent, so the third gear
+must start from a settled integrator. The window is the whole second gear, and
+its mean averages out most of that swing. The mean of values within the
+integrator bound is itself within it, so the loaded value fits the context.
+
+Every channel forms Isum, whatever its class. A hitless commit that sets r
+after K = 2560 shifts at once and keeps its integrator. A flush clears K, and
+the first strobe of the window starts Isum again.
 
 Only 8PSK needs the lower jitter for its BER target. BPSK and QPSK work at an
 Es/N0 where the narrowed loop loses the clock, because at 6 dB it cannot follow
@@ -455,7 +477,7 @@ integrator bound the proportional path alone carries the clock, with a static
 timing error that doubles with each step of the code (tim_clamp at +-1,500 ppm).
 
 With the third gear, 8PSK at roll-off 0.05, Es/N0 15.28 dB and white noise reads
-a BER of 7.1e-4 to 1.21e-3 over seeds 1 to 8, 8.2e-4 on average
+a BER of 6.7e-4 to 1.17e-3 over seeds 1 to 8, 8.0e-4 on average
 (``model_test n ber_8psk_white``). The worst seed reads above 1e-3.
 
 Contexts and schedule
@@ -496,6 +518,10 @@ Contexts and schedule
      - I - N30, 23 bits signed
      - on-time, cycle 7
      - on-time, cycle 8
+   * - integrator sum
+     - Isum, 34 bits signed
+     - on-time, cycle 7
+     - on-time with 512 <= K <= 2559, cycle 8
 
 The position NCO, the per-item contexts and the epochs are in mcd_tim. Each
 rail (I and Q) has its own interpolator and Gardner difference
@@ -530,9 +556,10 @@ sample written in the cycle it is read is forwarded from the write.
    * - 6
      - output item, ms times d, squares of v, on-time sample written
    * - 7
-     - ep and ei, step and integrator bounds, integrator read
+     - ep and ei, step and integrator bounds, integrator and Isum read
    * - 8
-     - I + ep + ei in one carry-save sum, I', s_k and W' written
+     - select of the loaded mean, I + ep + ei in one carry-save sum, I',
+       s_k, W' and Isum written
 
 An item that hosts on-time strobe k in cycle t writes s_k in cycle t + 8, and an
 item entering in cycle t + 8 or later uses it.
@@ -592,7 +619,9 @@ The checker ``mcd_tim_chk`` is bound to every instance and checks:
   starting again with on-time, and that tok leaves only on an on-time item,
 * that every on-time strobe uses the code of section Loop codes and gear shift,
   from a strobe count and narrow flags that the checker keeps itself from the
-  bank loads and ``ctl_mod``.
+  bank loads and ``ctl_mod``,
+* that the shifting strobe of a channel with r = 1 uses the mean of the
+  integrator reads of the window, from a sum that the checker keeps itself.
 
 Verification
 ------------
@@ -647,11 +676,11 @@ below 0.1 symbols.
    * - tim_gear
      - 8PSK at roll-off 0.05 and 0.20 at 4 samples per symbol and +-200 ppm,
        QPSK at roll-off 0.05, 8PSK at roll-off 0.10 with TIM_TRK = 14, and a
-       hitless commit on each at strobe 3,000 that changes the modulation of
+       hitless commit on each at strobe 3,200 that changes the modulation of
        the roll-off 0.05 channels and the roll-off class of the others
      - bit-exact, lock and residual at 4 samples per symbol, the code of every
-       strobe, at least 500 strobes at the third gear on each channel with
-       r = 1 and none on the others
+       strobe, the integrator loaded at the shift, at least 500 strobes at the
+       third gear on each channel with r = 1 and none on the others
    * - tim_power
      - identical symbols on two channels 26 dB apart
      - residual RMS within 0.005 symbols, integrator within 2e-4 samples, lock
@@ -759,11 +788,10 @@ by symbol 750 to 1250 with an RMS of 0.0071 to 0.0096 and a peak of at most
 0.044. Their residual means lie between -0.0008 and 0.0037 symbols.
 
 The third gear lowers the loop gain further, and an 8PSK channel at roll-off
-0.05 and 5 samples per symbol, which has the lowest loop gain per symbol, then
-wanders slowly about the symbol centre on a noise-free signal. With both
+0.05 and 5 samples per symbol has the lowest loop gain per symbol. With both
 roll-off 0.05 channels of tim_lock_rolloff set up as 8PSK in a copy of the
-testbench, the 5-sps channel reads a residual mean of -0.0143 to 0.0106 symbols
-and an RMS of 0.0033 to 0.0197 over seeds 1 to 16, so it exceeds the mean bound
-of 0.01 at seeds 2, 8, 10 and 16. The 2.1-sps channel stays within a mean of
-+-0.0047 and an RMS of 0.0110. No test of the suite runs the third gear at 5
-samples per symbol.
+testbench and the run doubled to 8,000 symbols, the 5-sps channel reads a
+residual mean of 0.0003 to 0.0055 symbols, an RMS of 0.0036 to 0.0089 and a
+peak of at most 0.041 over seeds 1 to 16, and the 2.1-sps channel a mean of
+0.0001 to 0.0022 and an RMS of 0.0030 to 0.0048. No test of the suite runs the
+third gear at 5 samples per symbol.

@@ -413,7 +413,8 @@ static const int tim_recip[16] = {27776, 26240, 24832, 23552, 22400, 21376, 2035
 #define TIM_ONE 16777216.0
 #define TIM_LOW_SPS 163840u
 #define TIM_NARROW_BELOW 20
-#define TIM_FINE_SYMBOLS 2048
+#define TIM_FINE_SYMBOLS 2560
+#define TIM_MEAN_LOG 11
 #define TIM_COUNT_MAX 4095
 
 static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
@@ -485,6 +486,13 @@ static int tim_stage(mcd_chain_t *c, mcd_item_t *it) {
     int k = t->count;
     int code = k < 512 ? t->code_acq : t->code_trk;
     if (t->narrow && k >= TIM_FINE_SYMBOLS) code = t->code_trk + 2 > 15 ? 15 : t->code_trk + 2;
+
+    /* the third gear starts from the mean of the integrator over the strobes before it */
+    int sum_from = TIM_FINE_SYMBOLS - (1 << TIM_MEAN_LOG);
+    if (k >= sum_from && k < TIM_FINE_SYMBOLS)
+      t->integ_sum = (k == sum_from ? 0.0 : t->integ_sum) + (t->integ - t->n30);
+    if (t->narrow && k == TIM_FINE_SYMBOLS) t->integ = t->n30 + shr(c, t->integ_sum, TIM_MEAN_LOG);
+
     int low = t->sps < TIM_LOW_SPS;
     double ep = 0.0, ei = 0.0;
     if (k >= 16) {

@@ -64,6 +64,7 @@ typedef struct {
   int next_ontime;
   double step;
   double integ;
+  double integ_sum;
   double power;
   int count;
   double y_re[3], y_im[3];

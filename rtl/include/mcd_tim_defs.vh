@@ -40,10 +40,13 @@ localparam integer MCD_TIM_CNT_W = 12;
 localparam integer MCD_TIM_SETTLE = 16;
 localparam integer MCD_TIM_ACQ_SYMBOLS = 512;
 localparam integer MCD_TIM_CODE_W = 4;
-// 8PSK below roll-off 0.20 raises the tracking code by 2 from on-time strobe 2048
+// 8PSK below roll-off 0.20 raises the tracking code by 2 from on-time strobe
+// 2560, where the integrator is loaded with its mean over the 2048 strobes
+// before
 localparam integer MCD_TIM_NARROW_BELOW = 20;
-localparam integer MCD_TIM_FINE_SYMBOLS = 2048;
+localparam integer MCD_TIM_FINE_SYMBOLS = 2560;
 localparam integer MCD_TIM_FINE_STEP = 2;
+localparam integer MCD_TIM_MEAN_LOG = 11;
 
 // recip table r[j] = round(7 * 2^10 / (33 + 2j)), entry j at bits [8j +: 8], used as 2^7 r[j]
 localparam [16*MCD_TIM_RECIP_W-1:0] MCD_TIM_RECIP_TABLE = {

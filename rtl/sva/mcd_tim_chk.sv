@@ -35,7 +35,11 @@ module mcd_tim_chk #(
     tim_emit_s3,
     tim_ch_s3,
     tim_mid_we_s5,
-    tim_ch_s5
+    tim_ch_s5,
+    tim_ontime_s8,
+    tim_ch_s8,
+    tim_int_rdata,
+    tim_off_s8
 );
 
   `include "mcd_defs.vh"
@@ -74,6 +78,10 @@ module mcd_tim_chk #(
   input logic [AW-1:0] tim_ch_s3;
   input logic tim_mid_we_s5;
   input logic [AW-1:0] tim_ch_s5;
+  input logic tim_ontime_s8;
+  input logic [AW-1:0] tim_ch_s8;
+  input signed [MCD_TIM_INT_W-MCD_TIM_INT_CLAMP_SHIFT+1:0] tim_int_rdata;
+  input signed [MCD_TIM_INT_W-MCD_TIM_INT_CLAMP_SHIFT+1:0] tim_off_s8;
 
   localparam integer N = NUM_CHANNELS;
   localparam logic signed [MCD_TIM_POS_W-1:0] ONE = 1 <<< MCD_TIM_POS_FRAC;
@@ -281,6 +289,51 @@ module mcd_tim_chk #(
   assert property (@(posedge clk) disable iff (!rst_n) tim_ontime_s3 |-> tim_gear_s3 == gear_exp_s3)
   else $error("mcd_tim: loop code %0d, expected %0d", tim_gear_s3, gear_exp_s3);
 
+  // integrator at the shift, against the checker's own sum of the integrator
+  // reads before it
+  localparam int SUM_FROM = MCD_TIM_FINE_SYMBOLS - (1 << MCD_TIM_MEAN_LOG);
+
+  wire ontime_emit_s1 = tim_emit_s1 && tim_ontime_s1;
+  wire sum_on_s1 = count_s1 >= SUM_FROM && count_s1 < MCD_TIM_FINE_SYMBOLS;
+  wire load_s1 = fine_s1 && count_s1 == MCD_TIM_FINE_SYMBOLS;
+
+  // valid, load, first and on, one nibble per cycle from 2 to 8
+  logic [4*LOOP_LAST-1:0] int_pipe;
+  longint int_sum[N];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) int_pipe <= '0;
+    else
+      int_pipe <= {
+        int_pipe[4*LOOP_LAST-5:0], ontime_emit_s1, load_s1, count_s1 == SUM_FROM, sum_on_s1
+      };
+  end
+
+  wire [3:0] int_s8 = int_pipe[4*LOOP_LAST-1-:4];
+  logic signed [63:0] int_mean_s8;
+
+  assign int_mean_s8 = int_sum[tim_ch_s8] >>> MCD_TIM_MEAN_LOG;
+
+  always_ff @(posedge clk) begin
+    if (tim_ontime_s8 && int_s8[0])
+      int_sum[tim_ch_s8] <= (int_s8[1] ? 0 : int_sum[tim_ch_s8]) + longint'(tim_int_rdata);
+  end
+
+  a_int_pipe :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ontime_s8 == int_s8[3])
+  else $error("mcd_tim: on-time strobe out of step with the checker at cycle 8");
+
+  a_int_load :
+  assert property (@(posedge clk) disable iff (!rst_n) tim_ontime_s8 && int_s8[2] |->
+      longint'(tim_off_s8) == int_mean_s8)
+  else
+    $error(
+        "mcd_tim: channel %0d integrator offset %0d at the shift, expected the mean %0d",
+        tim_ch_s8,
+        tim_off_s8,
+        int_mean_s8
+    );
+
 endmodule
 
 bind mcd_tim mcd_tim_chk #(
@@ -319,5 +372,9 @@ bind mcd_tim mcd_tim_chk #(
     .tim_emit_s3(tim_emit_s3),
     .tim_ch_s3(tim_ch_s3),
     .tim_mid_we_s5(tim_mid_we_s5),
-    .tim_ch_s5(tim_ch_s5)
+    .tim_ch_s5(tim_ch_s5),
+    .tim_ontime_s8(u_loop.tim_ontime_s8),
+    .tim_ch_s8(u_loop.tim_ch_s8),
+    .tim_int_rdata(u_loop.tim_int_rdata),
+    .tim_off_s8(u_loop.tim_off_s8)
 );

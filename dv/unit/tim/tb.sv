@@ -48,8 +48,8 @@ module tb;
   localparam int RING = 16;
   localparam int HOLD_CYCLES = 8;
   localparam int HOLD_MAX_W = 8;
-  localparam int FINE_FROM = 2048;
-  localparam int GEAR_SWAP_AT = 3000;
+  localparam int FINE_FROM = 2560;
+  localparam int GEAR_SWAP_AT = 3200;
   localparam int MOD_QPSK = 1;
   localparam int MOD_8PSK = 2;
 

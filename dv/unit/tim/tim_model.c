@@ -12,7 +12,8 @@ extern "C" {
 #define ONE24 (1LL << 24)
 #define COUNT_MAX 4095
 #define NARROW_BELOW 20
-#define FINE_FROM 2048
+#define FINE_FROM 2560
+#define MEAN_LOG 11
 #define MOD_8PSK 2
 
 /* lane header fields */
@@ -37,6 +38,7 @@ typedef struct {
   int ontime_next;
   int64_t step;
   int64_t integ;
+  int64_t integ_sum;
   int64_t power;
   int count;
   int64_t ontime_hist[3][2];
@@ -155,6 +157,10 @@ int tim_model_item(int hdr, int xi, int xq, int sps, int loop, int mod, int *out
     if (ontime) {
       int gear = c->count < 512 ? c->acq : c->trk;
       if (c->narrow && c->count >= FINE_FROM) gear = c->trk + 2 > 15 ? 15 : c->trk + 2;
+      int sum_from = FINE_FROM - (1 << MEAN_LOG);
+      if (c->count >= sum_from && c->count < FINE_FROM)
+        c->integ_sum = (c->count == sum_from ? 0 : c->integ_sum) + (c->integ - nom30);
+      if (c->narrow && c->count == FINE_FROM) c->integ = nom30 + asr(c->integ_sum, MEAN_LOG);
       int low = c->sps < 163840;
       int64_t ep = 0, ei = 0;
       if (c->count >= 16) {

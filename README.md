@@ -96,11 +96,11 @@ requirements' figures.
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
 | double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.28 to 19.85 dB from 2.06 to 2.45 samples per symbol (lowest block 19.07 dB), 19.81 to 19.93 dB from 3.08 to 4.49 (lowest 19.47 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.28 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
-| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.3e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5 and 7 (listed) | `make test TEST=ber_8psk` |
-| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.2e-4 at 15.28 dB; on the model alone 8.2e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
-| the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.7e-4 (139 errors in 180,000 bits) at 15.28 dB; on the model alone 7.6e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
-| the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 9.2e-4, 5.7e-4, 7.3e-4 and 5.7e-4 at 15.28 dB; on the model alone the roll-off 0.05 channel fails at seeds 5 and 7 of 1 to 8 (listed) | `make test TEST=ber_8psk_white_rolloff` |
-| the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.6e-4 at 15.28 dB; on the model alone at most 9.1e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
+| 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.4e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
+| the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.5e-4 at 15.28 dB; on the model alone 8.0e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
+| the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.3e-4 (132 errors in 180,000 bits) at 15.28 dB; on the model alone 7.1e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
+| the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 1.02e-3, 5.8e-4, 7.3e-4 and 5.7e-4 at 15.28 dB, so the test fails on its roll-off 0.05 channel (listed); on the model alone that channel reads 8.6e-4 on average and fails at seed 7 of 1 to 8 | `make test TEST=ber_8psk_white_rolloff` |
+| the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.1e-4 at 15.28 dB; on the model alone at most 8.9e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
 | QPSK lock on the fixed-point model, 160 acquisitions at Es/N0 6 dB from +10% and -10% of Rs, roll-off 0.20, judged over 4,000 symbols after LOCK | LOCK by symbol 4,000, no turn after it | 160 of 160 by symbol 3,327, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_qpsk_6db` |
 | the same over seeds 1 to 160 (1,600 acquisitions) | LOCK by symbol 4,000, no turn after it | 1,600 of 1,600 by symbol 3,583, no turn, no slip, no drop (106 s of CPU) | `make lock-sweep` |
@@ -206,8 +206,9 @@ Failing tests, missed targets and features not yet built are listed in
   carrier lock does not see a timing slip, so LOCK can stay set over one.
 - 8PSK BER at roll-off 0.05 and 15.28 dB is below 1e-3 on average and over
   60,000 symbols, but a count over 20,000 to 22,000 symbols exceeds it on a
-  few seeds of the model (ber_8psk_white at seed 6, ber_8psk at seeds 5 and
-  7, ber_8psk_white_rolloff at seed 7).
+  few seeds (ber_8psk_white_rolloff at seed 1, and on the model
+  ber_8psk_white at seed 6, ber_8psk at seeds 5, 7 and 8 and
+  ber_8psk_white_rolloff at seed 7).
 - An 8PSK carrier 12.5% of Rs off sets LOCK in 1 to 3 of 160 acquisitions at
   12 dB on a channel with hb = 0 below 4 samples per symbol, where the
   requirements ask for no LOCK outside the pull-in range. From 10% of Rs one
