@@ -280,7 +280,8 @@ The sweeps run 160 acquisitions each on the fixed-point model (seeds 1 to 16,
 5 commit points, plus and minus the offset) of 8PSK at Es/N0 12 dB, roll-off
 0.20, hb = 0 and sync word off. An acquisition without LOCK runs to 8,700
 symbols. The runs are ``model_test 1 name 16`` from 10% of Rs and
-``model_test 1 name 16 12.5`` from 12.5% in the model build.
+``model_test 1 name 160 12.5`` from 12.5% (seeds 1 to 160, 1,600
+acquisitions) in the model build.
 
 .. list-table::
    :header-rows: 1
@@ -289,26 +290,32 @@ symbols. The runs are ``model_test 1 name 16`` from 10% of Rs and
      - Samples per symbol, R
      - LOCK from 10% of Rs
      - LOCK from 12.5% of Rs
+     - Estimates from 12.5% inside the range on another candidate
    * - lock_sweep_8psk_12db_10_sps2p06
      - 2.06 (the lowest admitted), 6
      - 153 at symbol 4,100, 6 at 4,351, 1 none
-     - 2
+     - none
+     - 276 of 4,866
    * - lock_sweep_8psk_12db_10_sps2p25
      - 2.25, 5
      - 160 at symbol 4,100
-     - 3
+     - none
+     - 271 of 4,994
    * - lock_sweep_8psk_12db_10_sps2p5
      - 2.5, 8
      - 159 at symbol 4,100, 1 at 6,148
-     - 1
+     - none
+     - 200 of 5,183
    * - lock_sweep_8psk_12db_10_sps3
      - 3, 5
      - 159 at symbol 4,100, 1 at 4,351
-     - 1
+     - none
+     - 148 of 5,700
    * - lock_sweep_8psk_12db_10
      - 5, 4
      - 159 at symbol 4,100, 1 at 4,351
      - none
+     - 32 of 6,175
 
 From 10% of Rs every first estimate lies on the carrier's candidate, 0.026%
 to 0.029% of Rs off (rms) below 4 samples per symbol. lock_sweep_8psk_12db_10_sps2p5 fails on its one
@@ -316,21 +323,17 @@ acquisition at symbol 6,148, past the 4,700 of the mcd_car specification. The
 acquisition of lock_sweep_8psk_12db_10_sps2p06 without LOCK (seed 16 from
 +10% of Rs, commit at sample 4033) set no carrier lock within the run.
 
-From 12.5% of Rs every first estimate returns to zero by the range rule, and
-the loop then holds a residual of Rs/8, at which the eighth power stands still
-and the constellation maps onto itself. Only rule 2 keeps the carrier lock off
-there, and only while A reads within Rs/16 of the residual. G corrects the
-mean pull of the droop on A, not its spread. In each acquisition counted in
-the last column rule 2 passed at the second lock check, and LOCK was set at
-symbol 6,148 on decisions turned by a sector per symbol (symbol error rate
-0.85). All of them come from one draw, seed 14 from -12.5% of Rs, at one to
-three of its commit points. From 15% of Rs no acquisition sets LOCK at 2.5
-samples per symbol, and at 5 samples per symbol none does from 12.5% or 15%
-(``model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`` and
-``model_test 1 lock_sweep_8psk_12db_10 16 12.5``, and 15).
-
-This misses the requirement that an 8PSK offset outside the pull-in range
-sets no LOCK.
+From 12.5% of Rs nearly every first estimate lies past the range, and the
+acquisition restarts at count E + 17 without running its loop (mcd_car
+specification, section Restarts). The later acquisitions measure the whole
+offset behind the channel's own design, where A reads short, and some of
+their estimates land inside the range k Rs/8 from the carrier (k = -2 to 2,
+not 0), on which the loop holds still. Only rule 2 keeps the carrier lock off
+there, and in none of the five sweeps did any of those estimates set it. The
+last column counts them among all estimates of each sweep, as a copy of the
+fixed-point model that printed every estimate read them. From 15% of Rs none of 160
+acquisitions sets LOCK at any of the five rates (``model_test 1 name 16
+15``).
 
 Lock floor
 ~~~~~~~~~~

@@ -567,6 +567,7 @@ module mcd_car #(
   reg car_seen_s7;
   reg [CAR_NOTE_W-1:0] car_note_s7;
   reg car_agree_s7;
+  reg car_reject_s7;
   reg [CAR_MISS_W-1:0] car_miss_s7;
   reg car_word_s7;
   reg [4:0] car_fill_s7;
@@ -624,6 +625,7 @@ module mcd_car #(
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
     car_agree_s7 <= car_st_s6[CAR_ST_AGREE];
+    car_reject_s7 <= car_st_s6[CAR_ST_REJECT];
     car_miss_s7 <= car_st_s6[CAR_ST_MISS_LSB+:CAR_MISS_W];
     car_word_s7 <= car_st_s6[CAR_ST_WORD];
     car_fill_s7 <= car_fill_s6;
@@ -830,6 +832,7 @@ module mcd_car #(
       .car_rcnt_s9(car_rcnt_s9),
       .car_rise_s7(car_rise_s7),
       .car_rel_s7(car_rel_s7),
+      .car_reject_s7(car_reject_s7),
       .car_run_s7(car_run_s7),
       .car_run_cnt_s7(car_run_cnt_s7),
       .car_run_sign_s7(car_run_sign_s7),

@@ -45,6 +45,7 @@ module mcd_car_lock #(
     car_rcnt_s9,
     car_rise_s7,
     car_rel_s7,
+    car_reject_s7,
     car_run_s7,
     car_run_cnt_s7,
     car_run_sign_s7,
@@ -145,6 +146,7 @@ module mcd_car_lock #(
   input wire [MCD_RCNT_W-1:0] car_rcnt_s9;
   output wire car_rise_s7;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
+  input wire car_reject_s7;
   input wire car_run_s7;
   input wire [CAR_RUN_W-1:0] car_run_cnt_s7;
   input wire car_run_sign_s7;
@@ -311,6 +313,7 @@ module mcd_car_lock #(
   reg [CAR_COUNT_W-1:0] car_rel_s8;
   reg car_run_s8;
   reg car_check_s8;
+  reg car_reject_s8;
   reg car_lock_s8;
   reg car_seen_s8;
   reg [CAR_NOTE_W-1:0] car_note_s8;
@@ -374,6 +377,7 @@ module mcd_car_lock #(
     car_rel_s8 <= car_rel_s7;
     car_run_s8 <= car_run_s7;
     car_check_s8 <= car_check_s7;
+    car_reject_s8 <= car_reject_s7;
     car_lock_s8 <= car_lock_s7;
     car_seen_s8 <= car_seen_s7;
     car_note_s8 <= car_note_s7;
@@ -497,6 +501,8 @@ module mcd_car_lock #(
   reg [CAR_COUNT_W-1:0] car_rel_s9;
   reg car_run_s9;
   reg car_check_s9;
+  reg car_reject_s9;
+  reg car_reject_drop_s9;
   reg car_lock_s9;
   reg car_seen_s9;
   reg [CAR_NOTE_W-1:0] car_note_s9;
@@ -560,6 +566,9 @@ module mcd_car_lock #(
     car_rel_s9 <= car_rel_s8;
     car_run_s9 <= car_run_s8;
     car_check_s9 <= car_check_s8;
+    car_reject_s9 <= car_reject_s8 || car_clamp_s8;
+    car_reject_drop_s9 <= car_reject_s8 && !car_run_s8 &&
+        (car_rel_s8 == CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
     car_lock_s9 <= car_lock_s8;
     car_seen_s9 <= car_seen_s8;
     car_note_s9 <= car_note_s8;
@@ -657,10 +666,12 @@ module mcd_car_lock #(
   wire car_drop_s9 = car_low_drop_s9 || (car_lock_s9 && (car_turn_drop_s9 || car_hold_drop_s9));
   wire car_lock_new_s9 = car_lock_s9 ? !car_drop_s9 : car_rise_s9;
 
-  // restart on a drop or at the third failed lock check
+  // Restart on a drop, at the third failed lock check, or on the symbol that puts
+  // a returned estimate into the copy. The last keeps the copy in step with the
+  // word of mcd_mf, which takes the estimate at that symbol.
   wire car_check_restart_s9 = car_check_s9 && !car_lock_new_s9 &&
       (car_miss_s9 == CAR_MISS_LIMIT[CAR_MISS_W-1:0]);
-  wire car_restart_s9 = car_drop_s9 || car_check_restart_s9;
+  wire car_restart_s9 = car_drop_s9 || car_check_restart_s9 || car_reject_drop_s9;
 
   // in carrier lock the miss count counts checks past the hold bound
   wire car_check_pass_s9 = car_lock_s9 ? car_hold_s9 : car_lock_new_s9;
@@ -720,6 +731,7 @@ module mcd_car_lock #(
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    !car_restart_s9 && car_reject_s9,
     car_prev_rot_s9,
     car_keep_s9 && car_prev_vld_s9,
     car_low_w_s9,

@@ -176,10 +176,12 @@ the value shown.
        refined in five steps
    * - E + 9
      - 0
-     - the estimate W is sent on car_est_*
+     - the estimate W is sent on car_est_*, and the reject flag is set when
+       the range rule of `Estimate word`_ returned it
    * - E + 17
      - 0
-     - W is added to the coarse copy (mcd_mf applies it at this symbol)
+     - W is added to the coarse copy (mcd_mf applies it at this symbol), and
+       the channel restarts on this symbol when the reject flag is set
    * - E + 38
      - 0
      - run is set for the next symbol
@@ -230,20 +232,29 @@ fill, the seen flag and the owed note. The short sums and the slip detector
 are written unchanged by the restarting symbol and cleared by the next one,
 which has run and the carrier lock flag clear. The correlator history keeps
 shifting, and the cleared fill keeps it out of every window until 31 new
-entries have come. A restart keeps the coarse copy, because mcd_mf keeps its
-word, and the next estimate measures the residual after it.
+entries have come. The reject flag is cleared as well. A restart keeps the
+coarse copy, because mcd_mf keeps its word, and the next estimate measures
+the residual after it.
 
-A restart happens on a symbol that meets a rule of `Loss of lock`_, and at a
+A restart happens on a symbol that meets a rule of `Loss of lock`_, at a
 lock check (run = 1, a mod B = 4) that leaves the carrier lock clear while the
-miss count is 2. Before the carrier lock every lock check sets the miss count
-to 0 when the channel is in carrier lock after the symbol and increments it
-otherwise, so a channel whose carrier has not locked by its third lock check
-starts over (count 4100 for BPSK and QPSK, 8196 for 8PSK). The rising symbol
-of the carrier lock sets the miss count to 0, and in carrier lock the count
-follows the hold rule of `Lock detector`_. Nothing else restarts a channel. In
-particular a sync word that is not found never fails a lock check and never
-restarts acquisition, so a channel in carrier lock waits for the word for as
-long as the carrier lock holds.
+miss count is 2, and at count E + 17 of an acquisition whose estimate the
+range rule returned (reject flag set). Before the carrier lock every lock
+check sets the miss count to 0 when the channel is in carrier lock after the
+symbol and increments it otherwise, so a channel whose carrier has not locked
+by its third lock check starts over (count 4100 for BPSK and QPSK, 8196 for
+8PSK). The rising symbol of the carrier lock sets the miss count to 0, and in
+carrier lock the count follows the hold rule of `Lock detector`_. Nothing else
+restarts a channel. In particular a sync word that is not found never fails a
+lock check and never restarts acquisition, so a channel in carrier lock waits
+for the word for as long as the carrier lock holds.
+
+The restart of a returned estimate comes on the symbol at which mcd_mf
+applies the returned word and the copy takes it, so the two words agree when
+the next acquisition starts. The restart count is not advanced, so the
+estimate in flight still lands. Such an acquisition never runs its loop and
+never sets the carrier lock, and its successor measures the whole offset
+from count 0 on, E + 18 symbols after the previous count 0.
 
 Frequency estimator
 -------------------
@@ -438,10 +449,12 @@ unit therefore replaces f by copy' >>> (15 - m) when
 abs(2 (copy' + W)) > R_M, formed in 34 bits with copy' the coarse copy after
 the symbol's hitless step and R_M the range of the lock detector, and sends W
 of the new f. The word then returns to zero
-(to within 2^(15 - m)), and the next estimate measures the whole offset. A
-wrong candidate of the fourth-power estimate lands 25% of Rs from the offset,
-which is always outside the range for an offset inside the pull-in range, so
-it is corrected by the next acquisition instead of being kept.
+(to within 2^(15 - m)), the reject flag is set, and the acquisition restarts
+at count E + 17 (see `Restarts`_), so the next estimate measures the whole
+offset. A wrong candidate of the fourth-power estimate lands 25% of Rs from
+the offset, which is always outside the range for an offset inside the
+pull-in range, so it is corrected by the next acquisition instead of being
+kept.
 
 The coarse copy is a 32-bit word per channel, cleared by a flush, to which W
 is added at count E + 17 (from f, which is unchanged then) and ctl_mf_fstep is
@@ -981,14 +994,18 @@ An 8PSK carrier at Rs/8 or further out never sets the carrier lock. The loop
 can hold its constellation still only when the coarse word and F together
 leave a residual of k Rs/8, which maps the constellation onto itself:
 
-* For k = 0 the total frequency of rule 3 is the carrier offset itself, at
-  least 0.8% of Rs past R_M, and rule 3 fails. An estimate of such a carrier
-  on its own candidate lies past R_M at count E + 9 as well, and its word
-  returns to zero.
-* For k not 0, A follows the residual after the coarse word while F leaves
-  k Rs/8 of it, so F + A is k Rs/8 plus the error of A. That lies outside
-  V = Rs/16 as long as A reads within Rs/16 of the residual, which the first
-  step of the estimate needs as well, and rule 2 fails.
+* For k = 0 the coarse word must hold the carrier offset. An estimate on the
+  carrier's own candidate lies past R_M at count E + 9, so its word returns
+  to zero and the acquisition restarts at count E + 17 without running its
+  loop (see `Restarts`_). No lock check of that acquisition is made, so its
+  carrier lock stays clear whatever A reads. A loop that reached k = 0 in
+  any other way would see a total frequency at least 0.8% of Rs past R_M,
+  and rule 3 would fail.
+* For k not 0 the estimate lies inside the range on a wrong candidate. A
+  follows the residual after the coarse word while F leaves k Rs/8 of it, so
+  F + A is k Rs/8 plus the error of A. That lies outside V = Rs/16 as long
+  as A reads within Rs/16 of the residual, which the first step of the
+  estimate needs as well, and rule 2 fails.
 
 Lock threshold
 ~~~~~~~~~~~~~~
@@ -1042,8 +1059,8 @@ with a symbol error rate within twice the theoretical rate plus 0.01 over the
    * - 8PSK
      - 12 dB
      - 10% of Rs
-     - 4,700, missed: 1,576 of 1,600 by 4,700, 9 at 6,148, 12 at 6,916
-       after one restart, 3 with no LOCK within 8,700
+     - 4,700, missed: 1,576 of 1,600 by 4,700, 9 at 6,148, 5 at 6,166 and
+       7 at 6,916 after one restart, 3 with no LOCK within 8,700
      - lock_sweep_8psk_12db_10
    * - 8PSK, 2.5 samples per symbol (R = 8), the word every 256 symbols at
        T = 30
@@ -1059,7 +1076,9 @@ lock_sweep_8psk_12db_10 80`` in the model build), where
 ``make test TEST=lock_sweep_8psk_12db_10`` runs seeds 1 to 16. An acquisition
 locks at symbol 6,148 when its carrier lock comes at the second lock check. It
 locks at 6,916 when the loop's coherent measure stays below 64 of 256 for two
-windows after the first estimate, so that acquisition restarts at count 2,815.
+windows after the first estimate, so that acquisition restarts at count 2,815,
+and at 6,166 when its first estimate lies past the range, so that it restarts
+at count E + 17.
 The requirements give no 8PSK lock time.
 
 The sweep with the word at 2.5 samples per symbol checks that no acquisition
@@ -2479,8 +2498,8 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 268
-     - track, a, run, carrier lock, agree, miss count, word flag, fill count,
+     - 269
+     - track, a, run, carrier lock, agree, reject flag, miss count, word flag, fill count,
        coarse copy, estimate f, seen, aged, owed note, gain code n, F_ref, v, C, S, coh, low
        count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
        slip detector, run count, run sign, w, counts of entries 1 to 31 of
@@ -2641,6 +2660,12 @@ the derotated symbols with the sent points.
      - bit-exact, car_carlock cleared at least once after it was set, lock
        over the last 500 symbols, no wrong decision up to a rotation over
        symbols 23000 to 23999
+   * - car_reject
+     - QPSK at 20 dB and plus or minus 15% and 20% of Rs, 8PSK at 20 dB and
+       plus or minus 13.5% and 15% of Rs, every estimate past the range
+     - bit-exact, car_carlock never set in 9000 symbols, at least two
+       estimates per channel that return the coarse word to zero, and after
+       each the next estimate exactly E + 18 symbols later
    * - car_8psk_low_snr
      - 8PSK at 5 dB with offsets of plus and minus 7% to 7.75% of Rs, signal
        and noise scaled to the AGC power of mcd_eq
@@ -2769,8 +2794,9 @@ expected window is full, that two finds lie at least 32 symbols apart, that
 the seen flag, its aged bit and the owed note are written by the rules of
 `Slip detector`_ and car_slip is the OR of the counted detector slip and the
 correlator slip, that a restarting symbol writes every field that
-`Restarts`_ clears as cleared (the gain code as CAR_ACQ), and that the carrier
-lock is cleared only on a restart. For the rising symbol it asserts
+`Restarts`_ clears as cleared (the gain code as CAR_ACQ), that the carrier
+lock is cleared only on a restart, and that a symbol writing the reject flag
+writes run and the carrier lock clear. For the rising symbol it asserts
 that the coherent flag is never set without the tracking flag, and that a
 rising symbol formed in cycle 7 comes with run set and the carrier lock clear
 before it and writes the coherent, tracking, agree and carrier lock flags in

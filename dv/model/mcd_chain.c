@@ -1053,7 +1053,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->sym = 0;
     p->code = p->track = p->ref_valid = 0;
     p->ref_freq = 0.0;
-    p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = 0;
+    p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = p->reject = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
     p->trusted = p->fill = p->seen = p->aged = p->prev = p->prev_rot = 0;
@@ -1123,6 +1123,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     if (fabs(2.0 * (p->copy + word)) > range) {
       p->est = shr(c, p->copy, 15 - m);
       word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
+      p->reject = 1;
     }
     mf_estimate(c, (int)(p->sym & 255), p->rcnt, word);
     if (!p->est_sent) p->first_word = word;
@@ -1288,10 +1289,12 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   /* carrier lock; the word plays no part */
   int lock_new = lock_before || (run && p->track && p->coh && p->agree && in_range);
 
-  /* restarts: two low windows, a run of slips of one sign, the third failed lock check, or in carrier lock the
-     fourth check in a row past the hold bound */
+  /* restarts: two low windows, a run of slips of one sign, the third failed lock check, in carrier lock the
+     fourth check in a row past the hold bound, or a returned estimate once its word is in the copy */
   int hold_restart = lock_before && check && !hold && p->miss == 3;
-  int restart = low_restart || slip_restart || hold_restart || (check && !lock_new && p->miss == 2);
+  int reject_restart = !run && a == est_end + CAR_SEND + 8 && p->reject;
+  int restart =
+      low_restart || slip_restart || hold_restart || reject_restart || (check && !lock_new && p->miss == 2);
 
   /* frame flywheel; the rising symbol of the carrier lock reads it clear */
   int rise = !lock_before && lock_new && !restart;
@@ -1314,6 +1317,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   if (restart) {
     p->count = 0;
     p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->aged = p->prev = p->frame = 0;
+    p->reject = 0;
     p->owed = p->owed_up = p->owed_down = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;

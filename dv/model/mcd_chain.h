@@ -160,6 +160,7 @@ typedef struct {
   int low;
   double copy;
   double est;
+  int reject;
 
   /* coherent sums over the long and short windows */
   int sum_c, sum_s;

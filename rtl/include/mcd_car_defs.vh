@@ -174,7 +174,8 @@ localparam integer CAR_ST_COH = 136;
 localparam integer CAR_ST_LOW_LSB = 137;
 localparam integer CAR_ST_PREV_VALID = 139;
 localparam integer CAR_ST_PREV_LSB = 140;
-localparam integer CAR_ST_W = 143;
+localparam integer CAR_ST_REJECT = 143;
+localparam integer CAR_ST_W = 144;
 localparam integer CAR_STATUS_FLAGS_W = 4;
 
 // sync fields of the status context

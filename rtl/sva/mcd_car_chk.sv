@@ -521,11 +521,17 @@ module mcd_car_chk #(
       car_st_wdata_s9[CAR_ST_LOW_LSB+:CAR_LOW_W] == '0 && !car_st_wdata_s9[CAR_ST_WORD] &&
       !car_frame_lock_w_s9 && !car_st_wdata_s9[CAR_ST_PREV_VALID] &&
       car_st_wdata_s9[CAR_ST_FILL_LSB+:CAR_FILL_W] == '0 && !car_st_wdata_s9[CAR_ST_SEEN] &&
-      car_note_w_s9 == '0;
+      car_note_w_s9 == '0 && !car_st_wdata_s9[CAR_ST_REJECT];
 
   assert property (@(posedge clk) disable iff (!rst_n)
       car_st_we_s9 && car_restart_s9 |-> chk_restart_clear)
   else $error("mcd_car: restart left state uncleared");
+
+  // an acquisition with a returned estimate never runs its loop
+  assert property (@(posedge clk) disable iff (!rst_n)
+      car_st_we_s9 && car_st_wdata_s9[CAR_ST_REJECT] |->
+      !car_st_wdata_s9[CAR_ST_RUN] && !car_st_wdata_s9[CAR_ST_LOCK])
+  else $error("mcd_car: loop run or carrier lock after a returned estimate");
 
   // the carrier lock falls only on a restart
   assert property (@(posedge clk) disable iff (!rst_n)

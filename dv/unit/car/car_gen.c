@@ -302,6 +302,7 @@ void gen_track_jumps(int ch) {
   g->jumps = 0;
 }
 int gen_jumps(int ch) { return gen_ch[ch].jumps; }
+int gen_word(int ch) { return (int)gen_ch[ch].word; }
 int gen_last_amb(int ch) { return gen_ch[ch].last_amb; }
 int gen_last_pos(int ch) { return gen_ch[ch].last_pos; }
 int gen_frame(int ch) { return gen_ch[ch].sync_period; }

@@ -34,6 +34,7 @@ typedef struct {
   int frame, period, dist, misses;
   uint32_t copy;
   int32_t fine;
+  int reject;
   int code, valid, lc, ls, coh, low;
   int32_t fref;
   /* sync and slip detector */
@@ -230,6 +231,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
     c->fine = 0;
+    c->reject = 0;
     c->code = c->valid = c->lc = c->ls = c->coh = c->low = 0;
     c->fref = 0;
     memset(c->hist, 0, sizeof(c->hist));
@@ -408,10 +410,14 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   if (tok && !flush) copy += c->fstep;
   if (!run && rel == 17) copy += coarse_word(c->fine, m);
   int64_t range = (int64_t)15 << 25;
+  int reject = c->reject;
   if (!run && rel == 9) {
     int64_t st = 2 * ((int64_t)(int32_t)copy + (int64_t)(int32_t)coarse_word(fine, m));
     if (st < 0) st = -st;
-    if (st > range) fine = (int32_t)wrapn((int64_t)(int32_t)copy >> (15 - m), 22);
+    if (st > range) {
+      fine = (int32_t)wrapn((int64_t)(int32_t)copy >> (15 - m), 22);
+      reject = 1;
+    }
     *est_vld = 1;
     *est_freq = (int)coarse_word(fine, m);
   }
@@ -433,7 +439,8 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int check_pass = c->carlock ? hold : carlock_set;
   int drop = low_drop || (c->carlock && (turn_drop || hold_drop));
   int carlock_new = c->carlock ? !drop : carlock_set;
-  int restart = drop || (check && !carlock_new && c->miss == 2);
+  int reject_drop = !run && rel == 17 && c->reject;
+  int restart = drop || reject_drop || (check && !carlock_new && c->miss == 2);
   int keep = run && !restart;
   int track_new = keep && track_run;
   int loop_slip = run && turn_slip;
@@ -509,6 +516,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->fill = restart ? 0 : fill;
   c->copy = copy;
   c->fine = fine;
+  c->reject = !restart && reject;
   c->code = keep ? code_run : acq;
   c->fref = keep ? (int32_t)(lclose ? fnew : c->fref) : 0;
   c->valid = keep && (c->valid || lclose);

@@ -102,6 +102,7 @@ module tb;
   import "DPI-C" function int gen_last_pos(input int ch);
   import "DPI-C" function void gen_track_jumps(input int ch);
   import "DPI-C" function int gen_jumps(input int ch);
+  import "DPI-C" function int gen_word(input int ch);
   import "DPI-C" function void gen_set_sync_shift(
     input int ch,
     input int shift
@@ -337,6 +338,10 @@ module tb;
   int slip_count[N];
   int slips_before_step[N];
   int est_count[N];
+  // an estimate that returns the coarse word to zero restarts at its load symbol
+  bit check_returned;
+  int returned_count[N];
+  int returned_due[N];
   int idle_pct;
   // the matched filter in front: pending estimate per channel
   bit pend_vld[N];
@@ -441,6 +446,8 @@ module tb;
       slip_count[c] = 0;
       slips_before_step[c] = 0;
       est_count[c] = 0;
+      returned_count[c] = 0;
+      returned_due[c] = -1;
       expect_estimates[c] = -1;
       track_at_noise[c] = 0;
       track_late[c] = 0;
@@ -476,6 +483,7 @@ module tb;
     expect_slips = -1;
     slips_at_least = 0;
     expect_drop = 1'b0;
+    check_returned = 1'b0;
     reset_at = -1;
     noise_at = -1;
     force_issue = 1'b0;
@@ -587,6 +595,20 @@ module tb;
         ctl_sync[c*32+:32] = SYNC_WORD;
         ctl_sync_en[c] = 1'(c / 2 % 2);
         gen_set_sync(c, SYNC_WORD, 256);
+      end
+    end else if (test == "car_reject") begin
+      // carriers past the range, whose estimates return the word to zero
+      run_symbols = 9000;
+      expect_no_lock = 1'b1;
+      check_returned = 1'b1;
+      for (int c = 0; c < N; c++) begin
+        mod = 1 + (c % 2);
+        active[c] = 1'b1;
+        freq = mod == 2 ? ((c / 2 % 2) ? 0.15 : 0.135) : ((c / 2 % 2) ? 0.2 : 0.15);
+        if (c / 4 % 2) freq = -freq;
+        gen_config(c, mod, 20.0, gen_rand(360), freq);
+        ctl_mod[c*2+:2] = mod[1:0];
+        ctl_loop[c*32+:32] = 32'h0040_8686;
       end
     end else if (test == "car_8psk_low_snr") begin
       // 8psk at 5 dB, below the tracking threshold
@@ -1009,6 +1031,7 @@ module tb;
       exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_carlock, o_track, o_slip});
       exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_rcnt, xi, xq});
       if (e_vld) begin
+        if (check_returned) check_return(c, e_freq);
         exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq});
         pend_vld[c]  = 1'b1;
         pend_sym[c]  = (f_sym + EST_DELAY) % 256;
@@ -1162,6 +1185,23 @@ module tb;
       end
     end
   end
+
+  // The next estimate after a returned one comes E + 9 symbols after the restart on
+  // its load symbol. The word of the generator holds every estimate applied so far.
+  task automatic check_return(input int c, input int freq);
+    int m;
+    int sum;
+    m = int'(ctl_mod[c*2+:2]) + 1;
+    if (returned_due[c] >= 0 && sym_in[c] != returned_due[c])
+      fail($sformatf("channel %0d: estimate at symbol %0d after a returned one, expected at %0d",
+                     c, sym_in[c], returned_due[c]));
+    returned_due[c] = -1;
+    sum = gen_word(c) + freq;
+    if (sum < (1 << (15 - m)) && sum > -(1 << (15 - m))) begin
+      returned_count[c]++;
+      returned_due[c] = sym_in[c] + EST_DELAY + 1 + est_close(m - 1) + 9;
+    end
+  endtask
 
   // symbol errors inside words, agreement after lock and the turns at word ends
   task automatic check_words(input int c);
@@ -1342,6 +1382,16 @@ module tb;
       if (!active[c]) continue;
       if (expect_no_lock && lock_count[c] != 0)
         fail($sformatf("channel %0d: lock declared outside the pull-in range", c));
+      if (check_returned) begin
+        $display("channel %0d: %0d estimates, %0d returned to zero, first carrier lock %0d", c,
+                 est_count[c], returned_count[c], first_carlock[c]);
+        if (returned_count[c] < 2)
+          fail($sformatf("channel %0d: fewer than two returned estimates", c));
+        if (first_carlock[c] >= 0)
+          fail($sformatf("channel %0d: carrier lock after a returned estimate", c));
+        if (returned_due[c] >= 0 && returned_due[c] < sym_in[c])
+          fail($sformatf("channel %0d: no estimate after the returned one", c));
+      end
       if (lock_by >= 0)
         $display(
             "channel %0d: first carrier lock at symbol %0d, first lock at symbol %0d",
