@@ -126,7 +126,7 @@ requirements' figures.
 | 80 flushing commits of each of two channels at random moments, QPSK at 2.25 samples per symbol | every checker holds, bit-exact | pass | `make test TEST=flush_commits_random` (seeds 1 to 3) |
 | QPSK at 40 Msym/s and 5 samples per symbol beside an 8PSK carrier 20 dB stronger 1.25 Rs away, 40,000 symbols | no wrong decision with LOCK set | 0 of 36,922 decisions with LOCK set wrong, no timing slip | `make test TEST=neighbour_slip`, `TEST=band_edge_slip` |
 | QPSK at 6 dB from +10% and -10% of Rs, 2.25 and 5 samples per symbol, four carriers committed in one write, 16 acquisitions of each admitted channel | LOCK by symbol 4,000 | 48 of 48 by symbol 3,327 | `make test TEST=lock_qpsk_sps2p25` |
-| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 100 2,399 of 2,400 by symbol 3,583 and one without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 100, in the model build |
+| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 300 7,190 of 7,200 by symbol 3,839, one at 4,095, one at 4,881, four at 5,375 and four without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 300, in the model build |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
 | bit-exact output against the fixed-point model | every test | every top-level test that reaches its end (see known issues) | `make test` (dv/top) |
