@@ -113,9 +113,9 @@ requirements' figures.
 | BPSK lock on the fixed-point model, 160 acquisitions at Es/N0 1 dB from +10% and -10% of Rs | LOCK by symbol 4,000 (unit specification), no turn after it | 160 of 160 by symbol 3,076, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_bpsk` |
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10%; over seeds 1 to 160 of the model 1,576 of 1,600 by 4,700 from 10%, missed and listed (`model_test 1 lock_sweep_8psk_12db_10 80`, `model_test 81 lock_sweep_8psk_12db_10 80`) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
-| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 160 at either offset set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 16 12.5` (and `15`) in the model build |
+| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10 16 15` in the model build |
 | 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,100 at 2.25 and by 4,351 at 3; 159 of 160 by 4,351 at 2.06 and one without LOCK; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
-| the same from +12.5% and -12.5% of Rs, and from +15% and -15% at 2.5 samples per symbol | no LOCK | from 12.5% 2, 3, 1 and 1 of 160 set LOCK at 2.06, 2.25, 2.5 and 3 samples per symbol (missed, listed); from 15% none of 160 | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 12.5` (and `15`, and the other three sweeps with `12.5`) in the model build |
+| the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | at each of the four rates none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`, and the same for the other three sweeps, in the model build |
 | the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 45 of 4,000 acquisitions (43 of 1,000 draws) set both, 7, 18, 4 and 16 at 2.06, 2.25, 2.5 and 3 samples per symbol, the earliest at symbol 4,351 and 22 within the first 11,730 symbols (missed, listed) | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 1,000, in the model build |
 | the same from +15% and -15% of Rs | no LOCK, no carrier lock | 1 of 2,400 acquisitions (600 draws) sets both, at 2.25 samples per symbol from -15% at symbol 19,460 after a first estimate of -3.34% of Rs (missed, listed) | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 600, in the model build |
 | 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 6,814, every first estimate on the carrier's candidate and every carrier lock by symbol 6,148, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
@@ -130,7 +130,7 @@ requirements' figures.
 | 80 flushing commits of each of two channels at random moments, QPSK at 2.25 samples per symbol | every checker holds, bit-exact | pass | `make test TEST=flush_commits_random` (seeds 1 to 3) |
 | QPSK at 40 Msym/s and 5 samples per symbol beside an 8PSK carrier 20 dB stronger 1.25 Rs away, 40,000 symbols | no wrong decision with LOCK set | 0 of 36,922 decisions with LOCK set wrong, no timing slip | `make test TEST=neighbour_slip`, `TEST=band_edge_slip` |
 | QPSK at 6 dB from +10% and -10% of Rs, 2.25 and 5 samples per symbol, four carriers committed in one write, 16 acquisitions of each admitted channel | LOCK by symbol 4,000 | 48 of 48 by symbol 3,327 | `make test TEST=lock_qpsk_sps2p25` |
-| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 100 2,399 of 2,400 by symbol 3,583 and one without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 100, in the model build |
+| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 300 7,190 of 7,200 by symbol 3,839, one at 4,095, one at 4,881, four at 5,375 and four without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 300, in the model build |
 | the same with one acquisition of four carriers at 5 (two, hb = 1), 2.25 and 2.5 samples per symbol, each at +10% or -10% of Rs and roll-off 0.20 or 0.35 as drawn, all four committed in one write | LOCK by symbol 4,000 | on the model alone over stimulus seeds 1 to 3,200, 12,796 of 12,800 by symbol 3,839, three at 5,375 or 5,631 after a first estimate off the carrier and one at 4,095 with a right estimate (missed, listed), no turn, no slip, one LOCK lost after it; the draws at 5,375 and 4,095 fail on the block as on the model | `model_test n lock_qpsk_band_white`, n = 1 to 3,200, with LOCK_WHITE_SEED at 1 in the model build; `make test TEST=lock_qpsk_band_white`, `TEST=lock_qpsk_band_white_late` |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
