@@ -214,6 +214,23 @@ module mcd_car_lock #(
     end
   endfunction
 
+  // coherent rule on the long sums, with the phasor length taken as the larger part plus half the smaller
+  function coh_rule;
+    input signed [CAR_LONG_W-1:0] sum_c;
+    input signed [CAR_LONG_W-1:0] sum_s;
+    reg [CAR_LONG_W-1:0] abs_c;
+    reg [CAR_LONG_W-1:0] abs_s;
+    reg [  CAR_LONG_W:0] length;
+    begin
+      abs_c = sum_c[CAR_LONG_W-1] ? -sum_c : sum_c;
+      abs_s = sum_s[CAR_LONG_W-1] ? -sum_s : sum_s;
+      length = (abs_c > abs_s) ? ({1'b0, abs_c} + {2'b00, abs_s[CAR_LONG_W-1:1]}) :
+          ({1'b0, abs_s} + {2'b00, abs_c[CAR_LONG_W-1:1]});
+      coh_rule = (sum_c >= $signed(CAR_COH_MIN[CAR_LONG_W-1:0])) || (
+          (sum_c >= $signed(CAR_COH_LOW[CAR_LONG_W-1:0])) && (length >= CAR_COH_MAG[CAR_LONG_W:0]));
+    end
+  endfunction
+
   // decided point turned back into the equalizer frame
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_i_s7;
   reg signed [CAR_FB_TERM_W-1:0] car_fbp_q_s7;
@@ -282,14 +299,21 @@ module mcd_car_lock #(
       ((car_agree_sum_s7 < car_hold_max_s7) && (car_agree_sum_s7 > -car_hold_max_s7));
 
   // Rising symbol of the carrier lock. The coherent flag can only be set with the
-  // tracking flag already set, and C of the long close includes this symbol's term,
-  // so the hit picks between C >= COH_MIN - 1 and C >= COH_MIN + 1.
+  // tracking flag already set, and the sums of the long close include this symbol's
+  // terms, so the rule is formed for all four terms and the hit and side pick one.
   wire car_long_close_s7 = car_run_s7 && (car_count_s7[CAR_LONG_LOG-1:0] == {CAR_LONG_LOG{1'b1}});
-  wire signed [CAR_LONG_W-1:0] car_long_c_old_s7 = car_long_c_s7;
-  wire car_coh_hit_s7 = car_long_c_old_s7 >= $signed(CAR_COH_MIN[CAR_LONG_W-1:0] - 1'b1);
-  wire car_coh_miss_s7 = car_long_c_old_s7 >= $signed(CAR_COH_MIN[CAR_LONG_W-1:0] + 1'b1);
+  wire signed [CAR_LONG_W-1:0] car_long_c_up_s7 = car_long_c_s7 + 1'b1;
+  wire signed [CAR_LONG_W-1:0] car_long_c_down_s7 = car_long_c_s7 - 1'b1;
+  wire signed [CAR_LONG_W-1:0] car_long_s_up_s7 = car_long_s_s7 + 1'b1;
+  wire signed [CAR_LONG_W-1:0] car_long_s_down_s7 = car_long_s_s7 - 1'b1;
+  wire [3:0] car_coh_terms_s7 = {
+    coh_rule(car_long_c_up_s7, car_long_s_up_s7),
+    coh_rule(car_long_c_up_s7, car_long_s_down_s7),
+    coh_rule(car_long_c_down_s7, car_long_s_up_s7),
+    coh_rule(car_long_c_down_s7, car_long_s_down_s7)
+  };
   wire car_coh_new_s7 = car_long_close_s7 ?
-      (car_track_s7 && (car_hit_s7 ? car_coh_hit_s7 : car_coh_miss_s7)) : car_coh_s7;
+      (car_track_s7 && car_coh_terms_s7[{car_hit_s7, car_ahead_s7}]) : car_coh_s7;
   assign car_rise_s7 = car_run_s7 && !car_lock_s7 && car_track_s7 && car_coh_new_s7 &&
       car_agree_new_s7 && car_in_range_s7;
 
@@ -620,9 +644,9 @@ module mcd_car_lock #(
   wire [CAR_LONG_W-1:0] car_long_abs_c_s9 = car_long_c_s9[CAR_LONG_W-1] ? -car_long_c_s9 : car_long_c_s9;
   wire [CAR_LONG_W-1:0] car_long_abs_s_s9 = car_long_s_s9[CAR_LONG_W-1] ? -car_long_s_s9 : car_long_s_s9;
   wire [CAR_LONG_W:0] car_long_mag_s9 = {1'b0, car_long_abs_c_s9} + {1'b0, car_long_abs_s_s9};
-  wire car_coh_run_s9 = car_long_close_s9 ? (car_track_s9 && (car_long_c_s9 >= $signed(
-      CAR_COH_MIN[CAR_LONG_W-1:0]
-  ))) : car_coh_s9;
+  wire car_coh_run_s9 = car_long_close_s9 ? (car_track_s9 && coh_rule(
+      car_long_c_s9, car_long_s_s9
+  )) : car_coh_s9;
   wire [CAR_LOW_W-1:0] car_low_run_s9 = !car_long_close_s9 ? car_low_s9 :
       (car_valid_s9 && (car_long_mag_s9 < CAR_LOW_MAX[CAR_LONG_W:0])) ? car_low_s9 + 1'b1 :
       {CAR_LOW_W{1'b0}};

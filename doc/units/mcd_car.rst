@@ -787,7 +787,8 @@ and for 8PSK at 12 dB), and S near 0. Noise alone gives 0 plus or minus 16 in
 each part. A constellation that turns relative to its decisions gives a
 phasor that turns with it, M times as fast, so the window sums fall towards
 0, and a constellation held half a sector off its decisions gives a negative
-C.
+C. A constellation held still a few degrees off its decisions keeps
+a long phasor that is turned by M times the offset, so C falls while S grows.
 
 Gear shift
 ----------
@@ -839,14 +840,28 @@ Lock detector
 
 The coherent flag is written at every long window close with run = 1:
 
-   coh = track and C >= 80
+.. code-block:: text
+
+   coh = track and (C >= 80 or (C >= 48 and L >= 96))
+   L   = max(abs(C), abs(S)) + (min(abs(C), abs(S)) >> 1)
 
 where track is the tracking flag before the symbol, so only a window spent
-wholly in tracking can set it. It is cleared while run is 0 and on a restart.
-A still constellation gives C near 256 (2p - 1), which is about 118 for QPSK
-at Es/N0 6 dB with a spread of about 14 over a window, and noise alone gives
-0 plus or minus 16. The threshold of 80 lies 5 standard deviations above noise
-and about 2.7 below the mean of a locked channel.
+wholly in tracking can set it, and C and S include the symbol's own terms.
+L is the length of the window phasor. The flag is cleared while run is 0 and
+on a restart. A still constellation gives C near 256 (2p - 1), which is about
+118 for QPSK at Es/N0 6 dB with a spread of about 14 over a window, and noise
+alone gives 0 plus or minus 16 in each part.
+
+The second term passes a constellation that is held still but turned off its
+decisions. The gear check bounds the drift of F over a window, not its error,
+so a loop can take code 8 with F 0.012% of Rs off. Code 8 then holds a steady
+phase offset of about 8 to 16 degrees for about 1,000 symbols, in which C
+reads 40 to 60 at QPSK 6 dB while L stays near 115. On noise alone, with C
+and S independent sums of 256 terms of plus or minus 1, a window passes the
+rule with a probability of 3.85e-7, against 3.24e-7 for C >= 80 alone. A
+locked QPSK window at 6 dB held 8, 10 or 12 degrees off passes with a
+probability of 0.98, 0.98 or 0.96, against 0.91, 0.76 and 0.48 for C >= 80
+alone.
 A channel that is not in carrier lock before a symbol is in carrier lock after
 it when all of these hold:
 
@@ -2649,6 +2664,13 @@ the derotated symbols with the sent points.
      - car_carlock on every channel within 4000 symbols (the lock-time target
        of the requirements, measured at the unit), car_lock within 4000
        symbols with the word off and 8864 with it on
+   * - car_coh_offset
+     - QPSK at 25 dB and plus or minus 5% of Rs, from symbol 2790 every 32
+       points turned by 11.54 degrees (20 of them), 30 degrees (2) and
+       -30 degrees (10), which the loop holds in place, so every tracking
+       window reads C = 64 and S = 96
+     - bit-exact, car_carlock on every channel at the first tracking window
+       (by symbol 3072)
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on

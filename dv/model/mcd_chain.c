@@ -870,6 +870,12 @@ static void car_table_init(void) {
 
 static double sgn(double v) { return v >= 0.0 ? 1.0 : -1.0; }
 
+/* larger part plus half the smaller, as the agc detector forms it */
+static int car_magnitude(int c, int s) {
+  int a = abs(c), b = abs(s);
+  return a > b ? a + (b >> 1) : b + (a >> 1);
+}
+
 /* decision at radius 8192 and phase error, as the carrier loop and the demapper make it */
 static void car_decide(int fx, int mod, double yr, double yi, double *pr, double *pi, double *err, int *sector) {
   double ax = fabs(yr), ay = fabs(yi);
@@ -1245,7 +1251,9 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
       if (settle) p->code = next;
       p->track = settle && next == trk;
     }
-    p->coh = track_before && sum_c >= 80;
+    /* a loop that takes the tracking code with its integrator off holds the constellation up to about 16
+       degrees off its decisions for 1,000 symbols or more, so a still phasor off the decisions passes as well */
+    p->coh = track_before && (sum_c >= 80 || (sum_c >= 48 && car_magnitude(sum_c, sum_s) >= 96));
     p->low = p->ref_valid && abs(sum_c) + abs(sum_s) < 64 ? p->low + 1 : 0;
     low_restart = p->low == 2;
     p->ref_freq = freq_new;

@@ -25,6 +25,9 @@ typedef struct {
   int lead_rot;
   long stray_at;
   int stray_rot;
+  /* points turned off their place from skew_at on, by the pattern of gen_skew_deg */
+  long skew_at;
+  double skew_small, skew_large;
   /* sent symbols whose words are replaced by data */
   long gap_from[2], gap_to[2];
   /* transmit filter and coarse derotator in front of the matched filter */
@@ -158,6 +161,20 @@ void gen_set_gap(int ch, int span, int from, int to) {
 }
 
 /* the modulation of the symbols sent from the next one on */
+void gen_set_skew(int ch, int at, double small_deg, double large_deg) {
+  gen_ch[ch].skew_at = at;
+  gen_ch[ch].skew_small = small_deg;
+  gen_ch[ch].skew_large = large_deg;
+}
+
+/* Of every 32 points, 20 are turned by the small angle, 2 by the large angle and 10 by minus the large angle.
+   With 20 sin(small) = 8 sin(large) the phase errors cancel, so the loop holds the pattern in place. */
+static double gen_skew_deg(const gen_ch_t *g) {
+  if (g->skew_at <= 0 || g->sent_count < g->skew_at) return 0.0;
+  long k = g->sent_count % 32;
+  return k < 20 ? g->skew_small : k < 22 ? g->skew_large : -g->skew_large;
+}
+
 void gen_set_mod(int ch, int mod) { gen_ch[ch].mod = mod; }
 
 void gen_phase_step(int ch, double deg) { gen_ch[ch].phase += deg * M_PI / 180.0; }
@@ -197,8 +214,9 @@ void gen_item(int ch, int ontime, int *xi, int *xq) {
     g->sent[g->sent_count % GEN_RING] = k;
     g->sent_mod[g->sent_count % GEN_RING] = g->mod;
     g->sent_count++;
-    si = g->amp * cos(gen_point_angle(g->mod, k));
-    sq = g->amp * sin(gen_point_angle(g->mod, k));
+    double angle = gen_point_angle(g->mod, k) + gen_skew_deg(g) * M_PI / 180.0;
+    si = g->amp * cos(angle);
+    sq = g->amp * sin(angle);
   }
   memmove(&g->tx_i[1], &g->tx_i[0], (GEN_TAPS - 1) * sizeof(double));
   memmove(&g->tx_q[1], &g->tx_q[0], (GEN_TAPS - 1) * sizeof(double));

@@ -352,8 +352,10 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int settle = lclose && !c->track && c->valid && drift < ((int64_t)gear << (23 - m - nn)) && lc >= 64;
   int code_run = settle ? nn : code;
   int track_run = c->track || (settle && nn == trk);
-  int coh_run = lclose ? (c->track && lc >= 80) : c->coh;
-  int mag = (lc < 0 ? -lc : lc) + (ls < 0 ? -ls : ls);
+  int alc = lc < 0 ? -lc : lc, als = ls < 0 ? -ls : ls;
+  int phasor = alc > als ? alc + (als >> 1) : als + (alc >> 1);
+  int coh_run = lclose ? (c->track && (lc >= 80 || (lc >= 48 && phasor >= 96))) : c->coh;
+  int mag = alc + als;
   int low_run = !lclose ? c->low : (c->valid && mag < 64) ? c->low + 1 : 0;
   int low_drop = run && low_run == 2;
 

@@ -116,6 +116,12 @@ module tb;
     input int at,
     input int rot
   );
+  import "DPI-C" function void gen_set_skew(
+    input int  ch,
+    input int  at,
+    input real small_deg,
+    input real large_deg
+  );
   import "DPI-C" function void gen_set_gap(
     input int ch,
     input int span,
@@ -565,6 +571,21 @@ module tb;
       limit_deg = mod == 2 ? 5.0 : 20.0;
       // symbol errors at 10 dB are not slips
       wrong_limit = mod == 2 ? 0 : 5;
+    end else if (test == "car_coh_offset") begin
+      // From symbol 2790 the points are skewed so that the tracking windows read C near 64
+      // and S near 96, with the small angle inside the hit cone and the large one outside.
+      // Only the phasor length passes the coherent flag, and the carrier lock must rise at
+      // the first tracking window.
+      run_symbols = 4000;
+      lock_by = 3072;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = 0.05 * ((c % 2) ? -1.0 : 1.0);
+        gen_config(c, 1, 25.0, gen_rand(360), freq);
+        gen_set_skew(c, 2790, 11.54, 30.0);
+        ctl_mod[c*2+:2] = 2'd1;
+        ctl_loop[c*32+:32] = 32'h0040_8684;
+      end
     end else if (test == "car_lock_qpsk_6db") begin
       // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols,
       // and with the word on within the stated 8864
