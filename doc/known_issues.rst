@@ -337,51 +337,21 @@ acquisitions sets LOCK at any of the five rates (``model_test 1 name 16
 
 no_false_lock_8psk_hb0 places the four rates in one white-noise band at Es/N0
 12 dB, each carrier at +12.5% or -12.5% of Rs as drawn, commits them in one
-write and runs 11,889 to 21,135 symbols per channel. Over
-``model_test n no_false_lock_8psk_hb0``, n = 1 to 1,000, 45 of the 4,000
-acquisitions set the carrier lock, each with LOCK on the same symbol, and 29 of
-them kept it to the end of the run.
-
-.. list-table::
-   :header-rows: 1
-
-   * - Samples per symbol, R
-     - Acquisitions with LOCK (of 1,000)
-     - Earliest LOCK
-     - LOCK within 11,730 symbols
-   * - 2.06, 6
-     - 7
-     - 8,703
-     - 4
-   * - 2.25, 5
-     - 18
-     - 6,399
-     - 8
-   * - 2.5, 8
-     - 4
-     - 4,351
-     - 3
-   * - 3, 5
-     - 16
-     - 4,607
-     - 7
-
-In all but one of them the first estimate had returned to zero by the range
-rule. The other (2.25 samples per symbol from +12.5%) took the neighbouring
-candidate at +6.33% of Rs and set LOCK at symbol 7,679. The model-alone bench
-places every commit point at t + 64, so the block sees the same draw at other
-alignments. At seed 1 the block sets LOCK on channel 3 (3 samples per symbol,
--12.5%) at symbol 14,852 (make test TEST=no_false_lock_8psk_hb0), and the
-model alone also on channel 2 (2.5 samples per symbol, -12.5%) at symbol
-4,351.
+write and runs 11,889 to 21,135 symbols per channel. Over ``model_test n
+no_false_lock_8psk_hb0``, n = 1 to 200, one of the 800 acquisitions sets the
+carrier lock and LOCK on the same symbol: channel 3 of n = 187 (3 samples per
+symbol, R = 5, +12.5% of Rs) at symbol 12,346, which keeps them to the end of
+the run at a symbol error rate of 0.835. At seed 1 neither the block nor the
+model sets LOCK (make test TEST=no_false_lock_8psk_hb0).
 
 From +15% and -15% of Rs (``model_test n no_false_lock_8psk_hb0_15``, n = 1 to
-600) one of 2,400 acquisitions sets the carrier lock and LOCK, at 2.25 samples
-per symbol from -15% at symbol 19,460, after a first estimate of -3.34% of Rs.
-The block does the same at seed 1 (make test TEST=no_false_lock_8psk_hb0_15).
-The range rule does not return every first estimate to zero. 71 of the 4,000
-from 12.5% lay inside the bound, at 5.46% to 11.72% of Rs, and 95 of the 2,400
-from 15%, at 2.39% to 11.72%.
+200) none of 800 acquisitions sets the carrier lock, and seed 1 passes on the
+block as well (make test TEST=no_false_lock_8psk_hb0_15).
+
+The range rule does not return every first estimate to zero. Over n = 1 to
+1,000 and 1 to 600 of the two plans, 71 of the 4,000 first estimates from
+12.5% lay inside the bound, at 5.46% to 11.72% of Rs, and 95 of the 2,400 from
+15%, at 2.39% to 11.72%.
 
 
 Lock floor

@@ -466,9 +466,34 @@ module mcd_car #(
   wire [CAR_COUNT_W-1:0] car_close_s6 = car_8psk_s6 ? CAR_EST_CLOSE_8PSK[CAR_COUNT_W-1:0] :
       CAR_EST_CLOSE_BQ[CAR_COUNT_W-1:0];
   wire [CAR_COUNT_W-1:0] car_rel_s6 = car_count_s6 - car_close_s6;
-  wire car_step_s6 = !car_run_s6 && (car_rel_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
-      (car_rel_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]);
-  wire [CAR_KIND_W-1:0] car_kind_s6 = car_rel_s6[CAR_KIND_W-1:0] - CAR_STEP_FIRST[CAR_KIND_W-1:0];
+  // only a QPSK loop takes the second estimate
+  wire car_recheck_s6 = car_run_s6 && !car_track_s6 && (car_mod_s6 == MCD_MOD_QPSK);
+  wire car_recheck_step_s6 = car_recheck_s6 && (car_rel_s6 > CAR_RECHECK_STEP[CAR_COUNT_W-1:0]) &&
+      (car_rel_s6 <= CAR_RECHECK_STEP_LAST[CAR_COUNT_W-1:0]);
+  wire car_step_s6 = car_recheck_step_s6 || (!car_run_s6 &&
+      (car_rel_s6 >= CAR_STEP_FIRST[CAR_COUNT_W-1:0]) &&
+      (car_rel_s6 <= CAR_SEND_OFFSET[CAR_COUNT_W-1:0]));
+  wire [CAR_KIND_W-1:0] car_kind_s6 = car_rel_s6[CAR_KIND_W-1:0] - (car_run_s6 ?
+      CAR_RECHECK_STEP[CAR_KIND_W-1:0] : CAR_STEP_FIRST[CAR_KIND_W-1:0]);
+
+  // the second estimate refines from zero
+  wire car_recheck_start_s6 = car_recheck_step_s6 && (car_kind_s6 == CAR_ANG_P1);
+
+  // An incoherent loop that disagrees with the second estimate r takes it as its
+  // integrator. The test and the new F are formed here to keep cycle 7 short.
+  wire [1:0] car_m_s6 = (car_mod_s6 == MCD_MOD_BPSK) ? 2'd1 : (car_mod_s6 == MCD_MOD_QPSK) ? 2'd2 :
+      2'd3;
+  wire signed [CAR_AGREE_W-1:0] car_resid_s6 = $signed(
+      {{(CAR_AGREE_W - CAR_FINE_W) {car_fine_s6[CAR_FINE_W-1]}}, car_fine_s6}
+  ) <<< (5'd16 - {3'd0, car_m_s6});
+  wire signed [CAR_AGREE_W-1:0] car_dev_s6 = $signed(
+      {{2{car_freq_s6[CAR_FREQ_W-1]}}, car_freq_s6[CAR_FREQ_W-1:CAR_FREQ_FRAC]}
+  ) + car_resid_s6;
+  wire signed [CAR_AGREE_W-1:0] car_dev_max_s6 = CAR_RECHECK_DEV;
+  wire car_far_s6 = (car_dev_s6 > car_dev_max_s6) || (car_dev_s6 < -car_dev_max_s6);
+  wire car_preload_s6 = car_recheck_s6 && car_st_s6[CAR_ST_INCOH] && car_far_s6 &&
+      (car_rel_s6 == CAR_RECHECK_LOAD[CAR_COUNT_W-1:0]);
+  wire [CAR_PHASE_W-1:0] car_resid_neg_s6 = -car_resid_s6[CAR_PHASE_W-1:0];
   wire car_block_s6 = car_8psk_s6 ? (car_count_s6[10:0] == CAR_CHECK_OFFSET[10:0]) :
       (car_count_s6[9:0] == CAR_CHECK_OFFSET[9:0]);
   wire car_check_s6 = car_run_s6 && car_block_s6;
@@ -562,6 +587,9 @@ module mcd_car #(
   reg car_run_s7;
   reg car_step_s7;
   reg [CAR_KIND_W-1:0] car_kind_s7;
+  reg car_preload_s7;
+  reg [CAR_PHASE_W-1:0] car_preload_freq_s7;
+  reg car_incoh_s7;
   reg car_check_s7;
   reg car_lock_s7;
   reg car_seen_s7;
@@ -621,6 +649,9 @@ module mcd_car #(
     car_run_s7 <= car_run_s6;
     car_step_s7 <= car_step_s6;
     car_kind_s7 <= car_kind_s6;
+    car_preload_s7 <= car_preload_s6;
+    car_preload_freq_s7 <= car_resid_neg_s6;
+    car_incoh_s7 <= car_st_s6[CAR_ST_INCOH];
     car_check_s7 <= car_check_s6;
     car_lock_s7 <= car_st_s6[CAR_ST_LOCK];
     car_seen_s7 <= car_st_s6[CAR_ST_SEEN];
@@ -632,7 +663,7 @@ module mcd_car #(
     car_sync_en_s7 <= car_sync_en_s6;
     car_copy_s7 <= car_copy_step_s6;
     car_droop_s7 <= car_droop_prod_s6[CAR_DROOP_SHIFT+:CAR_AGREE_W];
-    car_fine_s7 <= car_fine_s6;
+    car_fine_s7 <= car_recheck_start_s6 ? {CAR_FINE_W{1'b0}} : car_fine_s6;
     car_fref_s7 <= car_st_s6[CAR_ST_FREF_LSB+:CAR_PHASE_W];
     car_valid_s7 <= car_st_s6[CAR_ST_VALID];
     car_long_c_s7 <= car_st_s6[CAR_ST_LONG_C_LSB+:CAR_LONG_W];
@@ -669,6 +700,7 @@ module mcd_car #(
       .est_gain_s1(car_gain_s1),
       .est_count_s7(car_count_s7),
       .est_run_s7(car_run_s7),
+      .est_track_s7(car_track_s7),
       .est_sync_hist_new_s7(car_hist_next_s7),
       .est_sync_hist_s7(car_hist_read_s7),
       .est_ang_re_s6(car_vld_s6 & (car_step_s6 | car_check_s6)),
@@ -728,7 +760,17 @@ module mcd_car #(
   };
   wire [CAR_FREQ_W-1:0] car_freq_new_s7 = car_freq_s7 - (car_e_freq_s7 << car_ki_shift_s7);
   wire [CAR_PHASE_W-1:0] car_phase_w_s7 = car_run_s7 ? car_phase_new_s7 : {CAR_PHASE_W{1'b0}};
-  wire [CAR_FREQ_W-1:0] car_freq_w_s7 = car_run_s7 ? car_freq_new_s7 : {CAR_FREQ_W{1'b0}};
+  reg [CAR_FREQ_W-1:0] car_freq_w_s7;
+
+  always @(*) begin
+    if (car_preload_s7) begin
+      car_freq_w_s7 = {car_preload_freq_s7, {CAR_FREQ_FRAC{1'b0}}};
+    end else if (car_run_s7) begin
+      car_freq_w_s7 = car_freq_new_s7;
+    end else begin
+      car_freq_w_s7 = {CAR_FREQ_W{1'b0}};
+    end
+  end
 
   assign car_loop_we_s7 = car_vld_s7;
   assign car_loop_waddr_s7 = car_hdr_s7[MCD_HDR_CH_LSB+:AW];
@@ -833,6 +875,8 @@ module mcd_car #(
       .car_rise_s7(car_rise_s7),
       .car_rel_s7(car_rel_s7),
       .car_reject_s7(car_reject_s7),
+      .car_preload_s7(car_preload_s7),
+      .car_incoh_s7(car_incoh_s7),
       .car_run_s7(car_run_s7),
       .car_run_cnt_s7(car_run_cnt_s7),
       .car_run_sign_s7(car_run_sign_s7),

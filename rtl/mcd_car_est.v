@@ -12,6 +12,7 @@ module mcd_car_est #(
     est_gain_s1,
     est_count_s7,
     est_run_s7,
+    est_track_s7,
     est_sync_hist_new_s7,
     est_sync_hist_s7,
     est_ang_re_s6,
@@ -33,9 +34,10 @@ module mcd_car_est #(
   input wire [MCD_MOD_W-1:0] est_mod_s1;
   input wire [CAR_DROOP_GAIN_W-1:0] est_gain_s1;
 
-  // count and run of an on-time item from the symbol pipeline
+  // count, run and tracking flag of an on-time item from the symbol pipeline
   input wire [CAR_COUNT_W-1:0] est_count_s7;
   input wire est_run_s7;
+  input wire est_track_s7;
 
   // correlator history of an on-time item, kept in the history context
   input wire [CAR_SYNC_HIST_W-1:0] est_sync_hist_new_s7;
@@ -162,17 +164,22 @@ module mcd_car_est #(
   wire est_clear_l_s7 = est_acq_s7 && (est_count_s7 == 12'd0);
   wire est_close_l_s7 = est_ot_q[7] && !est_clear_l_s7 &&
       (est_run_s7 ? est_block_zero_s7 : (est_rel_s7 == 12'd0));
-  wire est_add_q_s7 = est_acq_s7 && (est_rel_s7 >= 12'd3072);
+  wire est_recheck_s7 = est_ot_q[7] && est_run_s7 && !est_track_s7 && (est_mod_q[7] == MCD_MOD_QPSK);
+  wire est_add_q_s7 = (est_acq_s7 && (est_rel_s7 >= 12'd3072)) ||
+      (est_recheck_s7 && (est_rel_s7 >= CAR_RECHECK_FIRST[11:0]) &&
+      (est_rel_s7 <= CAR_RECHECK_LAST[11:0]));
   wire est_clear_q_s7 = est_acq_s7 && (est_rel_s7 == 12'd3071);
 
-  // Q1 to Q16 close at E + 3 to E + 7, two symbols before their angles are
-  // read. The window ends at E - 1, so the sums are the same as at E - 1.
+  // Q1 to Q16 close at E + 3 to E + 7, or at E + 551 to E + 555 on the centred
+  // stream, two symbols before their angles are read. Each window has ended
+  // before, so the sums are those of its last symbol.
   reg [CAR_LAGS-1:0] est_close_p_s7;
   integer step;
 
   always @(*) begin
     for (step = 0; step < CAR_LAGS; step = step + 1) begin
-      est_close_p_s7[step] = est_acq_s7 && (est_rel_s7 == step[11:0] + CAR_CLOSE_P1[11:0]);
+      est_close_p_s7[step] = (est_acq_s7 && (est_rel_s7 == step[11:0] + CAR_CLOSE_P1[11:0])) ||
+          (est_recheck_s7 && (est_rel_s7 == step[11:0] + CAR_RECHECK_CLOSE[11:0]));
     end
   end
 

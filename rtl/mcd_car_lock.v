@@ -46,6 +46,8 @@ module mcd_car_lock #(
     car_rise_s7,
     car_rel_s7,
     car_reject_s7,
+    car_preload_s7,
+    car_incoh_s7,
     car_run_s7,
     car_run_cnt_s7,
     car_run_sign_s7,
@@ -147,6 +149,8 @@ module mcd_car_lock #(
   output wire car_rise_s7;
   input wire [CAR_COUNT_W-1:0] car_rel_s7;
   input wire car_reject_s7;
+  input wire car_preload_s7;
+  input wire car_incoh_s7;
   input wire car_run_s7;
   input wire [CAR_RUN_W-1:0] car_run_cnt_s7;
   input wire car_run_sign_s7;
@@ -338,6 +342,8 @@ module mcd_car_lock #(
   reg car_run_s8;
   reg car_check_s8;
   reg car_reject_s8;
+  reg car_preload_s8;
+  reg car_incoh_s8;
   reg car_lock_s8;
   reg car_seen_s8;
   reg [CAR_NOTE_W-1:0] car_note_s8;
@@ -402,6 +408,8 @@ module mcd_car_lock #(
     car_run_s8 <= car_run_s7;
     car_check_s8 <= car_check_s7;
     car_reject_s8 <= car_reject_s7;
+    car_preload_s8 <= car_preload_s7;
+    car_incoh_s8 <= car_incoh_s7;
     car_lock_s8 <= car_lock_s7;
     car_seen_s8 <= car_seen_s7;
     car_note_s8 <= car_note_s7;
@@ -526,6 +534,8 @@ module mcd_car_lock #(
   reg car_run_s9;
   reg car_check_s9;
   reg car_reject_s9;
+  reg car_preload_s9;
+  reg car_incoh_s9;
   reg car_reject_drop_s9;
   reg car_lock_s9;
   reg car_seen_s9;
@@ -591,6 +601,8 @@ module mcd_car_lock #(
     car_run_s9 <= car_run_s8;
     car_check_s9 <= car_check_s8;
     car_reject_s9 <= car_reject_s8 || car_clamp_s8;
+    car_preload_s9 <= car_preload_s8;
+    car_incoh_s9 <= car_incoh_s8;
     car_reject_drop_s9 <= car_reject_s8 && !car_run_s8 &&
         (car_rel_s8 == CAR_COPY_OFFSET[CAR_COUNT_W-1:0]);
     car_lock_s9 <= car_lock_s8;
@@ -611,7 +623,7 @@ module mcd_car_lock #(
     car_sync_slip_s9 <= car_sync_slip_s8;
     car_copy_s9 <= car_copy_s8;
     car_fine_s9 <= car_fine_kept_s8;
-    car_fref_new_s9 <= car_long_close_s8 ? car_freq_new_hi_s8 : car_fref_s8;
+    car_fref_new_s9 <= (car_long_close_s8 || car_preload_s8) ? car_freq_new_hi_s8 : car_fref_s8;
     car_valid_s9 <= car_valid_s8;
     car_still_s9 <= car_still_s8;
     car_long_close_s9 <= car_long_close_s8;
@@ -647,7 +659,8 @@ module mcd_car_lock #(
   wire car_coh_run_s9 = car_long_close_s9 ? (car_track_s9 && coh_rule(
       car_long_c_s9, car_long_s_s9
   )) : car_coh_s9;
-  wire [CAR_LOW_W-1:0] car_low_run_s9 = !car_long_close_s9 ? car_low_s9 :
+  wire [CAR_LOW_W-1:0] car_low_run_s9 = car_preload_s9 ? {CAR_LOW_W{1'b0}} :
+      !car_long_close_s9 ? car_low_s9 :
       (car_valid_s9 && (car_long_mag_s9 < CAR_LOW_MAX[CAR_LONG_W:0])) ? car_low_s9 + 1'b1 :
       {CAR_LOW_W{1'b0}};
   wire car_low_drop_s9 = car_run_s9 && (car_low_run_s9 == CAR_LOW_DROP[CAR_LOW_W-1:0]);
@@ -750,11 +763,15 @@ module mcd_car_lock #(
   wire [CAR_PHASE_W-1:0] car_fref_w_s9 = car_keep_s9 ? car_fref_new_s9 : {CAR_PHASE_W{1'b0}};
   wire car_valid_w_s9 = car_keep_s9 && (car_valid_s9 || car_long_close_s9);
   wire car_coh_w_s9 = car_keep_s9 && car_coh_run_s9;
+  wire car_incoh_w_s9 = car_keep_s9 && (car_long_close_s9 ? (car_long_c_s9 < $signed(
+      CAR_INCOH_MAX[CAR_LONG_W-1:0]
+  )) : car_incoh_s9);
   wire [CAR_LOW_W-1:0] car_low_w_s9 = car_keep_s9 ? car_low_run_s9 : {CAR_LOW_W{1'b0}};
 
   assign car_st_we_s9 = car_vld_s9;
   assign car_st_waddr_s9 = car_hdr_s9[MCD_HDR_CH_LSB+:AW];
   assign car_st_wdata_s9 = {
+    car_incoh_w_s9,
     !car_restart_s9 && car_reject_s9,
     car_prev_rot_s9,
     car_keep_s9 && car_prev_vld_s9,

@@ -188,6 +188,22 @@ the value shown.
    * - from E + 39
      - 1
      - the loop runs, starting with the gain code CAR_ACQ
+   * - E + 39 to E + 550
+     - 1
+     - QPSK with the tracking flag clear: the power sums take the on-time
+       items (`Second estimate`_)
+   * - E + 551 to E + 555
+     - 1
+     - QPSK with the tracking flag clear: Q1 to Q16 are closed in this
+       order and their angles computed
+   * - E + 553 to E + 557
+     - 1
+     - QPSK with the tracking flag clear: P1 to P16 are read and the
+       second estimate r is refined from zero
+   * - E + 560
+     - 1
+     - QPSK with the tracking flag clear: the loop takes r when it is
+       incoherent and far from it
    * - a mod 64 = 63
      - 1
      - a short window closes (slip detector)
@@ -232,7 +248,8 @@ fill, the seen flag and the owed note. The short sums and the slip detector
 are written unchanged by the restarting symbol and cleared by the next one,
 which has run and the carrier lock flag clear. The correlator history keeps
 shifting, and the cleared fill keeps it out of every window until 31 new
-entries have come. The reject flag is cleared as well. A restart keeps the
+entries have come. The reject flag and the incoherent flag of `Second
+estimate`_ are cleared as well. A restart keeps the
 coarse copy, because mcd_mf keeps its word, and the next estimate measures
 the residual after it.
 
@@ -307,7 +324,8 @@ For an item with angle phi (W = 18, from eq_mf_i and eq_mf_q):
    delta = (phi - h) mod 4096
    L     = L + phasor(delta)
    h     = phi
-   on-time items with run = 0 and E - 1024 <= a <= E - 1,
+   on-time items with run = 0 and E - 1024 <= a <= E - 1, or with run = 1,
+   QPSK, the tracking flag clear and E + 39 <= a <= E + 550,
    for D = 1, 2, 4, 8, 16:
        QD = QD + phasor((M (phi - gD)) mod 4096)
    on-time items:
@@ -603,6 +621,10 @@ sections below.
      - settle checks, codes 5, 6, 7 and 8, tracking from 2816
    * - 2052
      - first lock check, agree flag set
+   * - 2087 to 2093
+     - power sums of counts 1575 to 2086 closed, second estimate r refined
+   * - 2096
+     - F loaded with r when the loop is incoherent and far from it (QPSK)
    * - 3071
      - first long window in tracking closes, carrier lock set
    * - 3327, 3583, 3839
@@ -623,6 +645,84 @@ end with the first lock check at 4100, so the carrier lock is set from count
 4100 on, and at 12 dB the 8PSK rows of `Lock threshold`_ give the
 share of acquisitions that set it by count 4700. The lock time with the sync word
 enabled is given in `Sync-word correlator`_.
+
+Second estimate
+~~~~~~~~~~~~~~~
+
+A first estimate that lands past the hold-in range of code 4 (0.87% of Rs for
+QPSK) leaves a loop that turns instead of pulling in. It reads low windows
+and restarts at count 2,303, too late to lock by symbol
+4,000. On the fixed-point model such estimates came from a step that took the
+neighbouring candidate by a small margin, in a window where the power sums
+were short (magnitudes of 12.6k to 41k against 40k to 85k in other
+acquisitions). Behind the coarse word the carrier is centred, the matched
+filter passes all of it and the same sums read 55k to 78k, so the unit
+measures the residual a second time while the loop pulls in.
+
+For QPSK, while run is 1 and the tracking flag is clear, the on-time items of
+counts E + 39 to E + 550 add their terms to Q1 to Q16 by the rule of `Sums`_.
+The sums are closed at E + 551 to E + 555, and the estimate word f, which is
+free once W has entered the coarse copy at E + 17, is refined from zero:
+
+.. code-block:: text
+
+   count E + 553:  f = step(0, P1, 4)
+   count E + 554:  f = step(f, P2, 3)
+   count E + 555:  f = step(f, P4, 2)
+   count E + 556:  f = step(f, P8, 1)
+   count E + 557:  f = step(f, P16, 0)
+
+The result r is the residual after the coarse word in 2^-(16 + m) cycles per
+symbol, unambiguous to Rs/(2M) about zero. The incoherent flag I is written at
+every long window close with run = 1 as C < 48, with C including the symbol's
+term, and is cleared while run is 0 and on a restart.
+
+At count E + 560 of a QPSK channel, with run = 1, the tracking flag clear and
+I set, the symbol compares abs(F[47:16] + (r << (16 - m))) with 3 x 2^22
+(0.29% of Rs), formed in 34 bits with F before the symbol's update. When it is
+larger, the symbol writes
+
+.. code-block:: text
+
+   F'    = -(r << (16 - m)) << 16    modulo 2^48
+   F_ref = F'[47:16]
+
+in place of its own update of F, and clears the low count. The phase update,
+the gain code and v are those of any other symbol. The load comes at count
+2,096, between the low window of 2,047 and the restart of 2,303, and the loop
+then pulls in from a residual that lies within the hold-in range of its code.
+A channel whose estimate was returned by the range rule never has run set, so
+the rule does not apply to it.
+
+BPSK and 8PSK take no second estimate. The wrong candidates of 8PSK lie Rs/8
+apart, inside the range R_M, and r would read the residual modulo Rs/8, so a
+loop on a wrong candidate would be loaded to hold the constellation still,
+leaving rule 2 as the only guard against a false lock. With the rule applied
+to 8PSK, channel 1 of no_false_lock_8psk_hb0_15 (2.25 samples per symbol, -15%
+of Rs) sets LOCK at symbol 20,008 on the model (model_test 1
+no_false_lock_8psk_hb0_15). For BPSK, rule 2 of `Lock detector`_ reads A
+against the residual after the coarse word, which a load of F leaves in place,
+so a BPSK channel loaded with a residual above about 2% of Rs fails rule 2
+(unit testbench, 20 dB). With the rule applied to BPSK, lock_floor_bpsk sets
+LOCK by symbol 4,000 in every acquisition only down to -0.5 dB instead of -1.0
+dB. BPSK needs no second estimate, because P1 alone is unambiguous to Rs/4 and
+its estimate has no wrong candidate within the pull-in range.
+
+On channels with hb = 0 below 4 samples per symbol r is taken behind the
+channel's own design of mcd_mf, where the CIC droop tilts the band, and no
+droop term is subtracted from it. lock_sweep_qpsk_6db_sps2p25 keeps 1,600 of
+1,600 acquisitions by symbol 3,583 with the second estimate, and two of the
+five acquisitions that it mends in lock_qpsk_band are on the channel at 2.25
+samples per symbol (n = 131 and 188).
+
+Over model_test n lock_qpsk_band, n = 1 to 300, 5 of the 7,200 acquisitions
+miss LOCK by symbol 4,000 with the second estimate, against 10 without it. It
+mends four draws whose first estimate lay 0.67% to 7.6% of Rs off (n = 40,
+103, 131 and 204) and one whose estimate lay on the carrier's candidate while
+the loop still turned (n = 188). Of the five left, one estimate was returned
+by the range rule (n = 197), three lay on the carrier's candidate with a loop
+that read low windows (n = 135, 144 and 147), and one locked at 4,095 after
+failed settle checks (n = 261).
 
 Derotator and NCO
 -----------------
@@ -738,7 +838,8 @@ The decision index d numbers the decided point by its angle in steps of
 Loop filter
 -----------
 
-While run is 1 the loop updates on every symbol. Let n be the gain code of
+While run is 1 the loop updates on every symbol, except for the load of
+F in `Second estimate`_. Let n be the gain code of
 the channel before the symbol (see `Gear shift`_). With e sign-extended and
 the rotation term J of the correlator:
 
@@ -2513,9 +2614,9 @@ Contexts
      - modulation, sync word, its enable and T of the active set
      - cycle 0 (every item), cycle 1 (item with tok)
    * - status
-     - 269
+     - 270
      - track, a, run, carrier lock, agree, reject flag, miss count, word flag, fill count,
-       coarse copy, estimate f, seen, aged, owed note, gain code n, F_ref, v, C, S, coh, low
+       coarse copy, estimate f, seen, aged, owed note, gain code n, F_ref, v, C, S, coh, I, low
        count, previous find (valid and rotation), Sc, Ss, o_p, u, P of the
        slip detector, run count, run sign, w, counts of entries 1 to 31 of
        the next symbol under rotations 0 to 7 (5 bits each), their largest
@@ -2565,6 +2666,14 @@ de39bcc, before the zero start of the BPSK estimate and the slip notes. Those
 add a 22-bit select in cycle 7 and 8 bits of status context with their rules
 in cycles 8 and 9 of mcd_car_lock, which grows from 4,578 to 4,696 cells and
 from 800 to 825 flops in a generic Yosys synthesis of that module alone.
+
+The coherent rule of the phasor length and the second estimate came later and
+have not been synthesized. They add four copies of the coherent rule in cycle
+7 and one in cycle 9 of mcd_car_lock, a 34-bit adder and compare, a shift and
+a 32-bit negation in cycle 6, two count compares in the estimator, about 40
+pipeline flops and one bit of status context. In cycle 7 the new F passes one
+more select before the loop context write, and the test that drives the
+select is formed in cycle 6.
 
 .. list-table::
    :header-rows: 1
@@ -2671,6 +2780,12 @@ the derotated symbols with the sent points.
        window reads C = 64 and S = 96
      - bit-exact, car_carlock on every channel at the first tracking window
        (by symbol 3072)
+   * - car_recheck
+     - QPSK at 20 dB, plus or minus 5% of Rs, a carrier step of plus or
+       minus 1.5% or 2.5% of Rs at count E + 20, past the hold-in range of
+       code 4
+     - bit-exact, car_carlock on every channel by symbol 4000 (a restart on
+       low windows would lock later)
    * - car_8psk_false_lock
      - 8PSK at 20 dB with offsets of plus and minus 12.5%, 15% and 20% of Rs,
        sync word off and on

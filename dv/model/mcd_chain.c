@@ -911,6 +911,11 @@ static double car_wrap(const mcd_chain_t *c, double v, int bits) {
 #define CAR_SEND 9
 #define CAR_START 38
 
+/* second estimate on the centred stream: length of its sums, incoherent threshold and bound of the load */
+#define CAR_CHECK_LEN 512
+#define CAR_CHECK_COH 48
+#define CAR_CHECK_DEV (3.0 * 4194304.0)
+
 /* misses in a row that end the frame lock, and the longest distance between finds */
 #define CAR_FRAME_MISSES 4
 #define CAR_FRAME_MAX 65535
@@ -1068,6 +1073,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->code = p->track = p->ref_valid = 0;
     p->ref_freq = 0.0;
     p->count = p->run = p->carlock = p->agree = p->miss = p->coh = p->low = p->reject = 0;
+    p->incoherent = 0;
     p->copy = p->est = 0.0;
     p->sum_c = p->sum_s = p->short_c = p->short_s = 0;
     p->trusted = p->fill = p->seen = p->aged = p->prev = p->prev_rot = 0;
@@ -1087,8 +1093,12 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   double range = 15.0 * ldexp(1.0, 25);
   double droop = shr(c, p->copy * p->droop_term, 6);
 
-  /* power sums of the on-time items and the events on the sums */
-  if (!run && a >= est_end - 1024 && a <= est_end - 1) {
+  /* power sums of the on-time items and the events on the sums, again on the centred stream while a QPSK loop
+     pulls in. An 8PSK loop would take the residual modulo Rs/8 and could hold a wrong candidate still, and a
+     BPSK loop loaded far from the coarse word fails rule 2, so both do without. */
+  int recheck = run && !p->track && m == 2;
+  int check_first = est_end + CAR_START + 1, check_close = check_first + CAR_CHECK_LEN;
+  if ((!run && a >= est_end - 1024 && a <= est_end - 1) || (recheck && a >= check_first && a < check_close)) {
     for (int d = 0; d < CAR_LAGS; d++) {
       double pr, pi;
       car_phasor(c, order * (phi - p->ontime_angle[(1 << d) - 1]), &pr, &pi);
@@ -1115,6 +1125,18 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   for (int d = 0; d < CAR_LAGS; d++) {
     if (!run && a == est_end + (d == 0 ? -1 : d)) {
       p->angle_pow[d] = car_angle(c, p->pow_re[d], p->pow_im[d], 22);
+      p->pow_re[d] = p->pow_im[d] = 0.0;
+    }
+  }
+
+  /* residual after the coarse word, refined from zero by the same steps */
+  if (recheck && a == check_close) {
+    p->est = 0.0;
+    for (int d = 0; d < CAR_LAGS; d++) {
+      double angle = car_angle(c, p->pow_re[d], p->pow_im[d], 22);
+      int s = 4 - d;
+      double k = floor((shr(c, p->est, s) - angle + 2048.0) / 4096.0);
+      p->est = car_wrap(c, (angle + k * 4096.0) * ldexp(1.0, s), 22);
       p->pow_re[d] = p->pow_im[d] = 0.0;
     }
   }
@@ -1220,6 +1242,18 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     p->dfreq = p->dfreq - e * ldexp(1.0, 30 - 2 * n);
   }
 
+  /* a loop that stays incoherent and disagrees with the residual takes the residual as its integrator */
+  int preload = 0;
+  if (recheck && p->incoherent && a == check_close + CAR_SEND) {
+    double residual = p->est * ldexp(1.0, 16 - m);
+    if (fabs(f32 + residual) > CAR_CHECK_DEV) {
+      preload = 1;
+      p->freq = -(int64_t)residual * 65536;
+      p->dfreq = -residual * 65536.0;
+      p->low = 0;
+    }
+  }
+
   /* hard-limited m-th power of the derotated symbol, summed over both windows */
   int close_long = run && a % 256 == 255, close_short = run && a % 64 == 63;
   int sum_c = 0, sum_s = 0, short_c = 0, short_s = 0;
@@ -1241,7 +1275,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   int low_restart = 0;
   if (!run) {
     p->code = acq;
-    p->track = p->ref_valid = p->coh = p->low = 0;
+    p->track = p->ref_valid = p->coh = p->low = p->incoherent = 0;
     p->ref_freq = 0.0;
   } else if (close_long) {
     if (!p->track) {
@@ -1254,11 +1288,13 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
     /* a loop that takes the tracking code with its integrator off holds the constellation up to about 16
        degrees off its decisions for 1,000 symbols or more, so a still phasor off the decisions passes as well */
     p->coh = track_before && (sum_c >= 80 || (sum_c >= 48 && car_magnitude(sum_c, sum_s) >= 96));
+    p->incoherent = sum_c < CAR_CHECK_COH;
     p->low = p->ref_valid && abs(sum_c) + abs(sum_s) < 64 ? p->low + 1 : 0;
     low_restart = p->low == 2;
     p->ref_freq = freq_new;
     p->ref_valid = 1;
   }
+  if (preload) p->ref_freq = freq_new;
   p->sum_c = close_long ? 0 : sum_c;
   p->sum_s = close_long ? 0 : sum_s;
   p->short_c = close_short ? 0 : short_c;
@@ -1333,7 +1369,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
   if (restart) {
     p->count = 0;
     p->run = p->carlock = p->agree = p->miss = p->trusted = p->fill = p->seen = p->aged = p->prev = p->frame = 0;
-    p->reject = 0;
+    p->reject = p->incoherent = 0;
     p->owed = p->owed_up = p->owed_down = 0;
     p->code = acq;
     p->track = p->ref_valid = p->coh = p->low = 0;

@@ -162,6 +162,7 @@ typedef struct {
   double copy;
   double est;
   int reject;
+  int incoherent;
 
   /* coherent sums over the long and short windows */
   int sum_c, sum_s;

@@ -98,11 +98,21 @@ localparam integer CAR_COPY_OFFSET = 17;
 localparam integer CAR_RUN_OFFSET = 38;
 localparam integer CAR_CHECK_OFFSET = 4;
 
+// second estimate on the centred stream while the loop pulls in
+localparam integer CAR_RECHECK_FIRST = 39;
+localparam integer CAR_RECHECK_LAST = 550;
+localparam integer CAR_RECHECK_CLOSE = 551;
+localparam integer CAR_RECHECK_STEP = 552;
+localparam integer CAR_RECHECK_STEP_LAST = 557;
+localparam integer CAR_RECHECK_LOAD = 560;
+localparam integer CAR_INCOH_MAX = 48;
+
 // lock tolerances in 2^-32 cycles per symbol
 localparam integer CAR_AGREE_W = CAR_FREQ_W - CAR_FREQ_FRAC + 2;
 localparam [CAR_AGREE_W-1:0] CAR_AGREE_BQ = 34'h020000000;
 localparam [CAR_AGREE_W-1:0] CAR_AGREE_8PSK = 34'h010000000;
 localparam [CAR_AGREE_W-1:0] CAR_RANGE = 34'h01E000000;
+localparam [CAR_AGREE_W-1:0] CAR_RECHECK_DEV = 34'h000C00000;
 
 // hold bound, 5/4 of the agree bound, checked in carrier lock
 localparam [CAR_AGREE_W-1:0] CAR_HOLD_BQ = 34'h028000000;
@@ -177,7 +187,8 @@ localparam integer CAR_ST_LOW_LSB = 137;
 localparam integer CAR_ST_PREV_VALID = 139;
 localparam integer CAR_ST_PREV_LSB = 140;
 localparam integer CAR_ST_REJECT = 143;
-localparam integer CAR_ST_W = 144;
+localparam integer CAR_ST_INCOH = 144;
+localparam integer CAR_ST_W = 145;
 localparam integer CAR_STATUS_FLAGS_W = 4;
 
 // sync fields of the status context

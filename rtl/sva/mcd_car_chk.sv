@@ -521,7 +521,8 @@ module mcd_car_chk #(
       car_st_wdata_s9[CAR_ST_LOW_LSB+:CAR_LOW_W] == '0 && !car_st_wdata_s9[CAR_ST_WORD] &&
       !car_frame_lock_w_s9 && !car_st_wdata_s9[CAR_ST_PREV_VALID] &&
       car_st_wdata_s9[CAR_ST_FILL_LSB+:CAR_FILL_W] == '0 && !car_st_wdata_s9[CAR_ST_SEEN] &&
-      car_note_w_s9 == '0 && !car_st_wdata_s9[CAR_ST_REJECT];
+      car_note_w_s9 == '0 && !car_st_wdata_s9[CAR_ST_REJECT] &&
+      !car_st_wdata_s9[CAR_ST_INCOH];
 
   assert property (@(posedge clk) disable iff (!rst_n)
       car_st_we_s9 && car_restart_s9 |-> chk_restart_clear)

@@ -34,7 +34,7 @@ typedef struct {
   int frame, period, dist, misses;
   uint32_t copy;
   int32_t fine;
-  int reject;
+  int reject, incoh;
   int code, valid, lc, ls, coh, low;
   int32_t fref;
   /* sync and slip detector */
@@ -141,7 +141,7 @@ void car_model_reset(void) {
 }
 
 /* per-item part of the estimator; count and run are those of the on-time item */
-static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int run) {
+static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int run, int track) {
   int ontime = (hdr & HDR_ONTIME) != 0;
   if (hdr & HDR_FLUSH) {
     c->h = 0;
@@ -161,16 +161,18 @@ static void car_estimate(car_ctx_t *c, int hdr, int mfi, int mfq, int count, int
     term[3 + 2 * d] = ts;
   }
 
-  /* lag 1 closes at E - 1, lags 2 to 16 at E + 1 to E + 4 */
+  /* lag 1 closes at E - 1, lags 2 to 16 at E + 1 to E + 4, and on the centred stream all of them at
+     E + 551 to E + 555 */
   int rel = (count - e) & 4095;
   int acq = ontime && !run;
+  int recheck = ontime && run && !track && m == 2;
   int clear_l = acq && count == 0;
   int block_zero = (count & car_block_mask(c->mod)) == 0;
   int close_l = ontime && !clear_l && (run ? block_zero : rel == 0);
-  int add_q = acq && rel >= 3072;
+  int add_q = (acq && rel >= 3072) || (recheck && rel >= 39 && rel <= 550);
   int clear_q = acq && rel == 3071;
   int close_p[5];
-  for (int d = 0; d < 5; d++) close_p[d] = acq && rel == (d == 0 ? 4095 : d);
+  for (int d = 0; d < 5; d++) close_p[d] = (acq && rel == (d == 0 ? 4095 : d)) || (recheck && rel == 551 + d);
   for (int p = 0; p < 12; p++) {
     next[p] = c->sum[p];
     if (p < 2 || add_q) next[p] = wrapn(c->sum[p] + term[p], 22);
@@ -215,7 +217,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   if (hdr & HDR_FLUSH) c->rcnt = (c->rcnt + 1) & 3;
   if (!(hdr & HDR_ONTIME)) {
     c->pend |= hdr & (HDR_TOK | HDR_FLUSH | HDR_RESTART);
-    car_estimate(c, hdr, mfi, mfq, 0, 0);
+    car_estimate(c, hdr, mfi, mfq, 0, 0, 0);
     return 0;
   }
   int eff = hdr | c->pend;
@@ -231,7 +233,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     c->frame = c->period = c->dist = c->misses = 0;
     c->copy = 0;
     c->fine = 0;
-    c->reject = 0;
+    c->reject = c->incoh = 0;
     c->code = c->valid = c->lc = c->ls = c->coh = c->low = 0;
     c->fref = 0;
     memset(c->hist, 0, sizeof(c->hist));
@@ -247,8 +249,11 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int run = c->run;
   int step = !run && rel >= 4 && rel <= 9;
   int check = run && (count & car_block_mask(mod)) == 4;
+  int track_before = c->track;
+  int recheck = run && !c->track && m == 2;
+  int recheck_step = recheck && rel >= 553 && rel <= 557;
   int angle = 0;
-  if (step || check) angle = sext(c->angle[check ? 0 : rel - 4], 12);
+  if (step || check || recheck_step) angle = sext(c->angle[check ? 0 : step ? rel - 4 : rel - 552], 12);
 
   int64_t a = sext(xi_in, 18), b = sext(xq_in, 18);
 
@@ -310,6 +315,12 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   int n = run ? c->code : acq;
   int64_t freq_hi = wrapn(c->freq, 48) >> 16;
   int64_t freq_w = run ? wrapn(c->freq - (int64_t)((uint64_t)e << (30 - 2 * n)), 48) : 0;
+
+  /* an incoherent loop far from the second estimate takes it as its integrator */
+  int64_t resid = (int64_t)c->fine * ((int64_t)1 << (16 - m));
+  int64_t dev = freq_hi + resid;
+  int preload = recheck && c->incoh && rel == 560 && (dev > (3 << 22) || dev < -(3 << 22));
+  if (preload) freq_w = wrapn(-resid * 65536, 48);
 
   /* decided point turned back into the equalizer frame */
   int64_t t_c = co * 4, t_s = s * 4;
@@ -399,6 +410,12 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   /* estimate refinement and coarse copy */
   int32_t fine = c->fine;
   int64_t droop = ((int64_t)(int32_t)c->copy * c->term) >> 6;
+  if (recheck_step) {
+    int sh = 557 - rel;
+    int64_t from = rel == 553 ? 0 : fine;
+    int64_t k = ((from >> sh) - angle + 2048) >> 12;
+    fine = (int32_t)wrapn((int64_t)((uint64_t)(angle + (k << 12)) << sh), 22);
+  }
   if (step) {
     if (rel == 4) {
       fine = (int32_t)wrapn((m == 1 ? 0 : (int64_t)angle << (m + 6)) - (droop >> (16 - m)), 22);
@@ -520,12 +537,13 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   c->fine = fine;
   c->reject = !restart && reject;
   c->code = keep ? code_run : acq;
-  c->fref = keep ? (int32_t)(lclose ? fnew : c->fref) : 0;
+  c->fref = keep ? (int32_t)(lclose || preload ? fnew : c->fref) : 0;
   c->valid = keep && (c->valid || lclose);
   c->lc = keep && !lclose ? lc : 0;
   c->ls = keep && !lclose ? ls : 0;
   c->coh = keep && coh_run;
-  c->low = keep ? low_run : 0;
+  c->low = keep && !preload ? low_run : 0;
+  c->incoh = keep && (lclose ? lc < 48 : c->incoh);
   c->sc = run && !sclose ? sc : 0;
   c->ss = run && !sclose ? ss : 0;
   c->oct = oct;
@@ -537,7 +555,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
   for (int j = 31; j > 0; j--) c->hist[j] = c->hist[j - 1];
   c->hist[0] = index;
 
-  car_estimate(c, hdr, mfi, mfq, count, run);
+  car_estimate(c, hdr, mfi, mfq, count, run, track_before);
   return 1;
 }
 

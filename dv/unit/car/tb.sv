@@ -586,6 +586,22 @@ module tb;
         ctl_mod[c*2+:2] = 2'd1;
         ctl_loop[c*32+:32] = 32'h0040_8684;
       end
+    end else if (test == "car_recheck") begin
+      // A carrier step of 1.5% or 2.5% of Rs after the estimate leaves the QPSK loop past
+      // its hold-in range. The second estimate on the centred stream must load the loop in
+      // time to lock by symbol 4000, where a restart on low windows would lock near 5400.
+      run_symbols = 4000;
+      lock_by = 4000;
+      ramp_len = 1 << 30;
+      for (int c = 0; c < N; c++) begin
+        active[c] = 1'b1;
+        freq = 0.05 * ((c % 2) ? -1.0 : 1.0);
+        gen_config(c, 1, 20.0, gen_rand(360), freq);
+        ctl_mod[c*2+:2] = 2'd1;
+        ctl_loop[c*32+:32] = 32'h0040_8684;
+        ramp_at[c] = est_close(1) + 20;
+        ramp_cps[c] = ((c / 2 % 2) ? 0.025 : 0.015) * ((c / 4 % 2) ? -1.0 : 1.0);
+      end
     end else if (test == "car_lock_qpsk_6db") begin
       // the lock-time target: QPSK at 6 dB from plus and minus 10% within 4000 symbols,
       // and with the word on within the stated 8864

@@ -116,8 +116,8 @@ requirements' figures.
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10 16 15` in the model build |
 | 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,100 at 2.25 and by 4,351 at 3; 159 of 160 by 4,351 at 2.06 and one without LOCK; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | at each of the four rates none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`, and the same for the other three sweeps, in the model build |
-| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 45 of 4,000 acquisitions (43 of 1,000 draws) set both, 7, 18, 4 and 16 at 2.06, 2.25, 2.5 and 3 samples per symbol, the earliest at symbol 4,351 and 22 within the first 11,730 symbols (missed, listed) | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 1,000, in the model build |
-| the same from +15% and -15% of Rs | no LOCK, no carrier lock | 1 of 2,400 acquisitions (600 draws) sets both, at 2.25 samples per symbol from -15% at symbol 19,460 after a first estimate of -3.34% of Rs (missed, listed) | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 600, in the model build |
+| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 1 of 800 acquisitions (200 draws) sets both, at 3 samples per symbol from +12.5% at symbol 12,346 (missed, listed); seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 200, in the model build |
+| the same from +15% and -15% of Rs | no LOCK, no carrier lock | none of 800 acquisitions (200 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 200, in the model build |
 | 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 6,814, every first estimate on the carrier's candidate and every carrier lock by symbol 6,148, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -1.0 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
@@ -130,8 +130,8 @@ requirements' figures.
 | 80 flushing commits of each of two channels at random moments, QPSK at 2.25 samples per symbol | every checker holds, bit-exact | pass | `make test TEST=flush_commits_random` (seeds 1 to 3) |
 | QPSK at 40 Msym/s and 5 samples per symbol beside an 8PSK carrier 20 dB stronger 1.25 Rs away, 40,000 symbols | no wrong decision with LOCK set | 0 of 36,922 decisions with LOCK set wrong, no timing slip | `make test TEST=neighbour_slip`, `TEST=band_edge_slip` |
 | QPSK at 6 dB from +10% and -10% of Rs, 2.25 and 5 samples per symbol, four carriers committed in one write, 16 acquisitions of each admitted channel | LOCK by symbol 4,000 | 48 of 48 by symbol 3,327 | `make test TEST=lock_qpsk_sps2p25` |
-| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 300 7,190 of 7,200 by symbol 3,839, one at 4,095, one at 4,881, four at 5,375 and four without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 300, in the model build |
-| the same with one acquisition of four carriers at 5 (two, hb = 1), 2.25 and 2.5 samples per symbol, each at +10% or -10% of Rs and roll-off 0.20 or 0.35 as drawn, all four committed in one write | LOCK by symbol 4,000 | on the model alone over stimulus seeds 1 to 3,200, 12,796 of 12,800 by symbol 3,839, three at 5,375 or 5,631 after a first estimate off the carrier and one at 4,095 with a right estimate (missed, listed), no turn, no slip, one LOCK lost after it, with the coherent rule on C alone; with the present rule the draw at 4,095 sets LOCK at 3,583 on the block and the model, and the draw at 5,375 still fails on both | `model_test n lock_qpsk_band_white`, n = 1 to 3,200, with LOCK_WHITE_SEED at 1 in the model build; `make test TEST=lock_qpsk_band_white`, `TEST=lock_qpsk_band_white_late` |
+| the same in a white-noise band, with the amplitude of each carrier scaled with its symbol rate, 8 acquisitions of each of three channels at 2.25 and 5 samples per symbol | LOCK by symbol 4,000 | 24 of 24 by symbol 3,327 at seed 1; on the model alone over seeds 1 to 300 7,195 of 7,200 by symbol 3,839, one at 4,095, one at 4,881, two at 5,375 and one without LOCK (missed, listed) | `make test TEST=lock_qpsk_band`; `model_test n lock_qpsk_band`, n = 1 to 300, in the model build |
+| the same with one acquisition of four carriers at 5 (two, hb = 1), 2.25 and 2.5 samples per symbol, each at +10% or -10% of Rs and roll-off 0.20 or 0.35 as drawn, all four committed in one write | LOCK by symbol 4,000 | on the model alone over stimulus seeds 1 to 400, 1,600 of 1,600 by symbol 3,583; the pinned draw of lock_qpsk_band_white sets LOCK at 4,625 after the range rule returned its first estimate (missed, listed) and that of lock_qpsk_band_white_late at 3,583, on the block as on the model | `model_test n lock_qpsk_band_white`, n = 1 to 400, with LOCK_WHITE_SEED at 1 in the model build; `make test TEST=lock_qpsk_band_white`, `TEST=lock_qpsk_band_white_late` |
 | two commits racing for the last lane capacity | lower channel, then earlier write wins | as specified, with reason, STATUS and irq | `make test TEST=commit_race`, `TEST=commit_race_queued` |
 | one 40 Msym/s channel and sixteen 0.1 Msym/s channels on one lane | bit-exact, no elastic growth past the bound | bit-exact, at most 17 items held, longest wait 31 cycles against 64 | `make test BUILD=large TEST=mix_40m_16x100k` |
 | bit-exact output against the fixed-point model | every test | every top-level test that reaches its end (see known issues) | `make test` (dv/top) |
@@ -224,11 +224,13 @@ Failing tests, missed targets and features not yet built are listed in
   1,600 acquisitions from 10% of Rs lock by symbol 4,700 on the model, 21
   later and 3 not within 8,700 symbols.
 - QPSK at 6 dB from 10% of Rs in a white-noise band beside other carriers
-  sets no LOCK within 4,000 symbols in 1 of 2,400 acquisitions of the model
-  (lock_qpsk_band over seeds 1 to 100), because the steps of the
-  fourth-power estimate keep only a thin margin in white noise. With four
-  carriers at 2.25 to 5 samples per symbol (lock_qpsk_band_white) 3 of
-  12,800 acquisitions set LOCK late.
+  sets no LOCK within 4,000 symbols in 5 of 7,200 acquisitions of the model
+  (lock_qpsk_band over seeds 1 to 300). In one the range rule returned a
+  first estimate that a step of the fourth-power estimate took on the
+  neighbouring candidate, and in the others the loop failed its settle
+  checks on a right estimate. With four carriers at 2.25 to 5 samples per
+  symbol (lock_qpsk_band_white) a first estimate returned by the range rule
+  delays LOCK to symbol 4,625.
 - The sync threshold T must suit the modulation and frame length. With the
   reset word use T = 22 for 8PSK and for QPSK with frames of up to 4,096
   symbols (23 beyond), and for BPSK T = 28 with frames of up to 256
