@@ -658,6 +658,11 @@ of +-64 symbols.
      - 22,000 from LOCK
      - 8.48e-4 and 7.12e-4
      - mean 7.4e-4 and 7.5e-4, at most 8.9e-4
+   * - ber_8psk_band_from_lock, 2.1 and 2.5 samples per symbol with hb = 0
+     - 20,000 from LOCK
+     - 8.0e-4 and 9.0e-4, 8.3e-4 and 8.3e-4
+     - n = 1 to 16: mean 8.2e-4 with 2 of 31 above 1e-3, and mean 8.3e-4
+       with 4 of 32 above; one channel at 2.1 without carrier lock (n = 6)
 
 At seed 6 of ber_8psk_white the same draw with the timing loop frozen in a
 copy of the model reads 1.15e-3, so the excess there is the spread of a count

@@ -112,15 +112,15 @@ registers there.
    * - ctl_hb
      - 3
      - halfband count
-     - mcd_chflt, mcd_mf, mcd_car
+     - mcd_chflt, mcd_mf, mcd_eq, mcd_car
    * - ctl_sps
      - 20
      - samples per symbol at the mcd_tim input, Q4.16
-     - mcd_chflt, mcd_tim, mcd_mf, mcd_car
+     - mcd_chflt, mcd_tim, mcd_mf, mcd_eq, mcd_car
    * - ctl_mod
      - 2
      - modulation
-     - mcd_tim, mcd_car, mcd_demap
+     - mcd_tim, mcd_eq, mcd_car, mcd_demap
    * - ctl_lane
      - 1
      - lane
@@ -168,7 +168,11 @@ design for that roll-off. The write completes within 3 cycles of the request.
 The mcd_tim of the lane takes the same loads and keeps per channel whether the
 roll-off is below 0.20. An item with tok combines that flag with ctl_mod, and
 an 8PSK channel below roll-off 0.20 tracks in the third gear of the timing
-loop (mcd_tim specification, section Loop codes and gear shift).
+loop (mcd_tim specification, section Loop codes and gear shift). The mcd_eq of
+the lane keeps the same flag. An item with tok combines it with ctl_mod,
+ctl_hb and ctl_sps, and an 8PSK channel below roll-off 0.20 with hb = 0 below
+4 samples per symbol starts its equalizer from the inverse droop of its SPS
+bin at every flush (mcd_eq specification, section Equalizer).
 
 From a flush until the load of its first frequency estimate, mcd_mf filters a
 channel with an acquisition design in place of its bank. A channel with hb = 0

@@ -1,5 +1,6 @@
 module mcd_eq #(
-    parameter integer NUM_CHANNELS = 8
+    parameter integer NUM_CHANNELS = 8,
+    parameter integer LANE = 0
 ) (
     clk,
     rst_n,
@@ -9,6 +10,13 @@ module mcd_eq #(
     mf_q,
     ctl_eq,
     ctl_agc,
+    ctl_hb,
+    ctl_sps,
+    ctl_mod,
+    ctl_mf_load_vld,
+    ctl_mf_load_ch,
+    ctl_mf_load_rolloff,
+    ctl_mf_load_lane,
     car_fb_vld,
     car_fb_ch,
     car_fb_sym,
@@ -38,6 +46,19 @@ module mcd_eq #(
 
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_eq;
   input wire [NUM_CHANNELS*MCD_REG_W-1:0] ctl_agc;
+  input wire [NUM_CHANNELS*MCD_HB_W-1:0] ctl_hb;
+  // only the integer part and the bin of SPS matter here
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
+
+  input wire ctl_mf_load_vld;
+  /* verilator lint_off UNUSEDSIGNAL */
+  input wire [MCD_CH_W-1:0] ctl_mf_load_ch;
+  /* verilator lint_on UNUSEDSIGNAL */
+  input wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
+  input wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
 
   input wire car_fb_vld;
   // channel bits above the build's channel count are never set
@@ -83,6 +104,15 @@ module mcd_eq #(
   localparam signed [PROD_W-1:0] PROD_ONE = 1;
   localparam signed [XW:0] V_HALF = 1 <<< (MCD_EQ_V_SHIFT - 1);
   localparam [MCD_EQ_AGE_W-1:0] AGE_MAX = 1 << MCD_EQ_HOLD_MAX_LOG2;
+  localparam integer CTL_CFG_W = MCD_EQ_CFG_SEED_BIN_LSB;
+  localparam integer BIN_W = MCD_EQ_SEED_BIN_W;
+  localparam integer SPS_INT_LSB = MCD_SPS_W - 3;
+  localparam integer SPS_BIN_LSB = SPS_INT_LSB - BIN_W;
+  localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
+  localparam [MCD_ROLLOFF_W-1:0] SEED_BELOW = MCD_EQ_SEED_BELOW[MCD_ROLLOFF_W-1:0];
+  localparam integer SEED_ROW_W = MCD_EQ_TAPS * MCD_EQ_TAP_W;
+
+  `include "mcd_eq_seed.vh"
 
   // header fields
   wire [CH_AW-1:0] eq_idx_s0 = mf_hdr[MCD_HDR_CH_LSB+:CH_AW];
@@ -90,13 +120,31 @@ module mcd_eq #(
   wire eq_tok_s0 = mf_hdr[MCD_HDR_TOK];
 
   // committed configuration of the item's channel, used when it carries tok
-  wire [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s0 = {
+  wire [CTL_CFG_W-1:0] eq_ctl_cfg_s0 = {
     ctl_eq[eq_idx_s0*32+MCD_EQ_FREEZE],
     ctl_eq[eq_idx_s0*32+MCD_EQ_LMS_MU_LSB+:MCD_EQ_STEP_W],
     ctl_eq[eq_idx_s0*32+MCD_EQ_CMA_MU_LSB+:MCD_EQ_STEP_W],
     ctl_agc[eq_idx_s0*32+MCD_AGC_RATE_LSB+:4],
     ctl_agc[eq_idx_s0*32+MCD_AGC_TARGET_LSB+:16]
   };
+
+  // an 8PSK droop channel below roll-off 0.20 starts from the taps of its SPS bin
+  wire [MCD_HB_W-1:0] eq_ctl_hb_s0 = ctl_hb[eq_idx_s0*MCD_HB_W+:MCD_HB_W];
+  wire [2:0] eq_ctl_sps_int_s0 = ctl_sps[eq_idx_s0*MCD_SPS_W+SPS_INT_LSB+:3];
+  wire eq_ctl_8psk_s0 = ctl_mod[eq_idx_s0*MCD_MOD_W+:MCD_MOD_W] == MCD_MOD_8PSK;
+  wire eq_ctl_droop_s0 = (eq_ctl_hb_s0 == {MCD_HB_W{1'b0}}) && (eq_ctl_sps_int_s0 == 3'd1);
+  wire [BIN_W-1:0] eq_ctl_bin_s0 = ctl_sps[eq_idx_s0*MCD_SPS_W+SPS_BIN_LSB+:BIN_W];
+
+  // roll-off class of the next token, from the bank load of the channel's commit
+  reg [N-1:0] eq_narrow_pend;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      eq_narrow_pend <= {N{1'b0}};
+    end else if (ctl_mf_load_vld && (ctl_mf_load_lane == LANE_ID)) begin
+      eq_narrow_pend[ctl_mf_load_ch[CH_AW-1:0]] <= (ctl_mf_load_rolloff < SEED_BELOW);
+    end
+  end
 
   // restart counts advance as a flushing item enters
   reg [N*MCD_RCNT_W-1:0] eq_rcnt;
@@ -194,17 +242,24 @@ module mcd_eq #(
   // stage 1: gain update
   reg [MCD_SW-1:0] eq_mf_i_s1;
   reg [MCD_SW-1:0] eq_mf_q_s1;
-  reg [MCD_EQ_CFG_W-1:0] eq_ctl_cfg_s1;
+  reg [CTL_CFG_W-1:0] eq_ctl_cfg_s1;
+  reg eq_ctl_seed_class_s1;
+  reg [BIN_W-1:0] eq_ctl_bin_s1;
 
   always @(posedge clk) begin
     eq_mf_i_s1 <= mf_i;
     eq_mf_q_s1 <= mf_q;
     eq_ctl_cfg_s1 <= eq_ctl_cfg_s0;
+    eq_ctl_seed_class_s1 <= eq_ctl_8psk_s0 & eq_ctl_droop_s0;
+    eq_ctl_bin_s1 <= eq_ctl_bin_s0;
   end
+
+  wire eq_ctl_seed_s1 = eq_ctl_seed_class_s1 & eq_narrow_pend[eq_idx_s1];
 
   // the active configuration lives in the gain context
   wire [MCD_EQ_CFG_W-1:0] eq_cfg_s1 =
-      eq_tok_s1 ? eq_ctl_cfg_s1 : eq_gctx_rdata_s1[GCTX_CFG_LSB+:MCD_EQ_CFG_W];
+      eq_tok_s1 ? {eq_ctl_seed_s1, eq_ctl_bin_s1, eq_ctl_cfg_s1} :
+      eq_gctx_rdata_s1[GCTX_CFG_LSB+:MCD_EQ_CFG_W];
 
   wire [MCD_EQ_GAIN_W-1:0] eq_gain_old_s1 =
       eq_flush_s1 ? MCD_EQ_GAIN_INIT : eq_gctx_rdata_s1[MCD_EQ_GAIN_W-1:0];
@@ -513,8 +568,14 @@ module mcd_eq #(
   reg [CX_W-1:0] eq_v_s6;
   reg [CX_W-1:0] eq_v_s7;
   reg [CX_W-1:0] eq_v_s8;
+  reg [BIN_W:0] eq_seed_s5;
+  reg [BIN_W:0] eq_seed_s6;
+  reg [BIN_W:0] eq_seed_s7;
 
   always @(posedge clk) begin
+    eq_seed_s5 <= eq_cfg_s4[MCD_EQ_CFG_SEED_BIN_LSB+:BIN_W+1];
+    eq_seed_s6 <= eq_seed_s5;
+    eq_seed_s7 <= eq_seed_s6;
     eq_pend_s5 <= eq_pend_s4;
     eq_pend_s6 <= eq_pend_s5;
     eq_pend_s7 <= eq_pend_s6;
@@ -696,6 +757,8 @@ module mcd_eq #(
     end
   endgenerate
 
+  wire [MCD_EQ_SEED_BINS*SEED_ROW_W-1:0] eq_seed_table = EQ_SEED_TAPS;
+
   genvar tp;
   generate
     for (tp = 0; tp < MCD_EQ_TAPS; tp = tp + 1) begin : g_tap
@@ -709,11 +772,13 @@ module mcd_eq #(
       assign eq_taps_new_s8[tp*TAP_CX_W+:TAP_CX_W] =
           eq_tap_upd ? eq_tap_lane : eq_taps_old_s8[tp*TAP_CX_W+:TAP_CX_W];
 
-      if (tp == MCD_EQ_REF_TAP) begin : g_ref
-        assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {{MCD_EQ_TAP_W{1'b0}}, MCD_EQ_TAP_ONE};
-      end else begin : g_zero
-        assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {TAP_CX_W{1'b0}};
-      end
+      localparam [MCD_EQ_TAP_W-1:0] TAP_RESET = (tp == MCD_EQ_REF_TAP) ? MCD_EQ_TAP_ONE : 0;
+      wire [MCD_EQ_TAP_W-1:0] eq_tap_seed =
+          eq_seed_table[eq_seed_s7[BIN_W-1:0]*SEED_ROW_W+tp*MCD_EQ_TAP_W+:MCD_EQ_TAP_W];
+
+      assign eq_taps_init[tp*TAP_CX_W+:TAP_CX_W] = {
+        {MCD_EQ_TAP_W{1'b0}}, eq_seed_s7[BIN_W] ? eq_tap_seed : TAP_RESET
+      };
     end
   endgenerate
 

@@ -339,7 +339,8 @@ module mcd_top #(
       );
 
       mcd_eq #(
-          .NUM_CHANNELS(N)
+          .NUM_CHANNELS(N),
+          .LANE(ln)
       ) u_eq (
           .clk(clk),
           .rst_n(rst_sync_n),
@@ -349,6 +350,13 @@ module mcd_top #(
           .mf_q(mf_q),
           .ctl_eq(ctl_eq),
           .ctl_agc(ctl_agc),
+          .ctl_hb(ctl_hb),
+          .ctl_sps(ctl_sps),
+          .ctl_mod(ctl_mod),
+          .ctl_mf_load_vld(ctl_mf_load_vld),
+          .ctl_mf_load_ch(ctl_mf_load_ch),
+          .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
+          .ctl_mf_load_lane(ctl_mf_load_lane),
           .car_fb_vld(car_fb_vld),
           .car_fb_ch(car_fb_ch),
           .car_fb_sym(car_fb_sym),

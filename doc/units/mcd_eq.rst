@@ -29,9 +29,9 @@ handled part by part unless a complex product is written.
 Ports
 -----
 
-The unit has the parameter NUM_CHANNELS. ``ctl_eq`` and ``ctl_agc`` carry the
-committed EQ and AGC registers of every channel, channel n at bits
-[32 n +: 32].
+The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
+``ctl_eq`` and ``ctl_agc`` carry the committed EQ and AGC registers of every
+channel, channel n at bits [32 n +: 32].
 
 .. list-table::
    :header-rows: 1
@@ -56,6 +56,15 @@ committed EQ and AGC registers of every channel, channel n at bits
      - in
      - 32 x NUM_CHANNELS
      - committed AGC registers
+   * - ctl_hb, ctl_sps, ctl_mod
+     - in
+     - 3, 20, 2 per channel
+     - committed DECIM.HB, DECIM.SPS and MODE.MOD, read on items with tok
+   * - ctl_mf_load_vld, ctl_mf_load_ch, ctl_mf_load_rolloff, ctl_mf_load_lane
+     - in
+     - 1, 5, 6, 1
+     - matched-filter bank load from mcd_ctl, of which only the roll-off class
+       is used
    * - car_fb_vld
      - in
      - 1
@@ -188,6 +197,29 @@ about 45 dB, which together cost less than 0.05 dB of MER at Es/N0 20 dB and
 about 1.5 dB at 40 dB. A flush sets W[4] = 2^18 (one) and every other tap to
 zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
 reference tap. It leaves four taps for precursors and six for postcursors.
+
+A seeded channel starts from other taps. It is an 8PSK channel below roll-off
+0.20 whose SPS field marks a droop channel (hb = 0 and bits 19 to 17 of the
+field equal to 1, mcd_mf specification, section Acquisition design). Its flush
+sets W[m] = S[b][m] for the real part and zero for the imaginary part, where b
+is bits 16 to 13 of the SPS field. S approximates the inverse of the five-stage
+CIC response at R = 5 and of the mean response of the cubic interpolator of
+mcd_tim at the centre of the bin, q = 2 + (2b + 1)/16 samples per symbol. It is
+the weighted least-squares fit that ``scripts/gen_eq_seed.py`` describes and
+writes into ``rtl/include/mcd_eq_seed.vh``. At roll-off 0.05 and 2.1 samples
+per symbol the CIC droops by 4.4 dB at the band edge, and LMS at the reset
+step takes more than 20,000 symbols to learn that edge, because the signal
+holds little power there. With the seed the residual intersymbol interference
+of the droop is at least 35 dB below the symbol power in every bin, at R = 3 to
+64 and any SPS within the bin, against 16 to 29 dB with the single reference
+tap. The odd part that a carrier offset adds (24 dB below the symbol power at
+5% of Rs in bin 0) is left to the adaptation.
+
+The seed raises the symbol level at the equalizer output by a factor of 1.04
+(bin 15) to 1.16 (bin 0), because the AGC levels x, which still carries the
+droop. At the reset TARGET the symbols of a seeded channel start at 0.96 to
+1.07 times the modulus 2^13, where those of an undistorted channel with the
+reference tap start at 0.92, so TARGET needs no change.
 
 The on-time item n of symbol k is filtered with the taps W_k, which are the taps
 after every update made at an earlier item. Its own update, made at the same
@@ -327,13 +359,28 @@ item that carries a symbol does not change.
 Commits and flush
 -----------------
 
-Every channel has its own active TARGET, RATE, CMA, LMS and FREEZE. They are
-loaded from ``ctl_agc`` and ``ctl_eq`` when an item with tok enters the unit and
-are used for that item and every later item of the channel. An item with flush
-clears the channel's context before it is processed: G returns to 0x20000, the
-symbol count to 0, the delay line to zero and the taps to their initial values,
-and advances the restart count. The feedback and CMA slots are not cleared, as
-described above. A hitless token loads the active fields and keeps every state.
+Every channel has its own active TARGET, RATE, CMA, LMS and FREEZE and its
+own seed class (the seed flag and the bin b). They are loaded from ``ctl_agc``,
+``ctl_eq``, ``ctl_hb``, ``ctl_sps``, ``ctl_mod`` and the roll-off class when an
+item with tok enters the unit and are used for that item and every later item
+of the channel. An item with flush clears the channel's context before it is
+processed: G returns to 0x20000, the symbol count to 0, the delay line to zero
+and the taps to the start taps of the active seed class, and advances the
+restart count. A restart without tok therefore keeps the seed class. The
+feedback and CMA slots are not cleared, as described above. A hitless token
+loads the active fields and keeps every state.
+
+The roll-off reaches the unit through the bank loads that mcd_ctl sends to
+mcd_mf, as it reaches mcd_tim (mcd_tim specification, section Roll-off class).
+A load with ``ctl_mf_load_vld`` high in cycle t and ``ctl_mf_load_lane`` equal
+to LANE sets the pending flag of channel ``ctl_mf_load_ch`` when
+``ctl_mf_load_rolloff`` is below 20 (MCD_EQ_SEED_BELOW) and clears it
+otherwise. An item with tok that enters in cycle t or later sees this load. The
+pending flags are flip-flops, and reset clears them. ``ctl_hb``, ``ctl_sps``
+and ``ctl_mod`` are read in the cycle in which the item with tok enters. mcd_ctl
+holds the committed set of a channel and issues its load at least 10 cycles
+before the token strobe (mcd_ctl specification, sections Matched-filter bank
+loads and Busy), so every item with tok finds the class of its own commit.
 
 Pipeline
 --------
@@ -362,7 +409,8 @@ the pending half update.
      - item in, select the committed fields, advance the restart count, read
        gain context and AGC error
    * - 1
-     - select the active fields, gain update, write gain context
+     - seed class from the pending flag, select the active fields, gain
+       update, write gain context
    * - 2
      - gain multiply
    * - 3
@@ -374,8 +422,8 @@ the pending half update.
    * - 6
      - read channel context
    * - 7
-     - forward a word written in the cycle of its read, filter operands,
-       gradient shifts and sums
+     - forward a word written in the cycle of its read, start taps of a flush,
+       filter operands, gradient shifts and sums
    * - 8
      - gradient rounding, tap update, write channel context, filter products
    * - 9
@@ -392,12 +440,14 @@ the pending half update.
      - write CMA slot
 
 The gain context (G, k, the count of symbols since the flush, saturating at
-1,024, and the active fields) has its own mcd_ram_1r1w bank of depth
-NUM_CHANNELS, read at stage 0 and written back at stage 1. An item with tok
-takes the committed fields in place of the stored ones, so a channel must see
-tok on its first item after reset, which the checker asserts. The delay line,
-the taps and the pending half update (the quantized error, the shift and a valid
-flag that an on-time item leaves for the item after it) share one
+1,024, and the active fields with the seed class) has its own mcd_ram_1r1w bank
+of depth NUM_CHANNELS, read at stage 0 and written back at stage 1. The seed
+class follows the item to stage 7, where it selects the start taps from the
+constant table with a 16-way select that only the flush path uses. An item with
+tok takes the committed fields in place of the stored ones, so a channel must
+see tok on its first item after reset, which the checker asserts. The delay
+line, the taps and the pending half update (the quantized error, the shift and a
+valid flag that an on-time item leaves for the item after it) share one
 channel-context bank of 778 bits per channel, read at stage 6 and written at
 stage 8. At 8 channels the bank holds 6,224 bits, more than the 4,096 bits above
 which mcd_ram_1r1w maps an array to register-file macros in synthesis, so it
@@ -438,7 +488,10 @@ register-file macros, with a setup slack of 807 ps at the slow corner before
 placement. About 11,900 of these cells are the five banks that mcd_ram_1r1w
 builds from flip-flops (feedback slots, gain context, kept sums, CMA slots and
 AGC errors), as counted with those banks kept as separate modules in the same
-run.
+run. The seeded start taps came after that run and have not been synthesized.
+They add 5 bits to the gain context word, a 5-bit pipeline from stage 4 to
+stage 7, one flip-flop per channel for the pending flag and a 16-way select of
+constants ahead of the flush select of the taps at stage 7.
 
 Assertions
 ----------
@@ -466,9 +519,14 @@ Verification
 
 The unit testbench (``dv/unit/eq``) drives interleaved channels that keep both
 holdoff rules and plays mcd_car with a decision-directed phase tracker that
-returns every feedback within the 20-cycle bound. A C model written from this
+returns every feedback within the 20-cycle bound. It sends the bank load of a
+channel at the latest in the cycle of the channel's next item after a commit.
+Half of the randomly drawn channel classes of eq_bitexact, eq_flush_midrun,
+eq_full_load and eq_reset_midrun are seeded. A C model written from this
 section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
 ``eq_mf_i`` and ``eq_mf_q`` of every item bit for bit, with the checker bound.
+The model takes the start taps from the table that the generator writes for it
+(``dv/model/mcd_eq_seed.h``), as the chain model does.
 
 .. list-table::
    :header-rows: 1
@@ -523,3 +581,10 @@ section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
      - bit-exact, and at least one feedback or CMA error written to the slot
        of one of symbols 0 to 3 after a flush in the cycle in which that
        symbol is at stage 3
+   * - eq_seed
+     - six channels at 8PSK below roll-off 0.20 with hb = 0 in bins 0 and 15,
+       at roll-off 0.20, QPSK, hb = 1 and 4 samples per symbol, most with
+       FREEZE set, a restart on a seeded channel and flushing commits into and
+       out of the seeded class; bank loads of the other lane in between
+     - bit-exact, and the model's count of flushes from the seed taps equal
+       to the plan (2, 1, 1, 0, 0, 0)

@@ -5,7 +5,7 @@ SRC := mcd_cfg.c mcd_gen.c mcd_chain.c mcd_dpi.c model_test.c
 
 .PHONY: test lock-sweep
 
-$(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_rng.h ../../sw/mcd_regs.h
+$(OUT)/model_test: $(SRC) mcd_model.h mcd_chain.h mcd_eq_seed.h mcd_rng.h ../../sw/mcd_regs.h
 	mkdir -p $(OUT)
 	$(CC) $(CFLAGS) $(SRC) -lm -o $@
 

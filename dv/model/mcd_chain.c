@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "mcd_chain.h"
+#include "mcd_eq_seed.h"
 
 static int32_t sin_table[128];
 static int sin_table_ready;
@@ -65,6 +66,7 @@ mcd_chain_t *mcd_chain_new(int kind) {
   c->kind = kind;
   c->gated = 1;
   c->gain_r = 2;
+  c->eq.seed_bin = -1;
   return c;
 }
 
@@ -782,6 +784,9 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->cma = c->committed.cma_mu;
     e->lms = c->committed.lms_mu;
     e->freeze = c->committed.freeze;
+    const mcd_cfg_t *cfg = &c->committed;
+    int seeded = mf_droop_channel(cfg) && cfg->mod == MCD_M_MOD_8PSK && cfg->rolloff < TIM_NARROW_BELOW;
+    e->seed_bin = seeded ? (int)((cfg->sps_q16 >> 13) & 15) : -1;
   }
   if (it->flush) {
     e->rcnt = (e->rcnt + 1) & 3;
@@ -793,6 +798,11 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     memset(e->w_re, 0, sizeof(e->w_re));
     memset(e->w_im, 0, sizeof(e->w_im));
     e->w_re[4] = 262144.0;
+
+    /* LMS at roll-off 0.05 takes tens of thousands of symbols to learn the droop, so start from its inverse */
+    if (e->seed_bin >= 0) {
+      for (int m = 0; m < EQ_TAPS; m++) e->w_re[m] = eq_seed_taps[e->seed_bin][m];
+    }
   }
   int64_t k = e->sym;
   if (it->ontime && k >= 1) {

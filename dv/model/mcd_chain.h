@@ -111,6 +111,7 @@ typedef struct {
   int cma;
   int lms;
   int freeze;
+  int seed_bin;
   double gain;
   double agc_err;
   int64_t sym;

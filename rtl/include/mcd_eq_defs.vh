@@ -21,6 +21,11 @@ localparam integer MCD_EQ_LINE = 18;
 localparam integer MCD_EQ_TAP_W = 20;
 localparam integer MCD_EQ_TAP_USE_W = 10;
 localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 20'h4_0000;
+
+// start taps of an 8PSK droop channel below roll-off 0.20, one set per SPS bin
+localparam integer MCD_EQ_SEED_BELOW = 20;
+localparam integer MCD_EQ_SEED_BINS = 16;
+localparam integer MCD_EQ_SEED_BIN_W = 4;
 localparam integer MCD_EQ_Y_SHIFT = 1;
 localparam integer MCD_EQ_SUM_W = 24;
 localparam integer MCD_EQ_KEPT_W = 22;
@@ -64,7 +69,9 @@ localparam integer MCD_EQ_CFG_RATE_LSB = 16;
 localparam integer MCD_EQ_CFG_CMA_LSB = 20;
 localparam integer MCD_EQ_CFG_LMS_LSB = 24;
 localparam integer MCD_EQ_CFG_FREEZE = 28;
-localparam integer MCD_EQ_CFG_W = 29;
+localparam integer MCD_EQ_CFG_SEED_BIN_LSB = 29;
+localparam integer MCD_EQ_CFG_SEED = 33;
+localparam integer MCD_EQ_CFG_W = 34;
 localparam integer MCD_EQ_STEP_W = 4;
 localparam integer MCD_EQ_SHIFT_W = 5;
 

@@ -3,6 +3,8 @@
 #include <stdio.h>
 #include <string.h>
 
+#include "../../model/mcd_eq_seed.h"
+
 /* built as c++ by the simulator, exported to the testbench with c linkage */
 #ifdef __cplusplus
 extern "C" {
@@ -31,14 +33,20 @@ extern "C" {
 #define HDR_EPOCH_LSB 4
 #define HDR_CH_LSB 8
 
+/* channel class that selects the start taps */
+#define MOD_QPSK 1
+#define MOD_8PSK 2
+#define SEED_BELOW 20
+#define SPS_ONE (1 << 16)
+
 enum {
   T_BITEXACT, T_CMA, T_LMS, T_AGC, T_FLUSH, T_FBTAG, T_CORNER, T_FULL, T_RESET, T_MER, T_FLUSHRND,
-  T_COUNT
+  T_SEED, T_COUNT
 };
 static const char *test_names[T_COUNT] = {
     "eq_bitexact",   "eq_cma_converge", "eq_lms_track",  "eq_agc_levels",  "eq_flush_midrun",
     "eq_fb_tag",     "eq_corners",      "eq_full_load",  "eq_reset_midrun", "eq_mer_20db",
-    "eq_flush_random"};
+    "eq_flush_random", "eq_seed"};
 
 /* random */
 
@@ -65,8 +73,12 @@ static double rng_gauss(void) {
 
 /* unit model */
 
+/* narrow is the roll-off class of the last bank load, seed_bin is derived at the token */
 typedef struct {
   int target, rate, cma, lms, freeze;
+  int mod, hb, sps, rolloff;
+  int narrow;
+  int seed_bin;
 } eq_cfg_t;
 
 /* the epoch is that of the symbol in mcd_car and is not sent, only counted */
@@ -86,6 +98,7 @@ typedef struct {
   int64_t w_i[TAPS], w_q[TAPS];
   int64_t cma_i[4], cma_q[4];
   fb_slot_t fb[4];
+  long seeded_flushes;
 } eq_state_t;
 
 /* how often each limit was reached, by width of the saturated value */
@@ -111,6 +124,15 @@ static void eq_flush(eq_state_t *st) {
   memset(st->w_i, 0, sizeof st->w_i);
   memset(st->w_q, 0, sizeof st->w_q);
   st->w_i[REF_TAP] = (int64_t)1 << 18;
+  if (st->act.seed_bin >= 0) {
+    for (int k = 0; k < TAPS; k++) st->w_i[k] = eq_seed_taps[st->act.seed_bin][k];
+    st->seeded_flushes++;
+  }
+}
+
+static int seed_bin(const eq_cfg_t *c) {
+  int droop = c->hb == 0 && (c->sps >> 17) == 1;
+  return droop && c->mod == MOD_8PSK && c->narrow ? (c->sps >> 13) & 15 : -1;
 }
 
 /* error part rounded to a power of two in the log domain */
@@ -140,7 +162,10 @@ static void eq_step(eq_state_t *st, int hdr, const eq_cfg_t *committed, int64_t 
                     int64_t *y_i, int64_t *y_q, int64_t *x_i, int64_t *x_q, int *sym,
                     int *tag_fault) {
   int ontime = (hdr & HDR_ONTIME) != 0;
-  if (hdr & HDR_TOK) st->act = *committed;
+  if (hdr & HDR_TOK) {
+    st->act = *committed;
+    st->act.seed_bin = seed_bin(committed);
+  }
   if (hdr & HDR_FLUSH) eq_flush(st);
   *tag_fault = 0;
 
@@ -440,6 +465,9 @@ typedef struct {
   long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_rcnt_at;
   eq_cfg_t flush_cfg, hitless_cfg;
   int pending_hdr;
+  /* roll-off of the last bank load, -1 when none since reset */
+  int loaded_rolloff;
+  long seeded_planned;
   /* statistics */
   double mer_num[WIN_MAX], mer_den[WIN_MAX];
   long win_from[WIN_MAX], win_to[WIN_MAX];
@@ -487,6 +515,21 @@ static void cfg_random(eq_cfg_t *c) {
   c->freeze = 0;
 }
 
+/* half of the draws are seeded classes */
+static void class_random(eq_cfg_t *c) {
+  if (rng_range(0, 1)) {
+    c->mod = MOD_8PSK;
+    c->hb = 0;
+    c->sps = rng_range(2 * SPS_ONE, 4 * SPS_ONE - 1);
+    c->rolloff = rng_range(5, SEED_BELOW - 1);
+  } else {
+    c->mod = rng_range(0, 2);
+    c->hb = rng_range(0, 1);
+    c->sps = rng_range(2 * SPS_ONE, 5 * SPS_ONE);
+    c->rolloff = rng_range(5, 35);
+  }
+}
+
 static void mp_random(double *mi, double *mq, int *len, double strength) {
   *len = rng_range(1, 5);
   for (int k = 0; k < *len; k++) {
@@ -516,6 +559,7 @@ static void chan_init(chan_t *c, int order, double amp, double snr, const double
   c->flush_at = c->restart_at = c->hitless_at = c->drop_at = c->badtag_at = -1;
   c->stale_rcnt_at = -1;
   c->twin_of = -1;
+  c->loaded_rolloff = -1;
   for (int w = 0; w < WIN_MAX; w++) c->win_from[w] = c->win_to[w] = -1;
   c->settle_bad_last = -1;
   /* first item is the enabling commit, always a flush with tok */
@@ -539,7 +583,7 @@ int eqm_init(const char *name, int seed, int channels) {
 
   double mi[MP_MAX], mq[MP_MAX];
   int len;
-  eq_cfg_t cfg;
+  eq_cfg_t cfg = {0};
   static const int orders[4] = {4, 8, 2, 4};
   /* blind cma leaves quadrature interference on bpsk, so it is measured on qpsk and 8psk */
   static const int cma_orders[4] = {4, 8, 4, 8};
@@ -555,6 +599,7 @@ int eqm_init(const char *name, int seed, int channels) {
       for (int k = 0; k < num_ch; k++) {
         static const int ord[3] = {2, 4, 8};
         cfg_random(&cfg);
+        class_random(&cfg);
         mp_random(mi, mq, &len, 0.5);
         double amp = pow(2.0, 9.0 + 7.0 * rng_uniform());
         chan_init(&chans[k], ord[rng_range(0, 2)], amp, rng_range(15, 30), mi, mq, len, &cfg,
@@ -566,6 +611,7 @@ int eqm_init(const char *name, int seed, int channels) {
       }
       chans[1].flush_at = 1200;
       cfg_random(&chans[1].flush_cfg);
+      class_random(&chans[1].flush_cfg);
       if (num_ch > 2) chans[2].restart_at = 900;
       /* channel 5 repeats channel 4's stimulus under a different schedule */
       if (num_ch > 5) {
@@ -629,6 +675,7 @@ int eqm_init(const char *name, int seed, int channels) {
       }
       chans[1].flush_at = 1400;
       cfg_random(&chans[1].flush_cfg);
+      class_random(&chans[1].flush_cfg);
       chans[1].flush_cfg.target = 7000;
       if (num_ch > 2) chans[2].restart_at = 1000;
       break;
@@ -683,6 +730,7 @@ int eqm_init(const char *name, int seed, int channels) {
       sched_gap = 2;
       for (int k = 0; k < num_ch; k++) {
         cfg_random(&cfg);
+        class_random(&cfg);
         mp_random(mi, mq, &len, 0.5);
         chan_init(&chans[k], orders[k & 3], pow(2.0, 10.0 + 5.0 * rng_uniform()), 25.0, mi, mq,
                   len, &cfg, rng_range(100, 600), 1200);
@@ -733,6 +781,37 @@ int eqm_init(const char *name, int seed, int channels) {
       chans[0].next_at = 10;
       chans[0].commits = 80;
       chans[0].commit_syms = 4 * rng_range(1, 12) + 1;
+      break;
+    case T_SEED:
+      num_ch = channels < 6 ? channels : 6;
+      for (int k = 0; k < num_ch; k++) {
+        /* seeded at bins 0 and 15, then roll-off 0.20, QPSK, hb = 1 and 4 samples per symbol */
+        static const int mods[6] = {MOD_8PSK, MOD_8PSK, MOD_8PSK, MOD_QPSK, MOD_8PSK, MOD_8PSK};
+        static const int hbs[6] = {0, 0, 0, 0, 1, 0};
+        static const int spss[6] = {137626, 262143, 163840, 137626, 137626, 4 * SPS_ONE};
+        static const int rolloffs[6] = {5, 19, 20, 5, 5, 5};
+        static const long seeded[6] = {2, 1, 1, 0, 0, 0};
+        cfg_random(&cfg);
+        cfg.mod = mods[k];
+        cfg.hb = hbs[k];
+        cfg.sps = spss[k];
+        cfg.rolloff = rolloffs[k];
+        cfg.freeze = k != 1;
+        mp_random(mi, mq, &len, 0.3);
+        chan_init(&chans[k], mods[k] == MOD_8PSK ? 8 : 4, 6000.0, 25.0, mi, mq, len, &cfg, 300, 1500);
+        chans[k].seeded_planned = seeded[k];
+      }
+      /* a restart keeps the seed, a flushing commit takes the class of its own set */
+      chans[0].restart_at = 600;
+      if (num_ch > 2) {
+        chans[1].flush_at = 700;
+        chans[1].flush_cfg = chans[1].committed;
+        chans[1].flush_cfg.rolloff = 35;
+        chans[2].flush_at = 800;
+        chans[2].flush_cfg = chans[2].committed;
+        chans[2].flush_cfg.rolloff = 10;
+        chans[2].flush_cfg.sps = 167936;
+      }
       break;
     case T_FBTAG:
       num_ch = channels < 2 ? channels : 2;
@@ -787,6 +866,8 @@ void eqm_reset(void) {
     c->pending_hdr = HDR_TOK | HDR_FLUSH;
     c->epoch = (c->epoch + 1) & 15;
     cfg_random(&c->committed);
+    class_random(&c->committed);
+    c->loaded_rolloff = -1;
     c->car.phase = 0;
     c->car.track_from = c->syms + 300;
     c->car.rcnt = 0;
@@ -794,11 +875,24 @@ void eqm_reset(void) {
   }
 }
 
-/* committed sets as seen by the unit, one EQ and one AGC word per call */
-void eqm_ctl(int ch, int *eq, int *agc) {
+/* committed sets as seen by the unit */
+void eqm_ctl(int ch, int *eq, int *agc, int *hb, int *sps, int *mod) {
   const eq_cfg_t *c = &chans[ch].committed;
   *eq = (c->cma & 15) | ((c->lms & 15) << 4) | ((c->freeze & 1) << 8);
   *agc = (c->target & 0xFFFF) | ((c->rate & 15) << 16);
+  *hb = c->hb;
+  *sps = c->sps;
+  *mod = c->mod;
+}
+
+/* a channel whose committed roll-off has not been loaded yet */
+int eqm_load_due(int ch) { return chans[ch].loaded_rolloff != chans[ch].committed.rolloff; }
+
+/* the bank load of channel ch, made in the cycle in which the testbench sends it */
+int eqm_load(int ch) {
+  chan_t *c = &chans[ch];
+  c->loaded_rolloff = c->committed.rolloff;
+  return c->loaded_rolloff;
 }
 
 int eqm_active(int ch) { return ch < num_ch && chans[ch].active && chans[ch].syms < chans[ch].sym_total; }
@@ -912,7 +1006,9 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
 
   int64_t y_i, y_q, x_i, x_q;
   int sym, fault;
-  eq_step(&c->st, h, &c->committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
+  eq_cfg_t committed = c->committed;
+  committed.narrow = c->loaded_rolloff >= 0 && c->loaded_rolloff < SEED_BELOW;
+  eq_step(&c->st, h, &committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
   c->tag_faults += fault;
 
   if (test_id == T_MER) {
@@ -948,7 +1044,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     int64_t fy_i, fy_q, fx_i, fx_q;
     int fsym, ffault;
     long keep_drops = fb_drops, keep_carried = fb_carried;
-    eq_step(&c->fresh, h, &c->committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
+    eq_step(&c->fresh, h, &committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
     fb_drops = keep_drops;
     fb_carried = keep_carried;
     if (fy_i != y_i || fy_q != y_q || fx_i != x_i || fx_q != x_q) c->fresh_mismatch++;
@@ -1067,6 +1163,14 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
           ok = 0;
         }
         break;
+      case T_SEED:
+        printf("channel %d: %ld flushes from the seed taps\n", k, c->st.seeded_flushes);
+        if (c->st.seeded_flushes != c->seeded_planned) {
+          snprintf(m, 512, "channel %d: %ld seeded flushes, %ld planned", k, c->st.seeded_flushes,
+                   c->seeded_planned);
+          ok = 0;
+        }
+        break;
       case T_FLUSHRND:
         printf("channel %d: %d flushing commits\n", k, c->commits_done);
         if (c->commits_done != c->commits) {
@@ -1092,6 +1196,9 @@ int eqm_final(int observed_tag_faults, int observed_drops) {
       return 0;
     }
   }
+  long seeded = 0;
+  for (int k = 0; k < num_ch; k++) seeded += chans[k].st.seeded_flushes;
+  printf("flushes from the seed taps: %ld\n", seeded);
   printf("feedback words dropped: model %ld, checker %d\n", fb_drops, observed_drops);
   printf("feedback words applied in the epoch after their symbol's: %ld\n", fb_carried);
   if (test_id == T_FBTAG && fb_carried != 4) {

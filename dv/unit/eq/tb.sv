@@ -14,8 +14,13 @@ module tb;
   import "DPI-C" function void eqm_ctl(
     input  int ch,
     output int eq,
-    output int agc
+    output int agc,
+    output int hb,
+    output int sps,
+    output int mod
   );
+  import "DPI-C" function int eqm_load_due(input int ch);
+  import "DPI-C" function int eqm_load(input int ch);
   import "DPI-C" function int eqm_active(input int ch);
   import "DPI-C" function int eqm_next_ontime(input int ch);
   import "DPI-C" function int eqm_tag_faults_planned();
@@ -60,6 +65,13 @@ module tb;
   logic [17:0] mf_q;
   logic [N*32-1:0] ctl_eq;
   logic [N*32-1:0] ctl_agc;
+  logic [N*3-1:0] ctl_hb;
+  logic [N*20-1:0] ctl_sps;
+  logic [N*2-1:0] ctl_mod;
+  logic ctl_mf_load_vld;
+  logic [4:0] ctl_mf_load_ch;
+  logic [5:0] ctl_mf_load_rolloff;
+  logic ctl_mf_load_lane;
   logic car_fb_vld;
   logic [4:0] car_fb_ch;
   logic [7:0] car_fb_sym;
@@ -75,7 +87,8 @@ module tb;
   wire [17:0] eq_mf_q;
 
   mcd_eq #(
-      .NUM_CHANNELS(N)
+      .NUM_CHANNELS(N),
+      .LANE(0)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -85,6 +98,13 @@ module tb;
       .mf_q(mf_q),
       .ctl_eq(ctl_eq),
       .ctl_agc(ctl_agc),
+      .ctl_hb(ctl_hb),
+      .ctl_sps(ctl_sps),
+      .ctl_mod(ctl_mod),
+      .ctl_mf_load_vld(ctl_mf_load_vld),
+      .ctl_mf_load_ch(ctl_mf_load_ch),
+      .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
+      .ctl_mf_load_lane(ctl_mf_load_lane),
       .car_fb_vld(car_fb_vld),
       .car_fb_ch(car_fb_ch),
       .car_fb_sym(car_fb_sym),
@@ -174,14 +194,40 @@ module tb;
     int order[N];
     int eq_word;
     int agc_word;
+    int hb_word;
+    int sps_word;
+    int mod_word;
     expect_t e;
 
     for (int c = 0; c < N; c++) begin
       if (c < channels) begin
-        eqm_ctl(c, eq_word, agc_word);
+        eqm_ctl(c, eq_word, agc_word, hb_word, sps_word, mod_word);
         ctl_eq[eqm_id(c)*32+:32]  = eq_word;
         ctl_agc[eqm_id(c)*32+:32] = agc_word;
+        ctl_hb[eqm_id(c)*3+:3]    = 3'(hb_word);
+        ctl_sps[eqm_id(c)*20+:20] = 20'(sps_word);
+        ctl_mod[eqm_id(c)*2+:2]   = 2'(mod_word);
       end
+    end
+
+    // bank loads, one per cycle and no later than the channel's next item
+    ctl_mf_load_vld = 1'b0;
+    ctl_mf_load_ch = 5'($urandom);
+    ctl_mf_load_rolloff = 6'($urandom);
+    ctl_mf_load_lane = 1'b0;
+    for (int c = 0; c < channels; c++) begin
+      if (eqm_load_due(c) != 0) begin
+        ctl_mf_load_vld = 1'b1;
+        ctl_mf_load_ch = 5'(eqm_id(c));
+        ctl_mf_load_rolloff = 6'(eqm_load(c));
+        break;
+      end
+    end
+
+    // a load for the other lane, which the unit must ignore
+    if (!ctl_mf_load_vld && $urandom_range(9) == 0) begin
+      ctl_mf_load_vld  = 1'b1;
+      ctl_mf_load_lane = 1'b1;
     end
 
     pick = -1;
@@ -190,7 +236,7 @@ module tb;
       order.shuffle();
       foreach (order[k]) begin
         int c = order[k];
-        if (c >= channels || eqm_active(c) == 0) continue;
+        if (c >= channels || eqm_active(c) == 0 || eqm_load_due(c) != 0) continue;
         if (eqm_next_cycle(c) >= 0) begin
           if (cycle + 1 > eqm_next_cycle(c))
             fail($sformatf("channel %0d missed its entry cycle %0d", c, eqm_next_cycle(c)));
@@ -393,6 +439,13 @@ module tb;
     mf_q = '0;
     ctl_eq = '0;
     ctl_agc = '0;
+    ctl_hb = '0;
+    ctl_sps = '0;
+    ctl_mod = '0;
+    ctl_mf_load_vld = 1'b0;
+    ctl_mf_load_ch = '0;
+    ctl_mf_load_rolloff = '0;
+    ctl_mf_load_lane = 1'b0;
     car_fb_vld = 1'b0;
     car_fb_ch = '0;
     car_fb_sym = '0;

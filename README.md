@@ -32,8 +32,10 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   10% carrier offset, cubic Farrow interpolator with Gardner timing loop (a
   third, narrower gear for 8PSK below roll-off 0.20), coarse derotator and
   33-tap RRC matched filter with run-time roll-off and its own acquisition
-  designs, AGC and 11-tap fractionally spaced equalizer, carrier recovery, LLR
-  demapper with MER estimate.
+  designs, AGC and 11-tap fractionally spaced equalizer (started from the
+  inverse of the CIC droop on an 8PSK channel below roll-off 0.20 with hb = 0
+  below 4 samples per symbol), carrier recovery, LLR demapper with MER
+  estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
   stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
   10% of Rs for every modulation), taken behind a droop-compensated matched
@@ -100,7 +102,7 @@ requirements' figures.
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.5e-4 at 15.28 dB; on the model alone 8.0e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
 | the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.3e-4 (132 errors in 180,000 bits) at 15.28 dB; on the model alone 7.1e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
 | the same at 40 Msym/s, 20,000 symbols from LOCK | BER 1e-3 or less, LOCK by symbol 5,468 (carrier lock bound plus three frames at T = 22) | 2.18e-3, 85 of 131 errors in the first 4,000 symbols, LOCK at 4,907 (missed, listed); on the model alone 4 of 16 draws fail, one with LOCK at 10,537 | `make test TEST=ber_8psk_sync_from_lock`; `model_test n ber_8psk_sync_from_lock`, n = 1 to 16, in the model build |
-| the same with four carriers in one band, two at 2.1 samples per symbol (R = 5, 38.1 Msym/s) and two at 2.5 (R = 8, 20 Msym/s), +-5% of Rs and +-200 ppm in mixed signs | BER 1e-3 or less on every channel, LOCK by symbol 5,468 | 1.03e-3, 9.5e-4, 9.3e-4 and 8.5e-4, every LOCK by 4,656 (missed, listed); on the model alone every one of 16 draws fails, 1.21e-3 on average at 2.1 and 9.4e-4 at 2.5 samples per symbol, with LOCK past the bound on 5 of 32 channels at 2.1 | `make test TEST=ber_8psk_band_from_lock`; `model_test n ber_8psk_band_from_lock`, n = 1 to 16, in the model build |
+| the same with four carriers in one band, two at 2.1 samples per symbol (R = 5, 38.1 Msym/s) and two at 2.5 (R = 8, 20 Msym/s), +-5% of Rs and +-200 ppm in mixed signs | BER 1e-3 or less on every channel, LOCK by symbol 5,468 | 8.0e-4, 9.0e-4, 8.3e-4 and 8.3e-4, every LOCK by 4,656; on the model alone 7 of 16 draws fail, 8.2e-4 on average at 2.1 samples per symbol (2 of 31 channels above 1e-3, one without carrier lock) and 8.3e-4 at 2.5 (4 of 32 above) (missed, listed) | `make test TEST=ber_8psk_band_from_lock`; `model_test n ber_8psk_band_from_lock`, n = 1 to 16, in the model build |
 | the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 1.02e-3, 5.8e-4, 7.3e-4 and 5.7e-4 at 15.28 dB, so the test fails on its roll-off 0.05 channel (listed); on the model alone that channel reads 8.6e-4 on average and fails at seed 7 of 1 to 8 | `make test TEST=ber_8psk_white_rolloff` |
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.1e-4 at 15.28 dB; on the model alone at most 8.9e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
 | QPSK lock at Es/N0 6 dB from +10% and -10% of Rs | 4,000 symbols or fewer | carrier lock at symbol 3,071 in all 24 acquisitions of seeds 1 to 4, from the model and from STATUS.CARLOCK, bit-exact; with the sync word on (T = 30, frame 256) LOCK at 3,587 to 4,650 against the stated 10,144 | `make test TEST=lock_qpsk_6db` (seeds 1 to 4) |
