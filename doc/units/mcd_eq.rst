@@ -209,16 +209,17 @@ the weighted least-squares fit that ``scripts/gen_eq_seed.py`` describes and
 writes into ``rtl/include/mcd_eq_seed.vh``. At roll-off 0.05 and 2.1 samples
 per symbol the CIC droops by 4.4 dB at the band edge, and LMS at the reset
 step takes more than 20,000 symbols to learn that edge, because the signal
-holds little power there. With the seed the residual intersymbol interference
-of the droop is at least 35 dB below the symbol power in every bin, at R = 3 to
-64 and any SPS within the bin, against 16 to 29 dB with the single reference
-tap. The odd part that a carrier offset adds (24 dB below the symbol power at
-5% of Rs in bin 0) is left to the adaptation.
+holds little power there. By calculation with the 10-bit taps of the filter,
+the seed leaves the intersymbol interference of the droop at least 35 dB below
+the symbol power at roll-off 0.05 and 33 dB below at 0.19, in every bin, at
+R = 3 to 64 and any SPS within the bin. The single reference tap leaves it 16
+to 29 dB below. The odd part that a carrier offset adds (24 dB below the symbol
+power at 5% of Rs in bin 0) is left to the adaptation.
 
-The seed raises the symbol level at the equalizer output by a factor of 1.04
-(bin 15) to 1.16 (bin 0), because the AGC levels x, which still carries the
-droop. At the reset TARGET the symbols of a seeded channel start at 0.96 to
-1.07 times the modulus 2^13, where those of an undistorted channel with the
+The AGC levels x, which still carries the droop, so the seed raises the symbol
+level at the equalizer output by a factor of 1.04 (bin 15) to 1.16 (bin 0), by
+calculation. At the reset TARGET the symbols of a seeded channel start at 0.96
+to 1.07 times the modulus 2^13, where those of an undistorted channel with the
 reference tap start at 0.92, so TARGET needs no change.
 
 The on-time item n of symbol k is filtered with the taps W_k, which are the taps
