@@ -293,12 +293,12 @@ acquisitions) in the model build.
      - Estimates from 12.5% inside the range on another candidate
    * - lock_sweep_8psk_12db_10_sps2p06
      - 2.06 (the lowest admitted), 6
-     - 153 at symbol 4,100, 6 at 4,351, 1 none
+     - 155 at symbol 4,100, 5 at 4,351
      - none
      - 276 of 4,866
    * - lock_sweep_8psk_12db_10_sps2p25
      - 2.25, 5
-     - 160 at symbol 4,100
+     - 159 at symbol 4,100, 1 at 6,916
      - none
      - 271 of 4,994
    * - lock_sweep_8psk_12db_10_sps2p5
@@ -319,9 +319,9 @@ acquisitions) in the model build.
 
 From 10% of Rs every first estimate lies on the carrier's candidate, 0.026%
 to 0.029% of Rs off (rms) below 4 samples per symbol. lock_sweep_8psk_12db_10_sps2p5 fails on its one
-acquisition at symbol 6,148, past the 4,700 of the mcd_car specification. The
-acquisition of lock_sweep_8psk_12db_10_sps2p06 without LOCK (seed 16 from
-+10% of Rs, commit at sample 4033) set no carrier lock within the run.
+acquisition at symbol 6,148, past the 4,700 of the mcd_car specification. One
+acquisition at 2.25 samples per symbol (seed 14 from +10% of Rs, commit at
+sample 2001) sets LOCK only at symbol 6,916, after a restart.
 
 From 12.5% of Rs nearly every first estimate lies past the range, and the
 acquisition restarts at count E + 17 without running its loop (mcd_car

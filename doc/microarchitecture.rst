@@ -168,11 +168,7 @@ design for that roll-off. The write completes within 3 cycles of the request.
 The mcd_tim of the lane takes the same loads and keeps per channel whether the
 roll-off is below 0.20. An item with tok combines that flag with ctl_mod, and
 an 8PSK channel below roll-off 0.20 tracks in the third gear of the timing
-loop (mcd_tim specification, section Loop codes and gear shift). The mcd_eq of
-the lane keeps the same flag. An item with tok combines it with ctl_mod,
-ctl_hb and ctl_sps, and an 8PSK channel below roll-off 0.20 with hb = 0 below
-4 samples per symbol starts its equalizer from the inverse droop of its SPS
-bin at every flush (mcd_eq specification, section Equalizer).
+loop (mcd_tim specification, section Loop codes and gear shift).
 
 From a flush until the load of its first frequency estimate, mcd_mf filters a
 channel with an acquisition design in place of its bank. A channel with hb = 0

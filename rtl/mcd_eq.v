@@ -1,6 +1,5 @@
 module mcd_eq #(
-    parameter integer NUM_CHANNELS = 8,
-    parameter integer LANE = 0
+    parameter integer NUM_CHANNELS = 8
 ) (
     clk,
     rst_n,
@@ -13,10 +12,6 @@ module mcd_eq #(
     ctl_hb,
     ctl_sps,
     ctl_mod,
-    ctl_mf_load_vld,
-    ctl_mf_load_ch,
-    ctl_mf_load_rolloff,
-    ctl_mf_load_lane,
     car_fb_vld,
     car_fb_ch,
     car_fb_sym,
@@ -52,13 +47,6 @@ module mcd_eq #(
   input wire [NUM_CHANNELS*MCD_SPS_W-1:0] ctl_sps;
   /* verilator lint_on UNUSEDSIGNAL */
   input wire [NUM_CHANNELS*MCD_MOD_W-1:0] ctl_mod;
-
-  input wire ctl_mf_load_vld;
-  /* verilator lint_off UNUSEDSIGNAL */
-  input wire [MCD_CH_W-1:0] ctl_mf_load_ch;
-  /* verilator lint_on UNUSEDSIGNAL */
-  input wire [MCD_ROLLOFF_W-1:0] ctl_mf_load_rolloff;
-  input wire [MCD_LANE_W-1:0] ctl_mf_load_lane;
 
   input wire car_fb_vld;
   // channel bits above the build's channel count are never set
@@ -108,8 +96,6 @@ module mcd_eq #(
   localparam integer BIN_W = MCD_EQ_SEED_BIN_W;
   localparam integer SPS_INT_LSB = MCD_SPS_W - 3;
   localparam integer SPS_BIN_LSB = SPS_INT_LSB - BIN_W;
-  localparam [MCD_LANE_W-1:0] LANE_ID = LANE[MCD_LANE_W-1:0];
-  localparam [MCD_ROLLOFF_W-1:0] SEED_BELOW = MCD_EQ_SEED_BELOW[MCD_ROLLOFF_W-1:0];
   localparam integer SEED_ROW_W = MCD_EQ_TAPS * MCD_EQ_TAP_W;
 
   `include "mcd_eq_seed.vh"
@@ -128,23 +114,12 @@ module mcd_eq #(
     ctl_agc[eq_idx_s0*32+MCD_AGC_TARGET_LSB+:16]
   };
 
-  // an 8PSK droop channel below roll-off 0.20 starts from the taps of its SPS bin
+  // an 8PSK droop channel starts from the taps of its SPS bin
   wire [MCD_HB_W-1:0] eq_ctl_hb_s0 = ctl_hb[eq_idx_s0*MCD_HB_W+:MCD_HB_W];
   wire [2:0] eq_ctl_sps_int_s0 = ctl_sps[eq_idx_s0*MCD_SPS_W+SPS_INT_LSB+:3];
   wire eq_ctl_8psk_s0 = ctl_mod[eq_idx_s0*MCD_MOD_W+:MCD_MOD_W] == MCD_MOD_8PSK;
   wire eq_ctl_droop_s0 = (eq_ctl_hb_s0 == {MCD_HB_W{1'b0}}) && (eq_ctl_sps_int_s0 == 3'd1);
   wire [BIN_W-1:0] eq_ctl_bin_s0 = ctl_sps[eq_idx_s0*MCD_SPS_W+SPS_BIN_LSB+:BIN_W];
-
-  // roll-off class of the next token, from the bank load of the channel's commit
-  reg [N-1:0] eq_narrow_pend;
-
-  always @(posedge clk or negedge rst_n) begin
-    if (!rst_n) begin
-      eq_narrow_pend <= {N{1'b0}};
-    end else if (ctl_mf_load_vld && (ctl_mf_load_lane == LANE_ID)) begin
-      eq_narrow_pend[ctl_mf_load_ch[CH_AW-1:0]] <= (ctl_mf_load_rolloff < SEED_BELOW);
-    end
-  end
 
   // restart counts advance as a flushing item enters
   reg [N*MCD_RCNT_W-1:0] eq_rcnt;
@@ -243,18 +218,16 @@ module mcd_eq #(
   reg [MCD_SW-1:0] eq_mf_i_s1;
   reg [MCD_SW-1:0] eq_mf_q_s1;
   reg [CTL_CFG_W-1:0] eq_ctl_cfg_s1;
-  reg eq_ctl_seed_class_s1;
+  reg eq_ctl_seed_s1;
   reg [BIN_W-1:0] eq_ctl_bin_s1;
 
   always @(posedge clk) begin
     eq_mf_i_s1 <= mf_i;
     eq_mf_q_s1 <= mf_q;
     eq_ctl_cfg_s1 <= eq_ctl_cfg_s0;
-    eq_ctl_seed_class_s1 <= eq_ctl_8psk_s0 & eq_ctl_droop_s0;
+    eq_ctl_seed_s1 <= eq_ctl_8psk_s0 & eq_ctl_droop_s0;
     eq_ctl_bin_s1 <= eq_ctl_bin_s0;
   end
-
-  wire eq_ctl_seed_s1 = eq_ctl_seed_class_s1 & eq_narrow_pend[eq_idx_s1];
 
   // the active configuration lives in the gain context
   wire [MCD_EQ_CFG_W-1:0] eq_cfg_s1 =

@@ -339,8 +339,7 @@ module mcd_top #(
       );
 
       mcd_eq #(
-          .NUM_CHANNELS(N),
-          .LANE(ln)
+          .NUM_CHANNELS(N)
       ) u_eq (
           .clk(clk),
           .rst_n(rst_sync_n),
@@ -353,10 +352,6 @@ module mcd_top #(
           .ctl_hb(ctl_hb),
           .ctl_sps(ctl_sps),
           .ctl_mod(ctl_mod),
-          .ctl_mf_load_vld(ctl_mf_load_vld),
-          .ctl_mf_load_ch(ctl_mf_load_ch),
-          .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
-          .ctl_mf_load_lane(ctl_mf_load_lane),
           .car_fb_vld(car_fb_vld),
           .car_fb_ch(car_fb_ch),
           .car_fb_sym(car_fb_sym),

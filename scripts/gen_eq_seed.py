@@ -1,7 +1,7 @@
 #!/usr/bin/env python3
 """Write the start taps of the mcd_eq equalizer for a seeded channel.
 
-A seeded channel is an 8PSK droop channel below roll-off 0.20. Each bin b of
+A seeded channel is an 8PSK droop channel at any roll-off. Each bin b of
 SPS (bits 16 to 13 of the field) gets 11 real taps in Q2.18 with tap 4 as the
 reference. They are the least-squares fit, at half-symbol spacing, to the
 inverse of the five-stage CIC response at R = 5 times the mean response of the

@@ -29,9 +29,9 @@ handled part by part unless a complex product is written.
 Ports
 -----
 
-The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
-``ctl_eq`` and ``ctl_agc`` carry the committed EQ and AGC registers of every
-channel, channel n at bits [32 n +: 32].
+The unit has the parameter NUM_CHANNELS. ``ctl_eq`` and ``ctl_agc`` carry the
+committed EQ and AGC registers of every channel, channel n at bits
+[32 n +: 32].
 
 .. list-table::
    :header-rows: 1
@@ -60,11 +60,6 @@ channel, channel n at bits [32 n +: 32].
      - in
      - 3, 20, 2 per channel
      - committed DECIM.HB, DECIM.SPS and MODE.MOD, read on items with tok
-   * - ctl_mf_load_vld, ctl_mf_load_ch, ctl_mf_load_rolloff, ctl_mf_load_lane
-     - in
-     - 1, 5, 6, 1
-     - matched-filter bank load from mcd_ctl, of which only the roll-off class
-       is used
    * - car_fb_vld
      - in
      - 1
@@ -198,9 +193,9 @@ about 1.5 dB at 40 dB. A flush sets W[4] = 2^18 (one) and every other tap to
 zero, so that the first output is x_(n-4) within the rounding of v. Tap 4 is the
 reference tap. It leaves four taps for precursors and six for postcursors.
 
-A seeded channel starts from other taps. It is an 8PSK channel below roll-off
-0.20 whose SPS field marks a droop channel (hb = 0 and bits 19 to 17 of the
-field equal to 1, mcd_mf specification, section Acquisition design). Its flush
+A seeded channel starts from other taps. It is an 8PSK channel, at any
+roll-off, whose SPS field marks a droop channel (hb = 0 and bits 19 to 17 of
+the field equal to 1, mcd_mf specification, section Acquisition design). Its flush
 sets W[m] = S[b][m] for the real part and zero for the imaginary part, where b
 is bits 16 to 13 of the SPS field. S approximates the inverse of the five-stage
 CIC response at R = 5 and of the mean response of the cubic interpolator of
@@ -213,8 +208,10 @@ holds little power there. By calculation with the 10-bit taps of the filter,
 the seed leaves the intersymbol interference of the droop at least 35 dB below
 the symbol power at roll-off 0.05 and 33 dB below at 0.19, in every bin, at
 R = 3 to 64 and any SPS within the bin. The single reference tap leaves it 16
-to 29 dB below. The odd part that a carrier offset adds (24 dB below the symbol
-power at 5% of Rs in bin 0) is left to the adaptation.
+to 29 dB below. The fit is weighted for roll-off 0.05, and the band beyond
+0.525 Rs that a wider roll-off adds is left to the adaptation, as is the odd
+part that a carrier offset adds (24 dB below the symbol power at 5% of Rs in
+bin 0).
 
 The AGC levels x, which still carries the droop, so the seed raises the symbol
 level at the equalizer output by a factor of 1.04 (bin 15) to 1.16 (bin 0), by
@@ -362,26 +359,17 @@ Commits and flush
 
 Every channel has its own active TARGET, RATE, CMA, LMS and FREEZE and its
 own seed class (the seed flag and the bin b). They are loaded from ``ctl_agc``,
-``ctl_eq``, ``ctl_hb``, ``ctl_sps``, ``ctl_mod`` and the roll-off class when an
-item with tok enters the unit and are used for that item and every later item
-of the channel. An item with flush clears the channel's context before it is
+``ctl_eq``, ``ctl_hb``, ``ctl_sps`` and ``ctl_mod`` when an item with tok
+enters the unit and are used for that item and every later item of the
+channel. An item with flush clears the channel's context before it is
 processed: G returns to 0x20000, the symbol count to 0, the delay line to zero
 and the taps to the start taps of the active seed class, and advances the
 restart count. A restart without tok therefore keeps the seed class. The
 feedback and CMA slots are not cleared, as described above. A hitless token
 loads the active fields and keeps every state.
 
-The roll-off reaches the unit through the bank loads that mcd_ctl sends to
-mcd_mf, as it reaches mcd_tim (mcd_tim specification, section Roll-off class).
-A load with ``ctl_mf_load_vld`` high in cycle t and ``ctl_mf_load_lane`` equal
-to LANE sets the pending flag of channel ``ctl_mf_load_ch`` when
-``ctl_mf_load_rolloff`` is below 20 (MCD_EQ_SEED_BELOW) and clears it
-otherwise. An item with tok that enters in cycle t or later sees this load. The
-pending flags are flip-flops, and reset clears them. ``ctl_hb``, ``ctl_sps``
-and ``ctl_mod`` are read in the cycle in which the item with tok enters. mcd_ctl
-holds the committed set of a channel and issues its load at least 10 cycles
-before the token strobe (mcd_ctl specification, sections Matched-filter bank
-loads and Busy), so every item with tok finds the class of its own commit.
+``ctl_hb``, ``ctl_sps`` and ``ctl_mod`` are read in the cycle in which the
+item with tok enters.
 
 Pipeline
 --------
@@ -410,8 +398,7 @@ the pending half update.
      - item in, select the committed fields, advance the restart count, read
        gain context and AGC error
    * - 1
-     - seed class from the pending flag, select the active fields, gain
-       update, write gain context
+     - select the active fields, gain update, write gain context
    * - 2
      - gain multiply
    * - 3
@@ -491,8 +478,8 @@ builds from flip-flops (feedback slots, gain context, kept sums, CMA slots and
 AGC errors), as counted with those banks kept as separate modules in the same
 run. The seeded start taps came after that run and have not been synthesized.
 They add 5 bits to the gain context word, a 5-bit pipeline from stage 4 to
-stage 7, one flip-flop per channel for the pending flag and a 16-way select of
-constants ahead of the flush select of the taps at stage 7.
+stage 7 and a 16-way select of constants ahead of the flush select of the taps
+at stage 7.
 
 Assertions
 ----------
@@ -520,9 +507,7 @@ Verification
 
 The unit testbench (``dv/unit/eq``) drives interleaved channels that keep both
 holdoff rules and plays mcd_car with a decision-directed phase tracker that
-returns every feedback within the 20-cycle bound. It sends the bank load of a
-channel at the latest in the cycle of the channel's next item after a commit.
-Half of the randomly drawn channel classes of eq_bitexact, eq_flush_midrun,
+returns every feedback within the 20-cycle bound. Half of the randomly drawn channel classes of eq_bitexact, eq_flush_midrun,
 eq_full_load and eq_reset_midrun are seeded. A C model written from this
 section predicts every output item, and every test compares ``eq_i``, ``eq_q``,
 ``eq_mf_i`` and ``eq_mf_q`` of every item bit for bit, with the checker bound.
@@ -583,9 +568,9 @@ The model takes the start taps from the table that the generator writes for it
        of one of symbols 0 to 3 after a flush in the cycle in which that
        symbol is at stage 3
    * - eq_seed
-     - six channels at 8PSK below roll-off 0.20 with hb = 0 in bins 0 and 15,
-       at roll-off 0.20, QPSK, hb = 1 and 4 samples per symbol, most with
-       FREEZE set, a restart on a seeded channel and flushing commits into and
-       out of the seeded class; bank loads of the other lane in between
+     - six channels, 8PSK with hb = 0 in bins 0 and 15, 8PSK with hb = 2,
+       QPSK, 8PSK with hb = 1 and 8PSK at 4 samples per symbol, most with
+       FREEZE set, a restart on a seeded channel and flushing commits into
+       the seeded class (hb = 2 to 0) and out of it (8PSK to QPSK)
      - bit-exact, and the model's count of flushes from the seed taps equal
        to the plan (2, 1, 1, 0, 0, 0)

@@ -785,7 +785,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     e->lms = c->committed.lms_mu;
     e->freeze = c->committed.freeze;
     const mcd_cfg_t *cfg = &c->committed;
-    int seeded = mf_droop_channel(cfg) && cfg->mod == MCD_M_MOD_8PSK && cfg->rolloff < TIM_NARROW_BELOW;
+    int seeded = mf_droop_channel(cfg) && cfg->mod == MCD_M_MOD_8PSK;
     e->seed_bin = seeded ? (int)((cfg->sps_q16 >> 13) & 15) : -1;
   }
   if (it->flush) {
@@ -799,7 +799,7 @@ static void eq_stage(mcd_chain_t *c, mcd_item_t *it) {
     memset(e->w_im, 0, sizeof(e->w_im));
     e->w_re[4] = 262144.0;
 
-    /* LMS at roll-off 0.05 takes tens of thousands of symbols to learn the droop, so start from its inverse */
+    /* LMS takes tens of thousands of symbols to learn the droop at the band edge, so start from its inverse */
     if (e->seed_bin >= 0) {
       for (int m = 0; m < EQ_TAPS; m++) e->w_re[m] = eq_seed_taps[e->seed_bin][m];
     }

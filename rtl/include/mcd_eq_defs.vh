@@ -22,8 +22,7 @@ localparam integer MCD_EQ_TAP_W = 20;
 localparam integer MCD_EQ_TAP_USE_W = 10;
 localparam [MCD_EQ_TAP_W-1:0] MCD_EQ_TAP_ONE = 20'h4_0000;
 
-// start taps of an 8PSK droop channel below roll-off 0.20, one set per SPS bin
-localparam integer MCD_EQ_SEED_BELOW = 20;
+// start taps of an 8PSK droop channel, one set per SPS bin
 localparam integer MCD_EQ_SEED_BINS = 16;
 localparam integer MCD_EQ_SEED_BIN_W = 4;
 localparam integer MCD_EQ_Y_SHIFT = 1;

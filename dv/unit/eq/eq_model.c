@@ -36,7 +36,6 @@ extern "C" {
 /* channel class that selects the start taps */
 #define MOD_QPSK 1
 #define MOD_8PSK 2
-#define SEED_BELOW 20
 #define SPS_ONE (1 << 16)
 
 enum {
@@ -73,11 +72,10 @@ static double rng_gauss(void) {
 
 /* unit model */
 
-/* narrow is the roll-off class of the last bank load, seed_bin is derived at the token */
+/* seed_bin is derived at the token */
 typedef struct {
   int target, rate, cma, lms, freeze;
-  int mod, hb, sps, rolloff;
-  int narrow;
+  int mod, hb, sps;
   int seed_bin;
 } eq_cfg_t;
 
@@ -132,7 +130,7 @@ static void eq_flush(eq_state_t *st) {
 
 static int seed_bin(const eq_cfg_t *c) {
   int droop = c->hb == 0 && (c->sps >> 17) == 1;
-  return droop && c->mod == MOD_8PSK && c->narrow ? (c->sps >> 13) & 15 : -1;
+  return droop && c->mod == MOD_8PSK ? (c->sps >> 13) & 15 : -1;
 }
 
 /* error part rounded to a power of two in the log domain */
@@ -465,8 +463,6 @@ typedef struct {
   long flush_at, restart_at, hitless_at, drop_at, badtag_at, stale_rcnt_at;
   eq_cfg_t flush_cfg, hitless_cfg;
   int pending_hdr;
-  /* roll-off of the last bank load, -1 when none since reset */
-  int loaded_rolloff;
   long seeded_planned;
   /* statistics */
   double mer_num[WIN_MAX], mer_den[WIN_MAX];
@@ -521,12 +517,10 @@ static void class_random(eq_cfg_t *c) {
     c->mod = MOD_8PSK;
     c->hb = 0;
     c->sps = rng_range(2 * SPS_ONE, 4 * SPS_ONE - 1);
-    c->rolloff = rng_range(5, SEED_BELOW - 1);
   } else {
     c->mod = rng_range(0, 2);
     c->hb = rng_range(0, 1);
     c->sps = rng_range(2 * SPS_ONE, 5 * SPS_ONE);
-    c->rolloff = rng_range(5, 35);
   }
 }
 
@@ -559,7 +553,6 @@ static void chan_init(chan_t *c, int order, double amp, double snr, const double
   c->flush_at = c->restart_at = c->hitless_at = c->drop_at = c->badtag_at = -1;
   c->stale_rcnt_at = -1;
   c->twin_of = -1;
-  c->loaded_rolloff = -1;
   for (int w = 0; w < WIN_MAX; w++) c->win_from[w] = c->win_to[w] = -1;
   c->settle_bad_last = -1;
   /* first item is the enabling commit, always a flush with tok */
@@ -785,17 +778,15 @@ int eqm_init(const char *name, int seed, int channels) {
     case T_SEED:
       num_ch = channels < 6 ? channels : 6;
       for (int k = 0; k < num_ch; k++) {
-        /* seeded at bins 0 and 15, then roll-off 0.20, QPSK, hb = 1 and 4 samples per symbol */
+        /* seeded at bins 0 and 15, then hb = 2, QPSK, hb = 1 and 4 samples per symbol */
         static const int mods[6] = {MOD_8PSK, MOD_8PSK, MOD_8PSK, MOD_QPSK, MOD_8PSK, MOD_8PSK};
-        static const int hbs[6] = {0, 0, 0, 0, 1, 0};
+        static const int hbs[6] = {0, 0, 2, 0, 1, 0};
         static const int spss[6] = {137626, 262143, 163840, 137626, 137626, 4 * SPS_ONE};
-        static const int rolloffs[6] = {5, 19, 20, 5, 5, 5};
         static const long seeded[6] = {2, 1, 1, 0, 0, 0};
         cfg_random(&cfg);
         cfg.mod = mods[k];
         cfg.hb = hbs[k];
         cfg.sps = spss[k];
-        cfg.rolloff = rolloffs[k];
         cfg.freeze = k != 1;
         mp_random(mi, mq, &len, 0.3);
         chan_init(&chans[k], mods[k] == MOD_8PSK ? 8 : 4, 6000.0, 25.0, mi, mq, len, &cfg, 300, 1500);
@@ -806,10 +797,10 @@ int eqm_init(const char *name, int seed, int channels) {
       if (num_ch > 2) {
         chans[1].flush_at = 700;
         chans[1].flush_cfg = chans[1].committed;
-        chans[1].flush_cfg.rolloff = 35;
+        chans[1].flush_cfg.mod = MOD_QPSK;
         chans[2].flush_at = 800;
         chans[2].flush_cfg = chans[2].committed;
-        chans[2].flush_cfg.rolloff = 10;
+        chans[2].flush_cfg.hb = 0;
         chans[2].flush_cfg.sps = 167936;
       }
       break;
@@ -867,7 +858,6 @@ void eqm_reset(void) {
     c->epoch = (c->epoch + 1) & 15;
     cfg_random(&c->committed);
     class_random(&c->committed);
-    c->loaded_rolloff = -1;
     c->car.phase = 0;
     c->car.track_from = c->syms + 300;
     c->car.rcnt = 0;
@@ -885,15 +875,6 @@ void eqm_ctl(int ch, int *eq, int *agc, int *hb, int *sps, int *mod) {
   *mod = c->mod;
 }
 
-/* a channel whose committed roll-off has not been loaded yet */
-int eqm_load_due(int ch) { return chans[ch].loaded_rolloff != chans[ch].committed.rolloff; }
-
-/* the bank load of channel ch, made in the cycle in which the testbench sends it */
-int eqm_load(int ch) {
-  chan_t *c = &chans[ch];
-  c->loaded_rolloff = c->committed.rolloff;
-  return c->loaded_rolloff;
-}
 
 int eqm_active(int ch) { return ch < num_ch && chans[ch].active && chans[ch].syms < chans[ch].sym_total; }
 
@@ -1006,9 +987,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
 
   int64_t y_i, y_q, x_i, x_q;
   int sym, fault;
-  eq_cfg_t committed = c->committed;
-  committed.narrow = c->loaded_rolloff >= 0 && c->loaded_rolloff < SEED_BELOW;
-  eq_step(&c->st, h, &committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
+  eq_step(&c->st, h, &c->committed, s_i, s_q, &y_i, &y_q, &x_i, &x_q, &sym, &fault);
   c->tag_faults += fault;
 
   if (test_id == T_MER) {
@@ -1044,7 +1023,7 @@ void eqm_item(int ch, int *hdr, int *mf_i, int *mf_q, int *exp_i, int *exp_q, in
     int64_t fy_i, fy_q, fx_i, fx_q;
     int fsym, ffault;
     long keep_drops = fb_drops, keep_carried = fb_carried;
-    eq_step(&c->fresh, h, &committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
+    eq_step(&c->fresh, h, &c->committed, s_i, s_q, &fy_i, &fy_q, &fx_i, &fx_q, &fsym, &ffault);
     fb_drops = keep_drops;
     fb_carried = keep_carried;
     if (fy_i != y_i || fy_q != y_q || fx_i != x_i || fx_q != x_q) c->fresh_mismatch++;

@@ -19,8 +19,6 @@ module tb;
     output int sps,
     output int mod
   );
-  import "DPI-C" function int eqm_load_due(input int ch);
-  import "DPI-C" function int eqm_load(input int ch);
   import "DPI-C" function int eqm_active(input int ch);
   import "DPI-C" function int eqm_next_ontime(input int ch);
   import "DPI-C" function int eqm_tag_faults_planned();
@@ -68,10 +66,6 @@ module tb;
   logic [N*3-1:0] ctl_hb;
   logic [N*20-1:0] ctl_sps;
   logic [N*2-1:0] ctl_mod;
-  logic ctl_mf_load_vld;
-  logic [4:0] ctl_mf_load_ch;
-  logic [5:0] ctl_mf_load_rolloff;
-  logic ctl_mf_load_lane;
   logic car_fb_vld;
   logic [4:0] car_fb_ch;
   logic [7:0] car_fb_sym;
@@ -87,8 +81,7 @@ module tb;
   wire [17:0] eq_mf_q;
 
   mcd_eq #(
-      .NUM_CHANNELS(N),
-      .LANE(0)
+      .NUM_CHANNELS(N)
   ) u_dut (
       .clk(clk),
       .rst_n(rst_n),
@@ -101,10 +94,6 @@ module tb;
       .ctl_hb(ctl_hb),
       .ctl_sps(ctl_sps),
       .ctl_mod(ctl_mod),
-      .ctl_mf_load_vld(ctl_mf_load_vld),
-      .ctl_mf_load_ch(ctl_mf_load_ch),
-      .ctl_mf_load_rolloff(ctl_mf_load_rolloff),
-      .ctl_mf_load_lane(ctl_mf_load_lane),
       .car_fb_vld(car_fb_vld),
       .car_fb_ch(car_fb_ch),
       .car_fb_sym(car_fb_sym),
@@ -210,33 +199,13 @@ module tb;
       end
     end
 
-    // bank loads, one per cycle and no later than the channel's next item
-    ctl_mf_load_vld = 1'b0;
-    ctl_mf_load_ch = 5'($urandom);
-    ctl_mf_load_rolloff = 6'($urandom);
-    ctl_mf_load_lane = 1'b0;
-    for (int c = 0; c < channels; c++) begin
-      if (eqm_load_due(c) != 0) begin
-        ctl_mf_load_vld = 1'b1;
-        ctl_mf_load_ch = 5'(eqm_id(c));
-        ctl_mf_load_rolloff = 6'(eqm_load(c));
-        break;
-      end
-    end
-
-    // a load for the other lane, which the unit must ignore
-    if (!ctl_mf_load_vld && $urandom_range(9) == 0) begin
-      ctl_mf_load_vld  = 1'b1;
-      ctl_mf_load_lane = 1'b1;
-    end
-
     pick = -1;
     if ($urandom_range(99) < busy_percent) begin
       for (int c = 0; c < N; c++) order[c] = c;
       order.shuffle();
       foreach (order[k]) begin
         int c = order[k];
-        if (c >= channels || eqm_active(c) == 0 || eqm_load_due(c) != 0) continue;
+        if (c >= channels || eqm_active(c) == 0) continue;
         if (eqm_next_cycle(c) >= 0) begin
           if (cycle + 1 > eqm_next_cycle(c))
             fail($sformatf("channel %0d missed its entry cycle %0d", c, eqm_next_cycle(c)));
@@ -442,10 +411,6 @@ module tb;
     ctl_hb = '0;
     ctl_sps = '0;
     ctl_mod = '0;
-    ctl_mf_load_vld = 1'b0;
-    ctl_mf_load_ch = '0;
-    ctl_mf_load_rolloff = '0;
-    ctl_mf_load_lane = 1'b0;
     car_fb_vld = 1'b0;
     car_fb_ch = '0;
     car_fb_sym = '0;

@@ -33,9 +33,8 @@ apb <-> mcd_ctl (registers, shadow banks, admission, tokens, irq, statistics)  m
   third, narrower gear for 8PSK below roll-off 0.20), coarse derotator and
   33-tap RRC matched filter with run-time roll-off and its own acquisition
   designs, AGC and 11-tap fractionally spaced equalizer (started from the
-  inverse of the CIC droop on an 8PSK channel below roll-off 0.20 with hb = 0
-  below 4 samples per symbol), carrier recovery, LLR demapper with MER
-  estimate.
+  inverse of the CIC droop on an 8PSK channel with hb = 0 below 4 samples per
+  symbol), carrier recovery, LLR demapper with MER estimate.
 - Carrier recovery per channel: M-th power frequency estimator on the 2-sps
   stream with its lag doubled at every step from 1 to 16 symbols (pull-in of
   10% of Rs for every modulation), taken behind a droop-compensated matched
@@ -97,7 +96,7 @@ requirements' figures.
 |---|---|---|---|
 | NCO spurs, 9 frequencies | -90 dBc or lower | -99.6 dBc worst | `make test TEST=ddc_nco_spur` |
 | MER against the double-precision model, 8PSK at Es/N0 20 dB | within 0.3 dB | 19.65 dB against 19.63 dB | `make test TEST=mer_8psk_20db` |
-| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.28 to 19.85 dB from 2.06 to 2.45 samples per symbol (lowest block 19.07 dB), 19.81 to 19.93 dB from 3.08 to 4.49 (lowest 19.47 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.28 dB, is at 2.06 with R = 5, hb = 0 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
+| double-precision MER, 8PSK at Es/N0 20 dB, roll-off 0.20, at both ends of every anti-alias set from 2.06 (64/31) to 5.0 samples per symbol, each with hb = 0 and 1 at the highest admitted symbol rate and with R = 8, hb = 1, the eighth block of 1,024 symbols at seeds 1 to 16 | none stated, the reference of the 0.3 dB target | mean 19.66 to 19.90 dB from 2.06 to 2.45 samples per symbol (lowest block 19.28 dB), 19.87 to 19.93 dB from 3.08 to 4.49 (lowest 19.53 dB) and 19.92 to 19.94 dB from 4.81 to 5.0 (lowest 19.63 dB). The lowest mean, 19.66 dB, is at 2.06 with R = 8, hb = 1 (12.11 Msym/s), and the lowest with hb = 0 is 19.77 dB at 2.06 with R = 5 (38.75 Msym/s) | `model_test 1 mer_sps_8psk_20db 16` in the model build |
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.4e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.5e-4 at 15.28 dB; on the model alone 8.0e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
 | the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.3e-4 (132 errors in 180,000 bits) at 15.28 dB; on the model alone 7.1e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
@@ -116,7 +115,7 @@ requirements' figures.
 | 8PSK lock on the fixed-point model, 160 acquisitions at Es/N0 12 dB from +8% and -8% of Rs | LOCK by symbol 4,700 (unit specification), no turn after it | 160 of 160 by symbol 4,100, no false lock, no turn, no slip, LOCK held | `make test TEST=lock_sweep_8psk_12db` |
 | the same from +9.5% and -9.5% of Rs, and from +10% and -10% (5 samples per symbol) | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | 160 of 160 by symbol 4,100 at 9.5% and 4,351 at 10%, no false lock, no turn, no slip, LOCK held; every first estimate on the carrier's candidate, 0.039% of Rs off (rms) at 10%; over seeds 1 to 160 of the model 1,576 of 1,600 by 4,700 from 10%, missed and listed (`model_test 1 lock_sweep_8psk_12db_10 80`, `model_test 81 lock_sweep_8psk_12db_10 80`) | `make test TEST=lock_sweep_8psk_12db_9p5`, `TEST=lock_sweep_8psk_12db_10` |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10 16 15` in the model build |
-| 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,100 at 2.25 and by 4,351 at 3; 159 of 160 by 4,351 at 2.06 and one without LOCK; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
+| 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,351 at 2.06 and at 3; 159 of 160 by 4,100 at 2.25 and one at 6,916; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | at each of the four rates none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`, and the same for the other three sweeps, in the model build |
 | the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 1 of 800 acquisitions (200 draws) sets both, at 3 samples per symbol from +12.5% at symbol 12,346 (missed, listed); seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 200, in the model build |
 | the same from +15% and -15% of Rs | no LOCK, no carrier lock | none of 800 acquisitions (200 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 200, in the model build |
