@@ -338,15 +338,24 @@ acquisitions sets LOCK at any of the five rates (``model_test 1 name 16
 no_false_lock_8psk_hb0 places the four rates in one white-noise band at Es/N0
 12 dB, each carrier at +12.5% or -12.5% of Rs as drawn, commits them in one
 write and runs 11,889 to 21,135 symbols per channel. Over ``model_test n
-no_false_lock_8psk_hb0``, n = 1 to 200, one of the 800 acquisitions sets the
+no_false_lock_8psk_hb0``, n = 1 to 1,000, 3 of the 4,000 acquisitions set the
 carrier lock and LOCK on the same symbol: channel 3 of n = 187 (3 samples per
-symbol, R = 5, +12.5% of Rs) at symbol 12,346, which keeps them to the end of
-the run at a symbol error rate of 0.835. At seed 1 neither the block nor the
-model sets LOCK (make test TEST=no_false_lock_8psk_hb0).
+symbol, R = 5, +12.5% of Rs) at symbol 12,346, and channel 1 (2.25 samples per
+symbol) of n = 923 and 968 at 10,262 and 13,096. From +15% and -15% of Rs
+(``model_test n no_false_lock_8psk_hb0_15``, n = 1 to 600) 2 of the 2,400
+acquisitions do, channel 2 of n = 356 at 9,507 and channel 1 of n = 494 at
+10,787. Before the restart of a returned estimate the counts were 45 of 4,000
+and 1 of 2,400. At seed 1 neither the block nor the model sets LOCK in either
+test.
 
-From +15% and -15% of Rs (``model_test n no_false_lock_8psk_hb0_15``, n = 1 to
-200) none of 800 acquisitions sets the carrier lock, and seed 1 passes on the
-block as well (make test TEST=no_false_lock_8psk_hb0_15).
+Each of the five came after one or more returned estimates. mcd_mf ends its
+acquisition design at every applied load, the returning one included, so the
+next estimate is taken behind the channel's own design, where A reads short.
+It landed k Rs/8 from the carrier, and rule 2 passed at one lock check. A copy
+of the model in which the returning load leaves mcd_mf on its acquisition
+design set no false lock over n = 1 to 500 of both plans, the five included.
+That change needs one more bit on the estimate interface and new layouts of
+mcd_mf and mcd_car, and it is not in the design.
 
 The range rule does not return every first estimate to zero. Over n = 1 to
 1,000 and 1 to 600 of the two plans, 71 of the 4,000 first estimates from

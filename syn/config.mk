@@ -62,8 +62,10 @@ export GDS_ALLOW_EMPTY = fake.*
 
 # floorplan
 # The core of mcd_out at 35% is lower than its 128x64 register file with the
-# halo, so that unit is placed at 25%.
-export CORE_UTILIZATION = $(if $(filter mcd_out,$(UNIT)),25,35)
+# halo, so that unit is placed at 25%. At 35% the power grid of mcd_eq left an
+# unrepaired M2 channel beside a register file at the core edge, so that unit
+# is placed at 33%.
+export CORE_UTILIZATION = $(if $(filter mcd_out,$(UNIT)),25,$(if $(filter mcd_eq,$(UNIT)),33,35))
 export PLACE_DENSITY = 0.55
 
 # Hold is repaired on estimated parasitics and signed off on extracted ones,

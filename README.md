@@ -100,7 +100,7 @@ requirements' figures.
 | 8PSK BER with 5% carrier and 200 ppm clock offset, 20,000 symbols or more | within 0.5 dB of theory at 1e-3 (14.78 dB, SciPy) | 4.1e-4 (roll-off 0.20) and 8.2e-4 (roll-off 0.05) at 15.28 dB at seed 1; on the model alone the roll-off 0.05 channel reads 9.4e-4 on average over seeds 1 to 8 and above 1e-3 at seeds 5, 7 and 8 (listed) | `make test TEST=ber_8psk` |
 | the same at roll-off 0.05 and 40 Msym/s, with white noise over the band and a transmit pulse of +-64 symbols | within 0.5 dB of theory at 1e-3 | 8.5e-4 at 15.28 dB; on the model alone 8.0e-4 on average over seeds 1 to 8 and above 1e-3 at seed 6 (listed) | `make test TEST=ber_8psk_white` |
 | the same at +49.2 MHz, +5% of Rs and +200 ppm, with the sync word on and a pulse of +-40 symbols, 60,000 symbols from LOCK | within 0.5 dB of theory at 1e-3 | 7.3e-4 (132 errors in 180,000 bits) at 15.28 dB; on the model alone 7.1e-4 to 8.5e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_white_sync` |
-| the same at 40 Msym/s, 20,000 symbols from LOCK | BER 1e-3 or less, LOCK by symbol 5,468 (carrier lock bound plus three frames at T = 22) | 2.18e-3, 85 of 131 errors in the first 4,000 symbols, LOCK at 4,907 (missed, listed); on the model alone 4 of 16 draws fail, one with LOCK at 10,537 | `make test TEST=ber_8psk_sync_from_lock`; `model_test n ber_8psk_sync_from_lock`, n = 1 to 16, in the model build |
+| the same at 40 Msym/s, 20,000 symbols from LOCK | BER 1e-3 or less, LOCK by symbol 5,468 (carrier lock bound plus three frames at T = 22) | 8.0e-4 (48 errors in 60,000 bits, 9 in the first 4,000 symbols), LOCK at 4,651; on the model alone 1 of 16 draws reads 1.08e-3 (missed, listed) | `make test TEST=ber_8psk_sync_from_lock`; `model_test n ber_8psk_sync_from_lock`, n = 1 to 16, in the model build |
 | the same with four carriers in one band, two at 2.1 samples per symbol (R = 5, 38.1 Msym/s) and two at 2.5 (R = 8, 20 Msym/s), +-5% of Rs and +-200 ppm in mixed signs | BER 1e-3 or less on every channel, LOCK by symbol 5,468 | 8.0e-4, 9.0e-4, 8.3e-4 and 8.3e-4, every LOCK by 4,656; on the model alone 7 of 16 draws fail, 8.2e-4 on average at 2.1 samples per symbol (2 of 31 channels above 1e-3, one without carrier lock) and 8.3e-4 at 2.5 (4 of 32 above) (missed, listed) | `make test TEST=ber_8psk_band_from_lock`; `model_test n ber_8psk_band_from_lock`, n = 1 to 16, in the model build |
 | the same at roll-off 0.05, 0.10, 0.20 and 0.35 in one white-noise band, 20,000 symbols from LOCK on each channel | within 0.5 dB of theory at 1e-3 | 1.02e-3, 5.8e-4, 7.3e-4 and 5.7e-4 at 15.28 dB, so the test fails on its roll-off 0.05 channel (listed); on the model alone that channel reads 8.6e-4 on average and fails at seed 7 of 1 to 8 | `make test TEST=ber_8psk_white_rolloff` |
 | the same with the noise shaped with the pulse, at 40 and 20 Msym/s, +5% and -5% of Rs, +200 and -200 ppm | within 0.5 dB of theory at 1e-3 | 8.5e-4 and 7.1e-4 at 15.28 dB; on the model alone at most 8.9e-4 over seeds 1 to 8 | `make test TEST=ber_8psk_ro05` |
@@ -117,8 +117,8 @@ requirements' figures.
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10 16 15` in the model build |
 | 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,351 at 2.06 and at 3; 159 of 160 by 4,100 at 2.25 and one at 6,916; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | at each of the four rates none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`, and the same for the other three sweeps, in the model build |
-| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 1 of 800 acquisitions (200 draws) sets both, at 3 samples per symbol from +12.5% at symbol 12,346 (missed, listed); seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 200, in the model build |
-| the same from +15% and -15% of Rs | no LOCK, no carrier lock | none of 800 acquisitions (200 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 200, in the model build |
+| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | 3 of 4,000 acquisitions (1,000 draws) set both, at 3 and 2.25 samples per symbol, the earliest at symbol 10,262 (missed, listed; 45 of 4,000 before the restart of a returned estimate); seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 1,000, in the model build |
+| the same from +15% and -15% of Rs | no LOCK, no carrier lock | 2 of 2,400 acquisitions (600 draws) set both, at 2.5 and 2.25 samples per symbol, the earliest at symbol 9,507 (missed, listed); seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 600, in the model build |
 | 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 6,814, every first estimate on the carrier's candidate and every carrier lock by symbol 6,148, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -1.0 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
@@ -173,7 +173,8 @@ The rows below are printed by `python3 syn/layout_table.py` from the sign-off
 reports. They are signed off with the port environment of the interface
 specification (section Port timing): every data input driven by
 BUFx2_ASAP7_75t_R and every output loaded with 4 fF. The RTL of each unit on
-the commit named is the present one.
+the commit named is the present one. mcd_eq is placed at a core utilization
+of 33% and mcd_out at 25%, the others at 35% (syn/config.mk).
 
 | unit | build | cells | WC setup ps | WC hold ps | BC setup ps | BC hold ps | unrouted | DRC | peak memory | commit | result |
 |---|---|---|---|---|---|---|---|---|---|---|---|
@@ -184,11 +185,11 @@ the commit named is the present one.
 | mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 26bf98d | clean |
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
-| mcd_car | small | 43,298 | +133.3 | +39.0 | +1259.6 | +14.0 | 0 | 0 | 14.7 GB | 15fb5c9 | clean |
+| mcd_car | small | 44,705 | +131.5 | +46.4 | +1260.0 | +13.8 | 0 | 0 | 14.6 GB | 5cec0bf | clean |
 | mcd_mf | small | 42,760 | +550.2 | +17.9 | +1412.1 | +6.6 | 0 | 0 | 16.0 GB | b17580f | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
-| mcd_eq | small | 41,225 | +396.0 | +22.8 | +1463.5 | +17.3 | 0 | 0 | 15.8 GB | 910c6d2 | clean |
-| mcd_tim | small | 51,598 | +408.1 | +27.0 | +1533.5 | +15.1 | 0 | 0 | 16.7 GB | 9b945e2 | clean |
+| mcd_eq | small | 44,610 | +400.8 | +16.3 | +1477.6 | +13.8 | 0 | 0 | 15.2 GB | 5cec0bf | clean |
+| mcd_tim | small | 53,284 | +405.7 | +32.7 | +1508.4 | +15.0 | 0 | 0 | 17.0 GB | c06432f | clean |
 | mcd_sched | large8 | 14,468 | +473.6 | +26.8 | +1541.3 | +16.5 | 0 | 0 | 5.5 GB | 42bdcb8 | clean |
 | mcd_out | large8 | 2,751 | +1032.2 | +43.7 | +1585.6 | +21.7 | 0 | 0 | 3.8 GB | 42bdcb8 | clean |
 | mcd_ctl | large8 | 43,117 | +420.4 | +32.6 | +940.6 | +18.0 | 0 | 0 | 15.0 GB | 42bdcb8 | clean |
@@ -211,16 +212,16 @@ Failing tests, missed targets and features not yet built are listed in
   12. The timing of such a channel holds on every seed tried, but the
   carrier lock does not see a timing slip, so LOCK can stay set over one.
 - 8PSK BER at roll-off 0.05 and 15.28 dB is below 1e-3 on average and over
-  60,000 symbols, but a count over 20,000 to 22,000 symbols exceeds it on a
-  few seeds (ber_8psk_white_rolloff at seed 1, and on the model
-  ber_8psk_white at seed 6, ber_8psk at seeds 5, 7 and 8 and
-  ber_8psk_white_rolloff at seed 7). Counted from LOCK, ber_8psk_sync_from_lock and
-  ber_8psk_band_from_lock fail (listed).
-- An 8PSK carrier 12.5% of Rs off sets LOCK in 1 to 3 of 160 acquisitions at
-  12 dB on a channel with hb = 0 below 4 samples per symbol, where the
-  requirements ask for no LOCK outside the pull-in range. From 10% of Rs one
-  acquisition of 160 sets no LOCK at 2.06 samples per symbol, and one at 2.5
-  sets it at symbol 6,148, after the 4,700 of the unit specification
+  60,000 symbols, but a count over the 20,000 symbols from LOCK exceeds it on
+  some draws: ber_8psk_white_rolloff at seed 1 (61 errors against at most
+  60, listed), ber_8psk_sync_from_lock on 1 of 16 draws of the model and
+  ber_8psk_band_from_lock on 7 of 16.
+- An 8PSK carrier 12.5% or 15% of Rs off still sets LOCK in about 1 of 1,000
+  acquisitions on a channel with hb = 0 below 4 samples per symbol, in an
+  acquisition after a returned estimate, where the requirements ask for no
+  LOCK outside the pull-in range (no_false_lock_8psk_hb0 on the model). From
+  10% of Rs one acquisition of 160 at 2.5 samples per symbol sets LOCK at
+  symbol 6,148, after the 4,700 of the unit specification
   (lock_sweep_8psk_12db_10_sps2p5 fails). At 5 samples per symbol 1,576 of
   1,600 acquisitions from 10% of Rs lock by symbol 4,700 on the model, 21
   later and 3 not within 8,700 symbols.
