@@ -143,7 +143,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 382,762 and 140 register-file macros (missed, listed) | `make synth BUILD=small` on e8aa388 |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +406.5 ps, no failing endpoint | `make synth BUILD=small` on e8aa388 |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (38,622 cells), mcd_tim (51,698) and mcd_mf (39,173) on 15fb5c9, mcd_eq (38,323) and mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (39,489 cells) and mcd_eq (39,256) on 5cec0bf, mcd_tim (53,312) on c06432f, mcd_mf (39,173) on 15fb5c9, mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,154 of 4,177), 98.8% of branches (1,932 of 1,955), 37 of 37 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 36 of 36, large 97.0%, 93.8%, 24 of 37) | `make coverage` on eaa3de8 |
