@@ -269,8 +269,9 @@ mcd_car
 8PSK outside pull-in below 4 samples per symbol
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A channel with hb = 0 below 4 samples per symbol takes its first estimate
-behind the droop-compensated design of mcd_mf (mcd_mf specification, section
+A channel with hb = 0 below 4 samples per symbol takes its first estimate,
+and every estimate after one that the range rule returned, behind the
+droop-compensated design of mcd_mf (mcd_mf specification, section
 Acquisition design). After the load the channel's own design leaves the droop
 of the CIC in the stream, and rule 2 of the lock detector reads the lag-one
 angle A scaled by G/64 and less the droop term (mcd_car specification, section
@@ -325,37 +326,26 @@ sample 2001) sets LOCK only at symbol 6,916, after a restart.
 
 From 12.5% of Rs nearly every first estimate lies past the range, and the
 acquisition restarts at count E + 17 without running its loop (mcd_car
-specification, section Restarts). The later acquisitions measure the whole
-offset behind the channel's own design, where A reads short, and some of
-their estimates land inside the range k Rs/8 from the carrier (k = -2 to 2,
-not 0), on which the loop holds still. Only rule 2 keeps the carrier lock off
-there, and in none of the five sweeps did any of those estimates set it. The
-last column counts them among all estimates of each sweep, as a copy of the
-fixed-point model that printed every estimate read them. From 15% of Rs none of 160
+specification, section Restarts). The returned estimate keeps mcd_mf on its
+acquisition design, so the later acquisitions measure the whole offset as
+the first one does. Some of the estimates land inside the range k Rs/8 from
+the carrier (k = -2 to 2, not 0), on which the loop holds still. Only rule 2
+keeps the carrier lock off there, and in none of the five sweeps did any of
+those estimates set it. The last column counts them among all estimates of
+each sweep, as a copy of the fixed-point model that printed every estimate
+read them. They were counted with mcd_mf on the channel's own design after a
+returned estimate and have not been counted again. From 15% of Rs none of 160
 acquisitions sets LOCK at any of the five rates (``model_test 1 name 16
 15``).
 
 no_false_lock_8psk_hb0 places the four rates in one white-noise band at Es/N0
 12 dB, each carrier at +12.5% or -12.5% of Rs as drawn, commits them in one
 write and runs 11,889 to 21,135 symbols per channel. Over ``model_test n
-no_false_lock_8psk_hb0``, n = 1 to 1,000, 3 of the 4,000 acquisitions set the
-carrier lock and LOCK on the same symbol: channel 3 of n = 187 (3 samples per
-symbol, R = 5, +12.5% of Rs) at symbol 12,346, and channel 1 (2.25 samples per
-symbol) of n = 923 and 968 at 10,262 and 13,096. From +15% and -15% of Rs
-(``model_test n no_false_lock_8psk_hb0_15``, n = 1 to 600) 2 of the 2,400
-acquisitions do, channel 2 of n = 356 at 9,507 and channel 1 of n = 494 at
-10,787. Before the restart of a returned estimate the counts were 45 of 4,000
-and 1 of 2,400. At seed 1 neither the block nor the model sets LOCK in either
-test.
-
-Each of the five came after one or more returned estimates. mcd_mf ends its
-acquisition design at every applied load, the returning one included, so the
-next estimate is taken behind the channel's own design, where A reads short.
-It landed k Rs/8 from the carrier, and rule 2 passed at one lock check. A copy
-of the model in which the returning load leaves mcd_mf on its acquisition
-design set no false lock over n = 1 to 500 of both plans, the five included.
-That change needs one more bit on the estimate interface and new layouts of
-mcd_mf and mcd_car, and it is not in the design.
+no_false_lock_8psk_hb0``, n = 1 to 400, none of the 1,600 acquisitions sets
+the carrier lock or LOCK. From +15% and -15% of Rs (``model_test n
+no_false_lock_8psk_hb0_15``, n = 1 to 400) none of 1,600 acquisitions sets
+either. At seed 1 both plans pass on the block and the model (make test
+TEST=no_false_lock_8psk_hb0 and TEST=no_false_lock_8psk_hb0_15).
 
 The range rule does not return every first estimate to zero. Over n = 1 to
 1,000 and 1 to 600 of the two plans, 71 of the 4,000 first estimates from

@@ -170,13 +170,17 @@ roll-off is below 0.20. An item with tok combines that flag with ctl_mod, and
 an 8PSK channel below roll-off 0.20 tracks in the third gear of the timing
 loop (mcd_tim specification, section Loop codes and gear shift).
 
-From a flush until the load of its first frequency estimate, mcd_mf filters a
-channel with an acquisition design in place of its bank. A channel with hb = 0
+From a flush until the load of the first frequency estimate that mcd_car
+keeps, mcd_mf filters a channel with an acquisition design in place of its
+bank. A channel with hb = 0
 below 4 samples per symbol uses the droop-compensated design of its SPS bin,
 which an item with tok takes from ctl_hb and ctl_sps, and any other channel
 below roll-off 0.20 uses the roll-off 0.35 design (mcd_mf specification,
-section Acquisition design). A restart inside mcd_car does not pass mcd_mf,
-so an estimate after it is taken behind the bank.
+section Acquisition design). An estimate that the range rule of mcd_car
+returned to zero is marked by ``car_est_acq`` and leaves the acquisition
+design on, because mcd_car restarts on its load symbol. Any other restart
+inside mcd_car does not pass mcd_mf, so an estimate after it is taken behind
+the bank.
 
 Feedback up the lane
 --------------------
@@ -212,7 +216,8 @@ The estimate ``car_est_freq`` is a signed word in units of 2^-32 cycles per
 adds it to the word at the on-time item of symbol k + MCD_EST_DELAY, with
 MCD_EST_DELAY = 8, and the new word first advances the derotator phase after
 that item. The phase is never reset by a load, so the derotated signal stays
-continuous.
+continuous. ``car_est_acq`` travels with the estimate and is kept with it
+while the load is pending.
 
 Hitless steps reach mcd_mf from mcd_ctl as ``ctl_mf_fstep``, the frequency
 change dFREQ x R x 2^hb x sps / 2 in the same units, and ``ctl_mf_gdelay``, the

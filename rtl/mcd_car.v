@@ -36,7 +36,8 @@ module mcd_car #(
     car_est_ch,
     car_est_rcnt,
     car_est_sym,
-    car_est_freq
+    car_est_freq,
+    car_est_acq
 );
 
   `include "mcd_defs.vh"
@@ -89,6 +90,7 @@ module mcd_car #(
   output wire [MCD_RCNT_W-1:0] car_est_rcnt;
   output wire [MCD_FB_SYM_W-1:0] car_est_sym;
   output wire [MCD_CFREQ_W-1:0] car_est_freq;
+  output wire car_est_acq;
 
   localparam integer N = NUM_CHANNELS;
   localparam integer AW = (N > 1) ? $clog2(N) : 1;
@@ -903,6 +905,7 @@ module mcd_car #(
       .car_keep_s9(car_keep_s9),
       .car_est_ch(car_est_ch),
       .car_est_freq(car_est_freq),
+      .car_est_acq(car_est_acq),
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
       .car_est_vld(car_est_vld),

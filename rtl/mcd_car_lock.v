@@ -74,6 +74,7 @@ module mcd_car_lock #(
     car_keep_s9,
     car_est_ch,
     car_est_freq,
+    car_est_acq,
     car_est_rcnt,
     car_est_sym,
     car_est_vld,
@@ -179,6 +180,7 @@ module mcd_car_lock #(
   output wire car_keep_s9;
   output reg [MCD_CH_W-1:0] car_est_ch;
   output reg [MCD_CFREQ_W-1:0] car_est_freq;
+  output reg car_est_acq;
   output reg [MCD_RCNT_W-1:0] car_est_rcnt;
   output reg [MCD_FB_SYM_W-1:0] car_est_sym;
   output reg car_est_vld;
@@ -846,6 +848,7 @@ module mcd_car_lock #(
     car_est_rcnt <= car_rcnt_s9;
     car_est_sym <= car_sym_s9;
     car_est_freq <= car_est_word_s9;
+    car_est_acq <= car_reject_s9;
   end
 
 endmodule

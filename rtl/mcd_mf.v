@@ -21,6 +21,7 @@ module mcd_mf #(
     car_est_rcnt,
     car_est_sym,
     car_est_freq,
+    car_est_acq,
     mf_vld,
     mf_hdr,
     mf_i,
@@ -59,6 +60,7 @@ module mcd_mf #(
   input wire [MCD_RCNT_W-1:0] car_est_rcnt;
   input wire [MCD_FB_SYM_W-1:0] car_est_sym;
   input wire [MCD_CFREQ_W-1:0] car_est_freq;
+  input wire car_est_acq;
 
   output reg mf_vld;
   output reg [MCD_HDR_W-1:0] mf_hdr;
@@ -122,6 +124,7 @@ module mcd_mf #(
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
       .car_est_freq(car_est_freq),
+      .car_est_acq(car_est_acq),
       .out_vld_s5(mf_vld_s5),
       .out_hdr_s5(mf_hdr_s5),
       .out_acq_s5(mf_acq_s5),

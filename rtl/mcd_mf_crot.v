@@ -14,6 +14,7 @@ module mcd_mf_crot #(
     car_est_rcnt,
     car_est_sym,
     car_est_freq,
+    car_est_acq,
     out_vld_s5,
     out_hdr_s5,
     out_acq_s5,
@@ -43,6 +44,7 @@ module mcd_mf_crot #(
   input wire [MCD_RCNT_W-1:0] car_est_rcnt;
   input wire [MCD_FB_SYM_W-1:0] car_est_sym;
   input wire [MCD_CFREQ_W-1:0] car_est_freq;
+  input wire car_est_acq;
 
   output reg out_vld_s5;
   output reg [MCD_HDR_W-1:0] out_hdr_s5;
@@ -72,6 +74,7 @@ module mcd_mf_crot #(
   reg [AW-1:0] crot_est_ch_e0;
   reg [SYM_W-1:0] crot_est_sym_e0;
   reg [RW-1:0] crot_est_rcnt_e0;
+  reg crot_est_acq_e0;
   reg [FW-1:0] crot_est_freq_e0;
 
   always @(posedge clk or negedge rst_n) begin
@@ -82,6 +85,7 @@ module mcd_mf_crot #(
       crot_est_ch_e0 <= {AW{1'b0}};
       crot_est_sym_e0 <= {SYM_W{1'b0}};
       crot_est_rcnt_e0 <= {RW{1'b0}};
+      crot_est_acq_e0 <= 1'b0;
     end else begin
       crot_vld_s0 <= in_vld;
       crot_hdr_s0 <= in_hdr;
@@ -89,6 +93,7 @@ module mcd_mf_crot #(
       crot_est_ch_e0 <= car_est_ch[AW-1:0];
       crot_est_sym_e0 <= car_est_sym + EST_DELAY;
       crot_est_rcnt_e0 <= car_est_rcnt;
+      crot_est_acq_e0 <= car_est_acq;
     end
   end
 
@@ -105,6 +110,7 @@ module mcd_mf_crot #(
   reg [N-1:0] crot_pend_q;
   reg [N*SYM_W-1:0] crot_pend_sym_q;
   reg [N*RW-1:0] crot_pend_rcnt_q;
+  reg [N-1:0] crot_pend_acq_q;
   reg [N-1:0] crot_acq_q;
 
   wire [AW-1:0] crot_ch_s0 = crot_hdr_s0[MCD_HDR_CH_LSB+:AW];
@@ -119,6 +125,7 @@ module mcd_mf_crot #(
       crot_est_here_s0 ? crot_est_sym_e0 : crot_pend_sym_q[crot_ch_s0*SYM_W+:SYM_W];
   wire [RW-1:0] crot_pend_rcnt_s0 =
       crot_est_here_s0 ? crot_est_rcnt_e0 : crot_pend_rcnt_q[crot_ch_s0*RW+:RW];
+  wire crot_pend_acq_s0 = crot_est_here_s0 ? crot_est_acq_e0 : crot_pend_acq_q[crot_ch_s0];
 
   // flush of the item
   wire [SYM_W-1:0] crot_sym_s0 =
@@ -140,8 +147,9 @@ module mcd_mf_crot #(
   wire crot_drop_s0 = crot_hit_s0 && !crot_load_s0;
   /* verilator lint_on UNUSEDSIGNAL */
 
-  // acquisition, from a flush to the item that loads the estimate
-  wire crot_acq_s0 = (crot_flush_s0 || crot_acq_q[crot_ch_s0]) && !crot_load_s0;
+  // acquisition, from a flush to the item that loads an estimate kept by the range rule
+  wire crot_acq_s0 = (crot_flush_s0 || crot_acq_q[crot_ch_s0]) &&
+      !(crot_load_s0 && !crot_pend_acq_s0);
 
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
@@ -152,12 +160,14 @@ module mcd_mf_crot #(
       crot_pend_q <= {N{1'b0}};
       crot_pend_sym_q <= {(N * SYM_W) {1'b0}};
       crot_pend_rcnt_q <= {(N * RW) {1'b0}};
+      crot_pend_acq_q <= {N{1'b0}};
       crot_acq_q <= {N{1'b0}};
     end else begin
       if (crot_est_vld_e0) begin
         crot_pend_q[crot_est_ch_e0] <= 1'b1;
         crot_pend_sym_q[crot_est_ch_e0*SYM_W+:SYM_W] <= crot_est_sym_e0;
         crot_pend_rcnt_q[crot_est_ch_e0*RW+:RW] <= crot_est_rcnt_e0;
+        crot_pend_acq_q[crot_est_ch_e0] <= crot_est_acq_e0;
       end
       if (crot_vld_s0) begin
         crot_sym_q[crot_ch_s0*SYM_W+:SYM_W] <= crot_sym_s0 + {{(SYM_W - 1) {1'b0}}, crot_ontime_s0};
@@ -169,6 +179,7 @@ module mcd_mf_crot #(
         crot_pend_q[crot_ch_s0] <= crot_pend_s0 && !crot_flush_s0 && !crot_hit_s0;
         crot_pend_sym_q[crot_ch_s0*SYM_W+:SYM_W] <= crot_pend_sym_s0;
         crot_pend_rcnt_q[crot_ch_s0*RW+:RW] <= crot_pend_rcnt_s0;
+        crot_pend_acq_q[crot_ch_s0] <= crot_pend_acq_s0;
         crot_acq_q[crot_ch_s0] <= crot_acq_s0;
       end
     end

@@ -252,6 +252,7 @@ module mcd_top #(
       wire [MCD_RCNT_W-1:0] car_est_rcnt;
       wire [MCD_FB_SYM_W-1:0] car_est_sym;
       wire [MCD_CFREQ_W-1:0] car_est_freq;
+      wire car_est_acq;
 
       mcd_ddc_gain #(
           .NUM_CHANNELS(N)
@@ -332,6 +333,7 @@ module mcd_top #(
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
           .car_est_freq(car_est_freq),
+          .car_est_acq(car_est_acq),
           .mf_vld(mf_vld),
           .mf_hdr(mf_hdr),
           .mf_i(mf_i),
@@ -405,7 +407,8 @@ module mcd_top #(
           .car_est_ch(car_est_ch),
           .car_est_rcnt(car_est_rcnt),
           .car_est_sym(car_est_sym),
-          .car_est_freq(car_est_freq)
+          .car_est_freq(car_est_freq),
+          .car_est_acq(car_est_acq)
       );
 
       mcd_demap #(

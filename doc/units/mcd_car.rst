@@ -106,6 +106,11 @@ Ports
      - out
      - 32
      - coarse estimate in 2^-32 cycles per 2-sps item, two's complement
+   * - car_est_acq
+     - out
+     - 1
+     - the reject flag of the estimate: the range rule returned it, and
+       mcd_mf keeps its acquisition design
 
 Items and parameters
 --------------------
@@ -177,7 +182,7 @@ the value shown.
    * - E + 9
      - 0
      - the estimate W is sent on car_est_*, and the reject flag is set when
-       the range rule of `Estimate word`_ returned it
+       the range rule of `Estimate word`_ returned it and sent on car_est_acq
    * - E + 17
      - 0
      - W is added to the coarse copy (mcd_mf applies it at this symbol), and
@@ -269,9 +274,11 @@ for the word for as long as the carrier lock holds.
 The restart of a returned estimate comes on the symbol at which mcd_mf
 applies the returned word and the copy takes it, so the two words agree when
 the next acquisition starts. The restart count is not advanced, so the
-estimate in flight still lands. Such an acquisition never runs its loop and
-never sets the carrier lock, and its successor measures the whole offset
-from count 0 on, E + 18 symbols after the previous count 0.
+estimate in flight still lands. The estimate carries the reject flag on
+car_est_acq, so mcd_mf leaves its acquisition design on. Such an acquisition
+never runs its loop and never sets the carrier lock, and its successor
+measures the whole offset from count 0 on, E + 18 symbols after the previous
+count 0, exactly as the first acquisition after a flush.
 
 Frequency estimator
 -------------------
@@ -367,10 +374,11 @@ Droop correction
 A channel with hb = 0 leaves the five-stage CIC of mcd_ddc at the input rate
 of mcd_tim, and no later stage compensates its droop. Below 4 samples per
 symbol the droop tilts the band of an offset carrier and pulls A towards the
-tuned frequency. Until the first estimate is loaded mcd_mf filters such a
-channel with a droop-compensated design (the mcd_mf specification, section
-Acquisition design), so the A of the first estimate is taken as it is. After
-the load mcd_mf uses the channel's own design. A then reads short, and the
+tuned frequency. Until an estimate that the range rule keeps is loaded mcd_mf
+filters such a channel with a droop-compensated design (the mcd_mf
+specification, section Acquisition design), so the A of every estimate up to
+that one is taken as it is. After the load mcd_mf uses the channel's own
+design. A then reads short, and the
 coarse word has moved the carrier to zero while the tilt stays, so A also
 reads a part of the coarse frequency with the opposite sign. For the lock
 checks the unit therefore scales A by a gain G/64 and subtracts a term of
@@ -423,9 +431,9 @@ before the first estimate at QPSK 6 dB, which 8PSK at 12 dB matched to within
 0.04. In lock_sweep_qpsk_6db_sps2p25 the mean distance of A from the residual
 at the lock checks fell from 8.5% to 0.4% of Rs with the term. The droop
 depends slightly on R as well, which the table ignores. An estimate taken
-after a restart inside the unit runs behind the channel's own design, because
-mcd_mf applies the compensated design from a flush only, so its A reads short
-by about p.
+after a restart on a failed lock check or a lost carrier runs behind the
+channel's own design, because mcd_mf keeps the compensated design only from a
+flush through returned estimates, so its A reads short by about p.
 
 The gain is applied to 8PSK alone, whose rule 2 needs A within Rs/16 of the
 residual. With the compensated design and the lock-check gain,
@@ -1121,7 +1129,10 @@ leave a residual of k Rs/8, which maps the constellation onto itself:
   follows the residual after the coarse word while F leaves k Rs/8 of it, so
   F + A is k Rs/8 plus the error of A. That lies outside V = Rs/16 as long
   as A reads within Rs/16 of the residual, which the first step of the
-  estimate needs as well, and rule 2 fails.
+  estimate needs as well, and rule 2 fails. mcd_mf keeps its acquisition
+  design through a returned estimate (car_est_acq), so every acquisition
+  that follows one reads A as the first acquisition after a flush does,
+  and below 4 samples per symbol with hb = 0 not short by p.
 
 Lock threshold
 ~~~~~~~~~~~~~~
@@ -2801,8 +2812,9 @@ the derotated symbols with the sent points.
      - QPSK at 20 dB and plus or minus 15% and 20% of Rs, 8PSK at 20 dB and
        plus or minus 13.5% and 15% of Rs, every estimate past the range
      - bit-exact, car_carlock never set in 9000 symbols, at least two
-       estimates per channel that return the coarse word to zero, and after
-       each the next estimate exactly E + 18 symbols later
+       estimates per channel that return the coarse word to zero, every
+       estimate with car_est_acq among them, and after each the next
+       estimate exactly E + 18 symbols later
    * - car_8psk_low_snr
      - 8PSK at 5 dB with offsets of plus and minus 7% to 7.75% of Rs, signal
        and noise scaled to the AGC power of mcd_eq

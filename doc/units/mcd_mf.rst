@@ -26,7 +26,7 @@ later item of the new epoch use the new design. A channel whose roll-off is
 below 0.20 acquires with the roll-off 0.35 design instead, and a channel with
 hb = 0 below 4 samples per symbol acquires with a roll-off 0.35 design
 compensated for the droop of the CIC. Both change to their own design at the
-item that loads the estimate of mcd_car (see `Acquisition design`_).
+item that loads an estimate that mcd_car keeps (see `Acquisition design`_).
 
 Ports
 -----
@@ -88,6 +88,11 @@ The unit has the parameters NUM_CHANNELS and LANE, the number of its lane.
      - in
      - 32
      - estimate, signed, in 2^-32 cycles per item
+   * - car_est_acq
+     - in
+     - 1
+     - the estimate was returned to zero by the range rule of mcd_car, and
+       its load keeps the acquisition design
    * - mf_vld, mf_hdr, mf_i, mf_q
      - out
      - 1, 13, 18, 18
@@ -130,8 +135,8 @@ registers.
    * - step armed, step count, step value
      - 1, 8, 32
      - pending hitless step
-   * - load pending, load symbol, load tag, load value
-     - 1, 8, 2, 32
+   * - load pending, load symbol, load tag, load value, load returned
+     - 1, 8, 2, 32, 1
      - pending estimate
    * - A
      - 1
@@ -153,7 +158,9 @@ All sums are modulo 2^32 (modulo 256 for S and the load symbol, 4 for R).
        else:                step count = step count - 1
    if ontime:
        if load pending and load symbol == S:
-           if load tag == R:  D = D + load value; A = 0
+           if load tag == R:
+               D = D + load value
+               if not load returned:  A = 0
            load pending = 0
        S = S + 1
    W = W + D
@@ -227,6 +234,7 @@ the pending load of channel ``car_est_ch`` with
    load symbol = car_est_sym + MCD_EST_DELAY     (MCD_EST_DELAY = 8)
    load tag    = car_est_rcnt
    load value  = car_est_freq
+   load returned = car_est_acq
 
 and load pending set, replacing any estimate still pending for the channel.
 Because the value is added to W, mcd_car sends minus the offset it measured,
@@ -378,17 +386,26 @@ has been processed (the code above). The design is
   percent).
 
 Every other item uses its bank. A flush sets A, and the load item of an
-estimate with a matching tag clears it, so the load item is the first item
-filtered with the channel's own design. A dropped estimate and a hitless token
-leave A unchanged. Every output item from the load item on is filtered with
-the channel's own design, so the symbols with which mcd_car starts its loop,
-22 symbols after the load item, are filtered with it as well as derotated with
-the new word.
+estimate with a matching tag and load returned clear clears it, so the load
+item is the first item filtered with the channel's own design. A dropped
+estimate and a hitless token leave A unchanged. Every output item from the
+load item on is filtered with the channel's own design, so the symbols with
+which mcd_car starts its loop, 22 symbols after the load item, are filtered
+with it as well as derotated with the new word.
+
+An estimate that the range rule of mcd_car returned (car_est_acq set) is
+added to W but leaves A set. It brings the word back to zero to within
+2^(15 - m), and mcd_car restarts on its load symbol and measures the whole
+offset again, so the next acquisition runs exactly as the first one after a
+flush. Without the flag that acquisition would measure behind the channel's
+own design, where A reads short below 4 samples per symbol and a wrong
+candidate k Rs/8 from an 8PSK carrier is held off by rule 2 alone (mcd_car
+specification, section Pull-in range).
 
 Other channels from roll-off 0.20 up keep their own design throughout,
 because their estimate already holds its margin at a 10% offset (make
-lock-sweep). A restart inside mcd_car, on a failed lock check or a lost
-carrier, does not pass mcd_mf, so the estimate that follows it is taken behind
+lock-sweep). A restart inside mcd_car on a failed lock check or a lost
+carrier does not pass mcd_mf, so the estimate that follows it is taken behind
 the channel's own design.
 
 The table gives the angle error of the fourth-power lags of the estimator and
@@ -593,6 +610,10 @@ constant designs. The layout of the same commit (``make pnr BUILD=small
 UNIT=mcd_mf``) has 42,760 cells and is clean at both corners, with +550.2 ps
 of setup slack at the slow corner (README, section Layout).
 
+The returned flag of the pending estimate (car_est_acq) came after that run
+and has not been synthesized. It adds one flop per channel, one input
+register and one gate on the clear of A.
+
 Verification
 ------------
 
@@ -612,8 +633,9 @@ For the derotator it checks that every estimate with the current restart count
 of its channel arrives before its load symbol has passed. It counts the
 estimates dropped for their tag (``drops``) and the armed steps replaced by a
 second token (``replaced``), which mcd_ctl never causes. It covers an estimate
-load that ends the acquisition flag, one that ends it on a droop channel, and
-an acquiring droop channel whose bank is below roll-off 0.20.
+load that ends the acquisition flag, a returned one that keeps it, one that
+ends it on a droop channel, and an acquiring droop channel whose bank is below
+roll-off 0.20.
 
 The testbench in ``dv/unit/mf`` runs one instance per lane on a shared load
 port and compares every output, header and cycle included, with a C model
@@ -632,10 +654,12 @@ in half of the draws and uniform between the limits in the others.
    * - mf_random
      - every channel with random roll-off, flushing commits with and without a
        roll-off change, hitless commits with random steps and delays, lane
-       moves and restarts, random estimates with right and wrong tags, tokens
-       3 to 80 cycles after their load, full-scale samples
+       moves and restarts, random estimates with right and wrong tags (a
+       fifth of them returned), tokens 3 to 80 cycles after their load,
+       full-scale samples
      - bit-exact, at least one saturated output, at least one output with the
-       acquisition design and one load that ends it
+       acquisition design, one load that ends it and one returned load that
+       keeps it
    * - mf_bank_sequence
      - channel 0: roll-off change, a commit without a roll-off change, a lane
        move, a hitless commit, a restart without tok and a move back
@@ -692,13 +716,18 @@ in half of the draws and uniform between the limits in the others.
        and restarts that keep the roll-off, random estimates with right and
        wrong tags
      - bit-exact, at least 20 loads that end the acquisition design
+   * - mf_acq_returned
+     - channels at roll-off 0.19, 0.20, 0.05 and 0.35 as in mf_acq_rolloff,
+       half of the estimates marked as returned (car_est_acq)
+     - bit-exact, at least 20 returned loads that keep the acquisition design
+       and 20 later loads without the mark that end it
    * - mf_acq_droop
      - channel 0 with hb = 0 and SPS in the next bin from 2 to 4 at every
        flushing commit, at random roll-offs, beside droop channels at
        SPS 2.25 (roll-off 0.20), 2.5 (0.05) and 4 - 2^-16 (0.35) and
        channels outside at SPS 4 with hb = 0 and SPS 2.25 with hb = 1;
        flushing, hitless and restarting commits, random estimates with right
-       and wrong tags
+       and wrong tags, a fifth of them returned
      - bit-exact, at least 20 loads that end a compensated design, an output
        with the compensated design of every bin
 

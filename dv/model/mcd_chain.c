@@ -678,13 +678,15 @@ static void mf_rotate(mcd_chain_t *c, uint32_t theta, double dtheta, double *re,
   *im = sat(c, floor((k1 + k2 + 512.0) / 1024.0), 18);
 }
 
-/* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY */
-static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value) {
+/* estimate of symbol sym from mcd_car, loaded at symbol sym + MCD_EST_DELAY; a returned estimate
+   (acq set) keeps the acquisition design */
+static void mf_estimate(mcd_chain_t *c, int sym, int rcnt, double value, int acq) {
   mf_state_t *f = &c->mf;
   f->load_pending = 1;
   f->load_sym = (sym + 8) & 255;
   f->load_rcnt = rcnt;
   f->load_value = value;
+  f->load_acq = acq;
 }
 
 static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
@@ -734,7 +736,7 @@ static void mf_stage(mcd_chain_t *c, mcd_item_t *it) {
     if (f->load_pending && f->load_sym == f->sym) {
       if (f->load_rcnt == f->rcnt) {
         step += f->load_value;
-        f->acquiring = 0;
+        if (!f->load_acq) f->acquiring = 0;
       } else {
         f->dropped++;
       }
@@ -1171,7 +1173,7 @@ static int car_stage(mcd_chain_t *c, mcd_item_t *it, car_flags_t *flags) {
       word = car_wrap(c, -p->est * ldexp(1.0, 15 - m), 32);
       p->reject = 1;
     }
-    mf_estimate(c, (int)(p->sym & 255), p->rcnt, word);
+    mf_estimate(c, (int)(p->sym & 255), p->rcnt, word, p->reject);
     if (!p->est_sent) p->first_word = word;
     p->est_sent++;
   }

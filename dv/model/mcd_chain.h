@@ -96,6 +96,7 @@ typedef struct {
   int load_sym;
   int load_rcnt;
   double load_value;
+  int load_acq;
   int dropped;
   int discarded;
 } mf_state_t;

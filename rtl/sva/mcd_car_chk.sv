@@ -72,7 +72,8 @@ module mcd_car_chk #(
     car_fb_err_q,
     car_fb_track,
     car_est_vld,
-    car_est_freq
+    car_est_freq,
+    car_est_acq
 );
 
   `include "mcd_defs.vh"
@@ -153,6 +154,7 @@ module mcd_car_chk #(
   input wire car_fb_track;
   input wire car_est_vld;
   input wire [MCD_CFREQ_W-1:0] car_est_freq;
+  input wire car_est_acq;
 
   wire [MCD_CH_W-1:0] chk_ch = eq_hdr[MCD_HDR_CH_LSB+:MCD_CH_W];
   wire [MCD_EPOCH_W-1:0] chk_epoch = eq_hdr[MCD_HDR_EPOCH_LSB+:MCD_EPOCH_W];
@@ -358,7 +360,9 @@ module mcd_car_chk #(
   ))
   else $error("mcd_car: unknown feedback");
 
-  assert property (@(posedge clk) disable iff (!rst_n) car_est_vld |-> !$isunknown(car_est_freq))
+  assert property (@(posedge clk) disable iff (!rst_n) car_est_vld |-> !$isunknown(
+      {car_est_freq, car_est_acq}
+  ))
   else $error("mcd_car: unknown estimate");
 
   assert property (@(posedge clk) disable iff (!rst_n) car_vld |-> car_hdr[MCD_HDR_ONTIME])
@@ -709,5 +713,6 @@ bind mcd_car mcd_car_chk #(
     .car_fb_err_q(car_fb_err_q),
     .car_fb_track(car_fb_track),
     .car_est_vld(car_est_vld),
-    .car_est_freq(car_est_freq)
+    .car_est_freq(car_est_freq),
+    .car_est_acq(car_est_acq)
 );

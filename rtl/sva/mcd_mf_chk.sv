@@ -59,6 +59,7 @@ module mcd_mf_chk #(
     crot_pend,
     crot_load,
     crot_acq,
+    crot_pend_acq,
     crot_ch
 );
 
@@ -119,6 +120,7 @@ module mcd_mf_chk #(
   input logic crot_pend;
   input logic crot_load;
   input logic crot_acq;
+  input logic crot_pend_acq;
   input logic [AW-1:0] crot_ch;
 
   localparam integer N = NUM_CHANNELS;
@@ -341,11 +343,16 @@ module mcd_mf_chk #(
   cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_arm && crot_pend);
 
   c_acquisition_end :
-  cover property (@(posedge clk) disable iff (!rst_n) crot_vld && crot_load && crot_acq);
+  cover property (@(posedge clk) disable iff (!rst_n)
+      crot_vld && crot_load && crot_acq && !crot_pend_acq);
+
+  c_acquisition_kept :
+  cover property (@(posedge clk) disable iff (!rst_n)
+      crot_vld && crot_load && crot_acq && crot_pend_acq);
 
   c_droop_end :
   cover property (@(posedge clk) disable iff (!rst_n)
-      crot_vld && crot_load && crot_acq && droop_q[crot_ch]);
+      crot_vld && crot_load && crot_acq && !crot_pend_acq && droop_q[crot_ch]);
 
   c_droop_narrow :
   cover property (@(posedge clk) disable iff (!rst_n)
@@ -414,5 +421,6 @@ bind mcd_mf mcd_mf_chk #(
     .crot_pend(u_crot.crot_pend_s0),
     .crot_load(u_crot.crot_load_s0),
     .crot_acq(u_crot.crot_acq_q[u_crot.crot_ch_s0]),
+    .crot_pend_acq(u_crot.crot_pend_acq_s0),
     .crot_ch(u_crot.crot_ch_s0)
 );

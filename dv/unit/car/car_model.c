@@ -201,10 +201,11 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
                    int *out_i, int *out_q, int *out_lock, int *out_carlock, int *out_track,
                    int *out_slip, int *fb_sym,
                    int *fb_err_i, int *fb_err_q, int *fb_track, int *fb_rcnt,
-                   int *est_vld, int *est_freq) {
+                   int *est_vld, int *est_freq, int *est_acq) {
   int ch = (hdr >> 8) & 31;
   car_ctx_t *c = &car_ctx[ch];
   *est_vld = 0;
+  *est_acq = 0;
   if (hdr & HDR_TOK) {
     c->mod = ctl_mod & 3;
     c->loop = (uint32_t)ctl_loop;
@@ -439,6 +440,7 @@ int car_model_item(int hdr, int xi_in, int xq_in, int mfi, int mfq, int ctl_mod,
     }
     *est_vld = 1;
     *est_freq = (int)coarse_word(fine, m);
+    *est_acq = reject;
   }
 
   /* lock detector */

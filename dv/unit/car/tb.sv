@@ -42,7 +42,8 @@ module tb;
     output int fb_track,
     output int fb_rcnt,
     output int est_vld,
-    output int est_freq
+    output int est_freq,
+    output int est_acq
   );
   import "DPI-C" function void gen_seed(input int seed);
   import "DPI-C" function int gen_rand(input int bound);
@@ -168,6 +169,7 @@ module tb;
   wire [1:0] car_est_rcnt;
   wire [7:0] car_est_sym;
   wire [31:0] car_est_freq;
+  wire car_est_acq;
 
   mcd_car #(
       .NUM_CHANNELS(N)
@@ -207,7 +209,8 @@ module tb;
       .car_est_ch(car_est_ch),
       .car_est_rcnt(car_est_rcnt),
       .car_est_sym(car_est_sym),
-      .car_est_freq(car_est_freq)
+      .car_est_freq(car_est_freq),
+      .car_est_acq(car_est_acq)
   );
 
   // expected outputs
@@ -238,6 +241,7 @@ module tb;
     int rcnt;
     int sym;
     int freq;
+    int acq;
   } est_t;
   out_t exp_out[$];
   fb_t exp_fb[$];
@@ -948,7 +952,7 @@ module tb;
     int ontime;
     int got;
     int o_hdr, o_i, o_q, o_lock, o_carlock, o_track, o_slip, f_sym, f_ei, f_eq, f_track, f_rcnt;
-    int e_vld, e_freq;
+    int e_vld, e_freq, e_acq;
     int new_mod;
     logic [31:0] new_loop;
     logic [31:0] new_fstep;
@@ -1061,15 +1065,16 @@ module tb;
         f_track,
         f_rcnt,
         e_vld,
-        e_freq
+        e_freq,
+        e_acq
     );
     if (got != ontime) fail("model output count differs from the on-time items");
     if (ontime) begin
       exp_out.push_back('{cyc + LATENCY, o_hdr, o_i, o_q, o_lock, o_carlock, o_track, o_slip});
       exp_fb.push_back('{cyc + FB_LATENCY, c, f_sym, f_ei, f_eq, f_track, f_rcnt, xi, xq});
       if (e_vld) begin
-        if (check_returned) check_return(c, e_freq);
-        exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq});
+        if (check_returned) check_return(c, e_freq, e_acq);
+        exp_est.push_back('{cyc + EST_LATENCY, c, f_rcnt, f_sym, e_freq, e_acq});
         pend_vld[c]  = 1'b1;
         pend_sym[c]  = (f_sym + EST_DELAY) % 256;
         pend_rcnt[c] = f_rcnt;
@@ -1210,11 +1215,11 @@ module tb;
         s = exp_est.pop_front();
         if (s.due != cyc - 1) fail("estimate latency");
         if (int'(car_est_ch) != s.ch || int'(car_est_rcnt) != s.rcnt || int'(car_est_sym) != s.sym ||
-            int'(car_est_freq) != s.freq) begin
+            int'(car_est_freq) != s.freq || int'(car_est_acq) != s.acq) begin
           $display(
-              "cycle %0d: estimate got ch %0d rcnt %0d sym %0d freq %h, expected %0d %0d %0d %h",
-              cyc, car_est_ch, car_est_rcnt, car_est_sym, car_est_freq, s.ch, s.rcnt, s.sym,
-              s.freq);
+              "cycle %0d: estimate got ch %0d rcnt %0d sym %0d freq %h acq %0d, expected %0d %0d %0d %h %0d",
+              cyc, car_est_ch, car_est_rcnt, car_est_sym, car_est_freq, car_est_acq, s.ch, s.rcnt,
+              s.sym, s.freq, s.acq);
           fail("estimate differs from the reference model");
         end
         est_compared++;
@@ -1225,7 +1230,7 @@ module tb;
 
   // The next estimate after a returned one comes E + 9 symbols after the restart on
   // its load symbol. The word of the generator holds every estimate applied so far.
-  task automatic check_return(input int c, input int freq);
+  task automatic check_return(input int c, input int freq, input int acq);
     int m;
     int sum;
     m = int'(ctl_mod[c*2+:2]) + 1;
@@ -1234,6 +1239,8 @@ module tb;
                      c, sym_in[c], returned_due[c]));
     returned_due[c] = -1;
     sum = gen_word(c) + freq;
+    if (acq && (sum >= (1 << (15 - m)) || sum <= -(1 << (15 - m))))
+      fail($sformatf("channel %0d: estimate flagged as returned leaves the word at %0d", c, sum));
     if (sum < (1 << (15 - m)) && sum > -(1 << (15 - m))) begin
       returned_count[c]++;
       returned_due[c] = sym_in[c] + EST_DELAY + 1 + est_close(m - 1) + 9;

@@ -40,7 +40,9 @@ typedef struct {
   int crossed;
   int step_seen;
   uint32_t load_value;
+  int load_acq;
   int acquiring;
+  int returned;
 } crot_t;
 
 typedef struct {
@@ -73,6 +75,8 @@ static int acq_ends[MAX_LANES];
 static int acq_drops[MAX_LANES];
 static int droop_outputs[MAX_LANES][DROOP_BINS];
 static int droop_ends[MAX_LANES];
+static int acq_kept[MAX_LANES];
+static int acq_resumed_ends[MAX_LANES];
 static double last_double[2];
 
 /* root-raised-cosine pulse, t in symbols */
@@ -170,6 +174,8 @@ void mf_model_reset(void) {
   memset(acq_drops, 0, sizeof(acq_drops));
   memset(droop_outputs, 0, sizeof(droop_outputs));
   memset(droop_ends, 0, sizeof(droop_ends));
+  memset(acq_kept, 0, sizeof(acq_kept));
+  memset(acq_resumed_ends, 0, sizeof(acq_resumed_ends));
   design(ACQ_ROLLOFF, acquisition.h, acquisition.g);
   static int compensated_ready;
   if (!compensated_ready) {
@@ -198,6 +204,8 @@ int mf_model_acq_ends(int lane) { return acq_ends[lane]; }
 int mf_model_acq_drops(int lane) { return acq_drops[lane]; }
 int mf_model_droop_outputs(int lane, int bin) { return droop_outputs[lane][bin]; }
 int mf_model_droop_ends(int lane) { return droop_ends[lane]; }
+int mf_model_acq_kept(int lane) { return acq_kept[lane]; }
+int mf_model_acq_resumed_ends(int lane) { return acq_resumed_ends[lane]; }
 int mf_model_armed(int lane, int ch) { return state[lane][ch].rot.armed; }
 int mf_model_symbol(int lane, int ch) { return state[lane][ch].rot.sym; }
 int mf_model_word(int lane, int ch) { return (int)state[lane][ch].rot.word; }
@@ -214,7 +222,7 @@ void mf_model_load(int lane, int ch, int rolloff) {
 }
 
 /* estimate presented in this cycle, taken before the item of the cycle */
-void mf_model_est(int lane, int ch, int rcnt, int sym, int freq) {
+void mf_model_est(int lane, int ch, int rcnt, int sym, int freq, int acq) {
   crot_t *r = &state[lane][ch].rot;
   r->pending = 1;
   r->load_sym = (sym + EST_DELAY) & 255;
@@ -222,6 +230,7 @@ void mf_model_est(int lane, int ch, int rcnt, int sym, int freq) {
   r->crossed = 0;
   r->step_seen = 0;
   r->load_value = (uint32_t)freq;
+  r->load_acq = acq;
 }
 
 static void rotate(uint32_t theta, int64_t a, int64_t b, int64_t *yi, int64_t *yq) {
@@ -270,6 +279,7 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
     r->armed = 0;
     r->pending = 0;
     r->acquiring = 1;
+    r->returned = 0;
   }
   uint32_t theta = r->phase, delta = 0;
   int stepped = 0;
@@ -296,9 +306,16 @@ int mf_model_item(int lane, int hdr, int in_i, int in_q, int fstep, int gdelay, 
       if (r->load_rcnt == r->rcnt) {
         delta += r->load_value;
         loads_applied[lane]++;
-        if (r->acquiring && wide(s)) acq_ends[lane]++;
-        if (r->acquiring && s->droop) droop_ends[lane]++;
-        r->acquiring = 0;
+        /* an estimate returned by the range rule keeps the acquisition design */
+        if (r->load_acq) {
+          if (r->acquiring && wide(s)) acq_kept[lane]++;
+          r->returned = r->acquiring;
+        } else {
+          if (r->acquiring && wide(s)) acq_ends[lane]++;
+          if (r->acquiring && wide(s) && r->returned) acq_resumed_ends[lane]++;
+          if (r->acquiring && s->droop) droop_ends[lane]++;
+          r->acquiring = 0;
+        }
         if (stepped) both[lane]++;
         /* a hitless token passed while the estimate was in flight */
         if (r->crossed) {

@@ -26,7 +26,8 @@ module tb;
     input int ch,
     input int rcnt,
     input int sym,
-    input int freq
+    input int freq,
+    input int acq
   );
   import "DPI-C" function int mf_model_item(
     input  int lane,
@@ -58,6 +59,8 @@ module tb;
     input int bin
   );
   import "DPI-C" function int mf_model_droop_ends(input int lane);
+  import "DPI-C" function int mf_model_acq_kept(input int lane);
+  import "DPI-C" function int mf_model_acq_resumed_ends(input int lane);
   import "DPI-C" function real mf_model_double_i();
   import "DPI-C" function real mf_model_double_q();
   import "DPI-C" function void mf_gen_init(
@@ -104,6 +107,7 @@ module tb;
   reg [LANES*MCD_RCNT_W-1:0] car_est_rcnt;
   reg [LANES*MCD_FB_SYM_W-1:0] car_est_sym;
   reg [LANES*MCD_CFREQ_W-1:0] car_est_freq;
+  reg [LANES-1:0] car_est_acq;
   wire [LANES-1:0] mf_vld;
   wire [LANES*MCD_HDR_W-1:0] mf_hdr;
   wire [LANES*MCD_SW-1:0] mf_i;
@@ -135,6 +139,7 @@ module tb;
           .car_est_rcnt(car_est_rcnt[ln*MCD_RCNT_W+:MCD_RCNT_W]),
           .car_est_sym(car_est_sym[ln*MCD_FB_SYM_W+:MCD_FB_SYM_W]),
           .car_est_freq(car_est_freq[ln*MCD_CFREQ_W+:MCD_CFREQ_W]),
+          .car_est_acq(car_est_acq[ln]),
           .mf_vld(mf_vld[ln]),
           .mf_hdr(mf_hdr[ln*MCD_HDR_W+:MCD_HDR_W]),
           .mf_i(mf_i[ln*MCD_SW+:MCD_SW]),
@@ -182,6 +187,7 @@ module tb;
   int same_cycle_per_mille;
   int flush_est_per_mille;
   int wrong_tag_per_mille;
+  int returned_per_mille;
   int hitless_share;
   int long_delay_share;
   int estimates;
@@ -307,7 +313,7 @@ module tb;
       start_commit(ch, KIND_MOVE, random_range(5, 35), 1 - lane[ch]);
       return;
     end
-    if (test == "mf_acq_rolloff") begin
+    if (test == "mf_acq_rolloff" || test == "mf_acq_returned") begin
       start_commit(ch, ($urandom % 2) ? KIND_FLUSH : KIND_RESTART, rolloff[ch], lane[ch]);
       return;
     end
@@ -364,6 +370,7 @@ module tb;
     int r;
     int freq;
     bit go;
+    bit returned;
     go = 1'b0;
     c = 0;
     k = 0;
@@ -415,14 +422,16 @@ module tb;
       end
     end
     if (go) r = rcnt[l][c];
+    returned = go && returned_per_mille > 0 && int'($urandom % 1000) < returned_per_mille;
     if (go && int'($urandom % 1000) < wrong_tag_per_mille) r = (r + random_range(1, 3)) % 4;
     car_est_vld[l] <= go;
     car_est_ch[l*MCD_CH_W+:MCD_CH_W] <= go ? c[MCD_CH_W-1:0] : MCD_CH_W'($urandom);
     car_est_rcnt[l*MCD_RCNT_W+:MCD_RCNT_W] <= r[MCD_RCNT_W-1:0];
     car_est_sym[l*MCD_FB_SYM_W+:MCD_FB_SYM_W] <= k[MCD_FB_SYM_W-1:0];
     car_est_freq[l*MCD_CFREQ_W+:MCD_CFREQ_W] <= freq;
+    car_est_acq[l] <= go && returned;
     if (go) begin
-      mf_model_est(l, c, r, k % 256, freq);
+      mf_model_est(l, c, r, k % 256, freq, int'(returned));
       estimates++;
     end
   endtask
@@ -591,6 +600,8 @@ module tb;
         10: sum += mf_model_acq_outputs(l);
         11: sum += mf_model_acq_ends(l);
         13: sum += mf_model_droop_ends(l);
+        14: sum += mf_model_acq_kept(l);
+        15: sum += mf_model_acq_resumed_ends(l);
         default: sum += mf_model_acq_drops(l);
       endcase
     end
@@ -625,6 +636,7 @@ module tb;
     car_est_rcnt = '0;
     car_est_sym = '0;
     car_est_freq = '0;
+    car_est_acq = '0;
     rst_n = 1'b0;
     running = 1'b0;
     cycle = 0;
@@ -643,6 +655,7 @@ module tb;
     same_cycle_per_mille = 20;
     flush_est_per_mille = 100;
     wrong_tag_per_mille = 100;
+    returned_per_mille = 0;
     hitless_share = 30;
     long_delay_share = 20;
     sequence_step = 0;
@@ -677,6 +690,7 @@ module tb;
 
     case (test)
       "mf_random": begin
+        returned_per_mille = 200;
       end
       "mf_bank_sequence": begin
         run_cycles = 16000;
@@ -765,7 +779,7 @@ module tb;
         wrong_tag_per_mille = 0;
         for (int c = 0; c < N; c++) gap[c] = 2;
       end
-      "mf_acq_rolloff": begin
+      "mf_acq_rolloff", "mf_acq_returned": begin
         // channels either side of the acquisition limit of 0.20
         run_cycles = 40000;
         commit_per_mille = 20;
@@ -775,6 +789,14 @@ module tb;
         rolloff[1] = 20;
         rolloff[2] = 5;
         rolloff[3] = 35;
+
+        // half of the estimates returned by the range rule, the rest kept
+        if (test == "mf_acq_returned") begin
+          commit_per_mille = 10;
+          est_per_mille = 60;
+          wrong_tag_per_mille = 0;
+          returned_per_mille = 500;
+        end
       end
       "mf_acq_droop": begin
         // hb = 0 below 4 samples per symbol at several roll-offs, beside channels just outside
@@ -782,6 +804,7 @@ module tb;
         commit_per_mille = 30;
         est_per_mille = 60;
         wrong_tag_per_mille = 50;
+        returned_per_mille = 200;
         for (int c = 0; c < N; c++) active[c] = (c < 6);
         rolloff[0] = 20;
         rolloff[1] = 20;
@@ -909,6 +932,7 @@ module tb;
         if (mf_model_saturations() == 0) fail("no output saturated");
         if (total(0) == 0 || total(1) == 0 || total(3) == 0) fail("no load, drop or step");
         if (total(10) == 0 || total(11) == 0) fail("acquisition design never used or ended");
+        if (total(14) == 0) fail("acquisition design never kept by a returned estimate");
       end
       "mf_bank_sequence": begin
         if (sequence_step != 7) fail($sformatf("sequence reached step %0d of 7", sequence_step));
@@ -957,6 +981,11 @@ module tb;
       end
       "mf_acq_rolloff": begin
         if (total(11) < 20) fail("too few loads ending the acquisition design");
+      end
+      "mf_acq_returned": begin
+        $display("%0d returned loads kept the acquisition design, %0d later loads ended it",
+                 total(14), total(15));
+        if (total(14) < 20 || total(15) < 20) fail("too few returned and following loads");
       end
       "mf_acq_droop": begin
         $display("%0d loads ending a compensated design", total(13));
