@@ -381,6 +381,7 @@ static int plan_mod(const char *name) {
 /* hb 0 band outside pull-in, its stimulus pinned at a draw that sets LOCK */
 #define FALSE_LOCK_HB0_SEED 143
 #define FALSE_LOCK_HB0_15_SEED 413
+#define FALSE_LOCK_HB0_RETURN_SEED 329
 #define FALSE_LOCK_HB0_OFFSET 0.125
 #define FALSE_LOCK_HB0_15_OFFSET 0.15
 #define FALSE_LOCK_HB0_SYMBOLS 11730
@@ -980,7 +981,8 @@ static int build_car_test(const char *name) {
     car_bringup(p, 5);
     return car_run(10000 * 40);
   }
-  if (!strcmp(name, "no_false_lock_8psk_hb0") || !strcmp(name, "no_false_lock_8psk_hb0_15")) {
+  if (!strcmp(name, "no_false_lock_8psk_hb0") || !strcmp(name, "no_false_lock_8psk_hb0_15") ||
+      !strcmp(name, "no_false_lock_8psk_hb0_return")) {
     /* 8PSK at 12 dB against one white floor, roll-off 0.20, hb 0: 2.06 samples per symbol (R 6, the lowest admitted
        SPS field) at -120 MHz, 2.25 (R 5) at -40 MHz, 2.5 (R 8) at +40 MHz and 3.0 (R 5) at +120 MHz, each at +12.5%
        or -12.5% of its Rs as drawn (15% for the _15 plan), committed in one write. The lane load is 2,835 of
@@ -991,7 +993,12 @@ static int build_car_test(const char *name) {
     double offset = wide ? FALSE_LOCK_HB0_15_OFFSET : FALSE_LOCK_HB0_OFFSET;
     car_plan_t p[4];
     double slowest = 0.0;
-    car_stimulus_begin(wide ? FALSE_LOCK_HB0_15_SEED : FALSE_LOCK_HB0_SEED);
+    /* in the draw of FALSE_LOCK_HB0_RETURN_SEED the range rule returns the first estimate of channel 3 (3.0
+       samples per symbol, +12.5% of Rs) to zero, and the estimate of a later acquisition lands a multiple of Rs/8
+       from the carrier */
+    car_stimulus_begin(wide                                      ? FALSE_LOCK_HB0_15_SEED
+                       : !strcmp(name, "no_false_lock_8psk_hb0_return") ? FALSE_LOCK_HB0_RETURN_SEED
+                                                                        : FALSE_LOCK_HB0_SEED);
     car_band_floor(FALSE_LOCK_HB0_FLOOR_DB);
     for (int k = 0; k < 4; k++) {
       double sign = mcd_rng_uniform(&tb.rng) < 0.5 ? -1.0 : 1.0;
