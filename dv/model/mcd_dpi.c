@@ -636,10 +636,11 @@ static double car_theory_esn0(int order, double ber) {
     if (fgets(line, sizeof(line), fd)) v = strtod(line, NULL);
     if (pclose(fd) != 0) v = NAN;
   }
+  /* stop without a verdict, so that a listed test cannot count this as its known failure */
   if (!isfinite(v)) {
-    char msg[320];
-    snprintf(msg, sizeof(msg), "theoretical BER not available (%s failed; scipy is needed)", cmd);
-    set_fail(msg);
+    printf("theoretical BER not available (%s failed, scipy is needed), run stopped\n", cmd);
+    fflush(stdout);
+    exit(2);
   }
   return v;
 }
