@@ -476,10 +476,12 @@ register-file macros, with a setup slack of 807 ps at the slow corner before
 placement. About 11,900 of these cells are the five banks that mcd_ram_1r1w
 builds from flip-flops (feedback slots, gain context, kept sums, CMA slots and
 AGC errors), as counted with those banks kept as separate modules in the same
-run. The seeded start taps came after that run and have not been synthesized.
-They add 5 bits to the gain context word, a 5-bit pipeline from stage 4 to
-stage 7 and a 16-way select of constants ahead of the flush select of the taps
-at stage 7.
+run. The seeded start taps came after that run. They add 5 bits to the gain
+context word, a 5-bit pipeline from stage 4 to stage 7 and a 16-way select of
+constants ahead of the flush select of the taps at stage 7. The layout of
+5cec0bf, which has them, takes 44,610 cells at a core utilization of 33% and
+is clean at both corners, with +400.8 ps of setup slack at the slow corner
+(``make pnr BUILD=small UNIT=mcd_eq``, README, section Layout).
 
 Assertions
 ----------

@@ -560,9 +560,9 @@ Area
 ----
 
 The table gives the cells of the unit in the small build, synthesized for
-ASAP7 with ``make synth BUILD=small UNIT=mcd_mf`` on b17580f, per instance.
+ASAP7 with ``make synth BUILD=small UNIT=mcd_mf`` on 4a6a968, per instance.
 Setup slack at the slow corner before placement is +841.7 ps, on the bin
-select of the acquisition design. The unit has 4,175 flops.
+select of the acquisition design. The unit has 4,184 flops.
 
 .. list-table::
    :header-rows: 1
@@ -579,11 +579,11 @@ select of the acquisition design. The unit has 4,175 flops.
    * - u_crot
      - coarse derotator with its context and estimate RAMs in flops, sine
        tables
-     - 11,967
+     - 11,549
      - 0
    * - u_rom
      - coefficient table
-     - 491
+     - 476
      - 0
    * - u_tree_i, u_tree_q
      - adder trees
@@ -599,7 +599,7 @@ select of the acquisition design. The unit has 4,175 flops.
      - 26
    * - total
      -
-     - 39,173
+     - 38,740
      - 29
 
 The multipliers of the filter are sized by the 10-bit taps and the 19-bit
@@ -607,12 +607,8 @@ folded samples, and they take most of the area. The droop-compensated designs
 add 5 flops per channel, 10 pipeline flops, 4 bits to each bank word and 2
 bits to the taps of two multipliers per part, and they select one of 16
 constant designs. The layout of the same commit (``make pnr BUILD=small
-UNIT=mcd_mf``) has 42,760 cells and is clean at both corners, with +550.2 ps
+UNIT=mcd_mf``) has 42,106 cells and is clean at both corners, with +520.5 ps
 of setup slack at the slow corner (README, section Layout).
-
-The returned flag of the pending estimate (car_est_acq) came after that run
-and has not been synthesized. It adds one flop per channel, one input
-register and one gate on the clear of A.
 
 Verification
 ------------

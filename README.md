@@ -186,7 +186,7 @@ of 33% and mcd_out at 25%, the others at 35% (syn/config.mk).
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
 | mcd_car | small | 44,705 | +131.5 | +46.4 | +1260.0 | +13.8 | 0 | 0 | 14.6 GB | 5cec0bf | clean |
-| mcd_mf | small | 42,760 | +550.2 | +17.9 | +1412.1 | +6.6 | 0 | 0 | 16.0 GB | b17580f | clean |
+| mcd_mf | small | 42,106 | +520.5 | +19.2 | +1412.8 | +14.7 | 0 | 0 | 17.6 GB | 4a6a968 | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
 | mcd_eq | small | 44,610 | +400.8 | +16.3 | +1477.6 | +13.8 | 0 | 0 | 15.2 GB | 5cec0bf | clean |
 | mcd_tim | small | 53,284 | +405.7 | +32.7 | +1508.4 | +15.0 | 0 | 0 | 17.0 GB | c06432f | clean |
