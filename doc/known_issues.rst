@@ -341,11 +341,16 @@ acquisitions sets LOCK at any of the five rates (``model_test 1 name 16
 no_false_lock_8psk_hb0 places the four rates in one white-noise band at Es/N0
 12 dB, each carrier at +12.5% or -12.5% of Rs as drawn, commits them in one
 write and runs 11,889 to 21,135 symbols per channel. Over ``model_test n
-no_false_lock_8psk_hb0``, n = 1 to 400, none of the 1,600 acquisitions sets
-the carrier lock or LOCK. From +15% and -15% of Rs (``model_test n
-no_false_lock_8psk_hb0_15``, n = 1 to 400) none of 1,600 acquisitions sets
-either. At seed 1 both plans pass on the block and the model (make test
-TEST=no_false_lock_8psk_hb0 and TEST=no_false_lock_8psk_hb0_15).
+no_false_lock_8psk_hb0``, n = 1 to 1,000, none of the 4,000 acquisitions
+sets the carrier lock or LOCK. From +15% and -15% of Rs (``model_test n
+no_false_lock_8psk_hb0_15``, n = 1 to 600) none of 2,400 acquisitions sets
+either. When every applied load ended the acquisition design of mcd_mf, 3 of
+the 4,000 and 2 of the 2,400 set both, each in an acquisition after a
+returned estimate. no_false_lock_8psk_hb0_return runs the draw of n = 187,
+in which channel 3 (3 samples per symbol, +12.5% of Rs) then set LOCK at
+symbol 12,853 on the block. At seed 1 the three plans pass on the block and
+the model (make test TEST=no_false_lock_8psk_hb0, TEST=no_false_lock_8psk_hb0_15
+and TEST=no_false_lock_8psk_hb0_return).
 
 The range rule does not return every first estimate to zero. Over n = 1 to
 1,000 and 1 to 600 of the two plans, 71 of the 4,000 first estimates from

@@ -117,8 +117,8 @@ requirements' figures.
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10 16 15` in the model build |
 | 8PSK lock on the fixed-point model with hb = 0 at 2.06 (64/31, R = 6), 2.25 (R = 5), 2.5 (R = 8) and 3 (R = 5) samples per symbol, 160 acquisitions each at Es/N0 12 dB from +10% and -10% of Rs | pull-in of 10% of Rs, LOCK by symbol 4,700 (unit specification) | every first estimate on the carrier's candidate; 160 of 160 by symbol 4,351 at 2.06 and at 3; 159 of 160 by 4,100 at 2.25 and one at 6,916; 159 of 160 by 4,100 at 2.5 and one at 6,148, so lock_sweep_8psk_12db_10_sps2p5 fails (listed) | `make test TEST=lock_sweep_8psk_12db_10_sps2p5`; `model_test 1 lock_sweep_8psk_12db_10_sps2p06 16` (and `_sps2p25`, `_sps3`) in the model build |
 | the same from +12.5% and -12.5% of Rs, and from +15% and -15% | no LOCK | at each of the four rates none of 1,600 from 12.5% (seeds 1 to 160) and none of 160 from 15% set LOCK in 8,700 symbols | `model_test 1 lock_sweep_8psk_12db_10_sps2p5 160 12.5` and `model_test 1 lock_sweep_8psk_12db_10_sps2p5 16 15`, and the same for the other three sweeps, in the model build |
-| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | none of 1,600 acquisitions (400 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 400, in the model build |
-| the same from +15% and -15% of Rs | no LOCK, no carrier lock | none of 1,600 acquisitions (400 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 400, in the model build |
+| the same four rates from +12.5% and -12.5% of Rs in one white-noise band, one commit, 11,889 to 21,135 symbols per channel | no LOCK, no carrier lock | none of 4,000 acquisitions (1,000 draws) sets either; seed 1 sets neither on the block and the model, nor does the draw of no_false_lock_8psk_hb0_return, which set both at symbol 12,853 when the returned load ended the acquisition design of mcd_mf | `make test TEST=no_false_lock_8psk_hb0`, `TEST=no_false_lock_8psk_hb0_return`; `model_test n no_false_lock_8psk_hb0`, n = 1 to 1,000, in the model build |
+| the same from +15% and -15% of Rs | no LOCK, no carrier lock | none of 2,400 acquisitions (600 draws) sets either; seed 1 sets neither on the block and the model | `make test TEST=no_false_lock_8psk_hb0_15`; `model_test n no_false_lock_8psk_hb0_15`, n = 1 to 600, in the model build |
 | 8PSK at 2.5 samples per symbol (R = 8, hb = 0) with the sync word every 256 symbols at T = 30, 160 acquisitions at Es/N0 12 dB from +10% and -10% of Rs | no carrier lock kept on another candidate, LOCK by symbol 30,000 (unit specification) | 160 of 160 by symbol 6,814, every first estimate on the carrier's candidate and every carrier lock by symbol 6,148, no false lock, no turn, no slip | `make test TEST=lock_sweep_sync_8psk_12db_10_sps2p5` |
 | 8PSK block against the model at +9.5% and -9.5% of Rs, 12 and 20 dB, 5 and 2.5 samples per symbol | bit-exact, LOCK within 6,148 symbols | bit-exact on all four channels; LOCK at 4,100 on the two channels with the sync word off (one at 2.5 samples per symbol) and at 4,650 and 4,657 on the two with it on | `make test TEST=pullin_8psk_9p5` |
 | lowest Es/N0 at which LOCK is set and held, double-precision model, 80 acquisitions per 0.5 dB step from +10% and -10% of Rs (8PSK 8%) | none stated | BPSK -1.5 dB, QPSK 5.0 dB, 8PSK 11.0 dB (LOCK within 16,000 symbols); with LOCK by symbol 4,000 (8PSK 4,700) BPSK -1.0 dB, QPSK 5.5 dB, 8PSK 11.5 dB | `model_test 1 lock_floor_bpsk` (and `_qpsk`, `_8psk`) in the model build |
@@ -143,7 +143,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 382,762 and 140 register-file macros (missed, listed) | `make synth BUILD=small` on e8aa388 |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +406.5 ps, no failing endpoint | `make synth BUILD=small` on e8aa388 |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (39,489 cells) and mcd_eq (39,256) on 5cec0bf, mcd_tim (53,312) on c06432f, mcd_mf (39,173) on 15fb5c9, mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (39,489 cells) and mcd_eq (39,256) on 5cec0bf, mcd_tim (53,312) on c06432f, mcd_mf (38,740) on feebe80, mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,154 of 4,177), 98.8% of branches (1,932 of 1,955), 37 of 37 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 36 of 36, large 97.0%, 93.8%, 24 of 37) | `make coverage` on eaa3de8 |
