@@ -734,6 +734,18 @@ UNIT=name), with setup slack at the slow corner before placement.
        before it)
      - 8,703, with 1,434 flops and 8 register files
      - +944.7 ps
+   * - mcd_mf
+     - 4a6a968
+     - droop-compensated acquisition designs, kept through an estimate that
+       the range rule returned
+     - 38,740, with 4,184 flops and 29 register files
+     - +841.7 ps
+   * - mcd_car
+     - feebe80
+     - range-rule restart, coherent rule of the phasor length, second QPSK
+       estimate, reject flag sent with the estimate
+     - 39,535, with 4,746 flops and 22 register files
+     - +457.5 ps
 
 The changes of the first row took mcd_ctl to 37,153 cells (make synth
 BUILD=small UNIT=mcd_ctl, +849.5 ps). At 32 channels and two lanes mcd_sched

@@ -2665,26 +2665,13 @@ item uses the values of the set it entered with.
 Size
 ----
 
-make synth BUILD=small on e8aa388 gives mcd_car 38,637 ASAP7 cells, of which
-4,712 are flops, and 22 register files (fakeregfile_32x46), with a setup slack
-of +607.5 ps at the slow corner before placement. make pnr BUILD=small
-UNIT=mcd_car on 15fb5c9, with the droop gain confined to the lock checks,
-routes it clean with 43,298 cells, +133.3 ps of setup slack at the slow corner
-and +14.0 ps of hold slack at the fast corner.
-
-The instances below come from make synth BUILD=small UNIT=mcd_car on
-de39bcc, before the zero start of the BPSK estimate and the slip notes. Those
-add a 22-bit select in cycle 7 and 8 bits of status context with their rules
-in cycles 8 and 9 of mcd_car_lock, which grows from 4,578 to 4,696 cells and
-from 800 to 825 flops in a generic Yosys synthesis of that module alone.
-
-The coherent rule of the phasor length and the second estimate came later and
-have not been synthesized. They add four copies of the coherent rule in cycle
-7 and one in cycle 9 of mcd_car_lock, a 34-bit adder and compare, a shift and
-a 32-bit negation in cycle 6, two count compares in the estimator, about 40
-pipeline flops and one bit of status context. In cycle 7 the new F passes one
-more select before the loop context write, and the test that drives the
-select is formed in cycle 6.
+make synth BUILD=small UNIT=mcd_car on feebe80 gives mcd_car 39,535 ASAP7
+cells, of which 4,746 are flops, and 22 register files (fakeregfile_32x46),
+with a setup slack of +457.5 ps at the slow corner before placement, on a
+write of the status context. make pnr BUILD=small UNIT=mcd_car on the same
+commit routes it clean with 44,367 cells, +142.0 ps of setup slack at the
+slow corner and +14.3 ps of hold slack at the fast corner (README, section
+Layout). The instances of that synthesis are these.
 
 .. list-table::
    :header-rows: 1
@@ -2694,11 +2681,11 @@ select is formed in cycle 6.
      - Flops
      - Register files
    * - mcd_car, own logic with the droop correction
-     - 8,790
-     - 1,135
+     - 9,096
+     - 1,165
      - 0
    * - u_front (mcd_car_front, mcd_car_rot, sine table)
-     - 6,028
+     - 5,868
      - 1,154
      - 0
    * - u_detector (mcd_car_pd)
@@ -2706,17 +2693,17 @@ select is formed in cycle 6.
      - 225
      - 0
    * - u_sync (mcd_car_sync)
-     - 4,352
+     - 4,328
      - 310
      - 0
    * - u_lock (mcd_car_lock with mcd_car_slip)
-     - 4,554
-     - 798
+     - 5,227
+     - 833
      - 0
    * - u_estimator (mcd_car_est, two CORDICs, six phasors, history and sum
        contexts)
-     - 12,984
-     - 1,057
+     - 12,927
+     - 1,059
      - 13
    * - loop, set and status contexts
      - 15

@@ -143,7 +143,7 @@ requirements' figures.
 | ASAP7 cells, small build | 130,000 or fewer | 382,762 and 140 register-file macros (missed, listed) | `make synth BUILD=small` on e8aa388 |
 | setup slack at the slow corner before placement, data pins | 0 or more at 2.5 ns | +406.5 ps, no failing endpoint | `make synth BUILD=small` on e8aa388 |
 | ASAP7 cells, large build | none stated | 1,012,391 and 333 register-file macros, setup slack +424.0 ps, no failing endpoint | `make synth BUILD=large` on 73055fd |
-| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (39,489 cells) and mcd_eq (39,256) on 5cec0bf, mcd_tim (53,312) on c06432f, mcd_mf (38,740) on feebe80, mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
+| synthesized netlist, top-level test, one unit at a time | bit-exact, checked output | each of the 12 units' netlists passes bringup_8psk_lane0 at seed 1 in place of its RTL, LOCK and every symbol of channel 5 bit-exact (4,689 on 15fb5c9 and e8aa388, 4,133 on the older commits), on the present RTL: mcd_car (39,535 cells) on f314383, mcd_eq (39,256 cells) on 5cec0bf, mcd_tim (53,312) on c06432f, mcd_mf (38,740) on feebe80, mcd_ddc (8 tuners of 12,073) on be82582, mcd_sched with 8,703, mcd_out with 1,206 and mcd_ctl with 37,411 on bf30963, mcd_demap on 3fbe9df, the others on 5cf89d4 | `make gate-test UNIT=name` for every unit |
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,154 of 4,177), 98.8% of branches (1,932 of 1,955), 37 of 37 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 36 of 36, large 97.0%, 93.8%, 24 of 37) | `make coverage` on eaa3de8 |
@@ -185,7 +185,7 @@ of 33% and mcd_out at 25%, the others at 35% (syn/config.mk).
 | mcd_demap | small | 20,107 | +781.2 | +25.4 | +1679.6 | +18.2 | 0 | 0 | 6.9 GB | 26bf98d | clean |
 | mcd_out | small | 1,517 | +1370.9 | +43.6 | +1676.6 | +6.8 | 0 | 0 | 2.0 GB | 42bdcb8 | clean |
 | mcd_ctl | small | 42,315 | +437.8 | +39.7 | +942.1 | +15.2 | 0 | 0 | 14.8 GB | 42bdcb8 | clean |
-| mcd_car | small | 44,705 | +131.5 | +46.4 | +1260.0 | +13.8 | 0 | 0 | 14.6 GB | 5cec0bf | clean |
+| mcd_car | small | 44,367 | +142.0 | +45.1 | +1259.9 | +14.3 | 0 | 0 | 15.9 GB | feebe80 | clean |
 | mcd_mf | small | 42,106 | +520.5 | +19.2 | +1412.8 | +14.7 | 0 | 0 | 17.6 GB | 4a6a968 | clean |
 | mcd_chflt | small | 54,409 | +664.2 | +81.3 | +1577.5 | +38.8 | 0 | 0 | 21.2 GB | 3c20b74 | clean |
 | mcd_eq | small | 44,610 | +400.8 | +16.3 | +1477.6 | +13.8 | 0 | 0 | 15.2 GB | 5cec0bf | clean |
