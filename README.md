@@ -147,7 +147,7 @@ requirements' figures.
 | synthesized small-build netlist from X in Icarus | every control output known out of reset | known in all 212 cycles checked (8 in reset, 204 after it, with an ID read), pass | `make gate-reset` on the netlist of e8aa388 |
 | layout, unit by unit | every net routed, no router DRC violation, no negative setup or hold slack at WC and BC | see Layout | `make pnr BUILD=small`, `make pnr BUILD=large8` |
 | coverage of both builds merged | 90% of lines and branches, every cover point | 99.4% of lines (4,154 of 4,177), 98.8% of branches (1,932 of 1,955), 37 of 37 cover points, 210 lines of 19 constant functions excluded by name with reasons (each build alone: small 99.3%, 98.6%, 36 of 36, large 97.0%, 93.8%, 24 of 37) | `make coverage` on eaa3de8 |
-| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 911 s wall, 6,643 CPU-s (tests with coverage 911 s, formal 646 s, mutants 470 s, lint 116 s, elab 82 s, run partly in parallel). Every check passed, the tests with 323 passing and 5 failing as listed | `.ci/run` on eaa3de8 |
+| CI, every check on a clean clone with an empty HOME | 30 minutes or less on 8 cores | 1,672 s wall, 11,927 CPU-s (tests with coverage 1,672 s, formal 1,065 s, mutants 751 s, lint 155 s, elab 115 s, run partly in parallel). Every check passed, the tests with 339 passing and 8 failing as listed. The same checks took 911 s and 6,643 CPU-s on eaa3de8 on the same machine type | `.ci/run` on 6ffa97b |
 
 Synthesis maps each RAM to the platform's 1R1W register files wherever the
 tiles, with their placement halo, take less area than flops, and smaller RAMs
